@@ -124,3 +124,77 @@ Programming sequence: wait for PENDING = 0; write ARB_FRAME_LEN, ARB_SLOT_LEN an
 words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to clear it. The
 swap happens at a frame boundary of each channel (or at once on a channel without traffic or
 with TDMA off) and never drains traffic.
+
+QoS regulator registers
+-----------------------
+
+The QoS regulators (``doc/units/qos.rst``) are programmed by the register-bus block
+``hk_qos_regs``, which owns 0x0800 - 0x0BFF: one block of 0x80 bytes per manager m at 0x0800 +
+0x80 x m. Offsets below are relative to the block. An access to the block of a manager m >=
+NUM_MGR, or to an offset not listed, is acknowledged with PSLVERR (reads 0, writes ignored).
+PPROT is not checked. Byte strobes are honoured on every RW register; the W1C bits act on a
+write with strobe lane 0. Every access is acknowledged two cycles after its register-bus
+request; a write takes effect at the end of the cycle after the request, so the regulator uses
+the new value from the acknowledge's cycle on.
+
+========  =====================  ======  =======================================================
+Offset    Name                   Access  Fields
+========  =====================  ======  =======================================================
++0x00     QOS_CTRL               RW      [0] RD_BYTES_EN, [1] RD_TXNS_EN, [2] RD_OUT_EN,
+                                         [3] RD_LAT_EN, [4] RD_OVR_EN; [8] WR_BYTES_EN,
+                                         [9] WR_TXNS_EN, [10] WR_OUT_EN, [11] WR_LAT_EN,
+                                         [12] WR_OVR_EN; reset 0
++0x04     QOS_STATUS             mixed   [0] RD_ELEV_START (W1C): a read elevation started;
+                                         [1] WR_ELEV_START (W1C); [4] RD_ELEVATED (RO),
+                                         [5] WR_ELEVATED (RO); [11:8] RD_LEVEL (RO),
+                                         [15:12] WR_LEVEL (RO): the elevation levels;
+                                         [16] RD_BYTES_RATE0, [17] RD_TXNS_RATE0 (RO: the
+                                         bucket is enabled with rate 0 and does not limit),
+                                         [18] RD_OUT_LIMIT0 (RO: the limit is enabled with
+                                         value 0 and acts as 1); [20] WR_BYTES_RATE0,
+                                         [21] WR_TXNS_RATE0, [22] WR_OUT_LIMIT0; reset 0
++0x08     QOS_OUT_LIMIT          RW      [7:0] RD_LIMIT, [23:16] WR_LIMIT: outstanding
+                                         limits (reads include atomics with read data);
+                                         reset 0
++0x0C     QOS_OUT_COUNT          RO      [7:0] read count, [23:16] write count
++0x10     QOS_RD_BYTES_RATE      RW      [23:0] bytes per cycle, [23:16] integer,
+                                         [15:0] fraction in 1/65,536; reset 0
++0x14     QOS_RD_BYTES_DEPTH     RW      [19:0] bucket depth in bytes; reset 0
++0x18     QOS_RD_TXNS_RATE       RW      [23:0] transactions per cycle, as the byte rate;
+                                         reset 0
++0x1C     QOS_RD_TXNS_DEPTH      RW      [7:0] bucket depth in transactions; reset 0
++0x20     QOS_WR_BYTES_RATE      RW      as QOS_RD_BYTES_RATE, for writes
++0x24     QOS_WR_BYTES_DEPTH     RW      as QOS_RD_BYTES_DEPTH
++0x28     QOS_WR_TXNS_RATE       RW      as QOS_RD_TXNS_RATE
++0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
++0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
+                                         reset 0
++0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
+                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
+                                         moving-average shift 0 .. 7, reset 0
++0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
+                                         [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
++0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values
+                                         (used with RD_OVR_EN / WR_OVR_EN); reset 0
++0x40     QOS_RD_BYTES_LEVEL     RO      read byte bucket level (signed, sign-extended)
++0x44     QOS_RD_TXNS_LEVEL      RO      read transaction bucket level (signed)
++0x48     QOS_WR_BYTES_LEVEL     RO      write byte bucket level (signed)
++0x4C     QOS_WR_TXNS_LEVEL      RO      write transaction bucket level (signed)
++0x50     QOS_RD_LAT_AVG         RO      read moving average AVG (signed, saturated to 32
+                                         bits)
++0x54     QOS_WR_LAT_AVG         RO      write moving average AVG (signed, saturated)
+========  =====================  ======  =======================================================
+
+Rules:
+
+* A set of RD_ELEV_START / WR_ELEV_START and its W1C clear in the same cycle: the bit stays
+  set. The register block's IRQ_STATUS bit HK_IRQ_QOS (bit 4) latches the regulators'
+  one-cycle elevation-start pulses (ORed over managers); QOS_STATUS of each block tells which
+  manager and direction raised it.
+* The RO state registers are snapshots of the cycle after the request; the levels and counts
+  move every cycle under traffic.
+
+Programming sequence for a rate limit: write the depth, then the rate, then the enable bit in
+QOS_CTRL (the bucket starts full when it becomes active). For latency elevation: write
+QOS_LAT_TARGET, QOS_LAT_CFG and QOS_ELEV, then the LAT_EN bit; enable the interrupt with
+IRQ_ENABLE bit 4.
