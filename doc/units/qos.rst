@@ -304,7 +304,7 @@ as ELEV_MIN), after each window:
 * miss and not ELEV: ELEV = 1, LEVEL = MIN (the elevation *starts*: ``irq_o`` pulses, and
   QOS_STATUS.RD_ELEV_START or WR_ELEV_START is set);
 * miss and ELEV: LEVEL = min(LEVEL + 1, MAX');
-* met and ELEV: LEVEL = LEVEL - 1 if LEVEL > MIN, else ELEV = 0 (*release*);
+* met and ELEV: LEVEL = LEVEL - 1 if LEVEL > MIN, else ELEV = 0 and LEVEL = 0 (*release*);
 * met and not ELEV: nothing.
 
 Timing: window n ends in cycle e. ``S_n``, ``T_n`` are registered at the end of cycle e;
@@ -378,8 +378,8 @@ The update path of a bucket: ``Q = L + K - D`` is a three-operand sum of registe
 without a debit is ``Q >= 0`` (its sign), with a debit it is ``Q >= cost``, which is ``(Q >>
 AxSIZE) > AxLEN`` as in the gate. ``L + K - cost`` uses ``-cost = {ones, ~AxLEN,
 zeros(AxSIZE)}`` (no increment) in a three-operand sum; the admission and the two clamp flags
-select among ``L + K``, ``L + K - cost`` and ``D``. The fraction accumulator and ``K`` are a separate 16-bit stage. The latency sums are
-one adder each per cycle; the window pipeline spreads subtract, subtract and add over three
+select among ``L + K``, ``L + K - cost`` and ``D``. The fraction accumulator and ``K`` are a
+separate 16-bit stage. The latency sums are one adder each per cycle; the window pipeline spreads subtract, subtract and add over three
 cycles. No divide, modulo or multiply. The register block registers the derived values
 (bucket active, effective limit and limit minus one, effective ELEV_MAX, window mask) when a
 register is written, so the regulator uses them straight from flops.
