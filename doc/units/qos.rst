@@ -380,9 +380,10 @@ AxSIZE) > AxLEN`` as in the gate. ``L + K - cost`` uses ``-cost = {ones, ~AxLEN,
 zeros(AxSIZE)}`` (no increment) in a three-operand sum; the admission and the two clamp flags
 select among ``L + K``, ``L + K - cost`` and ``D``. The fraction accumulator and ``K`` are a
 separate 16-bit stage. The latency sums are one adder each per cycle; the window pipeline
-spreads subtract, subtract and add over three cycles. No divide, modulo or multiply. The register block registers the derived values
-(bucket active, effective limit and limit minus one, effective ELEV_MAX, window mask) when a
-register is written, so the regulator uses them straight from flops.
+spreads subtract, subtract and add over three cycles. No divide, modulo or multiply. The
+register block registers the derived values (bucket active, effective limit and limit minus
+one, effective ELEV_MAX, window mask) when a register is written, so the regulator uses them
+straight from flops.
 
 Buffers and state
 -----------------
