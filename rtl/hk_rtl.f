@@ -47,6 +47,11 @@ rtl/atomic/hk_atomic_eng.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
+rtl/qos/hk_qos_bucket.v
+rtl/qos/hk_qos_lat.v
+rtl/qos/hk_qos.v
+rtl/qos/hk_qos_regs_mgr.v
+rtl/qos/hk_qos_regs.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v

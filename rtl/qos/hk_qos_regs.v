@@ -56,8 +56,7 @@ module hk_qos_regs #(
   input wire [NUM_MGR-1:0] irq_i;  // elevation-start pulse per manager
   output wire irq_o;  // HK_IRQ_QOS event: one-cycle pulse
 
-  localparam integer MGR_LAST_I = NUM_MGR - 1;
-  localparam [2:0] MGR_LAST = MGR_LAST_I[2:0];
+  localparam [3:0] MGR_COUNT = NUM_MGR[3:0];
 
   // Parameter checks.
   generate
@@ -136,7 +135,7 @@ module hk_qos_regs #(
   // Error: a manager that does not exist, or an unmapped offset of an existing one.
   always @(*) begin : p_err
     integer k;
-    rqs_err_d = (rqs_mgr_s1 > MGR_LAST);
+    rqs_err_d = ({1'b0, rqs_mgr_s1} >= MGR_COUNT);
     for (k = 0; k < NUM_MGR; k = k + 1) begin
       if (rqs_mgr_sel[k] && !rqs_mgr_mapped[k]) begin
         rqs_err_d = 1'b1;

@@ -282,9 +282,22 @@ module hk_qos_regs_mgr #(
 
   reg [31:0] rqm_rdata;
   reg        rqm_mapped;
+  reg [31:0] rqm_rw_rdata;  // the read-write word at word_i
+  reg        rqm_rw_hit;  // word_i is a read-write word
+
+  always @(*) begin : p_read_rw
+    integer k;
+    rqm_rw_rdata = 32'd0;
+    rqm_rw_hit   = 1'b0;
+    for (k = 0; k < NRW; k = k + 1) begin
+      if (word_i == RW_OFS[k*5+:5]) begin
+        rqm_rw_hit   = 1'b1;
+        rqm_rw_rdata = rqm_rw_rdata | rqm_word_q[k*32+:32];
+      end
+    end
+  end
 
   always @(*) begin : p_read
-    integer k;
     reg [31:0] sts;
     sts = 32'd0;
     sts[HK_QOS_STS_RD_START] = rqm_start_q[0];
@@ -339,13 +352,8 @@ module hk_qos_regs_mgr #(
       HK_QOS_OFS_RD_LAT_AVG: rqm_rdata = sat_avg(status_i[HK_QOS_ST_RD_AVG+:HK_QOS_AVG_W]);
       HK_QOS_OFS_WR_LAT_AVG: rqm_rdata = sat_avg(status_i[HK_QOS_ST_WR_AVG+:HK_QOS_AVG_W]);
       default: begin
-        rqm_mapped = 1'b0;
-        for (k = 0; k < NRW; k = k + 1) begin
-          if (word_i == RW_OFS[k*5+:5]) begin
-            rqm_mapped = 1'b1;
-            rqm_rdata  = rqm_word_q[k*32+:32];
-          end
-        end
+        rqm_mapped = rqm_rw_hit;
+        rqm_rdata  = rqm_rw_rdata;
       end
     endcase
   end

@@ -136,6 +136,7 @@ module hk_xbar (
   localparam integer NUM_MGR = HK_NUM_MGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
+  `include "hk_qos.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -422,6 +423,32 @@ module hk_xbar (
   (* maybe_unused *)
   wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
 
+  // QoS regulators: configuration and status per manager (register block to regulator), the
+  // elevation-start pulses, and the stall-cause and elevation events. The events are inputs of
+  // the performance monitor, which is not built yet (README, known issues); the names and the
+  // attribute mark them unused.
+  wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
+  wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
+  wire [NM-1:0] top_qos_irq;
+  (* maybe_unused *)
+  wire top_unused_qos_irq;  // HK_IRQ_QOS event: the register block takes it with the bus
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_elevated;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_elevated;
+
   // Fabric streams between the crossbars and the subordinate ports (index s)
   wire [NS-1:0] top_sub_aw_valid;
   wire [NS-1:0] top_sub_aw_ready;
@@ -497,6 +524,14 @@ module hk_xbar (
       wire [DATA_W-1:0] mgc_rdata;
       wire [HK_RESP_W-1:0] mgc_rresp;
       wire mgc_rlast;
+      // AW and AR valid, ready and AxQOS between the QoS regulator and the node; the other
+      // request fields go from the port conversion to the node by wire.
+      wire qsg_awvalid;
+      wire qsg_awready;
+      wire [HK_QOS_W-1:0] qsg_awqos;
+      wire qsg_arvalid;
+      wire qsg_arready;
+      wire [HK_QOS_W-1:0] qsg_arqos;
       wire mgc_port_clk;  // the port's clock: mgr_aclk[gm] if asynchronous, else aclk
       wire mgc_port_rst_n;  // the port side's reset
 
@@ -622,6 +657,54 @@ module hk_xbar (
           .port_rd_out_o(top_unused_mgr_port_rd_out[gm*PCW+:PCW])
       );
 
+      // QoS regulator: gates AW and AR, may raise AxQOS, observes B and R; no added cycle.
+      hk_qos #(
+          .DATA_W   (DATA_W),
+          .QOS_CFG_W(HK_QOS_CFG_W),
+          .QOS_ST_W (HK_QOS_ST_W)
+      ) u_qos (
+          .clk_i               (aclk),
+          .rst_ni              (top_fabric_rst_n),
+          // AW from the port conversion, to the node
+          .s_awvalid_i         (mgc_awvalid),
+          .s_awready_o         (mgc_awready),
+          .s_awlen_i           (mgc_awlen),
+          .s_awsize_i          (mgc_awsize),
+          .s_awqos_i           (mgc_awqos),
+          .s_awatop_i          (mgc_awatop),
+          .m_awvalid_o         (qsg_awvalid),
+          .m_awready_i         (qsg_awready),
+          .m_awqos_o           (qsg_awqos),
+          // AR from the port conversion, to the node
+          .s_arvalid_i         (mgc_arvalid),
+          .s_arready_o         (mgc_arready),
+          .s_arlen_i           (mgc_arlen),
+          .s_arsize_i          (mgc_arsize),
+          .s_arqos_i           (mgc_arqos),
+          .m_arvalid_o         (qsg_arvalid),
+          .m_arready_i         (qsg_arready),
+          .m_arqos_o           (qsg_arqos),
+          // B and R handshakes between the node and the port conversion
+          .b_valid_i           (mgc_bvalid),
+          .b_ready_i           (mgc_bready),
+          .r_valid_i           (mgc_rvalid),
+          .r_ready_i           (mgc_rready),
+          .r_last_i            (mgc_rlast),
+          // Register block
+          .cfg_i               (top_qos_cfg[gm*HK_QOS_CFG_W+:HK_QOS_CFG_W]),
+          .status_o            (top_qos_status[gm*HK_QOS_ST_W+:HK_QOS_ST_W]),
+          .irq_o               (top_qos_irq[gm]),
+          // Events for the performance monitor
+          .evt_rd_stall_bytes_o(top_unused_qos_evt_rd_stall_bytes[gm]),
+          .evt_rd_stall_txns_o (top_unused_qos_evt_rd_stall_txns[gm]),
+          .evt_rd_stall_out_o  (top_unused_qos_evt_rd_stall_out[gm]),
+          .evt_wr_stall_bytes_o(top_unused_qos_evt_wr_stall_bytes[gm]),
+          .evt_wr_stall_txns_o (top_unused_qos_evt_wr_stall_txns[gm]),
+          .evt_wr_stall_out_o  (top_unused_qos_evt_wr_stall_out[gm]),
+          .evt_rd_elevated_o   (top_unused_qos_evt_rd_elevated[gm]),
+          .evt_wr_elevated_o   (top_unused_qos_evt_wr_elevated[gm])
+      );
+
       hk_mgr_node #(
           .MGR_IDX     (gm),
           .NUM_SUB     (NS),
@@ -643,9 +726,10 @@ module hk_xbar (
       ) u_mgr_node (
           .clk_i           (aclk),
           .rst_ni          (top_fabric_rst_n),
-          // AXI at the fabric width, from the port conversion
-          .axi_awvalid_i   (mgc_awvalid),
-          .axi_awready_o   (mgc_awready),
+          // AXI at the fabric width, from the port conversion (AW and AR valid, ready and AxQOS
+          // through the QoS regulator)
+          .axi_awvalid_i   (qsg_awvalid),
+          .axi_awready_o   (qsg_awready),
           .axi_awid_i      (mgc_awid),
           .axi_awaddr_i    (mgc_awaddr),
           .axi_awlen_i     (mgc_awlen),
@@ -654,7 +738,7 @@ module hk_xbar (
           .axi_awlock_i    (mgc_awlock),
           .axi_awcache_i   (mgc_awcache),
           .axi_awprot_i    (mgc_awprot),
-          .axi_awqos_i     (mgc_awqos),
+          .axi_awqos_i     (qsg_awqos),
           .axi_awuser_i    (mgc_awuser),
           .axi_awatop_i    (mgc_awatop),
           .axi_wvalid_i    (mgc_wvalid),
@@ -666,8 +750,8 @@ module hk_xbar (
           .axi_bready_i    (mgc_bready),
           .axi_bid_o       (mgc_bid),
           .axi_bresp_o     (mgc_bresp),
-          .axi_arvalid_i   (mgc_arvalid),
-          .axi_arready_o   (mgc_arready),
+          .axi_arvalid_i   (qsg_arvalid),
+          .axi_arready_o   (qsg_arready),
           .axi_arid_i      (mgc_arid),
           .axi_araddr_i    (mgc_araddr),
           .axi_arlen_i     (mgc_arlen),
@@ -676,7 +760,7 @@ module hk_xbar (
           .axi_arlock_i    (mgc_arlock),
           .axi_arcache_i   (mgc_arcache),
           .axi_arprot_i    (mgc_arprot),
-          .axi_arqos_i     (mgc_arqos),
+          .axi_arqos_i     (qsg_arqos),
           .axi_aruser_i    (mgc_aruser),
           .axi_rvalid_o    (mgc_rvalid),
           .axi_rready_i    (mgc_rready),
@@ -1178,6 +1262,40 @@ module hk_xbar (
       .arb_swap_ack_i(top_arb_swap_ack),
       // Interrupt (register on aclk)
       .irq_o         (irq)
+  );
+
+  // QoS regulator registers (0x0800 - 0x0BFF of the register bus). The register bus of the
+  // register block is not built yet: its request is tied low, so the regulators keep their
+  // reset configuration (no regulation) and the acknowledge has no load.
+  (* maybe_unused *)
+  wire        top_unused_rb_ack_qos;
+  (* maybe_unused *)
+  wire [31:0] top_unused_rb_rdata_qos;
+  (* maybe_unused *)
+  wire        top_unused_rb_err_qos;
+
+  hk_qos_regs #(
+      .NUM_MGR  (NM),
+      .QOS_CFG_W(HK_QOS_CFG_W),
+      .QOS_ST_W (HK_QOS_ST_W)
+  ) u_qos_regs (
+      .clk_i     (aclk),
+      .rst_ni    (top_fabric_rst_n),
+      // Register bus
+      .rb_req_i  (1'b0),
+      .rb_write_i(1'b0),
+      .rb_addr_i (16'd0),
+      .rb_wdata_i(32'd0),
+      .rb_strb_i (4'd0),
+      .rb_prot_i (3'd0),
+      .rb_ack_o  (top_unused_rb_ack_qos),
+      .rb_rdata_o(top_unused_rb_rdata_qos),
+      .rb_err_o  (top_unused_rb_err_qos),
+      // Regulators
+      .cfg_o     (top_qos_cfg),
+      .status_i  (top_qos_status),
+      .irq_i     (top_qos_irq),
+      .irq_o     (top_unused_qos_irq)
   );
 
 endmodule
