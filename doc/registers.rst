@@ -2,11 +2,13 @@ Hickory-AXI registers
 =====================
 
 The register block ``hk_regs`` is an APB4 subordinate (AMBA APB protocol specification, APB4)
-with a 12-bit address and 32-bit data. Every access completes in its first access phase
-(``pready`` is always high). An access to an address that is not in the map reads 0 and returns
-``pslverr``; a write to a read-only register is ignored without error. ``pstrb`` is honoured on
-read-write registers (byte lanes with a 0 strobe keep their value); ``pprot`` is not checked.
-Addresses are byte offsets; every register is 32 bits, word aligned. ``paddr[1:0]`` is ignored.
+with a 16-bit address and 32-bit data. Its own registers (offsets 0x0000 to 0x07FF) complete in
+their first access phase; an offset in a unit's block (see "Register bus") holds ``pready`` low
+until the block answers, and any other offset reads 0 and returns ``pslverr`` at once. A write
+to a read-only register is ignored without error. ``pstrb`` is honoured on read-write registers
+(byte lanes with a 0 strobe keep their value). ``pprot`` is passed to the unit blocks, which
+state their own rules; hk_regs' own registers do not check it. Addresses are byte offsets; every
+register is 32 bits, word aligned. ``paddr[1:0]`` is ignored.
 
 Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only (reads 0).
 
@@ -23,10 +25,14 @@ Offset    Name                Access  Fields
                                       entries (2**RID_W), [31:24] FID_W
 0x010     CFG2                RO      [7:0] MAX_OUT_RD, [15:8] MAX_OUT_WR, [23:16]
                                       W_ORDER_DEPTH, [31:24] USER_W
-0x020     IRQ_STATUS          W1C     [0] DERR: a decode error was logged; [1] DERR_DROP: a
-                                      decode error was not logged (log full, or more than one
-                                      in a cycle); other bits 0
-0x024     IRQ_ENABLE          RW      [1:0] enable per IRQ_STATUS bit; reset 0
+0x020     IRQ_STATUS          W1C     latched interrupt events, unmasked ("Interrupts"): [0]
+                                      FAULT (today: a decode error was logged); [1] FAULT_OVF
+                                      (today: a decode error was not logged: log full, or more
+                                      than one in a cycle); [3] FW; [4] QOS; [5] PERF; [6]
+                                      TRACE; [2], [7], [8], [15:9] reserved, read 0
+0x024     IRQ_ENABLE          RW      [15:0] enable per IRQ_STATUS bit (reserved bits read 0);
+                                      reset 0
+0x028     IRQ_PENDING         RO      [15:0] IRQ_STATUS & IRQ_ENABLE
 0x030     DERR_LOG_STATUS     RO      [7:0] entries in the log; [31:16] DERR_DROP count
                                       (saturates at 0xFFFF; cleared by a write of 1 to
                                       IRQ_STATUS[1])
@@ -40,10 +46,71 @@ Offset    Name                Access  Fields
 
 0x400     ARB blocks          mixed   one block per subordinate s = 0 .. NUM_SUB-1 at 0x400 +
                                       0x80 x s, up to 0x7FF ("Arbiter registers")
+0x0800    QoS blocks          mixed   0x80 per manager m at 0x0800 + 0x80 x m, up to 0x0BFF
+                                      (QoS regulator; not built in this release)
+0x0C00    Fault log           mixed   0x0C00 to 0x0FFF (not built in this release)
+0x1000    Firewall blocks     mixed   0x200 per subordinate s at 0x1000 + 0x200 x s, up to
+                                      0x1FFF (not built in this release)
+0x2000    Performance groups  mixed   0x100 per group g at 0x2000 + 0x100 x g, up to 0x2FFF;
+                                      global control 0x3000 to 0x30FF (not built in this
+                                      release)
+0x3100    Trace               mixed   0x3100 to 0x33FF (not built in this release)
+0x3400    reserved            --      0x3400 to 0x37FF: debug manager (not built); PSLVERR
+0x4000    reserved            --      0x4000 to 0x7FFF: outstanding-transaction snapshot (not
+                                      built); PSLVERR
 ========  ==================  ======  =========================================================
 
 All other offsets return ``pslverr``, among them the arbiter blocks of subordinates that do not
-exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR.
+exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR. A
+unit block that is not built answers nothing; hk_regs then returns ``pslverr`` after its
+timeout.
+
+Register bus
+------------
+
+hk_regs reaches the units' register blocks over one internal bus on the fabric clock
+(``rtl/include/hk_regs.vh`` names the ranges):
+
+* An APB access phase whose address is in a block's range (256-byte pages 0x08 to 0x33 of the
+  table above) starts one request: ``rb_req`` is high for one cycle with ``rb_write``,
+  ``rb_addr`` (byte address, bits [1:0] zero), ``rb_wdata``, ``rb_strb`` (0 on reads) and
+  ``rb_prot`` (the access's PPROT), all registered, stable while the request is out.
+* The block that owns the address answers exactly once, at least one cycle after the request
+  and within 8 cycles, with a one-cycle ``rb_ack`` from a register, ``rb_rdata`` (zero in every
+  other cycle, so the blocks' answers combine by OR) and ``rb_err`` (PSLVERR: an offset of its
+  range that is no register, or an access the block refuses, for example by PPROT). A write
+  takes effect no later than its acknowledge.
+* hk_regs captures the answer and completes the APB access in the next cycle: ``pready`` high
+  with ``prdata`` and ``pslverr``. Without an answer within 15 cycles it completes with
+  ``pslverr`` and read data 0.
+
+An access to a unit block therefore takes two more fabric cycles than one to hk_regs' own
+registers, behind the APB clock converter's own latency. Register read multiplexers stay inside
+each block (a registered answer), so no path runs from a unit's registers through the whole map
+in one cycle.
+
+Interrupts
+----------
+
+IRQ_STATUS latches one-cycle events from the units; a write of 1 clears a bit (byte lanes with a
+0 strobe clear nothing); an event in the same cycle as its clear leaves the bit set. IRQ_ENABLE
+selects the bits that drive ``irq``; IRQ_PENDING shows IRQ_STATUS & IRQ_ENABLE. ``irq`` is a
+register on the fabric clock, high while IRQ_PENDING is not zero or while an arbiter block has
+``ARB_STATUS & ARB_IRQ_EN`` not zero (the arbiter blocks keep their own status; bit 2 is
+reserved). Each unit's own status registers say which instance raised its bit.
+
+========  ===========  ============================================================================
+Bit       Name         Source
+========  ===========  ============================================================================
+0         FAULT        a fault was written to the log (today: the decode-error log)
+1         FAULT_OVF    a fault was not logged (today: a decode error dropped)
+3         FW           firewall configuration status set at a commit (not built)
+4         QOS          a regulator started raising AxQOS on a missed latency target (not built)
+5         PERF         a performance counter overflowed (not built)
+6         TRACE        the trace stopped: full in stop mode, or a trigger (not built)
+7, 8      DBG_DONE,    debug manager transfer done, error (reserved: not built)
+          DBG_ERR
+========  ===========  ============================================================================
 
 Decode-error log
 ----------------

@@ -9,6 +9,7 @@ rtl/common/hk_reset_sync_dual.v
 rtl/common/hk_ram_1p.v
 rtl/common/hk_ram_2p.v
 rtl/common/hk_fifo_async.v
+rtl/common/hk_timestamp.v
 rtl/decode/hk_addr_dec.v
 rtl/decode/hk_err_sub.v
 rtl/remap/hk_id_remap.v

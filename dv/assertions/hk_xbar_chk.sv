@@ -563,18 +563,19 @@ module hk_xbar_chk (
   logic apb_in_reset;  // the reset is asserted, or has not been yet
   assign apb_in_reset = !presetn || !apb_reset_seen;
 
-  localparam logic [11:0] REG_ID = 12'h000;
-  localparam logic [11:0] REG_VERSION = 12'h004;
-  localparam logic [11:0] REG_CFG0 = 12'h008;
-  localparam logic [11:0] REG_CFG1 = 12'h00C;
-  localparam logic [11:0] REG_CFG2 = 12'h010;
-  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
-  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
-  localparam logic [11:0] REG_DERR_LOG_STATUS = 12'h030;
-  localparam logic [11:0] REG_DERR_LOG_INFO = 12'h034;
-  localparam logic [11:0] REG_DERR_LOG_ADDR_LO = 12'h038;
-  localparam logic [11:0] REG_DERR_LOG_ADDR_HI = 12'h03C;
-  localparam logic [11:0] REG_DERR_LOG_POP = 12'h040;
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_VERSION = 16'h004;
+  localparam logic [15:0] REG_CFG0 = 16'h008;
+  localparam logic [15:0] REG_CFG1 = 16'h00C;
+  localparam logic [15:0] REG_CFG2 = 16'h010;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h020;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h024;
+  localparam logic [15:0] REG_IRQ_PENDING = 16'h028;
+  localparam logic [15:0] REG_DERR_LOG_STATUS = 16'h030;
+  localparam logic [15:0] REG_DERR_LOG_INFO = 16'h034;
+  localparam logic [15:0] REG_DERR_LOG_ADDR_LO = 16'h038;
+  localparam logic [15:0] REG_DERR_LOG_ADDR_HI = 16'h03C;
+  localparam logic [15:0] REG_DERR_LOG_POP = 16'h040;
 
   localparam logic [31:0] ID_VALUE = 32'h484B_4158;  // ASCII "HKAX"
   localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 16'd0};  // major 0, minor 1, patch 0
@@ -591,8 +592,12 @@ module hk_xbar_chk (
   localparam int ARB_BLK = 'h80;
 
   // Word offset; paddr[1:0] is ignored.
-  logic [11:0] reg_offset;
-  assign reg_offset = {paddr[11:2], 2'b00};
+  logic [15:0] reg_offset;
+  assign reg_offset = {paddr[15:2], 2'b00};
+  // hk_regs' own range (0x0000-0x07FF): the checks below; the units' register blocks beyond it
+  // are checked by their own tests.
+  logic reg_own;
+  assign reg_own = (paddr[15:11] == 5'd0);
 
   // An arbiter block offset: mapped; lockable (a write may get PSLVERR while a swap is pending:
   // ARB_FRAME_LEN, ARB_SLOT_LEN, ARB_COMMIT, ARB_SLOT_k).
@@ -615,8 +620,8 @@ module hk_xbar_chk (
   always_comb begin
     case (reg_offset)
       REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-      REG_DERR_LOG_STATUS, REG_DERR_LOG_INFO, REG_DERR_LOG_ADDR_LO, REG_DERR_LOG_ADDR_HI,
-      REG_DERR_LOG_POP:
+      REG_IRQ_PENDING, REG_DERR_LOG_STATUS, REG_DERR_LOG_INFO, REG_DERR_LOG_ADDR_LO,
+      REG_DERR_LOG_ADDR_HI, REG_DERR_LOG_POP:
       reg_mapped = 1'b1;
       default: reg_mapped = arb_mapped;
     endcase
@@ -637,8 +642,9 @@ module hk_xbar_chk (
   end
 
   // The register block sits behind the APB clock converter on aclk: every access ends within
-  // APB_MAX_WAIT access-phase cycles of pclk (about 10 when pclk equals aclk).
-  localparam int APB_MAX_WAIT = 16;
+  // APB_MAX_WAIT access-phase cycles of pclk (about 10 when pclk equals aclk, plus up to 16
+  // aclk cycles of a unit block's acknowledge or the register bus timeout).
+  localparam int APB_MAX_WAIT = 32;
   int unsigned apb_wait_q;
   always @(posedge pclk) begin : p_apb_wait
     if (apb_in_reset || !(psel && penable) || pready) apb_wait_q <= 0;
@@ -651,12 +657,12 @@ module hk_xbar_chk (
 
   a_regs_slverr_by_map :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !apb_done || pslverr == !reg_mapped || (pwrite && arb_lockable && pslverr))
+      !apb_done || !reg_own || pslverr == !reg_mapped || (pwrite && arb_lockable && pslverr))
   else $error("%m: PSLVERR %b for offset 0x%03h", pslverr, reg_offset);
 
   a_regs_read_values :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !apb_read_done ||
+      !apb_read_done || !reg_own ||
       (reg_offset == REG_ID ? prdata == ID_VALUE :
        reg_offset == REG_VERSION ? prdata == VERSION_VALUE :
        reg_offset == REG_CFG0 ? prdata == CFG0_VALUE :

@@ -4,7 +4,7 @@
 // words; write 1 to ARB_COMMIT; wait for SWAP_DONE; clear it. Every access goes through the
 // environment, so the scoreboard checks it against the register model.
 class hk_arb_prog;
-  localparam bit [11:0] BLK_BASE = hk_arb_reg_model::BLK_BASE;
+  localparam bit [15:0] BLK_BASE = hk_arb_reg_model::BLK_BASE;
 
   hk_env env;
 
@@ -12,8 +12,8 @@ class hk_arb_prog;
     env = e;
   endfunction
 
-  static function bit [11:0] reg_addr(int unsigned s, bit [6:0] ofs);
-    return BLK_BASE + 12'(s * hk_arb_reg_model::BLK_SIZE) + 12'(ofs);
+  static function bit [15:0] reg_addr(int unsigned s, bit [6:0] ofs);
+    return BLK_BASE + 16'(s * hk_arb_reg_model::BLK_SIZE) + 16'(ofs);
   endfunction
 
   task wr(int unsigned s, bit [6:0] ofs, bit [31:0] d, bit [3:0] strb = 4'hF);

@@ -504,14 +504,14 @@ class hk_env;
   // ------------------------------------------------------------------------------------------
   // The register block sees an access at some cycle between the start of the APB transfer and
   // its completion (the APB clock converter); the scoreboard gets both.
-  task reg_read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+  task reg_read(bit [15:0] addr, output bit [31:0] data, output bit slverr);
     longint unsigned c0;
     c0 = hk_dv_cfg::cycle();
     apb.read(addr, data, slverr);
     sb.check_apb_read(addr, data, slverr, c0, hk_dv_cfg::cycle());
   endtask
 
-  task reg_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+  task reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     longint unsigned c0;
     c0 = hk_dv_cfg::cycle();
     apb.write(addr, data, strb);

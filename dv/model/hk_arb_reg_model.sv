@@ -17,7 +17,7 @@
 // Choices where the chapter is silent: BAD_SLOT of a commit that also sets BAD_FRAME is not
 // specified (unknown until read); a write to ARB_COMMIT with bit 0 = 0 does nothing.
 class hk_arb_reg_model;
-  localparam bit [11:0] BLK_BASE = 12'h400;
+  localparam bit [15:0] BLK_BASE = 16'h400;
   localparam int unsigned BLK_SIZE = 'h80;
   localparam bit [6:0] OFS_CTRL = 7'h00;
   localparam bit [6:0] OFS_FRAME_LEN = 7'h04;
@@ -88,14 +88,14 @@ class hk_arb_reg_model;
   // Decoding
   // ------------------------------------------------------------------------------------------
   // addr is in some subordinate's block (existing or not).
-  static function bit in_blocks(bit [11:0] addr);
-    return addr >= BLK_BASE && addr <= 12'h7FF;
+  static function bit in_blocks(bit [15:0] addr);
+    return addr >= BLK_BASE && addr <= 16'h7FF;
   endfunction
 
   // Subordinate and offset of a block address; 0 when the offset is not a register.
-  function bit decode(bit [11:0] addr, output int unsigned s, output bit [6:0] ofs);
-    bit [11:0] a;
-    a   = {addr[11:2], 2'b00};
+  function bit decode(bit [15:0] addr, output int unsigned s, output bit [6:0] ofs);
+    bit [15:0] a;
+    a   = {addr[15:2], 2'b00};
     s   = (32'(a) - 32'(BLK_BASE)) / BLK_SIZE;
     ofs = 7'((32'(a) - 32'(BLK_BASE)) % BLK_SIZE);
     if (s >= num_sub) return 1'b0;
@@ -119,7 +119,7 @@ class hk_arb_reg_model;
   // ------------------------------------------------------------------------------------------
   // Accesses
   // ------------------------------------------------------------------------------------------
-  function void read(bit [11:0] addr, longint unsigned c, output bit [31:0] data,
+  function void read(bit [15:0] addr, longint unsigned c, output bit [31:0] data,
                      output bit [31:0] care, output bit slverr);
     int unsigned s;
     bit [6:0] ofs;
@@ -148,7 +148,7 @@ class hk_arb_reg_model;
     endcase
   endfunction
 
-  function void write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, longint unsigned c,
+  function void write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, longint unsigned c,
                       output bit slverr);
     int unsigned s;
     bit [6:0] ofs;
@@ -250,7 +250,7 @@ class hk_arb_reg_model;
 
   // After a read of ARB_STATUS that the model could not fully predict: the value read settles
   // the unknown bits. Returns "" or what no timing of the swap explains.
-  function string observed_read(bit [11:0] addr, bit [31:0] data, longint unsigned c);
+  function string observed_read(bit [15:0] addr, bit [31:0] data, longint unsigned c);
     int unsigned s;
     bit [6:0] ofs;
     string msg;
@@ -323,11 +323,11 @@ class hk_arb_reg_model;
     return t;
   endfunction
 
-  static function string reg_name(bit [11:0] addr);
-    bit [11:0] a;
+  static function string reg_name(bit [15:0] addr);
+    bit [15:0] a;
     int unsigned s;
     bit [6:0] ofs;
-    a   = {addr[11:2], 2'b00};
+    a   = {addr[15:2], 2'b00};
     s   = (32'(a) - 32'(BLK_BASE)) / BLK_SIZE;
     ofs = 7'((32'(a) - 32'(BLK_BASE)) % BLK_SIZE);
     case (ofs)

@@ -40,18 +40,19 @@
 // fields of DERR_LOG_INFO other than bit 0 and both address registers are not specified (their
 // care mask is 0), except DERR_LOG_ADDR_HI, which is 0 when ADDR_W <= 32.
 class hk_reg_model;
-  localparam bit [11:0] OFS_ID = 12'h000;
-  localparam bit [11:0] OFS_VERSION = 12'h004;
-  localparam bit [11:0] OFS_CFG0 = 12'h008;
-  localparam bit [11:0] OFS_CFG1 = 12'h00C;
-  localparam bit [11:0] OFS_CFG2 = 12'h010;
-  localparam bit [11:0] OFS_IRQ_STATUS = 12'h020;
-  localparam bit [11:0] OFS_IRQ_ENABLE = 12'h024;
-  localparam bit [11:0] OFS_DERR_LOG_STATUS = 12'h030;
-  localparam bit [11:0] OFS_DERR_LOG_INFO = 12'h034;
-  localparam bit [11:0] OFS_DERR_LOG_ADDR_LO = 12'h038;
-  localparam bit [11:0] OFS_DERR_LOG_ADDR_HI = 12'h03C;
-  localparam bit [11:0] OFS_DERR_LOG_POP = 12'h040;
+  localparam bit [15:0] OFS_ID = 16'h000;
+  localparam bit [15:0] OFS_VERSION = 16'h004;
+  localparam bit [15:0] OFS_CFG0 = 16'h008;
+  localparam bit [15:0] OFS_CFG1 = 16'h00C;
+  localparam bit [15:0] OFS_CFG2 = 16'h010;
+  localparam bit [15:0] OFS_IRQ_STATUS = 16'h020;
+  localparam bit [15:0] OFS_IRQ_ENABLE = 16'h024;
+  localparam bit [15:0] OFS_IRQ_PENDING = 16'h028;
+  localparam bit [15:0] OFS_DERR_LOG_STATUS = 16'h030;
+  localparam bit [15:0] OFS_DERR_LOG_INFO = 16'h034;
+  localparam bit [15:0] OFS_DERR_LOG_ADDR_LO = 16'h038;
+  localparam bit [15:0] OFS_DERR_LOG_ADDR_HI = 16'h03C;
+  localparam bit [15:0] OFS_DERR_LOG_POP = 16'h040;
 
   localparam bit [31:0] ID_VALUE = 32'h484B_4158;  // "HKAX"
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;  // major 0, minor 1, patch 0
@@ -92,8 +93,11 @@ class hk_reg_model;
   // State.
   derr_ev_t pend[$];  // events not applied yet, arrival order
   entry_t log_q[$];  // the decode-error log, head first
-  bit [1:0] irq_status;
-  bit [1:0] irq_enable;
+  bit [15:0] irq_status;
+  bit [15:0] irq_enable;
+  // IRQ_ENABLE bits that exist (Hickory-AXI registers, "Interrupts"): 0, 1, 3 to 6; the others
+  // are reserved and read 0.
+  localparam bit [15:0] IRQ_ENABLE_MASK = 16'h007B;
   int unsigned arb_slots;  // slots of each arbiter frame table (ARB_SLOTS)
   // The arbiter register blocks (registers chapter, "Arbiter registers"), built on first use.
   hk_arb_reg_model arb_q;
@@ -460,12 +464,12 @@ class hk_reg_model;
 
   // Expected result of an APB read of addr in cycles a_lo..a_hi, whose data was obs: data, the
   // mask of specified bits, and pslverr. msg: "" or why the model cannot tell.
-  function void read(bit [11:0] addr, longint unsigned a_lo, longint unsigned a_hi, bit [31:0] obs,
+  function void read(bit [15:0] addr, longint unsigned a_lo, longint unsigned a_hi, bit [31:0] obs,
                      output bit [31:0] data, output bit [31:0] care, output bit slverr,
                      output string msg);
-    bit [11:0] a;
+    bit [15:0] a;
     msg = advance(a_lo, a_hi);
-    a = {addr[11:2], 2'b00};
+    a = {addr[15:2], 2'b00};
     data = '0;
     care = '1;
     slverr = 1'b0;
@@ -514,8 +518,12 @@ class hk_reg_model;
       OFS_CFG0: data = {data_w[15:0], num_sub[7:0], num_mgr[7:0]};
       OFS_CFG1: data = {fid_w[7:0], 8'((1 << rid_w) & 'hFF), mgr_id_w[7:0], addr_w[7:0]};
       OFS_CFG2: data = {user_w[7:0], w_order_depth[7:0], max_out_wr[7:0], max_out_rd[7:0]};
-      OFS_IRQ_STATUS: data = {30'd0, irq_status};
-      OFS_IRQ_ENABLE: data = {30'd0, irq_enable};
+      OFS_IRQ_STATUS: data = {16'd0, irq_status};
+      OFS_IRQ_ENABLE: data = {16'd0, irq_enable};
+      OFS_IRQ_PENDING: begin
+        data = {16'd0, irq_status & irq_enable};
+        if (amb_n_open && amb_u_drop_bit) care[IRQ_DERR_DROP_BIT] = 1'b0;
+      end
       OFS_DERR_LOG_STATUS: data = {drop_cnt[15:0], 8'd0, 8'(log_q.size())};
       OFS_DERR_LOG_INFO: begin
         if (log_q.size() > 0) begin
@@ -544,11 +552,11 @@ class hk_reg_model;
   endfunction
 
   // An APB write in cycles a_lo..a_hi. slverr: the expected pslverr; msg as for read().
-  function void write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, longint unsigned a_lo,
+  function void write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, longint unsigned a_lo,
                       longint unsigned a_hi, output bit slverr, output string msg);
-    bit [11:0] a;
+    bit [15:0] a;
     msg = advance(a_lo, a_hi);
-    a = {addr[11:2], 2'b00};
+    a = {addr[15:2], 2'b00};
     slverr = 1'b0;
     slverr_unknown = 1'b0;
     if (hk_arb_reg_model::in_blocks(a)) begin
@@ -557,12 +565,14 @@ class hk_reg_model;
       return;
     end
     case (a)
-      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_DERR_LOG_STATUS, OFS_DERR_LOG_INFO,
+      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_IRQ_PENDING, OFS_DERR_LOG_STATUS,
+      OFS_DERR_LOG_INFO,
       OFS_DERR_LOG_ADDR_LO, OFS_DERR_LOG_ADDR_HI:
       ;  // read-only: ignored without error
       OFS_IRQ_STATUS: begin
+        if (strb[1]) irq_status[15:8] = irq_status[15:8] & ~data[15:8];
         if (strb[0]) begin
-          irq_status = irq_status & ~data[1:0];
+          irq_status[7:0] = irq_status[7:0] & ~data[7:0];
           if (data[IRQ_DERR_DROP_BIT]) begin
             drop_cnt = 0;
             // The group's drops are counted before the clear: what depends on them is gone.
@@ -572,7 +582,8 @@ class hk_reg_model;
         end
       end
       OFS_IRQ_ENABLE: begin
-        if (strb[0]) irq_enable = data[1:0];
+        if (strb[0]) irq_enable[7:0] = data[7:0] & IRQ_ENABLE_MASK[7:0];
+        if (strb[1]) irq_enable[15:8] = data[15:8] & IRQ_ENABLE_MASK[15:8];
       end
       OFS_DERR_LOG_POP: begin
         if (log_q.size() > 0) void'(log_q.pop_front());
@@ -585,9 +596,9 @@ class hk_reg_model;
 
   // After an access the model could not fully predict: the observed answer settles it (see
   // hk_arb_reg_model). Returns "" or what no timing explains.
-  function string observed_read(bit [11:0] addr, bit [31:0] data, longint unsigned c);
-    if (!hk_arb_reg_model::in_blocks({addr[11:2], 2'b00})) return "";
-    return arb().observed_read({addr[11:2], 2'b00}, data, c);
+  function string observed_read(bit [15:0] addr, bit [31:0] data, longint unsigned c);
+    if (!hk_arb_reg_model::in_blocks({addr[15:2], 2'b00})) return "";
+    return arb().observed_read({addr[15:2], 2'b00}, data, c);
   endfunction
 
   function string observed_write(bit slverr);
@@ -596,10 +607,10 @@ class hk_reg_model;
   endfunction
 
   // Name of a register offset, for messages.
-  static function string reg_name(bit [11:0] addr);
-    if (hk_arb_reg_model::in_blocks({addr[11:2], 2'b00})) return hk_arb_reg_model::reg_name(addr);
+  static function string reg_name(bit [15:0] addr);
+    if (hk_arb_reg_model::in_blocks({addr[15:2], 2'b00})) return hk_arb_reg_model::reg_name(addr);
     case ({
-      addr[11:2], 2'b00
+      addr[15:2], 2'b00
     })
       OFS_ID: return "ID";
       OFS_VERSION: return "VERSION";
@@ -608,6 +619,7 @@ class hk_reg_model;
       OFS_CFG2: return "CFG2";
       OFS_IRQ_STATUS: return "IRQ_STATUS";
       OFS_IRQ_ENABLE: return "IRQ_ENABLE";
+      OFS_IRQ_PENDING: return "IRQ_PENDING";
       OFS_DERR_LOG_STATUS: return "DERR_LOG_STATUS";
       OFS_DERR_LOG_INFO: return "DERR_LOG_INFO";
       OFS_DERR_LOG_ADDR_LO: return "DERR_LOG_ADDR_LO";

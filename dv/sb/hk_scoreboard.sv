@@ -1150,7 +1150,7 @@ class hk_scoreboard;
   // An APB read the test made in cycles c0..c1 (start and end of the APB transfer) returned
   // data and slverr. The mailboxes are drained first, so that every response that reached a
   // manager port before the access has reached the register model.
-  function void check_apb_read(bit [11:0] addr, bit [31:0] data, bit slverr, longint unsigned c0,
+  function void check_apb_read(bit [15:0] addr, bit [31:0] data, bit slverr, longint unsigned c0,
                                longint unsigned c1);
     bit [31:0] x;
     bit [31:0] care;
@@ -1183,7 +1183,7 @@ class hk_scoreboard;
   endfunction
 
   // An APB write the test made in cycles c0..c1; slverr as returned.
-  function void check_apb_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit slverr,
+  function void check_apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, bit slverr,
                                 longint unsigned c0, longint unsigned c1);
     bit xe;
     string msg;

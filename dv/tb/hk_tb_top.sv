@@ -261,7 +261,7 @@ module hk_tb_top;
   wire psel;
   wire penable;
   wire pwrite;
-  wire [11:0] paddr;
+  wire [15:0] paddr;
   wire [31:0] pwdata;
   wire [3:0] pstrb;
   wire [2:0] pprot;

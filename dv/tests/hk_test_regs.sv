@@ -5,29 +5,37 @@
 // a decode error and cleared by writing 1; irq with the enable off and on; DERR_LOG_POP on an
 // empty log; then a random sequence of reads and writes of every offset.
 class hk_test_regs extends hk_test_base;
-  localparam bit [11:0] MAPPED[12] = '{
-      12'h000,
-      12'h004,
-      12'h008,
-      12'h00C,
-      12'h010,
-      12'h020,
-      12'h024,
-      12'h030,
-      12'h034,
-      12'h038,
-      12'h03C,
-      12'h040
+  localparam bit [15:0] MAPPED[13] = '{
+      16'h000,
+      16'h004,
+      16'h008,
+      16'h00C,
+      16'h010,
+      16'h020,
+      16'h024,
+      16'h028,
+      16'h030,
+      16'h034,
+      16'h038,
+      16'h03C,
+      16'h040
   };
-  localparam bit [11:0] UNMAPPED[8] = '{
-      12'h014,
-      12'h018,
-      12'h01C,
-      12'h028,
-      12'h02C,
-      12'h044,
-      12'h100,
-      12'hFFC
+  // Unmapped: holes of hk_regs' own range, the reserved ranges (debug manager, snapshot, above
+  // 0x8000), and block ranges whose unit is not built yet (answered after the register bus
+  // timeout).
+  localparam bit [15:0] UNMAPPED[12] = '{
+      16'h014,
+      16'h018,
+      16'h01C,
+      16'h02C,
+      16'h044,
+      16'h100,
+      16'h3FC,
+      16'h3400,
+      16'h4000,
+      16'h7FFC,
+      16'h8000,
+      16'hFFFC
   };
   int unsigned n_random;
 
@@ -37,7 +45,7 @@ class hk_test_regs extends hk_test_base;
     max_cycles = 100_000;
   endfunction
 
-  task rd(bit [11:0] a);
+  task rd(bit [15:0] a);
     bit [31:0] d;
     bit e;
     env.reg_read(a, d, e);
@@ -88,14 +96,14 @@ class hk_test_regs extends hk_test_base;
   endtask
 
   virtual task body();
-    bit [11:0] a;
+    bit [15:0] a;
     // Reset values and identification.
     identification();
     foreach (MAPPED[i]) rd(MAPPED[i]);
     env.check_irq();
     // paddr[1:0] is ignored.
-    for (int unsigned b = 1; b < 4; b++) rd(12'h000 | 12'(b));
-    for (int unsigned b = 1; b < 4; b++) rd(12'h008 | 12'(b));
+    for (int unsigned b = 1; b < 4; b++) rd(16'h000 | 16'(b));
+    for (int unsigned b = 1; b < 4; b++) rd(16'h008 | 16'(b));
     // Writes to read-only registers are ignored without error.
     for (int unsigned i = 0; i < 5; i++) begin
       env.reg_write(MAPPED[i], $urandom);
@@ -143,9 +151,9 @@ class hk_test_regs extends hk_test_base;
     // Random accesses of mapped and unmapped offsets with random data, strobes and PPROT.
     for (int unsigned i = 0; i < n_random; i++) begin
       case ($urandom % 4)
-        0: a = UNMAPPED[$urandom%8];
-        1: a = 12'($urandom);
-        default: a = MAPPED[$urandom%12] | 12'($urandom % 4);
+        0: a = UNMAPPED[$urandom%12];
+        1: a = 16'($urandom % 'h800);  // hk_regs' own range only
+        default: a = MAPPED[$urandom%13] | 16'($urandom % 4);
       endcase
       env.apb.prot = 3'($urandom);
       if (chance(50)) rd(a);

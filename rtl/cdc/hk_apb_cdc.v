@@ -21,7 +21,7 @@ module hk_apb_cdc (
     input  wire        s_psel_i,     // PSEL
     input  wire        s_penable_i,  // PENABLE
     input  wire        s_pwrite_i,   // PWRITE
-    input  wire [11:0] s_paddr_i,    // PADDR
+    input  wire [15:0] s_paddr_i,    // PADDR
     input  wire [31:0] s_pwdata_i,   // PWDATA
     input  wire [ 3:0] s_pstrb_i,    // PSTRB
     input  wire [ 2:0] s_pprot_i,    // PPROT
@@ -34,7 +34,7 @@ module hk_apb_cdc (
     output wire        m_psel_o,     // PSEL
     output wire        m_penable_o,  // PENABLE
     output wire        m_pwrite_o,   // PWRITE
-    output wire [11:0] m_paddr_o,    // PADDR
+    output wire [15:0] m_paddr_o,    // PADDR
     output wire [31:0] m_pwdata_o,   // PWDATA
     output wire [ 3:0] m_pstrb_o,    // PSTRB
     output wire [ 2:0] m_pprot_o,    // PPROT
@@ -44,14 +44,14 @@ module hk_apb_cdc (
 );
 
   localparam integer STAGES = 2;
-  localparam integer REQ_W = 1 + 12 + 32 + 4 + 3;  // pwrite, paddr, pwdata, pstrb, pprot
+  localparam integer REQ_W = 1 + 16 + 32 + 4 + 3;  // pwrite, paddr, pwdata, pstrb, pprot
   localparam integer RSP_W = 32 + 1;  // prdata, pslverr
   // Request word fields.
   localparam integer RQ_WRITE_BIT = 0;
   localparam integer RQ_ADDR_LSB = 1;
-  localparam integer RQ_WDATA_LSB = 13;
-  localparam integer RQ_STRB_LSB = 45;
-  localparam integer RQ_PROT_LSB = 49;
+  localparam integer RQ_WDATA_LSB = 17;
+  localparam integer RQ_STRB_LSB = 49;
+  localparam integer RQ_PROT_LSB = 53;
   // Response word fields.
   localparam integer RS_SLVERR_BIT = 32;
   // pclk side states.
@@ -224,7 +224,7 @@ module hk_apb_cdc (
   assign m_psel_o    = (ac_state_q == AC_SETUP) || (ac_state_q == AC_ACCESS);
   assign m_penable_o = (ac_state_q == AC_ACCESS);
   assign m_pwrite_o  = ac_req_data_q[RQ_WRITE_BIT];
-  assign m_paddr_o   = ac_req_data_q[RQ_ADDR_LSB+:12];
+  assign m_paddr_o   = ac_req_data_q[RQ_ADDR_LSB+:16];
   assign m_pwdata_o  = ac_req_data_q[RQ_WDATA_LSB+:32];
   assign m_pstrb_o   = ac_req_data_q[RQ_STRB_LSB+:4];
   assign m_pprot_o   = ac_req_data_q[RQ_PROT_LSB+:3];

@@ -13,5 +13,5 @@ localparam integer HK_MGR_IDX_W = (HK_NUM_MGR > 1) ? $clog2(HK_NUM_MGR) : 1;
 localparam integer HK_SUB_IDX_W = (HK_NUM_SUB > 1) ? $clog2(HK_NUM_SUB) : 1;
 // AXI ID width at subordinate ports: {manager index, write-table bit, rid}.
 localparam integer HK_FID_W = HK_MGR_IDX_W + 1 + HK_RID_W;
-localparam integer HK_APB_ADDR_W = 12;
+localparam integer HK_APB_ADDR_W = 16;
 localparam integer HK_APB_DATA_W = 32;

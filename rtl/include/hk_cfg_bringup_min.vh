@@ -17,6 +17,13 @@ localparam integer HK_W_ORDER_DEPTH = 4;  // granted AWs awaiting W data, per su
 localparam integer HK_DERR_LOG_DEPTH = 4; // decode-error log FIFO entries
 localparam integer HK_ARB_SLOTS = 16;     // TDMA slots per arbiter frame table (share step 1/16 for 2 managers)
 
+// Periphery (architecture specification, "Configurations"; the unit pages justify the values).
+localparam integer HK_FW_REGIONS = 4;       // firewall regions per subordinate
+localparam integer HK_FAULT_LOG_DEPTH = 4;  // fault-log FIFO entries
+localparam integer HK_PERF_GROUPS = 4;      // performance counter groups
+localparam integer HK_TRACE_ENTRY_W = 128;  // bits per trace RAM word
+localparam integer HK_TRACE_ENTRIES = 256;  // trace RAM words
+
 // Per-port data widths, 16 bits per port, port 0 in the least significant bits. Subordinate 2
 // (peripheral segment) is a 32-bit port behind a downsizer.
 localparam [16*HK_NUM_MGR-1:0] HK_MGR_PORT_DATA_W = {16'd64, 16'd64};

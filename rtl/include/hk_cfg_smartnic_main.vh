@@ -17,6 +17,13 @@ localparam integer HK_W_ORDER_DEPTH = 8;  // granted AWs awaiting W data, per su
 localparam integer HK_DERR_LOG_DEPTH = 4; // decode-error log FIFO entries
 localparam integer HK_ARB_SLOTS = 64;     // TDMA slots per arbiter frame table (share step 1/64 for 8 managers)
 
+// Periphery (architecture specification, "Configurations"; the unit pages justify the values).
+localparam integer HK_FW_REGIONS = 16;      // firewall regions per subordinate
+localparam integer HK_FAULT_LOG_DEPTH = 16;  // fault-log FIFO entries
+localparam integer HK_PERF_GROUPS = 16;     // performance counter groups
+localparam integer HK_TRACE_ENTRY_W = 128;  // bits per trace RAM word
+localparam integer HK_TRACE_ENTRIES = 512;  // trace RAM words
+
 // Per-port data widths, 16 bits per port, port 0 in the least significant bits.
 // Managers: 0-3 packet DMA (256), 4 host PCIe bridge (256), 5 CPU cluster (128), 6 wide packet
 // DMA (512), 7 management CPU (64). Subordinates: 0-3 DDR channels (512), 4-5 packet-buffer SRAM

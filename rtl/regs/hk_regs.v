@@ -1,22 +1,22 @@
-// hk_regs: APB4 register block: identification, configuration, interrupt and the decode-error
-// log, and one arbiter block hk_regs_arb per subordinate (register map: Hickory-AXI registers,
-// "Register map", "Arbiter registers").
-// Function: an APB4 subordinate with 12-bit addresses and 32-bit data. The access phase
-// (psel_i and penable_i) completes at once: pready_o is always high, prdata_o and pslverr_o are
-// combinational from the address and the registers, and a write takes effect at the rising
-// edge that ends the access phase. An offset outside the map reads 0 with pslverr_o; writes to
-// read-only registers are ignored. pstrb_i byte lane 0 gates the writes of IRQ_ENABLE and
-// IRQ_STATUS (the only writable bits are in byte 0); DERR_LOG_POP pops on any write.
-// Decode-error events go to hk_regs_derr_log; offsets 0x400-0x7FF to the arbiter blocks.
-// Latency: an event updates the log, the drop count and IRQ_STATUS at the end of its cycle; an
-// access in the next cycle sees them. irq_o is a register loaded from the next values of
-// IRQ_STATUS and IRQ_ENABLE, so it is high exactly in the cycles in which they share a bit.
-// Handshakes: APB4, zero wait states. Reads have no side effects.
+// hk_regs: APB4 register block: identification, configuration, interrupts and the
+// decode-error log, one arbiter block hk_regs_arb per subordinate, and the register bus to the
+// units' register blocks (register map: Hickory-AXI registers, "Register map", "Register bus",
+// "Arbiter registers").
+// Function: an APB4 subordinate with 16-bit addresses and 32-bit data. Offsets 0x0000-0x07FF
+// are decoded here and answered in the first access cycle. An offset in a unit block's range
+// (rtl/include/hk_regs.vh) starts one register-bus request (rb_req_o, one cycle, with the
+// access registered on rb_*_o) and holds PREADY low until the block's rb_ack_i, whose
+// rb_rdata_i and rb_err_i become PRDATA and PSLVERR; a block that does not acknowledge within
+// HK_RB_TIMEOUT cycles (a range whose unit is not built) is answered with PSLVERR. Any other
+// offset reads 0 with PSLVERR; writes to read-only registers are ignored.
+// Latency: own registers: zero wait states; unit blocks: two cycles or more (request, then the
+// block's registered acknowledge). An event updates the log and IRQ_STATUS at the end of its
+// cycle. irq_o is a register loaded from the next values of IRQ_STATUS, IRQ_ENABLE and the
+// arbiter blocks' interrupt requests.
 // Ordering: a status bit that is set and written 1 in the same cycle stays set; a drop in the
 // cycle that clears the drop counter is counted after the clear; a pop of a full log frees its
 // entry for an event of the same cycle.
-// Clock: everything runs on pclk_i (the fabric clock behind hk_apb_cdc); events, arbiter
-// configuration and swap acknowledges are synchronous to it.
+// Clock: everything runs on pclk_i (the fabric clock behind hk_apb_cdc).
 `default_nettype none
 
 module hk_regs #(
@@ -43,19 +43,28 @@ module hk_regs #(
     input  wire                          psel_i,          // select
     input  wire                          penable_i,       // access phase
     input  wire                          pwrite_i,        // 1 = write
-    // paddr[1:0] is ignored and pprot is not checked (Hickory-AXI registers): unused by
-    // design.
+    // paddr[1:0] is ignored (Hickory-AXI registers): unused by design.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                  11:0] paddr_i,         // byte address, [1:0] ignored
+    input  wire [                  15:0] paddr_i,         // byte address, [1:0] ignored
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  31:0] pwdata_i,        // write data
     input  wire [                   3:0] pstrb_i,         // write byte strobes
-    // slang lint_off unused-port
-    input  wire [                   2:0] pprot_i,         // protection type, not checked
-    // slang lint_on unused-port
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire                          pready_o,        // always high
+    input  wire [                   2:0] pprot_i,         // protection type, to the blocks
+    output wire                          pready_o,        // access complete
     output wire [                  31:0] prdata_o,        // read data
-    output wire                          pslverr_o,       // unmapped offset
+    output wire                          pslverr_o,       // unmapped, denied or timed out
+    // Register bus to the units' register blocks (Hickory-AXI registers, "Register bus")
+    output wire                          rb_req_o,        // one-cycle request
+    output wire                          rb_write_o,      // 1 = write
+    output wire [                  15:0] rb_addr_o,       // byte address, [1:0] = 0
+    output wire [                  31:0] rb_wdata_o,      // write data
+    output wire [                   3:0] rb_strb_o,       // write byte strobes
+    output wire [                   2:0] rb_prot_o,       // PPROT of the access
+    input  wire                          rb_ack_i,        // OR of the blocks' acknowledges
+    input  wire [                  31:0] rb_rdata_i,      // OR of the blocks' read data
+    input  wire                          rb_err_i,        // OR of the blocks' errors
+    // Interrupt events of the units: one-cycle pulses, bit positions of hk_regs.vh
+    input  wire [                  15:0] irq_evt_i,       // set IRQ_STATUS bits
     // Decode-error events: bit 2m read of manager m, bit 2m+1 write of manager m
     input  wire [         2*NUM_MGR-1:0] derr_valid_i,    // one-cycle event pulses
     input  wire [  2*NUM_MGR*ADDR_W-1:0] derr_addr_i,     // address per event
@@ -68,7 +77,9 @@ module hk_regs #(
     output wire                          irq_o            // level, active high
 );
 
-  // Word offsets (byte offset / 4).
+  `include "hk_regs.vh"
+
+  // Word offsets (byte offset / 4) of hk_regs' own registers.
   localparam [9:0] OFS_ID = 10'h000;
   localparam [9:0] OFS_VERSION = 10'h001;
   localparam [9:0] OFS_CFG0 = 10'h002;
@@ -76,6 +87,7 @@ module hk_regs #(
   localparam [9:0] OFS_CFG2 = 10'h004;
   localparam [9:0] OFS_IRQ_STATUS = 10'h008;
   localparam [9:0] OFS_IRQ_ENABLE = 10'h009;
+  localparam [9:0] OFS_IRQ_PENDING = 10'h00A;
   localparam [9:0] OFS_DERR_LOG_STATUS = 10'h00C;
   localparam [9:0] OFS_DERR_LOG_INFO = 10'h00D;
   localparam [9:0] OFS_DERR_LOG_ADDR_LO = 10'h00E;
@@ -102,10 +114,16 @@ module hk_regs #(
   // Arbiter blocks: word offsets 0x100-0x1FF (bytes 0x400-0x7FF), 32 words per subordinate.
   localparam [1:0] ARB_REGION = 2'b01;  // regs_word[9:8]
 
-  // IRQ_STATUS / IRQ_ENABLE bits.
-  localparam integer IRQ_W = 2;
-  localparam integer IRQ_DERR_BIT = 0;
-  localparam integer IRQ_DERR_DROP_BIT = 1;
+  // IRQ_STATUS / IRQ_ENABLE bits (hk_regs.vh): the decode-error log drives the fault bits;
+  // the reserved bits (HK_IRQ_ARB, the debug manager's, 9 to 15) stay 0.
+  localparam integer IRQ_W = HK_IRQ_W;
+  localparam integer IRQ_DERR_BIT = HK_IRQ_FAULT;
+  localparam integer IRQ_DERR_DROP_BIT = HK_IRQ_FAULT_OVF;
+  localparam [IRQ_W-1:0] IRQ_IMPL_MASK = (16'd1 << HK_IRQ_FAULT) | (16'd1 << HK_IRQ_FAULT_OVF) |
+      (16'd1 << HK_IRQ_FW) | (16'd1 << HK_IRQ_QOS) | (16'd1 << HK_IRQ_PERF) |
+      (16'd1 << HK_IRQ_TRACE);
+  // Own range: byte addresses 0x0000-0x07FF.
+  localparam [4:0] OWN_PAGE_HI = 5'd0;  // paddr[15:11]
 
   // Parameter checks: every value must fit its register field.
   generate
@@ -193,10 +211,86 @@ module hk_regs #(
   reg         regs_mapped;
   reg  [31:0] regs_rdata;
 
+  wire        regs_own;
+  wire        regs_wr_lane1;
+
+  assign regs_own      = (paddr_i[15:11] == OWN_PAGE_HI);
   assign regs_word     = paddr_i[11:2];
-  assign regs_access   = psel_i && penable_i;
+  assign regs_access   = psel_i && penable_i && regs_own;
   assign regs_wr       = regs_access && pwrite_i;
   assign regs_wr_lane0 = regs_wr && pstrb_i[0];
+  assign regs_wr_lane1 = regs_wr && pstrb_i[1];
+
+  // Register bus: an access outside the own range whose page is a unit block's starts one
+  // request; PREADY follows the block's acknowledge or the timeout.
+  wire [ 7:0] rb_page;
+  wire        rb_in_block;
+  wire        rb_start;
+  reg         rb_req_q;
+  reg         rb_busy_q;
+  reg         rb_done_q;
+  reg  [ 3:0] rb_wait_q;
+  reg         rb_write_q;
+  reg  [15:0] rb_addr_q;
+  reg  [31:0] rb_wdata_q;
+  reg  [ 3:0] rb_strb_q;
+  reg  [ 2:0] rb_prot_q;
+  reg  [31:0] rb_rdata_q;
+  reg         rb_err_q;
+  wire        rb_timeout;
+  wire        rb_finish;
+
+  assign rb_page = paddr_i[15:8];
+  assign rb_in_block = ((rb_page >= HK_RB_QOS_FIRST) && (rb_page <= HK_RB_QOS_LAST)) ||
+      ((rb_page >= HK_RB_FLOG_FIRST) && (rb_page <= HK_RB_FLOG_LAST)) ||
+      ((rb_page >= HK_RB_FW_FIRST) && (rb_page <= HK_RB_FW_LAST)) ||
+      ((rb_page >= HK_RB_PERF_FIRST) && (rb_page <= HK_RB_PERF_LAST)) ||
+      ((rb_page >= HK_RB_TRACE_FIRST) && (rb_page <= HK_RB_TRACE_LAST));
+  // The access phase of a block access lasts from the request to the cycle after rb_done_q;
+  // the done cycle is the access phase's last, so it must not start a second request.
+  assign rb_start = psel_i && penable_i && !regs_own && rb_in_block && !rb_busy_q && !rb_done_q;
+  assign rb_timeout = rb_busy_q && (rb_wait_q == HK_RB_TIMEOUT[3:0]);
+  assign rb_finish = rb_busy_q && (rb_ack_i || rb_timeout);
+
+  always @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      rb_req_q  <= 1'b0;
+      rb_busy_q <= 1'b0;
+      rb_done_q <= 1'b0;
+      rb_wait_q <= 4'd0;
+    end else begin
+      rb_req_q  <= rb_start;
+      rb_busy_q <= rb_start || (rb_busy_q && !rb_finish);
+      rb_done_q <= rb_finish;
+      rb_wait_q <= rb_busy_q ? (rb_wait_q + 4'd1) : 4'd0;
+    end
+  end
+
+  // Request fields: captured at the start, stable while the request is out.
+  always @(posedge pclk_i) begin
+    if (rb_start) begin
+      rb_write_q <= pwrite_i;
+      rb_addr_q  <= {paddr_i[15:2], 2'b00};
+      rb_wdata_q <= pwdata_i;
+      rb_strb_q  <= pwrite_i ? pstrb_i : 4'd0;
+      rb_prot_q  <= pprot_i;
+    end
+  end
+
+  // Response: captured at the acknowledge (or the timeout, as PSLVERR with data 0).
+  always @(posedge pclk_i) begin
+    if (rb_finish) begin
+      rb_rdata_q <= rb_ack_i ? rb_rdata_i : 32'd0;
+      rb_err_q   <= rb_ack_i ? rb_err_i : 1'b1;
+    end
+  end
+
+  assign rb_req_o   = rb_req_q;
+  assign rb_write_o = rb_write_q;
+  assign rb_addr_o  = rb_addr_q;
+  assign rb_wdata_o = rb_wdata_q;
+  assign rb_strb_o  = rb_strb_q;
+  assign rb_prot_o  = rb_prot_q;
 
   // Arbiter blocks' combined outputs (the blocks are below).
   wire [NUM_SUB*32-1:0] regs_arb_rdata_s;
@@ -259,12 +353,15 @@ module hk_regs #(
   reg             regs_irq_q;
 
   always @(*) begin
-    regs_irq_set                    = {IRQ_W{1'b0}};
-    regs_irq_set[IRQ_DERR_BIT]      = regs_logged;
-    regs_irq_set[IRQ_DERR_DROP_BIT] = regs_dropped;
+    regs_irq_set                    = irq_evt_i & IRQ_IMPL_MASK;
+    regs_irq_set[IRQ_DERR_BIT]      = regs_irq_set[IRQ_DERR_BIT] || regs_logged;
+    regs_irq_set[IRQ_DERR_DROP_BIT] = regs_irq_set[IRQ_DERR_DROP_BIT] || regs_dropped;
     regs_irq_clear                  = {IRQ_W{1'b0}};
     if (regs_wr_lane0 && (regs_word == OFS_IRQ_STATUS)) begin
-      regs_irq_clear = pwdata_i[IRQ_W-1:0];
+      regs_irq_clear[7:0] = pwdata_i[7:0];
+    end
+    if (regs_wr_lane1 && (regs_word == OFS_IRQ_STATUS)) begin
+      regs_irq_clear[15:8] = pwdata_i[15:8];
     end
     regs_irq_status_d = (regs_irq_status_q & ~regs_irq_clear) | regs_irq_set;
   end
@@ -274,7 +371,10 @@ module hk_regs #(
   always @(*) begin
     regs_irq_enable_d = regs_irq_enable_q;
     if (regs_wr_lane0 && (regs_word == OFS_IRQ_ENABLE)) begin
-      regs_irq_enable_d = pwdata_i[IRQ_W-1:0];
+      regs_irq_enable_d[7:0] = pwdata_i[7:0] & IRQ_IMPL_MASK[7:0];
+    end
+    if (regs_wr_lane1 && (regs_word == OFS_IRQ_ENABLE)) begin
+      regs_irq_enable_d[15:8] = pwdata_i[15:8] & IRQ_IMPL_MASK[15:8];
     end
   end
 
@@ -359,6 +459,7 @@ module hk_regs #(
       OFS_CFG2: regs_rdata = {CFG_USER_W, CFG_W_ORDER_DEPTH, CFG_MAX_OUT_WR, CFG_MAX_OUT_RD};
       OFS_IRQ_STATUS: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q};
       OFS_IRQ_ENABLE: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_enable_q};
+      OFS_IRQ_PENDING: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q & regs_irq_enable_q};
       OFS_DERR_LOG_STATUS: regs_rdata = {regs_drop_count, 8'd0, regs_log_count};
       OFS_DERR_LOG_INFO: regs_rdata = regs_log_info;
       OFS_DERR_LOG_ADDR_LO: regs_rdata = regs_log_addr_ext[31:0];
@@ -368,10 +469,16 @@ module hk_regs #(
     endcase
   end
 
-  assign pready_o  = 1'b1;
-  assign prdata_o  = ((regs_access && !pwrite_i) ? regs_rdata : 32'd0) | regs_arb_rdata;
-  assign pslverr_o = regs_access && ((!regs_mapped && !regs_arb_mapped) || regs_arb_err);
-  assign irq_o     = regs_irq_q;
+  // Own range and unmapped offsets: zero wait states; unit blocks: the done cycle.
+  wire regs_other;
+  assign regs_other = psel_i && penable_i && !regs_own && !rb_in_block;
+
+  assign pready_o = !(psel_i && penable_i && !regs_own && rb_in_block) || rb_done_q;
+  assign prdata_o  = ((regs_access && !pwrite_i) ? regs_rdata : 32'd0) | regs_arb_rdata |
+      ((rb_done_q && !rb_write_q) ? rb_rdata_q : 32'd0);
+  assign pslverr_o = (regs_access && ((!regs_mapped && !regs_arb_mapped) || regs_arb_err)) ||
+      regs_other || (rb_done_q && rb_err_q);
+  assign irq_o = regs_irq_q;
 
 endmodule
 

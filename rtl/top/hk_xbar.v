@@ -340,6 +340,19 @@ module hk_xbar (
   );
 
   // ---------------------------------------------------------------------------------------
+  // Time base: fabric cycles since reset, the timestamp of the fault log, the performance
+  // monitor and the trace.
+  wire [31:0] top_time;
+
+  hk_timestamp #(
+      .WIDTH(32)
+  ) u_timestamp (
+      .clk_i (aclk),
+      .rst_ni(top_fabric_rst_n),
+      .time_o(top_time)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Fabric streams between the manager nodes and the crossbars (index m)
   wire [NM-1:0] top_aw_valid;
   wire [NM-1:0] top_aw_ready;
@@ -1104,7 +1117,7 @@ module hk_xbar (
   wire        top_regs_psel;
   wire        top_regs_penable;
   wire        top_regs_pwrite;
-  wire [11:0] top_regs_paddr;
+  wire [15:0] top_regs_paddr;
   wire [31:0] top_regs_pwdata;
   wire [ 3:0] top_regs_pstrb;
   wire [ 2:0] top_regs_pprot;
@@ -1139,6 +1152,72 @@ module hk_xbar (
       .m_pslverr_i(top_regs_pslverr)
   );
 
+  // Register bus from hk_regs to the units' register blocks (Hickory-AXI registers, "Register
+  // bus"): one request bus, and per block an acknowledge, read data and error, combined by OR
+  // (a block drives zeros except in its acknowledge cycle). A block not built in this release
+  // has its three wires tied to 0; hk_regs answers its range with PSLVERR after a timeout.
+  wire        top_rb_req;
+  wire        top_rb_write;
+  wire [15:0] top_rb_addr;
+  wire [31:0] top_rb_wdata;
+  wire [ 3:0] top_rb_strb;
+  wire [ 2:0] top_rb_prot;
+  wire        top_rb_ack;
+  wire [31:0] top_rb_rdata;
+  wire        top_rb_err;
+  wire        top_rb_ack_qos;
+  wire [31:0] top_rb_rdata_qos;
+  wire        top_rb_err_qos;
+  wire        top_rb_ack_fw;
+  wire [31:0] top_rb_rdata_fw;
+  wire        top_rb_err_fw;
+  wire        top_rb_ack_flog;
+  wire [31:0] top_rb_rdata_flog;
+  wire        top_rb_err_flog;
+  wire        top_rb_ack_perf;
+  wire [31:0] top_rb_rdata_perf;
+  wire        top_rb_err_perf;
+  wire        top_rb_ack_trace;
+  wire [31:0] top_rb_rdata_trace;
+  wire        top_rb_err_trace;
+
+  // Not built in this release (README, known issues): QoS regulators, firewall, fault log,
+  // performance monitor, trace.
+  assign top_rb_ack_qos = 1'b0;
+  assign top_rb_rdata_qos = 32'd0;
+  assign top_rb_err_qos = 1'b0;
+  assign top_rb_ack_fw = 1'b0;
+  assign top_rb_rdata_fw = 32'd0;
+  assign top_rb_err_fw = 1'b0;
+  assign top_rb_ack_flog = 1'b0;
+  assign top_rb_rdata_flog = 32'd0;
+  assign top_rb_err_flog = 1'b0;
+  assign top_rb_ack_perf = 1'b0;
+  assign top_rb_rdata_perf = 32'd0;
+  assign top_rb_err_perf = 1'b0;
+  assign top_rb_ack_trace = 1'b0;
+  assign top_rb_rdata_trace = 32'd0;
+  assign top_rb_err_trace = 1'b0;
+
+  assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
+      top_rb_ack_trace;
+  assign top_rb_rdata = top_rb_rdata_qos | top_rb_rdata_fw | top_rb_rdata_flog |
+      top_rb_rdata_perf | top_rb_rdata_trace;
+  assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
+      top_rb_err_trace;
+
+  // Read by no block yet: the request bus and the time base (each block's owner removes its
+  // share when the block is wired).
+  (* maybe_unused *)
+  wire [88:0] top_unused_periph;
+  assign top_unused_periph = {
+    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
+  };
+
+  // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
+  wire [15:0] top_irq_evt;
+  assign top_irq_evt = 16'd0;
+
   hk_regs #(
       .NUM_MGR       (NM),
       .NUM_SUB       (NS),
@@ -1168,6 +1247,17 @@ module hk_xbar (
       .pready_o      (top_regs_pready),
       .prdata_o      (top_regs_prdata),
       .pslverr_o     (top_regs_pslverr),
+      // Register bus to the units' blocks
+      .rb_req_o      (top_rb_req),
+      .rb_write_o    (top_rb_write),
+      .rb_addr_o     (top_rb_addr),
+      .rb_wdata_o    (top_rb_wdata),
+      .rb_strb_o     (top_rb_strb),
+      .rb_prot_o     (top_rb_prot),
+      .rb_ack_i      (top_rb_ack),
+      .rb_rdata_i    (top_rb_rdata),
+      .rb_err_i      (top_rb_err),
+      .irq_evt_i     (top_irq_evt),
       // Decode-error events (fabric clock, the register block's own clock)
       .derr_valid_i  (top_derr_valid),
       .derr_addr_i   (top_derr_addr),

@@ -9,7 +9,7 @@ interface hk_apb_if (
   logic        psel;
   logic        penable;
   logic        pwrite;
-  logic [11:0] paddr;
+  logic [15:0] paddr;
   logic [31:0] pwdata;
   logic [ 3:0] pstrb;
   logic [ 2:0] pprot;

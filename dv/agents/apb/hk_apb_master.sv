@@ -32,17 +32,17 @@ class hk_apb_master;
     vif.pprot = '0;
   endfunction
 
-  task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+  task write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit [31:0] unused_rdata;
     bit slverr;
     xfer(1'b1, addr, data, strb, unused_rdata, slverr);
   endtask
 
-  task read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+  task read(bit [15:0] addr, output bit [31:0] data, output bit slverr);
     xfer(1'b0, addr, '0, 4'h0, data, slverr);
   endtask
 
-  protected task xfer(bit wr, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+  protected task xfer(bit wr, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                       output bit [31:0] rdata, output bit slverr);
     int unsigned n;
     lock.get(1);
