@@ -137,6 +137,7 @@ module hk_xbar (
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
   `include "hk_qos.vh"
+  `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -443,8 +444,6 @@ module hk_xbar (
   wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
   wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
   wire [NM-1:0] top_qos_irq;
-  (* maybe_unused *)
-  wire top_unused_qos_irq;  // HK_IRQ_QOS event: the register block takes it with the bus
   (* maybe_unused *)
   wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
   (* maybe_unused *)
@@ -1265,11 +1264,8 @@ module hk_xbar (
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
 
-  // Not built in this release (README, known issues): QoS regulators, firewall, fault log,
-  // performance monitor, trace.
-  assign top_rb_ack_qos = 1'b0;
-  assign top_rb_rdata_qos = 32'd0;
-  assign top_rb_err_qos = 1'b0;
+  // Not built in this release (README, known issues): firewall, fault log, performance
+  // monitor, trace. The QoS regulators' block (u_qos_regs) drives top_rb_*_qos.
   assign top_rb_ack_fw = 1'b0;
   assign top_rb_rdata_fw = 32'd0;
   assign top_rb_err_fw = 1'b0;
@@ -1300,7 +1296,8 @@ module hk_xbar (
 
   // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
   wire [15:0] top_irq_evt;
-  assign top_irq_evt = 16'd0;
+  wire        top_qos_irq_evt;  // a regulator started an elevation (from u_qos_regs)
+  assign top_irq_evt = {{(16 - HK_IRQ_QOS - 1) {1'b0}}, top_qos_irq_evt, {HK_IRQ_QOS{1'b0}}};
 
   hk_regs #(
       .NUM_MGR       (NM),
@@ -1354,16 +1351,7 @@ module hk_xbar (
       .irq_o         (irq)
   );
 
-  // QoS regulator registers (0x0800 - 0x0BFF of the register bus). The register bus of the
-  // register block is not built yet: its request is tied low, so the regulators keep their
-  // reset configuration (no regulation) and the acknowledge has no load.
-  (* maybe_unused *)
-  wire        top_unused_rb_ack_qos;
-  (* maybe_unused *)
-  wire [31:0] top_unused_rb_rdata_qos;
-  (* maybe_unused *)
-  wire        top_unused_rb_err_qos;
-
+  // QoS regulator registers (0x0800 - 0x0BFF of the register bus) and the HK_IRQ_QOS event.
   hk_qos_regs #(
       .NUM_MGR  (NM),
       .QOS_CFG_W(HK_QOS_CFG_W),
@@ -1372,20 +1360,20 @@ module hk_xbar (
       .clk_i     (aclk),
       .rst_ni    (top_fabric_rst_n),
       // Register bus
-      .rb_req_i  (1'b0),
-      .rb_write_i(1'b0),
-      .rb_addr_i (16'd0),
-      .rb_wdata_i(32'd0),
-      .rb_strb_i (4'd0),
-      .rb_prot_i (3'd0),
-      .rb_ack_o  (top_unused_rb_ack_qos),
-      .rb_rdata_o(top_unused_rb_rdata_qos),
-      .rb_err_o  (top_unused_rb_err_qos),
+      .rb_req_i  (top_rb_req),
+      .rb_write_i(top_rb_write),
+      .rb_addr_i (top_rb_addr),
+      .rb_wdata_i(top_rb_wdata),
+      .rb_strb_i (top_rb_strb),
+      .rb_prot_i (top_rb_prot),
+      .rb_ack_o  (top_rb_ack_qos),
+      .rb_rdata_o(top_rb_rdata_qos),
+      .rb_err_o  (top_rb_err_qos),
       // Regulators
       .cfg_o     (top_qos_cfg),
       .status_i  (top_qos_status),
       .irq_i     (top_qos_irq),
-      .irq_o     (top_unused_qos_irq)
+      .irq_o     (top_qos_irq_evt)
   );
 
 endmodule
