@@ -359,8 +359,10 @@ Handshakes
 * The other AW and AR fields pass by wire: the port conversion keeps them stable while its
   valid is high (AXI rule), so they are stable towards the node too. AxQOS is held by
   ``x_qos_q``.
-* Towards the port conversion: ``s_axready_o`` is high only in a handshake cycle; ready depends
-  on valid and on the payload (AxLEN, AxSIZE, AWATOP), as AXI allows.
+* Towards the port conversion: ``s_axready_o = m_axready_i && (x_gate || x_held_q)``, so it
+  can be high without a valid (as at reset, where it equals ``m_axready_i``), and a handshake at
+  the input is always a handshake at the output in the same cycle. Ready depends on the payload
+  (AxLEN, AxSIZE, AWATOP) through the gate, as AXI allows.
 * B, R and W: not touched.
 
 Timing
