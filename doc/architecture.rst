@@ -63,13 +63,14 @@ Width converter    ``rtl/wconv``       hk_axi_upsizer, hk_axi_downsizer
 Clock converter    ``rtl/cdc``         hk_axi_cdc, hk_apb_cdc
 Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
+QoS regulator      ``rtl/qos``         hk_qos, hk_qos_bucket, hk_qos_lat, hk_qos_regs,
+                                       hk_qos_regs_mgr
 Register block     ``rtl/regs``        hk_regs
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
-Later units (firewall, QoS regulator, TDMA slot table, performance monitor and trace, debug
-manager) plug into the places named in their sections below; the README's known-issues list
-names each one that is not built yet.
+Later units (firewall, performance monitor and trace, debug manager) plug into the places named
+in their sections below; the README's known-issues list names each one that is not built yet.
 
 Conventions
 -----------
@@ -284,7 +285,9 @@ Port-side conversion and subordinate-side units
 
 * Manager port k: top-level pins (``mgr_aclk[k]`` if asynchronous) -> ``hk_axi_cdc`` (if
   ``HK_MGR_PORT_ASYNC[k]``) -> ``hk_axi_upsizer`` or ``hk_axi_downsizer`` (if the port width
-  differs from the fabric width; on the fabric clock) -> ``hk_mgr_node`` (``hk_mgr_conv``).
+  differs from the fabric width; on the fabric clock) (``hk_mgr_conv``) -> ``hk_qos`` (the
+  QoS regulator: gates AW and AR, may raise AxQOS, observes B and R, adds no cycle;
+  ``doc/units/qos.rst``) -> ``hk_mgr_node``.
 * Subordinate port s: ``hk_sub_node`` -> width converter (fabric clock) -> ``hk_axi_cdc`` (if
   ``HK_SUB_PORT_ASYNC[s]``) -> top-level pins (``sub_aclk[s]``) (``hk_sub_conv``). A width
   converter always runs on the fabric clock; a clock converter at the port's width.

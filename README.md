@@ -60,6 +60,14 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   block (reset: TDMA off, AxQOS priority off, plain round-robin). W data follows AW grant order
   through a W-order FIFO per subordinate. Response crossbar with per-manager B/R arbitration,
   R interleaved by ID.
+- QoS regulator per manager (`rtl/qos`, between the port conversion and the manager node, no
+  added cycle): token buckets on bytes and on transactions for reads and for writes (8.16
+  fixed-point rates, depths up to 1 MiB and 255 transactions, a request dearer than the depth
+  goes from a full bucket and leaves a debt), run-time outstanding limits for reads and
+  writes, a latency target per direction measured by Little's law over windows of 2^4 to 2^16
+  cycles with a moving average, AxQOS elevation between programmed minimum and maximum levels
+  with release, an AxQOS override, stall-cause and elevation events and the HK_IRQ_QOS
+  interrupt event; programmed through its register-bus block at 0x0800 (reset: no regulation).
 - APB4 register block: identification, configuration, interrupt status and enable, the
   decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
   status and interrupt).
@@ -203,12 +211,11 @@ Failing tests (both in `dv/known_failures.txt`):
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
 
 Features not built yet:
-- Firewall and fault log (the decode-error log of the register block is the only log), QoS
-  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), performance
-  monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
+- Firewall and fault log (the decode-error log of the register block is the only log),
+  performance monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
   register description and the C driver run against the RTL. The units' event and status
-  outputs meant for them (stall causes, arbiter slot events, clock converter status, idle
-  flags) are left unconnected at the top.
+  outputs meant for them (stall causes, the QoS regulators' events, arbiter slot events, clock
+  converter status, idle flags) are left unconnected at the top.
 
 Targets missed (the requirements' figures; best figures measured):
 - All 8 managers on one subordinate with TDMA and AxQOS priority on (`make test`, arb_hotspot):
@@ -254,6 +261,13 @@ Limitations:
   downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
 - Reorder buffer: a switch of an ID from direct to buffered reads costs 2 idle R cycles (1 on
   B); in one same-cycle case a read that could bypass the RAM is stored.
+- QoS regulator: the latency is estimated per window by Little's law (the sum of the
+  outstanding count over the window's cycles against TARGET per completion), so transactions
+  that cross a window boundary are split between windows; a window should be much longer than
+  the target. With the read limit on and the count one below it, an AR takes the last read slot
+  before a waiting atomic with read data. A request dearer than its bucket's depth minus the
+  integer rate loses up to RATE_INT tokens of refill per request (the rate is exact when the
+  depth is at least the largest cost plus the integer rate; the QoS page, "Token buckets").
 - Two-level arbiter: AxQOS priority is off at reset (plain round-robin until software enables
   it); with it on, a lower-AxQOS manager without a reserved slot can starve (as specified).
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
