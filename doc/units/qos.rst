@@ -223,9 +223,10 @@ a limit never stops a channel for good. With the limit disabled the count still 
 
 * AR gate term: ``!RD_OUT_EN || (OR < LR && !(aw_held_atomic_q && OR == LR - 1))``.
 * AW gate term: ``(!WR_OUT_EN || OW < LW)``, and for an AW with AWATOP[5] = 1 also
-  ``(!RD_OUT_EN || (OR < LR && !(m_arvalid_o && OR == LR - 1)))``: an atomic with read data
-  needs a read slot as well, and an AR presented in the same cycle takes the last read slot
-  first. ``aw_held_atomic_q`` (an atomic with read data is held presented) keeps the last slot
+  ``(!RD_OUT_EN || (OR < LR && !(s_arvalid_i && OR == LR - 1)))``: an atomic with read data
+  needs a read slot as well, and an AR waiting at the input in the same cycle (presented or
+  not) takes the last read slot first. The term uses the AR's input valid, not its gate, so
+  that no combinational path runs through both gates. ``aw_held_atomic_q`` (an atomic with read data is held presented) keeps the last slot
   for the held atomic. So ``OR <= LR`` and ``OW <= LW`` at all times while the limits are not
   lowered.
 
@@ -234,8 +235,10 @@ has fallen below the new limit; a request already presented (held) is still admi
 count can exceed a freshly lowered limit by at most the one held request per channel. Nothing
 is lost: requests wait at the input with their valid high.
 
-Known consequence: with the read limit on and the count one below it, an AR that keeps
-arriving in the cycle a slot frees takes the slot before a waiting atomic with read data.
+Known consequence: with the read limit on and the count one below it, a waiting AR takes the
+last slot before a waiting atomic with read data, also while the AR itself still waits for its
+buckets (it gets them: buckets refill); reads that keep an AR waiting at every such moment can
+hold an atomic with read data back.
 
 Gate and admission
 ------------------

@@ -179,9 +179,10 @@ module hk_qos #(
   assign qos_aw_rdata = s_awatop_i[HK_QOS_ATOP_RDATA_BIT];
 
   // ---------------------------------------------------------------------------------------
-  // Outstanding terms. The last read slot (count = limit - 1) goes to a presented AR before an
+  // Outstanding terms. The last read slot (count = limit - 1) goes to a waiting AR before an
   // atomic with read data, and to a held atomic before a new AR, so that the read count never
-  // passes the limit when both channels are admitted in one cycle.
+  // passes the limit when both channels are admitted in one cycle. The atomic's term uses the
+  // AR's input valid, not its gate, so that no path runs through both gates.
   wire qos_rd_below = (qos_rd_cnt_q < qos_rd_lim);
   wire qos_rd_one_left = (qos_rd_cnt_q == qos_rd_lim_m1);
   wire qos_wr_below = (qos_wr_cnt_q < qos_wr_lim);
@@ -202,7 +203,7 @@ module hk_qos #(
   assign s_awready_o = m_awready_i && qos_aw_pass;
   assign qos_ar_hs = m_arvalid_o && m_arready_i;
   assign qos_aw_hs = m_awvalid_o && m_awready_i;
-  assign qos_aw_rd_ok = !qos_rd_out_en || (qos_rd_below && !(m_arvalid_o && qos_rd_one_left));
+  assign qos_aw_rd_ok = !qos_rd_out_en || (qos_rd_below && !(s_arvalid_i && qos_rd_one_left));
 
   // ---------------------------------------------------------------------------------------
   // AxQOS: the override replaces the manager's value; the elevation raises it to its level.
