@@ -390,6 +390,14 @@ register block registers the derived values (bucket active, effective limit and 
 one, effective ELEV_MAX, window mask) when a register is written, so the regulator uses them
 straight from flops.
 
+Synthesis (``make synth-unit SYN_TOP=hk_qos SYN_PARAMS="DATA_W 256 QOS_CFG_W 269 QOS_ST_W
+160"``, the smartnic-main instance; ASAP7, slow corner, before placement, 500 MHz, 600 ps input
+and output delays on every port): 6,686 cells; worst slack register to register +681 ps (the
+write byte bucket's level update), input to register +221 ps (a depth bit of the configuration
+bus into the level, which the register block drives from flops in the crossbar), register to
+output +775 ps, input to output +177 ps (AxSIZE through the read byte bucket's cover into
+``m_arvalid_o``); no failing endpoint. ``hk_qos_regs`` was not synthesized alone.
+
 Buffers and state
 -----------------
 
