@@ -226,9 +226,9 @@ a limit never stops a channel for good. With the limit disabled the count still 
   ``(!RD_OUT_EN || (OR < LR && !(s_arvalid_i && OR == LR - 1)))``: an atomic with read data
   needs a read slot as well, and an AR waiting at the input in the same cycle (presented or
   not) takes the last read slot first. The term uses the AR's input valid, not its gate, so
-  that no combinational path runs through both gates. ``aw_held_atomic_q`` (an atomic with read data is held presented) keeps the last slot
-  for the held atomic. So ``OR <= LR`` and ``OW <= LW`` at all times while the limits are not
-  lowered.
+  that no combinational path runs through both gates. ``aw_held_atomic_q`` (an atomic with
+  read data is held presented) keeps the last slot for the held atomic. So ``OR <= LR`` and
+  ``OW <= LW`` at all times while the limits are not lowered.
 
 Lowering a limit below the count holds every new request of that direction until the count
 has fallen below the new limit; a request already presented (held) is still admitted, so the
