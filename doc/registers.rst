@@ -10,6 +10,15 @@ to a read-only register is ignored without error. ``pstrb`` is honoured on read-
 state their own rules; hk_regs' own registers do not check it. Addresses are byte offsets; every
 register is 32 bits, word aligned. ``paddr[1:0]`` is ignored.
 
+The SystemRDL description ``rtl/regs/hk_regs.rdl`` (with ``rtl/regs/rdl/``) is the one
+source of the register map: ``make regs`` generates from it the C header ``sw/hk_regs.h``, the
+IP-XACT description ``sw/hk_regs.xml``, the register-map chapters ``registers_smartnic_main``
+and ``registers_bringup_min`` (every register with its fields, access types and reset values,
+arrays unrolled for the configuration) and the testbench's register tables; ``make lint``
+fails when a generated file is not up to date, and the test ``reg_map`` checks every register's
+address, reset value and access type against the table. The register RTL is written by hand.
+The tables below describe the registers with their rules; the generated chapters list them.
+
 Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only (reads 0).
 
 Register map

@@ -28,6 +28,12 @@ package hk_dv_pkg;
   `include "dv/model/hk_arb_model.sv"
   `include "dv/model/hk_arb_reg_model.sv"
   `include "dv/model/hk_reg_model.sv"
+  // Register table generated from the SystemRDL description (make regs), of this configuration.
+`ifdef HK_CFG_SMARTNIC_MAIN
+  `include "dv/model/hk_reg_table_smartnic_main.sv"
+`else
+  `include "dv/model/hk_reg_table_bringup_min.sv"
+`endif
   `include "dv/model/hk_atomic_model.sv"
   `include "dv/model/hk_excl_model.sv"
   `include "dv/model/hk_exatom_model.sv"
@@ -47,6 +53,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_base.sv"
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
+  `include "dv/tests/hk_test_reg_map.sv"
   `include "dv/tests/hk_test_rand_traffic.sv"
   `include "dv/tests/hk_test_decerr_mix.sv"
   `include "dv/tests/hk_test_w_order_deadlock.sv"

@@ -31,6 +31,7 @@ TEST_LIST=(
   "id_reuse:1"
   "smoke:1"
   "regs:1"
+  "reg_map:1"
   "latency:1"
   "throughput:1"
   # Exclusive accesses and atomics.

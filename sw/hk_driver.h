@@ -1,7 +1,8 @@
 /*
  * Hickory-AXI register block driver: identification, configuration, the decode-error
  * interrupt and the decode-error log. Every routine takes the base address of the register
- * block as a pointer to volatile memory; register offsets and fields are in hk_regs.h.
+ * block as a pointer to volatile memory; register offsets and fields come from hk_regs.h, which
+ * make regs generates from the SystemRDL description.
  * The routines keep no state and take no lock: callers serialise access to one block.
  */
 #ifndef HK_DRIVER_H
@@ -46,8 +47,8 @@ int hk_identify(volatile void *base, uint32_t *version);
 /* Reads CFG0..CFG2 into cfg. */
 void hk_read_config(volatile void *base, hk_config_t *cfg);
 
-/* Interrupt control; mask is a combination of HK_IRQ_DERR and HK_IRQ_DERR_DROP. Status that
- * is already set raises the interrupt as soon as its enable is set. */
+/* Interrupt control; mask is a combination of the HK_IRQ_STATUS_R__*_bm bits of hk_regs.h.
+ * Status that is already set raises the interrupt as soon as its enable is set. */
 void hk_irq_enable(volatile void *base, uint32_t mask);
 void hk_irq_disable(volatile void *base, uint32_t mask);
 uint32_t hk_irq_status(volatile void *base);

@@ -2,7 +2,7 @@
 class hk_test_registry;
   static function string names();
     return {
-      "smoke regs rand_traffic decerr_mix w_order_deadlock ",
+      "smoke regs reg_map rand_traffic decerr_mix w_order_deadlock ",
       "reset_under_traffic latency throughput id_reuse width_mix clock_mix clock_mix_alt ",
       "port_reset_sub port_reset_mgr ",
       "exatom_rand excl_fail_intervening excl_monitor_replace excl_split_race ",
@@ -15,6 +15,7 @@ class hk_test_registry;
   static function hk_test_base create(string name);
     hk_test_smoke t_smoke;
     hk_test_regs t_regs;
+    hk_test_reg_map t_reg_map;
     hk_test_rand_traffic t_rand;
     hk_test_decerr_mix t_decerr;
     hk_test_w_order_deadlock t_word;
@@ -44,6 +45,10 @@ class hk_test_registry;
       "regs": begin
         t_regs = new();
         return t_regs;
+      end
+      "reg_map": begin
+        t_reg_map = new();
+        return t_reg_map;
       end
       "rand_traffic": begin
         t_rand = new();

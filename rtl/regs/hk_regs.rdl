@@ -1,0 +1,47 @@
+// Hickory-AXI register map: the one SystemRDL description (SystemRDL 2.0) of every register of
+// the block, the source of the C header (sw/hk_regs.h), the register chapter
+// (doc/registers_map.rst), the IP-XACT description (sw/hk_regs.xml) and the testbench's
+// register tables (dv/model/hk_reg_table_*.sv): make regs writes them, make lint checks that
+// they are up to date. The register RTL (rtl/regs, the units' register blocks) is written by
+// hand from the same map. Parameters: the configuration's values (defaults: smartnic-main).
+
+`include "rdl/hk_regs_global.rdl"
+`include "rdl/hk_regs_arb.rdl"
+
+addrmap hk_regs #(
+    longint NUM_MGR = 8,
+    longint NUM_SUB = 8,
+    longint DATA_W = 256,
+    longint ADDR_W = 40,
+    longint MGR_ID_W = 8,
+    longint RID_ENTRIES = 16,
+    longint FID_W = 8,
+    longint MAX_OUT_RD = 32,
+    longint MAX_OUT_WR = 32,
+    longint W_ORDER_DEPTH = 8,
+    longint USER_W = 8,
+    longint ARB_SLOTS = 64
+) {
+  name = "Hickory-AXI";
+  desc = "APB4 register map of the Hickory-AXI crossbar.";
+  default regwidth = 32;
+  default accesswidth = 32;
+
+  hk_id_r ID @ 0x000;
+  hk_version_r VERSION @ 0x004;
+  hk_cfg0_r #(.V_NUM_MGR(NUM_MGR), .V_NUM_SUB(NUM_SUB), .V_DATA_W(DATA_W)) CFG0 @ 0x008;
+  hk_cfg1_r #(.V_ADDR_W(ADDR_W), .V_MGR_ID_W(MGR_ID_W), .V_RID_ENTRIES(RID_ENTRIES), .V_FID_W(FID_W))
+      CFG1 @ 0x00C;
+  hk_cfg2_r #(.V_MAX_OUT_RD(MAX_OUT_RD), .V_MAX_OUT_WR(MAX_OUT_WR),
+              .V_W_ORDER_DEPTH(W_ORDER_DEPTH), .V_USER_W(USER_W)) CFG2 @ 0x010;
+  hk_irq_status_r IRQ_STATUS @ 0x020;
+  hk_irq_enable_r IRQ_ENABLE @ 0x024;
+  hk_irq_pending_r IRQ_PENDING @ 0x028;
+  hk_derr_log_status_r DERR_LOG_STATUS @ 0x030;
+  hk_derr_log_info_r DERR_LOG_INFO @ 0x034;
+  hk_derr_log_addr_lo_r DERR_LOG_ADDR_LO @ 0x038;
+  hk_derr_log_addr_hi_r DERR_LOG_ADDR_HI @ 0x03C;
+  hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
+
+  hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+};
