@@ -575,14 +575,30 @@ r_id_o[FID_W], r_payload_o[R_W]``.
 Register block (``rtl/regs/hk_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-APB4 subordinate on the fabric clock, zero wait states (the top level puts ``hk_apb_cdc`` in
-front of it, ``doc/units/cdc.rst``); the arbiter register blocks are in ``doc/registers.rst``.
-Parameters ``NUM_MGR, NUM_SUB, ADDR_W, DATA_W, MGR_ID_W,
-RID_W, FID_W, MAX_OUT_RD, MAX_OUT_WR, W_ORDER_DEPTH, USER_W, DERR_LOG_DEPTH``. Ports ``pclk_i,
-presetn_i, psel_i, penable_i, pwrite_i, paddr_i[12], pwdata_i[32], pstrb_i[4], pprot_i[3],
-pready_o, prdata_o[32], pslverr_o``; ``derr_valid_i[2*NUM_MGR]`` (bit 2m: read of manager m,
-bit 2m+1: write), ``derr_addr_i[2*NUM_MGR][ADDR_W]``, ``derr_id_i[2*NUM_MGR][MGR_ID_W]``;
-``irq_o``. Map in ``doc/registers.rst``.
+APB4 subordinate on the fabric clock (the top level puts ``hk_apb_cdc`` in front of it,
+``doc/units/cdc.rst``). Its own registers (0x0000 to 0x07FF: identification, configuration,
+interrupts, the arbiter blocks) answer with zero wait states; every other block of the map is
+reached over the register bus (``doc/registers.rst``, "Register bus"): one registered request
+from ``hk_regs`` to all unit blocks, one registered acknowledge with read data and error from
+the block that owns the address, combined by OR in ``hk_xbar``. So each unit keeps its
+registers and its read multiplexer next to its logic, and no read path crosses the whole map
+in one cycle. Parameters ``NUM_MGR, NUM_SUB, ADDR_W, DATA_W, MGR_ID_W, RID_W, FID_W,
+MAX_OUT_RD, MAX_OUT_WR, W_ORDER_DEPTH, USER_W, DERR_LOG_DEPTH, ARB_SLOTS, ARB_CFG_W``. Ports
+``pclk_i, presetn_i, psel_i, penable_i, pwrite_i, paddr_i[16], pwdata_i[32], pstrb_i[4],
+pprot_i[3], pready_o, prdata_o[32], pslverr_o``; the register bus ``rb_req_o, rb_write_o,
+rb_addr_o[16], rb_wdata_o[32], rb_strb_o[4], rb_prot_o[3], rb_ack_i, rb_rdata_i[32],
+rb_err_i``; ``irq_evt_i[16]`` (one-cycle interrupt events, bit positions of
+``rtl/include/hk_regs.vh``); ``derr_valid_i[2*NUM_MGR]`` (bit 2m: read of manager m, bit 2m+1:
+write), ``derr_addr_i[2*NUM_MGR][ADDR_W]``, ``derr_id_i[2*NUM_MGR][MGR_ID_W]``; the arbiter
+configuration and swap handshakes; ``irq_o``. The map is described once, in SystemRDL
+(``rtl/regs/hk_regs.rdl``), and listed in ``doc/registers.rst``.
+
+Time base (``rtl/common/hk_timestamp``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One free-running 32-bit counter of fabric cycles since reset (``top_time`` in ``hk_xbar``),
+the timestamp of the fault log, the performance monitor and the trace, so that their records
+compare directly. It wraps after 2^32 cycles (8.6 s at 500 MHz).
 
 Top level (``rtl/top/hk_xbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
