@@ -321,6 +321,245 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_60_7f[0x20];
 } hk_arb_rf__stride80_t;
 
+// reg - hk_qos_rf::QOS_CTRL
+#define HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_bm 0x1
+#define HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_bp 0
+#define HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_bm 0x2
+#define HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_bp 1
+#define HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__RD_OUT_EN_bm 0x4
+#define HK_QOS_RF__QOS_CTRL__RD_OUT_EN_bp 2
+#define HK_QOS_RF__QOS_CTRL__RD_OUT_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__RD_OUT_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__RD_LAT_EN_bm 0x8
+#define HK_QOS_RF__QOS_CTRL__RD_LAT_EN_bp 3
+#define HK_QOS_RF__QOS_CTRL__RD_LAT_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__RD_LAT_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__RD_OVR_EN_bm 0x10
+#define HK_QOS_RF__QOS_CTRL__RD_OVR_EN_bp 4
+#define HK_QOS_RF__QOS_CTRL__RD_OVR_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__RD_OVR_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__WR_BYTES_EN_bm 0x100
+#define HK_QOS_RF__QOS_CTRL__WR_BYTES_EN_bp 8
+#define HK_QOS_RF__QOS_CTRL__WR_BYTES_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__WR_BYTES_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__WR_TXNS_EN_bm 0x200
+#define HK_QOS_RF__QOS_CTRL__WR_TXNS_EN_bp 9
+#define HK_QOS_RF__QOS_CTRL__WR_TXNS_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__WR_TXNS_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__WR_OUT_EN_bm 0x400
+#define HK_QOS_RF__QOS_CTRL__WR_OUT_EN_bp 10
+#define HK_QOS_RF__QOS_CTRL__WR_OUT_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__WR_OUT_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__WR_LAT_EN_bm 0x800
+#define HK_QOS_RF__QOS_CTRL__WR_LAT_EN_bp 11
+#define HK_QOS_RF__QOS_CTRL__WR_LAT_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__WR_LAT_EN_reset 0x0
+#define HK_QOS_RF__QOS_CTRL__WR_OVR_EN_bm 0x1000
+#define HK_QOS_RF__QOS_CTRL__WR_OVR_EN_bp 12
+#define HK_QOS_RF__QOS_CTRL__WR_OVR_EN_bw 1
+#define HK_QOS_RF__QOS_CTRL__WR_OVR_EN_reset 0x0
+
+// reg - hk_qos_rf::QOS_STATUS
+#define HK_QOS_RF__QOS_STATUS__RD_ELEV_START_bm 0x1
+#define HK_QOS_RF__QOS_STATUS__RD_ELEV_START_bp 0
+#define HK_QOS_RF__QOS_STATUS__RD_ELEV_START_bw 1
+#define HK_QOS_RF__QOS_STATUS__RD_ELEV_START_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_ELEV_START_bm 0x2
+#define HK_QOS_RF__QOS_STATUS__WR_ELEV_START_bp 1
+#define HK_QOS_RF__QOS_STATUS__WR_ELEV_START_bw 1
+#define HK_QOS_RF__QOS_STATUS__WR_ELEV_START_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__RD_ELEVATED_bm 0x10
+#define HK_QOS_RF__QOS_STATUS__RD_ELEVATED_bp 4
+#define HK_QOS_RF__QOS_STATUS__RD_ELEVATED_bw 1
+#define HK_QOS_RF__QOS_STATUS__RD_ELEVATED_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_ELEVATED_bm 0x20
+#define HK_QOS_RF__QOS_STATUS__WR_ELEVATED_bp 5
+#define HK_QOS_RF__QOS_STATUS__WR_ELEVATED_bw 1
+#define HK_QOS_RF__QOS_STATUS__WR_ELEVATED_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__RD_LEVEL_bm 0xf00
+#define HK_QOS_RF__QOS_STATUS__RD_LEVEL_bp 8
+#define HK_QOS_RF__QOS_STATUS__RD_LEVEL_bw 4
+#define HK_QOS_RF__QOS_STATUS__RD_LEVEL_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_LEVEL_bm 0xf000
+#define HK_QOS_RF__QOS_STATUS__WR_LEVEL_bp 12
+#define HK_QOS_RF__QOS_STATUS__WR_LEVEL_bw 4
+#define HK_QOS_RF__QOS_STATUS__WR_LEVEL_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__RD_BYTES_RATE0_bm 0x10000
+#define HK_QOS_RF__QOS_STATUS__RD_BYTES_RATE0_bp 16
+#define HK_QOS_RF__QOS_STATUS__RD_BYTES_RATE0_bw 1
+#define HK_QOS_RF__QOS_STATUS__RD_BYTES_RATE0_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__RD_TXNS_RATE0_bm 0x20000
+#define HK_QOS_RF__QOS_STATUS__RD_TXNS_RATE0_bp 17
+#define HK_QOS_RF__QOS_STATUS__RD_TXNS_RATE0_bw 1
+#define HK_QOS_RF__QOS_STATUS__RD_TXNS_RATE0_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__RD_OUT_LIMIT0_bm 0x40000
+#define HK_QOS_RF__QOS_STATUS__RD_OUT_LIMIT0_bp 18
+#define HK_QOS_RF__QOS_STATUS__RD_OUT_LIMIT0_bw 1
+#define HK_QOS_RF__QOS_STATUS__RD_OUT_LIMIT0_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_BYTES_RATE0_bm 0x100000
+#define HK_QOS_RF__QOS_STATUS__WR_BYTES_RATE0_bp 20
+#define HK_QOS_RF__QOS_STATUS__WR_BYTES_RATE0_bw 1
+#define HK_QOS_RF__QOS_STATUS__WR_BYTES_RATE0_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_TXNS_RATE0_bm 0x200000
+#define HK_QOS_RF__QOS_STATUS__WR_TXNS_RATE0_bp 21
+#define HK_QOS_RF__QOS_STATUS__WR_TXNS_RATE0_bw 1
+#define HK_QOS_RF__QOS_STATUS__WR_TXNS_RATE0_reset 0x0
+#define HK_QOS_RF__QOS_STATUS__WR_OUT_LIMIT0_bm 0x400000
+#define HK_QOS_RF__QOS_STATUS__WR_OUT_LIMIT0_bp 22
+#define HK_QOS_RF__QOS_STATUS__WR_OUT_LIMIT0_bw 1
+#define HK_QOS_RF__QOS_STATUS__WR_OUT_LIMIT0_reset 0x0
+
+// reg - hk_qos_rf::QOS_OUT_LIMIT
+#define HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_bm 0xff
+#define HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_bp 0
+#define HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_bw 8
+#define HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_reset 0x0
+#define HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_bm 0xff0000
+#define HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_bp 16
+#define HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_bw 8
+#define HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_reset 0x0
+
+// reg - hk_qos_rf::QOS_OUT_COUNT
+#define HK_QOS_RF__QOS_OUT_COUNT__RD_COUNT_bm 0xff
+#define HK_QOS_RF__QOS_OUT_COUNT__RD_COUNT_bp 0
+#define HK_QOS_RF__QOS_OUT_COUNT__RD_COUNT_bw 8
+#define HK_QOS_RF__QOS_OUT_COUNT__RD_COUNT_reset 0x0
+#define HK_QOS_RF__QOS_OUT_COUNT__WR_COUNT_bm 0xff0000
+#define HK_QOS_RF__QOS_OUT_COUNT__WR_COUNT_bp 16
+#define HK_QOS_RF__QOS_OUT_COUNT__WR_COUNT_bw 8
+#define HK_QOS_RF__QOS_OUT_COUNT__WR_COUNT_reset 0x0
+
+// reg - hk_qos_rate_r
+#define HK_QOS_RATE_R__FRAC_bm 0xffff
+#define HK_QOS_RATE_R__FRAC_bp 0
+#define HK_QOS_RATE_R__FRAC_bw 16
+#define HK_QOS_RATE_R__FRAC_reset 0x0
+#define HK_QOS_RATE_R__INT_bm 0xff0000
+#define HK_QOS_RATE_R__INT_bp 16
+#define HK_QOS_RATE_R__INT_bw 8
+#define HK_QOS_RATE_R__INT_reset 0x0
+
+// reg - hk_qos_rf::QOS_RD_BYTES_DEPTH
+#define HK_QOS_RF__QOS_RD_BYTES_DEPTH__DEPTH_bm 0xfffff
+#define HK_QOS_RF__QOS_RD_BYTES_DEPTH__DEPTH_bp 0
+#define HK_QOS_RF__QOS_RD_BYTES_DEPTH__DEPTH_bw 20
+#define HK_QOS_RF__QOS_RD_BYTES_DEPTH__DEPTH_reset 0x0
+
+// reg - hk_qos_rf::QOS_RD_TXNS_DEPTH
+#define HK_QOS_RF__QOS_RD_TXNS_DEPTH__DEPTH_bm 0xff
+#define HK_QOS_RF__QOS_RD_TXNS_DEPTH__DEPTH_bp 0
+#define HK_QOS_RF__QOS_RD_TXNS_DEPTH__DEPTH_bw 8
+#define HK_QOS_RF__QOS_RD_TXNS_DEPTH__DEPTH_reset 0x0
+
+// reg - hk_qos_rf::QOS_WR_BYTES_DEPTH
+#define HK_QOS_RF__QOS_WR_BYTES_DEPTH__DEPTH_bm 0xfffff
+#define HK_QOS_RF__QOS_WR_BYTES_DEPTH__DEPTH_bp 0
+#define HK_QOS_RF__QOS_WR_BYTES_DEPTH__DEPTH_bw 20
+#define HK_QOS_RF__QOS_WR_BYTES_DEPTH__DEPTH_reset 0x0
+
+// reg - hk_qos_rf::QOS_WR_TXNS_DEPTH
+#define HK_QOS_RF__QOS_WR_TXNS_DEPTH__DEPTH_bm 0xff
+#define HK_QOS_RF__QOS_WR_TXNS_DEPTH__DEPTH_bp 0
+#define HK_QOS_RF__QOS_WR_TXNS_DEPTH__DEPTH_bw 8
+#define HK_QOS_RF__QOS_WR_TXNS_DEPTH__DEPTH_reset 0x0
+
+// reg - hk_qos_rf::QOS_LAT_TARGET
+#define HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bm 0xffff
+#define HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bp 0
+#define HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bw 16
+#define HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_reset 0x0
+#define HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bm 0xffff0000
+#define HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bp 16
+#define HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bw 16
+#define HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_reset 0x0
+
+// reg - hk_qos_rf::QOS_LAT_CFG
+#define HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_bm 0x1f
+#define HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_bp 0
+#define HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_bw 5
+#define HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_reset 0xa
+#define HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_bm 0x700
+#define HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_bp 8
+#define HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_bw 3
+#define HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_reset 0x0
+
+// reg - hk_qos_rf::QOS_ELEV
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bm 0xf
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bp 0
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bw 4
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_reset 0x0
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bm 0xf0
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bp 4
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bw 4
+#define HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_reset 0x0
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bm 0xf00
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bp 8
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bw 4
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_reset 0x0
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bm 0xf000
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bp 12
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bw 4
+#define HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_reset 0x0
+
+// reg - hk_qos_rf::QOS_OVR
+#define HK_QOS_RF__QOS_OVR__RD_OVR_bm 0xf
+#define HK_QOS_RF__QOS_OVR__RD_OVR_bp 0
+#define HK_QOS_RF__QOS_OVR__RD_OVR_bw 4
+#define HK_QOS_RF__QOS_OVR__RD_OVR_reset 0x0
+#define HK_QOS_RF__QOS_OVR__WR_OVR_bm 0xf0
+#define HK_QOS_RF__QOS_OVR__WR_OVR_bp 4
+#define HK_QOS_RF__QOS_OVR__WR_OVR_bw 4
+#define HK_QOS_RF__QOS_OVR__WR_OVR_reset 0x0
+
+// reg - hk_qos_level_r
+#define HK_QOS_LEVEL_R__LEVEL_bm 0xffffffff
+#define HK_QOS_LEVEL_R__LEVEL_bp 0
+#define HK_QOS_LEVEL_R__LEVEL_bw 32
+#define HK_QOS_LEVEL_R__LEVEL_reset 0x0
+
+// reg - hk_qos_rf::QOS_RD_LAT_AVG
+#define HK_QOS_RF__QOS_RD_LAT_AVG__AVG_bm 0xffffffff
+#define HK_QOS_RF__QOS_RD_LAT_AVG__AVG_bp 0
+#define HK_QOS_RF__QOS_RD_LAT_AVG__AVG_bw 32
+#define HK_QOS_RF__QOS_RD_LAT_AVG__AVG_reset 0x0
+
+// reg - hk_qos_rf::QOS_WR_LAT_AVG
+#define HK_QOS_RF__QOS_WR_LAT_AVG__AVG_bm 0xffffffff
+#define HK_QOS_RF__QOS_WR_LAT_AVG__AVG_bp 0
+#define HK_QOS_RF__QOS_WR_LAT_AVG__AVG_bw 32
+#define HK_QOS_RF__QOS_WR_LAT_AVG__AVG_reset 0x0
+
+// regfile - hk_qos_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t QOS_CTRL;
+    uint32_t QOS_STATUS;
+    uint32_t QOS_OUT_LIMIT;
+    uint32_t QOS_OUT_COUNT;
+    uint32_t QOS_RD_BYTES_RATE;
+    uint32_t QOS_RD_BYTES_DEPTH;
+    uint32_t QOS_RD_TXNS_RATE;
+    uint32_t QOS_RD_TXNS_DEPTH;
+    uint32_t QOS_WR_BYTES_RATE;
+    uint32_t QOS_WR_BYTES_DEPTH;
+    uint32_t QOS_WR_TXNS_RATE;
+    uint32_t QOS_WR_TXNS_DEPTH;
+    uint32_t QOS_LAT_TARGET;
+    uint32_t QOS_LAT_CFG;
+    uint32_t QOS_ELEV;
+    uint32_t QOS_OVR;
+    uint32_t QOS_RD_BYTES_LEVEL;
+    uint32_t QOS_RD_TXNS_LEVEL;
+    uint32_t QOS_WR_BYTES_LEVEL;
+    uint32_t QOS_WR_TXNS_LEVEL;
+    uint32_t QOS_RD_LAT_AVG;
+    uint32_t QOS_WR_LAT_AVG;
+    uint8_t RESERVED_58_7f[0x28];
+} hk_qos_rf__stride80_t;
+
 // addrmap - hk_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -340,10 +579,11 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DERR_LOG_POP;
     uint8_t RESERVED_44_3ff[0x3bc];
     hk_arb_rf__stride80_t ARB[8];
+    hk_qos_rf__stride80_t QOS[8];
 } hk_regs_t;
 
 
-static_assert(sizeof(hk_regs_t) == 0x800, "Packing error");
+static_assert(sizeof(hk_regs_t) == 0xc00, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -7,6 +7,7 @@
 
 `include "rdl/hk_regs_global.rdl"
 `include "rdl/hk_regs_arb.rdl"
+`include "rdl/hk_qos.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -44,4 +45,6 @@ addrmap hk_regs #(
   hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
 
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+
+  hk_qos_rf QOS[NUM_MGR] @ 0x800 += 0x80;
 };
