@@ -11,6 +11,9 @@
 #define HK_ARB_OFS(sub, member)                                                            \
     (HK_OFS(ARB) + (uint32_t)(sub) * (uint32_t)sizeof(hk_arb_rf__stride80_t) +            \
      (uint32_t)offsetof(hk_arb_rf__stride80_t, member))
+#define HK_QOS_OFS(mgr, member)                                                            \
+    (HK_OFS(QOS) + (uint32_t)(mgr) * (uint32_t)sizeof(hk_qos_rf__stride80_t) +            \
+     (uint32_t)offsetof(hk_qos_rf__stride80_t, member))
 #define HK_FIELD(value, fld) (((value) & fld##_bm) >> fld##_bp)
 #define HK_IRQ_ALL                                                                         \
     (HK_IRQ_STATUS_R__FAULT_bm | HK_IRQ_STATUS_R__FAULT_OVF_bm | HK_IRQ_STATUS_R__FW_bm |  \
@@ -174,4 +177,111 @@ void hk_arb_set_send_limit(volatile void *base, uint32_t sub, uint32_t mgr, uint
 void hk_arb_set_qos(volatile void *base, uint32_t sub, int enable)
 {
     hk_write32(base, HK_ARB_OFS(sub, ARB_CTRL), enable ? HK_ARB_RF__ARB_CTRL__QOS_EN_bm : 0u);
+}
+
+/* QOS_CTRL bits of one direction: the write direction's are the read direction's moved up. */
+#define HK_QOS_DIR_SHIFT(dir)                                                              \
+    ((dir) == HK_QOS_WR ? (uint32_t)HK_QOS_RF__QOS_CTRL__WR_BYTES_EN_bp : 0u)
+
+void hk_qos_set_rate(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t bytes_rate,
+                     uint32_t bytes_depth, uint32_t txns_rate, uint32_t txns_depth)
+{
+    uint32_t sh = HK_QOS_DIR_SHIFT(dir);
+    uint32_t en = (uint32_t)(HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_bm |
+                             HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_bm) << sh;
+    uint32_t ctrl = hk_read32(base, HK_QOS_OFS(mgr, QOS_CTRL)) & ~en;
+
+    /* Off first, so that the new depth and rate start from a full bucket. */
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_CTRL), ctrl);
+    if (dir == HK_QOS_WR) {
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_WR_BYTES_DEPTH), bytes_depth);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_WR_BYTES_RATE), bytes_rate);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_WR_TXNS_DEPTH), txns_depth);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_WR_TXNS_RATE), txns_rate);
+    } else {
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_RD_BYTES_DEPTH), bytes_depth);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_RD_BYTES_RATE), bytes_rate);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_RD_TXNS_DEPTH), txns_depth);
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_RD_TXNS_RATE), txns_rate);
+    }
+    if (bytes_rate != 0u) {
+        ctrl |= (uint32_t)HK_QOS_RF__QOS_CTRL__RD_BYTES_EN_bm << sh;
+    }
+    if (txns_rate != 0u) {
+        ctrl |= (uint32_t)HK_QOS_RF__QOS_CTRL__RD_TXNS_EN_bm << sh;
+    }
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_CTRL), ctrl);
+}
+
+void hk_qos_set_out_limit(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t limit)
+{
+    uint32_t sh = HK_QOS_DIR_SHIFT(dir);
+    uint32_t en = (uint32_t)HK_QOS_RF__QOS_CTRL__RD_OUT_EN_bm << sh;
+    uint32_t lim_bp = (dir == HK_QOS_WR) ? (uint32_t)HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_bp
+                                         : (uint32_t)HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_bp;
+    uint32_t lim_bm = (dir == HK_QOS_WR) ? (uint32_t)HK_QOS_RF__QOS_OUT_LIMIT__WR_LIMIT_bm
+                                         : (uint32_t)HK_QOS_RF__QOS_OUT_LIMIT__RD_LIMIT_bm;
+    uint32_t word = hk_read32(base, HK_QOS_OFS(mgr, QOS_OUT_LIMIT));
+    uint32_t ctrl = hk_read32(base, HK_QOS_OFS(mgr, QOS_CTRL));
+
+    word = (word & ~lim_bm) | ((limit << lim_bp) & lim_bm);
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_OUT_LIMIT), word);
+    ctrl = (limit != 0u) ? (ctrl | en) : (ctrl & ~en);
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_CTRL), ctrl);
+}
+
+void hk_qos_set_latency(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t target_cycles,
+                        uint32_t win_log2, uint32_t avg_shift, uint32_t elev_min,
+                        uint32_t elev_max)
+{
+    uint32_t sh = HK_QOS_DIR_SHIFT(dir);
+    uint32_t en = (uint32_t)HK_QOS_RF__QOS_CTRL__RD_LAT_EN_bm << sh;
+    uint32_t ctrl = hk_read32(base, HK_QOS_OFS(mgr, QOS_CTRL)) & ~en;
+    uint32_t tgt = hk_read32(base, HK_QOS_OFS(mgr, QOS_LAT_TARGET));
+    uint32_t elev = hk_read32(base, HK_QOS_OFS(mgr, QOS_ELEV));
+    uint32_t cfg = ((win_log2 << HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_bp) &
+                    HK_QOS_RF__QOS_LAT_CFG__WIN_LOG2_bm) |
+                   ((avg_shift << HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_bp) &
+                    HK_QOS_RF__QOS_LAT_CFG__AVG_SHIFT_bm);
+
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_CTRL), ctrl);
+    if (dir == HK_QOS_WR) {
+        tgt = (tgt & ~(uint32_t)HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bm) |
+              ((target_cycles << HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bp) &
+               HK_QOS_RF__QOS_LAT_TARGET__WR_TARGET_bm);
+        elev = (elev & ~(uint32_t)(HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bm |
+                                   HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bm)) |
+               ((elev_min << HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bp) &
+                HK_QOS_RF__QOS_ELEV__WR_ELEV_MIN_bm) |
+               ((elev_max << HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bp) &
+                HK_QOS_RF__QOS_ELEV__WR_ELEV_MAX_bm);
+    } else {
+        tgt = (tgt & ~(uint32_t)HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bm) |
+              ((target_cycles << HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bp) &
+               HK_QOS_RF__QOS_LAT_TARGET__RD_TARGET_bm);
+        elev = (elev & ~(uint32_t)(HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bm |
+                                   HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bm)) |
+               ((elev_min << HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bp) &
+                HK_QOS_RF__QOS_ELEV__RD_ELEV_MIN_bm) |
+               ((elev_max << HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bp) &
+                HK_QOS_RF__QOS_ELEV__RD_ELEV_MAX_bm);
+    }
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_LAT_TARGET), tgt);
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_LAT_CFG), cfg);
+    hk_write32(base, HK_QOS_OFS(mgr, QOS_ELEV), elev);
+    if (target_cycles != 0u) {
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_CTRL), ctrl | en);
+    }
+}
+
+uint32_t hk_qos_take_elev_start(volatile void *base, uint32_t mgr)
+{
+    uint32_t bits = hk_read32(base, HK_QOS_OFS(mgr, QOS_STATUS)) &
+                    (uint32_t)(HK_QOS_RF__QOS_STATUS__RD_ELEV_START_bm |
+                               HK_QOS_RF__QOS_STATUS__WR_ELEV_START_bm);
+
+    if (bits != 0u) {
+        hk_write32(base, HK_QOS_OFS(mgr, QOS_STATUS), bits);
+    }
+    return bits;
 }

@@ -1,6 +1,6 @@
 /*
  * Hickory-AXI register block driver: identification, configuration, the decode-error
- * interrupt and the decode-error log. Every routine takes the base address of the register
+ * interrupt and the decode-error log, the arbiters and the QoS regulators. Every routine takes the base address of the register
  * block as a pointer to volatile memory; register offsets and fields come from hk_regs.h, which
  * make regs generates from the SystemRDL description.
  * The routines keep no state and take no lock: callers serialise access to one block.
@@ -77,5 +77,30 @@ int hk_arb_swap_done(volatile void *base, uint32_t sub);
  * the AxQOS priority on or off. Both act at the next arbitration. */
 void hk_arb_set_send_limit(volatile void *base, uint32_t sub, uint32_t mgr, uint32_t beats);
 void hk_arb_set_qos(volatile void *base, uint32_t sub, int enable);
+
+/* QoS regulator of manager mgr, direction dir (HK_QOS_RD or HK_QOS_WR). Rates are tokens per
+ * fabric cycle in 8.16 fixed point (bytes or transactions); a rate of 0 turns the bucket off.
+ * The depth is written before the rate and the enable, so the bucket starts full. For an exact
+ * rate the byte depth is at least the largest request in bytes plus the integer rate (QoS
+ * regulator page, "Token buckets"). */
+#define HK_QOS_RD 0u
+#define HK_QOS_WR 1u
+void hk_qos_set_rate(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t bytes_rate,
+                     uint32_t bytes_depth, uint32_t txns_rate, uint32_t txns_depth);
+
+/* Outstanding limit of manager mgr, direction dir; 0 turns the limit off. */
+void hk_qos_set_out_limit(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t limit);
+
+/* Latency target in cycles of manager mgr, direction dir, with the elevation levels (AxQOS
+ * values) from elev_min up to elev_max; target_cycles = 0 turns the elevation off. The window
+ * (2^win_log2 cycles) and the moving-average shift are shared by both directions of the
+ * manager. */
+void hk_qos_set_latency(volatile void *base, uint32_t mgr, uint32_t dir, uint32_t target_cycles,
+                        uint32_t win_log2, uint32_t avg_shift, uint32_t elev_min,
+                        uint32_t elev_max);
+
+/* Returns the elevation-start bits (QOS_STATUS RD_ELEV_START, WR_ELEV_START) of manager mgr
+ * and clears them. */
+uint32_t hk_qos_take_elev_start(volatile void *base, uint32_t mgr);
 
 #endif /* HK_DRIVER_H */
