@@ -8,7 +8,9 @@
 # Environment: CONFIGS (default "bringup_min smartnic_main"), TESTS (names, default all),
 # JOBS (default nproc), COVERAGE=1 (line, branch and covergroup coverage build and data files),
 # UNITS (unit testbench names of dv/unit/, default all; "none" runs none), PERF=1 (the
-# benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf).
+# benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf),
+# TEST_ROOT (default build/test: the build and log folder, one subfolder per configuration),
+# BUILD=0 (run an existing build of TEST_ROOT without rebuilding it).
 # Unit testbenches: each dv/unit/<unit>/run.sh builds and runs its own testbench; it passes with
 # exit code 0 and a last line "HK_UNIT <unit> PASSED". Its log is build/unit/<unit>.log. The
 # unit runs share the job slots with the top-level runs.
@@ -78,6 +80,8 @@ COVERAGE=${COVERAGE:-0}
 SEL_TESTS=${TESTS:-}
 KNOWN=dv/known_failures.txt
 RUN_TIMEOUT=${RUN_TIMEOUT:-900}
+TEST_ROOT=${TEST_ROOT:-build/test}
+DO_BUILD=${BUILD:-1}
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps +1364-2005ext+v --top-module hk_tb_top
         --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$JOBS")
@@ -95,10 +99,10 @@ elapsed() {
 t_start=$(date +%s.%N)
 build_fail=0
 
-# Build both configurations at the same time; each log goes to build/test/<config>/build.log.
+# Build both configurations at the same time; each log goes to $TEST_ROOT/<config>/build.log.
 declare -A bpid
 for cfg in $CONFIGS; do
-  dir=build/test/$cfg
+  dir=$TEST_ROOT/$cfg
   mkdir -p "$dir"
   flist=dv/tb/hk_tb_${cfg}.f
   if [ ! -f "$flist" ]; then
@@ -106,17 +110,24 @@ for cfg in $CONFIGS; do
     build_fail=1
     continue
   fi
+  if [ "$DO_BUILD" = 0 ]; then
+    if [ ! -x "$dir/$OBJ/hk_tb" ]; then
+      echo "BUILD-ERROR $cfg: BUILD=0 but no testbench binary $dir/$OBJ/hk_tb"
+      build_fail=1
+    fi
+    continue
+  fi
   ( verilator "${VFLAGS[@]}" -f "$flist" -Mdir "$dir/$OBJ" -o hk_tb > "$dir/build.log" 2>&1 ) &
   bpid[$cfg]=$!
 done
 for cfg in "${!bpid[@]}"; do
   if ! wait "${bpid[$cfg]}"; then
-    echo "BUILD-ERROR $cfg: see build/test/$cfg/build.log"
-    grep -m 20 -E '%(Error|Warning)' "build/test/$cfg/build.log"
+    echo "BUILD-ERROR $cfg: see $TEST_ROOT/$cfg/build.log"
+    grep -m 20 -E '%(Error|Warning)' "$TEST_ROOT/$cfg/build.log"
     build_fail=1
-  elif grep -q '%Warning' "build/test/$cfg/build.log"; then
-    echo "BUILD-WARNING $cfg: warnings in build/test/$cfg/build.log"
-    grep -m 20 '%Warning' "build/test/$cfg/build.log"
+  elif grep -q '%Warning' "$TEST_ROOT/$cfg/build.log"; then
+    echo "BUILD-WARNING $cfg: warnings in $TEST_ROOT/$cfg/build.log"
+    grep -m 20 '%Warning' "$TEST_ROOT/$cfg/build.log"
     build_fail=1
   fi
 done
@@ -134,7 +145,7 @@ is_known() {
 # One run: writes <log>.result with "PASS|FAIL <detail>" and prints one line.
 run_one() {
   local cfg=$1 test=$2 seed=$3 log=$4
-  local bin=build/test/$cfg/$OBJ/hk_tb
+  local bin=$TEST_ROOT/$cfg/$OBJ/hk_tb
   local extra=()
   if [ "$COVERAGE" = 1 ]; then
     extra+=("+verilator+coverage+file+${log%.log}.dat")
@@ -188,7 +199,7 @@ run_one() {
 runs=()
 if [ $build_fail -eq 0 ]; then
   for cfg in $(echo "$CONFIGS" | tr ' ' '\n' | tac); do
-    find build/test/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
+    find $TEST_ROOT/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
       \( -name '*.log' ! -name build.log \) \) -delete
     for entry in "${TEST_LIST[@]}"; do
       test=${entry%%:*}
@@ -207,9 +218,9 @@ if [ $build_fail -eq 0 ]; then
       n_seeds=$(echo "$seeds" | tr ',' '\n' | wc -l)
       for seed in ${seeds//,/ }; do
         if [ "$n_seeds" -eq 1 ]; then
-          log=build/test/$cfg/$test.log
+          log=$TEST_ROOT/$cfg/$test.log
         else
-          log=build/test/$cfg/$test.seed$seed.log
+          log=$TEST_ROOT/$cfg/$test.seed$seed.log
         fi
         runs+=("$cfg $test $seed $log")
       done
@@ -320,10 +331,10 @@ done
 
 if [ "$COVERAGE" = 1 ]; then
   for cfg in $CONFIGS; do
-    dats=$(ls build/test/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
+    dats=$(ls $TEST_ROOT/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
     if [ -n "$dats" ]; then
       # shellcheck disable=SC2086
-      verilator_coverage --write build/test/"$cfg"/coverage.dat $dats
+      verilator_coverage --write $TEST_ROOT/"$cfg"/coverage.dat $dats
     fi
   done
 fi

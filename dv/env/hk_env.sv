@@ -376,6 +376,7 @@ class hk_env;
     bit [4:0] hs;
     int unsigned s;
     vif = pc.vif;
+    if (!pc.sub_side) qos_edge(pc.port, vif);
     v = {
       vif.mon_cb.rvalid,
       vif.mon_cb.arvalid,
@@ -407,6 +408,16 @@ class hk_env;
     if (!sub_seen[s]) sub_first[s] = hk_dv_cfg::cycle();
     sub_seen[s] = 1'b1;
     sub_last[s] = hk_dv_cfg::cycle();
+  endfunction
+
+  // One edge of manager port m's clock: its QoS regulator model (exact for a direct port).
+  function void qos_edge(int unsigned m, virtual hk_axi_if vif);
+    if (model.qos[m] == null) return;
+    model.qos[m].step(hk_dv_cfg::cycle(), vif.mon_cb.aresetn, vif.mon_cb.arvalid,
+                      vif.mon_cb.arready, vif.mon_cb.arlen, vif.mon_cb.arsize, vif.mon_cb.arqos,
+                      vif.mon_cb.awvalid, vif.mon_cb.awready, vif.mon_cb.awlen, vif.mon_cb.awsize,
+                      vif.mon_cb.awqos, vif.mon_cb.awatop, vif.mon_cb.bvalid, vif.mon_cb.bready,
+                      vif.mon_cb.rvalid, vif.mon_cb.rready, vif.mon_cb.rlast);
   endfunction
 
   function void perf_clear();
@@ -513,7 +524,12 @@ class hk_env;
 
   task reg_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     longint unsigned c0;
+    int unsigned qm;
+    bit [6:0] qofs;
     c0 = hk_dv_cfg::cycle();
+    // A write to a QoS regulator block: its model knows that new values are on their way.
+    if (hk_qos_reg_model::in_range(16'(addr)) && model.qos_regs.decode(16'(addr), qm, qofs))
+      model.qos[qm].cfg_begin();
     apb.write(addr, data, strb);
     sb.check_apb_write(addr, data, strb, apb.last_slverr, c0, hk_dv_cfg::cycle());
   endtask
@@ -533,7 +549,14 @@ class hk_env;
   endfunction
 
   function int unsigned errors();
-    return n_errors + ((sb != null) ? sb.errors() : 0);
+    int unsigned n;
+    n = 0;
+    if (model != null) begin
+      for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
+        if (model.qos[m] != null) n += model.qos[m].n_errors;
+      end
+    end
+    return n_errors + n + ((sb != null) ? sb.errors() : 0);
   endfunction
 
   // End of test: the scoreboard's own checks (nothing lost, duplicated or outstanding), no

@@ -32,6 +32,10 @@ class hk_model_txn;
   bit [3:0] x_cache;
   bit [2:0] x_prot;
   bit [3:0] x_qos;
+  // AxQOS values the QoS regulator allows at the subordinate (bit v: value v), and per assumed
+  // phase of the regulator's window counter the values of that phase (hk_qos_model).
+  bit [15:0] x_qos_ok;
+  bit [15:0] x_qos_h[16];
   bit [3:0] x_region;
   bit [15:0] x_user;
   bit [5:0] x_atop;

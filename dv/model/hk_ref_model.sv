@@ -54,6 +54,8 @@ class hk_ref_model;
   hk_mem_image mem[];
   hk_reg_model regs;
   hk_exatom_model exa;  // exclusives and atomics
+  hk_qos_reg_model qos_regs;  // QoS regulator register blocks
+  hk_qos_model qos[MAX_PORTS];  // QoS regulator of each manager
 
   // ---------------------------------------------------------------------------------------------
   // Per-ID ordering: queues keyed by {manager, direction, manager ID}.
@@ -126,6 +128,15 @@ class hk_ref_model;
     regs.user_w = user_w;
     regs.log_depth = hk_dv_cfg::derr_log_depth;
     regs.arb_slots = hk_dv_cfg::arb_slots;
+    qos_regs = new(num_mgr);
+    regs.qos_q = qos_regs;
+    for (int unsigned m = 0; m < num_mgr; m++) begin
+      // Exact where the regulator's interface is the manager port itself: a synchronous port at
+      // the fabric width (the port conversion is wires).
+      qos[m] = new(m, !hk_dv_cfg::mgr_port_async[m] && hk_dv_cfg::mgr_port_data_w[m] == data_w,
+                   qos_regs);
+      qos_regs.qm[m] = qos[m];
+    end
   endfunction
 
   // Initial contents of never-written bytes: the agent's function (1), or learned from the
@@ -189,7 +200,8 @@ class hk_ref_model;
     r.x_lock = t.lock;
     r.x_cache = t.cache;
     r.x_prot = t.prot;
-    r.x_qos = expected_qos(mgr, t);
+    r.x_qos = t.qos;
+    r.x_qos_ok = expected_qos(mgr, t, r.x_qos_h);
     r.x_region = region;
     r.x_user = t.user & user_mask;
     r.x_atop = t.is_write ? t.atop : 6'd0;
@@ -203,9 +215,25 @@ class hk_ref_model;
     return 1'b1;
   endfunction
 
-  // Hook, QoS regulator: AxQOS at the subordinate. No regulator is built: unchanged.
-  function bit [3:0] expected_qos(int unsigned mgr, hk_axi_txn t);
-    return t.qos;
+  // QoS regulator (hk_qos_model): the AxQOS values allowed at the subordinate for a request
+  // whose handshake at manager port mgr is in the current cycle, and per assumed window phase
+  // the values of that phase.
+  function bit [15:0] expected_qos(int unsigned mgr, hk_axi_txn t, output bit [15:0] per_h[16]);
+    if (mgr >= num_mgr || qos[mgr] == null) begin
+      foreach (per_h[h]) per_h[h] = 16'(1) << t.qos;
+      return 16'(1) << t.qos;
+    end
+    return qos[mgr].expected_qos(t.is_write ? hk_qos_reg_model::WR : hk_qos_reg_model::RD, t.qos,
+                                 per_h);
+  endfunction
+
+  // The AxQOS seen at the subordinate for r: 1 when the regulator allows it; the regulator
+  // model drops the window phases that do not explain it.
+  function bit qos_observed(hk_model_txn r, bit [3:0] q);
+    if (r.x_qos_ok == 0) return q == r.x_qos;
+    if (!r.x_qos_ok[q]) return 1'b0;
+    if (r.mgr < num_mgr && qos[r.mgr] != null) qos[r.mgr].qos_seen(r.x_qos_h, q);
+    return 1'b1;
   endfunction
 
   // Hook, width converter: 1 when the data beats of manager mgr reach subordinate sub beat for

@@ -97,6 +97,9 @@ class hk_reg_model;
   int unsigned arb_slots;  // slots of each arbiter frame table (ARB_SLOTS)
   // The arbiter register blocks (registers chapter, "Arbiter registers"), built on first use.
   hk_arb_reg_model arb_q;
+  // The QoS regulator register blocks (registers chapter, "QoS regulator registers"), set by
+  // hk_ref_model.
+  hk_qos_reg_model qos_q;
   // Set by an access or irq() whose PSLVERR or irq the model cannot predict (a swap under
   // traffic, see hk_arb_reg_model).
   bit slverr_unknown;
@@ -140,6 +143,7 @@ class hk_reg_model;
     drop_cnt = 0;
     horizon = 0;
     if (arb_q != null) arb_q.reset();
+    if (qos_q != null) qos_q.reset();
   endfunction
 
   static function string ev_str(derr_ev_t e);
@@ -474,6 +478,10 @@ class hk_reg_model;
       arb().read(a, a_lo, data, care, slverr);
       return;
     end
+    if (qos_q != null && hk_qos_reg_model::in_range(16'(a))) begin
+      qos_q.read(16'(a), a_lo, a_hi, data, care, slverr);
+      return;
+    end
     // Observations that close the ambiguous group.
     if (amb_n_open) begin
       case (a)
@@ -556,6 +564,10 @@ class hk_reg_model;
       slverr_unknown = arb().slverr_unknown;
       return;
     end
+    if (qos_q != null && hk_qos_reg_model::in_range(16'(a))) begin
+      qos_q.write(16'(a), data, strb, a_lo, a_hi, slverr);
+      return;
+    end
     case (a)
       OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_DERR_LOG_STATUS, OFS_DERR_LOG_INFO,
       OFS_DERR_LOG_ADDR_LO, OFS_DERR_LOG_ADDR_HI:
@@ -598,6 +610,8 @@ class hk_reg_model;
   // Name of a register offset, for messages.
   static function string reg_name(bit [11:0] addr);
     if (hk_arb_reg_model::in_blocks({addr[11:2], 2'b00})) return hk_arb_reg_model::reg_name(addr);
+    if (hk_qos_reg_model::in_range(16'({addr[11:2], 2'b00})))
+      return hk_qos_reg_model::reg_name(16'(addr));
     case ({
       addr[11:2], 2'b00
     })

@@ -11,6 +11,9 @@
 //   agent's reorder off) each R beat belongs to the oldest AR whose beats are not all seen, and
 //   the observer reports an R beat whose RID names another manager than that AR.
 // Shares over a window of grants count the data beats seen for those grants.
+// W idle cycles: a cycle without a W handshake is charged to the manager of the oldest AW whose
+// beats are not all seen (split into WVALID low, the data not there, and WVALID high with WREADY
+// low), or counted as a cycle with no AW open (the address channel did not keep up).
 class hk_arb_counter;
   localparam int unsigned MAX_MGR = hk_arb_table::MAX_MGR;
   localparam int CH_R = 0;  // AR grants and R beats
@@ -31,6 +34,9 @@ class hk_arb_counter;
   int unsigned head[2];  // oldest grant with data beats outstanding
   int unsigned w_early;  // W beats taken before their AW
   longint unsigned data_beats[2][MAX_MGR];
+  longint unsigned w_idle_novalid[MAX_MGR];
+  longint unsigned w_idle_noready[MAX_MGR];
+  longint unsigned w_idle_noaw;
   int unsigned n_errors;
 
   function new(int unsigned s);
@@ -47,6 +53,11 @@ class hk_arb_counter;
       for (int unsigned m = 0; m < MAX_MGR; m++) data_beats[c][m] = 0;
     end
     w_early = 0;
+    for (int unsigned m = 0; m < MAX_MGR; m++) begin
+      w_idle_novalid[m] = 0;
+      w_idle_noready[m] = 0;
+    end
+    w_idle_noaw = 0;
   endfunction
 
   function void error(string msg);
@@ -93,7 +104,18 @@ class hk_arb_counter;
     data_beats[c][grants[c][head[c]].mgr]++;
   endfunction
 
+  // A cycle without a W handshake: charged to the oldest open AW's manager, or to no AW.
+  protected function void w_idle_cycle();
+    int unsigned h;
+    h = head[CH_W];
+    while (h < grants[CH_W].size() && grants[CH_W][h].seen >= grants[CH_W][h].beats) h++;
+    if (h >= grants[CH_W].size()) w_idle_noaw++;
+    else if (!vif.mon_cb.wvalid) w_idle_novalid[grants[CH_W][h].mgr]++;
+    else w_idle_noready[grants[CH_W][h].mgr]++;
+  endfunction
+
   protected function void sample ();
+    if (!(vif.mon_cb.wvalid && vif.mon_cb.wready)) w_idle_cycle();
     if (vif.mon_cb.awvalid && vif.mon_cb.awready) begin
       add_grant(CH_W, vif.mon_cb.awid, vif.mon_cb.awlen, vif.mon_cb.awqos);
       // W beats taken before this AW belong to it, up to its length (the rest to later AWs).

@@ -281,7 +281,8 @@ class hk_sb_conv;
   // Header fields that a width converter keeps on every piece (unit page, "Fields passed
   // unchanged") agree with the model's expectation for r.
   function bit hdr_same(hk_model_txn r, hk_axi_txn t);
-    return t.cache == r.x_cache && t.prot == r.x_prot && t.qos == r.x_qos &&
+    return t.cache == r.x_cache && t.prot == r.x_prot && (r.x_qos_ok == 0 ? t.qos == r.x_qos :
+        r.x_qos_ok[t.qos]) &&
         t.region == r.x_region && (t.user & model.user_mask) == r.x_user &&
         (!t.is_write || t.atop == r.x_atop);
   endfunction
@@ -433,7 +434,8 @@ class hk_sb_conv;
     if (t.cache != r.x_cache)
       d = {d, $sformatf(" cache 0x%0h (expected 0x%0h)", t.cache, r.x_cache)};
     if (t.prot != r.x_prot) d = {d, $sformatf(" prot 0x%0h (expected 0x%0h)", t.prot, r.x_prot)};
-    if (t.qos != r.x_qos) d = {d, $sformatf(" qos 0x%0h (expected 0x%0h)", t.qos, r.x_qos)};
+    if (!model.qos_observed(r, t.qos))
+      d = {d, $sformatf(" qos 0x%0h (expected one of 0x%04h)", t.qos, r.x_qos_ok)};
     if (t.region != r.x_region)
       d = {d, $sformatf(" region %0d (expected %0d)", t.region, r.x_region)};
     if ((t.user & model.user_mask) != r.x_user)

@@ -471,7 +471,8 @@ class hk_scoreboard;
     if (t.cache != r.x_cache)
       d = {d, $sformatf(" cache 0x%0h (expected 0x%0h)", t.cache, r.x_cache)};
     if (t.prot != r.x_prot) d = {d, $sformatf(" prot 0x%0h (expected 0x%0h)", t.prot, r.x_prot)};
-    if (t.qos != r.x_qos) d = {d, $sformatf(" qos 0x%0h (expected 0x%0h)", t.qos, r.x_qos)};
+    if (!model.qos_observed(r, t.qos))
+      d = {d, $sformatf(" qos 0x%0h (expected one of 0x%04h)", t.qos, r.x_qos_ok)};
     if (t.region != r.x_region)
       d = {d, $sformatf(" region %0d (expected %0d)", t.region, r.x_region)};
     if ((t.user & model.user_mask) != r.x_user)

@@ -1,0 +1,584 @@
+// Hickory-AXI reference model: the QoS regulator of one manager, written from the QoS regulator
+// page (token buckets, outstanding limits, gate and admission, latency and elevation, presented
+// AxQOS, handshakes) and the registers chapter ("QoS regulator registers"). It is stepped at
+// every edge of the fabric clock with the handshakes at the regulator's interface and predicts:
+// - per channel the gate (both buckets cover the request, the outstanding term holds) and
+//   whether a request is held (presented and not taken): an admission with the gate closed and
+//   nothing held is an error;
+// - the outstanding counts and their limits: a count above its limit (while the limit has not
+//   just been lowered) is an error;
+// - the latency sums, moving averages and elevation states (hk_qos_lat_model), once per
+//   assumed phase of the regulator's window counter (the ports do not show the cycle in which
+//   the regulator leaves reset); the AxQOS that each request must carry at the subordinate is
+//   the set of the phases still alive, and each observed AxQOS removes the phases that do not
+//   explain it;
+// - the state registers' values for the register model.
+// The regulator's interface is the fabric side of the manager's port conversion. Where the
+// port is synchronous and at the fabric width (a direct port) that is the manager port itself
+// and the model is exact; behind a width or clock converter the model only bounds the AxQOS
+// (the base value or any elevation level the programming allows) and checks nothing else.
+// Configuration: read from hk_qos_reg_model every cycle. A write reaches the regulator in some
+// cycle of its APB access window; while one is in flight and for two cycles after it the gate
+// and limit checks are off, a lowered limit allows the held requests over it, and a bucket
+// reprogrammed while its channel is busy keeps a tolerance of the refill that the window's
+// uncertainty allows. A fractional rate leaves the phase of the fraction unknown: one token of
+// tolerance.
+class hk_qos_model;
+  localparam int unsigned NH = 16;  // assumed offsets of the window counter's reset cycle
+  localparam int unsigned RD = hk_qos_reg_model::RD;
+  localparam int unsigned WR = hk_qos_reg_model::WR;
+
+  typedef struct {
+    bit held;
+    bit exact;  // the presentation was certain (the request is held for sure)
+    bit [15:0] cap[NH];  // per phase: the AxQOS values it may have been presented with
+  } chan_t;
+
+  int unsigned m;
+  bit direct;
+  hk_qos_reg_model regs;
+  int unsigned n_errors;
+
+  hk_qos_bucket_model bytes_b[2];
+  hk_qos_bucket_model txns_b[2];
+  longint bytes_tol[2];
+  longint txns_tol[2];
+  hk_qos_lat_model lat[2][NH];
+  bit [NH-1:0] alive;
+  bit lat_loose[2];  // latency programming changed under traffic: AxQOS bounds only
+  bit ovr_loose[2];  // override changed under traffic
+  bit lat_ever[2];  // LAT_EN was ever 1 (for converted ports)
+  bit lat_off[2];  // LAT_EN was 0 in the last step: every phase's state is cleared
+
+  int unsigned cnt[2];  // outstanding reads (OR) and writes (OW)
+  bit relaxed[2];  // a limit was lowered below the count: allowed up to ceiling
+  int unsigned ceiling[2];
+  chan_t ch[2];  // AR (RD) and AW (WR) channels
+
+  bit in_reset;
+  bit seen_reset;
+  longint unsigned rst_cycle;  // first cycle out of reset seen at the port
+  longint unsigned cycle_now;
+  int unsigned cfg_busy;  // configuration writes in flight
+  longint unsigned quiet_from;  // checks resume from this cycle
+  longint unsigned last_cnt_change[2];
+  longint unsigned last_lvl_change[4];
+  longint unsigned last_active;  // last cycle with a request, a held request or a count
+
+  // Statistics for the tests (cleared by clear_stats()).
+  longint unsigned adm_n[2];
+  longint unsigned adm_bytes[2];
+  longint unsigned held_cycles[2];  // a request waits at the input, gate closed, not held
+  longint unsigned wait_cycles[2];  // a request waits (valid, not admitted)
+  longint unsigned stat_from;
+  longint unsigned max_cnt[2];
+  // Admission log per direction: cycle and byte cost (for windows).
+  longint unsigned log_c[2][$];
+  int unsigned log_b[2][$];
+  bit log_on;
+
+  function new(int unsigned mgr, bit is_direct, hk_qos_reg_model r);
+    m = mgr;
+    direct = is_direct;
+    regs = r;
+    for (int d = 0; d < 2; d++) begin
+      bytes_b[d] = new();
+      txns_b[d]  = new();
+      for (int unsigned h = 0; h < NH; h++) lat[d][h] = new();
+    end
+    reset();
+  endfunction
+
+  function void reset();
+    for (int d = 0; d < 2; d++) begin
+      bytes_b[d].reset();
+      txns_b[d].reset();
+      bytes_tol[d] = 0;
+      txns_tol[d] = 0;
+      for (int unsigned h = 0; h < NH; h++) lat[d][h].reset();
+      lat_loose[d] = 1'b0;
+      ovr_loose[d] = 1'b0;
+      cnt[d] = 0;
+      relaxed[d] = 1'b0;
+      ch[d].held = 1'b0;
+      ch[d].exact = 1'b0;
+    end
+    alive = '1;
+    cfg_busy = 0;
+    quiet_from = 0;
+    in_reset = 1'b1;
+  endfunction
+
+  function void error(string msg);
+    n_errors++;
+    $error("hk_qos_model mgr%0d: %s", m, msg);
+  endfunction
+
+  function void clear_stats();
+    for (int d = 0; d < 2; d++) begin
+      adm_n[d] = 0;
+      adm_bytes[d] = 0;
+      held_cycles[d] = 0;
+      wait_cycles[d] = 0;
+      max_cnt[d] = 64'(cnt[d]);
+      log_c[d].delete();
+      log_b[d].delete();
+    end
+    stat_from = cycle_now;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Configuration
+  // ------------------------------------------------------------------------------------------
+  function int unsigned lim_eff(int unsigned d);
+    int unsigned l;
+    l = regs.out_lim(m, d);
+    return (l == 0) ? 1 : l;
+  endfunction
+
+  function bit out_en(int unsigned d);
+    return regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_OUT_EN);
+  endfunction
+
+  // Applies the register values to the buckets and latency monitors (every cycle).
+  protected function void load_cfg();
+    bit [31:0] lc;
+    lc = regs.lat_cfg[m];
+    for (int unsigned d = 0; d < 2; d++) begin
+      bytes_b[d].enable = regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_BYTES_EN);
+      bytes_b[d].rate = regs.bytes_rate[m][d];
+      bytes_b[d].depth = longint'(regs.bytes_depth[m][d]);
+      txns_b[d].enable = regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_TXNS_EN);
+      txns_b[d].rate = regs.txns_rate[m][d];
+      txns_b[d].depth = longint'(regs.txns_depth[m][d]);
+      for (int unsigned h = 0; h < NH; h++) begin
+        lat[d][h].en = regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_LAT_EN);
+        lat[d][h].target = regs.target(m, d);
+        lat[d][h].win_log2 = int'(lc[4:0]);
+        lat[d][h].shift = int'(lc[10:8]);
+        lat[d][h].elev_min = regs.elev_min(m, d);
+        lat[d][h].elev_max = regs.elev_max(m, d);
+      end
+      if (lat[d][0].en) lat_ever[d] = 1'b1;
+    end
+  endfunction
+
+  // A write to this manager's block starts (its APB access is in flight).
+  function void cfg_begin();
+    cfg_busy++;
+  endfunction
+
+  // A write to this manager's block was accepted somewhere in [a_lo, a_hi] (called after the
+  // access, with the register model already updated).
+  function void cfg_written(longint unsigned a_lo, longint unsigned a_hi);
+    bit busy;
+    if (cfg_busy > 0) cfg_busy--;
+    quiet_from = a_hi + 3;
+    busy = last_active + 2 >= a_lo || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held ||
+        ch[WR].held;
+    for (int unsigned d = 0; d < 2; d++) begin
+      int unsigned l;
+      l = lim_eff(d);
+      if (out_en(d) && cnt[d] > l) begin
+        relaxed[d] = 1'b1;
+        ceiling[d] = cnt[d] + 2;
+      end
+      if (busy) begin
+        // The new values reached the regulator in some cycle of the window.
+        bytes_tol[d] += longint'(a_hi - a_lo + 3) * (longint'(regs.bytes_rate[m][d][23:16]) + 1);
+        txns_tol[d] += longint'(a_hi - a_lo + 3) * (longint'(regs.txns_rate[m][d][23:16]) + 1);
+        if (regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_LAT_EN) || lat[d][0].en)
+          lat_loose[d] = 1'b1;
+        ovr_loose[d] = 1'b1;
+      end
+    end
+    load_cfg();
+  endfunction
+
+  function longint frac_tol(hk_qos_bucket_model b);
+    return (b.rate[15:0] != 0) ? 1 : 0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Gate
+  // ------------------------------------------------------------------------------------------
+  static function longint cost_of(bit [7:0] len, bit [2:0] size);
+    return (longint'(len) + 1) << size;
+  endfunction
+
+  // Cover of both buckets of direction d; tolerant: with the model's tolerance.
+  function bit buckets_cover(int unsigned d, longint cost, bit tolerant);
+    longint tb;
+    longint tt;
+    tb = tolerant ? bytes_tol[d] + frac_tol(bytes_b[d]) : 0;
+    tt = tolerant ? txns_tol[d] + frac_tol(txns_b[d]) : 0;
+    return (!bytes_b[d].active() || bytes_b[d].level + tb >= cost ||
+            bytes_b[d].level + tb >= bytes_b[d].depth) &&
+        (!txns_b[d].active() || txns_b[d].level + tt >= 1 || txns_b[d].level + tt >= txns_b[d].depth);
+  endfunction
+
+  function bit ar_out_term();
+    int unsigned l;
+    bit aw_held_atomic;
+    l = lim_eff(RD);
+    aw_held_atomic = ch[WR].held && aw_atomic_q;
+    return !out_en(RD) || (cnt[RD] < l && !(aw_held_atomic && cnt[RD] == l - 1));
+  endfunction
+
+  function bit aw_out_term(bit atomic_rd, bit ar_presented);
+    int unsigned l;
+    bit t;
+    t = !out_en(WR) || cnt[WR] < lim_eff(WR);
+    if (atomic_rd) begin
+      l = lim_eff(RD);
+      t = t && (!out_en(RD) || (cnt[RD] < l && !(ar_presented && cnt[RD] == l - 1)));
+    end
+    return t;
+  endfunction
+
+  bit aw_atomic_q;  // the held AW is an atomic with read data
+
+  // ------------------------------------------------------------------------------------------
+  // AxQOS
+  // ------------------------------------------------------------------------------------------
+  function bit [3:0] base_qos(int unsigned d, bit [3:0] req_qos);
+    return regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_OVR_EN) ? regs.ovr_val(m, d) : req_qos;
+  endfunction
+
+  // Per phase, the AxQOS a request of direction d with req_qos presented now carries.
+  function void now_qos(int unsigned d, bit [3:0] req_qos, output bit [15:0] v[NH]);
+    bit [3:0] b;
+    b = base_qos(d, req_qos);
+    for (int unsigned h = 0; h < NH; h++) v[h] = 16'(1) << lat[d][h].presented(b);
+  endfunction
+
+  // The bound used where the model is not exact: the base value(s) and every level above them
+  // that the elevation programming allows.
+  function bit [15:0] loose_qos(int unsigned d, bit [3:0] req_qos);
+    bit [15:0] s;
+    bit [3:0] lo;
+    bit [3:0] hi;
+    bit [3:0] bases[2];
+    int unsigned nb;
+    s = '0;
+    bases[0] = base_qos(d, req_qos);
+    nb = 1;
+    if (ovr_loose[d] || !direct) begin
+      bases[1] = req_qos;
+      nb = 2;
+      if (regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_OVR_EN) || ovr_loose[d])
+        bases[1] = regs.ovr_val(m, d);
+    end
+    lo = regs.elev_min(m, d);
+    hi = (regs.elev_max(m, d) < lo) ? lo : regs.elev_max(m, d);
+    for (int unsigned i = 0; i < nb; i++) begin
+      s[bases[i]] = 1'b1;
+      if (lat_ever[d] || lat_loose[d]) begin
+        for (int unsigned v = 0; v < 16; v++) begin
+          if (v > bases[i] && v >= lo && v <= hi) s[v] = 1'b1;
+        end
+      end
+    end
+    if (ovr_loose[d]) s[req_qos] = 1'b1;
+    return s;
+  endfunction
+
+  // AxQOS at the subordinate of a request of direction d with AxQOS req_qos whose handshake at
+  // the manager port is in the current cycle: the set of allowed values, and per phase the
+  // values of that phase (for qos_seen()).
+  function bit [15:0] expected_qos(int unsigned d, bit [3:0] req_qos, output bit [15:0] per_h[NH]);
+    bit [15:0] v[NH];
+    bit [15:0] s;
+    if (!direct || lat_loose[d] || in_reset) begin
+      s = loose_qos(d, req_qos);
+      for (int unsigned h = 0; h < NH; h++) per_h[h] = s;
+      return s;
+    end
+    now_qos(d, req_qos, v);
+    s = '0;
+    for (int unsigned h = 0; h < NH; h++) begin
+      per_h[h] = v[h];
+      if (ch[d].held) begin
+        per_h[h] = ch[d].exact ? ch[d].cap[h] : (ch[d].cap[h] | v[h]);
+      end
+      if (alive[h]) s |= per_h[h];
+    end
+    return s;
+  endfunction
+
+  // The AxQOS observed at the subordinate for a request whose per-phase values were per_h:
+  // the phases that do not explain it are dropped (unless none would remain).
+  function void qos_seen(bit [15:0] per_h[NH], bit [3:0] q);
+    bit [NH-1:0] keep;
+    for (int unsigned h = 0; h < NH; h++) keep[h] = per_h[h][q];
+    if ((alive & keep) != 0) alive &= keep;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle step
+  // ------------------------------------------------------------------------------------------
+  // One edge of the fabric clock with the sampled signals of the regulator's interface
+  // (the manager port for a direct port).
+  function void step(longint unsigned c, bit rst_n, bit arv, bit arr, bit [7:0] arlen,
+                     bit [2:0] arsize, bit [3:0] arqos, bit awv, bit awr, bit [7:0] awlen,
+                     bit [2:0] awsize, bit [3:0] awqos, bit [5:0] awatop, bit bv, bit br, bit rv,
+                     bit rr, bit rlast);
+    bit checks;
+    bit gate[2];
+    bit gate_x[2];  // exact (no tolerance)
+    bit pres[2];
+    bit pres_x[2];
+    bit hs[2];
+    bit vld[2];
+    bit cpl[2];
+    longint cost[2];
+    bit [3:0] rq[2];
+    bit aw_atomic;
+    cycle_now = c;
+    if (!rst_n) begin
+      if (!in_reset) reset();
+      in_reset = 1'b1;
+      return;
+    end
+    if (in_reset) begin
+      in_reset   = 1'b0;
+      seen_reset = 1'b1;
+      rst_cycle  = c;
+      alive      = '1;
+    end
+    load_cfg();
+    if (!direct) begin
+      // Behind a converter: only the AxQOS bound; track nothing else.
+      return;
+    end
+    checks = cfg_busy == 0 && c >= quiet_from;
+    vld[RD] = arv;
+    vld[WR] = awv;
+    hs[RD] = arv && arr;
+    hs[WR] = awv && awr;
+    cost[RD] = cost_of(arlen, arsize);
+    cost[WR] = cost_of(awlen, awsize);
+    rq[RD] = arqos;
+    rq[WR] = awqos;
+    aw_atomic = awatop[5];
+    // Gates, AR first (an AW atomic's read slot depends on the presented AR).
+    gate_x[RD] = buckets_cover(RD, cost[RD], 1'b0) && ar_out_term();
+    gate[RD] = buckets_cover(RD, cost[RD], 1'b1) && ar_out_term();
+    pres[RD] = arv && (gate[RD] || ch[RD].held);
+    pres_x[RD] = arv && (gate_x[RD] || (ch[RD].held && ch[RD].exact));
+    gate_x[WR] = buckets_cover(WR, cost[WR], 1'b0) && aw_out_term(aw_atomic, pres_x[RD]);
+    gate[WR] = buckets_cover(WR, cost[WR], 1'b1) && aw_out_term(aw_atomic, pres[RD]);
+    pres[WR] = awv && (gate[WR] || ch[WR].held);
+    pres_x[WR] = awv && (gate_x[WR] || (ch[WR].held && ch[WR].exact));
+    if (arv || awv || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held) last_active = c;
+    for (int unsigned d = 0; d < 2; d++) begin
+      if (vld[d] && !hs[d]) wait_cycles[d]++;
+      if (vld[d] && !pres[d]) held_cycles[d]++;
+      if (hs[d] && !pres[d] && checks) begin
+        error($sformatf(
+              "%s admitted in cycle %0d while the regulator's gate is closed (%s) and no request was held",
+              (d == RD) ? "AR" : "AW", c, gate_why(d, cost[d], aw_atomic)));
+      end
+    end
+    // Presented AxQOS capture (before the state moves).
+    for (int unsigned d = 0; d < 2; d++) begin
+      bit [15:0] v[NH];
+      if (pres[d] && !hs[d]) begin
+        now_qos(d, rq[d], v);
+        if (!ch[d].held) begin
+          ch[d].cap = v;
+          ch[d].exact = pres_x[d];
+        end else if (!ch[d].exact) begin
+          for (int unsigned h = 0; h < NH; h++) ch[d].cap[h] |= v[h];
+          ch[d].exact = pres_x[d];
+        end
+        ch[d].held = 1'b1;
+      end else begin
+        ch[d].held  = 1'b0;
+        ch[d].exact = 1'b0;
+      end
+    end
+    aw_atomic_q = ch[WR].held && aw_atomic;
+    // Completions and counts.
+    cpl[RD] = rv && rr && rlast;
+    cpl[WR] = bv && br;
+    // Latency monitors see the counts of this cycle.
+    for (int unsigned d = 0; d < 2; d++) begin
+      // LAT_EN off and every phase cleared: nothing to step (the common case, kept cheap).
+      if (!lat[d][0].en && lat_off[d]) continue;
+      for (int unsigned h = 0; h < NH; h++) begin
+        lat[d][h].step(c, cnt[d], cpl[d], (c - rst_cycle - longint'(h)) & 64'hFFFF);
+      end
+      lat_off[d] = !lat[d][0].en;
+    end
+    // Buckets.
+    bytes_b[RD].step(hs[RD], cost[RD]);
+    txns_b[RD].step(hs[RD], 1);
+    bytes_b[WR].step(hs[WR], cost[WR]);
+    txns_b[WR].step(hs[WR], 1);
+    for (int unsigned d = 0; d < 2; d++) begin
+      int unsigned n;
+      if (hs[d]) begin
+        adm_n[d]++;
+        adm_bytes[d] += 64'(cost[d]);
+        if (log_on) begin
+          log_c[d].push_back(c);
+          log_b[d].push_back(int'(cost[d]));
+        end
+      end
+      n = cnt[d];
+      if (d == RD) n = n + (hs[RD] ? 1 : 0) + ((hs[WR] && aw_atomic) ? 1 : 0);
+      else n = n + (hs[WR] ? 1 : 0);
+      if (cpl[d]) begin
+        if (n == 0) error($sformatf("%s completion with nothing outstanding", (d == RD) ? "R" : "B"));
+        else n--;
+      end
+      if (n != cnt[d]) last_cnt_change[d] = c + 1;
+      cnt[d] = n;
+      if (64'(n) > max_cnt[d]) max_cnt[d] = 64'(n);
+      if (relaxed[d] && n <= lim_eff(d)) relaxed[d] = 1'b0;
+      if (out_en(d) && checks) begin
+        if (!relaxed[d] && n > lim_eff(d))
+          error($sformatf("%s outstanding count %0d above its limit %0d (cycle %0d)",
+                          (d == RD) ? "read" : "write", n, lim_eff(d), c));
+        else if (relaxed[d] && n > ceiling[d])
+          error($sformatf(
+                "%s outstanding count %0d above %0d after the limit was lowered to %0d (cycle %0d)",
+                (d == RD) ? "read" : "write", n, ceiling[d], lim_eff(d), c));
+      end
+    end
+  endfunction
+
+  function string gate_why(int unsigned d, longint cost, bit atomic);
+    string s;
+    s = $sformatf("cost %0d, byte level %0d of %0d%s, txn level %0d of %0d%s, count %0d limit %0d%s",
+                  cost, bytes_b[d].level, bytes_b[d].depth, bytes_b[d].active() ? "" : " (off)",
+                  txns_b[d].level, txns_b[d].depth, txns_b[d].active() ? "" : " (off)", cnt[d],
+                  lim_eff(d), out_en(d) ? "" : " (off)");
+    if (d == WR && atomic) s = {s, $sformatf(", atomic: read count %0d", cnt[RD])};
+    return s;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Views for the register model (an access that ran in some cycle of [a_lo, a_hi])
+  // ------------------------------------------------------------------------------------------
+  // The phases still alive agree on direction d's elevation state; its last change is before
+  // the access.
+  function bit elev_known(int unsigned d, longint unsigned a_lo);
+    bit first;
+    bit e;
+    bit [3:0] l;
+    if (!direct || lat_loose[d]) return 1'b0;
+    first = 1'b1;
+    for (int unsigned h = 0; h < NH; h++) begin
+      if (!alive[h]) continue;
+      if (lat[d][h].last_change > a_lo) return 1'b0;
+      if (!first && (lat[d][h].elev != e || lat[d][h].level != l)) return 1'b0;
+      e = lat[d][h].elev;
+      l = lat[d][h].level;
+      first = 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function int unsigned first_alive();
+    for (int unsigned h = 0; h < NH; h++) if (alive[h]) return h;
+    return 0;
+  endfunction
+
+  function void status_view(longint unsigned a_lo, longint unsigned a_hi, output bit [31:0] d,
+                            output bit [31:0] care);
+    int unsigned h;
+    h = first_alive();
+    d = '0;
+    care = '0;
+    d[hk_qos_reg_model::ST_RD_ELEV] = lat[RD][h].elev;
+    d[hk_qos_reg_model::ST_WR_ELEV] = lat[WR][h].elev;
+    d[hk_qos_reg_model::ST_RD_LEVEL+:4] = lat[RD][h].level;
+    d[hk_qos_reg_model::ST_WR_LEVEL+:4] = lat[WR][h].level;
+    if (elev_known(RD, a_lo)) begin
+      care[hk_qos_reg_model::ST_RD_ELEV] = 1'b1;
+      care[hk_qos_reg_model::ST_RD_LEVEL+:4] = 4'hF;
+    end
+    if (elev_known(WR, a_lo)) begin
+      care[hk_qos_reg_model::ST_WR_ELEV] = 1'b1;
+      care[hk_qos_reg_model::ST_WR_LEVEL+:4] = 4'hF;
+    end
+  endfunction
+
+  function void count_view(longint unsigned a_lo, longint unsigned a_hi, output bit [31:0] d,
+                           output bit [31:0] care);
+    d = {8'd0, 8'(cnt[WR]), 8'd0, 8'(cnt[RD])};
+    care = '0;
+    if (!direct) return;
+    if (last_cnt_change[RD] <= a_lo) care[7:0] = 8'hFF;
+    if (last_cnt_change[WR] <= a_lo) care[23:16] = 8'hFF;
+  endfunction
+
+  // k: 0 read bytes, 1 read transactions, 2 write bytes, 3 write transactions. Known while the
+  // bucket is inactive (it holds its depth) or full and idle.
+  function void level_view(int unsigned k, longint unsigned a_lo, longint unsigned a_hi,
+                           output bit [31:0] d, output bit [31:0] care);
+    hk_qos_bucket_model b;
+    int unsigned dir;
+    dir = k / 2;
+    b = (k % 2 == 0) ? bytes_b[dir] : txns_b[dir];
+    d = 32'(b.level);
+    care = '0;
+    if (!direct) return;
+    if (b.level == b.depth && last_active + 2 < a_lo && bytes_tol[dir] == 0 && txns_tol[dir] == 0)
+      care = '1;
+  endfunction
+
+  function void avg_view(int unsigned d, longint unsigned a_lo, longint unsigned a_hi,
+                         output bit [31:0] data, output bit [31:0] care);
+    longint a;
+    a = lat[d][first_alive()].avg;
+    if (a > 64'sh7FFF_FFFF) a = 64'sh7FFF_FFFF;
+    if (a < -64'sh8000_0000) a = -64'sh8000_0000;
+    data = 32'(a);
+    care = (direct && !lat_loose[d] && elev_known(d, a_lo)) ? '1 : '0;
+    // Every alive phase must agree on the average too.
+    for (int unsigned h = 0; h < NH; h++) if (alive[h] && lat[d][h].avg != lat[d][first_alive()].avg) care = '0;
+  endfunction
+
+  // QOS_STATUS start bit of direction d read in [a_lo, a_hi], last cleared by a write in
+  // [clr_lo, clr_hi] (0, 0: never): 1 when every alive phase started an elevation after the
+  // clear and before the read, 0 when none did near or between them; known = 0 otherwise.
+  function bit start_bit(int unsigned d, longint unsigned clr_lo, longint unsigned clr_hi,
+                         longint unsigned a_lo, longint unsigned a_hi, output bit known);
+    int v;
+    int vh;
+    known = 1'b0;
+    if (!direct || lat_loose[d]) return 1'b0;
+    v = -1;
+    for (int unsigned h = 0; h < NH; h++) begin
+      if (!alive[h]) continue;
+      vh = 0;
+      foreach (lat[d][h].starts[i]) begin
+        longint unsigned s;
+        s = lat[d][h].starts[i];
+        if (s + 2 >= clr_lo && s <= clr_hi + 2) vh = (vh == 1) ? 1 : 2;
+        else if (s > clr_hi + 2 && s + 2 < a_lo) vh = 1;
+        else if (s + 2 >= a_lo && s <= a_hi + 2 && vh != 1) vh = 2;
+      end
+      foreach (lat[d][h].pend[i]) begin
+        if (lat[d][h].pend[i].start && lat[d][h].pend[i].act <= a_hi + 2 && vh != 1) vh = 2;
+      end
+      if (vh == 2) return 1'b0;
+      if (v >= 0 && vh != v) return 1'b0;
+      v = vh;
+    end
+    known = 1'b1;
+    return v == 1;
+  endfunction
+
+  // For reports: direction d's elevation state in the first alive phase.
+  function bit elevated(int unsigned d);
+    return lat[d][first_alive()].elev;
+  endfunction
+
+  function int unsigned n_alive();
+    return $countones(alive);
+  endfunction
+endclass
