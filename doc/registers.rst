@@ -2,11 +2,13 @@ Hickory-AXI registers
 =====================
 
 The register block ``hk_regs`` is an APB4 subordinate (AMBA APB protocol specification, APB4)
-with a 12-bit address and 32-bit data. Every access completes in its first access phase
-(``pready`` is always high). An access to an address that is not in the map reads 0 and returns
-``pslverr``; a write to a read-only register is ignored without error. ``pstrb`` is honoured on
-read-write registers (byte lanes with a 0 strobe keep their value); ``pprot`` is not checked.
-Addresses are byte offsets; every register is 32 bits, word aligned. ``paddr[1:0]`` is ignored.
+with a 16-bit address and 32-bit data. Its own registers (offsets 0x0000 to 0x07FF) complete in
+their first access phase; an offset in a unit's block (see "Register bus") holds ``pready`` low
+until the block answers, and any other offset reads 0 and returns ``pslverr`` at once. A write
+to a read-only register is ignored without error. ``pstrb`` is honoured on read-write registers
+(byte lanes with a 0 strobe keep their value). ``pprot`` is passed to the unit blocks, which
+state their own rules; hk_regs' own registers do not check it. Addresses are byte offsets; every
+register is 32 bits, word aligned. ``paddr[1:0]`` is ignored.
 
 Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only (reads 0).
 
@@ -23,10 +25,14 @@ Offset    Name                Access  Fields
                                       entries (2**RID_W), [31:24] FID_W
 0x010     CFG2                RO      [7:0] MAX_OUT_RD, [15:8] MAX_OUT_WR, [23:16]
                                       W_ORDER_DEPTH, [31:24] USER_W
-0x020     IRQ_STATUS          W1C     [0] DERR: a decode error was logged; [1] DERR_DROP: a
-                                      decode error was not logged (log full, or more than one
-                                      in a cycle); other bits 0
-0x024     IRQ_ENABLE          RW      [1:0] enable per IRQ_STATUS bit; reset 0
+0x020     IRQ_STATUS          W1C     latched interrupt events, unmasked ("Interrupts"): [0]
+                                      FAULT (today: a decode error was logged); [1] FAULT_OVF
+                                      (today: a decode error was not logged: log full, or more
+                                      than one in a cycle); [3] FW; [4] QOS; [5] PERF; [6]
+                                      TRACE; [2], [7], [8], [15:9] reserved, read 0
+0x024     IRQ_ENABLE          RW      [15:0] enable per IRQ_STATUS bit (reserved bits read 0);
+                                      reset 0
+0x028     IRQ_PENDING         RO      [15:0] IRQ_STATUS & IRQ_ENABLE
 0x030     DERR_LOG_STATUS     RO      [7:0] entries in the log; [31:16] DERR_DROP count
                                       (saturates at 0xFFFF; cleared by a write of 1 to
                                       IRQ_STATUS[1])
@@ -40,10 +46,71 @@ Offset    Name                Access  Fields
 
 0x400     ARB blocks          mixed   one block per subordinate s = 0 .. NUM_SUB-1 at 0x400 +
                                       0x80 x s, up to 0x7FF ("Arbiter registers")
+0x0800    QoS blocks          mixed   0x80 per manager m at 0x0800 + 0x80 x m, up to 0x0BFF
+                                      (QoS regulator; not built in this release)
+0x0C00    Fault log           mixed   0x0C00 to 0x0FFF (not built in this release)
+0x1000    Firewall blocks     mixed   0x200 per subordinate s at 0x1000 + 0x200 x s, up to
+                                      0x1FFF (not built in this release)
+0x2000    Performance groups  mixed   0x100 per group g at 0x2000 + 0x100 x g, up to 0x2FFF;
+                                      global control 0x3000 to 0x30FF (not built in this
+                                      release)
+0x3100    Trace               mixed   0x3100 to 0x33FF (not built in this release)
+0x3400    reserved            --      0x3400 to 0x37FF: debug manager (not built); PSLVERR
+0x4000    reserved            --      0x4000 to 0x7FFF: outstanding-transaction snapshot (not
+                                      built); PSLVERR
 ========  ==================  ======  =========================================================
 
 All other offsets return ``pslverr``, among them the arbiter blocks of subordinates that do not
-exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR.
+exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR. A
+unit block that is not built answers nothing; hk_regs then returns ``pslverr`` after its
+timeout.
+
+Register bus
+------------
+
+hk_regs reaches the units' register blocks over one internal bus on the fabric clock
+(``rtl/include/hk_regs.vh`` names the ranges):
+
+* An APB access phase whose address is in a block's range (256-byte pages 0x08 to 0x33 of the
+  table above) starts one request: ``rb_req`` is high for one cycle with ``rb_write``,
+  ``rb_addr`` (byte address, bits [1:0] zero), ``rb_wdata``, ``rb_strb`` (0 on reads) and
+  ``rb_prot`` (the access's PPROT), all registered, stable while the request is out.
+* The block that owns the address answers exactly once, at least one cycle after the request
+  and within 8 cycles, with a one-cycle ``rb_ack`` from a register, ``rb_rdata`` (zero in every
+  other cycle, so the blocks' answers combine by OR) and ``rb_err`` (PSLVERR: an offset of its
+  range that is no register, or an access the block refuses, for example by PPROT). A write
+  takes effect no later than its acknowledge.
+* hk_regs captures the answer and completes the APB access in the next cycle: ``pready`` high
+  with ``prdata`` and ``pslverr``. Without an answer within 15 cycles it completes with
+  ``pslverr`` and read data 0.
+
+An access to a unit block therefore takes two more fabric cycles than one to hk_regs' own
+registers, behind the APB clock converter's own latency. Register read multiplexers stay inside
+each block (a registered answer), so no path runs from a unit's registers through the whole map
+in one cycle.
+
+Interrupts
+----------
+
+IRQ_STATUS latches one-cycle events from the units; a write of 1 clears a bit (byte lanes with a
+0 strobe clear nothing); an event in the same cycle as its clear leaves the bit set. IRQ_ENABLE
+selects the bits that drive ``irq``; IRQ_PENDING shows IRQ_STATUS & IRQ_ENABLE. ``irq`` is a
+register on the fabric clock, high while IRQ_PENDING is not zero or while an arbiter block has
+``ARB_STATUS & ARB_IRQ_EN`` not zero (the arbiter blocks keep their own status; bit 2 is
+reserved). Each unit's own status registers say which instance raised its bit.
+
+========  ===========  ============================================================================
+Bit       Name         Source
+========  ===========  ============================================================================
+0         FAULT        a fault was written to the log (today: the decode-error log)
+1         FAULT_OVF    a fault was not logged (today: a decode error dropped)
+3         FW           firewall configuration status set at a commit (not built)
+4         QOS          a regulator started raising AxQOS on a missed latency target (not built)
+5         PERF         a performance counter overflowed (not built)
+6         TRACE        the trace stopped: full in stop mode, or a trigger (not built)
+7, 8      DBG_DONE,    debug manager transfer done, error (reserved: not built)
+          DBG_ERR
+========  ===========  ============================================================================
 
 Decode-error log
 ----------------
@@ -124,3 +191,77 @@ Programming sequence: wait for PENDING = 0; write ARB_FRAME_LEN, ARB_SLOT_LEN an
 words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to clear it. The
 swap happens at a frame boundary of each channel (or at once on a channel without traffic or
 with TDMA off) and never drains traffic.
+
+QoS regulator registers
+-----------------------
+
+The QoS regulators (``doc/units/qos.rst``) are programmed by the register-bus block
+``hk_qos_regs``, which owns 0x0800 - 0x0BFF: one block of 0x80 bytes per manager m at 0x0800 +
+0x80 x m. Offsets below are relative to the block. An access to the block of a manager m >=
+NUM_MGR, or to an offset not listed, is acknowledged with PSLVERR (reads 0, writes ignored).
+PPROT is not checked. Byte strobes are honoured on every RW register; the W1C bits act on a
+write with strobe lane 0. Every access is acknowledged two cycles after its register-bus
+request; a write takes effect at the end of the cycle after the request, so the regulator uses
+the new value from the acknowledge's cycle on.
+
+========  =====================  ======  =======================================================
+Offset    Name                   Access  Fields
+========  =====================  ======  =======================================================
++0x00     QOS_CTRL               RW      [0] RD_BYTES_EN, [1] RD_TXNS_EN, [2] RD_OUT_EN,
+                                         [3] RD_LAT_EN, [4] RD_OVR_EN; [8] WR_BYTES_EN,
+                                         [9] WR_TXNS_EN, [10] WR_OUT_EN, [11] WR_LAT_EN,
+                                         [12] WR_OVR_EN; reset 0
++0x04     QOS_STATUS             mixed   [0] RD_ELEV_START (W1C): a read elevation started;
+                                         [1] WR_ELEV_START (W1C); [4] RD_ELEVATED (RO),
+                                         [5] WR_ELEVATED (RO); [11:8] RD_LEVEL (RO),
+                                         [15:12] WR_LEVEL (RO): the elevation levels;
+                                         [16] RD_BYTES_RATE0, [17] RD_TXNS_RATE0 (RO: the
+                                         bucket is enabled with rate 0 and does not limit),
+                                         [18] RD_OUT_LIMIT0 (RO: the limit is enabled with
+                                         value 0 and acts as 1); [20] WR_BYTES_RATE0,
+                                         [21] WR_TXNS_RATE0, [22] WR_OUT_LIMIT0; reset 0
++0x08     QOS_OUT_LIMIT          RW      [7:0] RD_LIMIT, [23:16] WR_LIMIT: outstanding
+                                         limits (reads include atomics with read data);
+                                         reset 0
++0x0C     QOS_OUT_COUNT          RO      [7:0] read count, [23:16] write count
++0x10     QOS_RD_BYTES_RATE      RW      [23:0] bytes per cycle, [23:16] integer,
+                                         [15:0] fraction in 1/65,536; reset 0
++0x14     QOS_RD_BYTES_DEPTH     RW      [19:0] bucket depth in bytes; reset 0
++0x18     QOS_RD_TXNS_RATE       RW      [23:0] transactions per cycle, as the byte rate;
+                                         reset 0
++0x1C     QOS_RD_TXNS_DEPTH      RW      [7:0] bucket depth in transactions; reset 0
++0x20     QOS_WR_BYTES_RATE      RW      as QOS_RD_BYTES_RATE, for writes
++0x24     QOS_WR_BYTES_DEPTH     RW      as QOS_RD_BYTES_DEPTH
++0x28     QOS_WR_TXNS_RATE       RW      as QOS_RD_TXNS_RATE
++0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
++0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
+                                         reset 0
++0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
+                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
+                                         moving-average shift 0 .. 7, reset 0
++0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
+                                         [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
++0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values
+                                         (used with RD_OVR_EN / WR_OVR_EN); reset 0
++0x40     QOS_RD_BYTES_LEVEL     RO      read byte bucket level (signed, sign-extended)
++0x44     QOS_RD_TXNS_LEVEL      RO      read transaction bucket level (signed)
++0x48     QOS_WR_BYTES_LEVEL     RO      write byte bucket level (signed)
++0x4C     QOS_WR_TXNS_LEVEL      RO      write transaction bucket level (signed)
++0x50     QOS_RD_LAT_AVG         RO      read moving average AVG (signed, saturated to 32
+                                         bits)
++0x54     QOS_WR_LAT_AVG         RO      write moving average AVG (signed, saturated)
+========  =====================  ======  =======================================================
+
+Rules:
+
+* A set of RD_ELEV_START / WR_ELEV_START and its W1C clear in the same cycle: the bit stays
+  set. The register block's IRQ_STATUS bit HK_IRQ_QOS (bit 4) latches the regulators'
+  one-cycle elevation-start pulses (ORed over managers); QOS_STATUS of each block tells which
+  manager and direction raised it.
+* The RO state registers are snapshots of the cycle after the request; the levels and counts
+  move every cycle under traffic.
+
+Programming sequence for a rate limit: write the depth, then the rate, then the enable bit in
+QOS_CTRL (the bucket starts full when it becomes active). For latency elevation: write
+QOS_LAT_TARGET, QOS_LAT_CFG and QOS_ELEV, then the LAT_EN bit; enable the interrupt with
+IRQ_ENABLE bit 4.

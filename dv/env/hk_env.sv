@@ -515,20 +515,20 @@ class hk_env;
   // ------------------------------------------------------------------------------------------
   // The register block sees an access at some cycle between the start of the APB transfer and
   // its completion (the APB clock converter); the scoreboard gets both.
-  task reg_read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+  task reg_read(bit [15:0] addr, output bit [31:0] data, output bit slverr);
     longint unsigned c0;
     c0 = hk_dv_cfg::cycle();
     apb.read(addr, data, slverr);
     sb.check_apb_read(addr, data, slverr, c0, hk_dv_cfg::cycle());
   endtask
 
-  task reg_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+  task reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     longint unsigned c0;
     int unsigned qm;
     bit [6:0] qofs;
     c0 = hk_dv_cfg::cycle();
     // A write to a QoS regulator block: its model knows that new values are on their way.
-    if (hk_qos_reg_model::in_range(16'(addr)) && model.qos_regs.decode(16'(addr), qm, qofs))
+    if (hk_qos_reg_model::in_range(addr) && model.qos_regs.decode(addr, qm, qofs))
       model.qos[qm].cfg_begin();
     apb.write(addr, data, strb);
     sb.check_apb_write(addr, data, strb, apb.last_slverr, c0, hk_dv_cfg::cycle());

@@ -136,6 +136,8 @@ module hk_xbar (
   localparam integer NUM_MGR = HK_NUM_MGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
+  `include "hk_qos.vh"
+  `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -340,6 +342,19 @@ module hk_xbar (
   );
 
   // ---------------------------------------------------------------------------------------
+  // Time base: fabric cycles since reset, the timestamp of the fault log, the performance
+  // monitor and the trace.
+  wire [31:0] top_time;
+
+  hk_timestamp #(
+      .WIDTH(32)
+  ) u_timestamp (
+      .clk_i (aclk),
+      .rst_ni(top_fabric_rst_n),
+      .time_o(top_time)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Fabric streams between the manager nodes and the crossbars (index m)
   wire [NM-1:0] top_aw_valid;
   wire [NM-1:0] top_aw_ready;
@@ -422,6 +437,30 @@ module hk_xbar (
   (* maybe_unused *)
   wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
 
+  // QoS regulators: configuration and status per manager (register block to regulator), the
+  // elevation-start pulses, and the stall-cause and elevation events. The events are inputs of
+  // the performance monitor, which is not built yet (README, known issues); the names and the
+  // attribute mark them unused.
+  wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
+  wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
+  wire [NM-1:0] top_qos_irq;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_elevated;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_elevated;
+
   // Fabric streams between the crossbars and the subordinate ports (index s)
   wire [NS-1:0] top_sub_aw_valid;
   wire [NS-1:0] top_sub_aw_ready;
@@ -497,6 +536,14 @@ module hk_xbar (
       wire [DATA_W-1:0] mgc_rdata;
       wire [HK_RESP_W-1:0] mgc_rresp;
       wire mgc_rlast;
+      // AW and AR valid, ready and AxQOS between the QoS regulator and the node; the other
+      // request fields go from the port conversion to the node by wire.
+      wire qsg_awvalid;
+      wire qsg_awready;
+      wire [HK_QOS_W-1:0] qsg_awqos;
+      wire qsg_arvalid;
+      wire qsg_arready;
+      wire [HK_QOS_W-1:0] qsg_arqos;
       wire mgc_port_clk;  // the port's clock: mgr_aclk[gm] if asynchronous, else aclk
       wire mgc_port_rst_n;  // the port side's reset
 
@@ -622,6 +669,54 @@ module hk_xbar (
           .port_rd_out_o(top_unused_mgr_port_rd_out[gm*PCW+:PCW])
       );
 
+      // QoS regulator: gates AW and AR, may raise AxQOS, observes B and R; no added cycle.
+      hk_qos #(
+          .DATA_W   (DATA_W),
+          .QOS_CFG_W(HK_QOS_CFG_W),
+          .QOS_ST_W (HK_QOS_ST_W)
+      ) u_qos (
+          .clk_i               (aclk),
+          .rst_ni              (top_fabric_rst_n),
+          // AW from the port conversion, to the node
+          .s_awvalid_i         (mgc_awvalid),
+          .s_awready_o         (mgc_awready),
+          .s_awlen_i           (mgc_awlen),
+          .s_awsize_i          (mgc_awsize),
+          .s_awqos_i           (mgc_awqos),
+          .s_awatop_i          (mgc_awatop),
+          .m_awvalid_o         (qsg_awvalid),
+          .m_awready_i         (qsg_awready),
+          .m_awqos_o           (qsg_awqos),
+          // AR from the port conversion, to the node
+          .s_arvalid_i         (mgc_arvalid),
+          .s_arready_o         (mgc_arready),
+          .s_arlen_i           (mgc_arlen),
+          .s_arsize_i          (mgc_arsize),
+          .s_arqos_i           (mgc_arqos),
+          .m_arvalid_o         (qsg_arvalid),
+          .m_arready_i         (qsg_arready),
+          .m_arqos_o           (qsg_arqos),
+          // B and R handshakes between the node and the port conversion
+          .b_valid_i           (mgc_bvalid),
+          .b_ready_i           (mgc_bready),
+          .r_valid_i           (mgc_rvalid),
+          .r_ready_i           (mgc_rready),
+          .r_last_i            (mgc_rlast),
+          // Register block
+          .cfg_i               (top_qos_cfg[gm*HK_QOS_CFG_W+:HK_QOS_CFG_W]),
+          .status_o            (top_qos_status[gm*HK_QOS_ST_W+:HK_QOS_ST_W]),
+          .irq_o               (top_qos_irq[gm]),
+          // Events for the performance monitor
+          .evt_rd_stall_bytes_o(top_unused_qos_evt_rd_stall_bytes[gm]),
+          .evt_rd_stall_txns_o (top_unused_qos_evt_rd_stall_txns[gm]),
+          .evt_rd_stall_out_o  (top_unused_qos_evt_rd_stall_out[gm]),
+          .evt_wr_stall_bytes_o(top_unused_qos_evt_wr_stall_bytes[gm]),
+          .evt_wr_stall_txns_o (top_unused_qos_evt_wr_stall_txns[gm]),
+          .evt_wr_stall_out_o  (top_unused_qos_evt_wr_stall_out[gm]),
+          .evt_rd_elevated_o   (top_unused_qos_evt_rd_elevated[gm]),
+          .evt_wr_elevated_o   (top_unused_qos_evt_wr_elevated[gm])
+      );
+
       hk_mgr_node #(
           .MGR_IDX     (gm),
           .NUM_SUB     (NS),
@@ -643,9 +738,10 @@ module hk_xbar (
       ) u_mgr_node (
           .clk_i           (aclk),
           .rst_ni          (top_fabric_rst_n),
-          // AXI at the fabric width, from the port conversion
-          .axi_awvalid_i   (mgc_awvalid),
-          .axi_awready_o   (mgc_awready),
+          // AXI at the fabric width, from the port conversion (AW and AR valid, ready and AxQOS
+          // through the QoS regulator)
+          .axi_awvalid_i   (qsg_awvalid),
+          .axi_awready_o   (qsg_awready),
           .axi_awid_i      (mgc_awid),
           .axi_awaddr_i    (mgc_awaddr),
           .axi_awlen_i     (mgc_awlen),
@@ -654,7 +750,7 @@ module hk_xbar (
           .axi_awlock_i    (mgc_awlock),
           .axi_awcache_i   (mgc_awcache),
           .axi_awprot_i    (mgc_awprot),
-          .axi_awqos_i     (mgc_awqos),
+          .axi_awqos_i     (qsg_awqos),
           .axi_awuser_i    (mgc_awuser),
           .axi_awatop_i    (mgc_awatop),
           .axi_wvalid_i    (mgc_wvalid),
@@ -666,8 +762,8 @@ module hk_xbar (
           .axi_bready_i    (mgc_bready),
           .axi_bid_o       (mgc_bid),
           .axi_bresp_o     (mgc_bresp),
-          .axi_arvalid_i   (mgc_arvalid),
-          .axi_arready_o   (mgc_arready),
+          .axi_arvalid_i   (qsg_arvalid),
+          .axi_arready_o   (qsg_arready),
           .axi_arid_i      (mgc_arid),
           .axi_araddr_i    (mgc_araddr),
           .axi_arlen_i     (mgc_arlen),
@@ -676,7 +772,7 @@ module hk_xbar (
           .axi_arlock_i    (mgc_arlock),
           .axi_arcache_i   (mgc_arcache),
           .axi_arprot_i    (mgc_arprot),
-          .axi_arqos_i     (mgc_arqos),
+          .axi_arqos_i     (qsg_arqos),
           .axi_aruser_i    (mgc_aruser),
           .axi_rvalid_o    (mgc_rvalid),
           .axi_rready_i    (mgc_rready),
@@ -1104,7 +1200,7 @@ module hk_xbar (
   wire        top_regs_psel;
   wire        top_regs_penable;
   wire        top_regs_pwrite;
-  wire [11:0] top_regs_paddr;
+  wire [15:0] top_regs_paddr;
   wire [31:0] top_regs_pwdata;
   wire [ 3:0] top_regs_pstrb;
   wire [ 2:0] top_regs_pprot;
@@ -1139,6 +1235,70 @@ module hk_xbar (
       .m_pslverr_i(top_regs_pslverr)
   );
 
+  // Register bus from hk_regs to the units' register blocks (Hickory-AXI registers, "Register
+  // bus"): one request bus, and per block an acknowledge, read data and error, combined by OR
+  // (a block drives zeros except in its acknowledge cycle). A block not built in this release
+  // has its three wires tied to 0; hk_regs answers its range with PSLVERR after a timeout.
+  wire        top_rb_req;
+  wire        top_rb_write;
+  wire [15:0] top_rb_addr;
+  wire [31:0] top_rb_wdata;
+  wire [ 3:0] top_rb_strb;
+  wire [ 2:0] top_rb_prot;
+  wire        top_rb_ack;
+  wire [31:0] top_rb_rdata;
+  wire        top_rb_err;
+  wire        top_rb_ack_qos;
+  wire [31:0] top_rb_rdata_qos;
+  wire        top_rb_err_qos;
+  wire        top_rb_ack_fw;
+  wire [31:0] top_rb_rdata_fw;
+  wire        top_rb_err_fw;
+  wire        top_rb_ack_flog;
+  wire [31:0] top_rb_rdata_flog;
+  wire        top_rb_err_flog;
+  wire        top_rb_ack_perf;
+  wire [31:0] top_rb_rdata_perf;
+  wire        top_rb_err_perf;
+  wire        top_rb_ack_trace;
+  wire [31:0] top_rb_rdata_trace;
+  wire        top_rb_err_trace;
+
+  // Not built in this release (README, known issues): firewall, fault log, performance
+  // monitor, trace. The QoS regulators' block (u_qos_regs) drives top_rb_*_qos.
+  assign top_rb_ack_fw = 1'b0;
+  assign top_rb_rdata_fw = 32'd0;
+  assign top_rb_err_fw = 1'b0;
+  assign top_rb_ack_flog = 1'b0;
+  assign top_rb_rdata_flog = 32'd0;
+  assign top_rb_err_flog = 1'b0;
+  assign top_rb_ack_perf = 1'b0;
+  assign top_rb_rdata_perf = 32'd0;
+  assign top_rb_err_perf = 1'b0;
+  assign top_rb_ack_trace = 1'b0;
+  assign top_rb_rdata_trace = 32'd0;
+  assign top_rb_err_trace = 1'b0;
+
+  assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
+      top_rb_ack_trace;
+  assign top_rb_rdata = top_rb_rdata_qos | top_rb_rdata_fw | top_rb_rdata_flog |
+      top_rb_rdata_perf | top_rb_rdata_trace;
+  assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
+      top_rb_err_trace;
+
+  // Read by no block yet: the request bus and the time base (each block's owner removes its
+  // share when the block is wired).
+  (* maybe_unused *)
+  wire [88:0] top_unused_periph;
+  assign top_unused_periph = {
+    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
+  };
+
+  // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
+  wire [15:0] top_irq_evt;
+  wire        top_qos_irq_evt;  // a regulator started an elevation (from u_qos_regs)
+  assign top_irq_evt = {{(16 - HK_IRQ_QOS - 1) {1'b0}}, top_qos_irq_evt, {HK_IRQ_QOS{1'b0}}};
+
   hk_regs #(
       .NUM_MGR       (NM),
       .NUM_SUB       (NS),
@@ -1168,6 +1328,17 @@ module hk_xbar (
       .pready_o      (top_regs_pready),
       .prdata_o      (top_regs_prdata),
       .pslverr_o     (top_regs_pslverr),
+      // Register bus to the units' blocks
+      .rb_req_o      (top_rb_req),
+      .rb_write_o    (top_rb_write),
+      .rb_addr_o     (top_rb_addr),
+      .rb_wdata_o    (top_rb_wdata),
+      .rb_strb_o     (top_rb_strb),
+      .rb_prot_o     (top_rb_prot),
+      .rb_ack_i      (top_rb_ack),
+      .rb_rdata_i    (top_rb_rdata),
+      .rb_err_i      (top_rb_err),
+      .irq_evt_i     (top_irq_evt),
       // Decode-error events (fabric clock, the register block's own clock)
       .derr_valid_i  (top_derr_valid),
       .derr_addr_i   (top_derr_addr),
@@ -1178,6 +1349,31 @@ module hk_xbar (
       .arb_swap_ack_i(top_arb_swap_ack),
       // Interrupt (register on aclk)
       .irq_o         (irq)
+  );
+
+  // QoS regulator registers (0x0800 - 0x0BFF of the register bus) and the HK_IRQ_QOS event.
+  hk_qos_regs #(
+      .NUM_MGR  (NM),
+      .QOS_CFG_W(HK_QOS_CFG_W),
+      .QOS_ST_W (HK_QOS_ST_W)
+  ) u_qos_regs (
+      .clk_i     (aclk),
+      .rst_ni    (top_fabric_rst_n),
+      // Register bus
+      .rb_req_i  (top_rb_req),
+      .rb_write_i(top_rb_write),
+      .rb_addr_i (top_rb_addr),
+      .rb_wdata_i(top_rb_wdata),
+      .rb_strb_i (top_rb_strb),
+      .rb_prot_i (top_rb_prot),
+      .rb_ack_o  (top_rb_ack_qos),
+      .rb_rdata_o(top_rb_rdata_qos),
+      .rb_err_o  (top_rb_err_qos),
+      // Regulators
+      .cfg_o     (top_qos_cfg),
+      .status_i  (top_qos_status),
+      .irq_i     (top_qos_irq),
+      .irq_o     (top_qos_irq_evt)
   );
 
 endmodule
