@@ -702,3 +702,48 @@ bind hk_atomic_eng hk_atomic_eng_chk #(
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i)
 );
+
+// QoS regulator of each manager: gate handshakes, held requests stable, outstanding limits,
+// AxQOS never lowered, stall events, elevation interrupt.
+`include "dv/assertions/hk_qos_chk.sv"
+bind hk_qos hk_qos_chk #(
+    .DATA_W   (DATA_W),
+    .QOS_CFG_W(QOS_CFG_W),
+    .QOS_ST_W (QOS_ST_W)
+) u_hk_qos_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .s_awvalid_i         (s_awvalid_i),
+    .s_awready_o         (s_awready_o),
+    .s_awlen_i           (s_awlen_i),
+    .s_awsize_i          (s_awsize_i),
+    .s_awqos_i           (s_awqos_i),
+    .s_awatop_i          (s_awatop_i),
+    .m_awvalid_o         (m_awvalid_o),
+    .m_awready_i         (m_awready_i),
+    .m_awqos_o           (m_awqos_o),
+    .s_arvalid_i         (s_arvalid_i),
+    .s_arready_o         (s_arready_o),
+    .s_arlen_i           (s_arlen_i),
+    .s_arsize_i          (s_arsize_i),
+    .s_arqos_i           (s_arqos_i),
+    .m_arvalid_o         (m_arvalid_o),
+    .m_arready_i         (m_arready_i),
+    .m_arqos_o           (m_arqos_o),
+    .b_valid_i           (b_valid_i),
+    .b_ready_i           (b_ready_i),
+    .r_valid_i           (r_valid_i),
+    .r_ready_i           (r_ready_i),
+    .r_last_i            (r_last_i),
+    .cfg_i               (cfg_i),
+    .status_o            (status_o),
+    .irq_o               (irq_o),
+    .evt_rd_stall_bytes_o(evt_rd_stall_bytes_o),
+    .evt_rd_stall_txns_o (evt_rd_stall_txns_o),
+    .evt_rd_stall_out_o  (evt_rd_stall_out_o),
+    .evt_wr_stall_bytes_o(evt_wr_stall_bytes_o),
+    .evt_wr_stall_txns_o (evt_wr_stall_txns_o),
+    .evt_wr_stall_out_o  (evt_wr_stall_out_o),
+    .evt_rd_elevated_o   (evt_rd_elevated_o),
+    .evt_wr_elevated_o   (evt_wr_elevated_o)
+);
