@@ -7,8 +7,10 @@
 //
 // Rules:
 //   - gate: a handshake towards the node is a handshake from the port conversion in the same
-//     cycle and the other way round; m_axvalid_o only with s_axvalid_i; s_axready_o only in a
-//     handshake cycle;
+//     cycle and the other way round; m_axvalid_o only with s_axvalid_i; s_axready_o only with
+//     m_axready_i (the page's port equations; its "Handshakes" section also says s_axready_o
+//     is high only in a handshake cycle, which the port equations and the reset state, ready
+//     equal to the node's ready, contradict: not checked);
 //   - stability through the gate: a request presented and not taken stays presented in the
 //     next cycle with the same AxQOS (its valid never falls before the handshake);
 //   - outstanding limits: with the limit enabled, the read count (ARs and atomics with read
@@ -207,15 +209,13 @@ module hk_qos_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset) !m_arvalid_o || s_arvalid_i)
   else $error("%m: AR presented to the node without a request at the input");
 
-  a_aw_ready_only_handshake :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !s_awready_o || (s_awvalid_i && m_awvalid_o && m_awready_i))
-  else $error("%m: s_awready_o outside a handshake cycle");
+  a_aw_ready_from_node :
+  assert property (@(posedge clk_i) disable iff (in_reset) !s_awready_o || m_awready_i)
+  else $error("%m: s_awready_o high while the node's ready is low");
 
-  a_ar_ready_only_handshake :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !s_arready_o || (s_arvalid_i && m_arvalid_o && m_arready_i))
-  else $error("%m: s_arready_o outside a handshake cycle");
+  a_ar_ready_from_node :
+  assert property (@(posedge clk_i) disable iff (in_reset) !s_arready_o || m_arready_i)
+  else $error("%m: s_arready_o high while the node's ready is low");
 
   a_aw_held_stable :
   assert property (@(posedge clk_i) disable iff (in_reset)
