@@ -81,6 +81,13 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_prio.sv"
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"
+  `include "dv/tests/hk_test_qos_base.sv"
+  `include "dv/tests/hk_test_qos_rate.sv"
+  `include "dv/tests/hk_test_qos_outstanding.sv"
+  `include "dv/tests/hk_test_qos_elevate.sv"
+  `include "dv/tests/hk_test_qos_override.sv"
+  `include "dv/tests/hk_test_qos_badprog.sv"
+  `include "dv/tests/hk_test_qos_registry.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

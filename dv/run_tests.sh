@@ -57,6 +57,12 @@ TEST_LIST=(
   "arb_prio:1"
   "arb_badprog:1"
   "arb_hotspot:1"
+  # QoS regulators.
+  "qos_rate:1"
+  "qos_outstanding:1"
+  "qos_elevate:1"
+  "qos_override:1"
+  "qos_badprog:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on

@@ -550,7 +550,10 @@ class hk_qos_model;
     int v;
     int vh;
     known = 1'b0;
-    if (!direct || lat_loose[d]) return 1'b0;
+    if (!direct || lat_loose[d]) begin
+      known = !lat_ever[d] && !lat_loose[d];
+      return 1'b0;
+    end
     v = -1;
     for (int unsigned h = 0; h < NH; h++) begin
       if (!alive[h]) continue;

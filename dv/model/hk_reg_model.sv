@@ -104,6 +104,11 @@ class hk_reg_model;
   // The QoS regulator register blocks (registers chapter, "QoS regulator registers"), set by
   // hk_ref_model.
   hk_qos_reg_model qos_q;
+  // IRQ_STATUS bit HK_IRQ_QOS latches the regulators' elevation starts (hk_qos_model): the
+  // access window of its last W1C clear (0, 0: none since reset).
+  localparam int unsigned IRQ_QOS_BIT = 4;
+  longint unsigned qirq_clr_lo;
+  longint unsigned qirq_clr_hi;
   // Set by an access or irq() whose PSLVERR or irq the model cannot predict (a swap under
   // traffic, see hk_arb_reg_model).
   bit slverr_unknown;
@@ -148,6 +153,8 @@ class hk_reg_model;
     horizon = 0;
     if (arb_q != null) arb_q.reset();
     if (qos_q != null) qos_q.reset();
+    qirq_clr_lo = 0;
+    qirq_clr_hi = 0;
   endfunction
 
   static function string ev_str(derr_ev_t e);
@@ -448,6 +455,27 @@ class hk_reg_model;
     return arb_q;
   endfunction
 
+  // IRQ_STATUS bit HK_IRQ_QOS seen by an access in [a_lo, a_hi]: 1 when some regulator surely
+  // started an elevation since the bit's last clear; known = 0 when that depends on timing.
+  function bit qos_irq(longint unsigned a_lo, longint unsigned a_hi, output bit known);
+    bit unk;
+    unk = 1'b0;
+    known = 1'b1;
+    if (qos_q == null) return 1'b0;
+    for (int unsigned m = 0; m < num_mgr; m++) begin
+      if (qos_q.qm[m] == null) continue;
+      for (int unsigned d = 0; d < 2; d++) begin
+        bit k;
+        bit v;
+        v = qos_q.qm[m].start_bit(d, qirq_clr_lo, qirq_clr_hi, a_lo, a_hi, k);
+        if (k && v) return 1'b1;
+        if (!k) unk = 1'b1;
+      end
+    end
+    known = !unk;
+    return 1'b0;
+  endfunction
+
   // irq in cycle c, observed as obs (used only where the model's group leaves it open).
   function bit irq(longint unsigned c, bit obs, output string msg);
     msg = advance(c, c);
@@ -460,9 +488,16 @@ class hk_reg_model;
     begin
       bit known;
       bit a;
+      bit qk;
+      bit q;
       a = arb().summary(known);
       irq_unknown = !known;
-      return |(irq_status & irq_enable) || a;
+      q = 1'b0;
+      if (irq_enable[IRQ_QOS_BIT]) begin
+        q = qos_irq(c, c, qk);
+        if (!qk && !(|(irq_status & irq_enable) || a)) irq_unknown = 1'b1;
+      end
+      return |(irq_status & irq_enable) || a || q;
     end
   endfunction
 
@@ -526,10 +561,18 @@ class hk_reg_model;
       OFS_CFG0: data = {data_w[15:0], num_sub[7:0], num_mgr[7:0]};
       OFS_CFG1: data = {fid_w[7:0], 8'((1 << rid_w) & 'hFF), mgr_id_w[7:0], addr_w[7:0]};
       OFS_CFG2: data = {user_w[7:0], w_order_depth[7:0], max_out_wr[7:0], max_out_rd[7:0]};
-      OFS_IRQ_STATUS: data = {16'd0, irq_status};
+      OFS_IRQ_STATUS: begin
+        bit qk;
+        data = {16'd0, irq_status};
+        data[IRQ_QOS_BIT] = qos_irq(a_lo, a_hi, qk);
+        care[IRQ_QOS_BIT] = qk;
+      end
       OFS_IRQ_ENABLE: data = {16'd0, irq_enable};
       OFS_IRQ_PENDING: begin
+        bit qk;
         data = {16'd0, irq_status & irq_enable};
+        data[IRQ_QOS_BIT] = qos_irq(a_lo, a_hi, qk) && irq_enable[IRQ_QOS_BIT];
+        care[IRQ_QOS_BIT] = qk || !irq_enable[IRQ_QOS_BIT];
         if (amb_n_open && amb_u_drop_bit) care[IRQ_DERR_DROP_BIT] = 1'b0;
       end
       OFS_DERR_LOG_STATUS: data = {drop_cnt[15:0], 8'd0, 8'(log_q.size())};
@@ -585,6 +628,10 @@ class hk_reg_model;
         if (strb[1]) irq_status[15:8] = irq_status[15:8] & ~data[15:8];
         if (strb[0]) begin
           irq_status[7:0] = irq_status[7:0] & ~data[7:0];
+          if (data[IRQ_QOS_BIT]) begin
+            qirq_clr_lo = a_lo;
+            qirq_clr_hi = a_hi;
+          end
           if (data[IRQ_DERR_DROP_BIT]) begin
             drop_cnt = 0;
             // The group's drops are counted before the clear: what depends on them is gone.

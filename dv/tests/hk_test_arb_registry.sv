@@ -1,8 +1,9 @@
 // Hickory-AXI test registry of the arbitration tests: maps a +HK_TEST name to its test class
-// (consulted by hk_test_registry for the names it does not know).
+// (consulted by hk_test_registry for the names it does not know; it asks the QoS registry for
+// the names it does not know itself).
 class hk_test_arb_registry;
   static function string names();
-    return "tdma_share tdma_swap arb_prio arb_badprog arb_hotspot";
+    return {"tdma_share tdma_swap arb_prio arb_badprog arb_hotspot ", hk_test_qos_registry::names()};
   endfunction
 
   static function hk_test_base create(string name);
@@ -32,7 +33,7 @@ class hk_test_arb_registry;
         t_hot = new();
         return t_hot;
       end
-      default: return null;
+      default: return hk_test_qos_registry::create(name);
     endcase
   endfunction
 endclass
