@@ -34,8 +34,15 @@ class hk_qos_model;
     bit [15:0] cap[NH];  // per phase: the AxQOS values it may have been presented with
   } chan_t;
 
+  typedef struct {bit [15:0] v[NH];} qos_set_t;
+
   int unsigned m;
   bit direct;
+  // Per-phase AxQOS sets of AWs admitted whose write the scoreboard has not routed yet (the
+  // manager monitor reports a write at its last W beat, after its AW handshake), in AW order;
+  // and the cycle of a write routed in its own AW handshake cycle.
+  qos_set_t aw_sets[$];
+  longint unsigned wr_routed_at;
   hk_qos_reg_model regs;
   int unsigned n_errors;
 
@@ -68,7 +75,7 @@ class hk_qos_model;
   // Statistics for the tests (cleared by clear_stats()).
   longint unsigned adm_n[2];
   longint unsigned adm_bytes[2];
-  longint unsigned held_cycles[2];  // a request waits at the input, gate closed, not held
+  longint unsigned held_cycles[2];  // a request waits at the input, exact gate closed, not held
   longint unsigned wait_cycles[2];  // a request waits (valid, not admitted)
   longint unsigned stat_from;
   longint unsigned max_cnt[2];
@@ -104,6 +111,8 @@ class hk_qos_model;
       ch[d].exact = 1'b0;
     end
     alive = '1;
+    aw_sets.delete();
+    wr_routed_at = '1;
     cfg_busy = 0;
     quiet_from = 0;
     in_reset = 1'b1;
@@ -287,23 +296,35 @@ class hk_qos_model;
   // the manager port is in the current cycle: the set of allowed values, and per phase the
   // values of that phase (for qos_seen()).
   function bit [15:0] expected_qos(int unsigned d, bit [3:0] req_qos, output bit [15:0] per_h[NH]);
-    bit [15:0] v[NH];
     bit [15:0] s;
     if (!direct || lat_loose[d] || in_reset) begin
       s = loose_qos(d, req_qos);
       for (int unsigned h = 0; h < NH; h++) per_h[h] = s;
       return s;
     end
-    now_qos(d, req_qos, v);
+    if (d == WR && aw_sets.size() > 0) begin
+      qos_set_t q;
+      q = aw_sets.pop_front();
+      per_h = q.v;
+    end else begin
+      // Handshake in the current cycle (not stepped yet).
+      adm_qos(d, req_qos, per_h);
+      if (d == WR) wr_routed_at = hk_dv_cfg::cycle();
+    end
     s = '0;
+    for (int unsigned h = 0; h < NH; h++) if (alive[h]) s |= per_h[h];
+    return s;
+  endfunction
+
+  // Per phase, the AxQOS of a request of direction d admitted in the current cycle: captured
+  // when it was first presented (a held request), else the current state's.
+  function void adm_qos(int unsigned d, bit [3:0] req_qos, output bit [15:0] per_h[NH]);
+    bit [15:0] v[NH];
+    now_qos(d, req_qos, v);
     for (int unsigned h = 0; h < NH; h++) begin
       per_h[h] = v[h];
-      if (ch[d].held) begin
-        per_h[h] = ch[d].exact ? ch[d].cap[h] : (ch[d].cap[h] | v[h]);
-      end
-      if (alive[h]) s |= per_h[h];
+      if (ch[d].held) per_h[h] = ch[d].exact ? ch[d].cap[h] : (ch[d].cap[h] | v[h]);
     end
-    return s;
   endfunction
 
   // The AxQOS observed at the subordinate for a request whose per-phase values were per_h:
@@ -373,12 +394,18 @@ class hk_qos_model;
     if (arv || awv || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held) last_active = c;
     for (int unsigned d = 0; d < 2; d++) begin
       if (vld[d] && !hs[d]) wait_cycles[d]++;
-      if (vld[d] && !pres[d]) held_cycles[d]++;
+      if (vld[d] && !pres_x[d]) held_cycles[d]++;
       if (hs[d] && !pres[d] && checks) begin
         error($sformatf(
               "%s admitted in cycle %0d while the regulator's gate is closed (%s) and no request was held",
               (d == RD) ? "AR" : "AW", c, gate_why(d, cost[d], aw_atomic)));
       end
+    end
+    // An AW admitted now whose write is routed later: its AxQOS set waits in aw_sets.
+    if (hs[WR] && wr_routed_at != c) begin
+      qos_set_t q;
+      adm_qos(WR, rq[WR], q.v);
+      aw_sets.push_back(q);
     end
     // Presented AxQOS capture (before the state moves).
     for (int unsigned d = 0; d < 2; d++) begin

@@ -28,7 +28,8 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
     env.sub_cfg[target].r_lat_max = 60;
     env.sub_cfg[target].b_lat_min = 30;
     env.sub_cfg[target].b_lat_max = 60;
-    env.sub_cfg[target].reorder = 1'b1;
+    // In order: hk_arb_counter pairs R beats with ARs in order.
+    env.sub_cfg[target].reorder = 1'b0;
   endfunction
 
   task expect_max(string tag, int unsigned m, int unsigned d, int unsigned lim);

@@ -34,13 +34,15 @@ class hk_test_qos_override extends hk_test_qos_base;
   endfunction
 
   task check_phase(string tag, int unsigned g0[2], bit [15:0] rd_ok, bit [15:0] wr_ok,
-                   int unsigned min_vals);
+                   int unsigned rd_min_vals, int unsigned wr_min_vals);
     for (int c = 0; c < 2; c++) begin
       bit all_in;
       int unsigned n;
       int unsigned v;
       bit [15:0] ok;
+      int unsigned min_vals;
       ok = (c == hk_arb_counter::CH_R) ? rd_ok : wr_ok;
+      min_vals = (c == hk_arb_counter::CH_R) ? rd_min_vals : wr_min_vals;
       v  = qos_values(c, 0, g0[c], ok, all_in, n);
       $display("HK_PERF qos_override %s mgr0 %s: %0d requests, %0d distinct AxQOS values", tag,
                (c == hk_arb_counter::CH_R) ? "AR" : "AW", n, v);
@@ -76,7 +78,7 @@ class hk_test_qos_override extends hk_test_qos_base;
     stop_feeding();
     wait_mgr_idle(0);
     wait_mgr_idle(1);
-    check_phase("ovr", g0, 16'h0080, 16'h0002, 1);
+    check_phase("ovr", g0, 16'h0080, 16'h0002, 1, 1);
     // ---- elev: read override 3, elevation from 6 while the subordinate is slow.
     env.sub_cfg[target].r_lat_min = 50;
     env.sub_cfg[target].r_lat_max = 70;
@@ -98,7 +100,7 @@ class hk_test_qos_override extends hk_test_qos_base;
     stop_feeding();
     wait_mgr_idle(0);
     wait_mgr_idle(1);
-    check_phase("elev", g0, 16'h01C8, 16'h0002, 2);
+    check_phase("elev", g0, 16'h01C8, 16'h0002, 2, 1);
     qchk(0, hk_qos_reg_model::OFS_STATUS);
     // ---- off
     set_ctrl(0, '0);
@@ -112,6 +114,6 @@ class hk_test_qos_override extends hk_test_qos_base;
     stop_feeding();
     wait_mgr_idle(0);
     wait_mgr_idle(1);
-    check_phase("off", g0, '1, '1, 4);
+    check_phase("off", g0, '1, '1, 4, 4);
   endtask
 endclass

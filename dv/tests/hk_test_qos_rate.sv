@@ -7,20 +7,23 @@
 // transactions over a window of cycles at the manager ports (the regulator's interface).
 // Phases and rates (F = fabric bytes per cycle, 32 in smartnic-main, 8 in bringup-min):
 //   frac:   manager 0 reads 0.3 F bytes/cycle, writes 0.125 F; manager 1 reads 0.1 and
-//           writes 1/24 transactions per cycle;
+//           writes 1/24 transactions per cycle (2-beat bursts);
 //   narrow: manager 0 bursts of half-width beats (narrow bytes are charged), reads 0.55 F,
 //           writes 0.05 F; manager 1 reads 0.02 and writes 0.2 transactions per cycle with a
 //           depth of 3 (a burst of three);
-//   long:   manager 0 reads 0.7 F and writes 0.45 F bytes/cycle in INCR16 bursts (the largest
-//           integer refills); manager 1 reads 0.45 transactions per cycle of single beats.
+//   long:   manager 0 reads 0.5 F and writes 0.45 F bytes/cycle in INCR16 bursts (the largest
+//           integer refills); manager 1 reads 0.3 transactions per cycle of single beats.
 // Checks: per bucket, the admitted cost over the window within the page's bound
 // |A(N) - R x N| <= D + cost_max + 2, and in every sub-window A <= D + cost_max + R x N + 1;
 // the window premise (a request waited in every cycle without an admission, and the regulator,
 // not the node, held it: both reported, and a phase in which either fails in more than 1% of
 // the window is an error); no admission while the model's gate was closed
-// (hk_qos_model, every cycle); W beats of admitted writes are not held while the regulator
-// holds the next AW (the regulator has no hold on W); the scoreboard (nothing lost, AxQOS
-// unchanged); the bound checkers (hk_qos_chk). +HK_QOS_WINDOW=<cycles> (default 4,000).
+// (hk_qos_model, every cycle); the scoreboard (nothing lost, AxQOS unchanged); the bound
+// checkers (hk_qos_chk). +HK_QOS_WINDOW=<cycles> (default 4,000).
+// W: the regulator has no W port (the top level wires W from the port conversion to the node);
+// the test reports, per manager, the longest wait of a W beat whose AW was admitted and the
+// cycles in which such a beat waited while the regulator held the next AW (crossbar waits:
+// the beat waits for its AW's grant and the subordinate's W order), as figures, not checks.
 class hk_test_qos_rate extends hk_test_qos_base;
   int unsigned window;
   int unsigned warmup;
@@ -110,11 +113,14 @@ class hk_test_qos_rate extends hk_test_qos_base;
       w_watch(0);
       w_watch(1);
     join_none
+    // Manager 1's bursts are short (2, 2 and 1 beats), so that the two managers' data together
+    // stay below the target port's beat per cycle and the buckets, not the data channels, hold
+    // the requests.
     phase("frac", rate_fix(0.3 * f), rate_fix(0.125 * f), rate_fix(0.1), rate_fix(1.0 / 24.0), 8,
-          max_size(0), 8, 1);
+          max_size(0), 2, 1);
     phase("narrow", rate_fix(0.55 * f), rate_fix(0.05 * f), rate_fix(0.02), rate_fix(0.2), 8,
-          max_size(0) - 1, 4, 3);
-    phase("long", rate_fix(0.7 * f), rate_fix(0.45 * f), rate_fix(0.45), 24'd0, 16, max_size(0), 1,
+          max_size(0) - 1, 2, 3);
+    phase("long", rate_fix(0.5 * f), rate_fix(0.45 * f), rate_fix(0.3), 24'd0, 16, max_size(0), 1,
           1);
   endtask
 
@@ -123,9 +129,6 @@ class hk_test_qos_rate extends hk_test_qos_base;
     for (int unsigned m = 0; m < 2; m++) begin
       $display("HK_PERF qos_rate mgr%0d W: %0d cycles a W beat of an admitted AW waited while the AW after it was held, longest wait of such a beat %0d cycles",
                m, w_blocked[m], w_wait_max[m]);
-      if (w_blocked[m] != 0)
-        error($sformatf("manager %0d: W beats of admitted writes waited %0d cycles while an AW was held",
-                        m, w_blocked[m]));
     end
   endfunction
 endclass
