@@ -84,8 +84,12 @@ class hk_qos_model;
   int unsigned log_b[2][$];
   bit log_on;
 
+  bit debug_on;
+
   function new(int unsigned mgr, bit is_direct, hk_qos_reg_model r);
+    int dm;
     m = mgr;
+    debug_on = $value$plusargs("HK_QOS_DEBUG=%d", dm) && dm == int'(mgr);
     direct = is_direct;
     regs = r;
     for (int d = 0; d < 2; d++) begin
@@ -392,6 +396,13 @@ class hk_qos_model;
     pres[WR] = awv && (gate[WR] || ch[WR].held);
     pres_x[WR] = awv && (gate_x[WR] || (ch[WR].held && ch[WR].exact));
     if (arv || awv || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held) last_active = c;
+    // +HK_QOS_DEBUG=<m>: one line per cycle of manager m's gates and buckets.
+    if (debug_on)
+      $display("HK_QOS_DEBUG %0d mgr%0d AR v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | AW v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | cnt %0d/%0d",
+               c, m, arv, arr, gate_x[RD], gate[RD], ch[RD].held, bytes_b[RD].level,
+               txns_b[RD].level, txns_b[RD].frac, txns_b[RD].refill, awv, awr, gate_x[WR],
+               gate[WR], ch[WR].held, bytes_b[WR].level, txns_b[WR].level, txns_b[WR].frac,
+               txns_b[WR].refill, cnt[RD], cnt[WR]);
     for (int unsigned d = 0; d < 2; d++) begin
       if (vld[d] && !hs[d]) wait_cycles[d]++;
       if (vld[d] && !pres_x[d]) held_cycles[d]++;
