@@ -117,6 +117,8 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
         error($sformatf("%0d reads and %0d writes admitted after the limits were lowered below the counts",
                         n_adm[RD], n_adm[WR]));
     end
+    // From here on the counts stay within the lowered limits.
+    qm(0).clear_stats();
     wait_cycles(2000);
     expect_max("lower", 0, RD, 2);
     expect_max("lower", 0, WR, 1);

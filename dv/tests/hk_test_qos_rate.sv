@@ -8,11 +8,11 @@
 // Phases and rates (F = fabric bytes per cycle, 32 in smartnic-main, 8 in bringup-min):
 //   frac:   manager 0 reads 0.3 F bytes/cycle, writes 0.125 F; manager 1 reads 0.1 and
 //           writes 1/24 transactions per cycle (2-beat bursts);
-//   narrow: manager 0 bursts of half-width beats (narrow bytes are charged), reads 0.55 F,
+//   narrow: manager 0 bursts of half-width beats (narrow bytes are charged), reads 0.2 F,
 //           writes 0.05 F; manager 1 reads 0.02 and writes 0.2 transactions per cycle with a
 //           depth of 3 (a burst of three);
 //   long:   manager 0 reads 0.5 F and writes 0.45 F bytes/cycle in INCR16 bursts (the largest
-//           integer refills); manager 1 reads 0.3 transactions per cycle of single beats.
+//           integer refills); manager 1 reads 0.2 transactions per cycle of single beats.
 // Checks: per bucket, the admitted cost over the window within the page's bound
 // |A(N) - R x N| <= D + cost_max + 2, and in every sub-window A <= D + cost_max + R x N + 1;
 // the window premise (a request waited in every cycle without an admission, and the regulator,
@@ -60,8 +60,9 @@ class hk_test_qos_rate extends hk_test_qos_base;
     program_bucket(1, RD, 1'b0, r1_rd, int'(dp1));
     if (r1_wr != 0) program_bucket(1, WR, 1'b0, r1_wr, int'(dp1));
     for (int unsigned m = 0; m < 2; m++) begin
-      feed_rd[m] = 6;
-      feed_wr[m] = (m == 1 && r1_wr == 0) ? 0 : 6;
+      // More than the node and its slices hold, so that a request always waits at the port.
+      feed_rd[m] = 24;
+      feed_wr[m] = (m == 1 && r1_wr == 0) ? 0 : 24;
       qm(m).log_on = 1'b1;
     end
     start_feeding();
@@ -113,14 +114,14 @@ class hk_test_qos_rate extends hk_test_qos_base;
       w_watch(0);
       w_watch(1);
     join_none
-    // Manager 1's bursts are short (2, 2 and 1 beats), so that the two managers' data together
-    // stay below the target port's beat per cycle and the buckets, not the data channels, hold
-    // the requests.
+    // Manager 1's bursts are short (2, 2 and 1 beats) and the rates are chosen so that the two
+    // managers' data beats together (a narrow beat is a beat) stay below 0.75 per cycle at the
+    // target port: the buckets, not the data channels, hold the requests.
     phase("frac", rate_fix(0.3 * f), rate_fix(0.125 * f), rate_fix(0.1), rate_fix(1.0 / 24.0), 8,
           max_size(0), 2, 1);
-    phase("narrow", rate_fix(0.55 * f), rate_fix(0.05 * f), rate_fix(0.02), rate_fix(0.2), 8,
+    phase("narrow", rate_fix(0.2 * f), rate_fix(0.05 * f), rate_fix(0.02), rate_fix(0.2), 8,
           max_size(0) - 1, 2, 3);
-    phase("long", rate_fix(0.5 * f), rate_fix(0.45 * f), rate_fix(0.3), 24'd0, 16, max_size(0), 1,
+    phase("long", rate_fix(0.5 * f), rate_fix(0.45 * f), rate_fix(0.2), 24'd0, 16, max_size(0), 1,
           1);
   endtask
 
