@@ -27,6 +27,10 @@ package hk_dv_pkg;
   `include "dv/model/hk_arb_table.sv"
   `include "dv/model/hk_arb_model.sv"
   `include "dv/model/hk_arb_reg_model.sv"
+  `include "dv/model/hk_qos_bucket_model.sv"
+  `include "dv/model/hk_qos_lat_model.sv"
+  `include "dv/model/hk_qos_reg_model.sv"
+  `include "dv/model/hk_qos_model.sv"
   `include "dv/model/hk_reg_model.sv"
   // Register table generated from the SystemRDL description (make regs), of this configuration.
 `ifdef HK_CFG_SMARTNIC_MAIN
@@ -84,6 +88,13 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_prio.sv"
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"
+  `include "dv/tests/hk_test_qos_base.sv"
+  `include "dv/tests/hk_test_qos_rate.sv"
+  `include "dv/tests/hk_test_qos_outstanding.sv"
+  `include "dv/tests/hk_test_qos_elevate.sv"
+  `include "dv/tests/hk_test_qos_override.sv"
+  `include "dv/tests/hk_test_qos_badprog.sv"
+  `include "dv/tests/hk_test_qos_registry.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage
