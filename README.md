@@ -145,19 +145,18 @@ input slice, the manager-port slice.
 Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requirements'
 "fabric clock throughout", converters in place, zero-wait subordinates, no backpressure,
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
-in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured on the tree
-before the subordinate node's R path was shortened (the latency line above is the newer one):
+in beats of that port's own width; doc/test_plan.rst, "Benchmarks"):
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
 | 8 managers to 8 subordinates (m to m), R / W beats per cycle at S0-S3 (512 bits, from 256-bit M0-M3) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 0.889 | FAIL (W) |
+| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S5 (256 bits, from 128-bit M5) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 0.889 / 1.000 | FAIL (R) |
+| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S7 (64 bits, from M7) | at least 0.95 | 1.000 / 1.000 | PASS |
 | All 8 managers on S4, R / W beats per cycle | at least 0.92 | 1.000 / 1.000 | PASS |
-| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.280 / 0.254 | report |
-| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.484 / 0.358 | report |
+| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.274 / 0.249 | report |
+| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.478 / 0.357 | report |
 
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
@@ -216,11 +215,10 @@ Targets missed (the requirements' figures; best figures measured):
   W 0.843. The 64- and 128-bit managers cannot feed W data to the 256-bit port at full rate when
   they win a grant; no wrong grant was seen.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
-  port (`make perf`): met at S7 only. At S0-S3 (512-bit, fed by 256-bit managers) and S5
-  (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
+  port (`make perf`): met at S4, S6 and S7. At S0-S3 (512-bit, fed by 256-bit managers) and
+  S5 (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
-  them; at S4 (W, 0.889) and S6 (R, 0.889) one cycle per INCR8 burst is lost where the data
-  crosses a clock converter from its port side to the fabric side, cause not analysed yet.
+  them.
 - Latency on synchronous ports with a width converter (`make test`, latency): AR 6 to 8 and
   the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
   upsizer). The converters' registered stages (2 to 4
