@@ -51,9 +51,17 @@ class hk_exatom_model;
   // Fabric atomics routed to a subordinate and not answered at the manager, per {manager,
   // subordinate}, oldest first.
   hk_model_txn eng_q[int unsigned][$];
-  // Write pieces on converted paths whose monitor clear waits until the next decision, per
-  // subordinate (so that a piece matched late still clears in the subordinate's order).
-  hk_axi_txn pend_clr[int unsigned][$];
+  // Write pieces on converted paths not yet matched to their manager request, per subordinate,
+  // in the subordinate's order, with a flag set when the subordinate has answered the piece.
+  // A piece clears the monitors when it is matched (conv_attach), with the footprint of the
+  // fabric request it belongs to, the write as it passed the monitor, ahead of the width
+  // converter of a subordinate port, which may widen (upsizer) or narrow (downsizer) it.
+  typedef struct {
+    hk_axi_txn t;
+    bit done;
+    bit applied;  // cleared before its match (flush_clears)
+  } pend_t;
+  pend_t pend_clr[int unsigned][$];
   // Exclusive reads on converted paths that armed a monitor: key by {subordinate, fabric ID}.
   int unsigned armed_fid[int unsigned];
   // Hazard locks per subordinate (recent ones kept for requests reported late).
@@ -181,9 +189,18 @@ class hk_exatom_model;
       excl[s].native_write(t, t.t_req);
     end else if (fabric) begin
       // A failing exclusive write reaches the subordinate with every strobe 0 and clears
-      // nothing.
+      // nothing. The atomic engine's write passes the monitor as the engine issues it (a
+      // subordinate port's converter may reshape it behind the monitor); any other write here
+      // is on a path without a width converter, so t is the fabric request.
       if (!pass) return t;
-      excl[s].fab_write(t);
+      if (r != null && r.rmw_of != null) begin
+        bit [63:0] lo;
+        bit [63:0] hi;
+        eng_write_fp(r.rmw_of, lo, hi);
+        excl[s].fab_clear(lo, hi, t.t_req);
+      end else begin
+        excl[s].fab_write(t);
+      end
     end
     if (t.atop != 6'd0 && native_atomic[s]) return native_atomic_write(s, r, t, img);
     return t;
@@ -269,7 +286,13 @@ class hk_exatom_model;
   function bit conv_piece(int unsigned s, hk_axi_txn t);
     bit pass;
     if (!native_excl[s]) begin
-      if (fabric && t.is_write) pend_clr[s].push_back(t);
+      if (fabric && t.is_write) begin
+        pend_t e;
+        e.t = t;
+        e.done = 1'b0;
+        e.applied = 1'b0;
+        pend_clr[s].push_back(e);
+      end
       return 1'b1;
     end
     if (!t.is_write) begin
@@ -312,6 +335,7 @@ class hk_exatom_model;
   // and passes nothing.
   function void conv_attach(int unsigned s, hk_model_txn r, hk_axi_txn t, bit first);
     bit whole;
+    bit applied;
     int slot;
     if (!fabric || native_excl[s] || r == null) return;
     flush_clears(s, t.t_req, t);
@@ -332,16 +356,150 @@ class hk_exatom_model;
       if (r.excl_pass) n_excl_wr_ok++;
       else n_excl_wr_fail++;
     end
-    // Its own clear, after its own decision.
+    // Its own clear, after its own decision, with the footprint of its fabric request. An
+    // exclusive that reaches the monitor as a normal write (split or issued with AxLOCK = 0 by
+    // the manager port's downsizer) clears like one.
+    applied = 1'b0;
     if (pend_clr.exists(s)) begin
       foreach (pend_clr[s][i]) begin
-        if (pend_clr[s][i] == t) begin
+        if (pend_clr[s][i].t == t) begin
+          applied = pend_clr[s][i].applied;
           pend_clr[s].delete(i);
           break;
         end
       end
     end
-    if (!r.fab_excl || r.excl_pass) excl[s].fab_write(t);
+    if (!applied && (!r.fab_excl || !whole || r.excl_pass)) begin
+      bit [63:0] lo;
+      bit [63:0] hi;
+      fab_req_fp(r, t, lo, hi);
+      excl[s].fab_clear(lo, hi, t.t_req);
+    end
+  endfunction
+
+  // The subordinate answered write piece t at subordinate s (hk_sb_conv): a piece still waiting
+  // for its match belongs to a fabric write that has completed.
+  function void conv_piece_done(int unsigned s, hk_axi_txn t);
+    if (!pend_clr.exists(s)) return;
+    foreach (pend_clr[s][i]) begin
+      if (pend_clr[s][i].t == t) begin
+        pend_clr[s][i].done = 1'b1;
+        break;
+      end
+    end
+  endfunction
+
+  // Footprint of the fabric request that piece t of manager request r belongs to: r as the
+  // manager port's width converter issues it into the fabric (width converters' unit page,
+  // "Upsizer rules", "Downsizer rules", "Atomics"); without a converter there, r itself.
+  function void fab_req_fp(hk_model_txn r, hk_axi_txn t, output bit [63:0] lo,
+                           output bit [63:0] hi);
+    hk_axi_txn   m;
+    int unsigned mb;
+    m  = r.mreq;
+    mb = mgr_bytes[r.mgr];
+    if (mb < fab_bytes) up_fp(m, fab_bytes, lo, hi);
+    else if (mb > fab_bytes) down_fp(m, fab_bytes, t.addr, lo, hi);
+    else hk_excl_model::footprint(m.addr, m.len, m.size, m.burst, lo, hi);
+  endfunction
+
+  // Footprint of the upsizer's output for m on a wide bus of wb bytes.
+  static function void up_fp(hk_axi_txn m, int unsigned wb, output bit [63:0] lo,
+                             output bit [63:0] hi);
+    bit [63:0] nb;
+    bit [63:0] total;
+    bit [63:0] w;
+    bit [63:0] db;
+    bit [ 7:0] len;
+    nb = 64'd1 << m.size;
+    total = nb * (64'(m.len) + 64'd1);
+    w = 64'(wb);
+    if (m.is_write && m.atop != 6'd0) begin
+      // An atomic: one transfer of the data's size (AxLEN 0 while the data fits the bus),
+      // address and burst kept.
+      db = 64'(hk_atomic_model::outbound_bytes(m));
+      if (db <= w) begin
+        hk_excl_model::footprint(m.addr, 8'd0, 3'($clog2(db)), m.burst, lo, hi);
+      end else begin
+        hk_excl_model::footprint(m.addr, 8'((db / w) - 64'd1), 3'($clog2(wb)), m.burst, lo, hi);
+      end
+      return;
+    end
+    if (m.cache[1] && !m.lock && m.len != 8'd0 &&
+        (m.burst == 2'b01 || (m.burst == 2'b10 && (total <= w || (m.addr % w) == 64'd0)))) begin
+      if (m.burst == 2'b01) begin
+        // Packed INCR: the wide blocks that the burst's bytes touch.
+        len = 8'(((((m.addr % w) & ~(nb - 64'd1)) + (64'(m.len) << m.size) + nb - 64'd1) / w));
+        hk_excl_model::footprint(m.addr, len, 3'($clog2(wb)), 2'b01, lo, hi);
+        return;
+      end
+      // Packed WRAP (either form): the wrap container.
+      lo = m.addr & ~(total - 64'd1);
+      hi = lo + total - 64'd1;
+      return;
+    end
+    hk_excl_model::footprint(m.addr, m.len, m.size, m.burst, lo, hi);
+  endfunction
+
+  // Footprint of the downsizer piece of m on a narrow bus of nbb bytes that holds address a.
+  static function void down_fp(hk_axi_txn m, int unsigned nbb, bit [63:0] a, output bit [63:0] lo,
+                               output bit [63:0] hi);
+    bit [63:0] sz;
+    bit [63:0] n;
+    bit [63:0] total;
+    bit [63:0] base;
+    bit [63:0] last;
+    bit [63:0] seg;
+    bit [63:0] conv;
+    sz = 64'd1 << m.size;
+    n = 64'(nbb);
+    total = sz * (64'(m.len) + 64'd1);
+    if (sz <= n) begin
+      hk_excl_model::footprint(m.addr, m.len, m.size, m.burst, lo, hi);
+      return;
+    end
+    case (m.burst)
+      2'b00: begin
+        // FIXED: one INCR piece per beat, from the start address to the end of its block.
+        lo = m.addr & ~(n - 64'd1);
+        hi = (m.addr & ~(sz - 64'd1)) + sz - 64'd1;
+      end
+      2'b10: begin
+        base = m.addr & ~(total - 64'd1);
+        conv = total / n;
+        if (conv == 2 || conv == 4 || conv == 8 || conv == 16 || m.addr == base) begin
+          lo = base;
+          hi = base + total - 64'd1;
+        end else if (a >= m.addr) begin
+          lo = m.addr;
+          hi = base + total - 64'd1;
+        end else begin
+          lo = base;
+          hi = m.addr - 64'd1;
+        end
+      end
+      default: begin
+        // INCR: the same bytes, split at boundaries aligned to 256 narrow beats.
+        lo   = m.addr & ~(n - 64'd1);
+        last = (m.addr & ~(sz - 64'd1)) + total - 64'd1;
+        seg  = 64'd256 * n;
+        hi   = last;
+        if ((a & ~(seg - 64'd1)) > lo) lo = a & ~(seg - 64'd1);
+        if (((a & ~(seg - 64'd1)) + seg - 64'd1) < hi) hi = (a & ~(seg - 64'd1)) + seg - 64'd1;
+      end
+    endcase
+  endfunction
+
+  // Footprint of the atomic engine's write for atomic a: the atomic's bytes from AWADDR, INCR,
+  // at most a fabric beat per beat (the atomic engine's unit page).
+  function void eng_write_fp(hk_model_txn a, output bit [63:0] lo, output bit [63:0] hi);
+    int unsigned ib;
+    bit [2:0] xsize;
+    bit [7:0] xlen;
+    ib = hk_atomic_model::inbound_bytes(a.mreq);
+    xsize = 3'($clog2((ib < fab_bytes) ? ib : fab_bytes));
+    xlen = (ib > fab_bytes) ? 8'(ib / fab_bytes - 1) : 8'd0;
+    hk_excl_model::footprint(a.x_addr, xlen, xsize, 2'b01, lo, hi);
   endfunction
 
   // An R burst at subordinate s on a converted path: an error on an armed exclusive read clears
@@ -359,16 +517,22 @@ class hk_exatom_model;
     armed_fid.delete(k);
   endfunction
 
-  // Applies the waiting clears of write pieces at subordinate s whose AW came before cycle c
-  // (except piece own).
+  // Before a monitor decision at subordinate s in cycle c: the write pieces still waiting for
+  // their match. The monitor takes an exclusive only while no write is in flight below it, so a
+  // piece that the subordinate has not answered yet belongs to a write ordered after the
+  // decision and clears when it is matched. A piece already answered (a fabric write of a
+  // transaction that the manager port's downsizer split, whose later pieces the manager has not
+  // finished) was ordered before: it clears now, with its own footprint for want of the
+  // fabric request (exact where the subordinate port has no converter).
   function void flush_clears(int unsigned s, longint unsigned c, hk_axi_txn own = null);
-    hk_axi_txn keep[$];
     if (!pend_clr.exists(s)) return;
     foreach (pend_clr[s][i]) begin
-      if (pend_clr[s][i] != own && pend_clr[s][i].t_req < c) excl[s].fab_write(pend_clr[s][i]);
-      else keep.push_back(pend_clr[s][i]);
+      if (pend_clr[s][i].t != own && pend_clr[s][i].done && !pend_clr[s][i].applied &&
+          pend_clr[s][i].t.t_req < c) begin
+        excl[s].fab_write(pend_clr[s][i].t);
+        pend_clr[s][i].applied = 1'b1;
+      end
     end
-    pend_clr[s] = keep;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -226,11 +226,18 @@ class hk_excl_model;
     return 1'b0;
   endfunction
 
-  // A forwarded write (not a failing exclusive one) clears every monitor it overlaps.
+  // A forwarded write (not a failing exclusive one) clears every monitor it overlaps: t is the
+  // write as it passes the monitor (the fabric request).
   function void fab_write(hk_axi_txn t);
     bit [63:0] lo;
     bit [63:0] hi;
     footprint(t.addr, t.len, t.size, t.burst, lo, hi);
+    fab_clear(lo, hi, t.t_req);
+  endfunction
+
+  // The clear of a forwarded write whose footprint (the fabric request's) is [lo, hi]; c is the
+  // cycle of the request that reported it (for the debug line).
+  function void fab_clear(bit [63:0] lo, bit [63:0] hi, longint unsigned c);
     foreach (f_v[i]) begin
       if (f_v[i] && lo <= f_end[i] && f_start[i] <= hi) begin
         f_v[i] = 1'b0;
@@ -244,7 +251,7 @@ class hk_excl_model;
               f_key[i],
               lo,
               hi,
-              t.t_req
+              c
           );
       end
     end
