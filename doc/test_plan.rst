@@ -126,20 +126,25 @@ regs
 
 rand_traffic (3 seeds)
   Purpose: model-checked random traffic with backpressure. Stimulus: every manager at once, in 8
-  rounds with new per-port profiles and a random stress level: INCR (1 to 256 beats, shortened
-  to keep the 4 KB rule), WRAP (2, 4, 8, 16 beats, aligned) and FIXED (1 to 16 beats) bursts,
+  rounds with new per-port profiles and a random stress level: INCR (1 to 256 beats, drawn by
+  the coverage's length classes 1, 2-4, 5-8, 9-16, 17-64, 65-128 and 129-256 with weights 15,
+  20, 20, 20, 17, 4 and 4 %; a long burst gets a narrow size and a start near its page's base
+  so that it keeps the 4 KB rule), WRAP (2, 4, 8, 16 beats, aligned) and FIXED (1 to 16 beats) bursts,
   narrow sizes, unaligned INCR and FIXED start addresses, IDs drawn mostly from a pool of three
   so that an ID is reused towards the same and a different subordinate while outstanding,
   random cache, prot, qos and user; W beats before, with or after their AW; random valid gaps
   on AW, W, AR and random BREADY/RREADY at the managers; random AWREADY, WREADY, ARREADY,
   response latency and B/R valid gaps at the subordinates, responses out of order across IDs
-  and R bursts interleaved between IDs; SLVERR and DECERR injected by the subordinates; 2 % of
-  the requests to unmapped addresses. The last two rounds hold every ready low 75 to 95 % of
+  and R bursts interleaved between IDs; SLVERR and DECERR injected by the subordinates, and B
+  codes drawn per write (SLVERR on 20 to 40 % of the writes, per port and round) so that two
+  B responses exchanged between writes differ in most cases; 2 % of the requests to unmapped
+  addresses. The last two rounds hold every ready low 75 to 95 % of
   the cycles (backpressure of 16 cycles and more on every channel) with a quarter of the
   transactions. Most addresses fall in a few pages per subordinate so that reads meet earlier
   writes of every manager. Up to 4000 transactions per manager in bringup-min, 640 in
   smartnic-main. Checks: the
-  scoreboard, end to end. Covers: requirements, "Verification and sign-off" (random traffic
+  scoreboard, end to end; every INCR length class is hit (the coverage class counts them
+  itself); at least a quarter of the planned transactions complete per direction. Covers: requirements, "Verification and sign-off" (random traffic
   with backpressure and errors); architecture "Ordering rules" 1, 2, 3 and 5.
 
 decerr_mix (2 seeds)
@@ -183,6 +188,29 @@ w_order_deadlock (2 seeds)
   bringup-min, 110 in smartnic-main, where a ring of all managers follows (manager i writes to
   subordinate i, then i + 1). Checks: every round drains (a round with no handshake on any
   port for 20,000 cycles is reported as a deadlock); the scoreboard checks the data.
+
+w_order_full
+  Purpose: the request crossbar's W-order FIFO of a subordinate full (8 entries in
+  smartnic-main, 4 in bringup-min) while another granted AW waits for it (architecture,
+  "Ordering rules" 4). Stimulus: per subordinate (all three in bringup-min; S4, synchronous at
+  the fabric width, and S0, behind a width and a clock converter, in smartnic-main), two
+  rounds: every manager sends up to six writes of 4 to 16 beats there, W right behind AW, while
+  the subordinate takes W beats on 5 % of the cycles, until the W-order observer
+  (``dv/tb/hk_w_order_obs.sv``, bound to ``hk_xbar_req``) has seen the state; then WREADY
+  returns to 100 % and the writes drain. Checks: per subordinate the observer saw the FIFO at
+  its configured depth and at least one cycle full with an AW waiting; every round drains
+  within 50,000 cycles; the scoreboard checks the data.
+
+addr_map
+  Purpose: the address map at its edges, and the configuration include against the
+  specification. Stimulus and checks: the reference model's map (``hk_addr_map``, typed from the
+  architecture specification, section "Address map") is compared rule by rule (base, mask,
+  subordinate, region, and the address width) with the RTL's configuration include as the
+  testbench top reads it; then every manager reads and writes one byte at the first and the last
+  byte of every rule's region and at the first byte past it (the next region's base or an
+  unmapped address, which gets DECERR), and the scoreboard checks each destination, AxREGION
+  and response against the model's map. Covers: architecture "Address map"; every rule of both
+  configurations.
 
 reset_under_traffic (2 seeds)
   Purpose: reset under traffic and recovery. Stimulus: six times: random traffic with decode
@@ -589,6 +617,25 @@ zero data with DECERR, RLAST last), per-ID order at each manager, end of test (n
 duplicated or outstanding), and the register block (every APB access and irq sample a test
 reports).
 
+End of test (``hk_env.end_checks``): the scoreboard must have made at least one data or field
+comparison (header fields, data, response codes, beat counts, decode errors, registers; the
+end-of-test check and the response bookkeeping do not count), and the completed reads, writes
+and data beats of all managers must reach the test's minimum (by default one read, one write
+and two beats; random tests set about half of what their body sends, w_order_deadlock and
+w_order_full no reads), so that a body that sends nothing, or far less than planned, fails.
+
+Outstanding limits: the reference model counts per manager and direction the transactions
+between their request at a subordinate and its answer there (each fabric transaction once: a
+piece of a manager-port downsizer is one, a subordinate-port downsizer's pieces together are
+one), which is a lower bound of what the manager's remapper holds in flight; above the
+configured limit (MAX_OUT_RD, MAX_OUT_WR) it is an error in every test, and the end-of-test line
+prints each manager's peak. ``hk_id_remap_chk`` checks the remapper's own limit from its ports.
+
+B responses: at a subordinate each B is matched to the oldest outstanding write of its fabric
+ID there, and at the manager to the oldest outstanding write of its ID, whose subordinate code
+(or the model's substitution) the B must carry; the random tests draw the codes per write
+(``hk_env.b_codes``), so that a B given to the wrong write shows as a wrong code.
+
 Converted paths (``hk_sb_conv``). Between a manager port and a subordinate port of which at
 least one differs from the fabric width a width converter sits on the path, and the subordinate
 sees other sizes and lengths, possibly several pieces per transaction; these paths are checked
@@ -740,7 +787,8 @@ Coverage points
 
 ``hk_coverage`` samples the monitors' transactions through the scoreboard and, from the
 environment's port client at every edge of each port's clock, the valids and readies of every
-port: burst type and length class (legal pairs only) crossed with the transfer size relative
+port: burst type and length class (1, 2-4, 5-8, 9-16, 17-64, 65-128, 129-256 beats; legal
+pairs only: FIXED up to 16, WRAP 2, 4, 8, 16) crossed with the transfer size relative
 to the port width and with the direction; ID reuse (fresh, outstanding to the same
 destination, to a different one) per direction; response codes per direction and source
 (subordinate or error responder); decode errors per manager and direction; backpressure per

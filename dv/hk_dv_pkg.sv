@@ -30,6 +30,7 @@ package hk_dv_pkg;
   `include "dv/model/hk_reg_model.sv"
   `include "dv/model/hk_atomic_model.sv"
   `include "dv/model/hk_excl_model.sv"
+  `include "dv/model/hk_addr_map.sv"
   `include "dv/model/hk_exatom_model.sv"
   `include "dv/model/hk_ref_model.sv"
   `include "dv/cov/hk_coverage.sv"
@@ -78,5 +79,8 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
+  `include "dv/tests/hk_test_addr_map.sv"
+  `include "dv/tests/hk_test_w_order_full.sv"
+  `include "dv/tests/hk_test_corner_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

@@ -29,6 +29,8 @@ TEST_LIST=(
   "decerr_mix:1,2:bringup_min"
   "decerr_mix:1:smartnic_main"
   "id_reuse:1"
+  "w_order_full:1"
+  "addr_map:1"
   "smoke:1"
   "regs:1"
   "latency:1"

@@ -2,9 +2,11 @@
 // which owns the mailboxes) and, for backpressure, from the port interfaces.
 //
 // Cover points:
-// - cg_burst: burst type and length (1, 2, 3-4, 5-8, 9-16, 17-256 beats; only the legal pairs:
-//   FIXED up to 16, WRAP 2/4/8/16) crossed with the transfer size relative to the port's data
-//   width (full, half, quarter, an eighth or less), and the direction;
+// - cg_burst: burst type and length (1, 2-4, 5-8, 9-16, 17-64, 65-128, 129-256 beats; only the
+//   legal pairs: FIXED up to 16, WRAP 2/4/8/16) crossed with the transfer size relative to the
+//   port's data width (full, half, quarter, an eighth or less), and the direction; the class
+//   also counts the requests per length class itself (bl_count, missing_incr_lengths()), since
+//   the covergroup API reports no figures in Verilator;
 // - cg_id_reuse: a new request whose manager ID is outstanding, to the same destination or to a
 //   different one, per direction;
 // - cg_resp: response codes at the manager ports per direction, from a subordinate or from the
@@ -27,36 +29,38 @@ class hk_coverage;
   localparam int unsigned CH_R = 4;
 
   // Burst type and length class, legal pairs only.
+  // Length classes: 1, 2-4, 5-8, 9-16 (FIXED and INCR), 17-64, 65-128, 129-256 (INCR).
   localparam int unsigned BL_FIXED_1 = 0;
-  localparam int unsigned BL_FIXED_2 = 1;
-  localparam int unsigned BL_FIXED_4 = 2;
-  localparam int unsigned BL_FIXED_8 = 3;
-  localparam int unsigned BL_FIXED_16 = 4;
-  localparam int unsigned BL_INCR_1 = 5;
-  localparam int unsigned BL_INCR_2 = 6;
-  localparam int unsigned BL_INCR_4 = 7;
-  localparam int unsigned BL_INCR_8 = 8;
-  localparam int unsigned BL_INCR_16 = 9;
+  localparam int unsigned BL_FIXED_4 = 1;
+  localparam int unsigned BL_FIXED_8 = 2;
+  localparam int unsigned BL_FIXED_16 = 3;
+  localparam int unsigned BL_INCR_1 = 4;
+  localparam int unsigned BL_INCR_4 = 5;
+  localparam int unsigned BL_INCR_8 = 6;
+  localparam int unsigned BL_INCR_16 = 7;
+  localparam int unsigned BL_INCR_64 = 8;
+  localparam int unsigned BL_INCR_128 = 9;
   localparam int unsigned BL_INCR_256 = 10;
   localparam int unsigned BL_WRAP_2 = 11;
   localparam int unsigned BL_WRAP_4 = 12;
   localparam int unsigned BL_WRAP_8 = 13;
   localparam int unsigned BL_WRAP_16 = 14;
   localparam int unsigned BL_ILLEGAL = 15;
+  localparam int unsigned BL_NUM = 16;
 
   covergroup cg_burst with function sample (int unsigned bl, int unsigned size_rel, bit is_write);
     cp_bl: coverpoint bl {
       bins fixed_1 = {BL_FIXED_1};
-      bins fixed_2 = {BL_FIXED_2};
-      bins fixed_3_4 = {BL_FIXED_4};
+      bins fixed_2_4 = {BL_FIXED_4};
       bins fixed_5_8 = {BL_FIXED_8};
       bins fixed_9_16 = {BL_FIXED_16};
       bins incr_1 = {BL_INCR_1};
-      bins incr_2 = {BL_INCR_2};
-      bins incr_3_4 = {BL_INCR_4};
+      bins incr_2_4 = {BL_INCR_4};
       bins incr_5_8 = {BL_INCR_8};
       bins incr_9_16 = {BL_INCR_16};
-      bins incr_17_256 = {BL_INCR_256};
+      bins incr_17_64 = {BL_INCR_64};
+      bins incr_65_128 = {BL_INCR_128};
+      bins incr_129_256 = {BL_INCR_256};
       bins wrap_2 = {BL_WRAP_2};
       bins wrap_4 = {BL_WRAP_4};
       bins wrap_8 = {BL_WRAP_8};
@@ -106,6 +110,7 @@ class hk_coverage;
 
   longint unsigned n_req;
   longint unsigned n_rsp;
+  longint unsigned bl_count[BL_NUM];  // requests per length class
   longint unsigned n_stall_samples;
 
   function new();
@@ -121,13 +126,33 @@ class hk_coverage;
     int unsigned n;
     int unsigned c;
     n = int'(len) + 1;
-    c = (n == 1) ? 0 : (n == 2) ? 1 : (n <= 4) ? 2 : (n <= 8) ? 3 : (n <= 16) ? 4 : 5;
+    c = (n == 1) ? 0 : (n <= 4) ? 1 : (n <= 8) ? 2 : (n <= 16) ? 3 : (n <= 64) ? 4 : (n <= 128) ?
+        5 : 6;
     case (burst)
-      2'b00:   return (c <= 4) ? BL_FIXED_1 + c : BL_ILLEGAL;
+      2'b00:   return (c <= 3) ? BL_FIXED_1 + c : BL_ILLEGAL;
       2'b01:   return BL_INCR_1 + c;
-      2'b10:   return (c >= 1 && c <= 4) ? BL_WRAP_2 + c - 1 : BL_ILLEGAL;
+      2'b10: begin
+        case (n)
+          2: return BL_WRAP_2;
+          4: return BL_WRAP_4;
+          8: return BL_WRAP_8;
+          16: return BL_WRAP_16;
+          default: return BL_ILLEGAL;
+        endcase
+      end
       default: return BL_ILLEGAL;
     endcase
+  endfunction
+
+  // The INCR length classes that no request has hit yet ("" when all were hit).
+  function string missing_incr_lengths();
+    string names[7] = '{"1", "2-4", "5-8", "9-16", "17-64", "65-128", "129-256"};
+    string s;
+    s = "";
+    for (int unsigned c = 0; c < 7; c++) begin
+      if (bl_count[BL_INCR_1+c] == 0) s = {s, (s == "") ? "" : ", ", names[c]};
+    end
+    return s;
   endfunction
 
   // Size relative to a bus of bus_bytes bytes: 0 full, 1 half, 2 quarter, 3 an eighth or less.
@@ -145,6 +170,7 @@ class hk_coverage;
     int unsigned bl;
     n_req++;
     bl = burst_len_class(t.burst, t.len);
+    bl_count[bl]++;
     if (bl != BL_ILLEGAL) cg_burst.sample(bl, size_class(t.size, bus_bytes), t.is_write);
     cg_id_reuse.sample(reuse, t.is_write);
     if (to_err) cg_derr.sample(mgr, t.is_write);

@@ -74,6 +74,10 @@ class hk_dv_cfg;
   static bit sub_reset_req[MAX_PORTS];
   // 1 while every reset output of the controller is high (out of reset).
   static bit reset_done_q;
+  // Per subordinate, from the request crossbar's W-order observer (hk_w_order_obs): cycles in
+  // which the W-order FIFO was full while another granted AW waited, and the highest occupancy.
+  static longint unsigned w_order_full_wait[MAX_PORTS];
+  static int unsigned w_order_max[MAX_PORTS];
 
   static function longint unsigned cycle();
     return cycle_q;

@@ -40,6 +40,7 @@ class hk_env;
   // Completed transactions: count, sum and maximum of address handshake to last response.
   longint unsigned n_rd[MAX_PORTS];
   longint unsigned n_wr[MAX_PORTS];
+  longint unsigned n_beats[MAX_PORTS];  // data beats (W and R) of the completed ones
   longint unsigned lat_rd_sum[MAX_PORTS];
   longint unsigned lat_wr_sum[MAX_PORTS];
   longint unsigned lat_rd_max[MAX_PORTS];
@@ -162,6 +163,14 @@ class hk_env;
       sub_cfg[s].slverr_pct = slverr_pct;
       sub_cfg[s].decerr_pct = decerr_pct;
     end
+  endfunction
+
+  // B codes drawn per write at every subordinate: SLVERR with lo to hi percent (each port its
+  // own figure), OKAY otherwise, so that two B responses exchanged between writes (of one ID or
+  // of two) differ often enough for the scoreboard, which matches every B to the oldest
+  // outstanding write of its ID at its subordinate and compares the code at the manager.
+  function void b_codes(int unsigned lo, int unsigned hi);
+    for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++) sub_cfg[s].slverr_wr_pct = rnd(lo, hi);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -345,6 +354,7 @@ class hk_env;
       return;
     end
     n_done[m]++;
+    n_beats[m] += 64'(t.data.size() + t.rdata.size());
     d = (t.t_rsp >= t.t_req) ? t.t_rsp - t.t_req : 0;
     if (t.is_write) begin
       n_wr[m]++;
@@ -538,10 +548,38 @@ class hk_env;
 
   // End of test: the scoreboard's own checks (nothing lost, duplicated or outstanding), no
   // agent with anything outstanding, at least one check made, every sent transaction answered.
-  function void end_checks();
+  // min_rd, min_wr, min_beats: the completed reads, writes and data beats (all managers) that
+  // the test must reach; the scoreboard must have made at least one data or field comparison.
+  function void end_checks(longint unsigned min_rd = 0, longint unsigned min_wr = 0,
+                           longint unsigned min_beats = 0);
+    longint unsigned t_rd;
+    longint unsigned t_wr;
+    longint unsigned t_beats;
     drain_done();
     sb.report();
-    if (sb.checks() == 0) error("the scoreboard made no check");
+    if (sb.data_checks() == 0) error("the scoreboard made no data or field comparison");
+    $display("HK_INFO end of test: %s", model.out_report());
+    t_rd = 0;
+    t_wr = 0;
+    t_beats = 0;
+    for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
+      t_rd += n_rd[m];
+      t_wr += n_wr[m];
+      t_beats += n_beats[m];
+    end
+    $display(
+        "HK_INFO end of test: %0d reads, %0d writes, %0d data beats completed (minimum %0d, %0d, %0d), %0d data and field comparisons",
+        t_rd, t_wr, t_beats, min_rd, min_wr, min_beats, sb.data_checks());
+    if (t_rd < min_rd || t_wr < min_wr || t_beats < min_beats)
+      error($sformatf(
+            "%0d reads, %0d writes and %0d data beats completed, below the test's minimum of %0d, %0d, %0d",
+            t_rd,
+            t_wr,
+            t_beats,
+            min_rd,
+            min_wr,
+            min_beats
+            ));
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
       if (!mgr[m].idle() || mgr[m].mon.outstanding() != 0)
         error($sformatf("manager agent %0d is not idle at the end", m));

@@ -36,6 +36,13 @@ class hk_ref_model;
   int unsigned max_out_rd;
   int unsigned max_out_wr;
   int unsigned num_rules;
+  hk_addr_map amap;
+  // Transactions in flight per manager and direction (0 read, 1 write) between their request at
+  // a subordinate and its answer there, and the peak: a lower bound of what the manager's
+  // remapper holds in flight, so that it never exceeds the configured limit (MAX_OUT_RD,
+  // MAX_OUT_WR) in any test (rid_issue).
+  int unsigned out_now[MAX_PORTS][2];
+  int unsigned out_peak[MAX_PORTS][2];
   int unsigned mgr_bytes[MAX_PORTS];
   int unsigned sub_bytes[MAX_PORTS];
   bit [63:0] rule_base[$];
@@ -87,20 +94,25 @@ class hk_ref_model;
     fid_w = hk_dv_cfg::fid_w;
     max_out_rd = hk_dv_cfg::max_out_rd;
     max_out_wr = hk_dv_cfg::max_out_wr;
-    num_rules = hk_dv_cfg::num_rules;
     for (int unsigned k = 0; k < MAX_PORTS; k++) begin
       mgr_bytes[k] = hk_dv_cfg::mgr_port_data_w[k] / 8;
       sub_bytes[k] = hk_dv_cfg::sub_port_data_w[k] / 8;
     end
+    // The address map as the architecture specification states it (hk_addr_map), not the RTL's
+    // configuration include.
+    amap = new(hk_dv_cfg::cfg_name);
+    if (!amap.known)
+      $fatal(1, "hk_ref_model: no address map of configuration \"%s\"", hk_dv_cfg::cfg_name);
+    num_rules = amap.num_rules;
     rule_base.delete();
     rule_mask.delete();
     rule_sub.delete();
     rule_region.delete();
     for (int unsigned k = 0; k < num_rules; k++) begin
-      rule_base.push_back(hk_dv_cfg::rule_base[k]);
-      rule_mask.push_back(hk_dv_cfg::rule_mask[k]);
-      rule_sub.push_back(hk_dv_cfg::rule_sub[k]);
-      rule_region.push_back(hk_dv_cfg::rule_region[k]);
+      rule_base.push_back(amap.base[k]);
+      rule_mask.push_back(amap.mask[k]);
+      rule_sub.push_back(amap.sub[k]);
+      rule_region.push_back(amap.region[k]);
     end
     addr_mask = (addr_w >= 64) ? '1 : ((64'd1 << addr_w) - 64'd1);
     mgr_id_mask = 16'((32'd1 << mgr_id_w) - 32'd1);
@@ -298,12 +310,36 @@ class hk_ref_model;
       );
     end
     if (msg != "") return msg;
+    out_now[r.mgr][r.is_write]++;
+    if (out_now[r.mgr][r.is_write] > out_peak[r.mgr][r.is_write])
+      out_peak[r.mgr][r.is_write] = out_now[r.mgr][r.is_write];
+    if (out_now[r.mgr][r.is_write] > (r.is_write ? max_out_wr : max_out_rd))
+      msg = $sformatf(
+          "%0d %s of manager %0d in flight at the subordinates, above its limit of %0d",
+          out_now[r.mgr][r.is_write],
+          r.is_write ? "writes" : "reads",
+          r.mgr,
+          r.is_write ? max_out_wr : max_out_rd
+      );
     rid_of_id[ki] = r.rid;
     rid_of_id_cnt[ki] = rid_of_id_cnt.exists(ki) ? rid_of_id_cnt[ki] + 1 : 1;
     id_of_rid[kr] = 32'(r.id);
     id_of_rid_cnt[kr] = id_of_rid_cnt.exists(kr) ? id_of_rid_cnt[kr] + 1 : 1;
     r.rid_held = 1'b1;
-    return "";
+    return msg;
+  endfunction
+
+  // Peak transactions in flight per manager against the limits, for the end-of-test report.
+  function string out_report();
+    string s;
+    s = $sformatf(
+        "in flight at the subordinates, peak per manager (limits %0d reads, %0d writes):",
+        max_out_rd,
+        max_out_wr
+    );
+    for (int unsigned m = 0; m < num_mgr; m++)
+    s = {s, $sformatf(" m%0d %0d/%0d", m, out_peak[m][0], out_peak[m][1])};
+    return s;
   endfunction
 
   // The subordinate answered: the transaction no longer holds its rid. (The remapper frees the
@@ -315,6 +351,7 @@ class hk_ref_model;
     r.rid_held = 1'b0;
     ki = key_mdi(r.mgr, r.is_write, r.id) | ((r.sub + 1) << 20);
     kr = key_mdi(r.mgr, r.is_write, 16'(r.rid));
+    if (out_now[r.mgr][r.is_write] > 0) out_now[r.mgr][r.is_write]--;
     if (rid_of_id_cnt.exists(ki) && rid_of_id_cnt[ki] > 0) rid_of_id_cnt[ki]--;
     if (id_of_rid_cnt.exists(kr) && id_of_rid_cnt[kr] > 0) id_of_rid_cnt[kr]--;
   endfunction
@@ -506,6 +543,7 @@ class hk_ref_model;
     rid_of_id_cnt.delete();
     id_of_rid.delete();
     id_of_rid_cnt.delete();
+    foreach (out_now[m, d]) out_now[m][d] = 0;
     exa.reset();
     foreach (mem[s]) mem[s].clear_history(dropped);
     regs.reset();

@@ -224,6 +224,15 @@ class hk_scoreboard;
     return n;
   endfunction
 
+  // Comparisons of data and fields only (header fields, W and R data, response codes, beat
+  // counts, decode errors, registers): the end-of-test guard's count. The end-of-test check
+  // itself and the bookkeeping of response matching are not comparisons of the design's output.
+  function int unsigned data_checks();
+    return n_chk[CHK_REQ_FIELDS] + n_chk[CHK_WDATA] + n_chk[CHK_RDATA_PASS] +
+        n_chk[CHK_RDATA_MEM] + n_chk[CHK_RESP] + n_chk[CHK_RLAST] + n_chk[CHK_DECERR] +
+        n_chk[CHK_REG];
+  endfunction
+
   function int unsigned checks_of(chk_e k);
     return n_chk[k];
   endfunction

@@ -94,7 +94,7 @@ virtual class hk_test_arb_base extends hk_test_base;
     env.wait_idle(drain_cycles);
     cnt.end_check();
     if (cnt.n_errors != 0) n_errors += cnt.n_errors;
-    env.end_checks();
+    env.end_checks(min_rd, min_wr, min_beats);
     env.report_perf();
     report();
   endtask

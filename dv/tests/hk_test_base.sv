@@ -25,6 +25,11 @@ virtual class hk_test_base;
   int unsigned drain_cycles;  // wait_idle: cycles without any handshake that make a hang
   int unsigned n_errors;
   hk_env env;
+  // Completed reads, writes and data beats (all managers) that the test must reach at its end;
+  // a test sets them from what its body sends (a body that sends nothing fails).
+  longint unsigned min_rd;
+  longint unsigned min_wr;
+  longint unsigned min_beats;
 
   // Hot window per subordinate: most addresses fall into a few pages so that reads meet
   // earlier writes and managers meet each other's data.
@@ -44,6 +49,9 @@ virtual class hk_test_base;
     hot_pct = 80;
     id_pool = 3;
     id_pool_pct = 60;
+    min_rd = 1;
+    min_wr = 1;
+    min_beats = 2;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -65,7 +73,7 @@ virtual class hk_test_base;
     reset_dut(reset_cycles);
     body();
     env.wait_idle(drain_cycles);
-    env.end_checks();
+    env.end_checks(min_rd, min_wr, min_beats);
     env.report_perf();
     report();
   endtask
@@ -245,6 +253,21 @@ virtual class hk_test_base;
     return int'((64'(PAGE_BYTES) - (aligned % 64'(PAGE_BYTES))) >> size);
   endfunction
 
+  // A random INCR length: classes 1, 2-4, 5-8, 9-16, 17-64, 65-128 and 129-256 beats (the
+  // coverage bins) with weights 15, 20, 20, 20, 17, 4 and 4 percent, so that every class is hit
+  // in a random test of a few hundred INCR bursts, at about the mean length of 23 beats.
+  function int unsigned rand_incr_beats();
+    int unsigned r;
+    r = $urandom % 100;
+    if (r < 15) return 1;
+    if (r < 35) return urange(2, 4);
+    if (r < 55) return urange(5, 8);
+    if (r < 75) return urange(9, 16);
+    if (r < 92) return urange(17, 64);
+    if (r < 96) return urange(65, 128);
+    return urange(129, 256);
+  endfunction
+
   // A random legal transaction of manager m to address addr's region: INCR (any length, the
   // 4 KB rule kept by shortening), WRAP (2, 4, 8 or 16 beats, aligned) or FIXED (up to 16
   // beats), narrow sizes, unaligned INCR and FIXED start addresses.
@@ -266,14 +289,17 @@ virtual class hk_test_base;
         beats = urange(1, 16);
         if (chance(80)) addr = (addr >> size) << size;
       end
-      default: begin  // INCR: all lengths, mostly short
-        r = $urandom % 100;
-        if (r < 45) beats = urange(1, 8);
-        else if (r < 75) beats = urange(9, 16);
-        else if (r < 92) beats = urange(17, 64);
-        else beats = urange(65, 256);
+      default: begin  // INCR: every length class of the coverage bins, weighted
+        beats = rand_incr_beats();
+        // A long burst fits a 4 KB page only with a narrow size: at most 4096 / beats bytes
+        // per beat; it starts in the first bytes of its page when the page's rest is short.
+        while (size > 0 && (beats << size) > PAGE_BYTES) size--;
         if (chance(70)) addr = (addr >> size) << size;
         room = beats_to_page_end(addr, size);
+        if (beats > room) begin
+          addr = (addr & ~64'(PAGE_BYTES - 1)) | (addr & 64'((1 << size) - 1));
+          room = beats_to_page_end(addr, size);
+        end
         if (beats > room) beats = room;
       end
     endcase

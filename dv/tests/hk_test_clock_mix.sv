@@ -21,6 +21,10 @@ class hk_test_clock_mix extends hk_test_base;
     alt        = (test_name == "clock_mix_alt");
     n_rounds   = 4;
     n_per_mgr  = (hk_dv_cfg::num_mgr > 2) ? 120 : 700;
+    // About half of what the body completes in each direction, at least.
+    min_rd     = hk_dv_cfg::num_mgr * n_per_mgr / 4;
+    min_wr     = min_rd;
+    min_beats  = min_rd + min_wr;
     max_cycles = 600_000;
     if (alt) swap_clocks();
   endfunction
@@ -61,6 +65,7 @@ class hk_test_clock_mix extends hk_test_base;
     for (int unsigned r = 0; r < n_rounds; r++) begin
       env.profile_random(urange(10, 80));
       env.sub_errors(urange(0, 4), urange(0, 2));
+      env.b_codes(20, 40);
       for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
         for (int unsigned i = 0; i < n_per_mgr / n_rounds; i++) begin
           if (chance(2)) env.send(rand_txn_at(m, chance(50), rand_unmapped_addr()));

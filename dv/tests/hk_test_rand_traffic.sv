@@ -16,6 +16,10 @@ class hk_test_rand_traffic extends hk_test_base;
     decerr_pct = 2;
     // Fewer transactions per manager where there are more managers and wider ports.
     n_per_mgr  = (hk_dv_cfg::num_mgr > 2) ? 640 : 4000;
+    // About half of what the body completes in each direction, at least.
+    min_rd     = hk_dv_cfg::num_mgr * n_per_mgr / 4;
+    min_wr     = min_rd;
+    min_beats  = min_rd + min_wr;
     max_cycles = 1_000_000;
   endfunction
 
@@ -37,6 +41,7 @@ class hk_test_rand_traffic extends hk_test_base;
       stress = urange(10, 90);
       env.profile_random(stress);
       env.sub_errors(urange(0, 5), urange(0, 3));
+      env.b_codes(20, 40);
       // The last two rounds hold the readies low most of the time, so that backpressure of 16
       // cycles and more reaches every channel on both sides.
       if (r + 2 >= n_rounds) hard_backpressure();
@@ -51,5 +56,8 @@ class hk_test_rand_traffic extends hk_test_base;
       end
       env.wait_idle(drain_cycles);
     end
+    // Every INCR length class of the coverage bins is hit in every seed.
+    if (env.cov.missing_incr_lengths() != "")
+      error($sformatf("INCR length classes not hit: %s", env.cov.missing_incr_lengths()));
   endtask
 endclass

@@ -17,6 +17,9 @@ class hk_test_w_order_deadlock extends hk_test_base;
     n_rounds = (hk_dv_cfg::num_mgr > 2) ? 110 : 400;
     round_limit = 20_000;
     max_cycles = 1_000_000;
+    min_rd = 0;  // writes only
+    min_wr = 2 * n_rounds;
+    min_beats = min_wr;
   endfunction
 
   virtual function void configure();

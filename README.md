@@ -260,12 +260,17 @@ Checks not run or not complete:
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
-- The review's testbench items not done yet: the end-of-test guard counts the final check
-  itself; the reference model takes the address map from the RTL's configuration include; no
-  directed test of the first and last byte of each region; the W-ordering test never fills a
-  W-order FIFO with another AW waiting; the model does not track the outstanding limits; two B
-  responses swapped between IDs that both return OKAY pass; burst-length bins lump 17 to 256
-  beats.
+- The review's testbench items, as far as they go: the model's count of transactions in
+  flight per manager (checked against the configured limits in every test) spans a
+  transaction's request at the subordinate to its answer there, a lower bound of the
+  remapper's count; writes are reported at their last W beat, so a write's span is short and
+  only tests whose subordinates answer slowly reach the write limit (rand_traffic reaches 4 of
+  4 in bringup-min), and decode errors are not counted. The B codes are drawn per write only
+  in rand_traffic, width_mix and clock_mix (SLVERR on 20 to 40 % of the writes); the directed
+  tests keep OKAY, where a B exchanged between two writes stays invisible. The address map of
+  the reference model gives AxREGION 0 for every rule, as the specification's tables state no
+  region. The W-order FIFO is observed through a bound observer of internal nets
+  (`dv/tb/hk_w_order_obs.sv`).
 - Suite time: `.ci/run` (lint, elaboration and `make test`: 57 runs and 2 unit testbenches)
   passed in 696 s on a fresh clone restricted to 2 cores (`taskset -c 0,1`; build 293 s), 285 s
   on 8 cores: past CI's aim of ten minutes on 2 cores by about two minutes. The testbench's own
