@@ -193,13 +193,18 @@ Each line is a feature not built, a target missed, a limitation or a check not r
 reason. Failing tests are also listed, with their reasons, in `dv/known_failures.txt`, which
 `make test` reports without failing.
 
-Failing tests (both in `dv/known_failures.txt`):
+Failing tests (all in `dv/known_failures.txt`):
 - smartnic-main `exatom_rand`: a testbench model defect. On a path with a converter the
   exclusive model clears the monitors' ranges with the footprint of the piece at the
   subordinate port, which a subordinate-side upsizer widens to whole wide blocks, instead of
   the fabric request's footprint that the monitor uses; in the traced cases the design was
   right. The same test in bringup-min passes.
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
+- bringup-min `port_reset_sub` seed 1: a read at the asynchronous subordinate port shortly
+  before one of its resets returns bytes that differ from the model's memory image. It appeared
+  with two changes at once (random INCR lengths weighted by the coverage's length classes, and
+  the clock converter's fabric-side read flag); which one exposes it, and whether the design or
+  the port-reset model is wrong, is not analysed. Seed 2 passes.
 
 Features not built yet:
 - Firewall and fault log (the decode-error log of the register block is the only log), QoS
@@ -270,7 +275,10 @@ Checks not run or not complete:
   tests keep OKAY, where a B exchanged between two writes stays invisible. The address map of
   the reference model gives AxREGION 0 for every rule, as the specification's tables state no
   region. The W-order FIFO is observed through a bound observer of internal nets
-  (`dv/tb/hk_w_order_obs.sv`).
+  (`dv/tb/hk_w_order_obs.sv`). None of these checks has been shown failing on a planted fault
+  yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
+  codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
+  wrong rule in the configuration include) were not run.
 - Suite time: `.ci/run` (lint, elaboration and `make test`: 57 runs and 2 unit testbenches)
   passed in 696 s on a fresh clone restricted to 2 cores (`taskset -c 0,1`; build 293 s), 285 s
   on 8 cores: past CI's aim of ten minutes on 2 cores by about two minutes. The testbench's own
