@@ -153,19 +153,18 @@ input slice, the manager-port slice.
 Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requirements'
 "fabric clock throughout", converters in place, zero-wait subordinates, no backpressure,
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
-in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured on the tree
-before the subordinate node's R path was shortened (the latency line above is the newer one):
+in beats of that port's own width; doc/test_plan.rst, "Benchmarks"):
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
 | 8 managers to 8 subordinates (m to m), R / W beats per cycle at S0-S3 (512 bits, from 256-bit M0-M3) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 0.889 | FAIL (W) |
+| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S5 (256 bits, from 128-bit M5) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 0.889 / 1.000 | FAIL (R) |
+| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S7 (64 bits, from M7) | at least 0.95 | 1.000 / 1.000 | PASS |
 | All 8 managers on S4, R / W beats per cycle | at least 0.92 | 1.000 / 1.000 | PASS |
-| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.280 / 0.254 | report |
-| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.484 / 0.358 | report |
+| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.274 / 0.249 | report |
+| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.478 / 0.357 | report |
 
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
@@ -203,13 +202,18 @@ Each line is a feature not built, a target missed, a limitation or a check not r
 reason. Failing tests are also listed, with their reasons, in `dv/known_failures.txt`, which
 `make test` reports without failing.
 
-Failing tests (both in `dv/known_failures.txt`):
+Failing tests (all in `dv/known_failures.txt`):
 - smartnic-main `exatom_rand`: a testbench model defect. On a path with a converter the
   exclusive model clears the monitors' ranges with the footprint of the piece at the
   subordinate port, which a subordinate-side upsizer widens to whole wide blocks, instead of
   the fabric request's footprint that the monitor uses; in the traced cases the design was
   right. The same test in bringup-min passes.
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
+- bringup-min `port_reset_sub` seed 1: a read at the asynchronous subordinate port shortly
+  before one of its resets returns bytes that differ from the model's memory image. It appeared
+  with two changes at once (random INCR lengths weighted by the coverage's length classes, and
+  the clock converter's fabric-side read flag); which one exposes it, and whether the design or
+  the port-reset model is wrong, is not analysed. Seed 2 passes.
 
 Features not built yet:
 - Firewall and fault log (the decode-error log of the register block is the only log),
@@ -224,11 +228,10 @@ Targets missed (the requirements' figures; best figures measured):
   W 0.843. The 64- and 128-bit managers cannot feed W data to the 256-bit port at full rate when
   they win a grant; no wrong grant was seen.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
-  port (`make perf`): met at S7 only. At S0-S3 (512-bit, fed by 256-bit managers) and S5
-  (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
+  port (`make perf`): met at S4, S6 and S7. At S0-S3 (512-bit, fed by 256-bit managers) and
+  S5 (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
-  them; at S4 (W, 0.889) and S6 (R, 0.889) one cycle per INCR8 burst is lost where the data
-  crosses a clock converter from its port side to the fabric side, cause not analysed yet.
+  them.
 - Latency on synchronous ports with a width converter (`make test`, latency): AR 6 to 8 and
   the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
   upsizer). The converters' registered stages (2 to 4
@@ -277,12 +280,20 @@ Checks not run or not complete:
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
-- The review's testbench items not done yet: the end-of-test guard counts the final check
-  itself; the reference model takes the address map from the RTL's configuration include; no
-  directed test of the first and last byte of each region; the W-ordering test never fills a
-  W-order FIFO with another AW waiting; the model does not track the outstanding limits; two B
-  responses swapped between IDs that both return OKAY pass; burst-length bins lump 17 to 256
-  beats.
+- The review's testbench items, as far as they go: the model's count of transactions in
+  flight per manager (checked against the configured limits in every test) spans a
+  transaction's request at the subordinate to its answer there, a lower bound of the
+  remapper's count; writes are reported at their last W beat, so a write's span is short and
+  only tests whose subordinates answer slowly reach the write limit (rand_traffic reaches 4 of
+  4 in bringup-min), and decode errors are not counted. The B codes are drawn per write only
+  in rand_traffic, width_mix and clock_mix (SLVERR on 20 to 40 % of the writes); the directed
+  tests keep OKAY, where a B exchanged between two writes stays invisible. The address map of
+  the reference model gives AxREGION 0 for every rule, as the specification's tables state no
+  region. The W-order FIFO is observed through a bound observer of internal nets
+  (`dv/tb/hk_w_order_obs.sv`). None of these checks has been shown failing on a planted fault
+  yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
+  codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
+  wrong rule in the configuration include) were not run.
 - Suite time: `.ci/run` (lint, elaboration and `make test`: 57 runs and 2 unit testbenches)
   passed in 696 s on a fresh clone restricted to 2 cores (`taskset -c 0,1`; build 293 s), 285 s
   on 8 cores: past CI's aim of ten minutes on 2 cores by about two minutes. The testbench's own
