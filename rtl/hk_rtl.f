@@ -9,6 +9,7 @@ rtl/common/hk_reset_sync_dual.v
 rtl/common/hk_ram_1p.v
 rtl/common/hk_ram_2p.v
 rtl/common/hk_fifo_async.v
+rtl/common/hk_timestamp.v
 rtl/decode/hk_addr_dec.v
 rtl/decode/hk_err_sub.v
 rtl/remap/hk_id_remap.v
@@ -47,6 +48,8 @@ rtl/atomic/hk_atomic_eng.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
+rtl/perf/hk_perf_lat_dir.v
+rtl/perf/hk_perf_lat.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v

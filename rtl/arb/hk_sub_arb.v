@@ -49,7 +49,13 @@ module hk_sub_arb #(
     output wire                         evt_own_used_o,    // grant to the slot owner taken
     output wire                         evt_own_unused_o,  // reserved slot, owner not requesting
     output wire                         evt_other_used_o,  // reserved slot, grant to another
-    output wire [          NUM_MGR-1:0] evt_wait_o         // m requests and is not taken
+    output wire [          NUM_MGR-1:0] evt_wait_o,        // m requests and is not taken
+    // Arbitration state for the performance monitor (observation only)
+    output wire [          NUM_MGR-1:0] evt_req_o,         // request vector (req_valid_i)
+    output wire [          NUM_MGR-1:0] evt_take_o,        // request taken, one-hot or zero
+    output wire                         evt_lvl1_o,        // this cycle's grant is first-level
+    output wire [          NUM_MGR-1:0] evt_owner_o,       // current slot's owner, one-hot
+    output wire                         evt_reserved_o     // the current slot is reserved
 );
 
   `include "hk_arb.vh"
@@ -282,6 +288,11 @@ module hk_sub_arb #(
   assign evt_own_unused_o = sarb_reserved && !(|sarb_owner_req);
   assign evt_other_used_o = sarb_take && !sarb_lvl1 && sarb_reserved;
   assign evt_wait_o       = req_valid_i & ~req_ready_o;
+  assign evt_req_o        = req_valid_i;
+  assign evt_take_o       = req_ready_o;
+  assign evt_lvl1_o       = sarb_lvl1;
+  assign evt_owner_o      = sarb_owner;
+  assign evt_reserved_o   = sarb_reserved;
 
 endmodule
 

@@ -135,13 +135,26 @@ module hk_mgr_node #(
     rd_stall_full_o,
     rd_stall_dest_o,
     rd_stall_space_o,
-    wr_stall_full_o
+    wr_stall_full_o,
+    // Latency unit: reorder tags (observation only)
+    lat_rd_alloc_o,
+    lat_rd_alloc_tag_o,
+    lat_r_last_o,
+    lat_r_read_o,
+    lat_r_tag_o,
+    lat_wr_alloc_o,
+    lat_wr_alloc_tag_o,
+    lat_b_dlv_o,
+    lat_b_tag_o
 );
 
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
 
   localparam [DATA_W-1:0] ERR_R_DATA = {DATA_W{1'b0}};
+  // Reorder tag widths of the two directions.
+  localparam integer TAG_RD_W = (MAX_OUT_RD > 1) ? $clog2(MAX_OUT_RD) : 1;
+  localparam integer TAG_WR_W = (MAX_OUT_WR > 1) ? $clog2(MAX_OUT_WR) : 1;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -242,6 +255,16 @@ module hk_mgr_node #(
   output wire rd_stall_dest_o;  // AR's ID at another destination, no reorder space
   output wire rd_stall_space_o;  // AR behind a buffered read of its ID, no reorder space
   output wire wr_stall_full_o;  // write remapper full (no entry, or MAX_OUT_WR in flight)
+  // Latency unit: the reorder tags of requests and completions
+  output wire lat_rd_alloc_o;  // the read remapper accepts an AR (a read tag is allocated)
+  output wire [TAG_RD_W-1:0] lat_rd_alloc_tag_o;  // the tag it takes
+  output wire lat_r_last_o;  // an R beat with RLAST enters the manager-port R slice
+  output wire lat_r_read_o;  // ... of a read (0: an atomic's R beat)
+  output wire [TAG_RD_W-1:0] lat_r_tag_o;  // the read's tag (with lat_r_read_o)
+  output wire lat_wr_alloc_o;  // the write remapper accepts an AW (a write tag is allocated)
+  output wire [TAG_WR_W-1:0] lat_wr_alloc_tag_o;  // the tag it takes
+  output wire lat_b_dlv_o;  // a B enters the manager-port B slice
+  output wire [TAG_WR_W-1:0] lat_b_tag_o;  // that write's tag
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -418,7 +441,11 @@ module hk_mgr_node #(
       .atom_id_o       (mgn_atom_id),
       .atom_done_i     (mgn_atom_done),
       .idle_o          (wr_idle_o),
-      .stall_full_o    (wr_stall_full_o)
+      .stall_full_o    (wr_stall_full_o),
+      .lat_alloc_o     (lat_wr_alloc_o),
+      .lat_alloc_tag_o (lat_wr_alloc_tag_o),
+      .lat_b_dlv_o     (lat_b_dlv_o),
+      .lat_b_tag_o     (lat_b_tag_o)
   );
 
   hk_mgr_rd_path #(
@@ -466,7 +493,12 @@ module hk_mgr_node #(
       .idle_o          (rd_idle_o),
       .stall_full_o    (rd_stall_full_o),
       .stall_dest_o    (rd_stall_dest_o),
-      .stall_space_o   (rd_stall_space_o)
+      .stall_space_o   (rd_stall_space_o),
+      .lat_alloc_o     (lat_rd_alloc_o),
+      .lat_alloc_tag_o (lat_rd_alloc_tag_o),
+      .lat_r_last_o    (lat_r_last_o),
+      .lat_r_read_o    (lat_r_read_o),
+      .lat_r_tag_o     (lat_r_tag_o)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -67,11 +67,19 @@ module hk_mgr_rd_path #(
     idle_o,
     stall_full_o,
     stall_dest_o,
-    stall_space_o
+    stall_space_o,
+    // Latency unit: tags (observation only)
+    lat_alloc_o,
+    lat_alloc_tag_o,
+    lat_r_last_o,
+    lat_r_read_o,
+    lat_r_tag_o
 );
 
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
+
+  localparam integer TAG_W = (MAX_OUT_RD > 1) ? $clog2(MAX_OUT_RD) : 1;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -111,6 +119,12 @@ module hk_mgr_rd_path #(
   output wire stall_full_o;  // AR held: read remapper full
   output wire stall_dest_o;  // AR held: ID at another destination, no reorder space
   output wire stall_space_o;  // AR held: behind a buffered read, no reorder space
+  // Latency unit
+  output wire lat_alloc_o;  // the remapper accepts an AR (its tag is allocated)
+  output wire [TAG_W-1:0] lat_alloc_tag_o;  // the tag it takes
+  output wire lat_r_last_o;  // an R beat with RLAST enters the manager-port slice
+  output wire lat_r_read_o;  // ... of a read (0: of an atomic, write-table bit 1)
+  output wire [TAG_W-1:0] lat_r_tag_o;  // the read's tag (with lat_r_read_o)
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: address decode, region insert, reorder space query.
@@ -225,12 +239,17 @@ module hk_mgr_rd_path #(
   wire [RID_W:0] mrp_r_out_rid;
   (* unused *)
   wire           mrp_rob_idle_unused;  // equals the remapper's idle once every R is delivered
+  // A read's delivery is the RLAST handshake into the slice with write-table bit 0, which the
+  // latency outputs below already give.
+  (* unused *)
+  wire           mrp_rob_dlv_unused;
 
   hk_rob_rd #(
       .RID_W  (RID_W),
       .MAX_OUT(MAX_OUT_RD),
       .DEPTH  (ROB_RD_BEATS),
-      .DATA_W (DATA_W)
+      .DATA_W (DATA_W),
+      .TAG_W  (TAG_W)
   ) u_rob_rd (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -249,15 +268,21 @@ module hk_mgr_rd_path #(
       .out_ready_i       (mr_ready_i),
       .out_rid_o         (mrp_r_out_rid),
       .out_payload_o     (mr_payload_o),
-      .idle_o            (mrp_rob_idle_unused)
+      .idle_o            (mrp_rob_idle_unused),
+      .alloc_tag_o       (lat_alloc_tag_o),
+      .dlv_valid_o       (mrp_rob_dlv_unused),
+      .dlv_tag_o         (lat_r_tag_o)
   );
 
-  assign mrp_r_rid   = mrp_r_out_rid[RID_W-1:0];
-  assign mrp_r_tbl   = mrp_r_out_rid[RID_W];
-  assign atom_rid_o  = mrp_r_rid;
-  assign mr_id_o     = mrp_r_tbl ? atom_id_i : mrp_r_rd_id;
-  assign mrp_r_cpl   = mr_valid_o && mr_ready_i && mr_payload_o[HK_R_LAST_LSB] && !mrp_r_tbl;
-  assign atom_done_o = mr_valid_o && mr_ready_i && mr_payload_o[HK_R_LAST_LSB] && mrp_r_tbl;
+  assign mrp_r_rid    = mrp_r_out_rid[RID_W-1:0];
+  assign mrp_r_tbl    = mrp_r_out_rid[RID_W];
+  assign atom_rid_o   = mrp_r_rid;
+  assign mr_id_o      = mrp_r_tbl ? atom_id_i : mrp_r_rd_id;
+  assign mrp_r_cpl    = mr_valid_o && mr_ready_i && mr_payload_o[HK_R_LAST_LSB] && !mrp_r_tbl;
+  assign atom_done_o  = mr_valid_o && mr_ready_i && mr_payload_o[HK_R_LAST_LSB] && mrp_r_tbl;
+  assign lat_alloc_o  = mrp_alloc;
+  assign lat_r_last_o = mr_valid_o && mr_ready_i && mr_payload_o[HK_R_LAST_LSB];
+  assign lat_r_read_o = !mrp_r_tbl;
 
   // The completion reaches the remapper one cycle after the handshake, which keeps the
   // reorder buffer's output arbitration out of the remapper's counter update. The ID restore

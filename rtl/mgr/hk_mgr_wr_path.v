@@ -75,7 +75,12 @@ module hk_mgr_wr_path #(
     atom_done_i,
     // Status
     idle_o,
-    stall_full_o
+    stall_full_o,
+    // Latency unit: tags (observation only)
+    lat_alloc_o,
+    lat_alloc_tag_o,
+    lat_b_dlv_o,
+    lat_b_tag_o
 );
 
   `include "hk_axi_defs.vh"
@@ -86,6 +91,7 @@ module hk_mgr_wr_path #(
   localparam integer WRT_ERR_BIT = WRT_SUB_LSB + SUB_IDX_W;
   localparam integer WRT_W = WRT_ERR_BIT + 1;
   localparam integer WRT_CNT_W = $clog2(MAX_OUT_WR + 1);
+  localparam integer TAG_W = (MAX_OUT_WR > 1) ? $clog2(MAX_OUT_WR) : 1;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -132,6 +138,11 @@ module hk_mgr_wr_path #(
   // Status
   output wire idle_o;  // no write outstanding
   output wire stall_full_o;  // AW held: write remapper full
+  // Latency unit
+  output wire lat_alloc_o;  // the remapper accepts an AW (its tag is allocated)
+  output wire [TAG_W-1:0] lat_alloc_tag_o;  // the tag it takes
+  output wire lat_b_dlv_o;  // a B is delivered into the manager-port slice
+  output wire [TAG_W-1:0] lat_b_tag_o;  // that write's tag
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: address decode, region insert.
@@ -296,7 +307,8 @@ module hk_mgr_wr_path #(
 
   hk_rob_wr #(
       .RID_W  (RID_W),
-      .MAX_OUT(MAX_OUT_WR)
+      .MAX_OUT(MAX_OUT_WR),
+      .TAG_W  (TAG_W)
   ) u_rob_wr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -316,10 +328,15 @@ module hk_mgr_wr_path #(
       .out_resp_o        (mb_resp_o),
       .atom_done_i       (atom_done_i),
       .atom_rid_i        (atom_rid_i),
-      .idle_o            (mwp_rob_idle_unused)
+      .idle_o            (mwp_rob_idle_unused),
+      .alloc_tag_o       (lat_alloc_tag_o),
+      .dlv_valid_o       (lat_b_dlv_o),
+      .dlv_tag_o         (lat_b_tag_o)
   );
 
-  assign mwp_b_cpl = mb_valid_o && mb_ready_i;
+  assign lat_alloc_o = mwp_alloc;
+
+  assign mwp_b_cpl   = mb_valid_o && mb_ready_i;
 
   // The completion reaches the remapper one cycle after the handshake, which keeps the
   // reorder table's output arbitration out of the remapper's counter update. The ID restore

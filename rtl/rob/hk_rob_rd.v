@@ -20,7 +20,8 @@ module hk_rob_rd #(
     parameter integer RID_W   = 4,    // remapped ID width
     parameter integer MAX_OUT = 32,   // reads in flight: tags
     parameter integer DEPTH   = 256,  // buffer beats
-    parameter integer DATA_W  = 256   // fabric data width
+    parameter integer DATA_W  = 256,  // fabric data width
+    parameter integer TAG_W   = 5     // tag width: max(1, clog2(MAX_OUT)) (checked)
 ) (
     // Clock and reset
     input  wire              clk_i,               // fabric clock
@@ -45,12 +46,16 @@ module hk_rob_rd #(
     output wire [   RID_W:0] out_rid_o,           // {write-table bit, rid}
     output wire [DATA_W+2:0] out_payload_o,       // R payload {last, resp, data}
     // Status
-    output wire              idle_o               // no read in flight, no space allocated
+    output wire              idle_o,              // no read in flight, no space allocated
+    // Tags for the latency unit (observation only)
+    output wire [ TAG_W-1:0] alloc_tag_o,         // tag taken by this cycle's allocation
+    output wire              dlv_valid_o,         // a read's last beat leaves on out_*
+    output wire [ TAG_W-1:0] dlv_tag_o            // that read's tag
 );
 
   `include "hk_axi_defs.vh"
 
-  localparam integer TAG_W = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
+  localparam integer TAG_W_EXP = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
   localparam integer ADR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer FREE_W = $clog2(DEPTH + 1);
   // Allocation sizes fit the free count's width: a burst is allocated only when its AxLEN+1
@@ -85,6 +90,13 @@ module hk_rob_rd #(
         $finish;
       end
     end
+    if (TAG_W != TAG_W_EXP) begin : g_err_tag_w
+      initial begin
+        $display("ERROR: hk_rob_rd: TAG_W = %0d must be max(1, clog2(MAX_OUT)) = %0d", TAG_W,
+                 TAG_W_EXP);
+        $finish;
+      end
+    end
     if (MAX_OUT < 1) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_rob_rd: MAX_OUT = %0d must be at least 1", MAX_OUT);
@@ -111,8 +123,7 @@ module hk_rob_rd #(
   // Order table.
   // ---------------------------------------------------------------------------------------
   wire [      MAX_OUT-1:0] rdb_alloc_oh;  // the allocated tag, one-hot
-  (* unused *)
-  wire [        TAG_W-1:0] rdb_alloc_tag_unused;  // the one-hot form is used
+  wire [        TAG_W-1:0] rdb_alloc_tag;  // exported for the latency unit
   wire [        RID_W-1:0] rdb_s1_rid;
   wire                     rdb_hv;  // the beat's rid has a read waiting for beats
   wire [        TAG_W-1:0] rdb_h;  // that read's tag
@@ -154,7 +165,7 @@ module hk_rob_rd #(
       .alloc_pred_valid_i(alloc_pred_valid_i),
       .alloc_pred_rid_i  (alloc_pred_rid_i),
       .alloc_usr_i       (1'b0),
-      .alloc_tag_o       (rdb_alloc_tag_unused),
+      .alloc_tag_o       (rdb_alloc_tag),
       .alloc_oh_o        (rdb_alloc_oh),
       .arr_rid_i         (rdb_s1_rid),
       .arr_valid_o       (rdb_hv),
@@ -529,6 +540,9 @@ module hk_rob_rd #(
   assign rdb_dlv = (rdb_s1_out_fire && !rdb_s1_tbl && rdb_hv && rdb_s1_last) ||
       (rdb_rd_fire && rdb_rd_last_q);
   assign rdb_dlv_tag = rdb_arb_gnt[1] ? rdb_rd_tag_q : rdb_h;
+  assign alloc_tag_o = rdb_alloc_tag;
+  assign dlv_valid_o = rdb_dlv;
+  assign dlv_tag_o = rdb_dlv_tag;
   // Space release: a stored read delivered, or a buffered read converting.
   assign rdb_rd_slot = sel_tag(rdb_slot_q, rdb_rd_oh);
   assign rdb_slot_free_valid = (rdb_rd_fire && rdb_rd_last_q) || rdb_conv;

@@ -16,8 +16,9 @@
 `default_nettype none
 
 module hk_rob_wr #(
-    parameter integer RID_W   = 4,  // remapped ID width
-    parameter integer MAX_OUT = 32  // writes in flight: tags
+    parameter integer RID_W   = 4,   // remapped ID width
+    parameter integer MAX_OUT = 32,  // writes in flight: tags
+    parameter integer TAG_W   = 5    // tag width: max(1, clog2(MAX_OUT)) (checked)
 ) (
     // Clock and reset
     input  wire             clk_i,               // fabric clock
@@ -43,16 +44,27 @@ module hk_rob_wr #(
     input  wire             atom_done_i,         // last R beat of an atomic delivered
     input  wire [RID_W-1:0] atom_rid_i,          // its write rid
     // Status
-    output wire             idle_o               // no write in flight
+    output wire             idle_o,              // no write in flight
+    // Tags for the latency unit (observation only)
+    output wire [TAG_W-1:0] alloc_tag_o,         // tag taken by this cycle's allocation
+    output wire             dlv_valid_o,         // a B leaves on out_*
+    output wire [TAG_W-1:0] dlv_tag_o            // that write's tag
 );
 
   `include "hk_axi_defs.vh"
 
-  localparam integer TAG_W = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
+  localparam integer TAG_W_EXP = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
   localparam integer S1_W = RID_W + HK_RESP_W;
 
   // Parameter checks.
   generate
+    if (TAG_W != TAG_W_EXP) begin : g_err_tag_w
+      initial begin
+        $display("ERROR: hk_rob_wr: TAG_W = %0d must be max(1, clog2(MAX_OUT)) = %0d", TAG_W,
+                 TAG_W_EXP);
+        $finish;
+      end
+    end
     if (MAX_OUT < 1) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_rob_wr: MAX_OUT = %0d must be at least 1", MAX_OUT);
@@ -71,8 +83,7 @@ module hk_rob_wr #(
 
   // Order table.
   wire [          MAX_OUT-1:0] rwb_alloc_oh;  // the allocated tag, one-hot
-  (* unused *)
-  wire [            TAG_W-1:0] rwb_alloc_tag_unused;  // the one-hot form is used
+  wire [            TAG_W-1:0] rwb_alloc_tag;  // exported for the latency unit
   wire [            RID_W-1:0] rwb_s1_rid;
   wire                         rwb_hv;  // the B's rid has a write waiting for its B
   wire [            TAG_W-1:0] rwb_h;
@@ -149,7 +160,7 @@ module hk_rob_wr #(
       .alloc_pred_valid_i(alloc_pred_valid_i),
       .alloc_pred_rid_i  (alloc_pred_rid_i),
       .alloc_usr_i       (alloc_atom_i),
-      .alloc_tag_o       (rwb_alloc_tag_unused),
+      .alloc_tag_o       (rwb_alloc_tag),
       .alloc_oh_o        (rwb_alloc_oh),
       .arr_rid_i         (rwb_s1_rid),
       .arr_valid_o       (rwb_hv),
@@ -320,6 +331,9 @@ module hk_rob_wr #(
   assign out_resp_o  = rwb_arb_gnt[1] ? rwb_ob_resp_q : rwb_s1_resp;
   assign rwb_dlv     = rwb_s1_out_fire || rwb_ob_fire;
   assign rwb_dlv_tag = rwb_arb_gnt[1] ? rwb_ob_tag_q : rwb_h;
+  assign alloc_tag_o = rwb_alloc_tag;
+  assign dlv_valid_o = rwb_dlv;
+  assign dlv_tag_o   = rwb_dlv_tag;
 
   // ---------------------------------------------------------------------------------------
   // Registers.

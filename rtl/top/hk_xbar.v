@@ -421,6 +421,44 @@ module hk_xbar (
   wire [2*NS-1:0] top_unused_arb_evt_other_used;
   (* maybe_unused *)
   wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
+  // Arbitration state and W-order wait for the performance monitor.
+  (* maybe_unused *)
+  wire [2*NS*NM-1:0] top_unused_arb_evt_req;
+  (* maybe_unused *)
+  wire [2*NS*NM-1:0] top_unused_arb_evt_take;
+  (* maybe_unused *)
+  wire [2*NS-1:0] top_unused_arb_evt_lvl1;
+  (* maybe_unused *)
+  wire [2*NS*NM-1:0] top_unused_arb_evt_owner;
+  (* maybe_unused *)
+  wire [2*NS-1:0] top_unused_arb_evt_reserved;
+  (* maybe_unused *)
+  wire [NS*NM-1:0] top_unused_w_order_wait;
+
+  // Shared time base (fabric cycles since reset; architecture specification, "Shared time
+  // base"): timestamps of the fault log, the performance monitor and the trace.
+  wire [31:0] top_time;
+
+  // Per-transaction latency per manager at the fabric-side AXI (doc/units/perf.rst,
+  // "Transaction latency"); consumed by the trace unit and the performance monitor.
+  localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
+  localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
+  (* maybe_unused *)
+  wire [NM-1:0] top_lat_rd_valid;
+  (* maybe_unused *)
+  wire [16*NM-1:0] top_lat_rd_cycles;
+  (* maybe_unused *)
+  wire [NM-1:0] top_lat_wr_valid;
+  (* maybe_unused *)
+  wire [16*NM-1:0] top_lat_wr_cycles;
+
+  hk_timestamp #(
+      .W(32)
+  ) u_time (
+      .clk_i (aclk),
+      .rst_ni(top_fabric_rst_n),
+      .time_o(top_time)
+  );
 
   // Fabric streams between the crossbars and the subordinate ports (index s)
   wire [NS-1:0] top_sub_aw_valid;
@@ -499,6 +537,16 @@ module hk_xbar (
       wire mgc_rlast;
       wire mgc_port_clk;  // the port's clock: mgr_aclk[gm] if asynchronous, else aclk
       wire mgc_port_rst_n;  // the port side's reset
+      // Reorder tags of the node, for the latency unit.
+      wire mgc_lat_rd_alloc;
+      wire [TAG_RD_W-1:0] mgc_lat_rd_alloc_tag;
+      wire mgc_lat_r_last;
+      wire mgc_lat_r_read;
+      wire [TAG_RD_W-1:0] mgc_lat_r_tag;
+      wire mgc_lat_wr_alloc;
+      wire [TAG_WR_W-1:0] mgc_lat_wr_alloc_tag;
+      wire mgc_lat_b_dlv;
+      wire [TAG_WR_W-1:0] mgc_lat_b_tag;
 
       if (ASYNC != 0) begin : g_async
         // The port side is reset by the port's own reset and by the fabric reset.
@@ -641,98 +689,144 @@ module hk_xbar (
           .RULE_REGION (HK_RULE_REGION),
           .SLICE       (HK_MGR_SLICE)
       ) u_mgr_node (
-          .clk_i           (aclk),
-          .rst_ni          (top_fabric_rst_n),
+          .clk_i             (aclk),
+          .rst_ni            (top_fabric_rst_n),
           // AXI at the fabric width, from the port conversion
-          .axi_awvalid_i   (mgc_awvalid),
-          .axi_awready_o   (mgc_awready),
-          .axi_awid_i      (mgc_awid),
-          .axi_awaddr_i    (mgc_awaddr),
-          .axi_awlen_i     (mgc_awlen),
-          .axi_awsize_i    (mgc_awsize),
-          .axi_awburst_i   (mgc_awburst),
-          .axi_awlock_i    (mgc_awlock),
-          .axi_awcache_i   (mgc_awcache),
-          .axi_awprot_i    (mgc_awprot),
-          .axi_awqos_i     (mgc_awqos),
-          .axi_awuser_i    (mgc_awuser),
-          .axi_awatop_i    (mgc_awatop),
-          .axi_wvalid_i    (mgc_wvalid),
-          .axi_wready_o    (mgc_wready),
-          .axi_wdata_i     (mgc_wdata),
-          .axi_wstrb_i     (mgc_wstrb),
-          .axi_wlast_i     (mgc_wlast),
-          .axi_bvalid_o    (mgc_bvalid),
-          .axi_bready_i    (mgc_bready),
-          .axi_bid_o       (mgc_bid),
-          .axi_bresp_o     (mgc_bresp),
-          .axi_arvalid_i   (mgc_arvalid),
-          .axi_arready_o   (mgc_arready),
-          .axi_arid_i      (mgc_arid),
-          .axi_araddr_i    (mgc_araddr),
-          .axi_arlen_i     (mgc_arlen),
-          .axi_arsize_i    (mgc_arsize),
-          .axi_arburst_i   (mgc_arburst),
-          .axi_arlock_i    (mgc_arlock),
-          .axi_arcache_i   (mgc_arcache),
-          .axi_arprot_i    (mgc_arprot),
-          .axi_arqos_i     (mgc_arqos),
-          .axi_aruser_i    (mgc_aruser),
-          .axi_rvalid_o    (mgc_rvalid),
-          .axi_rready_i    (mgc_rready),
-          .axi_rid_o       (mgc_rid),
-          .axi_rdata_o     (mgc_rdata),
-          .axi_rresp_o     (mgc_rresp),
-          .axi_rlast_o     (mgc_rlast),
+          .axi_awvalid_i     (mgc_awvalid),
+          .axi_awready_o     (mgc_awready),
+          .axi_awid_i        (mgc_awid),
+          .axi_awaddr_i      (mgc_awaddr),
+          .axi_awlen_i       (mgc_awlen),
+          .axi_awsize_i      (mgc_awsize),
+          .axi_awburst_i     (mgc_awburst),
+          .axi_awlock_i      (mgc_awlock),
+          .axi_awcache_i     (mgc_awcache),
+          .axi_awprot_i      (mgc_awprot),
+          .axi_awqos_i       (mgc_awqos),
+          .axi_awuser_i      (mgc_awuser),
+          .axi_awatop_i      (mgc_awatop),
+          .axi_wvalid_i      (mgc_wvalid),
+          .axi_wready_o      (mgc_wready),
+          .axi_wdata_i       (mgc_wdata),
+          .axi_wstrb_i       (mgc_wstrb),
+          .axi_wlast_i       (mgc_wlast),
+          .axi_bvalid_o      (mgc_bvalid),
+          .axi_bready_i      (mgc_bready),
+          .axi_bid_o         (mgc_bid),
+          .axi_bresp_o       (mgc_bresp),
+          .axi_arvalid_i     (mgc_arvalid),
+          .axi_arready_o     (mgc_arready),
+          .axi_arid_i        (mgc_arid),
+          .axi_araddr_i      (mgc_araddr),
+          .axi_arlen_i       (mgc_arlen),
+          .axi_arsize_i      (mgc_arsize),
+          .axi_arburst_i     (mgc_arburst),
+          .axi_arlock_i      (mgc_arlock),
+          .axi_arcache_i     (mgc_arcache),
+          .axi_arprot_i      (mgc_arprot),
+          .axi_arqos_i       (mgc_arqos),
+          .axi_aruser_i      (mgc_aruser),
+          .axi_rvalid_o      (mgc_rvalid),
+          .axi_rready_i      (mgc_rready),
+          .axi_rid_o         (mgc_rid),
+          .axi_rdata_o       (mgc_rdata),
+          .axi_rresp_o       (mgc_rresp),
+          .axi_rlast_o       (mgc_rlast),
           // AW, W, AR towards the request crossbar
-          .aw_valid_o      (top_aw_valid[gm]),
-          .aw_ready_i      (top_aw_ready[gm]),
-          .aw_rid_o        (top_aw_rid[gm*RIW+:RIW]),
-          .aw_sub_o        (top_aw_sub[gm*SIW+:SIW]),
-          .aw_payload_o    (top_aw_payload[gm*HK_AX_W+:HK_AX_W]),
-          .w_valid_o       (top_w_valid[gm]),
-          .w_ready_i       (top_w_ready[gm]),
-          .w_sub_o         (top_w_sub[gm*SIW+:SIW]),
-          .w_payload_o     (top_w_payload[gm*HK_W_W+:HK_W_W]),
-          .ar_valid_o      (top_ar_valid[gm]),
-          .ar_ready_i      (top_ar_ready[gm]),
-          .ar_rid_o        (top_ar_rid[gm*RIW+:RIW]),
-          .ar_sub_o        (top_ar_sub[gm*SIW+:SIW]),
-          .ar_payload_o    (top_ar_payload[gm*HK_AX_W+:HK_AX_W]),
+          .aw_valid_o        (top_aw_valid[gm]),
+          .aw_ready_i        (top_aw_ready[gm]),
+          .aw_rid_o          (top_aw_rid[gm*RIW+:RIW]),
+          .aw_sub_o          (top_aw_sub[gm*SIW+:SIW]),
+          .aw_payload_o      (top_aw_payload[gm*HK_AX_W+:HK_AX_W]),
+          .w_valid_o         (top_w_valid[gm]),
+          .w_ready_i         (top_w_ready[gm]),
+          .w_sub_o           (top_w_sub[gm*SIW+:SIW]),
+          .w_payload_o       (top_w_payload[gm*HK_W_W+:HK_W_W]),
+          .ar_valid_o        (top_ar_valid[gm]),
+          .ar_ready_i        (top_ar_ready[gm]),
+          .ar_rid_o          (top_ar_rid[gm*RIW+:RIW]),
+          .ar_sub_o          (top_ar_sub[gm*SIW+:SIW]),
+          .ar_payload_o      (top_ar_payload[gm*HK_AX_W+:HK_AX_W]),
           // B, R from the response crossbar
-          .b_valid_i       (top_b_valid[gm]),
-          .b_ready_o       (top_b_ready[gm]),
-          .b_rid_i         (top_b_rid[gm*RIW+:RIW]),
-          .b_resp_i        (top_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
-          .r_valid_i       (top_r_valid[gm]),
-          .r_ready_o       (top_r_ready[gm]),
-          .r_rid_i         (top_r_rid[gm*(RIW+1)+:RIW+1]),
-          .r_payload_i     (top_r_payload[gm*HK_R_W+:HK_R_W]),
+          .b_valid_i         (top_b_valid[gm]),
+          .b_ready_o         (top_b_ready[gm]),
+          .b_rid_i           (top_b_rid[gm*RIW+:RIW]),
+          .b_resp_i          (top_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
+          .r_valid_i         (top_r_valid[gm]),
+          .r_ready_o         (top_r_ready[gm]),
+          .r_rid_i           (top_r_rid[gm*(RIW+1)+:RIW+1]),
+          .r_payload_i       (top_r_payload[gm*HK_R_W+:HK_R_W]),
           // Decode-error responses towards the response crossbar
-          .err_b_valid_o   (top_err_b_valid[gm]),
-          .err_b_ready_i   (top_err_b_ready[gm]),
-          .err_b_rid_o     (top_err_b_rid[gm*RIW+:RIW]),
-          .err_b_resp_o    (top_err_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
-          .err_r_valid_o   (top_err_r_valid[gm]),
-          .err_r_ready_i   (top_err_r_ready[gm]),
-          .err_r_rid_o     (top_err_r_rid[gm*(RIW+1)+:RIW+1]),
-          .err_r_payload_o (top_err_r_payload[gm*HK_R_W+:HK_R_W]),
+          .err_b_valid_o     (top_err_b_valid[gm]),
+          .err_b_ready_i     (top_err_b_ready[gm]),
+          .err_b_rid_o       (top_err_b_rid[gm*RIW+:RIW]),
+          .err_b_resp_o      (top_err_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
+          .err_r_valid_o     (top_err_r_valid[gm]),
+          .err_r_ready_i     (top_err_r_ready[gm]),
+          .err_r_rid_o       (top_err_r_rid[gm*(RIW+1)+:RIW+1]),
+          .err_r_payload_o   (top_err_r_payload[gm*HK_R_W+:HK_R_W]),
           // Decode-error events towards the register block
-          .derr_aw_valid_o (top_derr_valid[2*gm+1]),
-          .derr_aw_addr_o  (top_derr_addr[(2*gm+1)*ADDR_W+:ADDR_W]),
-          .derr_aw_id_o    (top_derr_id[(2*gm+1)*MIW+:MIW]),
-          .derr_ar_valid_o (top_derr_valid[2*gm]),
-          .derr_ar_addr_o  (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
-          .derr_ar_id_o    (top_derr_id[(2*gm)*MIW+:MIW]),
+          .derr_aw_valid_o   (top_derr_valid[2*gm+1]),
+          .derr_aw_addr_o    (top_derr_addr[(2*gm+1)*ADDR_W+:ADDR_W]),
+          .derr_aw_id_o      (top_derr_id[(2*gm+1)*MIW+:MIW]),
+          .derr_ar_valid_o   (top_derr_valid[2*gm]),
+          .derr_ar_addr_o    (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
+          .derr_ar_id_o      (top_derr_id[(2*gm)*MIW+:MIW]),
           // Status
-          .wr_idle_o       (top_wr_idle[gm]),
-          .rd_idle_o       (top_rd_idle[gm]),
+          .wr_idle_o         (top_wr_idle[gm]),
+          .rd_idle_o         (top_rd_idle[gm]),
           // Stall causes: for the performance monitor, which is not built yet (README, known
           // issues); unconnected until then.
-          .rd_stall_full_o (top_unused_rd_stall_full[gm]),
-          .rd_stall_dest_o (top_unused_rd_stall_dest[gm]),
-          .rd_stall_space_o(top_unused_rd_stall_space[gm]),
-          .wr_stall_full_o (top_unused_wr_stall_full[gm])
+          .rd_stall_full_o   (top_unused_rd_stall_full[gm]),
+          .rd_stall_dest_o   (top_unused_rd_stall_dest[gm]),
+          .rd_stall_space_o  (top_unused_rd_stall_space[gm]),
+          .wr_stall_full_o   (top_unused_wr_stall_full[gm]),
+          // Reorder tags for the latency unit
+          .lat_rd_alloc_o    (mgc_lat_rd_alloc),
+          .lat_rd_alloc_tag_o(mgc_lat_rd_alloc_tag),
+          .lat_r_last_o      (mgc_lat_r_last),
+          .lat_r_read_o      (mgc_lat_r_read),
+          .lat_r_tag_o       (mgc_lat_r_tag),
+          .lat_wr_alloc_o    (mgc_lat_wr_alloc),
+          .lat_wr_alloc_tag_o(mgc_lat_wr_alloc_tag),
+          .lat_b_dlv_o       (mgc_lat_b_dlv),
+          .lat_b_tag_o       (mgc_lat_b_tag)
+      );
+
+      // Per-transaction latency at this manager's fabric-side AXI (observation only).
+      hk_perf_lat #(
+          .MAX_OUT_RD(HK_MAX_OUT_RD),
+          .MAX_OUT_WR(HK_MAX_OUT_WR),
+          .TAG_RD_W  (TAG_RD_W),
+          .TAG_WR_W  (TAG_WR_W),
+          .TIME_W    (32),
+          .SLICE     (HK_MGR_SLICE)
+      ) u_lat (
+          .clk_i          (aclk),
+          .rst_ni         (top_fabric_rst_n),
+          .time_i         (top_time),
+          .ar_valid_i     (mgc_arvalid),
+          .ar_ready_i     (mgc_arready),
+          .r_valid_i      (mgc_rvalid),
+          .r_ready_i      (mgc_rready),
+          .r_last_i       (mgc_rlast),
+          .aw_valid_i     (mgc_awvalid),
+          .aw_ready_i     (mgc_awready),
+          .b_valid_i      (mgc_bvalid),
+          .b_ready_i      (mgc_bready),
+          .rd_alloc_i     (mgc_lat_rd_alloc),
+          .rd_alloc_tag_i (mgc_lat_rd_alloc_tag),
+          .r_last_in_i    (mgc_lat_r_last),
+          .r_read_in_i    (mgc_lat_r_read),
+          .r_tag_in_i     (mgc_lat_r_tag),
+          .wr_alloc_i     (mgc_lat_wr_alloc),
+          .wr_alloc_tag_i (mgc_lat_wr_alloc_tag),
+          .b_in_i         (mgc_lat_b_dlv),
+          .b_tag_in_i     (mgc_lat_b_tag),
+          .lat_rd_valid_o (top_lat_rd_valid[gm]),
+          .lat_rd_cycles_o(top_lat_rd_cycles[16*gm+:16]),
+          .lat_wr_valid_o (top_lat_wr_valid[gm]),
+          .lat_wr_cycles_o(top_lat_wr_cycles[16*gm+:16])
       );
     end
   endgenerate
@@ -791,7 +885,13 @@ module hk_xbar (
       .arb_evt_own_used_o  (top_unused_arb_evt_own_used),
       .arb_evt_own_unused_o(top_unused_arb_evt_own_unused),
       .arb_evt_other_used_o(top_unused_arb_evt_other_used),
-      .arb_evt_wait_o      (top_unused_arb_evt_wait)
+      .arb_evt_wait_o      (top_unused_arb_evt_wait),
+      .arb_evt_req_o       (top_unused_arb_evt_req),
+      .arb_evt_take_o      (top_unused_arb_evt_take),
+      .arb_evt_lvl1_o      (top_unused_arb_evt_lvl1),
+      .arb_evt_owner_o     (top_unused_arb_evt_owner),
+      .arb_evt_reserved_o  (top_unused_arb_evt_reserved),
+      .w_order_wait_o      (top_unused_w_order_wait)
   );
 
   // ---------------------------------------------------------------------------------------

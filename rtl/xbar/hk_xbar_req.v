@@ -79,7 +79,15 @@ module hk_xbar_req #(
     output wire [        2*NUM_SUB-1:0] arb_evt_own_used_o,    // grant to the slot owner taken
     output wire [        2*NUM_SUB-1:0] arb_evt_own_unused_o,  // reserved slot, owner idle
     output wire [        2*NUM_SUB-1:0] arb_evt_other_used_o,  // reserved slot, other manager
-    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_wait_o         // bit (2s+c)*NUM_MGR+m: m waits
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_wait_o,        // bit (2s+c)*NUM_MGR+m: m waits
+    // Arbitration state for the performance monitor, same bit order (observation only)
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_req_o,         // m requests the channel
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_take_o,        // m's request is taken
+    output wire [        2*NUM_SUB-1:0] arb_evt_lvl1_o,        // the grant is first-level
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_owner_o,       // m owns the current slot
+    output wire [        2*NUM_SUB-1:0] arb_evt_reserved_o,    // the current slot is reserved
+    // W-order wait, bit s*NUM_MGR+m: m's W beat for s waits behind another manager's burst
+    output wire [  NUM_SUB*NUM_MGR-1:0] w_order_wait_o
 );
 
   `include "hk_arb.vh"
@@ -268,7 +276,12 @@ module hk_xbar_req #(
           .evt_own_used_o  (arb_evt_own_used_o[2*s]),
           .evt_own_unused_o(arb_evt_own_unused_o[2*s]),
           .evt_other_used_o(arb_evt_other_used_o[2*s]),
-          .evt_wait_o      (arb_evt_wait_o[2*s*NUM_MGR+:NUM_MGR])
+          .evt_wait_o      (arb_evt_wait_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_req_o       (arb_evt_req_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_take_o      (arb_evt_take_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_lvl1_o      (arb_evt_lvl1_o[2*s]),
+          .evt_owner_o     (arb_evt_owner_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_reserved_o  (arb_evt_reserved_o[2*s])
       );
 
       assign xrq_aw_gnt_ready[s] = sub_aw_ready_i[s] && xrq_w_order_room[s];
@@ -305,6 +318,9 @@ module hk_xbar_req #(
         assign xrq_w_head_oh[s*NUM_MGR+m] = xrq_w_order_valid[s] &&
             (xrq_w_order_mgr[s*MGR_IDX_W+:MGR_IDX_W] == m);
         assign xrq_w_sel[s*NUM_MGR+m] = xrq_w_head_oh[s*NUM_MGR+m] && xrq_w_sub_oh[m*NUM_SUB+s];
+        // Observation: m's beat for s waits because another manager heads s's W-order FIFO.
+        assign w_order_wait_o[s*NUM_MGR+m] = mgr_w_valid_i[m] && xrq_w_sub_oh[m*NUM_SUB+s] &&
+            xrq_w_order_valid[s] && !xrq_w_head_oh[s*NUM_MGR+m];
       end
 
       always @(*) begin : p_w_mux
@@ -347,7 +363,12 @@ module hk_xbar_req #(
           .evt_own_used_o  (arb_evt_own_used_o[2*s+1]),
           .evt_own_unused_o(arb_evt_own_unused_o[2*s+1]),
           .evt_other_used_o(arb_evt_other_used_o[2*s+1]),
-          .evt_wait_o      (arb_evt_wait_o[(2*s+1)*NUM_MGR+:NUM_MGR])
+          .evt_wait_o      (arb_evt_wait_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_req_o       (arb_evt_req_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_take_o      (arb_evt_take_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_lvl1_o      (arb_evt_lvl1_o[2*s+1]),
+          .evt_owner_o     (arb_evt_owner_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_reserved_o  (arb_evt_reserved_o[2*s+1])
       );
 
       assign sub_ar_id_o[s*FID_W+:FID_W] = {

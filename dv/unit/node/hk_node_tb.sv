@@ -72,6 +72,23 @@ module hk_node_tb;
   wire [   ADDR_W-1:0] derr_ar_addr;
   wire [ MGR_ID_W-1:0] derr_aw_id;
   wire [ MGR_ID_W-1:0] derr_ar_id;
+  // Latency unit beside the node (smoke check of hk_perf_lat).
+  localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
+  localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
+  wire                lat_rd_alloc;
+  wire [TAG_RD_W-1:0] lat_rd_alloc_tag;
+  wire                lat_r_last;
+  wire                lat_r_read;
+  wire [TAG_RD_W-1:0] lat_r_tag;
+  wire                lat_wr_alloc;
+  wire [TAG_WR_W-1:0] lat_wr_alloc_tag;
+  wire                lat_b_dlv;
+  wire [TAG_WR_W-1:0] lat_b_tag;
+  wire                lat_rd_valid;
+  wire [        15:0] lat_rd_cycles;
+  wire                lat_wr_valid;
+  wire [        15:0] lat_wr_cycles;
+  wire [        31:0] lat_time;
 
   hk_mgr_node #(
       .MGR_IDX     (0),
@@ -175,7 +192,79 @@ module hk_node_tb;
       .rd_stall_full_o (vif.rd_stall_full),
       .rd_stall_dest_o (vif.rd_stall_dest),
       .rd_stall_space_o(vif.rd_stall_space),
-      .wr_stall_full_o (vif.wr_stall_full)
+      .wr_stall_full_o (vif.wr_stall_full),
+      .lat_rd_alloc_o    (lat_rd_alloc),
+      .lat_rd_alloc_tag_o(lat_rd_alloc_tag),
+      .lat_r_last_o      (lat_r_last),
+      .lat_r_read_o      (lat_r_read),
+      .lat_r_tag_o       (lat_r_tag),
+      .lat_wr_alloc_o    (lat_wr_alloc),
+      .lat_wr_alloc_tag_o(lat_wr_alloc_tag),
+      .lat_b_dlv_o       (lat_b_dlv),
+      .lat_b_tag_o       (lat_b_tag)
+  );
+
+  hk_timestamp #(
+      .W(32)
+  ) u_time (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n),
+      .time_o(lat_time)
+  );
+
+  hk_perf_lat #(
+      .MAX_OUT_RD(HK_MAX_OUT_RD),
+      .MAX_OUT_WR(HK_MAX_OUT_WR),
+      .TAG_RD_W  (TAG_RD_W),
+      .TAG_WR_W  (TAG_WR_W),
+      .TIME_W    (32),
+      .SLICE     (HK_MGR_SLICE)
+  ) u_lat (
+      .clk_i          (clk),
+      .rst_ni         (vif.rst_n),
+      .time_i         (lat_time),
+      .ar_valid_i     (vif.arvalid),
+      .ar_ready_i     (vif.arready),
+      .r_valid_i      (vif.rvalid),
+      .r_ready_i      (vif.rready),
+      .r_last_i       (vif.rlast),
+      .aw_valid_i     (vif.awvalid),
+      .aw_ready_i     (vif.awready),
+      .b_valid_i      (vif.bvalid),
+      .b_ready_i      (vif.bready),
+      .rd_alloc_i     (lat_rd_alloc),
+      .rd_alloc_tag_i (lat_rd_alloc_tag),
+      .r_last_in_i    (lat_r_last),
+      .r_read_in_i    (lat_r_read),
+      .r_tag_in_i     (lat_r_tag),
+      .wr_alloc_i     (lat_wr_alloc),
+      .wr_alloc_tag_i (lat_wr_alloc_tag),
+      .b_in_i         (lat_b_dlv),
+      .b_tag_in_i     (lat_b_tag),
+      .lat_rd_valid_o (lat_rd_valid),
+      .lat_rd_cycles_o(lat_rd_cycles),
+      .lat_wr_valid_o (lat_wr_valid),
+      .lat_wr_cycles_o(lat_wr_cycles)
+  );
+
+  hk_node_lat_chk #(
+      .MGR_ID_W(MGR_ID_W)
+  ) u_lat_chk (
+      .clk          (clk),
+      .rst_n        (vif.rst_n),
+      .now          (lat_time),
+      .ar_fire      (vif.arvalid && vif.arready),
+      .arid         (vif.arid[MGR_ID_W-1:0]),
+      .rlast_fire   (vif.rvalid && vif.rready && vif.rlast),
+      .rid          (rid),
+      .aw_fire      (vif.awvalid && vif.awready),
+      .awid         (vif.awid[MGR_ID_W-1:0]),
+      .b_fire       (vif.bvalid && vif.bready),
+      .bid          (bid),
+      .lat_rd_valid (lat_rd_valid),
+      .lat_rd_cycles(lat_rd_cycles),
+      .lat_wr_valid (lat_wr_valid),
+      .lat_wr_cycles(lat_wr_cycles)
   );
 
   // Unpacking of the outputs into the interface's fields.
@@ -294,7 +383,8 @@ module hk_node_tb;
              env.sb.n_cls_buf, env.sb.n_cls_conv);
     $display("HK_RESULT stall cycles rd_full %0d rd_dest %0d rd_space %0d wr_full %0d",
              env.n_stall_rd_full, env.n_stall_rd_dest, env.n_stall_rd_space, env.n_stall_wr_full);
-    if (env.sb.n_err != 0) $display("HK_TEST %s FAILED (%0d errors)", name, env.sb.n_err);
+    if (u_lat_chk.n_err != 0) $display("HK_TEST %s FAILED (%0d latency errors)", name, u_lat_chk.n_err);
+    else if (env.sb.n_err != 0) $display("HK_TEST %s FAILED (%0d errors)", name, env.sb.n_err);
     else $display("HK_TEST %s PASSED", name);
     $finish;
   end

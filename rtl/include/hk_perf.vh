@@ -1,0 +1,122 @@
+// Hickory-AXI: performance monitor and latency unit definitions (doc/units/perf.rst; register
+// map: doc/registers.rst, "Performance monitor registers"). Included inside a module body.
+//
+// Widths.
+localparam integer HK_PERF_CNT_W = 32;  // event counters
+localparam integer HK_PERF_SUM_W = 48;  // latency sum
+localparam integer HK_PERF_SUM_HALF_W = 24;  // latency sum: the two pipelined halves
+localparam integer HK_PERF_LAT_W = 16;  // latency in cycles, saturating
+localparam integer HK_PERF_TIME_W = 32;  // shared time base
+localparam integer HK_PERF_ID_W = 16;  // filter ID fields
+localparam integer HK_PERF_THR_W = 20;  // histogram thresholds BIN_BASE + 8 x BIN_W
+localparam integer HK_PERF_BINS = 8;  // histogram bins between the underflow and overflow bins
+localparam integer HK_PERF_LAT_FIFO_DEPTH = 2;  // manager-port slice entries (full mode)
+
+// Register bus decode (byte offsets of the whole map).
+localparam [15:0] HK_PERF_GRP_BASE = 16'h2000;  // group g at + 0x100 x g
+localparam [15:0] HK_PERF_GLB_BASE = 16'h3000;  // global block, 0x3000 - 0x30FF
+localparam integer HK_PERF_GRP_SPAN_W = 8;  // 0x100 bytes per group
+localparam integer HK_PERF_RB_ACK_CYCLES = 3;  // acknowledge in cycle T+3
+
+// Global block offsets (within 0x3000).
+localparam [7:0] HK_PERF_CTRL = 8'h00;
+localparam [7:0] HK_PERF_CMD = 8'h04;
+localparam [7:0] HK_PERF_STATUS = 8'h08;
+localparam [7:0] HK_PERF_OVF = 8'h0C;
+localparam [7:0] HK_PERF_INFO = 8'h10;
+localparam [7:0] HK_PERF_ELAPSED = 8'h14;
+localparam [7:0] HK_PERF_SNAP_TIME = 8'h18;
+// PERF_CTRL fields.
+localparam integer HK_PERF_CTRL_RUN = 0;
+localparam integer HK_PERF_CTRL_FREEZE = 1;
+localparam integer HK_PERF_CTRL_SAT = 2;
+localparam integer HK_PERF_CTRL_FREEZE_ON_OVF = 3;
+localparam integer HK_PERF_CTRL_W = 4;
+// PERF_CMD fields.
+localparam integer HK_PERF_CMD_SNAPSHOT = 0;
+localparam integer HK_PERF_CMD_CLEAR = 1;
+// PERF_STATUS fields.
+localparam integer HK_PERF_STATUS_COUNTING = 0;
+localparam integer HK_PERF_STATUS_OVF_FROZEN = 1;
+localparam integer HK_PERF_STATUS_ELAPSED_OVF = 2;
+
+// Group block offsets (within 0x100).
+localparam [7:0] HK_PERF_GRP_CTRL = 8'h00;
+localparam [7:0] HK_PERF_GRP_STATUS = 8'h04;
+localparam [7:0] HK_PERF_GRP_OVF = 8'h08;
+localparam [7:0] HK_PERF_FLT_ID = 8'h10;
+localparam [7:0] HK_PERF_FLT_QOS = 8'h14;
+localparam [7:0] HK_PERF_FLT_BASE_LO = 8'h18;
+localparam [7:0] HK_PERF_FLT_BASE_HI = 8'h1C;
+localparam [7:0] HK_PERF_FLT_LIMIT_LO = 8'h20;
+localparam [7:0] HK_PERF_FLT_LIMIT_HI = 8'h24;
+localparam [7:0] HK_PERF_HIST_CFG = 8'h28;
+localparam [7:0] HK_PERF_CNT_BASE = 8'h40;  // counter k at + 4k
+// GRP_CTRL fields.
+localparam integer HK_PERF_GC_EN = 0;
+localparam integer HK_PERF_GC_DIR = 1;  // 0 read, 1 write
+localparam integer HK_PERF_GC_SUB = 2;  // 0 manager port, 1 subordinate port
+localparam integer HK_PERF_GC_PORT_LSB = 4;
+localparam integer HK_PERF_GC_PORT_W = 3;
+localparam integer HK_PERF_GC_FLT_LSB = 8;
+localparam integer HK_PERF_GC_FLT_W = 2;
+localparam integer HK_PERF_GC_W = 10;
+// Filter modes.
+localparam [1:0] HK_PERF_FLT_NONE = 2'd0;
+localparam [1:0] HK_PERF_FLT_ID_RANGE = 2'd1;
+localparam [1:0] HK_PERF_FLT_QOS_RANGE = 2'd2;
+localparam [1:0] HK_PERF_FLT_ADDR = 2'd3;
+// GRP_STATUS fields.
+localparam integer HK_PERF_GS_BAD_PORT = 0;
+localparam integer HK_PERF_GS_BAD_BIN = 1;
+// Reset values.
+localparam [31:0] HK_PERF_FLT_ID_RESET = 32'hFFFF_0000;
+localparam [31:0] HK_PERF_FLT_QOS_RESET = 32'h0000_0F00;
+localparam [31:0] HK_PERF_HIST_CFG_RESET = 32'h0000_0008;
+
+// Counter indices (register offset HK_PERF_CNT_BASE + 4k; bit k of GRP_OVF).
+localparam integer HK_PERF_C_IDLE = 0;
+localparam integer HK_PERF_C_ARB = 1;
+localparam integer HK_PERF_C_XFER = 2;
+localparam integer HK_PERF_C_TXNS = 3;
+localparam integer HK_PERF_C_TXN_BEATS = 4;
+localparam integer HK_PERF_C_STALL_ADDR = 5;
+localparam integer HK_PERF_C_STALL_DATA = 6;
+localparam integer HK_PERF_C_STALL_ARB = 7;
+localparam integer HK_PERF_C_STALL_WORDER = 8;
+localparam integer HK_PERF_C_STALL_REMAP = 9;
+localparam integer HK_PERF_C_STALL_ROB = 10;
+localparam integer HK_PERF_C_STALL_QOS = 11;
+localparam integer HK_PERF_C_STALL_FW = 12;
+localparam integer HK_PERF_C_OWN_USED = 13;
+localparam integer HK_PERF_C_OWN_UNUSED = 14;
+localparam integer HK_PERF_C_OTHER_USED = 15;
+localparam integer HK_PERF_C_LAT_COUNT = 16;
+localparam integer HK_PERF_C_LAT_SUM_LO = 17;
+localparam integer HK_PERF_C_LAT_SUM_HI = 18;
+localparam integer HK_PERF_C_LAT_MINMAX = 19;
+localparam integer HK_PERF_C_HIST_UNDER = 20;  // then HIST_0 .. HIST_7, HIST_OVER
+localparam integer HK_PERF_C_HIST_OVER = 29;
+localparam integer HK_PERF_C_NUM = 30;  // register slots of a group
+// Plain one-bit event counters: indices 0 .. HK_PERF_C_EVT_NUM - 1 (TXN_BEATS adds AxLEN + 1).
+localparam integer HK_PERF_C_EVT_NUM = 17;
+localparam integer HK_PERF_HIST_NUM = HK_PERF_BINS + 2;  // histogram counters
+
+// Observation bundle of one source (port and direction), stage 0: the condition bits of the
+// unit page's table, least significant first, then the transaction and latency fields.
+localparam integer HK_PERF_E_BEAT = 0;
+localparam integer HK_PERF_E_REQ = 1;
+localparam integer HK_PERF_E_ADDR_V = 2;
+localparam integer HK_PERF_E_DATA_V = 3;
+localparam integer HK_PERF_E_LOST = 4;
+localparam integer HK_PERF_E_WORDER = 5;
+localparam integer HK_PERF_E_REMAP = 6;
+localparam integer HK_PERF_E_ROB = 7;
+localparam integer HK_PERF_E_QOS = 8;
+localparam integer HK_PERF_E_FW = 9;
+localparam integer HK_PERF_E_OWN_USED = 10;
+localparam integer HK_PERF_E_OWN_UNUSED = 11;
+localparam integer HK_PERF_E_OTHER = 12;
+localparam integer HK_PERF_E_TXN = 13;
+localparam integer HK_PERF_E_LAT = 14;
+localparam integer HK_PERF_E_NUM = 15;
