@@ -13,7 +13,7 @@ module hk_node_lat_chk #(
 ) (
     input logic                clk,
     input logic                rst_n,
-    input logic [        31:0] now,          // time base given to the unit
+    input logic [        31:0] now,            // time base given to the unit
     input logic                ar_fire,
     input logic [MGR_ID_W-1:0] arid,
     input logic                rlast_fire,
@@ -49,13 +49,14 @@ module hk_node_lat_chk #(
       // Completions first: a request and its own completion never share a cycle.
       if (rlast_fire) begin
         if (q_rd.exists(int'(rid)) && q_rd[int'(rid)].size() > 0) begin
-          t = q_rd[int'(rid)].pop_front();
+          t   = q_rd[int'(rid)].pop_front();
           exp = sat16(now - t);
           n_rd++;
           if (!lat_rd_valid || lat_rd_cycles != 16'(exp)) begin
             n_err++;
-            $display("HK_NODE_ERROR latency: read ID %0h: lat_rd_valid %0b cycles %0d, expected 1 %0d",
-                     rid, lat_rd_valid, lat_rd_cycles, exp);
+            $display(
+                "HK_NODE_ERROR latency: read ID %0h: lat_rd_valid %0b cycles %0d, expected 1 %0d",
+                rid, lat_rd_valid, lat_rd_cycles, exp);
           end
         end else begin
           n_atom_r++;
@@ -70,13 +71,14 @@ module hk_node_lat_chk #(
       end
       if (b_fire) begin
         if (q_wr.exists(int'(bid)) && q_wr[int'(bid)].size() > 0) begin
-          t = q_wr[int'(bid)].pop_front();
+          t   = q_wr[int'(bid)].pop_front();
           exp = sat16(now - t);
           n_wr++;
           if (!lat_wr_valid || lat_wr_cycles != 16'(exp)) begin
             n_err++;
-            $display("HK_NODE_ERROR latency: write ID %0h: lat_wr_valid %0b cycles %0d, expected 1 %0d",
-                     bid, lat_wr_valid, lat_wr_cycles, exp);
+            $display(
+                "HK_NODE_ERROR latency: write ID %0h: lat_wr_valid %0b cycles %0d, expected 1 %0d",
+                bid, lat_wr_valid, lat_wr_cycles, exp);
           end
         end else begin
           n_err++;
