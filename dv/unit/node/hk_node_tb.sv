@@ -205,7 +205,7 @@ module hk_node_tb;
   );
 
   hk_timestamp #(
-      .W(32)
+      .WIDTH(32)
   ) u_time (
       .clk_i (clk),
       .rst_ni(vif.rst_n),
