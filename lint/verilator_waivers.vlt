@@ -23,7 +23,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/hk_reset_sync_dual.v"
 // which is not built yet (README, known issues).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*top_wr_idle*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*top_rd_idle*"
-
-// The per-transaction latency outputs serve the trace unit, which is not in the top level yet
-// (README, known issues).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*top_lat_*"

@@ -50,6 +50,12 @@ rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
 rtl/perf/hk_perf_lat_dir.v
 rtl/perf/hk_perf_lat.v
+rtl/perf/hk_perf.v
+rtl/perf/hk_perf_regs.v
+rtl/perf/hk_perf_grp.v
+rtl/perf/hk_perf_src.v
+rtl/perf/hk_perf_lstat.v
+rtl/perf/hk_perf_cnt.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v

@@ -136,6 +136,7 @@ module hk_xbar (
   localparam integer NUM_MGR = HK_NUM_MGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
+  `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -393,16 +394,11 @@ module hk_xbar (
   wire [NM-1:0] top_wr_idle;
   (* maybe_unused *)
   wire [NM-1:0] top_rd_idle;
-  // Stall causes per manager node: inputs of the performance monitor, which is not built yet
-  // (README, known issues); the names and the attribute mark them unused for the linters.
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_full;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_dest;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_space;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_wr_stall_full;
+  // Stall causes per manager node: inputs of the performance monitor.
+  wire [NM-1:0] top_rd_stall_full;
+  wire [NM-1:0] top_rd_stall_dest;
+  wire [NM-1:0] top_rd_stall_space;
+  wire [NM-1:0] top_wr_stall_full;
 
   // Clock converter status per port (fabric clock): inputs of the outstanding-transaction
   // snapshot of the register block, which is not built yet (README, known issues).
@@ -420,9 +416,10 @@ module hk_xbar (
   (* maybe_unused *)
   wire [NS*PCW-1:0] top_unused_sub_port_rd_out;
 
-  // Arbiter programming (register block to request crossbar) and arbiter events. The events
-  // (bit 2s: AW of subordinate s, 2s+1: AR) are inputs of the performance monitor, which is not
-  // built yet (README, known issues); the names and the attribute mark them unused.
+  // Arbiter programming (register block to request crossbar) and arbiter events (bit 2s: AW
+  // of subordinate s, 2s+1: AR). The performance monitor forms its slot and wait conditions
+  // from the request, take, first-level and owner vectors; the four summary events below are
+  // not read by it (the names and the attribute mark them unused).
   wire [NS*HK_ARB_CFG_W-1:0] top_arb_cfg;
   wire [2*NS-1:0] top_arb_swap_req;
   wire [2*NS-1:0] top_arb_swap_ack;
@@ -435,31 +432,60 @@ module hk_xbar (
   (* maybe_unused *)
   wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
   // Arbitration state and W-order wait for the performance monitor.
-  (* maybe_unused *)
-  wire [2*NS*NM-1:0] top_unused_arb_evt_req;
-  (* maybe_unused *)
-  wire [2*NS*NM-1:0] top_unused_arb_evt_take;
-  (* maybe_unused *)
-  wire [2*NS-1:0] top_unused_arb_evt_lvl1;
-  (* maybe_unused *)
-  wire [2*NS*NM-1:0] top_unused_arb_evt_owner;
-  (* maybe_unused *)
-  wire [2*NS-1:0] top_unused_arb_evt_reserved;
-  (* maybe_unused *)
-  wire [NS*NM-1:0] top_unused_w_order_wait;
+  wire [2*NS*NM-1:0] top_arb_evt_req;
+  wire [2*NS*NM-1:0] top_arb_evt_take;
+  wire [2*NS-1:0] top_arb_evt_lvl1;
+  wire [2*NS*NM-1:0] top_arb_evt_owner;
+  wire [2*NS-1:0] top_arb_evt_reserved;
+  wire [NS*NM-1:0] top_w_order_wait;
 
   // Per-transaction latency per manager at the fabric-side AXI (doc/units/perf.rst,
   // "Transaction latency"); consumed by the trace unit and the performance monitor.
   localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
   localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
-  (* maybe_unused *)
   wire [NM-1:0] top_lat_rd_valid;
-  (* maybe_unused *)
   wire [16*NM-1:0] top_lat_rd_cycles;
-  (* maybe_unused *)
   wire [NM-1:0] top_lat_wr_valid;
-  (* maybe_unused *)
   wire [16*NM-1:0] top_lat_wr_cycles;
+
+  // Performance monitor observation vectors (doc/units/perf.rst, "Observation points"):
+  // manager m's fabric-side AXI (mgc) and the subordinate nodes' fabric-side request fields.
+  wire [NM-1:0] top_pm_ar_valid;
+  wire [NM-1:0] top_pm_ar_ready;
+  wire [NM*MIW-1:0] top_pm_ar_id;
+  wire [NM*HK_QOS_W-1:0] top_pm_ar_qos;
+  wire [NM*ADDR_W-1:0] top_pm_ar_addr;
+  wire [NM*HK_LEN_W-1:0] top_pm_ar_len;
+  wire [NM-1:0] top_pm_r_valid;
+  wire [NM-1:0] top_pm_r_ready;
+  wire [NM*MIW-1:0] top_pm_r_id;
+  wire [NM-1:0] top_pm_aw_valid;
+  wire [NM-1:0] top_pm_aw_ready;
+  wire [NM*MIW-1:0] top_pm_aw_id;
+  wire [NM*HK_QOS_W-1:0] top_pm_aw_qos;
+  wire [NM*ADDR_W-1:0] top_pm_aw_addr;
+  wire [NM*HK_LEN_W-1:0] top_pm_aw_len;
+  wire [NM-1:0] top_pm_w_valid;
+  wire [NM-1:0] top_pm_w_ready;
+  wire [NM*MIW-1:0] top_pm_b_id;
+  wire [NS*HK_QOS_W-1:0] top_ps_ar_qos;
+  wire [NS*ADDR_W-1:0] top_ps_ar_addr;
+  wire [NS*HK_LEN_W-1:0] top_ps_ar_len;
+  wire [NS*HK_QOS_W-1:0] top_ps_aw_qos;
+  wire [NS*ADDR_W-1:0] top_ps_aw_addr;
+  wire [NS*HK_LEN_W-1:0] top_ps_aw_len;
+  // Events of units that are not in the top level yet, tied to 0 until they are: the QoS
+  // regulators' evt_rd_stall_bytes_o | evt_rd_stall_txns_o | evt_rd_stall_out_o (and the
+  // evt_wr_* three) per manager, and the firewalls' evt_ar_drain_o / evt_aw_drain_o per
+  // subordinate.
+  wire [NM-1:0] top_qos_rd_stall;
+  wire [NM-1:0] top_qos_wr_stall;
+  wire [NS-1:0] top_fw_ar_drain;
+  wire [NS-1:0] top_fw_aw_drain;
+  assign top_qos_rd_stall = {NM{1'b0}};
+  assign top_qos_wr_stall = {NM{1'b0}};
+  assign top_fw_ar_drain  = {NS{1'b0}};
+  assign top_fw_aw_drain  = {NS{1'b0}};
 
   // Fabric streams between the crossbars and the subordinate ports (index s)
   wire [NS-1:0] top_sub_aw_valid;
@@ -778,10 +804,10 @@ module hk_xbar (
           .rd_idle_o         (top_rd_idle[gm]),
           // Stall causes: for the performance monitor, which is not built yet (README, known
           // issues); unconnected until then.
-          .rd_stall_full_o   (top_unused_rd_stall_full[gm]),
-          .rd_stall_dest_o   (top_unused_rd_stall_dest[gm]),
-          .rd_stall_space_o  (top_unused_rd_stall_space[gm]),
-          .wr_stall_full_o   (top_unused_wr_stall_full[gm]),
+          .rd_stall_full_o   (top_rd_stall_full[gm]),
+          .rd_stall_dest_o   (top_rd_stall_dest[gm]),
+          .rd_stall_space_o  (top_rd_stall_space[gm]),
+          .wr_stall_full_o   (top_wr_stall_full[gm]),
           // Reorder tags for the latency unit
           .lat_rd_alloc_o    (mgc_lat_rd_alloc),
           .lat_rd_alloc_tag_o(mgc_lat_rd_alloc_tag),
@@ -793,6 +819,26 @@ module hk_xbar (
           .lat_b_dlv_o       (mgc_lat_b_dlv),
           .lat_b_tag_o       (mgc_lat_b_tag)
       );
+
+      // Observation by the performance monitor: this manager's fabric-side AXI.
+      assign top_pm_ar_valid[gm] = mgc_arvalid;
+      assign top_pm_ar_ready[gm] = mgc_arready;
+      assign top_pm_ar_id[gm*MIW+:MIW] = mgc_arid;
+      assign top_pm_ar_qos[gm*HK_QOS_W+:HK_QOS_W] = mgc_arqos;
+      assign top_pm_ar_addr[gm*ADDR_W+:ADDR_W] = mgc_araddr;
+      assign top_pm_ar_len[gm*HK_LEN_W+:HK_LEN_W] = mgc_arlen;
+      assign top_pm_r_valid[gm] = mgc_rvalid;
+      assign top_pm_r_ready[gm] = mgc_rready;
+      assign top_pm_r_id[gm*MIW+:MIW] = mgc_rid;
+      assign top_pm_aw_valid[gm] = mgc_awvalid;
+      assign top_pm_aw_ready[gm] = mgc_awready;
+      assign top_pm_aw_id[gm*MIW+:MIW] = mgc_awid;
+      assign top_pm_aw_qos[gm*HK_QOS_W+:HK_QOS_W] = mgc_awqos;
+      assign top_pm_aw_addr[gm*ADDR_W+:ADDR_W] = mgc_awaddr;
+      assign top_pm_aw_len[gm*HK_LEN_W+:HK_LEN_W] = mgc_awlen;
+      assign top_pm_w_valid[gm] = mgc_wvalid;
+      assign top_pm_w_ready[gm] = mgc_wready;
+      assign top_pm_b_id[gm*MIW+:MIW] = mgc_bid;
 
       // Per-transaction latency at this manager's fabric-side AXI (observation only).
       hk_perf_lat #(
@@ -882,17 +928,17 @@ module hk_xbar (
       .arb_cfg_i           (top_arb_cfg),
       .arb_swap_req_i      (top_arb_swap_req),
       .arb_swap_ack_o      (top_arb_swap_ack),
-      // Arbiter events: inputs of the performance monitor, which is not built yet
+      // Arbiter events and state for the performance monitor
       .arb_evt_own_used_o  (top_unused_arb_evt_own_used),
       .arb_evt_own_unused_o(top_unused_arb_evt_own_unused),
       .arb_evt_other_used_o(top_unused_arb_evt_other_used),
       .arb_evt_wait_o      (top_unused_arb_evt_wait),
-      .arb_evt_req_o       (top_unused_arb_evt_req),
-      .arb_evt_take_o      (top_unused_arb_evt_take),
-      .arb_evt_lvl1_o      (top_unused_arb_evt_lvl1),
-      .arb_evt_owner_o     (top_unused_arb_evt_owner),
-      .arb_evt_reserved_o  (top_unused_arb_evt_reserved),
-      .w_order_wait_o      (top_unused_w_order_wait)
+      .arb_evt_req_o       (top_arb_evt_req),
+      .arb_evt_take_o      (top_arb_evt_take),
+      .arb_evt_lvl1_o      (top_arb_evt_lvl1),
+      .arb_evt_owner_o     (top_arb_evt_owner),
+      .arb_evt_reserved_o  (top_arb_evt_reserved),
+      .w_order_wait_o      (top_w_order_wait)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -1270,7 +1316,7 @@ module hk_xbar (
   wire        top_rb_err_trace;
 
   // Not built in this release (README, known issues): QoS regulators, firewall, fault log,
-  // performance monitor, trace.
+  // trace.
   assign top_rb_ack_qos = 1'b0;
   assign top_rb_rdata_qos = 32'd0;
   assign top_rb_err_qos = 1'b0;
@@ -1280,9 +1326,6 @@ module hk_xbar (
   assign top_rb_ack_flog = 1'b0;
   assign top_rb_rdata_flog = 32'd0;
   assign top_rb_err_flog = 1'b0;
-  assign top_rb_ack_perf = 1'b0;
-  assign top_rb_rdata_perf = 32'd0;
-  assign top_rb_err_perf = 1'b0;
   assign top_rb_ack_trace = 1'b0;
   assign top_rb_rdata_trace = 32'd0;
   assign top_rb_err_trace = 1'b0;
@@ -1294,17 +1337,117 @@ module hk_xbar (
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
       top_rb_err_trace;
 
-  // Read by no block yet: the request bus and the time base (each block's owner removes its
-  // share when the block is wired).
+  // Read by no block yet: the access protection of the request bus (the performance monitor
+  // does not check it).
   (* maybe_unused *)
-  wire [88:0] top_unused_periph;
-  assign top_unused_periph = {
-    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
-  };
+  wire [2:0] top_unused_periph;
+  assign top_unused_periph = top_rb_prot;
+
+  // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
+  // subordinate nodes' fabric-side streams; never stalls traffic.
+  wire top_irq_perf;
+
+  genvar gps;
+  generate
+    for (gps = 0; gps < NS; gps = gps + 1) begin : g_perf_sub
+      assign top_ps_ar_qos[gps*HK_QOS_W+:HK_QOS_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_QOS_LSB+:HK_QOS_W];
+      assign top_ps_ar_addr[gps*ADDR_W+:ADDR_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_ps_ar_len[gps*HK_LEN_W+:HK_LEN_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_LEN_LSB+:HK_LEN_W];
+      assign top_ps_aw_qos[gps*HK_QOS_W+:HK_QOS_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_QOS_LSB+:HK_QOS_W];
+      assign top_ps_aw_addr[gps*ADDR_W+:ADDR_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_ps_aw_len[gps*HK_LEN_W+:HK_LEN_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_LEN_LSB+:HK_LEN_W];
+    end
+  endgenerate
+
+  hk_perf #(
+      .NUM_MGR (NM),
+      .NUM_SUB (NS),
+      .GROUPS  (HK_PERF_GROUPS),
+      .ADDR_W  (ADDR_W),
+      .MGR_ID_W(MIW),
+      .FID_W   (FIW)
+  ) u_perf (
+      .clk_i             (aclk),
+      .rst_ni            (top_fabric_rst_n),
+      .time_i            (top_time),
+      // Register bus
+      .rb_req_i          (top_rb_req),
+      .rb_write_i        (top_rb_write),
+      .rb_addr_i         (top_rb_addr),
+      .rb_wdata_i        (top_rb_wdata),
+      .rb_strb_i         (top_rb_strb),
+      .rb_ack_o          (top_rb_ack_perf),
+      .rb_rdata_o        (top_rb_rdata_perf),
+      .rb_err_o          (top_rb_err_perf),
+      .irq_o             (top_irq_perf),
+      // Manager ports
+      .m_ar_valid_i      (top_pm_ar_valid),
+      .m_ar_ready_i      (top_pm_ar_ready),
+      .m_ar_id_i         (top_pm_ar_id),
+      .m_ar_qos_i        (top_pm_ar_qos),
+      .m_ar_addr_i       (top_pm_ar_addr),
+      .m_ar_len_i        (top_pm_ar_len),
+      .m_r_valid_i       (top_pm_r_valid),
+      .m_r_ready_i       (top_pm_r_ready),
+      .m_r_id_i          (top_pm_r_id),
+      .m_aw_valid_i      (top_pm_aw_valid),
+      .m_aw_ready_i      (top_pm_aw_ready),
+      .m_aw_id_i         (top_pm_aw_id),
+      .m_aw_qos_i        (top_pm_aw_qos),
+      .m_aw_addr_i       (top_pm_aw_addr),
+      .m_aw_len_i        (top_pm_aw_len),
+      .m_w_valid_i       (top_pm_w_valid),
+      .m_w_ready_i       (top_pm_w_ready),
+      .m_b_id_i          (top_pm_b_id),
+      .m_ar_req_i        (top_ar_valid),
+      .m_aw_req_i        (top_aw_valid),
+      .m_rd_stall_full_i (top_rd_stall_full),
+      .m_rd_stall_dest_i (top_rd_stall_dest),
+      .m_rd_stall_space_i(top_rd_stall_space),
+      .m_wr_stall_full_i (top_wr_stall_full),
+      .m_rd_qos_stall_i  (top_qos_rd_stall),
+      .m_wr_qos_stall_i  (top_qos_wr_stall),
+      .m_lat_rd_valid_i  (top_lat_rd_valid),
+      .m_lat_rd_cycles_i (top_lat_rd_cycles),
+      .m_lat_wr_valid_i  (top_lat_wr_valid),
+      .m_lat_wr_cycles_i (top_lat_wr_cycles),
+      // Subordinate nodes' fabric-side streams
+      .s_ar_valid_i      (top_sub_ar_valid),
+      .s_ar_ready_i      (top_sub_ar_ready),
+      .s_ar_id_i         (top_sub_ar_id),
+      .s_ar_qos_i        (top_ps_ar_qos),
+      .s_ar_addr_i       (top_ps_ar_addr),
+      .s_ar_len_i        (top_ps_ar_len),
+      .s_r_valid_i       (top_sub_r_valid),
+      .s_r_ready_i       (top_sub_r_ready),
+      .s_aw_valid_i      (top_sub_aw_valid),
+      .s_aw_ready_i      (top_sub_aw_ready),
+      .s_aw_id_i         (top_sub_aw_id),
+      .s_aw_qos_i        (top_ps_aw_qos),
+      .s_aw_addr_i       (top_ps_aw_addr),
+      .s_aw_len_i        (top_ps_aw_len),
+      .s_w_valid_i       (top_sub_w_valid),
+      .s_w_ready_i       (top_sub_w_ready),
+      .s_ar_drain_i      (top_fw_ar_drain),
+      .s_aw_drain_i      (top_fw_aw_drain),
+      // Arbiters and W order
+      .arb_req_i         (top_arb_evt_req),
+      .arb_take_i        (top_arb_evt_take),
+      .arb_lvl1_i        (top_arb_evt_lvl1),
+      .arb_owner_i       (top_arb_evt_owner),
+      .arb_reserved_i    (top_arb_evt_reserved),
+      .w_order_wait_i    (top_w_order_wait)
+  );
 
   // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
   wire [15:0] top_irq_evt;
-  assign top_irq_evt = 16'd0;
+  assign top_irq_evt = {15'd0, top_irq_perf} << HK_IRQ_PERF;
 
   hk_regs #(
       .NUM_MGR       (NM),
