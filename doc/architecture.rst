@@ -64,12 +64,16 @@ Clock converter    ``rtl/cdc``         hk_axi_cdc, hk_apb_cdc
 Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
 Register block     ``rtl/regs``        hk_regs
+Performance        ``rtl/perf``        hk_perf (counter groups, register block), hk_perf_lat
+monitor                                (per-transaction latency per manager)
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
-Later units (firewall, QoS regulator, TDMA slot table, performance monitor and trace, debug
-manager) plug into the places named in their sections below; the README's known-issues list
-names each one that is not built yet.
+Later units (firewall, QoS regulator, trace, debug manager) plug into the places named in
+their sections below; the README's known-issues list names each one that is not built yet.
+The performance monitor and the per-transaction latency unit are specified in
+``doc/units/perf.rst``: they observe the manager ports' fabric-side AXI, the arbiters and the
+subordinate nodes' fabric-side streams and never stall traffic.
 
 Conventions
 -----------

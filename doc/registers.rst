@@ -255,9 +255,10 @@ Offset    Name                Access  Fields
 +0x10     FLT_ID              RW      [15:0] ID_LO, [31:16] ID_HI; reset 0xFFFF_0000
 +0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
 +0x18     FLT_ADDR_BASE_LO    RW      window base [31:0]; reset 0
-+0x1C     FLT_ADDR_BASE_HI    RW      window base [ADDR_W-1:32] (reads 0 when ADDR_W <= 32)
++0x1C     FLT_ADDR_BASE_HI    RW      window base [63:32]; reset 0 (the bounds are 64 bits,
+                                      the address is compared zero-extended)
 +0x20     FLT_ADDR_LIMIT_LO   RW      window limit [31:0], inclusive; reset 0xFFFF_FFFF
-+0x24     FLT_ADDR_LIMIT_HI   RW      window limit [ADDR_W-1:32]; reset all ones
++0x24     FLT_ADDR_LIMIT_HI   RW      window limit [63:32]; reset 0xFFFF_FFFF
 +0x28     HIST_CFG            RW      [15:0] BIN_W: bin width in cycles; [31:16] BIN_BASE:
                                       lower bound of bin 0; reset BIN_W = 8, BIN_BASE = 0
 +0x40+4k  counter k           RO/W    read: snapshot copy; write: loads the live counter

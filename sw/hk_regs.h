@@ -321,6 +321,247 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_60_7f[0x20];
 } hk_arb_rf__stride80_t;
 
+// reg - hk_perf_grp_rf::GRP_CTRL
+#define HK_PERF_GRP_RF__GRP_CTRL__EN_bm 0x1
+#define HK_PERF_GRP_RF__GRP_CTRL__EN_bp 0
+#define HK_PERF_GRP_RF__GRP_CTRL__EN_bw 1
+#define HK_PERF_GRP_RF__GRP_CTRL__EN_reset 0x0
+#define HK_PERF_GRP_RF__GRP_CTRL__DIR_bm 0x2
+#define HK_PERF_GRP_RF__GRP_CTRL__DIR_bp 1
+#define HK_PERF_GRP_RF__GRP_CTRL__DIR_bw 1
+#define HK_PERF_GRP_RF__GRP_CTRL__DIR_reset 0x0
+#define HK_PERF_GRP_RF__GRP_CTRL__SUB_bm 0x4
+#define HK_PERF_GRP_RF__GRP_CTRL__SUB_bp 2
+#define HK_PERF_GRP_RF__GRP_CTRL__SUB_bw 1
+#define HK_PERF_GRP_RF__GRP_CTRL__SUB_reset 0x0
+#define HK_PERF_GRP_RF__GRP_CTRL__PORT_bm 0x70
+#define HK_PERF_GRP_RF__GRP_CTRL__PORT_bp 4
+#define HK_PERF_GRP_RF__GRP_CTRL__PORT_bw 3
+#define HK_PERF_GRP_RF__GRP_CTRL__PORT_reset 0x0
+#define HK_PERF_GRP_RF__GRP_CTRL__FLT_MODE_bm 0x300
+#define HK_PERF_GRP_RF__GRP_CTRL__FLT_MODE_bp 8
+#define HK_PERF_GRP_RF__GRP_CTRL__FLT_MODE_bw 2
+#define HK_PERF_GRP_RF__GRP_CTRL__FLT_MODE_reset 0x0
+
+// reg - hk_perf_grp_rf::GRP_STATUS
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_bm 0x1
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_bp 0
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_bw 1
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_reset 0x0
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bm 0x2
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bp 1
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bw 1
+#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_reset 0x0
+
+// reg - hk_perf_grp_rf::GRP_OVF
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bm 0x1ffff
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bp 0
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bw 17
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_reset 0x0
+#define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_bm 0x20000
+#define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_bp 17
+#define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_bw 1
+#define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_reset 0x0
+#define HK_PERF_GRP_RF__GRP_OVF__HIST_bm 0x3ff00000
+#define HK_PERF_GRP_RF__GRP_OVF__HIST_bp 20
+#define HK_PERF_GRP_RF__GRP_OVF__HIST_bw 10
+#define HK_PERF_GRP_RF__GRP_OVF__HIST_reset 0x0
+
+// reg - hk_perf_grp_rf::FLT_ID
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bm 0xffff
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bp 0
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bw 16
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_reset 0x0
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bm 0xffff0000
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bp 16
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bw 16
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_reset 0xffff
+
+// reg - hk_perf_grp_rf::FLT_QOS
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_LO_bm 0xf
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_LO_bp 0
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_LO_bw 4
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_LO_reset 0x0
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_HI_bm 0xf00
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_HI_bp 8
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_HI_bw 4
+#define HK_PERF_GRP_RF__FLT_QOS__QOS_HI_reset 0xf
+
+// reg - hk_perf_grp_rf::FLT_ADDR_BASE_LO
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_LO__BASE_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_LO__BASE_bp 0
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_LO__BASE_bw 32
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_LO__BASE_reset 0x0
+
+// reg - hk_perf_grp_rf::FLT_ADDR_BASE_HI
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bp 0
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bw 32
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_reset 0x0
+
+// reg - hk_perf_grp_rf::FLT_ADDR_LIMIT_LO
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_LO__LIMIT_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_LO__LIMIT_bp 0
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_LO__LIMIT_bw 32
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_LO__LIMIT_reset 0xffffffff
+
+// reg - hk_perf_grp_rf::FLT_ADDR_LIMIT_HI
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bp 0
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bw 32
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_reset 0xffffffff
+
+// reg - hk_perf_grp_rf::HIST_CFG
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bm 0xffff
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bp 0
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bw 16
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_reset 0x8
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bm 0xffff0000
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bp 16
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bw 16
+#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_reset 0x0
+
+// reg - hk_perf_cnt_r
+#define HK_PERF_CNT_R__COUNT_bm 0xffffffff
+#define HK_PERF_CNT_R__COUNT_bp 0
+#define HK_PERF_CNT_R__COUNT_bw 32
+#define HK_PERF_CNT_R__COUNT_reset 0x0
+
+// reg - hk_perf_grp_rf::LAT_SUM_HI
+#define HK_PERF_GRP_RF__LAT_SUM_HI__SUM_bm 0xffff
+#define HK_PERF_GRP_RF__LAT_SUM_HI__SUM_bp 0
+#define HK_PERF_GRP_RF__LAT_SUM_HI__SUM_bw 16
+#define HK_PERF_GRP_RF__LAT_SUM_HI__SUM_reset 0x0
+
+// reg - hk_perf_grp_rf::LAT_MINMAX
+#define HK_PERF_GRP_RF__LAT_MINMAX__MIN_bm 0xffff
+#define HK_PERF_GRP_RF__LAT_MINMAX__MIN_bp 0
+#define HK_PERF_GRP_RF__LAT_MINMAX__MIN_bw 16
+#define HK_PERF_GRP_RF__LAT_MINMAX__MIN_reset 0xffff
+#define HK_PERF_GRP_RF__LAT_MINMAX__MAX_bm 0xffff0000
+#define HK_PERF_GRP_RF__LAT_MINMAX__MAX_bp 16
+#define HK_PERF_GRP_RF__LAT_MINMAX__MAX_bw 16
+#define HK_PERF_GRP_RF__LAT_MINMAX__MAX_reset 0x0
+
+// regfile - hk_perf_grp_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t GRP_CTRL;
+    uint32_t GRP_STATUS;
+    uint32_t GRP_OVF;
+    uint8_t RESERVED_c_f[0x4];
+    uint32_t FLT_ID;
+    uint32_t FLT_QOS;
+    uint32_t FLT_ADDR_BASE_LO;
+    uint32_t FLT_ADDR_BASE_HI;
+    uint32_t FLT_ADDR_LIMIT_LO;
+    uint32_t FLT_ADDR_LIMIT_HI;
+    uint32_t HIST_CFG;
+    uint8_t RESERVED_2c_3f[0x14];
+    uint32_t CYC_IDLE;
+    uint32_t CYC_ARB;
+    uint32_t CYC_XFER;
+    uint32_t TXNS;
+    uint32_t TXN_BEATS;
+    uint32_t STALL_ADDR;
+    uint32_t STALL_DATA;
+    uint32_t STALL_ARB;
+    uint32_t STALL_WORDER;
+    uint32_t STALL_REMAP;
+    uint32_t STALL_ROB;
+    uint32_t STALL_QOS;
+    uint32_t STALL_FW;
+    uint32_t SLOT_OWN_USED;
+    uint32_t SLOT_OWN_UNUSED;
+    uint32_t SLOT_OTHER_USED;
+    uint32_t LAT_COUNT;
+    uint32_t LAT_SUM_LO;
+    uint32_t LAT_SUM_HI;
+    uint32_t LAT_MINMAX;
+    uint32_t HIST_UNDER;
+    uint32_t HIST[8];
+    uint32_t HIST_OVER;
+    uint8_t RESERVED_b8_ff[0x48];
+} hk_perf_grp_rf__stride100_t;
+
+// reg - hk_perf_glb_rf::PERF_CTRL
+#define HK_PERF_GLB_RF__PERF_CTRL__RUN_bm 0x1
+#define HK_PERF_GLB_RF__PERF_CTRL__RUN_bp 0
+#define HK_PERF_GLB_RF__PERF_CTRL__RUN_bw 1
+#define HK_PERF_GLB_RF__PERF_CTRL__RUN_reset 0x0
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bm 0x2
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bp 1
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bw 1
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_reset 0x0
+#define HK_PERF_GLB_RF__PERF_CTRL__SAT_bm 0x4
+#define HK_PERF_GLB_RF__PERF_CTRL__SAT_bp 2
+#define HK_PERF_GLB_RF__PERF_CTRL__SAT_bw 1
+#define HK_PERF_GLB_RF__PERF_CTRL__SAT_reset 0x0
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_ON_OVF_bm 0x8
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_ON_OVF_bp 3
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_ON_OVF_bw 1
+#define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_ON_OVF_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_CMD
+#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bm 0x1
+#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bp 0
+#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bw 1
+#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_reset 0x0
+#define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bm 0x2
+#define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bp 1
+#define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bw 1
+#define HK_PERF_GLB_RF__PERF_CMD__CLEAR_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_STATUS
+#define HK_PERF_GLB_RF__PERF_STATUS__COUNTING_bm 0x1
+#define HK_PERF_GLB_RF__PERF_STATUS__COUNTING_bp 0
+#define HK_PERF_GLB_RF__PERF_STATUS__COUNTING_bw 1
+#define HK_PERF_GLB_RF__PERF_STATUS__COUNTING_reset 0x0
+#define HK_PERF_GLB_RF__PERF_STATUS__OVF_FROZEN_bm 0x2
+#define HK_PERF_GLB_RF__PERF_STATUS__OVF_FROZEN_bp 1
+#define HK_PERF_GLB_RF__PERF_STATUS__OVF_FROZEN_bw 1
+#define HK_PERF_GLB_RF__PERF_STATUS__OVF_FROZEN_reset 0x0
+#define HK_PERF_GLB_RF__PERF_STATUS__ELAPSED_OVF_bm 0x4
+#define HK_PERF_GLB_RF__PERF_STATUS__ELAPSED_OVF_bp 2
+#define HK_PERF_GLB_RF__PERF_STATUS__ELAPSED_OVF_bw 1
+#define HK_PERF_GLB_RF__PERF_STATUS__ELAPSED_OVF_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_OVF
+#define HK_PERF_GLB_RF__PERF_OVF__GROUPS_bm 0xffff
+#define HK_PERF_GLB_RF__PERF_OVF__GROUPS_bp 0
+#define HK_PERF_GLB_RF__PERF_OVF__GROUPS_bw 16
+#define HK_PERF_GLB_RF__PERF_OVF__GROUPS_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_INFO
+#define HK_PERF_GLB_RF__PERF_INFO__GROUPS_bm 0xff
+#define HK_PERF_GLB_RF__PERF_INFO__GROUPS_bp 0
+#define HK_PERF_GLB_RF__PERF_INFO__GROUPS_bw 8
+#define HK_PERF_GLB_RF__PERF_INFO__GROUPS_reset 0x10
+#define HK_PERF_GLB_RF__PERF_INFO__BINS_bm 0xff00
+#define HK_PERF_GLB_RF__PERF_INFO__BINS_bp 8
+#define HK_PERF_GLB_RF__PERF_INFO__BINS_bw 8
+#define HK_PERF_GLB_RF__PERF_INFO__BINS_reset 0x8
+#define HK_PERF_GLB_RF__PERF_INFO__CNT_W_bm 0xff0000
+#define HK_PERF_GLB_RF__PERF_INFO__CNT_W_bp 16
+#define HK_PERF_GLB_RF__PERF_INFO__CNT_W_bw 8
+#define HK_PERF_GLB_RF__PERF_INFO__CNT_W_reset 0x20
+
+// reg - hk_perf_glb_rf::SNAP_TIME
+#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bm 0xffffffff
+#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bp 0
+#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bw 32
+#define HK_PERF_GLB_RF__SNAP_TIME__TIME_reset 0x0
+
+// regfile - hk_perf_glb_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t PERF_CTRL;
+    uint32_t PERF_CMD;
+    uint32_t PERF_STATUS;
+    uint32_t PERF_OVF;
+    uint32_t PERF_INFO;
+    uint32_t ELAPSED;
+    uint32_t SNAP_TIME;
+} hk_perf_glb_rf_t;
+
 // addrmap - hk_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -340,10 +581,13 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DERR_LOG_POP;
     uint8_t RESERVED_44_3ff[0x3bc];
     hk_arb_rf__stride80_t ARB[8];
+    uint8_t RESERVED_800_1fff[0x1800];
+    hk_perf_grp_rf__stride100_t PERF_GRP[16];
+    hk_perf_glb_rf_t PERF;
 } hk_regs_t;
 
 
-static_assert(sizeof(hk_regs_t) == 0x800, "Packing error");
+static_assert(sizeof(hk_regs_t) == 0x301c, "Packing error");
 
 #ifdef __cplusplus
 }

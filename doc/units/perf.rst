@@ -23,10 +23,13 @@ Module              Function
                     (stages 1 and 2), its counters and snapshot copies (stage 3), its
                     registers.
 ``hk_perf_cnt``     One 32-bit event counter with load, clear, wrap or saturate, overflow
-                    flag and snapshot copy.
+                    pulse and snapshot copy.
+``hk_perf_lstat``   The latency statistics of one group: the 48-bit sum (pipelined), minimum
+                    and maximum, with their snapshot copies.
 ``hk_perf_regs``    The register block: ``rb_`` decode, global control and status, command
                     pipeline, read-data collection, the interrupt pulse.
-``hk_perf_lat``     Per-transaction latency of one manager (section "Transaction latency").
+``hk_perf_lat``     Per-transaction latency of one manager (section "Transaction latency"), two
+                    ``hk_perf_lat_dir`` (read, write).
 ==================  ===========================================================================
 
 Shared definitions: ``rtl/include/hk_perf.vh`` (register offsets, field positions, counter
@@ -213,8 +216,8 @@ Mode   Name                  A transaction matches when
 2      AxQOS range           ``QOS_LO <= AxQOS <= QOS_HI``. At a manager port the AxQOS at
                              ``mgc`` (the manager's value, before any elevation by the regulator);
                              at a subordinate port the payload's AxQOS
-3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT`` (``HK_ADDR_W`` bits, both
-                             inclusive)
+3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT`` (64-bit bounds, both
+                             inclusive; AxADDR of ``HK_ADDR_W`` bits zero-extended)
 =====  ====================  ==================================================================
 
 What the filter applies to:
@@ -349,8 +352,11 @@ while counting, it applies from an event cycle between T-1 and T+1. Software pro
 while stopped.
 
 Reads of counter offsets return the snapshot copies, never the live counters, so that one
-snapshot gives a consistent set of all groups; before the first ``SNAPSHOT`` after reset their
-values are not defined. The live counters are reset to their clear values.
+snapshot gives a consistent set of all groups. The live counters and the snapshot copies are
+reset to the clear values (0; ``LAT_MINMAX`` 0x0000_FFFF; ``SNAP_TIME`` 0), so before the first
+``SNAPSHOT`` the copies read as a snapshot taken at reset. In the register description the
+counter registers are read-only (what a read returns does not change by a write); the load
+that a write performs acts on the live counter and shows only in the next snapshot.
 
 Bad programming
 ---------------
@@ -398,15 +404,17 @@ Pipeline and timing
    stage 2      filter compares, threshold compares, cycle class -> one increment bit per
                 counter, the bin one-hot, the latency value -> register
    stage 3      counters: 32-bit increment (+1, or +AxLEN+1 for TXN_BEATS), load / clear /
-                saturate select; LAT_SUM in two 24-bit halves with a registered carry;
-                min/max compare; snapshot copy
+                saturate select; LAT_SUM as a 32-bit lower part whose carry is registered into
+                a 16-bit upper part; min/max compare; snapshot copy
 
 The commands travel through stages 0 to 2 beside the events, so that each acts on exactly the
 events of cycle T on. Every stage is one level of selects or one compare or one 32-bit
 increment between registers: at 500 MHz on ASAP7 (slow corner) a 32-bit add takes about 1.1 ns
-of the 2 ns cycle. The 48-bit sum is split so that no adder exceeds 24 bits; its snapshot copy
-takes the pending carry and adds it in the following cycle (a read comes later than that). The
-source select over 32 sources (smartnic-main) is a 5-level AND-OR tree of registered inputs.
+of the 2 ns cycle. The 48-bit sum is split so that no adder exceeds 32 bits; its snapshot copy
+takes the upper part plus the pending carry, so it is exact at the snapshot boundary. With
+``SAT`` = 1 a sum that overflowed reads all ones from a sticky flag (cleared by a clear or a load
+of the sum). The source select over 32 sources (smartnic-main) is a 5-level AND-OR tree of
+registered inputs.
 
 Hazards:
 
@@ -431,7 +439,7 @@ Output ports only, without a change of behaviour:
   ``arb_evt_reserved_o`` (bit order of the other ``arb_evt_*``: index 2s for AW of s, 2s+1 for AR),
   and ``w_order_wait_o[NUM_SUB][NUM_MGR]`` (bit s*NUM_MGR+m: ``wow[s][m]``).
 * ``hk_rob_rd`` / ``hk_rob_wr``: the allocated tag ``alloc_tag_o`` and the delivered tag
-  ``dlv_valid_o``, ``dlv_tag_o``; through ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` to
+  ``dlv_valid_o``, ``dlv_tag_o`` (and a ``TAG_W`` parameter, checked); through ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` to
   ``hk_mgr_node``: ``lat_rd_alloc_o``, ``lat_rd_alloc_tag_o``, ``lat_r_last_o``,
   ``lat_r_read_o``, ``lat_r_tag_o``, ``lat_wr_alloc_o``, ``lat_wr_alloc_tag_o``,
   ``lat_b_dlv_o``, ``lat_b_tag_o``.
@@ -440,7 +448,8 @@ Integration
 -----------
 
 ``hk_xbar`` instantiates one ``hk_perf_lat`` per manager and one ``hk_perf``, both on ``aclk``
-with the fabric reset, and connects the monitor to the register bus (``top_rb_*_perf``) and
+with the fabric reset and the shared time base ``top_time``, and connects the monitor to the
+register bus (``top_rb_*_perf``; ``rb_prot`` is not connected, the monitor does not check it) and
 ``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. The inputs of units not yet present are
 tied to 0 at ``hk_xbar`` with a comment naming their producer: the QoS regulator's
 ``evt_*_stall_*_o`` (manager sources, QOS) and the firewall's ``evt_ar_drain_o`` /
@@ -451,6 +460,8 @@ Verification notes
 
 The top-level tests reconcile every counter against the testbench's own count of the
 conditions above, from the named signals and the scoreboard, over a counting window that the
-testbench delimits by the cycles T of its own ``rb_req`` pulses. The unit's own smoke check
-(``dv/unit/perf``) drives ``hk_perf_lat`` and ``hk_perf`` directly with fixed stimuli; it is not
-the unit's verification.
+testbench delimits by the cycles T of its own ``rb_req`` pulses. The designer's smoke checks are
+not the unit's verification: ``dv/unit/perf`` drives ``hk_perf`` alone (bringup-min sizes, three
+seeds) with random per-cycle conditions and compares every counter of four groups with its own
+count of the tables above; the manager-node unit testbench (``dv/unit/node``) runs
+``hk_perf_lat`` beside the node and compares every latency with a per-ID model of its own.

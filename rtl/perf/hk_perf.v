@@ -9,7 +9,7 @@
 // are acknowledged 3 cycles after the request.
 // Handshakes: register bus (rb_req_i pulse, rb_ack_o pulse); observation only towards the
 // fabric: no output of this unit reaches a valid, ready or payload of the fabric.
-// Parameters: NUM_MGR, NUM_SUB 1..8; GROUPS 1..16; ADDR_W 32..64; MGR_ID_W, FID_W 1..16.
+// Parameters: NUM_MGR, NUM_SUB 1..8; GROUPS 1..16; ADDR_W 32..63; MGR_ID_W, FID_W 1..16.
 `default_nettype none
 
 module hk_perf #(

@@ -3,7 +3,8 @@
 // load (load_i) from the byte-merged load_data_i (load_strb_i lanes replace the count's bytes),
 // both plus inc_i of the same cycle; a load takes precedence over a clear. An increment that
 // passes all ones pulses ovf_o and then wraps (sat_i = 0) or leaves the count at all ones
-// (sat_i = 1). snap_i copies the count before this cycle's update into snap_o.
+// (sat_i = 1). snap_i copies the count before this cycle's update into snap_o (CLR_VAL after
+// reset).
 // Latency: the count includes inc_i from the next cycle; ovf_o is combinational with the update.
 // Handshakes: none.
 // Timing: one W-bit adder from the count register and a registered increment, the selects
@@ -88,9 +89,12 @@ module hk_perf_cnt #(
     end
   end
 
-  // Snapshot copy: datapath, loaded only by a snapshot.
-  always @(posedge clk_i) begin : p_snap
-    if (snap_i) begin
+  // Snapshot copy: reset to the clear value (reads as a snapshot taken at reset), loaded by a
+  // snapshot.
+  always @(posedge clk_i or negedge rst_ni) begin : p_snap
+    if (!rst_ni) begin
+      pcn_snap_q <= CLR_VAL;
+    end else if (snap_i) begin
       pcn_snap_q <= pcn_cnt_q;
     end
   end

@@ -11,7 +11,7 @@
 // Handshakes: none; observation only.
 // Timing: stage 1 is a one-hot AND-OR select over the source registers; stage 2 one compare
 // level (16-, 20- or ADDR_W-bit) and a few gates; stage 3 one 32-bit add.
-// Parameters: NUM_MGR, NUM_SUB 1..8; ADDR_W 32..64; ID_W, B_W as hk_perf_src.
+// Parameters: NUM_MGR, NUM_SUB 1..8; ADDR_W 32..63; ID_W, B_W as hk_perf_src.
 `default_nettype none
 
 module hk_perf_grp #(
@@ -63,12 +63,11 @@ module hk_perf_grp #(
   localparam integer NH = HK_PERF_HIST_NUM;
   localparam [3:0] NUM_MGR_U = NUM_MGR[3:0] - 4'd1;  // last manager index
   localparam [3:0] NUM_SUB_U = NUM_SUB[3:0] - 4'd1;
-  localparam [ADDR_W-1:0] ADDR_ONES = {ADDR_W{1'b1}};
 
   generate
-    if ((ADDR_W < 32) || (ADDR_W > 64)) begin : g_err_addr_w
+    if ((ADDR_W < 32) || (ADDR_W > 63)) begin : g_err_addr_w
       initial begin
-        $display("ERROR: hk_perf_grp: ADDR_W = %0d must be 32..64", ADDR_W);
+        $display("ERROR: hk_perf_grp: ADDR_W = %0d must be 32..63", ADDR_W);
         $finish;
       end
     end
@@ -102,14 +101,16 @@ module hk_perf_grp #(
   reg [31:0] pgr_flt_id_d;
   reg [7:0] pgr_flt_qos_q;  // {hi, lo}
   reg [7:0] pgr_flt_qos_d;
-  reg [ADDR_W-1:0] pgr_base_q;
-  reg [ADDR_W-1:0] pgr_base_d;
-  reg [ADDR_W-1:0] pgr_limit_q;
-  reg [ADDR_W-1:0] pgr_limit_d;
+  // Window bounds: 64 bits (the addresses compare zero-extended), so that the register pair
+  // holds what software wrote whatever ADDR_W is.
+  reg [63:0] pgr_base_q;
+  reg [63:0] pgr_base_d;
+  reg [63:0] pgr_limit_q;
+  reg [63:0] pgr_limit_d;
   reg [31:0] pgr_hist_q;
   reg [31:0] pgr_hist_d;
-  wire [63:0] pgr_base_ext = {{(64 - ADDR_W) {1'b0}}, pgr_base_q};
-  wire [63:0] pgr_limit_ext = {{(64 - ADDR_W) {1'b0}}, pgr_limit_q};
+  wire [63:0] pgr_base_ext = pgr_base_q;
+  wire [63:0] pgr_limit_ext = pgr_limit_q;
   wire [31:0] pgr_qos_word = {20'd0, pgr_flt_qos_q[7:4], 4'd0, pgr_flt_qos_q[3:0]};
   reg [63:0] pgr_addr_new;
   wire [31:0] pgr_ctrl_word = {{(32 - HK_PERF_GC_W) {1'b0}}, pgr_ctrl_q};
@@ -159,10 +160,10 @@ module hk_perf_grp #(
         default: ;
       endcase
       if ((wr_off_i == HK_PERF_FLT_BASE_LO) || (wr_off_i == HK_PERF_FLT_BASE_HI)) begin
-        pgr_base_d = pgr_addr_new[ADDR_W-1:0];
+        pgr_base_d = pgr_addr_new;
       end
       if ((wr_off_i == HK_PERF_FLT_LIMIT_LO) || (wr_off_i == HK_PERF_FLT_LIMIT_HI)) begin
-        pgr_limit_d = pgr_addr_new[ADDR_W-1:0];
+        pgr_limit_d = pgr_addr_new;
       end
     end
   end
@@ -172,8 +173,8 @@ module hk_perf_grp #(
       pgr_ctrl_q    <= {HK_PERF_GC_W{1'b0}};
       pgr_flt_id_q  <= HK_PERF_FLT_ID_RESET;
       pgr_flt_qos_q <= {HK_PERF_FLT_QOS_RESET[11:8], HK_PERF_FLT_QOS_RESET[3:0]};
-      pgr_base_q    <= {ADDR_W{1'b0}};
-      pgr_limit_q   <= ADDR_ONES;
+      pgr_base_q    <= 64'd0;
+      pgr_limit_q   <= {64{1'b1}};
       pgr_hist_q    <= HK_PERF_HIST_CFG_RESET;
     end else begin
       pgr_ctrl_q    <= pgr_ctrl_d;
@@ -292,7 +293,8 @@ module hk_perf_grp #(
   wire pgr_id_ok = (pgr_id16 >= pgr_id_lo) && (pgr_id16 <= pgr_id_hi);
   wire pgr_lid_ok = (pgr_lid16 >= pgr_id_lo) && (pgr_lid16 <= pgr_id_hi);
   wire pgr_qos_ok = (pgr_s1_qos >= pgr_flt_qos_q[3:0]) && (pgr_s1_qos <= pgr_flt_qos_q[7:4]);
-  wire pgr_addr_ok = (pgr_s1_addr >= pgr_base_q) && (pgr_s1_addr <= pgr_limit_q);
+  wire [63:0] pgr_s1_addr64 = {{(64 - ADDR_W) {1'b0}}, pgr_s1_addr};
+  wire pgr_addr_ok = (pgr_s1_addr64 >= pgr_base_q) && (pgr_s1_addr64 <= pgr_limit_q);
   reg pgr_txn_match;
   wire pgr_lat_match;
 

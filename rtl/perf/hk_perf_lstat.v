@@ -143,10 +143,14 @@ module hk_perf_lstat (
     end
   end
 
-  // Snapshot copies: datapath, loaded only by a snapshot; the upper part with its pending
-  // carry, all ones once saturated.
-  always @(posedge clk_i) begin : p_snap
-    if (snap_i) begin
+  // Snapshot copies: reset to the clear values (a snapshot taken at reset), loaded by a
+  // snapshot; the upper part with its pending carry, all ones once saturated.
+  always @(posedge clk_i or negedge rst_ni) begin : p_snap
+    if (!rst_ni) begin
+      pls_snap_lo_q <= 32'd0;
+      pls_snap_hi_q <= 16'd0;
+      pls_snap_mm_q <= {MAX_CLR, MIN_CLR};
+    end else if (snap_i) begin
       pls_snap_lo_q <= pls_sat_q ? 32'hFFFF_FFFF : pls_lo_q;
       pls_snap_hi_q <= pls_sat_q ? 16'hFFFF : (pls_hi_q + {15'd0, pls_c_q});
       pls_snap_mm_q <= {pls_max_q, pls_min_q};

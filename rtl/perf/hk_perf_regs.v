@@ -189,9 +189,11 @@ module hk_perf_regs #(
     end
   end
 
-  // Time base at the snapshot request: datapath, loaded by the snapshot command.
-  always @(posedge clk_i) begin : p_snap_time
-    if (prg_cmd_snap) begin
+  // Time base at the snapshot request: reset to 0 like the snapshot copies.
+  always @(posedge clk_i or negedge rst_ni) begin : p_snap_time
+    if (!rst_ni) begin
+      prg_snap_time_q <= 32'd0;
+    end else if (prg_cmd_snap) begin
       prg_snap_time_q <= time_i;
     end
   end

@@ -7,6 +7,7 @@
 
 `include "rdl/hk_regs_global.rdl"
 `include "rdl/hk_regs_arb.rdl"
+`include "rdl/hk_regs_perf.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -20,7 +21,8 @@ addrmap hk_regs #(
     longint MAX_OUT_WR = 32,
     longint W_ORDER_DEPTH = 8,
     longint USER_W = 8,
-    longint ARB_SLOTS = 64
+    longint ARB_SLOTS = 64,
+    longint PERF_GROUPS = 16
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -44,4 +46,7 @@ addrmap hk_regs #(
   hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
 
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+
+  hk_perf_grp_rf PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
+  hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS)) PERF @ 0x3000;
 };
