@@ -23,6 +23,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
         <==             <== ID restore  <== hk_xbar_resp <==             <==
                                             B/R arbiter per manager
  APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq     decode-error events --> hk_regs
+                                 | register bus
+                                 +--> hk_perf (counter groups) <-- observation of the manager
+                                      hk_perf_lat per manager      ports, arbiters, subordinate
+                                                                   nodes (never stalls traffic)
 ```
 
 ## What works today
@@ -63,6 +67,19 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 - APB4 register block: identification, configuration, interrupt status and enable, the
   decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
   status and interrupt).
+- Performance monitor (`rtl/perf`, doc/units/perf.rst): 16 counter groups in smartnic-main, 4 in
+  bringup-min, each bound at run time to a manager or subordinate port and a direction, with an
+  ID, AxQOS or address filter; per group the cycle accounting of idle, arbitration and transfer
+  time (they add up to the counted cycles), transactions and their beats, stall cycles by cause
+  (valid without ready on the address and the data channel, lost arbitration, W-order wait,
+  ID-remapper stall, reorder-space stall, regulator stall, firewall drain), TDMA slot use, and
+  a latency histogram of 8 bins with underflow and overflow bins, minimum, maximum, 48-bit sum
+  and count; global run, stop and freeze, a snapshot of all groups at one cycle, clear,
+  counter loads, wrap or saturate with overflow flags and the HK_IRQ_PERF interrupt; on the
+  register bus at 0x2000-0x30FF. Observation only: no signal of it reaches the fabric.
+- Per-transaction latency per manager (`hk_perf_lat`): cycles from each AR / AW handshake to its
+  RLAST / B handshake at the manager's fabric-side AXI, exact (issue times kept per reorder
+  tag), exported as `top_lat_*` for the trace and the monitor's histograms.
 - The reset net reaches flop reset pins and reset synchronizers only; `make elab` checks it.
 - Class-based SystemVerilog testbench in Verilator: AXI manager and subordinate agents on each
   port's own clock and width (random backpressure, latency, out-of-order and interleaved
@@ -204,11 +221,12 @@ Failing tests (both in `dv/known_failures.txt`):
 
 Features not built yet:
 - Firewall and fault log (the decode-error log of the register block is the only log), QoS
-  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), performance
-  monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
-  register description and the C driver run against the RTL. The units' event and status
-  outputs meant for them (stall causes, arbiter slot events, clock converter status, idle
-  flags) are left unconnected at the top.
+  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), trace, debug
+  AXI manager, the outstanding-transaction snapshot and the C driver run against the RTL. The
+  units' status outputs meant for them (clock converter status, idle flags) are left
+  unconnected at the top. The performance monitor's regulator-stall and firewall-drain inputs
+  are tied to 0 at the top until the QoS regulator and the firewall are there, so STALL_QOS
+  and STALL_FW count 0.
 
 Targets missed (the requirements' figures; best figures measured):
 - All 8 managers on one subordinate with TDMA and AxQOS priority on (`make test`, arb_hotspot):
@@ -235,6 +253,14 @@ Targets missed (the requirements' figures; best figures measured):
   unit by unit.
 
 Limitations:
+- Performance monitor: the filter applies to the transaction counters (TXNS, TXN_BEATS) in all
+  modes and to the latency statistics in the ID mode only (a completion carries no AxQOS or
+  address); subordinate-port groups have no latency statistics (the latency is defined at the
+  manager ports). A latency longer than 2**32 - 1 cycles (8.6 s at 500 MHz) is reported modulo
+  2**32, saturated at 65535. The latency unit requires full manager-port slices on AW, B, AR
+  and R (both configurations have them). Group configuration written while counting applies
+  from an event cycle between T-1 and T+1 of its request (RUN, FREEZE, EN and the commands are
+  exact).
 - Atomic engine: one atomic at a time; an atomic waits until every older transaction through
   the engine has completed, not only the overlapping ones; a request held by the hazard lock
   also holds the later non-overlapping requests of its channel. 58,464 cells per instance in
