@@ -109,9 +109,9 @@ OWN_USED  OR over s of (``take[s][m]`` and            ``lvl1[s]`` and a grant ta
           ``lvl1[s]``)                                (``evt_own_used_o``)
 OWN_UNU   OR over s of (``owner[s][m]`` and not       the slot is reserved and its owner does
           ``req[s][m]``)                              not request (``evt_own_unused_o``)
-OTHER     OR over s of (``owner[s][m]``, a grant      a grant taken at s that is not a
-          taken at s, not ``lvl1[s]``)                first-level grant while the slot is
-                                                      reserved (``evt_other_used_o``)
+OTHER     OR over s of (``owner[s][m]``,            a grant taken at s that is not a
+          ``take[s][k]`` for some k != m, not         first-level grant while the slot is
+          ``lvl1[s]``)                                reserved (``evt_other_used_o``)
 TXN       AR / AW handshake at ``mgc``, with AxID,    AR / AW handshake on ``top_sub_ar`` /
           AxQOS, AxADDR, AxLEN of that interface      ``top_sub_aw``, with the fabric ID, AxQOS,
                                                       AxADDR, AxLEN of its payload
