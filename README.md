@@ -285,6 +285,22 @@ Limitations:
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
 
 Checks not run or not complete:
+- Performance monitor and latency unit, state of this branch: `make lint` and `make elab` pass
+  in both configurations. `make test` was not completed: the shared machine ran out of memory
+  (load 30 to 38 on 8 cores, under 200 MB free) and the smartnic-main testbench's C++ model did
+  not finish compiling in 80 minutes, so no smartnic-main top-level test ran on this state, and
+  `make perf` (which needs that model) did not run either: the throughput figures below are
+  the older ones, not re-measured with the monitor in place. The bringup-min test list was run
+  by hand on the bringup-min testbench built from the monitor's RTL, with the run script's
+  seeds and options: 31 runs passed (rand_traffic 1-3, w_order_deadlock 1-2,
+  reset_under_traffic 1-2, decerr_mix 1-2, id_reuse, smoke, regs, reg_map, latency,
+  throughput, exatom_rand 1-2, the exclusive and atomic directed tests, clock_mix,
+  clock_mix_alt, port_reset_sub 1-2, tdma_share, tdma_swap, arb_prio, arb_badprog,
+  arb_hotspot); width_mix 1-2 ended at the 900 s timeout with the machine swapping and did
+  not complete. `make synth-unit` of hk_perf at smartnic-main parameters was not run (no
+  memory); one at bringup-min parameters did not finish in time, so the monitor's timing is
+  unmeasured. The monitor's own smoke check (`dv/unit/perf`, three seeds) and the node
+  testbench with the latency check (bringup-min and smartnic-main) pass.
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
