@@ -292,14 +292,14 @@ Checks not run or not complete:
   `make perf` (which needs that model) did not run either: the throughput figures below are
   the older ones, not re-measured with the monitor in place. The bringup-min test list was run
   by hand on the bringup-min testbench built from the monitor's RTL, with the run script's
-  seeds and options: 31 runs passed (rand_traffic 1-3, w_order_deadlock 1-2,
+  seeds and options: 33 runs passed (rand_traffic 1-3, w_order_deadlock 1-2,
   reset_under_traffic 1-2, decerr_mix 1-2, id_reuse, smoke, regs, reg_map, latency,
   throughput, exatom_rand 1-2, the exclusive and atomic directed tests, clock_mix,
   clock_mix_alt, port_reset_sub 1-2, tdma_share, tdma_swap, arb_prio, arb_badprog,
-  arb_hotspot); width_mix 1-2 ended at the 900 s timeout with the machine swapping and did
-  not complete. `make synth-unit` of hk_perf at smartnic-main parameters was not run (no
-  memory); one at bringup-min parameters did not finish in time, so the monitor's timing is
-  unmeasured. The monitor's own smoke check (`dv/unit/perf`, three seeds) and the node
+  arb_hotspot, and width_mix 1-2 on a second attempt after a timeout). `make synth-unit` of
+  hk_perf at smartnic-main parameters was not run (no memory); at bringup-min parameters (2
+  managers, 3 subordinates, 4 groups): 59,110 cells, worst slack reg-to-reg +555 ps, input to
+  register +901 ps, register to output +1311 ps, 0 failing endpoints (slow corner, 500 MHz). The monitor's own smoke check (`dv/unit/perf`, three seeds) and the node
   testbench with the latency check (bringup-min and smartnic-main) pass.
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
