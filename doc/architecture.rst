@@ -66,11 +66,18 @@ Atomic engine      ``rtl/atomic``      hk_atomic_eng
 QoS regulator      ``rtl/qos``         hk_qos, hk_qos_bucket, hk_qos_lat, hk_qos_regs,
                                        hk_qos_regs_mgr
 Register block     ``rtl/regs``        hk_regs
+Performance        ``rtl/perf``        hk_perf (counter groups, register block), hk_perf_lat
+monitor                                (per-transaction latency per manager)
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
 Later units (firewall, performance monitor and trace, debug manager) plug into the places named
 in their sections below; the README's known-issues list names each one that is not built yet.
+Later units (firewall, QoS regulator, trace, debug manager) plug into the places named in
+their sections below; the README's known-issues list names each one that is not built yet.
+The performance monitor and the per-transaction latency unit are specified in
+``doc/units/perf.rst``: they observe the manager ports' fabric-side AXI, the arbiters and the
+subordinate nodes' fabric-side streams and never stall traffic.
 
 Conventions
 -----------

@@ -53,6 +53,14 @@ rtl/qos/hk_qos_lat.v
 rtl/qos/hk_qos.v
 rtl/qos/hk_qos_regs_mgr.v
 rtl/qos/hk_qos_regs.v
+rtl/perf/hk_perf_lat_dir.v
+rtl/perf/hk_perf_lat.v
+rtl/perf/hk_perf.v
+rtl/perf/hk_perf_regs.v
+rtl/perf/hk_perf_grp.v
+rtl/perf/hk_perf_src.v
+rtl/perf/hk_perf_lstat.v
+rtl/perf/hk_perf_cnt.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v

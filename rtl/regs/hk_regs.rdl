@@ -8,6 +8,7 @@
 `include "rdl/hk_regs_global.rdl"
 `include "rdl/hk_regs_arb.rdl"
 `include "rdl/hk_qos.rdl"
+`include "rdl/hk_regs_perf.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -21,7 +22,8 @@ addrmap hk_regs #(
     longint MAX_OUT_WR = 32,
     longint W_ORDER_DEPTH = 8,
     longint USER_W = 8,
-    longint ARB_SLOTS = 64
+    longint ARB_SLOTS = 64,
+    longint PERF_GROUPS = 16
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -47,4 +49,6 @@ addrmap hk_regs #(
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
 
   hk_qos_rf QOS[NUM_MGR] @ 0x800 += 0x80;
+  hk_perf_grp_rf PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
+  hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS)) PERF @ 0x3000;
 };

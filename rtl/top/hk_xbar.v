@@ -395,16 +395,11 @@ module hk_xbar (
   wire [NM-1:0] top_wr_idle;
   (* maybe_unused *)
   wire [NM-1:0] top_rd_idle;
-  // Stall causes per manager node: inputs of the performance monitor, which is not built yet
-  // (README, known issues); the names and the attribute mark them unused for the linters.
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_full;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_dest;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_rd_stall_space;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_wr_stall_full;
+  // Stall causes per manager node: inputs of the performance monitor.
+  wire [NM-1:0] top_rd_stall_full;
+  wire [NM-1:0] top_rd_stall_dest;
+  wire [NM-1:0] top_rd_stall_space;
+  wire [NM-1:0] top_wr_stall_full;
 
   // Clock converter status per port (fabric clock): inputs of the outstanding-transaction
   // snapshot of the register block, which is not built yet (README, known issues).
@@ -422,9 +417,10 @@ module hk_xbar (
   (* maybe_unused *)
   wire [NS*PCW-1:0] top_unused_sub_port_rd_out;
 
-  // Arbiter programming (register block to request crossbar) and arbiter events. The events
-  // (bit 2s: AW of subordinate s, 2s+1: AR) are inputs of the performance monitor, which is not
-  // built yet (README, known issues); the names and the attribute mark them unused.
+  // Arbiter programming (register block to request crossbar) and arbiter events (bit 2s: AW
+  // of subordinate s, 2s+1: AR). The performance monitor forms its slot and wait conditions
+  // from the request, take, first-level and owner vectors; the four summary events below are
+  // not read by it (the names and the attribute mark them unused).
   wire [NS*HK_ARB_CFG_W-1:0] top_arb_cfg;
   wire [2*NS-1:0] top_arb_swap_req;
   wire [2*NS-1:0] top_arb_swap_ack;
@@ -436,26 +432,76 @@ module hk_xbar (
   wire [2*NS-1:0] top_unused_arb_evt_other_used;
   (* maybe_unused *)
   wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
+  // Arbitration state and W-order wait for the performance monitor.
+  wire [2*NS*NM-1:0] top_arb_evt_req;
+  wire [2*NS*NM-1:0] top_arb_evt_take;
+  wire [2*NS-1:0] top_arb_evt_lvl1;
+  wire [2*NS*NM-1:0] top_arb_evt_owner;
+  wire [2*NS-1:0] top_arb_evt_reserved;
+  wire [NS*NM-1:0] top_w_order_wait;
+
+  // Per-transaction latency per manager at the fabric-side AXI (doc/units/perf.rst,
+  // "Transaction latency"); consumed by the trace unit and the performance monitor.
+  localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
+  localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
+  wire [NM-1:0] top_lat_rd_valid;
+  wire [16*NM-1:0] top_lat_rd_cycles;
+  wire [NM-1:0] top_lat_wr_valid;
+  wire [16*NM-1:0] top_lat_wr_cycles;
+
+  // Performance monitor observation vectors (doc/units/perf.rst, "Observation points"):
+  // manager m's fabric-side AXI (mgc) and the subordinate nodes' fabric-side request fields.
+  wire [NM-1:0] top_pm_ar_valid;
+  wire [NM-1:0] top_pm_ar_ready;
+  wire [NM*MIW-1:0] top_pm_ar_id;
+  wire [NM*HK_QOS_W-1:0] top_pm_ar_qos;
+  wire [NM*ADDR_W-1:0] top_pm_ar_addr;
+  wire [NM*HK_LEN_W-1:0] top_pm_ar_len;
+  wire [NM-1:0] top_pm_r_valid;
+  wire [NM-1:0] top_pm_r_ready;
+  wire [NM*MIW-1:0] top_pm_r_id;
+  wire [NM-1:0] top_pm_aw_valid;
+  wire [NM-1:0] top_pm_aw_ready;
+  wire [NM*MIW-1:0] top_pm_aw_id;
+  wire [NM*HK_QOS_W-1:0] top_pm_aw_qos;
+  wire [NM*ADDR_W-1:0] top_pm_aw_addr;
+  wire [NM*HK_LEN_W-1:0] top_pm_aw_len;
+  wire [NM-1:0] top_pm_w_valid;
+  wire [NM-1:0] top_pm_w_ready;
+  wire [NM*MIW-1:0] top_pm_b_id;
+  wire [NS*HK_QOS_W-1:0] top_ps_ar_qos;
+  wire [NS*ADDR_W-1:0] top_ps_ar_addr;
+  wire [NS*HK_LEN_W-1:0] top_ps_ar_len;
+  wire [NS*HK_QOS_W-1:0] top_ps_aw_qos;
+  wire [NS*ADDR_W-1:0] top_ps_aw_addr;
+  wire [NS*HK_LEN_W-1:0] top_ps_aw_len;
+  // Stall events for the performance monitor: the QoS regulators' causes per manager (any of
+  // bytes, transactions, outstanding); the firewalls' drain per subordinate, tied to 0 until the
+  // firewall is in the top level.
+  wire [NM-1:0] top_qos_evt_rd_stall_bytes;
+  wire [NM-1:0] top_qos_evt_rd_stall_txns;
+  wire [NM-1:0] top_qos_evt_rd_stall_out;
+  wire [NM-1:0] top_qos_evt_wr_stall_bytes;
+  wire [NM-1:0] top_qos_evt_wr_stall_txns;
+  wire [NM-1:0] top_qos_evt_wr_stall_out;
+  wire [NM-1:0] top_qos_rd_stall;
+  wire [NM-1:0] top_qos_wr_stall;
+  wire [NS-1:0] top_fw_ar_drain;
+  wire [NS-1:0] top_fw_aw_drain;
+  assign top_qos_rd_stall = top_qos_evt_rd_stall_bytes | top_qos_evt_rd_stall_txns |
+      top_qos_evt_rd_stall_out;
+  assign top_qos_wr_stall = top_qos_evt_wr_stall_bytes | top_qos_evt_wr_stall_txns |
+      top_qos_evt_wr_stall_out;
+  assign top_fw_ar_drain = {NS{1'b0}};
+  assign top_fw_aw_drain = {NS{1'b0}};
 
   // QoS regulators: configuration and status per manager (register block to regulator), the
-  // elevation-start pulses, and the stall-cause and elevation events. The events are inputs of
-  // the performance monitor, which is not built yet (README, known issues); the names and the
-  // attribute mark them unused.
+  // elevation-start pulses, and the stall-cause and elevation events. The stall causes feed the
+  // performance monitor (top_qos_rd_stall / top_qos_wr_stall); the elevation levels have no
+  // consumer (the attribute marks them unused).
   wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
   wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
   wire [NM-1:0] top_qos_irq;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_rd_stall_txns;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_rd_stall_out;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_wr_stall_bytes;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_wr_stall_txns;
-  (* maybe_unused *)
-  wire [NM-1:0] top_unused_qos_evt_wr_stall_out;
   (* maybe_unused *)
   wire [NM-1:0] top_unused_qos_evt_rd_elevated;
   (* maybe_unused *)
@@ -546,6 +592,16 @@ module hk_xbar (
       wire [HK_QOS_W-1:0] qsg_arqos;
       wire mgc_port_clk;  // the port's clock: mgr_aclk[gm] if asynchronous, else aclk
       wire mgc_port_rst_n;  // the port side's reset
+      // Reorder tags of the node, for the latency unit.
+      wire mgc_lat_rd_alloc;
+      wire [TAG_RD_W-1:0] mgc_lat_rd_alloc_tag;
+      wire mgc_lat_r_last;
+      wire mgc_lat_r_read;
+      wire [TAG_RD_W-1:0] mgc_lat_r_tag;
+      wire mgc_lat_wr_alloc;
+      wire [TAG_WR_W-1:0] mgc_lat_wr_alloc_tag;
+      wire mgc_lat_b_dlv;
+      wire [TAG_WR_W-1:0] mgc_lat_b_tag;
 
       if (ASYNC != 0) begin : g_async
         // The port side is reset by the port's own reset and by the fabric reset.
@@ -707,12 +763,12 @@ module hk_xbar (
           .status_o            (top_qos_status[gm*HK_QOS_ST_W+:HK_QOS_ST_W]),
           .irq_o               (top_qos_irq[gm]),
           // Events for the performance monitor
-          .evt_rd_stall_bytes_o(top_unused_qos_evt_rd_stall_bytes[gm]),
-          .evt_rd_stall_txns_o (top_unused_qos_evt_rd_stall_txns[gm]),
-          .evt_rd_stall_out_o  (top_unused_qos_evt_rd_stall_out[gm]),
-          .evt_wr_stall_bytes_o(top_unused_qos_evt_wr_stall_bytes[gm]),
-          .evt_wr_stall_txns_o (top_unused_qos_evt_wr_stall_txns[gm]),
-          .evt_wr_stall_out_o  (top_unused_qos_evt_wr_stall_out[gm]),
+          .evt_rd_stall_bytes_o(top_qos_evt_rd_stall_bytes[gm]),
+          .evt_rd_stall_txns_o (top_qos_evt_rd_stall_txns[gm]),
+          .evt_rd_stall_out_o  (top_qos_evt_rd_stall_out[gm]),
+          .evt_wr_stall_bytes_o(top_qos_evt_wr_stall_bytes[gm]),
+          .evt_wr_stall_txns_o (top_qos_evt_wr_stall_txns[gm]),
+          .evt_wr_stall_out_o  (top_qos_evt_wr_stall_out[gm]),
           .evt_rd_elevated_o   (top_unused_qos_evt_rd_elevated[gm]),
           .evt_wr_elevated_o   (top_unused_qos_evt_wr_elevated[gm])
       );
@@ -736,99 +792,165 @@ module hk_xbar (
           .RULE_REGION (HK_RULE_REGION),
           .SLICE       (HK_MGR_SLICE)
       ) u_mgr_node (
-          .clk_i           (aclk),
-          .rst_ni          (top_fabric_rst_n),
+          .clk_i             (aclk),
+          .rst_ni            (top_fabric_rst_n),
           // AXI at the fabric width, from the port conversion (AW and AR valid, ready and AxQOS
           // through the QoS regulator)
-          .axi_awvalid_i   (qsg_awvalid),
-          .axi_awready_o   (qsg_awready),
-          .axi_awid_i      (mgc_awid),
-          .axi_awaddr_i    (mgc_awaddr),
-          .axi_awlen_i     (mgc_awlen),
-          .axi_awsize_i    (mgc_awsize),
-          .axi_awburst_i   (mgc_awburst),
-          .axi_awlock_i    (mgc_awlock),
-          .axi_awcache_i   (mgc_awcache),
-          .axi_awprot_i    (mgc_awprot),
-          .axi_awqos_i     (qsg_awqos),
-          .axi_awuser_i    (mgc_awuser),
-          .axi_awatop_i    (mgc_awatop),
-          .axi_wvalid_i    (mgc_wvalid),
-          .axi_wready_o    (mgc_wready),
-          .axi_wdata_i     (mgc_wdata),
-          .axi_wstrb_i     (mgc_wstrb),
-          .axi_wlast_i     (mgc_wlast),
-          .axi_bvalid_o    (mgc_bvalid),
-          .axi_bready_i    (mgc_bready),
-          .axi_bid_o       (mgc_bid),
-          .axi_bresp_o     (mgc_bresp),
-          .axi_arvalid_i   (qsg_arvalid),
-          .axi_arready_o   (qsg_arready),
-          .axi_arid_i      (mgc_arid),
-          .axi_araddr_i    (mgc_araddr),
-          .axi_arlen_i     (mgc_arlen),
-          .axi_arsize_i    (mgc_arsize),
-          .axi_arburst_i   (mgc_arburst),
-          .axi_arlock_i    (mgc_arlock),
-          .axi_arcache_i   (mgc_arcache),
-          .axi_arprot_i    (mgc_arprot),
-          .axi_arqos_i     (qsg_arqos),
-          .axi_aruser_i    (mgc_aruser),
-          .axi_rvalid_o    (mgc_rvalid),
-          .axi_rready_i    (mgc_rready),
-          .axi_rid_o       (mgc_rid),
-          .axi_rdata_o     (mgc_rdata),
-          .axi_rresp_o     (mgc_rresp),
-          .axi_rlast_o     (mgc_rlast),
+          .axi_awvalid_i     (qsg_awvalid),
+          .axi_awready_o     (qsg_awready),
+          .axi_awid_i        (mgc_awid),
+          .axi_awaddr_i      (mgc_awaddr),
+          .axi_awlen_i       (mgc_awlen),
+          .axi_awsize_i      (mgc_awsize),
+          .axi_awburst_i     (mgc_awburst),
+          .axi_awlock_i      (mgc_awlock),
+          .axi_awcache_i     (mgc_awcache),
+          .axi_awprot_i      (mgc_awprot),
+          .axi_awqos_i       (qsg_awqos),
+          .axi_awuser_i      (mgc_awuser),
+          .axi_awatop_i      (mgc_awatop),
+          .axi_wvalid_i      (mgc_wvalid),
+          .axi_wready_o      (mgc_wready),
+          .axi_wdata_i       (mgc_wdata),
+          .axi_wstrb_i       (mgc_wstrb),
+          .axi_wlast_i       (mgc_wlast),
+          .axi_bvalid_o      (mgc_bvalid),
+          .axi_bready_i      (mgc_bready),
+          .axi_bid_o         (mgc_bid),
+          .axi_bresp_o       (mgc_bresp),
+          .axi_arvalid_i     (qsg_arvalid),
+          .axi_arready_o     (qsg_arready),
+          .axi_arid_i        (mgc_arid),
+          .axi_araddr_i      (mgc_araddr),
+          .axi_arlen_i       (mgc_arlen),
+          .axi_arsize_i      (mgc_arsize),
+          .axi_arburst_i     (mgc_arburst),
+          .axi_arlock_i      (mgc_arlock),
+          .axi_arcache_i     (mgc_arcache),
+          .axi_arprot_i      (mgc_arprot),
+          .axi_arqos_i       (qsg_arqos),
+          .axi_aruser_i      (mgc_aruser),
+          .axi_rvalid_o      (mgc_rvalid),
+          .axi_rready_i      (mgc_rready),
+          .axi_rid_o         (mgc_rid),
+          .axi_rdata_o       (mgc_rdata),
+          .axi_rresp_o       (mgc_rresp),
+          .axi_rlast_o       (mgc_rlast),
           // AW, W, AR towards the request crossbar
-          .aw_valid_o      (top_aw_valid[gm]),
-          .aw_ready_i      (top_aw_ready[gm]),
-          .aw_rid_o        (top_aw_rid[gm*RIW+:RIW]),
-          .aw_sub_o        (top_aw_sub[gm*SIW+:SIW]),
-          .aw_payload_o    (top_aw_payload[gm*HK_AX_W+:HK_AX_W]),
-          .w_valid_o       (top_w_valid[gm]),
-          .w_ready_i       (top_w_ready[gm]),
-          .w_sub_o         (top_w_sub[gm*SIW+:SIW]),
-          .w_payload_o     (top_w_payload[gm*HK_W_W+:HK_W_W]),
-          .ar_valid_o      (top_ar_valid[gm]),
-          .ar_ready_i      (top_ar_ready[gm]),
-          .ar_rid_o        (top_ar_rid[gm*RIW+:RIW]),
-          .ar_sub_o        (top_ar_sub[gm*SIW+:SIW]),
-          .ar_payload_o    (top_ar_payload[gm*HK_AX_W+:HK_AX_W]),
+          .aw_valid_o        (top_aw_valid[gm]),
+          .aw_ready_i        (top_aw_ready[gm]),
+          .aw_rid_o          (top_aw_rid[gm*RIW+:RIW]),
+          .aw_sub_o          (top_aw_sub[gm*SIW+:SIW]),
+          .aw_payload_o      (top_aw_payload[gm*HK_AX_W+:HK_AX_W]),
+          .w_valid_o         (top_w_valid[gm]),
+          .w_ready_i         (top_w_ready[gm]),
+          .w_sub_o           (top_w_sub[gm*SIW+:SIW]),
+          .w_payload_o       (top_w_payload[gm*HK_W_W+:HK_W_W]),
+          .ar_valid_o        (top_ar_valid[gm]),
+          .ar_ready_i        (top_ar_ready[gm]),
+          .ar_rid_o          (top_ar_rid[gm*RIW+:RIW]),
+          .ar_sub_o          (top_ar_sub[gm*SIW+:SIW]),
+          .ar_payload_o      (top_ar_payload[gm*HK_AX_W+:HK_AX_W]),
           // B, R from the response crossbar
-          .b_valid_i       (top_b_valid[gm]),
-          .b_ready_o       (top_b_ready[gm]),
-          .b_rid_i         (top_b_rid[gm*RIW+:RIW]),
-          .b_resp_i        (top_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
-          .r_valid_i       (top_r_valid[gm]),
-          .r_ready_o       (top_r_ready[gm]),
-          .r_rid_i         (top_r_rid[gm*(RIW+1)+:RIW+1]),
-          .r_payload_i     (top_r_payload[gm*HK_R_W+:HK_R_W]),
+          .b_valid_i         (top_b_valid[gm]),
+          .b_ready_o         (top_b_ready[gm]),
+          .b_rid_i           (top_b_rid[gm*RIW+:RIW]),
+          .b_resp_i          (top_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
+          .r_valid_i         (top_r_valid[gm]),
+          .r_ready_o         (top_r_ready[gm]),
+          .r_rid_i           (top_r_rid[gm*(RIW+1)+:RIW+1]),
+          .r_payload_i       (top_r_payload[gm*HK_R_W+:HK_R_W]),
           // Decode-error responses towards the response crossbar
-          .err_b_valid_o   (top_err_b_valid[gm]),
-          .err_b_ready_i   (top_err_b_ready[gm]),
-          .err_b_rid_o     (top_err_b_rid[gm*RIW+:RIW]),
-          .err_b_resp_o    (top_err_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
-          .err_r_valid_o   (top_err_r_valid[gm]),
-          .err_r_ready_i   (top_err_r_ready[gm]),
-          .err_r_rid_o     (top_err_r_rid[gm*(RIW+1)+:RIW+1]),
-          .err_r_payload_o (top_err_r_payload[gm*HK_R_W+:HK_R_W]),
+          .err_b_valid_o     (top_err_b_valid[gm]),
+          .err_b_ready_i     (top_err_b_ready[gm]),
+          .err_b_rid_o       (top_err_b_rid[gm*RIW+:RIW]),
+          .err_b_resp_o      (top_err_b_resp[gm*HK_RESP_W+:HK_RESP_W]),
+          .err_r_valid_o     (top_err_r_valid[gm]),
+          .err_r_ready_i     (top_err_r_ready[gm]),
+          .err_r_rid_o       (top_err_r_rid[gm*(RIW+1)+:RIW+1]),
+          .err_r_payload_o   (top_err_r_payload[gm*HK_R_W+:HK_R_W]),
           // Decode-error events towards the register block
-          .derr_aw_valid_o (top_derr_valid[2*gm+1]),
-          .derr_aw_addr_o  (top_derr_addr[(2*gm+1)*ADDR_W+:ADDR_W]),
-          .derr_aw_id_o    (top_derr_id[(2*gm+1)*MIW+:MIW]),
-          .derr_ar_valid_o (top_derr_valid[2*gm]),
-          .derr_ar_addr_o  (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
-          .derr_ar_id_o    (top_derr_id[(2*gm)*MIW+:MIW]),
+          .derr_aw_valid_o   (top_derr_valid[2*gm+1]),
+          .derr_aw_addr_o    (top_derr_addr[(2*gm+1)*ADDR_W+:ADDR_W]),
+          .derr_aw_id_o      (top_derr_id[(2*gm+1)*MIW+:MIW]),
+          .derr_ar_valid_o   (top_derr_valid[2*gm]),
+          .derr_ar_addr_o    (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
+          .derr_ar_id_o      (top_derr_id[(2*gm)*MIW+:MIW]),
           // Status
-          .wr_idle_o       (top_wr_idle[gm]),
-          .rd_idle_o       (top_rd_idle[gm]),
+          .wr_idle_o         (top_wr_idle[gm]),
+          .rd_idle_o         (top_rd_idle[gm]),
           // Stall causes: for the performance monitor, which is not built yet (README, known
           // issues); unconnected until then.
-          .rd_stall_full_o (top_unused_rd_stall_full[gm]),
-          .rd_stall_dest_o (top_unused_rd_stall_dest[gm]),
-          .rd_stall_space_o(top_unused_rd_stall_space[gm]),
-          .wr_stall_full_o (top_unused_wr_stall_full[gm])
+          .rd_stall_full_o   (top_rd_stall_full[gm]),
+          .rd_stall_dest_o   (top_rd_stall_dest[gm]),
+          .rd_stall_space_o  (top_rd_stall_space[gm]),
+          .wr_stall_full_o   (top_wr_stall_full[gm]),
+          // Reorder tags for the latency unit
+          .lat_rd_alloc_o    (mgc_lat_rd_alloc),
+          .lat_rd_alloc_tag_o(mgc_lat_rd_alloc_tag),
+          .lat_r_last_o      (mgc_lat_r_last),
+          .lat_r_read_o      (mgc_lat_r_read),
+          .lat_r_tag_o       (mgc_lat_r_tag),
+          .lat_wr_alloc_o    (mgc_lat_wr_alloc),
+          .lat_wr_alloc_tag_o(mgc_lat_wr_alloc_tag),
+          .lat_b_dlv_o       (mgc_lat_b_dlv),
+          .lat_b_tag_o       (mgc_lat_b_tag)
+      );
+
+      // Observation by the performance monitor: this manager's fabric-side AXI.
+      assign top_pm_ar_valid[gm] = mgc_arvalid;
+      assign top_pm_ar_ready[gm] = mgc_arready;
+      assign top_pm_ar_id[gm*MIW+:MIW] = mgc_arid;
+      assign top_pm_ar_qos[gm*HK_QOS_W+:HK_QOS_W] = mgc_arqos;
+      assign top_pm_ar_addr[gm*ADDR_W+:ADDR_W] = mgc_araddr;
+      assign top_pm_ar_len[gm*HK_LEN_W+:HK_LEN_W] = mgc_arlen;
+      assign top_pm_r_valid[gm] = mgc_rvalid;
+      assign top_pm_r_ready[gm] = mgc_rready;
+      assign top_pm_r_id[gm*MIW+:MIW] = mgc_rid;
+      assign top_pm_aw_valid[gm] = mgc_awvalid;
+      assign top_pm_aw_ready[gm] = mgc_awready;
+      assign top_pm_aw_id[gm*MIW+:MIW] = mgc_awid;
+      assign top_pm_aw_qos[gm*HK_QOS_W+:HK_QOS_W] = mgc_awqos;
+      assign top_pm_aw_addr[gm*ADDR_W+:ADDR_W] = mgc_awaddr;
+      assign top_pm_aw_len[gm*HK_LEN_W+:HK_LEN_W] = mgc_awlen;
+      assign top_pm_w_valid[gm] = mgc_wvalid;
+      assign top_pm_w_ready[gm] = mgc_wready;
+      assign top_pm_b_id[gm*MIW+:MIW] = mgc_bid;
+
+      // Per-transaction latency at this manager's fabric-side AXI (observation only).
+      hk_perf_lat #(
+          .MAX_OUT_RD(HK_MAX_OUT_RD),
+          .MAX_OUT_WR(HK_MAX_OUT_WR),
+          .TAG_RD_W  (TAG_RD_W),
+          .TAG_WR_W  (TAG_WR_W),
+          .TIME_W    (32),
+          .SLICE     (HK_MGR_SLICE)
+      ) u_lat (
+          .clk_i          (aclk),
+          .rst_ni         (top_fabric_rst_n),
+          .time_i         (top_time),
+          .ar_valid_i     (mgc_arvalid),
+          .ar_ready_i     (mgc_arready),
+          .r_valid_i      (mgc_rvalid),
+          .r_ready_i      (mgc_rready),
+          .r_last_i       (mgc_rlast),
+          .aw_valid_i     (mgc_awvalid),
+          .aw_ready_i     (mgc_awready),
+          .b_valid_i      (mgc_bvalid),
+          .b_ready_i      (mgc_bready),
+          .rd_alloc_i     (mgc_lat_rd_alloc),
+          .rd_alloc_tag_i (mgc_lat_rd_alloc_tag),
+          .r_last_in_i    (mgc_lat_r_last),
+          .r_read_in_i    (mgc_lat_r_read),
+          .r_tag_in_i     (mgc_lat_r_tag),
+          .wr_alloc_i     (mgc_lat_wr_alloc),
+          .wr_alloc_tag_i (mgc_lat_wr_alloc_tag),
+          .b_in_i         (mgc_lat_b_dlv),
+          .b_tag_in_i     (mgc_lat_b_tag),
+          .lat_rd_valid_o (top_lat_rd_valid[gm]),
+          .lat_rd_cycles_o(top_lat_rd_cycles[16*gm+:16]),
+          .lat_wr_valid_o (top_lat_wr_valid[gm]),
+          .lat_wr_cycles_o(top_lat_wr_cycles[16*gm+:16])
       );
     end
   endgenerate
@@ -883,11 +1005,17 @@ module hk_xbar (
       .arb_cfg_i           (top_arb_cfg),
       .arb_swap_req_i      (top_arb_swap_req),
       .arb_swap_ack_o      (top_arb_swap_ack),
-      // Arbiter events: inputs of the performance monitor, which is not built yet
+      // Arbiter events and state for the performance monitor
       .arb_evt_own_used_o  (top_unused_arb_evt_own_used),
       .arb_evt_own_unused_o(top_unused_arb_evt_own_unused),
       .arb_evt_other_used_o(top_unused_arb_evt_other_used),
-      .arb_evt_wait_o      (top_unused_arb_evt_wait)
+      .arb_evt_wait_o      (top_unused_arb_evt_wait),
+      .arb_evt_req_o       (top_arb_evt_req),
+      .arb_evt_take_o      (top_arb_evt_take),
+      .arb_evt_lvl1_o      (top_arb_evt_lvl1),
+      .arb_evt_owner_o     (top_arb_evt_owner),
+      .arb_evt_reserved_o  (top_arb_evt_reserved),
+      .w_order_wait_o      (top_w_order_wait)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -1264,17 +1392,14 @@ module hk_xbar (
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
 
-  // Not built in this release (README, known issues): firewall, fault log, performance
-  // monitor, trace. The QoS regulators' block (u_qos_regs) drives top_rb_*_qos.
+  // Not built in this release (README, known issues): firewall, fault log, trace. The QoS
+  // regulators' block (u_qos_regs) drives top_rb_*_qos, the performance monitor top_rb_*_perf.
   assign top_rb_ack_fw = 1'b0;
   assign top_rb_rdata_fw = 32'd0;
   assign top_rb_err_fw = 1'b0;
   assign top_rb_ack_flog = 1'b0;
   assign top_rb_rdata_flog = 32'd0;
   assign top_rb_err_flog = 1'b0;
-  assign top_rb_ack_perf = 1'b0;
-  assign top_rb_rdata_perf = 32'd0;
-  assign top_rb_err_perf = 1'b0;
   assign top_rb_ack_trace = 1'b0;
   assign top_rb_rdata_trace = 32'd0;
   assign top_rb_err_trace = 1'b0;
@@ -1286,18 +1411,119 @@ module hk_xbar (
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
       top_rb_err_trace;
 
-  // Read by no block yet: the request bus and the time base (each block's owner removes its
-  // share when the block is wired).
+  // Read by no block yet: the access protection of the request bus (the performance monitor
+  // does not check it).
   (* maybe_unused *)
-  wire [88:0] top_unused_periph;
-  assign top_unused_periph = {
-    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
-  };
+  wire [2:0] top_unused_periph;
+  assign top_unused_periph = top_rb_prot;
+
+  // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
+  // subordinate nodes' fabric-side streams; never stalls traffic.
+  wire top_irq_perf;
+
+  genvar gps;
+  generate
+    for (gps = 0; gps < NS; gps = gps + 1) begin : g_perf_sub
+      assign top_ps_ar_qos[gps*HK_QOS_W+:HK_QOS_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_QOS_LSB+:HK_QOS_W];
+      assign top_ps_ar_addr[gps*ADDR_W+:ADDR_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_ps_ar_len[gps*HK_LEN_W+:HK_LEN_W] =
+          top_sub_ar_payload[gps*HK_AX_W+HK_AX_LEN_LSB+:HK_LEN_W];
+      assign top_ps_aw_qos[gps*HK_QOS_W+:HK_QOS_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_QOS_LSB+:HK_QOS_W];
+      assign top_ps_aw_addr[gps*ADDR_W+:ADDR_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_ps_aw_len[gps*HK_LEN_W+:HK_LEN_W] =
+          top_sub_aw_payload[gps*HK_AX_W+HK_AX_LEN_LSB+:HK_LEN_W];
+    end
+  endgenerate
+
+  hk_perf #(
+      .NUM_MGR (NM),
+      .NUM_SUB (NS),
+      .GROUPS  (HK_PERF_GROUPS),
+      .ADDR_W  (ADDR_W),
+      .MGR_ID_W(MIW),
+      .FID_W   (FIW)
+  ) u_perf (
+      .clk_i             (aclk),
+      .rst_ni            (top_fabric_rst_n),
+      .time_i            (top_time),
+      // Register bus
+      .rb_req_i          (top_rb_req),
+      .rb_write_i        (top_rb_write),
+      .rb_addr_i         (top_rb_addr),
+      .rb_wdata_i        (top_rb_wdata),
+      .rb_strb_i         (top_rb_strb),
+      .rb_ack_o          (top_rb_ack_perf),
+      .rb_rdata_o        (top_rb_rdata_perf),
+      .rb_err_o          (top_rb_err_perf),
+      .irq_o             (top_irq_perf),
+      // Manager ports
+      .m_ar_valid_i      (top_pm_ar_valid),
+      .m_ar_ready_i      (top_pm_ar_ready),
+      .m_ar_id_i         (top_pm_ar_id),
+      .m_ar_qos_i        (top_pm_ar_qos),
+      .m_ar_addr_i       (top_pm_ar_addr),
+      .m_ar_len_i        (top_pm_ar_len),
+      .m_r_valid_i       (top_pm_r_valid),
+      .m_r_ready_i       (top_pm_r_ready),
+      .m_r_id_i          (top_pm_r_id),
+      .m_aw_valid_i      (top_pm_aw_valid),
+      .m_aw_ready_i      (top_pm_aw_ready),
+      .m_aw_id_i         (top_pm_aw_id),
+      .m_aw_qos_i        (top_pm_aw_qos),
+      .m_aw_addr_i       (top_pm_aw_addr),
+      .m_aw_len_i        (top_pm_aw_len),
+      .m_w_valid_i       (top_pm_w_valid),
+      .m_w_ready_i       (top_pm_w_ready),
+      .m_b_id_i          (top_pm_b_id),
+      .m_ar_req_i        (top_ar_valid),
+      .m_aw_req_i        (top_aw_valid),
+      .m_rd_stall_full_i (top_rd_stall_full),
+      .m_rd_stall_dest_i (top_rd_stall_dest),
+      .m_rd_stall_space_i(top_rd_stall_space),
+      .m_wr_stall_full_i (top_wr_stall_full),
+      .m_rd_qos_stall_i  (top_qos_rd_stall),
+      .m_wr_qos_stall_i  (top_qos_wr_stall),
+      .m_lat_rd_valid_i  (top_lat_rd_valid),
+      .m_lat_rd_cycles_i (top_lat_rd_cycles),
+      .m_lat_wr_valid_i  (top_lat_wr_valid),
+      .m_lat_wr_cycles_i (top_lat_wr_cycles),
+      // Subordinate nodes' fabric-side streams
+      .s_ar_valid_i      (top_sub_ar_valid),
+      .s_ar_ready_i      (top_sub_ar_ready),
+      .s_ar_id_i         (top_sub_ar_id),
+      .s_ar_qos_i        (top_ps_ar_qos),
+      .s_ar_addr_i       (top_ps_ar_addr),
+      .s_ar_len_i        (top_ps_ar_len),
+      .s_r_valid_i       (top_sub_r_valid),
+      .s_r_ready_i       (top_sub_r_ready),
+      .s_aw_valid_i      (top_sub_aw_valid),
+      .s_aw_ready_i      (top_sub_aw_ready),
+      .s_aw_id_i         (top_sub_aw_id),
+      .s_aw_qos_i        (top_ps_aw_qos),
+      .s_aw_addr_i       (top_ps_aw_addr),
+      .s_aw_len_i        (top_ps_aw_len),
+      .s_w_valid_i       (top_sub_w_valid),
+      .s_w_ready_i       (top_sub_w_ready),
+      .s_ar_drain_i      (top_fw_ar_drain),
+      .s_aw_drain_i      (top_fw_aw_drain),
+      // Arbiters and W order
+      .arb_req_i         (top_arb_evt_req),
+      .arb_take_i        (top_arb_evt_take),
+      .arb_lvl1_i        (top_arb_evt_lvl1),
+      .arb_owner_i       (top_arb_evt_owner),
+      .arb_reserved_i    (top_arb_evt_reserved),
+      .w_order_wait_i    (top_w_order_wait)
+  );
 
   // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
   wire [15:0] top_irq_evt;
   wire        top_qos_irq_evt;  // a regulator started an elevation (from u_qos_regs)
-  assign top_irq_evt = {{(16 - HK_IRQ_QOS - 1) {1'b0}}, top_qos_irq_evt, {HK_IRQ_QOS{1'b0}}};
+  assign top_irq_evt = ({15'd0, top_qos_irq_evt} << HK_IRQ_QOS) |
+      ({15'd0, top_irq_perf} << HK_IRQ_PERF);
 
   hk_regs #(
       .NUM_MGR       (NM),

@@ -23,6 +23,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
         <==             <== ID restore  <== hk_xbar_resp <==             <==
                                             B/R arbiter per manager
  APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq     decode-error events --> hk_regs
+                                 | register bus
+                                 +--> hk_perf (counter groups) <-- observation of the manager
+                                      hk_perf_lat per manager      ports, arbiters, subordinate
+                                                                   nodes (never stalls traffic)
 ```
 
 ## What works today
@@ -71,6 +75,19 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 - APB4 register block: identification, configuration, interrupt status and enable, the
   decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
   status and interrupt).
+- Performance monitor (`rtl/perf`, doc/units/perf.rst): 16 counter groups in smartnic-main, 4 in
+  bringup-min, each bound at run time to a manager or subordinate port and a direction, with an
+  ID, AxQOS or address filter; per group the cycle accounting of idle, arbitration and transfer
+  time (they add up to the counted cycles), transactions and their beats, stall cycles by cause
+  (valid without ready on the address and the data channel, lost arbitration, W-order wait,
+  ID-remapper stall, reorder-space stall, regulator stall, firewall drain), TDMA slot use, and
+  a latency histogram of 8 bins with underflow and overflow bins, minimum, maximum, 48-bit sum
+  and count; global run, stop and freeze, a snapshot of all groups at one cycle, clear,
+  counter loads, wrap or saturate with overflow flags and the HK_IRQ_PERF interrupt; on the
+  register bus at 0x2000-0x30FF. Observation only: no signal of it reaches the fabric.
+- Per-transaction latency per manager (`hk_perf_lat`): cycles from each AR / AW handshake to its
+  RLAST / B handshake at the manager's fabric-side AXI, exact (issue times kept per reorder
+  tag), exported as `top_lat_*` for the trace and the monitor's histograms.
 - The reset net reaches flop reset pins and reset synchronizers only; `make elab` checks it.
 - Class-based SystemVerilog testbench in Verilator: AXI manager and subordinate agents on each
   port's own clock and width (random backpressure, latency, out-of-order and interleaved
@@ -221,6 +238,13 @@ Features not built yet:
   register description and the C driver run against the RTL. The units' event and status
   outputs meant for them (stall causes, the QoS regulators' events, arbiter slot events, clock
   converter status, idle flags) are left unconnected at the top.
+- Firewall and fault log (the decode-error log of the register block is the only log), QoS
+  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), trace, debug
+  AXI manager, the outstanding-transaction snapshot and the C driver run against the RTL. The
+  units' status outputs meant for them (clock converter status, idle flags) are left
+  unconnected at the top. The performance monitor's regulator-stall and firewall-drain inputs
+  are tied to 0 at the top until the QoS regulator and the firewall are there, so STALL_QOS
+  and STALL_FW count 0.
 
 Targets missed (the requirements' figures; best figures measured):
 - All 8 managers on one subordinate with TDMA and AxQOS priority on (`make test`, arb_hotspot):
@@ -246,6 +270,14 @@ Targets missed (the requirements' figures; best figures measured):
   unit by unit.
 
 Limitations:
+- Performance monitor: the filter applies to the transaction counters (TXNS, TXN_BEATS) in all
+  modes and to the latency statistics in the ID mode only (a completion carries no AxQOS or
+  address); subordinate-port groups have no latency statistics (the latency is defined at the
+  manager ports). A latency longer than 2**32 - 1 cycles (8.6 s at 500 MHz) is reported modulo
+  2**32, saturated at 65535. The latency unit requires full manager-port slices on AW, B, AR
+  and R (both configurations have them). Group configuration written while counting applies
+  from an event cycle between T-1 and T+1 of its request (RUN, FREEZE, EN and the commands are
+  exact).
 - Atomic engine: one atomic at a time; an atomic waits until every older transaction through
   the engine has completed, not only the overlapping ones; a request held by the hazard lock
   also holds the later non-overlapping requests of its channel. 58,464 cells per instance in
@@ -277,6 +309,22 @@ Limitations:
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
 
 Checks not run or not complete:
+- Performance monitor and latency unit, state of this branch: `make lint` and `make elab` pass
+  in both configurations. `make test` was not completed: the shared machine ran out of memory
+  (load 30 to 38 on 8 cores, under 200 MB free) and the smartnic-main testbench's C++ model did
+  not finish compiling in 80 minutes, so no smartnic-main top-level test ran on this state, and
+  `make perf` (which needs that model) did not run either: the throughput figures below are
+  the older ones, not re-measured with the monitor in place. The bringup-min test list was run
+  by hand on the bringup-min testbench built from the monitor's RTL, with the run script's
+  seeds and options: 33 runs passed (rand_traffic 1-3, w_order_deadlock 1-2,
+  reset_under_traffic 1-2, decerr_mix 1-2, id_reuse, smoke, regs, reg_map, latency,
+  throughput, exatom_rand 1-2, the exclusive and atomic directed tests, clock_mix,
+  clock_mix_alt, port_reset_sub 1-2, tdma_share, tdma_swap, arb_prio, arb_badprog,
+  arb_hotspot, and width_mix 1-2 on a second attempt after a timeout). `make synth-unit` of
+  hk_perf at smartnic-main parameters was not run (no memory); at bringup-min parameters (2
+  managers, 3 subordinates, 4 groups): 59,110 cells, worst slack reg-to-reg +555 ps, input to
+  register +901 ps, register to output +1311 ps, 0 failing endpoints (slow corner, 500 MHz). The monitor's own smoke check (`dv/unit/perf`, three seeds) and the node
+  testbench with the latency check (bringup-min and smartnic-main) pass.
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
