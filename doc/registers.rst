@@ -124,3 +124,57 @@ Programming sequence: wait for PENDING = 0; write ARB_FRAME_LEN, ARB_SLOT_LEN an
 words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to clear it. The
 swap happens at a frame boundary of each channel (or at once on a channel without traffic or
 with TDMA off) and never drains traffic.
+
+Trace registers
+---------------
+
+The transaction trace (``doc/units/trace.rst``) owns 0x3100 - 0x33FF on the register bus.
+Offsets are absolute. ENTRIES is 512 in smartnic-main and 256 in bringup-min; PSLVERR cases
+are listed in the unit page, section "Reading the ring" ("Bad programming").
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
+0x3100    TRACE_CTRL          RW      [0] MODE: 0 = wrap, 1 = stop when full; reset 0. Refused
+                                      (PSLVERR) while ACTIVE or BUSY
+0x3104    TRACE_CMD           WO      [0] START, [1] STOP, [2] CLEAR; one bit per write
+                                      (several: PSLVERR, no effect); reads 0
+0x3108    TRACE_STATUS        mixed   [0] ACTIVE (RO), [1] BUSY (RO): admitted packets not yet
+                                      written or dropped, [2] FULL (RO): stop mode, the ring
+                                      filled, [3] WRAPPED (RO); [8] STOP_FULL (W1C): stopped
+                                      because the ring filled, [9] STOP_TRIG (W1C): stopped by a
+                                      trigger, [10] START_TRIG (W1C): started by a trigger;
+                                      reset 0. A set and a clear in one cycle: the bit stays set
+0x310C    TRACE_WR_PTR        RO      [15:0] index of the next entry written; [31] WRAPPED
+0x3110    TRACE_RD_PTR        RW      [15:0] entry index of the read window; reset 0; a value
+                                      >= ENTRIES is refused (PSLVERR); advanced by a read of
+                                      TRACE_DATA3
+0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
+0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
+                                      entry (4), [31:24] packet format version (1)
+0x3120    TRACE_TRIG          RW      [1:0] action of the fault trigger, [5:4] action of the
+                                      performance-counter threshold trigger: 0 none, 1 start,
+                                      2 stop; 3 is refused (PSLVERR); reset 0
+0x3140    FILT_CTRL           RW      [0] REQ_EN, [1] RSP_EN, [2] WR_EN, [3] RD_EN, [4]
+                                      ERR_ONLY, [5] ADDR_EN; reset 0x0F
+0x3144    FILT_MGR            RW      [NUM_MGR-1:0] manager mask; reset all ones; other bits 0
+0x3148    FILT_SUB            RW      [NUM_SUB-1:0] subordinate mask, [8] DERR (decode-error
+                                      requests); reset all ones; other bits 0
+0x314C    FILT_ID             RW      [7:0] ID_MATCH, [23:16] ID_MASK (bits MGR_ID_W and above
+                                      read 0); reset 0 (every ID)
+0x3150    FILT_ADDR_LO        RW      address window low bound, bits [31:0]; reset 0
+0x3154    FILT_ADDR_LO_HI     RW      low bound bits [ADDR_W-1:32]; 0 where ADDR_W <= 32
+0x3158    FILT_ADDR_HI        RW      address window high bound (included), bits [31:0]; reset
+                                      all ones
+0x315C    FILT_ADDR_HI_HI     RW      high bound bits [ADDR_W-1:32]; reset all ones
+0x3180    TRACE_DATA0         RO      entry RD_PTR, word 0; the read loads the window register
+                                      from the RAM (PSLVERR and 0 for an unwritten entry)
+0x3184    TRACE_DATA1         RO      window register, word 1
+0x3188    TRACE_DATA2         RO      window register, word 2
+0x318C    TRACE_DATA3         RO      window register, word 3; the read advances RD_PTR
+========  ==================  ======  =========================================================
+
+Programming sequence: STOP and wait for ACTIVE = 0 and BUSY = 0; CLEAR; write TRACE_CTRL, the
+filter and TRACE_TRIG; START (or arm a start trigger). To read: STOP (or wait for the
+interrupt), wait for BUSY = 0, read TRACE_WR_PTR, set TRACE_RD_PTR to the oldest entry and read
+four words per entry; TRACE_LOST gives the drops.
