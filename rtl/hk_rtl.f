@@ -47,6 +47,12 @@ rtl/atomic/hk_atomic_eng.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
+rtl/trace/hk_trace_src_req.v
+rtl/trace/hk_trace_src_rsp.v
+rtl/trace/hk_trace_mgr.v
+rtl/trace/hk_trace_ring.v
+rtl/trace/hk_trace_regs.v
+rtl/trace/hk_trace.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v
