@@ -64,12 +64,15 @@ Clock converter    ``rtl/cdc``         hk_axi_cdc, hk_apb_cdc
 Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
 Register block     ``rtl/regs``        hk_regs
+Trace              ``rtl/trace``       hk_trace and its sources, ring writer, register block
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
-Later units (firewall, QoS regulator, TDMA slot table, performance monitor and trace, debug
-manager) plug into the places named in their sections below; the README's known-issues list
-names each one that is not built yet.
+Later units (firewall, QoS regulator, TDMA slot table, performance monitor, debug manager) plug
+into the places named in their sections below; the README's known-issues list names each one
+that is not built yet. The transaction trace (``doc/units/trace.rst``) observes the request
+crossbar's inputs from the manager nodes, the decode-error events and the B and R handshakes at
+the manager nodes' fabric-side AXI, and never stalls them.
 
 Conventions
 -----------
@@ -583,6 +586,16 @@ presetn_i, psel_i, penable_i, pwrite_i, paddr_i[12], pwdata_i[32], pstrb_i[4], p
 pready_o, prdata_o[32], pslverr_o``; ``derr_valid_i[2*NUM_MGR]`` (bit 2m: read of manager m,
 bit 2m+1: write), ``derr_addr_i[2*NUM_MGR][ADDR_W]``, ``derr_id_i[2*NUM_MGR][MGR_ID_W]``;
 ``irq_o``. Map in ``doc/registers.rst``.
+
+Transaction trace (``rtl/trace/hk_trace``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parameters ``NUM_MGR, NUM_SUB, SUB_IDX_W, ADDR_W, MGR_ID_W, ENTRIES`` (``HK_TRACE_ENTRIES``),
+``ENTRY_W`` (``HK_TRACE_ENTRY_W``), ``SRC_DEPTH, LAT_DELAY``. Ports: the observation inputs
+per manager (requests at the request crossbar's inputs, decode-error requests, B and RLAST
+handshakes at the fabric-side AXI), the latency unit's ``lat_*`` per manager, ``time_i``
+(``top_time``), the triggers ``trig_fault_i`` and ``trig_perf_i``, the register bus and the
+interrupt pulse ``irq_o``; all in ``doc/units/trace.rst``, section "Ports".
 
 Top level (``rtl/top/hk_xbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -54,7 +54,7 @@ Offset    Name                Access  Fields
 0x2000    Performance groups  mixed   0x100 per group g at 0x2000 + 0x100 x g, up to 0x2FFF;
                                       global control 0x3000 to 0x30FF (not built in this
                                       release)
-0x3100    Trace               mixed   0x3100 to 0x33FF (not built in this release)
+0x3100    Trace               mixed   0x3100 to 0x33FF ("Trace registers")
 0x3400    reserved            --      0x3400 to 0x37FF: debug manager (not built); PSLVERR
 0x4000    reserved            --      0x4000 to 0x7FFF: outstanding-transaction snapshot (not
                                       built); PSLVERR
@@ -107,7 +107,7 @@ Bit       Name         Source
 3         FW           firewall configuration status set at a commit (not built)
 4         QOS          a regulator started raising AxQOS on a missed latency target (not built)
 5         PERF         a performance counter overflowed (not built)
-6         TRACE        the trace stopped: full in stop mode, or a trigger (not built)
+6         TRACE        the trace stopped: full in stop mode, or a trigger
 7, 8      DBG_DONE,    debug manager transfer done, error (reserved: not built)
           DBG_ERR
 ========  ===========  ============================================================================

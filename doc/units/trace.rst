@@ -171,7 +171,7 @@ One packet is one 128-bit RAM word, read as four 32-bit words DATA0 - DATA3 (DAT
 Word   Bits     Field          Meaning
 =====  =======  =============  ====================================================================
 0      31:0     TIME           ``top_time`` of the event's observation cycle; of a marker: the
-                               cycle in which the marker is written
+                               cycle in which the writer takes it (the RAM write follows)
 1      2:0      TYPE           1 WR_REQ, 2 RD_REQ, 3 WR_RSP, 4 RD_RSP, 7 LOST (marker); 0, 5, 6
                                are not used (an entry with TYPE 0 was never written by the unit)
 1      3        DERR           request decoded to no subordinate (decode error); SUB, LEN, SIZE
@@ -233,8 +233,9 @@ When it is not zero, the writer writes a marker carrying it (and clears it) in a
 the RAM is free of a software read and the ring can take an entry, if no packet waits at its
 input or at least 8 packets have been written since the last marker. A marker thus closes each
 stretch of losses as soon as the queues run dry, and appears at least every 9 entries while
-losses continue. Drops reach the pending count two cycles after they happen; the count in a
-marker is the drops counted up to the cycle before it is written. TRACE_LOST counts every drop
+losses continue. A drop reaches the pending count and TRACE_LOST four cycles after the cycle
+in which it happens (a registered drop vector, group sums of 8, their total, the add); the count
+in a marker is the drops counted up to the cycle in which the writer takes it. TRACE_LOST counts every drop
 since CLEAR (saturating at 0xFFFF_FFFF); in stop mode the drops after the ring filled are in
 TRACE_LOST only.
 
@@ -266,8 +267,9 @@ ring.
 Triggers: ``trig_fault_i`` (a fault was logged; from the fault log) and ``trig_perf_i`` (a
 performance counter crossed its threshold; from the performance monitor) are one-cycle pulses
 on the fabric clock. TRACE_TRIG gives each an action: none, start or stop. A start trigger sets
-ACTIVE and START_TRIG; a stop trigger while ACTIVE = 1 clears ACTIVE, sets STOP_TRIG and pulses
-``irq_o``. A trigger whose action does not change ACTIVE has no effect. Until their producers
+ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
+ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
+effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. Until their producers
 are merged, both inputs are tied to 0 in ``hk_xbar``.
 
 Interrupt: ``irq_o`` is a one-cycle pulse (a register) in the cycle after the trace stopped
@@ -327,8 +329,9 @@ registers; the RAM's address, data and enables come from the RAM request registe
 count is a registered population count followed by a saturating 32-bit add. Throughput: one
 entry per cycle into the ring (less one per software window read and one per marker).
 
-Latency: an event written without waiting reaches the RAM 7 cycles after its observation
-(capture, filter, source queue, manager slice, writer slice, RAM request register, RAM write).
+Latency: for an event that does not wait, WR_PTR advances 5 cycles after its observation
+cycle (capture, filter, source queue, manager slice, writer slice) and the RAM is written at
+the end of the next cycle (RAM request register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---

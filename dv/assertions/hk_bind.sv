@@ -32,6 +32,7 @@
 `include "dv/assertions/hk_mgr_node_chk.sv"
 `include "dv/assertions/hk_sub_port_chk.sv"
 `include "dv/assertions/hk_xbar_chk.sv"
+`include "dv/assertions/hk_trace_chk.sv"
 
 // Top level: AXI protocol on every manager and subordinate port, APB4, address-map routing,
 // register map.
@@ -701,4 +702,16 @@ bind hk_atomic_eng hk_atomic_eng_chk #(
     .m_r_ready_o   (m_r_ready_o),
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i)
+);
+
+// Transaction trace: the register-bus answer and the interrupt pulse.
+bind hk_trace hk_trace_chk u_hk_trace_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rb_req_i  (rb_req_i),
+    .rb_addr_i (rb_addr_i),
+    .rb_ack_o  (rb_ack_o),
+    .rb_rdata_o(rb_rdata_o),
+    .rb_err_o  (rb_err_o),
+    .irq_o     (irq_o)
 );

@@ -45,11 +45,8 @@ localparam integer HK_TRC_SRCS = 4;
 localparam [7:0] HK_TRC_FORMAT_VERSION = 8'd1;
 localparam integer HK_TRC_MARK_GAP = 8;
 
-// Register range: byte address bits [15:8] (0x3100 - 0x33FF) and word offsets in the range
-// (byte address bits [9:2] relative to 0x3100).
-localparam [7:0] HK_TRC_RB_FIRST = 8'h31;
-localparam [7:0] HK_TRC_RB_LAST = 8'h33;
-localparam [15:0] HK_TRC_RB_BASE = 16'h3100;
+// Register range: HK_RB_TRACE_FIRST .. HK_RB_TRACE_LAST of hk_regs.vh (0x3100 - 0x33FF); word
+// offsets in the range (byte address bits [9:2] relative to 0x3100).
 localparam integer HK_TRC_OFF_W = 8;
 localparam [HK_TRC_OFF_W-1:0] HK_TRC_REG_CTRL = 8'h00;  // 0x3100
 localparam [HK_TRC_OFF_W-1:0] HK_TRC_REG_CMD = 8'h01;  // 0x3104

@@ -136,6 +136,8 @@ module hk_xbar (
   localparam integer NUM_MGR = HK_NUM_MGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
+  // Interrupt bit positions and register-bus block ranges.
+  `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -387,6 +389,14 @@ module hk_xbar (
   wire [2*NM-1:0] top_derr_valid;
   wire [2*NM*ADDR_W-1:0] top_derr_addr;
   wire [2*NM*MIW-1:0] top_derr_id;
+  // Response handshakes at each manager node's fabric-side AXI (the mgc_ streams), for the
+  // trace: B, and R with RLAST, with the manager ID and the response.
+  wire [NM-1:0] top_trc_b_valid;
+  wire [NM*MIW-1:0] top_trc_b_id;
+  wire [NM*HK_RESP_W-1:0] top_trc_b_resp;
+  wire [NM-1:0] top_trc_r_valid;
+  wire [NM*MIW-1:0] top_trc_r_id;
+  wire [NM*HK_RESP_W-1:0] top_trc_r_resp;
   // Idle status per manager node: read by the outstanding-transaction snapshot of the register
   // block, which is not built yet (README, known issues).
   (* maybe_unused *)
@@ -747,6 +757,14 @@ module hk_xbar (
           .rd_stall_space_o(top_unused_rd_stall_space[gm]),
           .wr_stall_full_o (top_unused_wr_stall_full[gm])
       );
+
+      // Trace taps: handshakes only, so the trace adds no logic to the streams.
+      assign top_trc_b_valid[gm] = mgc_bvalid && mgc_bready;
+      assign top_trc_b_id[gm*MIW+:MIW] = mgc_bid;
+      assign top_trc_b_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_bresp;
+      assign top_trc_r_valid[gm] = mgc_rvalid && mgc_rready && mgc_rlast;
+      assign top_trc_r_id[gm*MIW+:MIW] = mgc_rid;
+      assign top_trc_r_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_rresp;
     end
   endgenerate
 
@@ -1182,7 +1200,7 @@ module hk_xbar (
   wire        top_rb_err_trace;
 
   // Not built in this release (README, known issues): QoS regulators, firewall, fault log,
-  // performance monitor, trace.
+  // performance monitor.
   assign top_rb_ack_qos = 1'b0;
   assign top_rb_rdata_qos = 32'd0;
   assign top_rb_err_qos = 1'b0;
@@ -1195,9 +1213,6 @@ module hk_xbar (
   assign top_rb_ack_perf = 1'b0;
   assign top_rb_rdata_perf = 32'd0;
   assign top_rb_err_perf = 1'b0;
-  assign top_rb_ack_trace = 1'b0;
-  assign top_rb_rdata_trace = 32'd0;
-  assign top_rb_err_trace = 1'b0;
 
   assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
       top_rb_ack_trace;
@@ -1206,17 +1221,146 @@ module hk_xbar (
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
       top_rb_err_trace;
 
-  // Read by no block yet: the request bus and the time base (each block's owner removes its
-  // share when the block is wired).
-  (* maybe_unused *)
-  wire [88:0] top_unused_periph;
-  assign top_unused_periph = {
-    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
-  };
-
   // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
   wire [15:0] top_irq_evt;
-  assign top_irq_evt = 16'd0;
+  wire top_irq_trace;  // the trace stopped (full in stop mode, or a trigger)
+  assign top_irq_evt = {{(15 - HK_IRQ_TRACE) {1'b0}}, top_irq_trace, {HK_IRQ_TRACE{1'b0}}};
+
+  // ---------------------------------------------------------------------------------------
+  // Transaction trace (doc/units/trace.rst): requests at the request crossbar's inputs
+  // (handshake, decoded subordinate, AX payload fields), decode-error requests, B and RLAST
+  // handshakes at the manager nodes' fabric-side AXI; it observes only.
+  wire [NM-1:0] top_trc_aw_valid;
+  wire [NM*ADDR_W-1:0] top_trc_aw_addr;
+  wire [NM*HK_LEN_W-1:0] top_trc_aw_len;
+  wire [NM*HK_SIZE_W-1:0] top_trc_aw_size;
+  wire [NM*HK_BURST_W-1:0] top_trc_aw_burst;
+  wire [NM*MIW-1:0] top_trc_aw_id;
+  wire [NM-1:0] top_trc_ar_valid;
+  wire [NM*ADDR_W-1:0] top_trc_ar_addr;
+  wire [NM*HK_LEN_W-1:0] top_trc_ar_len;
+  wire [NM*HK_SIZE_W-1:0] top_trc_ar_size;
+  wire [NM*HK_BURST_W-1:0] top_trc_ar_burst;
+  wire [NM*MIW-1:0] top_trc_ar_id;
+  wire [NM-1:0] top_trc_derr_aw_valid;
+  wire [NM*ADDR_W-1:0] top_trc_derr_aw_addr;
+  wire [NM*MIW-1:0] top_trc_derr_aw_id;
+  wire [NM-1:0] top_trc_derr_ar_valid;
+  wire [NM*ADDR_W-1:0] top_trc_derr_ar_addr;
+  wire [NM*MIW-1:0] top_trc_derr_ar_id;
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < NM; gt = gt + 1) begin : g_trc_tap
+      localparam integer AXL = gt * HK_AX_W;  // manager gt's AX payload
+      assign top_trc_aw_valid[gt] = top_aw_valid[gt] && top_aw_ready[gt];
+      assign top_trc_aw_addr[gt*ADDR_W+:ADDR_W] = top_aw_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_trc_aw_len[gt*HK_LEN_W+:HK_LEN_W] = top_aw_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
+      assign top_trc_aw_size[gt*HK_SIZE_W+:HK_SIZE_W] =
+          top_aw_payload[AXL+HK_AX_SIZE_LSB+:HK_SIZE_W];
+      assign top_trc_aw_burst[gt*HK_BURST_W+:HK_BURST_W] =
+          top_aw_payload[AXL+HK_AX_BURST_LSB+:HK_BURST_W];
+      assign top_trc_aw_id[gt*MIW+:MIW] = top_aw_payload[AXL+HK_AX_MID_LSB+:MIW];
+      assign top_trc_ar_valid[gt] = top_ar_valid[gt] && top_ar_ready[gt];
+      assign top_trc_ar_addr[gt*ADDR_W+:ADDR_W] = top_ar_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
+      assign top_trc_ar_len[gt*HK_LEN_W+:HK_LEN_W] = top_ar_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
+      assign top_trc_ar_size[gt*HK_SIZE_W+:HK_SIZE_W] =
+          top_ar_payload[AXL+HK_AX_SIZE_LSB+:HK_SIZE_W];
+      assign top_trc_ar_burst[gt*HK_BURST_W+:HK_BURST_W] =
+          top_ar_payload[AXL+HK_AX_BURST_LSB+:HK_BURST_W];
+      assign top_trc_ar_id[gt*MIW+:MIW] = top_ar_payload[AXL+HK_AX_MID_LSB+:MIW];
+      // Decode-error events: bit 2m is the read of manager m, bit 2m+1 the write.
+      assign top_trc_derr_aw_valid[gt] = top_derr_valid[2*gt+1];
+      assign top_trc_derr_aw_addr[gt*ADDR_W+:ADDR_W] = top_derr_addr[(2*gt+1)*ADDR_W+:ADDR_W];
+      assign top_trc_derr_aw_id[gt*MIW+:MIW] = top_derr_id[(2*gt+1)*MIW+:MIW];
+      assign top_trc_derr_ar_valid[gt] = top_derr_valid[2*gt];
+      assign top_trc_derr_ar_addr[gt*ADDR_W+:ADDR_W] = top_derr_addr[(2*gt)*ADDR_W+:ADDR_W];
+      assign top_trc_derr_ar_id[gt*MIW+:MIW] = top_derr_id[(2*gt)*MIW+:MIW];
+    end
+  endgenerate
+
+  // Per-transaction latency: from the performance monitor's latency unit, which is not merged
+  // yet (README, known issues); tied to 0, so every response packet has LAT_VALID = 0.
+  wire [NM-1:0] top_lat_rd_valid;
+  wire [NM*16-1:0] top_lat_rd_cycles;
+  wire [NM-1:0] top_lat_wr_valid;
+  wire [NM*16-1:0] top_lat_wr_cycles;
+  assign top_lat_rd_valid  = {NM{1'b0}};
+  assign top_lat_rd_cycles = {(NM * 16) {1'b0}};
+  assign top_lat_wr_valid  = {NM{1'b0}};
+  assign top_lat_wr_cycles = {(NM * 16) {1'b0}};
+
+  // Trace triggers: the fault log's "fault logged" pulse and the performance monitor's
+  // counter-threshold pulse; both producers are not merged yet, so the inputs are tied to 0.
+  wire top_trig_fault;
+  wire top_trig_perf;
+  assign top_trig_fault = 1'b0;
+  assign top_trig_perf  = 1'b0;
+
+  hk_trace #(
+      .NUM_MGR  (NM),
+      .NUM_SUB  (NS),
+      .SUB_IDX_W(SIW),
+      .ADDR_W   (ADDR_W),
+      .MGR_ID_W (MIW),
+      .ENTRIES  (HK_TRACE_ENTRIES),
+      .ENTRY_W  (HK_TRACE_ENTRY_W),
+      .SRC_DEPTH(2),
+      .LAT_DELAY(0)
+  ) u_trace (
+      .clk_i          (aclk),
+      .rst_ni         (top_fabric_rst_n),
+      .time_i         (top_time),
+      // Requests at the request crossbar's inputs
+      .req_aw_valid_i (top_trc_aw_valid),
+      .req_aw_sub_i   (top_aw_sub),
+      .req_aw_addr_i  (top_trc_aw_addr),
+      .req_aw_len_i   (top_trc_aw_len),
+      .req_aw_size_i  (top_trc_aw_size),
+      .req_aw_burst_i (top_trc_aw_burst),
+      .req_aw_id_i    (top_trc_aw_id),
+      .req_ar_valid_i (top_trc_ar_valid),
+      .req_ar_sub_i   (top_ar_sub),
+      .req_ar_addr_i  (top_trc_ar_addr),
+      .req_ar_len_i   (top_trc_ar_len),
+      .req_ar_size_i  (top_trc_ar_size),
+      .req_ar_burst_i (top_trc_ar_burst),
+      .req_ar_id_i    (top_trc_ar_id),
+      // Decode-error requests
+      .derr_aw_valid_i(top_trc_derr_aw_valid),
+      .derr_aw_addr_i (top_trc_derr_aw_addr),
+      .derr_aw_id_i   (top_trc_derr_aw_id),
+      .derr_ar_valid_i(top_trc_derr_ar_valid),
+      .derr_ar_addr_i (top_trc_derr_ar_addr),
+      .derr_ar_id_i   (top_trc_derr_ar_id),
+      // Responses at the manager nodes' fabric-side AXI
+      .rsp_b_valid_i  (top_trc_b_valid),
+      .rsp_b_id_i     (top_trc_b_id),
+      .rsp_b_resp_i   (top_trc_b_resp),
+      .rsp_r_valid_i  (top_trc_r_valid),
+      .rsp_r_id_i     (top_trc_r_id),
+      .rsp_r_resp_i   (top_trc_r_resp),
+      // Latency unit
+      .lat_wr_valid_i (top_lat_wr_valid),
+      .lat_wr_cycles_i(top_lat_wr_cycles),
+      .lat_rd_valid_i (top_lat_rd_valid),
+      .lat_rd_cycles_i(top_lat_rd_cycles),
+      // Triggers
+      .trig_fault_i   (top_trig_fault),
+      .trig_perf_i    (top_trig_perf),
+      // Register bus
+      .rb_req_i       (top_rb_req),
+      .rb_write_i     (top_rb_write),
+      .rb_addr_i      (top_rb_addr),
+      .rb_wdata_i     (top_rb_wdata),
+      .rb_strb_i      (top_rb_strb),
+      .rb_prot_i      (top_rb_prot),
+      .rb_ack_o       (top_rb_ack_trace),
+      .rb_rdata_o     (top_rb_rdata_trace),
+      .rb_err_o       (top_rb_err_trace),
+      // Interrupt event
+      .irq_o          (top_irq_trace)
+  );
 
   hk_regs #(
       .NUM_MGR       (NM),

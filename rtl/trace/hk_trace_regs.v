@@ -70,6 +70,7 @@ module hk_trace_regs #(
 );
 
   `include "hk_trace.vh"
+  `include "hk_regs.vh"
 
   localparam [31:0] ENTRIES_U = ENTRIES;
   localparam [31:0] INFO_VALUE = {HK_TRC_FORMAT_VERSION, 8'd4, ENTRIES_U[15:0]};
@@ -121,9 +122,11 @@ module hk_trace_regs #(
   // ---------------------------------------------------------------------------------------
   // Cycle 1: request register. Only requests in the range are taken.
   // ---------------------------------------------------------------------------------------
-  wire trr_in_range = (rb_addr_i[15:8] >= HK_TRC_RB_FIRST) && (rb_addr_i[15:8] <= HK_TRC_RB_LAST);
+  wire trr_in_range = (rb_addr_i[15:8] >= HK_RB_TRACE_FIRST) &&
+      (rb_addr_i[15:8] <= HK_RB_TRACE_LAST);
   // Word offset in the range: byte address bits [9:2] less those of the range base.
-  wire [HK_TRC_OFF_W-1:0] trr_off = rb_addr_i[HK_TRC_OFF_W+1:2] - HK_TRC_RB_BASE[HK_TRC_OFF_W+1:2];
+  localparam [15:0] RB_BASE = {HK_RB_TRACE_FIRST, 8'h00};
+  wire [HK_TRC_OFF_W-1:0] trr_off = rb_addr_i[HK_TRC_OFF_W+1:2] - RB_BASE[HK_TRC_OFF_W+1:2];
   // PPROT is not checked; the byte address bits [1:0] are 0 by the register bus rules.
   (* maybe_unused *)
   wire [4:0] trr_unused_fields = {rb_prot_i, rb_addr_i[1:0]};

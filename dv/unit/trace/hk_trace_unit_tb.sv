@@ -12,11 +12,10 @@ module hk_trace_unit_tb;
   localparam int SIW = HK_SUB_IDX_W;
   localparam int AW = HK_ADDR_W;
   localparam int IW = HK_MGR_ID_W;
+  localparam int ENTRIES = HK_TRACE_ENTRIES;
 `ifdef HK_CFG_SMARTNIC_MAIN
-  localparam int ENTRIES = 512;
   localparam int LAT_DELAY = 1;
 `else
-  localparam int ENTRIES = 256;
   localparam int LAT_DELAY = 0;
 `endif
 

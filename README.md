@@ -63,6 +63,16 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 - APB4 register block: identification, configuration, interrupt status and enable, the
   decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
   status and interrupt).
+- Transaction trace (`rtl/trace`, `doc/units/trace.rst`): a filter (manager mask, subordinate
+  mask and decode errors, direction, request/response classes, address window, ID match and
+  mask, error responses only) selects requests at the request crossbar's inputs, decode-error
+  requests and B / last-R handshakes at the manager nodes; each becomes a 128-bit packet
+  (timestamp from the shared time base, manager, subordinate, ID, address, length, size,
+  burst, response, latency) in a ring in a one-port trace RAM (512 entries, 8 KB, as 8
+  `fakeram7_128x64` tiles on ASAP7 in smartnic-main; 256 entries in bringup-min). Wrap and
+  stop-when-full modes, start and stop by register or by a trigger input, per-source queues
+  with a lost-packet counter and marker packets, a read pointer and data window on the
+  register bus, and the TRACE interrupt pulse. It observes only and never stalls traffic.
 - The reset net reaches flop reset pins and reset synchronizers only; `make elab` checks it.
 - Class-based SystemVerilog testbench in Verilator: AXI manager and subordinate agents on each
   port's own clock and width (random backpressure, latency, out-of-order and interleaved
@@ -205,7 +215,7 @@ Failing tests (both in `dv/known_failures.txt`):
 Features not built yet:
 - Firewall and fault log (the decode-error log of the register block is the only log), QoS
   regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), performance
-  monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
+  monitor, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
   register description and the C driver run against the RTL. The units' event and status
   outputs meant for them (stall causes, arbiter slot events, clock converter status, idle
   flags) are left unconnected at the top.
@@ -235,6 +245,14 @@ Targets missed (the requirements' figures; best figures measured):
   unit by unit.
 
 Limitations:
+- Trace: its latency inputs are tied to 0 until the performance monitor's latency unit is
+  merged, so every response packet has LAT_VALID = 0 and LATENCY = 0; its two trigger inputs
+  (a fault logged, a counter threshold) are tied to 0 until the fault log and the performance
+  monitor are merged. Decode-error request packets carry address and ID only (no length, size
+  or burst); a read's response is the RRESP of its last beat; response packets carry no
+  subordinate or address and are not selected by the subordinate mask or the address window.
+  The top-level trace tests (ring decoded back to the scoreboard's transactions) are not in
+  this tree yet; the trace has smoke checks of its own (`dv/unit/trace`).
 - Atomic engine: one atomic at a time; an atomic waits until every older transaction through
   the engine has completed, not only the overlapping ones; a request held by the hazard lock
   also holds the later non-overlapping requests of its channel. 58,464 cells per instance in
