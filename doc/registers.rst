@@ -212,16 +212,18 @@ Offset    Name                Access  Fields
                                       because the ring filled, [9] STOP_TRIG (W1C): stopped by a
                                       trigger, [10] START_TRIG (W1C): started by a trigger;
                                       reset 0. A set and a clear in one cycle: the bit stays set
-0x310C    TRACE_WR_PTR        RO      [15:0] index of the next entry written; [31] WRAPPED
-0x3110    TRACE_RD_PTR        RW      [15:0] entry index of the read window; reset 0; a value
+0x310C    TRACE_WR_PTR        RO      [PTR_W-1:0] index of the next entry written; [31]
+                                      WRAPPED
+0x3110    TRACE_RD_PTR        RW      [PTR_W-1:0] entry index of the read window (PTR_W =
+                                      clog2(ENTRIES)); reset 0; a write whose bits [15:0] are
                                       >= ENTRIES is refused (PSLVERR); advanced by a read of
                                       TRACE_DATA3
 0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
 0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
                                       entry (4), [31:24] packet format version (1)
-0x3120    TRACE_TRIG          RW      [1:0] action of the fault trigger, [5:4] action of the
-                                      performance-counter threshold trigger: 0 none, 1 start,
-                                      2 stop; 3 is refused (PSLVERR); reset 0
+0x3120    TRACE_TRIG          RW      fault trigger: [0] START, [1] STOP; performance-counter
+                                      threshold trigger: [4] START, [5] STOP; both bits of a
+                                      trigger set: it stops; reset 0
 0x3140    FILT_CTRL           RW      [0] REQ_EN, [1] RSP_EN, [2] WR_EN, [3] RD_EN, [4]
                                       ERR_ONLY, [5] ADDR_EN; reset 0x0F
 0x3144    FILT_MGR            RW      [NUM_MGR-1:0] manager mask; reset all ones; other bits 0
@@ -230,15 +232,17 @@ Offset    Name                Access  Fields
 0x314C    FILT_ID             RW      [7:0] ID_MATCH, [23:16] ID_MASK (bits MGR_ID_W and above
                                       read 0); reset 0 (every ID)
 0x3150    FILT_ADDR_LO        RW      address window low bound, bits [31:0]; reset 0
-0x3154    FILT_ADDR_LO_HI     RW      low bound bits [ADDR_W-1:32]; 0 where ADDR_W <= 32
+0x3154    FILT_ADDR_LO_HI     RW      [7:0] low bound bits [39:32] (the bounds are 40 bits in
+                                      every configuration); reset 0
 0x3158    FILT_ADDR_HI        RW      address window high bound (included), bits [31:0]; reset
                                       all ones
-0x315C    FILT_ADDR_HI_HI     RW      high bound bits [ADDR_W-1:32]; reset all ones
+0x315C    FILT_ADDR_HI_HI     RW      [7:0] high bound bits [39:32]; reset 0xFF
 0x3180    TRACE_DATA0         RO      entry RD_PTR, word 0; the read loads the window register
-                                      from the RAM (PSLVERR and 0 for an unwritten entry)
+                                      from the RAM (0 for an unwritten entry)
 0x3184    TRACE_DATA1         RO      window register, word 1
 0x3188    TRACE_DATA2         RO      window register, word 2
-0x318C    TRACE_DATA3         RO      window register, word 3; the read advances RD_PTR
+0x318C    TRACE_DATA3         RO      window register, word 3; the read advances RD_PTR when
+                                      the window holds a written entry
 ========  ==================  ======  =========================================================
 
 Programming sequence: STOP and wait for ACTIVE = 0 and BUSY = 0; CLEAR; write TRACE_CTRL, the

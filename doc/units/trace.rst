@@ -146,8 +146,9 @@ observation cycle and all of the following hold:
 * ID match: ``(ID & ID_MASK) == (ID_MATCH & ID_MASK)`` (ID_MASK = 0 admits every ID);
 * requests only: subordinate mask: FILT_SUB bit s is 1 for a request decoded to subordinate s,
   FILT_SUB bit 8 (DERR) is 1 for a decode-error request;
-* requests only, when FILT_CTRL.ADDR_EN = 1: ``ADDR_LO <= AxADDR <= ADDR_HI`` (unsigned,
-  ADDR_W bits, bounds included; ADDR_LO > ADDR_HI admits no request);
+* requests only, when FILT_CTRL.ADDR_EN = 1: ``ADDR_LO <= AxADDR <= ADDR_HI`` (unsigned, the
+  address zero-extended to the 40 bits of the bounds in every configuration, bounds included;
+  ADDR_LO > ADDR_HI admits no request);
 * responses only, when FILT_CTRL.ERR_ONLY = 1: the response is SLVERR or DECERR (OKAY and
   EXOKAY are not errors). ERR_ONLY does not act on requests; REQ_EN = 0 with ERR_ONLY = 1
   records error responses only.
@@ -266,7 +267,8 @@ ring.
 
 Triggers: ``trig_fault_i`` (a fault was logged; from the fault log) and ``trig_perf_i`` (a
 performance counter crossed its threshold; from the performance monitor) are one-cycle pulses
-on the fabric clock. TRACE_TRIG gives each an action: none, start or stop. A start trigger sets
+on the fabric clock. TRACE_TRIG gives each two action bits, START and STOP (both 0: the
+trigger is ignored; both 1: it acts as a stop). A start trigger sets
 ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
 ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
 effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. Until their producers
@@ -289,10 +291,12 @@ Software sets TRACE_RD_PTR to an entry index and reads TRACE_DATA0 - TRACE_DATA3
   and returns word 0; TRACE_DATA1 - 3 return words 1 - 3 of the window register, so the four
   words are one entry even while the writer runs.
 * A read of TRACE_DATA3 advances RD_PTR by one, modulo ENTRIES, when the window holds a written
-  entry (the last TRACE_DATA0 read succeeded). To read the whole ring in order: RD_PTR = 0
+  entry (the last TRACE_DATA0 read found a written entry). To read the whole ring in order: RD_PTR = 0
   (WRAPPED = 0) or RD_PTR = WR_PTR (WRAPPED = 1), then four reads per entry.
 * An entry counts as written when WRAPPED = 1 or RD_PTR < WR_PTR. A TRACE_DATA0 read of an
-  unwritten entry returns 0 with PSLVERR and clears the window register (DATA1 - 3 then read 0).
+  unwritten entry (past the newest packet, or any entry after CLEAR) returns 0 (TYPE 0: no
+  packet) without an error, clears the window register (DATA1 - 3 then read 0) and does not let
+  TRACE_DATA3 advance RD_PTR, so software that reads on past the newest packet stops there.
 * Reading while the trace is active in wrap mode may return an entry that is overwritten in the
   same moment (it is then the new one); stop the trace to read a consistent ring.
 
@@ -303,7 +307,6 @@ Bad programming:
 * START in stop mode with FULL = 1: refused with PSLVERR (CLEAR first).
 * CLEAR while ACTIVE = 1 or BUSY = 1: refused with PSLVERR.
 * TRACE_CTRL written while ACTIVE = 1 or BUSY = 1: refused with PSLVERR, MODE unchanged.
-* TRACE_TRIG written with an action code 3: refused with PSLVERR, TRACE_TRIG unchanged.
 * An offset of the range without a register: reads 0, writes nothing, PSLVERR.
 
 Register access

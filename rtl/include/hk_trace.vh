@@ -83,14 +83,12 @@ localparam integer HK_TRC_ST_STOP_TRIG_BIT = 9;
 localparam integer HK_TRC_ST_START_TRIG_BIT = 10;
 // TRACE_WR_PTR: WRAPPED bit.
 localparam integer HK_TRC_WRP_WRAPPED_BIT = 31;
-// TRACE_TRIG fields and action codes.
+// TRACE_TRIG fields and action bits.
 localparam integer HK_TRC_TRIG_ACT_W = 2;
 localparam integer HK_TRC_TRIG_FAULT_LSB = 0;
 localparam integer HK_TRC_TRIG_PERF_LSB = 4;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_NONE = 2'd0;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_START = 2'd1;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_STOP = 2'd2;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_BAD = 2'd3;
+localparam integer HK_TRC_ACT_START_BIT = 0;  // the trigger starts the trace
+localparam integer HK_TRC_ACT_STOP_BIT = 1;  // the trigger stops it (wins over START)
 // FILT_CTRL bits and reset value.
 localparam integer HK_TRC_FC_W = 6;
 localparam integer HK_TRC_FC_REQ_EN_BIT = 0;

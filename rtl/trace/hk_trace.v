@@ -212,8 +212,8 @@ module hk_trace #(
   wire                       trc_derr_en;
   wire [       MGR_ID_W-1:0] trc_id_match;
   wire [       MGR_ID_W-1:0] trc_id_mask;
-  wire [         ADDR_W-1:0] trc_addr_lo;
-  wire [         ADDR_W-1:0] trc_addr_hi;
+  wire [  HK_TRC_ADDR_W-1:0] trc_addr_lo;
+  wire [  HK_TRC_ADDR_W-1:0] trc_addr_hi;
 
   // ---------------------------------------------------------------------------------------
   // Per-manager sources

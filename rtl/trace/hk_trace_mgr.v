@@ -97,8 +97,8 @@ module hk_trace_mgr #(
   input wire cfg_derr_en_i;  // FILT_SUB.DERR
   input wire [MGR_ID_W-1:0] cfg_id_match_i;  // FILT_ID.ID_MATCH
   input wire [MGR_ID_W-1:0] cfg_id_mask_i;  // FILT_ID.ID_MASK
-  input wire [ADDR_W-1:0] cfg_addr_lo_i;  // address window low bound
-  input wire [ADDR_W-1:0] cfg_addr_hi_i;  // address window high bound
+  input wire [HK_TRC_ADDR_W-1:0] cfg_addr_lo_i;  // address window low bound
+  input wire [HK_TRC_ADDR_W-1:0] cfg_addr_hi_i;  // address window high bound
   // Requests issued to the request crossbar (handshake qualifiers)
   input wire req_aw_valid_i;  // AW handshake at the crossbar input
   input wire [SUB_IDX_W-1:0] req_aw_sub_i;  // decoded subordinate

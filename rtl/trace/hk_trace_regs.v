@@ -114,8 +114,8 @@ module hk_trace_regs #(
   output wire derr_en_o;  // FILT_SUB.DERR
   output wire [MGR_ID_W-1:0] id_match_o;  // FILT_ID.ID_MATCH
   output wire [MGR_ID_W-1:0] id_mask_o;  // FILT_ID.ID_MASK
-  output wire [ADDR_W-1:0] addr_lo_o;  // address window low bound
-  output wire [ADDR_W-1:0] addr_hi_o;  // address window high bound
+  output wire [HK_TRC_ADDR_W-1:0] addr_lo_o;  // address window low bound (40 bits)
+  output wire [HK_TRC_ADDR_W-1:0] addr_hi_o;  // address window high bound (40 bits)
   // Interrupt event
   output wire irq_o;  // HK_IRQ_TRACE pulse
 
@@ -225,8 +225,8 @@ module hk_trace_regs #(
   reg trr_derr_en_q;
   reg [MGR_ID_W-1:0] trr_id_match_q;
   reg [MGR_ID_W-1:0] trr_id_mask_q;
-  reg [ADDR_W-1:0] trr_addr_lo_q;
-  reg [ADDR_W-1:0] trr_addr_hi_q;
+  reg [HK_TRC_ADDR_W-1:0] trr_addr_lo_q;
+  reg [HK_TRC_ADDR_W-1:0] trr_addr_hi_q;
   reg trr_win_valid_q;  // the window holds a written entry
   reg [HK_TRC_PKT_W-1:32] trr_win_q;  // read window, words 1-3 (word 0 is returned at once)
   reg trr_d0_pend_q;  // a TRACE_DATA0 read waits for the RAM
@@ -241,8 +241,8 @@ module hk_trace_regs #(
   always @(*) begin : p_addr64
     trr_alo64 = 64'd0;
     trr_ahi64 = 64'd0;
-    trr_alo64[ADDR_W-1:0] = trr_addr_lo_q;
-    trr_ahi64[ADDR_W-1:0] = trr_addr_hi_q;
+    trr_alo64[HK_TRC_ADDR_W-1:0] = trr_addr_lo_q;
+    trr_ahi64[HK_TRC_ADDR_W-1:0] = trr_addr_hi_q;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -278,8 +278,6 @@ module hk_trace_regs #(
       trr_wdata_q[HK_TRC_TRIG_FAULT_LSB+:HK_TRC_TRIG_ACT_W];
   wire [HK_TRC_TRIG_ACT_W-1:0] trr_perf_act_new =
       trr_wdata_q[HK_TRC_TRIG_PERF_LSB+:HK_TRC_TRIG_ACT_W];
-  wire trr_err_trig = trr_trig_wr &&
-      ((trr_fault_act_new == HK_TRC_ACT_BAD) || (trr_perf_act_new == HK_TRC_ACT_BAD));
 
   // Window reads: DATA0 of a written entry goes to the RAM; of an unwritten one it fails.
   wire trr_written = wrapped_i || (trr_rd_ptr_q < wr_ptr_i);
@@ -288,8 +286,7 @@ module hk_trace_regs #(
   wire trr_d0_bad = trr_d0_rd && !trr_written;
   wire trr_d3_rd = trr_rd && trr_o_data3;
 
-  wire trr_err = trr_req_q && (!trr_mapped || trr_err_cmd || trr_err_ctrl || trr_err_rd_ptr ||
-      trr_err_trig || trr_d0_bad);
+  wire trr_err = trr_req_q && (!trr_mapped || trr_err_cmd || trr_err_ctrl || trr_err_rd_ptr);
 
   assign rd_req_o  = trr_d0_ram;
   assign rd_addr_o = trr_rd_ptr_q;
@@ -297,10 +294,11 @@ module hk_trace_regs #(
   // ---------------------------------------------------------------------------------------
   // ACTIVE, triggers, status bits, interrupt
   // ---------------------------------------------------------------------------------------
-  wire trr_trig_start = (trig_fault_i && (trr_fault_act_q == HK_TRC_ACT_START)) ||
-      (trig_perf_i && (trr_perf_act_q == HK_TRC_ACT_START));
-  wire trr_trig_stop = (trig_fault_i && (trr_fault_act_q == HK_TRC_ACT_STOP)) ||
-      (trig_perf_i && (trr_perf_act_q == HK_TRC_ACT_STOP));
+  // Action bits: START and STOP; both set acts as a stop (a stop wins).
+  wire trr_trig_start = (trig_fault_i && trr_fault_act_q[HK_TRC_ACT_START_BIT]) ||
+      (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_START_BIT]);
+  wire trr_trig_stop = (trig_fault_i && trr_fault_act_q[HK_TRC_ACT_STOP_BIT]) ||
+      (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_STOP_BIT]);
   wire trr_any_stop = trr_cmd_stop || trr_trig_stop || fill_i;
   wire trr_stop_trig_evt = trr_trig_stop && trr_active_q;
   wire trr_start_trig_evt = trr_trig_start && !trr_active_q && !trr_full && !trr_any_stop;
@@ -364,7 +362,7 @@ module hk_trace_regs #(
     end
     trr_fault_act_d = trr_fault_act_q;
     trr_perf_act_d  = trr_perf_act_q;
-    if (trr_trig_wr && !trr_err_trig) begin
+    if (trr_trig_wr) begin
       trr_fault_act_d = trr_fault_act_new;
       trr_perf_act_d  = trr_perf_act_new;
     end
@@ -522,16 +520,16 @@ module hk_trace_regs #(
       trr_stop_trig_q  <= 1'b0;
       trr_start_trig_q <= 1'b0;
       trr_rd_ptr_q     <= {PTR_W{1'b0}};
-      trr_fault_act_q  <= HK_TRC_ACT_NONE;
-      trr_perf_act_q   <= HK_TRC_ACT_NONE;
+      trr_fault_act_q  <= {HK_TRC_TRIG_ACT_W{1'b0}};
+      trr_perf_act_q   <= {HK_TRC_TRIG_ACT_W{1'b0}};
       trr_fctrl_q      <= HK_TRC_FC_RESET;
       trr_mgr_mask_q   <= {NUM_MGR{1'b1}};
       trr_sub_mask_q   <= {NUM_SUB{1'b1}};
       trr_derr_en_q    <= 1'b1;
       trr_id_match_q   <= {MGR_ID_W{1'b0}};
       trr_id_mask_q    <= {MGR_ID_W{1'b0}};
-      trr_addr_lo_q    <= {ADDR_W{1'b0}};
-      trr_addr_hi_q    <= {ADDR_W{1'b1}};
+      trr_addr_lo_q    <= {HK_TRC_ADDR_W{1'b0}};
+      trr_addr_hi_q    <= {HK_TRC_ADDR_W{1'b1}};
       trr_win_valid_q  <= 1'b0;
       trr_d0_pend_q    <= 1'b0;
       trr_ack_q        <= 1'b0;
@@ -554,8 +552,8 @@ module hk_trace_regs #(
       trr_derr_en_q    <= trr_derr_en_d;
       trr_id_match_q   <= trr_id_match_d;
       trr_id_mask_q    <= trr_id_mask_d;
-      trr_addr_lo_q    <= trr_alo64_d[ADDR_W-1:0];
-      trr_addr_hi_q    <= trr_ahi64_d[ADDR_W-1:0];
+      trr_addr_lo_q    <= trr_alo64_d[HK_TRC_ADDR_W-1:0];
+      trr_addr_hi_q    <= trr_ahi64_d[HK_TRC_ADDR_W-1:0];
       if (trr_d0_bad) begin
         trr_win_valid_q <= 1'b0;
       end else if (trr_d0_pend_q && rd_valid_i) begin

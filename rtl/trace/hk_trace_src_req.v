@@ -68,6 +68,7 @@ module hk_trace_src_req #(
 );
 
   `include "hk_axi_defs.vh"
+  `include "hk_trace.vh"
 
   // Queue entry, least significant field first.
   localparam integer E_BURST_LSB = 0;
@@ -96,8 +97,8 @@ module hk_trace_src_req #(
   input wire [MGR_ID_W-1:0] cfg_id_match_i;  // FILT_ID.ID_MATCH
   input wire [MGR_ID_W-1:0] cfg_id_mask_i;  // FILT_ID.ID_MASK
   input wire cfg_addr_en_i;  // FILT_CTRL.ADDR_EN
-  input wire [ADDR_W-1:0] cfg_addr_lo_i;  // address window low bound (included)
-  input wire [ADDR_W-1:0] cfg_addr_hi_i;  // address window high bound (included)
+  input wire [HK_TRC_ADDR_W-1:0] cfg_addr_lo_i;  // address window low bound (included)
+  input wire [HK_TRC_ADDR_W-1:0] cfg_addr_hi_i;  // address window high bound (included)
   // Request issued to the request crossbar
   input wire req_valid_i;  // handshake at the crossbar input
   input wire [SUB_IDX_W-1:0] req_sub_i;  // decoded subordinate
@@ -186,8 +187,14 @@ module hk_trace_src_req #(
 
   wire tsq_id_ok_s1 = ((tsq_id_s1 ^ cfg_id_match_i) & cfg_id_mask_i) == {MGR_ID_W{1'b0}};
   wire tsq_sub_ok_s1 = tsq_derr_s1 ? cfg_derr_en_i : tsq_sub_hit_s1;
+  // The window compares the address zero-extended to the 40 bits of the bounds.
+  reg [HK_TRC_ADDR_W-1:0] tsq_addr40_s1;
+  always @(*) begin : p_addr40
+    tsq_addr40_s1 = {HK_TRC_ADDR_W{1'b0}};
+    tsq_addr40_s1[ADDR_W-1:0] = tsq_addr_s1;
+  end
   wire tsq_addr_ok_s1 = !cfg_addr_en_i ||
-      ((tsq_addr_s1 >= cfg_addr_lo_i) && (tsq_addr_s1 <= cfg_addr_hi_i));
+      ((tsq_addr40_s1 >= cfg_addr_lo_i) && (tsq_addr40_s1 <= cfg_addr_hi_i));
   wire tsq_pass_s1 = cfg_cls_en_i && cfg_dir_en_i && cfg_mgr_en_i && tsq_id_ok_s1 &&
       tsq_sub_ok_s1 && tsq_addr_ok_s1;
 

@@ -373,8 +373,8 @@ class hk_trace_unit_test #(
     f_sub = s;
     f_match = match_v & ((1 << IW) - 1);
     f_mask = mask_v & ((1 << IW) - 1);
-    f_lo = mask_addr(lo);
-    f_hi = mask_addr(hi);
+    f_lo = lo;  // the bounds are 40 bits in every configuration
+    f_hi = hi;
     wr(FCTRL, {26'd0, c});
     wr(FMGR, 32'(m));
     wr(FSUB, {23'd0, s});
@@ -405,7 +405,9 @@ class hk_trace_unit_test #(
     rd_check(LOST, 32'd0);
     rd_check(TRIG, 32'd0);
     rd_check(CTRL, 32'd0);
-    rd_check(AHI, 32'hFFFF_FFFF, (AW >= 32) ? 32'hFFFF_FFFF : ((32'd1 << AW) - 1));
+    rd_check(AHI, 32'hFFFF_FFFF);
+    rd_check(AHI_HI, 32'hFF);
+    rd_check(ALO_HI, 32'h0);
     f_ctrl = 6'h0F;
     f_mgr = '1;
     f_sub = 9'h1FF;
@@ -559,9 +561,8 @@ class hk_trace_unit_test #(
     bit [31:0] st;
     restart();
     irq_count = 0;
-    wr(TRIG, 32'h13, 1'b1);  // action code 3: refused
-    rd_check(TRIG, 32'h0);
-    wr(TRIG, 32'h12);  // fault: stop, performance threshold: start
+    wr(TRIG, 32'h13);  // fault: start and stop (acts as stop), performance threshold: start
+    rd_check(TRIG, 32'h13);
     vif.trig_perf = 1'b1;
     step();
     rd(STATUS, st);
@@ -587,8 +588,10 @@ class hk_trace_unit_test #(
     wr(RD_PTR, 32'h3);
     wr(RD_PTR, ENTRIES, 1'b1);
     rd_check(RD_PTR, 32'h3);
-    rd(DATA0, d, 1'b1);  // the ring is empty: unwritten entry
+    rd(DATA0, d);  // the ring is empty: an unwritten entry reads 0
     if (d != 0) fail("unwritten entry read non-zero");
+    rd_check(DATA0 + 12, 32'd0);
+    rd_check(RD_PTR, 32'h3);  // no advance past an unwritten entry
     rd_check(DATA0 + 4, 32'd0);
     wr(CMD, 32'h3, 1'b1);
     rd_check(STATUS, 32'h0);
