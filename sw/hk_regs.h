@@ -321,6 +321,237 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_60_7f[0x20];
 } hk_arb_rf__stride80_t;
 
+// reg - hk_trace_rf::TRACE_CTRL
+#define HK_TRACE_RF__TRACE_CTRL__MODE_bm 0x1
+#define HK_TRACE_RF__TRACE_CTRL__MODE_bp 0
+#define HK_TRACE_RF__TRACE_CTRL__MODE_bw 1
+#define HK_TRACE_RF__TRACE_CTRL__MODE_reset 0x0
+
+// reg - hk_trace_rf::TRACE_CMD
+#define HK_TRACE_RF__TRACE_CMD__START_bm 0x1
+#define HK_TRACE_RF__TRACE_CMD__START_bp 0
+#define HK_TRACE_RF__TRACE_CMD__START_bw 1
+#define HK_TRACE_RF__TRACE_CMD__START_reset 0x0
+#define HK_TRACE_RF__TRACE_CMD__STOP_bm 0x2
+#define HK_TRACE_RF__TRACE_CMD__STOP_bp 1
+#define HK_TRACE_RF__TRACE_CMD__STOP_bw 1
+#define HK_TRACE_RF__TRACE_CMD__STOP_reset 0x0
+#define HK_TRACE_RF__TRACE_CMD__CLEAR_bm 0x4
+#define HK_TRACE_RF__TRACE_CMD__CLEAR_bp 2
+#define HK_TRACE_RF__TRACE_CMD__CLEAR_bw 1
+#define HK_TRACE_RF__TRACE_CMD__CLEAR_reset 0x0
+
+// reg - hk_trace_rf::TRACE_STATUS
+#define HK_TRACE_RF__TRACE_STATUS__ACTIVE_bm 0x1
+#define HK_TRACE_RF__TRACE_STATUS__ACTIVE_bp 0
+#define HK_TRACE_RF__TRACE_STATUS__ACTIVE_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__ACTIVE_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__BUSY_bm 0x2
+#define HK_TRACE_RF__TRACE_STATUS__BUSY_bp 1
+#define HK_TRACE_RF__TRACE_STATUS__BUSY_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__BUSY_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__FULL_bm 0x4
+#define HK_TRACE_RF__TRACE_STATUS__FULL_bp 2
+#define HK_TRACE_RF__TRACE_STATUS__FULL_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__FULL_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__WRAPPED_bm 0x8
+#define HK_TRACE_RF__TRACE_STATUS__WRAPPED_bp 3
+#define HK_TRACE_RF__TRACE_STATUS__WRAPPED_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__WRAPPED_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__STOP_FULL_bm 0x100
+#define HK_TRACE_RF__TRACE_STATUS__STOP_FULL_bp 8
+#define HK_TRACE_RF__TRACE_STATUS__STOP_FULL_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__STOP_FULL_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__STOP_TRIG_bm 0x200
+#define HK_TRACE_RF__TRACE_STATUS__STOP_TRIG_bp 9
+#define HK_TRACE_RF__TRACE_STATUS__STOP_TRIG_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__STOP_TRIG_reset 0x0
+#define HK_TRACE_RF__TRACE_STATUS__START_TRIG_bm 0x400
+#define HK_TRACE_RF__TRACE_STATUS__START_TRIG_bp 10
+#define HK_TRACE_RF__TRACE_STATUS__START_TRIG_bw 1
+#define HK_TRACE_RF__TRACE_STATUS__START_TRIG_reset 0x0
+
+// reg - hk_trace_rf::TRACE_WR_PTR
+#define HK_TRACE_RF__TRACE_WR_PTR__PTR_bm 0x1ff
+#define HK_TRACE_RF__TRACE_WR_PTR__PTR_bp 0
+#define HK_TRACE_RF__TRACE_WR_PTR__PTR_bw 9
+#define HK_TRACE_RF__TRACE_WR_PTR__PTR_reset 0x0
+#define HK_TRACE_RF__TRACE_WR_PTR__WRAPPED_bm 0x80000000
+#define HK_TRACE_RF__TRACE_WR_PTR__WRAPPED_bp 31
+#define HK_TRACE_RF__TRACE_WR_PTR__WRAPPED_bw 1
+#define HK_TRACE_RF__TRACE_WR_PTR__WRAPPED_reset 0x0
+
+// reg - hk_trace_rf::TRACE_RD_PTR
+#define HK_TRACE_RF__TRACE_RD_PTR__PTR_bm 0x1ff
+#define HK_TRACE_RF__TRACE_RD_PTR__PTR_bp 0
+#define HK_TRACE_RF__TRACE_RD_PTR__PTR_bw 9
+#define HK_TRACE_RF__TRACE_RD_PTR__PTR_reset 0x0
+
+// reg - hk_trace_rf::TRACE_LOST
+#define HK_TRACE_RF__TRACE_LOST__COUNT_bm 0xffffffff
+#define HK_TRACE_RF__TRACE_LOST__COUNT_bp 0
+#define HK_TRACE_RF__TRACE_LOST__COUNT_bw 32
+#define HK_TRACE_RF__TRACE_LOST__COUNT_reset 0x0
+
+// reg - hk_trace_rf::TRACE_INFO
+#define HK_TRACE_RF__TRACE_INFO__ENTRIES_bm 0xffff
+#define HK_TRACE_RF__TRACE_INFO__ENTRIES_bp 0
+#define HK_TRACE_RF__TRACE_INFO__ENTRIES_bw 16
+#define HK_TRACE_RF__TRACE_INFO__ENTRIES_reset 0x200
+#define HK_TRACE_RF__TRACE_INFO__WORDS_bm 0xff0000
+#define HK_TRACE_RF__TRACE_INFO__WORDS_bp 16
+#define HK_TRACE_RF__TRACE_INFO__WORDS_bw 8
+#define HK_TRACE_RF__TRACE_INFO__WORDS_reset 0x4
+#define HK_TRACE_RF__TRACE_INFO__VERSION_bm 0xff000000
+#define HK_TRACE_RF__TRACE_INFO__VERSION_bp 24
+#define HK_TRACE_RF__TRACE_INFO__VERSION_bw 8
+#define HK_TRACE_RF__TRACE_INFO__VERSION_reset 0x1
+
+// reg - hk_trace_rf::TRACE_TRIG
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_START_bm 0x1
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_START_bp 0
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_START_bw 1
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_START_reset 0x0
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_STOP_bm 0x2
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_STOP_bp 1
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_STOP_bw 1
+#define HK_TRACE_RF__TRACE_TRIG__FAULT_STOP_reset 0x0
+#define HK_TRACE_RF__TRACE_TRIG__PERF_START_bm 0x10
+#define HK_TRACE_RF__TRACE_TRIG__PERF_START_bp 4
+#define HK_TRACE_RF__TRACE_TRIG__PERF_START_bw 1
+#define HK_TRACE_RF__TRACE_TRIG__PERF_START_reset 0x0
+#define HK_TRACE_RF__TRACE_TRIG__PERF_STOP_bm 0x20
+#define HK_TRACE_RF__TRACE_TRIG__PERF_STOP_bp 5
+#define HK_TRACE_RF__TRACE_TRIG__PERF_STOP_bw 1
+#define HK_TRACE_RF__TRACE_TRIG__PERF_STOP_reset 0x0
+
+// reg - hk_trace_rf::FILT_CTRL
+#define HK_TRACE_RF__FILT_CTRL__REQ_EN_bm 0x1
+#define HK_TRACE_RF__FILT_CTRL__REQ_EN_bp 0
+#define HK_TRACE_RF__FILT_CTRL__REQ_EN_bw 1
+#define HK_TRACE_RF__FILT_CTRL__REQ_EN_reset 0x1
+#define HK_TRACE_RF__FILT_CTRL__RSP_EN_bm 0x2
+#define HK_TRACE_RF__FILT_CTRL__RSP_EN_bp 1
+#define HK_TRACE_RF__FILT_CTRL__RSP_EN_bw 1
+#define HK_TRACE_RF__FILT_CTRL__RSP_EN_reset 0x1
+#define HK_TRACE_RF__FILT_CTRL__WR_EN_bm 0x4
+#define HK_TRACE_RF__FILT_CTRL__WR_EN_bp 2
+#define HK_TRACE_RF__FILT_CTRL__WR_EN_bw 1
+#define HK_TRACE_RF__FILT_CTRL__WR_EN_reset 0x1
+#define HK_TRACE_RF__FILT_CTRL__RD_EN_bm 0x8
+#define HK_TRACE_RF__FILT_CTRL__RD_EN_bp 3
+#define HK_TRACE_RF__FILT_CTRL__RD_EN_bw 1
+#define HK_TRACE_RF__FILT_CTRL__RD_EN_reset 0x1
+#define HK_TRACE_RF__FILT_CTRL__ERR_ONLY_bm 0x10
+#define HK_TRACE_RF__FILT_CTRL__ERR_ONLY_bp 4
+#define HK_TRACE_RF__FILT_CTRL__ERR_ONLY_bw 1
+#define HK_TRACE_RF__FILT_CTRL__ERR_ONLY_reset 0x0
+#define HK_TRACE_RF__FILT_CTRL__ADDR_EN_bm 0x20
+#define HK_TRACE_RF__FILT_CTRL__ADDR_EN_bp 5
+#define HK_TRACE_RF__FILT_CTRL__ADDR_EN_bw 1
+#define HK_TRACE_RF__FILT_CTRL__ADDR_EN_reset 0x0
+
+// reg - hk_trace_rf::FILT_MGR
+#define HK_TRACE_RF__FILT_MGR__MASK_bm 0xff
+#define HK_TRACE_RF__FILT_MGR__MASK_bp 0
+#define HK_TRACE_RF__FILT_MGR__MASK_bw 8
+#define HK_TRACE_RF__FILT_MGR__MASK_reset 0xff
+
+// reg - hk_trace_rf::FILT_SUB
+#define HK_TRACE_RF__FILT_SUB__MASK_bm 0xff
+#define HK_TRACE_RF__FILT_SUB__MASK_bp 0
+#define HK_TRACE_RF__FILT_SUB__MASK_bw 8
+#define HK_TRACE_RF__FILT_SUB__MASK_reset 0xff
+#define HK_TRACE_RF__FILT_SUB__DERR_bm 0x100
+#define HK_TRACE_RF__FILT_SUB__DERR_bp 8
+#define HK_TRACE_RF__FILT_SUB__DERR_bw 1
+#define HK_TRACE_RF__FILT_SUB__DERR_reset 0x1
+
+// reg - hk_trace_rf::FILT_ID
+#define HK_TRACE_RF__FILT_ID__MATCH_bm 0xff
+#define HK_TRACE_RF__FILT_ID__MATCH_bp 0
+#define HK_TRACE_RF__FILT_ID__MATCH_bw 8
+#define HK_TRACE_RF__FILT_ID__MATCH_reset 0x0
+#define HK_TRACE_RF__FILT_ID__MASK_bm 0xff0000
+#define HK_TRACE_RF__FILT_ID__MASK_bp 16
+#define HK_TRACE_RF__FILT_ID__MASK_bw 8
+#define HK_TRACE_RF__FILT_ID__MASK_reset 0x0
+
+// reg - hk_trace_rf::FILT_ADDR_LO
+#define HK_TRACE_RF__FILT_ADDR_LO__LO_bm 0xffffffff
+#define HK_TRACE_RF__FILT_ADDR_LO__LO_bp 0
+#define HK_TRACE_RF__FILT_ADDR_LO__LO_bw 32
+#define HK_TRACE_RF__FILT_ADDR_LO__LO_reset 0x0
+
+// reg - hk_trace_rf::FILT_ADDR_LO_HI
+#define HK_TRACE_RF__FILT_ADDR_LO_HI__LO_HI_bm 0xff
+#define HK_TRACE_RF__FILT_ADDR_LO_HI__LO_HI_bp 0
+#define HK_TRACE_RF__FILT_ADDR_LO_HI__LO_HI_bw 8
+#define HK_TRACE_RF__FILT_ADDR_LO_HI__LO_HI_reset 0x0
+
+// reg - hk_trace_rf::FILT_ADDR_HI
+#define HK_TRACE_RF__FILT_ADDR_HI__HI_bm 0xffffffff
+#define HK_TRACE_RF__FILT_ADDR_HI__HI_bp 0
+#define HK_TRACE_RF__FILT_ADDR_HI__HI_bw 32
+#define HK_TRACE_RF__FILT_ADDR_HI__HI_reset 0xffffffff
+
+// reg - hk_trace_rf::FILT_ADDR_HI_HI
+#define HK_TRACE_RF__FILT_ADDR_HI_HI__HI_HI_bm 0xff
+#define HK_TRACE_RF__FILT_ADDR_HI_HI__HI_HI_bp 0
+#define HK_TRACE_RF__FILT_ADDR_HI_HI__HI_HI_bw 8
+#define HK_TRACE_RF__FILT_ADDR_HI_HI__HI_HI_reset 0xff
+
+// reg - hk_trace_rf::TRACE_DATA0
+#define HK_TRACE_RF__TRACE_DATA0__WORD_bm 0xffffffff
+#define HK_TRACE_RF__TRACE_DATA0__WORD_bp 0
+#define HK_TRACE_RF__TRACE_DATA0__WORD_bw 32
+#define HK_TRACE_RF__TRACE_DATA0__WORD_reset 0x0
+
+// reg - hk_trace_rf::TRACE_DATA1
+#define HK_TRACE_RF__TRACE_DATA1__WORD_bm 0xffffffff
+#define HK_TRACE_RF__TRACE_DATA1__WORD_bp 0
+#define HK_TRACE_RF__TRACE_DATA1__WORD_bw 32
+#define HK_TRACE_RF__TRACE_DATA1__WORD_reset 0x0
+
+// reg - hk_trace_rf::TRACE_DATA2
+#define HK_TRACE_RF__TRACE_DATA2__WORD_bm 0xffffffff
+#define HK_TRACE_RF__TRACE_DATA2__WORD_bp 0
+#define HK_TRACE_RF__TRACE_DATA2__WORD_bw 32
+#define HK_TRACE_RF__TRACE_DATA2__WORD_reset 0x0
+
+// reg - hk_trace_rf::TRACE_DATA3
+#define HK_TRACE_RF__TRACE_DATA3__WORD_bm 0xffffffff
+#define HK_TRACE_RF__TRACE_DATA3__WORD_bp 0
+#define HK_TRACE_RF__TRACE_DATA3__WORD_bw 32
+#define HK_TRACE_RF__TRACE_DATA3__WORD_reset 0x0
+
+// regfile - hk_trace_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t TRACE_CTRL;
+    uint32_t TRACE_CMD;
+    uint32_t TRACE_STATUS;
+    uint32_t TRACE_WR_PTR;
+    uint32_t TRACE_RD_PTR;
+    uint32_t TRACE_LOST;
+    uint32_t TRACE_INFO;
+    uint8_t RESERVED_1c_1f[0x4];
+    uint32_t TRACE_TRIG;
+    uint8_t RESERVED_24_3f[0x1c];
+    uint32_t FILT_CTRL;
+    uint32_t FILT_MGR;
+    uint32_t FILT_SUB;
+    uint32_t FILT_ID;
+    uint32_t FILT_ADDR_LO;
+    uint32_t FILT_ADDR_LO_HI;
+    uint32_t FILT_ADDR_HI;
+    uint32_t FILT_ADDR_HI_HI;
+    uint8_t RESERVED_60_7f[0x20];
+    uint32_t TRACE_DATA0;
+    uint32_t TRACE_DATA1;
+    uint32_t TRACE_DATA2;
+    uint32_t TRACE_DATA3;
+} hk_trace_rf_t;
+
 // addrmap - hk_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -340,10 +571,12 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DERR_LOG_POP;
     uint8_t RESERVED_44_3ff[0x3bc];
     hk_arb_rf__stride80_t ARB[8];
+    uint8_t RESERVED_800_30ff[0x2900];
+    hk_trace_rf_t TRACE;
 } hk_regs_t;
 
 
-static_assert(sizeof(hk_regs_t) == 0x800, "Packing error");
+static_assert(sizeof(hk_regs_t) == 0x3190, "Packing error");
 
 #ifdef __cplusplus
 }

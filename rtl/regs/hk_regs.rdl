@@ -7,6 +7,7 @@
 
 `include "rdl/hk_regs_global.rdl"
 `include "rdl/hk_regs_arb.rdl"
+`include "rdl/hk_regs_trace.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -20,7 +21,9 @@ addrmap hk_regs #(
     longint MAX_OUT_WR = 32,
     longint W_ORDER_DEPTH = 8,
     longint USER_W = 8,
-    longint ARB_SLOTS = 64
+    longint ARB_SLOTS = 64,
+    longint TRACE_ENTRIES = 512,
+    longint TRACE_PTR_W = 9
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -44,4 +47,7 @@ addrmap hk_regs #(
   hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
 
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+
+  hk_trace_rf #(.NUM_MGR(NUM_MGR), .NUM_SUB(NUM_SUB), .MGR_ID_W(MGR_ID_W),
+                .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
 };
