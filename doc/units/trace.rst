@@ -111,7 +111,8 @@ WR_RSP      A B handshake at manager m's fabric-side AXI (``mgc_bvalid && mgc_br
             BID (the manager ID) and BRESP. Decode-error writes give their DECERR B here too.
 RD_RSP      The R handshake with RLAST at manager m's fabric-side AXI (``mgc_rvalid &&
             mgc_rready && mgc_rlast``), with RID and the RRESP of that last beat. An atomic
-            that returns data gives an RD_RSP event too: its R beats carry the AW's ID here.
+            that returns data gives an RD_RSP event too: its R beats carry the AW's ID here;
+            the latency unit gives no read pulse for them, so its packet has LAT_VALID = 0.
 ==========  ===================================================================================
 
 The time of an event is the ``top_time`` value of its observation cycle. A request is taken
@@ -119,7 +120,8 @@ when it enters the crossbar (after decode and ID remapping, so at least two cycl
 manager-port handshake, later when the arbiter makes it wait); a response when it leaves the
 manager node towards the manager-port conversion, the point where the latency unit measures.
 
-Latency: the latency unit gives ``lat_wr_valid[m]`` with ``lat_wr_cycles[m]`` for each B
+Latency: the latency unit (the performance monitor's, one per manager) gives
+``lat_wr_valid[m]`` with ``lat_wr_cycles[m]`` for each B
 handshake and ``lat_rd_valid[m]`` with ``lat_rd_cycles[m]`` for each RLAST handshake at the same
 interface, ``LAT_DELAY`` cycles after it. The unit delays each response event by ``LAT_DELAY``
 cycles and pairs it with the latency pulse of that cycle: LAT_VALID = the pulse was present,

@@ -72,6 +72,23 @@ module hk_node_tb;
   wire [   ADDR_W-1:0] derr_ar_addr;
   wire [ MGR_ID_W-1:0] derr_aw_id;
   wire [ MGR_ID_W-1:0] derr_ar_id;
+  // Latency unit beside the node (smoke check of hk_perf_lat).
+  localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
+  localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
+  wire                lat_rd_alloc;
+  wire [TAG_RD_W-1:0] lat_rd_alloc_tag;
+  wire                lat_r_last;
+  wire                lat_r_read;
+  wire [TAG_RD_W-1:0] lat_r_tag;
+  wire                lat_wr_alloc;
+  wire [TAG_WR_W-1:0] lat_wr_alloc_tag;
+  wire                lat_b_dlv;
+  wire [TAG_WR_W-1:0] lat_b_tag;
+  wire                lat_rd_valid;
+  wire [        15:0] lat_rd_cycles;
+  wire                lat_wr_valid;
+  wire [        15:0] lat_wr_cycles;
+  wire [        31:0] lat_time;
 
   hk_mgr_node #(
       .MGR_IDX     (0),
@@ -92,90 +109,162 @@ module hk_node_tb;
       .RULE_REGION (HK_RULE_REGION),
       .SLICE       (HK_MGR_SLICE)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (vif.rst_n),
-      .axi_awvalid_i   (vif.awvalid),
-      .axi_awready_o   (vif.awready),
-      .axi_awid_i      (vif.awid[MGR_ID_W-1:0]),
-      .axi_awaddr_i    (vif.awaddr[ADDR_W-1:0]),
-      .axi_awlen_i     (vif.awlen),
-      .axi_awsize_i    (vif.awsize),
-      .axi_awburst_i   (vif.awburst),
-      .axi_awlock_i    (vif.awlock),
-      .axi_awcache_i   (vif.awcache),
-      .axi_awprot_i    (vif.awprot),
-      .axi_awqos_i     (vif.awqos),
-      .axi_awuser_i    (vif.awuser[USER_W-1:0]),
-      .axi_awatop_i    (vif.awatop),
-      .axi_wvalid_i    (vif.wvalid),
-      .axi_wready_o    (vif.wready),
-      .axi_wdata_i     (vif.wdata[DATA_W-1:0]),
-      .axi_wstrb_i     (vif.wstrb[STRB_W-1:0]),
-      .axi_wlast_i     (vif.wlast),
-      .axi_bvalid_o    (vif.bvalid),
-      .axi_bready_i    (vif.bready),
-      .axi_bid_o       (bid),
-      .axi_bresp_o     (vif.bresp),
-      .axi_arvalid_i   (vif.arvalid),
-      .axi_arready_o   (vif.arready),
-      .axi_arid_i      (vif.arid[MGR_ID_W-1:0]),
-      .axi_araddr_i    (vif.araddr[ADDR_W-1:0]),
-      .axi_arlen_i     (vif.arlen),
-      .axi_arsize_i    (vif.arsize),
-      .axi_arburst_i   (vif.arburst),
-      .axi_arlock_i    (vif.arlock),
-      .axi_arcache_i   (vif.arcache),
-      .axi_arprot_i    (vif.arprot),
-      .axi_arqos_i     (vif.arqos),
-      .axi_aruser_i    (vif.aruser[USER_W-1:0]),
-      .axi_rvalid_o    (vif.rvalid),
-      .axi_rready_i    (vif.rready),
-      .axi_rid_o       (rid),
-      .axi_rdata_o     (rdata),
-      .axi_rresp_o     (vif.rresp),
-      .axi_rlast_o     (vif.rlast),
-      .aw_valid_o      (vif.f_aw_valid),
-      .aw_ready_i      (vif.f_aw_ready),
-      .aw_rid_o        (aw_rid),
-      .aw_sub_o        (aw_sub),
-      .aw_payload_o    (aw_payload),
-      .w_valid_o       (vif.f_w_valid),
-      .w_ready_i       (vif.f_w_ready),
-      .w_sub_o         (w_sub),
-      .w_payload_o     (w_payload),
-      .ar_valid_o      (vif.f_ar_valid),
-      .ar_ready_i      (vif.f_ar_ready),
-      .ar_rid_o        (ar_rid),
-      .ar_sub_o        (ar_sub),
-      .ar_payload_o    (ar_payload),
-      .b_valid_i       (vif.f_b_valid),
-      .b_ready_o       (vif.f_b_ready),
-      .b_rid_i         (vif.f_b_rid[RID_W-1:0]),
-      .b_resp_i        (vif.f_b_resp),
-      .r_valid_i       (vif.f_r_valid),
-      .r_ready_o       (vif.f_r_ready),
-      .r_rid_i         (vif.f_r_rid[RRID_W-1:0]),
-      .r_payload_i     (r_payload),
-      .err_b_valid_o   (vif.e_b_valid),
-      .err_b_ready_i   (vif.e_b_ready),
-      .err_b_rid_o     (err_b_rid),
-      .err_b_resp_o    (vif.e_b_resp),
-      .err_r_valid_o   (vif.e_r_valid),
-      .err_r_ready_i   (vif.e_r_ready),
-      .err_r_rid_o     (err_r_rid),
-      .err_r_payload_o (err_r_payload),
-      .derr_aw_valid_o (vif.derr_aw_valid),
-      .derr_aw_addr_o  (derr_aw_addr),
-      .derr_aw_id_o    (derr_aw_id),
-      .derr_ar_valid_o (vif.derr_ar_valid),
-      .derr_ar_addr_o  (derr_ar_addr),
-      .derr_ar_id_o    (derr_ar_id),
-      .wr_idle_o       (vif.wr_idle),
-      .rd_idle_o       (vif.rd_idle),
-      .rd_stall_full_o (vif.rd_stall_full),
-      .rd_stall_dest_o (vif.rd_stall_dest),
-      .rd_stall_space_o(vif.rd_stall_space),
-      .wr_stall_full_o (vif.wr_stall_full)
+      .clk_i             (clk),
+      .rst_ni            (vif.rst_n),
+      .axi_awvalid_i     (vif.awvalid),
+      .axi_awready_o     (vif.awready),
+      .axi_awid_i        (vif.awid[MGR_ID_W-1:0]),
+      .axi_awaddr_i      (vif.awaddr[ADDR_W-1:0]),
+      .axi_awlen_i       (vif.awlen),
+      .axi_awsize_i      (vif.awsize),
+      .axi_awburst_i     (vif.awburst),
+      .axi_awlock_i      (vif.awlock),
+      .axi_awcache_i     (vif.awcache),
+      .axi_awprot_i      (vif.awprot),
+      .axi_awqos_i       (vif.awqos),
+      .axi_awuser_i      (vif.awuser[USER_W-1:0]),
+      .axi_awatop_i      (vif.awatop),
+      .axi_wvalid_i      (vif.wvalid),
+      .axi_wready_o      (vif.wready),
+      .axi_wdata_i       (vif.wdata[DATA_W-1:0]),
+      .axi_wstrb_i       (vif.wstrb[STRB_W-1:0]),
+      .axi_wlast_i       (vif.wlast),
+      .axi_bvalid_o      (vif.bvalid),
+      .axi_bready_i      (vif.bready),
+      .axi_bid_o         (bid),
+      .axi_bresp_o       (vif.bresp),
+      .axi_arvalid_i     (vif.arvalid),
+      .axi_arready_o     (vif.arready),
+      .axi_arid_i        (vif.arid[MGR_ID_W-1:0]),
+      .axi_araddr_i      (vif.araddr[ADDR_W-1:0]),
+      .axi_arlen_i       (vif.arlen),
+      .axi_arsize_i      (vif.arsize),
+      .axi_arburst_i     (vif.arburst),
+      .axi_arlock_i      (vif.arlock),
+      .axi_arcache_i     (vif.arcache),
+      .axi_arprot_i      (vif.arprot),
+      .axi_arqos_i       (vif.arqos),
+      .axi_aruser_i      (vif.aruser[USER_W-1:0]),
+      .axi_rvalid_o      (vif.rvalid),
+      .axi_rready_i      (vif.rready),
+      .axi_rid_o         (rid),
+      .axi_rdata_o       (rdata),
+      .axi_rresp_o       (vif.rresp),
+      .axi_rlast_o       (vif.rlast),
+      .aw_valid_o        (vif.f_aw_valid),
+      .aw_ready_i        (vif.f_aw_ready),
+      .aw_rid_o          (aw_rid),
+      .aw_sub_o          (aw_sub),
+      .aw_payload_o      (aw_payload),
+      .w_valid_o         (vif.f_w_valid),
+      .w_ready_i         (vif.f_w_ready),
+      .w_sub_o           (w_sub),
+      .w_payload_o       (w_payload),
+      .ar_valid_o        (vif.f_ar_valid),
+      .ar_ready_i        (vif.f_ar_ready),
+      .ar_rid_o          (ar_rid),
+      .ar_sub_o          (ar_sub),
+      .ar_payload_o      (ar_payload),
+      .b_valid_i         (vif.f_b_valid),
+      .b_ready_o         (vif.f_b_ready),
+      .b_rid_i           (vif.f_b_rid[RID_W-1:0]),
+      .b_resp_i          (vif.f_b_resp),
+      .r_valid_i         (vif.f_r_valid),
+      .r_ready_o         (vif.f_r_ready),
+      .r_rid_i           (vif.f_r_rid[RRID_W-1:0]),
+      .r_payload_i       (r_payload),
+      .err_b_valid_o     (vif.e_b_valid),
+      .err_b_ready_i     (vif.e_b_ready),
+      .err_b_rid_o       (err_b_rid),
+      .err_b_resp_o      (vif.e_b_resp),
+      .err_r_valid_o     (vif.e_r_valid),
+      .err_r_ready_i     (vif.e_r_ready),
+      .err_r_rid_o       (err_r_rid),
+      .err_r_payload_o   (err_r_payload),
+      .derr_aw_valid_o   (vif.derr_aw_valid),
+      .derr_aw_addr_o    (derr_aw_addr),
+      .derr_aw_id_o      (derr_aw_id),
+      .derr_ar_valid_o   (vif.derr_ar_valid),
+      .derr_ar_addr_o    (derr_ar_addr),
+      .derr_ar_id_o      (derr_ar_id),
+      .wr_idle_o         (vif.wr_idle),
+      .rd_idle_o         (vif.rd_idle),
+      .rd_stall_full_o   (vif.rd_stall_full),
+      .rd_stall_dest_o   (vif.rd_stall_dest),
+      .rd_stall_space_o  (vif.rd_stall_space),
+      .wr_stall_full_o   (vif.wr_stall_full),
+      .lat_rd_alloc_o    (lat_rd_alloc),
+      .lat_rd_alloc_tag_o(lat_rd_alloc_tag),
+      .lat_r_last_o      (lat_r_last),
+      .lat_r_read_o      (lat_r_read),
+      .lat_r_tag_o       (lat_r_tag),
+      .lat_wr_alloc_o    (lat_wr_alloc),
+      .lat_wr_alloc_tag_o(lat_wr_alloc_tag),
+      .lat_b_dlv_o       (lat_b_dlv),
+      .lat_b_tag_o       (lat_b_tag)
+  );
+
+  hk_timestamp #(
+      .WIDTH(32)
+  ) u_time (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n),
+      .time_o(lat_time)
+  );
+
+  hk_perf_lat #(
+      .MAX_OUT_RD(HK_MAX_OUT_RD),
+      .MAX_OUT_WR(HK_MAX_OUT_WR),
+      .TAG_RD_W  (TAG_RD_W),
+      .TAG_WR_W  (TAG_WR_W),
+      .TIME_W    (32),
+      .SLICE     (HK_MGR_SLICE)
+  ) u_lat (
+      .clk_i          (clk),
+      .rst_ni         (vif.rst_n),
+      .time_i         (lat_time),
+      .ar_valid_i     (vif.arvalid),
+      .ar_ready_i     (vif.arready),
+      .r_valid_i      (vif.rvalid),
+      .r_ready_i      (vif.rready),
+      .r_last_i       (vif.rlast),
+      .aw_valid_i     (vif.awvalid),
+      .aw_ready_i     (vif.awready),
+      .b_valid_i      (vif.bvalid),
+      .b_ready_i      (vif.bready),
+      .rd_alloc_i     (lat_rd_alloc),
+      .rd_alloc_tag_i (lat_rd_alloc_tag),
+      .r_last_in_i    (lat_r_last),
+      .r_read_in_i    (lat_r_read),
+      .r_tag_in_i     (lat_r_tag),
+      .wr_alloc_i     (lat_wr_alloc),
+      .wr_alloc_tag_i (lat_wr_alloc_tag),
+      .b_in_i         (lat_b_dlv),
+      .b_tag_in_i     (lat_b_tag),
+      .lat_rd_valid_o (lat_rd_valid),
+      .lat_rd_cycles_o(lat_rd_cycles),
+      .lat_wr_valid_o (lat_wr_valid),
+      .lat_wr_cycles_o(lat_wr_cycles)
+  );
+
+  hk_node_lat_chk #(
+      .MGR_ID_W(MGR_ID_W)
+  ) u_lat_chk (
+      .clk          (clk),
+      .rst_n        (vif.rst_n),
+      .now          (lat_time),
+      .ar_fire      (vif.arvalid && vif.arready),
+      .arid         (vif.arid[MGR_ID_W-1:0]),
+      .rlast_fire   (vif.rvalid && vif.rready && vif.rlast),
+      .rid          (rid),
+      .aw_fire      (vif.awvalid && vif.awready),
+      .awid         (vif.awid[MGR_ID_W-1:0]),
+      .b_fire       (vif.bvalid && vif.bready),
+      .bid          (bid),
+      .lat_rd_valid (lat_rd_valid),
+      .lat_rd_cycles(lat_rd_cycles),
+      .lat_wr_valid (lat_wr_valid),
+      .lat_wr_cycles(lat_wr_cycles)
   );
 
   // Unpacking of the outputs into the interface's fields.
@@ -294,7 +383,9 @@ module hk_node_tb;
              env.sb.n_cls_buf, env.sb.n_cls_conv);
     $display("HK_RESULT stall cycles rd_full %0d rd_dest %0d rd_space %0d wr_full %0d",
              env.n_stall_rd_full, env.n_stall_rd_dest, env.n_stall_rd_space, env.n_stall_wr_full);
-    if (env.sb.n_err != 0) $display("HK_TEST %s FAILED (%0d errors)", name, env.sb.n_err);
+    if (u_lat_chk.n_err != 0)
+      $display("HK_TEST %s FAILED (%0d latency errors)", name, u_lat_chk.n_err);
+    else if (env.sb.n_err != 0) $display("HK_TEST %s FAILED (%0d errors)", name, env.sb.n_err);
     else $display("HK_TEST %s PASSED", name);
     $finish;
   end

@@ -245,10 +245,9 @@ Targets missed (the requirements' figures; best figures measured):
   unit by unit.
 
 Limitations:
-- Trace: its latency inputs are tied to 0 until the performance monitor's latency unit is
-  merged, so every response packet has LAT_VALID = 0 and LATENCY = 0; its two trigger inputs
-  (a fault logged, a counter threshold) are tied to 0 until the fault log and the performance
-  monitor are merged. Decode-error request packets carry address and ID only (no length, size
+- Trace: its two trigger inputs (a fault logged, a performance-counter threshold) are tied to
+  0: the fault log is not merged and the performance monitor has no threshold output. The
+  R beats of an atomic give a read-response packet without latency (LAT_VALID = 0). Decode-error request packets carry address and ID only (no length, size
   or burst); a read's response is the RRESP of its last beat; response packets carry no
   subordinate or address and are not selected by the subordinate mask or the address window.
   The top-level trace tests (ring decoded back to the scoreboard's transactions) are not in
