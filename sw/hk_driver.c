@@ -175,3 +175,72 @@ void hk_arb_set_qos(volatile void *base, uint32_t sub, int enable)
 {
     hk_write32(base, HK_ARB_OFS(sub, ARB_CTRL), enable ? HK_ARB_RF__ARB_CTRL__QOS_EN_bm : 0u);
 }
+
+/* Trace: offsets in its block at TRACE. */
+#define HK_TRACE_OFS(member) (HK_OFS(TRACE) + (uint32_t)offsetof(hk_trace_rf_t, member))
+#define HK_TRACE_IDLE_POLLS 100000u
+
+/* Sends STOP and polls until ACTIVE and BUSY are 0; returns 0 then, -1 after the poll limit. */
+static int hk_trace_stop_idle(volatile void *base)
+{
+    uint32_t n;
+
+    hk_write32(base, HK_TRACE_OFS(TRACE_CMD), HK_TRACE_RF__TRACE_CMD__STOP_bm);
+    for (n = 0; n < HK_TRACE_IDLE_POLLS; n++) {
+        uint32_t st = hk_read32(base, HK_TRACE_OFS(TRACE_STATUS));
+        if ((st & (HK_TRACE_RF__TRACE_STATUS__ACTIVE_bm | HK_TRACE_RF__TRACE_STATUS__BUSY_bm)) ==
+            0) {
+            return 0;
+        }
+    }
+    return -1;
+}
+
+int hk_trace_start(volatile void *base, int stop_mode)
+{
+    if (hk_trace_stop_idle(base) != 0) {
+        return -1;
+    }
+    hk_write32(base, HK_TRACE_OFS(TRACE_CMD), HK_TRACE_RF__TRACE_CMD__CLEAR_bm);
+    hk_write32(base, HK_TRACE_OFS(TRACE_CTRL), stop_mode ? HK_TRACE_RF__TRACE_CTRL__MODE_bm : 0u);
+    hk_write32(base, HK_TRACE_OFS(TRACE_CMD), HK_TRACE_RF__TRACE_CMD__START_bm);
+    return 0;
+}
+
+size_t hk_trace_read(volatile void *base, hk_trace_entry_t *buf, size_t max, uint32_t *lost)
+{
+    uint32_t entries;
+    uint32_t wp;
+    uint32_t ptr;
+    uint32_t count;
+    size_t n;
+
+    if (hk_trace_stop_idle(base) != 0) {
+        return 0;
+    }
+    entries = HK_FIELD(hk_read32(base, HK_TRACE_OFS(TRACE_INFO)), HK_TRACE_RF__TRACE_INFO__ENTRIES);
+    if (entries == 0u) {
+        entries = 65536u;
+    }
+    wp = hk_read32(base, HK_TRACE_OFS(TRACE_WR_PTR));
+    ptr = wp & 0xFFFFu;
+    /* Not wrapped: entries 0 .. WR_PTR-1; wrapped: all entries, the oldest at WR_PTR. */
+    if ((wp & HK_TRACE_RF__TRACE_WR_PTR__WRAPPED_bm) != 0u) {
+        count = entries;
+    } else {
+        count = ptr;
+        ptr = 0u;
+    }
+    hk_write32(base, HK_TRACE_OFS(TRACE_RD_PTR), ptr);
+    for (n = 0; n < max && n < (size_t)count; n++) {
+        /* DATA0 loads the window; DATA3 advances the read pointer. */
+        buf[n].word[0] = hk_read32(base, HK_TRACE_OFS(TRACE_DATA0));
+        buf[n].word[1] = hk_read32(base, HK_TRACE_OFS(TRACE_DATA1));
+        buf[n].word[2] = hk_read32(base, HK_TRACE_OFS(TRACE_DATA2));
+        buf[n].word[3] = hk_read32(base, HK_TRACE_OFS(TRACE_DATA3));
+    }
+    if (lost != NULL) {
+        *lost = hk_read32(base, HK_TRACE_OFS(TRACE_LOST));
+    }
+    return n;
+}

@@ -1,6 +1,6 @@
 /*
  * Hickory-AXI register block driver: identification, configuration, the decode-error
- * interrupt and the decode-error log. Every routine takes the base address of the register
+ * interrupt and the decode-error log, the arbiters and the trace ring. Every routine takes the base address of the register
  * block as a pointer to volatile memory; register offsets and fields come from hk_regs.h, which
  * make regs generates from the SystemRDL description.
  * The routines keep no state and take no lock: callers serialise access to one block.
@@ -77,5 +77,21 @@ int hk_arb_swap_done(volatile void *base, uint32_t sub);
  * the AxQOS priority on or off. Both act at the next arbitration. */
 void hk_arb_set_send_limit(volatile void *base, uint32_t sub, uint32_t mgr, uint32_t beats);
 void hk_arb_set_qos(volatile void *base, uint32_t sub, int enable);
+
+/* One trace ring entry: words DATA0..DATA3 (packet format: the trace unit page). */
+typedef struct {
+    uint32_t word[4];
+} hk_trace_entry_t;
+
+/* Stops the trace, waits until it is idle, clears the ring, sets the mode (stop_mode 1: stop
+ * when full, 0: wrap) and starts it with the filter as programmed. Returns -1 when the trace
+ * does not become idle, 0 otherwise. */
+int hk_trace_start(volatile void *base, int stop_mode);
+
+/* Stops the trace, waits until its queued packets are written, and copies the ring oldest
+ * entry first into buf (at most max entries) and returns the number stored. When lost is not
+ * NULL it receives TRACE_LOST. Returns 0 with nothing copied when the trace does not become
+ * idle. */
+size_t hk_trace_read(volatile void *base, hk_trace_entry_t *buf, size_t max, uint32_t *lost);
 
 #endif /* HK_DRIVER_H */
