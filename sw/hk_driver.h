@@ -1,8 +1,8 @@
 /*
  * Hickory-AXI register block driver: identification, configuration, the decode-error
- * interrupt and the decode-error log, the arbiters and the trace ring. Every routine takes the base address of the register
- * block as a pointer to volatile memory; register offsets and fields come from hk_regs.h, which
- * make regs generates from the SystemRDL description.
+ * interrupt and the decode-error log, the arbiters and the trace ring. Every routine takes the
+ * base address of the register block as a pointer to volatile memory; register offsets and
+ * fields come from hk_regs.h, which make regs generates from the SystemRDL description.
  * The routines keep no state and take no lock: callers serialise access to one block.
  */
 #ifndef HK_DRIVER_H
