@@ -357,3 +357,13 @@ Known limits
   is not seen.
 * Responses carry no subordinate and no address, and are not selected by the subordinate mask
   or the address window.
+* The ring takes one entry per cycle. Unfiltered traffic can create more events than that (8
+  managers with INCR8 reads and writes at full rate make about 4 events per cycle), and the
+  excess is dropped and counted; the filter is there to narrow the selection to what the ring
+  can take.
+* No packet marks the cycle of a trigger; after a stop trigger the newest entries are the last
+  ones before it (and those admitted in the trigger's own cycle).
+* The request time is that of the request crossbar's input, two or more cycles after the
+  manager-port handshake; the response time is that of the manager node's fabric-side AXI, before
+  the port-side conversion.
+

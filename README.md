@@ -194,6 +194,7 @@ output delays of 30% of the period:
 | hk_axi_upsizer 256 to 512, 32 in flight | 34,125 | +1183 ps | 0 | `make synth-unit` |
 | hk_atomic_eng, smartnic-main | 58,464 | +833 ps | 0 | `make synth-unit` |
 | hk_excl_mon, 8 monitors, smartnic-main | 12,800 | +1298 ps | 0 | `make synth-unit` |
+| hk_trace, smartnic-main (8 fakeram7_128x64, 512 x 128) | 60,613 | +1212 ps | 0 | `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
