@@ -69,7 +69,6 @@ Register block     ``rtl/regs``        hk_regs
 Performance        ``rtl/perf``        hk_perf (counter groups, register block), hk_perf_lat
 monitor                                (per-transaction latency per manager)
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
-=================  ==================  ==========================================================
 
 Later units (firewall, performance monitor and trace, debug manager) plug into the places named
 in their sections below; the README's known-issues list names each one that is not built yet.
@@ -78,6 +77,16 @@ their sections below; the README's known-issues list names each one that is not 
 The performance monitor and the per-transaction latency unit are specified in
 ``doc/units/perf.rst``: they observe the manager ports' fabric-side AXI, the arbiters and the
 subordinate nodes' fabric-side streams and never stall traffic.
+=======
+Trace              ``rtl/trace``       hk_trace and its sources, ring writer, register block
+Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
+=================  ==================  ==========================================================
+
+Later units (firewall, QoS regulator, TDMA slot table, performance monitor, debug manager) plug
+into the places named in their sections below; the README's known-issues list names each one
+that is not built yet. The transaction trace (``doc/units/trace.rst``) observes the request
+crossbar's inputs from the manager nodes, the decode-error events and the B and R handshakes at
+the manager nodes' fabric-side AXI, and never stalls them.
 
 Conventions
 -----------
@@ -609,6 +618,16 @@ Time base (``rtl/common/hk_timestamp``)
 One free-running 32-bit counter of fabric cycles since reset (``top_time`` in ``hk_xbar``),
 the timestamp of the fault log, the performance monitor and the trace, so that their records
 compare directly. It wraps after 2^32 cycles (8.6 s at 500 MHz).
+
+Transaction trace (``rtl/trace/hk_trace``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parameters ``NUM_MGR, NUM_SUB, SUB_IDX_W, ADDR_W, MGR_ID_W, ENTRIES`` (``HK_TRACE_ENTRIES``),
+``ENTRY_W`` (``HK_TRACE_ENTRY_W``), ``SRC_DEPTH, LAT_DELAY``. Ports: the observation inputs
+per manager (requests at the request crossbar's inputs, decode-error requests, B and RLAST
+handshakes at the fabric-side AXI), the latency unit's ``lat_*`` per manager, ``time_i``
+(``top_time``), the triggers ``trig_fault_i`` and ``trig_perf_i``, the register bus and the
+interrupt pulse ``irq_o``; all in ``doc/units/trace.rst``, section "Ports".
 
 Top level (``rtl/top/hk_xbar``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

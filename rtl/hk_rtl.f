@@ -61,6 +61,12 @@ rtl/perf/hk_perf_grp.v
 rtl/perf/hk_perf_src.v
 rtl/perf/hk_perf_lstat.v
 rtl/perf/hk_perf_cnt.v
+rtl/trace/hk_trace_src_req.v
+rtl/trace/hk_trace_src_rsp.v
+rtl/trace/hk_trace_mgr.v
+rtl/trace/hk_trace_ring.v
+rtl/trace/hk_trace_regs.v
+rtl/trace/hk_trace.v
 rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v

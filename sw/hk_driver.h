@@ -3,6 +3,9 @@
  * interrupt and the decode-error log, the arbiters and the QoS regulators. Every routine takes the base address of the register
  * block as a pointer to volatile memory; register offsets and fields come from hk_regs.h, which
  * make regs generates from the SystemRDL description.
+ * interrupt and the decode-error log, the arbiters and the trace ring. Every routine takes the
+ * base address of the register block as a pointer to volatile memory; register offsets and
+ * fields come from hk_regs.h, which make regs generates from the SystemRDL description.
  * The routines keep no state and take no lock: callers serialise access to one block.
  */
 #ifndef HK_DRIVER_H
@@ -102,5 +105,20 @@ void hk_qos_set_latency(volatile void *base, uint32_t mgr, uint32_t dir, uint32_
 /* Returns the elevation-start bits (QOS_STATUS RD_ELEV_START, WR_ELEV_START) of manager mgr
  * and clears them. */
 uint32_t hk_qos_take_elev_start(volatile void *base, uint32_t mgr);
+/* One trace ring entry: words DATA0..DATA3 (packet format: the trace unit page). */
+typedef struct {
+    uint32_t word[4];
+} hk_trace_entry_t;
+
+/* Stops the trace, waits until it is idle, clears the ring, sets the mode (stop_mode 1: stop
+ * when full, 0: wrap) and starts it with the filter as programmed. Returns -1 when the trace
+ * does not become idle, 0 otherwise. */
+int hk_trace_start(volatile void *base, int stop_mode);
+
+/* Stops the trace, waits until its queued packets are written, and copies the ring oldest
+ * entry first into buf (at most max entries) and returns the number stored. When lost is not
+ * NULL it receives TRACE_LOST. Returns 0 with nothing copied when the trace does not become
+ * idle. */
+size_t hk_trace_read(volatile void *base, hk_trace_entry_t *buf, size_t max, uint32_t *lost);
 
 #endif /* HK_DRIVER_H */

@@ -9,6 +9,7 @@
 `include "rdl/hk_regs_arb.rdl"
 `include "rdl/hk_qos.rdl"
 `include "rdl/hk_regs_perf.rdl"
+`include "rdl/hk_regs_trace.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -23,7 +24,9 @@ addrmap hk_regs #(
     longint W_ORDER_DEPTH = 8,
     longint USER_W = 8,
     longint ARB_SLOTS = 64,
-    longint PERF_GROUPS = 16
+    longint PERF_GROUPS = 16,
+    longint TRACE_ENTRIES = 512,
+    longint TRACE_PTR_W = 9
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -51,4 +54,6 @@ addrmap hk_regs #(
   hk_qos_rf QOS[NUM_MGR] @ 0x800 += 0x80;
   hk_perf_grp_rf PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
   hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS)) PERF @ 0x3000;
+  hk_trace_rf #(.NUM_MGR(NUM_MGR), .NUM_SUB(NUM_SUB), .MGR_ID_W(MGR_ID_W),
+                .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
 };
