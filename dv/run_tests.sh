@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 # Hickory-AXI top-level tests: builds the testbench once per configuration with Verilator, runs
 # every test of the list below on its fixed seeds (in parallel, up to nproc runs), writes one log
-# per run to build/test/<config>/, prints one line per run and closes with "N passed, N failed".
+# per run to $BUILD_ROOT/<config>/, prints one line per run and closes with "N passed, N failed".
 # A run passes only with exit code 0, its "HK_TEST <name> PASSED" line and no %Error or %Fatal
 # line in its log. Tests listed in dv/known_failures.txt are reported as known failures and do
 # not fail the exit code; a listed test that passes is reported too.
-# Environment: CONFIGS (default "bringup_min smartnic_main"), TESTS (names, default all),
-# JOBS (default nproc), COVERAGE=1 (line, branch and covergroup coverage build and data files),
-# UNITS (unit testbench names of dv/unit/, default all; "none" runs none), PERF=1 (the
-# benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf).
+# Environment: BUILD_ROOT (build folder, default build/test), CONFIGS (default "bringup_min
+# smartnic_main"), TESTS (names, default all), JOBS (default nproc), COVERAGE=1 (line, branch
+# and covergroup coverage build and data files), UNITS (unit testbench names of dv/unit/,
+# default all; "none" runs none), PERF=1 (the benchmark list below instead of the test list,
+# every run with +HK_FABRIC_CLK: make perf).
 # Unit testbenches: each dv/unit/<unit>/run.sh builds and runs its own testbench; it passes with
 # exit code 0 and a last line "HK_UNIT <unit> PASSED". Its log is build/unit/<unit>.log. The
 # unit runs share the job slots with the top-level runs.
@@ -78,6 +79,7 @@ COVERAGE=${COVERAGE:-0}
 SEL_TESTS=${TESTS:-}
 KNOWN=dv/known_failures.txt
 RUN_TIMEOUT=${RUN_TIMEOUT:-900}
+BUILD_ROOT=${BUILD_ROOT:-build/test}
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps +1364-2005ext+v --top-module hk_tb_top
         --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$JOBS")
@@ -95,10 +97,10 @@ elapsed() {
 t_start=$(date +%s.%N)
 build_fail=0
 
-# Build both configurations at the same time; each log goes to build/test/<config>/build.log.
+# Build both configurations at the same time; each log goes to $BUILD_ROOT/<config>/build.log.
 declare -A bpid
 for cfg in $CONFIGS; do
-  dir=build/test/$cfg
+  dir=$BUILD_ROOT/$cfg
   mkdir -p "$dir"
   flist=dv/tb/hk_tb_${cfg}.f
   if [ ! -f "$flist" ]; then
@@ -111,12 +113,12 @@ for cfg in $CONFIGS; do
 done
 for cfg in "${!bpid[@]}"; do
   if ! wait "${bpid[$cfg]}"; then
-    echo "BUILD-ERROR $cfg: see build/test/$cfg/build.log"
-    grep -m 20 -E '%(Error|Warning)' "build/test/$cfg/build.log"
+    echo "BUILD-ERROR $cfg: see $BUILD_ROOT/$cfg/build.log"
+    grep -m 20 -E '%(Error|Warning)' "$BUILD_ROOT/$cfg/build.log"
     build_fail=1
-  elif grep -q '%Warning' "build/test/$cfg/build.log"; then
-    echo "BUILD-WARNING $cfg: warnings in build/test/$cfg/build.log"
-    grep -m 20 '%Warning' "build/test/$cfg/build.log"
+  elif grep -q '%Warning' "$BUILD_ROOT/$cfg/build.log"; then
+    echo "BUILD-WARNING $cfg: warnings in $BUILD_ROOT/$cfg/build.log"
+    grep -m 20 '%Warning' "$BUILD_ROOT/$cfg/build.log"
     build_fail=1
   fi
 done
@@ -134,7 +136,7 @@ is_known() {
 # One run: writes <log>.result with "PASS|FAIL <detail>" and prints one line.
 run_one() {
   local cfg=$1 test=$2 seed=$3 log=$4
-  local bin=build/test/$cfg/$OBJ/hk_tb
+  local bin=$BUILD_ROOT/$cfg/$OBJ/hk_tb
   local extra=()
   if [ "$COVERAGE" = 1 ]; then
     extra+=("+verilator+coverage+file+${log%.log}.dat")
@@ -188,7 +190,7 @@ run_one() {
 runs=()
 if [ $build_fail -eq 0 ]; then
   for cfg in $(echo "$CONFIGS" | tr ' ' '\n' | tac); do
-    find build/test/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
+    find $BUILD_ROOT/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
       \( -name '*.log' ! -name build.log \) \) -delete
     for entry in "${TEST_LIST[@]}"; do
       test=${entry%%:*}
@@ -207,9 +209,9 @@ if [ $build_fail -eq 0 ]; then
       n_seeds=$(echo "$seeds" | tr ',' '\n' | wc -l)
       for seed in ${seeds//,/ }; do
         if [ "$n_seeds" -eq 1 ]; then
-          log=build/test/$cfg/$test.log
+          log=$BUILD_ROOT/$cfg/$test.log
         else
-          log=build/test/$cfg/$test.seed$seed.log
+          log=$BUILD_ROOT/$cfg/$test.seed$seed.log
         fi
         runs+=("$cfg $test $seed $log")
       done
@@ -320,10 +322,10 @@ done
 
 if [ "$COVERAGE" = 1 ]; then
   for cfg in $CONFIGS; do
-    dats=$(ls build/test/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
+    dats=$(ls $BUILD_ROOT/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
     if [ -n "$dats" ]; then
       # shellcheck disable=SC2086
-      verilator_coverage --write build/test/"$cfg"/coverage.dat $dats
+      verilator_coverage --write $BUILD_ROOT/"$cfg"/coverage.dat $dats
     fi
   done
 fi
