@@ -6,6 +6,7 @@ package hk_dv_pkg;
   // Configuration as the testbench sees it.
   `include "dv/env/hk_dv_cfg.sv"
   `include "dv/env/hk_dv_clk.sv"
+  `include "dv/env/hk_perf_map.sv"
   // AXI and APB agents.
   `include "dv/agents/axi/hk_axi_txn.sv"
   `include "dv/agents/axi/hk_mem_model.sv"
@@ -39,11 +40,23 @@ package hk_dv_pkg;
   `include "dv/sb/hk_sb_conv.sv"
   `include "dv/sb/hk_sb_port_reset.sv"
   `include "dv/sb/hk_arb_counter.sv"
+  // Performance monitor and trace: fabric observer and models.
+  `include "dv/sb/hk_obs_listener.sv"
+  `include "dv/sb/hk_fab_obs.sv"
+  `include "dv/model/hk_perf_cond.sv"
+  `include "dv/model/hk_perf_grp_model.sv"
+  `include "dv/model/hk_perf_model.sv"
+  `include "dv/model/hk_trace_pkt.sv"
+  `include "dv/model/hk_trace_model.sv"
   // Environment and tests.
   `include "dv/env/hk_env_sink.sv"
   `include "dv/env/hk_env_port.sv"
+  `include "dv/env/hk_env_tap.sv"
   `include "dv/env/hk_env.sv"
   `include "dv/env/hk_arb_prog.sv"
+  `include "dv/sb/hk_trace_link.sv"
+  `include "dv/env/hk_perf_env.sv"
+  `include "dv/sb/hk_trace_decoder.sv"
   `include "dv/tests/hk_test_base.sv"
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
@@ -78,5 +91,9 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
+  // Performance monitor and trace tests.
+  `include "dv/tests/hk_test_mon_base.sv"
+  `include "dv/tests/hk_test_perf_count.sv"
+  `include "dv/tests/hk_test_mon_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

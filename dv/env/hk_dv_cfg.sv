@@ -54,6 +54,8 @@ class hk_dv_cfg;
   static virtual hk_axi_if mgr_vif[MAX_PORTS];
   static virtual hk_axi_if sub_vif[MAX_PORTS];
   static virtual hk_apb_if apb_vif;
+  // Fabric-internal observation points of the performance monitor and the trace.
+  static virtual hk_obs_if obs_vif;
 
   // Run control: test name and seed (+HK_TEST, +HK_SEED), watchdog limit in aclk cycles.
   static string test_name;

@@ -62,6 +62,8 @@ class hk_env;
   hk_env_port mgr_port[MAX_PORTS];
   hk_env_port sub_port[MAX_PORTS];
   protected hk_axi_txn abort_q[MAX_PORTS][$];
+  // Listeners of the monitor reports (after the scoreboard).
+  hk_env_tap taps[$];
 
   function new();
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
@@ -328,6 +330,7 @@ class hk_env;
   function void observed(int unsigned kind, int unsigned port, hk_axi_txn t);
     if (kind != hk_env_sink::DONE) begin
       sb.dispatch(kind, port, t);
+      foreach (taps[i]) taps[i].observed(kind, port, t);
     end else if (t.aborted) begin
       abort_q[port].push_back(t);
     end else begin

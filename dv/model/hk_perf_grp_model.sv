@@ -48,7 +48,7 @@ class hk_perf_grp_model;
   function void clear();
     for (int unsigned k = 0; k < N_CNT; k++) live[k] = 0;
     lat_sum = 0;
-    lat_min = 16'hFFFF;
+    lat_min = 32'hFFFF;
     lat_max = 0;
     ovf = '0;
     n_cycles = 0;
@@ -122,7 +122,7 @@ class hk_perf_grp_model;
       hk_perf_map::HIST_CFG: hist_cfg = merge(hist_cfg, wdata, strb);
       default: begin
         if (ofs >= hk_perf_map::CNT_BASE && ofs < hk_perf_map::CNT_BASE + 8'(4 * N_CNT))
-          load(int'(ofs - hk_perf_map::CNT_BASE) / 4, wdata, strb);
+          load(int'(32'(ofs) - 32'(hk_perf_map::CNT_BASE)) / 4, wdata, strb);
       end
     endcase
   endfunction
@@ -131,11 +131,11 @@ class hk_perf_grp_model;
   function void load(int unsigned k, bit [31:0] wdata, bit [3:0] strb);
     case (k)
       hk_perf_map::C_LAT_SUM_LO:
-      lat_sum = {lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};
+      lat_sum = {16'd0, lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};
       hk_perf_map::C_LAT_SUM_HI: begin
         bit [31:0] hi;
         hi = merge({16'd0, 16'(lat_sum >> 32)}, wdata, strb);
-        lat_sum = {hi[15:0], lat_sum[31:0]};
+        lat_sum = {16'd0, hi[15:0], lat_sum[31:0]};
       end
       hk_perf_map::C_LAT_MINMAX: begin
         bit [31:0] mm;
@@ -199,19 +199,19 @@ class hk_perf_grp_model;
     else o |= inc(hk_perf_map::C_IDLE, 1, sat);
     if (c.txn && match_txn(c)) begin
       o |= inc(hk_perf_map::C_TXNS, 1, sat);
-      o |= inc(hk_perf_map::C_TXN_BEATS, c.txn_beats, sat);
+      o |= inc(hk_perf_map::C_TXN_BEATS, 64'(c.txn_beats), sat);
     end
-    o |= inc(hk_perf_map::C_STALL_ADDR, c.addr_v, sat);
-    o |= inc(hk_perf_map::C_STALL_DATA, c.data_v, sat);
-    o |= inc(hk_perf_map::C_STALL_ARB, c.lost, sat);
-    o |= inc(hk_perf_map::C_STALL_WORDER, c.worder, sat);
-    o |= inc(hk_perf_map::C_STALL_REMAP, c.remap, sat);
-    o |= inc(hk_perf_map::C_STALL_ROB, c.rob, sat);
-    o |= inc(hk_perf_map::C_STALL_QOS, c.qos, sat);
-    o |= inc(hk_perf_map::C_STALL_FW, c.fw, sat);
-    o |= inc(hk_perf_map::C_OWN_USED, c.own_used, sat);
-    o |= inc(hk_perf_map::C_OWN_UNUSED, c.own_unu, sat);
-    o |= inc(hk_perf_map::C_OTHER_USED, c.other, sat);
+    o |= inc(hk_perf_map::C_STALL_ADDR, 64'(c.addr_v), sat);
+    o |= inc(hk_perf_map::C_STALL_DATA, 64'(c.data_v), sat);
+    o |= inc(hk_perf_map::C_STALL_ARB, 64'(c.lost), sat);
+    o |= inc(hk_perf_map::C_STALL_WORDER, 64'(c.worder), sat);
+    o |= inc(hk_perf_map::C_STALL_REMAP, 64'(c.remap), sat);
+    o |= inc(hk_perf_map::C_STALL_ROB, 64'(c.rob), sat);
+    o |= inc(hk_perf_map::C_STALL_QOS, 64'(c.qos), sat);
+    o |= inc(hk_perf_map::C_STALL_FW, 64'(c.fw), sat);
+    o |= inc(hk_perf_map::C_OWN_USED, 64'(c.own_used), sat);
+    o |= inc(hk_perf_map::C_OWN_UNUSED, 64'(c.own_unu), sat);
+    o |= inc(hk_perf_map::C_OTHER_USED, 64'(c.other), sat);
     if (c.lat && match_lat(c)) begin
       longint unsigned s;
       o |= inc(hk_perf_map::C_LAT_COUNT, 1, sat);
@@ -270,7 +270,7 @@ class hk_perf_grp_model;
       hk_perf_map::HIST_CFG: data = hist_cfg;
       default: begin
         int unsigned k;
-        k = int'(ofs - hk_perf_map::CNT_BASE) / 4;
+        k = int'(32'(ofs) - 32'(hk_perf_map::CNT_BASE)) / 4;
         data = snap[k];
         if (!snap_valid) care = '0;
       end

@@ -115,17 +115,17 @@ class hk_perf_model extends hk_obs_listener;
       elapsed++;
     end
     for (int unsigned g = 0; g < n_grp; g++) begin
-      bit [31:0] before;
+      bit [31:0] ovf_prev;
       if (!grp[g].en()) continue;
-      before = grp[g].ovf;
+      ovf_prev = grp[g].ovf;
       if (grp[g].count(grp[g].bad_port() ? null : cond[grp[g].src()], sat())) begin
         any_ovf = 1'b1;
-        if ((grp[g].ovf & ~before) != 0) note_rise(o.cyc);
+        if ((grp[g].ovf & ~ovf_prev) != 0) note_rise(o.cyc);
       end
     end
     if (any_ovf && ctrl[hk_perf_map::CTRL_FREEZE_ON_OVF] && !freeze_pending) begin
       freeze_pending = 1'b1;
-      freeze_at = o.cyc + FREEZE_DELAY;
+      freeze_at = o.cyc + 64'(FREEZE_DELAY);
     end
   endfunction
 
@@ -143,7 +143,7 @@ class hk_perf_model extends hk_obs_listener;
                                                o.cyc));
       else while (irq_due.size() != 0 && irq_due[0] < o.cyc) void'(irq_due.pop_front());
     end
-    if (irq_due.size() != 0 && o.cyc > irq_due[0] + IRQ_WINDOW) begin
+    if (irq_due.size() != 0 && o.cyc > irq_due[0] + 64'(IRQ_WINDOW)) begin
       error($sformatf("no interrupt pulse within %0d cycles of the overflow in cycle %0d",
                       IRQ_WINDOW, irq_due[0]));
       void'(irq_due.pop_front());
@@ -273,7 +273,7 @@ class hk_perf_model extends hk_obs_listener;
     end else begin
       int unsigned g;
       bit [7:0] ofs;
-      g   = int'(addr - hk_perf_map::PERF_GRP_BASE) / 256;
+      g   = int'(32'(addr) - 32'(hk_perf_map::PERF_GRP_BASE)) / 256;
       ofs = addr[7:0];
       if (g < n_grp && hk_perf_grp_model::mapped(ofs)) grp[g].write(ofs, wdata, strb);
     end
@@ -332,7 +332,7 @@ class hk_perf_model extends hk_obs_listener;
     end else begin
       int unsigned g;
       bit [7:0] ofs;
-      g   = int'(addr - hk_perf_map::PERF_GRP_BASE) / 256;
+      g   = int'(32'(addr) - 32'(hk_perf_map::PERF_GRP_BASE)) / 256;
       ofs = addr[7:0];
       if (g >= n_grp || !hk_perf_grp_model::mapped(ofs)) err = 1'b1;
       else grp[g].read(ofs, data, care);

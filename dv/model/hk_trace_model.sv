@@ -35,6 +35,7 @@ class hk_trace_model extends hk_obs_listener;
   hk_trace_pkt adm[MAX_SRC][$];
   longint unsigned n_admitted;
   longint unsigned n_events;  // events observed (admitted or not)
+  int unsigned ev_cnt[MAX_SRC];  // events per source since reset
   longint unsigned t_start;  // register-bus cycle of the last START
   longint unsigned t_stop;  // of the last STOP
   int unsigned n_errors;
@@ -61,6 +62,7 @@ class hk_trace_model extends hk_obs_listener;
     addr_hi = hk_dv_cfg::addr_mask();
     trig = 0;
     active = 0;
+    for (int unsigned i = 0; i < MAX_SRC; i++) ev_cnt[i] = 0;
     act_at.delete();
     act_val.delete();
     clear_lists();
@@ -90,11 +92,11 @@ class hk_trace_model extends hk_obs_listener;
         c = (strb[0]) ? wdata[2:0] : 3'd0;
         if ($countones(c) != 1) return;
         if (c[hk_perf_map::TCMD_START]) begin
-          schedule(t + hk_perf_map::TRACE_ACK_DELAY, 1'b1);
+          schedule(t + 64'(hk_perf_map::TRACE_ACK_DELAY), 1'b1);
           t_start = t;
         end
         if (c[hk_perf_map::TCMD_STOP]) begin
-          schedule(t + hk_perf_map::TRACE_ACK_DELAY, 1'b0);
+          schedule(t + 64'(hk_perf_map::TRACE_ACK_DELAY), 1'b0);
           t_stop = t;
         end
         if (c[hk_perf_map::TCMD_CLEAR] && !active) clear_lists();
@@ -188,7 +190,9 @@ class hk_trace_model extends hk_obs_listener;
                                     bit [3:0] sub, bit [63:0] addr, bit [7:0] len,
                                     bit [2:0] size, bit [1:0] burst, bit [15:0] id);
     hk_trace_pkt p;
+    int unsigned idx;
     n_events++;
+    idx = ev_cnt[4*m+(wr ? 0 : 1)]++;
     if (!common_admit(m, wr, 1'b1, id)) return;
     if (derr ? !filt_sub[8] : !filt_sub[sub]) return;
     if (filt_ctrl[hk_perf_map::FC_ADDR_EN] && !(addr >= addr_lo && addr <= addr_hi)) return;
@@ -203,13 +207,16 @@ class hk_trace_model extends hk_obs_listener;
     p.len = derr ? 8'd0 : len;
     p.addr = 40'(addr);
     p.size = derr ? 3'd0 : size;
+    p.ev_idx = idx;
     admit(p, o.cyc, 4 * m + (wr ? 0 : 1));
   endfunction
 
   protected function void rsp_event(hk_fab_obs o, int unsigned m, bit wr, bit [15:0] id,
                                     bit [1:0] resp, bit lat_v, int unsigned lat);
     hk_trace_pkt p;
+    int unsigned idx;
     n_events++;
+    idx = ev_cnt[4*m+(wr ? 2 : 3)]++;
     if (!common_admit(m, wr, 1'b0, id)) return;
     if (filt_ctrl[hk_perf_map::FC_ERR_ONLY] && !resp[1]) return;
     p = new();
@@ -220,6 +227,7 @@ class hk_trace_model extends hk_obs_listener;
     p.resp = resp;
     p.lat_valid = lat_v;
     p.latency = lat_v ? 16'(lat) : 16'd0;
+    p.ev_idx = idx;
     admit(p, o.cyc, 4 * m + (wr ? 2 : 3));
   endfunction
 

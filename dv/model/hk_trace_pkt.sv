@@ -23,6 +23,7 @@ class hk_trace_pkt;
   longint unsigned cyc;
   int unsigned src;
   int unsigned seq;  // position among the admitted events of its source
+  int unsigned ev_idx;  // position among all events of its source since reset
   bit matched;
 
   function bit is_marker();

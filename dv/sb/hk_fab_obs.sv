@@ -16,7 +16,7 @@
 class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   localparam int unsigned NM = 8;
   localparam int unsigned NS = 8;
-  localparam int unsigned LAT_MAX = 65535;
+  localparam longint unsigned LAT_MAX = 65535;
 
   virtual hk_obs_if vif;
   hk_obs_listener listeners[$];
@@ -218,9 +218,13 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   endfunction
 
   protected function void check_time();
+    // The time base leaves its reset (0) a few cycles after the testbench's reset release,
+    // behind the fabric's reset synchronizer: the offset is taken at its first nonzero value.
     if (!time_ok) begin
-      time_off = cyc - 64'(time_base);
-      time_ok  = 1'b1;
+      if (time_base != 0) begin
+        time_off = cyc - 64'(time_base);
+        time_ok  = 1'b1;
+      end
     end else if (time_of(cyc) != time_base && !time_err_seen) begin
       time_err_seen = 1'b1;
       error($sformatf(
@@ -256,7 +260,7 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
           longint unsigned d;
           d = cyc - rd_open[k].pop_front();
           lat_rd_valid[m] = 1'b1;
-          lat_rd_cycles[m] = (d > LAT_MAX) ? LAT_MAX : int'(d);
+          lat_rd_cycles[m] = int'((d > LAT_MAX) ? LAT_MAX : d);
           lat_rd_id[m] = m_rid[m];
           n_lat_rd++;
         end
@@ -270,7 +274,7 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
           longint unsigned d;
           d = cyc - wr_open[k].pop_front();
           lat_wr_valid[m] = 1'b1;
-          lat_wr_cycles[m] = (d > LAT_MAX) ? LAT_MAX : int'(d);
+          lat_wr_cycles[m] = int'((d > LAT_MAX) ? LAT_MAX : d);
           lat_wr_id[m] = m_bid[m];
           n_lat_wr++;
           if (wr_open[k].size() == 0 && atomic_open.exists(k)) atomic_open.delete(k);
@@ -311,13 +315,13 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
     end
     if (rb_req) begin
       if (rb_addr >= hk_perf_map::PERF_FIRST && rb_addr <= hk_perf_map::PERF_LAST) begin
-        perf_ack_due.push_back(cyc + hk_perf_map::PERF_ACK_DELAY);
+        perf_ack_due.push_back(cyc + 64'(hk_perf_map::PERF_ACK_DELAY));
         n_rb_perf++;
       end
       if (rb_addr >= hk_perf_map::TRACE_FIRST && rb_addr <= hk_perf_map::TRACE_LAST) begin
-        trace_ack_due.push_back(cyc + ((!rb_write && rb_addr == hk_perf_map::TRACE_DATA0) ?
-                                       hk_perf_map::TRACE_DATA0_ACK_DELAY :
-                                       hk_perf_map::TRACE_ACK_DELAY));
+        trace_ack_due.push_back(cyc + 64'((!rb_write && rb_addr == hk_perf_map::TRACE_DATA0) ?
+                                           hk_perf_map::TRACE_DATA0_ACK_DELAY :
+                                           hk_perf_map::TRACE_ACK_DELAY));
         n_rb_trace++;
       end
     end

@@ -4,6 +4,7 @@
 +incdir+.
 dv/agents/axi/hk_axi_if.sv
 dv/agents/apb/hk_apb_if.sv
+dv/tb/hk_obs_if.sv
 dv/hk_dv_pkg.sv
 dv/assertions/hk_bind.sv
 dv/tb/hk_tb_top.sv

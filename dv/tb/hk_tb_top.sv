@@ -524,6 +524,213 @@ module hk_tb_top;
   );
 
   // ------------------------------------------------------------------------------------------
+  // Observation of the fabric-internal points of the performance monitor and the trace (their
+  // unit pages, "Observation points", "Events and observation points"): hierarchical
+  // references to the named wires of hk_xbar, never to the units' own state. The AX payload
+  // fields are unpacked with the testbench's own copy of the packing of the architecture
+  // specification, "Fabric channels" (least significant field first).
+  // ------------------------------------------------------------------------------------------
+  localparam integer SXW = HK_SUB_IDX_W;
+  localparam integer AX_LEN_LSB = AW;
+  localparam integer AX_SIZE_LSB = AX_LEN_LSB + 8;
+  localparam integer AX_BURST_LSB = AX_SIZE_LSB + 3;
+  localparam integer AX_QOS_LSB = AX_BURST_LSB + 2 + 1 + 4 + 3;  // after lock, cache, prot
+  localparam integer AX_MID_LSB = AX_QOS_LSB + 4 + 4 + 6 + UW;  // after qos, region, atop, user
+  localparam integer AX_W = AX_MID_LSB + MIW;
+
+  hk_obs_if u_obs_if (
+      .aclk   (aclk),
+      .aresetn(aresetn)
+  );
+
+  for (genvar k = 0; k < 8; k++) begin : g_obs_mgr
+    if (k < NM) begin : g_on
+      assign u_obs_if.m_awvalid[k] = u_dut.g_mgr[k].mgc_awvalid;
+      assign u_obs_if.m_awready[k] = u_dut.g_mgr[k].mgc_awready;
+      assign u_obs_if.m_awid[k] = 16'(u_dut.g_mgr[k].mgc_awid);
+      assign u_obs_if.m_awaddr[k] = 64'(u_dut.g_mgr[k].mgc_awaddr);
+      assign u_obs_if.m_awlen[k] = u_dut.g_mgr[k].mgc_awlen;
+      assign u_obs_if.m_awqos[k] = u_dut.g_mgr[k].mgc_awqos;
+      assign u_obs_if.m_awatop[k] = u_dut.g_mgr[k].mgc_awatop;
+      assign u_obs_if.m_wvalid[k] = u_dut.g_mgr[k].mgc_wvalid;
+      assign u_obs_if.m_wready[k] = u_dut.g_mgr[k].mgc_wready;
+      assign u_obs_if.m_bvalid[k] = u_dut.g_mgr[k].mgc_bvalid;
+      assign u_obs_if.m_bready[k] = u_dut.g_mgr[k].mgc_bready;
+      assign u_obs_if.m_bid[k] = 16'(u_dut.g_mgr[k].mgc_bid);
+      assign u_obs_if.m_bresp[k] = u_dut.g_mgr[k].mgc_bresp;
+      assign u_obs_if.m_arvalid[k] = u_dut.g_mgr[k].mgc_arvalid;
+      assign u_obs_if.m_arready[k] = u_dut.g_mgr[k].mgc_arready;
+      assign u_obs_if.m_arid[k] = 16'(u_dut.g_mgr[k].mgc_arid);
+      assign u_obs_if.m_araddr[k] = 64'(u_dut.g_mgr[k].mgc_araddr);
+      assign u_obs_if.m_arlen[k] = u_dut.g_mgr[k].mgc_arlen;
+      assign u_obs_if.m_arqos[k] = u_dut.g_mgr[k].mgc_arqos;
+      assign u_obs_if.m_rvalid[k] = u_dut.g_mgr[k].mgc_rvalid;
+      assign u_obs_if.m_rready[k] = u_dut.g_mgr[k].mgc_rready;
+      assign u_obs_if.m_rid[k] = 16'(u_dut.g_mgr[k].mgc_rid);
+      assign u_obs_if.m_rresp[k] = u_dut.g_mgr[k].mgc_rresp;
+      assign u_obs_if.m_rlast[k] = u_dut.g_mgr[k].mgc_rlast;
+      assign u_obs_if.x_awvalid[k] = u_dut.top_aw_valid[k];
+      assign u_obs_if.x_awready[k] = u_dut.top_aw_ready[k];
+      assign u_obs_if.x_awsub[k] = 4'(u_dut.top_aw_sub[k*SXW+:SXW]);
+      assign u_obs_if.x_awaddr[k] = 64'(u_dut.top_aw_payload[k*AX_W+:AW]);
+      assign u_obs_if.x_awlen[k] = u_dut.top_aw_payload[k*AX_W+AX_LEN_LSB+:8];
+      assign u_obs_if.x_awsize[k] = u_dut.top_aw_payload[k*AX_W+AX_SIZE_LSB+:3];
+      assign u_obs_if.x_awburst[k] = u_dut.top_aw_payload[k*AX_W+AX_BURST_LSB+:2];
+      assign u_obs_if.x_awmid[k] = 16'(u_dut.top_aw_payload[k*AX_W+AX_MID_LSB+:MIW]);
+      assign u_obs_if.x_arvalid[k] = u_dut.top_ar_valid[k];
+      assign u_obs_if.x_arready[k] = u_dut.top_ar_ready[k];
+      assign u_obs_if.x_arsub[k] = 4'(u_dut.top_ar_sub[k*SXW+:SXW]);
+      assign u_obs_if.x_araddr[k] = 64'(u_dut.top_ar_payload[k*AX_W+:AW]);
+      assign u_obs_if.x_arlen[k] = u_dut.top_ar_payload[k*AX_W+AX_LEN_LSB+:8];
+      assign u_obs_if.x_arsize[k] = u_dut.top_ar_payload[k*AX_W+AX_SIZE_LSB+:3];
+      assign u_obs_if.x_arburst[k] = u_dut.top_ar_payload[k*AX_W+AX_BURST_LSB+:2];
+      assign u_obs_if.x_armid[k] = 16'(u_dut.top_ar_payload[k*AX_W+AX_MID_LSB+:MIW]);
+      assign u_obs_if.d_awvalid[k] = u_dut.top_derr_valid[2*k+1];
+      assign u_obs_if.d_awaddr[k] = 64'(u_dut.top_derr_addr[(2*k+1)*AW+:AW]);
+      assign u_obs_if.d_awid[k] = 16'(u_dut.top_derr_id[(2*k+1)*MIW+:MIW]);
+      assign u_obs_if.d_arvalid[k] = u_dut.top_derr_valid[2*k];
+      assign u_obs_if.d_araddr[k] = 64'(u_dut.top_derr_addr[(2*k)*AW+:AW]);
+      assign u_obs_if.d_arid[k] = 16'(u_dut.top_derr_id[(2*k)*MIW+:MIW]);
+      assign u_obs_if.rd_stall_full[k] = u_dut.g_mgr[k].u_mgr_node.rd_stall_full_o;
+      assign u_obs_if.rd_stall_dest[k] = u_dut.g_mgr[k].u_mgr_node.rd_stall_dest_o;
+      assign u_obs_if.rd_stall_space[k] = u_dut.g_mgr[k].u_mgr_node.rd_stall_space_o;
+      assign u_obs_if.wr_stall_full[k] = u_dut.g_mgr[k].u_mgr_node.wr_stall_full_o;
+    end else begin : g_off
+      assign u_obs_if.m_awvalid[k] = 1'b0;
+      assign u_obs_if.m_awready[k] = 1'b0;
+      assign u_obs_if.m_awid[k] = '0;
+      assign u_obs_if.m_awaddr[k] = '0;
+      assign u_obs_if.m_awlen[k] = '0;
+      assign u_obs_if.m_awqos[k] = '0;
+      assign u_obs_if.m_awatop[k] = '0;
+      assign u_obs_if.m_wvalid[k] = 1'b0;
+      assign u_obs_if.m_wready[k] = 1'b0;
+      assign u_obs_if.m_bvalid[k] = 1'b0;
+      assign u_obs_if.m_bready[k] = 1'b0;
+      assign u_obs_if.m_bid[k] = '0;
+      assign u_obs_if.m_bresp[k] = '0;
+      assign u_obs_if.m_arvalid[k] = 1'b0;
+      assign u_obs_if.m_arready[k] = 1'b0;
+      assign u_obs_if.m_arid[k] = '0;
+      assign u_obs_if.m_araddr[k] = '0;
+      assign u_obs_if.m_arlen[k] = '0;
+      assign u_obs_if.m_arqos[k] = '0;
+      assign u_obs_if.m_rvalid[k] = 1'b0;
+      assign u_obs_if.m_rready[k] = 1'b0;
+      assign u_obs_if.m_rid[k] = '0;
+      assign u_obs_if.m_rresp[k] = '0;
+      assign u_obs_if.m_rlast[k] = 1'b0;
+      assign u_obs_if.x_awvalid[k] = 1'b0;
+      assign u_obs_if.x_awready[k] = 1'b0;
+      assign u_obs_if.x_awsub[k] = '0;
+      assign u_obs_if.x_awaddr[k] = '0;
+      assign u_obs_if.x_awlen[k] = '0;
+      assign u_obs_if.x_awsize[k] = '0;
+      assign u_obs_if.x_awburst[k] = '0;
+      assign u_obs_if.x_awmid[k] = '0;
+      assign u_obs_if.x_arvalid[k] = 1'b0;
+      assign u_obs_if.x_arready[k] = 1'b0;
+      assign u_obs_if.x_arsub[k] = '0;
+      assign u_obs_if.x_araddr[k] = '0;
+      assign u_obs_if.x_arlen[k] = '0;
+      assign u_obs_if.x_arsize[k] = '0;
+      assign u_obs_if.x_arburst[k] = '0;
+      assign u_obs_if.x_armid[k] = '0;
+      assign u_obs_if.d_awvalid[k] = 1'b0;
+      assign u_obs_if.d_awaddr[k] = '0;
+      assign u_obs_if.d_awid[k] = '0;
+      assign u_obs_if.d_arvalid[k] = 1'b0;
+      assign u_obs_if.d_araddr[k] = '0;
+      assign u_obs_if.d_arid[k] = '0;
+      assign u_obs_if.rd_stall_full[k] = 1'b0;
+      assign u_obs_if.rd_stall_dest[k] = 1'b0;
+      assign u_obs_if.rd_stall_space[k] = 1'b0;
+      assign u_obs_if.wr_stall_full[k] = 1'b0;
+    end
+  end
+
+  for (genvar k = 0; k < 8; k++) begin : g_obs_sub
+    if (k < NS) begin : g_on
+      assign u_obs_if.s_awvalid[k] = u_dut.top_sub_aw_valid[k];
+      assign u_obs_if.s_awready[k] = u_dut.top_sub_aw_ready[k];
+      assign u_obs_if.s_awid[k] = 16'(u_dut.top_sub_aw_id[k*SIW+:SIW]);
+      assign u_obs_if.s_awaddr[k] = 64'(u_dut.top_sub_aw_payload[k*AX_W+:AW]);
+      assign u_obs_if.s_awlen[k] = u_dut.top_sub_aw_payload[k*AX_W+AX_LEN_LSB+:8];
+      assign u_obs_if.s_awqos[k] = u_dut.top_sub_aw_payload[k*AX_W+AX_QOS_LSB+:4];
+      assign u_obs_if.s_wvalid[k] = u_dut.top_sub_w_valid[k];
+      assign u_obs_if.s_wready[k] = u_dut.top_sub_w_ready[k];
+      assign u_obs_if.s_arvalid[k] = u_dut.top_sub_ar_valid[k];
+      assign u_obs_if.s_arready[k] = u_dut.top_sub_ar_ready[k];
+      assign u_obs_if.s_arid[k] = 16'(u_dut.top_sub_ar_id[k*SIW+:SIW]);
+      assign u_obs_if.s_araddr[k] = 64'(u_dut.top_sub_ar_payload[k*AX_W+:AW]);
+      assign u_obs_if.s_arlen[k] = u_dut.top_sub_ar_payload[k*AX_W+AX_LEN_LSB+:8];
+      assign u_obs_if.s_arqos[k] = u_dut.top_sub_ar_payload[k*AX_W+AX_QOS_LSB+:4];
+      assign u_obs_if.s_rvalid[k] = u_dut.top_sub_r_valid[k];
+      assign u_obs_if.s_rready[k] = u_dut.top_sub_r_ready[k];
+    end else begin : g_off
+      assign u_obs_if.s_awvalid[k] = 1'b0;
+      assign u_obs_if.s_awready[k] = 1'b0;
+      assign u_obs_if.s_awid[k] = '0;
+      assign u_obs_if.s_awaddr[k] = '0;
+      assign u_obs_if.s_awlen[k] = '0;
+      assign u_obs_if.s_awqos[k] = '0;
+      assign u_obs_if.s_wvalid[k] = 1'b0;
+      assign u_obs_if.s_wready[k] = 1'b0;
+      assign u_obs_if.s_arvalid[k] = 1'b0;
+      assign u_obs_if.s_arready[k] = 1'b0;
+      assign u_obs_if.s_arid[k] = '0;
+      assign u_obs_if.s_araddr[k] = '0;
+      assign u_obs_if.s_arlen[k] = '0;
+      assign u_obs_if.s_arqos[k] = '0;
+      assign u_obs_if.s_rvalid[k] = 1'b0;
+      assign u_obs_if.s_rready[k] = 1'b0;
+    end
+  end
+
+  // Arbiter exports of the request crossbar (performance monitor page, "Exports added to other
+  // units"), index 2s (AW of s) or 2s + 1 (AR of s), bit m per manager.
+  for (genvar a = 0; a < 16; a++) begin : g_obs_arb
+    if (a < 2 * NS) begin : g_on
+      assign u_obs_if.arb_req[a] = 8'(u_dut.u_xbar_req.arb_evt_req_o[a*NM+:NM]);
+      assign u_obs_if.arb_take[a] = 8'(u_dut.u_xbar_req.arb_evt_take_o[a*NM+:NM]);
+      assign u_obs_if.arb_lvl1[a] = u_dut.u_xbar_req.arb_evt_lvl1_o[a];
+      assign u_obs_if.arb_owner[a] = 8'(u_dut.u_xbar_req.arb_evt_owner_o[a*NM+:NM]);
+      assign u_obs_if.arb_reserved[a] = u_dut.u_xbar_req.arb_evt_reserved_o[a];
+    end else begin : g_off
+      assign u_obs_if.arb_req[a] = '0;
+      assign u_obs_if.arb_take[a] = '0;
+      assign u_obs_if.arb_lvl1[a] = 1'b0;
+      assign u_obs_if.arb_owner[a] = '0;
+      assign u_obs_if.arb_reserved[a] = 1'b0;
+    end
+  end
+  for (genvar s = 0; s < 8; s++) begin : g_obs_wow
+    if (s < NS) begin : g_on
+      assign u_obs_if.wow[s] = 8'(u_dut.u_xbar_req.w_order_wait_o[s*NM+:NM]);
+    end else begin : g_off
+      assign u_obs_if.wow[s] = '0;
+    end
+  end
+
+  assign u_obs_if.time_base = u_dut.top_time;
+  assign u_obs_if.rb_req = u_dut.top_rb_req;
+  assign u_obs_if.rb_write = u_dut.top_rb_write;
+  assign u_obs_if.rb_addr = u_dut.top_rb_addr;
+  assign u_obs_if.rb_wdata = u_dut.top_rb_wdata;
+  assign u_obs_if.rb_strb = u_dut.top_rb_strb;
+  assign u_obs_if.rb_ack_perf = u_dut.top_rb_ack_perf;
+  assign u_obs_if.rb_err_perf = u_dut.top_rb_err_perf;
+  assign u_obs_if.rb_ack_trace = u_dut.top_rb_ack_trace;
+  assign u_obs_if.rb_err_trace = u_dut.top_rb_err_trace;
+  assign u_obs_if.irq_perf = u_dut.top_irq_evt[5];
+  assign u_obs_if.irq_trace = u_dut.top_irq_evt[6];
+
+  initial begin
+    hk_dv_cfg::obs_vif = u_obs_if;
+    vif_count = vif_count + 1;
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Configuration hand-over
   // ------------------------------------------------------------------------------------------
   function automatic void fill_cfg();
@@ -629,7 +836,7 @@ module hk_tb_top;
     hk_dv_cfg::test_name = test_name;
     hk_dv_cfg::seed = seed;
     void'($urandom(seed));
-    wait (vif_count == NM + NS + 1);
+    wait (vif_count == NM + NS + 2);
     test = hk_test_registry::create(test_name);
     if (test == null) begin
       $error("unknown test %s; tests: %s", test_name, hk_test_registry::names());

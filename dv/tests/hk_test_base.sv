@@ -79,7 +79,7 @@ virtual class hk_test_base;
     $error("%s: %s", name, msg);
   endfunction
 
-  function int unsigned errors();
+  virtual function int unsigned errors();
     return n_errors + ((env != null) ? env.errors() : 0);
   endfunction
 
