@@ -71,9 +71,17 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   protected longint unsigned wr_open[int][$];
   // Atomics with read data outstanding per {manager, ID}.
   protected bit atomic_open[int];
-  // Latency events formed since the start, for reports.
+  // Latency events formed since the start, for reports, and their sums per manager.
   longint unsigned n_lat_rd;
   longint unsigned n_lat_wr;
+  longint unsigned lat_rd_n[NM];
+  longint unsigned lat_wr_n[NM];
+  longint unsigned lat_rd_sum[NM];
+  longint unsigned lat_wr_sum[NM];
+  // With keep_lat: every latency event (cycle and value) per manager and direction.
+  bit keep_lat;
+  longint unsigned lat_list_cyc[NM][2][$];
+  int unsigned lat_list_val[NM][2][$];
 
   // Time base.
   bit time_ok;
@@ -263,6 +271,12 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
           lat_rd_cycles[m] = int'((d > LAT_MAX) ? LAT_MAX : d);
           lat_rd_id[m] = m_rid[m];
           n_lat_rd++;
+          lat_rd_n[m]++;
+          lat_rd_sum[m] += d;
+          if (keep_lat) begin
+            lat_list_cyc[m][0].push_back(cyc);
+            lat_list_val[m][0].push_back(lat_rd_cycles[m]);
+          end
         end
       end
       if (m_bvalid[m] && m_bready[m]) begin
@@ -277,6 +291,12 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
           lat_wr_cycles[m] = int'((d > LAT_MAX) ? LAT_MAX : d);
           lat_wr_id[m] = m_bid[m];
           n_lat_wr++;
+          lat_wr_n[m]++;
+          lat_wr_sum[m] += d;
+          if (keep_lat) begin
+            lat_list_cyc[m][1].push_back(cyc);
+            lat_list_val[m][1].push_back(lat_wr_cycles[m]);
+          end
           if (wr_open[k].size() == 0 && atomic_open.exists(k)) atomic_open.delete(k);
         end
       end

@@ -121,6 +121,8 @@ class hk_trace_decoder;
     longint unsigned drop_cyc[$];
     longint unsigned max_cyc;
     int unsigned n_tail;
+    bit ovw;  // the ring may have been overwritten (wrap mode, wrapped)
+    ovw = wrapped && !stop_full;
     n_matched = 0;
     n_markers = 0;
     marker_sum = 0;
@@ -166,7 +168,7 @@ class hk_trace_decoder;
       // Events skipped before it: dropped (in a wrapped ring, before the source's first
       // retained packet they may have been overwritten instead).
       for (int unsigned i = ptr[s]; i < found; i++) begin
-        if (!wrapped || first_seen[s]) begin
+        if (!ovw || first_seen[s]) begin
           drop_cyc.push_back(pe.tm.adm[s][i].cyc);
           n_dropped++;
         end
@@ -191,16 +193,16 @@ class hk_trace_decoder;
         end
       end
     end
-    if (!stop_full && (!wrapped || lost == 0)) begin
+    if (!stop_full && (!ovw || lost == 0)) begin
       if (longint'(n_dropped) != longint'(lost))
         error($sformatf("%0d admitted events are not in the ring, TRACE_LOST is %0d", n_dropped,
                         lost));
     end
-    if (!stop_full && !wrapped && marker_sum != longint'(lost))
+    if (!stop_full && !ovw && marker_sum != longint'(lost))
       error($sformatf("the markers count %0d drops, TRACE_LOST is %0d", marker_sum, lost));
     if (stop_full) check_fill(n_dropped, max_cyc);
-    if (wrapped && lost == 0) check_wrapped();
-    check_markers(drop_cyc);
+    if (ovw && lost == 0) check_wrapped();
+    if (!ovw) check_markers(drop_cyc);
     $display("%s", $sformatf({"HK_INFO trace decoder: %0d entries (%s, WR_PTR %0d), %0d packets ",
                               "matched, %0d markers counting %0d, %0d admitted events dropped, ",
                               "TRACE_LOST %0d, %0d packets compared with the port"},
@@ -270,7 +272,6 @@ class hk_trace_decoder;
   // Each marker's running count against the drops before it (see the header).
   function void check_markers(longint unsigned drop_cyc[$]);
     longint unsigned run;
-    if (wrapped) return;  // the drops before the oldest retained entry are not known
     drop_cyc.sort();
     run = 0;
     foreach (ring[r]) begin

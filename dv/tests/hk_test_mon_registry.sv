@@ -3,15 +3,65 @@
 // not know).
 class hk_test_mon_registry;
   static function string names();
-    return "perf_count";
+    return {"perf_count perf_hist perf_snapshot perf_overflow perf_badprog ", "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ", "perf_all_to_one_mon"};
   endfunction
 
   static function hk_test_base create(string name);
-    hk_test_perf_count t_count;
+    hk_test_perf_count t0;
+    hk_test_perf_hist t1;
+    hk_test_perf_snapshot t2;
+    hk_test_perf_overflow t3;
+    hk_test_perf_badprog t4;
+    hk_test_trace_wrap t5;
+    hk_test_trace_stop t6;
+    hk_test_trace_burst t7;
+    hk_test_trace_badprog t8;
+    hk_perf_one_to_one_mon t9;
+    hk_perf_all_to_one_mon t10;
     case (name)
       "perf_count": begin
-        t_count = new();
-        return t_count;
+        t0 = new();
+        return t0;
+      end
+      "perf_hist": begin
+        t1 = new();
+        return t1;
+      end
+      "perf_snapshot": begin
+        t2 = new();
+        return t2;
+      end
+      "perf_overflow": begin
+        t3 = new();
+        return t3;
+      end
+      "perf_badprog": begin
+        t4 = new();
+        return t4;
+      end
+      "trace_wrap": begin
+        t5 = new();
+        return t5;
+      end
+      "trace_stop": begin
+        t6 = new();
+        return t6;
+      end
+      "trace_burst": begin
+        t7 = new();
+        return t7;
+      end
+      "trace_badprog": begin
+        t8 = new();
+        return t8;
+      end
+      "perf_one_to_one_mon": begin
+        t9 = new();
+        return t9;
+      end
+      "perf_all_to_one_mon": begin
+        t10 = new();
+        return t10;
       end
       default: return null;
     endcase
