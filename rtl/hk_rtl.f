@@ -48,6 +48,8 @@ rtl/atomic/hk_atomic_eng.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
+rtl/perf/hk_perf_lat_dir.v
+rtl/perf/hk_perf_lat.v
 rtl/trace/hk_trace_src_req.v
 rtl/trace/hk_trace_src_rsp.v
 rtl/trace/hk_trace_mgr.v
