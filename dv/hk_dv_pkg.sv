@@ -103,6 +103,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_trace_stop.sv"
   `include "dv/tests/hk_test_trace_burst.sv"
   `include "dv/tests/hk_test_trace_badprog.sv"
+  `include "dv/tests/hk_test_trace_trigger.sv"
   `include "dv/tests/hk_perf_one_to_one_mon.sv"
   `include "dv/tests/hk_perf_all_to_one_mon.sv"
   `include "dv/tests/hk_test_mon_registry.sv"

@@ -702,3 +702,31 @@ bind hk_atomic_eng hk_atomic_eng_chk #(
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i)
 );
+
+// Performance monitor and trace.
+`include "dv/assertions/hk_trace_ring_chk.sv"
+
+bind hk_trace_ring hk_trace_ring_chk #(
+    .ENTRIES(ENTRIES),
+    .PTR_W  (PTR_W)
+) u_hk_trace_ring_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .mode_stop_i(mode_stop_i),
+    .clear_i    (clear_i),
+    .rd_req_i   (rd_req_i),
+    .rd_addr_i  (rd_addr_i),
+    .wr_ptr_o   (wr_ptr_o),
+    .wrapped_o  (wrapped_o),
+    .fill_o     (fill_o),
+    .lost_o     (lost_o)
+);
+`include "dv/assertions/hk_xbar_tap_chk.sv"
+
+bind hk_xbar hk_xbar_tap_chk #(
+    .NM(NM),
+    .NS(NS)
+) u_hk_xbar_tap_chk (
+    .clk_i (aclk),
+    .rst_ni(aresetn)
+);

@@ -56,6 +56,12 @@ class hk_dv_cfg;
   static virtual hk_apb_if apb_vif;
   // Fabric-internal observation points of the performance monitor and the trace.
   static virtual hk_obs_if obs_vif;
+  // Trigger pulses into the trace (bit 0 fault, bit 1 performance-counter threshold): the test
+  // sets a bit, the testbench top drives a one-cycle pulse on that trigger input of the trace
+  // (standing in for a producer that the top level does not connect yet) and clears the bit.
+  static bit [1:0] trig_pulse_req;
+  // 1 when the testbench top can drive the trigger inputs.
+  static bit trig_drive_ok;
 
   // Run control: test name and seed (+HK_TEST, +HK_SEED), watchdog limit in aclk cycles.
   static string test_name;

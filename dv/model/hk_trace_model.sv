@@ -7,9 +7,13 @@
 // ACTIVE: a START or STOP command of a register-bus request in cycle T changes ACTIVE for the
 // events of cycle T + 2 on (the edge that starts the acknowledge cycle); a CLEAR empties the
 // lists. A stop by a full ring in stop mode happens at an internal cycle that the ports do not
-// show: the model keeps admitting and the decoder bounds that cycle (see there). Triggers:
-// their inputs are tied to 0 at the top level until the fault log and a threshold output of
-// the performance monitor exist, so the model expects no trigger action.
+// show: the model keeps admitting and the decoder bounds that cycle (see there). Triggers: a
+// pulse in cycle t on a trigger input whose TRACE_TRIG action is start sets ACTIVE from cycle
+// t + 1; one whose action is stop clears it from t + 1 when it is set, and the unit's
+// interrupt event must pulse (within IRQ_WINDOW cycles); a stop wins over a start of the same
+// cycle. Every interrupt pulse of the trace must be explained by such a stop or by a filling
+// write in stop mode (whose cycle the ports do not show: then a pulse is allowed while the
+// ring may have filled, flagged by the tests through fill_expected).
 // Filter changes are taken at the write's acknowledge; the tests change the filter only while
 // the trace is stopped (the page leaves 3 cycles open otherwise).
 class hk_trace_model extends hk_obs_listener;
@@ -38,6 +42,13 @@ class hk_trace_model extends hk_obs_listener;
   int unsigned ev_cnt[MAX_SRC];  // events per source since reset
   longint unsigned t_start;  // register-bus cycle of the last START
   longint unsigned t_stop;  // of the last STOP
+  // Trigger actions seen, and interrupt expectations.
+  longint unsigned n_trig_start;
+  longint unsigned n_trig_stop;
+  longint unsigned irq_due[$];
+  longint unsigned n_irq;
+  bit fill_expected;  // a stop-mode fill may raise the interrupt
+  localparam int unsigned IRQ_WINDOW = 6;
   int unsigned n_errors;
 
   function new(hk_fab_obs o);
@@ -151,7 +162,40 @@ class hk_trace_model extends hk_obs_listener;
       active = act_val.pop_front();
       void'(act_at.pop_front());
     end
+    triggers(o);
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) events_of(o, m);
+  endfunction
+
+  // Trigger pulses of this cycle act from the next one (after this cycle's events).
+  protected function void triggers(hk_fab_obs o);
+    bit [1:0] act_fault;
+    bit [1:0] act_perf;
+    bit start;
+    bit stop;
+    act_fault = trig[1:0];
+    act_perf = trig[5:4];
+    start = (o.trig_fault && act_fault == 2'd1) || (o.trig_perf && act_perf == 2'd1);
+    stop = (o.trig_fault && act_fault == 2'd2) || (o.trig_perf && act_perf == 2'd2);
+    if (stop && active) begin
+      schedule(o.cyc + 1, 1'b0);
+      n_trig_stop++;
+      irq_due.push_back(o.cyc);
+    end else if (start && !stop && !active) begin
+      schedule(o.cyc + 1, 1'b1);
+      n_trig_start++;
+    end
+    if (o.irq_trace) begin
+      n_irq++;
+      if (irq_due.size() != 0) void'(irq_due.pop_front());
+      else if (!fill_expected)
+        error($sformatf("trace interrupt pulse in cycle %0d without a stop trigger or a fill",
+                        o.cyc));
+    end
+    if (irq_due.size() != 0 && o.cyc > irq_due[0] + 64'(IRQ_WINDOW)) begin
+      error($sformatf("no trace interrupt pulse within %0d cycles of the stop trigger of cycle %0d",
+                      IRQ_WINDOW, irq_due[0]));
+      void'(irq_due.pop_front());
+    end
   endfunction
 
   protected function void events_of(hk_fab_obs o, int unsigned m);

@@ -59,6 +59,7 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   bit [31:0] rb_wdata;
   bit [3:0] rb_strb;
   bit rb_ack_perf, rb_err_perf, rb_ack_trace, rb_err_trace, irq_perf, irq_trace;
+  bit trig_fault, trig_perf;
 
   // Latency events of the cycle, per manager (formed here, not read from the design).
   bit [NM-1:0] lat_rd_valid, lat_wr_valid;
@@ -223,6 +224,8 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
     rb_err_trace = vif.mon_cb.rb_err_trace;
     irq_perf = vif.mon_cb.irq_perf;
     irq_trace = vif.mon_cb.irq_trace;
+    trig_fault = vif.mon_cb.trig_fault;
+    trig_perf = vif.mon_cb.trig_perf;
   endfunction
 
   protected function void check_time();

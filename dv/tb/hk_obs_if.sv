@@ -120,6 +120,9 @@ interface hk_obs_if (
   // Interrupt event pulses of the two units (irq_evt of hk_regs).
   logic        irq_perf;
   logic        irq_trace;
+  // The trace's trigger inputs (one-cycle pulses).
+  logic        trig_fault;
+  logic        trig_perf;
 
   clocking mon_cb @(posedge aclk);
     default input #1step;
@@ -138,6 +141,7 @@ interface hk_obs_if (
     input time_base;
     input rb_req, rb_write, rb_addr, rb_wdata, rb_strb;
     input rb_ack_perf, rb_err_perf, rb_ack_trace, rb_err_trace, irq_perf, irq_trace;
+    input trig_fault, trig_perf;
   endclocking
 
   hk_axi_client_pkg::hk_axi_client clients[$];

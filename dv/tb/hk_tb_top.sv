@@ -724,6 +724,10 @@ module hk_tb_top;
   assign u_obs_if.rb_err_trace = u_dut.top_rb_err_trace;
   assign u_obs_if.irq_perf = u_dut.top_irq_evt[5];
   assign u_obs_if.irq_trace = u_dut.top_irq_evt[6];
+  // The trace's trigger inputs: not connected at the top level in this build.
+  assign u_obs_if.trig_fault = 1'b0;
+  assign u_obs_if.trig_perf = 1'b0;
+  initial hk_dv_cfg::trig_drive_ok = 1'b0;
 
   initial begin
     hk_dv_cfg::obs_vif = u_obs_if;

@@ -3,7 +3,7 @@
 // not know).
 class hk_test_mon_registry;
   static function string names();
-    return {"perf_count perf_hist perf_snapshot perf_overflow perf_badprog ", "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ", "perf_all_to_one_mon"};
+    return {"perf_count perf_hist perf_snapshot perf_overflow perf_badprog ", "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ", "perf_all_to_one_mon trace_trigger"};
   endfunction
 
   static function hk_test_base create(string name);
@@ -18,6 +18,7 @@ class hk_test_mon_registry;
     hk_test_trace_badprog t8;
     hk_perf_one_to_one_mon t9;
     hk_perf_all_to_one_mon t10;
+    hk_test_trace_trigger t11;
     case (name)
       "perf_count": begin
         t0 = new();
@@ -62,6 +63,10 @@ class hk_test_mon_registry;
       "perf_all_to_one_mon": begin
         t10 = new();
         return t10;
+      end
+      "trace_trigger": begin
+        t11 = new();
+        return t11;
       end
       default: return null;
     endcase

@@ -26,6 +26,7 @@ class hk_test_trace_stop extends hk_test_mon_base;
     pe.wr_ok(hk_perf_map::IRQ_STATUS, 32'h0000_FFFF);
     pe.trace_cmd(hk_perf_map::TCMD_CLEAR);
     pe.wr_ok(hk_perf_map::TRACE_CTRL, 32'd1);
+    pe.tm.fill_expected = 1'b1;
     pe.trace_cmd(hk_perf_map::TCMD_START);
     // More events than entries.
     send_random(hk_perf_map::trace_entries() / hk_dv_cfg::num_mgr);
@@ -36,6 +37,9 @@ class hk_test_trace_stop extends hk_test_mon_base;
       error($sformatf("stop mode after the ring filled: TRACE_STATUS 0x%08h", st));
     irq_bit(v);
     if (!v) error("no HK_IRQ_TRACE after the ring filled in stop mode");
+    if (pe.tm.n_irq != 1)
+      error($sformatf("%0d trace interrupt pulses for one filling of the ring", pe.tm.n_irq));
+    pe.tm.fill_expected = 1'b0;
     dec.read_ring();
     dec.check(1'b1);
     if (dec.wr_ptr != 0) error($sformatf("a full ring: TRACE_WR_PTR %0d, expected 0", dec.wr_ptr));
