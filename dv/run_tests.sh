@@ -56,6 +56,19 @@ TEST_LIST=(
   "arb_prio:1"
   "arb_badprog:1"
   "arb_hotspot:1"
+  # Performance monitor and trace.
+  "perf_count:1,2:bringup_min"
+  "perf_count:1:smartnic_main"
+  "perf_hist:1"
+  "perf_snapshot:1"
+  "perf_overflow:1"
+  "perf_badprog:1"
+  "trace_wrap:1,2:bringup_min"
+  "trace_wrap:1:smartnic_main"
+  "trace_stop:1"
+  "trace_burst:1"
+  "trace_trigger:1"
+  "trace_badprog:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
@@ -66,6 +79,9 @@ PERF_LIST=(
   "perf_one_to_one:1:smartnic_main"
   "perf_all_to_one:1:smartnic_main"
   "perf_latency:1:smartnic_main"
+  # The first two targets with trace and all counters enabled.
+  "perf_one_to_one_mon:1:smartnic_main"
+  "perf_all_to_one_mon:1:smartnic_main"
 )
 RUN_ARGS=()
 if [ "${PERF:-0}" = 1 ]; then

@@ -730,3 +730,18 @@ bind hk_xbar hk_xbar_tap_chk #(
     .clk_i (aclk),
     .rst_ni(aresetn)
 );
+`include "dv/assertions/hk_perf_cnt_chk.sv"
+
+bind hk_perf_cnt hk_perf_cnt_chk #(
+    .W    (W),
+    .INC_W(INC_W)
+) u_hk_perf_cnt_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .inc_i (inc_i),
+    .clr_i (clr_i),
+    .load_i(load_i),
+    .snap_i(snap_i),
+    .snap_o(snap_o),
+    .ovf_o (ovf_o)
+);

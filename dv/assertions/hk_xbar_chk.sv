@@ -632,12 +632,14 @@ module hk_xbar_chk (
   assign apb_done      = psel && penable && pready;
   assign apb_read_done = apb_done && !pwrite;
 
-  // IRQ_ENABLE as written through the port: RW, reset 0, byte lanes with a 0 strobe unchanged.
-  logic [1:0] irq_enable_q;
+  // IRQ_ENABLE as written through the port: RW, 16 bits (one per interrupt source), reset 0,
+  // byte lanes with a 0 strobe unchanged.
+  logic [15:0] irq_enable_q;
   always @(posedge pclk) begin : p_irq_enable
-    if (!presetn) irq_enable_q <= 2'b00;
-    else if (apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr && pstrb[0]) begin
-      irq_enable_q <= pwdata[1:0];
+    if (!presetn) irq_enable_q <= 16'h0000;
+    else if (apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr) begin
+      if (pstrb[0]) irq_enable_q[7:0] <= pwdata[7:0];
+      if (pstrb[1]) irq_enable_q[15:8] <= pwdata[15:8];
     end
   end
 
@@ -668,8 +670,8 @@ module hk_xbar_chk (
        reg_offset == REG_CFG0 ? prdata == CFG0_VALUE :
        reg_offset == REG_CFG1 ? prdata == CFG1_VALUE :
        reg_offset == REG_CFG2 ? prdata == CFG2_VALUE :
-       reg_offset == REG_IRQ_STATUS ? prdata[31:2] == '0 :
-       reg_offset == REG_IRQ_ENABLE ? prdata[1:0] == irq_enable_q :
+       reg_offset == REG_IRQ_STATUS ? prdata[31:16] == '0 :
+       reg_offset == REG_IRQ_ENABLE ? prdata[15:0] == irq_enable_q :
        reg_offset == REG_DERR_LOG_ADDR_HI && HK_ADDR_W <= 32 ? prdata == '0 :
        reg_offset == REG_DERR_LOG_POP ? prdata == '0 :
        !reg_mapped ? prdata == '0 : 1'b1))
@@ -678,9 +680,9 @@ module hk_xbar_chk (
   // A write to IRQ_ENABLE takes effect in the register block while its access phase is still
   // waiting for PREADY (the clock converter returns PREADY afterwards).
   logic irq_enable_write_open;
-  assign irq_enable_write_open = psel && penable && pwrite && pstrb[0] &&
-      ((reg_offset == REG_IRQ_ENABLE && pwdata[1:0] != 2'b00) ||
-       (arb_irq_en_offset && (pwdata[3:0] & 4'b1101) != 4'b0000));
+  assign irq_enable_write_open = psel && penable && pwrite &&
+      ((reg_offset == REG_IRQ_ENABLE && pstrb[1:0] != 2'b00 && pwdata[15:0] != 16'h0000) ||
+       (arb_irq_en_offset && pstrb[0] && (pwdata[3:0] & 4'b1101) != 4'b0000));
 
   // ARB_IRQ_EN of the arbiter blocks as written through the port (their interrupts join irq
   // directly): bit s is set while block s has some enable set.
@@ -696,7 +698,7 @@ module hk_xbar_chk (
 
   a_irq_only_when_enabled :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !irq || irq_enable_q != 2'b00 || arb_irq_en_q != '0 || irq_enable_write_open)
+      !irq || irq_enable_q != 16'h0000 || arb_irq_en_q != '0 || irq_enable_write_open)
   else $error("%m: irq high while IRQ_ENABLE and every ARB_IRQ_EN are 0");
 
 endmodule

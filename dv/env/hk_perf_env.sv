@@ -161,6 +161,7 @@ class hk_perf_env;
   // + transfer = the cycles it counted, and transfer = its data beats.
   function void check_identity(int unsigned g);
     longint unsigned s;
+    if (pm.grp[g].loaded) return;  // loaded counters start elsewhere
     s = pm.grp[g].live[hk_perf_map::C_IDLE] + pm.grp[g].live[hk_perf_map::C_ARB] +
         pm.grp[g].live[hk_perf_map::C_XFER];
     if (s != pm.grp[g].n_cycles)

@@ -28,6 +28,7 @@ class hk_perf_grp_model;
   bit snap_valid;
   // Statistics for reports.
   longint unsigned n_cycles;  // cycles counted by this group since the last clear
+  bit loaded;  // a counter was loaded since the last clear
 
   function new(int unsigned g);
     idx = g;
@@ -52,6 +53,7 @@ class hk_perf_grp_model;
     lat_max = 0;
     ovf = '0;
     n_cycles = 0;
+    loaded = 1'b0;
   endfunction
 
   // Fields.
@@ -129,6 +131,7 @@ class hk_perf_grp_model;
 
   // Counter load: the live counter takes the written bytes.
   function void load(int unsigned k, bit [31:0] wdata, bit [3:0] strb);
+    loaded = 1'b1;
     case (k)
       hk_perf_map::C_LAT_SUM_LO:
       lat_sum = {16'd0, lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};

@@ -44,10 +44,12 @@ class hk_perf_model extends hk_obs_listener;
   longint unsigned n_counted;  // counted cycles seen
   int unsigned n_errors;
   hk_fab_obs obs;
+  bit debug;  // +HK_MON_DEBUG: every register write, flag rise and interrupt pulse
 
   function new(hk_fab_obs o);
     obs = o;
     n_grp = hk_perf_map::perf_groups();
+    debug = $test$plusargs("HK_MON_DEBUG");
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g] = new(g);
     for (int unsigned i = 0; i < N_SRC; i++) begin
       cond[i] = new();
@@ -130,6 +132,7 @@ class hk_perf_model extends hk_obs_listener;
   endfunction
 
   protected function void note_rise(longint unsigned c);
+    if (debug) $display("HK_DEBUG perf %0d: overflow flag rise", c);
     irq_due.push_back(c);
     n_ovf_rises++;
   endfunction
@@ -138,6 +141,7 @@ class hk_perf_model extends hk_obs_listener;
   // rises in nearby cycles may share a pulse.
   protected function void check_irq(hk_fab_obs o);
     if (o.irq_perf) begin
+      if (debug) $display("HK_DEBUG perf %0d: interrupt pulse", o.cyc);
       n_irq_pulses++;
       if (irq_due.size() == 0) error($sformatf("interrupt pulse in cycle %0d without an overflow",
                                                o.cyc));
@@ -252,6 +256,8 @@ class hk_perf_model extends hk_obs_listener;
   // ------------------------------------------------------------------------------------------
   protected function void apply_write(bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                                       longint unsigned t);
+    if (debug)
+      $display("HK_DEBUG perf %0d: write 0x%04h = 0x%08h strobes %b", t, addr, wdata, strb);
     if (addr >= hk_perf_map::PERF_GLB) begin
       case (addr)
         hk_perf_map::PERF_CTRL:
