@@ -111,7 +111,8 @@ WR_RSP      A B handshake at manager m's fabric-side AXI (``mgc_bvalid && mgc_br
             BID (the manager ID) and BRESP. Decode-error writes give their DECERR B here too.
 RD_RSP      The R handshake with RLAST at manager m's fabric-side AXI (``mgc_rvalid &&
             mgc_rready && mgc_rlast``), with RID and the RRESP of that last beat. An atomic
-            that returns data gives an RD_RSP event too: its R beats carry the AW's ID here.
+            that returns data gives an RD_RSP event too: its R beats carry the AW's ID here;
+            the latency unit gives no read pulse for them, so its packet has LAT_VALID = 0.
 ==========  ===================================================================================
 
 The time of an event is the ``top_time`` value of its observation cycle. A request is taken
@@ -119,7 +120,8 @@ when it enters the crossbar (after decode and ID remapping, so at least two cycl
 manager-port handshake, later when the arbiter makes it wait); a response when it leaves the
 manager node towards the manager-port conversion, the point where the latency unit measures.
 
-Latency: the latency unit gives ``lat_wr_valid[m]`` with ``lat_wr_cycles[m]`` for each B
+Latency: the latency unit (the performance monitor's, one per manager) gives
+``lat_wr_valid[m]`` with ``lat_wr_cycles[m]`` for each B
 handshake and ``lat_rd_valid[m]`` with ``lat_rd_cycles[m]`` for each RLAST handshake at the same
 interface, ``LAT_DELAY`` cycles after it. The unit delays each response event by ``LAT_DELAY``
 cycles and pairs it with the latency pulse of that cycle: LAT_VALID = the pulse was present,
@@ -146,8 +148,9 @@ observation cycle and all of the following hold:
 * ID match: ``(ID & ID_MASK) == (ID_MATCH & ID_MASK)`` (ID_MASK = 0 admits every ID);
 * requests only: subordinate mask: FILT_SUB bit s is 1 for a request decoded to subordinate s,
   FILT_SUB bit 8 (DERR) is 1 for a decode-error request;
-* requests only, when FILT_CTRL.ADDR_EN = 1: ``ADDR_LO <= AxADDR <= ADDR_HI`` (unsigned,
-  ADDR_W bits, bounds included; ADDR_LO > ADDR_HI admits no request);
+* requests only, when FILT_CTRL.ADDR_EN = 1: ``ADDR_LO <= AxADDR <= ADDR_HI`` (unsigned, the
+  address zero-extended to the 40 bits of the bounds in every configuration, bounds included;
+  ADDR_LO > ADDR_HI admits no request);
 * responses only, when FILT_CTRL.ERR_ONLY = 1: the response is SLVERR or DECERR (OKAY and
   EXOKAY are not errors). ERR_ONLY does not act on requests; REQ_EN = 0 with ERR_ONLY = 1
   records error responses only.
@@ -171,7 +174,7 @@ One packet is one 128-bit RAM word, read as four 32-bit words DATA0 - DATA3 (DAT
 Word   Bits     Field          Meaning
 =====  =======  =============  ====================================================================
 0      31:0     TIME           ``top_time`` of the event's observation cycle; of a marker: the
-                               cycle in which the marker is written
+                               cycle in which the writer takes it (the RAM write follows)
 1      2:0      TYPE           1 WR_REQ, 2 RD_REQ, 3 WR_RSP, 4 RD_RSP, 7 LOST (marker); 0, 5, 6
                                are not used (an entry with TYPE 0 was never written by the unit)
 1      3        DERR           request decoded to no subordinate (decode error); SUB, LEN, SIZE
@@ -233,8 +236,9 @@ When it is not zero, the writer writes a marker carrying it (and clears it) in a
 the RAM is free of a software read and the ring can take an entry, if no packet waits at its
 input or at least 8 packets have been written since the last marker. A marker thus closes each
 stretch of losses as soon as the queues run dry, and appears at least every 9 entries while
-losses continue. Drops reach the pending count two cycles after they happen; the count in a
-marker is the drops counted up to the cycle before it is written. TRACE_LOST counts every drop
+losses continue. A drop reaches the pending count and TRACE_LOST four cycles after the cycle
+in which it happens (a registered drop vector, group sums of 8, their total, the add); the count
+in a marker is the drops counted up to the cycle in which the writer takes it. TRACE_LOST counts every drop
 since CLEAR (saturating at 0xFFFF_FFFF); in stop mode the drops after the ring filled are in
 TRACE_LOST only.
 
@@ -265,9 +269,11 @@ ring.
 
 Triggers: ``trig_fault_i`` (a fault was logged; from the fault log) and ``trig_perf_i`` (a
 performance counter crossed its threshold; from the performance monitor) are one-cycle pulses
-on the fabric clock. TRACE_TRIG gives each an action: none, start or stop. A start trigger sets
-ACTIVE and START_TRIG; a stop trigger while ACTIVE = 1 clears ACTIVE, sets STOP_TRIG and pulses
-``irq_o``. A trigger whose action does not change ACTIVE has no effect. Until their producers
+on the fabric clock. TRACE_TRIG gives each two action bits, START and STOP (both 0: the
+trigger is ignored; both 1: it acts as a stop). A start trigger sets
+ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
+ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
+effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. Until their producers
 are merged, both inputs are tied to 0 in ``hk_xbar``.
 
 Interrupt: ``irq_o`` is a one-cycle pulse (a register) in the cycle after the trace stopped
@@ -287,10 +293,12 @@ Software sets TRACE_RD_PTR to an entry index and reads TRACE_DATA0 - TRACE_DATA3
   and returns word 0; TRACE_DATA1 - 3 return words 1 - 3 of the window register, so the four
   words are one entry even while the writer runs.
 * A read of TRACE_DATA3 advances RD_PTR by one, modulo ENTRIES, when the window holds a written
-  entry (the last TRACE_DATA0 read succeeded). To read the whole ring in order: RD_PTR = 0
+  entry (the last TRACE_DATA0 read found a written entry). To read the whole ring in order: RD_PTR = 0
   (WRAPPED = 0) or RD_PTR = WR_PTR (WRAPPED = 1), then four reads per entry.
 * An entry counts as written when WRAPPED = 1 or RD_PTR < WR_PTR. A TRACE_DATA0 read of an
-  unwritten entry returns 0 with PSLVERR and clears the window register (DATA1 - 3 then read 0).
+  unwritten entry (past the newest packet, or any entry after CLEAR) returns 0 (TYPE 0: no
+  packet) without an error, clears the window register (DATA1 - 3 then read 0) and does not let
+  TRACE_DATA3 advance RD_PTR, so software that reads on past the newest packet stops there.
 * Reading while the trace is active in wrap mode may return an entry that is overwritten in the
   same moment (it is then the new one); stop the trace to read a consistent ring.
 
@@ -301,7 +309,6 @@ Bad programming:
 * START in stop mode with FULL = 1: refused with PSLVERR (CLEAR first).
 * CLEAR while ACTIVE = 1 or BUSY = 1: refused with PSLVERR.
 * TRACE_CTRL written while ACTIVE = 1 or BUSY = 1: refused with PSLVERR, MODE unchanged.
-* TRACE_TRIG written with an action code 3: refused with PSLVERR, TRACE_TRIG unchanged.
 * An offset of the range without a register: reads 0, writes nothing, PSLVERR.
 
 Register access
@@ -327,8 +334,9 @@ registers; the RAM's address, data and enables come from the RAM request registe
 count is a registered population count followed by a saturating 32-bit add. Throughput: one
 entry per cycle into the ring (less one per software window read and one per marker).
 
-Latency: an event written without waiting reaches the RAM 7 cycles after its observation
-(capture, filter, source queue, manager slice, writer slice, RAM request register, RAM write).
+Latency: for an event that does not wait, WR_PTR advances 5 cycles after its observation
+cycle (capture, filter, source queue, manager slice, writer slice) and the RAM is written at
+the end of the next cycle (RAM request register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---

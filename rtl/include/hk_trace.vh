@@ -45,11 +45,8 @@ localparam integer HK_TRC_SRCS = 4;
 localparam [7:0] HK_TRC_FORMAT_VERSION = 8'd1;
 localparam integer HK_TRC_MARK_GAP = 8;
 
-// Register range: byte address bits [15:8] (0x3100 - 0x33FF) and word offsets in the range
-// (byte address bits [9:2] relative to 0x3100).
-localparam [7:0] HK_TRC_RB_FIRST = 8'h31;
-localparam [7:0] HK_TRC_RB_LAST = 8'h33;
-localparam [15:0] HK_TRC_RB_BASE = 16'h3100;
+// Register range: HK_RB_TRACE_FIRST .. HK_RB_TRACE_LAST of hk_regs.vh (0x3100 - 0x33FF); word
+// offsets in the range (byte address bits [9:2] relative to 0x3100).
 localparam integer HK_TRC_OFF_W = 8;
 localparam [HK_TRC_OFF_W-1:0] HK_TRC_REG_CTRL = 8'h00;  // 0x3100
 localparam [HK_TRC_OFF_W-1:0] HK_TRC_REG_CMD = 8'h01;  // 0x3104
@@ -86,14 +83,12 @@ localparam integer HK_TRC_ST_STOP_TRIG_BIT = 9;
 localparam integer HK_TRC_ST_START_TRIG_BIT = 10;
 // TRACE_WR_PTR: WRAPPED bit.
 localparam integer HK_TRC_WRP_WRAPPED_BIT = 31;
-// TRACE_TRIG fields and action codes.
+// TRACE_TRIG fields and action bits.
 localparam integer HK_TRC_TRIG_ACT_W = 2;
 localparam integer HK_TRC_TRIG_FAULT_LSB = 0;
 localparam integer HK_TRC_TRIG_PERF_LSB = 4;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_NONE = 2'd0;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_START = 2'd1;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_STOP = 2'd2;
-localparam [HK_TRC_TRIG_ACT_W-1:0] HK_TRC_ACT_BAD = 2'd3;
+localparam integer HK_TRC_ACT_START_BIT = 0;  // the trigger starts the trace
+localparam integer HK_TRC_ACT_STOP_BIT = 1;  // the trigger stops it (wins over START)
 // FILT_CTRL bits and reset value.
 localparam integer HK_TRC_FC_W = 6;
 localparam integer HK_TRC_FC_REQ_EN_BIT = 0;
