@@ -40,10 +40,11 @@ class hk_perf_grp_model;
     flt_id = 32'hFFFF_0000;
     flt_qos = 32'h0000_0F00;
     flt_base = 64'h0;
-    flt_limit = hk_dv_cfg::addr_mask();
+    flt_limit = '1;
     hist_cfg = {16'd0, 16'd8};
-    snap_valid = 1'b0;
     clear();
+    // The snapshot copies are reset to the clear values (a snapshot taken at reset).
+    snapshot();
   endfunction
 
   function void clear();
@@ -99,10 +100,6 @@ class hk_perf_grp_model;
     return r;
   endfunction
 
-  function bit [31:0] addr_hi_mask();
-    return (hk_dv_cfg::addr_w > 32) ? 32'((64'd1 << (hk_dv_cfg::addr_w - 32)) - 1) : 32'd0;
-  endfunction
-
   // A write of the group block at offset ofs (already known to be mapped), applied at its
   // register-bus cycle before that cycle's events are counted.
   function void write(bit [7:0] ofs, bit [31:0] wdata, bit [3:0] strb);
@@ -116,11 +113,9 @@ class hk_perf_grp_model;
       hk_perf_map::FLT_ID: flt_id = merge(flt_id, wdata, strb);
       hk_perf_map::FLT_QOS: flt_qos = merge(flt_qos, wdata, strb) & 32'h0000_0F0F;
       hk_perf_map::FLT_ADDR_BASE_LO: flt_base[31:0] = merge(flt_base[31:0], wdata, strb);
-      hk_perf_map::FLT_ADDR_BASE_HI:
-      flt_base[63:32] = merge(flt_base[63:32], wdata, strb) & addr_hi_mask();
+      hk_perf_map::FLT_ADDR_BASE_HI: flt_base[63:32] = merge(flt_base[63:32], wdata, strb);
       hk_perf_map::FLT_ADDR_LIMIT_LO: flt_limit[31:0] = merge(flt_limit[31:0], wdata, strb);
-      hk_perf_map::FLT_ADDR_LIMIT_HI:
-      flt_limit[63:32] = merge(flt_limit[63:32], wdata, strb) & addr_hi_mask();
+      hk_perf_map::FLT_ADDR_LIMIT_HI: flt_limit[63:32] = merge(flt_limit[63:32], wdata, strb);
       hk_perf_map::HIST_CFG: hist_cfg = merge(hist_cfg, wdata, strb);
       default: begin
         if (ofs >= hk_perf_map::CNT_BASE && ofs < hk_perf_map::CNT_BASE + 8'(4 * N_CNT))

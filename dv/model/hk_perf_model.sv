@@ -68,7 +68,10 @@ class hk_perf_model extends hk_obs_listener;
     ovf_frozen = 0;
     elapsed_ovf = 0;
     elapsed = 0;
-    snap_valid = 0;
+    // Snapshot copies reset to the clear values.
+    snap_valid = 1;
+    snap_elapsed = 0;
+    snap_time = 0;
     freeze_pending = 0;
     irq_due.delete();
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g].reset();

@@ -13,7 +13,8 @@
 // interrupt event must pulse (within IRQ_WINDOW cycles); a stop wins over a start of the same
 // cycle. Every interrupt pulse of the trace must be explained by such a stop or by a filling
 // write in stop mode (whose cycle the ports do not show: then a pulse is allowed while the
-// ring may have filled, flagged by the tests through fill_expected).
+// ring may have filled, flagged by the tests through fill_expected). TRACE_TRIG per trigger:
+// bit 0 START, bit 1 STOP, both: a stop.
 // Filter changes are taken at the write's acknowledge; the tests change the filter only while
 // the trace is stopped (the page leaves 3 cycles open otherwise).
 class hk_trace_model extends hk_obs_listener;
@@ -70,7 +71,7 @@ class hk_trace_model extends hk_obs_listener;
     id_match = 0;
     id_mask = 0;
     addr_lo = 0;
-    addr_hi = hk_dv_cfg::addr_mask();
+    addr_hi = 64'hFF_FFFF_FFFF;
     trig = 0;
     active = 0;
     for (int unsigned i = 0; i < MAX_SRC; i++) ev_cnt[i] = 0;
@@ -117,7 +118,7 @@ class hk_trace_model extends hk_obs_listener;
       end
       hk_perf_map::TRACE_TRIG: begin
         w = hk_perf_grp_model::merge({26'd0, trig}, wdata, strb);
-        if (w[1:0] != 2'd3 && w[5:4] != 2'd3) trig = {w[5:4], 2'b00, w[1:0]};
+        trig = {w[5:4], 2'b00, w[1:0]};
       end
       hk_perf_map::FILT_CTRL: filt_ctrl = 6'(hk_perf_grp_model::merge({26'd0, filt_ctrl}, wdata,
                                                                       strb));
@@ -145,8 +146,9 @@ class hk_trace_model extends hk_obs_listener;
     endcase
   endfunction
 
+  // The window bounds are 40 bits in every configuration.
   function bit [31:0] addr_hi_mask();
-    return (hk_dv_cfg::addr_w > 32) ? 32'((64'd1 << (hk_dv_cfg::addr_w - 32)) - 1) : 32'd0;
+    return 32'h0000_00FF;
   endfunction
 
   protected function void schedule(longint unsigned at, bit v);
@@ -172,10 +174,11 @@ class hk_trace_model extends hk_obs_listener;
     bit [1:0] act_perf;
     bit start;
     bit stop;
+    // Per trigger [0] START, [1] STOP; both set: a stop.
     act_fault = trig[1:0];
     act_perf = trig[5:4];
-    start = (o.trig_fault && act_fault == 2'd1) || (o.trig_perf && act_perf == 2'd1);
-    stop = (o.trig_fault && act_fault == 2'd2) || (o.trig_perf && act_perf == 2'd2);
+    start = (o.trig_fault && act_fault == 2'b01) || (o.trig_perf && act_perf == 2'b01);
+    stop = (o.trig_fault && act_fault[1]) || (o.trig_perf && act_perf[1]);
     if (stop && active) begin
       schedule(o.cyc + 1, 1'b0);
       n_trig_stop++;

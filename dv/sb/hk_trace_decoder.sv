@@ -52,7 +52,7 @@ class hk_trace_decoder;
   endfunction
 
   // Reads the whole ring (after the trace has stopped); checks the read window's pointer
-  // rules on the way (DATA3 advances RD_PTR; an unwritten entry reads 0 with PSLVERR).
+  // rules on the way (DATA3 advances RD_PTR; an unwritten entry reads 0 and stops it).
   task read_ring();
     bit err;
     bit [31:0] d;
@@ -93,15 +93,15 @@ class hk_trace_decoder;
     if (!wrapped && 32'(wr_ptr) < entries) check_unwritten(wr_ptr);
   endtask
 
-  // An unwritten entry: DATA0 reads 0 with PSLVERR, the window is cleared (DATA1-3 read 0)
-  // and DATA3 does not advance RD_PTR.
+  // An unwritten entry: DATA0 reads 0 (TYPE 0) without an error, the window is cleared
+  // (DATA1-3 read 0) and DATA3 does not advance RD_PTR.
   task check_unwritten(bit [15:0] idx);
     bit err;
     bit [31:0] d;
     pe.wr_ok(hk_perf_map::TRACE_RD_PTR, {16'd0, idx});
     pe.rd(hk_perf_map::TRACE_DATA0, d, err);
-    if (!err || d != 0)
-      error($sformatf("TRACE_DATA0 of unwritten entry %0d: 0x%08h PSLVERR %0d, expected 0 and 1",
+    if (err || d != 0)
+      error($sformatf("TRACE_DATA0 of unwritten entry %0d: 0x%08h PSLVERR %0d, expected 0 and 0",
                       idx, d, err));
     for (int k = 1; k < 4; k++) begin
       pe.rd(hk_perf_map::TRACE_DATA0 + 16'(4 * k), d, err);

@@ -724,10 +724,26 @@ module hk_tb_top;
   assign u_obs_if.rb_err_trace = u_dut.top_rb_err_trace;
   assign u_obs_if.irq_perf = u_dut.top_irq_evt[5];
   assign u_obs_if.irq_trace = u_dut.top_irq_evt[6];
-  // The trace's trigger inputs: not connected at the top level in this build.
-  assign u_obs_if.trig_fault = 1'b0;
-  assign u_obs_if.trig_perf = 1'b0;
-  initial hk_dv_cfg::trig_drive_ok = 1'b0;
+  // The trace's trigger inputs (from the fault log and a threshold of the performance monitor,
+  // tied to 0 at the top level until those producers are connected): a test's request
+  // (hk_dv_cfg::trig_pulse_req) drives a one-cycle pulse on the top-level wire in their place,
+  // from a falling edge of aclk to the next one.
+  assign u_obs_if.trig_fault = u_dut.u_trace.trig_fault_i;
+  assign u_obs_if.trig_perf = u_dut.u_trace.trig_perf_i;
+  initial hk_dv_cfg::trig_drive_ok = 1'b1;
+  always @(negedge aclk) begin : p_trig_pulse
+    if (hk_dv_cfg::trig_pulse_req[0]) begin
+      force u_dut.top_trig_fault = 1'b1;
+      @(negedge aclk);
+      release u_dut.top_trig_fault;
+      hk_dv_cfg::trig_pulse_req[0] = 1'b0;
+    end else if (hk_dv_cfg::trig_pulse_req[1]) begin
+      force u_dut.top_trig_perf = 1'b1;
+      @(negedge aclk);
+      release u_dut.top_trig_perf;
+      hk_dv_cfg::trig_pulse_req[1] = 1'b0;
+    end
+  end
 
   initial begin
     hk_dv_cfg::obs_vif = u_obs_if;

@@ -3,7 +3,7 @@
 // register; TRACE_INFO; TRACE_RD_PTR written with ENTRIES, ENTRIES + 5 and 0xFFFF is refused
 // with PSLVERR and keeps its value; TRACE_CMD with several command bits is refused and has no
 // effect; CLEAR and a TRACE_CTRL write while ACTIVE are refused (MODE unchanged); TRACE_TRIG
-// with action code 3 in either field is refused and keeps its value; offsets of the range
+// takes every value of its four bits (no code is refused); offsets of the range
 // without a register read 0 with PSLVERR and ignore writes; byte strobes on the filter
 // registers; after all of it the trace still records and decodes.
 class hk_test_trace_badprog extends hk_test_mon_base;
@@ -33,11 +33,9 @@ class hk_test_trace_badprog extends hk_test_mon_base;
     int unsigned n;
     bit [31:0] all_mgr;
     bit [31:0] all_sub;
-    bit [31:0] hi_rst;
     n = hk_perf_map::trace_entries();
     all_mgr = (32'd1 << hk_dv_cfg::num_mgr) - 1;
     all_sub = 32'h100 | ((32'd1 << hk_dv_cfg::num_sub) - 1);
-    hi_rst = (hk_dv_cfg::addr_w > 32) ? (32'd1 << (hk_dv_cfg::addr_w - 32)) - 1 : 32'd0;
     // Reset values.
     expect_rd(hk_perf_map::TRACE_CTRL, 0, 0, "TRACE_CTRL at reset", 32'h1);
     expect_rd(hk_perf_map::TRACE_STATUS, 0, 0, "TRACE_STATUS at reset", 32'h70F);
@@ -53,7 +51,7 @@ class hk_test_trace_badprog extends hk_test_mon_base;
     expect_rd(hk_perf_map::FILT_ADDR_LO, 0, 0, "FILT_ADDR_LO at reset");
     expect_rd(hk_perf_map::FILT_ADDR_LO_HI, 0, 0, "FILT_ADDR_LO_HI at reset");
     expect_rd(hk_perf_map::FILT_ADDR_HI, 32'hFFFF_FFFF, 0, "FILT_ADDR_HI at reset");
-    expect_rd(hk_perf_map::FILT_ADDR_HI_HI, hi_rst, 0, "FILT_ADDR_HI_HI at reset");
+    expect_rd(hk_perf_map::FILT_ADDR_HI_HI, 32'h0000_00FF, 0, "FILT_ADDR_HI_HI at reset");
     // Read pointer past the ring.
     pe.wr_ok(hk_perf_map::TRACE_RD_PTR, 32'(n / 2));
     expect_wr(hk_perf_map::TRACE_RD_PTR, n, 1, "TRACE_RD_PTR = ENTRIES");
@@ -69,11 +67,13 @@ class hk_test_trace_badprog extends hk_test_mon_base;
     expect_wr(hk_perf_map::TRACE_CMD, 32'h7, 1, "TRACE_CMD all three");
     expect_rd(hk_perf_map::TRACE_STATUS, 0, 0, "TRACE_STATUS after refused commands", 32'h1);
     expect_rd(hk_perf_map::TRACE_CMD, 0, 0, "TRACE_CMD reads 0");
-    // TRACE_TRIG action 3.
-    pe.wr_ok(hk_perf_map::TRACE_TRIG, 32'h21);
-    expect_wr(hk_perf_map::TRACE_TRIG, 32'h03, 1, "TRACE_TRIG fault action 3");
-    expect_wr(hk_perf_map::TRACE_TRIG, 32'h30, 1, "TRACE_TRIG threshold action 3");
-    expect_rd(hk_perf_map::TRACE_TRIG, 32'h21, 0, "TRACE_TRIG after refused writes", 32'h33);
+    // TRACE_TRIG: every combination of the START and STOP bits is taken.
+    for (int unsigned v = 0; v < 16; v++) begin
+      bit [31:0] w;
+      w = {26'd0, 2'(v >> 2), 2'd0, 2'(v)};
+      expect_wr(hk_perf_map::TRACE_TRIG, w, 0, "TRACE_TRIG");
+      expect_rd(hk_perf_map::TRACE_TRIG, w, 0, "TRACE_TRIG read back", 32'h33);
+    end
     pe.wr_ok(hk_perf_map::TRACE_TRIG, 32'h00);
     // CLEAR and TRACE_CTRL while active.
     pe.trace_cmd(hk_perf_map::TCMD_START);

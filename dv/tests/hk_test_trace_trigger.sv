@@ -6,8 +6,8 @@
 // effect); a fault pulse starts the trace (START_TRIG); traffic; a threshold pulse stops it
 // (STOP_TRIG, HK_IRQ_TRACE); the ring is decoded against the events admitted between the two
 // pulses; both sticky bits are cleared by writing 1; then the actions swapped (fault = stop,
-// threshold = start) and a trigger with action none. The test fails when the testbench cannot
-// drive the trigger inputs.
+// threshold = start, TRACE_TRIG bit 0 START, bit 1 STOP per trigger) and a trigger with no
+// action bit. The test fails when the testbench cannot drive the trigger inputs.
 class hk_test_trace_trigger extends hk_test_mon_base;
   function new();
     super.new("trace_trigger");

@@ -7,7 +7,7 @@
 // packet to an admitted event of the trace model, in order per source, with every field and the
 // timestamp, and on the ports without a converter to the port's transaction
 // (hk_trace_decoder). Round 0 writes fewer entries than the ring holds (the unwritten entries
-// read 0 with PSLVERR); the last round writes more, so the ring wraps.
+// read 0 and stop the read pointer); the last round writes more, so the ring wraps.
 class hk_test_trace_wrap extends hk_test_mon_base;
   int unsigned n_rounds;
 
