@@ -83,20 +83,34 @@ module hk_perf_cnt_chk #(
   a_snap_follows_increments :
   assert property (@(posedge clk_i) disable iff (in_reset)
       (chk_now && !ovf_at_snap_q) |-> 64'(snap_o) == base_q + acc_at_snap_q)
-  else $error("%m: snapshot copy %0d, the previous one %0d plus %0d increments gives %0d", snap_o,
-              base_q, acc_at_snap_q, base_q + acc_at_snap_q);
+  else
+    $error(
+        "%m: snapshot copy %0d, the previous one %0d plus %0d increments gives %0d",
+        snap_o,
+        base_q,
+        acc_at_snap_q,
+        base_q + acc_at_snap_q
+    );
 
   a_snap_monotonic :
   assert property (@(posedge clk_i) disable iff (in_reset)
       (chk_now && !ovf_at_snap_q) |-> 64'(snap_o) >= base_q)
-  else $error("%m: snapshot copy fell from %0d to %0d without a clear, a load or an overflow",
-              base_q, snap_o);
+  else
+    $error(
+        "%m: snapshot copy fell from %0d to %0d without a clear, a load or an overflow",
+        base_q,
+        snap_o
+    );
 
   a_wrap_flagged :
   assert property (@(posedge clk_i) disable iff (in_reset)
       (chk_now && base_q + acc_at_snap_q > MOD_MASK) |-> ovf_at_snap_q)
-  else $error("%m: %0d plus %0d increments passed all ones without the overflow flag", base_q,
-              acc_at_snap_q);
+  else
+    $error(
+        "%m: %0d plus %0d increments passed all ones without the overflow flag",
+        base_q,
+        acc_at_snap_q
+    );
 endmodule
 
 `endif

@@ -67,16 +67,20 @@ module hk_trace_ring_chk #(
   else $error("%m: software read of entry %0d past the ring of %0d entries", rd_addr_i, ENTRIES);
 
   a_wr_ptr_steps :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      wr_ptr_o == $past(wr_ptr_o) || wr_ptr_o == f_next($past(wr_ptr_o)) ||
-      (clr && wr_ptr_o == '0))
+  assert property (@(posedge clk_i) disable iff (in_reset) wr_ptr_o == $past(
+      wr_ptr_o
+  ) || wr_ptr_o == f_next(
+      $past(wr_ptr_o)
+  ) || (clr && wr_ptr_o == '0))
   else $error("%m: write pointer moved from %0d to %0d", $past(wr_ptr_o), wr_ptr_o);
 
   a_wrapped_rises_at_wrap :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      (wrapped_o && !$past(wrapped_o)) |-> (32'($past(wr_ptr_o)) == ENTRIES - 1 && wr_ptr_o == '0))
-  else $error("%m: WRAPPED set with the pointer moving from %0d to %0d", $past(wr_ptr_o),
-              wr_ptr_o);
+  assert property (@(posedge clk_i) disable iff (in_reset) (wrapped_o && !$past(
+      wrapped_o
+  )) |-> (32'($past(
+      wr_ptr_o
+  )) == ENTRIES - 1 && wr_ptr_o == '0))
+  else $error("%m: WRAPPED set with the pointer moving from %0d to %0d", $past(wr_ptr_o), wr_ptr_o);
 
   a_wrapped_falls_at_clear :
   assert property (@(posedge clk_i) disable iff (in_reset) (!wrapped_o && $past(wrapped_o)) |-> clr)
@@ -88,10 +92,15 @@ module hk_trace_ring_chk #(
   else $error("%m: filling write with mode_stop %0d at entry %0d", mode_stop_i, wr_ptr_o);
 
   a_full_ring_stands :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      (full_q && $past(full_q) && !clr) |-> wr_ptr_o == $past(wr_ptr_o))
-  else $error("%m: a full ring in stop mode moved its pointer from %0d to %0d", $past(wr_ptr_o),
-              wr_ptr_o);
+  assert property (@(posedge clk_i) disable iff (in_reset) (full_q && $past(
+      full_q
+  ) && !clr) |-> wr_ptr_o == $past(
+      wr_ptr_o
+  ))
+  else
+    $error(
+        "%m: a full ring in stop mode moved its pointer from %0d to %0d", $past(wr_ptr_o), wr_ptr_o
+    );
 
   a_lost_monotonic :
   assert property (@(posedge clk_i) disable iff (in_reset) !clr |-> lost_o >= $past(lost_o))

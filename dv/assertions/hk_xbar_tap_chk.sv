@@ -57,7 +57,10 @@ module hk_xbar_tap_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) prod == cons)
     else
       $error(
-          "%m: manager %0d fabric-side AXI: produced {AWV AWR WV WR BV BR ARV ARR RV RR} %b, received %b",
+          {
+            "%m: manager %0d fabric-side AXI: produced {AWV AWR WV WR BV BR ARV ARR RV RR} %b, ",
+            "received %b"
+          },
           m,
           prod,
           cons
@@ -86,7 +89,10 @@ module hk_xbar_tap_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) xprod == xcons)
     else
       $error(
-          "%m: manager %0d to the request crossbar: produced {AWV AWR WV WR ARV ARR} %b, received %b",
+          {
+            "%m: manager %0d to the request crossbar: produced {AWV AWR WV WR ARV ARR} %b, ",
+            "received %b"
+          },
           m,
           xprod,
           xcons
@@ -124,7 +130,10 @@ module hk_xbar_tap_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) prod == cons)
     else
       $error(
-          "%m: subordinate %0d fabric-side streams: produced {AWV AWR WV WR ARV ARR BV BR RV RR} %b, received %b",
+          {
+            "%m: subordinate %0d fabric-side streams: produced ",
+            "{AWV AWR WV WR ARV ARR BV BR RV RR} %b, received %b"
+          },
           s,
           prod,
           cons

@@ -47,7 +47,8 @@ class hk_mon_bench;
     pe.rd(hk_perf_map::TRACE_WR_PTR, wp, err);
     $display("HK_PERF %s: every group enabled (%0d), trace active in wrap mode: %0d events %s",
              name, pe.pm.n_grp, pe.tm.n_admitted,
-             $sformatf("admitted, %0d lost, write pointer %0d%s; counters reconciled after %0d cycles",
-                       lost, wp[15:0], wp[31] ? " (wrapped)" : "", pe.pm.snap_elapsed));
+             $sformatf(
+                 "admitted, %0d lost, write pointer %0d%s; counters reconciled after %0d cycles",
+                 lost, wp[15:0], wp[31] ? " (wrapped)" : "", pe.pm.snap_elapsed));
   endtask
 endclass

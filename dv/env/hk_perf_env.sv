@@ -15,10 +15,10 @@ class hk_perf_env;
   longint unsigned n_perf_words;  // of them counter words compared exactly
 
   function new(hk_env e);
-    env = e;
-    obs = new(hk_dv_cfg::obs_vif);
-    pm = new(obs);
-    tm = new(obs);
+    env  = e;
+    obs  = new(hk_dv_cfg::obs_vif);
+    pm   = new(obs);
+    tm   = new(obs);
     link = new();
     obs.add_listener(pm);
     obs.add_listener(tm);
@@ -76,9 +76,16 @@ class hk_perf_env;
     n_perf_reads++;
     if (care == '1 && !x_err) n_perf_words++;
     if (err != x_err || ((data ^ x) & care) != 0)
-      error($sformatf("read 0x%04h%s: 0x%08h%s, expected 0x%08h%s (defined bits 0x%08h)", addr,
-                      (what == "") ? "" : {" (", what, ")"}, data, err ? " PSLVERR" : "", x,
-                      x_err ? " PSLVERR" : "", care));
+      error($sformatf(
+            "read 0x%04h%s: 0x%08h%s, expected 0x%08h%s (defined bits 0x%08h)",
+            addr,
+            (what == "") ? "" : {" (", what, ")"},
+            data,
+            err ? " PSLVERR" : "",
+            x,
+            x_err ? " PSLVERR" : "",
+            care
+            ));
   endtask
 
   task perf_check(bit [15:0] addr, input string what = "");
@@ -95,8 +102,7 @@ class hk_perf_env;
     pm.read_expect(addr, x, care, x_err);
     wr(addr, data, err, strb);
     if (err != x_err)
-      error($sformatf("write 0x%08h to 0x%04h: PSLVERR %0d, expected %0d", data, addr, err,
-                      x_err));
+      error($sformatf("write 0x%08h to 0x%04h: PSLVERR %0d, expected %0d", data, addr, err, x_err));
   endtask
 
   task perf_ctrl(bit run, bit freeze = 1'b0, bit sat = 1'b0, bit freeze_on_ovf = 1'b0);
@@ -165,8 +171,12 @@ class hk_perf_env;
     s = pm.grp[g].live[hk_perf_map::C_IDLE] + pm.grp[g].live[hk_perf_map::C_ARB] +
         pm.grp[g].live[hk_perf_map::C_XFER];
     if (s != pm.grp[g].n_cycles)
-      error($sformatf("model group %0d: idle + arbitration + transfer = %0d, counted %0d", g, s,
-                      pm.grp[g].n_cycles));
+      error($sformatf(
+            "model group %0d: idle + arbitration + transfer = %0d, counted %0d",
+            g,
+            s,
+            pm.grp[g].n_cycles
+            ));
   endfunction
 
   // ------------------------------------------------------------------------------------------

@@ -88,8 +88,13 @@ class hk_perf_grp_model;
   endfunction
 
   function string src_str();
-    return $sformatf("%s %0d %s%s", sub_side() ? "subordinate" : "manager", port(),
-                     dir_wr() ? "write" : "read", bad_port() ? " (no such port)" : "");
+    return $sformatf(
+        "%s %0d %s%s",
+        sub_side() ? "subordinate" : "manager",
+        port(),
+        dir_wr() ? "write" : "read",
+        bad_port() ? " (no such port)" : ""
+    );
   endfunction
 
   // Register offsets of the group block that a write changes (RW fields; strobes honoured).
@@ -107,7 +112,7 @@ class hk_perf_grp_model;
       hk_perf_map::GRP_CTRL: grp_ctrl = merge(grp_ctrl, wdata, strb) & 32'h0000_0377;
       hk_perf_map::GRP_OVF: begin
         bit [31:0] m;
-        m = merge(32'd0, wdata, strb);
+        m   = merge(32'd0, wdata, strb);
         ovf = ovf & ~m;
       end
       hk_perf_map::FLT_ID: flt_id = merge(flt_id, wdata, strb);

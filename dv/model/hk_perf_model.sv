@@ -47,7 +47,7 @@ class hk_perf_model extends hk_obs_listener;
   bit debug;  // +HK_MON_DEBUG: every register write, flag rise and interrupt pulse
 
   function new(hk_fab_obs o);
-    obs = o;
+    obs   = o;
     n_grp = hk_perf_map::perf_groups();
     debug = $test$plusargs("HK_MON_DEBUG");
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g] = new(g);
@@ -146,13 +146,16 @@ class hk_perf_model extends hk_obs_listener;
     if (o.irq_perf) begin
       if (debug) $display("HK_DEBUG perf %0d: interrupt pulse", o.cyc);
       n_irq_pulses++;
-      if (irq_due.size() == 0) error($sformatf("interrupt pulse in cycle %0d without an overflow",
-                                               o.cyc));
+      if (irq_due.size() == 0)
+        error($sformatf("interrupt pulse in cycle %0d without an overflow", o.cyc));
       else while (irq_due.size() != 0 && irq_due[0] < o.cyc) void'(irq_due.pop_front());
     end
     if (irq_due.size() != 0 && o.cyc > irq_due[0] + 64'(IRQ_WINDOW)) begin
-      error($sformatf("no interrupt pulse within %0d cycles of the overflow in cycle %0d",
-                      IRQ_WINDOW, irq_due[0]));
+      error($sformatf(
+            "no interrupt pulse within %0d cycles of the overflow in cycle %0d",
+            IRQ_WINDOW,
+            irq_due[0]
+            ));
       void'(irq_due.pop_front());
     end
   endfunction
@@ -263,8 +266,7 @@ class hk_perf_model extends hk_obs_listener;
       $display("HK_DEBUG perf %0d: write 0x%04h = 0x%08h strobes %b", t, addr, wdata, strb);
     if (addr >= hk_perf_map::PERF_GLB) begin
       case (addr)
-        hk_perf_map::PERF_CTRL:
-        ctrl = 4'(hk_perf_grp_model::merge({28'd0, ctrl}, wdata, strb));
+        hk_perf_map::PERF_CTRL: ctrl = 4'(hk_perf_grp_model::merge({28'd0, ctrl}, wdata, strb));
         hk_perf_map::PERF_CMD: begin
           if (strb[0] && wdata[hk_perf_map::CMD_SNAPSHOT]) snapshot(t);
           if (strb[0] && wdata[hk_perf_map::CMD_CLEAR]) clear(t);

@@ -120,8 +120,8 @@ class hk_trace_model extends hk_obs_listener;
         w = hk_perf_grp_model::merge({26'd0, trig}, wdata, strb);
         trig = {w[5:4], 2'b00, w[1:0]};
       end
-      hk_perf_map::FILT_CTRL: filt_ctrl = 6'(hk_perf_grp_model::merge({26'd0, filt_ctrl}, wdata,
-                                                                      strb));
+      hk_perf_map::FILT_CTRL:
+      filt_ctrl = 6'(hk_perf_grp_model::merge({26'd0, filt_ctrl}, wdata, strb));
       hk_perf_map::FILT_MGR:
       filt_mgr = 8'(hk_perf_grp_model::merge({24'd0, filt_mgr}, wdata, strb)) &
           8'((1 << hk_dv_cfg::num_mgr) - 1);
@@ -191,12 +191,15 @@ class hk_trace_model extends hk_obs_listener;
       n_irq++;
       if (irq_due.size() != 0) void'(irq_due.pop_front());
       else if (!fill_expected)
-        error($sformatf("trace interrupt pulse in cycle %0d without a stop trigger or a fill",
-                        o.cyc));
+        error($sformatf("trace interrupt pulse in cycle %0d without a stop trigger or a fill", o.cyc
+              ));
     end
     if (irq_due.size() != 0 && o.cyc > irq_due[0] + 64'(IRQ_WINDOW)) begin
-      error($sformatf("no trace interrupt pulse within %0d cycles of the stop trigger of cycle %0d",
-                      IRQ_WINDOW, irq_due[0]));
+      error($sformatf(
+            "no trace interrupt pulse within %0d cycles of the stop trigger of cycle %0d",
+            IRQ_WINDOW,
+            irq_due[0]
+            ));
       void'(irq_due.pop_front());
     end
   endfunction
@@ -205,13 +208,11 @@ class hk_trace_model extends hk_obs_listener;
     if (o.x_awvalid[m] && o.x_awready[m])
       req_event(o, m, 1'b1, 1'b0, o.x_awsub[m], o.x_awaddr[m], o.x_awlen[m], o.x_awsize[m],
                 o.x_awburst[m], o.x_awmid[m]);
-    else if (o.d_awvalid[m])
-      req_event(o, m, 1'b1, 1'b1, 0, o.d_awaddr[m], 0, 0, 0, o.d_awid[m]);
+    else if (o.d_awvalid[m]) req_event(o, m, 1'b1, 1'b1, 0, o.d_awaddr[m], 0, 0, 0, o.d_awid[m]);
     if (o.x_arvalid[m] && o.x_arready[m])
       req_event(o, m, 1'b0, 1'b0, o.x_arsub[m], o.x_araddr[m], o.x_arlen[m], o.x_arsize[m],
                 o.x_arburst[m], o.x_armid[m]);
-    else if (o.d_arvalid[m])
-      req_event(o, m, 1'b0, 1'b1, 0, o.d_araddr[m], 0, 0, 0, o.d_arid[m]);
+    else if (o.d_arvalid[m]) req_event(o, m, 1'b0, 1'b1, 0, o.d_araddr[m], 0, 0, 0, o.d_arid[m]);
     if (o.x_awvalid[m] && o.x_awready[m] && o.d_awvalid[m])
       error($sformatf("manager %0d: a crossbar AW and a decode-error AW in cycle %0d", m, o.cyc));
     if (o.x_arvalid[m] && o.x_arready[m] && o.d_arvalid[m])
@@ -233,13 +234,13 @@ class hk_trace_model extends hk_obs_listener;
     return 1'b1;
   endfunction
 
-  protected function void req_event(hk_fab_obs o, int unsigned m, bit wr, bit derr,
-                                    bit [3:0] sub, bit [63:0] addr, bit [7:0] len,
-                                    bit [2:0] size, bit [1:0] burst, bit [15:0] id);
+  protected function void req_event(hk_fab_obs o, int unsigned m, bit wr, bit derr, bit [3:0] sub,
+                                    bit [63:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
+                                    bit [15:0] id);
     hk_trace_pkt p;
     int unsigned idx;
     n_events++;
-    idx = ev_cnt[4*m+(wr ? 0 : 1)]++;
+    idx = ev_cnt[4*m+(wr?0 : 1)]++;
     if (!common_admit(m, wr, 1'b1, id)) return;
     if (derr ? !filt_sub[8] : !filt_sub[sub]) return;
     if (filt_ctrl[hk_perf_map::FC_ADDR_EN] && !(addr >= addr_lo && addr <= addr_hi)) return;
@@ -263,7 +264,7 @@ class hk_trace_model extends hk_obs_listener;
     hk_trace_pkt p;
     int unsigned idx;
     n_events++;
-    idx = ev_cnt[4*m+(wr ? 2 : 3)]++;
+    idx = ev_cnt[4*m+(wr?2 : 3)]++;
     if (!common_admit(m, wr, 1'b0, id)) return;
     if (filt_ctrl[hk_perf_map::FC_ERR_ONLY] && !resp[1]) return;
     p = new();
@@ -290,8 +291,7 @@ class hk_trace_model extends hk_obs_listener;
   function longint unsigned admitted_until(longint unsigned c);
     longint unsigned n;
     n = 0;
-    for (int unsigned s = 0; s < MAX_SRC; s++)
-      foreach (adm[s][i]) if (adm[s][i].cyc <= c) n++;
+    for (int unsigned s = 0; s < MAX_SRC; s++) foreach (adm[s][i]) if (adm[s][i].cyc <= c) n++;
     return n;
   endfunction
 endclass

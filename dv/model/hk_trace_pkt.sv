@@ -78,15 +78,15 @@ class hk_trace_pkt;
     used[34:0] = '1;  // TIME, TYPE
     case (typ)
       hk_perf_map::PKT_WR_REQ, hk_perf_map::PKT_RD_REQ: begin
-        used[38:35] = '1;  // DERR, MGR
-        used[42:40] = '1;  // SUB
-        used[63:46] = '1;  // BURST, ID, LEN
+        used[38:35]  = '1;  // DERR, MGR
+        used[42:40]  = '1;  // SUB
+        used[63:46]  = '1;  // BURST, ID, LEN
         used[106:64] = '1;  // ADDR, SIZE
       end
       hk_perf_map::PKT_WR_RSP, hk_perf_map::PKT_RD_RSP: begin
-        used[39:36] = '1;  // MGR, LAT_VALID
-        used[45:44] = '1;  // RESP
-        used[55:48] = '1;  // ID
+        used[39:36]   = '1;  // MGR, LAT_VALID
+        used[45:44]   = '1;  // RESP
+        used[55:48]   = '1;  // ID
         used[127:112] = '1;  // LATENCY
       end
       hk_perf_map::PKT_LOST: used[95:64] = '1;  // count
@@ -115,9 +115,32 @@ class hk_trace_pkt;
     if (is_req())
       return $sformatf(
           "%s time %0d mgr %0d %s id 0x%0h addr 0x%0h len %0d size %0d burst %0d",
-          type_name(typ), time_v, mgr, derr ? "DERR" : $sformatf("sub %0d", sub), id, addr, len,
-          size, burst);
-    return $sformatf("%s time %0d mgr %0d id 0x%0h resp %0d latency %s", type_name(typ), time_v,
-                     mgr, id, resp, lat_valid ? $sformatf("%0d", latency) : "none");
+          type_name(
+              typ
+          ),
+          time_v,
+          mgr,
+          derr ? "DERR" : $sformatf(
+              "sub %0d", sub
+          ),
+          id,
+          addr,
+          len,
+          size,
+          burst
+      );
+    return $sformatf(
+        "%s time %0d mgr %0d id 0x%0h resp %0d latency %s",
+        type_name(
+            typ
+        ),
+        time_v,
+        mgr,
+        id,
+        resp,
+        lat_valid ? $sformatf(
+            "%0d", latency
+        ) : "none"
+    );
   endfunction
 endclass

@@ -129,7 +129,7 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   endfunction
 
   virtual function void on_edge();
-    sample();
+    sample ();
     if (in_reset) return;
     check_time();
     form_latency();
@@ -137,7 +137,7 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
     foreach (listeners[i]) listeners[i].obs_cycle(this);
   endfunction
 
-  protected function void sample();
+  protected function void sample ();
     cyc = hk_dv_cfg::cycle();
     in_reset = !vif.mon_cb.aresetn;
     m_awvalid = vif.mon_cb.m_awvalid;
@@ -265,8 +265,9 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
         if (atomic_open.exists(k)) begin
           // An atomic's read data: completes no read.
         end else if (!rd_open.exists(k) || rd_open[k].size() == 0) begin
-          error($sformatf("manager %0d: RLAST of ID 0x%0h with no read open at the fabric side",
-                          m, m_rid[m]));
+          error($sformatf(
+                "manager %0d: RLAST of ID 0x%0h with no read open at the fabric side", m, m_rid[m]
+                ));
         end else begin
           longint unsigned d;
           d = cyc - rd_open[k].pop_front();
@@ -285,8 +286,8 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
       if (m_bvalid[m] && m_bready[m]) begin
         k = key(m, m_bid[m]);
         if (!wr_open.exists(k) || wr_open[k].size() == 0) begin
-          error($sformatf("manager %0d: B of ID 0x%0h with no write open at the fabric side", m,
-                          m_bid[m]));
+          error($sformatf(
+                "manager %0d: B of ID 0x%0h with no write open at the fabric side", m, m_bid[m]));
         end else begin
           longint unsigned d;
           d = cyc - wr_open[k].pop_front();
@@ -317,20 +318,29 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   protected function void check_acks();
     if (rb_ack_perf) begin
       if (perf_ack_due.size() == 0 || perf_ack_due[0] != cyc)
-        error($sformatf("performance monitor rb_ack in cycle %0d, expected %s", cyc,
-                        (perf_ack_due.size() == 0) ? "none" :
-                        $sformatf("cycle %0d", perf_ack_due[0])));
+        error($sformatf(
+              "performance monitor rb_ack in cycle %0d, expected %s",
+              cyc,
+              (perf_ack_due.size() == 0) ? "none" : $sformatf(
+                  "cycle %0d", perf_ack_due[0]
+              )
+              ));
       if (perf_ack_due.size() != 0) void'(perf_ack_due.pop_front());
     end else if (perf_ack_due.size() != 0 && perf_ack_due[0] <= cyc) begin
-      error($sformatf("performance monitor: no rb_ack in cycle %0d (3 cycles after rb_req)",
-                      perf_ack_due[0]));
+      error($sformatf(
+            "performance monitor: no rb_ack in cycle %0d (3 cycles after rb_req)", perf_ack_due[0]
+            ));
       void'(perf_ack_due.pop_front());
     end
     if (rb_ack_trace) begin
       if (trace_ack_due.size() == 0 || trace_ack_due[0] != cyc)
-        error($sformatf("trace rb_ack in cycle %0d, expected %s", cyc,
-                        (trace_ack_due.size() == 0) ? "none" :
-                        $sformatf("cycle %0d", trace_ack_due[0])));
+        error($sformatf(
+              "trace rb_ack in cycle %0d, expected %s",
+              cyc,
+              (trace_ack_due.size() == 0) ? "none" : $sformatf(
+                  "cycle %0d", trace_ack_due[0]
+              )
+              ));
       if (trace_ack_due.size() != 0) void'(trace_ack_due.pop_front());
     end else if (trace_ack_due.size() != 0 && trace_ack_due[0] <= cyc) begin
       error($sformatf("trace: no rb_ack in cycle %0d", trace_ack_due[0]));
@@ -342,7 +352,8 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
         n_rb_perf++;
       end
       if (rb_addr >= hk_perf_map::TRACE_FIRST && rb_addr <= hk_perf_map::TRACE_LAST) begin
-        trace_ack_due.push_back(cyc + 64'((!rb_write && rb_addr == hk_perf_map::TRACE_DATA0) ?
+        trace_ack_due.push_back(
+            cyc + 64'((!rb_write && rb_addr == hk_perf_map::TRACE_DATA0) ?
                                            hk_perf_map::TRACE_DATA0_ACK_DELAY :
                                            hk_perf_map::TRACE_ACK_DELAY));
         n_rb_trace++;

@@ -67,8 +67,11 @@ class hk_trace_decoder;
     wr_ptr  = d[15:0];
     wrapped = d[31];
     if (wrapped != status[hk_perf_map::TS_WRAPPED])
-      error($sformatf("TRACE_WR_PTR[31] %0d and TRACE_STATUS.WRAPPED %0d differ", wrapped,
-                      status[hk_perf_map::TS_WRAPPED]));
+      error($sformatf(
+            "TRACE_WR_PTR[31] %0d and TRACE_STATUS.WRAPPED %0d differ",
+            wrapped,
+            status[hk_perf_map::TS_WRAPPED]
+            ));
     if (32'(wr_ptr) >= entries) error($sformatf("TRACE_WR_PTR %0d past the ring", wr_ptr));
     pe.rd(hk_perf_map::TRACE_LOST, lost, err);
     if (err) error("TRACE_LOST read: PSLVERR");
@@ -88,8 +91,13 @@ class hk_trace_decoder;
     end
     pe.rd(hk_perf_map::TRACE_RD_PTR, d, err);
     if (err || d[15:0] != 16'((start + n) % entries))
-      error($sformatf("TRACE_RD_PTR %0d after reading %0d entries from %0d, expected %0d",
-                      d[15:0], n, start, (start + n) % entries));
+      error($sformatf(
+            "TRACE_RD_PTR %0d after reading %0d entries from %0d, expected %0d",
+            d[15:0],
+            n,
+            start,
+            (start + n) % entries
+            ));
     if (!wrapped && 32'(wr_ptr) < entries) check_unwritten(wr_ptr);
   endtask
 
@@ -101,8 +109,9 @@ class hk_trace_decoder;
     pe.wr_ok(hk_perf_map::TRACE_RD_PTR, {16'd0, idx});
     pe.rd(hk_perf_map::TRACE_DATA0, d, err);
     if (err || d != 0)
-      error($sformatf("TRACE_DATA0 of unwritten entry %0d: 0x%08h PSLVERR %0d, expected 0 and 0",
-                      idx, d, err));
+      error($sformatf(
+            "TRACE_DATA0 of unwritten entry %0d: 0x%08h PSLVERR %0d, expected 0 and 0", idx, d, err
+            ));
     for (int k = 1; k < 4; k++) begin
       pe.rd(hk_perf_map::TRACE_DATA0 + 16'(4 * k), d, err);
       if (d != 0) error($sformatf("TRACE_DATA%0d after an unwritten entry: 0x%08h", k, d));
@@ -161,8 +170,15 @@ class hk_trace_decoder;
         end
       end
       if (found < 0) begin
-        error($sformatf("entry %0d (%s) matches no admitted event of its source after #%0d%s",
-                        r, p.sprint(), ptr[s], next_str(s, ptr[s])));
+        error($sformatf(
+              "entry %0d (%s) matches no admitted event of its source after #%0d%s",
+              r,
+              p.sprint(),
+              ptr[s],
+              next_str(
+                  s, ptr[s]
+              )
+              ));
         continue;
       end
       // Events skipped before it: dropped (in a wrapped ring, before the source's first
@@ -195,8 +211,8 @@ class hk_trace_decoder;
     end
     if (!stop_full && (!ovw || lost == 0)) begin
       if (longint'(n_dropped) != longint'(lost))
-        error($sformatf("%0d admitted events are not in the ring, TRACE_LOST is %0d", n_dropped,
-                        lost));
+        error($sformatf(
+              "%0d admitted events are not in the ring, TRACE_LOST is %0d", n_dropped, lost));
     end
     if (!stop_full && !ovw && marker_sum != longint'(lost))
       error($sformatf("the markers count %0d drops, TRACE_LOST is %0d", marker_sum, lost));
@@ -205,9 +221,9 @@ class hk_trace_decoder;
     if (!ovw) check_markers(drop_cyc);
     $display("%s", $sformatf({"HK_INFO trace decoder: %0d entries (%s, WR_PTR %0d), %0d packets ",
                               "matched, %0d markers counting %0d, %0d admitted events dropped, ",
-                              "TRACE_LOST %0d, %0d packets compared with the port"},
-                             ring.size(), wrapped ? "wrapped" : "not wrapped", wr_ptr, n_matched,
-                             n_markers, marker_sum, n_dropped, lost, n_linked));
+                              "TRACE_LOST %0d, %0d packets compared with the port"}, ring.size(),
+                               wrapped ? "wrapped" : "not wrapped", wr_ptr, n_matched, n_markers,
+                               marker_sum, n_dropped, lost, n_linked));
   endfunction
 
   function string next_str(int unsigned s, int unsigned i);
@@ -223,11 +239,10 @@ class hk_trace_decoder;
     longint unsigned tail_cyc[$];
     bit ok;
     if (ring.size() != entries)
-      error($sformatf("stop mode: the ring holds %0d entries, a full ring %0d", ring.size(),
-                      entries));
+      error($sformatf("stop mode: the ring holds %0d entries, a full ring %0d", ring.size(), entries
+            ));
     for (int unsigned s = 0; s < hk_trace_model::MAX_SRC; s++)
-      foreach (pe.tm.adm[s][i]) if (!pe.tm.adm[s][i].matched) tail_cyc.push_back(
-            pe.tm.adm[s][i].cyc);
+    foreach (pe.tm.adm[s][i]) if (!pe.tm.adm[s][i].matched) tail_cyc.push_back(pe.tm.adm[s][i].cyc);
     ok = 1'b0;
     for (longint unsigned t = max_cyc; t <= max_cyc + 64'(FILL_SPAN); t++) begin
       int unsigned n;
@@ -240,9 +255,16 @@ class hk_trace_decoder;
       if (n > lost) break;
     end
     if (!ok)
-      error($sformatf({"stop mode: TRACE_LOST %0d is not the %0d skipped events plus the ",
-                       "events observed up to any fill cycle from %0d to %0d"}, lost, skipped,
-                      max_cyc, max_cyc + 64'(FILL_SPAN)));
+      error($sformatf(
+            {
+              "stop mode: TRACE_LOST %0d is not the %0d skipped events plus the ",
+              "events observed up to any fill cycle from %0d to %0d"
+            },
+            lost,
+            skipped,
+            max_cyc,
+            max_cyc + 64'(FILL_SPAN)
+            ));
   endfunction
 
   // Wrap mode, ring overwritten, nothing lost: every source's retained packets are its newest
@@ -255,18 +277,22 @@ class hk_trace_decoder;
       for (int unsigned i = 0; i < n; i++) begin
         if (pe.tm.adm[s][i].matched) begin
           for (int unsigned j = i; j < n; j++)
-            if (!pe.tm.adm[s][j].matched) begin
-              error($sformatf("source %0d: event %0d not retained after retained event %0d", s,
-                              j, i));
-              break;
-            end
+          if (!pe.tm.adm[s][j].matched) begin
+            error($sformatf("source %0d: event %0d not retained after retained event %0d", s, j, i
+                  ));
+            break;
+          end
           break;
         end
       end
     end
     if (pe.tm.n_admitted % 64'(entries) != 64'(wr_ptr))
-      error($sformatf("%0d events admitted without loss, TRACE_WR_PTR %0d (expected %0d)",
-                      pe.tm.n_admitted, wr_ptr, pe.tm.n_admitted % 64'(entries)));
+      error($sformatf(
+            "%0d events admitted without loss, TRACE_WR_PTR %0d (expected %0d)",
+            pe.tm.n_admitted,
+            wr_ptr,
+            pe.tm.n_admitted % 64'(entries)
+            ));
   endfunction
 
   // Each marker's running count against the drops before it (see the header).
@@ -280,7 +306,7 @@ class hk_trace_decoder;
       int unsigned hi;
       if (!ring[r].is_marker()) continue;
       run += 64'(ring[r].addr[31:0]);
-      w = pe.obs.time_off + longint'(ring[r].time_v);
+      w  = pe.obs.time_off + longint'(ring[r].time_v);
       lo = 0;
       hi = 0;
       foreach (drop_cyc[i]) begin
@@ -288,9 +314,19 @@ class hk_trace_decoder;
         if (drop_cyc[i] + 64'(MARK_LAG_MIN) <= w) hi++;
       end
       if (run < 64'(lo) || run > 64'(hi))
-        error($sformatf({"marker at entry %0d (cycle %0d) brings the count to %0d; the drops of ",
-                         "events older than %0d cycles are %0d, older than %0d cycles %0d"}, r, w,
-                        run, MARK_LAG_MAX, lo, MARK_LAG_MIN, hi));
+        error($sformatf(
+              {
+                "marker at entry %0d (cycle %0d) brings the count to %0d; the drops of ",
+                "events older than %0d cycles are %0d, older than %0d cycles %0d"
+              },
+              r,
+              w,
+              run,
+              MARK_LAG_MAX,
+              lo,
+              MARK_LAG_MIN,
+              hi
+              ));
     end
   endfunction
 
@@ -311,21 +347,37 @@ class hk_trace_decoder;
       if (t.id[7:0] != x.id || 40'(t.addr) != x.addr ||
           (!x.derr && (t.len != x.len || t.size != x.size || t.burst != x.burst)) ||
           x.cyc < t.t_req + 2)
-        error($sformatf("%s: the port's request is id 0x%0h addr 0x%0h len %0d size %0d burst %0d at cycle %0d",
-                        x.sprint(), t.id, t.addr, t.len, t.size, t.burst, t.t_req));
+        error($sformatf(
+              {
+                "%s: the port's request is id 0x%0h addr 0x%0h len %0d size %0d burst %0d at ",
+                "cycle %0d"
+              },
+              x.sprint(),
+              t.id,
+              t.addr,
+              t.len,
+              t.size,
+              t.burst,
+              t.t_req
+              ));
     end else begin
       bit [1:0] resp;
       if (x.ev_idx >= pe.link.rsp[m][wr].size()) begin
-        error($sformatf("%s: no response %0d of manager %0d at the port", x.sprint(), x.ev_idx,
-                        m));
+        error($sformatf("%s: no response %0d of manager %0d at the port", x.sprint(), x.ev_idx, m));
         return;
       end
       t = pe.link.rsp[m][wr][x.ev_idx];
       resp = wr ? t.bresp : ((t.rresp.size() != 0) ? t.rresp[$] : 2'd0);
       if (t.id[7:0] != x.id || resp != x.resp || t.t_rsp != x.cyc || !x.lat_valid ||
           64'(x.latency) != ((t.t_rsp - t.t_req > 65535) ? 65535 : t.t_rsp - t.t_req))
-        error($sformatf("%s: the port's response is id 0x%0h resp %0d at cycle %0d, latency %0d",
-                        x.sprint(), t.id, resp, t.t_rsp, t.t_rsp - t.t_req));
+        error($sformatf(
+              "%s: the port's response is id 0x%0h resp %0d at cycle %0d, latency %0d",
+              x.sprint(),
+              t.id,
+              resp,
+              t.t_rsp,
+              t.t_rsp - t.t_req
+              ));
     end
     n_linked++;
   endfunction

@@ -6,7 +6,7 @@
 // Figures and their targets as perf_all_to_one; the counters are reconciled with the model
 // afterwards.
 class hk_perf_all_to_one_mon extends hk_perf_all_to_one;
-  hk_perf_env pe;
+  hk_perf_env  pe;
   hk_mon_bench mb;
 
   function new();

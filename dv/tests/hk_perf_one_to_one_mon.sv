@@ -5,7 +5,7 @@
 // event, from before the traffic to after the window (hk_mon_bench). Figures and their targets
 // as perf_one_to_one; the counters are reconciled with the model afterwards.
 class hk_perf_one_to_one_mon extends hk_perf_one_to_one;
-  hk_perf_env pe;
+  hk_perf_env  pe;
   hk_mon_bench mb;
 
   function new();

@@ -55,8 +55,8 @@ virtual class hk_test_mon_base extends hk_test_base;
     port = $urandom % (sub ? hk_dv_cfg::num_sub : hk_dv_cfg::num_mgr);
     if (bad_ok && chance(10)) port = $urandom % 8;
     flt = $urandom % 4;
-    pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, sub, port, chance(50),
-                                                                  flt));
+    pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, sub, port, chance(50), flt
+              ));
     filter_random(g, sub);
     hist_random(g);
   endtask
@@ -115,8 +115,8 @@ virtual class hk_test_mon_base extends hk_test_base;
       k = (first + g) % n_src;
       sub = k >= 2 * hk_dv_cfg::num_mgr;
       port = sub ? (k - 2 * hk_dv_cfg::num_mgr) / 2 : k / 2;
-      pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, sub, port, k[0],
-                                                                    $urandom % 4));
+      pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
+                1'b1, sub, port, k[0], $urandom % 4));
       filter_random(g, sub);
       hist_random(g);
     end
@@ -138,7 +138,7 @@ virtual class hk_test_mon_base extends hk_test_base;
   // at decerr_pct), no atomics and no exclusives.
   task send_random(int unsigned n);
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++)
-    for (int unsigned i = 0; i < n; i++) env.send(rand_txn(m, chance(50), decerr_pct));
+      for (int unsigned i = 0; i < n; i++) env.send(rand_txn(m, chance(50), decerr_pct));
   endtask
 
   // A TDMA table on subordinate s: one slot per manager and two unreserved slots, slots of 8

@@ -3,7 +3,11 @@
 // not know).
 class hk_test_mon_registry;
   static function string names();
-    return {"perf_count perf_hist perf_snapshot perf_overflow perf_badprog ", "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ", "perf_all_to_one_mon trace_trigger"};
+    return {
+      "perf_count perf_hist perf_snapshot perf_overflow perf_badprog ",
+      "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ",
+      "perf_all_to_one_mon trace_trigger"
+    };
   endfunction
 
   static function hk_test_base create(string name);

@@ -67,7 +67,8 @@ class hk_test_perf_badprog extends hk_test_mon_base;
       gm = pe.pm.grp[g];
       if (gm.bad_port()) begin
         if (gm.snap[hk_perf_map::C_IDLE] != 32'(gm.n_cycles) || gm.snap[hk_perf_map::C_XFER] != 0)
-          error($sformatf("group %0d bound to a missing port: the model counts other than idle", g));
+          error($sformatf("group %0d bound to a missing port: the model counts other than idle", g
+                ));
         $display("HK_INFO %s: group %0d bound to %s: %0d idle cycles", name, g, gm.src_str(),
                  gm.snap[hk_perf_map::C_IDLE]);
       end
@@ -88,7 +89,7 @@ class hk_test_perf_badprog extends hk_test_mon_base;
     // A group block beyond HK_PERF_GROUPS (bringup-min), and random offsets of the range.
     if (pe.pm.n_grp < 16) begin
       for (int unsigned o = 0; o < 256; o += 4)
-        pe.perf_check(hk_perf_map::grp_addr(pe.pm.n_grp, 8'(o)), "absent group");
+      pe.perf_check(hk_perf_map::grp_addr(pe.pm.n_grp, 8'(o)), "absent group");
       pe.perf_wr(hk_perf_map::grp_addr(pe.pm.n_grp, hk_perf_map::GRP_CTRL), 32'h1);
     end
     for (int i = 0; i < 60; i++) begin

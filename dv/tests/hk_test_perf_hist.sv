@@ -49,8 +49,8 @@ class hk_test_perf_hist extends hk_test_mon_base;
       int unsigned k;
       k = g % n_src;
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
-                1'b1, 1'b0, k / 2, k[0], (g % 5 == 4) ? hk_perf_map::FLT_IDR :
-                hk_perf_map::FLT_NONE));
+                1'b1, 1'b0, k / 2, k[0], (g % 5 == 4) ? hk_perf_map::FLT_IDR : hk_perf_map::FLT_NONE
+                ));
       pe.grp_wr(g, hk_perf_map::FLT_ID, {16'(urange(1, 3)), 16'd0});
       pe.grp_wr(g, hk_perf_map::HIST_CFG, hist_of(g));
     end
@@ -79,15 +79,15 @@ class hk_test_perf_hist extends hk_test_mon_base;
     int unsigned d;
     bit [31:0] v;
     bit err;
-    gm = pe.pm.grp[g];
-    m = gm.port();
-    d = gm.dir_wr() ? 1 : 0;
-    t0 = pe.pm.t_clear;
-    t1 = pe.pm.t_snapshot;
+    gm  = pe.pm.grp[g];
+    m   = gm.port();
+    d   = gm.dir_wr() ? 1 : 0;
+    t0  = pe.pm.t_clear;
+    t1  = pe.pm.t_snapshot;
     cnt = 0;
     sum = 0;
-    mn = 32'hFFFF;
-    mx = 0;
+    mn  = 32'hFFFF;
+    mx  = 0;
     foreach (bin_cnt[k]) bin_cnt[k] = 0;
     foreach (pe.obs.lat_list_cyc[m][d][i]) begin
       int unsigned l;
@@ -106,8 +106,8 @@ class hk_test_perf_hist extends hk_test_mon_base;
     end
     if (gm.flt_mode() == hk_perf_map::FLT_IDR) return;
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_COUNT), v, err);
-    if (64'(v) != cnt) error($sformatf("group %0d: LAT_COUNT %0d, the latency list has %0d", g,
-                                       v, cnt));
+    if (64'(v) != cnt)
+      error($sformatf("group %0d: LAT_COUNT %0d, the latency list has %0d", g, v, cnt));
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_SUM_LO), v, err);
     if (v != 32'(sum)) error($sformatf("group %0d: LAT_SUM_LO %0d, list sum %0d", g, v, sum));
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_MINMAX), v, err);
@@ -116,12 +116,22 @@ class hk_test_perf_hist extends hk_test_mon_base;
     for (int unsigned k = hk_perf_map::C_HIST_UNDER; k <= hk_perf_map::C_HIST_OVER; k++) begin
       pe.rd(hk_perf_map::cnt_addr(g, k), v, err);
       if (64'(v) != bin_cnt[k])
-        error($sformatf("group %0d (%s, base %0d width %0d): %s %0d, the latency list gives %0d",
-                        g, gm.src_str(), gm.bin_base(), gm.bin_w(), hk_perf_map::cnt_name(k), v,
-                        bin_cnt[k]));
+        error($sformatf(
+              "group %0d (%s, base %0d width %0d): %s %0d, the latency list gives %0d",
+              g,
+              gm.src_str(),
+              gm.bin_base(),
+              gm.bin_w(),
+              hk_perf_map::cnt_name(
+                  k
+              ),
+              v,
+              bin_cnt[k]
+              ));
     end
-    $display("HK_INFO %s: group %0d (%s): %0d latencies, min %0d max %0d, bin_cnt base %0d width %0d",
-             name, g, gm.src_str(), cnt, mn, mx, gm.bin_base(), gm.bin_w());
+    $display(
+        "HK_INFO %s: group %0d (%s): %0d latencies, min %0d max %0d, bin_cnt base %0d width %0d",
+        name, g, gm.src_str(), cnt, mn, mx, gm.bin_base(), gm.bin_w());
   endtask
 
   // The observer's latency sums against the environment's port figures on direct ports.
@@ -130,11 +140,21 @@ class hk_test_perf_hist extends hk_test_mon_base;
       if (!hk_trace_link::direct(m)) continue;
       if (pe.obs.lat_rd_n[m] != env.n_rd[m] || pe.obs.lat_rd_sum[m] != env.lat_rd_sum[m] ||
           pe.obs.lat_wr_n[m] != env.n_wr[m] || pe.obs.lat_wr_sum[m] != env.lat_wr_sum[m])
-        error($sformatf({"manager %0d: fabric-side latencies %0d reads sum %0d, %0d writes sum",
-                         " %0d; at the port %0d reads sum %0d, %0d writes sum %0d"}, m,
-                        pe.obs.lat_rd_n[m], pe.obs.lat_rd_sum[m], pe.obs.lat_wr_n[m],
-                        pe.obs.lat_wr_sum[m], env.n_rd[m], env.lat_rd_sum[m], env.n_wr[m],
-                        env.lat_wr_sum[m]));
+        error($sformatf(
+              {
+                "manager %0d: fabric-side latencies %0d reads sum %0d, %0d writes sum",
+                " %0d; at the port %0d reads sum %0d, %0d writes sum %0d"
+              },
+              m,
+              pe.obs.lat_rd_n[m],
+              pe.obs.lat_rd_sum[m],
+              pe.obs.lat_wr_n[m],
+              pe.obs.lat_wr_sum[m],
+              env.n_rd[m],
+              env.lat_rd_sum[m],
+              env.n_wr[m],
+              env.lat_wr_sum[m]
+              ));
     end
   endfunction
 endclass

@@ -54,8 +54,10 @@ class hk_test_perf_overflow extends hk_test_mon_base;
     if (pe.pm.grp[g].ovf == 0) error($sformatf("%s: group %0d did not overflow", what, g));
     irq_status(v);
     if (!v[hk_perf_map::IRQ_PERF])
-      error($sformatf("%s: IRQ_STATUS 0x%08h without bit %0d after an overflow", what, v,
-                      hk_perf_map::IRQ_PERF));
+      error(
+          $sformatf(
+          "%s: IRQ_STATUS 0x%08h without bit %0d after an overflow", what, v, hk_perf_map::IRQ_PERF
+          ));
     pe.wr_ok(hk_perf_map::IRQ_ENABLE, 32'd1 << hk_perf_map::IRQ_PERF);
     wait_cycles(4);
     if (!hk_dv_cfg::irq()) error($sformatf("%s: irq low with IRQ_PERF pending and enabled", what));

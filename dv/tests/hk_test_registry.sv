@@ -8,7 +8,9 @@ class hk_test_registry;
       "exatom_rand excl_fail_intervening excl_monitor_replace excl_split_race ",
       "atomic_read_overlap atomic_error ",
       "perf_one_to_one perf_all_to_one perf_latency perf_uniform perf_uniform_wide ",
-      hk_test_arb_registry::names(), " ", hk_test_mon_registry::names()
+      hk_test_arb_registry::names(),
+      " ",
+      hk_test_mon_registry::names()
     };
   endfunction
 

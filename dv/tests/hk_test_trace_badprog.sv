@@ -17,16 +17,23 @@ class hk_test_trace_badprog extends hk_test_mon_base;
     bit err;
     pe.rd(a, d, err);
     if (err != x_err || ((d ^ x) & care) != 0)
-      error($sformatf("%s: read 0x%04h = 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d", what, a,
-                      d, err, x, x_err));
+      error($sformatf(
+            "%s: read 0x%04h = 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d",
+            what,
+            a,
+            d,
+            err,
+            x,
+            x_err
+            ));
   endtask
 
   task expect_wr(bit [15:0] a, bit [31:0] v, bit x_err, string what, bit [3:0] strb = 4'hF);
     bit err;
     pe.wr(a, v, err, strb);
     if (err != x_err)
-      error($sformatf("%s: write 0x%08h to 0x%04h PSLVERR %0d, expected %0d", what, v, a, err,
-                      x_err));
+      error($sformatf("%s: write 0x%08h to 0x%04h PSLVERR %0d, expected %0d", what, v, a, err, x_err
+            ));
   endtask
 
   virtual task body();

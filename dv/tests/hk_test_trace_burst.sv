@@ -27,8 +27,7 @@ class hk_test_trace_burst extends hk_test_mon_base;
   task single_mixed(int unsigned m, int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       hk_axi_txn t;
-      t = incr_txn(m, chance(50), rand_addr_in_sub($urandom % hk_dv_cfg::num_sub), 1,
-                   16'(i % 4));
+      t = incr_txn(m, chance(50), rand_addr_in_sub($urandom % hk_dv_cfg::num_sub), 1, 16'(i % 4));
       t.addr = (t.addr >> t.size) << t.size;
       if (t.is_write) fill_wdata(t, 100);
       env.send(t);

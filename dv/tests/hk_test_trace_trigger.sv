@@ -25,8 +25,14 @@ class hk_test_trace_trigger extends hk_test_mon_base;
     pe.trace_status(st);
     if (st[hk_perf_map::TS_ACTIVE] != active || st[hk_perf_map::TS_STOP_TRIG] != stop_trig ||
         st[hk_perf_map::TS_START_TRIG] != start_trig)
-      error($sformatf("%s: TRACE_STATUS 0x%08h, expected ACTIVE %0d STOP_TRIG %0d START_TRIG %0d",
-                      what, st, active, stop_trig, start_trig));
+      error($sformatf(
+            "%s: TRACE_STATUS 0x%08h, expected ACTIVE %0d STOP_TRIG %0d START_TRIG %0d",
+            what,
+            st,
+            active,
+            stop_trig,
+            start_trig
+            ));
   endtask
 
   task irq_check(bit x, string what);
@@ -34,8 +40,9 @@ class hk_test_trace_trigger extends hk_test_mon_base;
     bit err;
     pe.rd(hk_perf_map::IRQ_STATUS, d, err);
     if (d[hk_perf_map::IRQ_TRACE] != x)
-      error($sformatf("%s: IRQ_STATUS bit %0d is %0d", what, hk_perf_map::IRQ_TRACE,
-                      d[hk_perf_map::IRQ_TRACE]));
+      error($sformatf(
+            "%s: IRQ_STATUS bit %0d is %0d", what, hk_perf_map::IRQ_TRACE, d[hk_perf_map::IRQ_TRACE]
+            ));
     if (x) pe.wr_ok(hk_perf_map::IRQ_STATUS, 32'd1 << hk_perf_map::IRQ_TRACE);
   endtask
 
@@ -80,7 +87,10 @@ class hk_test_trace_trigger extends hk_test_mon_base;
     pulse(1);
     check_status(1'b0, 1'b0, 1'b0, "triggers with action none");
     if (pe.tm.n_trig_start != 2 || pe.tm.n_trig_stop != 2)
-      error($sformatf("the model saw %0d start and %0d stop triggers, the test made 2 each",
-                      pe.tm.n_trig_start, pe.tm.n_trig_stop));
+      error($sformatf(
+            "the model saw %0d start and %0d stop triggers, the test made 2 each",
+            pe.tm.n_trig_start,
+            pe.tm.n_trig_stop
+            ));
   endtask
 endclass

@@ -30,8 +30,8 @@ class hk_test_trace_wrap extends hk_test_mon_base;
     pe.trace_cmd(hk_perf_map::TCMD_STOP);
     dec.read_ring();
     dec.check();
-    $display("HK_INFO %s: round %0d: %0d events observed, %0d admitted", name, r,
-             pe.tm.n_events, pe.tm.n_admitted);
+    $display("HK_INFO %s: round %0d: %0d events observed, %0d admitted", name, r, pe.tm.n_events,
+             pe.tm.n_admitted);
   endtask
 
   task filter_random_trace();
@@ -42,11 +42,11 @@ class hk_test_trace_wrap extends hk_test_mon_base;
     c = 6'($urandom);
     if (!c[0] && !c[1]) c[1] = 1'b1;
     if (!c[2] && !c[3]) c[3] = 1'b1;
-    k = hk_dv_cfg::rule_of_sub($urandom % hk_dv_cfg::num_sub);
+    k  = hk_dv_cfg::rule_of_sub($urandom % hk_dv_cfg::num_sub);
     lo = hk_dv_cfg::rule_base[k];
     hi = lo + 64'(urange(1, hot_pages) * PAGE_BYTES);
-    pe.trace_filter(c, 8'($urandom | 1), 9'($urandom | 9'h100), 8'($urandom), 8'($urandom % 4),
-                    lo, hi);
+    pe.trace_filter(c, 8'($urandom | 1), 9'($urandom | 9'h100), 8'($urandom), 8'($urandom % 4), lo,
+                    hi);
   endtask
 
   virtual task body();
