@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Hickory-AXI top-level tests: builds the testbench once per configuration with Verilator, runs
 # every test of the list below on its fixed seeds (in parallel, up to nproc runs), writes one log
-# per run to build/test/<config>/, prints one line per run and closes with "N passed, N failed".
+# per run to $BUILD_ROOT/<config>/, prints one line per run and closes with "N passed, N failed".
 # A run passes only with exit code 0, its "HK_TEST <name> PASSED" line and no %Error or %Fatal
 # line in its log. Tests listed in dv/known_failures.txt are reported as known failures and do
 # not fail the exit code; a listed test that passes is reported too.
@@ -66,6 +66,19 @@ TEST_LIST=(
   "qos_elevate:1"
   "qos_override:1"
   "qos_badprog:1"
+  # Performance monitor and trace.
+  "perf_count:1,2:bringup_min"
+  "perf_count:1:smartnic_main"
+  "perf_hist:1"
+  "perf_snapshot:1"
+  "perf_overflow:1"
+  "perf_badprog:1"
+  "trace_wrap:1,2:bringup_min"
+  "trace_wrap:1:smartnic_main"
+  "trace_stop:1"
+  "trace_burst:1"
+  "trace_trigger:1"
+  "trace_badprog:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
@@ -76,6 +89,9 @@ PERF_LIST=(
   "perf_one_to_one:1:smartnic_main"
   "perf_all_to_one:1:smartnic_main"
   "perf_latency:1:smartnic_main"
+  # The first two targets with trace and all counters enabled.
+  "perf_one_to_one_mon:1:smartnic_main"
+  "perf_all_to_one_mon:1:smartnic_main"
 )
 RUN_ARGS=()
 if [ "${PERF:-0}" = 1 ]; then

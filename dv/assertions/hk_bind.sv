@@ -747,6 +747,49 @@ bind hk_qos hk_qos_chk #(
     .evt_wr_stall_out_o  (evt_wr_stall_out_o),
     .evt_rd_elevated_o   (evt_rd_elevated_o),
     .evt_wr_elevated_o   (evt_wr_elevated_o)
+// Performance monitor and trace.
+`include "dv/assertions/hk_trace_ring_chk.sv"
+
+bind hk_trace_ring hk_trace_ring_chk #(
+    .ENTRIES(ENTRIES),
+    .PTR_W  (PTR_W)
+) u_hk_trace_ring_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .mode_stop_i(mode_stop_i),
+    .clear_i    (clear_i),
+    .rd_req_i   (rd_req_i),
+    .rd_addr_i  (rd_addr_i),
+    .wr_ptr_o   (wr_ptr_o),
+    .wrapped_o  (wrapped_o),
+    .fill_o     (fill_o),
+    .lost_o     (lost_o)
+);
+`include "dv/assertions/hk_xbar_tap_chk.sv"
+
+bind hk_xbar hk_xbar_tap_chk #(
+    .NM(NM),
+    .NS(NS)
+) u_hk_xbar_tap_chk (
+    .clk_i (aclk),
+    .rst_ni(aresetn)
+);
+`include "dv/assertions/hk_perf_cnt_chk.sv"
+
+bind hk_perf_cnt hk_perf_cnt_chk #(
+    .W    (W),
+    .INC_W(INC_W)
+) u_hk_perf_cnt_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .inc_i (inc_i),
+    .clr_i (clr_i),
+    .load_i(load_i),
+    .snap_i(snap_i),
+    .snap_o(snap_o),
+    .ovf_o (ovf_o)
+);
+
 // Transaction trace: the register-bus answer and the interrupt pulse.
 bind hk_trace hk_trace_chk u_hk_trace_chk (
     .clk_i     (clk_i),

@@ -10,7 +10,9 @@ class hk_test_registry;
       "perf_one_to_one perf_all_to_one perf_latency perf_uniform perf_uniform_wide ",
       hk_test_arb_registry::names(),
       " ",
-      hk_test_corner_registry::names()
+      hk_test_corner_registry::names(),
+      " ",
+      hk_test_mon_registry::names()
     };
   endfunction
 
@@ -148,6 +150,7 @@ class hk_test_registry;
         hk_test_base t;
         t = hk_test_arb_registry::create(name);
         if (t == null) t = hk_test_corner_registry::create(name);
+        if (t == null) t = hk_test_mon_registry::create(name);
         return t;
       end
     endcase
