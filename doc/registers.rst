@@ -23,21 +23,12 @@ Offset    Name                Access  Fields
                                       entries (2**RID_W), [31:24] FID_W
 0x010     CFG2                RO      [7:0] MAX_OUT_RD, [15:8] MAX_OUT_WR, [23:16]
                                       W_ORDER_DEPTH, [31:24] USER_W
-0x020     IRQ_STATUS          W1C     [0] DERR: a decode error was logged; [1] DERR_DROP: a
-                                      decode error was not logged (log full, or more than one
-                                      in a cycle); other bits 0
+0x020     IRQ_STATUS          W1C     [0] FAULT: a fault record entered the fault log; [1]
+                                      FAULT_OVF: a fault was not logged (lost); [3] FW: a
+                                      firewall commit found an overlap or a bad region; the
+                                      other bits as the interrupt list of the architecture
+                                      specification
 0x024     IRQ_ENABLE          RW      [1:0] enable per IRQ_STATUS bit; reset 0
-0x030     DERR_LOG_STATUS     RO      [7:0] entries in the log; [31:16] DERR_DROP count
-                                      (saturates at 0xFFFF; cleared by a write of 1 to
-                                      IRQ_STATUS[1])
-0x034     DERR_LOG_INFO       RO      head entry: [0] valid (the log is not empty), [1] write
-                                      (1) or read (0), [7:4] manager index, [31:16] AXI ID at
-                                      the manager port (zero-extended)
-0x038     DERR_LOG_ADDR_LO    RO      head entry address [31:0]
-0x03C     DERR_LOG_ADDR_HI    RO      head entry address [ADDR_W-1:32]; 0 when ADDR_W <= 32
-0x040     DERR_LOG_POP        WO      a write (any value) removes the head entry; ignored when
-                                      the log is empty
-
 0x400     ARB blocks          mixed   one block per subordinate s = 0 .. NUM_SUB-1 at 0x400 +
                                       0x80 x s, up to 0x7FF ("Arbiter registers")
 ========  ==================  ======  =========================================================
@@ -45,21 +36,12 @@ Offset    Name                Access  Fields
 All other offsets return ``pslverr``, among them the arbiter blocks of subordinates that do not
 exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR.
 
-Decode-error log
-----------------
+Fault log
+---------
 
-Each manager node reports a decode error on its AW and on its AR channel as a one-cycle event
-(address, manager index, direction, manager-side ID) when its error responder accepts the
-request. The log is a FIFO of ``DERR_LOG_DEPTH`` entries. It takes at most one event per cycle:
-when several arrive together, the lowest event index (2m for a read of manager m, 2m+1 for a
-write) is logged and the others are counted as dropped; an event that finds the log full is
-dropped too. IRQ_STATUS[0] is set in the cycle an entry is written; IRQ_STATUS[1] in the cycle an
-event is dropped. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, or an arbiter
-block's ``ARB_STATUS & ARB_IRQ_EN`` is not zero.
-
-Reading the log: read DERR_LOG_INFO; if bit 0 is set, read the two address registers and write
-DERR_LOG_POP. ``sw/hk_regs.h`` gives the offsets and fields; ``sw/hk_driver.c`` has a routine
-that drains the log.
+The decode-error log of earlier versions (offsets 0x030-0x040) is replaced by the fault log at
+0x0C00 ("Fault log and firewall global registers"), which records decode errors and firewall
+denials; offsets 0x030-0x040 return ``pslverr``.
 
 Clock: the register block runs on the fabric clock ``aclk`` behind the APB clock converter
 ``hk_apb_cdc``, so the events, the arbiter configuration and the swap acknowledges connect
@@ -124,3 +106,116 @@ Programming sequence: wait for PENDING = 0; write ARB_FRAME_LEN, ARB_SLOT_LEN an
 words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to clear it. The
 swap happens at a frame boundary of each channel (or at once on a channel without traffic or
 with TDMA off) and never drains traffic.
+
+Fault log and firewall global registers
+---------------------------------------
+
+Range 0x0C00-0x0FFF, served by the fault log's register-bus block (``hk_fault_log_regs``). The
+log's behaviour is specified in the firewall and fault log page, section "Fault log". Offsets
+in the range that are not listed return ``pslverr``. Byte strobes: the WO and W1C actions and
+the set-only bits act on a write with strobe lane 0. PPROT and LOCK do not restrict the fault
+log's registers; FW_GLOBAL follows the firewall's rules below.
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
+0x0C00    FLOG_STATUS         RO      [7:0] COUNT: records in the FIFO; [8] FULL: COUNT =
+                                      FAULT_LOG_DEPTH; [16] OVF: an event was lost since the
+                                      last FLOG_CLEAR.LOST; [17] FIRST_VALID: the first-fault
+                                      registers hold a record; reset 0
+0x0C04    FLOG_LOST           RO      [31:0] events not logged since the last FLOG_CLEAR.LOST,
+                                      saturating at 0xFFFF_FFFF; reset 0
+0x0C08    FLOG_CLEAR          WO      [0] LOST: zero FLOG_LOST and OVF; [1] FIRST: empty the
+                                      first-fault registers; reads 0
+0x0C0C    FLOG_POP            WO      any write removes the head record; ignored when the FIFO
+                                      is empty; reads 0
+0x0C10    FLOG_HEAD_INFO      RO      head record INFO word (below); 0 when empty
+0x0C14    FLOG_HEAD_ADDR_LO   RO      head record AxADDR[31:0]
+0x0C18    FLOG_HEAD_ADDR_HI   RO      head record AxADDR[ADDR_W-1:32]
+0x0C1C    FLOG_HEAD_ATTR      RO      head record ATTR word (below)
+0x0C20    FLOG_HEAD_TIME      RO      head record TIME
+0x0C30    FLOG_FIRST_INFO     RO      first-fault INFO word; 0 when FIRST_VALID = 0
+0x0C34    FLOG_FIRST_ADDR_LO  RO      first-fault AxADDR[31:0]
+0x0C38    FLOG_FIRST_ADDR_HI  RO      first-fault AxADDR[ADDR_W-1:32]
+0x0C3C    FLOG_FIRST_ATTR     RO      first-fault ATTR word
+0x0C40    FLOG_FIRST_TIME     RO      first-fault TIME
+0x0C44    FLOG_CFG            RO      [7:0] FAULT_LOG_DEPTH, [15:8] FW_REGIONS per
+                                      subordinate, [23:16] NUM_EVT event sources
+0x0C80    FW_GLOBAL           RW1S    [0] LOCK, [1] SECURE_CFG: set-only (a write of 1 sets,
+                                      0 has no effect), cleared by reset only; reset 0
+0x0C84    FW_SUMMARY          RO      [7:0] bit s: FW_STATUS.PENDING of subordinate s;
+                                      [15:8] OVERLAP of s; [23:16] BAD of s
+========  ==================  ======  =========================================================
+
+Record words (head and first fault alike):
+
+========  ====================================================================================
+Word      Fields
+========  ====================================================================================
+INFO      [0] VALID; [1] WRITE (1) / read (0); [3:2] CAUSE: 0 decode error, 1 firewall region,
+          2 firewall no region (default deny), 3 not used; [7:4] REGION (CAUSE 1, else 0);
+          [11:8] manager index; [15:12] subordinate index (CAUSE 1, 2; else 0); [31:16] manager
+          ID, zero-extended
+ATTR      [7:0] AxLEN; [10:8] AxSIZE; [14:12] AxPROT; other bits 0
+TIME      [31:0] fabric cycle (``top_time``) in which the event reached the log
+========  ====================================================================================
+
+Reading the log: read FLOG_HEAD_INFO; while VALID is 1, read the other head words and write
+FLOG_POP. FW_GLOBAL writes are refused with ``pslverr`` (no effect) once LOCK is set, and,
+once SECURE_CFG is set, unless PPROT[1:0] = 2'b01 (secure, privileged).
+
+Firewall registers
+------------------
+
+Range 0x1000-0x1FFF, served by the firewall's register-bus block (``hk_fw_regs``): one block
+of 0x200 bytes per subordinate s at 0x1000 + 0x200 x s, s < NUM_SUB; the blocks of
+subordinates that do not exist, and unlisted offsets, return ``pslverr``. Offsets below are
+relative to the block. "Shadow": written by software, loaded into the firewall by a commit
+(firewall and fault log page, section "Shadow table, commit and configuration check"). Reads
+of shadow registers return the shadow value.
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
++0x000    FW_CTRL             RW      shadow, [0] DEFAULT_ALLOW: 1 = an address in no enabled
+                                      region is allowed, 0 = denied; reset 1
++0x004    FW_COMMIT           WO      a write with bit 0 = 1 starts a commit; reads 0
++0x008    FW_STATUS           mixed   [0] PENDING (RO): a commit is started and its commit
+                                      point not reached; [1] COMMIT_DONE (W1C): set in the
+                                      cycle after a commit point; [2] OVERLAP (RO): the table
+                                      in force has overlapping enabled regions; [3] BAD (RO):
+                                      the table in force has a bad region; reset 0
++0x00C    FW_OVERLAP_MAP      RO      [FW_REGIONS-1:0] bit r: region r of the table in force
+                                      overlaps another enabled region; reset 0
++0x010    FW_BAD_MAP          RO      [FW_REGIONS-1:0] bit r: region r of the table in force
+                                      is bad; reset 0
++0x014    FW_CFG              RO      [7:0] FW_REGIONS; [15:8] ADDR_W; [23:16] NUM_MGR
++0x100    REGION_BASE_r       RW      shadow, r = 0 .. FW_REGIONS-1 at +0x100 + 0x10 x r: [31:0]
+                                      first page, address bits [43:12]; reset 0
++0x104    REGION_LIMIT_r      RW      shadow, [31:0] last page (inclusive), address bits
+                                      [43:12]; reset 0
++0x108    REGION_PERM_r       RW      shadow, [7:0] RD_MASK (bit m: manager m may read),
+                                      [15:8] WR_MASK (bit m: manager m may write); bits for
+                                      m >= NUM_MGR read 0; reset 0
++0x10C    REGION_CTRL_r       RW      shadow, [0] EN; [1] ADM_SECURE; [2] ADM_NONSECURE; [3]
+                                      ADM_PRIV; [4] ADM_UNPRIV; [5] ADM_DATA; [6] ADM_INSTR;
+                                      reset 0
+========  ==================  ======  =========================================================
+
+Rules:
+
+* Byte strobes are honoured on every RW register; FW_COMMIT and the W1C bit act on a write with
+  strobe lane 0.
+* While PENDING is 1, writes to FW_CTRL, the region registers and FW_COMMIT are refused with
+  ``pslverr`` and have no effect. FW_STATUS stays writable.
+* Once FW_GLOBAL.LOCK is 1, writes to FW_CTRL, FW_COMMIT and the region registers are refused
+  with ``pslverr``; FW_STATUS stays writable. Once FW_GLOBAL.SECURE_CFG is 1, every write in
+  0x1000-0x1FFF needs PPROT[1:0] = 2'b01 (secure, privileged), or it is refused with
+  ``pslverr``. Reads are never refused.
+* A set and a W1C clear of COMMIT_DONE in the same cycle: the bit stays set.
+* The firewall's configuration event (OVERLAP or BAD at a commit point) sets
+  IRQ_STATUS[HK_IRQ_FW] (bit 3); FW_SUMMARY and each block's FW_STATUS tell which subordinate.
+
+Programming sequence: wait for PENDING = 0; write FW_CTRL and the region registers; write 1 to
+FW_COMMIT; wait for COMMIT_DONE (poll); write 1 to clear it; read OVERLAP and BAD. Optionally
+set FW_GLOBAL.SECURE_CFG and then FW_GLOBAL.LOCK.
