@@ -45,10 +45,16 @@ rtl/atomic/hk_atomic_dec.v
 rtl/atomic/hk_atomic_ovl.v
 rtl/atomic/hk_atomic_rsp.v
 rtl/atomic/hk_atomic_eng.v
+rtl/fw/hk_fw_check.v
+rtl/fw/hk_fw_resp.v
+rtl/fw/hk_fw.v
+rtl/fw/hk_fw_shadow.v
+rtl/fw/hk_fw_regs.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
-rtl/regs/hk_regs_derr_log.v
+rtl/regs/hk_fault_log.v
+rtl/regs/hk_fault_log_regs.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v
 rtl/top/hk_xbar.v

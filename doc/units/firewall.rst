@@ -139,9 +139,9 @@ action in the same cycle).
 1. A write of 1 to ``FW_COMMIT`` bit 0 sets ``FW_STATUS.PENDING``. From then until the commit
    point, writes to the shadow table and to FW_COMMIT are refused (PSLVERR, no effect), so the
    committed table is the one written before the commit.
-2. Configuration check: for ``FW_REGIONS * FW_REGIONS + CHECK_LAT`` cycles (``CHECK_LAT = 2``)
-   the shadow table is checked (section "Configuration check"). Its results are held until the
-   commit point.
+2. Configuration check: in the ``FW_REGIONS * FW_REGIONS + 1`` cycles after the write's access
+   cycle the shadow table is checked (section "Configuration check"; cycle numbers in section
+   "Register-bus timing"). Its results are held until the commit point.
 3. Then the register block requests the load (``commit_req``). The firewall loads the table at
    the end of the first cycle in which the request is high and neither checker has a request
    waiting at its input (``s_aw_valid && !s_aw_ready`` or ``s_ar_valid && !s_ar_ready``). That
@@ -249,6 +249,23 @@ may do; the transactions the denial waits for were granted before it, so their W
 ahead in the subordinate's W-order FIFO and their responses drain into space the manager nodes
 reserved at issue (architecture specification, "Ordering rules").
 
+Register-bus timing
+-------------------
+
+Both register-bus blocks (``hk_fw_regs`` for 0x1000-0x1FFF, ``hk_fault_log_regs`` for
+0x0C00-0x0FFF) handle a request in three cycles. With ``rb_req`` in cycle t:
+
+* cycle t: the block registers the request;
+* cycle t + 1 (the *access cycle*): a write acts at the end of this cycle (shadow registers,
+  FW_COMMIT, FW_STATUS W1C, FW_GLOBAL, FLOG_POP, FLOG_CLEAR); a read returns the state of this
+  cycle (the values the registers hold during t + 1);
+* cycle t + 2: ``rb_ack`` with ``rb_rdata`` and ``rb_err``.
+
+"The same cycle" in the fault log's rules is the access cycle of the pop or clear. A FW_COMMIT
+write with its access cycle w sets PENDING at the end of w; the check runs in cycles w + 1 to
+w + FW_REGIONS^2 + 1; ``commit_req`` is high from cycle w + FW_REGIONS^2 + 2 until the commit
+point, which is that cycle or a later one.
+
 Points in time
 --------------
 
@@ -262,9 +279,9 @@ Verdict of a request                  the cycle of its handshake at the firewall
 Table in force                        the reset table until the first commit point; the table
                                       committed at commit point t from cycle t + 1
 Commit point                          the cycle in which ``hk_fw.commit_ack_o`` is high: the
-                                      first cycle, at or after ``FW_REGIONS^2 + 2`` cycles after
-                                      the FW_COMMIT write took effect, with no request waiting
-                                      at either checker input
+                                      first cycle, at or after the access cycle of the FW_COMMIT
+                                      write + ``FW_REGIONS^2 + 2``, with no request waiting at
+                                      either checker input
 FW_STATUS after a commit              updated in the cycle after the commit point
 Denial event (to the log, to the      two cycles after the denied request's handshake
 performance monitor)
@@ -335,7 +352,7 @@ Port                   Meaning
 
 Parameters (checked at elaboration): ``FID_W = MGR_IDX_W + 1 + RID_W``, ``NUM_MGR`` 1..8,
 ``MGR_ID_W`` 1..16, ``ADDR_W`` 16..44, ``DATA_W`` a power of two 32..1024, ``USER_W`` 1..64,
-``FW_REGIONS`` a power of two 1..16 (the region index is 4 bits in the log; the pair sequencer
+``FW_REGIONS`` a power of two 2..16 (the region index is 4 bits in the log; the pair sequencer
 splits its counter into two indices), ``OUT_MAX`` >= 1 (transactions of one direction in flight
 below the firewall, as ``hk_sub_node``'s; reaching it stalls the channel).
 
@@ -460,7 +477,7 @@ Buffers
 
 * FIFO: ``hk_fifo_sync`` of FAULT_LOG_DEPTH + 1 entries, at most FAULT_LOG_DEPTH occupied (the
   spare entry lets a push and a pop of a full log happen in one cycle). Entry: the source
-  record, direction, subordinate index and time: 109 bits in smartnic-main, 93 in bringup-min.
+  record, direction, subordinate index and time: 109 bits in smartnic-main, 97 in bringup-min.
 * Pipeline registers L1-L3 and the first-fault record; FLOG_LOST (32 bits), OVF.
 
 Reset with faults pending: reset empties the FIFO, clears the first-fault register, FLOG_LOST

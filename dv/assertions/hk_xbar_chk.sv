@@ -571,11 +571,6 @@ module hk_xbar_chk (
   localparam logic [15:0] REG_IRQ_STATUS = 16'h020;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h024;
   localparam logic [15:0] REG_IRQ_PENDING = 16'h028;
-  localparam logic [15:0] REG_DERR_LOG_STATUS = 16'h030;
-  localparam logic [15:0] REG_DERR_LOG_INFO = 16'h034;
-  localparam logic [15:0] REG_DERR_LOG_ADDR_LO = 16'h038;
-  localparam logic [15:0] REG_DERR_LOG_ADDR_HI = 16'h03C;
-  localparam logic [15:0] REG_DERR_LOG_POP = 16'h040;
 
   localparam logic [31:0] ID_VALUE = 32'h484B_4158;  // ASCII "HKAX"
   localparam logic [31:0] VERSION_VALUE = {8'd0, 8'd1, 16'd0};  // major 0, minor 1, patch 0
@@ -620,8 +615,7 @@ module hk_xbar_chk (
   always_comb begin
     case (reg_offset)
       REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-      REG_IRQ_PENDING, REG_DERR_LOG_STATUS, REG_DERR_LOG_INFO, REG_DERR_LOG_ADDR_LO,
-      REG_DERR_LOG_ADDR_HI, REG_DERR_LOG_POP:
+      REG_IRQ_PENDING:
       reg_mapped = 1'b1;
       default: reg_mapped = arb_mapped;
     endcase
@@ -670,8 +664,6 @@ module hk_xbar_chk (
        reg_offset == REG_CFG2 ? prdata == CFG2_VALUE :
        reg_offset == REG_IRQ_STATUS ? prdata[31:2] == '0 :
        reg_offset == REG_IRQ_ENABLE ? prdata[1:0] == irq_enable_q :
-       reg_offset == REG_DERR_LOG_ADDR_HI && HK_ADDR_W <= 32 ? prdata == '0 :
-       reg_offset == REG_DERR_LOG_POP ? prdata == '0 :
        !reg_mapped ? prdata == '0 : 1'b1))
   else $error("%m: read of offset 0x%03h returned 0x%08h", reg_offset, prdata);
 

@@ -1,6 +1,12 @@
 // Hickory-AXI reference model: the register block as the register map specifies it (Hickory-AXI
-// registers: register map, decode-error log): reset values, the configuration registers, the
-// decode-error log FIFO with its fixed-priority drop rule, IRQ_STATUS, IRQ_ENABLE and irq.
+// registers: register map, fault log): reset values, the configuration registers, the
+// decode-error records of the fault log FIFO with its fixed-priority loss rule (FLOG_STATUS,
+// FLOG_LOST, the head record's INFO and address words, FLOG_POP, FLOG_CLEAR), IRQ_STATUS,
+// IRQ_ENABLE and irq. Firewall denials and the fault log's other words are not modelled here.
+//
+// Fault-log latency: an event takes effect in the log LOG_LAT cycles after the error responder
+// accepts it (the log's pipeline, firewall and fault log page, "Pipeline and timing"); the
+// model moves each event window by LOG_LAT, which keeps coinciding events coinciding.
 //
 // Events. Each decode-error event (event index 2m for a read of manager m, 2m+1 for a write)
 // is predicted from the manager-port request, with the address and ID the error responder sees
@@ -48,17 +54,30 @@ class hk_reg_model;
   localparam bit [15:0] OFS_IRQ_STATUS = 16'h020;
   localparam bit [15:0] OFS_IRQ_ENABLE = 16'h024;
   localparam bit [15:0] OFS_IRQ_PENDING = 16'h028;
-  localparam bit [15:0] OFS_DERR_LOG_STATUS = 16'h030;
-  localparam bit [15:0] OFS_DERR_LOG_INFO = 16'h034;
-  localparam bit [15:0] OFS_DERR_LOG_ADDR_LO = 16'h038;
-  localparam bit [15:0] OFS_DERR_LOG_ADDR_HI = 16'h03C;
-  localparam bit [15:0] OFS_DERR_LOG_POP = 16'h040;
+  // Fault log words (register map, "Fault log and firewall global registers").
+  localparam bit [15:0] OFS_FLOG_STATUS = 16'h0C00;
+  localparam bit [15:0] OFS_FLOG_LOST = 16'h0C04;
+  localparam bit [15:0] OFS_FLOG_CLEAR = 16'h0C08;
+  localparam bit [15:0] OFS_FLOG_POP = 16'h0C0C;
+  localparam bit [15:0] OFS_FLOG_HEAD_INFO = 16'h0C10;
+  localparam bit [15:0] OFS_FLOG_HEAD_ADDR_LO = 16'h0C14;
+  localparam bit [15:0] OFS_FLOG_HEAD_ADDR_HI = 16'h0C18;
+  // The names the decode-error tests use, on the fault log's words.
+  localparam bit [15:0] OFS_DERR_LOG_STATUS = OFS_FLOG_STATUS;
+  localparam bit [15:0] OFS_DERR_LOG_INFO = OFS_FLOG_HEAD_INFO;
+  localparam bit [15:0] OFS_DERR_LOG_ADDR_LO = OFS_FLOG_HEAD_ADDR_LO;
+  localparam bit [15:0] OFS_DERR_LOG_ADDR_HI = OFS_FLOG_HEAD_ADDR_HI;
+  localparam bit [15:0] OFS_DERR_LOG_POP = OFS_FLOG_POP;
+  localparam int unsigned LOG_LAT = 3;
+  localparam int unsigned ST_FULL_BIT = 8;
+  localparam int unsigned ST_OVF_BIT = 16;
+  localparam int unsigned ST_FIRST_BIT = 17;
 
   localparam bit [31:0] ID_VALUE = 32'h484B_4158;  // "HKAX"
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;  // major 0, minor 1, patch 0
   localparam int unsigned IRQ_DERR_BIT = 0;
   localparam int unsigned IRQ_DERR_DROP_BIT = 1;
-  localparam int unsigned DROP_MAX = 32'h0000_FFFF;
+  localparam int unsigned DROP_MAX = 32'hFFFF_FFFF;
   localparam longint unsigned OPEN = 64'hFFFF_FFFF_FFFF_FFFF;  // window end not known yet
 
   typedef struct {
@@ -106,6 +125,7 @@ class hk_reg_model;
   bit slverr_unknown;
   bit irq_unknown;
   int unsigned drop_cnt;
+  bit first_valid;  // FLOG_STATUS.FIRST_VALID: an event since reset or FLOG_CLEAR.FIRST
   longint unsigned horizon;  // accesses have been evaluated up to this cycle
   longint unsigned seq_cnt;
 
@@ -142,6 +162,7 @@ class hk_reg_model;
     irq_status = '0;
     irq_enable = '0;
     drop_cnt = 0;
+    first_valid = 1'b0;
     horizon = 0;
     if (arb_q != null) arb_q.reset();
   endfunction
@@ -166,15 +187,15 @@ class hk_reg_model;
   function string derr_event(int unsigned mgr, bit is_write, bit [63:0] addr, bit [15:0] id,
                              longint unsigned lo, longint unsigned hi, int unsigned key);
     derr_ev_t e;
-    e.lo   = lo;
-    e.hi   = hi;
+    e.lo   = lo + longint'(LOG_LAT);
+    e.hi   = (hi == OPEN) ? OPEN : hi + longint'(LOG_LAT);
     e.idx  = 2 * mgr + (is_write ? 1 : 0);
     e.addr = addr;
     e.id   = id;
     e.key  = key;
     e.seq  = seq_cnt++;
     pend.push_back(e);
-    if (lo < horizon) begin
+    if (e.lo < horizon) begin
       return $sformatf(
           {
             "decode-error event (%s) reached the register model after a register access or",
@@ -195,7 +216,8 @@ class hk_reg_model;
   function void derr_settle(int unsigned key, longint unsigned c);
     foreach (pend[i]) begin
       if (pend[i].key == key && pend[i].hi == OPEN)
-        pend[i].hi = (c > pend[i].lo + 1) ? c - 1 : pend[i].lo;
+        pend[i].hi = (c + longint'(LOG_LAT) > pend[i].lo + 1) ? c - 1 + longint'(LOG_LAT) :
+            pend[i].lo;
     end
   endfunction
 
@@ -239,7 +261,9 @@ class hk_reg_model;
     x.ev = amb_ev.size() > 0 ? amb_ev[0] : x.ev;
     for (int unsigned k = amb_lmin; k < l; k++) log_q.push_back(x);
     d = amb_n - l;
-    if (amb_u_drop_cnt) drop_cnt = (amb_drop_base + d > DROP_MAX) ? DROP_MAX : amb_drop_base + d;
+    if (amb_u_drop_cnt) begin
+      drop_cnt = (64'(amb_drop_base) + 64'(d) > 64'(DROP_MAX)) ? DROP_MAX : amb_drop_base + d;
+    end
     if (amb_u_drop_bit) irq_status[IRQ_DERR_DROP_BIT] = (d > 0);
     n_logged += 64'(l - amb_lmin);
     n_dropped += 64'(d);
@@ -388,6 +412,7 @@ class hk_reg_model;
         if (rdy[i].hi > mx) mx = rdy[i].hi;
         i++;
       end
+      first_valid = 1'b1;
       m2 = apply_group(g);
       if (m2 != "" && msg == "") msg = m2;
     end
@@ -405,7 +430,7 @@ class hk_reg_model;
     foreach (amb_ev[i]) begin
       bit match;
       case (what)
-        0: match = obs[0] && amb_ev[i].idx == 32'({obs[7:4], obs[1]}) && amb_ev[i].id == obs[31:16];
+        0: match = obs[0] && amb_ev[i].idx == 32'({obs[11:8], obs[1]}) && amb_ev[i].id == obs[31:16];
         1: match = amb_ev[i].addr[31:0] == obs;
         default: match = addr_hi(amb_ev[i].addr) == obs;
       endcase
@@ -524,10 +549,22 @@ class hk_reg_model;
         data = {16'd0, irq_status & irq_enable};
         if (amb_n_open && amb_u_drop_bit) care[IRQ_DERR_DROP_BIT] = 1'b0;
       end
-      OFS_DERR_LOG_STATUS: data = {drop_cnt[15:0], 8'd0, 8'(log_q.size())};
+      OFS_FLOG_STATUS: begin
+        data[7:0] = 8'(log_q.size());
+        data[ST_FULL_BIT] = (log_q.size() == log_depth);
+        data[ST_OVF_BIT] = (drop_cnt != 0);
+        data[ST_FIRST_BIT] = first_valid;
+      end
+      OFS_FLOG_LOST: begin
+        data = drop_cnt;
+        if (amb_n_open && amb_u_drop_cnt) care = '0;
+      end
+      OFS_FLOG_CLEAR: data = '0;
       OFS_DERR_LOG_INFO: begin
         if (log_q.size() > 0) begin
-          data = {log_q[0].ev.id, 8'd0, 4'(log_q[0].ev.idx / 2), 2'd0, log_q[0].ev.idx[0], 1'b1};
+          // Decode error: CAUSE 0, REGION 0, subordinate 0.
+          data = {log_q[0].ev.id, 4'd0, 4'(log_q[0].ev.idx / 2), 4'd0, 2'd0, log_q[0].ev.idx[0],
+                  1'b1};
           if (!log_q[0].known) care = 32'h0000_0001;
         end else begin
           care = 32'h0000_0001;
@@ -565,21 +602,24 @@ class hk_reg_model;
       return;
     end
     case (a)
-      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_IRQ_PENDING, OFS_DERR_LOG_STATUS,
-      OFS_DERR_LOG_INFO,
-      OFS_DERR_LOG_ADDR_LO, OFS_DERR_LOG_ADDR_HI:
+      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_IRQ_PENDING, OFS_FLOG_STATUS,
+      OFS_FLOG_LOST, OFS_DERR_LOG_INFO, OFS_DERR_LOG_ADDR_LO, OFS_DERR_LOG_ADDR_HI:
       ;  // read-only: ignored without error
       OFS_IRQ_STATUS: begin
         if (strb[1]) irq_status[15:8] = irq_status[15:8] & ~data[15:8];
         if (strb[0]) begin
           irq_status[7:0] = irq_status[7:0] & ~data[7:0];
-          if (data[IRQ_DERR_DROP_BIT]) begin
-            drop_cnt = 0;
-            // The group's drops are counted before the clear: what depends on them is gone.
-            amb_u_drop_bit = 1'b0;
-            amb_u_drop_cnt = 1'b0;
-          end
+          // The group's drops set the bit before the clear: what depends on them is gone.
+          if (data[IRQ_DERR_DROP_BIT]) amb_u_drop_bit = 1'b0;
         end
+      end
+      OFS_FLOG_CLEAR: begin
+        if (strb[0] && data[0]) begin
+          drop_cnt = 0;
+          // The group's drops are counted before the clear: what depends on them is gone.
+          amb_u_drop_cnt = 1'b0;
+        end
+        if (strb[0] && data[1]) first_valid = 1'b0;
       end
       OFS_IRQ_ENABLE: begin
         if (strb[0]) irq_enable[7:0] = data[7:0] & IRQ_ENABLE_MASK[7:0];
@@ -620,11 +660,13 @@ class hk_reg_model;
       OFS_IRQ_STATUS: return "IRQ_STATUS";
       OFS_IRQ_ENABLE: return "IRQ_ENABLE";
       OFS_IRQ_PENDING: return "IRQ_PENDING";
-      OFS_DERR_LOG_STATUS: return "DERR_LOG_STATUS";
-      OFS_DERR_LOG_INFO: return "DERR_LOG_INFO";
-      OFS_DERR_LOG_ADDR_LO: return "DERR_LOG_ADDR_LO";
-      OFS_DERR_LOG_ADDR_HI: return "DERR_LOG_ADDR_HI";
-      OFS_DERR_LOG_POP: return "DERR_LOG_POP";
+      OFS_FLOG_STATUS: return "FLOG_STATUS";
+      OFS_FLOG_LOST: return "FLOG_LOST";
+      OFS_FLOG_CLEAR: return "FLOG_CLEAR";
+      OFS_FLOG_HEAD_INFO: return "FLOG_HEAD_INFO";
+      OFS_FLOG_HEAD_ADDR_LO: return "FLOG_HEAD_ADDR_LO";
+      OFS_FLOG_HEAD_ADDR_HI: return "FLOG_HEAD_ADDR_HI";
+      OFS_FLOG_POP: return "FLOG_POP";
       default: return $sformatf("unmapped offset 0x%03h", addr);
     endcase
   endfunction

@@ -5,8 +5,8 @@
 // holds, then reads the log over APB (status, every entry, pop) and compares each access with
 // the register model, checks irq under a random IRQ_ENABLE, clears IRQ_STATUS and checks irq
 // again. A final phase without other traffic sends a decode-error read and write from every
-// manager in the same cycle, so that events coincide and the drop rule and the DERR_DROP count
-// are exercised. The scoreboard checks every DECERR response and every register read.
+// manager in the same cycle, so that events coincide and the drop rule and the fault log's lost
+// count (FLOG_LOST) are exercised. The scoreboard checks every DECERR response and every register read.
 class hk_test_decerr_mix extends hk_test_base;
   int unsigned n_rounds;
   int unsigned in_flight;  // background transactions kept in flight per manager
@@ -48,11 +48,15 @@ class hk_test_decerr_mix extends hk_test_base;
   task drain_log();
     bit [31:0] d;
     bit e;
+    bit [31:0] lost;
     env.reg_read(hk_reg_model::OFS_DERR_LOG_STATUS, d, e);
+    // The fault log counts the events it lost in FLOG_LOST; read and clear it.
+    env.reg_read(hk_reg_model::OFS_FLOG_LOST, lost, e);
+    env.reg_write(hk_reg_model::OFS_FLOG_CLEAR, 32'h1);
     $display("HK_INFO %s: cycle %0d: decode-error log holds %0d entries, %0d dropped", name,
-             hk_dv_cfg::cycle(), d[7:0], d[31:16]);
+             hk_dv_cfg::cycle(), d[7:0], lost);
     n_logged += 32'(d[7:0]);
-    n_dropped += 32'(d[31:16]);
+    n_dropped += lost;
     for (int unsigned i = 0; i <= hk_dv_cfg::derr_log_depth; i++) begin
       env.reg_read(hk_reg_model::OFS_DERR_LOG_INFO, d, e);
       if (!d[0]) break;

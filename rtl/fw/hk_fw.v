@@ -15,7 +15,7 @@
 // Handshakes: valid/ready streams; s_aw_ready_o / s_ar_ready_o do not depend on the verdict;
 // m_ valids are held until taken.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..8; MGR_ID_W 1..16; ADDR_W 16..44;
-// DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 1..16; OUT_MAX >= 1.
+// DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 2..16; OUT_MAX >= 1.
 `default_nettype none
 
 module hk_fw #(
@@ -215,10 +215,10 @@ module hk_fw #(
         $finish;
       end
     end
-    if ((FW_REGIONS < 1) || (FW_REGIONS > 16) || ((FW_REGIONS & (FW_REGIONS - 1)) != 0))
+    if ((FW_REGIONS < 2) || (FW_REGIONS > 16) || ((FW_REGIONS & (FW_REGIONS - 1)) != 0))
     begin : g_err_regions
       initial begin
-        $display("ERROR: hk_fw: FW_REGIONS = %0d must be a power of two, 1..16", FW_REGIONS);
+        $display("ERROR: hk_fw: FW_REGIONS = %0d must be a power of two, 2..16", FW_REGIONS);
         $finish;
       end
     end
@@ -246,15 +246,23 @@ module hk_fw #(
   // A request waiting at an input keeps the table it is being judged by.
   assign commit_ack_o = commit_req_i && !fw_aw_wait && !fw_ar_wait;
 
-  always @(posedge clk_i or negedge rst_ni) begin : p_tbl_ctl
+  reg [FW_REGIONS-1:0] fw_en_d;
+
+  always @(*) begin : p_tbl_en
     integer r;
+    for (r = 0; r < FW_REGIONS; r = r + 1) begin
+      fw_en_d[r] = commit_ack_o ? cfg_i[ELSB+r*HK_FW_ENT_W+HK_FW_ENT_EN_BIT] : fw_en_q[r];
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fw_def_q <= 1'b1;
       fw_en_q  <= {FW_REGIONS{1'b0}};
-    end else if (commit_ack_o) begin
-      fw_def_q <= cfg_i[HK_FW_CFG_DEFAULT_BIT];
-      for (r = 0; r < FW_REGIONS; r = r + 1) begin
-        fw_en_q[r] <= cfg_i[ELSB+r*HK_FW_ENT_W+HK_FW_ENT_EN_BIT];
+    end else begin
+      fw_en_q <= fw_en_d;
+      if (commit_ack_o) begin
+        fw_def_q <= cfg_i[HK_FW_CFG_DEFAULT_BIT];
       end
     end
   end

@@ -143,28 +143,63 @@ module hk_fw_shadow #(
   reg  [FW_REGIONS*HK_FW_RCTRL_W-1:0] fsh_rctrl_q;
   reg                                 fsh_def_q;
   wire                                fsh_wr_region = fsh_wr_ok && fsh_r_ok;
-  reg  [                        31:0] fsh_perm_old;
-  // REGION_PERM holds NUM_MGR bits per mask; the other bits of a write are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                        31:0] fsh_perm_new;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [                        31:0] fsh_old_word;
+  wire [                        31:0] fsh_new_word;
+  reg  [          FW_REGIONS*RPW-1:0] fsh_base_d;
+  reg  [          FW_REGIONS*RPW-1:0] fsh_limit_d;
+  reg  [      FW_REGIONS*NUM_MGR-1:0] fsh_rmask_d;
+  reg  [      FW_REGIONS*NUM_MGR-1:0] fsh_wmask_d;
+  reg  [FW_REGIONS*HK_FW_RCTRL_W-1:0] fsh_rctrl_d;
+  reg                                 fsh_def_d;
 
-  // REGION_PERM of the addressed region, merged with the write's byte lanes.
-  always @(*) begin : p_perm_old
+  // The addressed region word as it reads, merged with the write's byte lanes.
+  always @(*) begin : p_old_word
     integer r;
-    fsh_perm_old = 32'd0;
+    fsh_old_word = 32'd0;
     for (r = 0; r < FW_REGIONS; r = r + 1) begin
       if (fsh_r == r[IDX_W-1:0]) begin
-        fsh_perm_old[HK_FW_PERM_RD_LSB+:NUM_MGR] = fsh_rmask_q[r*NUM_MGR+:NUM_MGR];
-        fsh_perm_old[HK_FW_PERM_WR_LSB+:NUM_MGR] = fsh_wmask_q[r*NUM_MGR+:NUM_MGR];
+        case (fsh_k)
+          RWORD_BASE: fsh_old_word = fsh_base_q[r*RPW+:RPW];
+          RWORD_LIMIT: fsh_old_word = fsh_limit_q[r*RPW+:RPW];
+          RWORD_PERM: begin
+            fsh_old_word[HK_FW_PERM_RD_LSB+:NUM_MGR] = fsh_rmask_q[r*NUM_MGR+:NUM_MGR];
+            fsh_old_word[HK_FW_PERM_WR_LSB+:NUM_MGR] = fsh_wmask_q[r*NUM_MGR+:NUM_MGR];
+          end
+          default: fsh_old_word[HK_FW_RCTRL_W-1:0] = fsh_rctrl_q[r*HK_FW_RCTRL_W+:HK_FW_RCTRL_W];
+        endcase
       end
     end
   end
 
-  assign fsh_perm_new = fsh_merge(fsh_perm_old, wdata_i, strb_i);
+  assign fsh_new_word = fsh_merge(fsh_old_word, wdata_i, strb_i);
 
-  always @(posedge clk_i or negedge rst_ni) begin : p_shadow
+  always @(*) begin : p_shadow_d
     integer r;
+    fsh_base_d  = fsh_base_q;
+    fsh_limit_d = fsh_limit_q;
+    fsh_rmask_d = fsh_rmask_q;
+    fsh_wmask_d = fsh_wmask_q;
+    fsh_rctrl_d = fsh_rctrl_q;
+    fsh_def_d   = fsh_def_q;
+    if (fsh_wr_ok && fsh_ctl_word && (word_i == WORD_CTRL) && strb_i[0]) begin
+      fsh_def_d = wdata_i[HK_FW_CFG_DEFAULT_BIT];
+    end
+    for (r = 0; r < FW_REGIONS; r = r + 1) begin
+      if (fsh_wr_region && (fsh_r == r[IDX_W-1:0])) begin
+        case (fsh_k)
+          RWORD_BASE: fsh_base_d[r*RPW+:RPW] = fsh_new_word;
+          RWORD_LIMIT: fsh_limit_d[r*RPW+:RPW] = fsh_new_word;
+          RWORD_PERM: begin
+            fsh_rmask_d[r*NUM_MGR+:NUM_MGR] = fsh_new_word[HK_FW_PERM_RD_LSB+:NUM_MGR];
+            fsh_wmask_d[r*NUM_MGR+:NUM_MGR] = fsh_new_word[HK_FW_PERM_WR_LSB+:NUM_MGR];
+          end
+          default: fsh_rctrl_d[r*HK_FW_RCTRL_W+:HK_FW_RCTRL_W] = fsh_new_word[HK_FW_RCTRL_W-1:0];
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fsh_base_q  <= {(FW_REGIONS * RPW) {1'b0}};
       fsh_limit_q <= {(FW_REGIONS * RPW) {1'b0}};
@@ -173,42 +208,18 @@ module hk_fw_shadow #(
       fsh_rctrl_q <= {(FW_REGIONS * HK_FW_RCTRL_W) {1'b0}};
       fsh_def_q   <= 1'b1;
     end else begin
-      if (fsh_wr_ok && fsh_ctl_word && (word_i == WORD_CTRL) && strb_i[0]) begin
-        fsh_def_q <= wdata_i[HK_FW_CFG_DEFAULT_BIT];
-      end
-      for (r = 0; r < FW_REGIONS; r = r + 1) begin
-        if (fsh_wr_region && (fsh_r == r[IDX_W-1:0])) begin
-          case (fsh_k)
-            RWORD_BASE: begin
-              fsh_base_q[r*RPW+:RPW] <= fsh_merge(fsh_base_q[r*RPW+:RPW], wdata_i, strb_i);
-            end
-            RWORD_LIMIT: begin
-              fsh_limit_q[r*RPW+:RPW] <= fsh_merge(fsh_limit_q[r*RPW+:RPW], wdata_i, strb_i);
-            end
-            RWORD_PERM: begin
-              fsh_rmask_q[r*NUM_MGR+:NUM_MGR] <= fsh_perm_new[HK_FW_PERM_RD_LSB+:NUM_MGR];
-              fsh_wmask_q[r*NUM_MGR+:NUM_MGR] <= fsh_perm_new[HK_FW_PERM_WR_LSB+:NUM_MGR];
-            end
-            default: begin
-              if (strb_i[0]) begin
-                fsh_rctrl_q[r*HK_FW_RCTRL_W+:HK_FW_RCTRL_W] <= wdata_i[HK_FW_RCTRL_W-1:0];
-              end
-            end
-          endcase
-        end
-      end
+      fsh_base_q  <= fsh_base_d;
+      fsh_limit_q <= fsh_limit_d;
+      fsh_rmask_q <= fsh_rmask_d;
+      fsh_wmask_q <= fsh_wmask_d;
+      fsh_rctrl_q <= fsh_rctrl_d;
+      fsh_def_q   <= fsh_def_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Loaded form of the shadow table.
   // ---------------------------------------------------------------------------------------
-  function fsh_beyond;
-    input [RPW-1:0] page;
-    begin
-      fsh_beyond = |(page & BEYOND_MASK);
-    end
-  endfunction
 
   always @(*) begin : p_cfg
     integer r;
@@ -222,7 +233,7 @@ module hk_fw_shadow #(
       limit = fsh_limit_q[r*RPW+:RPW];
       rctrl = fsh_rctrl_q[r*HK_FW_RCTRL_W+:HK_FW_RCTRL_W];
       cfg_o[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+HK_FW_ENT_EN_BIT] =
-          rctrl[HK_FW_RCTRL_EN_BIT] && !fsh_beyond(base);
+          rctrl[HK_FW_RCTRL_EN_BIT] && !(|(base & BEYOND_MASK));
       cfg_o[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+HK_FW_ENT_ADM_LSB+:HK_FW_ADM_W] =
           rctrl[HK_FW_RCTRL_ADM_LSB+:HK_FW_ADM_W];
       cfg_o[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+HK_FW_ENT_RMASK_LSB+:NUM_MGR] =
@@ -232,7 +243,7 @@ module hk_fw_shadow #(
       cfg_o[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+HK_FW_ENT_BASE_LSB+:HK_FW_PAGE_W] =
           base[HK_FW_PAGE_W-1:0];
       cfg_o[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+HK_FW_ENT_LIMIT_LSB+:HK_FW_PAGE_W] =
-          fsh_beyond(limit) ? {HK_FW_PAGE_W{1'b1}} : limit[HK_FW_PAGE_W-1:0];
+          (|(limit & BEYOND_MASK)) ? {HK_FW_PAGE_W{1'b1}} : limit[HK_FW_PAGE_W-1:0];
     end
   end
 
@@ -350,10 +361,10 @@ module hk_fw_shadow #(
   end
 
   // c2: bad region i; overlap of the loaded ranges of i and j.
-  wire fsh_bbey_i = fsh_beyond(fsh_bi_c1_q);
-  wire fsh_lbey_i = fsh_beyond(fsh_li_c1_q);
-  wire fsh_bbey_j = fsh_beyond(fsh_bj_c1_q);
-  wire fsh_lbey_j = fsh_beyond(fsh_lj_c1_q);
+  wire fsh_bbey_i = (|(fsh_bi_c1_q & BEYOND_MASK));
+  wire fsh_lbey_i = (|(fsh_li_c1_q & BEYOND_MASK));
+  wire fsh_bbey_j = (|(fsh_bj_c1_q & BEYOND_MASK));
+  wire fsh_lbey_j = (|(fsh_lj_c1_q & BEYOND_MASK));
   wire [HK_FW_PAGE_W-1:0] fsh_eb_i = fsh_bi_c1_q[HK_FW_PAGE_W-1:0];
   wire [HK_FW_PAGE_W-1:0] fsh_eb_j = fsh_bj_c1_q[HK_FW_PAGE_W-1:0];
   wire [HK_FW_PAGE_W-1:0] fsh_el_i = fsh_lbey_i ? {HK_FW_PAGE_W{1'b1}} :
@@ -372,12 +383,11 @@ module hk_fw_shadow #(
     if (fsh_commit) begin
       fsh_acc_ovl_d = {FW_REGIONS{1'b0}};
       fsh_acc_bad_d = {FW_REGIONS{1'b0}};
-    end else if (fsh_v1_q) begin
-      for (r = 0; r < FW_REGIONS; r = r + 1) begin
-        if (fsh_i_c1_q == r[IDX_W-1:0]) begin
-          fsh_acc_ovl_d[r] = fsh_acc_ovl_q[r] || fsh_ovl_c2;
-          fsh_acc_bad_d[r] = fsh_acc_bad_q[r] || fsh_bad_c2;
-        end
+    end
+    for (r = 0; r < FW_REGIONS; r = r + 1) begin
+      if (!fsh_commit && fsh_v1_q && (fsh_i_c1_q == r[IDX_W-1:0])) begin
+        fsh_acc_ovl_d[r] = fsh_acc_ovl_q[r] || fsh_ovl_c2;
+        fsh_acc_bad_d[r] = fsh_acc_bad_q[r] || fsh_bad_c2;
       end
     end
   end
@@ -402,19 +412,9 @@ module hk_fw_shadow #(
   // ---------------------------------------------------------------------------------------
   always @(*) begin : p_rdata
     reg [31:0] val;
-    integer r;
     val = 32'd0;
     if (fsh_r_ok) begin
-      for (r = 0; r < FW_REGIONS; r = r + 1) begin
-        if (fsh_r == r[IDX_W-1:0]) begin
-          case (fsh_k)
-            RWORD_BASE: val = fsh_base_q[r*RPW+:RPW];
-            RWORD_LIMIT: val = fsh_limit_q[r*RPW+:RPW];
-            RWORD_PERM: val = fsh_perm_old;
-            default: val[HK_FW_RCTRL_W-1:0] = fsh_rctrl_q[r*HK_FW_RCTRL_W+:HK_FW_RCTRL_W];
-          endcase
-        end
-      end
+      val = fsh_old_word;
     end else begin
       case (word_i)
         WORD_CTRL:    val[HK_FW_CFG_DEFAULT_BIT] = fsh_def_q;

@@ -14,7 +14,6 @@ localparam integer HK_MAX_OUT_RD = 4;     // outstanding reads per manager
 localparam integer HK_MAX_OUT_WR = 4;     // outstanding writes per manager
 localparam integer HK_ROB_RD_BEATS = 32;  // read reorder buffer per manager, fabric beats
 localparam integer HK_W_ORDER_DEPTH = 4;  // granted AWs awaiting W data, per subordinate
-localparam integer HK_DERR_LOG_DEPTH = 4; // decode-error log FIFO entries
 localparam integer HK_ARB_SLOTS = 16;     // TDMA slots per arbiter frame table (share step 1/16 for 2 managers)
 
 // Periphery (architecture specification, "Configurations"; the unit pages justify the values).

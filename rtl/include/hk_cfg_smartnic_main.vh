@@ -14,7 +14,6 @@ localparam integer HK_MAX_OUT_RD = 32;    // outstanding reads per manager
 localparam integer HK_MAX_OUT_WR = 32;    // outstanding writes per manager
 localparam integer HK_ROB_RD_BEATS = 256;  // read reorder buffer per manager, fabric beats
 localparam integer HK_W_ORDER_DEPTH = 8;  // granted AWs awaiting W data, per subordinate
-localparam integer HK_DERR_LOG_DEPTH = 4; // decode-error log FIFO entries
 localparam integer HK_ARB_SLOTS = 64;     // TDMA slots per arbiter frame table (share step 1/64 for 8 managers)
 
 // Periphery (architecture specification, "Configurations"; the unit pages justify the values).

@@ -12,8 +12,8 @@
 // issue order (reorder units); W bursts follow AW grant order (W-route FIFO).
 // Atomics with read data: R beats with write-table bit 1 bypass the read reorder buffer and
 // take their ID from the write remapper; their B is released after the last R beat.
-// Decode errors: derr_*_o pulse when hk_err_sub takes the request, with the address and the
-// payload's manager-ID field. Status: the remappers' stall causes, one cycle per stalled cycle.
+// Decode errors: derr_*_o pulse when hk_err_sub takes the request, with the address, the
+// payload's manager-ID field, AxPROT, AxLEN and AxSIZE (the fault log's record). Status: the remappers' stall causes, one cycle per stalled cycle.
 // Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..7; the
 // others are checked by the units that use them.
 `default_nettype none
@@ -125,9 +125,15 @@ module hk_mgr_node #(
     derr_aw_valid_o,
     derr_aw_addr_o,
     derr_aw_id_o,
+    derr_aw_prot_o,
+    derr_aw_len_o,
+    derr_aw_size_o,
     derr_ar_valid_o,
     derr_ar_addr_o,
     derr_ar_id_o,
+    derr_ar_prot_o,
+    derr_ar_len_o,
+    derr_ar_size_o,
     // Status
     wr_idle_o,
     rd_idle_o,
@@ -231,9 +237,15 @@ module hk_mgr_node #(
   output wire derr_aw_valid_o;  // one-cycle pulse: the error responder takes an AW
   output wire [ADDR_W-1:0] derr_aw_addr_o;  // AWADDR of that AW
   output wire [MGR_ID_W-1:0] derr_aw_id_o;  // AWID of that AW (manager ID)
+  output wire [HK_PROT_W-1:0] derr_aw_prot_o;  // AWPROT of that AW
+  output wire [HK_LEN_W-1:0] derr_aw_len_o;  // AWLEN of that AW
+  output wire [HK_SIZE_W-1:0] derr_aw_size_o;  // AWSIZE of that AW
   output wire derr_ar_valid_o;  // one-cycle pulse: the error responder takes an AR
   output wire [ADDR_W-1:0] derr_ar_addr_o;  // ARADDR of that AR
   output wire [MGR_ID_W-1:0] derr_ar_id_o;  // ARID of that AR (manager ID)
+  output wire [HK_PROT_W-1:0] derr_ar_prot_o;  // ARPROT of that AR
+  output wire [HK_LEN_W-1:0] derr_ar_len_o;  // ARLEN of that AR
+  output wire [HK_SIZE_W-1:0] derr_ar_size_o;  // ARSIZE of that AR
   // Status
   output wire wr_idle_o;  // no write outstanding
   output wire rd_idle_o;  // no read outstanding
@@ -473,7 +485,8 @@ module hk_mgr_node #(
   // Decode-error responder and its events.
   // ---------------------------------------------------------------------------------------
   wire               mgn_esb_r_last;
-  // The responder and the events read the address, length, atop and manager-ID fields only.
+  // The responder and the events read the address, length, size, prot, atop and manager-ID
+  // fields only.
   (* unused *)
   wire [HK_AX_W-1:0] mgn_unused_esb_aw_payload;
   (* unused *)
@@ -517,9 +530,15 @@ module hk_mgr_node #(
   assign derr_aw_valid_o = mgn_esb_aw_valid && mgn_esb_aw_ready;
   assign derr_aw_addr_o = mgn_esb_aw_payload[HK_AX_ADDR_LSB+:ADDR_W];
   assign derr_aw_id_o = mgn_esb_aw_payload[HK_AX_MID_LSB+:MGR_ID_W];
+  assign derr_aw_prot_o = mgn_esb_aw_payload[HK_AX_PROT_LSB+:HK_PROT_W];
+  assign derr_aw_len_o = mgn_esb_aw_payload[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign derr_aw_size_o = mgn_esb_aw_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
   assign derr_ar_valid_o = mgn_esb_ar_valid && mgn_esb_ar_ready;
   assign derr_ar_addr_o = mgn_esb_ar_payload[HK_AX_ADDR_LSB+:ADDR_W];
   assign derr_ar_id_o = mgn_esb_ar_payload[HK_AX_MID_LSB+:MGR_ID_W];
+  assign derr_ar_prot_o = mgn_esb_ar_payload[HK_AX_PROT_LSB+:HK_PROT_W];
+  assign derr_ar_len_o = mgn_esb_ar_payload[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign derr_ar_size_o = mgn_esb_ar_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
 
 endmodule
 

@@ -147,19 +147,18 @@ module hk_fault_log #(
     end
   end
 
-  // Lowest set bit of 8, one-hot: each bit with its own OR of the lower ones (no chain).
-  function [GRP-1:0] flg_first8;
-    input [GRP-1:0] v;
-    integer k;
-    reg [GRP-1:0] below;
-    begin
-      flg_first8 = {GRP{1'b0}};
-      for (k = 0; k < GRP; k = k + 1) begin
-        below = {GRP{1'b1}} >> (GRP - k);
-        flg_first8[k] = v[k] && !(|(v & below));
-      end
-    end
-  endfunction
+  // Lower bits of bit k of a group of 8, for the one-hot pick of the lowest set bit (each bit
+  // with its own OR of the lower ones, no chain).
+  localparam [GRP*GRP-1:0] BELOW = {
+    8'b0111_1111,
+    8'b0011_1111,
+    8'b0001_1111,
+    8'b0000_1111,
+    8'b0000_0111,
+    8'b0000_0011,
+    8'b0000_0001,
+    8'b0000_0000
+  };
 
   // ---------------------------------------------------------------------------------------
   // L1: per group, the lowest valid event (one-hot, AND-OR) and the number of valid events
@@ -179,7 +178,9 @@ module hk_fault_log #(
     reg [2:0] c4[0:1];
     for (g = 0; g < NUM_GRP; g = g + 1) begin
       v = flg_v[g*GRP+:GRP];
-      pick = flg_first8(v);
+      for (k = 0; k < GRP; k = k + 1) begin
+        pick[k] = v[k] && !(|(v & BELOW[k*GRP+:GRP]));
+      end
       sel = {ENT_W{1'b0}};
       for (k = 0; k < GRP; k = k + 1) begin
         sel = sel | (flg_ent[(g*GRP+k)*ENT_W+:ENT_W] & {ENT_W{pick[k]}});
@@ -235,7 +236,9 @@ module hk_fault_log #(
       gv[g] = flg_gv_l1_q[g];
       c1[g] = flg_gcnt_l1_q[g*GCNT_W+:GCNT_W];
     end
-    pick = flg_first8(gv);
+    for (g = 0; g < GRP; g = g + 1) begin
+      pick[g] = gv[g] && !(|(gv & BELOW[g*GRP+:GRP]));
+    end
     flg_ent_s1 = {ENT_W{1'b0}};
     for (g = 0; g < NUM_GRP; g = g + 1) begin
       flg_ent_s1 = flg_ent_s1 | (flg_gent_l1_q[g*ENT_W+:ENT_W] & {ENT_W{pick[g]}});

@@ -1,5 +1,5 @@
-// hk_regs: APB4 register block: identification, configuration, interrupts and the
-// decode-error log, one arbiter block hk_regs_arb per subordinate, and the register bus to the
+// hk_regs: APB4 register block: identification, configuration, interrupts, one arbiter block
+// hk_regs_arb per subordinate, and the register bus to the
 // units' register blocks (register map: Hickory-AXI registers, "Register map", "Register bus",
 // "Arbiter registers").
 // Function: an APB4 subordinate with 16-bit addresses and 32-bit data. Offsets 0x0000-0x07FF
@@ -10,71 +10,65 @@
 // HK_RB_TIMEOUT cycles (a range whose unit is not built) is answered with PSLVERR. Any other
 // offset reads 0 with PSLVERR; writes to read-only registers are ignored.
 // Latency: own registers: zero wait states; unit blocks: two cycles or more (request, then the
-// block's registered acknowledge). An event updates the log and IRQ_STATUS at the end of its
-// cycle. irq_o is a register loaded from the next values of IRQ_STATUS, IRQ_ENABLE and the
-// arbiter blocks' interrupt requests.
-// Ordering: a status bit that is set and written 1 in the same cycle stays set; a drop in the
-// cycle that clears the drop counter is counted after the clear; a pop of a full log frees its
-// entry for an event of the same cycle.
+// block's registered acknowledge). An interrupt event sets IRQ_STATUS at the end of its cycle.
+// irq_o is a register loaded from the next values of IRQ_STATUS, IRQ_ENABLE and the arbiter
+// blocks' interrupt requests. The fault log (decode errors and firewall denials) is a unit
+// block on the register bus (hk_fault_log_regs); its events arrive on irq_evt_i.
+// Ordering: a status bit that is set and written 1 in the same cycle stays set.
 // Clock: everything runs on pclk_i (the fabric clock behind hk_apb_cdc).
 `default_nettype none
 
 module hk_regs #(
-    parameter integer NUM_MGR        = 2,
-    parameter integer NUM_SUB        = 3,
-    parameter integer ADDR_W         = 32,
-    parameter integer DATA_W         = 64,
-    parameter integer MGR_ID_W       = 4,
-    parameter integer RID_W          = 2,
-    parameter integer FID_W          = 3,
-    parameter integer MAX_OUT_RD     = 4,
-    parameter integer MAX_OUT_WR     = 4,
-    parameter integer W_ORDER_DEPTH  = 4,
-    parameter integer USER_W         = 2,
-    parameter integer DERR_LOG_DEPTH = 4,
-    parameter integer ARB_SLOTS      = 16,
+    parameter integer NUM_MGR       = 2,
+    parameter integer NUM_SUB       = 3,
+    parameter integer ADDR_W        = 32,
+    parameter integer DATA_W        = 64,
+    parameter integer MGR_ID_W      = 4,
+    parameter integer RID_W         = 2,
+    parameter integer FID_W         = 3,
+    parameter integer MAX_OUT_RD    = 4,
+    parameter integer MAX_OUT_WR    = 4,
+    parameter integer W_ORDER_DEPTH = 4,
+    parameter integer USER_W        = 2,
+    parameter integer ARB_SLOTS     = 16,
     // Arbiter configuration bus width: HK_ARB_CFG_W of hk_arb.vh (checked by hk_regs_arb)
-    parameter integer ARB_CFG_W      = 1 + 7 + 8 + NUM_MGR * 12 + ARB_SLOTS * 4
+    parameter integer ARB_CFG_W     = 1 + 7 + 8 + NUM_MGR * 12 + ARB_SLOTS * 4
 ) (
     // APB clock and reset
-    input  wire                          pclk_i,          // APB clock
-    input  wire                          presetn_i,       // asynchronous reset, active low
+    input  wire                         pclk_i,          // APB clock
+    input  wire                         presetn_i,       // asynchronous reset, active low
     // APB4 subordinate
-    input  wire                          psel_i,          // select
-    input  wire                          penable_i,       // access phase
-    input  wire                          pwrite_i,        // 1 = write
+    input  wire                         psel_i,          // select
+    input  wire                         penable_i,       // access phase
+    input  wire                         pwrite_i,        // 1 = write
     // paddr[1:0] is ignored (Hickory-AXI registers): unused by design.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                  15:0] paddr_i,         // byte address, [1:0] ignored
+    input  wire [                 15:0] paddr_i,         // byte address, [1:0] ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                  31:0] pwdata_i,        // write data
-    input  wire [                   3:0] pstrb_i,         // write byte strobes
-    input  wire [                   2:0] pprot_i,         // protection type, to the blocks
-    output wire                          pready_o,        // access complete
-    output wire [                  31:0] prdata_o,        // read data
-    output wire                          pslverr_o,       // unmapped, denied or timed out
+    input  wire [                 31:0] pwdata_i,        // write data
+    input  wire [                  3:0] pstrb_i,         // write byte strobes
+    input  wire [                  2:0] pprot_i,         // protection type, to the blocks
+    output wire                         pready_o,        // access complete
+    output wire [                 31:0] prdata_o,        // read data
+    output wire                         pslverr_o,       // unmapped, denied or timed out
     // Register bus to the units' register blocks (Hickory-AXI registers, "Register bus")
-    output wire                          rb_req_o,        // one-cycle request
-    output wire                          rb_write_o,      // 1 = write
-    output wire [                  15:0] rb_addr_o,       // byte address, [1:0] = 0
-    output wire [                  31:0] rb_wdata_o,      // write data
-    output wire [                   3:0] rb_strb_o,       // write byte strobes
-    output wire [                   2:0] rb_prot_o,       // PPROT of the access
-    input  wire                          rb_ack_i,        // OR of the blocks' acknowledges
-    input  wire [                  31:0] rb_rdata_i,      // OR of the blocks' read data
-    input  wire                          rb_err_i,        // OR of the blocks' errors
+    output wire                         rb_req_o,        // one-cycle request
+    output wire                         rb_write_o,      // 1 = write
+    output wire [                 15:0] rb_addr_o,       // byte address, [1:0] = 0
+    output wire [                 31:0] rb_wdata_o,      // write data
+    output wire [                  3:0] rb_strb_o,       // write byte strobes
+    output wire [                  2:0] rb_prot_o,       // PPROT of the access
+    input  wire                         rb_ack_i,        // OR of the blocks' acknowledges
+    input  wire [                 31:0] rb_rdata_i,      // OR of the blocks' read data
+    input  wire                         rb_err_i,        // OR of the blocks' errors
     // Interrupt events of the units: one-cycle pulses, bit positions of hk_regs.vh
-    input  wire [                  15:0] irq_evt_i,       // set IRQ_STATUS bits
-    // Decode-error events: bit 2m read of manager m, bit 2m+1 write of manager m
-    input  wire [         2*NUM_MGR-1:0] derr_valid_i,    // one-cycle event pulses
-    input  wire [  2*NUM_MGR*ADDR_W-1:0] derr_addr_i,     // address per event
-    input  wire [2*NUM_MGR*MGR_ID_W-1:0] derr_id_i,       // manager-side AXI ID per event
+    input  wire [                 15:0] irq_evt_i,       // set IRQ_STATUS bits
     // Arbiter programming, per subordinate; swap handshakes bit 2s: AW of s, 2s+1: AR of s
-    output wire [ NUM_SUB*ARB_CFG_W-1:0] arb_cfg_o,       // configuration bus of s
-    output wire [         2*NUM_SUB-1:0] arb_swap_req_o,  // swap requested
-    input  wire [         2*NUM_SUB-1:0] arb_swap_ack_i,  // swap done
+    output wire [NUM_SUB*ARB_CFG_W-1:0] arb_cfg_o,       // configuration bus of s
+    output wire [        2*NUM_SUB-1:0] arb_swap_req_o,  // swap requested
+    input  wire [        2*NUM_SUB-1:0] arb_swap_ack_i,  // swap done
     // Interrupt
-    output wire                          irq_o            // level, active high
+    output wire                         irq_o            // level, active high
 );
 
   `include "hk_regs.vh"
@@ -88,11 +82,6 @@ module hk_regs #(
   localparam [9:0] OFS_IRQ_STATUS = 10'h008;
   localparam [9:0] OFS_IRQ_ENABLE = 10'h009;
   localparam [9:0] OFS_IRQ_PENDING = 10'h00A;
-  localparam [9:0] OFS_DERR_LOG_STATUS = 10'h00C;
-  localparam [9:0] OFS_DERR_LOG_INFO = 10'h00D;
-  localparam [9:0] OFS_DERR_LOG_ADDR_LO = 10'h00E;
-  localparam [9:0] OFS_DERR_LOG_ADDR_HI = 10'h00F;
-  localparam [9:0] OFS_DERR_LOG_POP = 10'h010;
 
   // Constant register values.
   localparam [31:0] ID_VALUE = 32'h484B_4158;  // ASCII "HKAX"
@@ -114,11 +103,9 @@ module hk_regs #(
   // Arbiter blocks: word offsets 0x100-0x1FF (bytes 0x400-0x7FF), 32 words per subordinate.
   localparam [1:0] ARB_REGION = 2'b01;  // regs_word[9:8]
 
-  // IRQ_STATUS / IRQ_ENABLE bits (hk_regs.vh): the decode-error log drives the fault bits;
-  // the reserved bits (HK_IRQ_ARB, the debug manager's, 9 to 15) stay 0.
+  // IRQ_STATUS / IRQ_ENABLE bits (hk_regs.vh); the reserved bits (HK_IRQ_ARB, the debug
+  // manager's, 9 to 15) stay 0.
   localparam integer IRQ_W = HK_IRQ_W;
-  localparam integer IRQ_DERR_BIT = HK_IRQ_FAULT;
-  localparam integer IRQ_DERR_DROP_BIT = HK_IRQ_FAULT_OVF;
   localparam [IRQ_W-1:0] IRQ_IMPL_MASK = (16'd1 << HK_IRQ_FAULT) | (16'd1 << HK_IRQ_FAULT_OVF) |
       (16'd1 << HK_IRQ_FW) | (16'd1 << HK_IRQ_QOS) | (16'd1 << HK_IRQ_PERF) |
       (16'd1 << HK_IRQ_TRACE);
@@ -192,12 +179,6 @@ module hk_regs #(
     if ((NUM_SUB > 8)) begin : g_err_arb_blocks
       initial begin
         $display("ERROR: hk_regs: NUM_SUB = %0d exceeds the 8 arbiter blocks of the map", NUM_SUB);
-        $finish;
-      end
-    end
-    if ((DERR_LOG_DEPTH < 1) || (DERR_LOG_DEPTH > 254)) begin : g_err_log_depth
-      initial begin
-        $display("ERROR: hk_regs: DERR_LOG_DEPTH = %0d is outside 1..254", DERR_LOG_DEPTH);
         $finish;
       end
     end
@@ -303,60 +284,19 @@ module hk_regs #(
   wire                  regs_arb_err;
   wire                  regs_arb_irq_next;
 
-  // Decode-error log.
-  wire                  regs_log_valid;
-  wire                  regs_log_write;
-  wire [           3:0] regs_log_mgr;
-  wire [  MGR_ID_W-1:0] regs_log_id;
-  wire [    ADDR_W-1:0] regs_log_addr;
-  wire                  regs_log_pop;
-  wire [           7:0] regs_log_count;
-  wire [          15:0] regs_drop_count;
-  wire                  regs_drop_clear;
-  wire                  regs_logged;
-  wire                  regs_dropped;
-
-  assign regs_log_pop = regs_wr && (regs_word == OFS_DERR_LOG_POP);
-
-  hk_regs_derr_log #(
-      .NUM_MGR (NUM_MGR),
-      .ADDR_W  (ADDR_W),
-      .MGR_ID_W(MGR_ID_W),
-      .DEPTH   (DERR_LOG_DEPTH)
-  ) u_derr_log (
-      .clk_i       (pclk_i),
-      .rst_ni      (presetn_i),
-      .evt_valid_i (derr_valid_i),
-      .evt_addr_i  (derr_addr_i),
-      .evt_id_i    (derr_id_i),
-      .head_valid_o(regs_log_valid),
-      .head_write_o(regs_log_write),
-      .head_mgr_o  (regs_log_mgr),
-      .head_id_o   (regs_log_id),
-      .head_addr_o (regs_log_addr),
-      .pop_i       (regs_log_pop),
-      .count_o     (regs_log_count),
-      .drop_count_o(regs_drop_count),
-      .drop_clear_i(regs_drop_clear),
-      .logged_o    (regs_logged),
-      .dropped_o   (regs_dropped)
-  );
-
   // IRQ_STATUS (W1C, a set in the same cycle wins), IRQ_ENABLE (RW) and the interrupt.
-  reg [IRQ_W-1:0] regs_irq_status_d;
-  reg [IRQ_W-1:0] regs_irq_status_q;
-  reg [IRQ_W-1:0] regs_irq_enable_d;
-  reg [IRQ_W-1:0] regs_irq_enable_q;
-  reg [IRQ_W-1:0] regs_irq_set;
-  reg [IRQ_W-1:0] regs_irq_clear;
-  reg             regs_irq_d;
-  reg             regs_irq_q;
+  reg  [     IRQ_W-1:0] regs_irq_status_d;
+  reg  [     IRQ_W-1:0] regs_irq_status_q;
+  reg  [     IRQ_W-1:0] regs_irq_enable_d;
+  reg  [     IRQ_W-1:0] regs_irq_enable_q;
+  reg  [     IRQ_W-1:0] regs_irq_set;
+  reg  [     IRQ_W-1:0] regs_irq_clear;
+  reg                   regs_irq_d;
+  reg                   regs_irq_q;
 
   always @(*) begin
-    regs_irq_set                    = irq_evt_i & IRQ_IMPL_MASK;
-    regs_irq_set[IRQ_DERR_BIT]      = regs_irq_set[IRQ_DERR_BIT] || regs_logged;
-    regs_irq_set[IRQ_DERR_DROP_BIT] = regs_irq_set[IRQ_DERR_DROP_BIT] || regs_dropped;
-    regs_irq_clear                  = {IRQ_W{1'b0}};
+    regs_irq_set   = irq_evt_i & IRQ_IMPL_MASK;
+    regs_irq_clear = {IRQ_W{1'b0}};
     if (regs_wr_lane0 && (regs_word == OFS_IRQ_STATUS)) begin
       regs_irq_clear[7:0] = pwdata_i[7:0];
     end
@@ -365,8 +305,6 @@ module hk_regs #(
     end
     regs_irq_status_d = (regs_irq_status_q & ~regs_irq_clear) | regs_irq_set;
   end
-
-  assign regs_drop_clear = regs_irq_clear[IRQ_DERR_DROP_BIT];
 
   always @(*) begin
     regs_irq_enable_d = regs_irq_enable_q;
@@ -438,15 +376,6 @@ module hk_regs #(
   assign regs_arb_err      = |regs_arb_err_s;
   assign regs_arb_irq_next = |regs_arb_irq_next_s;
 
-  // Head address as two 32-bit words; fields of an empty log read 0.
-  wire [63:0] regs_log_addr_ext;
-  wire [31:0] regs_log_info;
-
-  assign regs_log_addr_ext = regs_log_valid ? {{(64 - ADDR_W) {1'b0}}, regs_log_addr} : 64'd0;
-  assign regs_log_info = regs_log_valid ?
-      {{(16 - MGR_ID_W) {1'b0}}, regs_log_id, 8'd0, regs_log_mgr, 2'b00, regs_log_write, 1'b1} :
-      32'd0;
-
   // Read multiplexer and the map decode.
   always @(*) begin
     regs_rdata  = 32'd0;
@@ -460,11 +389,6 @@ module hk_regs #(
       OFS_IRQ_STATUS: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q};
       OFS_IRQ_ENABLE: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_enable_q};
       OFS_IRQ_PENDING: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q & regs_irq_enable_q};
-      OFS_DERR_LOG_STATUS: regs_rdata = {regs_drop_count, 8'd0, regs_log_count};
-      OFS_DERR_LOG_INFO: regs_rdata = regs_log_info;
-      OFS_DERR_LOG_ADDR_LO: regs_rdata = regs_log_addr_ext[31:0];
-      OFS_DERR_LOG_ADDR_HI: regs_rdata = regs_log_addr_ext[63:32];
-      OFS_DERR_LOG_POP: regs_rdata = 32'd0;
       default: regs_mapped = 1'b0;
     endcase
   end

@@ -1,23 +1,26 @@
 // hk_sub_node: fabric side of one subordinate port.
-// Function: on the packed fabric streams from the request and response crossbars, the atomic
+// Function: on the packed fabric streams from the request and response crossbars, the address
+// firewall hk_fw (denied requests answered with DECERR, never forwarded), then the atomic
 // engine hk_atomic_eng (NATIVE_ATOMIC = 0: the subordinate does not execute AWATOP itself),
 // then the exclusive monitor hk_excl_mon (NATIVE_EXCL = 0: the subordinate has no exclusive
 // monitor of its own), then hk_sub_port (slices, unpacking to AXI). The monitor sees the
 // engine's read-modify-write writes and clears the monitors they overlap. A unit that the
 // subordinate does not need is not instantiated (its place is wired through).
 // Latency: hk_sub_port's, plus one cycle per channel for each instantiated unit on
-// pass-through traffic, except: the monitor behind the engine adds none on AR; with
+// pass-through traffic, except: the firewall adds none; the monitor behind the engine adds none on AR; with
 // hk_sub_port's R and B slices in full mode, neither unit adds a cycle on R, and the engine none
 // on B (at the units' instances; unit pages of the atomic engine and the exclusive monitor).
 // Handshakes: valid/ready streams on the fabric side; AXI valid/ready on the subordinate side.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NATIVE_EXCL and NATIVE_ATOMIC 0 or 1;
 // EXCL_MONITORS 1..64; OUT_MAX: transactions of one direction that can be in flight at the
-// subordinate (managers times outstanding per manager); the others as hk_sub_port.
+// subordinate (managers times outstanding per manager); NUM_MGR, FW_REGIONS as hk_fw; the
+// others as hk_sub_port.
 `default_nettype none
 
 module hk_sub_node #(
     parameter integer       FID_W         = 4,
     parameter integer       MGR_IDX_W     = 1,
+    parameter integer       NUM_MGR       = 2,
     parameter integer       RID_W         = 2,
     parameter integer       MGR_ID_W      = 4,
     parameter integer       ADDR_W        = 32,
@@ -27,11 +30,24 @@ module hk_sub_node #(
     parameter integer       NATIVE_EXCL   = 1,
     parameter integer       NATIVE_ATOMIC = 1,
     parameter integer       EXCL_MONITORS = 2,
+    parameter integer       FW_REGIONS    = 4,
     parameter integer       OUT_MAX       = 8
 ) (
     // Clock and reset
     clk_i,
     rst_ni,
+    // Firewall configuration (register block) and events
+    fw_cfg_i,
+    fw_commit_req_i,
+    fw_commit_ack_o,
+    flt_aw_valid_o,
+    flt_aw_rec_o,
+    flt_ar_valid_o,
+    flt_ar_rec_o,
+    evt_aw_deny_o,
+    evt_ar_deny_o,
+    evt_aw_drain_o,
+    evt_ar_drain_o,
     // Fabric side (from the request crossbar, to the response crossbar)
     aw_valid_i,
     aw_ready_o,
@@ -99,10 +115,23 @@ module hk_sub_node #(
 
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
+  `include "hk_fw.vh"
 
   // Clock and reset
   input wire clk_i;  // fabric clock
   input wire rst_ni;  // asynchronous reset, active low
+  // Firewall configuration and events
+  input wire [HK_FW_CFG_W-1:0] fw_cfg_i;  // shadow table, loaded form
+  input wire fw_commit_req_i;  // load fw_cfg_i (level)
+  output wire fw_commit_ack_o;  // one cycle: the commit point
+  output wire flt_aw_valid_o;  // one cycle: a write was denied
+  output wire [HK_FLT_SRC_W-1:0] flt_aw_rec_o;  // its fault record
+  output wire flt_ar_valid_o;  // one cycle: a read was denied
+  output wire [HK_FLT_SRC_W-1:0] flt_ar_rec_o;  // its fault record
+  output wire evt_aw_deny_o;  // one cycle: a write was denied
+  output wire evt_ar_deny_o;  // one cycle: a read was denied
+  output wire evt_aw_drain_o;  // the AW channel is held for a denial
+  output wire evt_ar_drain_o;  // the AR channel is held for a denial
   // Fabric side
   input wire aw_valid_i;  // AW valid
   output wire aw_ready_o;  // AW taken
@@ -192,6 +221,98 @@ module hk_sub_node #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
+  // Between the firewall and the atomic engine.
+  // ---------------------------------------------------------------------------------------
+  wire sbn_f_aw_valid;
+  wire sbn_f_aw_ready;
+  wire [FID_W-1:0] sbn_f_aw_id;
+  wire [HK_AX_W-1:0] sbn_f_aw_payload;
+  wire sbn_f_w_valid;
+  wire sbn_f_w_ready;
+  wire [HK_W_W-1:0] sbn_f_w_payload;
+  wire sbn_f_b_valid;
+  wire sbn_f_b_ready;
+  wire [FID_W-1:0] sbn_f_b_id;
+  wire [HK_RESP_W-1:0] sbn_f_b_resp;
+  wire sbn_f_ar_valid;
+  wire sbn_f_ar_ready;
+  wire [FID_W-1:0] sbn_f_ar_id;
+  wire [HK_AX_W-1:0] sbn_f_ar_payload;
+  wire sbn_f_r_valid;
+  wire sbn_f_r_ready;
+  wire [FID_W-1:0] sbn_f_r_id;
+  wire [HK_R_W-1:0] sbn_f_r_payload;
+
+  // ---------------------------------------------------------------------------------------
+  // Firewall, first in line: no register of its own (the next unit's input registers end its
+  // verdict path), so it adds no cycle.
+  // ---------------------------------------------------------------------------------------
+  hk_fw #(
+      .FID_W     (FID_W),
+      .MGR_IDX_W (MGR_IDX_W),
+      .RID_W     (RID_W),
+      .NUM_MGR   (NUM_MGR),
+      .MGR_ID_W  (MGR_ID_W),
+      .ADDR_W    (ADDR_W),
+      .DATA_W    (DATA_W),
+      .USER_W    (USER_W),
+      .FW_REGIONS(FW_REGIONS),
+      .OUT_MAX   (OUT_MAX)
+  ) u_fw (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (fw_cfg_i),
+      .commit_req_i  (fw_commit_req_i),
+      .commit_ack_o  (fw_commit_ack_o),
+      .s_aw_valid_i  (aw_valid_i),
+      .s_aw_ready_o  (aw_ready_o),
+      .s_aw_id_i     (aw_id_i),
+      .s_aw_payload_i(aw_payload_i),
+      .s_w_valid_i   (w_valid_i),
+      .s_w_ready_o   (w_ready_o),
+      .s_w_payload_i (w_payload_i),
+      .s_b_valid_o   (b_valid_o),
+      .s_b_ready_i   (b_ready_i),
+      .s_b_id_o      (b_id_o),
+      .s_b_resp_o    (b_resp_o),
+      .s_ar_valid_i  (ar_valid_i),
+      .s_ar_ready_o  (ar_ready_o),
+      .s_ar_id_i     (ar_id_i),
+      .s_ar_payload_i(ar_payload_i),
+      .s_r_valid_o   (r_valid_o),
+      .s_r_ready_i   (r_ready_i),
+      .s_r_id_o      (r_id_o),
+      .s_r_payload_o (r_payload_o),
+      .m_aw_valid_o  (sbn_f_aw_valid),
+      .m_aw_ready_i  (sbn_f_aw_ready),
+      .m_aw_id_o     (sbn_f_aw_id),
+      .m_aw_payload_o(sbn_f_aw_payload),
+      .m_w_valid_o   (sbn_f_w_valid),
+      .m_w_ready_i   (sbn_f_w_ready),
+      .m_w_payload_o (sbn_f_w_payload),
+      .m_b_valid_i   (sbn_f_b_valid),
+      .m_b_ready_o   (sbn_f_b_ready),
+      .m_b_id_i      (sbn_f_b_id),
+      .m_b_resp_i    (sbn_f_b_resp),
+      .m_ar_valid_o  (sbn_f_ar_valid),
+      .m_ar_ready_i  (sbn_f_ar_ready),
+      .m_ar_id_o     (sbn_f_ar_id),
+      .m_ar_payload_o(sbn_f_ar_payload),
+      .m_r_valid_i   (sbn_f_r_valid),
+      .m_r_ready_o   (sbn_f_r_ready),
+      .m_r_id_i      (sbn_f_r_id),
+      .m_r_payload_i (sbn_f_r_payload),
+      .flt_aw_valid_o(flt_aw_valid_o),
+      .flt_aw_rec_o  (flt_aw_rec_o),
+      .flt_ar_valid_o(flt_ar_valid_o),
+      .flt_ar_rec_o  (flt_ar_rec_o),
+      .evt_aw_deny_o (evt_aw_deny_o),
+      .evt_ar_deny_o (evt_ar_deny_o),
+      .evt_aw_drain_o(evt_aw_drain_o),
+      .evt_ar_drain_o(evt_ar_drain_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Between the atomic engine and the exclusive monitor.
   // ---------------------------------------------------------------------------------------
   wire sbn_a_aw_valid;
@@ -261,25 +382,25 @@ module hk_sub_node #(
       ) u_atomic (
           .clk_i         (clk_i),
           .rst_ni        (rst_ni),
-          .s_aw_valid_i  (aw_valid_i),
-          .s_aw_ready_o  (aw_ready_o),
-          .s_aw_id_i     (aw_id_i),
-          .s_aw_payload_i(aw_payload_i),
-          .s_w_valid_i   (w_valid_i),
-          .s_w_ready_o   (w_ready_o),
-          .s_w_payload_i (w_payload_i),
-          .s_b_valid_o   (b_valid_o),
-          .s_b_ready_i   (b_ready_i),
-          .s_b_id_o      (b_id_o),
-          .s_b_resp_o    (b_resp_o),
-          .s_ar_valid_i  (ar_valid_i),
-          .s_ar_ready_o  (ar_ready_o),
-          .s_ar_id_i     (ar_id_i),
-          .s_ar_payload_i(ar_payload_i),
-          .s_r_valid_o   (r_valid_o),
-          .s_r_ready_i   (r_ready_i),
-          .s_r_id_o      (r_id_o),
-          .s_r_payload_o (r_payload_o),
+          .s_aw_valid_i  (sbn_f_aw_valid),
+          .s_aw_ready_o  (sbn_f_aw_ready),
+          .s_aw_id_i     (sbn_f_aw_id),
+          .s_aw_payload_i(sbn_f_aw_payload),
+          .s_w_valid_i   (sbn_f_w_valid),
+          .s_w_ready_o   (sbn_f_w_ready),
+          .s_w_payload_i (sbn_f_w_payload),
+          .s_b_valid_o   (sbn_f_b_valid),
+          .s_b_ready_i   (sbn_f_b_ready),
+          .s_b_id_o      (sbn_f_b_id),
+          .s_b_resp_o    (sbn_f_b_resp),
+          .s_ar_valid_i  (sbn_f_ar_valid),
+          .s_ar_ready_o  (sbn_f_ar_ready),
+          .s_ar_id_i     (sbn_f_ar_id),
+          .s_ar_payload_i(sbn_f_ar_payload),
+          .s_r_valid_o   (sbn_f_r_valid),
+          .s_r_ready_i   (sbn_f_r_ready),
+          .s_r_id_o      (sbn_f_r_id),
+          .s_r_payload_o (sbn_f_r_payload),
           .m_aw_valid_o  (sbn_a_aw_valid),
           .m_aw_ready_i  (sbn_a_aw_ready),
           .m_aw_id_o     (sbn_a_aw_id),
@@ -301,25 +422,25 @@ module hk_sub_node #(
           .m_r_payload_i (sbn_a_r_payload)
       );
     end else begin : g_no_atomic
-      assign sbn_a_aw_valid = aw_valid_i;
-      assign aw_ready_o = sbn_a_aw_ready;
-      assign sbn_a_aw_id = aw_id_i;
-      assign sbn_a_aw_payload = aw_payload_i;
-      assign sbn_a_w_valid = w_valid_i;
-      assign w_ready_o = sbn_a_w_ready;
-      assign sbn_a_w_payload = w_payload_i;
-      assign b_valid_o = sbn_a_b_valid;
-      assign sbn_a_b_ready = b_ready_i;
-      assign b_id_o = sbn_a_b_id;
-      assign b_resp_o = sbn_a_b_resp;
-      assign sbn_a_ar_valid = ar_valid_i;
-      assign ar_ready_o = sbn_a_ar_ready;
-      assign sbn_a_ar_id = ar_id_i;
-      assign sbn_a_ar_payload = ar_payload_i;
-      assign r_valid_o = sbn_a_r_valid;
-      assign sbn_a_r_ready = r_ready_i;
-      assign r_id_o = sbn_a_r_id;
-      assign r_payload_o = sbn_a_r_payload;
+      assign sbn_a_aw_valid = sbn_f_aw_valid;
+      assign sbn_f_aw_ready = sbn_a_aw_ready;
+      assign sbn_a_aw_id = sbn_f_aw_id;
+      assign sbn_a_aw_payload = sbn_f_aw_payload;
+      assign sbn_a_w_valid = sbn_f_w_valid;
+      assign sbn_f_w_ready = sbn_a_w_ready;
+      assign sbn_a_w_payload = sbn_f_w_payload;
+      assign sbn_f_b_valid = sbn_a_b_valid;
+      assign sbn_a_b_ready = sbn_f_b_ready;
+      assign sbn_f_b_id = sbn_a_b_id;
+      assign sbn_f_b_resp = sbn_a_b_resp;
+      assign sbn_a_ar_valid = sbn_f_ar_valid;
+      assign sbn_f_ar_ready = sbn_a_ar_ready;
+      assign sbn_a_ar_id = sbn_f_ar_id;
+      assign sbn_a_ar_payload = sbn_f_ar_payload;
+      assign sbn_f_r_valid = sbn_a_r_valid;
+      assign sbn_a_r_ready = sbn_f_r_ready;
+      assign sbn_f_r_id = sbn_a_r_id;
+      assign sbn_f_r_payload = sbn_a_r_payload;
     end
   endgenerate
 

@@ -136,6 +136,10 @@ module hk_xbar (
   localparam integer NUM_MGR = HK_NUM_MGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
+  // Names that hk_fw.vh expects (NUM_MGR, ADDR_W, MGR_ID_W above).
+  localparam integer FW_REGIONS = HK_FW_REGIONS;
+  `include "hk_fw.vh"
+  `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
   localparam integer NM = HK_NUM_MGR;
@@ -387,6 +391,33 @@ module hk_xbar (
   wire [2*NM-1:0] top_derr_valid;
   wire [2*NM*ADDR_W-1:0] top_derr_addr;
   wire [2*NM*MIW-1:0] top_derr_id;
+  wire [2*NM*HK_PROT_W-1:0] top_derr_prot;
+  wire [2*NM*HK_LEN_W-1:0] top_derr_len;
+  wire [2*NM*HK_SIZE_W-1:0] top_derr_size;
+  // Firewalls, per subordinate s: configuration from hk_fw_regs, commit handshake, status.
+  wire [NS*HK_FW_CFG_W-1:0] top_fw_cfg;
+  wire [NS-1:0] top_fw_commit_req;
+  wire [NS-1:0] top_fw_commit_ack;
+  wire [NS-1:0] top_fw_pending;
+  wire [NS-1:0] top_fw_overlap;
+  wire [NS-1:0] top_fw_bad;
+  wire top_fw_cfg_evt;
+  wire top_fw_lock;
+  wire top_fw_secure;
+  // Fault events: 2m read / 2m+1 write decode error of manager m; 2NM+2s read / 2NM+2s+1 write
+  // firewall denial at subordinate s (hk_fault_log's order).
+  wire [2*NM+2*NS-1:0] top_flt_valid;
+  wire [(2*NM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
+  // Performance events of the firewalls: for the performance monitor, which is not built yet
+  // (README, known issues); unconnected until then.
+  (* maybe_unused *)
+  wire [NS-1:0] top_unused_fw_aw_deny;
+  (* maybe_unused *)
+  wire [NS-1:0] top_unused_fw_ar_deny;
+  (* maybe_unused *)
+  wire [NS-1:0] top_unused_fw_aw_drain;
+  (* maybe_unused *)
+  wire [NS-1:0] top_unused_fw_ar_drain;
   // Idle status per manager node: read by the outstanding-transaction snapshot of the register
   // block, which is not built yet (README, known issues).
   (* maybe_unused *)
@@ -734,9 +765,15 @@ module hk_xbar (
           .derr_aw_valid_o (top_derr_valid[2*gm+1]),
           .derr_aw_addr_o  (top_derr_addr[(2*gm+1)*ADDR_W+:ADDR_W]),
           .derr_aw_id_o    (top_derr_id[(2*gm+1)*MIW+:MIW]),
+          .derr_aw_prot_o  (top_derr_prot[(2*gm+1)*HK_PROT_W+:HK_PROT_W]),
+          .derr_aw_len_o   (top_derr_len[(2*gm+1)*HK_LEN_W+:HK_LEN_W]),
+          .derr_aw_size_o  (top_derr_size[(2*gm+1)*HK_SIZE_W+:HK_SIZE_W]),
           .derr_ar_valid_o (top_derr_valid[2*gm]),
           .derr_ar_addr_o  (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
           .derr_ar_id_o    (top_derr_id[(2*gm)*MIW+:MIW]),
+          .derr_ar_prot_o  (top_derr_prot[(2*gm)*HK_PROT_W+:HK_PROT_W]),
+          .derr_ar_len_o   (top_derr_len[(2*gm)*HK_LEN_W+:HK_LEN_W]),
+          .derr_ar_size_o  (top_derr_size[(2*gm)*HK_SIZE_W+:HK_SIZE_W]),
           // Status
           .wr_idle_o       (top_wr_idle[gm]),
           .rd_idle_o       (top_rd_idle[gm]),
@@ -924,6 +961,7 @@ module hk_xbar (
       hk_sub_node #(
           .FID_W(FIW),
           .MGR_IDX_W(HK_MGR_IDX_W),
+          .NUM_MGR(NM),
           .RID_W(RIW),
           .ADDR_W(ADDR_W),
           .DATA_W(DATA_W),
@@ -933,73 +971,86 @@ module hk_xbar (
           .NATIVE_EXCL(NATIVE_EXCL),
           .NATIVE_ATOMIC(NATIVE_ATOMIC),
           .EXCL_MONITORS(HK_EXCL_MONITORS),
+          .FW_REGIONS(HK_FW_REGIONS),
           .OUT_MAX(NM * HK_MAX_OUT_WR)
       ) u_sub_node (
-          .clk_i         (aclk),
-          .rst_ni        (top_fabric_rst_n),
+          .clk_i          (aclk),
+          .rst_ni         (top_fabric_rst_n),
+          // Firewall configuration and events
+          .fw_cfg_i       (top_fw_cfg[gs*HK_FW_CFG_W+:HK_FW_CFG_W]),
+          .fw_commit_req_i(top_fw_commit_req[gs]),
+          .fw_commit_ack_o(top_fw_commit_ack[gs]),
+          .flt_aw_valid_o (top_flt_valid[2*NM+2*gs+1]),
+          .flt_aw_rec_o   (top_flt_rec[(2*NM+2*gs+1)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .flt_ar_valid_o (top_flt_valid[2*NM+2*gs]),
+          .flt_ar_rec_o   (top_flt_rec[(2*NM+2*gs)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .evt_aw_deny_o  (top_unused_fw_aw_deny[gs]),
+          .evt_ar_deny_o  (top_unused_fw_ar_deny[gs]),
+          .evt_aw_drain_o (top_unused_fw_aw_drain[gs]),
+          .evt_ar_drain_o (top_unused_fw_ar_drain[gs]),
           // Fabric side
-          .aw_valid_i    (top_sub_aw_valid[gs]),
-          .aw_ready_o    (top_sub_aw_ready[gs]),
-          .aw_id_i       (top_sub_aw_id[gs*FIW+:FIW]),
-          .aw_payload_i  (top_sub_aw_payload[gs*HK_AX_W+:HK_AX_W]),
-          .w_valid_i     (top_sub_w_valid[gs]),
-          .w_ready_o     (top_sub_w_ready[gs]),
-          .w_payload_i   (top_sub_w_payload[gs*HK_W_W+:HK_W_W]),
-          .b_valid_o     (top_sub_b_valid[gs]),
-          .b_ready_i     (top_sub_b_ready[gs]),
-          .b_id_o        (top_sub_b_id[gs*FIW+:FIW]),
-          .b_resp_o      (top_sub_b_resp[gs*HK_RESP_W+:HK_RESP_W]),
-          .ar_valid_i    (top_sub_ar_valid[gs]),
-          .ar_ready_o    (top_sub_ar_ready[gs]),
-          .ar_id_i       (top_sub_ar_id[gs*FIW+:FIW]),
-          .ar_payload_i  (top_sub_ar_payload[gs*HK_AX_W+:HK_AX_W]),
-          .r_valid_o     (top_sub_r_valid[gs]),
-          .r_ready_i     (top_sub_r_ready[gs]),
-          .r_id_o        (top_sub_r_id[gs*FIW+:FIW]),
-          .r_payload_o   (top_sub_r_payload[gs*HK_R_W+:HK_R_W]),
+          .aw_valid_i     (top_sub_aw_valid[gs]),
+          .aw_ready_o     (top_sub_aw_ready[gs]),
+          .aw_id_i        (top_sub_aw_id[gs*FIW+:FIW]),
+          .aw_payload_i   (top_sub_aw_payload[gs*HK_AX_W+:HK_AX_W]),
+          .w_valid_i      (top_sub_w_valid[gs]),
+          .w_ready_o      (top_sub_w_ready[gs]),
+          .w_payload_i    (top_sub_w_payload[gs*HK_W_W+:HK_W_W]),
+          .b_valid_o      (top_sub_b_valid[gs]),
+          .b_ready_i      (top_sub_b_ready[gs]),
+          .b_id_o         (top_sub_b_id[gs*FIW+:FIW]),
+          .b_resp_o       (top_sub_b_resp[gs*HK_RESP_W+:HK_RESP_W]),
+          .ar_valid_i     (top_sub_ar_valid[gs]),
+          .ar_ready_o     (top_sub_ar_ready[gs]),
+          .ar_id_i        (top_sub_ar_id[gs*FIW+:FIW]),
+          .ar_payload_i   (top_sub_ar_payload[gs*HK_AX_W+:HK_AX_W]),
+          .r_valid_o      (top_sub_r_valid[gs]),
+          .r_ready_i      (top_sub_r_ready[gs]),
+          .r_id_o         (top_sub_r_id[gs*FIW+:FIW]),
+          .r_payload_o    (top_sub_r_payload[gs*HK_R_W+:HK_R_W]),
           // AXI at the fabric width, towards the port conversion
-          .axi_awvalid_o (sbc_awvalid),
-          .axi_awready_i (sbc_awready),
-          .axi_awid_o    (sbc_awid),
-          .axi_awaddr_o  (sbc_awaddr),
-          .axi_awlen_o   (sbc_awlen),
-          .axi_awsize_o  (sbc_awsize),
-          .axi_awburst_o (sbc_awburst),
-          .axi_awlock_o  (sbc_awlock),
-          .axi_awcache_o (sbc_awcache),
-          .axi_awprot_o  (sbc_awprot),
-          .axi_awqos_o   (sbc_awqos),
-          .axi_awregion_o(sbc_awregion),
-          .axi_awuser_o  (sbc_awuser),
-          .axi_awatop_o  (sbc_awatop),
-          .axi_wvalid_o  (sbc_wvalid),
-          .axi_wready_i  (sbc_wready),
-          .axi_wdata_o   (sbc_wdata),
-          .axi_wstrb_o   (sbc_wstrb),
-          .axi_wlast_o   (sbc_wlast),
-          .axi_bvalid_i  (sbc_bvalid),
-          .axi_bready_o  (sbc_bready),
-          .axi_bid_i     (sbc_bid),
-          .axi_bresp_i   (sbc_bresp),
-          .axi_arvalid_o (sbc_arvalid),
-          .axi_arready_i (sbc_arready),
-          .axi_arid_o    (sbc_arid),
-          .axi_araddr_o  (sbc_araddr),
-          .axi_arlen_o   (sbc_arlen),
-          .axi_arsize_o  (sbc_arsize),
-          .axi_arburst_o (sbc_arburst),
-          .axi_arlock_o  (sbc_arlock),
-          .axi_arcache_o (sbc_arcache),
-          .axi_arprot_o  (sbc_arprot),
-          .axi_arqos_o   (sbc_arqos),
-          .axi_arregion_o(sbc_arregion),
-          .axi_aruser_o  (sbc_aruser),
-          .axi_rvalid_i  (sbc_rvalid),
-          .axi_rready_o  (sbc_rready),
-          .axi_rid_i     (sbc_rid),
-          .axi_rdata_i   (sbc_rdata),
-          .axi_rresp_i   (sbc_rresp),
-          .axi_rlast_i   (sbc_rlast)
+          .axi_awvalid_o  (sbc_awvalid),
+          .axi_awready_i  (sbc_awready),
+          .axi_awid_o     (sbc_awid),
+          .axi_awaddr_o   (sbc_awaddr),
+          .axi_awlen_o    (sbc_awlen),
+          .axi_awsize_o   (sbc_awsize),
+          .axi_awburst_o  (sbc_awburst),
+          .axi_awlock_o   (sbc_awlock),
+          .axi_awcache_o  (sbc_awcache),
+          .axi_awprot_o   (sbc_awprot),
+          .axi_awqos_o    (sbc_awqos),
+          .axi_awregion_o (sbc_awregion),
+          .axi_awuser_o   (sbc_awuser),
+          .axi_awatop_o   (sbc_awatop),
+          .axi_wvalid_o   (sbc_wvalid),
+          .axi_wready_i   (sbc_wready),
+          .axi_wdata_o    (sbc_wdata),
+          .axi_wstrb_o    (sbc_wstrb),
+          .axi_wlast_o    (sbc_wlast),
+          .axi_bvalid_i   (sbc_bvalid),
+          .axi_bready_o   (sbc_bready),
+          .axi_bid_i      (sbc_bid),
+          .axi_bresp_i    (sbc_bresp),
+          .axi_arvalid_o  (sbc_arvalid),
+          .axi_arready_i  (sbc_arready),
+          .axi_arid_o     (sbc_arid),
+          .axi_araddr_o   (sbc_araddr),
+          .axi_arlen_o    (sbc_arlen),
+          .axi_arsize_o   (sbc_arsize),
+          .axi_arburst_o  (sbc_arburst),
+          .axi_arlock_o   (sbc_arlock),
+          .axi_arcache_o  (sbc_arcache),
+          .axi_arprot_o   (sbc_arprot),
+          .axi_arqos_o    (sbc_arqos),
+          .axi_arregion_o (sbc_arregion),
+          .axi_aruser_o   (sbc_aruser),
+          .axi_rvalid_i   (sbc_rvalid),
+          .axi_rready_o   (sbc_rready),
+          .axi_rid_i      (sbc_rid),
+          .axi_rdata_i    (sbc_rdata),
+          .axi_rresp_i    (sbc_rresp),
+          .axi_rlast_i    (sbc_rlast)
       );
 
       hk_sub_conv #(
@@ -1181,17 +1232,11 @@ module hk_xbar (
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
 
-  // Not built in this release (README, known issues): QoS regulators, firewall, fault log,
-  // performance monitor, trace.
+  // Not built in this release (README, known issues): QoS regulators, performance monitor,
+  // trace.
   assign top_rb_ack_qos = 1'b0;
   assign top_rb_rdata_qos = 32'd0;
   assign top_rb_err_qos = 1'b0;
-  assign top_rb_ack_fw = 1'b0;
-  assign top_rb_rdata_fw = 32'd0;
-  assign top_rb_err_fw = 1'b0;
-  assign top_rb_ack_flog = 1'b0;
-  assign top_rb_rdata_flog = 32'd0;
-  assign top_rb_err_flog = 1'b0;
   assign top_rb_ack_perf = 1'b0;
   assign top_rb_rdata_perf = 32'd0;
   assign top_rb_err_perf = 1'b0;
@@ -1206,33 +1251,114 @@ module hk_xbar (
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
       top_rb_err_trace;
 
-  // Read by no block yet: the request bus and the time base (each block's owner removes its
-  // share when the block is wired).
-  (* maybe_unused *)
-  wire [88:0] top_unused_periph;
-  assign top_unused_periph = {
-    top_time, top_rb_req, top_rb_write, top_rb_addr, top_rb_wdata, top_rb_strb, top_rb_prot
-  };
+  // Firewall register blocks (0x1000-0x1FFF): shadow tables and commits of every subordinate.
+  hk_fw_regs #(
+      .NUM_MGR   (NM),
+      .NUM_SUB   (NS),
+      .ADDR_W    (ADDR_W),
+      .MGR_ID_W  (MIW),
+      .FW_REGIONS(HK_FW_REGIONS)
+  ) u_fw_regs (
+      .clk_i       (aclk),
+      .rst_ni      (top_fabric_rst_n),
+      .rb_req_i    (top_rb_req),
+      .rb_write_i  (top_rb_write),
+      .rb_addr_i   (top_rb_addr),
+      .rb_wdata_i  (top_rb_wdata),
+      .rb_strb_i   (top_rb_strb),
+      .rb_prot_i   (top_rb_prot),
+      .rb_ack_o    (top_rb_ack_fw),
+      .rb_rdata_o  (top_rb_rdata_fw),
+      .rb_err_o    (top_rb_err_fw),
+      .lock_i      (top_fw_lock),
+      .secure_i    (top_fw_secure),
+      .cfg_o       (top_fw_cfg),
+      .commit_req_o(top_fw_commit_req),
+      .commit_ack_i(top_fw_commit_ack),
+      .pending_o   (top_fw_pending),
+      .overlap_o   (top_fw_overlap),
+      .bad_o       (top_fw_bad),
+      .cfg_evt_o   (top_fw_cfg_evt)
+  );
+
+  // Fault records of the decode errors (manager nodes): cause DECERR, region 0.
+  genvar ge;
+  generate
+    for (ge = 0; ge < 2 * NM; ge = ge + 1) begin : g_derr_rec
+      localparam integer MGR = ge / 2;
+      assign top_flt_valid[ge] = top_derr_valid[ge];
+      assign top_flt_rec[ge*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
+        {HK_FLT_IDX_W{1'b0}},
+        HK_FLT_CAUSE_DECERR,
+        MGR[HK_FLT_IDX_W-1:0],
+        top_derr_id[ge*MIW+:MIW],
+        top_derr_prot[ge*HK_PROT_W+:HK_PROT_W],
+        top_derr_size[ge*HK_SIZE_W+:HK_SIZE_W],
+        top_derr_len[ge*HK_LEN_W+:HK_LEN_W],
+        top_derr_addr[ge*ADDR_W+:ADDR_W]
+      };
+    end
+  endgenerate
+
+  // Fault log and the global firewall words (0x0C00-0x0FFF).
+  wire top_irq_fault;
+  wire top_irq_fault_ovf;
+
+  hk_fault_log_regs #(
+      .NUM_MGR   (NM),
+      .NUM_SUB   (NS),
+      .ADDR_W    (ADDR_W),
+      .MGR_ID_W  (MIW),
+      .FW_REGIONS(HK_FW_REGIONS),
+      .DEPTH     (HK_FAULT_LOG_DEPTH)
+  ) u_fault_log (
+      .clk_i       (aclk),
+      .rst_ni      (top_fabric_rst_n),
+      .rb_req_i    (top_rb_req),
+      .rb_write_i  (top_rb_write),
+      .rb_addr_i   (top_rb_addr),
+      .rb_wdata_i  (top_rb_wdata),
+      .rb_strb_i   (top_rb_strb),
+      .rb_prot_i   (top_rb_prot),
+      .rb_ack_o    (top_rb_ack_flog),
+      .rb_rdata_o  (top_rb_rdata_flog),
+      .rb_err_o    (top_rb_err_flog),
+      .evt_valid_i (top_flt_valid),
+      .evt_rec_i   (top_flt_rec),
+      .time_i      (top_time),
+      .lock_o      (top_fw_lock),
+      .secure_o    (top_fw_secure),
+      .fw_pending_i(top_fw_pending),
+      .fw_overlap_i(top_fw_overlap),
+      .fw_bad_i    (top_fw_bad),
+      .irq_fault_o (top_irq_fault),
+      .irq_ovf_o   (top_irq_fault_ovf)
+  );
 
   // Interrupt events of the units (bit positions: hk_regs.vh); sources not built are 0.
-  wire [15:0] top_irq_evt;
-  assign top_irq_evt = 16'd0;
+  reg [15:0] top_irq_evt;
+
+  always @(*) begin
+    top_irq_evt                   = 16'd0;
+    top_irq_evt[HK_IRQ_FAULT]     = top_irq_fault;
+    top_irq_evt[HK_IRQ_FAULT_OVF] = top_irq_fault_ovf;
+    top_irq_evt[HK_IRQ_FW]        = top_fw_cfg_evt;
+  end
 
   hk_regs #(
-      .NUM_MGR       (NM),
-      .NUM_SUB       (NS),
-      .ADDR_W        (ADDR_W),
-      .DATA_W        (DATA_W),
-      .MGR_ID_W      (MIW),
-      .RID_W         (RIW),
-      .FID_W         (FIW),
-      .MAX_OUT_RD    (HK_MAX_OUT_RD),
-      .MAX_OUT_WR    (HK_MAX_OUT_WR),
-      .W_ORDER_DEPTH (HK_W_ORDER_DEPTH),
-      .USER_W        (USER_W),
-      .DERR_LOG_DEPTH(HK_DERR_LOG_DEPTH),
-      .ARB_SLOTS     (HK_ARB_SLOTS),
-      .ARB_CFG_W     (HK_ARB_CFG_W)
+      .NUM_MGR      (NM),
+      .NUM_SUB      (NS),
+      .ADDR_W       (ADDR_W),
+      .DATA_W       (DATA_W),
+      .MGR_ID_W     (MIW),
+      .RID_W        (RIW),
+      .FID_W        (FIW),
+      .MAX_OUT_RD   (HK_MAX_OUT_RD),
+      .MAX_OUT_WR   (HK_MAX_OUT_WR),
+      .W_ORDER_DEPTH(HK_W_ORDER_DEPTH),
+      .USER_W       (USER_W),
+      .ARB_SLOTS    (HK_ARB_SLOTS),
+      .ARB_CFG_W    (HK_ARB_CFG_W)
   ) u_regs (
       .pclk_i        (aclk),
       .presetn_i     (top_fabric_rst_n),
@@ -1258,10 +1384,6 @@ module hk_xbar (
       .rb_rdata_i    (top_rb_rdata),
       .rb_err_i      (top_rb_err),
       .irq_evt_i     (top_irq_evt),
-      // Decode-error events (fabric clock, the register block's own clock)
-      .derr_valid_i  (top_derr_valid),
-      .derr_addr_i   (top_derr_addr),
-      .derr_id_i     (top_derr_id),
       // Arbiter programming and swap handshakes (fabric clock)
       .arb_cfg_o     (top_arb_cfg),
       .arb_swap_req_o(top_arb_swap_req),
