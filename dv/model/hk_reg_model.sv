@@ -430,7 +430,8 @@ class hk_reg_model;
     foreach (amb_ev[i]) begin
       bit match;
       case (what)
-        0: match = obs[0] && amb_ev[i].idx == 32'({obs[11:8], obs[1]}) && amb_ev[i].id == obs[31:16];
+        0:
+        match = obs[0] && amb_ev[i].idx == 32'({obs[11:8], obs[1]}) && amb_ev[i].id == obs[31:16];
         1: match = amb_ev[i].addr[31:0] == obs;
         default: match = addr_hi(amb_ev[i].addr) == obs;
       endcase
@@ -563,8 +564,9 @@ class hk_reg_model;
       OFS_DERR_LOG_INFO: begin
         if (log_q.size() > 0) begin
           // Decode error: CAUSE 0, REGION 0, subordinate 0.
-          data = {log_q[0].ev.id, 4'd0, 4'(log_q[0].ev.idx / 2), 4'd0, 2'd0, log_q[0].ev.idx[0],
-                  1'b1};
+          data = {
+            log_q[0].ev.id, 4'd0, 4'(log_q[0].ev.idx / 2), 4'd0, 2'd0, log_q[0].ev.idx[0], 1'b1
+          };
           if (!log_q[0].known) care = 32'h0000_0001;
         end else begin
           care = 32'h0000_0001;
