@@ -1,6 +1,6 @@
 /*
  * Hickory-AXI register block driver. See hk_driver.h for the interface and the document
- * "Hickory-AXI registers" for the register map and the decode-error log.
+ * "Hickory-AXI registers" for the register map, the fault log and the firewall registers.
  */
 #include "hk_driver.h"
 
@@ -11,6 +11,13 @@
 #define HK_ARB_OFS(sub, member)                                                            \
     (HK_OFS(ARB) + (uint32_t)(sub) * (uint32_t)sizeof(hk_arb_rf__stride80_t) +            \
      (uint32_t)offsetof(hk_arb_rf__stride80_t, member))
+#define HK_FLOG_OFS(member) (HK_OFS(FLOG) + (uint32_t)offsetof(hk_flog_rf_t, member))
+#define HK_FW_OFS(sub, member)                                                             \
+    (HK_OFS(FW) + (uint32_t)(sub) * (uint32_t)sizeof(hk_fw_rf_t) +                        \
+     (uint32_t)offsetof(hk_fw_rf_t, member))
+#define HK_FW_REGION_OFS(sub, k, member)                                                   \
+    (HK_FW_OFS(sub, REGION) + (uint32_t)(k) * (uint32_t)sizeof(hk_fw_region_rf_t) +       \
+     (uint32_t)offsetof(hk_fw_region_rf_t, member))
 #define HK_FIELD(value, fld) (((value) & fld##_bm) >> fld##_bp)
 #define HK_IRQ_ALL                                                                         \
     (HK_IRQ_STATUS_R__FAULT_bm | HK_IRQ_STATUS_R__FAULT_OVF_bm | HK_IRQ_STATUS_R__FW_bm |  \
@@ -77,38 +84,96 @@ uint32_t hk_irq_status(volatile void *base)
     return hk_read32(base, HK_OFS(IRQ_STATUS)) & HK_IRQ_ALL;
 }
 
-size_t hk_derr_drain(volatile void *base, hk_derr_entry_t *buf, size_t max, uint32_t *dropped)
+size_t hk_fault_drain(volatile void *base, hk_fault_entry_t *buf, size_t max, uint32_t *lost)
 {
     size_t n = 0;
 
-    /* Clear first: an entry written after this point sets the bit again. */
+    /* Clear first: a record written after this point sets the bit again. */
     hk_write32(base, HK_OFS(IRQ_STATUS), HK_IRQ_STATUS_R__FAULT_bm);
 
     while (n < max) {
-        uint32_t info = hk_read32(base, HK_OFS(DERR_LOG_INFO));
+        uint32_t info = hk_read32(base, HK_FLOG_OFS(FLOG_HEAD_INFO));
         uint32_t lo;
         uint32_t hi;
 
-        if (HK_FIELD(info, HK_DERR_LOG_INFO_R__VALID) == 0u) {
+        if (HK_FIELD(info, HK_FLOG_INFO_R__VALID) == 0u) {
             break;
         }
-        lo = hk_read32(base, HK_OFS(DERR_LOG_ADDR_LO));
-        hi = hk_read32(base, HK_OFS(DERR_LOG_ADDR_HI));
+        lo = hk_read32(base, HK_FLOG_OFS(FLOG_HEAD_ADDR_LO));
+        hi = hk_read32(base, HK_FLOG_OFS(FLOG_HEAD_ADDR_HI));
         buf[n].addr = ((uint64_t)hi << 32) | lo;
-        buf[n].id = HK_FIELD(info, HK_DERR_LOG_INFO_R__ID);
-        buf[n].mgr = HK_FIELD(info, HK_DERR_LOG_INFO_R__MGR);
-        buf[n].write = (int)HK_FIELD(info, HK_DERR_LOG_INFO_R__WRITE);
-        hk_write32(base, HK_OFS(DERR_LOG_POP), 0u);
+        buf[n].id = HK_FIELD(info, HK_FLOG_INFO_R__MID);
+        buf[n].mgr = HK_FIELD(info, HK_FLOG_INFO_R__MGR);
+        buf[n].sub = HK_FIELD(info, HK_FLOG_INFO_R__SUB);
+        buf[n].cause = HK_FIELD(info, HK_FLOG_INFO_R__CAUSE);
+        buf[n].region = HK_FIELD(info, HK_FLOG_INFO_R__REGION);
+        buf[n].write = (int)HK_FIELD(info, HK_FLOG_INFO_R__WRITE);
+        buf[n].attr = hk_read32(base, HK_FLOG_OFS(FLOG_HEAD_ATTR));
+        buf[n].time = hk_read32(base, HK_FLOG_OFS(FLOG_HEAD_TIME));
+        hk_write32(base, HK_FLOG_OFS(FLOG_POP), 0u);
         n++;
     }
 
-    if (dropped != NULL) {
-        uint32_t status = hk_read32(base, HK_OFS(DERR_LOG_STATUS));
-        *dropped = HK_FIELD(status, HK_DERR_LOG_STATUS_R__DROP);
-        /* Writing 1 to DERR_DROP also clears the drop count. */
+    if (lost != NULL) {
+        *lost = hk_read32(base, HK_FLOG_OFS(FLOG_LOST));
+        hk_write32(base, HK_FLOG_OFS(FLOG_CLEAR), HK_FLOG_RF__FLOG_CLEAR__LOST_bm);
         hk_write32(base, HK_OFS(IRQ_STATUS), HK_IRQ_STATUS_R__FAULT_OVF_bm);
     }
     return n;
+}
+
+int hk_fw_program(volatile void *base, uint32_t sub, uint32_t regions, const hk_fw_region_t *r,
+                  uint32_t count, int default_allow)
+{
+    uint32_t k;
+
+    if (count > regions ||
+        (hk_read32(base, HK_FW_OFS(sub, FW_STATUS)) & HK_FW_RF__FW_STATUS__PENDING_bm) != 0u) {
+        return -1;
+    }
+    /* A locked configuration refuses every write (PSLVERR). */
+    if ((hk_read32(base, HK_FLOG_OFS(FW_GLOBAL)) & HK_FLOG_RF__FW_GLOBAL__LOCK_bm) != 0u) {
+        return -2;
+    }
+    for (k = 0; k < regions; k++) {
+        uint32_t ctrl = 0u;
+        uint32_t perm = 0u;
+        uint32_t first = 0u;
+        uint32_t last = 0u;
+
+        if (k < count) {
+            first = r[k].first_page;
+            last = r[k].last_page;
+            perm = ((r[k].rd_mask << HK_FW_REGION_RF__PERM__RD_MASK_bp) &
+                    HK_FW_REGION_RF__PERM__RD_MASK_bm) |
+                   ((r[k].wr_mask << HK_FW_REGION_RF__PERM__WR_MASK_bp) &
+                    HK_FW_REGION_RF__PERM__WR_MASK_bm);
+            ctrl = (r[k].adm & ~HK_FW_REGION_RF__CTRL__EN_bm) |
+                   (r[k].enable ? HK_FW_REGION_RF__CTRL__EN_bm : 0u);
+        }
+        hk_write32(base, HK_FW_REGION_OFS(sub, k, BASE), first);
+        hk_write32(base, HK_FW_REGION_OFS(sub, k, LIMIT), last);
+        hk_write32(base, HK_FW_REGION_OFS(sub, k, PERM), perm);
+        hk_write32(base, HK_FW_REGION_OFS(sub, k, CTRL), ctrl);
+    }
+    hk_write32(base, HK_FW_OFS(sub, FW_CTRL),
+               default_allow ? HK_FW_RF__FW_CTRL__DEFAULT_ALLOW_bm : 0u);
+    hk_write32(base, HK_FW_OFS(sub, FW_COMMIT), HK_FW_RF__FW_COMMIT__COMMIT_bm);
+    return 0;
+}
+
+int hk_fw_committed(volatile void *base, uint32_t sub, uint32_t *status)
+{
+    uint32_t st = hk_read32(base, HK_FW_OFS(sub, FW_STATUS));
+
+    if (status != NULL) {
+        *status = st;
+    }
+    if ((st & HK_FW_RF__FW_STATUS__COMMIT_DONE_bm) == 0u) {
+        return 0;
+    }
+    hk_write32(base, HK_FW_OFS(sub, FW_STATUS), HK_FW_RF__FW_STATUS__COMMIT_DONE_bm);
+    return 1;
 }
 
 int hk_arb_program(volatile void *base, uint32_t sub, uint32_t slots, uint32_t frame_len,

@@ -28,13 +28,29 @@ typedef struct {
     uint32_t user_w;        /* AxUSER width */
 } hk_config_t;
 
-/* One decode-error log entry. */
+/* One fault-log record (decode error or firewall denial). */
 typedef struct {
-    uint64_t addr;  /* request address */
-    uint32_t id;    /* AXI ID at the manager port */
-    uint32_t mgr;   /* manager index */
-    int      write; /* 1 for a write (AW), 0 for a read (AR) */
-} hk_derr_entry_t;
+    uint64_t addr;   /* request address */
+    uint32_t id;     /* AXI ID at the manager port */
+    uint32_t mgr;    /* manager index */
+    uint32_t sub;    /* subordinate index (firewall denials) */
+    uint32_t cause;  /* 0 decode error, 1 firewall region, 2 firewall no region */
+    uint32_t region; /* denying region (cause 1) */
+    uint32_t attr;   /* FLOG_ATTR word: AxLEN, AxSIZE, AxPROT */
+    uint32_t time;   /* fabric cycle of the event */
+    int      write;  /* 1 for a write (AW), 0 for a read (AR) */
+} hk_fault_entry_t;
+
+/* One firewall region: pages first_page .. last_page (address >> 12), read and write masks
+ * (bit m: manager m), REGION_CTRL admission bits (HK_FW_REGION_RF__CTRL__ADM_*_bm). */
+typedef struct {
+    uint32_t first_page;
+    uint32_t last_page;
+    uint32_t rd_mask;
+    uint32_t wr_mask;
+    uint32_t adm;
+    int      enable;
+} hk_fw_region_t;
 
 /* Register access at a byte offset from the base. */
 uint32_t hk_read32(volatile void *base, uint32_t offset);
@@ -53,12 +69,25 @@ void hk_irq_enable(volatile void *base, uint32_t mask);
 void hk_irq_disable(volatile void *base, uint32_t mask);
 uint32_t hk_irq_status(volatile void *base);
 
-/* Drains the decode-error log into buf (at most max entries; entries beyond max stay in the
- * log) and returns the number stored. The DERR status bit is cleared before the log is read,
- * so an event logged during the drain raises the interrupt again instead of being missed.
- * When dropped is not NULL it receives the drop count, which is then cleared together with the
- * DERR_DROP status bit; drops that happen between that read and the clear are not counted. */
-size_t hk_derr_drain(volatile void *base, hk_derr_entry_t *buf, size_t max, uint32_t *dropped);
+/* Drains the fault log into buf (at most max records; records beyond max stay in the log) and
+ * returns the number stored. The FAULT status bit is cleared before the log is read, so a
+ * record logged during the drain raises the interrupt again instead of being missed. When lost
+ * is not NULL it receives FLOG_LOST, which is then cleared (FLOG_CLEAR.LOST) together with the
+ * FAULT_OVF status bit; faults lost between that read and the clear are not counted. */
+size_t hk_fault_drain(volatile void *base, hk_fault_entry_t *buf, size_t max, uint32_t *lost);
+
+/* Firewall of subordinate port sub: writes the shadow table (count regions from region 0, the
+ * others disabled, up to regions, the configuration's FW_REGIONS) and the default action, and
+ * commits it. Returns -1 without writing while a previous commit is pending or when count
+ * exceeds regions, -2 when FW_GLOBAL.LOCK is set, 0 otherwise (with FW_GLOBAL.SECURE_CFG set the
+ * caller must issue secure privileged accesses); the new table is in force once
+ * FW_STATUS.COMMIT_DONE is set (hk_fw_committed). */
+int hk_fw_program(volatile void *base, uint32_t sub, uint32_t regions, const hk_fw_region_t *r,
+                  uint32_t count, int default_allow);
+
+/* 1 when the last commit of subordinate sub has reached its commit point (COMMIT_DONE, which
+ * this clears), 0 otherwise; *status receives FW_STATUS (OVERLAP, BAD) when not NULL. */
+int hk_fw_committed(volatile void *base, uint32_t sub, uint32_t *status);
 
 /* Arbiter of subordinate port sub. slot_owner[k] for k < frame_len is the owner manager of
  * slot k, or -1 for an unreserved slot; slot_beats is the slot length in data beats (1 to

@@ -160,52 +160,6 @@ extern "C" {
 #define HK_IRQ_PENDING_R__TRACE_bw 1
 #define HK_IRQ_PENDING_R__TRACE_reset 0x0
 
-// reg - hk_derr_log_status_r
-#define HK_DERR_LOG_STATUS_R__COUNT_bm 0xff
-#define HK_DERR_LOG_STATUS_R__COUNT_bp 0
-#define HK_DERR_LOG_STATUS_R__COUNT_bw 8
-#define HK_DERR_LOG_STATUS_R__COUNT_reset 0x0
-#define HK_DERR_LOG_STATUS_R__DROP_bm 0xffff0000
-#define HK_DERR_LOG_STATUS_R__DROP_bp 16
-#define HK_DERR_LOG_STATUS_R__DROP_bw 16
-#define HK_DERR_LOG_STATUS_R__DROP_reset 0x0
-
-// reg - hk_derr_log_info_r
-#define HK_DERR_LOG_INFO_R__VALID_bm 0x1
-#define HK_DERR_LOG_INFO_R__VALID_bp 0
-#define HK_DERR_LOG_INFO_R__VALID_bw 1
-#define HK_DERR_LOG_INFO_R__VALID_reset 0x0
-#define HK_DERR_LOG_INFO_R__WRITE_bm 0x2
-#define HK_DERR_LOG_INFO_R__WRITE_bp 1
-#define HK_DERR_LOG_INFO_R__WRITE_bw 1
-#define HK_DERR_LOG_INFO_R__WRITE_reset 0x0
-#define HK_DERR_LOG_INFO_R__MGR_bm 0xf0
-#define HK_DERR_LOG_INFO_R__MGR_bp 4
-#define HK_DERR_LOG_INFO_R__MGR_bw 4
-#define HK_DERR_LOG_INFO_R__MGR_reset 0x0
-#define HK_DERR_LOG_INFO_R__ID_bm 0xffff0000
-#define HK_DERR_LOG_INFO_R__ID_bp 16
-#define HK_DERR_LOG_INFO_R__ID_bw 16
-#define HK_DERR_LOG_INFO_R__ID_reset 0x0
-
-// reg - hk_derr_log_addr_lo_r
-#define HK_DERR_LOG_ADDR_LO_R__ADDR_bm 0xffffffff
-#define HK_DERR_LOG_ADDR_LO_R__ADDR_bp 0
-#define HK_DERR_LOG_ADDR_LO_R__ADDR_bw 32
-#define HK_DERR_LOG_ADDR_LO_R__ADDR_reset 0x0
-
-// reg - hk_derr_log_addr_hi_r
-#define HK_DERR_LOG_ADDR_HI_R__ADDR_bm 0xffffffff
-#define HK_DERR_LOG_ADDR_HI_R__ADDR_bp 0
-#define HK_DERR_LOG_ADDR_HI_R__ADDR_bw 32
-#define HK_DERR_LOG_ADDR_HI_R__ADDR_reset 0x0
-
-// reg - hk_derr_log_pop_r
-#define HK_DERR_LOG_POP_R__POP_bm 0xffffffff
-#define HK_DERR_LOG_POP_R__POP_bp 0
-#define HK_DERR_LOG_POP_R__POP_bw 32
-#define HK_DERR_LOG_POP_R__POP_reset 0x0
-
 // reg - hk_arb_rf::ARB_CTRL
 #define HK_ARB_RF__ARB_CTRL__QOS_EN_bm 0x1
 #define HK_ARB_RF__ARB_CTRL__QOS_EN_bp 0
@@ -321,6 +275,291 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_60_7f[0x20];
 } hk_arb_rf__stride80_t;
 
+// reg - hk_flog_rf::FLOG_STATUS
+#define HK_FLOG_RF__FLOG_STATUS__COUNT_bm 0xff
+#define HK_FLOG_RF__FLOG_STATUS__COUNT_bp 0
+#define HK_FLOG_RF__FLOG_STATUS__COUNT_bw 8
+#define HK_FLOG_RF__FLOG_STATUS__COUNT_reset 0x0
+#define HK_FLOG_RF__FLOG_STATUS__FULL_bm 0x100
+#define HK_FLOG_RF__FLOG_STATUS__FULL_bp 8
+#define HK_FLOG_RF__FLOG_STATUS__FULL_bw 1
+#define HK_FLOG_RF__FLOG_STATUS__FULL_reset 0x0
+#define HK_FLOG_RF__FLOG_STATUS__OVF_bm 0x10000
+#define HK_FLOG_RF__FLOG_STATUS__OVF_bp 16
+#define HK_FLOG_RF__FLOG_STATUS__OVF_bw 1
+#define HK_FLOG_RF__FLOG_STATUS__OVF_reset 0x0
+#define HK_FLOG_RF__FLOG_STATUS__FIRST_VALID_bm 0x20000
+#define HK_FLOG_RF__FLOG_STATUS__FIRST_VALID_bp 17
+#define HK_FLOG_RF__FLOG_STATUS__FIRST_VALID_bw 1
+#define HK_FLOG_RF__FLOG_STATUS__FIRST_VALID_reset 0x0
+
+// reg - hk_flog_rf::FLOG_LOST
+#define HK_FLOG_RF__FLOG_LOST__LOST_bm 0xffffffff
+#define HK_FLOG_RF__FLOG_LOST__LOST_bp 0
+#define HK_FLOG_RF__FLOG_LOST__LOST_bw 32
+#define HK_FLOG_RF__FLOG_LOST__LOST_reset 0x0
+
+// reg - hk_flog_rf::FLOG_CLEAR
+#define HK_FLOG_RF__FLOG_CLEAR__LOST_bm 0x1
+#define HK_FLOG_RF__FLOG_CLEAR__LOST_bp 0
+#define HK_FLOG_RF__FLOG_CLEAR__LOST_bw 1
+#define HK_FLOG_RF__FLOG_CLEAR__LOST_reset 0x0
+#define HK_FLOG_RF__FLOG_CLEAR__FIRST_bm 0x2
+#define HK_FLOG_RF__FLOG_CLEAR__FIRST_bp 1
+#define HK_FLOG_RF__FLOG_CLEAR__FIRST_bw 1
+#define HK_FLOG_RF__FLOG_CLEAR__FIRST_reset 0x0
+
+// reg - hk_flog_rf::FLOG_POP
+#define HK_FLOG_RF__FLOG_POP__POP_bm 0xffffffff
+#define HK_FLOG_RF__FLOG_POP__POP_bp 0
+#define HK_FLOG_RF__FLOG_POP__POP_bw 32
+#define HK_FLOG_RF__FLOG_POP__POP_reset 0x0
+
+// reg - hk_flog_info_r
+#define HK_FLOG_INFO_R__VALID_bm 0x1
+#define HK_FLOG_INFO_R__VALID_bp 0
+#define HK_FLOG_INFO_R__VALID_bw 1
+#define HK_FLOG_INFO_R__VALID_reset 0x0
+#define HK_FLOG_INFO_R__WRITE_bm 0x2
+#define HK_FLOG_INFO_R__WRITE_bp 1
+#define HK_FLOG_INFO_R__WRITE_bw 1
+#define HK_FLOG_INFO_R__WRITE_reset 0x0
+#define HK_FLOG_INFO_R__CAUSE_bm 0xc
+#define HK_FLOG_INFO_R__CAUSE_bp 2
+#define HK_FLOG_INFO_R__CAUSE_bw 2
+#define HK_FLOG_INFO_R__CAUSE_reset 0x0
+#define HK_FLOG_INFO_R__REGION_bm 0xf0
+#define HK_FLOG_INFO_R__REGION_bp 4
+#define HK_FLOG_INFO_R__REGION_bw 4
+#define HK_FLOG_INFO_R__REGION_reset 0x0
+#define HK_FLOG_INFO_R__MGR_bm 0xf00
+#define HK_FLOG_INFO_R__MGR_bp 8
+#define HK_FLOG_INFO_R__MGR_bw 4
+#define HK_FLOG_INFO_R__MGR_reset 0x0
+#define HK_FLOG_INFO_R__SUB_bm 0xf000
+#define HK_FLOG_INFO_R__SUB_bp 12
+#define HK_FLOG_INFO_R__SUB_bw 4
+#define HK_FLOG_INFO_R__SUB_reset 0x0
+#define HK_FLOG_INFO_R__MID_bm 0xff0000
+#define HK_FLOG_INFO_R__MID_bp 16
+#define HK_FLOG_INFO_R__MID_bw 8
+#define HK_FLOG_INFO_R__MID_reset 0x0
+
+// reg - hk_flog_addr_r
+#define HK_FLOG_ADDR_R__ADDR_bm 0xffffffff
+#define HK_FLOG_ADDR_R__ADDR_bp 0
+#define HK_FLOG_ADDR_R__ADDR_bw 32
+#define HK_FLOG_ADDR_R__ADDR_reset 0x0
+
+// reg - hk_flog_attr_r
+#define HK_FLOG_ATTR_R__LEN_bm 0xff
+#define HK_FLOG_ATTR_R__LEN_bp 0
+#define HK_FLOG_ATTR_R__LEN_bw 8
+#define HK_FLOG_ATTR_R__LEN_reset 0x0
+#define HK_FLOG_ATTR_R__SIZE_bm 0x700
+#define HK_FLOG_ATTR_R__SIZE_bp 8
+#define HK_FLOG_ATTR_R__SIZE_bw 3
+#define HK_FLOG_ATTR_R__SIZE_reset 0x0
+#define HK_FLOG_ATTR_R__PROT_bm 0x7000
+#define HK_FLOG_ATTR_R__PROT_bp 12
+#define HK_FLOG_ATTR_R__PROT_bw 3
+#define HK_FLOG_ATTR_R__PROT_reset 0x0
+
+// reg - hk_flog_time_r
+#define HK_FLOG_TIME_R__TIME_bm 0xffffffff
+#define HK_FLOG_TIME_R__TIME_bp 0
+#define HK_FLOG_TIME_R__TIME_bw 32
+#define HK_FLOG_TIME_R__TIME_reset 0x0
+
+// reg - hk_flog_rf::FLOG_CFG
+#define HK_FLOG_RF__FLOG_CFG__DEPTH_bm 0xff
+#define HK_FLOG_RF__FLOG_CFG__DEPTH_bp 0
+#define HK_FLOG_RF__FLOG_CFG__DEPTH_bw 8
+#define HK_FLOG_RF__FLOG_CFG__DEPTH_reset 0x10
+#define HK_FLOG_RF__FLOG_CFG__FW_REGIONS_bm 0xff00
+#define HK_FLOG_RF__FLOG_CFG__FW_REGIONS_bp 8
+#define HK_FLOG_RF__FLOG_CFG__FW_REGIONS_bw 8
+#define HK_FLOG_RF__FLOG_CFG__FW_REGIONS_reset 0x10
+#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bm 0xff0000
+#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bp 16
+#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bw 8
+#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_reset 0x20
+
+// reg - hk_flog_rf::FW_GLOBAL
+#define HK_FLOG_RF__FW_GLOBAL__LOCK_bm 0x1
+#define HK_FLOG_RF__FW_GLOBAL__LOCK_bp 0
+#define HK_FLOG_RF__FW_GLOBAL__LOCK_bw 1
+#define HK_FLOG_RF__FW_GLOBAL__LOCK_reset 0x0
+#define HK_FLOG_RF__FW_GLOBAL__SECURE_CFG_bm 0x2
+#define HK_FLOG_RF__FW_GLOBAL__SECURE_CFG_bp 1
+#define HK_FLOG_RF__FW_GLOBAL__SECURE_CFG_bw 1
+#define HK_FLOG_RF__FW_GLOBAL__SECURE_CFG_reset 0x0
+
+// reg - hk_flog_rf::FW_SUMMARY
+#define HK_FLOG_RF__FW_SUMMARY__PENDING_bm 0xff
+#define HK_FLOG_RF__FW_SUMMARY__PENDING_bp 0
+#define HK_FLOG_RF__FW_SUMMARY__PENDING_bw 8
+#define HK_FLOG_RF__FW_SUMMARY__PENDING_reset 0x0
+#define HK_FLOG_RF__FW_SUMMARY__OVERLAP_bm 0xff00
+#define HK_FLOG_RF__FW_SUMMARY__OVERLAP_bp 8
+#define HK_FLOG_RF__FW_SUMMARY__OVERLAP_bw 8
+#define HK_FLOG_RF__FW_SUMMARY__OVERLAP_reset 0x0
+#define HK_FLOG_RF__FW_SUMMARY__BAD_bm 0xff0000
+#define HK_FLOG_RF__FW_SUMMARY__BAD_bp 16
+#define HK_FLOG_RF__FW_SUMMARY__BAD_bw 8
+#define HK_FLOG_RF__FW_SUMMARY__BAD_reset 0x0
+
+// regfile - hk_flog_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t FLOG_STATUS;
+    uint32_t FLOG_LOST;
+    uint32_t FLOG_CLEAR;
+    uint32_t FLOG_POP;
+    uint32_t FLOG_HEAD_INFO;
+    uint32_t FLOG_HEAD_ADDR_LO;
+    uint32_t FLOG_HEAD_ADDR_HI;
+    uint32_t FLOG_HEAD_ATTR;
+    uint32_t FLOG_HEAD_TIME;
+    uint8_t RESERVED_24_2f[0xc];
+    uint32_t FLOG_FIRST_INFO;
+    uint32_t FLOG_FIRST_ADDR_LO;
+    uint32_t FLOG_FIRST_ADDR_HI;
+    uint32_t FLOG_FIRST_ATTR;
+    uint32_t FLOG_FIRST_TIME;
+    uint32_t FLOG_CFG;
+    uint8_t RESERVED_48_7f[0x38];
+    uint32_t FW_GLOBAL;
+    uint32_t FW_SUMMARY;
+} hk_flog_rf_t;
+
+// reg - hk_fw_rf::FW_CTRL
+#define HK_FW_RF__FW_CTRL__DEFAULT_ALLOW_bm 0x1
+#define HK_FW_RF__FW_CTRL__DEFAULT_ALLOW_bp 0
+#define HK_FW_RF__FW_CTRL__DEFAULT_ALLOW_bw 1
+#define HK_FW_RF__FW_CTRL__DEFAULT_ALLOW_reset 0x1
+
+// reg - hk_fw_rf::FW_COMMIT
+#define HK_FW_RF__FW_COMMIT__COMMIT_bm 0x1
+#define HK_FW_RF__FW_COMMIT__COMMIT_bp 0
+#define HK_FW_RF__FW_COMMIT__COMMIT_bw 1
+#define HK_FW_RF__FW_COMMIT__COMMIT_reset 0x0
+
+// reg - hk_fw_rf::FW_STATUS
+#define HK_FW_RF__FW_STATUS__PENDING_bm 0x1
+#define HK_FW_RF__FW_STATUS__PENDING_bp 0
+#define HK_FW_RF__FW_STATUS__PENDING_bw 1
+#define HK_FW_RF__FW_STATUS__PENDING_reset 0x0
+#define HK_FW_RF__FW_STATUS__COMMIT_DONE_bm 0x2
+#define HK_FW_RF__FW_STATUS__COMMIT_DONE_bp 1
+#define HK_FW_RF__FW_STATUS__COMMIT_DONE_bw 1
+#define HK_FW_RF__FW_STATUS__COMMIT_DONE_reset 0x0
+#define HK_FW_RF__FW_STATUS__OVERLAP_bm 0x4
+#define HK_FW_RF__FW_STATUS__OVERLAP_bp 2
+#define HK_FW_RF__FW_STATUS__OVERLAP_bw 1
+#define HK_FW_RF__FW_STATUS__OVERLAP_reset 0x0
+#define HK_FW_RF__FW_STATUS__BAD_bm 0x8
+#define HK_FW_RF__FW_STATUS__BAD_bp 3
+#define HK_FW_RF__FW_STATUS__BAD_bw 1
+#define HK_FW_RF__FW_STATUS__BAD_reset 0x0
+
+// reg - hk_fw_rf::FW_OVERLAP_MAP
+#define HK_FW_RF__FW_OVERLAP_MAP__MAP_bm 0xffff
+#define HK_FW_RF__FW_OVERLAP_MAP__MAP_bp 0
+#define HK_FW_RF__FW_OVERLAP_MAP__MAP_bw 16
+#define HK_FW_RF__FW_OVERLAP_MAP__MAP_reset 0x0
+
+// reg - hk_fw_rf::FW_BAD_MAP
+#define HK_FW_RF__FW_BAD_MAP__MAP_bm 0xffff
+#define HK_FW_RF__FW_BAD_MAP__MAP_bp 0
+#define HK_FW_RF__FW_BAD_MAP__MAP_bw 16
+#define HK_FW_RF__FW_BAD_MAP__MAP_reset 0x0
+
+// reg - hk_fw_rf::FW_CFG
+#define HK_FW_RF__FW_CFG__REGIONS_bm 0xff
+#define HK_FW_RF__FW_CFG__REGIONS_bp 0
+#define HK_FW_RF__FW_CFG__REGIONS_bw 8
+#define HK_FW_RF__FW_CFG__REGIONS_reset 0x10
+#define HK_FW_RF__FW_CFG__ADDR_W_bm 0xff00
+#define HK_FW_RF__FW_CFG__ADDR_W_bp 8
+#define HK_FW_RF__FW_CFG__ADDR_W_bw 8
+#define HK_FW_RF__FW_CFG__ADDR_W_reset 0x28
+#define HK_FW_RF__FW_CFG__NUM_MGR_bm 0xff0000
+#define HK_FW_RF__FW_CFG__NUM_MGR_bp 16
+#define HK_FW_RF__FW_CFG__NUM_MGR_bw 8
+#define HK_FW_RF__FW_CFG__NUM_MGR_reset 0x8
+
+// reg - hk_fw_region_rf::BASE
+#define HK_FW_REGION_RF__BASE__PAGE_bm 0xffffffff
+#define HK_FW_REGION_RF__BASE__PAGE_bp 0
+#define HK_FW_REGION_RF__BASE__PAGE_bw 32
+#define HK_FW_REGION_RF__BASE__PAGE_reset 0x0
+
+// reg - hk_fw_region_rf::LIMIT
+#define HK_FW_REGION_RF__LIMIT__PAGE_bm 0xffffffff
+#define HK_FW_REGION_RF__LIMIT__PAGE_bp 0
+#define HK_FW_REGION_RF__LIMIT__PAGE_bw 32
+#define HK_FW_REGION_RF__LIMIT__PAGE_reset 0x0
+
+// reg - hk_fw_region_rf::PERM
+#define HK_FW_REGION_RF__PERM__RD_MASK_bm 0xff
+#define HK_FW_REGION_RF__PERM__RD_MASK_bp 0
+#define HK_FW_REGION_RF__PERM__RD_MASK_bw 8
+#define HK_FW_REGION_RF__PERM__RD_MASK_reset 0x0
+#define HK_FW_REGION_RF__PERM__WR_MASK_bm 0xff00
+#define HK_FW_REGION_RF__PERM__WR_MASK_bp 8
+#define HK_FW_REGION_RF__PERM__WR_MASK_bw 8
+#define HK_FW_REGION_RF__PERM__WR_MASK_reset 0x0
+
+// reg - hk_fw_region_rf::CTRL
+#define HK_FW_REGION_RF__CTRL__EN_bm 0x1
+#define HK_FW_REGION_RF__CTRL__EN_bp 0
+#define HK_FW_REGION_RF__CTRL__EN_bw 1
+#define HK_FW_REGION_RF__CTRL__EN_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_SECURE_bm 0x2
+#define HK_FW_REGION_RF__CTRL__ADM_SECURE_bp 1
+#define HK_FW_REGION_RF__CTRL__ADM_SECURE_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_SECURE_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_NONSECURE_bm 0x4
+#define HK_FW_REGION_RF__CTRL__ADM_NONSECURE_bp 2
+#define HK_FW_REGION_RF__CTRL__ADM_NONSECURE_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_NONSECURE_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_PRIV_bm 0x8
+#define HK_FW_REGION_RF__CTRL__ADM_PRIV_bp 3
+#define HK_FW_REGION_RF__CTRL__ADM_PRIV_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_PRIV_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_UNPRIV_bm 0x10
+#define HK_FW_REGION_RF__CTRL__ADM_UNPRIV_bp 4
+#define HK_FW_REGION_RF__CTRL__ADM_UNPRIV_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_UNPRIV_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_DATA_bm 0x20
+#define HK_FW_REGION_RF__CTRL__ADM_DATA_bp 5
+#define HK_FW_REGION_RF__CTRL__ADM_DATA_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_DATA_reset 0x0
+#define HK_FW_REGION_RF__CTRL__ADM_INSTR_bm 0x40
+#define HK_FW_REGION_RF__CTRL__ADM_INSTR_bp 6
+#define HK_FW_REGION_RF__CTRL__ADM_INSTR_bw 1
+#define HK_FW_REGION_RF__CTRL__ADM_INSTR_reset 0x0
+
+// regfile - hk_fw_region_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t BASE;
+    uint32_t LIMIT;
+    uint32_t PERM;
+    uint32_t CTRL;
+} hk_fw_region_rf_t;
+
+// regfile - hk_fw_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t FW_CTRL;
+    uint32_t FW_COMMIT;
+    uint32_t FW_STATUS;
+    uint32_t FW_OVERLAP_MAP;
+    uint32_t FW_BAD_MAP;
+    uint32_t FW_CFG;
+    uint8_t RESERVED_18_ff[0xe8];
+    hk_fw_region_rf_t REGION[16];
+} hk_fw_rf_t;
+
 // addrmap - hk_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -332,18 +571,16 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_PENDING;
-    uint8_t RESERVED_2c_2f[0x4];
-    uint32_t DERR_LOG_STATUS;
-    uint32_t DERR_LOG_INFO;
-    uint32_t DERR_LOG_ADDR_LO;
-    uint32_t DERR_LOG_ADDR_HI;
-    uint32_t DERR_LOG_POP;
-    uint8_t RESERVED_44_3ff[0x3bc];
+    uint8_t RESERVED_2c_3ff[0x3d4];
     hk_arb_rf__stride80_t ARB[8];
+    uint8_t RESERVED_800_bff[0x400];
+    hk_flog_rf_t FLOG;
+    uint8_t RESERVED_c88_fff[0x378];
+    hk_fw_rf_t FW[8];
 } hk_regs_t;
 
 
-static_assert(sizeof(hk_regs_t) == 0x800, "Packing error");
+static_assert(sizeof(hk_regs_t) == 0x2000, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -7,6 +7,8 @@
 
 `include "rdl/hk_regs_global.rdl"
 `include "rdl/hk_regs_arb.rdl"
+`include "rdl/hk_regs_flog.rdl"
+`include "rdl/hk_regs_fw.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -20,7 +22,9 @@ addrmap hk_regs #(
     longint MAX_OUT_WR = 32,
     longint W_ORDER_DEPTH = 8,
     longint USER_W = 8,
-    longint ARB_SLOTS = 64
+    longint ARB_SLOTS = 64,
+    longint FW_REGIONS = 16,
+    longint FAULT_LOG_DEPTH = 16
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -37,11 +41,10 @@ addrmap hk_regs #(
   hk_irq_status_r IRQ_STATUS @ 0x020;
   hk_irq_enable_r IRQ_ENABLE @ 0x024;
   hk_irq_pending_r IRQ_PENDING @ 0x028;
-  hk_derr_log_status_r DERR_LOG_STATUS @ 0x030;
-  hk_derr_log_info_r DERR_LOG_INFO @ 0x034;
-  hk_derr_log_addr_lo_r DERR_LOG_ADDR_LO @ 0x038;
-  hk_derr_log_addr_hi_r DERR_LOG_ADDR_HI @ 0x03C;
-  hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
 
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+  hk_flog_rf #(.MGR_ID_W(MGR_ID_W), .NUM_SUB(NUM_SUB), .DEPTH(FAULT_LOG_DEPTH),
+               .FW_REGIONS(FW_REGIONS), .NUM_EVT(2 * NUM_MGR + 2 * NUM_SUB)) FLOG @ 0x0C00;
+  hk_fw_rf #(.NUM_MGR(NUM_MGR), .FW_REGIONS(FW_REGIONS), .ADDR_W(ADDR_W)) FW[NUM_SUB] @ 0x1000
+      += 0x200;
 };

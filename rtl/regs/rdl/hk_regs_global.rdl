@@ -89,43 +89,3 @@ reg hk_irq_enable_r {
   field {} PERF[5:5] = 0;
   field {} TRACE[6:6] = 0;
 };
-
-// Decode-error log (replaced by the fault log when it lands).
-reg hk_derr_log_status_r {
-  name = "DERR_LOG_STATUS";
-  desc = "Decode-error log: fill level and drop count.";
-  default sw = r;
-  default hw = w;
-  field { desc = "entries in the log"; } COUNT[7:0] = 0;
-  field { desc = "decode errors not logged (saturates; cleared with IRQ_STATUS.FAULT_OVF)"; }
-      DROP[31:16] = 0;
-};
-
-reg hk_derr_log_info_r {
-  name = "DERR_LOG_INFO";
-  desc = "Head entry of the decode-error log (fields 0 when the log is empty).";
-  default sw = r;
-  default hw = w;
-  field { desc = "the log is not empty"; } VALID[0:0] = 0;
-  field { desc = "1 = write, 0 = read"; } WRITE[1:1] = 0;
-  field { desc = "manager index"; } MGR[7:4] = 0;
-  field { desc = "AXI ID at the manager port"; } ID[31:16] = 0;
-};
-
-reg hk_derr_log_addr_lo_r {
-  name = "DERR_LOG_ADDR_LO";
-  desc = "Head entry address [31:0].";
-  field { sw = r; hw = w; } ADDR[31:0] = 0;
-};
-
-reg hk_derr_log_addr_hi_r {
-  name = "DERR_LOG_ADDR_HI";
-  desc = "Head entry address [ADDR_W-1:32]; 0 when ADDR_W <= 32.";
-  field { sw = r; hw = w; } ADDR[31:0] = 0;
-};
-
-reg hk_derr_log_pop_r {
-  name = "DERR_LOG_POP";
-  desc = "A write (any value) removes the head entry; reads 0.";
-  field { sw = w; hw = r; swmod; } POP[31:0] = 0;
-};
