@@ -20,6 +20,7 @@ Block diagram
    manager port m                                                   subordinate port s
    +-------------------------+   +---------------------------+   +---------------------------------+
    | hk_mgr_conv             |   | hk_mgr_node               |   | hk_sub_node                     |
+   |                         |   |                           |   |  hk_fw (firewall, DECERR)       |
    |  hk_axi_cdc (async)     |-->|  hk_mgr_port (slices)     |   |  hk_atomic_eng (no native       |
    |  hk_axi_upsizer or      |   |  hk_addr_dec (AW, AR)     |   |    atomics)                     |
    |  hk_axi_downsizer       |   |  hk_id_remap (AW, AR)     |   |  hk_excl_mon (no native         |
@@ -36,13 +37,15 @@ Block diagram
                                  | hk_xbar_resp              |<-----+---------------------+
                                  |  B, R arbiter per m       |
                                  +---------------------------+
-             decode-error events --> hk_regs (fabric clock) <-- hk_apb_cdc <-- APB4 (pclk) --> irq
+   decode errors, denials --> hk_fault_log_regs --+
+   firewall shadow tables <-- hk_fw_regs ---------+-- register bus -- hk_regs (fabric clock)
+                                                         <-- hk_apb_cdc <-- APB4 (pclk); --> irq
 
 The manager-side path of a transaction runs through the manager's conversion (clock, then width),
 its manager node (slices, decode, ID remapping, ordering), the request crossbar, the subordinate
-node (atomic engine, exclusive monitor, slices) and the subordinate's conversion (width, then
-clock); responses return the same way. A conversion unit or a subordinate-side unit that a port
-does not need is not instantiated.
+node (firewall, atomic engine, exclusive monitor, slices) and the subordinate's conversion
+(width, then clock); responses return the same way. A conversion unit or a subordinate-side unit
+that a port does not need is not instantiated.
 
 Units and files
 ---------------
@@ -54,6 +57,8 @@ Common cells       ``rtl/common``      hk_reg_slice, hk_fifo_sync, hk_fifo_async
                                        hk_sync, hk_reset_sync, hk_ram_1p, hk_ram_2p
 Manager port       ``rtl/mgr``         hk_mgr_port, hk_mgr_node and its read and write paths
 Address decoder    ``rtl/decode``      hk_addr_dec, hk_err_sub
+Firewall           ``rtl/fw``          hk_fw (hk_fw_check, hk_fw_resp), hk_fw_regs
+                                       (hk_fw_shadow)
 ID remapper        ``rtl/remap``       hk_id_remap
 Reorder buffer     ``rtl/rob``         read reorder buffer, write-response reorder table
 Arbiter            ``rtl/arb``         hk_sub_arb
@@ -63,11 +68,12 @@ Width converter    ``rtl/wconv``       hk_axi_upsizer, hk_axi_downsizer
 Clock converter    ``rtl/cdc``         hk_axi_cdc, hk_apb_cdc
 Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
-Register block     ``rtl/regs``        hk_regs
+Register block     ``rtl/regs``        hk_regs, hk_regs_arb; the fault log hk_fault_log_regs
+                                       (hk_fault_log)
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
-Later units (firewall, QoS regulator, TDMA slot table, performance monitor and trace, debug
+Later units (QoS regulator, TDMA slot table, performance monitor and trace, debug
 manager) plug into the places named in their sections below; the README's known-issues list
 names each one that is not built yet.
 
@@ -172,18 +178,19 @@ exclusive monitor          4     4     3     4     smartnic-main 6
 engine and monitor         4     5     3     4     smartnic-main 0-5, 7; bringup-min 0-2
 =========================  ====  ====  ====  ====  =============================================
 
-The engine's AW, AR and W input registers add one cycle each; its R and B merge is a grant-held
-select without a register, because the responses below it already leave a register
-(``hk_sub_port``'s R and B slices, the monitor's B register; the atomic engine's unit page,
-section "Response merge and output registers"). The monitor's AW, W and B registers add one
-cycle each (AR too where there is no engine); its AR is wires behind the engine (whose AR input
-register is there) and its R is wires in front of ``hk_sub_port``'s R slice (the exclusive
-monitor's unit page, parameter ``SLICE``). An output register on the engine's R and B (its
-parameters ``R_REG``, ``B_REG``) would add one cycle to each, putting R at 4, one over the
-limit. The latency test measures AR 4, AW 5, R 3, B 4 at the synchronous ports at the fabric
-width (smartnic-main 4 and 5, bringup-min 0). The other ports are asynchronous (smartnic-main
-0-3 and 6, bringup-min 1) or have a downsizer (smartnic-main 7, bringup-min 2), whose cycles
-come on top (the width conversion and clock conversion unit pages).
+The firewall, first in every subordinate node, adds no cycle on any channel (its verdict ends in the
+next unit's input register; ``doc/units/firewall.rst``). The engine's AW, AR and W input registers
+add one cycle each; its R and B merge is a grant-held select without a register, because the
+responses below it already leave a register (``hk_sub_port``'s R and B slices, the monitor's B
+register; the atomic engine's unit page, section "Response merge and output registers"). The
+monitor's AW, W and B registers add one cycle each (AR too where there is no engine); its AR is
+wires behind the engine (whose AR input register is there) and its R is wires in front of
+``hk_sub_port``'s R slice (the exclusive monitor's unit page, parameter ``SLICE``). An output
+register on the engine's R and B (its parameters ``R_REG``, ``B_REG``) would add one cycle to each,
+putting R at 4, one over the limit. The latency test measures AR 4, AW 5, R 3, B 4 at the
+synchronous ports at the fabric width (smartnic-main 4 and 5, bringup-min 0). The other ports are
+asynchronous (smartnic-main 0-3 and 6, bringup-min 1) or have a downsizer (smartnic-main 7,
+bringup-min 2), whose cycles come on top (the width conversion and clock conversion unit pages).
 
 The requirements' limits, for synchronous ports without contention, are 4 cycles for AR and 3
 cycles for the first R beat: at the fabric width, AR has no cycle to spare where the engine is,
@@ -242,8 +249,13 @@ Error behaviour
   remapper (so it is ordered with the ID's other transactions), to the manager's own error
   responder ``hk_err_sub``, never to a subordinate. A write's W beats are accepted and dropped;
   its B carries DECERR and comes only after WLAST. A read receives AxLEN+1 R beats of zero data
-  with DECERR and RLAST on the last beat. Each decode error is an event to the register block's
-  decode-error log, which raises the ``irq`` output.
+  with DECERR and RLAST on the last beat. Each decode error is an event to the fault log, which
+  raises the ``irq`` output.
+* Firewall denial: a request that the subordinate's firewall denies is answered by the firewall
+  with DECERR in the same way (W drained, B after WLAST, AxLEN+1 R beats, the R beats of an
+  atomic that returns data) and never reaches the subordinate; its responses follow every older
+  transaction at that subordinate (``doc/units/firewall.rst``). Each denial is an event to the
+  fault log.
 * Subordinate responses (OKAY, EXOKAY, SLVERR, DECERR) pass to the manager unchanged.
 * A response whose fabric ID names a manager index that does not exist is accepted and dropped,
   so that a faulty subordinate cannot hang the crossbar; the protocol checker flags it.
@@ -288,7 +300,8 @@ Port-side conversion and subordinate-side units
 * Subordinate port s: ``hk_sub_node`` -> width converter (fabric clock) -> ``hk_axi_cdc`` (if
   ``HK_SUB_PORT_ASYNC[s]``) -> top-level pins (``sub_aclk[s]``) (``hk_sub_conv``). A width
   converter always runs on the fabric clock; a clock converter at the port's width.
-* Inside ``hk_sub_node``: request and response crossbars -> ``hk_atomic_eng`` (if the
+* Inside ``hk_sub_node``: request and response crossbars -> ``hk_fw`` (the firewall, at every
+  subordinate; it adds no cycle) -> ``hk_atomic_eng`` (if the
   subordinate lacks native atomics, ``HK_SUB_NATIVE_ATOMIC[s] = 0``) -> ``hk_excl_mon`` (if it
   lacks native exclusives, ``HK_SUB_NATIVE_EXCL[s] = 0``) -> ``hk_sub_port``. The monitor sees
   the engine's read-modify-write writes and clears overlapping monitors on them.
@@ -349,7 +362,9 @@ Exclusive monitors per sub.     8                           2
 Transactions in flight through  32 per direction (chosen    8 per direction (chosen
 a converter                     here)                       here)
 Asynchronous FIFO depth         8 entries (chosen here)     8 entries (chosen here)
-Firewall regions per sub.       16                          not specified
+Firewall regions per sub.       16                          4 (chosen here; the firewall
+                                                            page gives the reason)
+Fault-log FIFO                  16 records (chosen here)    4 records (chosen here)
 Trace buffer                    8 KB SRAM                   256 entries
 ==============================  ==========================  ==========================
 
@@ -486,8 +501,10 @@ Error responder to the crossbar   ``err_b_valid_o, err_b_ready_i, err_b_rid_o[RI
                                   err_b_resp_o[2]``; ``err_r_valid_o, err_r_ready_i,
                                   err_r_rid_o[RID_W+1], err_r_payload_o[R_W]``
 Decode-error events               ``derr_aw_valid_o, derr_aw_addr_o[ADDR_W],
-                                  derr_aw_id_o[MGR_ID_W], derr_ar_valid_o, derr_ar_addr_o,
-                                  derr_ar_id_o`` (one-cycle pulse when the error responder
+                                  derr_aw_id_o[MGR_ID_W], derr_aw_prot_o[3],
+                                  derr_aw_len_o[8], derr_aw_size_o[3], derr_ar_valid_o,
+                                  derr_ar_addr_o, derr_ar_id_o, derr_ar_prot_o, derr_ar_len_o,
+                                  derr_ar_size_o`` (one-cycle pulse when the error responder
                                   accepts the request)
 Status                            ``wr_idle_o, rd_idle_o`` (no write / read outstanding)
 ================================  ==========================================================
@@ -583,13 +600,12 @@ from ``hk_regs`` to all unit blocks, one registered acknowledge with read data a
 the block that owns the address, combined by OR in ``hk_xbar``. So each unit keeps its
 registers and its read multiplexer next to its logic, and no read path crosses the whole map
 in one cycle. Parameters ``NUM_MGR, NUM_SUB, ADDR_W, DATA_W, MGR_ID_W, RID_W, FID_W,
-MAX_OUT_RD, MAX_OUT_WR, W_ORDER_DEPTH, USER_W, DERR_LOG_DEPTH, ARB_SLOTS, ARB_CFG_W``. Ports
+MAX_OUT_RD, MAX_OUT_WR, W_ORDER_DEPTH, USER_W, ARB_SLOTS, ARB_CFG_W``. Ports
 ``pclk_i, presetn_i, psel_i, penable_i, pwrite_i, paddr_i[16], pwdata_i[32], pstrb_i[4],
 pprot_i[3], pready_o, prdata_o[32], pslverr_o``; the register bus ``rb_req_o, rb_write_o,
 rb_addr_o[16], rb_wdata_o[32], rb_strb_o[4], rb_prot_o[3], rb_ack_i, rb_rdata_i[32],
 rb_err_i``; ``irq_evt_i[16]`` (one-cycle interrupt events, bit positions of
-``rtl/include/hk_regs.vh``); ``derr_valid_i[2*NUM_MGR]`` (bit 2m: read of manager m, bit 2m+1:
-write), ``derr_addr_i[2*NUM_MGR][ADDR_W]``, ``derr_id_i[2*NUM_MGR][MGR_ID_W]``; the arbiter
+``rtl/include/hk_regs.vh``; the fault log's and the firewall's among them); the arbiter
 configuration and swap handshakes; ``irq_o``. The map is described once, in SystemRDL
 (``rtl/regs/hk_regs.rdl``), and listed in ``doc/registers.rst``.
 
