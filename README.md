@@ -15,14 +15,17 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 ```
  manager ports                                                          subordinate ports
  M0..M7 ==> hk_mgr_conv ==> hk_mgr_node ==> hk_xbar_req ==> hk_sub_node ==> hk_sub_conv ==> S0..S7
-            clock conv.     slices          AW/AR arbiter   atomic engine   width conv.
+            clock conv.     slices          AW/AR arbiter   firewall        width conv.
+                                                            atomic engine
             (async ports)   decoder         per subord.,    excl. monitor   clock conv.
             width conv.     ID remapper     W-order FIFO    slices          (async ports)
             (other width)   reorder buffer
                             W routing, DECERR responder
         <==             <== ID restore  <== hk_xbar_resp <==             <==
                                             B/R arbiter per manager
- APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq     decode-error events --> hk_regs
+ APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq
+                                  | register bus: fault log (decode errors, firewall denials),
+                                  |               firewall shadow tables per subordinate
 ```
 
 ## What works today
@@ -60,9 +63,28 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   block (reset: TDMA off, AxQOS priority off, plain round-robin). W data follows AW grant order
   through a W-order FIFO per subordinate. Response crossbar with per-manager B/R arbitration,
   R interleaved by ID.
-- APB4 register block: identification, configuration, interrupt status and enable, the
-  decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
-  status and interrupt).
+- APB4 register block: identification, configuration, interrupt status and enable, and one
+  arbiter block per subordinate (shadow slot table, commit, swap status and interrupt); the
+  units' register blocks behind it on the register bus.
+- Address firewall at every subordinate (`rtl/fw`, `doc/units/firewall.rst`): 16 regions of 4 KB
+  pages per subordinate in smartnic-main (4 in bringup-min), each with enable, per-manager read
+  and write masks and AxPROT admission (secure / non-secure, privileged / unprivileged, data /
+  instruction); a default action per subordinate; overlapping regions: the most restrictive
+  wins, reported as a status bit. Exclusives and atomics are checked with the permissions they
+  need (an atomic that returns data needs read and write). One checker per channel behind the
+  arbiter, no added cycle (AR stays at 4). Denied requests never reach the subordinate: W
+  drained, one DECERR B after WLAST, AxLEN+1 DECERR R beats, an atomic's R beats too, in per-ID
+  order (the channel is held until older transactions at that subordinate have responded).
+  Shadow tables committed atomically per subordinate at a cycle without a waiting request, after
+  an overlap and bad-region check (interrupt FW); a set-only lock bit and a set-only rule that
+  restricts configuration writes to secure privileged APB accesses (PSLVERR otherwise). Reset:
+  every region disabled, default allow.
+- Fault log (`rtl/regs/hk_fault_log.v`): one FIFO (16 / 4 records) for the decode errors of
+  every manager node and the denials of every firewall, with address, direction, manager,
+  manager ID, AxPROT, AxLEN, AxSIZE, cause and region, subordinate and a timestamp from the
+  shared time base; a first-fault register; a saturating lost counter and flag that count every
+  event not logged; interrupts FAULT and FAULT_OVF; a four-stage pipeline for 500 MHz. It
+  replaces the register block's decode-error log.
 - The reset net reaches flop reset pins and reset synchronizers only; `make elab` checks it.
 - Class-based SystemVerilog testbench in Verilator: AXI manager and subordinate agents on each
   port's own clock and width (random backpressure, latency, out-of-order and interleaved
@@ -184,6 +206,7 @@ output delays of 30% of the period:
 | hk_axi_upsizer 256 to 512, 32 in flight | 34,125 | +1183 ps | 0 | `make synth-unit` |
 | hk_atomic_eng, smartnic-main | 58,464 | +833 ps | 0 | `make synth-unit` |
 | hk_excl_mon, 8 monitors, smartnic-main | 12,800 | +1298 ps | 0 | `make synth-unit` |
+| hk_fw, 16 regions, smartnic-main (in to out +155 ps: 645 ps from the request to `m_ar_valid_o`) | 13,847 | +1119 ps | 0 | `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
@@ -203,10 +226,9 @@ Failing tests (both in `dv/known_failures.txt`):
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
 
 Features not built yet:
-- Firewall and fault log (the decode-error log of the register block is the only log), QoS
-  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), performance
-  monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
-  register description and the C driver run against the RTL. The units' event and status
+- QoS regulator (token buckets, outstanding limits, latency-driven AxQOS elevation),
+  performance monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the C
+  driver run against the RTL. The units' event and status
   outputs meant for them (stall causes, arbiter slot events, clock converter status, idle
   flags) are left unconnected at the top.
 
@@ -235,6 +257,19 @@ Targets missed (the requirements' figures; best figures measured):
   unit by unit.
 
 Limitations:
+- Firewall: a request is judged on the 4 KB page of its start address; a burst that crosses a
+  4 KB boundary (illegal AXI, not rejected at the manager port) is judged by its first page.
+  After a denial the channel at that subordinate takes no request until the older transactions
+  of its kind there have responded and the denial has been answered (a throughput cost after a
+  fault only). A commit takes effect in a cycle without a request waiting at either checker
+  input, so a subordinate that stops taking requests also holds a commit back. The checker's
+  comparators are in series with the arbiter's grant in one cycle; `make synth-unit` timed the
+  checker alone (645 ps from its input to `m_ar_valid_o`), the path from the remapper's register
+  through the arbiter and the checker into the next unit's register is not timed end to end. The
+  firewall's performance events (`evt_*_deny_o`, `evt_*_drain_o`) are not connected yet (the
+  performance monitor is not built).
+- Fault log: one record per cycle; of simultaneous events all but the lowest-indexed are
+  counted as lost (FLOG_LOST), not logged.
 - Atomic engine: one atomic at a time; an atomic waits until every older transaction through
   the engine has completed, not only the overlapping ones; a request held by the hazard lock
   also holds the later non-overlapping requests of its channel. 58,464 cells per instance in
@@ -259,6 +294,12 @@ Limitations:
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
 
 Checks not run or not complete:
+- Firewall and fault log: the top-level tests written from their specification (permission
+  and AxPROT bits, random region programs, overlaps, the default action, lock and PPROT, log
+  overflow, first fault, interrupts, the rewrite under traffic, reset with faults pending) are
+  not in this state; only today's tests ran with the firewall in place (reset table: every
+  request allowed), and the decode-error tests read the fault log's words through a stopgap of
+  the register model (decode-error records only).
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
