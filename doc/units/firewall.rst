@@ -385,6 +385,21 @@ Hazards
 * Reset: all flags, counters and the enables of the active table are reset; after reset every
   request is allowed.
 
+Implementation figures
+----------------------
+
+Standalone synthesis with the OpenROAD flow on ASAP7 (``make synth-unit``, slang front end,
+``-noabc``), ``hk_fw`` at smartnic-main parameters (FW_REGIONS 16, NUM_MGR 8, ADDR_W 40,
+OUT_MAX 256), static timing before placement at the slow corner, 2 ns clock, 600 ps input and
+output delays: 13,847 cells, 1,842 um2; worst slack register to register +1,119 ps (an active
+table register through a checker into the ``atr_out`` counter), input to register +621 ps,
+register to output +687 ps, input to output +155 ps (``s_ar_payload_i`` through the AR
+checker to ``m_ar_valid_o``: 645 ps of logic); no failing endpoint. In the node the checker's
+input arrives through the arbiter's grant (about 860 ps from the remapper's register, the
+arbiter page) and its output ends in the next unit's input register, so the whole path is
+about 1.6 to 1.7 ns by these figures; it was not timed end to end. Not run: placement,
+routing, the fast corner.
+
 Fault log
 =========
 
