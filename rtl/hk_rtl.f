@@ -45,6 +45,11 @@ rtl/atomic/hk_atomic_dec.v
 rtl/atomic/hk_atomic_ovl.v
 rtl/atomic/hk_atomic_rsp.v
 rtl/atomic/hk_atomic_eng.v
+rtl/fw/hk_fw_check.v
+rtl/fw/hk_fw_resp.v
+rtl/fw/hk_fw.v
+rtl/fw/hk_fw_shadow.v
+rtl/fw/hk_fw_regs.v
 rtl/sub/hk_sub_node.v
 rtl/top/hk_mgr_conv.v
 rtl/top/hk_sub_conv.v
@@ -68,6 +73,8 @@ rtl/trace/hk_trace_ring.v
 rtl/trace/hk_trace_regs.v
 rtl/trace/hk_trace.v
 rtl/regs/hk_regs_derr_log.v
+rtl/regs/hk_fault_log.v
+rtl/regs/hk_fault_log_regs.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v
 rtl/top/hk_xbar.v

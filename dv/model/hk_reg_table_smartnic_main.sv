@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 1000;
+  localparam int unsigned N = 1572;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -68,56 +68,6 @@ class hk_reg_table;
       };
       8:
       e = '{
-          16'h0030,
-          "DERR_LOG_STATUS",
-          32'h00000000,
-          32'hFFFF00FF,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      9:
-      e = '{
-          16'h0034,
-          "DERR_LOG_INFO",
-          32'h00000000,
-          32'hFFFF00F3,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      10:
-      e = '{
-          16'h0038,
-          "DERR_LOG_ADDR_LO",
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      11:
-      e = '{
-          16'h003C,
-          "DERR_LOG_ADDR_HI",
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      12:
-      e = '{
-          16'h0040,
-          "DERR_LOG_POP",
-          32'h00000000,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000,
-          32'hFFFFFFFF
-      };
-      13:
-      e = '{
           16'h0400,
           "ARB[0].ARB_CTRL",
           32'h00000000,
@@ -126,7 +76,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      14:
+      9:
       e = '{
           16'h0404,
           "ARB[0].ARB_FRAME_LEN",
@@ -136,7 +86,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      15:
+      10:
       e = '{
           16'h0408,
           "ARB[0].ARB_SLOT_LEN",
@@ -146,7 +96,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      16:
+      11:
       e = '{
           16'h040C,
           "ARB[0].ARB_COMMIT",
@@ -156,7 +106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      17:
+      12:
       e = '{
           16'h0410,
           "ARB[0].ARB_STATUS",
@@ -166,7 +116,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      18:
+      13:
       e = '{
           16'h0414,
           "ARB[0].ARB_IRQ_EN",
@@ -176,7 +126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      19:
+      14:
       e = '{
           16'h0420,
           "ARB[0].ARB_SEND_LIMIT[0]",
@@ -186,7 +136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      20:
+      15:
       e = '{
           16'h0424,
           "ARB[0].ARB_SEND_LIMIT[1]",
@@ -196,7 +146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      21:
+      16:
       e = '{
           16'h0428,
           "ARB[0].ARB_SEND_LIMIT[2]",
@@ -206,7 +156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      22:
+      17:
       e = '{
           16'h042C,
           "ARB[0].ARB_SEND_LIMIT[3]",
@@ -216,7 +166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      23:
+      18:
       e = '{
           16'h0440,
           "ARB[0].ARB_SLOT[0]",
@@ -226,7 +176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      24:
+      19:
       e = '{
           16'h0444,
           "ARB[0].ARB_SLOT[1]",
@@ -236,7 +186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      25:
+      20:
       e = '{
           16'h0448,
           "ARB[0].ARB_SLOT[2]",
@@ -246,7 +196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      26:
+      21:
       e = '{
           16'h044C,
           "ARB[0].ARB_SLOT[3]",
@@ -256,7 +206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      27:
+      22:
       e = '{
           16'h0450,
           "ARB[0].ARB_SLOT[4]",
@@ -266,7 +216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      28:
+      23:
       e = '{
           16'h0454,
           "ARB[0].ARB_SLOT[5]",
@@ -276,7 +226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      29:
+      24:
       e = '{
           16'h0458,
           "ARB[0].ARB_SLOT[6]",
@@ -286,7 +236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      30:
+      25:
       e = '{
           16'h045C,
           "ARB[0].ARB_SLOT[7]",
@@ -296,7 +246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      31:
+      26:
       e = '{
           16'h0480,
           "ARB[1].ARB_CTRL",
@@ -306,7 +256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      32:
+      27:
       e = '{
           16'h0484,
           "ARB[1].ARB_FRAME_LEN",
@@ -316,7 +266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      33:
+      28:
       e = '{
           16'h0488,
           "ARB[1].ARB_SLOT_LEN",
@@ -326,7 +276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      34:
+      29:
       e = '{
           16'h048C,
           "ARB[1].ARB_COMMIT",
@@ -336,7 +286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      35:
+      30:
       e = '{
           16'h0490,
           "ARB[1].ARB_STATUS",
@@ -346,7 +296,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      36:
+      31:
       e = '{
           16'h0494,
           "ARB[1].ARB_IRQ_EN",
@@ -356,7 +306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      37:
+      32:
       e = '{
           16'h04A0,
           "ARB[1].ARB_SEND_LIMIT[0]",
@@ -366,7 +316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      38:
+      33:
       e = '{
           16'h04A4,
           "ARB[1].ARB_SEND_LIMIT[1]",
@@ -376,7 +326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      39:
+      34:
       e = '{
           16'h04A8,
           "ARB[1].ARB_SEND_LIMIT[2]",
@@ -386,7 +336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      40:
+      35:
       e = '{
           16'h04AC,
           "ARB[1].ARB_SEND_LIMIT[3]",
@@ -396,7 +346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      41:
+      36:
       e = '{
           16'h04C0,
           "ARB[1].ARB_SLOT[0]",
@@ -406,7 +356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      42:
+      37:
       e = '{
           16'h04C4,
           "ARB[1].ARB_SLOT[1]",
@@ -416,7 +366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      43:
+      38:
       e = '{
           16'h04C8,
           "ARB[1].ARB_SLOT[2]",
@@ -426,7 +376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      44:
+      39:
       e = '{
           16'h04CC,
           "ARB[1].ARB_SLOT[3]",
@@ -436,7 +386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      45:
+      40:
       e = '{
           16'h04D0,
           "ARB[1].ARB_SLOT[4]",
@@ -446,7 +396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      46:
+      41:
       e = '{
           16'h04D4,
           "ARB[1].ARB_SLOT[5]",
@@ -456,7 +406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      47:
+      42:
       e = '{
           16'h04D8,
           "ARB[1].ARB_SLOT[6]",
@@ -466,7 +416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      48:
+      43:
       e = '{
           16'h04DC,
           "ARB[1].ARB_SLOT[7]",
@@ -476,7 +426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      49:
+      44:
       e = '{
           16'h0500,
           "ARB[2].ARB_CTRL",
@@ -486,7 +436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      50:
+      45:
       e = '{
           16'h0504,
           "ARB[2].ARB_FRAME_LEN",
@@ -496,7 +446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      51:
+      46:
       e = '{
           16'h0508,
           "ARB[2].ARB_SLOT_LEN",
@@ -506,7 +456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      52:
+      47:
       e = '{
           16'h050C,
           "ARB[2].ARB_COMMIT",
@@ -516,7 +466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      53:
+      48:
       e = '{
           16'h0510,
           "ARB[2].ARB_STATUS",
@@ -526,7 +476,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      54:
+      49:
       e = '{
           16'h0514,
           "ARB[2].ARB_IRQ_EN",
@@ -536,7 +486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      55:
+      50:
       e = '{
           16'h0520,
           "ARB[2].ARB_SEND_LIMIT[0]",
@@ -546,7 +496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      56:
+      51:
       e = '{
           16'h0524,
           "ARB[2].ARB_SEND_LIMIT[1]",
@@ -556,7 +506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      57:
+      52:
       e = '{
           16'h0528,
           "ARB[2].ARB_SEND_LIMIT[2]",
@@ -566,7 +516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      58:
+      53:
       e = '{
           16'h052C,
           "ARB[2].ARB_SEND_LIMIT[3]",
@@ -576,7 +526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      59:
+      54:
       e = '{
           16'h0540,
           "ARB[2].ARB_SLOT[0]",
@@ -586,7 +536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      60:
+      55:
       e = '{
           16'h0544,
           "ARB[2].ARB_SLOT[1]",
@@ -596,7 +546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      61:
+      56:
       e = '{
           16'h0548,
           "ARB[2].ARB_SLOT[2]",
@@ -606,7 +556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      62:
+      57:
       e = '{
           16'h054C,
           "ARB[2].ARB_SLOT[3]",
@@ -616,7 +566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      63:
+      58:
       e = '{
           16'h0550,
           "ARB[2].ARB_SLOT[4]",
@@ -626,7 +576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      64:
+      59:
       e = '{
           16'h0554,
           "ARB[2].ARB_SLOT[5]",
@@ -636,7 +586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      65:
+      60:
       e = '{
           16'h0558,
           "ARB[2].ARB_SLOT[6]",
@@ -646,7 +596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      66:
+      61:
       e = '{
           16'h055C,
           "ARB[2].ARB_SLOT[7]",
@@ -656,7 +606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      67:
+      62:
       e = '{
           16'h0580,
           "ARB[3].ARB_CTRL",
@@ -666,7 +616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      68:
+      63:
       e = '{
           16'h0584,
           "ARB[3].ARB_FRAME_LEN",
@@ -676,7 +626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      69:
+      64:
       e = '{
           16'h0588,
           "ARB[3].ARB_SLOT_LEN",
@@ -686,7 +636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      70:
+      65:
       e = '{
           16'h058C,
           "ARB[3].ARB_COMMIT",
@@ -696,7 +646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      71:
+      66:
       e = '{
           16'h0590,
           "ARB[3].ARB_STATUS",
@@ -706,7 +656,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      72:
+      67:
       e = '{
           16'h0594,
           "ARB[3].ARB_IRQ_EN",
@@ -716,7 +666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      73:
+      68:
       e = '{
           16'h05A0,
           "ARB[3].ARB_SEND_LIMIT[0]",
@@ -726,7 +676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      74:
+      69:
       e = '{
           16'h05A4,
           "ARB[3].ARB_SEND_LIMIT[1]",
@@ -736,7 +686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      75:
+      70:
       e = '{
           16'h05A8,
           "ARB[3].ARB_SEND_LIMIT[2]",
@@ -746,7 +696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      76:
+      71:
       e = '{
           16'h05AC,
           "ARB[3].ARB_SEND_LIMIT[3]",
@@ -756,7 +706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      77:
+      72:
       e = '{
           16'h05C0,
           "ARB[3].ARB_SLOT[0]",
@@ -766,7 +716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      78:
+      73:
       e = '{
           16'h05C4,
           "ARB[3].ARB_SLOT[1]",
@@ -776,7 +726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      79:
+      74:
       e = '{
           16'h05C8,
           "ARB[3].ARB_SLOT[2]",
@@ -786,7 +736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      80:
+      75:
       e = '{
           16'h05CC,
           "ARB[3].ARB_SLOT[3]",
@@ -796,7 +746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      81:
+      76:
       e = '{
           16'h05D0,
           "ARB[3].ARB_SLOT[4]",
@@ -806,7 +756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      82:
+      77:
       e = '{
           16'h05D4,
           "ARB[3].ARB_SLOT[5]",
@@ -816,7 +766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      83:
+      78:
       e = '{
           16'h05D8,
           "ARB[3].ARB_SLOT[6]",
@@ -826,7 +776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      84:
+      79:
       e = '{
           16'h05DC,
           "ARB[3].ARB_SLOT[7]",
@@ -836,7 +786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      85:
+      80:
       e = '{
           16'h0600,
           "ARB[4].ARB_CTRL",
@@ -846,7 +796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      86:
+      81:
       e = '{
           16'h0604,
           "ARB[4].ARB_FRAME_LEN",
@@ -856,7 +806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      87:
+      82:
       e = '{
           16'h0608,
           "ARB[4].ARB_SLOT_LEN",
@@ -866,7 +816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      88:
+      83:
       e = '{
           16'h060C,
           "ARB[4].ARB_COMMIT",
@@ -876,7 +826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      89:
+      84:
       e = '{
           16'h0610,
           "ARB[4].ARB_STATUS",
@@ -886,7 +836,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      90:
+      85:
       e = '{
           16'h0614,
           "ARB[4].ARB_IRQ_EN",
@@ -896,7 +846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      91:
+      86:
       e = '{
           16'h0620,
           "ARB[4].ARB_SEND_LIMIT[0]",
@@ -906,7 +856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      92:
+      87:
       e = '{
           16'h0624,
           "ARB[4].ARB_SEND_LIMIT[1]",
@@ -916,7 +866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      93:
+      88:
       e = '{
           16'h0628,
           "ARB[4].ARB_SEND_LIMIT[2]",
@@ -926,7 +876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      94:
+      89:
       e = '{
           16'h062C,
           "ARB[4].ARB_SEND_LIMIT[3]",
@@ -936,7 +886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      95:
+      90:
       e = '{
           16'h0640,
           "ARB[4].ARB_SLOT[0]",
@@ -946,7 +896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      96:
+      91:
       e = '{
           16'h0644,
           "ARB[4].ARB_SLOT[1]",
@@ -956,7 +906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      97:
+      92:
       e = '{
           16'h0648,
           "ARB[4].ARB_SLOT[2]",
@@ -966,7 +916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      98:
+      93:
       e = '{
           16'h064C,
           "ARB[4].ARB_SLOT[3]",
@@ -976,7 +926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      99:
+      94:
       e = '{
           16'h0650,
           "ARB[4].ARB_SLOT[4]",
@@ -986,7 +936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      100:
+      95:
       e = '{
           16'h0654,
           "ARB[4].ARB_SLOT[5]",
@@ -996,7 +946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      101:
+      96:
       e = '{
           16'h0658,
           "ARB[4].ARB_SLOT[6]",
@@ -1006,7 +956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      102:
+      97:
       e = '{
           16'h065C,
           "ARB[4].ARB_SLOT[7]",
@@ -1016,7 +966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      103:
+      98:
       e = '{
           16'h0680,
           "ARB[5].ARB_CTRL",
@@ -1026,7 +976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      104:
+      99:
       e = '{
           16'h0684,
           "ARB[5].ARB_FRAME_LEN",
@@ -1036,7 +986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      105:
+      100:
       e = '{
           16'h0688,
           "ARB[5].ARB_SLOT_LEN",
@@ -1046,7 +996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      106:
+      101:
       e = '{
           16'h068C,
           "ARB[5].ARB_COMMIT",
@@ -1056,7 +1006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      107:
+      102:
       e = '{
           16'h0690,
           "ARB[5].ARB_STATUS",
@@ -1066,7 +1016,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      108:
+      103:
       e = '{
           16'h0694,
           "ARB[5].ARB_IRQ_EN",
@@ -1076,7 +1026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      109:
+      104:
       e = '{
           16'h06A0,
           "ARB[5].ARB_SEND_LIMIT[0]",
@@ -1086,7 +1036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      110:
+      105:
       e = '{
           16'h06A4,
           "ARB[5].ARB_SEND_LIMIT[1]",
@@ -1096,7 +1046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      111:
+      106:
       e = '{
           16'h06A8,
           "ARB[5].ARB_SEND_LIMIT[2]",
@@ -1106,7 +1056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      112:
+      107:
       e = '{
           16'h06AC,
           "ARB[5].ARB_SEND_LIMIT[3]",
@@ -1116,7 +1066,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      113:
+      108:
       e = '{
           16'h06C0,
           "ARB[5].ARB_SLOT[0]",
@@ -1126,7 +1076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      114:
+      109:
       e = '{
           16'h06C4,
           "ARB[5].ARB_SLOT[1]",
@@ -1136,7 +1086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      115:
+      110:
       e = '{
           16'h06C8,
           "ARB[5].ARB_SLOT[2]",
@@ -1146,7 +1096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      116:
+      111:
       e = '{
           16'h06CC,
           "ARB[5].ARB_SLOT[3]",
@@ -1156,7 +1106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      117:
+      112:
       e = '{
           16'h06D0,
           "ARB[5].ARB_SLOT[4]",
@@ -1166,7 +1116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      118:
+      113:
       e = '{
           16'h06D4,
           "ARB[5].ARB_SLOT[5]",
@@ -1176,7 +1126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      119:
+      114:
       e = '{
           16'h06D8,
           "ARB[5].ARB_SLOT[6]",
@@ -1186,7 +1136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      120:
+      115:
       e = '{
           16'h06DC,
           "ARB[5].ARB_SLOT[7]",
@@ -1196,7 +1146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      121:
+      116:
       e = '{
           16'h0700,
           "ARB[6].ARB_CTRL",
@@ -1206,7 +1156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      122:
+      117:
       e = '{
           16'h0704,
           "ARB[6].ARB_FRAME_LEN",
@@ -1216,7 +1166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      123:
+      118:
       e = '{
           16'h0708,
           "ARB[6].ARB_SLOT_LEN",
@@ -1226,7 +1176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      124:
+      119:
       e = '{
           16'h070C,
           "ARB[6].ARB_COMMIT",
@@ -1236,7 +1186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      125:
+      120:
       e = '{
           16'h0710,
           "ARB[6].ARB_STATUS",
@@ -1246,7 +1196,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      126:
+      121:
       e = '{
           16'h0714,
           "ARB[6].ARB_IRQ_EN",
@@ -1256,7 +1206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      127:
+      122:
       e = '{
           16'h0720,
           "ARB[6].ARB_SEND_LIMIT[0]",
@@ -1266,7 +1216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      128:
+      123:
       e = '{
           16'h0724,
           "ARB[6].ARB_SEND_LIMIT[1]",
@@ -1276,7 +1226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      129:
+      124:
       e = '{
           16'h0728,
           "ARB[6].ARB_SEND_LIMIT[2]",
@@ -1286,7 +1236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      130:
+      125:
       e = '{
           16'h072C,
           "ARB[6].ARB_SEND_LIMIT[3]",
@@ -1296,7 +1246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      131:
+      126:
       e = '{
           16'h0740,
           "ARB[6].ARB_SLOT[0]",
@@ -1306,7 +1256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      132:
+      127:
       e = '{
           16'h0744,
           "ARB[6].ARB_SLOT[1]",
@@ -1316,7 +1266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      133:
+      128:
       e = '{
           16'h0748,
           "ARB[6].ARB_SLOT[2]",
@@ -1326,7 +1276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      134:
+      129:
       e = '{
           16'h074C,
           "ARB[6].ARB_SLOT[3]",
@@ -1336,7 +1286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      135:
+      130:
       e = '{
           16'h0750,
           "ARB[6].ARB_SLOT[4]",
@@ -1346,7 +1296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      136:
+      131:
       e = '{
           16'h0754,
           "ARB[6].ARB_SLOT[5]",
@@ -1356,7 +1306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      137:
+      132:
       e = '{
           16'h0758,
           "ARB[6].ARB_SLOT[6]",
@@ -1366,7 +1316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      138:
+      133:
       e = '{
           16'h075C,
           "ARB[6].ARB_SLOT[7]",
@@ -1376,7 +1326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      139:
+      134:
       e = '{
           16'h0780,
           "ARB[7].ARB_CTRL",
@@ -1386,7 +1336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      140:
+      135:
       e = '{
           16'h0784,
           "ARB[7].ARB_FRAME_LEN",
@@ -1396,7 +1346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      141:
+      136:
       e = '{
           16'h0788,
           "ARB[7].ARB_SLOT_LEN",
@@ -1406,7 +1356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      142:
+      137:
       e = '{
           16'h078C,
           "ARB[7].ARB_COMMIT",
@@ -1416,7 +1366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      143:
+      138:
       e = '{
           16'h0790,
           "ARB[7].ARB_STATUS",
@@ -1426,7 +1376,7 @@ class hk_reg_table;
           32'h0000000D,
           32'h00000000
       };
-      144:
+      139:
       e = '{
           16'h0794,
           "ARB[7].ARB_IRQ_EN",
@@ -1436,7 +1386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      145:
+      140:
       e = '{
           16'h07A0,
           "ARB[7].ARB_SEND_LIMIT[0]",
@@ -1446,7 +1396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      146:
+      141:
       e = '{
           16'h07A4,
           "ARB[7].ARB_SEND_LIMIT[1]",
@@ -1456,7 +1406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      147:
+      142:
       e = '{
           16'h07A8,
           "ARB[7].ARB_SEND_LIMIT[2]",
@@ -1466,7 +1416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      148:
+      143:
       e = '{
           16'h07AC,
           "ARB[7].ARB_SEND_LIMIT[3]",
@@ -1476,7 +1426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      149:
+      144:
       e = '{
           16'h07C0,
           "ARB[7].ARB_SLOT[0]",
@@ -1486,7 +1436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      150:
+      145:
       e = '{
           16'h07C4,
           "ARB[7].ARB_SLOT[1]",
@@ -1496,7 +1446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      151:
+      146:
       e = '{
           16'h07C8,
           "ARB[7].ARB_SLOT[2]",
@@ -1506,7 +1456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      152:
+      147:
       e = '{
           16'h07CC,
           "ARB[7].ARB_SLOT[3]",
@@ -1516,7 +1466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      153:
+      148:
       e = '{
           16'h07D0,
           "ARB[7].ARB_SLOT[4]",
@@ -1526,7 +1476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      154:
+      149:
       e = '{
           16'h07D4,
           "ARB[7].ARB_SLOT[5]",
@@ -1536,7 +1486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      155:
+      150:
       e = '{
           16'h07D8,
           "ARB[7].ARB_SLOT[6]",
@@ -1546,7 +1496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      156:
+      151:
       e = '{
           16'h07DC,
           "ARB[7].ARB_SLOT[7]",
@@ -1556,7 +1506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      157:
+      152:
       e = '{
           16'h0800,
           "QOS[0].QOS_CTRL",
@@ -1566,7 +1516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      158:
+      153:
       e = '{
           16'h0804,
           "QOS[0].QOS_STATUS",
@@ -1576,7 +1526,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      159:
+      154:
       e = '{
           16'h0808,
           "QOS[0].QOS_OUT_LIMIT",
@@ -1586,7 +1536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      160:
+      155:
       e = '{
           16'h080C,
           "QOS[0].QOS_OUT_COUNT",
@@ -1596,7 +1546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      161:
+      156:
       e = '{
           16'h0810,
           "QOS[0].QOS_RD_BYTES_RATE",
@@ -1606,7 +1556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      162:
+      157:
       e = '{
           16'h0814,
           "QOS[0].QOS_RD_BYTES_DEPTH",
@@ -1616,7 +1566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      163:
+      158:
       e = '{
           16'h0818,
           "QOS[0].QOS_RD_TXNS_RATE",
@@ -1626,7 +1576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      164:
+      159:
       e = '{
           16'h081C,
           "QOS[0].QOS_RD_TXNS_DEPTH",
@@ -1636,7 +1586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      165:
+      160:
       e = '{
           16'h0820,
           "QOS[0].QOS_WR_BYTES_RATE",
@@ -1646,7 +1596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      166:
+      161:
       e = '{
           16'h0824,
           "QOS[0].QOS_WR_BYTES_DEPTH",
@@ -1656,7 +1606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      167:
+      162:
       e = '{
           16'h0828,
           "QOS[0].QOS_WR_TXNS_RATE",
@@ -1666,7 +1616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      168:
+      163:
       e = '{
           16'h082C,
           "QOS[0].QOS_WR_TXNS_DEPTH",
@@ -1676,7 +1626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      169:
+      164:
       e = '{
           16'h0830,
           "QOS[0].QOS_LAT_TARGET",
@@ -1686,7 +1636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      170:
+      165:
       e = '{
           16'h0834,
           "QOS[0].QOS_LAT_CFG",
@@ -1696,7 +1646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      171:
+      166:
       e = '{
           16'h0838,
           "QOS[0].QOS_ELEV",
@@ -1706,7 +1656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      172:
+      167:
       e = '{
           16'h083C,
           "QOS[0].QOS_OVR",
@@ -1716,7 +1666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      173:
+      168:
       e = '{
           16'h0840,
           "QOS[0].QOS_RD_BYTES_LEVEL",
@@ -1726,7 +1676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      174:
+      169:
       e = '{
           16'h0844,
           "QOS[0].QOS_RD_TXNS_LEVEL",
@@ -1736,7 +1686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      175:
+      170:
       e = '{
           16'h0848,
           "QOS[0].QOS_WR_BYTES_LEVEL",
@@ -1746,7 +1696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      176:
+      171:
       e = '{
           16'h084C,
           "QOS[0].QOS_WR_TXNS_LEVEL",
@@ -1756,7 +1706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      177:
+      172:
       e = '{
           16'h0850,
           "QOS[0].QOS_RD_LAT_AVG",
@@ -1766,7 +1716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      178:
+      173:
       e = '{
           16'h0854,
           "QOS[0].QOS_WR_LAT_AVG",
@@ -1776,7 +1726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      179:
+      174:
       e = '{
           16'h0880,
           "QOS[1].QOS_CTRL",
@@ -1786,7 +1736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      180:
+      175:
       e = '{
           16'h0884,
           "QOS[1].QOS_STATUS",
@@ -1796,7 +1746,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      181:
+      176:
       e = '{
           16'h0888,
           "QOS[1].QOS_OUT_LIMIT",
@@ -1806,7 +1756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      182:
+      177:
       e = '{
           16'h088C,
           "QOS[1].QOS_OUT_COUNT",
@@ -1816,7 +1766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      183:
+      178:
       e = '{
           16'h0890,
           "QOS[1].QOS_RD_BYTES_RATE",
@@ -1826,7 +1776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      184:
+      179:
       e = '{
           16'h0894,
           "QOS[1].QOS_RD_BYTES_DEPTH",
@@ -1836,7 +1786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      185:
+      180:
       e = '{
           16'h0898,
           "QOS[1].QOS_RD_TXNS_RATE",
@@ -1846,7 +1796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      186:
+      181:
       e = '{
           16'h089C,
           "QOS[1].QOS_RD_TXNS_DEPTH",
@@ -1856,7 +1806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      187:
+      182:
       e = '{
           16'h08A0,
           "QOS[1].QOS_WR_BYTES_RATE",
@@ -1866,7 +1816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      188:
+      183:
       e = '{
           16'h08A4,
           "QOS[1].QOS_WR_BYTES_DEPTH",
@@ -1876,7 +1826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      189:
+      184:
       e = '{
           16'h08A8,
           "QOS[1].QOS_WR_TXNS_RATE",
@@ -1886,7 +1836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      190:
+      185:
       e = '{
           16'h08AC,
           "QOS[1].QOS_WR_TXNS_DEPTH",
@@ -1896,7 +1846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      191:
+      186:
       e = '{
           16'h08B0,
           "QOS[1].QOS_LAT_TARGET",
@@ -1906,7 +1856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      192:
+      187:
       e = '{
           16'h08B4,
           "QOS[1].QOS_LAT_CFG",
@@ -1916,7 +1866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      193:
+      188:
       e = '{
           16'h08B8,
           "QOS[1].QOS_ELEV",
@@ -1926,7 +1876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      194:
+      189:
       e = '{
           16'h08BC,
           "QOS[1].QOS_OVR",
@@ -1936,7 +1886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      195:
+      190:
       e = '{
           16'h08C0,
           "QOS[1].QOS_RD_BYTES_LEVEL",
@@ -1946,7 +1896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      196:
+      191:
       e = '{
           16'h08C4,
           "QOS[1].QOS_RD_TXNS_LEVEL",
@@ -1956,7 +1906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      197:
+      192:
       e = '{
           16'h08C8,
           "QOS[1].QOS_WR_BYTES_LEVEL",
@@ -1966,7 +1916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      198:
+      193:
       e = '{
           16'h08CC,
           "QOS[1].QOS_WR_TXNS_LEVEL",
@@ -1976,7 +1926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      199:
+      194:
       e = '{
           16'h08D0,
           "QOS[1].QOS_RD_LAT_AVG",
@@ -1986,7 +1936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      200:
+      195:
       e = '{
           16'h08D4,
           "QOS[1].QOS_WR_LAT_AVG",
@@ -1996,7 +1946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      201:
+      196:
       e = '{
           16'h0900,
           "QOS[2].QOS_CTRL",
@@ -2006,7 +1956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      202:
+      197:
       e = '{
           16'h0904,
           "QOS[2].QOS_STATUS",
@@ -2016,7 +1966,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      203:
+      198:
       e = '{
           16'h0908,
           "QOS[2].QOS_OUT_LIMIT",
@@ -2026,7 +1976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      204:
+      199:
       e = '{
           16'h090C,
           "QOS[2].QOS_OUT_COUNT",
@@ -2036,7 +1986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      205:
+      200:
       e = '{
           16'h0910,
           "QOS[2].QOS_RD_BYTES_RATE",
@@ -2046,7 +1996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      206:
+      201:
       e = '{
           16'h0914,
           "QOS[2].QOS_RD_BYTES_DEPTH",
@@ -2056,7 +2006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      207:
+      202:
       e = '{
           16'h0918,
           "QOS[2].QOS_RD_TXNS_RATE",
@@ -2066,7 +2016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      208:
+      203:
       e = '{
           16'h091C,
           "QOS[2].QOS_RD_TXNS_DEPTH",
@@ -2076,7 +2026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      209:
+      204:
       e = '{
           16'h0920,
           "QOS[2].QOS_WR_BYTES_RATE",
@@ -2086,7 +2036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      210:
+      205:
       e = '{
           16'h0924,
           "QOS[2].QOS_WR_BYTES_DEPTH",
@@ -2096,7 +2046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      211:
+      206:
       e = '{
           16'h0928,
           "QOS[2].QOS_WR_TXNS_RATE",
@@ -2106,7 +2056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      212:
+      207:
       e = '{
           16'h092C,
           "QOS[2].QOS_WR_TXNS_DEPTH",
@@ -2116,7 +2066,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      213:
+      208:
       e = '{
           16'h0930,
           "QOS[2].QOS_LAT_TARGET",
@@ -2126,7 +2076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      214:
+      209:
       e = '{
           16'h0934,
           "QOS[2].QOS_LAT_CFG",
@@ -2136,7 +2086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      215:
+      210:
       e = '{
           16'h0938,
           "QOS[2].QOS_ELEV",
@@ -2146,7 +2096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      216:
+      211:
       e = '{
           16'h093C,
           "QOS[2].QOS_OVR",
@@ -2156,7 +2106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      217:
+      212:
       e = '{
           16'h0940,
           "QOS[2].QOS_RD_BYTES_LEVEL",
@@ -2166,7 +2116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      218:
+      213:
       e = '{
           16'h0944,
           "QOS[2].QOS_RD_TXNS_LEVEL",
@@ -2176,7 +2126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      219:
+      214:
       e = '{
           16'h0948,
           "QOS[2].QOS_WR_BYTES_LEVEL",
@@ -2186,7 +2136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      220:
+      215:
       e = '{
           16'h094C,
           "QOS[2].QOS_WR_TXNS_LEVEL",
@@ -2196,7 +2146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      221:
+      216:
       e = '{
           16'h0950,
           "QOS[2].QOS_RD_LAT_AVG",
@@ -2206,7 +2156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      222:
+      217:
       e = '{
           16'h0954,
           "QOS[2].QOS_WR_LAT_AVG",
@@ -2216,7 +2166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      223:
+      218:
       e = '{
           16'h0980,
           "QOS[3].QOS_CTRL",
@@ -2226,7 +2176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      224:
+      219:
       e = '{
           16'h0984,
           "QOS[3].QOS_STATUS",
@@ -2236,7 +2186,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      225:
+      220:
       e = '{
           16'h0988,
           "QOS[3].QOS_OUT_LIMIT",
@@ -2246,7 +2196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      226:
+      221:
       e = '{
           16'h098C,
           "QOS[3].QOS_OUT_COUNT",
@@ -2256,7 +2206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      227:
+      222:
       e = '{
           16'h0990,
           "QOS[3].QOS_RD_BYTES_RATE",
@@ -2266,7 +2216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      228:
+      223:
       e = '{
           16'h0994,
           "QOS[3].QOS_RD_BYTES_DEPTH",
@@ -2276,7 +2226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      229:
+      224:
       e = '{
           16'h0998,
           "QOS[3].QOS_RD_TXNS_RATE",
@@ -2286,7 +2236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      230:
+      225:
       e = '{
           16'h099C,
           "QOS[3].QOS_RD_TXNS_DEPTH",
@@ -2296,7 +2246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      231:
+      226:
       e = '{
           16'h09A0,
           "QOS[3].QOS_WR_BYTES_RATE",
@@ -2306,7 +2256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      232:
+      227:
       e = '{
           16'h09A4,
           "QOS[3].QOS_WR_BYTES_DEPTH",
@@ -2316,7 +2266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      233:
+      228:
       e = '{
           16'h09A8,
           "QOS[3].QOS_WR_TXNS_RATE",
@@ -2326,7 +2276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      234:
+      229:
       e = '{
           16'h09AC,
           "QOS[3].QOS_WR_TXNS_DEPTH",
@@ -2336,7 +2286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      235:
+      230:
       e = '{
           16'h09B0,
           "QOS[3].QOS_LAT_TARGET",
@@ -2346,7 +2296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      236:
+      231:
       e = '{
           16'h09B4,
           "QOS[3].QOS_LAT_CFG",
@@ -2356,7 +2306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      237:
+      232:
       e = '{
           16'h09B8,
           "QOS[3].QOS_ELEV",
@@ -2366,7 +2316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      238:
+      233:
       e = '{
           16'h09BC,
           "QOS[3].QOS_OVR",
@@ -2376,7 +2326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      239:
+      234:
       e = '{
           16'h09C0,
           "QOS[3].QOS_RD_BYTES_LEVEL",
@@ -2386,7 +2336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      240:
+      235:
       e = '{
           16'h09C4,
           "QOS[3].QOS_RD_TXNS_LEVEL",
@@ -2396,7 +2346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      241:
+      236:
       e = '{
           16'h09C8,
           "QOS[3].QOS_WR_BYTES_LEVEL",
@@ -2406,7 +2356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      242:
+      237:
       e = '{
           16'h09CC,
           "QOS[3].QOS_WR_TXNS_LEVEL",
@@ -2416,7 +2366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      243:
+      238:
       e = '{
           16'h09D0,
           "QOS[3].QOS_RD_LAT_AVG",
@@ -2426,7 +2376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      244:
+      239:
       e = '{
           16'h09D4,
           "QOS[3].QOS_WR_LAT_AVG",
@@ -2436,7 +2386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      245:
+      240:
       e = '{
           16'h0A00,
           "QOS[4].QOS_CTRL",
@@ -2446,7 +2396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      246:
+      241:
       e = '{
           16'h0A04,
           "QOS[4].QOS_STATUS",
@@ -2456,7 +2406,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      247:
+      242:
       e = '{
           16'h0A08,
           "QOS[4].QOS_OUT_LIMIT",
@@ -2466,7 +2416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      248:
+      243:
       e = '{
           16'h0A0C,
           "QOS[4].QOS_OUT_COUNT",
@@ -2476,7 +2426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      249:
+      244:
       e = '{
           16'h0A10,
           "QOS[4].QOS_RD_BYTES_RATE",
@@ -2486,7 +2436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      250:
+      245:
       e = '{
           16'h0A14,
           "QOS[4].QOS_RD_BYTES_DEPTH",
@@ -2496,7 +2446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      251:
+      246:
       e = '{
           16'h0A18,
           "QOS[4].QOS_RD_TXNS_RATE",
@@ -2506,7 +2456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      252:
+      247:
       e = '{
           16'h0A1C,
           "QOS[4].QOS_RD_TXNS_DEPTH",
@@ -2516,7 +2466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      253:
+      248:
       e = '{
           16'h0A20,
           "QOS[4].QOS_WR_BYTES_RATE",
@@ -2526,7 +2476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      254:
+      249:
       e = '{
           16'h0A24,
           "QOS[4].QOS_WR_BYTES_DEPTH",
@@ -2536,7 +2486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      255:
+      250:
       e = '{
           16'h0A28,
           "QOS[4].QOS_WR_TXNS_RATE",
@@ -2546,7 +2496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      256:
+      251:
       e = '{
           16'h0A2C,
           "QOS[4].QOS_WR_TXNS_DEPTH",
@@ -2556,7 +2506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      257:
+      252:
       e = '{
           16'h0A30,
           "QOS[4].QOS_LAT_TARGET",
@@ -2566,7 +2516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      258:
+      253:
       e = '{
           16'h0A34,
           "QOS[4].QOS_LAT_CFG",
@@ -2576,7 +2526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      259:
+      254:
       e = '{
           16'h0A38,
           "QOS[4].QOS_ELEV",
@@ -2586,7 +2536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      260:
+      255:
       e = '{
           16'h0A3C,
           "QOS[4].QOS_OVR",
@@ -2596,7 +2546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      261:
+      256:
       e = '{
           16'h0A40,
           "QOS[4].QOS_RD_BYTES_LEVEL",
@@ -2606,7 +2556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      262:
+      257:
       e = '{
           16'h0A44,
           "QOS[4].QOS_RD_TXNS_LEVEL",
@@ -2616,7 +2566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      263:
+      258:
       e = '{
           16'h0A48,
           "QOS[4].QOS_WR_BYTES_LEVEL",
@@ -2626,7 +2576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      264:
+      259:
       e = '{
           16'h0A4C,
           "QOS[4].QOS_WR_TXNS_LEVEL",
@@ -2636,7 +2586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      265:
+      260:
       e = '{
           16'h0A50,
           "QOS[4].QOS_RD_LAT_AVG",
@@ -2646,7 +2596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      266:
+      261:
       e = '{
           16'h0A54,
           "QOS[4].QOS_WR_LAT_AVG",
@@ -2656,7 +2606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      267:
+      262:
       e = '{
           16'h0A80,
           "QOS[5].QOS_CTRL",
@@ -2666,7 +2616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      268:
+      263:
       e = '{
           16'h0A84,
           "QOS[5].QOS_STATUS",
@@ -2676,7 +2626,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      269:
+      264:
       e = '{
           16'h0A88,
           "QOS[5].QOS_OUT_LIMIT",
@@ -2686,7 +2636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      270:
+      265:
       e = '{
           16'h0A8C,
           "QOS[5].QOS_OUT_COUNT",
@@ -2696,7 +2646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      271:
+      266:
       e = '{
           16'h0A90,
           "QOS[5].QOS_RD_BYTES_RATE",
@@ -2706,7 +2656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      272:
+      267:
       e = '{
           16'h0A94,
           "QOS[5].QOS_RD_BYTES_DEPTH",
@@ -2716,7 +2666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      273:
+      268:
       e = '{
           16'h0A98,
           "QOS[5].QOS_RD_TXNS_RATE",
@@ -2726,7 +2676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      274:
+      269:
       e = '{
           16'h0A9C,
           "QOS[5].QOS_RD_TXNS_DEPTH",
@@ -2736,7 +2686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      275:
+      270:
       e = '{
           16'h0AA0,
           "QOS[5].QOS_WR_BYTES_RATE",
@@ -2746,7 +2696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      276:
+      271:
       e = '{
           16'h0AA4,
           "QOS[5].QOS_WR_BYTES_DEPTH",
@@ -2756,7 +2706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      277:
+      272:
       e = '{
           16'h0AA8,
           "QOS[5].QOS_WR_TXNS_RATE",
@@ -2766,7 +2716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      278:
+      273:
       e = '{
           16'h0AAC,
           "QOS[5].QOS_WR_TXNS_DEPTH",
@@ -2776,7 +2726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      279:
+      274:
       e = '{
           16'h0AB0,
           "QOS[5].QOS_LAT_TARGET",
@@ -2786,7 +2736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      280:
+      275:
       e = '{
           16'h0AB4,
           "QOS[5].QOS_LAT_CFG",
@@ -2796,7 +2746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      281:
+      276:
       e = '{
           16'h0AB8,
           "QOS[5].QOS_ELEV",
@@ -2806,7 +2756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      282:
+      277:
       e = '{
           16'h0ABC,
           "QOS[5].QOS_OVR",
@@ -2816,7 +2766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      283:
+      278:
       e = '{
           16'h0AC0,
           "QOS[5].QOS_RD_BYTES_LEVEL",
@@ -2826,7 +2776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      284:
+      279:
       e = '{
           16'h0AC4,
           "QOS[5].QOS_RD_TXNS_LEVEL",
@@ -2836,7 +2786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      285:
+      280:
       e = '{
           16'h0AC8,
           "QOS[5].QOS_WR_BYTES_LEVEL",
@@ -2846,7 +2796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      286:
+      281:
       e = '{
           16'h0ACC,
           "QOS[5].QOS_WR_TXNS_LEVEL",
@@ -2856,7 +2806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      287:
+      282:
       e = '{
           16'h0AD0,
           "QOS[5].QOS_RD_LAT_AVG",
@@ -2866,7 +2816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      288:
+      283:
       e = '{
           16'h0AD4,
           "QOS[5].QOS_WR_LAT_AVG",
@@ -2876,7 +2826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      289:
+      284:
       e = '{
           16'h0B00,
           "QOS[6].QOS_CTRL",
@@ -2886,7 +2836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      290:
+      285:
       e = '{
           16'h0B04,
           "QOS[6].QOS_STATUS",
@@ -2896,7 +2846,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      291:
+      286:
       e = '{
           16'h0B08,
           "QOS[6].QOS_OUT_LIMIT",
@@ -2906,7 +2856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      292:
+      287:
       e = '{
           16'h0B0C,
           "QOS[6].QOS_OUT_COUNT",
@@ -2916,7 +2866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      293:
+      288:
       e = '{
           16'h0B10,
           "QOS[6].QOS_RD_BYTES_RATE",
@@ -2926,7 +2876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      294:
+      289:
       e = '{
           16'h0B14,
           "QOS[6].QOS_RD_BYTES_DEPTH",
@@ -2936,7 +2886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      295:
+      290:
       e = '{
           16'h0B18,
           "QOS[6].QOS_RD_TXNS_RATE",
@@ -2946,7 +2896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      296:
+      291:
       e = '{
           16'h0B1C,
           "QOS[6].QOS_RD_TXNS_DEPTH",
@@ -2956,7 +2906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      297:
+      292:
       e = '{
           16'h0B20,
           "QOS[6].QOS_WR_BYTES_RATE",
@@ -2966,7 +2916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      298:
+      293:
       e = '{
           16'h0B24,
           "QOS[6].QOS_WR_BYTES_DEPTH",
@@ -2976,7 +2926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      299:
+      294:
       e = '{
           16'h0B28,
           "QOS[6].QOS_WR_TXNS_RATE",
@@ -2986,7 +2936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      300:
+      295:
       e = '{
           16'h0B2C,
           "QOS[6].QOS_WR_TXNS_DEPTH",
@@ -2996,7 +2946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      301:
+      296:
       e = '{
           16'h0B30,
           "QOS[6].QOS_LAT_TARGET",
@@ -3006,7 +2956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      302:
+      297:
       e = '{
           16'h0B34,
           "QOS[6].QOS_LAT_CFG",
@@ -3016,7 +2966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      303:
+      298:
       e = '{
           16'h0B38,
           "QOS[6].QOS_ELEV",
@@ -3026,7 +2976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      304:
+      299:
       e = '{
           16'h0B3C,
           "QOS[6].QOS_OVR",
@@ -3036,7 +2986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      305:
+      300:
       e = '{
           16'h0B40,
           "QOS[6].QOS_RD_BYTES_LEVEL",
@@ -3046,7 +2996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      306:
+      301:
       e = '{
           16'h0B44,
           "QOS[6].QOS_RD_TXNS_LEVEL",
@@ -3056,7 +3006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      307:
+      302:
       e = '{
           16'h0B48,
           "QOS[6].QOS_WR_BYTES_LEVEL",
@@ -3066,7 +3016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      308:
+      303:
       e = '{
           16'h0B4C,
           "QOS[6].QOS_WR_TXNS_LEVEL",
@@ -3076,7 +3026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      309:
+      304:
       e = '{
           16'h0B50,
           "QOS[6].QOS_RD_LAT_AVG",
@@ -3086,7 +3036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      310:
+      305:
       e = '{
           16'h0B54,
           "QOS[6].QOS_WR_LAT_AVG",
@@ -3096,7 +3046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      311:
+      306:
       e = '{
           16'h0B80,
           "QOS[7].QOS_CTRL",
@@ -3106,7 +3056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      312:
+      307:
       e = '{
           16'h0B84,
           "QOS[7].QOS_STATUS",
@@ -3116,7 +3066,7 @@ class hk_reg_table;
           32'h00000003,
           32'h00000000
       };
-      313:
+      308:
       e = '{
           16'h0B88,
           "QOS[7].QOS_OUT_LIMIT",
@@ -3126,7 +3076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      314:
+      309:
       e = '{
           16'h0B8C,
           "QOS[7].QOS_OUT_COUNT",
@@ -3136,7 +3086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      315:
+      310:
       e = '{
           16'h0B90,
           "QOS[7].QOS_RD_BYTES_RATE",
@@ -3146,7 +3096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      316:
+      311:
       e = '{
           16'h0B94,
           "QOS[7].QOS_RD_BYTES_DEPTH",
@@ -3156,7 +3106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      317:
+      312:
       e = '{
           16'h0B98,
           "QOS[7].QOS_RD_TXNS_RATE",
@@ -3166,7 +3116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      318:
+      313:
       e = '{
           16'h0B9C,
           "QOS[7].QOS_RD_TXNS_DEPTH",
@@ -3176,7 +3126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      319:
+      314:
       e = '{
           16'h0BA0,
           "QOS[7].QOS_WR_BYTES_RATE",
@@ -3186,7 +3136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      320:
+      315:
       e = '{
           16'h0BA4,
           "QOS[7].QOS_WR_BYTES_DEPTH",
@@ -3196,7 +3146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      321:
+      316:
       e = '{
           16'h0BA8,
           "QOS[7].QOS_WR_TXNS_RATE",
@@ -3206,7 +3156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      322:
+      317:
       e = '{
           16'h0BAC,
           "QOS[7].QOS_WR_TXNS_DEPTH",
@@ -3216,7 +3166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      323:
+      318:
       e = '{
           16'h0BB0,
           "QOS[7].QOS_LAT_TARGET",
@@ -3226,7 +3176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      324:
+      319:
       e = '{
           16'h0BB4,
           "QOS[7].QOS_LAT_CFG",
@@ -3236,7 +3186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      325:
+      320:
       e = '{
           16'h0BB8,
           "QOS[7].QOS_ELEV",
@@ -3246,7 +3196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      326:
+      321:
       e = '{
           16'h0BBC,
           "QOS[7].QOS_OVR",
@@ -3256,7 +3206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      327:
+      322:
       e = '{
           16'h0BC0,
           "QOS[7].QOS_RD_BYTES_LEVEL",
@@ -3266,7 +3216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      328:
+      323:
       e = '{
           16'h0BC4,
           "QOS[7].QOS_RD_TXNS_LEVEL",
@@ -3276,7 +3226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      329:
+      324:
       e = '{
           16'h0BC8,
           "QOS[7].QOS_WR_BYTES_LEVEL",
@@ -3286,7 +3236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      330:
+      325:
       e = '{
           16'h0BCC,
           "QOS[7].QOS_WR_TXNS_LEVEL",
@@ -3296,7 +3246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      331:
+      326:
       e = '{
           16'h0BD0,
           "QOS[7].QOS_RD_LAT_AVG",
@@ -3306,7 +3256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      332:
+      327:
       e = '{
           16'h0BD4,
           "QOS[7].QOS_WR_LAT_AVG",
@@ -3316,7 +3266,5777 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
+      328:
+      e = '{
+          16'h0C00,
+          "FLOG.FLOG_STATUS",
+          32'h00000000,
+          32'h000301FF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      329:
+      e = '{
+          16'h0C04,
+          "FLOG.FLOG_LOST",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      330:
+      e = '{
+          16'h0C08,
+          "FLOG.FLOG_CLEAR",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000003
+      };
+      331:
+      e = '{
+          16'h0C0C,
+          "FLOG.FLOG_POP",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF
+      };
+      332:
+      e = '{
+          16'h0C10,
+          "FLOG.FLOG_HEAD_INFO",
+          32'h00000000,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
       333:
+      e = '{
+          16'h0C14,
+          "FLOG.FLOG_HEAD_ADDR_LO",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      334:
+      e = '{
+          16'h0C18,
+          "FLOG.FLOG_HEAD_ADDR_HI",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      335:
+      e = '{
+          16'h0C1C,
+          "FLOG.FLOG_HEAD_ATTR",
+          32'h00000000,
+          32'h000077FF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      336:
+      e = '{
+          16'h0C20,
+          "FLOG.FLOG_HEAD_TIME",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      337:
+      e = '{
+          16'h0C30,
+          "FLOG.FLOG_FIRST_INFO",
+          32'h00000000,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      338:
+      e = '{
+          16'h0C34,
+          "FLOG.FLOG_FIRST_ADDR_LO",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      339:
+      e = '{
+          16'h0C38,
+          "FLOG.FLOG_FIRST_ADDR_HI",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      340:
+      e = '{
+          16'h0C3C,
+          "FLOG.FLOG_FIRST_ATTR",
+          32'h00000000,
+          32'h000077FF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      341:
+      e = '{
+          16'h0C40,
+          "FLOG.FLOG_FIRST_TIME",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      342:
+      e = '{
+          16'h0C44,
+          "FLOG.FLOG_CFG",
+          32'h00201010,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      343:
+      e = '{
+          16'h0C80,
+          "FLOG.FW_GLOBAL",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      344:
+      e = '{
+          16'h0C84,
+          "FLOG.FW_SUMMARY",
+          32'h00000000,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      345:
+      e = '{
+          16'h1000,
+          "FW[0].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      346:
+      e = '{
+          16'h1004,
+          "FW[0].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      347:
+      e = '{
+          16'h1008,
+          "FW[0].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      348:
+      e = '{
+          16'h100C,
+          "FW[0].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      349:
+      e = '{
+          16'h1010,
+          "FW[0].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      350:
+      e = '{
+          16'h1014,
+          "FW[0].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      351:
+      e = '{
+          16'h1100,
+          "FW[0].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      352:
+      e = '{
+          16'h1104,
+          "FW[0].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      353:
+      e = '{
+          16'h1108,
+          "FW[0].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      354:
+      e = '{
+          16'h110C,
+          "FW[0].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      355:
+      e = '{
+          16'h1110,
+          "FW[0].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      356:
+      e = '{
+          16'h1114,
+          "FW[0].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      357:
+      e = '{
+          16'h1118,
+          "FW[0].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      358:
+      e = '{
+          16'h111C,
+          "FW[0].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      359:
+      e = '{
+          16'h1120,
+          "FW[0].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      360:
+      e = '{
+          16'h1124,
+          "FW[0].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      361:
+      e = '{
+          16'h1128,
+          "FW[0].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      362:
+      e = '{
+          16'h112C,
+          "FW[0].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      363:
+      e = '{
+          16'h1130,
+          "FW[0].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      364:
+      e = '{
+          16'h1134,
+          "FW[0].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      365:
+      e = '{
+          16'h1138,
+          "FW[0].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      366:
+      e = '{
+          16'h113C,
+          "FW[0].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      367:
+      e = '{
+          16'h1140,
+          "FW[0].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      368:
+      e = '{
+          16'h1144,
+          "FW[0].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      369:
+      e = '{
+          16'h1148,
+          "FW[0].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      370:
+      e = '{
+          16'h114C,
+          "FW[0].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      371:
+      e = '{
+          16'h1150,
+          "FW[0].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      372:
+      e = '{
+          16'h1154,
+          "FW[0].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      373:
+      e = '{
+          16'h1158,
+          "FW[0].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      374:
+      e = '{
+          16'h115C,
+          "FW[0].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      375:
+      e = '{
+          16'h1160,
+          "FW[0].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      376:
+      e = '{
+          16'h1164,
+          "FW[0].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      377:
+      e = '{
+          16'h1168,
+          "FW[0].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      378:
+      e = '{
+          16'h116C,
+          "FW[0].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      379:
+      e = '{
+          16'h1170,
+          "FW[0].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      380:
+      e = '{
+          16'h1174,
+          "FW[0].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      381:
+      e = '{
+          16'h1178,
+          "FW[0].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      382:
+      e = '{
+          16'h117C,
+          "FW[0].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      383:
+      e = '{
+          16'h1180,
+          "FW[0].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      384:
+      e = '{
+          16'h1184,
+          "FW[0].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      385:
+      e = '{
+          16'h1188,
+          "FW[0].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      386:
+      e = '{
+          16'h118C,
+          "FW[0].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      387:
+      e = '{
+          16'h1190,
+          "FW[0].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      388:
+      e = '{
+          16'h1194,
+          "FW[0].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      389:
+      e = '{
+          16'h1198,
+          "FW[0].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      390:
+      e = '{
+          16'h119C,
+          "FW[0].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      391:
+      e = '{
+          16'h11A0,
+          "FW[0].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      392:
+      e = '{
+          16'h11A4,
+          "FW[0].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      393:
+      e = '{
+          16'h11A8,
+          "FW[0].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      394:
+      e = '{
+          16'h11AC,
+          "FW[0].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      395:
+      e = '{
+          16'h11B0,
+          "FW[0].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      396:
+      e = '{
+          16'h11B4,
+          "FW[0].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      397:
+      e = '{
+          16'h11B8,
+          "FW[0].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      398:
+      e = '{
+          16'h11BC,
+          "FW[0].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      399:
+      e = '{
+          16'h11C0,
+          "FW[0].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      400:
+      e = '{
+          16'h11C4,
+          "FW[0].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      401:
+      e = '{
+          16'h11C8,
+          "FW[0].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      402:
+      e = '{
+          16'h11CC,
+          "FW[0].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      403:
+      e = '{
+          16'h11D0,
+          "FW[0].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      404:
+      e = '{
+          16'h11D4,
+          "FW[0].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      405:
+      e = '{
+          16'h11D8,
+          "FW[0].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      406:
+      e = '{
+          16'h11DC,
+          "FW[0].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      407:
+      e = '{
+          16'h11E0,
+          "FW[0].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      408:
+      e = '{
+          16'h11E4,
+          "FW[0].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      409:
+      e = '{
+          16'h11E8,
+          "FW[0].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      410:
+      e = '{
+          16'h11EC,
+          "FW[0].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      411:
+      e = '{
+          16'h11F0,
+          "FW[0].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      412:
+      e = '{
+          16'h11F4,
+          "FW[0].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      413:
+      e = '{
+          16'h11F8,
+          "FW[0].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      414:
+      e = '{
+          16'h11FC,
+          "FW[0].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      415:
+      e = '{
+          16'h1200,
+          "FW[1].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      416:
+      e = '{
+          16'h1204,
+          "FW[1].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      417:
+      e = '{
+          16'h1208,
+          "FW[1].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      418:
+      e = '{
+          16'h120C,
+          "FW[1].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      419:
+      e = '{
+          16'h1210,
+          "FW[1].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      420:
+      e = '{
+          16'h1214,
+          "FW[1].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      421:
+      e = '{
+          16'h1300,
+          "FW[1].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      422:
+      e = '{
+          16'h1304,
+          "FW[1].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      423:
+      e = '{
+          16'h1308,
+          "FW[1].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      424:
+      e = '{
+          16'h130C,
+          "FW[1].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      425:
+      e = '{
+          16'h1310,
+          "FW[1].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      426:
+      e = '{
+          16'h1314,
+          "FW[1].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      427:
+      e = '{
+          16'h1318,
+          "FW[1].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      428:
+      e = '{
+          16'h131C,
+          "FW[1].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      429:
+      e = '{
+          16'h1320,
+          "FW[1].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      430:
+      e = '{
+          16'h1324,
+          "FW[1].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      431:
+      e = '{
+          16'h1328,
+          "FW[1].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      432:
+      e = '{
+          16'h132C,
+          "FW[1].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      433:
+      e = '{
+          16'h1330,
+          "FW[1].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      434:
+      e = '{
+          16'h1334,
+          "FW[1].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      435:
+      e = '{
+          16'h1338,
+          "FW[1].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      436:
+      e = '{
+          16'h133C,
+          "FW[1].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      437:
+      e = '{
+          16'h1340,
+          "FW[1].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      438:
+      e = '{
+          16'h1344,
+          "FW[1].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      439:
+      e = '{
+          16'h1348,
+          "FW[1].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      440:
+      e = '{
+          16'h134C,
+          "FW[1].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      441:
+      e = '{
+          16'h1350,
+          "FW[1].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      442:
+      e = '{
+          16'h1354,
+          "FW[1].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      443:
+      e = '{
+          16'h1358,
+          "FW[1].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      444:
+      e = '{
+          16'h135C,
+          "FW[1].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      445:
+      e = '{
+          16'h1360,
+          "FW[1].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      446:
+      e = '{
+          16'h1364,
+          "FW[1].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      447:
+      e = '{
+          16'h1368,
+          "FW[1].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      448:
+      e = '{
+          16'h136C,
+          "FW[1].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      449:
+      e = '{
+          16'h1370,
+          "FW[1].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      450:
+      e = '{
+          16'h1374,
+          "FW[1].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      451:
+      e = '{
+          16'h1378,
+          "FW[1].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      452:
+      e = '{
+          16'h137C,
+          "FW[1].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      453:
+      e = '{
+          16'h1380,
+          "FW[1].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      454:
+      e = '{
+          16'h1384,
+          "FW[1].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      455:
+      e = '{
+          16'h1388,
+          "FW[1].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      456:
+      e = '{
+          16'h138C,
+          "FW[1].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      457:
+      e = '{
+          16'h1390,
+          "FW[1].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      458:
+      e = '{
+          16'h1394,
+          "FW[1].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      459:
+      e = '{
+          16'h1398,
+          "FW[1].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      460:
+      e = '{
+          16'h139C,
+          "FW[1].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      461:
+      e = '{
+          16'h13A0,
+          "FW[1].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      462:
+      e = '{
+          16'h13A4,
+          "FW[1].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      463:
+      e = '{
+          16'h13A8,
+          "FW[1].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      464:
+      e = '{
+          16'h13AC,
+          "FW[1].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      465:
+      e = '{
+          16'h13B0,
+          "FW[1].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      466:
+      e = '{
+          16'h13B4,
+          "FW[1].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      467:
+      e = '{
+          16'h13B8,
+          "FW[1].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      468:
+      e = '{
+          16'h13BC,
+          "FW[1].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      469:
+      e = '{
+          16'h13C0,
+          "FW[1].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      470:
+      e = '{
+          16'h13C4,
+          "FW[1].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      471:
+      e = '{
+          16'h13C8,
+          "FW[1].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      472:
+      e = '{
+          16'h13CC,
+          "FW[1].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      473:
+      e = '{
+          16'h13D0,
+          "FW[1].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      474:
+      e = '{
+          16'h13D4,
+          "FW[1].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      475:
+      e = '{
+          16'h13D8,
+          "FW[1].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      476:
+      e = '{
+          16'h13DC,
+          "FW[1].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      477:
+      e = '{
+          16'h13E0,
+          "FW[1].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      478:
+      e = '{
+          16'h13E4,
+          "FW[1].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      479:
+      e = '{
+          16'h13E8,
+          "FW[1].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      480:
+      e = '{
+          16'h13EC,
+          "FW[1].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      481:
+      e = '{
+          16'h13F0,
+          "FW[1].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      482:
+      e = '{
+          16'h13F4,
+          "FW[1].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      483:
+      e = '{
+          16'h13F8,
+          "FW[1].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      484:
+      e = '{
+          16'h13FC,
+          "FW[1].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      485:
+      e = '{
+          16'h1400,
+          "FW[2].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      486:
+      e = '{
+          16'h1404,
+          "FW[2].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      487:
+      e = '{
+          16'h1408,
+          "FW[2].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      488:
+      e = '{
+          16'h140C,
+          "FW[2].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      489:
+      e = '{
+          16'h1410,
+          "FW[2].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      490:
+      e = '{
+          16'h1414,
+          "FW[2].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      491:
+      e = '{
+          16'h1500,
+          "FW[2].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      492:
+      e = '{
+          16'h1504,
+          "FW[2].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      493:
+      e = '{
+          16'h1508,
+          "FW[2].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      494:
+      e = '{
+          16'h150C,
+          "FW[2].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      495:
+      e = '{
+          16'h1510,
+          "FW[2].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      496:
+      e = '{
+          16'h1514,
+          "FW[2].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      497:
+      e = '{
+          16'h1518,
+          "FW[2].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      498:
+      e = '{
+          16'h151C,
+          "FW[2].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      499:
+      e = '{
+          16'h1520,
+          "FW[2].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      500:
+      e = '{
+          16'h1524,
+          "FW[2].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      501:
+      e = '{
+          16'h1528,
+          "FW[2].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      502:
+      e = '{
+          16'h152C,
+          "FW[2].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      503:
+      e = '{
+          16'h1530,
+          "FW[2].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      504:
+      e = '{
+          16'h1534,
+          "FW[2].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      505:
+      e = '{
+          16'h1538,
+          "FW[2].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      506:
+      e = '{
+          16'h153C,
+          "FW[2].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      507:
+      e = '{
+          16'h1540,
+          "FW[2].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      508:
+      e = '{
+          16'h1544,
+          "FW[2].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      509:
+      e = '{
+          16'h1548,
+          "FW[2].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      510:
+      e = '{
+          16'h154C,
+          "FW[2].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      511:
+      e = '{
+          16'h1550,
+          "FW[2].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      512:
+      e = '{
+          16'h1554,
+          "FW[2].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      513:
+      e = '{
+          16'h1558,
+          "FW[2].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      514:
+      e = '{
+          16'h155C,
+          "FW[2].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      515:
+      e = '{
+          16'h1560,
+          "FW[2].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      516:
+      e = '{
+          16'h1564,
+          "FW[2].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      517:
+      e = '{
+          16'h1568,
+          "FW[2].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      518:
+      e = '{
+          16'h156C,
+          "FW[2].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      519:
+      e = '{
+          16'h1570,
+          "FW[2].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      520:
+      e = '{
+          16'h1574,
+          "FW[2].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      521:
+      e = '{
+          16'h1578,
+          "FW[2].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      522:
+      e = '{
+          16'h157C,
+          "FW[2].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      523:
+      e = '{
+          16'h1580,
+          "FW[2].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      524:
+      e = '{
+          16'h1584,
+          "FW[2].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      525:
+      e = '{
+          16'h1588,
+          "FW[2].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      526:
+      e = '{
+          16'h158C,
+          "FW[2].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      527:
+      e = '{
+          16'h1590,
+          "FW[2].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      528:
+      e = '{
+          16'h1594,
+          "FW[2].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      529:
+      e = '{
+          16'h1598,
+          "FW[2].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      530:
+      e = '{
+          16'h159C,
+          "FW[2].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      531:
+      e = '{
+          16'h15A0,
+          "FW[2].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      532:
+      e = '{
+          16'h15A4,
+          "FW[2].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      533:
+      e = '{
+          16'h15A8,
+          "FW[2].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      534:
+      e = '{
+          16'h15AC,
+          "FW[2].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      535:
+      e = '{
+          16'h15B0,
+          "FW[2].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      536:
+      e = '{
+          16'h15B4,
+          "FW[2].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      537:
+      e = '{
+          16'h15B8,
+          "FW[2].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      538:
+      e = '{
+          16'h15BC,
+          "FW[2].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      539:
+      e = '{
+          16'h15C0,
+          "FW[2].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      540:
+      e = '{
+          16'h15C4,
+          "FW[2].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      541:
+      e = '{
+          16'h15C8,
+          "FW[2].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      542:
+      e = '{
+          16'h15CC,
+          "FW[2].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      543:
+      e = '{
+          16'h15D0,
+          "FW[2].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      544:
+      e = '{
+          16'h15D4,
+          "FW[2].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      545:
+      e = '{
+          16'h15D8,
+          "FW[2].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      546:
+      e = '{
+          16'h15DC,
+          "FW[2].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      547:
+      e = '{
+          16'h15E0,
+          "FW[2].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      548:
+      e = '{
+          16'h15E4,
+          "FW[2].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      549:
+      e = '{
+          16'h15E8,
+          "FW[2].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      550:
+      e = '{
+          16'h15EC,
+          "FW[2].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      551:
+      e = '{
+          16'h15F0,
+          "FW[2].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      552:
+      e = '{
+          16'h15F4,
+          "FW[2].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      553:
+      e = '{
+          16'h15F8,
+          "FW[2].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      554:
+      e = '{
+          16'h15FC,
+          "FW[2].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      555:
+      e = '{
+          16'h1600,
+          "FW[3].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      556:
+      e = '{
+          16'h1604,
+          "FW[3].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      557:
+      e = '{
+          16'h1608,
+          "FW[3].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      558:
+      e = '{
+          16'h160C,
+          "FW[3].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      559:
+      e = '{
+          16'h1610,
+          "FW[3].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      560:
+      e = '{
+          16'h1614,
+          "FW[3].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      561:
+      e = '{
+          16'h1700,
+          "FW[3].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      562:
+      e = '{
+          16'h1704,
+          "FW[3].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      563:
+      e = '{
+          16'h1708,
+          "FW[3].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      564:
+      e = '{
+          16'h170C,
+          "FW[3].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      565:
+      e = '{
+          16'h1710,
+          "FW[3].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      566:
+      e = '{
+          16'h1714,
+          "FW[3].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      567:
+      e = '{
+          16'h1718,
+          "FW[3].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      568:
+      e = '{
+          16'h171C,
+          "FW[3].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      569:
+      e = '{
+          16'h1720,
+          "FW[3].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      570:
+      e = '{
+          16'h1724,
+          "FW[3].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      571:
+      e = '{
+          16'h1728,
+          "FW[3].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      572:
+      e = '{
+          16'h172C,
+          "FW[3].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      573:
+      e = '{
+          16'h1730,
+          "FW[3].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      574:
+      e = '{
+          16'h1734,
+          "FW[3].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      575:
+      e = '{
+          16'h1738,
+          "FW[3].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      576:
+      e = '{
+          16'h173C,
+          "FW[3].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      577:
+      e = '{
+          16'h1740,
+          "FW[3].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      578:
+      e = '{
+          16'h1744,
+          "FW[3].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      579:
+      e = '{
+          16'h1748,
+          "FW[3].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      580:
+      e = '{
+          16'h174C,
+          "FW[3].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      581:
+      e = '{
+          16'h1750,
+          "FW[3].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      582:
+      e = '{
+          16'h1754,
+          "FW[3].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      583:
+      e = '{
+          16'h1758,
+          "FW[3].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      584:
+      e = '{
+          16'h175C,
+          "FW[3].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      585:
+      e = '{
+          16'h1760,
+          "FW[3].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      586:
+      e = '{
+          16'h1764,
+          "FW[3].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      587:
+      e = '{
+          16'h1768,
+          "FW[3].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      588:
+      e = '{
+          16'h176C,
+          "FW[3].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      589:
+      e = '{
+          16'h1770,
+          "FW[3].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      590:
+      e = '{
+          16'h1774,
+          "FW[3].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      591:
+      e = '{
+          16'h1778,
+          "FW[3].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      592:
+      e = '{
+          16'h177C,
+          "FW[3].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      593:
+      e = '{
+          16'h1780,
+          "FW[3].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      594:
+      e = '{
+          16'h1784,
+          "FW[3].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      595:
+      e = '{
+          16'h1788,
+          "FW[3].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      596:
+      e = '{
+          16'h178C,
+          "FW[3].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      597:
+      e = '{
+          16'h1790,
+          "FW[3].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      598:
+      e = '{
+          16'h1794,
+          "FW[3].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      599:
+      e = '{
+          16'h1798,
+          "FW[3].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      600:
+      e = '{
+          16'h179C,
+          "FW[3].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      601:
+      e = '{
+          16'h17A0,
+          "FW[3].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      602:
+      e = '{
+          16'h17A4,
+          "FW[3].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      603:
+      e = '{
+          16'h17A8,
+          "FW[3].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      604:
+      e = '{
+          16'h17AC,
+          "FW[3].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      605:
+      e = '{
+          16'h17B0,
+          "FW[3].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      606:
+      e = '{
+          16'h17B4,
+          "FW[3].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      607:
+      e = '{
+          16'h17B8,
+          "FW[3].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      608:
+      e = '{
+          16'h17BC,
+          "FW[3].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      609:
+      e = '{
+          16'h17C0,
+          "FW[3].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      610:
+      e = '{
+          16'h17C4,
+          "FW[3].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      611:
+      e = '{
+          16'h17C8,
+          "FW[3].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      612:
+      e = '{
+          16'h17CC,
+          "FW[3].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      613:
+      e = '{
+          16'h17D0,
+          "FW[3].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      614:
+      e = '{
+          16'h17D4,
+          "FW[3].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      615:
+      e = '{
+          16'h17D8,
+          "FW[3].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      616:
+      e = '{
+          16'h17DC,
+          "FW[3].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      617:
+      e = '{
+          16'h17E0,
+          "FW[3].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      618:
+      e = '{
+          16'h17E4,
+          "FW[3].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      619:
+      e = '{
+          16'h17E8,
+          "FW[3].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      620:
+      e = '{
+          16'h17EC,
+          "FW[3].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      621:
+      e = '{
+          16'h17F0,
+          "FW[3].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      622:
+      e = '{
+          16'h17F4,
+          "FW[3].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      623:
+      e = '{
+          16'h17F8,
+          "FW[3].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      624:
+      e = '{
+          16'h17FC,
+          "FW[3].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      625:
+      e = '{
+          16'h1800,
+          "FW[4].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      626:
+      e = '{
+          16'h1804,
+          "FW[4].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      627:
+      e = '{
+          16'h1808,
+          "FW[4].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      628:
+      e = '{
+          16'h180C,
+          "FW[4].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      629:
+      e = '{
+          16'h1810,
+          "FW[4].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      630:
+      e = '{
+          16'h1814,
+          "FW[4].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      631:
+      e = '{
+          16'h1900,
+          "FW[4].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      632:
+      e = '{
+          16'h1904,
+          "FW[4].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      633:
+      e = '{
+          16'h1908,
+          "FW[4].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      634:
+      e = '{
+          16'h190C,
+          "FW[4].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      635:
+      e = '{
+          16'h1910,
+          "FW[4].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      636:
+      e = '{
+          16'h1914,
+          "FW[4].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      637:
+      e = '{
+          16'h1918,
+          "FW[4].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      638:
+      e = '{
+          16'h191C,
+          "FW[4].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      639:
+      e = '{
+          16'h1920,
+          "FW[4].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      640:
+      e = '{
+          16'h1924,
+          "FW[4].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      641:
+      e = '{
+          16'h1928,
+          "FW[4].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      642:
+      e = '{
+          16'h192C,
+          "FW[4].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      643:
+      e = '{
+          16'h1930,
+          "FW[4].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      644:
+      e = '{
+          16'h1934,
+          "FW[4].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      645:
+      e = '{
+          16'h1938,
+          "FW[4].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      646:
+      e = '{
+          16'h193C,
+          "FW[4].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      647:
+      e = '{
+          16'h1940,
+          "FW[4].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      648:
+      e = '{
+          16'h1944,
+          "FW[4].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      649:
+      e = '{
+          16'h1948,
+          "FW[4].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      650:
+      e = '{
+          16'h194C,
+          "FW[4].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      651:
+      e = '{
+          16'h1950,
+          "FW[4].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      652:
+      e = '{
+          16'h1954,
+          "FW[4].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      653:
+      e = '{
+          16'h1958,
+          "FW[4].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      654:
+      e = '{
+          16'h195C,
+          "FW[4].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      655:
+      e = '{
+          16'h1960,
+          "FW[4].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      656:
+      e = '{
+          16'h1964,
+          "FW[4].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      657:
+      e = '{
+          16'h1968,
+          "FW[4].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      658:
+      e = '{
+          16'h196C,
+          "FW[4].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      659:
+      e = '{
+          16'h1970,
+          "FW[4].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      660:
+      e = '{
+          16'h1974,
+          "FW[4].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      661:
+      e = '{
+          16'h1978,
+          "FW[4].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      662:
+      e = '{
+          16'h197C,
+          "FW[4].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      663:
+      e = '{
+          16'h1980,
+          "FW[4].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      664:
+      e = '{
+          16'h1984,
+          "FW[4].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      665:
+      e = '{
+          16'h1988,
+          "FW[4].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      666:
+      e = '{
+          16'h198C,
+          "FW[4].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      667:
+      e = '{
+          16'h1990,
+          "FW[4].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      668:
+      e = '{
+          16'h1994,
+          "FW[4].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      669:
+      e = '{
+          16'h1998,
+          "FW[4].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      670:
+      e = '{
+          16'h199C,
+          "FW[4].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      671:
+      e = '{
+          16'h19A0,
+          "FW[4].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      672:
+      e = '{
+          16'h19A4,
+          "FW[4].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      673:
+      e = '{
+          16'h19A8,
+          "FW[4].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      674:
+      e = '{
+          16'h19AC,
+          "FW[4].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      675:
+      e = '{
+          16'h19B0,
+          "FW[4].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      676:
+      e = '{
+          16'h19B4,
+          "FW[4].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      677:
+      e = '{
+          16'h19B8,
+          "FW[4].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      678:
+      e = '{
+          16'h19BC,
+          "FW[4].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      679:
+      e = '{
+          16'h19C0,
+          "FW[4].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      680:
+      e = '{
+          16'h19C4,
+          "FW[4].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      681:
+      e = '{
+          16'h19C8,
+          "FW[4].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      682:
+      e = '{
+          16'h19CC,
+          "FW[4].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      683:
+      e = '{
+          16'h19D0,
+          "FW[4].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      684:
+      e = '{
+          16'h19D4,
+          "FW[4].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      685:
+      e = '{
+          16'h19D8,
+          "FW[4].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      686:
+      e = '{
+          16'h19DC,
+          "FW[4].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      687:
+      e = '{
+          16'h19E0,
+          "FW[4].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      688:
+      e = '{
+          16'h19E4,
+          "FW[4].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      689:
+      e = '{
+          16'h19E8,
+          "FW[4].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      690:
+      e = '{
+          16'h19EC,
+          "FW[4].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      691:
+      e = '{
+          16'h19F0,
+          "FW[4].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      692:
+      e = '{
+          16'h19F4,
+          "FW[4].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      693:
+      e = '{
+          16'h19F8,
+          "FW[4].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      694:
+      e = '{
+          16'h19FC,
+          "FW[4].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      695:
+      e = '{
+          16'h1A00,
+          "FW[5].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      696:
+      e = '{
+          16'h1A04,
+          "FW[5].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      697:
+      e = '{
+          16'h1A08,
+          "FW[5].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      698:
+      e = '{
+          16'h1A0C,
+          "FW[5].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      699:
+      e = '{
+          16'h1A10,
+          "FW[5].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      700:
+      e = '{
+          16'h1A14,
+          "FW[5].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      701:
+      e = '{
+          16'h1B00,
+          "FW[5].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      702:
+      e = '{
+          16'h1B04,
+          "FW[5].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      703:
+      e = '{
+          16'h1B08,
+          "FW[5].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      704:
+      e = '{
+          16'h1B0C,
+          "FW[5].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      705:
+      e = '{
+          16'h1B10,
+          "FW[5].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      706:
+      e = '{
+          16'h1B14,
+          "FW[5].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      707:
+      e = '{
+          16'h1B18,
+          "FW[5].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      708:
+      e = '{
+          16'h1B1C,
+          "FW[5].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      709:
+      e = '{
+          16'h1B20,
+          "FW[5].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      710:
+      e = '{
+          16'h1B24,
+          "FW[5].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      711:
+      e = '{
+          16'h1B28,
+          "FW[5].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      712:
+      e = '{
+          16'h1B2C,
+          "FW[5].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      713:
+      e = '{
+          16'h1B30,
+          "FW[5].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      714:
+      e = '{
+          16'h1B34,
+          "FW[5].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      715:
+      e = '{
+          16'h1B38,
+          "FW[5].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      716:
+      e = '{
+          16'h1B3C,
+          "FW[5].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      717:
+      e = '{
+          16'h1B40,
+          "FW[5].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      718:
+      e = '{
+          16'h1B44,
+          "FW[5].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      719:
+      e = '{
+          16'h1B48,
+          "FW[5].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      720:
+      e = '{
+          16'h1B4C,
+          "FW[5].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      721:
+      e = '{
+          16'h1B50,
+          "FW[5].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      722:
+      e = '{
+          16'h1B54,
+          "FW[5].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      723:
+      e = '{
+          16'h1B58,
+          "FW[5].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      724:
+      e = '{
+          16'h1B5C,
+          "FW[5].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      725:
+      e = '{
+          16'h1B60,
+          "FW[5].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      726:
+      e = '{
+          16'h1B64,
+          "FW[5].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      727:
+      e = '{
+          16'h1B68,
+          "FW[5].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      728:
+      e = '{
+          16'h1B6C,
+          "FW[5].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      729:
+      e = '{
+          16'h1B70,
+          "FW[5].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      730:
+      e = '{
+          16'h1B74,
+          "FW[5].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      731:
+      e = '{
+          16'h1B78,
+          "FW[5].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      732:
+      e = '{
+          16'h1B7C,
+          "FW[5].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      733:
+      e = '{
+          16'h1B80,
+          "FW[5].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      734:
+      e = '{
+          16'h1B84,
+          "FW[5].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      735:
+      e = '{
+          16'h1B88,
+          "FW[5].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      736:
+      e = '{
+          16'h1B8C,
+          "FW[5].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      737:
+      e = '{
+          16'h1B90,
+          "FW[5].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      738:
+      e = '{
+          16'h1B94,
+          "FW[5].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      739:
+      e = '{
+          16'h1B98,
+          "FW[5].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      740:
+      e = '{
+          16'h1B9C,
+          "FW[5].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      741:
+      e = '{
+          16'h1BA0,
+          "FW[5].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      742:
+      e = '{
+          16'h1BA4,
+          "FW[5].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      743:
+      e = '{
+          16'h1BA8,
+          "FW[5].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      744:
+      e = '{
+          16'h1BAC,
+          "FW[5].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      745:
+      e = '{
+          16'h1BB0,
+          "FW[5].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      746:
+      e = '{
+          16'h1BB4,
+          "FW[5].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      747:
+      e = '{
+          16'h1BB8,
+          "FW[5].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      748:
+      e = '{
+          16'h1BBC,
+          "FW[5].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      749:
+      e = '{
+          16'h1BC0,
+          "FW[5].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      750:
+      e = '{
+          16'h1BC4,
+          "FW[5].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      751:
+      e = '{
+          16'h1BC8,
+          "FW[5].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      752:
+      e = '{
+          16'h1BCC,
+          "FW[5].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      753:
+      e = '{
+          16'h1BD0,
+          "FW[5].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      754:
+      e = '{
+          16'h1BD4,
+          "FW[5].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      755:
+      e = '{
+          16'h1BD8,
+          "FW[5].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      756:
+      e = '{
+          16'h1BDC,
+          "FW[5].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      757:
+      e = '{
+          16'h1BE0,
+          "FW[5].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      758:
+      e = '{
+          16'h1BE4,
+          "FW[5].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      759:
+      e = '{
+          16'h1BE8,
+          "FW[5].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      760:
+      e = '{
+          16'h1BEC,
+          "FW[5].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      761:
+      e = '{
+          16'h1BF0,
+          "FW[5].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      762:
+      e = '{
+          16'h1BF4,
+          "FW[5].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      763:
+      e = '{
+          16'h1BF8,
+          "FW[5].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      764:
+      e = '{
+          16'h1BFC,
+          "FW[5].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      765:
+      e = '{
+          16'h1C00,
+          "FW[6].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      766:
+      e = '{
+          16'h1C04,
+          "FW[6].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      767:
+      e = '{
+          16'h1C08,
+          "FW[6].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      768:
+      e = '{
+          16'h1C0C,
+          "FW[6].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      769:
+      e = '{
+          16'h1C10,
+          "FW[6].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      770:
+      e = '{
+          16'h1C14,
+          "FW[6].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      771:
+      e = '{
+          16'h1D00,
+          "FW[6].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      772:
+      e = '{
+          16'h1D04,
+          "FW[6].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      773:
+      e = '{
+          16'h1D08,
+          "FW[6].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      774:
+      e = '{
+          16'h1D0C,
+          "FW[6].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      775:
+      e = '{
+          16'h1D10,
+          "FW[6].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      776:
+      e = '{
+          16'h1D14,
+          "FW[6].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      777:
+      e = '{
+          16'h1D18,
+          "FW[6].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      778:
+      e = '{
+          16'h1D1C,
+          "FW[6].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      779:
+      e = '{
+          16'h1D20,
+          "FW[6].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      780:
+      e = '{
+          16'h1D24,
+          "FW[6].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      781:
+      e = '{
+          16'h1D28,
+          "FW[6].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      782:
+      e = '{
+          16'h1D2C,
+          "FW[6].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      783:
+      e = '{
+          16'h1D30,
+          "FW[6].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      784:
+      e = '{
+          16'h1D34,
+          "FW[6].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      785:
+      e = '{
+          16'h1D38,
+          "FW[6].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      786:
+      e = '{
+          16'h1D3C,
+          "FW[6].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      787:
+      e = '{
+          16'h1D40,
+          "FW[6].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      788:
+      e = '{
+          16'h1D44,
+          "FW[6].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      789:
+      e = '{
+          16'h1D48,
+          "FW[6].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      790:
+      e = '{
+          16'h1D4C,
+          "FW[6].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      791:
+      e = '{
+          16'h1D50,
+          "FW[6].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      792:
+      e = '{
+          16'h1D54,
+          "FW[6].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      793:
+      e = '{
+          16'h1D58,
+          "FW[6].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      794:
+      e = '{
+          16'h1D5C,
+          "FW[6].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      795:
+      e = '{
+          16'h1D60,
+          "FW[6].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      796:
+      e = '{
+          16'h1D64,
+          "FW[6].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      797:
+      e = '{
+          16'h1D68,
+          "FW[6].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      798:
+      e = '{
+          16'h1D6C,
+          "FW[6].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      799:
+      e = '{
+          16'h1D70,
+          "FW[6].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      800:
+      e = '{
+          16'h1D74,
+          "FW[6].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      801:
+      e = '{
+          16'h1D78,
+          "FW[6].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      802:
+      e = '{
+          16'h1D7C,
+          "FW[6].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      803:
+      e = '{
+          16'h1D80,
+          "FW[6].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      804:
+      e = '{
+          16'h1D84,
+          "FW[6].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      805:
+      e = '{
+          16'h1D88,
+          "FW[6].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      806:
+      e = '{
+          16'h1D8C,
+          "FW[6].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      807:
+      e = '{
+          16'h1D90,
+          "FW[6].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      808:
+      e = '{
+          16'h1D94,
+          "FW[6].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      809:
+      e = '{
+          16'h1D98,
+          "FW[6].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      810:
+      e = '{
+          16'h1D9C,
+          "FW[6].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      811:
+      e = '{
+          16'h1DA0,
+          "FW[6].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      812:
+      e = '{
+          16'h1DA4,
+          "FW[6].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      813:
+      e = '{
+          16'h1DA8,
+          "FW[6].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      814:
+      e = '{
+          16'h1DAC,
+          "FW[6].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      815:
+      e = '{
+          16'h1DB0,
+          "FW[6].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      816:
+      e = '{
+          16'h1DB4,
+          "FW[6].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      817:
+      e = '{
+          16'h1DB8,
+          "FW[6].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      818:
+      e = '{
+          16'h1DBC,
+          "FW[6].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      819:
+      e = '{
+          16'h1DC0,
+          "FW[6].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      820:
+      e = '{
+          16'h1DC4,
+          "FW[6].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      821:
+      e = '{
+          16'h1DC8,
+          "FW[6].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      822:
+      e = '{
+          16'h1DCC,
+          "FW[6].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      823:
+      e = '{
+          16'h1DD0,
+          "FW[6].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      824:
+      e = '{
+          16'h1DD4,
+          "FW[6].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      825:
+      e = '{
+          16'h1DD8,
+          "FW[6].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      826:
+      e = '{
+          16'h1DDC,
+          "FW[6].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      827:
+      e = '{
+          16'h1DE0,
+          "FW[6].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      828:
+      e = '{
+          16'h1DE4,
+          "FW[6].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      829:
+      e = '{
+          16'h1DE8,
+          "FW[6].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      830:
+      e = '{
+          16'h1DEC,
+          "FW[6].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      831:
+      e = '{
+          16'h1DF0,
+          "FW[6].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      832:
+      e = '{
+          16'h1DF4,
+          "FW[6].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      833:
+      e = '{
+          16'h1DF8,
+          "FW[6].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      834:
+      e = '{
+          16'h1DFC,
+          "FW[6].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      835:
+      e = '{
+          16'h1E00,
+          "FW[7].FW_CTRL",
+          32'h00000001,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000,
+          32'h00000000
+      };
+      836:
+      e = '{
+          16'h1E04,
+          "FW[7].FW_COMMIT",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001
+      };
+      837:
+      e = '{
+          16'h1E08,
+          "FW[7].FW_STATUS",
+          32'h00000000,
+          32'h0000000D,
+          32'h00000000,
+          32'h00000002,
+          32'h00000000
+      };
+      838:
+      e = '{
+          16'h1E0C,
+          "FW[7].FW_OVERLAP_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      839:
+      e = '{
+          16'h1E10,
+          "FW[7].FW_BAD_MAP",
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      840:
+      e = '{
+          16'h1E14,
+          "FW[7].FW_CFG",
+          32'h00082810,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      841:
+      e = '{
+          16'h1F00,
+          "FW[7].REGION[0].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      842:
+      e = '{
+          16'h1F04,
+          "FW[7].REGION[0].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      843:
+      e = '{
+          16'h1F08,
+          "FW[7].REGION[0].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      844:
+      e = '{
+          16'h1F0C,
+          "FW[7].REGION[0].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      845:
+      e = '{
+          16'h1F10,
+          "FW[7].REGION[1].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      846:
+      e = '{
+          16'h1F14,
+          "FW[7].REGION[1].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      847:
+      e = '{
+          16'h1F18,
+          "FW[7].REGION[1].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      848:
+      e = '{
+          16'h1F1C,
+          "FW[7].REGION[1].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      849:
+      e = '{
+          16'h1F20,
+          "FW[7].REGION[2].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      850:
+      e = '{
+          16'h1F24,
+          "FW[7].REGION[2].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      851:
+      e = '{
+          16'h1F28,
+          "FW[7].REGION[2].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      852:
+      e = '{
+          16'h1F2C,
+          "FW[7].REGION[2].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      853:
+      e = '{
+          16'h1F30,
+          "FW[7].REGION[3].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      854:
+      e = '{
+          16'h1F34,
+          "FW[7].REGION[3].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      855:
+      e = '{
+          16'h1F38,
+          "FW[7].REGION[3].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      856:
+      e = '{
+          16'h1F3C,
+          "FW[7].REGION[3].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      857:
+      e = '{
+          16'h1F40,
+          "FW[7].REGION[4].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      858:
+      e = '{
+          16'h1F44,
+          "FW[7].REGION[4].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      859:
+      e = '{
+          16'h1F48,
+          "FW[7].REGION[4].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      860:
+      e = '{
+          16'h1F4C,
+          "FW[7].REGION[4].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      861:
+      e = '{
+          16'h1F50,
+          "FW[7].REGION[5].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      862:
+      e = '{
+          16'h1F54,
+          "FW[7].REGION[5].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      863:
+      e = '{
+          16'h1F58,
+          "FW[7].REGION[5].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      864:
+      e = '{
+          16'h1F5C,
+          "FW[7].REGION[5].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      865:
+      e = '{
+          16'h1F60,
+          "FW[7].REGION[6].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      866:
+      e = '{
+          16'h1F64,
+          "FW[7].REGION[6].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      867:
+      e = '{
+          16'h1F68,
+          "FW[7].REGION[6].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      868:
+      e = '{
+          16'h1F6C,
+          "FW[7].REGION[6].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      869:
+      e = '{
+          16'h1F70,
+          "FW[7].REGION[7].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      870:
+      e = '{
+          16'h1F74,
+          "FW[7].REGION[7].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      871:
+      e = '{
+          16'h1F78,
+          "FW[7].REGION[7].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      872:
+      e = '{
+          16'h1F7C,
+          "FW[7].REGION[7].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      873:
+      e = '{
+          16'h1F80,
+          "FW[7].REGION[8].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      874:
+      e = '{
+          16'h1F84,
+          "FW[7].REGION[8].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      875:
+      e = '{
+          16'h1F88,
+          "FW[7].REGION[8].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      876:
+      e = '{
+          16'h1F8C,
+          "FW[7].REGION[8].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      877:
+      e = '{
+          16'h1F90,
+          "FW[7].REGION[9].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      878:
+      e = '{
+          16'h1F94,
+          "FW[7].REGION[9].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      879:
+      e = '{
+          16'h1F98,
+          "FW[7].REGION[9].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      880:
+      e = '{
+          16'h1F9C,
+          "FW[7].REGION[9].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      881:
+      e = '{
+          16'h1FA0,
+          "FW[7].REGION[10].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      882:
+      e = '{
+          16'h1FA4,
+          "FW[7].REGION[10].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      883:
+      e = '{
+          16'h1FA8,
+          "FW[7].REGION[10].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      884:
+      e = '{
+          16'h1FAC,
+          "FW[7].REGION[10].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      885:
+      e = '{
+          16'h1FB0,
+          "FW[7].REGION[11].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      886:
+      e = '{
+          16'h1FB4,
+          "FW[7].REGION[11].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      887:
+      e = '{
+          16'h1FB8,
+          "FW[7].REGION[11].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      888:
+      e = '{
+          16'h1FBC,
+          "FW[7].REGION[11].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      889:
+      e = '{
+          16'h1FC0,
+          "FW[7].REGION[12].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      890:
+      e = '{
+          16'h1FC4,
+          "FW[7].REGION[12].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      891:
+      e = '{
+          16'h1FC8,
+          "FW[7].REGION[12].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      892:
+      e = '{
+          16'h1FCC,
+          "FW[7].REGION[12].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      893:
+      e = '{
+          16'h1FD0,
+          "FW[7].REGION[13].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      894:
+      e = '{
+          16'h1FD4,
+          "FW[7].REGION[13].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      895:
+      e = '{
+          16'h1FD8,
+          "FW[7].REGION[13].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      896:
+      e = '{
+          16'h1FDC,
+          "FW[7].REGION[13].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      897:
+      e = '{
+          16'h1FE0,
+          "FW[7].REGION[14].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      898:
+      e = '{
+          16'h1FE4,
+          "FW[7].REGION[14].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      899:
+      e = '{
+          16'h1FE8,
+          "FW[7].REGION[14].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      900:
+      e = '{
+          16'h1FEC,
+          "FW[7].REGION[14].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      901:
+      e = '{
+          16'h1FF0,
+          "FW[7].REGION[15].BASE",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      902:
+      e = '{
+          16'h1FF4,
+          "FW[7].REGION[15].LIMIT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      903:
+      e = '{
+          16'h1FF8,
+          "FW[7].REGION[15].PERM",
+          32'h00000000,
+          32'h00000000,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      904:
+      e = '{
+          16'h1FFC,
+          "FW[7].REGION[15].CTRL",
+          32'h00000000,
+          32'h00000000,
+          32'h0000007F,
+          32'h00000000,
+          32'h00000000
+      };
+      905:
       e = '{
           16'h2000,
           "PERF_GRP[0].GRP_CTRL",
@@ -3326,7 +9046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      334:
+      906:
       e = '{
           16'h2004,
           "PERF_GRP[0].GRP_STATUS",
@@ -3336,7 +9056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      335:
+      907:
       e = '{
           16'h2008,
           "PERF_GRP[0].GRP_OVF",
@@ -3346,7 +9066,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      336:
+      908:
       e = '{
           16'h2010,
           "PERF_GRP[0].FLT_ID",
@@ -3356,7 +9076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      337:
+      909:
       e = '{
           16'h2014,
           "PERF_GRP[0].FLT_QOS",
@@ -3366,7 +9086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      338:
+      910:
       e = '{
           16'h2018,
           "PERF_GRP[0].FLT_ADDR_BASE_LO",
@@ -3376,7 +9096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      339:
+      911:
       e = '{
           16'h201C,
           "PERF_GRP[0].FLT_ADDR_BASE_HI",
@@ -3386,7 +9106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      340:
+      912:
       e = '{
           16'h2020,
           "PERF_GRP[0].FLT_ADDR_LIMIT_LO",
@@ -3396,7 +9116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      341:
+      913:
       e = '{
           16'h2024,
           "PERF_GRP[0].FLT_ADDR_LIMIT_HI",
@@ -3406,7 +9126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      342:
+      914:
       e = '{
           16'h2028,
           "PERF_GRP[0].HIST_CFG",
@@ -3416,7 +9136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      343:
+      915:
       e = '{
           16'h2040,
           "PERF_GRP[0].CYC_IDLE",
@@ -3426,7 +9146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      344:
+      916:
       e = '{
           16'h2044,
           "PERF_GRP[0].CYC_ARB",
@@ -3436,7 +9156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      345:
+      917:
       e = '{
           16'h2048,
           "PERF_GRP[0].CYC_XFER",
@@ -3446,7 +9166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      346:
+      918:
       e = '{
           16'h204C,
           "PERF_GRP[0].TXNS",
@@ -3456,7 +9176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      347:
+      919:
       e = '{
           16'h2050,
           "PERF_GRP[0].TXN_BEATS",
@@ -3466,7 +9186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      348:
+      920:
       e = '{
           16'h2054,
           "PERF_GRP[0].STALL_ADDR",
@@ -3476,7 +9196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      349:
+      921:
       e = '{
           16'h2058,
           "PERF_GRP[0].STALL_DATA",
@@ -3486,7 +9206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      350:
+      922:
       e = '{
           16'h205C,
           "PERF_GRP[0].STALL_ARB",
@@ -3496,7 +9216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      351:
+      923:
       e = '{
           16'h2060,
           "PERF_GRP[0].STALL_WORDER",
@@ -3506,7 +9226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      352:
+      924:
       e = '{
           16'h2064,
           "PERF_GRP[0].STALL_REMAP",
@@ -3516,7 +9236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      353:
+      925:
       e = '{
           16'h2068,
           "PERF_GRP[0].STALL_ROB",
@@ -3526,7 +9246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      354:
+      926:
       e = '{
           16'h206C,
           "PERF_GRP[0].STALL_QOS",
@@ -3536,7 +9256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      355:
+      927:
       e = '{
           16'h2070,
           "PERF_GRP[0].STALL_FW",
@@ -3546,7 +9266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      356:
+      928:
       e = '{
           16'h2074,
           "PERF_GRP[0].SLOT_OWN_USED",
@@ -3556,7 +9276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      357:
+      929:
       e = '{
           16'h2078,
           "PERF_GRP[0].SLOT_OWN_UNUSED",
@@ -3566,7 +9286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      358:
+      930:
       e = '{
           16'h207C,
           "PERF_GRP[0].SLOT_OTHER_USED",
@@ -3576,7 +9296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      359:
+      931:
       e = '{
           16'h2080,
           "PERF_GRP[0].LAT_COUNT",
@@ -3586,7 +9306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      360:
+      932:
       e = '{
           16'h2084,
           "PERF_GRP[0].LAT_SUM_LO",
@@ -3596,7 +9316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      361:
+      933:
       e = '{
           16'h2088,
           "PERF_GRP[0].LAT_SUM_HI",
@@ -3606,7 +9326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      362:
+      934:
       e = '{
           16'h208C,
           "PERF_GRP[0].LAT_MINMAX",
@@ -3616,7 +9336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      363:
+      935:
       e = '{
           16'h2090,
           "PERF_GRP[0].HIST_UNDER",
@@ -3626,7 +9346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      364:
+      936:
       e = '{
           16'h2094,
           "PERF_GRP[0].HIST[0]",
@@ -3636,7 +9356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      365:
+      937:
       e = '{
           16'h2098,
           "PERF_GRP[0].HIST[1]",
@@ -3646,7 +9366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      366:
+      938:
       e = '{
           16'h209C,
           "PERF_GRP[0].HIST[2]",
@@ -3656,7 +9376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      367:
+      939:
       e = '{
           16'h20A0,
           "PERF_GRP[0].HIST[3]",
@@ -3666,7 +9386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      368:
+      940:
       e = '{
           16'h20A4,
           "PERF_GRP[0].HIST[4]",
@@ -3676,7 +9396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      369:
+      941:
       e = '{
           16'h20A8,
           "PERF_GRP[0].HIST[5]",
@@ -3686,7 +9406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      370:
+      942:
       e = '{
           16'h20AC,
           "PERF_GRP[0].HIST[6]",
@@ -3696,7 +9416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      371:
+      943:
       e = '{
           16'h20B0,
           "PERF_GRP[0].HIST[7]",
@@ -3706,7 +9426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      372:
+      944:
       e = '{
           16'h20B4,
           "PERF_GRP[0].HIST_OVER",
@@ -3716,7 +9436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      373:
+      945:
       e = '{
           16'h2100,
           "PERF_GRP[1].GRP_CTRL",
@@ -3726,7 +9446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      374:
+      946:
       e = '{
           16'h2104,
           "PERF_GRP[1].GRP_STATUS",
@@ -3736,7 +9456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      375:
+      947:
       e = '{
           16'h2108,
           "PERF_GRP[1].GRP_OVF",
@@ -3746,7 +9466,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      376:
+      948:
       e = '{
           16'h2110,
           "PERF_GRP[1].FLT_ID",
@@ -3756,7 +9476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      377:
+      949:
       e = '{
           16'h2114,
           "PERF_GRP[1].FLT_QOS",
@@ -3766,7 +9486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      378:
+      950:
       e = '{
           16'h2118,
           "PERF_GRP[1].FLT_ADDR_BASE_LO",
@@ -3776,7 +9496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      379:
+      951:
       e = '{
           16'h211C,
           "PERF_GRP[1].FLT_ADDR_BASE_HI",
@@ -3786,7 +9506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      380:
+      952:
       e = '{
           16'h2120,
           "PERF_GRP[1].FLT_ADDR_LIMIT_LO",
@@ -3796,7 +9516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      381:
+      953:
       e = '{
           16'h2124,
           "PERF_GRP[1].FLT_ADDR_LIMIT_HI",
@@ -3806,7 +9526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      382:
+      954:
       e = '{
           16'h2128,
           "PERF_GRP[1].HIST_CFG",
@@ -3816,7 +9536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      383:
+      955:
       e = '{
           16'h2140,
           "PERF_GRP[1].CYC_IDLE",
@@ -3826,7 +9546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      384:
+      956:
       e = '{
           16'h2144,
           "PERF_GRP[1].CYC_ARB",
@@ -3836,7 +9556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      385:
+      957:
       e = '{
           16'h2148,
           "PERF_GRP[1].CYC_XFER",
@@ -3846,7 +9566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      386:
+      958:
       e = '{
           16'h214C,
           "PERF_GRP[1].TXNS",
@@ -3856,7 +9576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      387:
+      959:
       e = '{
           16'h2150,
           "PERF_GRP[1].TXN_BEATS",
@@ -3866,7 +9586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      388:
+      960:
       e = '{
           16'h2154,
           "PERF_GRP[1].STALL_ADDR",
@@ -3876,7 +9596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      389:
+      961:
       e = '{
           16'h2158,
           "PERF_GRP[1].STALL_DATA",
@@ -3886,7 +9606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      390:
+      962:
       e = '{
           16'h215C,
           "PERF_GRP[1].STALL_ARB",
@@ -3896,7 +9616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      391:
+      963:
       e = '{
           16'h2160,
           "PERF_GRP[1].STALL_WORDER",
@@ -3906,7 +9626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      392:
+      964:
       e = '{
           16'h2164,
           "PERF_GRP[1].STALL_REMAP",
@@ -3916,7 +9636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      393:
+      965:
       e = '{
           16'h2168,
           "PERF_GRP[1].STALL_ROB",
@@ -3926,7 +9646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      394:
+      966:
       e = '{
           16'h216C,
           "PERF_GRP[1].STALL_QOS",
@@ -3936,7 +9656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      395:
+      967:
       e = '{
           16'h2170,
           "PERF_GRP[1].STALL_FW",
@@ -3946,7 +9666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      396:
+      968:
       e = '{
           16'h2174,
           "PERF_GRP[1].SLOT_OWN_USED",
@@ -3956,7 +9676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      397:
+      969:
       e = '{
           16'h2178,
           "PERF_GRP[1].SLOT_OWN_UNUSED",
@@ -3966,7 +9686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      398:
+      970:
       e = '{
           16'h217C,
           "PERF_GRP[1].SLOT_OTHER_USED",
@@ -3976,7 +9696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      399:
+      971:
       e = '{
           16'h2180,
           "PERF_GRP[1].LAT_COUNT",
@@ -3986,7 +9706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      400:
+      972:
       e = '{
           16'h2184,
           "PERF_GRP[1].LAT_SUM_LO",
@@ -3996,7 +9716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      401:
+      973:
       e = '{
           16'h2188,
           "PERF_GRP[1].LAT_SUM_HI",
@@ -4006,7 +9726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      402:
+      974:
       e = '{
           16'h218C,
           "PERF_GRP[1].LAT_MINMAX",
@@ -4016,7 +9736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      403:
+      975:
       e = '{
           16'h2190,
           "PERF_GRP[1].HIST_UNDER",
@@ -4026,7 +9746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      404:
+      976:
       e = '{
           16'h2194,
           "PERF_GRP[1].HIST[0]",
@@ -4036,7 +9756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      405:
+      977:
       e = '{
           16'h2198,
           "PERF_GRP[1].HIST[1]",
@@ -4046,7 +9766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      406:
+      978:
       e = '{
           16'h219C,
           "PERF_GRP[1].HIST[2]",
@@ -4056,7 +9776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      407:
+      979:
       e = '{
           16'h21A0,
           "PERF_GRP[1].HIST[3]",
@@ -4066,7 +9786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      408:
+      980:
       e = '{
           16'h21A4,
           "PERF_GRP[1].HIST[4]",
@@ -4076,7 +9796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      409:
+      981:
       e = '{
           16'h21A8,
           "PERF_GRP[1].HIST[5]",
@@ -4086,7 +9806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      410:
+      982:
       e = '{
           16'h21AC,
           "PERF_GRP[1].HIST[6]",
@@ -4096,7 +9816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      411:
+      983:
       e = '{
           16'h21B0,
           "PERF_GRP[1].HIST[7]",
@@ -4106,7 +9826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      412:
+      984:
       e = '{
           16'h21B4,
           "PERF_GRP[1].HIST_OVER",
@@ -4116,7 +9836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      413:
+      985:
       e = '{
           16'h2200,
           "PERF_GRP[2].GRP_CTRL",
@@ -4126,7 +9846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      414:
+      986:
       e = '{
           16'h2204,
           "PERF_GRP[2].GRP_STATUS",
@@ -4136,7 +9856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      415:
+      987:
       e = '{
           16'h2208,
           "PERF_GRP[2].GRP_OVF",
@@ -4146,7 +9866,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      416:
+      988:
       e = '{
           16'h2210,
           "PERF_GRP[2].FLT_ID",
@@ -4156,7 +9876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      417:
+      989:
       e = '{
           16'h2214,
           "PERF_GRP[2].FLT_QOS",
@@ -4166,7 +9886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      418:
+      990:
       e = '{
           16'h2218,
           "PERF_GRP[2].FLT_ADDR_BASE_LO",
@@ -4176,7 +9896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      419:
+      991:
       e = '{
           16'h221C,
           "PERF_GRP[2].FLT_ADDR_BASE_HI",
@@ -4186,7 +9906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      420:
+      992:
       e = '{
           16'h2220,
           "PERF_GRP[2].FLT_ADDR_LIMIT_LO",
@@ -4196,7 +9916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      421:
+      993:
       e = '{
           16'h2224,
           "PERF_GRP[2].FLT_ADDR_LIMIT_HI",
@@ -4206,7 +9926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      422:
+      994:
       e = '{
           16'h2228,
           "PERF_GRP[2].HIST_CFG",
@@ -4216,7 +9936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      423:
+      995:
       e = '{
           16'h2240,
           "PERF_GRP[2].CYC_IDLE",
@@ -4226,7 +9946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      424:
+      996:
       e = '{
           16'h2244,
           "PERF_GRP[2].CYC_ARB",
@@ -4236,7 +9956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      425:
+      997:
       e = '{
           16'h2248,
           "PERF_GRP[2].CYC_XFER",
@@ -4246,7 +9966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      426:
+      998:
       e = '{
           16'h224C,
           "PERF_GRP[2].TXNS",
@@ -4256,7 +9976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      427:
+      999:
       e = '{
           16'h2250,
           "PERF_GRP[2].TXN_BEATS",
@@ -4266,7 +9986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      428:
+      1000:
       e = '{
           16'h2254,
           "PERF_GRP[2].STALL_ADDR",
@@ -4276,7 +9996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      429:
+      1001:
       e = '{
           16'h2258,
           "PERF_GRP[2].STALL_DATA",
@@ -4286,7 +10006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      430:
+      1002:
       e = '{
           16'h225C,
           "PERF_GRP[2].STALL_ARB",
@@ -4296,7 +10016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      431:
+      1003:
       e = '{
           16'h2260,
           "PERF_GRP[2].STALL_WORDER",
@@ -4306,7 +10026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      432:
+      1004:
       e = '{
           16'h2264,
           "PERF_GRP[2].STALL_REMAP",
@@ -4316,7 +10036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      433:
+      1005:
       e = '{
           16'h2268,
           "PERF_GRP[2].STALL_ROB",
@@ -4326,7 +10046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      434:
+      1006:
       e = '{
           16'h226C,
           "PERF_GRP[2].STALL_QOS",
@@ -4336,7 +10056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      435:
+      1007:
       e = '{
           16'h2270,
           "PERF_GRP[2].STALL_FW",
@@ -4346,7 +10066,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      436:
+      1008:
       e = '{
           16'h2274,
           "PERF_GRP[2].SLOT_OWN_USED",
@@ -4356,7 +10076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      437:
+      1009:
       e = '{
           16'h2278,
           "PERF_GRP[2].SLOT_OWN_UNUSED",
@@ -4366,7 +10086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      438:
+      1010:
       e = '{
           16'h227C,
           "PERF_GRP[2].SLOT_OTHER_USED",
@@ -4376,7 +10096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      439:
+      1011:
       e = '{
           16'h2280,
           "PERF_GRP[2].LAT_COUNT",
@@ -4386,7 +10106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      440:
+      1012:
       e = '{
           16'h2284,
           "PERF_GRP[2].LAT_SUM_LO",
@@ -4396,7 +10116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      441:
+      1013:
       e = '{
           16'h2288,
           "PERF_GRP[2].LAT_SUM_HI",
@@ -4406,7 +10126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      442:
+      1014:
       e = '{
           16'h228C,
           "PERF_GRP[2].LAT_MINMAX",
@@ -4416,7 +10136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      443:
+      1015:
       e = '{
           16'h2290,
           "PERF_GRP[2].HIST_UNDER",
@@ -4426,7 +10146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      444:
+      1016:
       e = '{
           16'h2294,
           "PERF_GRP[2].HIST[0]",
@@ -4436,7 +10156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      445:
+      1017:
       e = '{
           16'h2298,
           "PERF_GRP[2].HIST[1]",
@@ -4446,7 +10166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      446:
+      1018:
       e = '{
           16'h229C,
           "PERF_GRP[2].HIST[2]",
@@ -4456,7 +10176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      447:
+      1019:
       e = '{
           16'h22A0,
           "PERF_GRP[2].HIST[3]",
@@ -4466,7 +10186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      448:
+      1020:
       e = '{
           16'h22A4,
           "PERF_GRP[2].HIST[4]",
@@ -4476,7 +10196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      449:
+      1021:
       e = '{
           16'h22A8,
           "PERF_GRP[2].HIST[5]",
@@ -4486,7 +10206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      450:
+      1022:
       e = '{
           16'h22AC,
           "PERF_GRP[2].HIST[6]",
@@ -4496,7 +10216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      451:
+      1023:
       e = '{
           16'h22B0,
           "PERF_GRP[2].HIST[7]",
@@ -4506,7 +10226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      452:
+      1024:
       e = '{
           16'h22B4,
           "PERF_GRP[2].HIST_OVER",
@@ -4516,7 +10236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      453:
+      1025:
       e = '{
           16'h2300,
           "PERF_GRP[3].GRP_CTRL",
@@ -4526,7 +10246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      454:
+      1026:
       e = '{
           16'h2304,
           "PERF_GRP[3].GRP_STATUS",
@@ -4536,7 +10256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      455:
+      1027:
       e = '{
           16'h2308,
           "PERF_GRP[3].GRP_OVF",
@@ -4546,7 +10266,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      456:
+      1028:
       e = '{
           16'h2310,
           "PERF_GRP[3].FLT_ID",
@@ -4556,7 +10276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      457:
+      1029:
       e = '{
           16'h2314,
           "PERF_GRP[3].FLT_QOS",
@@ -4566,7 +10286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      458:
+      1030:
       e = '{
           16'h2318,
           "PERF_GRP[3].FLT_ADDR_BASE_LO",
@@ -4576,7 +10296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      459:
+      1031:
       e = '{
           16'h231C,
           "PERF_GRP[3].FLT_ADDR_BASE_HI",
@@ -4586,7 +10306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      460:
+      1032:
       e = '{
           16'h2320,
           "PERF_GRP[3].FLT_ADDR_LIMIT_LO",
@@ -4596,7 +10316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      461:
+      1033:
       e = '{
           16'h2324,
           "PERF_GRP[3].FLT_ADDR_LIMIT_HI",
@@ -4606,7 +10326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      462:
+      1034:
       e = '{
           16'h2328,
           "PERF_GRP[3].HIST_CFG",
@@ -4616,7 +10336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      463:
+      1035:
       e = '{
           16'h2340,
           "PERF_GRP[3].CYC_IDLE",
@@ -4626,7 +10346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      464:
+      1036:
       e = '{
           16'h2344,
           "PERF_GRP[3].CYC_ARB",
@@ -4636,7 +10356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      465:
+      1037:
       e = '{
           16'h2348,
           "PERF_GRP[3].CYC_XFER",
@@ -4646,7 +10366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      466:
+      1038:
       e = '{
           16'h234C,
           "PERF_GRP[3].TXNS",
@@ -4656,7 +10376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      467:
+      1039:
       e = '{
           16'h2350,
           "PERF_GRP[3].TXN_BEATS",
@@ -4666,7 +10386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      468:
+      1040:
       e = '{
           16'h2354,
           "PERF_GRP[3].STALL_ADDR",
@@ -4676,7 +10396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      469:
+      1041:
       e = '{
           16'h2358,
           "PERF_GRP[3].STALL_DATA",
@@ -4686,7 +10406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      470:
+      1042:
       e = '{
           16'h235C,
           "PERF_GRP[3].STALL_ARB",
@@ -4696,7 +10416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      471:
+      1043:
       e = '{
           16'h2360,
           "PERF_GRP[3].STALL_WORDER",
@@ -4706,7 +10426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      472:
+      1044:
       e = '{
           16'h2364,
           "PERF_GRP[3].STALL_REMAP",
@@ -4716,7 +10436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      473:
+      1045:
       e = '{
           16'h2368,
           "PERF_GRP[3].STALL_ROB",
@@ -4726,7 +10446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      474:
+      1046:
       e = '{
           16'h236C,
           "PERF_GRP[3].STALL_QOS",
@@ -4736,7 +10456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      475:
+      1047:
       e = '{
           16'h2370,
           "PERF_GRP[3].STALL_FW",
@@ -4746,7 +10466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      476:
+      1048:
       e = '{
           16'h2374,
           "PERF_GRP[3].SLOT_OWN_USED",
@@ -4756,7 +10476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      477:
+      1049:
       e = '{
           16'h2378,
           "PERF_GRP[3].SLOT_OWN_UNUSED",
@@ -4766,7 +10486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      478:
+      1050:
       e = '{
           16'h237C,
           "PERF_GRP[3].SLOT_OTHER_USED",
@@ -4776,7 +10496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      479:
+      1051:
       e = '{
           16'h2380,
           "PERF_GRP[3].LAT_COUNT",
@@ -4786,7 +10506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      480:
+      1052:
       e = '{
           16'h2384,
           "PERF_GRP[3].LAT_SUM_LO",
@@ -4796,7 +10516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      481:
+      1053:
       e = '{
           16'h2388,
           "PERF_GRP[3].LAT_SUM_HI",
@@ -4806,7 +10526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      482:
+      1054:
       e = '{
           16'h238C,
           "PERF_GRP[3].LAT_MINMAX",
@@ -4816,7 +10536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      483:
+      1055:
       e = '{
           16'h2390,
           "PERF_GRP[3].HIST_UNDER",
@@ -4826,7 +10546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      484:
+      1056:
       e = '{
           16'h2394,
           "PERF_GRP[3].HIST[0]",
@@ -4836,7 +10556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      485:
+      1057:
       e = '{
           16'h2398,
           "PERF_GRP[3].HIST[1]",
@@ -4846,7 +10566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      486:
+      1058:
       e = '{
           16'h239C,
           "PERF_GRP[3].HIST[2]",
@@ -4856,7 +10576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      487:
+      1059:
       e = '{
           16'h23A0,
           "PERF_GRP[3].HIST[3]",
@@ -4866,7 +10586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      488:
+      1060:
       e = '{
           16'h23A4,
           "PERF_GRP[3].HIST[4]",
@@ -4876,7 +10596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      489:
+      1061:
       e = '{
           16'h23A8,
           "PERF_GRP[3].HIST[5]",
@@ -4886,7 +10606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      490:
+      1062:
       e = '{
           16'h23AC,
           "PERF_GRP[3].HIST[6]",
@@ -4896,7 +10616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      491:
+      1063:
       e = '{
           16'h23B0,
           "PERF_GRP[3].HIST[7]",
@@ -4906,7 +10626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      492:
+      1064:
       e = '{
           16'h23B4,
           "PERF_GRP[3].HIST_OVER",
@@ -4916,7 +10636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      493:
+      1065:
       e = '{
           16'h2400,
           "PERF_GRP[4].GRP_CTRL",
@@ -4926,7 +10646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      494:
+      1066:
       e = '{
           16'h2404,
           "PERF_GRP[4].GRP_STATUS",
@@ -4936,7 +10656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      495:
+      1067:
       e = '{
           16'h2408,
           "PERF_GRP[4].GRP_OVF",
@@ -4946,7 +10666,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      496:
+      1068:
       e = '{
           16'h2410,
           "PERF_GRP[4].FLT_ID",
@@ -4956,7 +10676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      497:
+      1069:
       e = '{
           16'h2414,
           "PERF_GRP[4].FLT_QOS",
@@ -4966,7 +10686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      498:
+      1070:
       e = '{
           16'h2418,
           "PERF_GRP[4].FLT_ADDR_BASE_LO",
@@ -4976,7 +10696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      499:
+      1071:
       e = '{
           16'h241C,
           "PERF_GRP[4].FLT_ADDR_BASE_HI",
@@ -4986,7 +10706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      500:
+      1072:
       e = '{
           16'h2420,
           "PERF_GRP[4].FLT_ADDR_LIMIT_LO",
@@ -4996,7 +10716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      501:
+      1073:
       e = '{
           16'h2424,
           "PERF_GRP[4].FLT_ADDR_LIMIT_HI",
@@ -5006,7 +10726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      502:
+      1074:
       e = '{
           16'h2428,
           "PERF_GRP[4].HIST_CFG",
@@ -5016,7 +10736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      503:
+      1075:
       e = '{
           16'h2440,
           "PERF_GRP[4].CYC_IDLE",
@@ -5026,7 +10746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      504:
+      1076:
       e = '{
           16'h2444,
           "PERF_GRP[4].CYC_ARB",
@@ -5036,7 +10756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      505:
+      1077:
       e = '{
           16'h2448,
           "PERF_GRP[4].CYC_XFER",
@@ -5046,7 +10766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      506:
+      1078:
       e = '{
           16'h244C,
           "PERF_GRP[4].TXNS",
@@ -5056,7 +10776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      507:
+      1079:
       e = '{
           16'h2450,
           "PERF_GRP[4].TXN_BEATS",
@@ -5066,7 +10786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      508:
+      1080:
       e = '{
           16'h2454,
           "PERF_GRP[4].STALL_ADDR",
@@ -5076,7 +10796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      509:
+      1081:
       e = '{
           16'h2458,
           "PERF_GRP[4].STALL_DATA",
@@ -5086,7 +10806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      510:
+      1082:
       e = '{
           16'h245C,
           "PERF_GRP[4].STALL_ARB",
@@ -5096,7 +10816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      511:
+      1083:
       e = '{
           16'h2460,
           "PERF_GRP[4].STALL_WORDER",
@@ -5106,7 +10826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      512:
+      1084:
       e = '{
           16'h2464,
           "PERF_GRP[4].STALL_REMAP",
@@ -5116,7 +10836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      513:
+      1085:
       e = '{
           16'h2468,
           "PERF_GRP[4].STALL_ROB",
@@ -5126,7 +10846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      514:
+      1086:
       e = '{
           16'h246C,
           "PERF_GRP[4].STALL_QOS",
@@ -5136,7 +10856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      515:
+      1087:
       e = '{
           16'h2470,
           "PERF_GRP[4].STALL_FW",
@@ -5146,7 +10866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      516:
+      1088:
       e = '{
           16'h2474,
           "PERF_GRP[4].SLOT_OWN_USED",
@@ -5156,7 +10876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      517:
+      1089:
       e = '{
           16'h2478,
           "PERF_GRP[4].SLOT_OWN_UNUSED",
@@ -5166,7 +10886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      518:
+      1090:
       e = '{
           16'h247C,
           "PERF_GRP[4].SLOT_OTHER_USED",
@@ -5176,7 +10896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      519:
+      1091:
       e = '{
           16'h2480,
           "PERF_GRP[4].LAT_COUNT",
@@ -5186,7 +10906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      520:
+      1092:
       e = '{
           16'h2484,
           "PERF_GRP[4].LAT_SUM_LO",
@@ -5196,7 +10916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      521:
+      1093:
       e = '{
           16'h2488,
           "PERF_GRP[4].LAT_SUM_HI",
@@ -5206,7 +10926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      522:
+      1094:
       e = '{
           16'h248C,
           "PERF_GRP[4].LAT_MINMAX",
@@ -5216,7 +10936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      523:
+      1095:
       e = '{
           16'h2490,
           "PERF_GRP[4].HIST_UNDER",
@@ -5226,7 +10946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      524:
+      1096:
       e = '{
           16'h2494,
           "PERF_GRP[4].HIST[0]",
@@ -5236,7 +10956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      525:
+      1097:
       e = '{
           16'h2498,
           "PERF_GRP[4].HIST[1]",
@@ -5246,7 +10966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      526:
+      1098:
       e = '{
           16'h249C,
           "PERF_GRP[4].HIST[2]",
@@ -5256,7 +10976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      527:
+      1099:
       e = '{
           16'h24A0,
           "PERF_GRP[4].HIST[3]",
@@ -5266,7 +10986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      528:
+      1100:
       e = '{
           16'h24A4,
           "PERF_GRP[4].HIST[4]",
@@ -5276,7 +10996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      529:
+      1101:
       e = '{
           16'h24A8,
           "PERF_GRP[4].HIST[5]",
@@ -5286,7 +11006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      530:
+      1102:
       e = '{
           16'h24AC,
           "PERF_GRP[4].HIST[6]",
@@ -5296,7 +11016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      531:
+      1103:
       e = '{
           16'h24B0,
           "PERF_GRP[4].HIST[7]",
@@ -5306,7 +11026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      532:
+      1104:
       e = '{
           16'h24B4,
           "PERF_GRP[4].HIST_OVER",
@@ -5316,7 +11036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      533:
+      1105:
       e = '{
           16'h2500,
           "PERF_GRP[5].GRP_CTRL",
@@ -5326,7 +11046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      534:
+      1106:
       e = '{
           16'h2504,
           "PERF_GRP[5].GRP_STATUS",
@@ -5336,7 +11056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      535:
+      1107:
       e = '{
           16'h2508,
           "PERF_GRP[5].GRP_OVF",
@@ -5346,7 +11066,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      536:
+      1108:
       e = '{
           16'h2510,
           "PERF_GRP[5].FLT_ID",
@@ -5356,7 +11076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      537:
+      1109:
       e = '{
           16'h2514,
           "PERF_GRP[5].FLT_QOS",
@@ -5366,7 +11086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      538:
+      1110:
       e = '{
           16'h2518,
           "PERF_GRP[5].FLT_ADDR_BASE_LO",
@@ -5376,7 +11096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      539:
+      1111:
       e = '{
           16'h251C,
           "PERF_GRP[5].FLT_ADDR_BASE_HI",
@@ -5386,7 +11106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      540:
+      1112:
       e = '{
           16'h2520,
           "PERF_GRP[5].FLT_ADDR_LIMIT_LO",
@@ -5396,7 +11116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      541:
+      1113:
       e = '{
           16'h2524,
           "PERF_GRP[5].FLT_ADDR_LIMIT_HI",
@@ -5406,7 +11126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      542:
+      1114:
       e = '{
           16'h2528,
           "PERF_GRP[5].HIST_CFG",
@@ -5416,7 +11136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      543:
+      1115:
       e = '{
           16'h2540,
           "PERF_GRP[5].CYC_IDLE",
@@ -5426,7 +11146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      544:
+      1116:
       e = '{
           16'h2544,
           "PERF_GRP[5].CYC_ARB",
@@ -5436,7 +11156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      545:
+      1117:
       e = '{
           16'h2548,
           "PERF_GRP[5].CYC_XFER",
@@ -5446,7 +11166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      546:
+      1118:
       e = '{
           16'h254C,
           "PERF_GRP[5].TXNS",
@@ -5456,7 +11176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      547:
+      1119:
       e = '{
           16'h2550,
           "PERF_GRP[5].TXN_BEATS",
@@ -5466,7 +11186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      548:
+      1120:
       e = '{
           16'h2554,
           "PERF_GRP[5].STALL_ADDR",
@@ -5476,7 +11196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      549:
+      1121:
       e = '{
           16'h2558,
           "PERF_GRP[5].STALL_DATA",
@@ -5486,7 +11206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      550:
+      1122:
       e = '{
           16'h255C,
           "PERF_GRP[5].STALL_ARB",
@@ -5496,7 +11216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      551:
+      1123:
       e = '{
           16'h2560,
           "PERF_GRP[5].STALL_WORDER",
@@ -5506,7 +11226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      552:
+      1124:
       e = '{
           16'h2564,
           "PERF_GRP[5].STALL_REMAP",
@@ -5516,7 +11236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      553:
+      1125:
       e = '{
           16'h2568,
           "PERF_GRP[5].STALL_ROB",
@@ -5526,7 +11246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      554:
+      1126:
       e = '{
           16'h256C,
           "PERF_GRP[5].STALL_QOS",
@@ -5536,7 +11256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      555:
+      1127:
       e = '{
           16'h2570,
           "PERF_GRP[5].STALL_FW",
@@ -5546,7 +11266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      556:
+      1128:
       e = '{
           16'h2574,
           "PERF_GRP[5].SLOT_OWN_USED",
@@ -5556,7 +11276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      557:
+      1129:
       e = '{
           16'h2578,
           "PERF_GRP[5].SLOT_OWN_UNUSED",
@@ -5566,7 +11286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      558:
+      1130:
       e = '{
           16'h257C,
           "PERF_GRP[5].SLOT_OTHER_USED",
@@ -5576,7 +11296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      559:
+      1131:
       e = '{
           16'h2580,
           "PERF_GRP[5].LAT_COUNT",
@@ -5586,7 +11306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      560:
+      1132:
       e = '{
           16'h2584,
           "PERF_GRP[5].LAT_SUM_LO",
@@ -5596,7 +11316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      561:
+      1133:
       e = '{
           16'h2588,
           "PERF_GRP[5].LAT_SUM_HI",
@@ -5606,7 +11326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      562:
+      1134:
       e = '{
           16'h258C,
           "PERF_GRP[5].LAT_MINMAX",
@@ -5616,7 +11336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      563:
+      1135:
       e = '{
           16'h2590,
           "PERF_GRP[5].HIST_UNDER",
@@ -5626,7 +11346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      564:
+      1136:
       e = '{
           16'h2594,
           "PERF_GRP[5].HIST[0]",
@@ -5636,7 +11356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      565:
+      1137:
       e = '{
           16'h2598,
           "PERF_GRP[5].HIST[1]",
@@ -5646,7 +11366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      566:
+      1138:
       e = '{
           16'h259C,
           "PERF_GRP[5].HIST[2]",
@@ -5656,7 +11376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      567:
+      1139:
       e = '{
           16'h25A0,
           "PERF_GRP[5].HIST[3]",
@@ -5666,7 +11386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      568:
+      1140:
       e = '{
           16'h25A4,
           "PERF_GRP[5].HIST[4]",
@@ -5676,7 +11396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      569:
+      1141:
       e = '{
           16'h25A8,
           "PERF_GRP[5].HIST[5]",
@@ -5686,7 +11406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      570:
+      1142:
       e = '{
           16'h25AC,
           "PERF_GRP[5].HIST[6]",
@@ -5696,7 +11416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      571:
+      1143:
       e = '{
           16'h25B0,
           "PERF_GRP[5].HIST[7]",
@@ -5706,7 +11426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      572:
+      1144:
       e = '{
           16'h25B4,
           "PERF_GRP[5].HIST_OVER",
@@ -5716,7 +11436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      573:
+      1145:
       e = '{
           16'h2600,
           "PERF_GRP[6].GRP_CTRL",
@@ -5726,7 +11446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      574:
+      1146:
       e = '{
           16'h2604,
           "PERF_GRP[6].GRP_STATUS",
@@ -5736,7 +11456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      575:
+      1147:
       e = '{
           16'h2608,
           "PERF_GRP[6].GRP_OVF",
@@ -5746,7 +11466,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      576:
+      1148:
       e = '{
           16'h2610,
           "PERF_GRP[6].FLT_ID",
@@ -5756,7 +11476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      577:
+      1149:
       e = '{
           16'h2614,
           "PERF_GRP[6].FLT_QOS",
@@ -5766,7 +11486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      578:
+      1150:
       e = '{
           16'h2618,
           "PERF_GRP[6].FLT_ADDR_BASE_LO",
@@ -5776,7 +11496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      579:
+      1151:
       e = '{
           16'h261C,
           "PERF_GRP[6].FLT_ADDR_BASE_HI",
@@ -5786,7 +11506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      580:
+      1152:
       e = '{
           16'h2620,
           "PERF_GRP[6].FLT_ADDR_LIMIT_LO",
@@ -5796,7 +11516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      581:
+      1153:
       e = '{
           16'h2624,
           "PERF_GRP[6].FLT_ADDR_LIMIT_HI",
@@ -5806,7 +11526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      582:
+      1154:
       e = '{
           16'h2628,
           "PERF_GRP[6].HIST_CFG",
@@ -5816,7 +11536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      583:
+      1155:
       e = '{
           16'h2640,
           "PERF_GRP[6].CYC_IDLE",
@@ -5826,7 +11546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      584:
+      1156:
       e = '{
           16'h2644,
           "PERF_GRP[6].CYC_ARB",
@@ -5836,7 +11556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      585:
+      1157:
       e = '{
           16'h2648,
           "PERF_GRP[6].CYC_XFER",
@@ -5846,7 +11566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      586:
+      1158:
       e = '{
           16'h264C,
           "PERF_GRP[6].TXNS",
@@ -5856,7 +11576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      587:
+      1159:
       e = '{
           16'h2650,
           "PERF_GRP[6].TXN_BEATS",
@@ -5866,7 +11586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      588:
+      1160:
       e = '{
           16'h2654,
           "PERF_GRP[6].STALL_ADDR",
@@ -5876,7 +11596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      589:
+      1161:
       e = '{
           16'h2658,
           "PERF_GRP[6].STALL_DATA",
@@ -5886,7 +11606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      590:
+      1162:
       e = '{
           16'h265C,
           "PERF_GRP[6].STALL_ARB",
@@ -5896,7 +11616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      591:
+      1163:
       e = '{
           16'h2660,
           "PERF_GRP[6].STALL_WORDER",
@@ -5906,7 +11626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      592:
+      1164:
       e = '{
           16'h2664,
           "PERF_GRP[6].STALL_REMAP",
@@ -5916,7 +11636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      593:
+      1165:
       e = '{
           16'h2668,
           "PERF_GRP[6].STALL_ROB",
@@ -5926,7 +11646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      594:
+      1166:
       e = '{
           16'h266C,
           "PERF_GRP[6].STALL_QOS",
@@ -5936,7 +11656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      595:
+      1167:
       e = '{
           16'h2670,
           "PERF_GRP[6].STALL_FW",
@@ -5946,7 +11666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      596:
+      1168:
       e = '{
           16'h2674,
           "PERF_GRP[6].SLOT_OWN_USED",
@@ -5956,7 +11676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      597:
+      1169:
       e = '{
           16'h2678,
           "PERF_GRP[6].SLOT_OWN_UNUSED",
@@ -5966,7 +11686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      598:
+      1170:
       e = '{
           16'h267C,
           "PERF_GRP[6].SLOT_OTHER_USED",
@@ -5976,7 +11696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      599:
+      1171:
       e = '{
           16'h2680,
           "PERF_GRP[6].LAT_COUNT",
@@ -5986,7 +11706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      600:
+      1172:
       e = '{
           16'h2684,
           "PERF_GRP[6].LAT_SUM_LO",
@@ -5996,7 +11716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      601:
+      1173:
       e = '{
           16'h2688,
           "PERF_GRP[6].LAT_SUM_HI",
@@ -6006,7 +11726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      602:
+      1174:
       e = '{
           16'h268C,
           "PERF_GRP[6].LAT_MINMAX",
@@ -6016,7 +11736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      603:
+      1175:
       e = '{
           16'h2690,
           "PERF_GRP[6].HIST_UNDER",
@@ -6026,7 +11746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      604:
+      1176:
       e = '{
           16'h2694,
           "PERF_GRP[6].HIST[0]",
@@ -6036,7 +11756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      605:
+      1177:
       e = '{
           16'h2698,
           "PERF_GRP[6].HIST[1]",
@@ -6046,7 +11766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      606:
+      1178:
       e = '{
           16'h269C,
           "PERF_GRP[6].HIST[2]",
@@ -6056,7 +11776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      607:
+      1179:
       e = '{
           16'h26A0,
           "PERF_GRP[6].HIST[3]",
@@ -6066,7 +11786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      608:
+      1180:
       e = '{
           16'h26A4,
           "PERF_GRP[6].HIST[4]",
@@ -6076,7 +11796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      609:
+      1181:
       e = '{
           16'h26A8,
           "PERF_GRP[6].HIST[5]",
@@ -6086,7 +11806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      610:
+      1182:
       e = '{
           16'h26AC,
           "PERF_GRP[6].HIST[6]",
@@ -6096,7 +11816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      611:
+      1183:
       e = '{
           16'h26B0,
           "PERF_GRP[6].HIST[7]",
@@ -6106,7 +11826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      612:
+      1184:
       e = '{
           16'h26B4,
           "PERF_GRP[6].HIST_OVER",
@@ -6116,7 +11836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      613:
+      1185:
       e = '{
           16'h2700,
           "PERF_GRP[7].GRP_CTRL",
@@ -6126,7 +11846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      614:
+      1186:
       e = '{
           16'h2704,
           "PERF_GRP[7].GRP_STATUS",
@@ -6136,7 +11856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      615:
+      1187:
       e = '{
           16'h2708,
           "PERF_GRP[7].GRP_OVF",
@@ -6146,7 +11866,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      616:
+      1188:
       e = '{
           16'h2710,
           "PERF_GRP[7].FLT_ID",
@@ -6156,7 +11876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      617:
+      1189:
       e = '{
           16'h2714,
           "PERF_GRP[7].FLT_QOS",
@@ -6166,7 +11886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      618:
+      1190:
       e = '{
           16'h2718,
           "PERF_GRP[7].FLT_ADDR_BASE_LO",
@@ -6176,7 +11896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      619:
+      1191:
       e = '{
           16'h271C,
           "PERF_GRP[7].FLT_ADDR_BASE_HI",
@@ -6186,7 +11906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      620:
+      1192:
       e = '{
           16'h2720,
           "PERF_GRP[7].FLT_ADDR_LIMIT_LO",
@@ -6196,7 +11916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      621:
+      1193:
       e = '{
           16'h2724,
           "PERF_GRP[7].FLT_ADDR_LIMIT_HI",
@@ -6206,7 +11926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      622:
+      1194:
       e = '{
           16'h2728,
           "PERF_GRP[7].HIST_CFG",
@@ -6216,7 +11936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      623:
+      1195:
       e = '{
           16'h2740,
           "PERF_GRP[7].CYC_IDLE",
@@ -6226,7 +11946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      624:
+      1196:
       e = '{
           16'h2744,
           "PERF_GRP[7].CYC_ARB",
@@ -6236,7 +11956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      625:
+      1197:
       e = '{
           16'h2748,
           "PERF_GRP[7].CYC_XFER",
@@ -6246,7 +11966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      626:
+      1198:
       e = '{
           16'h274C,
           "PERF_GRP[7].TXNS",
@@ -6256,7 +11976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      627:
+      1199:
       e = '{
           16'h2750,
           "PERF_GRP[7].TXN_BEATS",
@@ -6266,7 +11986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      628:
+      1200:
       e = '{
           16'h2754,
           "PERF_GRP[7].STALL_ADDR",
@@ -6276,7 +11996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      629:
+      1201:
       e = '{
           16'h2758,
           "PERF_GRP[7].STALL_DATA",
@@ -6286,7 +12006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      630:
+      1202:
       e = '{
           16'h275C,
           "PERF_GRP[7].STALL_ARB",
@@ -6296,7 +12016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      631:
+      1203:
       e = '{
           16'h2760,
           "PERF_GRP[7].STALL_WORDER",
@@ -6306,7 +12026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      632:
+      1204:
       e = '{
           16'h2764,
           "PERF_GRP[7].STALL_REMAP",
@@ -6316,7 +12036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      633:
+      1205:
       e = '{
           16'h2768,
           "PERF_GRP[7].STALL_ROB",
@@ -6326,7 +12046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      634:
+      1206:
       e = '{
           16'h276C,
           "PERF_GRP[7].STALL_QOS",
@@ -6336,7 +12056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      635:
+      1207:
       e = '{
           16'h2770,
           "PERF_GRP[7].STALL_FW",
@@ -6346,7 +12066,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      636:
+      1208:
       e = '{
           16'h2774,
           "PERF_GRP[7].SLOT_OWN_USED",
@@ -6356,7 +12076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      637:
+      1209:
       e = '{
           16'h2778,
           "PERF_GRP[7].SLOT_OWN_UNUSED",
@@ -6366,7 +12086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      638:
+      1210:
       e = '{
           16'h277C,
           "PERF_GRP[7].SLOT_OTHER_USED",
@@ -6376,7 +12096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      639:
+      1211:
       e = '{
           16'h2780,
           "PERF_GRP[7].LAT_COUNT",
@@ -6386,7 +12106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      640:
+      1212:
       e = '{
           16'h2784,
           "PERF_GRP[7].LAT_SUM_LO",
@@ -6396,7 +12116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      641:
+      1213:
       e = '{
           16'h2788,
           "PERF_GRP[7].LAT_SUM_HI",
@@ -6406,7 +12126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      642:
+      1214:
       e = '{
           16'h278C,
           "PERF_GRP[7].LAT_MINMAX",
@@ -6416,7 +12136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      643:
+      1215:
       e = '{
           16'h2790,
           "PERF_GRP[7].HIST_UNDER",
@@ -6426,7 +12146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      644:
+      1216:
       e = '{
           16'h2794,
           "PERF_GRP[7].HIST[0]",
@@ -6436,7 +12156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      645:
+      1217:
       e = '{
           16'h2798,
           "PERF_GRP[7].HIST[1]",
@@ -6446,7 +12166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      646:
+      1218:
       e = '{
           16'h279C,
           "PERF_GRP[7].HIST[2]",
@@ -6456,7 +12176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      647:
+      1219:
       e = '{
           16'h27A0,
           "PERF_GRP[7].HIST[3]",
@@ -6466,7 +12186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      648:
+      1220:
       e = '{
           16'h27A4,
           "PERF_GRP[7].HIST[4]",
@@ -6476,7 +12196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      649:
+      1221:
       e = '{
           16'h27A8,
           "PERF_GRP[7].HIST[5]",
@@ -6486,7 +12206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      650:
+      1222:
       e = '{
           16'h27AC,
           "PERF_GRP[7].HIST[6]",
@@ -6496,7 +12216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      651:
+      1223:
       e = '{
           16'h27B0,
           "PERF_GRP[7].HIST[7]",
@@ -6506,7 +12226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      652:
+      1224:
       e = '{
           16'h27B4,
           "PERF_GRP[7].HIST_OVER",
@@ -6516,7 +12236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      653:
+      1225:
       e = '{
           16'h2800,
           "PERF_GRP[8].GRP_CTRL",
@@ -6526,7 +12246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      654:
+      1226:
       e = '{
           16'h2804,
           "PERF_GRP[8].GRP_STATUS",
@@ -6536,7 +12256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      655:
+      1227:
       e = '{
           16'h2808,
           "PERF_GRP[8].GRP_OVF",
@@ -6546,7 +12266,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      656:
+      1228:
       e = '{
           16'h2810,
           "PERF_GRP[8].FLT_ID",
@@ -6556,7 +12276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      657:
+      1229:
       e = '{
           16'h2814,
           "PERF_GRP[8].FLT_QOS",
@@ -6566,7 +12286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      658:
+      1230:
       e = '{
           16'h2818,
           "PERF_GRP[8].FLT_ADDR_BASE_LO",
@@ -6576,7 +12296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      659:
+      1231:
       e = '{
           16'h281C,
           "PERF_GRP[8].FLT_ADDR_BASE_HI",
@@ -6586,7 +12306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      660:
+      1232:
       e = '{
           16'h2820,
           "PERF_GRP[8].FLT_ADDR_LIMIT_LO",
@@ -6596,7 +12316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      661:
+      1233:
       e = '{
           16'h2824,
           "PERF_GRP[8].FLT_ADDR_LIMIT_HI",
@@ -6606,7 +12326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      662:
+      1234:
       e = '{
           16'h2828,
           "PERF_GRP[8].HIST_CFG",
@@ -6616,7 +12336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      663:
+      1235:
       e = '{
           16'h2840,
           "PERF_GRP[8].CYC_IDLE",
@@ -6626,7 +12346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      664:
+      1236:
       e = '{
           16'h2844,
           "PERF_GRP[8].CYC_ARB",
@@ -6636,7 +12356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      665:
+      1237:
       e = '{
           16'h2848,
           "PERF_GRP[8].CYC_XFER",
@@ -6646,7 +12366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      666:
+      1238:
       e = '{
           16'h284C,
           "PERF_GRP[8].TXNS",
@@ -6656,7 +12376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      667:
+      1239:
       e = '{
           16'h2850,
           "PERF_GRP[8].TXN_BEATS",
@@ -6666,7 +12386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      668:
+      1240:
       e = '{
           16'h2854,
           "PERF_GRP[8].STALL_ADDR",
@@ -6676,7 +12396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      669:
+      1241:
       e = '{
           16'h2858,
           "PERF_GRP[8].STALL_DATA",
@@ -6686,7 +12406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      670:
+      1242:
       e = '{
           16'h285C,
           "PERF_GRP[8].STALL_ARB",
@@ -6696,7 +12416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      671:
+      1243:
       e = '{
           16'h2860,
           "PERF_GRP[8].STALL_WORDER",
@@ -6706,7 +12426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      672:
+      1244:
       e = '{
           16'h2864,
           "PERF_GRP[8].STALL_REMAP",
@@ -6716,7 +12436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      673:
+      1245:
       e = '{
           16'h2868,
           "PERF_GRP[8].STALL_ROB",
@@ -6726,7 +12446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      674:
+      1246:
       e = '{
           16'h286C,
           "PERF_GRP[8].STALL_QOS",
@@ -6736,7 +12456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      675:
+      1247:
       e = '{
           16'h2870,
           "PERF_GRP[8].STALL_FW",
@@ -6746,7 +12466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      676:
+      1248:
       e = '{
           16'h2874,
           "PERF_GRP[8].SLOT_OWN_USED",
@@ -6756,7 +12476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      677:
+      1249:
       e = '{
           16'h2878,
           "PERF_GRP[8].SLOT_OWN_UNUSED",
@@ -6766,7 +12486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      678:
+      1250:
       e = '{
           16'h287C,
           "PERF_GRP[8].SLOT_OTHER_USED",
@@ -6776,7 +12496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      679:
+      1251:
       e = '{
           16'h2880,
           "PERF_GRP[8].LAT_COUNT",
@@ -6786,7 +12506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      680:
+      1252:
       e = '{
           16'h2884,
           "PERF_GRP[8].LAT_SUM_LO",
@@ -6796,7 +12516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      681:
+      1253:
       e = '{
           16'h2888,
           "PERF_GRP[8].LAT_SUM_HI",
@@ -6806,7 +12526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      682:
+      1254:
       e = '{
           16'h288C,
           "PERF_GRP[8].LAT_MINMAX",
@@ -6816,7 +12536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      683:
+      1255:
       e = '{
           16'h2890,
           "PERF_GRP[8].HIST_UNDER",
@@ -6826,7 +12546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      684:
+      1256:
       e = '{
           16'h2894,
           "PERF_GRP[8].HIST[0]",
@@ -6836,7 +12556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      685:
+      1257:
       e = '{
           16'h2898,
           "PERF_GRP[8].HIST[1]",
@@ -6846,7 +12566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      686:
+      1258:
       e = '{
           16'h289C,
           "PERF_GRP[8].HIST[2]",
@@ -6856,7 +12576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      687:
+      1259:
       e = '{
           16'h28A0,
           "PERF_GRP[8].HIST[3]",
@@ -6866,7 +12586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      688:
+      1260:
       e = '{
           16'h28A4,
           "PERF_GRP[8].HIST[4]",
@@ -6876,7 +12596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      689:
+      1261:
       e = '{
           16'h28A8,
           "PERF_GRP[8].HIST[5]",
@@ -6886,7 +12606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      690:
+      1262:
       e = '{
           16'h28AC,
           "PERF_GRP[8].HIST[6]",
@@ -6896,7 +12616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      691:
+      1263:
       e = '{
           16'h28B0,
           "PERF_GRP[8].HIST[7]",
@@ -6906,7 +12626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      692:
+      1264:
       e = '{
           16'h28B4,
           "PERF_GRP[8].HIST_OVER",
@@ -6916,7 +12636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      693:
+      1265:
       e = '{
           16'h2900,
           "PERF_GRP[9].GRP_CTRL",
@@ -6926,7 +12646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      694:
+      1266:
       e = '{
           16'h2904,
           "PERF_GRP[9].GRP_STATUS",
@@ -6936,7 +12656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      695:
+      1267:
       e = '{
           16'h2908,
           "PERF_GRP[9].GRP_OVF",
@@ -6946,7 +12666,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      696:
+      1268:
       e = '{
           16'h2910,
           "PERF_GRP[9].FLT_ID",
@@ -6956,7 +12676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      697:
+      1269:
       e = '{
           16'h2914,
           "PERF_GRP[9].FLT_QOS",
@@ -6966,7 +12686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      698:
+      1270:
       e = '{
           16'h2918,
           "PERF_GRP[9].FLT_ADDR_BASE_LO",
@@ -6976,7 +12696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      699:
+      1271:
       e = '{
           16'h291C,
           "PERF_GRP[9].FLT_ADDR_BASE_HI",
@@ -6986,7 +12706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      700:
+      1272:
       e = '{
           16'h2920,
           "PERF_GRP[9].FLT_ADDR_LIMIT_LO",
@@ -6996,7 +12716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      701:
+      1273:
       e = '{
           16'h2924,
           "PERF_GRP[9].FLT_ADDR_LIMIT_HI",
@@ -7006,7 +12726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      702:
+      1274:
       e = '{
           16'h2928,
           "PERF_GRP[9].HIST_CFG",
@@ -7016,7 +12736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      703:
+      1275:
       e = '{
           16'h2940,
           "PERF_GRP[9].CYC_IDLE",
@@ -7026,7 +12746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      704:
+      1276:
       e = '{
           16'h2944,
           "PERF_GRP[9].CYC_ARB",
@@ -7036,7 +12756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      705:
+      1277:
       e = '{
           16'h2948,
           "PERF_GRP[9].CYC_XFER",
@@ -7046,7 +12766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      706:
+      1278:
       e = '{
           16'h294C,
           "PERF_GRP[9].TXNS",
@@ -7056,7 +12776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      707:
+      1279:
       e = '{
           16'h2950,
           "PERF_GRP[9].TXN_BEATS",
@@ -7066,7 +12786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      708:
+      1280:
       e = '{
           16'h2954,
           "PERF_GRP[9].STALL_ADDR",
@@ -7076,7 +12796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      709:
+      1281:
       e = '{
           16'h2958,
           "PERF_GRP[9].STALL_DATA",
@@ -7086,7 +12806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      710:
+      1282:
       e = '{
           16'h295C,
           "PERF_GRP[9].STALL_ARB",
@@ -7096,7 +12816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      711:
+      1283:
       e = '{
           16'h2960,
           "PERF_GRP[9].STALL_WORDER",
@@ -7106,7 +12826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      712:
+      1284:
       e = '{
           16'h2964,
           "PERF_GRP[9].STALL_REMAP",
@@ -7116,7 +12836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      713:
+      1285:
       e = '{
           16'h2968,
           "PERF_GRP[9].STALL_ROB",
@@ -7126,7 +12846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      714:
+      1286:
       e = '{
           16'h296C,
           "PERF_GRP[9].STALL_QOS",
@@ -7136,7 +12856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      715:
+      1287:
       e = '{
           16'h2970,
           "PERF_GRP[9].STALL_FW",
@@ -7146,7 +12866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      716:
+      1288:
       e = '{
           16'h2974,
           "PERF_GRP[9].SLOT_OWN_USED",
@@ -7156,7 +12876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      717:
+      1289:
       e = '{
           16'h2978,
           "PERF_GRP[9].SLOT_OWN_UNUSED",
@@ -7166,7 +12886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      718:
+      1290:
       e = '{
           16'h297C,
           "PERF_GRP[9].SLOT_OTHER_USED",
@@ -7176,7 +12896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      719:
+      1291:
       e = '{
           16'h2980,
           "PERF_GRP[9].LAT_COUNT",
@@ -7186,7 +12906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      720:
+      1292:
       e = '{
           16'h2984,
           "PERF_GRP[9].LAT_SUM_LO",
@@ -7196,7 +12916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      721:
+      1293:
       e = '{
           16'h2988,
           "PERF_GRP[9].LAT_SUM_HI",
@@ -7206,7 +12926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      722:
+      1294:
       e = '{
           16'h298C,
           "PERF_GRP[9].LAT_MINMAX",
@@ -7216,7 +12936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      723:
+      1295:
       e = '{
           16'h2990,
           "PERF_GRP[9].HIST_UNDER",
@@ -7226,7 +12946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      724:
+      1296:
       e = '{
           16'h2994,
           "PERF_GRP[9].HIST[0]",
@@ -7236,7 +12956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      725:
+      1297:
       e = '{
           16'h2998,
           "PERF_GRP[9].HIST[1]",
@@ -7246,7 +12966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      726:
+      1298:
       e = '{
           16'h299C,
           "PERF_GRP[9].HIST[2]",
@@ -7256,7 +12976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      727:
+      1299:
       e = '{
           16'h29A0,
           "PERF_GRP[9].HIST[3]",
@@ -7266,7 +12986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      728:
+      1300:
       e = '{
           16'h29A4,
           "PERF_GRP[9].HIST[4]",
@@ -7276,7 +12996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      729:
+      1301:
       e = '{
           16'h29A8,
           "PERF_GRP[9].HIST[5]",
@@ -7286,7 +13006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      730:
+      1302:
       e = '{
           16'h29AC,
           "PERF_GRP[9].HIST[6]",
@@ -7296,7 +13016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      731:
+      1303:
       e = '{
           16'h29B0,
           "PERF_GRP[9].HIST[7]",
@@ -7306,7 +13026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      732:
+      1304:
       e = '{
           16'h29B4,
           "PERF_GRP[9].HIST_OVER",
@@ -7316,7 +13036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      733:
+      1305:
       e = '{
           16'h2A00,
           "PERF_GRP[10].GRP_CTRL",
@@ -7326,7 +13046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      734:
+      1306:
       e = '{
           16'h2A04,
           "PERF_GRP[10].GRP_STATUS",
@@ -7336,7 +13056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      735:
+      1307:
       e = '{
           16'h2A08,
           "PERF_GRP[10].GRP_OVF",
@@ -7346,7 +13066,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      736:
+      1308:
       e = '{
           16'h2A10,
           "PERF_GRP[10].FLT_ID",
@@ -7356,7 +13076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      737:
+      1309:
       e = '{
           16'h2A14,
           "PERF_GRP[10].FLT_QOS",
@@ -7366,7 +13086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      738:
+      1310:
       e = '{
           16'h2A18,
           "PERF_GRP[10].FLT_ADDR_BASE_LO",
@@ -7376,7 +13096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      739:
+      1311:
       e = '{
           16'h2A1C,
           "PERF_GRP[10].FLT_ADDR_BASE_HI",
@@ -7386,7 +13106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      740:
+      1312:
       e = '{
           16'h2A20,
           "PERF_GRP[10].FLT_ADDR_LIMIT_LO",
@@ -7396,7 +13116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      741:
+      1313:
       e = '{
           16'h2A24,
           "PERF_GRP[10].FLT_ADDR_LIMIT_HI",
@@ -7406,7 +13126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      742:
+      1314:
       e = '{
           16'h2A28,
           "PERF_GRP[10].HIST_CFG",
@@ -7416,7 +13136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      743:
+      1315:
       e = '{
           16'h2A40,
           "PERF_GRP[10].CYC_IDLE",
@@ -7426,7 +13146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      744:
+      1316:
       e = '{
           16'h2A44,
           "PERF_GRP[10].CYC_ARB",
@@ -7436,7 +13156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      745:
+      1317:
       e = '{
           16'h2A48,
           "PERF_GRP[10].CYC_XFER",
@@ -7446,7 +13166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      746:
+      1318:
       e = '{
           16'h2A4C,
           "PERF_GRP[10].TXNS",
@@ -7456,7 +13176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      747:
+      1319:
       e = '{
           16'h2A50,
           "PERF_GRP[10].TXN_BEATS",
@@ -7466,7 +13186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      748:
+      1320:
       e = '{
           16'h2A54,
           "PERF_GRP[10].STALL_ADDR",
@@ -7476,7 +13196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      749:
+      1321:
       e = '{
           16'h2A58,
           "PERF_GRP[10].STALL_DATA",
@@ -7486,7 +13206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      750:
+      1322:
       e = '{
           16'h2A5C,
           "PERF_GRP[10].STALL_ARB",
@@ -7496,7 +13216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      751:
+      1323:
       e = '{
           16'h2A60,
           "PERF_GRP[10].STALL_WORDER",
@@ -7506,7 +13226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      752:
+      1324:
       e = '{
           16'h2A64,
           "PERF_GRP[10].STALL_REMAP",
@@ -7516,7 +13236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      753:
+      1325:
       e = '{
           16'h2A68,
           "PERF_GRP[10].STALL_ROB",
@@ -7526,7 +13246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      754:
+      1326:
       e = '{
           16'h2A6C,
           "PERF_GRP[10].STALL_QOS",
@@ -7536,7 +13256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      755:
+      1327:
       e = '{
           16'h2A70,
           "PERF_GRP[10].STALL_FW",
@@ -7546,7 +13266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      756:
+      1328:
       e = '{
           16'h2A74,
           "PERF_GRP[10].SLOT_OWN_USED",
@@ -7556,7 +13276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      757:
+      1329:
       e = '{
           16'h2A78,
           "PERF_GRP[10].SLOT_OWN_UNUSED",
@@ -7566,7 +13286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      758:
+      1330:
       e = '{
           16'h2A7C,
           "PERF_GRP[10].SLOT_OTHER_USED",
@@ -7576,7 +13296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      759:
+      1331:
       e = '{
           16'h2A80,
           "PERF_GRP[10].LAT_COUNT",
@@ -7586,7 +13306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      760:
+      1332:
       e = '{
           16'h2A84,
           "PERF_GRP[10].LAT_SUM_LO",
@@ -7596,7 +13316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      761:
+      1333:
       e = '{
           16'h2A88,
           "PERF_GRP[10].LAT_SUM_HI",
@@ -7606,7 +13326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      762:
+      1334:
       e = '{
           16'h2A8C,
           "PERF_GRP[10].LAT_MINMAX",
@@ -7616,7 +13336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      763:
+      1335:
       e = '{
           16'h2A90,
           "PERF_GRP[10].HIST_UNDER",
@@ -7626,7 +13346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      764:
+      1336:
       e = '{
           16'h2A94,
           "PERF_GRP[10].HIST[0]",
@@ -7636,7 +13356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      765:
+      1337:
       e = '{
           16'h2A98,
           "PERF_GRP[10].HIST[1]",
@@ -7646,7 +13366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      766:
+      1338:
       e = '{
           16'h2A9C,
           "PERF_GRP[10].HIST[2]",
@@ -7656,7 +13376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      767:
+      1339:
       e = '{
           16'h2AA0,
           "PERF_GRP[10].HIST[3]",
@@ -7666,7 +13386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      768:
+      1340:
       e = '{
           16'h2AA4,
           "PERF_GRP[10].HIST[4]",
@@ -7676,7 +13396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      769:
+      1341:
       e = '{
           16'h2AA8,
           "PERF_GRP[10].HIST[5]",
@@ -7686,7 +13406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      770:
+      1342:
       e = '{
           16'h2AAC,
           "PERF_GRP[10].HIST[6]",
@@ -7696,7 +13416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      771:
+      1343:
       e = '{
           16'h2AB0,
           "PERF_GRP[10].HIST[7]",
@@ -7706,7 +13426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      772:
+      1344:
       e = '{
           16'h2AB4,
           "PERF_GRP[10].HIST_OVER",
@@ -7716,7 +13436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      773:
+      1345:
       e = '{
           16'h2B00,
           "PERF_GRP[11].GRP_CTRL",
@@ -7726,7 +13446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      774:
+      1346:
       e = '{
           16'h2B04,
           "PERF_GRP[11].GRP_STATUS",
@@ -7736,7 +13456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      775:
+      1347:
       e = '{
           16'h2B08,
           "PERF_GRP[11].GRP_OVF",
@@ -7746,7 +13466,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      776:
+      1348:
       e = '{
           16'h2B10,
           "PERF_GRP[11].FLT_ID",
@@ -7756,7 +13476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      777:
+      1349:
       e = '{
           16'h2B14,
           "PERF_GRP[11].FLT_QOS",
@@ -7766,7 +13486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      778:
+      1350:
       e = '{
           16'h2B18,
           "PERF_GRP[11].FLT_ADDR_BASE_LO",
@@ -7776,7 +13496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      779:
+      1351:
       e = '{
           16'h2B1C,
           "PERF_GRP[11].FLT_ADDR_BASE_HI",
@@ -7786,7 +13506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      780:
+      1352:
       e = '{
           16'h2B20,
           "PERF_GRP[11].FLT_ADDR_LIMIT_LO",
@@ -7796,7 +13516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      781:
+      1353:
       e = '{
           16'h2B24,
           "PERF_GRP[11].FLT_ADDR_LIMIT_HI",
@@ -7806,7 +13526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      782:
+      1354:
       e = '{
           16'h2B28,
           "PERF_GRP[11].HIST_CFG",
@@ -7816,7 +13536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      783:
+      1355:
       e = '{
           16'h2B40,
           "PERF_GRP[11].CYC_IDLE",
@@ -7826,7 +13546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      784:
+      1356:
       e = '{
           16'h2B44,
           "PERF_GRP[11].CYC_ARB",
@@ -7836,7 +13556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      785:
+      1357:
       e = '{
           16'h2B48,
           "PERF_GRP[11].CYC_XFER",
@@ -7846,7 +13566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      786:
+      1358:
       e = '{
           16'h2B4C,
           "PERF_GRP[11].TXNS",
@@ -7856,7 +13576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      787:
+      1359:
       e = '{
           16'h2B50,
           "PERF_GRP[11].TXN_BEATS",
@@ -7866,7 +13586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      788:
+      1360:
       e = '{
           16'h2B54,
           "PERF_GRP[11].STALL_ADDR",
@@ -7876,7 +13596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      789:
+      1361:
       e = '{
           16'h2B58,
           "PERF_GRP[11].STALL_DATA",
@@ -7886,7 +13606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      790:
+      1362:
       e = '{
           16'h2B5C,
           "PERF_GRP[11].STALL_ARB",
@@ -7896,7 +13616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      791:
+      1363:
       e = '{
           16'h2B60,
           "PERF_GRP[11].STALL_WORDER",
@@ -7906,7 +13626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      792:
+      1364:
       e = '{
           16'h2B64,
           "PERF_GRP[11].STALL_REMAP",
@@ -7916,7 +13636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      793:
+      1365:
       e = '{
           16'h2B68,
           "PERF_GRP[11].STALL_ROB",
@@ -7926,7 +13646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      794:
+      1366:
       e = '{
           16'h2B6C,
           "PERF_GRP[11].STALL_QOS",
@@ -7936,7 +13656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      795:
+      1367:
       e = '{
           16'h2B70,
           "PERF_GRP[11].STALL_FW",
@@ -7946,7 +13666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      796:
+      1368:
       e = '{
           16'h2B74,
           "PERF_GRP[11].SLOT_OWN_USED",
@@ -7956,7 +13676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      797:
+      1369:
       e = '{
           16'h2B78,
           "PERF_GRP[11].SLOT_OWN_UNUSED",
@@ -7966,7 +13686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      798:
+      1370:
       e = '{
           16'h2B7C,
           "PERF_GRP[11].SLOT_OTHER_USED",
@@ -7976,7 +13696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      799:
+      1371:
       e = '{
           16'h2B80,
           "PERF_GRP[11].LAT_COUNT",
@@ -7986,7 +13706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      800:
+      1372:
       e = '{
           16'h2B84,
           "PERF_GRP[11].LAT_SUM_LO",
@@ -7996,7 +13716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      801:
+      1373:
       e = '{
           16'h2B88,
           "PERF_GRP[11].LAT_SUM_HI",
@@ -8006,7 +13726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      802:
+      1374:
       e = '{
           16'h2B8C,
           "PERF_GRP[11].LAT_MINMAX",
@@ -8016,7 +13736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      803:
+      1375:
       e = '{
           16'h2B90,
           "PERF_GRP[11].HIST_UNDER",
@@ -8026,7 +13746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      804:
+      1376:
       e = '{
           16'h2B94,
           "PERF_GRP[11].HIST[0]",
@@ -8036,7 +13756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      805:
+      1377:
       e = '{
           16'h2B98,
           "PERF_GRP[11].HIST[1]",
@@ -8046,7 +13766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      806:
+      1378:
       e = '{
           16'h2B9C,
           "PERF_GRP[11].HIST[2]",
@@ -8056,7 +13776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      807:
+      1379:
       e = '{
           16'h2BA0,
           "PERF_GRP[11].HIST[3]",
@@ -8066,7 +13786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      808:
+      1380:
       e = '{
           16'h2BA4,
           "PERF_GRP[11].HIST[4]",
@@ -8076,7 +13796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      809:
+      1381:
       e = '{
           16'h2BA8,
           "PERF_GRP[11].HIST[5]",
@@ -8086,7 +13806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      810:
+      1382:
       e = '{
           16'h2BAC,
           "PERF_GRP[11].HIST[6]",
@@ -8096,7 +13816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      811:
+      1383:
       e = '{
           16'h2BB0,
           "PERF_GRP[11].HIST[7]",
@@ -8106,7 +13826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      812:
+      1384:
       e = '{
           16'h2BB4,
           "PERF_GRP[11].HIST_OVER",
@@ -8116,7 +13836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      813:
+      1385:
       e = '{
           16'h2C00,
           "PERF_GRP[12].GRP_CTRL",
@@ -8126,7 +13846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      814:
+      1386:
       e = '{
           16'h2C04,
           "PERF_GRP[12].GRP_STATUS",
@@ -8136,7 +13856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      815:
+      1387:
       e = '{
           16'h2C08,
           "PERF_GRP[12].GRP_OVF",
@@ -8146,7 +13866,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      816:
+      1388:
       e = '{
           16'h2C10,
           "PERF_GRP[12].FLT_ID",
@@ -8156,7 +13876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      817:
+      1389:
       e = '{
           16'h2C14,
           "PERF_GRP[12].FLT_QOS",
@@ -8166,7 +13886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      818:
+      1390:
       e = '{
           16'h2C18,
           "PERF_GRP[12].FLT_ADDR_BASE_LO",
@@ -8176,7 +13896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      819:
+      1391:
       e = '{
           16'h2C1C,
           "PERF_GRP[12].FLT_ADDR_BASE_HI",
@@ -8186,7 +13906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      820:
+      1392:
       e = '{
           16'h2C20,
           "PERF_GRP[12].FLT_ADDR_LIMIT_LO",
@@ -8196,7 +13916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      821:
+      1393:
       e = '{
           16'h2C24,
           "PERF_GRP[12].FLT_ADDR_LIMIT_HI",
@@ -8206,7 +13926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      822:
+      1394:
       e = '{
           16'h2C28,
           "PERF_GRP[12].HIST_CFG",
@@ -8216,7 +13936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      823:
+      1395:
       e = '{
           16'h2C40,
           "PERF_GRP[12].CYC_IDLE",
@@ -8226,7 +13946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      824:
+      1396:
       e = '{
           16'h2C44,
           "PERF_GRP[12].CYC_ARB",
@@ -8236,7 +13956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      825:
+      1397:
       e = '{
           16'h2C48,
           "PERF_GRP[12].CYC_XFER",
@@ -8246,7 +13966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      826:
+      1398:
       e = '{
           16'h2C4C,
           "PERF_GRP[12].TXNS",
@@ -8256,7 +13976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      827:
+      1399:
       e = '{
           16'h2C50,
           "PERF_GRP[12].TXN_BEATS",
@@ -8266,7 +13986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      828:
+      1400:
       e = '{
           16'h2C54,
           "PERF_GRP[12].STALL_ADDR",
@@ -8276,7 +13996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      829:
+      1401:
       e = '{
           16'h2C58,
           "PERF_GRP[12].STALL_DATA",
@@ -8286,7 +14006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      830:
+      1402:
       e = '{
           16'h2C5C,
           "PERF_GRP[12].STALL_ARB",
@@ -8296,7 +14016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      831:
+      1403:
       e = '{
           16'h2C60,
           "PERF_GRP[12].STALL_WORDER",
@@ -8306,7 +14026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      832:
+      1404:
       e = '{
           16'h2C64,
           "PERF_GRP[12].STALL_REMAP",
@@ -8316,7 +14036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      833:
+      1405:
       e = '{
           16'h2C68,
           "PERF_GRP[12].STALL_ROB",
@@ -8326,7 +14046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      834:
+      1406:
       e = '{
           16'h2C6C,
           "PERF_GRP[12].STALL_QOS",
@@ -8336,7 +14056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      835:
+      1407:
       e = '{
           16'h2C70,
           "PERF_GRP[12].STALL_FW",
@@ -8346,7 +14066,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      836:
+      1408:
       e = '{
           16'h2C74,
           "PERF_GRP[12].SLOT_OWN_USED",
@@ -8356,7 +14076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      837:
+      1409:
       e = '{
           16'h2C78,
           "PERF_GRP[12].SLOT_OWN_UNUSED",
@@ -8366,7 +14086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      838:
+      1410:
       e = '{
           16'h2C7C,
           "PERF_GRP[12].SLOT_OTHER_USED",
@@ -8376,7 +14096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      839:
+      1411:
       e = '{
           16'h2C80,
           "PERF_GRP[12].LAT_COUNT",
@@ -8386,7 +14106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      840:
+      1412:
       e = '{
           16'h2C84,
           "PERF_GRP[12].LAT_SUM_LO",
@@ -8396,7 +14116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      841:
+      1413:
       e = '{
           16'h2C88,
           "PERF_GRP[12].LAT_SUM_HI",
@@ -8406,7 +14126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      842:
+      1414:
       e = '{
           16'h2C8C,
           "PERF_GRP[12].LAT_MINMAX",
@@ -8416,7 +14136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      843:
+      1415:
       e = '{
           16'h2C90,
           "PERF_GRP[12].HIST_UNDER",
@@ -8426,7 +14146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      844:
+      1416:
       e = '{
           16'h2C94,
           "PERF_GRP[12].HIST[0]",
@@ -8436,7 +14156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      845:
+      1417:
       e = '{
           16'h2C98,
           "PERF_GRP[12].HIST[1]",
@@ -8446,7 +14166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      846:
+      1418:
       e = '{
           16'h2C9C,
           "PERF_GRP[12].HIST[2]",
@@ -8456,7 +14176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      847:
+      1419:
       e = '{
           16'h2CA0,
           "PERF_GRP[12].HIST[3]",
@@ -8466,7 +14186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      848:
+      1420:
       e = '{
           16'h2CA4,
           "PERF_GRP[12].HIST[4]",
@@ -8476,7 +14196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      849:
+      1421:
       e = '{
           16'h2CA8,
           "PERF_GRP[12].HIST[5]",
@@ -8486,7 +14206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      850:
+      1422:
       e = '{
           16'h2CAC,
           "PERF_GRP[12].HIST[6]",
@@ -8496,7 +14216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      851:
+      1423:
       e = '{
           16'h2CB0,
           "PERF_GRP[12].HIST[7]",
@@ -8506,7 +14226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      852:
+      1424:
       e = '{
           16'h2CB4,
           "PERF_GRP[12].HIST_OVER",
@@ -8516,7 +14236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      853:
+      1425:
       e = '{
           16'h2D00,
           "PERF_GRP[13].GRP_CTRL",
@@ -8526,7 +14246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      854:
+      1426:
       e = '{
           16'h2D04,
           "PERF_GRP[13].GRP_STATUS",
@@ -8536,7 +14256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      855:
+      1427:
       e = '{
           16'h2D08,
           "PERF_GRP[13].GRP_OVF",
@@ -8546,7 +14266,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      856:
+      1428:
       e = '{
           16'h2D10,
           "PERF_GRP[13].FLT_ID",
@@ -8556,7 +14276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      857:
+      1429:
       e = '{
           16'h2D14,
           "PERF_GRP[13].FLT_QOS",
@@ -8566,7 +14286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      858:
+      1430:
       e = '{
           16'h2D18,
           "PERF_GRP[13].FLT_ADDR_BASE_LO",
@@ -8576,7 +14296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      859:
+      1431:
       e = '{
           16'h2D1C,
           "PERF_GRP[13].FLT_ADDR_BASE_HI",
@@ -8586,7 +14306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      860:
+      1432:
       e = '{
           16'h2D20,
           "PERF_GRP[13].FLT_ADDR_LIMIT_LO",
@@ -8596,7 +14316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      861:
+      1433:
       e = '{
           16'h2D24,
           "PERF_GRP[13].FLT_ADDR_LIMIT_HI",
@@ -8606,7 +14326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      862:
+      1434:
       e = '{
           16'h2D28,
           "PERF_GRP[13].HIST_CFG",
@@ -8616,7 +14336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      863:
+      1435:
       e = '{
           16'h2D40,
           "PERF_GRP[13].CYC_IDLE",
@@ -8626,7 +14346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      864:
+      1436:
       e = '{
           16'h2D44,
           "PERF_GRP[13].CYC_ARB",
@@ -8636,7 +14356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      865:
+      1437:
       e = '{
           16'h2D48,
           "PERF_GRP[13].CYC_XFER",
@@ -8646,7 +14366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      866:
+      1438:
       e = '{
           16'h2D4C,
           "PERF_GRP[13].TXNS",
@@ -8656,7 +14376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      867:
+      1439:
       e = '{
           16'h2D50,
           "PERF_GRP[13].TXN_BEATS",
@@ -8666,7 +14386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      868:
+      1440:
       e = '{
           16'h2D54,
           "PERF_GRP[13].STALL_ADDR",
@@ -8676,7 +14396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      869:
+      1441:
       e = '{
           16'h2D58,
           "PERF_GRP[13].STALL_DATA",
@@ -8686,7 +14406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      870:
+      1442:
       e = '{
           16'h2D5C,
           "PERF_GRP[13].STALL_ARB",
@@ -8696,7 +14416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      871:
+      1443:
       e = '{
           16'h2D60,
           "PERF_GRP[13].STALL_WORDER",
@@ -8706,7 +14426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      872:
+      1444:
       e = '{
           16'h2D64,
           "PERF_GRP[13].STALL_REMAP",
@@ -8716,7 +14436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      873:
+      1445:
       e = '{
           16'h2D68,
           "PERF_GRP[13].STALL_ROB",
@@ -8726,7 +14446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      874:
+      1446:
       e = '{
           16'h2D6C,
           "PERF_GRP[13].STALL_QOS",
@@ -8736,7 +14456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      875:
+      1447:
       e = '{
           16'h2D70,
           "PERF_GRP[13].STALL_FW",
@@ -8746,7 +14466,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      876:
+      1448:
       e = '{
           16'h2D74,
           "PERF_GRP[13].SLOT_OWN_USED",
@@ -8756,7 +14476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      877:
+      1449:
       e = '{
           16'h2D78,
           "PERF_GRP[13].SLOT_OWN_UNUSED",
@@ -8766,7 +14486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      878:
+      1450:
       e = '{
           16'h2D7C,
           "PERF_GRP[13].SLOT_OTHER_USED",
@@ -8776,7 +14496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      879:
+      1451:
       e = '{
           16'h2D80,
           "PERF_GRP[13].LAT_COUNT",
@@ -8786,7 +14506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      880:
+      1452:
       e = '{
           16'h2D84,
           "PERF_GRP[13].LAT_SUM_LO",
@@ -8796,7 +14516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      881:
+      1453:
       e = '{
           16'h2D88,
           "PERF_GRP[13].LAT_SUM_HI",
@@ -8806,7 +14526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      882:
+      1454:
       e = '{
           16'h2D8C,
           "PERF_GRP[13].LAT_MINMAX",
@@ -8816,7 +14536,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      883:
+      1455:
       e = '{
           16'h2D90,
           "PERF_GRP[13].HIST_UNDER",
@@ -8826,7 +14546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      884:
+      1456:
       e = '{
           16'h2D94,
           "PERF_GRP[13].HIST[0]",
@@ -8836,7 +14556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      885:
+      1457:
       e = '{
           16'h2D98,
           "PERF_GRP[13].HIST[1]",
@@ -8846,7 +14566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      886:
+      1458:
       e = '{
           16'h2D9C,
           "PERF_GRP[13].HIST[2]",
@@ -8856,7 +14576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      887:
+      1459:
       e = '{
           16'h2DA0,
           "PERF_GRP[13].HIST[3]",
@@ -8866,7 +14586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      888:
+      1460:
       e = '{
           16'h2DA4,
           "PERF_GRP[13].HIST[4]",
@@ -8876,7 +14596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      889:
+      1461:
       e = '{
           16'h2DA8,
           "PERF_GRP[13].HIST[5]",
@@ -8886,7 +14606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      890:
+      1462:
       e = '{
           16'h2DAC,
           "PERF_GRP[13].HIST[6]",
@@ -8896,7 +14616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      891:
+      1463:
       e = '{
           16'h2DB0,
           "PERF_GRP[13].HIST[7]",
@@ -8906,7 +14626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      892:
+      1464:
       e = '{
           16'h2DB4,
           "PERF_GRP[13].HIST_OVER",
@@ -8916,7 +14636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      893:
+      1465:
       e = '{
           16'h2E00,
           "PERF_GRP[14].GRP_CTRL",
@@ -8926,7 +14646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      894:
+      1466:
       e = '{
           16'h2E04,
           "PERF_GRP[14].GRP_STATUS",
@@ -8936,7 +14656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      895:
+      1467:
       e = '{
           16'h2E08,
           "PERF_GRP[14].GRP_OVF",
@@ -8946,7 +14666,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      896:
+      1468:
       e = '{
           16'h2E10,
           "PERF_GRP[14].FLT_ID",
@@ -8956,7 +14676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      897:
+      1469:
       e = '{
           16'h2E14,
           "PERF_GRP[14].FLT_QOS",
@@ -8966,7 +14686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      898:
+      1470:
       e = '{
           16'h2E18,
           "PERF_GRP[14].FLT_ADDR_BASE_LO",
@@ -8976,7 +14696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      899:
+      1471:
       e = '{
           16'h2E1C,
           "PERF_GRP[14].FLT_ADDR_BASE_HI",
@@ -8986,7 +14706,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      900:
+      1472:
       e = '{
           16'h2E20,
           "PERF_GRP[14].FLT_ADDR_LIMIT_LO",
@@ -8996,7 +14716,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      901:
+      1473:
       e = '{
           16'h2E24,
           "PERF_GRP[14].FLT_ADDR_LIMIT_HI",
@@ -9006,7 +14726,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      902:
+      1474:
       e = '{
           16'h2E28,
           "PERF_GRP[14].HIST_CFG",
@@ -9016,7 +14736,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      903:
+      1475:
       e = '{
           16'h2E40,
           "PERF_GRP[14].CYC_IDLE",
@@ -9026,7 +14746,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      904:
+      1476:
       e = '{
           16'h2E44,
           "PERF_GRP[14].CYC_ARB",
@@ -9036,7 +14756,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      905:
+      1477:
       e = '{
           16'h2E48,
           "PERF_GRP[14].CYC_XFER",
@@ -9046,7 +14766,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      906:
+      1478:
       e = '{
           16'h2E4C,
           "PERF_GRP[14].TXNS",
@@ -9056,7 +14776,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      907:
+      1479:
       e = '{
           16'h2E50,
           "PERF_GRP[14].TXN_BEATS",
@@ -9066,7 +14786,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      908:
+      1480:
       e = '{
           16'h2E54,
           "PERF_GRP[14].STALL_ADDR",
@@ -9076,7 +14796,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      909:
+      1481:
       e = '{
           16'h2E58,
           "PERF_GRP[14].STALL_DATA",
@@ -9086,7 +14806,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      910:
+      1482:
       e = '{
           16'h2E5C,
           "PERF_GRP[14].STALL_ARB",
@@ -9096,7 +14816,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      911:
+      1483:
       e = '{
           16'h2E60,
           "PERF_GRP[14].STALL_WORDER",
@@ -9106,7 +14826,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      912:
+      1484:
       e = '{
           16'h2E64,
           "PERF_GRP[14].STALL_REMAP",
@@ -9116,7 +14836,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      913:
+      1485:
       e = '{
           16'h2E68,
           "PERF_GRP[14].STALL_ROB",
@@ -9126,7 +14846,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      914:
+      1486:
       e = '{
           16'h2E6C,
           "PERF_GRP[14].STALL_QOS",
@@ -9136,7 +14856,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      915:
+      1487:
       e = '{
           16'h2E70,
           "PERF_GRP[14].STALL_FW",
@@ -9146,7 +14866,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      916:
+      1488:
       e = '{
           16'h2E74,
           "PERF_GRP[14].SLOT_OWN_USED",
@@ -9156,7 +14876,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      917:
+      1489:
       e = '{
           16'h2E78,
           "PERF_GRP[14].SLOT_OWN_UNUSED",
@@ -9166,7 +14886,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      918:
+      1490:
       e = '{
           16'h2E7C,
           "PERF_GRP[14].SLOT_OTHER_USED",
@@ -9176,7 +14896,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      919:
+      1491:
       e = '{
           16'h2E80,
           "PERF_GRP[14].LAT_COUNT",
@@ -9186,7 +14906,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      920:
+      1492:
       e = '{
           16'h2E84,
           "PERF_GRP[14].LAT_SUM_LO",
@@ -9196,7 +14916,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      921:
+      1493:
       e = '{
           16'h2E88,
           "PERF_GRP[14].LAT_SUM_HI",
@@ -9206,7 +14926,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      922:
+      1494:
       e = '{
           16'h2E8C,
           "PERF_GRP[14].LAT_MINMAX",
@@ -9216,7 +14936,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      923:
+      1495:
       e = '{
           16'h2E90,
           "PERF_GRP[14].HIST_UNDER",
@@ -9226,7 +14946,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      924:
+      1496:
       e = '{
           16'h2E94,
           "PERF_GRP[14].HIST[0]",
@@ -9236,7 +14956,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      925:
+      1497:
       e = '{
           16'h2E98,
           "PERF_GRP[14].HIST[1]",
@@ -9246,7 +14966,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      926:
+      1498:
       e = '{
           16'h2E9C,
           "PERF_GRP[14].HIST[2]",
@@ -9256,7 +14976,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      927:
+      1499:
       e = '{
           16'h2EA0,
           "PERF_GRP[14].HIST[3]",
@@ -9266,7 +14986,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      928:
+      1500:
       e = '{
           16'h2EA4,
           "PERF_GRP[14].HIST[4]",
@@ -9276,7 +14996,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      929:
+      1501:
       e = '{
           16'h2EA8,
           "PERF_GRP[14].HIST[5]",
@@ -9286,7 +15006,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      930:
+      1502:
       e = '{
           16'h2EAC,
           "PERF_GRP[14].HIST[6]",
@@ -9296,7 +15016,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      931:
+      1503:
       e = '{
           16'h2EB0,
           "PERF_GRP[14].HIST[7]",
@@ -9306,7 +15026,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      932:
+      1504:
       e = '{
           16'h2EB4,
           "PERF_GRP[14].HIST_OVER",
@@ -9316,7 +15036,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      933:
+      1505:
       e = '{
           16'h2F00,
           "PERF_GRP[15].GRP_CTRL",
@@ -9326,7 +15046,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      934:
+      1506:
       e = '{
           16'h2F04,
           "PERF_GRP[15].GRP_STATUS",
@@ -9336,7 +15056,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      935:
+      1507:
       e = '{
           16'h2F08,
           "PERF_GRP[15].GRP_OVF",
@@ -9346,7 +15066,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      936:
+      1508:
       e = '{
           16'h2F10,
           "PERF_GRP[15].FLT_ID",
@@ -9356,7 +15076,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      937:
+      1509:
       e = '{
           16'h2F14,
           "PERF_GRP[15].FLT_QOS",
@@ -9366,7 +15086,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      938:
+      1510:
       e = '{
           16'h2F18,
           "PERF_GRP[15].FLT_ADDR_BASE_LO",
@@ -9376,7 +15096,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      939:
+      1511:
       e = '{
           16'h2F1C,
           "PERF_GRP[15].FLT_ADDR_BASE_HI",
@@ -9386,7 +15106,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      940:
+      1512:
       e = '{
           16'h2F20,
           "PERF_GRP[15].FLT_ADDR_LIMIT_LO",
@@ -9396,7 +15116,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      941:
+      1513:
       e = '{
           16'h2F24,
           "PERF_GRP[15].FLT_ADDR_LIMIT_HI",
@@ -9406,7 +15126,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      942:
+      1514:
       e = '{
           16'h2F28,
           "PERF_GRP[15].HIST_CFG",
@@ -9416,7 +15136,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      943:
+      1515:
       e = '{
           16'h2F40,
           "PERF_GRP[15].CYC_IDLE",
@@ -9426,7 +15146,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      944:
+      1516:
       e = '{
           16'h2F44,
           "PERF_GRP[15].CYC_ARB",
@@ -9436,7 +15156,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      945:
+      1517:
       e = '{
           16'h2F48,
           "PERF_GRP[15].CYC_XFER",
@@ -9446,7 +15166,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      946:
+      1518:
       e = '{
           16'h2F4C,
           "PERF_GRP[15].TXNS",
@@ -9456,7 +15176,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      947:
+      1519:
       e = '{
           16'h2F50,
           "PERF_GRP[15].TXN_BEATS",
@@ -9466,7 +15186,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      948:
+      1520:
       e = '{
           16'h2F54,
           "PERF_GRP[15].STALL_ADDR",
@@ -9476,7 +15196,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      949:
+      1521:
       e = '{
           16'h2F58,
           "PERF_GRP[15].STALL_DATA",
@@ -9486,7 +15206,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      950:
+      1522:
       e = '{
           16'h2F5C,
           "PERF_GRP[15].STALL_ARB",
@@ -9496,7 +15216,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      951:
+      1523:
       e = '{
           16'h2F60,
           "PERF_GRP[15].STALL_WORDER",
@@ -9506,7 +15226,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      952:
+      1524:
       e = '{
           16'h2F64,
           "PERF_GRP[15].STALL_REMAP",
@@ -9516,7 +15236,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      953:
+      1525:
       e = '{
           16'h2F68,
           "PERF_GRP[15].STALL_ROB",
@@ -9526,7 +15246,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      954:
+      1526:
       e = '{
           16'h2F6C,
           "PERF_GRP[15].STALL_QOS",
@@ -9536,7 +15256,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      955:
+      1527:
       e = '{
           16'h2F70,
           "PERF_GRP[15].STALL_FW",
@@ -9546,7 +15266,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      956:
+      1528:
       e = '{
           16'h2F74,
           "PERF_GRP[15].SLOT_OWN_USED",
@@ -9556,7 +15276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      957:
+      1529:
       e = '{
           16'h2F78,
           "PERF_GRP[15].SLOT_OWN_UNUSED",
@@ -9566,7 +15286,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      958:
+      1530:
       e = '{
           16'h2F7C,
           "PERF_GRP[15].SLOT_OTHER_USED",
@@ -9576,7 +15296,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      959:
+      1531:
       e = '{
           16'h2F80,
           "PERF_GRP[15].LAT_COUNT",
@@ -9586,7 +15306,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      960:
+      1532:
       e = '{
           16'h2F84,
           "PERF_GRP[15].LAT_SUM_LO",
@@ -9596,7 +15316,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      961:
+      1533:
       e = '{
           16'h2F88,
           "PERF_GRP[15].LAT_SUM_HI",
@@ -9606,7 +15326,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      962:
+      1534:
       e = '{
           16'h2F8C,
           "PERF_GRP[15].LAT_MINMAX",
@@ -9616,7 +15336,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      963:
+      1535:
       e = '{
           16'h2F90,
           "PERF_GRP[15].HIST_UNDER",
@@ -9626,7 +15346,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      964:
+      1536:
       e = '{
           16'h2F94,
           "PERF_GRP[15].HIST[0]",
@@ -9636,7 +15356,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      965:
+      1537:
       e = '{
           16'h2F98,
           "PERF_GRP[15].HIST[1]",
@@ -9646,7 +15366,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      966:
+      1538:
       e = '{
           16'h2F9C,
           "PERF_GRP[15].HIST[2]",
@@ -9656,7 +15376,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      967:
+      1539:
       e = '{
           16'h2FA0,
           "PERF_GRP[15].HIST[3]",
@@ -9666,7 +15386,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      968:
+      1540:
       e = '{
           16'h2FA4,
           "PERF_GRP[15].HIST[4]",
@@ -9676,7 +15396,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      969:
+      1541:
       e = '{
           16'h2FA8,
           "PERF_GRP[15].HIST[5]",
@@ -9686,7 +15406,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      970:
+      1542:
       e = '{
           16'h2FAC,
           "PERF_GRP[15].HIST[6]",
@@ -9696,7 +15416,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      971:
+      1543:
       e = '{
           16'h2FB0,
           "PERF_GRP[15].HIST[7]",
@@ -9706,7 +15426,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      972:
+      1544:
       e = '{
           16'h2FB4,
           "PERF_GRP[15].HIST_OVER",
@@ -9716,7 +15436,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      973:
+      1545:
       e = '{
           16'h3000,
           "PERF.PERF_CTRL",
@@ -9726,7 +15446,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      974:
+      1546:
       e = '{
           16'h3004,
           "PERF.PERF_CMD",
@@ -9736,7 +15456,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000003
       };
-      975:
+      1547:
       e = '{
           16'h3008,
           "PERF.PERF_STATUS",
@@ -9746,7 +15466,7 @@ class hk_reg_table;
           32'h00000006,
           32'h00000000
       };
-      976:
+      1548:
       e = '{
           16'h300C,
           "PERF.PERF_OVF",
@@ -9756,7 +15476,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      977:
+      1549:
       e = '{
           16'h3010,
           "PERF.PERF_INFO",
@@ -9766,7 +15486,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      978:
+      1550:
       e = '{
           16'h3014,
           "PERF.ELAPSED",
@@ -9776,7 +15496,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      979:
+      1551:
       e = '{
           16'h3018,
           "PERF.SNAP_TIME",
@@ -9786,7 +15506,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      980:
+      1552:
       e = '{
           16'h3100,
           "TRACE.TRACE_CTRL",
@@ -9796,7 +15516,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      981:
+      1553:
       e = '{
           16'h3104,
           "TRACE.TRACE_CMD",
@@ -9806,7 +15526,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000007
       };
-      982:
+      1554:
       e = '{
           16'h3108,
           "TRACE.TRACE_STATUS",
@@ -9816,7 +15536,7 @@ class hk_reg_table;
           32'h00000700,
           32'h00000000
       };
-      983:
+      1555:
       e = '{
           16'h310C,
           "TRACE.TRACE_WR_PTR",
@@ -9826,7 +15546,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      984:
+      1556:
       e = '{
           16'h3110,
           "TRACE.TRACE_RD_PTR",
@@ -9836,7 +15556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      985:
+      1557:
       e = '{
           16'h3114,
           "TRACE.TRACE_LOST",
@@ -9846,7 +15566,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      986:
+      1558:
       e = '{
           16'h3118,
           "TRACE.TRACE_INFO",
@@ -9856,7 +15576,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      987:
+      1559:
       e = '{
           16'h3120,
           "TRACE.TRACE_TRIG",
@@ -9866,7 +15586,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      988:
+      1560:
       e = '{
           16'h3140,
           "TRACE.FILT_CTRL",
@@ -9876,7 +15596,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      989:
+      1561:
       e = '{
           16'h3144,
           "TRACE.FILT_MGR",
@@ -9886,7 +15606,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      990:
+      1562:
       e = '{
           16'h3148,
           "TRACE.FILT_SUB",
@@ -9896,7 +15616,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      991:
+      1563:
       e = '{
           16'h314C,
           "TRACE.FILT_ID",
@@ -9906,7 +15626,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      992:
+      1564:
       e = '{
           16'h3150,
           "TRACE.FILT_ADDR_LO",
@@ -9916,7 +15636,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      993:
+      1565:
       e = '{
           16'h3154,
           "TRACE.FILT_ADDR_LO_HI",
@@ -9926,7 +15646,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      994:
+      1566:
       e = '{
           16'h3158,
           "TRACE.FILT_ADDR_HI",
@@ -9936,7 +15656,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      995:
+      1567:
       e = '{
           16'h315C,
           "TRACE.FILT_ADDR_HI_HI",
@@ -9946,7 +15666,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      996:
+      1568:
       e = '{
           16'h3180,
           "TRACE.TRACE_DATA0",
@@ -9956,7 +15676,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      997:
+      1569:
       e = '{
           16'h3184,
           "TRACE.TRACE_DATA1",
@@ -9966,7 +15686,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      998:
+      1570:
       e = '{
           16'h3188,
           "TRACE.TRACE_DATA2",
@@ -9976,7 +15696,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      999:
+      1571:
       e = '{
           16'h318C,
           "TRACE.TRACE_DATA3",

@@ -10,6 +10,8 @@
 `include "rdl/hk_qos.rdl"
 `include "rdl/hk_regs_perf.rdl"
 `include "rdl/hk_regs_trace.rdl"
+`include "rdl/hk_regs_flog.rdl"
+`include "rdl/hk_regs_fw.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
@@ -26,7 +28,9 @@ addrmap hk_regs #(
     longint ARB_SLOTS = 64,
     longint PERF_GROUPS = 16,
     longint TRACE_ENTRIES = 512,
-    longint TRACE_PTR_W = 9
+    longint TRACE_PTR_W = 9,
+    longint FW_REGIONS = 16,
+    longint FAULT_LOG_DEPTH = 16
 ) {
   name = "Hickory-AXI";
   desc = "APB4 register map of the Hickory-AXI crossbar.";
@@ -43,11 +47,6 @@ addrmap hk_regs #(
   hk_irq_status_r IRQ_STATUS @ 0x020;
   hk_irq_enable_r IRQ_ENABLE @ 0x024;
   hk_irq_pending_r IRQ_PENDING @ 0x028;
-  hk_derr_log_status_r DERR_LOG_STATUS @ 0x030;
-  hk_derr_log_info_r DERR_LOG_INFO @ 0x034;
-  hk_derr_log_addr_lo_r DERR_LOG_ADDR_LO @ 0x038;
-  hk_derr_log_addr_hi_r DERR_LOG_ADDR_HI @ 0x03C;
-  hk_derr_log_pop_r DERR_LOG_POP @ 0x040;
 
   hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
 
@@ -56,4 +55,8 @@ addrmap hk_regs #(
   hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS)) PERF @ 0x3000;
   hk_trace_rf #(.NUM_MGR(NUM_MGR), .NUM_SUB(NUM_SUB), .MGR_ID_W(MGR_ID_W),
                 .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
+  hk_flog_rf #(.MGR_ID_W(MGR_ID_W), .NUM_SUB(NUM_SUB), .DEPTH(FAULT_LOG_DEPTH),
+               .FW_REGIONS(FW_REGIONS), .NUM_EVT(2 * NUM_MGR + 2 * NUM_SUB)) FLOG @ 0x0C00;
+  hk_fw_rf #(.NUM_MGR(NUM_MGR), .FW_REGIONS(FW_REGIONS), .ADDR_W(ADDR_W)) FW[NUM_SUB] @ 0x1000
+      += 0x200;
 };
