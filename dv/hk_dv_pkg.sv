@@ -6,6 +6,7 @@ package hk_dv_pkg;
   // Configuration as the testbench sees it.
   `include "dv/env/hk_dv_cfg.sv"
   `include "dv/env/hk_dv_clk.sv"
+  `include "dv/env/hk_fw_probe.sv"
   // AXI and APB agents.
   `include "dv/agents/axi/hk_axi_txn.sv"
   `include "dv/agents/axi/hk_mem_model.sv"
@@ -27,6 +28,9 @@ package hk_dv_pkg;
   `include "dv/model/hk_arb_table.sv"
   `include "dv/model/hk_arb_model.sv"
   `include "dv/model/hk_arb_reg_model.sv"
+  `include "dv/model/hk_fw_table.sv"
+  `include "dv/model/hk_fw_model.sv"
+  `include "dv/model/hk_flog_model.sv"
   `include "dv/model/hk_reg_model.sv"
   `include "dv/model/hk_atomic_model.sv"
   `include "dv/model/hk_excl_model.sv"
@@ -36,6 +40,7 @@ package hk_dv_pkg;
   `include "dv/sb/hk_conv_piece.sv"
   `include "dv/sb/hk_conv_orig.sv"
   `include "dv/sb/hk_scoreboard.sv"
+  `include "dv/sb/hk_sb_fw.sv"
   `include "dv/sb/hk_sb_conv.sv"
   `include "dv/sb/hk_sb_port_reset.sv"
   `include "dv/sb/hk_arb_counter.sv"

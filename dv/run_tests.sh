@@ -8,7 +8,9 @@
 # Environment: CONFIGS (default "bringup_min smartnic_main"), TESTS (names, default all),
 # JOBS (default nproc), COVERAGE=1 (line, branch and covergroup coverage build and data files),
 # UNITS (unit testbench names of dv/unit/, default all; "none" runs none), PERF=1 (the
-# benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf).
+# benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf),
+# TEST_DIR (build folder of the top-level runs, default build/test), BUILD_JOBS (Verilator -j,
+# default JOBS), NO_BUILD=1 (run the binaries already built in TEST_DIR).
 # Unit testbenches: each dv/unit/<unit>/run.sh builds and runs its own testbench; it passes with
 # exit code 0 and a last line "HK_UNIT <unit> PASSED". Its log is build/unit/<unit>.log. The
 # unit runs share the job slots with the top-level runs.
@@ -78,9 +80,12 @@ COVERAGE=${COVERAGE:-0}
 SEL_TESTS=${TESTS:-}
 KNOWN=dv/known_failures.txt
 RUN_TIMEOUT=${RUN_TIMEOUT:-900}
+TEST_DIR=${TEST_DIR:-build/test}
+BUILD_JOBS=${BUILD_JOBS:-$JOBS}
+NO_BUILD=${NO_BUILD:-0}
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps +1364-2005ext+v --top-module hk_tb_top
-        --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$JOBS")
+        --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$BUILD_JOBS")
 OBJ=obj
 if [ "$COVERAGE" = 1 ]; then
   VFLAGS+=(--coverage-line --coverage-user)
@@ -98,9 +103,16 @@ build_fail=0
 # Build both configurations at the same time; each log goes to build/test/<config>/build.log.
 declare -A bpid
 for cfg in $CONFIGS; do
-  dir=build/test/$cfg
+  dir=$TEST_DIR/$cfg
   mkdir -p "$dir"
   flist=dv/tb/hk_tb_${cfg}.f
+  if [ "$NO_BUILD" = 1 ]; then
+    if [ ! -x "$dir/$OBJ/hk_tb" ]; then
+      echo "BUILD-ERROR $cfg: NO_BUILD=1 but no binary $dir/$OBJ/hk_tb"
+      build_fail=1
+    fi
+    continue
+  fi
   if [ ! -f "$flist" ]; then
     echo "BUILD-ERROR $cfg: no file list $flist"
     build_fail=1
@@ -111,12 +123,12 @@ for cfg in $CONFIGS; do
 done
 for cfg in "${!bpid[@]}"; do
   if ! wait "${bpid[$cfg]}"; then
-    echo "BUILD-ERROR $cfg: see build/test/$cfg/build.log"
-    grep -m 20 -E '%(Error|Warning)' "build/test/$cfg/build.log"
+    echo "BUILD-ERROR $cfg: see $TEST_DIR/$cfg/build.log"
+    grep -m 20 -E '%(Error|Warning)' "$TEST_DIR/$cfg/build.log"
     build_fail=1
-  elif grep -q '%Warning' "build/test/$cfg/build.log"; then
-    echo "BUILD-WARNING $cfg: warnings in build/test/$cfg/build.log"
-    grep -m 20 '%Warning' "build/test/$cfg/build.log"
+  elif grep -q '%Warning' "$TEST_DIR/$cfg/build.log"; then
+    echo "BUILD-WARNING $cfg: warnings in $TEST_DIR/$cfg/build.log"
+    grep -m 20 '%Warning' "$TEST_DIR/$cfg/build.log"
     build_fail=1
   fi
 done
@@ -134,7 +146,7 @@ is_known() {
 # One run: writes <log>.result with "PASS|FAIL <detail>" and prints one line.
 run_one() {
   local cfg=$1 test=$2 seed=$3 log=$4
-  local bin=build/test/$cfg/$OBJ/hk_tb
+  local bin=$TEST_DIR/$cfg/$OBJ/hk_tb
   local extra=()
   if [ "$COVERAGE" = 1 ]; then
     extra+=("+verilator+coverage+file+${log%.log}.dat")
@@ -188,7 +200,7 @@ run_one() {
 runs=()
 if [ $build_fail -eq 0 ]; then
   for cfg in $(echo "$CONFIGS" | tr ' ' '\n' | tac); do
-    find build/test/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
+    find "$TEST_DIR"/"$cfg" -maxdepth 1 \( -name '*.result' -o -name '*.dat' -o \
       \( -name '*.log' ! -name build.log \) \) -delete
     for entry in "${TEST_LIST[@]}"; do
       test=${entry%%:*}
@@ -207,9 +219,9 @@ if [ $build_fail -eq 0 ]; then
       n_seeds=$(echo "$seeds" | tr ',' '\n' | wc -l)
       for seed in ${seeds//,/ }; do
         if [ "$n_seeds" -eq 1 ]; then
-          log=build/test/$cfg/$test.log
+          log=$TEST_DIR/$cfg/$test.log
         else
-          log=build/test/$cfg/$test.seed$seed.log
+          log=$TEST_DIR/$cfg/$test.seed$seed.log
         fi
         runs+=("$cfg $test $seed $log")
       done
@@ -320,10 +332,10 @@ done
 
 if [ "$COVERAGE" = 1 ]; then
   for cfg in $CONFIGS; do
-    dats=$(ls build/test/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
+    dats=$(ls "$TEST_DIR"/"$cfg"/*.dat 2> /dev/null | grep -v coverage.dat)
     if [ -n "$dats" ]; then
       # shellcheck disable=SC2086
-      verilator_coverage --write build/test/"$cfg"/coverage.dat $dats
+      verilator_coverage --write "$TEST_DIR"/"$cfg"/coverage.dat $dats
     fi
   done
 fi

@@ -42,6 +42,12 @@ class hk_dv_cfg;
   static bit sub_native_atomic[MAX_PORTS];
   static int unsigned excl_monitors;
   static bit fabric_exatom;
+  // Firewall and fault log (firewall and fault log page): regions per subordinate, fault-log
+  // FIFO entries; has_fw is 1 when the top level has a firewall in every subordinate node and
+  // the fault log in the register block.
+  static int unsigned fw_regions;
+  static int unsigned fault_log_depth;
+  static bit has_fw;
 
   // Address map: rule k matches when (addr & rule_mask[k]) == rule_base[k].
   static int unsigned num_rules;

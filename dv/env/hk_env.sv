@@ -508,14 +508,14 @@ class hk_env;
     longint unsigned c0;
     c0 = hk_dv_cfg::cycle();
     apb.read(addr, data, slverr);
-    sb.check_apb_read(addr, data, slverr, c0, hk_dv_cfg::cycle());
+    sb.check_apb_read(addr, data, slverr, c0, hk_dv_cfg::cycle(), apb.prot);
   endtask
 
   task reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     longint unsigned c0;
     c0 = hk_dv_cfg::cycle();
     apb.write(addr, data, strb);
-    sb.check_apb_write(addr, data, strb, apb.last_slverr, c0, hk_dv_cfg::cycle());
+    sb.check_apb_write(addr, data, strb, apb.last_slverr, c0, hk_dv_cfg::cycle(), apb.prot);
   endtask
 
   // irq against the register model, after settle cycles without register accesses.

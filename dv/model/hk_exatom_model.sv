@@ -119,6 +119,22 @@ class hk_exatom_model;
     if (r.fab_atomic) eng_q[key_ms(r.mgr, r.sub)].push_back(r);
   endfunction
 
+  // An atomic the firewall denied never reaches the engine: no engine read or write follows.
+  function void forget(hk_model_txn r);
+    int unsigned k;
+    hk_model_txn q[$];
+    k = key_ms(r.mgr, r.sub);
+    if (!eng_q.exists(k)) return;
+    q = eng_q[k];
+    foreach (q[i]) begin
+      if (q[i] == r) begin
+        q.delete(i);
+        break;
+      end
+    end
+    eng_q[k] = q;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------------------------

@@ -92,6 +92,17 @@ class hk_model_txn;
   hk_model_txn rmw_wr;
   hk_model_txn rmw_of;  // an engine request: the atomic it belongs to
 
+  // Firewall (hk_sb_fw): the verdict comes from the firewall-input handshakes of the request's
+  // fabric pieces (fw_pieces of them; fw_judged so far); fw_open until all are judged.
+  bit fw_open;
+  int unsigned fw_pieces;
+  int unsigned fw_judged;
+  bit fw_allow;
+  bit [1:0] fw_cause;
+  int unsigned fw_region;
+  longint unsigned fw_cycle;  // handshake cycle at the firewall input (first piece)
+  bit fw_denied;  // denied: answered by the firewall with DECERR
+
   // Latency in cycles (-1 until known).
   longint lat_addr;  // AR or AW handshake at manager to the same at subordinate
   longint lat_wdata;  // first W beat at manager to first W beat at subordinate

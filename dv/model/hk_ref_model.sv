@@ -54,6 +54,8 @@ class hk_ref_model;
   hk_mem_image mem[];
   hk_reg_model regs;
   hk_exatom_model exa;  // exclusives and atomics
+  hk_fw_model fw;  // address firewalls (verdicts, tables, registers)
+  hk_flog_model flog;  // fault log
 
   // ---------------------------------------------------------------------------------------------
   // Per-ID ordering: queues keyed by {manager, direction, manager ID}.
@@ -113,6 +115,8 @@ class hk_ref_model;
     foreach (mem[s]) mem[s] = new(s, sub_bytes[s]);
     exa = new(num_sub, sub_bytes, mgr_bytes);
     regs = new();
+    fw = new(num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
+    flog = new(hk_dv_cfg::fault_log_depth, num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
     regs.num_mgr = num_mgr;
     regs.num_sub = num_sub;
     regs.data_w = data_w;
@@ -126,6 +130,10 @@ class hk_ref_model;
     regs.user_w = user_w;
     regs.log_depth = hk_dv_cfg::derr_log_depth;
     regs.arb_slots = hk_dv_cfg::arb_slots;
+    if (hk_dv_cfg::has_fw) begin
+      regs.flog = flog;
+      regs.fw = fw;
+    end
   endfunction
 
   // Initial contents of never-written bytes: the agent's function (1), or learned from the
@@ -197,8 +205,10 @@ class hk_ref_model;
     return r;
   endfunction
 
-  // Hook, firewall: 1 when the region firewall lets the request through. No firewall is built:
-  // every decoded request passes. A rejected request is answered like a decode error.
+  // Hook, firewall: the verdict is not known at the manager port. The firewall judges each
+  // request at its firewall-input handshake with the table in force then (firewall and fault log
+  // page, "Points in time"); hk_sb_fw gives the verdict to the request and the scoreboard turns
+  // a denied request into a DECERR expectation. Here every decoded request passes.
   function bit firewall_allows(int unsigned mgr, hk_axi_txn t, int unsigned sub, bit [3:0] region);
     return 1'b1;
   endfunction

@@ -127,8 +127,93 @@ class hk_reg_model;
   longint unsigned n_dropped;
   longint unsigned n_groups;  // ambiguous groups opened
 
+  // Fault log and firewalls (set when the design has them): their interrupt pulses set
+  // IRQ_STATUS bits FAULT, FAULT_OVF and FW, and the decode-error log offsets are unmapped
+  // (Hickory-AXI registers, "Fault log"). Each pulse is known to the cycle range [vis_lo, vis_hi]
+  // from which a read sees its bit set; an access whose window overlaps that range does not
+  // check the bit, and a W1C clear in such a window leaves the bit open (irq_x) until a read
+  // shows it.
+  hk_flog_model flog;
+  hk_fw_model fw;
+  localparam int unsigned IRQ_FW_BIT = 3;
+  typedef struct {
+    int unsigned b;
+    longint unsigned vis_lo;
+    longint unsigned vis_hi;
+  } pulse_t;
+  pulse_t ipend[$];
+  bit [15:0] irq_x;
+  bit [15:0] irq_win;  // bits whose pulse falls into the current access window
+
   function new();
     reset();
+  endfunction
+
+  // Takes the interrupt pulses of the fault log and the firewalls up to cycle upto.
+  function void irq_collect(longint unsigned upto);
+    pulse_t p;
+    if (flog != null) begin
+      flog.advance(upto);
+      while (flog.irq_fault_q.size() > 0) begin
+        p.b = IRQ_DERR_BIT;
+        p.vis_lo = flog.irq_fault_q[0] + 1;
+        p.vis_hi = p.vis_lo;
+        ipend.push_back(p);
+        void'(flog.irq_fault_q.pop_front());
+      end
+      while (flog.irq_ovf_q.size() > 0) begin
+        p.b = IRQ_DERR_DROP_BIT;
+        p.vis_lo = flog.irq_ovf_q[0] + 1;
+        p.vis_hi = p.vis_lo;
+        ipend.push_back(p);
+        void'(flog.irq_ovf_q.pop_front());
+      end
+    end
+    if (fw != null) begin
+      // The configuration event pulses in the cycle after the commit point (FW_STATUS is
+      // updated then); IRQ_STATUS shows it from the cycle after the pulse. Two cycles of margin.
+      while (fw.cfg_evt_q.size() > 0) begin
+        p.b = IRQ_FW_BIT;
+        p.vis_lo = fw.cfg_evt_q[0] + 2;
+        p.vis_hi = fw.cfg_evt_q[0] + 4;
+        ipend.push_back(p);
+        void'(fw.cfg_evt_q.pop_front());
+      end
+    end
+  endfunction
+
+  // Pulses seen by an access in cycles a_lo..a_hi: those visible before a_lo are set; those
+  // that may become visible inside the window are not checked by the access (irq_win).
+  function void irq_advance(longint unsigned a_lo, longint unsigned a_hi);
+    pulse_t keep[$];
+    irq_win = '0;
+    if (flog == null && fw == null) return;
+    irq_collect(a_hi + 1);
+    foreach (ipend[i]) begin
+      if (ipend[i].vis_hi <= a_lo) begin
+        irq_status[ipend[i].b] = 1'b1;
+        irq_x[ipend[i].b] = 1'b0;
+      end else if (ipend[i].vis_lo <= a_hi) begin
+        irq_win[ipend[i].b] = 1'b1;
+        keep.push_back(ipend[i]);
+      end else keep.push_back(ipend[i]);
+    end
+    ipend = keep;
+  endfunction
+
+  // After an access in cycles ..a_hi: the pulses visible by a_hi are set; a pulse that may
+  // have come before or after a W1C clear of its bit in the window leaves the bit open.
+  function void irq_settle(longint unsigned a_hi, bit [15:0] cleared);
+    pulse_t keep[$];
+    foreach (ipend[i]) begin
+      if (cleared[ipend[i].b] && ipend[i].vis_lo <= a_hi) begin
+        irq_x[ipend[i].b] = 1'b1;
+      end else if (ipend[i].vis_hi <= a_hi) begin
+        irq_status[ipend[i].b] = 1'b1;
+        irq_x[ipend[i].b] = 1'b0;
+      end else keep.push_back(ipend[i]);
+    end
+    ipend = keep;
   endfunction
 
   function void reset();
@@ -143,6 +228,9 @@ class hk_reg_model;
     irq_enable = '0;
     drop_cnt = 0;
     horizon = 0;
+    ipend.delete();
+    irq_x = '0;
+    irq_win = '0;
     if (arb_q != null) arb_q.reset();
   endfunction
 
@@ -447,6 +535,7 @@ class hk_reg_model;
   // irq in cycle c, observed as obs (used only where the model's group leaves it open).
   function bit irq(longint unsigned c, bit obs, output string msg);
     msg = advance(c, c);
+    irq_advance(c, c);
     if (amb_u_drop_bit && irq_enable[IRQ_DERR_DROP_BIT] &&
         !(irq_status[IRQ_DERR_BIT] && irq_enable[IRQ_DERR_BIT])) begin
       if (obs) amb_narrow(amb_lmin, amb_n - 1);
@@ -456,9 +545,11 @@ class hk_reg_model;
     begin
       bit known;
       bit a;
+      bit open_bits;
       a = arb().summary(known);
-      irq_unknown = !known;
-      return |(irq_status & irq_enable) || a;
+      open_bits = ((irq_x | irq_win) & irq_enable) != '0 && (irq_status & ~irq_x & irq_enable) == '0;
+      irq_unknown = !known || (open_bits && !a);
+      return |(irq_status & ~irq_x & irq_enable) || a;
     end
   endfunction
 
@@ -469,11 +560,37 @@ class hk_reg_model;
                      output string msg);
     bit [15:0] a;
     msg = advance(a_lo, a_hi);
+    irq_advance(a_lo, a_hi);
     a = {addr[15:2], 2'b00};
     data = '0;
     care = '1;
     slverr = 1'b0;
     slverr_unknown = 1'b0;
+    if (flog != null && (a == OFS_IRQ_STATUS || a == OFS_IRQ_PENDING)) begin
+      // Bits open or changing in the window are not checked; an open bit is learnt.
+      bit [15:0] unk;
+      unk = irq_x | irq_win;
+      care[15:0] = ~unk;
+      data = {16'd0, ((a == OFS_IRQ_STATUS) ? irq_status : (irq_status & irq_enable)) & ~unk};
+      for (int unsigned b = 0; b < 16; b++) begin
+        if (!irq_x[b]) continue;
+        if (a == OFS_IRQ_STATUS) begin
+          irq_status[b] = obs[b];
+          irq_x[b] = 1'b0;
+        end else if (irq_enable[b]) begin
+          irq_status[b] = obs[b];
+          irq_x[b] = 1'b0;
+        end
+      end
+      irq_settle(a_hi, '0);
+      return;
+    end
+    if (flog != null && a >= OFS_DERR_LOG_STATUS && a <= OFS_DERR_LOG_POP) begin
+      slverr = 1'b1;  // the decode-error log is replaced by the fault log
+      irq_settle(a_hi, '0);
+      return;
+    end
+    irq_settle(a_hi, '0);
     if (hk_arb_reg_model::in_blocks(a)) begin
       arb().read(a, a_lo, data, care, slverr);
       return;
@@ -556,9 +673,25 @@ class hk_reg_model;
                       longint unsigned a_hi, output bit slverr, output string msg);
     bit [15:0] a;
     msg = advance(a_lo, a_hi);
+    irq_advance(a_lo, a_hi);
     a = {addr[15:2], 2'b00};
     slverr = 1'b0;
     slverr_unknown = 1'b0;
+    if (flog != null && a >= OFS_DERR_LOG_STATUS && a <= OFS_DERR_LOG_POP) begin
+      slverr = 1'b1;  // the decode-error log is replaced by the fault log
+      irq_settle(a_hi, '0);
+      return;
+    end
+    if (flog != null && a == OFS_IRQ_STATUS) begin
+      bit [15:0] clr;
+      clr = {strb[1] ? data[15:8] : 8'h00, strb[0] ? data[7:0] : 8'h00};
+      irq_status = irq_status & ~clr;
+      irq_x = irq_x & ~clr;
+      // A pulse visible before the window's end after a clear in it: open.
+      irq_settle(a_hi, clr);
+      return;
+    end
+    irq_settle(a_hi, '0);
     if (hk_arb_reg_model::in_blocks(a)) begin
       arb().write(a, data, strb, a_lo, slverr);
       slverr_unknown = arb().slverr_unknown;

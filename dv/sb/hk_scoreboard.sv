@@ -22,6 +22,7 @@
 // complete; a test marks the others it issued with forget_write().
 typedef class hk_sb_conv;
 typedef class hk_sb_port_reset;
+typedef class hk_sb_fw;
 
 class hk_scoreboard;
   localparam int unsigned MAX_PORTS = 8;
@@ -41,7 +42,8 @@ class hk_scoreboard;
     CHK_ORDER      = 9,   // per-ID order, responses matched to requests
     CHK_END        = 10,  // end of test
     CHK_REG        = 11,  // register block
-    CHK_NUM        = 12
+    CHK_FW         = 12,  // firewall: a denied request at a subordinate
+    CHK_NUM        = 13
   } chk_e;
 
   typedef enum int {
@@ -57,6 +59,7 @@ class hk_scoreboard;
   hk_coverage cov;
   hk_sb_conv conv;  // byte-level checks of the paths with a width converter
   hk_sb_port_reset prst;  // expectations around the reset of one asynchronous port
+  hk_sb_fw fwsb;  // firewall verdicts and the fault log
 
   std::mailbox #(hk_axi_txn) mgr_req_mbx[MAX_PORTS];
   std::mailbox #(hk_axi_txn) mgr_rsp_mbx[MAX_PORTS];
@@ -67,6 +70,9 @@ class hk_scoreboard;
   hk_model_txn route_q[int unsigned][$];
   // Requests at a subordinate awaiting its response, key {subordinate, dir, fabric ID}.
   hk_model_txn sub_q[int unsigned][$];
+  // Requests the firewall denied, key as route_q (the last few, to name a denied request that
+  // reaches a subordinate).
+  hk_model_txn deny_q[int unsigned][$];
 
   int unsigned n_chk[CHK_NUM];
   int unsigned n_err[CHK_NUM];
@@ -90,6 +96,7 @@ class hk_scoreboard;
     this.cov   = cov;
     conv       = new(this, model);
     prst       = new(this, model);
+    fwsb       = new(this, model);
   endfunction
 
   function void set_coverage(hk_coverage cov);
@@ -148,6 +155,9 @@ class hk_scoreboard;
   endtask
 
   function void dispatch(int unsigned kind, int unsigned p, hk_axi_txn t);
+    // The firewall's and the fault log's records of the cycles before this one first: every
+    // verdict of a request that reached a subordinate or its manager's response is known.
+    fwsb.drain(now());
     case (kind)
       0: write_mgr_req(p, t);
       1: write_mgr_rsp(p, t);
@@ -190,6 +200,7 @@ class hk_scoreboard;
       CHK_ORDER: return "ordering";
       CHK_END: return "end of test";
       CHK_REG: return "registers";
+      CHK_FW: return "firewall";
       default: return "?";
     endcase
   endfunction
@@ -214,6 +225,7 @@ class hk_scoreboard;
     int unsigned n;
     n = 0;
     foreach (n_chk[k]) n += n_chk[k];
+    if (fwsb != null) n += 32'(fwsb.n_chk);
     return n;
   endfunction
 
@@ -221,6 +233,7 @@ class hk_scoreboard;
     int unsigned n;
     n = 0;
     foreach (n_err[k]) n += n_err[k];
+    if (fwsb != null) n += 32'(fwsb.n_err);
     return n;
   endfunction
 
@@ -296,6 +309,7 @@ class hk_scoreboard;
         {"hk_scoreboard: reads held for a write in progress %0d; reads not checked after reset",
          " %0d; resets %0d"}, n_deferred, n_unchecked_reset, n_flush);
     prst.report();
+    fwsb.report();
     $display("hk_scoreboard: total %0d checks, %0d errors", checks(), errors());
     report_latency();
   endfunction
@@ -348,15 +362,45 @@ class hk_scoreboard;
       end
     end
     model.order_push(r);
-    if (r.fab_atomic) return;  // the atomic engine's read and write reach the subordinate
     if (r.to_err) begin
-      msg = model.derr_event(r);
-      if (msg != "") err(CHK_REG, msg);
-    end else begin
+      if (fwsb.on) fwsb.derr_req(r);
+      else begin
+        msg = model.derr_event(r);
+        if (msg != "") err(CHK_REG, msg);
+      end
+      return;
+    end
+    // The atomic engine's read and write reach the subordinate, not the atomic itself.
+    if (!r.fab_atomic) begin
       route_q[key_route(m, r.sub, t.is_write)].push_back(r);
       prst.routed(r);
       if (conv.on_path(m, r.sub)) conv.mgr_req(m, r.sub, t.is_write);
     end
+    // Its verdict (possibly known already for a write whose AW went ahead of its data).
+    fwsb.mgr_req(r);
+  endfunction
+
+  // The firewall denied r (hk_sb_fw): it must not reach the subordinate and gets DECERR.
+  function void fw_denied(hk_model_txn r);
+    int unsigned k;
+    k = key_route(r.mgr, r.sub, r.is_write);
+    r.to_err = 1'b1;
+    r.fw_denied = 1'b1;
+    if (route_q.exists(k)) begin
+      foreach (route_q[k][i]) begin
+        if (route_q[k][i] == r) begin
+          route_q[k].delete(i);
+          break;
+        end
+      end
+      if (route_q[k].size() == 0) route_q.delete(k);
+    end
+    if (r.fab_atomic) begin
+      model.exa.forget(r);
+      r.fab_atomic = 1'b0;
+    end
+    deny_q[k].push_back(r);
+    if (deny_q[k].size() > SEARCH_DEPTH) void'(deny_q[k].pop_front());
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -411,6 +455,20 @@ class hk_scoreboard;
       hk_model_txn rs;
       rs = prst.skip_match(k, t);
       if (rs != null) return rs;
+    end
+    if (m < model.num_mgr && deny_q.exists(k)) begin
+      foreach (deny_q[k][i]) begin
+        if (key_match(deny_q[k][i], t)) begin
+          n_chk[CHK_FW]++;
+          err(CHK_FW, $sformatf(
+              "%s: %s, denied by the firewall in cycle %0d, reached the subordinate",
+              what,
+              deny_q[k][i].where_str(),
+              deny_q[k][i].fw_cycle
+              ));
+          return null;
+        end
+      end
     end
     if (!model.decode(t.addr, ds, dr, rule)) begin
       err(CHK_ROUTE, $sformatf(
@@ -816,9 +874,10 @@ class hk_scoreboard;
   function void finish_rsp(hk_model_txn r, hk_axi_txn t);
     r.mrsp = t;
     if (cov != null) cov.sample_rsp(r.mgr, t, r.to_err);
+    fwsb.mgr_rsp(r);
     if (r.to_err) begin
       n_done_err++;
-      model.regs.derr_settle(r.uid, t.t_rsp);
+      if (!fwsb.on) model.regs.derr_settle(r.uid, t.t_rsp);
       check_decerr(r, t);
     end else begin
       if (t.is_write) n_done_wr++;
@@ -861,7 +920,49 @@ class hk_scoreboard;
     if (t.is_write) begin
       if (t.bresp != hk_ref_model::RESP_DECERR) begin
         err(CHK_DECERR, $sformatf(
-            "%s: B response %0d for an unmapped address, expected DECERR", r.where_str(), t.bresp));
+            "%s: B response %0d for a %s, expected DECERR",
+            r.where_str(),
+            t.bresp,
+            r.fw_denied ? "firewall denial" : "decode error"
+            ));
+      end
+      // One B after WLAST (the W beats are drained first).
+      if (r.mreq.t_beat.size() > 0 && t.t_rsp <= r.mreq.t_beat[$]) begin
+        err(CHK_DECERR, $sformatf(
+            "%s: DECERR B in cycle %0d, not after the manager's WLAST (cycle %0d)",
+            r.where_str(),
+            t.t_rsp,
+            r.mreq.t_beat[$]
+            ));
+      end
+      // An atomic that returns data: its R beats, zero data, DECERR, RLAST on the last.
+      if (r.mreq.atomic_rdata()) begin
+        int unsigned nb;
+        nb = r.mreq.atomic_r_beats();
+        if (t.rdata.size() != nb || t.rlast_seen.size() != nb) begin
+          err(CHK_DECERR, $sformatf(
+              "%s: %0d atomic R beats for a DECERR atomic, expected %0d",
+              r.where_str(),
+              t.rdata.size(),
+              nb
+              ));
+        end else begin
+          dm = data_mask(model.mgr_bytes[r.mgr]);
+          foreach (t.rdata[b]) begin
+            if (t.rresp[b] != hk_ref_model::RESP_DECERR || t.rlast_seen[b] != (b == nb - 1) ||
+                (model.mgr_bytes[r.mgr] == conv.fab_bytes && (t.rdata[b] & dm) != '0)) begin
+              err(CHK_DECERR, $sformatf(
+                  "%s: atomic R beat %0d: resp %0d, RLAST %0d, data 0x%0h (expected DECERR, zero)",
+                  r.where_str(),
+                  b,
+                  t.rresp[b],
+                  t.rlast_seen[b],
+                  t.rdata[b] & dm
+                  ));
+              break;
+            end
+          end
+        end
       end
       return;
     end
@@ -1075,6 +1176,7 @@ class hk_scoreboard;
     final_done = 1'b1;
     drain();
     conv.final_check();
+    fwsb.final_check();
     foreach (model.mem[s]) model.mem[s].settle_all(settled);
     foreach (settled[i]) begin
       if (settled[i].deferred && settled[i].mrsp != null) mem_check(settled[i], 1'b1);
@@ -1125,6 +1227,7 @@ class hk_scoreboard;
     drain();
     conv.flush();
     prst.flush();
+    fwsb.flush();
     model.outstanding(q);
     foreach (q[i]) begin
       if (q[i].is_write && !q[i].to_err && q[i].sreq == null)
@@ -1151,12 +1254,19 @@ class hk_scoreboard;
   // data and slverr. The mailboxes are drained first, so that every response that reached a
   // manager port before the access has reached the register model.
   function void check_apb_read(bit [15:0] addr, bit [31:0] data, bit slverr, longint unsigned c0,
-                               longint unsigned c1);
+                               longint unsigned c1, bit [2:0] prot = 3'b000);
     bit [31:0] x;
     bit [31:0] care;
     bit xe;
     string msg;
     drain();
+    fwsb.drain(now());
+    // The fault log's and the firewalls' blocks: predicted at their register-bus access.
+    if (fwsb.on && fwsb.in_blocks(addr)) begin
+      n_chk[CHK_REG]++;
+      void'(fwsb.apb_access(1'b0, addr, 32'd0, 4'h0, prot, c0, c1, data, slverr));
+      return;
+    end
     model.regs.read(addr, c0, c1, data, x, care, xe, msg);
     if (msg != "") err(CHK_REG, msg);
     n_chk[CHK_REG]++;
@@ -1184,10 +1294,17 @@ class hk_scoreboard;
 
   // An APB write the test made in cycles c0..c1; slverr as returned.
   function void check_apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, bit slverr,
-                                longint unsigned c0, longint unsigned c1);
+                                longint unsigned c0, longint unsigned c1,
+                                bit [2:0] prot = 3'b000);
     bit xe;
     string msg;
     drain();
+    fwsb.drain(now());
+    if (fwsb.on && fwsb.in_blocks(addr)) begin
+      n_chk[CHK_REG]++;
+      void'(fwsb.apb_access(1'b1, addr, data, strb, prot, c0, c1, 32'd0, slverr));
+      return;
+    end
     model.regs.write(addr, data, strb, c0, c1, xe, msg);
     if (msg != "") err(CHK_REG, msg);
     n_chk[CHK_REG]++;
@@ -1213,6 +1330,7 @@ class hk_scoreboard;
     bit x;
     string msg;
     drain();
+    fwsb.drain(now());
     x = model.regs.irq(c, irq, msg);
     if (msg != "") err(CHK_REG, msg);
     n_chk[CHK_REG]++;

@@ -6,4 +6,5 @@ dv/agents/axi/hk_axi_if.sv
 dv/agents/apb/hk_apb_if.sv
 dv/hk_dv_pkg.sv
 dv/assertions/hk_bind.sv
+dv/tb/hk_tap_bind.sv
 dv/tb/hk_tb_top.sv

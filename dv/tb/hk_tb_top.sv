@@ -547,6 +547,8 @@ module hk_tb_top;
     hk_dv_cfg::w_order_depth = HK_W_ORDER_DEPTH;
     hk_dv_cfg::derr_log_depth = HK_DERR_LOG_DEPTH;
     hk_dv_cfg::arb_slots = HK_ARB_SLOTS;
+    hk_dv_cfg::fw_regions = HK_FW_REGIONS;
+    hk_dv_cfg::fault_log_depth = HK_FAULT_LOG_DEPTH;
     hk_dv_cfg::mgr_slice = HK_MGR_SLICE;
     hk_dv_cfg::sub_slice = HK_SUB_SLICE;
     for (int k = 0; k < NM; k++) begin
@@ -626,6 +628,15 @@ module hk_tb_top;
       finish_run(1);
     end
     if (!$value$plusargs("HK_SEED=%d", seed)) seed = 1;
+    // The taps of the firewalls and the fault log announce themselves at time 0: the design has
+    // the firewall when every subordinate node has one and the register block has the log.
+    #0.001;
+    hk_dv_cfg::has_fw = hk_fw_probe::n_fw_taps != 0 || hk_fw_probe::n_flog_taps != 0;
+    if (hk_dv_cfg::has_fw && (hk_fw_probe::n_fw_taps != NS || hk_fw_probe::n_flog_taps != 1)) begin
+      $error("%0d firewall taps for %0d subordinates, %0d fault-log taps",
+             hk_fw_probe::n_fw_taps, NS, hk_fw_probe::n_flog_taps);
+      finish_run(1);
+    end
     hk_dv_cfg::test_name = test_name;
     hk_dv_cfg::seed = seed;
     void'($urandom(seed));

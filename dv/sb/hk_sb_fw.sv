@@ -1,0 +1,695 @@
+// Hickory-AXI scoreboard, firewall and fault log part (firewall and fault log page; register
+// map, "Fault log and firewall global registers", "Firewall registers").
+//
+// Takes the records of hk_fw_probe in cycle order and, with hk_fw_model and hk_flog_model:
+// - judges every request at its firewall-input handshake with the table in force in that cycle
+//   and gives the verdict to the manager request it belongs to (per manager, subordinate and
+//   direction the fabric requests reach the firewall in the manager's issue order; a request
+//   that a manager port's downsizer splits has one fabric request per piece, and all pieces of
+//   one request must get the same verdict, else the test mixed a commit into a split burst,
+//   which the model reports as beyond it); the fabric request's manager ID, AxPROT and address
+//   must be the manager request's (the address of its piece on a converted path);
+// - a denied request must never reach a subordinate (the scoreboard removes it from the routing
+//   queues and reports it as a denied request there) and is answered with DECERR;
+// - checks the commit point of every commit (hk_fw_model);
+// - predicts every fault event at the log's inputs: a denial two cycles after its handshake,
+//   with the record the model computes; each decode-error event must be the next decode error of
+//   its manager and direction (address of the piece, manager ID, AxPROT, and AxLEN and AxSIZE
+//   where the path has no width converter), in a cycle between its manager-port handshake and
+//   its response;
+// - runs the fault log on the events as they reached it (hk_flog_model) and predicts every
+//   register access of the fault log's and the firewalls' blocks at the cycle of its
+//   register-bus request; checks the block's read data and error at its acknowledge and the
+//   APB access that carried it.
+typedef class hk_scoreboard;
+
+class hk_sb_fw;
+  localparam int unsigned MAX_PORTS = 8;
+
+  typedef struct {
+    longint unsigned c;
+    bit allow;
+    bit [1:0] cause;
+    int unsigned region;
+    hk_fw_probe::rec_t req;
+  } verdict_t;
+
+  typedef struct {
+    hk_model_txn r;
+    bit [63:0] addr;  // address of the piece the error responder sees
+    bit check_ls;  // AxLEN and AxSIZE known (no width converter)
+  } derr_exp_t;
+
+  typedef struct {
+    longint unsigned c;  // cycle at the log's input
+    int unsigned idx;
+    hk_flog_model::rec_t rec;
+  } flt_t;
+
+  typedef struct {
+    hk_fw_probe::rec_t req;  // the register-bus request
+    longint unsigned ack_c;
+    bit [31:0] x_data;
+    bit [31:0] care;
+    bit x_err;
+    bit err_unknown;
+    bit [31:0] rdata;  // as the block answered
+    bit err;
+    bit flog;  // 1: fault log block (or FW_GLOBAL/FW_SUMMARY), 0: firewall block
+  } rb_t;
+
+  hk_scoreboard sb;
+  hk_ref_model model;
+  hk_fw_model fw;
+  hk_flog_model flog;
+  bit on;  // the design has the firewall and the fault log
+
+  // Verdict matching, key {manager, subordinate, direction} (hk_scoreboard::key_route).
+  hk_model_txn vwait_q[int unsigned][$];  // manager requests with pieces not judged yet
+  verdict_t vdone_q[int unsigned][$];  // verdicts whose manager request is not reported yet
+  // Decode-error events, key {manager, direction}.
+  derr_exp_t dexp_q[int unsigned][$];
+  flt_t dobs_q[int unsigned][$];
+  // Expected denial events, in cycle order.
+  flt_t fexp_q[$];
+  // Register-bus access in flight and those completed, not yet matched with their APB access.
+  bit rb_open;
+  hk_fw_probe::rec_t rb_cur;
+  rb_t rb_done_q[$];
+  // Cycle stamp of the first cycle out of reset (top_time 0).
+  longint unsigned rel_c;
+  longint unsigned done_upto;
+
+  // Counts.
+  longint unsigned n_chk;
+  longint unsigned n_err;
+  longint unsigned n_denied;
+  longint unsigned n_allowed;
+  longint unsigned n_flt_evt;
+  longint unsigned n_derr_evt;
+  longint unsigned n_rb;
+  longint unsigned n_commit;
+
+  function new(hk_scoreboard sb, hk_ref_model model);
+    this.sb = sb;
+    this.model = model;
+    this.fw = model.fw;
+    this.flog = model.flog;
+    this.on = hk_dv_cfg::has_fw;
+  endfunction
+
+  function void err(string msg);
+    n_err++;
+    $error("hk_scoreboard: firewall and fault log: %s", msg);
+  endfunction
+
+  function int unsigned key_md(int unsigned m, bit is_write);
+    return (m << 1) | int'(is_write);
+  endfunction
+
+  function longint unsigned top_time(longint unsigned c);
+    return (c >= rel_c) ? c - rel_c : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Manager side
+  // ---------------------------------------------------------------------------------------------
+  // Number of fabric requests of manager request r (pieces of a manager port's downsizer).
+  function int unsigned pieces(hk_model_txn r);
+    bit [63:0] a[$];
+    model.derr_addrs(r.mgr, r.mreq, a);
+    return a.size();
+  endfunction
+
+  // A request that decodes to a subordinate was seen at its manager port: its verdict comes
+  // from the firewall-input handshakes of its pieces.
+  function void mgr_req(hk_model_txn r);
+    int unsigned k;
+    if (!on) return;
+    r.fw_open = 1'b1;
+    r.fw_pieces = pieces(r);
+    r.fw_judged = 0;
+    k = sb.key_route(r.mgr, r.sub, r.is_write);
+    vwait_q[k].push_back(r);
+    while (vdone_q.exists(k) && vdone_q[k].size() > 0 && vwait_q[k].size() > 0) begin
+      verdict_t v;
+      v = vdone_q[k].pop_front();
+      apply_verdict(k, v);
+    end
+  endfunction
+
+  // A decode error was seen at its manager port: its events (one per piece).
+  function void derr_req(hk_model_txn r);
+    bit [63:0] a[$];
+    int unsigned k;
+    if (!on) return;
+    model.derr_addrs(r.mgr, r.mreq, a);
+    k = key_md(r.mgr, r.is_write);
+    foreach (a[i]) begin
+      derr_exp_t e;
+      e.r = r;
+      e.addr = a[i] & model.addr_mask;
+      e.check_ls = model.mgr_direct(r.mgr);
+      dexp_q[k].push_back(e);
+    end
+    match_derr(k);
+  endfunction
+
+  // The response of r reached its manager port: its verdict must be known.
+  function void mgr_rsp(hk_model_txn r);
+    if (!on) return;
+    if (r.fw_open)
+      err($sformatf("%s: response at the manager before the firewall judged the request",
+                    r.where_str()));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Verdicts
+  // ---------------------------------------------------------------------------------------------
+  function void apply_verdict(int unsigned k, verdict_t v);
+    hk_model_txn r;
+    string d;
+    r = vwait_q[k][0];
+    n_chk++;
+    d = "";
+    if (v.req.mid != r.id) d = {d, $sformatf(" manager ID 0x%0h (expected 0x%0h)", v.req.mid, r.id)};
+    if (v.req.prot != r.x_prot) d = {d, $sformatf(" prot %0d (expected %0d)", v.req.prot, r.x_prot)};
+    if (model.mgr_direct(r.mgr) && (v.req.addr != r.x_addr || v.req.len != r.x_len))
+      d = {
+        d,
+        $sformatf(
+            " address 0x%0h len %0d (expected 0x%0h len %0d)",
+            v.req.addr,
+            v.req.len,
+            r.x_addr,
+            r.x_len
+        )
+      };
+    if ((v.req.addr >> 12) != (r.x_addr >> 12))
+      d = {d, $sformatf(" page of 0x%0h (expected that of 0x%0h)", v.req.addr, r.x_addr)};
+    if (d != "")
+      err($sformatf(
+          "%s: the request at subordinate %0d's firewall input in cycle %0d differs:%s",
+          r.where_str(),
+          r.sub,
+          v.c,
+          d
+          ));
+    if (r.fw_judged == 0) begin
+      r.fw_allow = v.allow;
+      r.fw_cause = v.cause;
+      r.fw_region = v.region;
+      r.fw_cycle = v.c;
+    end else if (r.fw_allow != v.allow) begin
+      err($sformatf(
+          {
+            "%s: its pieces got different verdicts (a commit point in cycle %0d between the ",
+            "pieces of a split burst: beyond the model)"
+          },
+          r.where_str(),
+          v.c
+          ));
+    end
+    r.fw_judged++;
+    if (r.fw_judged < r.fw_pieces) return;
+    void'(vwait_q[k].pop_front());
+    if (vwait_q[k].size() == 0) vwait_q.delete(k);
+    r.fw_open = 1'b0;
+    if (r.fw_allow) begin
+      n_allowed++;
+      return;
+    end
+    n_denied++;
+    sb.fw_denied(r);
+  endfunction
+
+  function void on_req(hk_fw_probe::rec_t p);
+    verdict_t v;
+    int unsigned m;
+    int unsigned k;
+    bit [5:0] atop;
+    m = model.fid_mgr(p.fid);
+    atop = p.is_write ? p.atop : 6'd0;
+    v.c = p.c;
+    v.req = p;
+    v.allow = fw.judge(p.sub, p.is_write, m, p.addr, p.prot, atop, v.cause, v.region);
+    if (!v.allow) begin
+      flt_t f;
+      f.c = p.c + 2;
+      f.idx = 2 * model.num_mgr + 2 * p.sub + (p.is_write ? 1 : 0);
+      f.rec.addr = p.addr;
+      f.rec.len = p.len;
+      f.rec.size = p.size;
+      f.rec.prot = p.prot;
+      f.rec.mid = p.mid;
+      f.rec.mgr = m;
+      f.rec.cause = v.cause;
+      f.rec.region = v.region;
+      f.rec.is_write = p.is_write;
+      f.rec.sub = p.sub;
+      f.rec.time_v = 32'(top_time(f.c));
+      fexp_q.push_back(f);
+    end
+    if (m >= model.num_mgr) begin
+      err($sformatf("firewall %0d: request of fabric ID 0x%0h names no manager", p.sub, p.fid));
+      return;
+    end
+    k = sb.key_route(m, p.sub, p.is_write);
+    if (vwait_q.exists(k) && vwait_q[k].size() > 0) apply_verdict(k, v);
+    else vdone_q[k].push_back(v);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Fault events
+  // ---------------------------------------------------------------------------------------------
+  function bit same_rec(hk_flog_model::rec_t a, hk_flog_model::rec_t b, bit check_ls,
+                        output string d);
+    d = "";
+    if (a.addr != b.addr) d = {d, $sformatf(" address 0x%0h (expected 0x%0h)", a.addr, b.addr)};
+    if (a.mid != b.mid) d = {d, $sformatf(" manager ID 0x%0h (expected 0x%0h)", a.mid, b.mid)};
+    if (a.prot != b.prot) d = {d, $sformatf(" prot %0d (expected %0d)", a.prot, b.prot)};
+    if (a.mgr != b.mgr) d = {d, $sformatf(" manager %0d (expected %0d)", a.mgr, b.mgr)};
+    if (a.cause != b.cause) d = {d, $sformatf(" cause %0d (expected %0d)", a.cause, b.cause)};
+    if (a.cause == hk_fw_table::CAUSE_REGION && a.region != b.region)
+      d = {d, $sformatf(" region %0d (expected %0d)", a.region, b.region)};
+    if (check_ls && (a.len != b.len || a.size != b.size))
+      d = {
+        d, $sformatf(" len %0d size %0d (expected %0d, %0d)", a.len, a.size, b.len, b.size)
+      };
+    return d == "";
+  endfunction
+
+  // Pair decode-error events with the decode errors of their manager and direction, in order.
+  function void match_derr(int unsigned k);
+    while (dexp_q.exists(k) && dexp_q[k].size() > 0 && dobs_q.exists(k) && dobs_q[k].size() > 0)
+    begin
+      derr_exp_t e;
+      flt_t o;
+      hk_flog_model::rec_t x;
+      string d;
+      e = dexp_q[k].pop_front();
+      o = dobs_q[k].pop_front();
+      x.addr = e.addr;
+      x.len = e.r.mreq.len;
+      x.size = e.r.mreq.size;
+      x.prot = e.r.mreq.prot;
+      x.mid = e.r.id;
+      x.mgr = e.r.mgr;
+      x.cause = hk_fw_table::CAUSE_DECERR;
+      x.region = 0;
+      n_chk++;
+      if (!same_rec(o.rec, x, e.check_ls, d))
+        err($sformatf("decode-error event of %s in cycle %0d:%s", e.r.where_str(), o.c, d));
+      if (o.c < e.r.mreq.t_req + 2)
+        err($sformatf(
+            "decode-error event of %s in cycle %0d, before its manager-port handshake (%0d) + 2",
+            e.r.where_str(),
+            o.c,
+            e.r.mreq.t_req
+            ));
+      n_derr_evt++;
+    end
+    if (dexp_q.exists(k) && dexp_q[k].size() == 0) dexp_q.delete(k);
+    if (dobs_q.exists(k) && dobs_q[k].size() == 0) dobs_q.delete(k);
+  endfunction
+
+  // The events of one cycle at the log's inputs.
+  function void on_events(longint unsigned c, hk_fw_probe::rec_t ev[$]);
+    hk_flog_model::rec_t sel;
+    int unsigned n;
+    int lowest;
+    n = 0;
+    lowest = -1;
+    // Denials due in cycles before c that never came.
+    while (fexp_q.size() > 0 && fexp_q[0].c < c) begin
+      flt_t f;
+      f = fexp_q.pop_front();
+      err($sformatf(
+          "no fault event in cycle %0d for the denial at subordinate %0d (index %0d): %s",
+          f.c,
+          f.rec.sub,
+          f.idx,
+          hk_flog_model::rec_str(
+              f.rec
+          )
+          ));
+    end
+    ev.sort() with (item.e_idx);
+    foreach (ev[i]) begin
+      hk_flog_model::rec_t o;
+      o.addr = ev[i].addr;
+      o.len = ev[i].len;
+      o.size = ev[i].size;
+      o.prot = ev[i].prot;
+      o.mid = ev[i].mid;
+      o.mgr = 32'(ev[i].e_mgr);
+      o.cause = ev[i].e_cause;
+      o.region = 32'(ev[i].e_region);
+      o.is_write = ev[i].e_idx[0];
+      o.time_v = 32'(top_time(c));
+      if (ev[i].e_idx >= flog.num_evt()) begin
+        err($sformatf("fault event of index %0d, beyond the %0d sources", ev[i].e_idx,
+                      flog.num_evt()));
+        continue;
+      end
+      if (ev[i].e_idx < 2 * model.num_mgr) begin
+        int unsigned k;
+        flt_t f;
+        o.sub = 0;
+        if (o.mgr != ev[i].e_idx / 2) begin
+          err($sformatf("decode-error event of source %0d names manager %0d", ev[i].e_idx, o.mgr));
+          o.mgr = ev[i].e_idx / 2;
+        end
+        k = key_md(ev[i].e_idx / 2, ev[i].e_idx[0]);
+        f.c = c;
+        f.idx = ev[i].e_idx;
+        f.rec = o;
+        dobs_q[k].push_back(f);
+        match_derr(k);
+      end else begin
+        int found;
+        string d;
+        o.sub = (ev[i].e_idx - 2 * model.num_mgr) / 2;
+        found = -1;
+        foreach (fexp_q[j]) begin
+          if (fexp_q[j].c != c) break;
+          if (fexp_q[j].idx == ev[i].e_idx) begin
+            found = j;
+            break;
+          end
+        end
+        n_chk++;
+        if (found < 0) begin
+          err($sformatf("fault event of firewall %0d in cycle %0d that no denial explains: %s",
+                        o.sub, c, hk_flog_model::rec_str(o)));
+        end else begin
+          if (!same_rec(o, fexp_q[found].rec, 1'b1, d))
+            err($sformatf("fault event of firewall %0d in cycle %0d:%s", o.sub, c, d));
+          fexp_q.delete(found);
+          n_flt_evt++;
+        end
+      end
+      if (lowest < 0) begin
+        lowest = int'(ev[i].e_idx);
+        sel = o;
+      end
+      n++;
+    end
+    if (n > 0) flog.events(c, n, sel);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------------------------
+  function bit in_blocks(bit [15:0] a);
+    return hk_flog_model::in_range(a) || hk_fw_model::in_fw(a);
+  endfunction
+
+  function void on_rb_req(hk_fw_probe::rec_t p);
+    if (!in_blocks(p.rb_addr)) return;
+    if (rb_open) err($sformatf("register-bus request in cycle %0d while the one of cycle %0d is not acknowledged",
+                               p.c, rb_cur.c));
+    rb_open = 1'b1;
+    rb_cur  = p;
+  endfunction
+
+  function void on_rb_ack(hk_fw_probe::rec_t p);
+    rb_t x;
+    bit [15:0] a;
+    if (!rb_open) begin
+      err($sformatf("register-bus acknowledge of the %s block in cycle %0d without a request",
+                    p.blk == 0 ? "fault log" : "firewall", p.c));
+      return;
+    end
+    rb_open = 1'b0;
+    x.req = rb_cur;
+    x.ack_c = p.c;
+    x.rdata = p.rb_rdata;
+    x.err = p.rb_err;
+    x.err_unknown = 1'b0;
+    x.care = '1;
+    x.x_data = '0;
+    x.x_err = 1'b0;
+    a = rb_cur.rb_addr;
+    x.flog = hk_flog_model::in_range(a);
+    n_rb++;
+    if (x.flog != (p.blk == 0))
+      err($sformatf("register-bus request of 0x%04h (cycle %0d) acknowledged by the %s block",
+                    a, rb_cur.c, p.blk == 0 ? "fault log" : "firewall"));
+    if (p.c <= rb_cur.c || p.c > rb_cur.c + 8)
+      err($sformatf("register-bus acknowledge in cycle %0d for the request of cycle %0d (1 to 8 cycles)",
+                    p.c, rb_cur.c));
+    if (hk_fw_model::in_global(a) || hk_fw_model::in_fw(a)) begin
+      if (rb_cur.is_write)
+        fw.write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.rb_prot, rb_cur.c, p.c, x.x_err,
+                 x.err_unknown);
+      else fw.read(a, rb_cur.c, p.c, x.x_data, x.care, x.x_err);
+    end else if (rb_cur.is_write) begin
+      x.x_err = flog.write_err(a);
+      if (!x.x_err) flog.reg_write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.c);
+    end else begin
+      void'(flog.read(a, rb_cur.c, x.x_data, x.care, x.x_err));
+    end
+    if (rb_cur.is_write) x.care = '0;
+    n_chk++;
+    if ((!x.err_unknown && x.err != x.x_err) || ((x.rdata ^ x.x_data) & x.care) != 0) begin
+      err($sformatf(
+          {
+            "register-bus %s of %s (request cycle %0d, acknowledge %0d): data 0x%08h err %0d, ",
+            "expected 0x%08h (bits 0x%08h) err %0d"
+          },
+          rb_cur.is_write ? "write" : "read",
+          reg_name(
+              a
+          ),
+          rb_cur.c,
+          p.c,
+          x.rdata,
+          x.err,
+          x.x_data,
+          x.care,
+          x.x_err
+          ));
+    end
+    if (!rb_cur.is_write) begin
+      if (x.flog) flog.observed(a, x.rdata);
+      else fw.observed_read(a, x.rdata);
+    end else if (x.err_unknown) fw.observed_write(x.err);
+    rb_done_q.push_back(x);
+  endfunction
+
+  static function string reg_name(bit [15:0] a);
+    if (hk_fw_model::in_fw(a) || hk_fw_model::in_global(a)) return hk_fw_model::reg_name(a);
+    return hk_flog_model::reg_name(a);
+  endfunction
+
+  // An APB access of the blocks' ranges completed in cycles c0..c1 with data and slverr: the
+  // register-bus access that carried it must have been in that window with the same fields;
+  // the APB answer must be the block's. Returns 0 when no such access was seen (error).
+  function bit apb_access(bit is_write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                          bit [2:0] prot, longint unsigned c0, longint unsigned c1,
+                          bit [31:0] rdata, bit slverr);
+    rb_t x;
+    string d;
+    drain(hk_dv_cfg::cycle());
+    n_chk++;
+    if (rb_done_q.size() == 0) begin
+      err($sformatf(
+          "APB %s of %s in cycles %0d..%0d: no register-bus access of the block was seen",
+          is_write ? "write" : "read",
+          reg_name(
+              addr
+          ),
+          c0,
+          c1
+          ));
+      return 1'b0;
+    end
+    x = rb_done_q.pop_front();
+    d = "";
+    if (x.req.rb_addr != {addr[15:2], 2'b00} && x.req.rb_addr != addr)
+      d = {d, $sformatf(" address 0x%04h", x.req.rb_addr)};
+    if (x.req.is_write != is_write) d = {d, $sformatf(" write %0d", x.req.is_write)};
+    if (is_write && (x.req.rb_wdata != wdata || x.req.rb_strb != strb))
+      d = {d, $sformatf(" data 0x%08h strobes 0x%0h", x.req.rb_wdata, x.req.rb_strb)};
+    if (x.req.rb_prot != prot) d = {d, $sformatf(" prot %0d", x.req.rb_prot)};
+    if (x.req.c < c0 || x.ack_c > c1) d = {d, $sformatf(" cycles %0d..%0d", x.req.c, x.ack_c)};
+    if (d != "")
+      err($sformatf(
+          "APB %s of %s (0x%04h, cycles %0d..%0d) and its register-bus access differ:%s",
+          is_write ? "write" : "read",
+          reg_name(
+              addr
+          ),
+          addr,
+          c0,
+          c1,
+          d
+          ));
+    if (slverr != x.err || (!is_write && rdata != x.rdata))
+      err($sformatf(
+          "APB %s of %s: PSLVERR %0d data 0x%08h at the APB port, the block answered %0d 0x%08h",
+          is_write ? "write" : "read",
+          reg_name(
+              addr
+          ),
+          slverr,
+          rdata,
+          x.err,
+          x.rdata
+          ));
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Probe records
+  // ---------------------------------------------------------------------------------------------
+  // Every record of a cycle before upto, in cycle order and within a cycle by kind.
+  function void drain(longint unsigned upto);
+    hk_fw_probe::rec_t take[$];
+    hk_fw_probe::rec_t keep[$];
+    hk_fw_probe::rec_t ev[$];
+    longint unsigned ev_c;
+    if (upto <= done_upto && hk_fw_probe::q.size() == 0) return;
+    foreach (hk_fw_probe::q[i]) begin
+      if (hk_fw_probe::q[i].c < upto) take.push_back(hk_fw_probe::q[i]);
+      else keep.push_back(hk_fw_probe::q[i]);
+    end
+    hk_fw_probe::q = keep;
+    if (upto > done_upto) done_upto = upto;
+    if (take.size() == 0) return;
+    take.sort() with (item.c * 8 + longint'(item.kind));
+    ev_c = 0;
+    foreach (take[i]) begin
+      hk_fw_probe::rec_t p;
+      p = take[i];
+      if (ev.size() > 0 && (p.kind != hk_fw_probe::K_EVT || p.c != ev_c)) begin
+        on_events(ev_c, ev);
+        ev.delete();
+      end
+      case (p.kind)
+        hk_fw_probe::K_WAIT: fw.wait_change(p.sub, p.c, p.ar_wait, p.aw_wait);
+        hk_fw_probe::K_REQ: on_req(p);
+        hk_fw_probe::K_ACK: begin
+          string msg;
+          n_commit++;
+          n_chk++;
+          msg = fw.commit_ack(p.sub, p.c);
+          if (msg != "") err(msg);
+        end
+        hk_fw_probe::K_EVT: begin
+          ev_c = p.c;
+          ev.push_back(p);
+        end
+        hk_fw_probe::K_RB_REQ: on_rb_req(p);
+        hk_fw_probe::K_RB_ACK: on_rb_ack(p);
+        hk_fw_probe::K_RESET: begin
+          if (p.is_write) rel_c = p.c;
+          else reset_state(p.c);
+        end
+        default: ;
+      endcase
+    end
+    if (ev.size() > 0) on_events(ev_c, ev);
+    // Denials due before upto whose event did not come.
+    while (fexp_q.size() > 0 && fexp_q[0].c < upto) begin
+      flt_t f;
+      f = fexp_q.pop_front();
+      err($sformatf(
+          "no fault event in cycle %0d for the denial at subordinate %0d: %s",
+          f.c,
+          f.rec.sub,
+          hk_flog_model::rec_str(
+              f.rec
+          )
+          ));
+    end
+  endfunction
+
+  // The fabric reset in cycle c: the firewall tables, the log and every expectation return to
+  // their reset state (the requests in flight are flushed by the scoreboard).
+  function void reset_state(longint unsigned c);
+    fw.reset();
+    flog.reset(c);
+    vwait_q.delete();
+    vdone_q.delete();
+    dexp_q.delete();
+    dobs_q.delete();
+    fexp_q.delete();
+    rb_open = 1'b0;
+    rb_done_q.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------------------------
+  function void final_check();
+    string msg;
+    if (!on) return;
+    drain(hk_dv_cfg::cycle());
+    foreach (vwait_q[k])
+    foreach (vwait_q[k][i])
+    err($sformatf("%s: never judged at its firewall", vwait_q[k][i].where_str()));
+    foreach (vdone_q[k])
+    foreach (vdone_q[k][i])
+    err($sformatf(
+        "firewall %0d: request of fabric ID 0x%0h address 0x%0h (cycle %0d) matches no manager request",
+        vdone_q[k][i].req.sub,
+        vdone_q[k][i].req.fid,
+        vdone_q[k][i].req.addr,
+        vdone_q[k][i].c
+        ));
+    foreach (dexp_q[k])
+    foreach (dexp_q[k][i])
+    err($sformatf("%s: no decode-error event for address 0x%0h", dexp_q[k][i].r.where_str(),
+                  dexp_q[k][i].addr));
+    foreach (dobs_q[k])
+    foreach (dobs_q[k][i])
+    err($sformatf("decode-error event of index %0d in cycle %0d that no request explains: %s",
+                  dobs_q[k][i].idx, dobs_q[k][i].c, hk_flog_model::rec_str(dobs_q[k][i].rec)));
+    foreach (fexp_q[i])
+    err($sformatf("no fault event for the denial due in cycle %0d: %s", fexp_q[i].c,
+                  hk_flog_model::rec_str(fexp_q[i].rec)));
+    msg = fw.commit_overdue(hk_dv_cfg::cycle());
+    if (msg != "") err(msg);
+  endfunction
+
+  // Scoreboard flush (reset under traffic): the records before the reset are taken, the rest
+  // follows with the state of the reset record.
+  function void flush();
+    drain(hk_dv_cfg::cycle());
+    vwait_q.delete();
+    vdone_q.delete();
+    dexp_q.delete();
+    dobs_q.delete();
+  endfunction
+
+  function void report();
+    if (!on) return;
+    $display(
+        "%s",
+        $sformatf(
+            {
+              "hk_scoreboard: firewall: %0d judged, %0d denied, %0d allowed, %0d commit points; ",
+              "fault log: %0d denial events, %0d decode-error events, %0d logged, %0d lost ",
+              "(%0d to a full log, %0d to a coinciding event), %0d pops in the cycle of a push ",
+              "into a full log; %0d register-bus accesses; %0d checks, %0d errors"
+            },
+            fw.n_judged,
+            n_denied,
+            n_allowed,
+            n_commit,
+            n_flt_evt,
+            n_derr_evt,
+            flog.n_logged,
+            flog.n_lost,
+            flog.n_full_lost,
+            flog.n_coincide,
+            flog.n_pop_same,
+            n_rb,
+            n_chk,
+            n_err
+        )
+    );
+  endfunction
+endclass
