@@ -49,6 +49,7 @@ package hk_dv_pkg;
   `include "dv/env/hk_env_port.sv"
   `include "dv/env/hk_env.sv"
   `include "dv/env/hk_arb_prog.sv"
+  `include "dv/env/hk_fw_prog.sv"
   `include "dv/tests/hk_test_base.sv"
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
@@ -83,5 +84,9 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
+  // Firewall and fault-log tests.
+  `include "dv/tests/hk_test_fw_base.sv"
+  `include "dv/tests/hk_test_fw_perm.sv"
+  `include "dv/tests/hk_test_fw_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

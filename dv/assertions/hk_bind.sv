@@ -702,3 +702,89 @@ bind hk_atomic_eng hk_atomic_eng_chk #(
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i)
 );
+
+// Firewall: its own verdict from the table in force, denied requests never at m_, W drain of
+// AxLEN + 1 beats, the DECERR responses, the event timing and the commit point.
+// Fault log: FIFO count bounds, the lost counter and the first-fault register.
+`include "dv/assertions/hk_fw_chk.sv"
+`include "dv/assertions/hk_fault_log_chk.sv"
+
+bind hk_fw hk_fw_chk #(
+    .FID_W     (FID_W),
+    .MGR_IDX_W (MGR_IDX_W),
+    .RID_W     (RID_W),
+    .NUM_MGR   (NUM_MGR),
+    .MGR_ID_W  (MGR_ID_W),
+    .ADDR_W    (ADDR_W),
+    .DATA_W    (DATA_W),
+    .USER_W    (USER_W),
+    .FW_REGIONS(FW_REGIONS)
+) u_hk_fw_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (cfg_i),
+    .commit_req_i  (commit_req_i),
+    .commit_ack_o  (commit_ack_o),
+    .s_aw_valid_i  (s_aw_valid_i),
+    .s_aw_ready_o  (s_aw_ready_o),
+    .s_aw_id_i     (s_aw_id_i),
+    .s_aw_payload_i(s_aw_payload_i),
+    .s_w_valid_i   (s_w_valid_i),
+    .s_w_ready_o   (s_w_ready_o),
+    .s_w_payload_i (s_w_payload_i),
+    .s_b_valid_o   (s_b_valid_o),
+    .s_b_ready_i   (s_b_ready_i),
+    .s_b_id_o      (s_b_id_o),
+    .s_b_resp_o    (s_b_resp_o),
+    .s_ar_valid_i  (s_ar_valid_i),
+    .s_ar_ready_o  (s_ar_ready_o),
+    .s_ar_id_i     (s_ar_id_i),
+    .s_ar_payload_i(s_ar_payload_i),
+    .s_r_valid_o   (s_r_valid_o),
+    .s_r_ready_i   (s_r_ready_i),
+    .s_r_id_o      (s_r_id_o),
+    .s_r_payload_o (s_r_payload_o),
+    .m_aw_valid_o  (m_aw_valid_o),
+    .m_aw_ready_i  (m_aw_ready_i),
+    .m_aw_id_o     (m_aw_id_o),
+    .m_aw_payload_o(m_aw_payload_o),
+    .m_w_valid_o   (m_w_valid_o),
+    .m_w_ready_i   (m_w_ready_i),
+    .m_w_payload_o (m_w_payload_o),
+    .m_b_valid_i   (m_b_valid_i),
+    .m_b_ready_o   (m_b_ready_o),
+    .m_b_id_i      (m_b_id_i),
+    .m_b_resp_i    (m_b_resp_i),
+    .m_ar_valid_o  (m_ar_valid_o),
+    .m_ar_ready_i  (m_ar_ready_i),
+    .m_ar_id_o     (m_ar_id_o),
+    .m_ar_payload_o(m_ar_payload_o),
+    .m_r_valid_i   (m_r_valid_i),
+    .m_r_ready_o   (m_r_ready_o),
+    .m_r_id_i      (m_r_id_i),
+    .m_r_payload_i (m_r_payload_i),
+    .flt_aw_valid_o(flt_aw_valid_o),
+    .flt_ar_valid_o(flt_ar_valid_o),
+    .evt_aw_deny_o (evt_aw_deny_o),
+    .evt_ar_deny_o (evt_ar_deny_o)
+);
+
+bind hk_fault_log hk_fault_log_chk #(
+    .NUM_MGR(NUM_MGR),
+    .NUM_SUB(NUM_SUB),
+    .DEPTH  (DEPTH)
+) u_hk_fault_log_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .evt_valid_i  (evt_valid_i),
+    .head_valid_o (head_valid_o),
+    .pop_i        (pop_i),
+    .first_valid_o(first_valid_o),
+    .clr_first_i  (clr_first_i),
+    .count_o      (count_o),
+    .lost_o       (lost_o),
+    .ovf_o        (ovf_o),
+    .clr_lost_i   (clr_lost_i),
+    .logged_o     (logged_o),
+    .lost_evt_o   (lost_evt_o)
+);

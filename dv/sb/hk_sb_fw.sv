@@ -439,11 +439,16 @@ class hk_sb_fw;
     if (p.c <= rb_cur.c || p.c > rb_cur.c + 8)
       err($sformatf("register-bus acknowledge in cycle %0d for the request of cycle %0d (1 to 8 cycles)",
                     p.c, rb_cur.c));
+    // Register-bus timing (firewall and fault log page): the access cycle is the cycle after
+    // rb_req (a write acts at its end, a read returns its state), rb_ack the cycle after that.
+    if (p.c != rb_cur.c + 2)
+      err($sformatf("register-bus acknowledge in cycle %0d for the request of cycle %0d (2 cycles)",
+                    p.c, rb_cur.c));
     if (hk_fw_model::in_global(a) || hk_fw_model::in_fw(a)) begin
       if (rb_cur.is_write)
-        fw.write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.rb_prot, rb_cur.c, p.c, x.x_err,
-                 x.err_unknown);
-      else fw.read(a, rb_cur.c, p.c, x.x_data, x.care, x.x_err);
+        fw.write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.rb_prot, rb_cur.c + 1, rb_cur.c + 2,
+                 x.x_err, x.err_unknown);
+      else fw.read(a, rb_cur.c + 1, rb_cur.c + 2, x.x_data, x.care, x.x_err);
     end else if (rb_cur.is_write) begin
       x.x_err = flog.write_err(a);
       if (!x.x_err) flog.reg_write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.c);

@@ -8,7 +8,9 @@ class hk_test_registry;
       "exatom_rand excl_fail_intervening excl_monitor_replace excl_split_race ",
       "atomic_read_overlap atomic_error ",
       "perf_one_to_one perf_all_to_one perf_latency perf_uniform perf_uniform_wide ",
-      hk_test_arb_registry::names()
+      hk_test_arb_registry::names(),
+      " ",
+      hk_test_fw_registry::names()
     };
   endfunction
 
@@ -137,7 +139,12 @@ class hk_test_registry;
         p_uwide = new();
         return p_uwide;
       end
-      default: return hk_test_arb_registry::create(name);
+      default: begin
+        hk_test_base t;
+        t = hk_test_arb_registry::create(name);
+        if (t == null) t = hk_test_fw_registry::create(name);
+        return t;
+      end
     endcase
   endfunction
 endclass
