@@ -87,6 +87,16 @@ package hk_dv_pkg;
   // Firewall and fault-log tests.
   `include "dv/tests/hk_test_fw_base.sv"
   `include "dv/tests/hk_test_fw_perm.sv"
+  `include "dv/tests/hk_test_fw_rand.sv"
+  `include "dv/tests/hk_test_fw_overlap.sv"
+  `include "dv/tests/hk_test_fw_default.sv"
+  `include "dv/tests/hk_test_fw_lock.sv"
+  `include "dv/tests/hk_test_flog_ovf.sv"
+  `include "dv/tests/hk_test_fw_irq.sv"
+  `include "dv/tests/hk_test_fw_rewrite.sv"
+  `include "dv/tests/hk_test_fw_reset.sv"
+  `include "dv/tests/hk_test_flog_pop_same.sv"
+  `include "dv/tests/hk_test_fw_badinput.sv"
   `include "dv/tests/hk_test_fw_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

@@ -57,6 +57,20 @@ TEST_LIST=(
   "arb_prio:1"
   "arb_badprog:1"
   "arb_hotspot:1"
+  # Firewall and fault log.
+  "fw_rewrite:1,2:bringup_min"
+  "fw_rewrite:1:smartnic_main"
+  "fw_rand:1,2:bringup_min"
+  "fw_rand:1:smartnic_main"
+  "fw_perm:1"
+  "fw_reset:1"
+  "flog_pop_same:1"
+  "fw_lock:1"
+  "fw_overlap:1"
+  "fw_default:1"
+  "fw_badinput:1"
+  "flog_ovf:1"
+  "fw_irq:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on

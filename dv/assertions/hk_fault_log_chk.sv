@@ -17,11 +17,11 @@
 `define HK_FAULT_LOG_CHK_SV
 
 module hk_fault_log_chk #(
-    parameter  integer NUM_MGR  = 2,
-    parameter  integer NUM_SUB  = 3,
-    parameter  integer DEPTH    = 4,
-    parameter  integer LOST_W   = 32,
-    localparam integer NUM_EVT  = 2 * NUM_MGR + 2 * NUM_SUB
+    parameter  integer NUM_MGR = 2,
+    parameter  integer NUM_SUB = 3,
+    parameter  integer DEPTH   = 4,
+    parameter  integer LOST_W  = 32,
+    localparam integer NUM_EVT = 2 * NUM_MGR + 2 * NUM_SUB
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -73,8 +73,8 @@ module hk_fault_log_chk #(
       out_of_reset_q <= 1'b1;
     end
     count_q <= count_o;
-    lost_q <= lost_o;
-    ovf_q <= ovf_o;
+    lost_q  <= lost_o;
+    ovf_q   <= ovf_o;
     first_q <= first_valid_o;
   end
 

@@ -103,34 +103,101 @@ module hk_fw_chk #(
   // ------------------------------------------------------------------------------------------
   // Handshake rules.
   // ------------------------------------------------------------------------------------------
-  hk_stream_chk #(.W(FID_W + AX_W)) u_s_aw (
-      .clk_i, .rst_ni, .valid_i(s_aw_valid_i), .ready_i(s_aw_ready_o),
-      .payload_i({s_aw_id_i, s_aw_payload_i}));
-  hk_stream_chk #(.W(W_W)) u_s_w (
-      .clk_i, .rst_ni, .valid_i(s_w_valid_i), .ready_i(s_w_ready_o), .payload_i(s_w_payload_i));
-  hk_stream_chk #(.W(FID_W + 2), .QUIET_IN_RESET(1)) u_s_b (
-      .clk_i, .rst_ni, .valid_i(s_b_valid_o), .ready_i(s_b_ready_i),
-      .payload_i({s_b_id_o, s_b_resp_o}));
-  hk_stream_chk #(.W(FID_W + AX_W)) u_s_ar (
-      .clk_i, .rst_ni, .valid_i(s_ar_valid_i), .ready_i(s_ar_ready_o),
-      .payload_i({s_ar_id_i, s_ar_payload_i}));
-  hk_stream_chk #(.W(FID_W + R_W), .QUIET_IN_RESET(1)) u_s_r (
-      .clk_i, .rst_ni, .valid_i(s_r_valid_o), .ready_i(s_r_ready_i),
-      .payload_i({s_r_id_o, s_r_payload_o}));
-  hk_stream_chk #(.W(FID_W + AX_W), .QUIET_IN_RESET(1)) u_m_aw (
-      .clk_i, .rst_ni, .valid_i(m_aw_valid_o), .ready_i(m_aw_ready_i),
-      .payload_i({m_aw_id_o, m_aw_payload_o}));
-  hk_stream_chk #(.W(W_W), .QUIET_IN_RESET(1)) u_m_w (
-      .clk_i, .rst_ni, .valid_i(m_w_valid_o), .ready_i(m_w_ready_i), .payload_i(m_w_payload_o));
-  hk_stream_chk #(.W(FID_W + 2)) u_m_b (
-      .clk_i, .rst_ni, .valid_i(m_b_valid_i), .ready_i(m_b_ready_o),
-      .payload_i({m_b_id_i, m_b_resp_i}));
-  hk_stream_chk #(.W(FID_W + AX_W), .QUIET_IN_RESET(1)) u_m_ar (
-      .clk_i, .rst_ni, .valid_i(m_ar_valid_o), .ready_i(m_ar_ready_i),
-      .payload_i({m_ar_id_o, m_ar_payload_o}));
-  hk_stream_chk #(.W(FID_W + R_W)) u_m_r (
-      .clk_i, .rst_ni, .valid_i(m_r_valid_i), .ready_i(m_r_ready_o),
-      .payload_i({m_r_id_i, m_r_payload_i}));
+  hk_stream_chk #(
+      .W(FID_W + AX_W)
+  ) u_s_aw (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (s_aw_valid_i),
+      .ready_i  (s_aw_ready_o),
+      .payload_i({s_aw_id_i, s_aw_payload_i})
+  );
+  hk_stream_chk #(
+      .W(W_W)
+  ) u_s_w (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (s_w_valid_i),
+      .ready_i  (s_w_ready_o),
+      .payload_i(s_w_payload_i)
+  );
+  hk_stream_chk #(
+      .W(FID_W + 2),
+      .QUIET_IN_RESET(1)
+  ) u_s_b (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (s_b_valid_o),
+      .ready_i  (s_b_ready_i),
+      .payload_i({s_b_id_o, s_b_resp_o})
+  );
+  hk_stream_chk #(
+      .W(FID_W + AX_W)
+  ) u_s_ar (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (s_ar_valid_i),
+      .ready_i  (s_ar_ready_o),
+      .payload_i({s_ar_id_i, s_ar_payload_i})
+  );
+  hk_stream_chk #(
+      .W(FID_W + R_W),
+      .QUIET_IN_RESET(1)
+  ) u_s_r (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (s_r_valid_o),
+      .ready_i  (s_r_ready_i),
+      .payload_i({s_r_id_o, s_r_payload_o})
+  );
+  hk_stream_chk #(
+      .W(FID_W + AX_W),
+      .QUIET_IN_RESET(1)
+  ) u_m_aw (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (m_aw_valid_o),
+      .ready_i  (m_aw_ready_i),
+      .payload_i({m_aw_id_o, m_aw_payload_o})
+  );
+  hk_stream_chk #(
+      .W(W_W),
+      .QUIET_IN_RESET(1)
+  ) u_m_w (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (m_w_valid_o),
+      .ready_i  (m_w_ready_i),
+      .payload_i(m_w_payload_o)
+  );
+  hk_stream_chk #(
+      .W(FID_W + 2)
+  ) u_m_b (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (m_b_valid_i),
+      .ready_i  (m_b_ready_o),
+      .payload_i({m_b_id_i, m_b_resp_i})
+  );
+  hk_stream_chk #(
+      .W(FID_W + AX_W),
+      .QUIET_IN_RESET(1)
+  ) u_m_ar (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (m_ar_valid_o),
+      .ready_i  (m_ar_ready_i),
+      .payload_i({m_ar_id_o, m_ar_payload_o})
+  );
+  hk_stream_chk #(
+      .W(FID_W + R_W)
+  ) u_m_r (
+      .clk_i,
+      .rst_ni,
+      .valid_i  (m_r_valid_i),
+      .ready_i  (m_r_ready_o),
+      .payload_i({m_r_id_i, m_r_payload_i})
+  );
 
   // ------------------------------------------------------------------------------------------
   // The table in force and the checker's own verdict.
@@ -146,8 +213,8 @@ module hk_fw_chk #(
     end
   end
 
-  function automatic logic allow_of(logic [CFG_W-1:0] t, logic [FID_W-1:0] id,
-                                    logic [AX_W-1:0] p, logic is_write);
+  function automatic logic allow_of(logic [CFG_W-1:0] t, logic [FID_W-1:0] id, logic [AX_W-1:0] p,
+                                    logic is_write);
     logic [PAGE_W-1:0] pg;
     logic [2:0] prot;
     logic need_rd;
@@ -183,7 +250,7 @@ module hk_fw_chk #(
            (prot[2] ? adm[5] : adm[4]);
       if (m >= NUM_MGR) ok = 1'b0;
       else ok = ok && (!need_rd || rm[m]) && (!need_wr || wm[m]);
-      any_hit = any_hit | hit;
+      any_hit  = any_hit | hit;
       any_deny = any_deny | (hit && !ok);
     end
     return !any_deny && (any_hit || t[0]);
@@ -237,14 +304,24 @@ module hk_fw_chk #(
   a_aw_deny_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       evt_aw_deny_o == aw_deny_d[1] && flt_aw_valid_o == aw_deny_d[1])
-  else $error("%m: evt_aw_deny %b / flt_aw_valid %b, a denied AW two cycles ago %b",
-              evt_aw_deny_o, flt_aw_valid_o, aw_deny_d[1]);
+  else
+    $error(
+        "%m: evt_aw_deny %b / flt_aw_valid %b, a denied AW two cycles ago %b",
+        evt_aw_deny_o,
+        flt_aw_valid_o,
+        aw_deny_d[1]
+    );
 
   a_ar_deny_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       evt_ar_deny_o == ar_deny_d[1] && flt_ar_valid_o == ar_deny_d[1])
-  else $error("%m: evt_ar_deny %b / flt_ar_valid %b, a denied AR two cycles ago %b",
-              evt_ar_deny_o, flt_ar_valid_o, ar_deny_d[1]);
+  else
+    $error(
+        "%m: evt_ar_deny %b / flt_ar_valid %b, a denied AR two cycles ago %b",
+        evt_ar_deny_o,
+        flt_ar_valid_o,
+        ar_deny_d[1]
+    );
 
   a_commit_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -301,8 +378,12 @@ module hk_fw_chk #(
         end else if (wq_deny[0]) begin
           if (m_w_valid_o) $error("%m: a beat of a denied write appears at m_w");
           if (s_w_payload_i[WLAST_BIT] != (w_beat_q == int'(wq_len[0])))
-            $error("%m: denied write: WLAST %b on beat %0d of AWLEN + 1 = %0d",
-                   s_w_payload_i[WLAST_BIT], w_beat_q, int'(wq_len[0]) + 1);
+            $error(
+                "%m: denied write: WLAST %b on beat %0d of AWLEN + 1 = %0d",
+                s_w_payload_i[WLAST_BIT],
+                w_beat_q,
+                int'(wq_len[0]) + 1
+            );
         end else begin
           if (!m_w_hs || m_w_payload_o != s_w_payload_i)
             $error("%m: a beat of an allowed write was not passed to m_w unchanged in its cycle");
@@ -347,8 +428,10 @@ module hk_fw_chk #(
           end
         end
         if (found < 0)
-          $error("%m: a B of ID 0x%0h from the firewall with no drained denied write of that ID",
-                 s_b_id_o);
+          $error(
+              "%m: a B of ID 0x%0h from the firewall with no drained denied write of that ID",
+              s_b_id_o
+          );
         else bq_id.delete(found);
         if (s_b_resp_o != DECERR) $error("%m: the firewall's B is %0d, not DECERR", s_b_resp_o);
       end
@@ -375,8 +458,12 @@ module hk_fw_chk #(
           if (s_r_payload_o[RRESP_LSB+:2] != DECERR || s_r_payload_o[DATA_W-1:0] != '0)
             $error("%m: the firewall's R beat is not DECERR with zero data");
           if (s_r_payload_o[RLAST_BIT] != (r_beat_q + 1 == rq_n[found]))
-            $error("%m: the firewall's R beat %0d of %0d has RLAST %b", r_beat_q, rq_n[found],
-                   s_r_payload_o[RLAST_BIT]);
+            $error(
+                "%m: the firewall's R beat %0d of %0d has RLAST %b",
+                r_beat_q,
+                rq_n[found],
+                s_r_payload_o[RLAST_BIT]
+            );
           if (r_beat_q + 1 >= rq_n[found] || s_r_payload_o[RLAST_BIT]) begin
             rq_id.delete(found);
             rq_n.delete(found);

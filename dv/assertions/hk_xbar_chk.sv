@@ -627,11 +627,15 @@ module hk_xbar_chk (
   assign apb_read_done = apb_done && !pwrite;
 
   // IRQ_ENABLE as written through the port: RW, reset 0, byte lanes with a 0 strobe unchanged.
-  logic [1:0] irq_enable_q;
+  // IRQ_ENABLE: 16 bits (interface contract, "Interrupts"), of which bits 0, 1 and 3 to 6 are
+  // implemented (rtl/include/hk_regs.vh; the others read 0).
+  localparam logic [15:0] IRQ_IMPL = 16'h007B;
+  logic [15:0] irq_enable_q;
   always @(posedge pclk) begin : p_irq_enable
-    if (!presetn) irq_enable_q <= 2'b00;
-    else if (apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr && pstrb[0]) begin
-      irq_enable_q <= pwdata[1:0];
+    if (!presetn) irq_enable_q <= '0;
+    else if (apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr) begin
+      if (pstrb[0]) irq_enable_q[7:0] <= pwdata[7:0] & IRQ_IMPL[7:0];
+      if (pstrb[1]) irq_enable_q[15:8] <= pwdata[15:8] & IRQ_IMPL[15:8];
     end
   end
 
@@ -662,8 +666,8 @@ module hk_xbar_chk (
        reg_offset == REG_CFG0 ? prdata == CFG0_VALUE :
        reg_offset == REG_CFG1 ? prdata == CFG1_VALUE :
        reg_offset == REG_CFG2 ? prdata == CFG2_VALUE :
-       reg_offset == REG_IRQ_STATUS ? prdata[31:2] == '0 :
-       reg_offset == REG_IRQ_ENABLE ? prdata[1:0] == irq_enable_q :
+       reg_offset == REG_IRQ_STATUS ? (prdata & ~{16'd0, IRQ_IMPL}) == '0 :
+       reg_offset == REG_IRQ_ENABLE ? prdata == {16'd0, irq_enable_q} :
        !reg_mapped ? prdata == '0 : 1'b1))
   else $error("%m: read of offset 0x%03h returned 0x%08h", reg_offset, prdata);
 
@@ -671,7 +675,7 @@ module hk_xbar_chk (
   // waiting for PREADY (the clock converter returns PREADY afterwards).
   logic irq_enable_write_open;
   assign irq_enable_write_open = psel && penable && pwrite && pstrb[0] &&
-      ((reg_offset == REG_IRQ_ENABLE && pwdata[1:0] != 2'b00) ||
+      ((reg_offset == REG_IRQ_ENABLE && (pwdata[15:0] & IRQ_IMPL) != 16'h0000) ||
        (arb_irq_en_offset && (pwdata[3:0] & 4'b1101) != 4'b0000));
 
   // ARB_IRQ_EN of the arbiter blocks as written through the port (their interrupts join irq
@@ -688,7 +692,7 @@ module hk_xbar_chk (
 
   a_irq_only_when_enabled :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !irq || irq_enable_q != 2'b00 || arb_irq_en_q != '0 || irq_enable_write_open)
+      !irq || irq_enable_q != '0 || arb_irq_en_q != '0 || irq_enable_write_open)
   else $error("%m: irq high while IRQ_ENABLE and every ARB_IRQ_EN are 0");
 
 endmodule

@@ -57,6 +57,14 @@ class hk_fw_probe;
   static int unsigned n_flog_taps;
   static longint unsigned n_records;
 
+  // A record with every field 0 (2-state fields of a fresh variable), of kind k in cycle c.
+  static function rec_t blank(kind_e k, longint unsigned c);
+    rec_t r;
+    r.kind = k;
+    r.c = c;
+    return r;
+  endfunction
+
   static function void push(rec_t r);
     q.push_back(r);
     n_records++;

@@ -98,15 +98,16 @@ class hk_fw_prog;
     rd(fw_addr(s, hk_fw_model::OFS_BAD_MAP), bad, e);
   endtask
 
-  // Fault log: FLOG_STATUS and FLOG_LOST, then every head record (five words) and its pop.
-  // n: records read.
-  task drain_log(output int unsigned n);
+  // Fault log: FLOG_STATUS and FLOG_LOST, then every head record (five words) and its pop, at
+  // most max_n of them (under a stream of faults the log refills while it is read). n: records
+  // read.
+  task drain_log(output int unsigned n, input int unsigned max_n = 256);
     bit [31:0] d;
     bit e;
     n = 0;
     rd(hk_flog_model::OFS_STATUS, d, e);
     rd(hk_flog_model::OFS_LOST, d, e);
-    for (int unsigned i = 0; i <= 256; i++) begin
+    for (int unsigned i = 0; i < max_n; i++) begin
       rd(hk_flog_model::OFS_HEAD, d, e);
       if (!d[0]) break;
       for (int unsigned w = 1; w < 5; w++) rd(hk_flog_model::OFS_HEAD + 16'(4 * w), d, e);

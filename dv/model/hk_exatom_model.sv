@@ -122,7 +122,7 @@ class hk_exatom_model;
   // An atomic the firewall denied never reaches the engine: no engine read or write follows.
   function void forget(hk_model_txn r);
     int unsigned k;
-    hk_model_txn q[$];
+    hk_model_txn q [$];
     k = key_ms(r.mgr, r.sub);
     if (!eng_q.exists(k)) return;
     q = eng_q[k];

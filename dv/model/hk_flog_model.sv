@@ -92,8 +92,8 @@ class hk_flog_model;
   longint unsigned n_full_lost;  // events lost to a full FIFO
   longint unsigned n_coincide;  // events lost to another event of the same cycle
 
-  function new(int unsigned depth, int unsigned num_mgr, int unsigned num_sub,
-               int unsigned addr_w, int unsigned n_regions);
+  function new(int unsigned depth, int unsigned num_mgr, int unsigned num_sub, int unsigned addr_w,
+               int unsigned n_regions);
     this.depth = depth;
     this.num_mgr = num_mgr;
     this.num_sub = num_sub;
@@ -130,8 +130,8 @@ class hk_flog_model;
   // The events of cycle c at the log's inputs: n valid, sel the one with the lowest index.
   function void events(longint unsigned c, int unsigned n, rec_t sel);
     evt_cycle_t e;
-    e.c = c;
-    e.n = n;
+    e.c   = c;
+    e.n   = n;
     e.sel = sel;
     evq.push_back(e);
     n_events += 64'(n);
@@ -144,7 +144,9 @@ class hk_flog_model;
     x.pop = 1'b0;
     x.clr_lost = 1'b0;
     x.clr_first = 1'b0;
-    case ({a[15:2], 2'b00})
+    case ({
+      a[15:2], 2'b00
+    })
       OFS_POP: x.pop = 1'b1;
       OFS_CLEAR: begin
         x.clr_lost  = strb[0] && d[0];
@@ -193,7 +195,7 @@ class hk_flog_model;
       void'(fifo.pop_front());
     end
     pushed = 1'b0;
-    lost = 0;
+    lost   = 0;
     if (have_l3) begin
       pushed = fifo.size() < depth;
       if (pushed) begin
@@ -304,9 +306,9 @@ class hk_flog_model;
     advance(q + 64'(rd_ofs));
     if (o == OFS_STATUS) begin
       data[7:0] = 8'(fifo.size());
-      data[8] = fifo.size() == depth;
-      data[16] = ovf;
-      data[17] = first_valid;
+      data[8]   = fifo.size() == depth;
+      data[16]  = ovf;
+      data[17]  = first_valid;
       if (ovf_open) care[16] = 1'b0;
     end else if (o == OFS_LOST) begin
       data = lost_lo;
@@ -366,7 +368,10 @@ class hk_flog_model;
 
   static function string rec_str(rec_t r);
     return $sformatf(
-        "%s manager %0d ID 0x%0h address 0x%0h len %0d size %0d prot %0d cause %0d region %0d sub %0d time %0d",
+        {
+          "%s manager %0d ID 0x%0h address 0x%0h len %0d size %0d prot %0d cause %0d ",
+          "region %0d sub %0d time %0d"
+        },
         r.is_write ? "write" : "read",
         r.mgr,
         r.mid,

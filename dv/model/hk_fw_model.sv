@@ -63,7 +63,13 @@ class hk_fw_model;
   // the interrupt model.
   longint unsigned cfg_evt_q[$];
 
+  // The table in force before the last commit point, for the rewrite statistics.
+  hk_fw_table prev[MAX_SUB];
+
   // Statistics.
+  longint unsigned n_flipped;  // requests judged after a commit point that the old table
+                               // would have judged otherwise
+  longint unsigned n_near_commit;  // requests judged within 16 cycles of a commit point
   longint unsigned n_commits;
   longint unsigned n_judged;
   longint unsigned n_denied;
@@ -88,6 +94,7 @@ class hk_fw_model;
       shadow[s].reset();
       active[s].reset();
       committed[s] = null;
+      prev[s] = null;
       pending[s] = 1'b0;
       done[s] = 1'b0;
       done_unknown[s] = 1'b0;
@@ -116,6 +123,12 @@ class hk_fw_model;
     bit ok;
     ok = active[s].verdict(addr, mgr, prot, is_write, is_write ? atop : 6'd0, cause, region);
     n_judged++;
+    if (prev[s] != null) begin
+      bit [1:0] c2;
+      int unsigned r2;
+      if (prev[s].verdict(addr, mgr, prot, is_write, is_write ? atop : 6'd0, c2, r2) != ok)
+        n_flipped++;
+    end
     if (!ok) n_denied++;
     return ok;
   endfunction
@@ -164,7 +177,7 @@ class hk_fw_model;
     longint unsigned hi;
     string msg;
     msg = "";
-    d = 64'(n_regions * n_regions + CHECK_LAT);
+    d   = 64'(n_regions * n_regions + CHECK_LAT);
     if (!pending[s] || committed[s] == null) begin
       return $sformatf("subordinate %0d: commit point in cycle %0d without a commit", s, c);
     end
@@ -208,6 +221,7 @@ class hk_fw_model;
           cw_hi[s]
       );
     end
+    prev[s] = active[s];
     active[s] = committed[s];
     committed[s] = null;
     pending[s] = 1'b0;
@@ -226,7 +240,10 @@ class hk_fw_model;
       hi = cw_hi[s] + 64'(n_regions * n_regions + CHECK_LAT);
       if (now > hi && (ff_found[s] || no_wait[s]))
         return $sformatf(
-            "subordinate %0d: no commit point by cycle %0d, although no request waited from cycle %0d",
+            {
+              "subordinate %0d: no commit point by cycle %0d, although no request waited from ",
+              "cycle %0d"
+            },
             s,
             now,
             ff_found[s] ? ff_cycle[s] : hi
@@ -289,14 +306,14 @@ class hk_fw_model;
   endfunction
 
   // A read of a's firewall register (or FW_GLOBAL / FW_SUMMARY) in cycles lo..hi.
-  function void read(bit [15:0] a, longint unsigned lo, longint unsigned hi,
-                     output bit [31:0] data, output bit [31:0] care, output bit slverr);
+  function void read(bit [15:0] a, longint unsigned lo, longint unsigned hi, output bit [31:0] data,
+                     output bit [31:0] care, output bit slverr);
     int unsigned s;
     bit [15:0] ofs;
     int r;
     int unsigned w;
-    data = '0;
-    care = '1;
+    data   = '0;
+    care   = '1;
     slverr = 1'b0;
     if (in_global(a)) begin
       if ({a[15:2], 2'b00} == OFS_GLOBAL) data = {30'd0, secure_cfg, lock};
@@ -340,8 +357,8 @@ class hk_fw_model;
         data = 32'(active[s].bad_map);
         if (ack_in(s, lo, hi)) care = '0;
       end
-      OFS_CFG: data = {8'd0, 8'(num_mgr), 8'(addr_w), 8'(n_regions)};
-      default: data = '0;  // FW_COMMIT reads 0
+      OFS_CFG:  data = {8'd0, 8'(num_mgr), 8'(addr_w), 8'(n_regions)};
+      default:  data = '0;  // FW_COMMIT reads 0
     endcase
   endfunction
 
@@ -457,7 +474,7 @@ class hk_fw_model;
           ff_found[s] = 1'b0;
         end
       end
-      default: ;
+      default:  ;
     endcase
   endfunction
 
@@ -484,7 +501,9 @@ class hk_fw_model;
     ofs[1:0] = 2'b00;
     if (ofs >= OFS_REGION) begin
       string w[4] = '{"BASE", "LIMIT", "PERM", "CTRL"};
-      return $sformatf("FW%0d REGION_%s_%0d", s, w[((ofs-OFS_REGION)>>2)&3], (ofs - OFS_REGION) >> 4);
+      return $sformatf(
+          "FW%0d REGION_%s_%0d", s, w[((ofs-OFS_REGION)>>2)&3], (ofs - OFS_REGION) >> 4
+      );
     end
     case (ofs)
       OFS_CTRL: return $sformatf("FW%0d FW_CTRL", s);

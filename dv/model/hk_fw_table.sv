@@ -145,7 +145,7 @@ class hk_fw_table;
       if (!perm && first_deny < 0) first_deny = int'(r);
     end
     region = 0;
-    cause = CAUSE_REGION;
+    cause  = CAUSE_REGION;
     if (first_deny >= 0) begin
       region = first_deny;
       return 1'b0;

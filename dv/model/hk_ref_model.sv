@@ -132,7 +132,7 @@ class hk_ref_model;
     regs.arb_slots = hk_dv_cfg::arb_slots;
     if (hk_dv_cfg::has_fw) begin
       regs.flog = flog;
-      regs.fw = fw;
+      regs.fw   = fw;
     end
   endfunction
 

@@ -250,7 +250,7 @@ class hk_reg_model;
     first_valid = 1'b0;
     horizon = 0;
     ipend.delete();
-    irq_x = '0;
+    irq_x   = '0;
     irq_win = '0;
     if (arb_q != null) arb_q.reset();
   endfunction
@@ -573,7 +573,8 @@ class hk_reg_model;
       bit a;
       bit open_bits;
       a = arb().summary(known);
-      open_bits = ((irq_x | irq_win) & irq_enable) != '0 && (irq_status & ~irq_x & irq_enable) == '0;
+      open_bits = ((irq_x | irq_win) & irq_enable) != '0 &&
+          (irq_status & ~irq_x & irq_enable) == '0;
       irq_unknown = !known || (open_bits && !a);
       return |(irq_status & ~irq_x & irq_enable) || a;
     end

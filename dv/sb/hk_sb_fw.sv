@@ -131,7 +131,9 @@ class hk_sb_fw;
     r.fw_judged = 0;
     k = sb.key_route(r.mgr, r.sub, r.is_write);
     vwait_q[k].push_back(r);
-    while (vdone_q.exists(k) && vdone_q[k].size() > 0 && vwait_q[k].size() > 0) begin
+    while (vdone_q.exists(
+        k
+    ) && vdone_q[k].size() > 0 && vwait_q[k].size() > 0) begin
       verdict_t v;
       v = vdone_q[k].pop_front();
       apply_verdict(k, v);
@@ -159,8 +161,8 @@ class hk_sb_fw;
   function void mgr_rsp(hk_model_txn r);
     if (!on) return;
     if (r.fw_open)
-      err($sformatf("%s: response at the manager before the firewall judged the request",
-                    r.where_str()));
+      err($sformatf(
+          "%s: response at the manager before the firewall judged the request", r.where_str()));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -172,8 +174,10 @@ class hk_sb_fw;
     r = vwait_q[k][0];
     n_chk++;
     d = "";
-    if (v.req.mid != r.id) d = {d, $sformatf(" manager ID 0x%0h (expected 0x%0h)", v.req.mid, r.id)};
-    if (v.req.prot != r.x_prot) d = {d, $sformatf(" prot %0d (expected %0d)", v.req.prot, r.x_prot)};
+    if (v.req.mid != r.id)
+      d = {d, $sformatf(" manager ID 0x%0h (expected 0x%0h)", v.req.mid, r.id)};
+    if (v.req.prot != r.x_prot)
+      d = {d, $sformatf(" prot %0d (expected %0d)", v.req.prot, r.x_prot)};
     if (model.mgr_direct(r.mgr) && (v.req.addr != r.x_addr || v.req.len != r.x_len))
       d = {
         d,
@@ -196,10 +200,10 @@ class hk_sb_fw;
           d
           ));
     if (r.fw_judged == 0) begin
-      r.fw_allow = v.allow;
-      r.fw_cause = v.cause;
+      r.fw_allow  = v.allow;
+      r.fw_cause  = v.cause;
       r.fw_region = v.region;
-      r.fw_cycle = v.c;
+      r.fw_cycle  = v.c;
     end else if (r.fw_allow != v.allow) begin
       err($sformatf(
           {
@@ -230,6 +234,7 @@ class hk_sb_fw;
     bit [5:0] atop;
     m = model.fid_mgr(p.fid);
     atop = p.is_write ? p.atop : 6'd0;
+    if (fw.last_ack[p.sub] != 0 && p.c <= fw.last_ack[p.sub] + 16) fw.n_near_commit++;
     v.c = p.c;
     v.req = p;
     v.allow = fw.judge(p.sub, p.is_write, m, p.addr, p.prot, atop, v.cause, v.region);
@@ -273,16 +278,17 @@ class hk_sb_fw;
     if (a.cause == hk_fw_table::CAUSE_REGION && a.region != b.region)
       d = {d, $sformatf(" region %0d (expected %0d)", a.region, b.region)};
     if (check_ls && (a.len != b.len || a.size != b.size))
-      d = {
-        d, $sformatf(" len %0d size %0d (expected %0d, %0d)", a.len, a.size, b.len, b.size)
-      };
+      d = {d, $sformatf(" len %0d size %0d (expected %0d, %0d)", a.len, a.size, b.len, b.size)};
     return d == "";
   endfunction
 
   // Pair decode-error events with the decode errors of their manager and direction, in order.
   function void match_derr(int unsigned k);
-    while (dexp_q.exists(k) && dexp_q[k].size() > 0 && dobs_q.exists(k) && dobs_q[k].size() > 0)
-    begin
+    while (dexp_q.exists(
+        k
+    ) && dexp_q[k].size() > 0 && dobs_q.exists(
+        k
+    ) && dobs_q[k].size() > 0) begin
       derr_exp_t e;
       flt_t o;
       hk_flog_model::rec_t x;
@@ -348,8 +354,8 @@ class hk_sb_fw;
       o.is_write = ev[i].e_idx[0];
       o.time_v = 32'(top_time(c));
       if (ev[i].e_idx >= flog.num_evt()) begin
-        err($sformatf("fault event of index %0d, beyond the %0d sources", ev[i].e_idx,
-                      flog.num_evt()));
+        err($sformatf(
+            "fault event of index %0d, beyond the %0d sources", ev[i].e_idx, flog.num_evt()));
         continue;
       end
       if (ev[i].e_idx < 2 * model.num_mgr) begin
@@ -380,8 +386,14 @@ class hk_sb_fw;
         end
         n_chk++;
         if (found < 0) begin
-          err($sformatf("fault event of firewall %0d in cycle %0d that no denial explains: %s",
-                        o.sub, c, hk_flog_model::rec_str(o)));
+          err($sformatf(
+              "fault event of firewall %0d in cycle %0d that no denial explains: %s",
+              o.sub,
+              c,
+              hk_flog_model::rec_str(
+                  o
+              )
+              ));
         end else begin
           if (!same_rec(o, fexp_q[found].rec, 1'b1, d))
             err($sformatf("fault event of firewall %0d in cycle %0d:%s", o.sub, c, d));
@@ -407,8 +419,12 @@ class hk_sb_fw;
 
   function void on_rb_req(hk_fw_probe::rec_t p);
     if (!in_blocks(p.rb_addr)) return;
-    if (rb_open) err($sformatf("register-bus request in cycle %0d while the one of cycle %0d is not acknowledged",
-                               p.c, rb_cur.c));
+    if (rb_open)
+      err($sformatf(
+          "register-bus request in cycle %0d while the one of cycle %0d is not acknowledged",
+          p.c,
+          rb_cur.c
+          ));
     rb_open = 1'b1;
     rb_cur  = p;
   endfunction
@@ -417,8 +433,11 @@ class hk_sb_fw;
     rb_t x;
     bit [15:0] a;
     if (!rb_open) begin
-      err($sformatf("register-bus acknowledge of the %s block in cycle %0d without a request",
-                    p.blk == 0 ? "fault log" : "firewall", p.c));
+      err($sformatf(
+          "register-bus acknowledge of the %s block in cycle %0d without a request",
+          p.blk == 0 ? "fault log" : "firewall",
+          p.c
+          ));
       return;
     end
     rb_open = 1'b0;
@@ -434,16 +453,26 @@ class hk_sb_fw;
     x.flog = hk_flog_model::in_range(a);
     n_rb++;
     if (x.flog != (p.blk == 0))
-      err($sformatf("register-bus request of 0x%04h (cycle %0d) acknowledged by the %s block",
-                    a, rb_cur.c, p.blk == 0 ? "fault log" : "firewall"));
+      err($sformatf(
+          "register-bus request of 0x%04h (cycle %0d) acknowledged by the %s block",
+          a,
+          rb_cur.c,
+          p.blk == 0 ? "fault log" : "firewall"
+          ));
     if (p.c <= rb_cur.c || p.c > rb_cur.c + 8)
-      err($sformatf("register-bus acknowledge in cycle %0d for the request of cycle %0d (1 to 8 cycles)",
-                    p.c, rb_cur.c));
+      err($sformatf(
+          "register-bus acknowledge in cycle %0d for the request of cycle %0d (1 to 8 cycles)",
+          p.c,
+          rb_cur.c
+          ));
     // Register-bus timing (firewall and fault log page): the access cycle is the cycle after
     // rb_req (a write acts at its end, a read returns its state), rb_ack the cycle after that.
     if (p.c != rb_cur.c + 2)
-      err($sformatf("register-bus acknowledge in cycle %0d for the request of cycle %0d (2 cycles)",
-                    p.c, rb_cur.c));
+      err($sformatf(
+          "register-bus acknowledge in cycle %0d for the request of cycle %0d (2 cycles)",
+          p.c,
+          rb_cur.c
+          ));
     if (hk_fw_model::in_global(a) || hk_fw_model::in_fw(a)) begin
       if (rb_cur.is_write)
         fw.write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.rb_prot, rb_cur.c + 1, rb_cur.c + 2,
@@ -494,7 +523,7 @@ class hk_sb_fw;
   function bit apb_access(bit is_write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           bit [2:0] prot, longint unsigned c0, longint unsigned c1,
                           bit [31:0] rdata, bit slverr);
-    rb_t x;
+    rb_t   x;
     string d;
     drain(hk_dv_cfg::cycle());
     n_chk++;
@@ -638,7 +667,10 @@ class hk_sb_fw;
     foreach (vdone_q[k])
     foreach (vdone_q[k][i])
     err($sformatf(
-        "firewall %0d: request of fabric ID 0x%0h address 0x%0h (cycle %0d) matches no manager request",
+        {
+          "firewall %0d: request of fabric ID 0x%0h address 0x%0h (cycle %0d) matches no ",
+          "manager request"
+        },
         vdone_q[k][i].req.sub,
         vdone_q[k][i].req.fid,
         vdone_q[k][i].req.addr,
@@ -646,15 +678,27 @@ class hk_sb_fw;
         ));
     foreach (dexp_q[k])
     foreach (dexp_q[k][i])
-    err($sformatf("%s: no decode-error event for address 0x%0h", dexp_q[k][i].r.where_str(),
-                  dexp_q[k][i].addr));
+    err($sformatf(
+        "%s: no decode-error event for address 0x%0h", dexp_q[k][i].r.where_str(), dexp_q[k][i].addr
+        ));
     foreach (dobs_q[k])
     foreach (dobs_q[k][i])
-    err($sformatf("decode-error event of index %0d in cycle %0d that no request explains: %s",
-                  dobs_q[k][i].idx, dobs_q[k][i].c, hk_flog_model::rec_str(dobs_q[k][i].rec)));
+    err($sformatf(
+        "decode-error event of index %0d in cycle %0d that no request explains: %s",
+        dobs_q[k][i].idx,
+        dobs_q[k][i].c,
+        hk_flog_model::rec_str(
+            dobs_q[k][i].rec
+        )
+        ));
     foreach (fexp_q[i])
-    err($sformatf("no fault event for the denial due in cycle %0d: %s", fexp_q[i].c,
-                  hk_flog_model::rec_str(fexp_q[i].rec)));
+    err($sformatf(
+        "no fault event for the denial due in cycle %0d: %s",
+        fexp_q[i].c,
+        hk_flog_model::rec_str(
+            fexp_q[i].rec
+        )
+        ));
     msg = fw.commit_overdue(hk_dv_cfg::cycle());
     if (msg != "") err(msg);
   endfunction
@@ -674,27 +718,11 @@ class hk_sb_fw;
     $display(
         "%s",
         $sformatf(
-            {
-              "hk_scoreboard: firewall: %0d judged, %0d denied, %0d allowed, %0d commit points; ",
-              "fault log: %0d denial events, %0d decode-error events, %0d logged, %0d lost ",
-              "(%0d to a full log, %0d to a coinciding event), %0d pops in the cycle of a push ",
-              "into a full log; %0d register-bus accesses; %0d checks, %0d errors"
-            },
-            fw.n_judged,
-            n_denied,
-            n_allowed,
-            n_commit,
-            n_flt_evt,
-            n_derr_evt,
-            flog.n_logged,
-            flog.n_lost,
-            flog.n_full_lost,
-            flog.n_coincide,
-            flog.n_pop_same,
-            n_rb,
-            n_chk,
-            n_err
-        )
-    );
+            {"hk_scoreboard: firewall: %0d judged, %0d denied, %0d allowed, %0d commit points; ",
+             "fault log: %0d denial events, %0d decode-error events, %0d logged, %0d lost ",
+             "(%0d to a full log, %0d to a coinciding event), %0d pops in the cycle of a push ",
+             "into a full log; %0d register-bus accesses; %0d checks, %0d errors"}, fw.n_judged,
+              n_denied, n_allowed, n_commit, n_flt_evt, n_derr_evt, flog.n_logged, flog.n_lost,
+              flog.n_full_lost, flog.n_coincide, flog.n_pop_same, n_rb, n_chk, n_err));
   endfunction
 endclass

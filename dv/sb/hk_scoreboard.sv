@@ -1294,8 +1294,7 @@ class hk_scoreboard;
 
   // An APB write the test made in cycles c0..c1; slverr as returned.
   function void check_apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, bit slverr,
-                                longint unsigned c0, longint unsigned c1,
-                                bit [2:0] prot = 3'b000);
+                                longint unsigned c0, longint unsigned c1, bit [2:0] prot = 3'b000);
     bit xe;
     string msg;
     drain();

@@ -41,17 +41,13 @@ module hk_flog_tap
     hk_fw_probe::rec_t r;
     if (!rst_ni) begin
       if (!in_reset_q) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_RESET;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_RESET, hk_dv_cfg::cycle());
         hk_fw_probe::push(r);
       end
       in_reset_q <= 1'b1;
     end else begin
       if (in_reset_q) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_RESET;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_RESET, hk_dv_cfg::cycle());
         r.is_write = 1'b1;  // release: top_time is 0 in this cycle
         hk_fw_probe::push(r);
       end
@@ -60,9 +56,7 @@ module hk_flog_tap
         if (evt_valid_i[i]) begin
           logic [SRC_W-1:0] s;
           s = evt_rec_i[i*SRC_W+:SRC_W];
-          r = '{default: 0};
-          r.kind = hk_fw_probe::K_EVT;
-          r.c = hk_dv_cfg::cycle();
+          r = hk_fw_probe::blank(hk_fw_probe::K_EVT, hk_dv_cfg::cycle());
           r.e_idx = i;
           r.addr = 64'(s[ADDR_W-1:0]);
           r.len = s[LEN_LSB+:8];

@@ -49,9 +49,7 @@ module hk_fw_tap
   function automatic hk_fw_probe::rec_t req_rec(bit is_write, logic [FID_W-1:0] id,
                                                 logic [AX_W-1:0] p);
     hk_fw_probe::rec_t r;
-    r = '{default: 0};
-    r.kind = hk_fw_probe::K_REQ;
-    r.c = hk_dv_cfg::cycle();
+    r = hk_fw_probe::blank(hk_fw_probe::K_REQ, hk_dv_cfg::cycle());
     r.sub = sub_idx;
     r.is_write = is_write;
     r.fid = 16'(id);
@@ -77,9 +75,7 @@ module hk_fw_tap
       ar_w = s_ar_valid_i && !s_ar_ready_o;
       aw_w = s_aw_valid_i && !s_aw_ready_o;
       if (ar_w != ar_wait_q || aw_w != aw_wait_q) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_WAIT;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_WAIT, hk_dv_cfg::cycle());
         r.sub = sub_idx;
         r.ar_wait = ar_w;
         r.aw_wait = aw_w;
@@ -90,9 +86,7 @@ module hk_fw_tap
       if (s_aw_valid_i && s_aw_ready_o) hk_fw_probe::push(req_rec(1'b1, s_aw_id_i, s_aw_payload_i));
       if (s_ar_valid_i && s_ar_ready_o) hk_fw_probe::push(req_rec(1'b0, s_ar_id_i, s_ar_payload_i));
       if (commit_ack_o) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_ACK;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_ACK, hk_dv_cfg::cycle());
         r.sub = sub_idx;
         hk_fw_probe::push(r);
       end

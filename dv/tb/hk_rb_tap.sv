@@ -26,9 +26,7 @@ module hk_rb_tap
     hk_fw_probe::rec_t r;
     if (rst_ni) begin
       if (BLK == 0 && rb_req_i) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_RB_REQ;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_RB_REQ, hk_dv_cfg::cycle());
         r.is_write = rb_write_i;
         r.rb_addr = rb_addr_i;
         r.rb_wdata = rb_wdata_i;
@@ -37,9 +35,7 @@ module hk_rb_tap
         hk_fw_probe::push(r);
       end
       if (rb_ack_o) begin
-        r = '{default: 0};
-        r.kind = hk_fw_probe::K_RB_ACK;
-        r.c = hk_dv_cfg::cycle();
+        r = hk_fw_probe::blank(hk_fw_probe::K_RB_ACK, hk_dv_cfg::cycle());
         r.blk = BLK;
         r.rb_rdata = rb_rdata_o;
         r.rb_err = rb_err_o;

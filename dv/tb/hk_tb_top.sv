@@ -633,8 +633,8 @@ module hk_tb_top;
     #0.001;
     hk_dv_cfg::has_fw = hk_fw_probe::n_fw_taps != 0 || hk_fw_probe::n_flog_taps != 0;
     if (hk_dv_cfg::has_fw && (hk_fw_probe::n_fw_taps != NS || hk_fw_probe::n_flog_taps != 1)) begin
-      $error("%0d firewall taps for %0d subordinates, %0d fault-log taps",
-             hk_fw_probe::n_fw_taps, NS, hk_fw_probe::n_flog_taps);
+      $error("%0d firewall taps for %0d subordinates, %0d fault-log taps", hk_fw_probe::n_fw_taps,
+             NS, hk_fw_probe::n_flog_taps);
       finish_run(1);
     end
     hk_dv_cfg::test_name = test_name;

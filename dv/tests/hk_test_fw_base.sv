@@ -9,7 +9,7 @@ virtual class hk_test_fw_base extends hk_test_base;
   localparam bit [5:0] ADM_ALL = 6'b111111;
   localparam bit [2:0] PROT_SECURE_PRIV = 3'b001;  // APB PPROT of a secure privileged access
 
-  hk_fw_prog prog;
+  hk_fw_prog   prog;
   int unsigned commit_bound;  // cycles a commit may take without traffic waiting
   int unsigned n_denied_seen;
   int unsigned n_allowed_seen;
@@ -83,8 +83,9 @@ virtual class hk_test_fw_base extends hk_test_base;
   task load_table(int unsigned s, hk_fw_table t);
     bit ok;
     prog.load_table(s, t, commit_bound, ok);
-    if (!ok) error($sformatf("subordinate %0d: the commit did not complete within %0d cycles", s,
-                             commit_bound));
+    if (!ok)
+      error($sformatf(
+            "subordinate %0d: the commit did not complete within %0d cycles", s, commit_bound));
   endtask
 
   // Every subordinate back to the reset table (all allowed).
@@ -149,8 +150,13 @@ virtual class hk_test_fw_base extends hk_test_base;
     bit d;
     send_wait(t, d);
     if (d != deny)
-      error($sformatf("%s: %s, expected %s: %s", what, d ? "DECERR" : "not DECERR",
-                      deny ? "DECERR" : "no DECERR", t.sprint()));
+      error($sformatf(
+            "%s: %s, expected %s: %s",
+            what,
+            d ? "DECERR" : "not DECERR",
+            deny ? "DECERR" : "no DECERR",
+            t.sprint()
+            ));
   endtask
 
   virtual function void report();

@@ -55,8 +55,8 @@ class hk_test_fw_perm extends hk_test_fw_base;
       t = empty_table(1'b1);
       for (int unsigned k = k0; k < k0 + nr && k < total; k++) begin
         bit [31:0] pg;
-        bit [7:0] rm;
-        bit [7:0] wm;
+        bit [ 7:0] rm;
+        bit [ 7:0] wm;
         pg = page_of(page_addr(s, 16 + k));
         rm = all_mgrs();
         wm = all_mgrs();
@@ -73,11 +73,11 @@ class hk_test_fw_perm extends hk_test_fw_base;
             for (int unsigned k = kk0; k < kk0 + nr && k < total; k++) begin
               bit [63:0] a;
               a = page_addr(s, 16 + k, 64 * m);
-              expect_verdict(txn(m, 1'b0, a, 3'($urandom), 8'(urange(0, 3))),
-                             k == m, $sformatf("mask test, sub %0d page %0d", s, k));
+              expect_verdict(txn(m, 1'b0, a, 3'($urandom), 8'(urange(0, 3))), k == m, $sformatf(
+                             "mask test, sub %0d page %0d", s, k));
               expect_verdict(txn(m, 1'b1, a, 3'($urandom), 8'(urange(0, 3))),
-                             k == hk_dv_cfg::num_mgr + m, $sformatf("mask test, sub %0d page %0d",
-                                                                    s, k));
+                             k == hk_dv_cfg::num_mgr + m, $sformatf(
+                             "mask test, sub %0d page %0d", s, k));
             end
           end
         join_none
@@ -107,7 +107,7 @@ class hk_test_fw_perm extends hk_test_fw_base;
       t = empty_table(1'b1);
       for (int unsigned b = b0; b < b0 + nr && b < 6; b++) begin
         bit [31:0] pg;
-        bit [5:0] adm;
+        bit [ 5:0] adm;
         pg = page_of(page_addr(s, 40 + b));
         adm = ADM_ALL;
         adm[b] = 1'b0;
@@ -139,8 +139,7 @@ class hk_test_fw_perm extends hk_test_fw_base;
     for (int unsigned k = 0; k < nreg; k++) begin
       bit [31:0] pg;
       pg = page_of(page_addr(s, 60 + k));
-      set_region(t, k, pg, pg, (k == 0) ? 8'd0 : all_mgrs(), (k == 1) ? 8'd0 : all_mgrs(),
-                 ADM_ALL);
+      set_region(t, k, pg, pg, (k == 0) ? 8'd0 : all_mgrs(), (k == 1) ? 8'd0 : all_mgrs(), ADM_ALL);
     end
     load_table(s, t);
     for (int unsigned k = 0; k < nreg; k++) begin
@@ -155,8 +154,8 @@ class hk_test_fw_perm extends hk_test_fw_base;
       foreach (atops[i]) begin
         // Each atomic with an ID of its own (an atomic's ID is unique among outstanding ones).
         expect_verdict(atomic_txn(m, page_addr(s, 60 + k, 64 * i), atops[i], 3'b000, 16'(i + 1)),
-                       !wr_ok || (need_rd[i] && !rd_ok),
-                       $sformatf("kind test: AWATOP 0x%0h", atops[i]));
+                       !wr_ok || (need_rd[i] && !rd_ok), $sformatf(
+                       "kind test: AWATOP 0x%0h", atops[i]));
       end
       // Exclusive pair.
       begin

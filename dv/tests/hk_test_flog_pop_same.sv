@@ -1,0 +1,61 @@
+// Hickory-AXI test flog_pop_same: a pop in the same cycle as a new event (firewall and fault
+// log page, "Logging rules": the selected record enters a full FIFO when it is popped in the
+// same cycle, "the same cycle" being the L3 cycle of the event and the access cycle of the
+// pop; "Register-bus timing"). Repeatedly: the log is filled to FAULT_LOG_DEPTH records with
+// denials; then a denied read and a write of FLOG_POP are started with a relative delay that
+// sweeps over the range in which the pop's access cycle and the denial's L3 cycle meet
+// (the APB clock converter adds its own phase). The model, which takes the events and the
+// register-bus accesses at the cycles they happen, predicts whether each record entered the
+// log or was lost and checks FLOG_STATUS, FLOG_LOST and the head records after each attempt.
+// The test fails when no attempt put the pop into the L3 cycle of a push into the full log.
+class hk_test_flog_pop_same extends hk_test_fw_base;
+  int unsigned n_tries;
+
+  function new();
+    super.new("flog_pop_same");
+    n_tries = (hk_dv_cfg::num_mgr > 2) ? 24 : 48;
+    max_cycles = 600_000;
+  endfunction
+
+  virtual function void configure();
+    env.profile_quiet();
+  endfunction
+
+  virtual task body();
+    bit [31:0] st;
+    bit [31:0] d;
+    bit e;
+    int unsigned n;
+    load_table(0, empty_table(1'b0));
+    for (int unsigned i = 0; i < n_tries; i++) begin
+      int unsigned dly;
+      prog.rd(hk_flog_model::OFS_STATUS, st, e);
+      for (int unsigned k = 32'(st[7:0]); k < hk_dv_cfg::fault_log_depth; k++)
+      expect_verdict(txn(0, 1'b0, page_addr(0, k), 3'b000), 1'b1, "fill");
+      wait_cycles(8);
+      dly = i % 24;
+      fork
+        begin
+          wait_cycles(dly);
+          expect_verdict(txn(i % hk_dv_cfg::num_mgr, 1'b0, page_addr(0, 100 + i), 3'b000), 1'b1,
+                         "timed denial");
+        end
+        prog.wr(hk_flog_model::OFS_POP, 32'h0);
+      join
+      wait_cycles(8);
+      prog.rd(hk_flog_model::OFS_STATUS, st, e);
+      prog.rd(hk_flog_model::OFS_LOST, d, e);
+    end
+    prog.drain_log(n);
+    prog.clear(1'b1, 1'b1);
+    load_table(0, empty_table(1'b1));
+  endtask
+
+  virtual function void report();
+    super.report();
+    $display({"HK_INFO %s: %0d pops in the L3 cycle of a push into the full log, %0d events lost ",
+              "to a full log"}, name, env.sb.fwsb.flog.n_pop_same, env.sb.fwsb.flog.n_full_lost);
+    if (env.sb.fwsb.flog.n_pop_same == 0)
+      error("no pop came in the L3 cycle of a push into the full log");
+  endfunction
+endclass

@@ -1,0 +1,154 @@
+// Hickory-AXI test fw_lock: the lock and PPROT rules (firewall and fault log page, "Lock and
+// PPROT rule"; register map, FW_GLOBAL and "Firewall registers", rules). Steps, each access
+// checked against the model and the PSLVERR of each also against the test's own expectation:
+// - SECURE_CFG = 0: a non-secure unprivileged write of a region word is accepted;
+// - a commit in progress (held: the subordinate takes no read, so a read waits at the
+//   checker input and the commit point cannot come): writes to the shadow table and a second
+//   FW_COMMIT get PSLVERR and change nothing; FW_STATUS stays writable; the commit completes
+//   once the subordinate takes reads again;
+// - SECURE_CFG set by a non-secure write (judged by the rule before it); then non-secure or
+//   unprivileged writes of FW_CTRL, a region word, FW_COMMIT, FW_STATUS, a read-only firewall
+//   register and FW_GLOBAL get PSLVERR and have no effect; secure privileged ones are
+//   accepted; the fault log's own registers (FLOG_POP, FLOG_CLEAR) accept any PPROT; reads are
+//   never refused;
+// - LOCK set while a commit is pending: the commit completes; then FW_CTRL, region words,
+//   FW_COMMIT and FW_GLOBAL get PSLVERR even from a secure privileged access, COMMIT_DONE can
+//   still be cleared, reads work, and the traffic follows the table committed last.
+class hk_test_fw_lock extends hk_test_fw_base;
+  localparam bit [2:0] P_NS = 3'b010;  // non-secure, unprivileged, data
+  localparam bit [2:0] P_SU = 3'b000;  // secure, unprivileged
+  localparam bit [2:0] P_SP = 3'b001;  // secure, privileged
+
+  function new();
+    super.new("fw_lock");
+    max_cycles = 300_000;
+  endfunction
+
+  virtual function void configure();
+    env.profile_quiet();
+  endfunction
+
+  task w(bit [15:0] a, bit [31:0] d, bit [2:0] p, bit exp_err, string what);
+    env.apb.prot = p;
+    env.reg_write(a, d);
+    env.apb.prot = P_SP;
+    if (env.apb.last_slverr != exp_err)
+      error($sformatf(
+            "%s: PSLVERR %0d, expected %0d (PPROT %0d)", what, env.apb.last_slverr, exp_err, p));
+  endtask
+
+  task r(bit [15:0] a, bit [2:0] p, output bit [31:0] d);
+    bit e;
+    env.apb.prot = p;
+    env.reg_read(a, d, e);
+    env.apb.prot = P_SP;
+    if (e) error($sformatf("read of 0x%04h refused (PPROT %0d)", a, p));
+  endtask
+
+  virtual task body();
+    int unsigned s;
+    bit [31:0] d;
+    bit [31:0] p0;
+    bit ok;
+    bit e;
+    hk_fw_table t;
+    // A subordinate at the fabric width and clock (few registers between the firewall and the
+    // port, so that reads the subordinate does not take back up to the checker input).
+    s = 0;
+    for (int unsigned k = 0; k < hk_dv_cfg::num_sub; k++) begin
+      if (!hk_dv_cfg::sub_port_async[k] && hk_dv_cfg::sub_port_data_w[k] == hk_dv_cfg::data_w) begin
+        s = k;
+        break;
+      end
+    end
+    p0 = page_of(page_addr(s, 0));
+    // SECURE_CFG = 0: any PPROT.
+    w(hk_fw_prog::region_addr(s, 0, 0), p0, P_NS, 1'b0, "non-secure BASE write, SECURE_CFG 0");
+    w(hk_fw_prog::region_addr(s, 0, 1), p0, P_SU, 1'b0, "unprivileged LIMIT write, SECURE_CFG 0");
+    w(hk_fw_prog::region_addr(s, 0, 2), 32'h0, P_NS, 1'b0, "non-secure PERM write, SECURE_CFG 0");
+    w(hk_fw_prog::region_addr(s, 0, 3), 32'h7F, P_NS, 1'b0, "non-secure CTRL write, SECURE_CFG 0");
+    // Commit in progress, held by a read waiting at the checker input: the subordinate takes no
+    // read while every manager issues its outstanding limit of reads (to another page).
+    env.sub_cfg[s].arready_pct = 0;
+    for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
+      for (int unsigned i = 0; i < hk_dv_cfg::max_out_rd; i++)
+      env.send(txn(m, 1'b0, page_addr(s, 50, 64 * m), 3'b000, 0, -1, 16'(i)));
+    end
+    wait_cycles(100);
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_COMMIT), 32'h1, P_SP, 1'b0, "FW_COMMIT");
+    w(hk_fw_prog::region_addr(s, 0, 2), 32'hFFFF, P_SP, 1'b1, "PERM write while PENDING");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), 32'h0, P_SP, 1'b1, "FW_CTRL while PENDING");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_COMMIT), 32'h1, P_SP, 1'b1,
+      "FW_COMMIT while PENDING");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), 32'h2, P_SP, 1'b0,
+      "FW_STATUS while PENDING");
+    prog.rd(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), d, e);
+    if (!d[hk_fw_model::ST_PENDING]) error("PENDING fell with a read waiting at the checker");
+    env.sub_cfg[s].arready_pct = 100;
+    prog.wait_idle(s, commit_bound, ok, d);
+    if (!ok) error("the commit did not complete");
+    env.wait_idle(drain_cycles);
+    r(hk_fw_prog::region_addr(s, 0, 2), P_NS, d);
+    if (d != 0) error($sformatf("PERM reads 0x%0h: a refused write changed it", d));
+    // Page 0 is denied to everybody now.
+    expect_verdict(txn(0, 1'b0, page_addr(s, 0), 3'b000), 1'b1, "page 0 after the commit");
+    // SECURE_CFG by a non-secure write.
+    w(hk_fw_model::OFS_GLOBAL, 32'h2, P_NS, 1'b0, "FW_GLOBAL.SECURE_CFG set, non-secure");
+    r(hk_fw_model::OFS_GLOBAL, P_NS, d);
+    if (d[1:0] != 2'b10) error($sformatf("FW_GLOBAL reads 0x%0h after SECURE_CFG", d));
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), 32'h0, P_NS, 1'b1, "FW_CTRL non-secure");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), 32'h0, P_SU, 1'b1, "FW_CTRL unprivileged");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), 32'h0, 3'b011, 1'b1,
+      "FW_CTRL non-secure privileged");
+    r(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), P_NS, d);
+    if (d[0] != 1'b1) error("FW_CTRL changed by a refused write");
+    w(hk_fw_prog::region_addr(s, 1, 0), p0 + 1, P_NS, 1'b1, "BASE non-secure");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_COMMIT), 32'h1, P_NS, 1'b1, "FW_COMMIT non-secure");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), 32'h2, P_NS, 1'b1, "FW_STATUS non-secure");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CFG), 32'h0, P_NS, 1'b1, "FW_CFG non-secure");
+    w(hk_fw_model::OFS_GLOBAL, 32'h1, P_NS, 1'b1, "FW_GLOBAL non-secure");
+    w(hk_flog_model::OFS_POP, 32'h0, P_NS, 1'b0, "FLOG_POP non-secure");
+    w(hk_flog_model::OFS_CLEAR, 32'h3, P_NS, 1'b0, "FLOG_CLEAR non-secure");
+    // Secure privileged: accepted. Region 1 admits page 1 to nobody's writes.
+    w(hk_fw_prog::region_addr(s, 1, 0), p0 + 1, P_SP, 1'b0, "BASE secure");
+    w(hk_fw_prog::region_addr(s, 1, 1), p0 + 1, P_SP, 1'b0, "LIMIT secure");
+    w(hk_fw_prog::region_addr(s, 1, 2), {24'd0, all_mgrs()}, P_SP, 1'b0, "PERM secure");
+    w(hk_fw_prog::region_addr(s, 1, 3), 32'h7F, P_SP, 1'b0, "CTRL secure");
+    // Commit, held by a waiting read as above, and LOCK while it is pending: it completes.
+    env.sub_cfg[s].arready_pct = 0;
+    for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
+      for (int unsigned i = 0; i < hk_dv_cfg::max_out_rd; i++)
+      env.send(txn(m, 1'b0, page_addr(s, 51, 64 * m), 3'b000, 0, -1, 16'(i)));
+    end
+    wait_cycles(100);
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_COMMIT), 32'h1, P_SP, 1'b0, "FW_COMMIT secure");
+    w(hk_fw_model::OFS_GLOBAL, 32'h1, P_SP, 1'b0, "FW_GLOBAL.LOCK");
+    prog.rd(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), d, e);
+    if (!d[hk_fw_model::ST_PENDING]) error("PENDING fell with a read waiting at the checker");
+    env.sub_cfg[s].arready_pct = 100;
+    prog.wait_idle(s, commit_bound, ok, d);
+    if (!ok) error("the commit pending at LOCK did not complete");
+    expect_verdict(txn(0, 1'b0, page_addr(s, 1), 3'b000), 1'b0, "page 1 read after the commit");
+    expect_verdict(txn(0, 1'b1, page_addr(s, 1), 3'b000), 1'b1, "page 1 write after the commit");
+    // Locked.
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CTRL), 32'h0, P_SP, 1'b1, "FW_CTRL locked");
+    w(hk_fw_prog::region_addr(s, 0, 2), 32'hFFFF, P_SP, 1'b1, "PERM locked");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_COMMIT), 32'h1, P_SP, 1'b1, "FW_COMMIT locked");
+    w(hk_fw_model::OFS_GLOBAL, 32'h0, P_SP, 1'b1, "FW_GLOBAL locked");
+    w(hk_fw_prog::fw_addr(0, hk_fw_model::OFS_CTRL), 32'h0, P_SP, 1'b1, "FW_CTRL of sub 0 locked");
+    w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), 32'h2, P_SP, 1'b0,
+      "COMMIT_DONE clear while locked");
+    r(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), P_NS, d);
+    if (d[hk_fw_model::ST_DONE]) error("COMMIT_DONE not cleared while locked");
+    r(hk_fw_model::OFS_GLOBAL, P_NS, d);
+    if (d[1:0] != 2'b11) error($sformatf("FW_GLOBAL reads 0x%0h while locked", d));
+    for (int unsigned k = 0; k < 3; k++) begin
+      expect_verdict(txn(0, 1'b0, page_addr(s, k), 3'b000), k == 0, "read after LOCK");
+      expect_verdict(txn(0, 1'b1, page_addr(s, k), 3'b000), k <= 1, "write after LOCK");
+    end
+    begin
+      int unsigned n;
+      prog.drain_log(n);
+    end
+  endtask
+endclass
