@@ -49,10 +49,12 @@ class hk_fw_prog;
     wr(region_addr(s, r, 3), {25'd0, adm, en});
   endtask
 
-  // The whole shadow table of subordinate s from t (register words as written).
-  task write_table(int unsigned s, hk_fw_table t);
+  // The shadow table of subordinate s from t (register words as written): FW_CTRL and the
+  // first n_regions regions (all by default; the others keep their shadow values).
+  task write_table(int unsigned s, hk_fw_table t, int unsigned n_regions = 0);
     wr(fw_addr(s, hk_fw_model::OFS_CTRL), {31'd0, t.default_allow});
-    for (int unsigned r = 0; r < t.n_regions; r++)
+    if (n_regions == 0 || n_regions > t.n_regions) n_regions = t.n_regions;
+    for (int unsigned r = 0; r < n_regions; r++)
       write_region(s, r, t.base[r], t.limit[r], t.rd_mask[r], t.wr_mask[r], t.adm[r], t.en[r]);
   endtask
 
@@ -81,11 +83,12 @@ class hk_fw_prog;
   endtask
 
   // The programming sequence for table t on subordinate s.
-  task load_table(int unsigned s, hk_fw_table t, int unsigned max_cycles, output bit ok);
+  task load_table(int unsigned s, hk_fw_table t, int unsigned max_cycles, output bit ok,
+                  input int unsigned n_regions = 0);
     bit [31:0] d;
     wait_idle(s, max_cycles, ok, d);
     if (!ok) return;
-    write_table(s, t);
+    write_table(s, t, n_regions);
     commit(s, max_cycles, ok);
   endtask
 

@@ -69,7 +69,7 @@ class hk_test_flog_ovf extends hk_test_fw_base;
     prog.read_first();
     status(st, lost);
     if (st[17]) error("FIRST_VALID after FLOG_CLEAR.FIRST");
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     deny_one(hk_dv_cfg::num_mgr - 1, 21, 1'b1);
     wait_cycles(10);
     prog.read_first();
@@ -79,7 +79,7 @@ class hk_test_flog_ovf extends hk_test_fw_base;
     prog.clear(1'b1, 1'b0);
     status(st, lost);
     if (st[16] || lost != 0) error($sformatf("after FLOG_CLEAR.LOST: 0x%08h, %0d", st, lost));
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     // Coinciding events: every manager, a denial and a decode error in each direction.
     for (int unsigned rep = 0; rep < 3; rep++) begin
       for (int unsigned mm = 0; mm < hk_dv_cfg::num_mgr; mm++) begin
@@ -91,7 +91,7 @@ class hk_test_flog_ovf extends hk_test_fw_base;
         env.send(new_txn(mm, 1'b1, u, 2'b01, 8'd0, 3'(max_size(mm)), 16'(rep)));
       end
       env.wait_idle(drain_cycles);
-      prog.drain_log(n);
+      prog.drain_log(n, drain_max);
       prog.read_first();
       prog.clear(1'b1, 1'b1);
     end

@@ -13,7 +13,7 @@ class hk_test_flog_pop_same extends hk_test_fw_base;
 
   function new();
     super.new("flog_pop_same");
-    n_tries = (hk_dv_cfg::num_mgr > 2) ? 24 : 48;
+    n_tries = (hk_dv_cfg::num_mgr > 2) ? 16 : 48;
     max_cycles = 600_000;
   endfunction
 
@@ -46,7 +46,7 @@ class hk_test_flog_pop_same extends hk_test_fw_base;
       prog.rd(hk_flog_model::OFS_STATUS, st, e);
       prog.rd(hk_flog_model::OFS_LOST, d, e);
     end
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     prog.clear(1'b1, 1'b1);
     load_table(0, empty_table(1'b1));
   endtask

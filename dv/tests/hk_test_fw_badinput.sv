@@ -75,7 +75,7 @@ class hk_test_fw_badinput extends hk_test_fw_base;
     prog.read_status(s, st, ovl, bad);
     if (st[hk_fw_model::ST_BAD] || bad != 0)
       error($sformatf("disabled bad regions reported: FW_STATUS 0x%0h FW_BAD_MAP 0x%0h", st, bad));
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     load_table(s, empty_table(1'b1));
   endtask
 endclass

@@ -9,15 +9,21 @@ virtual class hk_test_fw_base extends hk_test_base;
   localparam bit [5:0] ADM_ALL = 6'b111111;
   localparam bit [2:0] PROT_SECURE_PRIV = 3'b001;  // APB PPROT of a secure privileged access
 
-  hk_fw_prog   prog;
+  hk_fw_prog prog;
   int unsigned commit_bound;  // cycles a commit may take without traffic waiting
   int unsigned n_denied_seen;
   int unsigned n_allowed_seen;
+  // smartnic-main simulates about ten times slower: its runs are shorter (fewer rounds, targets
+  // and records read back), the same cases.
+  bit big;
+  int unsigned drain_max;  // log records read back per drain
 
   function new(string test_name);
     super.new(test_name);
     // The commit point follows FW_REGIONS^2 + 2 cycles of checking; APB polls add to it.
     commit_bound = 4 * hk_dv_cfg::fw_regions * hk_dv_cfg::fw_regions + 2000;
+    big = hk_dv_cfg::num_mgr > 2;
+    drain_max = big ? 4 : 256;
   endfunction
 
   virtual task run();

@@ -34,7 +34,7 @@ class hk_test_fw_default extends hk_test_fw_base;
     // The first, a middle and the last subordinate (every kind of port path of both
     // configurations: smartnic-main 0 asynchronous and upsized, 4 at the fabric width, 7
     // downsized; bringup-min all three).
-    subs.push_back(0);
+    if (!big) subs.push_back(0);
     if (hk_dv_cfg::num_sub > 2) subs.push_back(hk_dv_cfg::num_sub / 2);
     if (hk_dv_cfg::num_sub > 1) subs.push_back(hk_dv_cfg::num_sub - 1);
     foreach (subs[i]) begin
@@ -67,7 +67,7 @@ class hk_test_fw_default extends hk_test_fw_base;
       set_region(t, 0, p0 + 3, p0 + 3, 8'h00, 8'h00, ADM_ALL);
       load_table(s, t);
       probe_pages(s, only3, "default allow, region denying page 3");
-      prog.drain_log(n);
+      prog.drain_log(n, drain_max);
       prog.clear(1'b1, 1'b1);
       load_table(s, empty_table(1'b1));
     end

@@ -76,7 +76,7 @@ class hk_test_fw_irq extends hk_test_fw_base;
     env.check_irq();
     env.reg_write(hk_reg_model::OFS_IRQ_STATUS, 32'h3);
     env.check_irq();
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     prog.clear(1'b1, 1'b1);
     // FW: a bad region (LIMIT below BASE).
     p0 = page_of(page_addr(0, 0));

@@ -148,7 +148,7 @@ class hk_test_fw_lock extends hk_test_fw_base;
     end
     begin
       int unsigned n;
-      prog.drain_log(n);
+      prog.drain_log(n, drain_max);
     end
   endtask
 endclass

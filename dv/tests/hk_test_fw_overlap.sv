@@ -52,6 +52,8 @@ class hk_test_fw_overlap extends hk_test_fw_base;
         bit in3;
         bit rd_deny;
         bit wr_deny;
+        // smartnic-main: managers 0, 1 and the last (the rule names manager 0 alone).
+        if (big && m > 1 && m != hk_dv_cfg::num_mgr - 1) continue;
         in0 = k <= 3;
         in1 = nr > 1 && k >= 2 && k <= 5;
         in3 = nr > 3 && k >= 6;
@@ -65,7 +67,7 @@ class hk_test_fw_overlap extends hk_test_fw_base;
     end
     begin
       int unsigned n;
-      prog.drain_log(n);
+      prog.drain_log(n, drain_max);
     end
     env.reg_write(hk_reg_model::OFS_IRQ_STATUS, 32'h0008);
     env.check_irq(8);

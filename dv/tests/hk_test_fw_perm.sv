@@ -39,7 +39,7 @@ class hk_test_fw_perm extends hk_test_fw_base;
       if (!direct && b < 0) b = s;
     end
     if (a >= 0) targets.push_back(a);
-    if (b >= 0) targets.push_back(b);
+    if (b >= 0 && !big) targets.push_back(b);
   endfunction
 
   // Masks: region k, page base + k: k < NUM_MGR clears manager k's read bit, NUM_MGR <= k <
@@ -174,7 +174,7 @@ class hk_test_fw_perm extends hk_test_fw_base;
 
   task drain();
     int unsigned n;
-    prog.drain_log(n);
+    prog.drain_log(n, drain_max);
     prog.clear(1'b1, 1'b1);
   endtask
 

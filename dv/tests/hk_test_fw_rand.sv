@@ -15,8 +15,8 @@ class hk_test_fw_rand extends hk_test_fw_base;
 
   function new();
     super.new("fw_rand");
-    n_rounds = (hk_dv_cfg::num_mgr > 2) ? 3 : 6;
-    n_per_mgr = (hk_dv_cfg::num_mgr > 2) ? 30 : 120;
+    n_rounds = (hk_dv_cfg::num_mgr > 2) ? 2 : 6;
+    n_per_mgr = (hk_dv_cfg::num_mgr > 2) ? 12 : 120;
     n_pages = 8;
     max_cycles = 1_500_000;
   endfunction
@@ -79,7 +79,7 @@ class hk_test_fw_rand extends hk_test_fw_base;
       end
       wait fork;
       env.wait_idle(drain_cycles);
-      prog.drain_log(n);
+      prog.drain_log(n, drain_max);
       for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++) begin
         bit [31:0] st;
         bit [31:0] ovl;

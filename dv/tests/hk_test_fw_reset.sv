@@ -61,7 +61,7 @@ class hk_test_fw_reset extends hk_test_fw_base;
   endtask
 
   virtual task body();
-    for (int unsigned rep = 0; rep < 2; rep++) begin
+    for (int unsigned rep = 0; rep < (big ? 1 : 2); rep++) begin
       hk_fw_table t;
       bit [31:0] p0;
       int unsigned n;

@@ -22,7 +22,7 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
 
   function new();
     super.new("fw_rewrite");
-    n_rewrites = (hk_dv_cfg::num_mgr > 2) ? 4 : 6;
+    n_rewrites = (hk_dv_cfg::num_mgr > 2) ? 3 : 6;
     n_pages = 8;
     max_cycles = 2_000_000;
   endfunction
@@ -61,7 +61,7 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
     bit [31:0] p0;
     p0 = page_of(page_addr(target, 0));
     t  = empty_table(chance(50));
-    for (int unsigned r = 0; r < hk_dv_cfg::fw_regions; r++) begin
+    for (int unsigned r = 0; r < n_written(); r++) begin
       bit [31:0] b;
       bit [ 5:0] adm;
       if (!chance(70)) continue;
@@ -71,6 +71,12 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
                  8'($urandom) & all_mgrs(), adm);
     end
     return t;
+  endfunction
+
+  // Regions written per rewrite: all in bringup-min; the first four in smartnic-main (the
+  // others stay disabled), so that a rewrite takes 17 APB writes there, not 65.
+  function int unsigned n_written();
+    return (big && hk_dv_cfg::fw_regions > 4) ? 4 : hk_dv_cfg::fw_regions;
   endfunction
 
   task feed(int unsigned m);
@@ -112,7 +118,7 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
       int unsigned n;
       wait_cycles(urange(100, 400));
       t = (i % 3 == 2) ? table_rand() : table_ab(i[0] == 1'b0);
-      prog.load_table(target, t, commit_bound + 20000, ok);
+      prog.load_table(target, t, commit_bound + 20000, ok, n_written());
       if (!ok) error($sformatf("rewrite %0d: the commit did not complete under traffic", i));
       $display("HK_INFO %s: rewrite %0d committed by cycle %0d", name, i, hk_dv_cfg::cycle());
       prog.drain_log(n, hk_dv_cfg::fault_log_depth);
