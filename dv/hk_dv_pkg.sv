@@ -7,6 +7,7 @@ package hk_dv_pkg;
   `include "dv/env/hk_dv_cfg.sv"
   `include "dv/env/hk_dv_clk.sv"
   `include "dv/env/hk_perf_map.sv"
+  `include "dv/env/hk_fw_probe.sv"
   // AXI and APB agents.
   `include "dv/agents/axi/hk_axi_txn.sv"
   `include "dv/agents/axi/hk_mem_model.sv"
@@ -32,6 +33,9 @@ package hk_dv_pkg;
   `include "dv/model/hk_qos_lat_model.sv"
   `include "dv/model/hk_qos_reg_model.sv"
   `include "dv/model/hk_qos_model.sv"
+  `include "dv/model/hk_fw_table.sv"
+  `include "dv/model/hk_fw_model.sv"
+  `include "dv/model/hk_flog_model.sv"
   `include "dv/model/hk_reg_model.sv"
   // Register table generated from the SystemRDL description (make regs), of this configuration.
 `ifdef HK_CFG_SMARTNIC_MAIN
@@ -48,6 +52,7 @@ package hk_dv_pkg;
   `include "dv/sb/hk_conv_piece.sv"
   `include "dv/sb/hk_conv_orig.sv"
   `include "dv/sb/hk_scoreboard.sv"
+  `include "dv/sb/hk_sb_fw.sv"
   `include "dv/sb/hk_sb_conv.sv"
   `include "dv/sb/hk_sb_port_reset.sv"
   `include "dv/sb/hk_arb_counter.sv"
@@ -69,6 +74,7 @@ package hk_dv_pkg;
   `include "dv/env/hk_perf_env.sv"
   `include "dv/sb/hk_trace_decoder.sv"
   `include "dv/env/hk_mon_bench.sv"
+  `include "dv/env/hk_fw_prog.sv"
   `include "dv/tests/hk_test_base.sv"
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
@@ -129,5 +135,19 @@ package hk_dv_pkg;
   `include "dv/tests/hk_perf_one_to_one_mon.sv"
   `include "dv/tests/hk_perf_all_to_one_mon.sv"
   `include "dv/tests/hk_test_mon_registry.sv"
+  // Firewall and fault-log tests.
+  `include "dv/tests/hk_test_fw_base.sv"
+  `include "dv/tests/hk_test_fw_perm.sv"
+  `include "dv/tests/hk_test_fw_rand.sv"
+  `include "dv/tests/hk_test_fw_overlap.sv"
+  `include "dv/tests/hk_test_fw_default.sv"
+  `include "dv/tests/hk_test_fw_lock.sv"
+  `include "dv/tests/hk_test_flog_ovf.sv"
+  `include "dv/tests/hk_test_fw_irq.sv"
+  `include "dv/tests/hk_test_fw_rewrite.sv"
+  `include "dv/tests/hk_test_fw_reset.sv"
+  `include "dv/tests/hk_test_flog_pop_same.sv"
+  `include "dv/tests/hk_test_fw_badinput.sv"
+  `include "dv/tests/hk_test_fw_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

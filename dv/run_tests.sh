@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Hickory-AXI top-level tests: builds the testbench once per configuration with Verilator, runs
 # every test of the list below on its fixed seeds (in parallel, up to nproc runs), writes one log
-# per run to $BUILD_ROOT/<config>/, prints one line per run and closes with "N passed, N failed".
+# per run to $TEST_ROOT/<config>/, prints one line per run and closes with "N passed, N failed".
 # A run passes only with exit code 0, its "HK_TEST <name> PASSED" line and no %Error or %Fatal
 # line in its log. Tests listed in dv/known_failures.txt are reported as known failures and do
 # not fail the exit code; a listed test that passes is reported too.
@@ -10,7 +10,8 @@
 # UNITS (unit testbench names of dv/unit/, default all; "none" runs none), PERF=1 (the
 # benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf),
 # TEST_ROOT (default build/test: the build and log folder, one subfolder per configuration),
-# BUILD=0 (run an existing build of TEST_ROOT without rebuilding it).
+# BUILD=0 (run an existing build of TEST_ROOT without rebuilding it), BUILD_JOBS (Verilator -j,
+# default JOBS).
 # Unit testbenches: each dv/unit/<unit>/run.sh builds and runs its own testbench; it passes with
 # exit code 0 and a last line "HK_UNIT <unit> PASSED". Its log is build/unit/<unit>.log. The
 # unit runs share the job slots with the top-level runs.
@@ -79,6 +80,20 @@ TEST_LIST=(
   "trace_burst:1"
   "trace_trigger:1"
   "trace_badprog:1"
+  # Firewall and fault log.
+  "fw_rewrite:1,2:bringup_min"
+  "fw_rewrite:1:smartnic_main"
+  "fw_rand:1,2:bringup_min"
+  "fw_rand:1:smartnic_main"
+  "fw_perm:1"
+  "fw_reset:1"
+  "flog_pop_same:1"
+  "fw_lock:1"
+  "fw_overlap:1"
+  "fw_default:1"
+  "fw_badinput:1"
+  "flog_ovf:1"
+  "fw_irq:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
@@ -107,9 +122,10 @@ KNOWN=dv/known_failures.txt
 RUN_TIMEOUT=${RUN_TIMEOUT:-900}
 TEST_ROOT=${TEST_ROOT:-build/test}
 DO_BUILD=${BUILD:-1}
+BUILD_JOBS=${BUILD_JOBS:-$JOBS}
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps +1364-2005ext+v --top-module hk_tb_top
-        --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$JOBS")
+        --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$BUILD_JOBS")
 OBJ=obj
 if [ "$COVERAGE" = 1 ]; then
   VFLAGS+=(--coverage-line --coverage-user)

@@ -63,6 +63,8 @@ class hk_ref_model;
   hk_exatom_model exa;  // exclusives and atomics
   hk_qos_reg_model qos_regs;  // QoS regulator register blocks
   hk_qos_model qos[MAX_PORTS];  // QoS regulator of each manager
+  hk_fw_model fw;  // address firewalls (verdicts, tables, registers)
+  hk_flog_model flog;  // fault log
 
   // ---------------------------------------------------------------------------------------------
   // Per-ID ordering: queues keyed by {manager, direction, manager ID}.
@@ -127,6 +129,8 @@ class hk_ref_model;
     foreach (mem[s]) mem[s] = new(s, sub_bytes[s]);
     exa = new(num_sub, sub_bytes, mgr_bytes);
     regs = new();
+    fw = new(num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
+    flog = new(hk_dv_cfg::fault_log_depth, num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
     regs.num_mgr = num_mgr;
     regs.num_sub = num_sub;
     regs.data_w = data_w;
@@ -148,6 +152,10 @@ class hk_ref_model;
       qos[m] = new(m, !hk_dv_cfg::mgr_port_async[m] && hk_dv_cfg::mgr_port_data_w[m] == data_w,
                    qos_regs);
       qos_regs.qm[m] = qos[m];
+    end
+    if (hk_dv_cfg::has_fw) begin
+      regs.flog = flog;
+      regs.fw   = fw;
     end
   endfunction
 
@@ -221,8 +229,10 @@ class hk_ref_model;
     return r;
   endfunction
 
-  // Hook, firewall: 1 when the region firewall lets the request through. No firewall is built:
-  // every decoded request passes. A rejected request is answered like a decode error.
+  // Hook, firewall: the verdict is not known at the manager port. The firewall judges each
+  // request at its firewall-input handshake with the table in force then (firewall and fault log
+  // page, "Points in time"); hk_sb_fw gives the verdict to the request and the scoreboard turns
+  // a denied request into a DECERR expectation. Here every decoded request passes.
   function bit firewall_allows(int unsigned mgr, hk_axi_txn t, int unsigned sub, bit [3:0] region);
     return 1'b1;
   endfunction

@@ -8,4 +8,5 @@ dv/tb/hk_obs_if.sv
 dv/hk_dv_pkg.sv
 dv/assertions/hk_bind.sv
 dv/tb/hk_w_order_obs.sv
+dv/tb/hk_tap_bind.sv
 dv/tb/hk_tb_top.sv

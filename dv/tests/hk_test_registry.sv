@@ -12,7 +12,9 @@ class hk_test_registry;
       " ",
       hk_test_corner_registry::names(),
       " ",
-      hk_test_mon_registry::names()
+      hk_test_mon_registry::names(),
+      " ",
+      hk_test_fw_registry::names()
     };
   endfunction
 
@@ -151,6 +153,7 @@ class hk_test_registry;
         t = hk_test_arb_registry::create(name);
         if (t == null) t = hk_test_corner_registry::create(name);
         if (t == null) t = hk_test_mon_registry::create(name);
+        if (t == null) t = hk_test_fw_registry::create(name);
         return t;
       end
     endcase
