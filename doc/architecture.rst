@@ -70,36 +70,21 @@ Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
 QoS regulator      ``rtl/qos``         hk_qos, hk_qos_bucket, hk_qos_lat, hk_qos_regs,
                                        hk_qos_regs_mgr
-Register block     ``rtl/regs``        hk_regs
+Register block     ``rtl/regs``        hk_regs, hk_regs_arb; the fault log hk_fault_log_regs
+                                       (hk_fault_log); the SystemRDL map hk_regs.rdl
 Performance        ``rtl/perf``        hk_perf (counter groups, register block), hk_perf_lat
 monitor                                (per-transaction latency per manager)
-Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
-
-Later units (firewall, performance monitor and trace, debug manager) plug into the places named
-in their sections below; the README's known-issues list names each one that is not built yet.
-Later units (firewall, QoS regulator, trace, debug manager) plug into the places named in
-their sections below; the README's known-issues list names each one that is not built yet.
-The performance monitor and the per-transaction latency unit are specified in
-``doc/units/perf.rst``: they observe the manager ports' fabric-side AXI, the arbiters and the
-subordinate nodes' fabric-side streams and never stall traffic.
 Trace              ``rtl/trace``       hk_trace and its sources, ring writer, register block
 Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
 =================  ==================  ==========================================================
 
-Later units (firewall, QoS regulator, TDMA slot table, performance monitor, debug manager) plug
-into the places named in their sections below; the README's known-issues list names each one
-that is not built yet. The transaction trace (``doc/units/trace.rst``) observes the request
-crossbar's inputs from the manager nodes, the decode-error events and the B and R handshakes at
-the manager nodes' fabric-side AXI, and never stalls them.
-=======
-Register block     ``rtl/regs``        hk_regs, hk_regs_arb; the fault log hk_fault_log_regs
-                                       (hk_fault_log)
-Top level          ``rtl/top``         hk_xbar, hk_mgr_conv, hk_sub_conv
-=================  ==================  ==========================================================
-
-Later units (QoS regulator, TDMA slot table, performance monitor and trace, debug
-manager) plug into the places named in their sections below; the README's known-issues list
-names each one that is not built yet.
+The periphery observes or gates the core at fixed places: the QoS regulator between each
+manager's port conversion and its node (``doc/units/qos.rst``); the firewall first in each
+subordinate node (``doc/units/firewall.rst``); the performance monitor and the per-transaction
+latency unit (``doc/units/perf.rst``) and the trace (``doc/units/trace.rst``) observe the
+manager ports' fabric-side AXI, the request crossbar's inputs and arbiters and the subordinate
+nodes' fabric-side streams, and never stall traffic. The debug manager and the
+outstanding-transaction snapshot are not built (README, known issues).
 
 Conventions
 -----------

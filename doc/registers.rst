@@ -44,14 +44,14 @@ Offset    Name                Access  Fields
 0x400     ARB blocks          mixed   one block per subordinate s = 0 .. NUM_SUB-1 at 0x400 +
                                       0x80 x s, up to 0x7FF ("Arbiter registers")
 0x0800    QoS blocks          mixed   0x80 per manager m at 0x0800 + 0x80 x m, up to 0x0BFF
-                                      (QoS regulator; not built in this release)
+                                      ("QoS regulator registers")
 0x0C00    Fault log           mixed   0x0C00 to 0x0FFF ("Fault log and firewall global
                                       registers")
 0x1000    Firewall blocks     mixed   0x200 per subordinate s at 0x1000 + 0x200 x s, up to
                                       0x1FFF ("Firewall registers")
 0x2000    Performance groups  mixed   0x100 per group g at 0x2000 + 0x100 x g, up to 0x2FFF;
-                                      global control 0x3000 to 0x30FF (not built in this
-                                      release)
+                                      global control 0x3000 to 0x30FF ("Performance monitor
+                                      registers")
 0x3100    Trace               mixed   0x3100 to 0x33FF ("Trace registers")
 0x3400    reserved            --      0x3400 to 0x37FF: debug manager (not built); PSLVERR
 0x4000    reserved            --      0x4000 to 0x7FFF: outstanding-transaction snapshot (not
@@ -103,8 +103,8 @@ Bit       Name         Source
 0         FAULT        a fault record entered the fault log
 1         FAULT_OVF    a fault was not logged (lost)
 3         FW           a firewall commit point found an overlap or a bad region
-4         QOS          a regulator started raising AxQOS on a missed latency target (not built)
-5         PERF         a performance counter overflowed (not built)
+4         QOS          a regulator started raising AxQOS on a missed latency target
+5         PERF         a performance counter overflowed
 6         TRACE        the trace stopped: full in stop mode, or a trigger
 7, 8      DBG_DONE,    debug manager transfer done, error (reserved: not built)
           DBG_ERR
@@ -181,229 +181,6 @@ words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to
 swap happens at a frame boundary of each channel (or at once on a channel without traffic or
 with TDMA off) and never drains traffic.
 
-QoS regulator registers
------------------------
-
-The QoS regulators (``doc/units/qos.rst``) are programmed by the register-bus block
-``hk_qos_regs``, which owns 0x0800 - 0x0BFF: one block of 0x80 bytes per manager m at 0x0800 +
-0x80 x m. Offsets below are relative to the block. An access to the block of a manager m >=
-NUM_MGR, or to an offset not listed, is acknowledged with PSLVERR (reads 0, writes ignored).
-PPROT is not checked. Byte strobes are honoured on every RW register; the W1C bits act on a
-write with strobe lane 0. Every access is acknowledged two cycles after its register-bus
-request; a write takes effect at the end of the cycle after the request, so the regulator uses
-the new value from the acknowledge's cycle on.
-
-Offset    Name                   Access  Fields
-+0x00     QOS_CTRL               RW      [0] RD_BYTES_EN, [1] RD_TXNS_EN, [2] RD_OUT_EN,
-                                         [3] RD_LAT_EN, [4] RD_OVR_EN; [8] WR_BYTES_EN,
-                                         [9] WR_TXNS_EN, [10] WR_OUT_EN, [11] WR_LAT_EN,
-                                         [12] WR_OVR_EN; reset 0
-+0x04     QOS_STATUS             mixed   [0] RD_ELEV_START (W1C): a read elevation started;
-                                         [1] WR_ELEV_START (W1C); [4] RD_ELEVATED (RO),
-                                         [5] WR_ELEVATED (RO); [11:8] RD_LEVEL (RO),
-                                         [15:12] WR_LEVEL (RO): the elevation levels;
-                                         [16] RD_BYTES_RATE0, [17] RD_TXNS_RATE0 (RO: the
-                                         bucket is enabled with rate 0 and does not limit),
-                                         [18] RD_OUT_LIMIT0 (RO: the limit is enabled with
-                                         value 0 and acts as 1); [20] WR_BYTES_RATE0,
-                                         [21] WR_TXNS_RATE0, [22] WR_OUT_LIMIT0; reset 0
-+0x08     QOS_OUT_LIMIT          RW      [7:0] RD_LIMIT, [23:16] WR_LIMIT: outstanding
-                                         limits (reads include atomics with read data);
-                                         reset 0
-+0x0C     QOS_OUT_COUNT          RO      [7:0] read count, [23:16] write count
-+0x10     QOS_RD_BYTES_RATE      RW      [23:0] bytes per cycle, [23:16] integer,
-                                         [15:0] fraction in 1/65,536; reset 0
-+0x14     QOS_RD_BYTES_DEPTH     RW      [19:0] bucket depth in bytes; reset 0
-+0x18     QOS_RD_TXNS_RATE       RW      [23:0] transactions per cycle, as the byte rate;
-                                         reset 0
-+0x1C     QOS_RD_TXNS_DEPTH      RW      [7:0] bucket depth in transactions; reset 0
-+0x20     QOS_WR_BYTES_RATE      RW      as QOS_RD_BYTES_RATE, for writes
-+0x24     QOS_WR_BYTES_DEPTH     RW      as QOS_RD_BYTES_DEPTH
-+0x28     QOS_WR_TXNS_RATE       RW      as QOS_RD_TXNS_RATE
-+0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
-+0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
-                                         reset 0
-+0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
-                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
-                                         moving-average shift 0 .. 7, reset 0
-+0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
-                                         [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
-+0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values
-                                         (used with RD_OVR_EN / WR_OVR_EN); reset 0
-+0x40     QOS_RD_BYTES_LEVEL     RO      read byte bucket level (signed, sign-extended)
-+0x44     QOS_RD_TXNS_LEVEL      RO      read transaction bucket level (signed)
-+0x48     QOS_WR_BYTES_LEVEL     RO      write byte bucket level (signed)
-+0x4C     QOS_WR_TXNS_LEVEL      RO      write transaction bucket level (signed)
-+0x50     QOS_RD_LAT_AVG         RO      read moving average AVG (signed, saturated to 32
-                                         bits)
-+0x54     QOS_WR_LAT_AVG         RO      write moving average AVG (signed, saturated)
-
-Rules:
-
-* A set of RD_ELEV_START / WR_ELEV_START and its W1C clear in the same cycle: the bit stays
-  set. The register block's IRQ_STATUS bit HK_IRQ_QOS (bit 4) latches the regulators'
-  one-cycle elevation-start pulses (ORed over managers); QOS_STATUS of each block tells which
-  manager and direction raised it.
-* The RO state registers are snapshots of the cycle after the request; the levels and counts
-  move every cycle under traffic.
-
-Programming sequence for a rate limit: write the depth, then the rate, then the enable bit in
-QOS_CTRL (the bucket starts full when it becomes active). For latency elevation: write
-QOS_LAT_TARGET, QOS_LAT_CFG and QOS_ELEV, then the LAT_EN bit; enable the interrupt with
-IRQ_ENABLE bit 4.
-=======
-=======
-Trace registers
----------------
-
-The transaction trace (``doc/units/trace.rst``) owns 0x3100 - 0x33FF on the register bus.
-Offsets are absolute. ENTRIES is 512 in smartnic-main and 256 in bringup-min; PSLVERR cases
-are listed in the unit page, section "Reading the ring" ("Bad programming").
-
-========  ==================  ======  =========================================================
-Offset    Name                Access  Fields
-========  ==================  ======  =========================================================
-0x3100    TRACE_CTRL          RW      [0] MODE: 0 = wrap, 1 = stop when full; reset 0. Refused
-                                      (PSLVERR) while ACTIVE or BUSY
-0x3104    TRACE_CMD           WO      [0] START, [1] STOP, [2] CLEAR; one bit per write
-                                      (several: PSLVERR, no effect); reads 0
-0x3108    TRACE_STATUS        mixed   [0] ACTIVE (RO), [1] BUSY (RO): admitted packets not yet
-                                      written or dropped, [2] FULL (RO): stop mode, the ring
-                                      filled, [3] WRAPPED (RO); [8] STOP_FULL (W1C): stopped
-                                      because the ring filled, [9] STOP_TRIG (W1C): stopped by a
-                                      trigger, [10] START_TRIG (W1C): started by a trigger;
-                                      reset 0. A set and a clear in one cycle: the bit stays set
-0x310C    TRACE_WR_PTR        RO      [PTR_W-1:0] index of the next entry written; [31]
-                                      WRAPPED
-0x3110    TRACE_RD_PTR        RW      [PTR_W-1:0] entry index of the read window (PTR_W =
-                                      clog2(ENTRIES)); reset 0; a write whose bits [15:0] are
-                                      >= ENTRIES is refused (PSLVERR); advanced by a read of
-                                      TRACE_DATA3
-0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
-0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
-                                      entry (4), [31:24] packet format version (1)
-0x3120    TRACE_TRIG          RW      fault trigger: [0] START, [1] STOP; performance-counter
-                                      threshold trigger: [4] START, [5] STOP; both bits of a
-                                      trigger set: it stops; reset 0
-0x3140    FILT_CTRL           RW      [0] REQ_EN, [1] RSP_EN, [2] WR_EN, [3] RD_EN, [4]
-                                      ERR_ONLY, [5] ADDR_EN; reset 0x0F
-0x3144    FILT_MGR            RW      [NUM_MGR-1:0] manager mask; reset all ones; other bits 0
-0x3148    FILT_SUB            RW      [NUM_SUB-1:0] subordinate mask, [8] DERR (decode-error
-                                      requests); reset all ones; other bits 0
-0x314C    FILT_ID             RW      [7:0] ID_MATCH, [23:16] ID_MASK (bits MGR_ID_W and above
-                                      read 0); reset 0 (every ID)
-0x3150    FILT_ADDR_LO        RW      address window low bound, bits [31:0]; reset 0
-0x3154    FILT_ADDR_LO_HI     RW      [7:0] low bound bits [39:32] (the bounds are 40 bits in
-                                      every configuration); reset 0
-0x3158    FILT_ADDR_HI        RW      address window high bound (included), bits [31:0]; reset
-                                      all ones
-0x315C    FILT_ADDR_HI_HI     RW      [7:0] high bound bits [39:32]; reset 0xFF
-0x3180    TRACE_DATA0         RO      entry RD_PTR, word 0; the read loads the window register
-                                      from the RAM (0 for an unwritten entry)
-0x3184    TRACE_DATA1         RO      window register, word 1
-0x3188    TRACE_DATA2         RO      window register, word 2
-0x318C    TRACE_DATA3         RO      window register, word 3; the read advances RD_PTR when
-                                      the window holds a written entry
-========  ==================  ======  =========================================================
-
-Programming sequence: STOP and wait for ACTIVE = 0 and BUSY = 0; CLEAR; write TRACE_CTRL, the
-filter and TRACE_TRIG; START (or arm a start trigger). To read: STOP (or wait for the
-interrupt), wait for BUSY = 0, read TRACE_WR_PTR, set TRACE_RD_PTR to the oldest entry and read
-four words per entry; TRACE_LOST gives the drops.
-
-Performance monitor registers
------------------------------
-
-The performance monitor (``doc/units/perf.rst``) decodes 0x2000 - 0x30FF on the register bus:
-counter group g (g = 0 .. ``HK_PERF_GROUPS`` - 1) at 0x2000 + 0x100 x g, the global block at
-0x3000. Every access is acknowledged three cycles after its request. Offsets in this range that
-name no register, and the blocks of groups at or above ``HK_PERF_GROUPS`` (16 in smartnic-main,
-4 in bringup-min), return ``pslverr`` and read 0; writes to read-only registers are ignored
-without error; byte strobes are honoured on RW registers and counter loads; ``pprot`` is not
-checked. Timing of writes: a write acts on the events of the cycle of its register-bus request
-and later (the unit page, "Control").
-
-Global block (offsets from 0x3000):
-
-========  ==================  ======  =========================================================
-Offset    Name                Access  Fields
-========  ==================  ======  =========================================================
-+0x00     PERF_CTRL           RW      [0] RUN: 1 = counting started, 0 = stopped; [1] FREEZE:
-                                      1 = counting suspended (also set by hardware on an
-                                      overflow when FREEZE_ON_OVF = 1); [2] SAT: 1 = counters
-                                      saturate, 0 = counters wrap; [3] FREEZE_ON_OVF; reset 0
-+0x04     PERF_CMD            WO      [0] SNAPSHOT: copy all groups, ELAPSED and the time base
-                                      into the readable copies; [1] CLEAR: clear all live
-                                      counters and overflow flags; both act on a write with
-                                      strobe lane 0 (snapshot first when both); reads 0
-+0x08     PERF_STATUS         mixed   [0] COUNTING (RO): RUN = 1 and FREEZE = 0; [1]
-                                      OVF_FROZEN (W1C): FREEZE was set by an overflow; [2]
-                                      ELAPSED_OVF (W1C): ELAPSED overflowed; reset 0
-+0x0C     PERF_OVF            RO      bit g: GRP_OVF of group g is not zero
-+0x10     PERF_INFO           RO      [7:0] HK_PERF_GROUPS, [15:8] histogram bins between the
-                                      underflow and overflow bins (8), [23:16] counter width
-                                      (32)
-+0x14     ELAPSED             RO/W    read: counted cycles, snapshot copy; write: loads the
-                                      live counter
-+0x18     SNAP_TIME           RO      time base (``top_time``) in the cycle of the last
-                                      snapshot request
-========  ==================  ======  =========================================================
-
-Group block (offsets from 0x2000 + 0x100 x g):
-
-========  ==================  ======  =========================================================
-Offset    Name                Access  Fields
-========  ==================  ======  =========================================================
-+0x00     GRP_CTRL            RW      [0] EN: the group counts; [1] DIR: 0 = read, 1 = write;
-                                      [2] SUB: 0 = manager port, 1 = subordinate port; [6:4]
-                                      PORT: port index; [9:8] FLT_MODE: 0 none, 1 ID range, 2
-                                      AxQOS range, 3 address window; reset 0
-+0x04     GRP_STATUS          RO      [0] BAD_PORT: PORT names no port of kind SUB; [1]
-                                      BAD_BIN: HIST_CFG.BIN_W = 0
-+0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed; bit 17 for
-                                      LAT_SUM; bits 18, 19 and 30, 31 read 0; reset 0
-+0x10     FLT_ID              RW      [15:0] ID_LO, [31:16] ID_HI; reset 0xFFFF_0000
-+0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
-+0x18     FLT_ADDR_BASE_LO    RW      window base [31:0]; reset 0
-+0x1C     FLT_ADDR_BASE_HI    RW      window base [63:32]; reset 0 (the bounds are 64 bits,
-                                      the address is compared zero-extended)
-+0x20     FLT_ADDR_LIMIT_LO   RW      window limit [31:0], inclusive; reset 0xFFFF_FFFF
-+0x24     FLT_ADDR_LIMIT_HI   RW      window limit [63:32]; reset 0xFFFF_FFFF
-+0x28     HIST_CFG            RW      [15:0] BIN_W: bin width in cycles; [31:16] BIN_BASE:
-                                      lower bound of bin 0; reset BIN_W = 8, BIN_BASE = 0
-+0x40+4k  counter k           RO/W    read: snapshot copy; write: loads the live counter
-========  ==================  ======  =========================================================
-
-Counters of a group (k, offset 0x40 + 4k):
-
-=====  ================  ==========================================================================
-k      Name              Counts (unit page: "Cycle accounting", "Stall causes", "TDMA slot use")
-=====  ================  ==========================================================================
-0      CYC_IDLE          counted cycles without a data beat and without a request at an arbiter
-1      CYC_ARB           counted cycles without a data beat with a request at an arbiter
-2      CYC_XFER          counted cycles with a data beat (= the data beats, fabric width)
-3      TXNS              address handshakes that pass the filter
-4      TXN_BEATS         AxLEN + 1 of those handshakes
-5      STALL_ADDR        address channel valid without ready at the observation point
-6      STALL_DATA        data channel valid without ready at the observation point
-7      STALL_ARB         lost arbitration
-8      STALL_WORDER      W-order wait (write)
-9      STALL_REMAP       ID-remapper stall (manager ports)
-10     STALL_ROB         reorder-space stall (manager reads)
-11     STALL_QOS         regulator stall (manager ports)
-12     STALL_FW          firewall drain (subordinate ports)
-13     SLOT_OWN_USED     own slot used
-14     SLOT_OWN_UNUSED   own slot unused
-15     SLOT_OTHER_USED   slot used by another manager
-16     LAT_COUNT         latency events that pass the filter (manager ports)
-17     LAT_SUM_LO        sum of their latencies [31:0]
-18     LAT_SUM_HI        [15:0]: sum [47:32]
-19     LAT_MINMAX        [15:0] minimum, [31:16] maximum latency (0xFFFF and 0 after a clear)
-20     HIST_UNDER        latencies below BIN_BASE
-21-28  HIST_0 - HIST_7   latencies in bin k - 21
-29     HIST_OVER         latencies at or above BIN_BASE + 8 x BIN_W
-=====  ================  ==========================================================================
-=======
 Fault log and firewall global registers
 ---------------------------------------
 
@@ -516,3 +293,228 @@ Rules:
 Programming sequence: wait for PENDING = 0; write FW_CTRL and the region registers; write 1 to
 FW_COMMIT; wait for COMMIT_DONE (poll); write 1 to clear it; read OVERLAP and BAD. Optionally
 set FW_GLOBAL.SECURE_CFG and then FW_GLOBAL.LOCK.
+
+QoS regulator registers
+-----------------------
+
+The QoS regulators (``doc/units/qos.rst``) are programmed by the register-bus block
+``hk_qos_regs``, which owns 0x0800 - 0x0BFF: one block of 0x80 bytes per manager m at 0x0800 +
+0x80 x m. Offsets below are relative to the block. An access to the block of a manager m >=
+NUM_MGR, or to an offset not listed, is acknowledged with PSLVERR (reads 0, writes ignored).
+PPROT is not checked. Byte strobes are honoured on every RW register; the W1C bits act on a
+write with strobe lane 0. Every access is acknowledged two cycles after its register-bus
+request; a write takes effect at the end of the cycle after the request, so the regulator uses
+the new value from the acknowledge's cycle on.
+
+========  =====================  ======  =======================================================
+Offset    Name                   Access  Fields
+========  =====================  ======  =======================================================
++0x00     QOS_CTRL               RW      [0] RD_BYTES_EN, [1] RD_TXNS_EN, [2] RD_OUT_EN,
+                                         [3] RD_LAT_EN, [4] RD_OVR_EN; [8] WR_BYTES_EN,
+                                         [9] WR_TXNS_EN, [10] WR_OUT_EN, [11] WR_LAT_EN,
+                                         [12] WR_OVR_EN; reset 0
++0x04     QOS_STATUS             mixed   [0] RD_ELEV_START (W1C): a read elevation started;
+                                         [1] WR_ELEV_START (W1C); [4] RD_ELEVATED (RO),
+                                         [5] WR_ELEVATED (RO); [11:8] RD_LEVEL (RO),
+                                         [15:12] WR_LEVEL (RO): the elevation levels;
+                                         [16] RD_BYTES_RATE0, [17] RD_TXNS_RATE0 (RO: the
+                                         bucket is enabled with rate 0 and does not limit),
+                                         [18] RD_OUT_LIMIT0 (RO: the limit is enabled with
+                                         value 0 and acts as 1); [20] WR_BYTES_RATE0,
+                                         [21] WR_TXNS_RATE0, [22] WR_OUT_LIMIT0; reset 0
++0x08     QOS_OUT_LIMIT          RW      [7:0] RD_LIMIT, [23:16] WR_LIMIT: outstanding
+                                         limits (reads include atomics with read data);
+                                         reset 0
++0x0C     QOS_OUT_COUNT          RO      [7:0] read count, [23:16] write count
++0x10     QOS_RD_BYTES_RATE      RW      [23:0] bytes per cycle, [23:16] integer,
+                                         [15:0] fraction in 1/65,536; reset 0
++0x14     QOS_RD_BYTES_DEPTH     RW      [19:0] bucket depth in bytes; reset 0
++0x18     QOS_RD_TXNS_RATE       RW      [23:0] transactions per cycle, as the byte rate;
+                                         reset 0
++0x1C     QOS_RD_TXNS_DEPTH      RW      [7:0] bucket depth in transactions; reset 0
++0x20     QOS_WR_BYTES_RATE      RW      as QOS_RD_BYTES_RATE, for writes
++0x24     QOS_WR_BYTES_DEPTH     RW      as QOS_RD_BYTES_DEPTH
++0x28     QOS_WR_TXNS_RATE       RW      as QOS_RD_TXNS_RATE
++0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
++0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
+                                         reset 0
++0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
+                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
+                                         moving-average shift 0 .. 7, reset 0
++0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
+                                         [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
++0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values
+                                         (used with RD_OVR_EN / WR_OVR_EN); reset 0
++0x40     QOS_RD_BYTES_LEVEL     RO      read byte bucket level (signed, sign-extended)
++0x44     QOS_RD_TXNS_LEVEL      RO      read transaction bucket level (signed)
++0x48     QOS_WR_BYTES_LEVEL     RO      write byte bucket level (signed)
++0x4C     QOS_WR_TXNS_LEVEL      RO      write transaction bucket level (signed)
++0x50     QOS_RD_LAT_AVG         RO      read moving average AVG (signed, saturated to 32
+                                         bits)
++0x54     QOS_WR_LAT_AVG         RO      write moving average AVG (signed, saturated)
+========  =====================  ======  =======================================================
+
+Rules:
+
+* A set of RD_ELEV_START / WR_ELEV_START and its W1C clear in the same cycle: the bit stays
+  set. The register block's IRQ_STATUS bit HK_IRQ_QOS (bit 4) latches the regulators'
+  one-cycle elevation-start pulses (ORed over managers); QOS_STATUS of each block tells which
+  manager and direction raised it.
+* The RO state registers are snapshots of the cycle after the request; the levels and counts
+  move every cycle under traffic.
+
+Programming sequence for a rate limit: write the depth, then the rate, then the enable bit in
+QOS_CTRL (the bucket starts full when it becomes active). For latency elevation: write
+QOS_LAT_TARGET, QOS_LAT_CFG and QOS_ELEV, then the LAT_EN bit; enable the interrupt with
+IRQ_ENABLE bit 4.
+
+Performance monitor registers
+-----------------------------
+
+The performance monitor (``doc/units/perf.rst``) decodes 0x2000 - 0x30FF on the register bus:
+counter group g (g = 0 .. ``HK_PERF_GROUPS`` - 1) at 0x2000 + 0x100 x g, the global block at
+0x3000. Every access is acknowledged three cycles after its request. Offsets in this range that
+name no register, and the blocks of groups at or above ``HK_PERF_GROUPS`` (16 in smartnic-main,
+4 in bringup-min), return ``pslverr`` and read 0; writes to read-only registers are ignored
+without error; byte strobes are honoured on RW registers and counter loads; ``pprot`` is not
+checked. Timing of writes: a write acts on the events of the cycle of its register-bus request
+and later (the unit page, "Control").
+
+Global block (offsets from 0x3000):
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
++0x00     PERF_CTRL           RW      [0] RUN: 1 = counting started, 0 = stopped; [1] FREEZE:
+                                      1 = counting suspended (also set by hardware on an
+                                      overflow when FREEZE_ON_OVF = 1); [2] SAT: 1 = counters
+                                      saturate, 0 = counters wrap; [3] FREEZE_ON_OVF; reset 0
++0x04     PERF_CMD            WO      [0] SNAPSHOT: copy all groups, ELAPSED and the time base
+                                      into the readable copies; [1] CLEAR: clear all live
+                                      counters and overflow flags; both act on a write with
+                                      strobe lane 0 (snapshot first when both); reads 0
++0x08     PERF_STATUS         mixed   [0] COUNTING (RO): RUN = 1 and FREEZE = 0; [1]
+                                      OVF_FROZEN (W1C): FREEZE was set by an overflow; [2]
+                                      ELAPSED_OVF (W1C): ELAPSED overflowed; reset 0
++0x0C     PERF_OVF            RO      bit g: GRP_OVF of group g is not zero
++0x10     PERF_INFO           RO      [7:0] HK_PERF_GROUPS, [15:8] histogram bins between the
+                                      underflow and overflow bins (8), [23:16] counter width
+                                      (32)
++0x14     ELAPSED             RO/W    read: counted cycles, snapshot copy; write: loads the
+                                      live counter
++0x18     SNAP_TIME           RO      time base (``top_time``) in the cycle of the last
+                                      snapshot request
+========  ==================  ======  =========================================================
+
+Group block (offsets from 0x2000 + 0x100 x g):
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
++0x00     GRP_CTRL            RW      [0] EN: the group counts; [1] DIR: 0 = read, 1 = write;
+                                      [2] SUB: 0 = manager port, 1 = subordinate port; [6:4]
+                                      PORT: port index; [9:8] FLT_MODE: 0 none, 1 ID range, 2
+                                      AxQOS range, 3 address window; reset 0
++0x04     GRP_STATUS          RO      [0] BAD_PORT: PORT names no port of kind SUB; [1]
+                                      BAD_BIN: HIST_CFG.BIN_W = 0
++0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed; bit 17 for
+                                      LAT_SUM; bits 18, 19 and 30, 31 read 0; reset 0
++0x10     FLT_ID              RW      [15:0] ID_LO, [31:16] ID_HI; reset 0xFFFF_0000
++0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
++0x18     FLT_ADDR_BASE_LO    RW      window base [31:0]; reset 0
++0x1C     FLT_ADDR_BASE_HI    RW      window base [63:32]; reset 0 (the bounds are 64 bits,
+                                      the address is compared zero-extended)
++0x20     FLT_ADDR_LIMIT_LO   RW      window limit [31:0], inclusive; reset 0xFFFF_FFFF
++0x24     FLT_ADDR_LIMIT_HI   RW      window limit [63:32]; reset 0xFFFF_FFFF
++0x28     HIST_CFG            RW      [15:0] BIN_W: bin width in cycles; [31:16] BIN_BASE:
+                                      lower bound of bin 0; reset BIN_W = 8, BIN_BASE = 0
++0x40+4k  counter k           RO/W    read: snapshot copy; write: loads the live counter
+========  ==================  ======  =========================================================
+
+Counters of a group (k, offset 0x40 + 4k):
+
+=====  ================  ==========================================================================
+k      Name              Counts (unit page: "Cycle accounting", "Stall causes", "TDMA slot use")
+=====  ================  ==========================================================================
+0      CYC_IDLE          counted cycles without a data beat and without a request at an arbiter
+1      CYC_ARB           counted cycles without a data beat with a request at an arbiter
+2      CYC_XFER          counted cycles with a data beat (= the data beats, fabric width)
+3      TXNS              address handshakes that pass the filter
+4      TXN_BEATS         AxLEN + 1 of those handshakes
+5      STALL_ADDR        address channel valid without ready at the observation point
+6      STALL_DATA        data channel valid without ready at the observation point
+7      STALL_ARB         lost arbitration
+8      STALL_WORDER      W-order wait (write)
+9      STALL_REMAP       ID-remapper stall (manager ports)
+10     STALL_ROB         reorder-space stall (manager reads)
+11     STALL_QOS         regulator stall (manager ports)
+12     STALL_FW          firewall drain (subordinate ports)
+13     SLOT_OWN_USED     own slot used
+14     SLOT_OWN_UNUSED   own slot unused
+15     SLOT_OTHER_USED   slot used by another manager
+16     LAT_COUNT         latency events that pass the filter (manager ports)
+17     LAT_SUM_LO        sum of their latencies [31:0]
+18     LAT_SUM_HI        [15:0]: sum [47:32]
+19     LAT_MINMAX        [15:0] minimum, [31:16] maximum latency (0xFFFF and 0 after a clear)
+20     HIST_UNDER        latencies below BIN_BASE
+21-28  HIST_0 - HIST_7   latencies in bin k - 21
+29     HIST_OVER         latencies at or above BIN_BASE + 8 x BIN_W
+=====  ================  ==========================================================================
+
+Trace registers
+---------------
+
+The transaction trace (``doc/units/trace.rst``) owns 0x3100 - 0x33FF on the register bus.
+Offsets are absolute. ENTRIES is 512 in smartnic-main and 256 in bringup-min; PSLVERR cases
+are listed in the unit page, section "Reading the ring" ("Bad programming").
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
+0x3100    TRACE_CTRL          RW      [0] MODE: 0 = wrap, 1 = stop when full; reset 0. Refused
+                                      (PSLVERR) while ACTIVE or BUSY
+0x3104    TRACE_CMD           WO      [0] START, [1] STOP, [2] CLEAR; one bit per write
+                                      (several: PSLVERR, no effect); reads 0
+0x3108    TRACE_STATUS        mixed   [0] ACTIVE (RO), [1] BUSY (RO): admitted packets not yet
+                                      written or dropped, [2] FULL (RO): stop mode, the ring
+                                      filled, [3] WRAPPED (RO); [8] STOP_FULL (W1C): stopped
+                                      because the ring filled, [9] STOP_TRIG (W1C): stopped by a
+                                      trigger, [10] START_TRIG (W1C): started by a trigger;
+                                      reset 0. A set and a clear in one cycle: the bit stays set
+0x310C    TRACE_WR_PTR        RO      [PTR_W-1:0] index of the next entry written; [31]
+                                      WRAPPED
+0x3110    TRACE_RD_PTR        RW      [PTR_W-1:0] entry index of the read window (PTR_W =
+                                      clog2(ENTRIES)); reset 0; a write whose bits [15:0] are
+                                      >= ENTRIES is refused (PSLVERR); advanced by a read of
+                                      TRACE_DATA3
+0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
+0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
+                                      entry (4), [31:24] packet format version (1)
+0x3120    TRACE_TRIG          RW      fault trigger: [0] START, [1] STOP; performance-counter
+                                      threshold trigger: [4] START, [5] STOP; both bits of a
+                                      trigger set: it stops; reset 0
+0x3140    FILT_CTRL           RW      [0] REQ_EN, [1] RSP_EN, [2] WR_EN, [3] RD_EN, [4]
+                                      ERR_ONLY, [5] ADDR_EN; reset 0x0F
+0x3144    FILT_MGR            RW      [NUM_MGR-1:0] manager mask; reset all ones; other bits 0
+0x3148    FILT_SUB            RW      [NUM_SUB-1:0] subordinate mask, [8] DERR (decode-error
+                                      requests); reset all ones; other bits 0
+0x314C    FILT_ID             RW      [7:0] ID_MATCH, [23:16] ID_MASK (bits MGR_ID_W and above
+                                      read 0); reset 0 (every ID)
+0x3150    FILT_ADDR_LO        RW      address window low bound, bits [31:0]; reset 0
+0x3154    FILT_ADDR_LO_HI     RW      [7:0] low bound bits [39:32] (the bounds are 40 bits in
+                                      every configuration); reset 0
+0x3158    FILT_ADDR_HI        RW      address window high bound (included), bits [31:0]; reset
+                                      all ones
+0x315C    FILT_ADDR_HI_HI     RW      [7:0] high bound bits [39:32]; reset 0xFF
+0x3180    TRACE_DATA0         RO      entry RD_PTR, word 0; the read loads the window register
+                                      from the RAM (0 for an unwritten entry)
+0x3184    TRACE_DATA1         RO      window register, word 1
+0x3188    TRACE_DATA2         RO      window register, word 2
+0x318C    TRACE_DATA3         RO      window register, word 3; the read advances RD_PTR when
+                                      the window holds a written entry
+========  ==================  ======  =========================================================
+
+Programming sequence: STOP and wait for ACTIVE = 0 and BUSY = 0; CLEAR; write TRACE_CTRL, the
+filter and TRACE_TRIG; START (or arm a start trigger). To read: STOP (or wait for the
+interrupt), wait for BUSY = 0, read TRACE_WR_PTR, set TRACE_RD_PTR to the oldest entry and read
+four words per entry; TRACE_LOST gives the drops.

@@ -72,7 +72,6 @@ rtl/trace/hk_trace_mgr.v
 rtl/trace/hk_trace_ring.v
 rtl/trace/hk_trace_regs.v
 rtl/trace/hk_trace.v
-rtl/regs/hk_regs_derr_log.v
 rtl/regs/hk_fault_log.v
 rtl/regs/hk_fault_log_regs.v
 rtl/regs/hk_regs_arb.v

@@ -349,6 +349,8 @@ uint32_t hk_qos_take_elev_start(volatile void *base, uint32_t mgr)
         hk_write32(base, HK_QOS_OFS(mgr, QOS_STATUS), bits);
     }
     return bits;
+}
+
 /* Trace: offsets in its block at TRACE. */
 #define HK_TRACE_OFS(member) (HK_OFS(TRACE) + (uint32_t)offsetof(hk_trace_rf_t, member))
 #define HK_TRACE_IDLE_POLLS 100000u

@@ -747,6 +747,8 @@ bind hk_qos hk_qos_chk #(
     .evt_wr_stall_out_o  (evt_wr_stall_out_o),
     .evt_rd_elevated_o   (evt_rd_elevated_o),
     .evt_wr_elevated_o   (evt_wr_elevated_o)
+);
+
 // Performance monitor and trace.
 `include "dv/assertions/hk_trace_ring_chk.sv"
 
@@ -800,6 +802,8 @@ bind hk_trace hk_trace_chk u_hk_trace_chk (
     .rb_rdata_o(rb_rdata_o),
     .rb_err_o  (rb_err_o),
     .irq_o     (irq_o)
+);
+
 // Firewall: its own verdict from the table in force, denied requests never at m_, W drain of
 // AxLEN + 1 beats, the DECERR responses, the event timing and the commit point.
 // Fault log: FIFO count bounds, the lost counter and the first-fault register.

@@ -219,12 +219,16 @@ module hk_qos_chk #(
 
   a_aw_held_stable :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(m_awqos_o))
+      m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
+      m_awqos_o
+  ))
   else $error("%m: a presented AW was withdrawn or changed its AxQOS before its handshake");
 
   a_ar_held_stable :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(m_arqos_o))
+      m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
+      m_arqos_o
+  ))
   else $error("%m: a presented AR was withdrawn or changed its AxQOS before its handshake");
 
   // ------------------------------------------------------------------------------------------
@@ -270,15 +274,15 @@ module hk_qos_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset)
       !(m_arvalid_o && !ar_held && !rd_ovr_en && !rd_lat_en && !lat_any_q) ||
       m_arqos_o == s_arqos_i)
-  else $error("%m: AR AxQOS %0d changed to %0d with no override or elevation", s_arqos_i,
-              m_arqos_o);
+  else
+    $error("%m: AR AxQOS %0d changed to %0d with no override or elevation", s_arqos_i, m_arqos_o);
 
   a_aw_qos_unchanged :
   assert property (@(posedge clk_i) disable iff (in_reset)
       !(m_awvalid_o && !aw_held && !wr_ovr_en && !wr_lat_en && !lat_any_q) ||
       m_awqos_o == s_awqos_i)
-  else $error("%m: AW AxQOS %0d changed to %0d with no override or elevation", s_awqos_i,
-              m_awqos_o);
+  else
+    $error("%m: AW AxQOS %0d changed to %0d with no override or elevation", s_awqos_i, m_awqos_o);
 
   // ------------------------------------------------------------------------------------------
   // Events and interrupt
@@ -310,8 +314,7 @@ module hk_qos_chk #(
     );
 
   a_irq_at_elevation_start :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !irq_o || (evt_rd_elevated_o && !$past(
+  assert property (@(posedge clk_i) disable iff (in_reset) !irq_o || (evt_rd_elevated_o && !$past(
       evt_rd_elevated_o
   )) || (evt_wr_elevated_o && !$past(
       evt_wr_elevated_o
@@ -319,13 +322,15 @@ module hk_qos_chk #(
   else $error("%m: irq_o outside the first cycle of an elevation");
 
   a_elevated_needs_lat_en_rd :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !evt_rd_elevated_o || rd_lat_en || $past(rd_lat_en))
+  assert property (@(posedge clk_i) disable iff (in_reset) !evt_rd_elevated_o || rd_lat_en || $past(
+      rd_lat_en
+  ))
   else $error("%m: read elevated with RD_LAT_EN off");
 
   a_elevated_needs_lat_en_wr :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !evt_wr_elevated_o || wr_lat_en || $past(wr_lat_en))
+  assert property (@(posedge clk_i) disable iff (in_reset) !evt_wr_elevated_o || wr_lat_en || $past(
+      wr_lat_en
+  ))
   else $error("%m: write elevated with WR_LAT_EN off");
 endmodule
 

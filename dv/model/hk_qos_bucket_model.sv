@@ -27,10 +27,10 @@ class hk_qos_bucket_model;
 
   function void reset();
     enable = 1'b0;
-    rate = '0;
-    depth = 0;
-    level = 0;
-    frac = 0;
+    rate   = '0;
+    depth  = 0;
+    level  = 0;
+    frac   = 0;
     refill = 0;
   endfunction
 

@@ -67,8 +67,8 @@ class hk_qos_lat_model;
     s_sum = 0;
     t_sum = 0;
     cpl_q = 1'b0;
-    avg = 0;
-    elev = 1'b0;
+    avg   = 0;
+    elev  = 1'b0;
     level = 0;
     pend.delete();
   endfunction
@@ -129,7 +129,7 @@ class hk_qos_lat_model;
     n_windows++;
     if (miss) n_miss++;
     // The state this update starts from: the last one scheduled, else the current one.
-    cur_elev = elev;
+    cur_elev  = elev;
     cur_level = level;
     if (pend.size() > 0) begin
       cur_elev  = pend[$].elev;

@@ -105,7 +105,7 @@ class hk_qos_model;
       bytes_b[d].reset();
       txns_b[d].reset();
       bytes_tol[d] = 0;
-      txns_tol[d] = 0;
+      txns_tol[d]  = 0;
       for (int unsigned h = 0; h < NH; h++) lat[d][h].reset();
       lat_loose[d] = 1'b0;
       ovr_loose[d] = 1'b0;
@@ -187,8 +187,7 @@ class hk_qos_model;
     bit busy;
     if (cfg_busy > 0) cfg_busy--;
     quiet_from = a_hi + 3;
-    busy = last_active + 2 >= a_lo || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held ||
-        ch[WR].held;
+    busy = last_active + 2 >= a_lo || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held;
     for (int unsigned d = 0; d < 2; d++) begin
       int unsigned l;
       l = lim_eff(d);
@@ -200,8 +199,7 @@ class hk_qos_model;
         // The new values reached the regulator in some cycle of the window.
         bytes_tol[d] += longint'(a_hi - a_lo + 3) * (longint'(regs.bytes_rate[m][d][23:16]) + 1);
         txns_tol[d] += longint'(a_hi - a_lo + 3) * (longint'(regs.txns_rate[m][d][23:16]) + 1);
-        if (regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_LAT_EN) || lat[d][0].en)
-          lat_loose[d] = 1'b1;
+        if (regs.ctrl_bit(m, d, hk_qos_reg_model::CTRL_LAT_EN) || lat[d][0].en) lat_loose[d] = 1'b1;
         ovr_loose[d] = 1'b1;
       end
     end
@@ -398,18 +396,43 @@ class hk_qos_model;
     if (arv || awv || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held) last_active = c;
     // +HK_QOS_DEBUG=<m>: one line per cycle of manager m's gates and buckets.
     if (debug_on)
-      $display("HK_QOS_DEBUG %0d mgr%0d AR v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | AW v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | cnt %0d/%0d",
-               c, m, arv, arr, gate_x[RD], gate[RD], ch[RD].held, bytes_b[RD].level,
-               txns_b[RD].level, txns_b[RD].frac, txns_b[RD].refill, awv, awr, gate_x[WR],
-               gate[WR], ch[WR].held, bytes_b[WR].level, txns_b[WR].level, txns_b[WR].frac,
-               txns_b[WR].refill, cnt[RD], cnt[WR]);
+      $display(
+          "HK_QOS_DEBUG %0d mgr%0d AR v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | AW v%0d r%0d gate %0d/%0d held %0d L %0d/%0d F %0d K %0d | cnt %0d/%0d",
+          c,
+          m,
+          arv,
+          arr,
+          gate_x[RD],
+          gate[RD],
+          ch[RD].held,
+          bytes_b[RD].level,
+          txns_b[RD].level,
+          txns_b[RD].frac,
+          txns_b[RD].refill,
+          awv,
+          awr,
+          gate_x[WR],
+          gate[WR],
+          ch[WR].held,
+          bytes_b[WR].level,
+          txns_b[WR].level,
+          txns_b[WR].frac,
+          txns_b[WR].refill,
+          cnt[RD],
+          cnt[WR]
+      );
     for (int unsigned d = 0; d < 2; d++) begin
       if (vld[d] && !hs[d]) wait_cycles[d]++;
       if (vld[d] && !pres_x[d]) held_cycles[d]++;
       if (hs[d] && !pres[d] && checks) begin
         error($sformatf(
               "%s admitted in cycle %0d while the regulator's gate is closed (%s) and no request was held",
-              (d == RD) ? "AR" : "AW", c, gate_why(d, cost[d], aw_atomic)));
+              (d == RD) ? "AR" : "AW",
+              c,
+              gate_why(
+                  d, cost[d], aw_atomic
+              )
+              ));
       end
     end
     // An AW admitted now whose write is routed later: its AxQOS set waits in aw_sets.
@@ -424,7 +447,7 @@ class hk_qos_model;
       if (pres[d] && !hs[d]) begin
         now_qos(d, rq[d], v);
         if (!ch[d].held) begin
-          ch[d].cap = v;
+          ch[d].cap   = v;
           ch[d].exact = pres_x[d];
         end else if (!ch[d].exact) begin
           for (int unsigned h = 0; h < NH; h++) ch[d].cap[h] |= v[h];
@@ -468,7 +491,8 @@ class hk_qos_model;
       if (d == RD) n = n + (hs[RD] ? 1 : 0) + ((hs[WR] && aw_atomic) ? 1 : 0);
       else n = n + (hs[WR] ? 1 : 0);
       if (cpl[d]) begin
-        if (n == 0) error($sformatf("%s completion with nothing outstanding", (d == RD) ? "R" : "B"));
+        if (n == 0)
+          error($sformatf("%s completion with nothing outstanding", (d == RD) ? "R" : "B"));
         else n--;
       end
       if (n != cnt[d]) last_cnt_change[d] = c + 1;
@@ -477,22 +501,49 @@ class hk_qos_model;
       if (relaxed[d] && n <= lim_eff(d)) relaxed[d] = 1'b0;
       if (out_en(d) && checks) begin
         if (!relaxed[d] && n > lim_eff(d))
-          error($sformatf("%s outstanding count %0d above its limit %0d (cycle %0d)",
-                          (d == RD) ? "read" : "write", n, lim_eff(d), c));
+          error($sformatf(
+                "%s outstanding count %0d above its limit %0d (cycle %0d)",
+                (d == RD) ? "read" : "write",
+                n,
+                lim_eff(
+                    d
+                ),
+                c
+                ));
         else if (relaxed[d] && n > ceiling[d])
           error($sformatf(
                 "%s outstanding count %0d above %0d after the limit was lowered to %0d (cycle %0d)",
-                (d == RD) ? "read" : "write", n, ceiling[d], lim_eff(d), c));
+                (d == RD) ? "read" : "write",
+                n,
+                ceiling[d],
+                lim_eff(
+                    d
+                ),
+                c
+                ));
       end
     end
   endfunction
 
   function string gate_why(int unsigned d, longint cost, bit atomic);
     string s;
-    s = $sformatf("cost %0d, byte level %0d of %0d%s, txn level %0d of %0d%s, count %0d limit %0d%s",
-                  cost, bytes_b[d].level, bytes_b[d].depth, bytes_b[d].active() ? "" : " (off)",
-                  txns_b[d].level, txns_b[d].depth, txns_b[d].active() ? "" : " (off)", cnt[d],
-                  lim_eff(d), out_en(d) ? "" : " (off)");
+    s = $sformatf(
+        "cost %0d, byte level %0d of %0d%s, txn level %0d of %0d%s, count %0d limit %0d%s",
+        cost,
+        bytes_b[d].level,
+        bytes_b[d].depth,
+        bytes_b[d].active() ? "" : " (off)",
+        txns_b[d].level,
+        txns_b[d].depth,
+        txns_b[d].active() ? "" : " (off)",
+        cnt[d],
+        lim_eff(
+            d
+        ),
+        out_en(
+            d
+        ) ? "" : " (off)"
+    );
     if (d == WR && atomic) s = {s, $sformatf(", atomic: read count %0d", cnt[RD])};
     return s;
   endfunction
@@ -577,7 +628,8 @@ class hk_qos_model;
     data = 32'(a);
     care = (direct && !lat_loose[d] && elev_known(d, a_lo)) ? '1 : '0;
     // Every alive phase must agree on the average too.
-    for (int unsigned h = 0; h < NH; h++) if (alive[h] && lat[d][h].avg != lat[d][first_alive()].avg) care = '0;
+    for (int unsigned h = 0; h < NH; h++)
+    if (alive[h] && lat[d][h].avg != lat[d][first_alive()].avg) care = '0;
   endfunction
 
   // QOS_STATUS start bit of direction d read in [a_lo, a_hi], last cleared by a write in

@@ -217,12 +217,13 @@ class hk_qos_reg_model;
       OFS_ELEV: data = elev_reg[m];
       OFS_OVR: data = ovr[m];
       OFS_RD_BYTES_LEVEL, OFS_RD_TXNS_LEVEL, OFS_WR_BYTES_LEVEL, OFS_WR_TXNS_LEVEL: begin
-        if (qm[m] != null) qm[m].level_view((32'(ofs) - 32'(OFS_RD_BYTES_LEVEL)) / 4, a_lo, a_hi, data,
-                                            care);
+        if (qm[m] != null)
+          qm[m].level_view((32'(ofs) - 32'(OFS_RD_BYTES_LEVEL)) / 4, a_lo, a_hi, data, care);
         else care = '0;
       end
       OFS_RD_LAT_AVG, OFS_WR_LAT_AVG: begin
-        if (qm[m] != null) qm[m].avg_view((ofs == OFS_RD_LAT_AVG) ? RD : WR, a_lo, a_hi, data, care);
+        if (qm[m] != null)
+          qm[m].avg_view((ofs == OFS_RD_LAT_AVG) ? RD : WR, a_lo, a_hi, data, care);
         else care = '0;
       end
       default: slverr = 1'b1;

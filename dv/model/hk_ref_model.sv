@@ -245,8 +245,9 @@ class hk_ref_model;
       foreach (per_h[h]) per_h[h] = 16'(1) << t.qos;
       return 16'(1) << t.qos;
     end
-    return qos[mgr].expected_qos(t.is_write ? hk_qos_reg_model::WR : hk_qos_reg_model::RD, t.qos,
-                                 per_h);
+    return qos[mgr].expected_qos(
+        t.is_write ? hk_qos_reg_model::WR : hk_qos_reg_model::RD, t.qos, per_h
+    );
   endfunction
 
   // The AxQOS seen at the subordinate for r: 1 when the regulator allows it; the regulator

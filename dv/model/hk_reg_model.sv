@@ -573,7 +573,7 @@ class hk_reg_model;
   // started an elevation since the bit's last clear; known = 0 when that depends on timing.
   function bit qos_irq(longint unsigned a_lo, longint unsigned a_hi, output bit known);
     bit unk;
-    unk = 1'b0;
+    unk   = 1'b0;
     known = 1'b1;
     if (qos_q == null) return 1'b0;
     for (int unsigned m = 0; m < num_mgr; m++) begin

@@ -3,7 +3,9 @@
 // the names it does not know itself).
 class hk_test_arb_registry;
   static function string names();
-    return {"tdma_share tdma_swap arb_prio arb_badprog arb_hotspot ", hk_test_qos_registry::names()};
+    return {
+      "tdma_share tdma_swap arb_prio arb_badprog arb_hotspot ", hk_test_qos_registry::names()
+    };
   endfunction
 
   static function hk_test_base create(string name);

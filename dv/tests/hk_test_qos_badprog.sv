@@ -49,7 +49,7 @@ class hk_test_qos_badprog extends hk_test_qos_base;
     real a;
     real lo;
     real hi;
-    qm(0).log_on = 1'b1;
+    env.model.qos[0].log_on = 1'b1;
     feed_rd[0] = (d == RD) ? 24 : 0;
     feed_wr[0] = (d == WR) ? 24 : 0;
     start_feeding();
@@ -62,13 +62,14 @@ class hk_test_qos_badprog extends hk_test_qos_base;
     hi = rate_of(r) * real'(window) + real'(dp + cost) + 1.0;
     lo = rate_of(r) * real'(cost) / real'(cost + longint'(r[23:16]) + 1) * real'(window) -
         real'(cost + 2);
-    $display("HK_PERF qos_badprog %s %s %s: %0.0f in %0d cycles (%0.4f per cycle), programmed %0.4f, depth %0d, allowed %0.1f .. %0.1f",
-             tag, (d == RD) ? "read" : "write", bytes ? "bytes" : "transactions", a, window,
-             a / real'(window), rate_of(r), dp, lo, hi);
+    $display(
+        "HK_PERF qos_badprog %s %s %s: %0.0f in %0d cycles (%0.4f per cycle), programmed %0.4f, depth %0d, allowed %0.1f .. %0.1f",
+        tag, (d == RD) ? "read" : "write", bytes ? "bytes" : "transactions", a, window,
+        a / real'(window), rate_of(r), dp, lo, hi);
     if (a < lo || a > hi)
       error($sformatf("%s: %0.0f admitted, outside %0.1f .. %0.1f", tag, a, lo, hi));
     wait_mgr_idle(0);
-    qm(0).log_on = 1'b0;
+    env.model.qos[0].log_on = 1'b0;
   endtask
 
   virtual task body();
@@ -78,20 +79,24 @@ class hk_test_qos_badprog extends hk_test_qos_base;
     en_all = 32'h0000_0303;  // byte and transaction buckets of both directions
     // ---- rate0
     for (int unsigned d = 0; d < 2; d++) begin
-      qwr(0, (d == RD) ? hk_qos_reg_model::OFS_RD_BYTES_DEPTH : hk_qos_reg_model::OFS_WR_BYTES_DEPTH,
+      qwr(0,
+          (d == RD) ? hk_qos_reg_model::OFS_RD_BYTES_DEPTH : hk_qos_reg_model::OFS_WR_BYTES_DEPTH,
           32'd100);
       qwr(0, (d == RD) ? hk_qos_reg_model::OFS_RD_TXNS_DEPTH : hk_qos_reg_model::OFS_WR_TXNS_DEPTH,
           32'd1);
     end
     set_ctrl(0, en_all);
     qchk(0, hk_qos_reg_model::OFS_STATUS);
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     run_traffic(1500);
-    $display("HK_PERF qos_badprog rate0: %0d reads and %0d writes admitted, %0d / %0d cycles held by the regulator",
-             qm(0).adm_n[RD], qm(0).adm_n[WR], qm(0).held_cycles[RD], qm(0).held_cycles[WR]);
-    if (qm(0).held_cycles[RD] != 0 || qm(0).held_cycles[WR] != 0)
+    $display(
+        "HK_PERF qos_badprog rate0: %0d reads and %0d writes admitted, %0d / %0d cycles held by the regulator",
+        env.model.qos[0].adm_n[RD], env.model.qos[0].adm_n[WR], env.model.qos[0].held_cycles[RD],
+        env.model.qos[0].held_cycles[WR]);
+    if (env.model.qos[0].held_cycles[RD] != 0 || env.model.qos[0].held_cycles[WR] != 0)
       error("rate 0: the regulator held requests although a rate of 0 does not limit");
-    if (qm(0).adm_n[RD] == 0 || qm(0).adm_n[WR] == 0) error("rate 0: no traffic");
+    if (env.model.qos[0].adm_n[RD] == 0 || env.model.qos[0].adm_n[WR] == 0)
+      error("rate 0: no traffic");
     qchk(0, hk_qos_reg_model::OFS_RD_BYTES_LEVEL);
     regulator_off(0);
     // ---- limit0
@@ -102,13 +107,16 @@ class hk_test_qos_badprog extends hk_test_qos_base;
     set_limits(0, 0, 0);
     set_ctrl(0, 32'h0000_0404);
     qchk(0, hk_qos_reg_model::OFS_STATUS);
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     run_traffic(1500);
-    $display("HK_PERF qos_badprog limit0: highest counts %0d / %0d", qm(0).max_cnt[RD],
-             qm(0).max_cnt[WR]);
-    if (qm(0).max_cnt[RD] != 1 || qm(0).max_cnt[WR] != 1)
-      error($sformatf("limit 0: highest counts %0d / %0d, expected 1 / 1 (a limit of 0 acts as 1)",
-                      qm(0).max_cnt[RD], qm(0).max_cnt[WR]));
+    $display("HK_PERF qos_badprog limit0: highest counts %0d / %0d", env.model.qos[0].max_cnt[RD],
+             env.model.qos[0].max_cnt[WR]);
+    if (env.model.qos[0].max_cnt[RD] != 1 || env.model.qos[0].max_cnt[WR] != 1)
+      error($sformatf(
+            "limit 0: highest counts %0d / %0d, expected 1 / 1 (a limit of 0 acts as 1)",
+            env.model.qos[0].max_cnt[RD],
+            env.model.qos[0].max_cnt[WR]
+            ));
     regulator_off(0);
     env.sub_cfg[target].r_lat_min = 0;
     env.sub_cfg[target].r_lat_max = 0;
@@ -142,12 +150,12 @@ class hk_test_qos_badprog extends hk_test_qos_base;
       run_traffic(2000);
       seen = '0;
       for (int unsigned g = g0; g < cnt.grants[hk_arb_counter::CH_R].size(); g++)
-        if (cnt.grants[hk_arb_counter::CH_R][g].mgr == 0)
-          seen[cnt.grants[hk_arb_counter::CH_R][g].qos] = 1'b1;
+      if (cnt.grants[hk_arb_counter::CH_R][g].mgr == 0)
+        seen[cnt.grants[hk_arb_counter::CH_R][g].qos] = 1'b1;
       $display("HK_PERF qos_badprog clamp: AxQOS values of manager 0's reads 0x%04h", seen);
       if ((seen & ~16'h0042) != 0 || !seen[6])
-        error($sformatf("clamp: reads carried AxQOS 0x%04h, expected 1 and 6 only (6 at least once)",
-                        seen));
+        error($sformatf(
+              "clamp: reads carried AxQOS 0x%04h, expected 1 and 6 only (6 at least once)", seen));
     end
     qchk(0, hk_qos_reg_model::OFS_LAT_CFG);
     qchk(0, hk_qos_reg_model::OFS_STATUS);

@@ -127,8 +127,8 @@ virtual class hk_test_qos_base extends hk_test_base;
     if (!bytes) ofs += 7'h08;
     qwr(m, ofs + 7'h04, 32'(depth));
     qwr(m, ofs, 32'(rate));
-    set_ctrl(m, ctrl_sh[m] | ctrl_bit(d, bytes ? hk_qos_reg_model::CTRL_BYTES_EN :
-                                      hk_qos_reg_model::CTRL_TXNS_EN));
+    set_ctrl(m, ctrl_sh[m] | ctrl_bit(
+             d, bytes ? hk_qos_reg_model::CTRL_BYTES_EN : hk_qos_reg_model::CTRL_TXNS_EN));
   endtask
 
   // Every enable of manager m off (the reset state of the regulator's behaviour).
@@ -263,9 +263,20 @@ virtual class hk_test_qos_base extends hk_test_base;
                                m, (d == RD) ? "read" : "write", bytes ? "bytes" : "transactions",
                                a, n, meas, rate_of(r), r, tol, 100.0 * tol / rn));
     if (a > rn + tol || a < rn - tol)
-      error($sformatf({"%s: manager %0d %s %s: %0.0f admitted in %0d cycles, the programmed rate ",
-                       "gives %0.1f +- %0.0f"}, tag, m, (d == RD) ? "read" : "write",
-                      bytes ? "bytes" : "transactions", a, n, rn, tol));
+      error($sformatf(
+            {
+              "%s: manager %0d %s %s: %0.0f admitted in %0d cycles, the programmed rate ",
+              "gives %0.1f +- %0.0f"
+            },
+            tag,
+            m,
+            (d == RD) ? "read" : "write",
+            bytes ? "bytes" : "transactions",
+            a,
+            n,
+            rn,
+            tol
+            ));
     for (int unsigned q = 1; q <= 3; q++) begin
       int unsigned w;
       w = n * q / 4;
@@ -273,8 +284,17 @@ virtual class hk_test_qos_base extends hk_test_base;
         admitted(m, d, s, s + 64'(w), na, nb);
         a = bytes ? real'(nb) : real'(na);
         if (a > real'(dp + cmax) + rate_of(r) * real'(w) + 1.0)
-          error($sformatf("%s: manager %0d: %0.0f admitted in the %0d cycles from %0d, above the bound %0.1f",
-                          tag, m, a, w, s, real'(dp + cmax) + rate_of(r) * real'(w) + 1.0));
+          error($sformatf(
+                "%s: manager %0d: %0.0f admitted in the %0d cycles from %0d, above the bound %0.1f",
+                tag,
+                m,
+                a,
+                w,
+                s,
+                real'(dp + cmax) + rate_of(
+                    r
+                ) * real'(w) + 1.0
+                ));
       end
     end
     return meas;

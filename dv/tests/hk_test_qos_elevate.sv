@@ -44,8 +44,8 @@ class hk_test_qos_elevate extends hk_test_qos_base;
 
   // AxQOS of manager 0's grants at the target port from grant index g0 on, per channel: the
   // highest, whether v was seen, and the value of the last grant.
-  function void seen_qos(int c, int unsigned g0, bit [3:0] v, output bit [3:0] hi,
-                         output bit saw_v, output bit [3:0] last);
+  function void seen_qos(int c, int unsigned g0, bit [3:0] v, output bit [3:0] hi, output bit saw_v,
+                         output bit [3:0] last);
     hi = 0;
     saw_v = 1'b0;
     last = 0;
@@ -79,16 +79,16 @@ class hk_test_qos_elevate extends hk_test_qos_base;
     int unsigned h;
     slow(is_slow);
     for (int c = 0; c < 2; c++) g0[c] = cnt.n_grants(c);
-    h = qm(0).first_alive();
+    h = env.model.qos[0].first_alive();
     for (int unsigned d = 0; d < 2; d++) begin
-      s0[d] = qm(0).lat[d][h].starts.size();
-      r0[d] = qm(0).lat[d][h].releases.size();
+      s0[d] = env.model.qos[0].lat[d][h].starts.size();
+      r0[d] = env.model.qos[0].lat[d][h].releases.size();
     end
     wait_cycles(phase_cycles / 2);
     status_checks();
     wait_cycles(phase_cycles / 2);
     status_checks();
-    h = qm(0).first_alive();
+    h = env.model.qos[0].first_alive();
     for (int unsigned d = 0; d < 2; d++) begin
       int c;
       bit [3:0] mn;
@@ -100,21 +100,32 @@ class hk_test_qos_elevate extends hk_test_qos_base;
       $display("%s", $sformatf({"HK_PERF qos_elevate %s %s: AxQOS at the subordinate up to %0d, ",
                                 "last %0d; model: %0d starts, %0d releases, %0d windows, ",
                                 "%0d missed, %0d of 16 window phases alive"}, tag,
-                               (d == RD) ? "AR" : "AW", hi, last,
-                               qm(0).lat[d][h].starts.size() - s0[d],
-                               qm(0).lat[d][h].releases.size() - r0[d],
-                               qm(0).lat[d][h].n_windows, qm(0).lat[d][h].n_miss, qm(0).n_alive()));
+                                 (d == RD) ? "AR" : "AW", hi, last,
+                                 env.model.qos[0].lat[d][h].starts.size() - s0[d],
+                                 env.model.qos[0].lat[d][h].releases.size() - r0[d],
+                                 env.model.qos[0].lat[d][h].n_windows,
+                                 env.model.qos[0].lat[d][h].n_miss, env.model.qos[0].n_alive()));
       if (is_slow) begin
         if (hi != mx)
-          error($sformatf("%s: %s AxQOS reached %0d, the elevation maximum is %0d", tag,
-                          (d == RD) ? "AR" : "AW", hi, mx));
-        if (qm(0).lat[d][h].starts.size() == s0[d] && !qm(0).lat[d][h].elev)
+          error($sformatf(
+                "%s: %s AxQOS reached %0d, the elevation maximum is %0d",
+                tag,
+                (d == RD) ? "AR" : "AW",
+                hi,
+                mx
+                ));
+        if (env.model.qos[0].lat[d][h].starts.size() == s0[d] && !env.model.qos[0].lat[d][h].elev)
           error($sformatf("%s: no %s elevation in the model", tag, (d == RD) ? "read" : "write"));
       end else begin
         if (last != BASE)
-          error($sformatf("%s: the last %s carried AxQOS %0d, not the base %0d after the release",
-                          tag, (d == RD) ? "AR" : "AW", last, BASE));
-        if (qm(0).lat[d][h].releases.size() == r0[d])
+          error($sformatf(
+                "%s: the last %s carried AxQOS %0d, not the base %0d after the release",
+                tag,
+                (d == RD) ? "AR" : "AW",
+                last,
+                BASE
+                ));
+        if (env.model.qos[0].lat[d][h].releases.size() == r0[d])
           error($sformatf("%s: no %s release in the model", tag, (d == RD) ? "read" : "write"));
       end
     end

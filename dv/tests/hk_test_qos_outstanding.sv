@@ -29,17 +29,23 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
     env.sub_cfg[target].b_lat_min = 30;
     env.sub_cfg[target].b_lat_max = 60;
     // In order: hk_arb_counter pairs R beats with ARs in order.
-    env.sub_cfg[target].reorder = 1'b0;
+    env.sub_cfg[target].reorder   = 1'b0;
   endfunction
 
   task expect_max(string tag, int unsigned m, int unsigned d, int unsigned lim);
     longint unsigned mx;
-    mx = qm(m).max_cnt[d];
+    mx = env.model.qos[m].max_cnt[d];
     $display("HK_PERF qos_outstanding %s mgr%0d: highest %s count %0d, limit %0d", tag, m,
              (d == RD) ? "read" : "write", mx, lim);
     if (mx != 64'(lim))
-      error($sformatf("%s: manager %0d's highest %s count %0d, the limit %0d", tag, m,
-                      (d == RD) ? "read" : "write", mx, lim));
+      error($sformatf(
+            "%s: manager %0d's highest %s count %0d, the limit %0d",
+            tag,
+            m,
+            (d == RD) ? "read" : "write",
+            mx,
+            lim
+            ));
   endtask
 
   virtual task body();
@@ -54,7 +60,7 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
     set_limits(1, 1, 2);
     set_ctrl(1, OUT_EN);
     for (int unsigned m = 0; m < 2; m++) begin
-      qm(m).clear_stats();
+      env.model.qos[m].clear_stats();
       feed_rd[m] = 10;
       feed_wr[m] = 10;
     end
@@ -73,27 +79,31 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
     // ---- lower: limits of manager 0 at hi, lowered under traffic.
     set_ctrl(1, '0);
     set_limits(0, hi, hi);
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     feed_rd[0] = 16;
     feed_wr[0] = 16;
     start_feeding();
     begin
       int unsigned n;
       n = 0;
-      while ((qm(0).cnt[RD] < hi - hi / 4 || qm(0).cnt[WR] < hi - hi / 4) && n < 5000) begin
+      while ((env.model.qos[0].cnt[RD] < hi - hi / 4 || env.model.qos[0].cnt[WR] < hi - hi / 4) && n < 5000) begin
         wait_cycles(1);
         n++;
       end
       if (n >= 5000)
-        error($sformatf("the outstanding counts reached only %0d / %0d (limits %0d)", qm(0).cnt[RD],
-                        qm(0).cnt[WR], hi));
+        error($sformatf(
+              "the outstanding counts reached only %0d / %0d (limits %0d)",
+              env.model.qos[0].cnt[RD],
+              env.model.qos[0].cnt[WR],
+              hi
+              ));
     end
-    at_low[RD] = qm(0).cnt[RD];
-    at_low[WR] = qm(0).cnt[WR];
+    at_low[RD] = env.model.qos[0].cnt[RD];
+    at_low[WR] = env.model.qos[0].cnt[WR];
     set_limits(0, 2, 1);
     c_low = hk_dv_cfg::cycle();
-    qm(0).log_on = 1'b1;
-    qm(0).clear_stats();
+    env.model.qos[0].log_on = 1'b1;
+    env.model.qos[0].clear_stats();
     // Until each count has fallen below its new limit, at most one held request is admitted.
     begin
       longint unsigned t_rd;
@@ -103,8 +113,8 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
       t_wr = 0;
       for (int unsigned n = 0; n < 20000 && (t_rd == 0 || t_wr == 0); n++) begin
         wait_cycles(1);
-        if (t_rd == 0 && qm(0).cnt[RD] < 2) t_rd = hk_dv_cfg::cycle();
-        if (t_wr == 0 && qm(0).cnt[WR] < 1) t_wr = hk_dv_cfg::cycle();
+        if (t_rd == 0 && env.model.qos[0].cnt[RD] < 2) t_rd = hk_dv_cfg::cycle();
+        if (t_wr == 0 && env.model.qos[0].cnt[WR] < 1) t_wr = hk_dv_cfg::cycle();
       end
       if (t_rd == 0 || t_wr == 0) error("the counts did not fall below the lowered limits");
       admitted(0, RD, c_low, t_rd, n_adm[RD], nb);
@@ -112,29 +122,32 @@ class hk_test_qos_outstanding extends hk_test_qos_base;
       $display("%s", $sformatf({"HK_PERF qos_outstanding lower: counts %0d / %0d at the lowering ",
                                 "to 2 / 1; %0d reads and %0d writes admitted until they fell ",
                                 "below (%0d and %0d cycles)"}, at_low[RD], at_low[WR], n_adm[RD],
-                               n_adm[WR], t_rd - c_low, t_wr - c_low));
+                                 n_adm[WR], t_rd - c_low, t_wr - c_low));
       if (n_adm[RD] > 2 || n_adm[WR] > 1)
-        error($sformatf("%0d reads and %0d writes admitted after the limits were lowered below the counts",
-                        n_adm[RD], n_adm[WR]));
+        error($sformatf(
+              "%0d reads and %0d writes admitted after the limits were lowered below the counts",
+              n_adm[RD],
+              n_adm[WR]
+              ));
     end
     // From here on the counts stay within the lowered limits.
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     wait_cycles(2000);
     expect_max("lower", 0, RD, 2);
     expect_max("lower", 0, WR, 1);
     // ---- raise, then disable, under traffic.
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     set_limits(0, 6, 6);
     wait_cycles(2000);
     if (hk_dv_cfg::max_out_rd > 6) expect_max("raise", 0, RD, 6);
-    qm(0).clear_stats();
+    env.model.qos[0].clear_stats();
     set_ctrl(0, '0);
     wait_cycles(2000);
     $display("HK_PERF qos_outstanding off: highest counts %0d / %0d with the limits disabled",
-             qm(0).max_cnt[RD], qm(0).max_cnt[WR]);
-    if (hk_dv_cfg::max_out_rd > 6 && qm(0).max_cnt[RD] <= 6)
+             env.model.qos[0].max_cnt[RD], env.model.qos[0].max_cnt[WR]);
+    if (hk_dv_cfg::max_out_rd > 6 && env.model.qos[0].max_cnt[RD] <= 6)
       error("with the read limit disabled the read count never passed 6");
-    qm(0).log_on = 1'b0;
+    env.model.qos[0].log_on = 1'b0;
     stop_feeding();
     wait_mgr_idle(0);
     qchk(0, hk_qos_reg_model::OFS_OUT_COUNT);

@@ -43,16 +43,25 @@ class hk_test_qos_override extends hk_test_qos_base;
       int unsigned min_vals;
       ok = (c == hk_arb_counter::CH_R) ? rd_ok : wr_ok;
       min_vals = (c == hk_arb_counter::CH_R) ? rd_min_vals : wr_min_vals;
-      v  = qos_values(c, 0, g0[c], ok, all_in, n);
+      v = qos_values(c, 0, g0[c], ok, all_in, n);
       $display("HK_PERF qos_override %s mgr0 %s: %0d requests, %0d distinct AxQOS values", tag,
                (c == hk_arb_counter::CH_R) ? "AR" : "AW", n, v);
       if (n == 0) error($sformatf("%s: no request of manager 0 at the subordinate", tag));
       if (!all_in)
-        error($sformatf("%s: manager 0 %s carried AxQOS outside 0x%04h", tag,
-                        (c == hk_arb_counter::CH_R) ? "AR" : "AW", ok));
+        error($sformatf(
+              "%s: manager 0 %s carried AxQOS outside 0x%04h",
+              tag,
+              (c == hk_arb_counter::CH_R) ? "AR" : "AW",
+              ok
+              ));
       if (v < min_vals)
-        error($sformatf("%s: manager 0 %s showed %0d AxQOS values, expected at least %0d", tag,
-                        (c == hk_arb_counter::CH_R) ? "AR" : "AW", v, min_vals));
+        error($sformatf(
+              "%s: manager 0 %s showed %0d AxQOS values, expected at least %0d",
+              tag,
+              (c == hk_arb_counter::CH_R) ? "AR" : "AW",
+              v,
+              min_vals
+              ));
       v = qos_values(c, 1, g0[c], '1, all_in, n);
       if (v < 4)
         error($sformatf("%s: manager 1 (no override) showed only %0d AxQOS values", tag, v));
@@ -62,7 +71,8 @@ class hk_test_qos_override extends hk_test_qos_base;
   virtual task body();
     int unsigned g0[2];
     bit [31:0] ovr_en;
-    ovr_en = ctrl_bit(RD, hk_qos_reg_model::CTRL_OVR_EN) | ctrl_bit(WR, hk_qos_reg_model::CTRL_OVR_EN);
+    ovr_en = ctrl_bit(RD, hk_qos_reg_model::CTRL_OVR_EN) |
+        ctrl_bit(WR, hk_qos_reg_model::CTRL_OVR_EN);
     for (int unsigned m = 0; m < 2; m++) feed_rand_qos[m] = 1'b1;
     // ---- ovr
     qwr(0, hk_qos_reg_model::OFS_OVR, {24'd0, 4'd1, 4'd7});

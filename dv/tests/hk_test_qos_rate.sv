@@ -63,16 +63,16 @@ class hk_test_qos_rate extends hk_test_qos_base;
       // More than the node and its slices hold, so that a request always waits at the port.
       feed_rd[m] = 24;
       feed_wr[m] = (m == 1 && r1_wr == 0) ? 0 : 24;
-      qm(m).log_on = 1'b1;
+      env.model.qos[m].log_on = 1'b1;
     end
     start_feeding();
     wait_cycles(warmup);
     for (int unsigned m = 0; m < 2; m++) begin
-      qm(m).clear_stats();
+      env.model.qos[m].clear_stats();
       for (int unsigned d = 0; d < 2; d++) begin
-        w0[m][d] = qm(m).wait_cycles[d];
-        a0[m][d] = qm(m).adm_n[d];
-        h0[m][d] = qm(m).held_cycles[d];
+        w0[m][d] = env.model.qos[m].wait_cycles[d];
+        a0[m][d] = env.model.qos[m].adm_n[d];
+        h0[m][d] = env.model.qos[m].held_cycles[d];
       end
     end
     c0 = hk_dv_cfg::cycle() + 1;
@@ -86,13 +86,18 @@ class hk_test_qos_rate extends hk_test_qos_base;
         if (m == 1 && d == WR && r1_wr == 0) continue;
         st = starved_cycles(m, d, w0[m][d], a0[m][d], 64'(window) + 2);
         r = (m == 0) ? ((d == RD) ? r0_rd : r0_wr) : ((d == RD) ? r1_rd : r1_wr);
-        node_wait = (qm(m).wait_cycles[d] - w0[m][d]) - (qm(m).held_cycles[d] - h0[m][d]);
-        $display("%s", $sformatf({"HK_INFO %s mgr%0d %s: %0d cycles of the window without a waiting ",
-                                  "request, %0d with a request the node did not take"}, tag, m,
-                                 (d == RD) ? "read" : "write", st, node_wait));
+        node_wait = (env.model.qos[m].wait_cycles[d] - w0[m][d]) - (env.model.qos[m].held_cycles[d] - h0[m][d]);
+        $display("%s", $sformatf(
+                           {"HK_INFO %s mgr%0d %s: %0d cycles of the window without a waiting ",
+                            "request, %0d with a request the node did not take"}, tag, m,
+                             (d == RD) ? "read" : "write", st, node_wait));
         if (st > 64'(window / 100) || node_wait > 64'(window / 100)) begin
-          error($sformatf("%s mgr%0d %s: the window premise does not hold (the bucket is not the only limit)",
-                          tag, m, (d == RD) ? "read" : "write"));
+          error($sformatf(
+                "%s mgr%0d %s: the window premise does not hold (the bucket is not the only limit)",
+                tag,
+                m,
+                (d == RD) ? "read" : "write"
+                ));
           continue;
         end
         if (m == 0) void'(check_rate(tag, 0, d, 1'b1, r, dp0[d], cmax0, c0, window));
@@ -104,7 +109,7 @@ class hk_test_qos_rate extends hk_test_qos_base;
     wait_mgr_idle(1);
     regulator_off(0);
     regulator_off(1);
-    for (int unsigned m = 0; m < 2; m++) qm(m).log_on = 1'b0;
+    for (int unsigned m = 0; m < 2; m++) env.model.qos[m].log_on = 1'b0;
   endtask
 
   virtual task body();
@@ -126,10 +131,12 @@ class hk_test_qos_rate extends hk_test_qos_base;
   endtask
 
   virtual function void report();
-    if (n_checked < 10) error($sformatf("only %0d bucket windows checked (12 expected)", n_checked));
+    if (n_checked < 10)
+      error($sformatf("only %0d bucket windows checked (12 expected)", n_checked));
     for (int unsigned m = 0; m < 2; m++) begin
-      $display("HK_PERF qos_rate mgr%0d W: %0d cycles a W beat of an admitted AW waited while the AW after it was held, longest wait of such a beat %0d cycles",
-               m, w_blocked[m], w_wait_max[m]);
+      $display(
+          "HK_PERF qos_rate mgr%0d W: %0d cycles a W beat of an admitted AW waited while the AW after it was held, longest wait of such a beat %0d cycles",
+          m, w_blocked[m], w_wait_max[m]);
     end
   endfunction
 endclass

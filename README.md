@@ -23,14 +23,14 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
                             W routing, DECERR responder
         <==             <== ID restore  <== hk_xbar_resp <==             <==
                                             B/R arbiter per manager
- APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq     decode-error events --> hk_regs
-                                 | register bus
-                                 +--> hk_perf (counter groups) <-- observation of the manager
-                                      hk_perf_lat per manager      ports, arbiters, subordinate
-                                                                   nodes (never stalls traffic)
  APB4 (pclk) ==> hk_apb_cdc ==> hk_regs (aclk) ==> irq
-                                  | register bus: fault log (decode errors, firewall denials),
-                                  |               firewall shadow tables per subordinate
+                                 | register bus to the units' register blocks:
+                                 +--> hk_qos_regs (QoS regulators, between hk_mgr_conv and
+                                 |    hk_mgr_node), hk_fw_regs (firewall shadow tables),
+                                 |    hk_fault_log_regs (decode errors, firewall denials),
+                                 +--> hk_perf (counter groups), hk_trace (trace RAM ring):
+                                      observe the manager ports, arbiters and subordinate
+                                      nodes; hk_perf_lat per manager; never stall traffic
 ```
 
 ## What works today
@@ -76,9 +76,6 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   cycles with a moving average, AxQOS elevation between programmed minimum and maximum levels
   with release, an AxQOS override, stall-cause and elevation events and the HK_IRQ_QOS
   interrupt event; programmed through its register-bus block at 0x0800 (reset: no regulation).
-- APB4 register block: identification, configuration, interrupt status and enable, the
-  decode-error log, and one arbiter block per subordinate (shadow slot table, commit, swap
-  status and interrupt).
 - Performance monitor (`rtl/perf`, doc/units/perf.rst): 16 counter groups in smartnic-main, 4 in
   bringup-min, each bound at run time to a manager or subordinate port and a direction, with an
   ID, AxQOS or address filter; per group the cycle accounting of idle, arbitration and transfer
@@ -102,9 +99,18 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   stop-when-full modes, start and stop by register or by a trigger input, per-source queues
   with a lost-packet counter and marker packets, a read pointer and data window on the
   register bus, and the TRACE interrupt pulse. It observes only and never stalls traffic.
-- APB4 register block: identification, configuration, interrupt status and enable, and one
-  arbiter block per subordinate (shadow slot table, commit, swap status and interrupt); the
-  units' register blocks behind it on the register bus.
+- APB4 register block: identification, configuration, interrupt status (latched events of
+  every unit), enable and pending view, one arbiter block per subordinate (shadow slot table,
+  commit, swap status and interrupt), and the register bus to the units' register blocks (one
+  registered request, one registered answer from the owning block, PSLVERR on a timeout); a
+  16-bit APB address map.
+- Register description: the whole map in SystemRDL (`rtl/regs/hk_regs.rdl`); `make regs`
+  generates the C header `sw/hk_regs.h`, the IP-XACT description `sw/hk_regs.xml`, a register
+  chapter per configuration (`doc/registers_<cfg>.rst`) and the testbench's register tables
+  with PeakRDL (PyPI, pinned in `sw/gen/requirements.txt`); `make lint` fails when a generated
+  file is stale and compiles the C driver (`sw/hk_driver.c`) with `-Wall -Wextra -Werror`; the
+  test `reg_map` checks every register's address, reset value and access type against the
+  table.
 - Address firewall at every subordinate (`rtl/fw`, `doc/units/firewall.rst`): 16 regions of 4 KB
   pages per subordinate in smartnic-main (4 in bringup-min), each with enable, per-manager read
   and write masks and AxPROT admission (secure / non-secure, privileged / unprivileged, data /
@@ -271,26 +277,17 @@ Failing tests (all in `dv/known_failures.txt`):
   the port-reset model is wrong, is not analysed. Seed 2 passes.
 
 Features not built yet:
-- Firewall and fault log (the decode-error log of the register block is the only log),
-  performance monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
-- Firewall and fault log (the decode-error log of the register block is the only log), QoS
-  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), performance
-  monitor, debug AXI manager, the outstanding-transaction snapshot, the SystemRDL
-  register description and the C driver run against the RTL. The units' event and status
-  outputs meant for them (stall causes, the QoS regulators' events, arbiter slot events, clock
-  converter status, idle flags) are left unconnected at the top.
-- Firewall and fault log (the decode-error log of the register block is the only log), QoS
-  regulator (token buckets, outstanding limits, latency-driven AxQOS elevation), trace, debug
-  AXI manager, the outstanding-transaction snapshot and the C driver run against the RTL. The
-  units' status outputs meant for them (clock converter status, idle flags) are left
-  unconnected at the top. The performance monitor's regulator-stall and firewall-drain inputs
-  are tied to 0 at the top until the QoS regulator and the firewall are there, so STALL_QOS
-  and STALL_FW count 0.
-- QoS regulator (token buckets, outstanding limits, latency-driven AxQOS elevation),
-  performance monitor and trace, debug AXI manager, the outstanding-transaction snapshot, the C
-  driver run against the RTL. The units' event and status
-  outputs meant for them (stall causes, arbiter slot events, clock converter status, idle
-  flags) are left unconnected at the top.
+- Debug AXI manager (an additional fabric manager index driven from registers) and the
+  outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
+  the oldest transaction's age): not started; their register ranges (0x3400, 0x4000) answer
+  PSLVERR.
+- The C driver is compiled in CI but not yet run against the RTL (no DPI-C test); the
+  integration guide (`doc/integration.rst`) does not yet cover the periphery's bring-up
+  sequence, and there is no FuseSoC core file.
+- The performance monitor has no counter-threshold output, so the trace's second trigger input
+  is tied to 0. Status outputs without a reader: the clock converters' port-down and
+  outstanding counts, the manager nodes' idle flags, the arbiters' slot events (read by the
+  performance monitor through its own exports), the regulators' elevation levels.
 
 Targets missed (the requirements' figures; best figures measured):
 - All 8 managers on one subordinate with TDMA and AxQOS priority on (`make test`, arb_hotspot):
