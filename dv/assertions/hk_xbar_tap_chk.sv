@@ -5,7 +5,8 @@
 // hk_xbar; the producer's output port and the consumer's input port of every stream are
 // compared in every cycle:
 //   - manager m's fabric-side AXI (mgc): AW, W, AR valids from the port conversion to the
-//     manager node, their readies back; B and R valids from the node, their readies back;
+//     manager node (AW and AR through the QoS regulator, checked on both of its sides), their
+//     readies back; B and R valids from the node, their readies back;
 //   - manager node m towards the request crossbar: AW, W, AR valids and readies;
 //   - subordinate s's fabric-side streams: AW, W, AR from the request crossbar to the
 //     subordinate node and their readies, B and R from the node to the response crossbar and
@@ -29,6 +30,10 @@ module hk_xbar_tap_chk #(
     // input.
     logic [9:0] prod;
     logic [9:0] cons;
+    // AW and AR pass the QoS regulator (which gates them by design): each side of it is
+    // compared, conversion output == regulator input and regulator output == node input.
+    logic [3:0] qprod;
+    logic [3:0] qcons;
     assign prod = {
       g_mgr[m].u_mgr_conv.m_awvalid_o,
       g_mgr[m].u_mgr_node.axi_awready_o,
@@ -42,17 +47,32 @@ module hk_xbar_tap_chk #(
       g_mgr[m].u_mgr_conv.m_rready_o
     };
     assign cons = {
-      g_mgr[m].u_mgr_node.axi_awvalid_i,
-      g_mgr[m].u_mgr_conv.m_awready_i,
+      g_mgr[m].u_qos.s_awvalid_i,
+      g_mgr[m].u_qos.m_awready_i,
       g_mgr[m].u_mgr_node.axi_wvalid_i,
       g_mgr[m].u_mgr_conv.m_wready_i,
       g_mgr[m].u_mgr_conv.m_bvalid_i,
       g_mgr[m].u_mgr_node.axi_bready_i,
-      g_mgr[m].u_mgr_node.axi_arvalid_i,
-      g_mgr[m].u_mgr_conv.m_arready_i,
+      g_mgr[m].u_qos.s_arvalid_i,
+      g_mgr[m].u_qos.m_arready_i,
       g_mgr[m].u_mgr_conv.m_rvalid_i,
       g_mgr[m].u_mgr_node.axi_rready_i
     };
+    assign qprod = {
+      g_mgr[m].u_qos.m_awvalid_o,
+      g_mgr[m].u_qos.s_awready_o,
+      g_mgr[m].u_qos.m_arvalid_o,
+      g_mgr[m].u_qos.s_arready_o
+    };
+    assign qcons = {
+      g_mgr[m].u_mgr_node.axi_awvalid_i,
+      g_mgr[m].u_mgr_conv.m_awready_i,
+      g_mgr[m].u_mgr_node.axi_arvalid_i,
+      g_mgr[m].u_mgr_conv.m_arready_i
+    };
+    a_qos_sides_unchanged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) qprod == qcons)
+    else $error("%m: manager %0d regulator outputs %b, received %b", m, qprod, qcons);
     a_mgc_unchanged :
     assert property (@(posedge clk_i) disable iff (!rst_ni) prod == cons)
     else

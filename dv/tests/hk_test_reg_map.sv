@@ -11,6 +11,10 @@ class hk_test_reg_map extends hk_test_base;
   function new();
     super.new("reg_map");
     max_cycles = 400_000;
+    // No AXI traffic: the comparisons are the test's own and the register model's below.
+    min_rd = 0;
+    min_wr = 0;
+    min_beats = 0;
   endfunction
 
   task rd(hk_reg_table::entry_t e, output bit [31:0] data);
@@ -74,6 +78,13 @@ class hk_test_reg_map extends hk_test_base;
       wr(e, e.reset & e.rw_mask);
       rd(e, got);
       expect_bits(e, "restored", got, e.reset & defined, 32'hFFFF_FFFF);
+    end
+    // The identification and configuration registers once more through the scoreboard, which
+    // compares them with the register model (typed from the specification, not the table).
+    for (int unsigned i = 0; i < 5; i++) begin
+      bit [31:0] d;
+      bit slverr;
+      env.reg_read(16'(4 * i), d, slverr);
     end
     $display("HK_INFO reg_map: %0d registers, %0d comparisons", hk_reg_table::N, n_checked);
   endtask
