@@ -44,12 +44,9 @@ Parameters ``W`` (>= 1), ``DEPTH`` (a power of two, >= 2), ``STAGES`` (synchroni
   could disagree).
   Each pointer crosses to the other side through ``hk_sync`` with ``STAGES`` flops. Gray code
   changes one bit per increment, so a sample taken during a change is the old or the new value.
-* Flags: ``wr_ready_o`` (not full) is a register, computed from the next own pointer and the
-  synchronized read pointer. ``rd_valid_o`` (not empty) is a register computed the same way with
-  ``WR_COMMIT = 0``; with ``WR_COMMIT = 1`` it is the comparison of the read pointer register
-  with the last synchronizer stage (no flag register), which gives back the write cycle that the
-  commit adds (section "Sizing"). A push per write-clock cycle and a pop per read-clock cycle are
-  possible while the FIFO is neither full nor empty.
+* Flags: ``wr_ready_o`` (not full) and ``rd_valid_o`` (not empty) are registers, computed from the
+  next own pointer and the synchronized other pointer. A push per write-clock cycle and a pop per
+  read-clock cycle are possible while the FIFO is neither full nor empty.
 * ``WR_COMMIT = 1``: the entry is written at the push edge and the write pointer advances one
   write-clock edge later, from a pending-commit flag that ``wr_commit_rst_ni`` clears. This is for
   a write side that may be reset alone while the read side runs: an asynchronous reset that
@@ -67,38 +64,28 @@ Parameters ``W`` (>= 1), ``DEPTH`` (a power of two, >= 2), ``STAGES`` (synchroni
   (section "One-sided reset").
 * Latency from the push edge: after ``WR_COMMIT`` write-clock cycles the pointer is published;
   the first read-clock edge after that (0 to 1 read-clock cycle) starts the synchronizer;
-  ``rd_valid_o`` rises at the (STAGES + 1)-th read-clock edge from there with ``WR_COMMIT = 0``
-  and at the STAGES-th with ``WR_COMMIT = 1``, so with STAGES = 2 the entry can be popped 3 to 4
-  read-clock cycles after publication without a commit, 2 to 3 with one.
+  ``rd_valid_o`` rises at the (STAGES + 1)-th read-clock edge from there, so with STAGES = 2 the
+  entry can be popped 3 to 4 read-clock cycles after publication.
 
 Sizing. A slot written at time t0 can be written again after the reader has seen it, popped it
 and the writer has seen the pop. With ``STAGES = 2`` the worst case (no metastability) is
-``T_slot = 4 Tr + 4 Tw`` without a commit (per side: up to one cycle to the first synchronizer
-edge, two synchronizer cycles, the flag register, and the handshake edge) and
-``T_slot = Tw + 3 Tr + 4 Tw`` with one (the commit cycle, and no read flag register). A FIFO
-sustains the slower side's full rate when ``DEPTH >= T_slot / max(Tw, Tr)``:
+``T_slot = WR_COMMIT * Tw + 4 Tr + 4 Tw`` (per side: up to one cycle to the first synchronizer
+edge, two synchronizer cycles, the flag register, and the handshake edge). A FIFO sustains the
+slower side's full rate when ``DEPTH >= T_slot / max(Tw, Tr)``:
 
 =================  ======  =========  ========  ===========  =================
 writer -> reader   Tw ns   Tr ns      commit    T_slot ns    DEPTH needed
 =================  ======  =========  ========  ===========  =================
-625 -> 500         1.6     2.0        1         14.0         7.0
+625 -> 500         1.6     2.0        1         16.0         8.0
 500 -> 625         2.0     1.6        0         14.4         7.2
-250 -> 500         4.0     2.0        1         26.0         6.5
+250 -> 500         4.0     2.0        1         28.0         7.0
 500 -> 250         2.0     4.0        0         24.0         6.0
-500 -> 500         2.0     2.0        1         16.0         8.0
-500 -> 500         2.0     2.0        0         16.0         8.0
 =================  ======  =========  ========  ===========  =================
 
 In ``hk_axi_cdc`` the port side writes with ``WR_COMMIT = 1`` and the fabric side with
 ``WR_COMMIT = 0``, so ``DEPTH = 8`` sustains one beat per cycle of the slower clock on every
-channel at 625/500/250 MHz, with at least 1.6 ns of margin (the equal-clock rows, a port run on
-the fabric clock, need exactly 8 entries in the worst phase, which is the phase of one common
-clock, where no synchronizer flop can resolve late). With a flag register on both sides a
-commit would add a write cycle to the round trip: 9 cycles with equal clocks, one entry per 9
-cycles short of full rate (8 beats in 9 cycles, one lost cycle per INCR8 burst), and no margin
-at 625 -> 500. Measured on ``hk_fifo_async`` alone with both sides always ready (about 5,000
-cycles each): one entry per cycle of the slower clock with the commit at 625 -> 500 and
-500 -> 500 (five start phases of the two clocks each) and at 250 -> 500 (one phase).
+channel at 625/500/250 MHz; at 625 -> 500 there is no margin, so a synchronizer flop that
+resolves a cycle late can cost one bubble. The average phase gives 7.1 entries there.
 
 AXI clock converter (``hk_axi_cdc``)
 ------------------------------------
@@ -117,12 +104,9 @@ R        ``m_`` clock      id, data, resp, last                                I
 =======  ================  ==================================================  ===========
 
 The FIFOs written by the port side use ``WR_COMMIT = 1``. The unit adds no register on the
-FIFO outputs; every valid and ready at both sides is a FIFO flag ANDed with registered state of
-the side (run flags, table room, hold flags), never with a reset; at a subordinate port
-``s_awready_o`` and ``s_arready_o`` also see the atomic terms below. The flags at the port side
-are registers; the valids of the FIFOs that the port writes, read on the fabric side, are the
-pointer comparison of ``hk_fifo_async`` (two registers and a 4-bit compare), which stays inside
-the block.
+FIFO outputs; every valid and ready at both sides is a FIFO flag register ANDed with registered
+state of the side (run flags, table room, hold flags), never with a reset; at a subordinate port
+``s_awready_o`` and ``s_arready_o`` also see the atomic terms below.
 
 Latency per channel (push edge to valid at the far side, STAGES = 2), at the reference clocks:
 
@@ -133,20 +117,20 @@ Channel                            subordinate port (M side    manager port (S s
 AW, W, AR (fabric -> port)         3 to 4 port cycles:         --
                                    12-16 ns at 250 MHz,
                                    4.8-6.4 ns at 625 MHz
-AW, W, AR (port -> fabric)         --                          1 port cycle + 2 to 3 fabric
-                                                               cycles: 5.6-7.6 ns
-B, R (port -> fabric)              1 port cycle + 2 to 3       --
-                                   fabric cycles: 8-10 ns
-                                   at 250, 5.6-7.6 ns at 625
+AW, W, AR (port -> fabric)         --                          1 port cycle + 3 to 4 fabric
+                                                               cycles: 7.6-9.6 ns
+B, R (port -> fabric)              1 port cycle + 3 to 4       --
+                                   fabric cycles: 10-12 ns
+                                   at 250, 7.6-9.6 ns at 625
 B, R (fabric -> port)              --                          3 to 4 port cycles:
                                                                4.8-6.4 ns
 =================================  ==========================  ===========================
 
 ("3 to 4" cycles: 0 to 1 cycle to the first synchronizer edge, 2 synchronizer cycles and the
-flag register; the beat is valid in the cycle after. "2 to 3": the same without the flag
-register.) Measured on ``hk_fifo_async`` alone (time from the push edge to the read edge that
-pops, 40 pushes at drifting phase): 13.4-15.4 ns at 500 -> 250, 5.0-6.2 ns at 500 -> 625,
-5.8-7.4 ns at 625 -> 500 with commit, 9.4 ns at 250 -> 500 with commit. On a manager port the fabric side issues
+flag register; the beat is valid in the cycle after.) Measured on ``hk_fifo_async`` alone (time
+from the push edge to the read edge that pops, 40 pushes at drifting phase): 13.4-15.4 ns at
+500 -> 250, 5.0-6.2 ns at 500 -> 625, 7.8-9.4 ns at 625 -> 500 with commit, 11.4 ns at
+250 -> 500 with commit. On a manager port the fabric side issues
 a W beat only for a burst whose AW it has already issued (a W beat leaves at the earliest one
 fabric cycle after its AW's handshake), so that the fabric side can always complete a burst it
 has started (section "One-sided reset").
@@ -395,11 +379,3 @@ of the slower clock with both sides always ready. The APB converter with a regis
 random wait states and random ``presetn`` pulses: every read returns the last written value.
 Not run: AtomicSwap and AtomicCompare (only the beat count formula differs), exclusive
 accesses, wide IDs and data in simulation (only lint and elaboration), formal proofs.
-
-These debug runs were made before the read side of the FIFOs with a commit lost its flag
-register and were not repeated after it. Run on that state: the top-level tests clock_mix,
-clock_mix_alt and port_reset_sub in both configurations and port_reset_mgr in smartnic-main
-(the one with an asynchronous manager port), all passing with the FIFO checker bound to every
-instance, and ``make perf``, whose 8-to-8 benchmark runs every port on the fabric clock: S4 W
-(from the manager port M4, through its converter) and S6 R (through the converter of S6) 1.000
-beats per cycle, where the flag register on both sides gave 0.889.

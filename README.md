@@ -212,18 +212,19 @@ input slice, the manager-port slice.
 Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requirements'
 "fabric clock throughout", converters in place, zero-wait subordinates, no backpressure,
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
-in beats of that port's own width; doc/test_plan.rst, "Benchmarks"):
+in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured on the tree
+before the subordinate node's R path was shortened (the latency line above is the newer one):
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
 | 8 managers to 8 subordinates (m to m), R / W beats per cycle at S0-S3 (512 bits, from 256-bit M0-M3) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 1.000 | PASS |
+| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 0.889 | FAIL (W) |
 | same at S5 (256 bits, from 128-bit M5) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 1.000 / 1.000 | PASS |
+| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 0.889 / 1.000 | FAIL (R) |
 | same at S7 (64 bits, from M7) | at least 0.95 | 1.000 / 1.000 | PASS |
 | All 8 managers on S4, R / W beats per cycle | at least 0.92 | 1.000 / 1.000 | PASS |
-| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.274 / 0.249 | report |
-| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.478 / 0.357 | report |
+| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.280 / 0.254 | report |
+| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.484 / 0.358 | report |
 
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
@@ -295,17 +296,27 @@ Targets missed (the requirements' figures; best figures measured):
   W 0.843. The 64- and 128-bit managers cannot feed W data to the 256-bit port at full rate when
   they win a grant; no wrong grant was seen.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
-  port (`make perf`): met at S4, S6 and S7. At S0-S3 (512-bit, fed by 256-bit managers) and
-  S5 (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
+  port (`make perf`): met at S7 only. At S0-S3 (512-bit, fed by 256-bit managers) and S5
+  (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
-  them.
+  them; at S4 (W, 0.889) and S6 (R, 0.889) one cycle per INCR8 burst is lost where the data
+  crosses a clock converter from its port side to the fabric side. Cause: the asynchronous
+  FIFOs that the port side writes publish an entry one cycle late (the delayed commit that
+  protects one-sided reset) and register their flags on both sides, so a slot takes 9 cycles
+  to come back and 8 entries give 8 beats in 9 cycles. A fix that compares the read pointer
+  with the synchronized write pointer directly reached 1.000 at S4 and S6 (`make perf`) but
+  broke one-sided reset (`port_reset_sub` seed 2 in bringup-min read one wrong byte after a
+  port reset; with the old FIFO both seeds pass), so it was withdrawn; deeper FIFOs (16
+  entries: 0.997 on the FIFO alone) are the other route, not taken yet.
 - Latency on synchronous ports with a width converter (`make test`, latency): AR 6 to 8 and
   the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
   upsizer). The converters' registered stages (2 to 4
   cycles per direction) and, on the subordinate side, the atomic engine add up; synchronous
   ports at the fabric width meet both limits (AR 4, R 3).
 - The whole smartnic-main design was not synthesized: `make synth` was killed for lack of
-  memory on the shared machine (peak 5.5 GB when killed, with other builds running). Its units
+  memory twice on the shared machine (peak 5.5 GB the first time; the second run reached ABC's
+  technology mapping after 73 minutes, with a peak of 6.1 GB for Yosys and 1.5 GB for ABC,
+  while parallel testbench builds filled the machine's 23 GB). Its units
   were timed alone (`make synth-unit`, table above); the combined paths between units, and the
   arbiter's request-to-grant path inside the request crossbar (about 860 ps, 57 ps over the
   unit budget of `make synth-unit` on `hk_sub_arb`), are not timed end to end. `make pnr` does
@@ -372,28 +383,30 @@ Limitations:
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
 
 Checks not run or not complete:
-- Performance monitor and latency unit, state of this branch: `make lint` and `make elab` pass
-  in both configurations. `make test` was not completed: the shared machine ran out of memory
-  (load 30 to 38 on 8 cores, under 200 MB free) and the smartnic-main testbench's C++ model did
-  not finish compiling in 80 minutes, so no smartnic-main top-level test ran on this state, and
-  `make perf` (which needs that model) did not run either: the throughput figures below are
-  the older ones, not re-measured with the monitor in place. The bringup-min test list was run
-  by hand on the bringup-min testbench built from the monitor's RTL, with the run script's
-  seeds and options: 33 runs passed (rand_traffic 1-3, w_order_deadlock 1-2,
-  reset_under_traffic 1-2, decerr_mix 1-2, id_reuse, smoke, regs, reg_map, latency,
-  throughput, exatom_rand 1-2, the exclusive and atomic directed tests, clock_mix,
-  clock_mix_alt, port_reset_sub 1-2, tdma_share, tdma_swap, arb_prio, arb_badprog,
-  arb_hotspot, and width_mix 1-2 on a second attempt after a timeout). `make synth-unit` of
-  hk_perf at smartnic-main parameters was not run (no memory); at bringup-min parameters (2
-  managers, 3 subordinates, 4 groups): 59,110 cells, worst slack reg-to-reg +555 ps, input to
-  register +901 ps, register to output +1311 ps, 0 failing endpoints (slow corner, 500 MHz). The monitor's own smoke check (`dv/unit/perf`, three seeds) and the node
-  testbench with the latency check (bringup-min and smartnic-main) pass.
-- Firewall and fault log: the top-level tests written from their specification (permission
-  and AxPROT bits, random region programs, overlaps, the default action, lock and PPROT, log
-  overflow, first fault, interrupts, the rewrite under traffic, reset with faults pending) are
-  not in this state; only today's tests ran with the firewall in place (reset table: every
-  request allowed), and the decode-error tests read the fault log's words through a stopgap of
-  the register model (decode-error records only).
+- The periphery's tests were first run together at integration, on one tree holding every
+  unit (`make test` with `UNITS=none`, both configurations): the failures that remain are
+  listed in `dv/known_failures.txt` with their first error; their causes (design, specification
+  or testbench) are not analysed. The unit testbenches (`dv/unit/*`) were not rerun on the
+  merged tree (`make test` in CI runs them).
+- `make perf` was not rerun after the monitor, trace, regulators and firewall went in, so the
+  throughput figures above are the ones measured before (the clock-converter fix's figures
+  come from the run on its own branch); the benchmarks with trace and all counters enabled
+  (`perf_one_to_one_mon`, `perf_all_to_one_mon`) have not run.
+- Firewall: not covered by a test yet: a denied exclusive read arms no monitor and a denied
+  exclusive write clears none; the drain events; the hold-and-drain ordering cases one by one
+  (only DECERR burst contiguity and per-ID order are checked); FLOG_LOST saturation; FLOG_CLEAR
+  in the cycle of a lost event; a burst crossing a 4 KB boundary. No planted-fault run.
+- QoS regulator: the per-cycle gate check allows one token of slack with fractional rates (the
+  ports do not show when the fraction started); atomics with read data are not exercised;
+  behind a converter only an AxQOS bound is checked.
+- Performance monitor and trace: where the specification's observation point is internal, the
+  testbench counts from the same exported signals that the monitor counts (what is checked
+  independently is the counting, filtering, pipeline timing and snapshots, not the exports);
+  trace markers are checked within a slack of 3 to 12 cycles.
+- `make synth-unit` of hk_perf at smartnic-main parameters was not run (bringup-min
+  parameters: 59,110 cells, +555 ps); the firewall's comparators, the trace's capture enables
+  and the monitor's first stage all load the arbiter's grant path, which is not timed end to
+  end (see the synthesis line under "Targets missed").
 - Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
   unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
   figure is quoted.
