@@ -265,17 +265,15 @@ reason. Failing tests are also listed, with their reasons, in `dv/known_failures
 `make test` reports without failing.
 
 Failing tests (all in `dv/known_failures.txt`):
-- smartnic-main `exatom_rand`: a testbench model defect. On a path with a converter the
-  exclusive model clears the monitors' ranges with the footprint of the piece at the
-  subordinate port, which a subordinate-side upsizer widens to whole wide blocks, instead of
-  the fabric request's footprint that the monitor uses; in the traced cases the design was
-  right. The same test in bringup-min passes.
+- smartnic-main `exatom_rand`: the exclusive model's clear footprint is fixed, and the test now
+  stops on the scoreboard's atomic hazard-lock rule (a read at subordinate 2 reaching the
+  subordinate while an atomic's lock is held); whether that is a fault of the atomic engine's
+  lock or of the rule's overlap test is not analysed. The same test in bringup-min passes.
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
-- bringup-min `port_reset_sub` seed 1: a read at the asynchronous subordinate port shortly
-  before one of its resets returns bytes that differ from the model's memory image. It appeared
-  with two changes at once (random INCR lengths weighted by the coverage's length classes, and
-  the clock converter's fabric-side read flag); which one exposes it, and whether the design or
-  the port-reset model is wrong, is not analysed. Seed 2 passes.
+- The periphery tests that fail at their first run on the merged tree (trace_wrap,
+  trace_badprog, trace_burst, trace_stop, trace_trigger in both configurations; smartnic-main
+  port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min), each with its
+  first error in `dv/known_failures.txt`.
 
 Features not built yet:
 - Debug AXI manager (an additional fabric manager index driven from registers) and the
