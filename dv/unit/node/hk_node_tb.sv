@@ -72,6 +72,13 @@ module hk_node_tb;
   wire [   ADDR_W-1:0] derr_ar_addr;
   wire [ MGR_ID_W-1:0] derr_aw_id;
   wire [ MGR_ID_W-1:0] derr_ar_id;
+  // Decode-error record fields for the fault log: not checked by this testbench.
+  wire [          2:0] derr_aw_prot;
+  wire [          7:0] derr_aw_len;
+  wire [          2:0] derr_aw_size;
+  wire [          2:0] derr_ar_prot;
+  wire [          7:0] derr_ar_len;
+  wire [          2:0] derr_ar_size;
   // Latency unit beside the node (smoke check of hk_perf_lat).
   localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
   localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
@@ -184,9 +191,15 @@ module hk_node_tb;
       .derr_aw_valid_o   (vif.derr_aw_valid),
       .derr_aw_addr_o    (derr_aw_addr),
       .derr_aw_id_o      (derr_aw_id),
+      .derr_aw_prot_o    (derr_aw_prot),
+      .derr_aw_len_o     (derr_aw_len),
+      .derr_aw_size_o    (derr_aw_size),
       .derr_ar_valid_o   (vif.derr_ar_valid),
       .derr_ar_addr_o    (derr_ar_addr),
       .derr_ar_id_o      (derr_ar_id),
+      .derr_ar_prot_o    (derr_ar_prot),
+      .derr_ar_len_o     (derr_ar_len),
+      .derr_ar_size_o    (derr_ar_size),
       .wr_idle_o         (vif.wr_idle),
       .rd_idle_o         (vif.rd_idle),
       .rd_stall_full_o   (vif.rd_stall_full),

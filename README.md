@@ -272,8 +272,12 @@ Failing tests (all in `dv/known_failures.txt`):
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
 - The periphery tests that fail at their first run on the merged tree (trace_wrap,
   trace_badprog, trace_burst, trace_stop, trace_trigger in both configurations; smartnic-main
-  port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min), each with its
-  first error in `dv/known_failures.txt`.
+  port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min; qos_rate on its
+  own premise check and qos_elevate on the register model's IRQ_STATUS expectation, in both
+  configurations), each with its first error in `dv/known_failures.txt`. smartnic-main
+  port_reset_mgr passed before the firewall's scoreboard joined: a regression of the
+  testbench, not of the design (the firewall is in its reset state, allowing everything, in
+  that test).
 
 Features not built yet:
 - Debug AXI manager (an additional fabric manager index driven from registers) and the
@@ -330,13 +334,14 @@ Limitations:
   and R (both configurations have them). Group configuration written while counting applies
   from an event cycle between T-1 and T+1 of its request (RUN, FREEZE, EN and the commands are
   exact).
-- Trace: its two trigger inputs (a fault logged, a performance-counter threshold) are tied to
-  0: the fault log is not merged and the performance monitor has no threshold output. The
-  R beats of an atomic give a read-response packet without latency (LAT_VALID = 0). Decode-error request packets carry address and ID only (no length, size
-  or burst); a read's response is the RRESP of its last beat; response packets carry no
-  subordinate or address and are not selected by the subordinate mask or the address window.
-  The top-level trace tests (ring decoded back to the scoreboard's transactions) are not in
-  this tree yet; the trace has smoke checks of its own (`dv/unit/trace`).
+- Trace: of its two trigger inputs the fault log's "fault logged" pulse is connected; the
+  counter-threshold input is tied to 0 (the performance monitor has no threshold output). The
+  R beats of an atomic give a read-response packet without latency (LAT_VALID = 0).
+  Decode-error request packets carry address and ID only (no length, size or burst); a read's
+  response is the RRESP of its last beat; response packets carry no subordinate or address and
+  are not selected by the subordinate mask or the address window. The ring takes one packet per
+  cycle, against about 4 events per cycle under unfiltered full traffic of 8 managers (the rest
+  are counted as lost, with markers).
 - Firewall: a request is judged on the 4 KB page of its start address; a burst that crosses a
   4 KB boundary (illegal AXI, not rejected at the manager port) is judged by its first page.
   After a denial the channel at that subordinate takes no request until the older transactions
@@ -346,8 +351,8 @@ Limitations:
   comparators are in series with the arbiter's grant in one cycle; `make synth-unit` timed the
   checker alone (645 ps from its input to `m_ar_valid_o`), the path from the remapper's register
   through the arbiter and the checker into the next unit's register is not timed end to end. The
-  firewall's performance events (`evt_*_deny_o`, `evt_*_drain_o`) are not connected yet (the
-  performance monitor is not built).
+  drain events feed the performance monitor; the deny pulses have no reader (the fault log
+  takes the denials' records).
 - Fault log: one record per cycle; of simultaneous events all but the lowest-indexed are
   counted as lost (FLOG_LOST), not logged.
 - Atomic engine: one atomic at a time; an atomic waits until every older transaction through
@@ -386,6 +391,12 @@ Checks not run or not complete:
   listed in `dv/known_failures.txt` with their first error; their causes (design, specification
   or testbench) are not analysed. The unit testbenches (`dv/unit/*`) were not rerun on the
   merged tree (`make test` in CI runs them).
+- In smartnic-main, CI runs only the shorter periphery tests: reg_map, perf_count,
+  perf_snapshot, perf_overflow, trace_wrap, trace_stop, trace_burst, trace_trigger, fw_rand
+  and fw_default take 25 to 270 s each there (about 1,000 cycles/s) and run in bringup-min
+  only, so smartnic-main's own register map (its arrays of 8 subordinates and 16 groups) is
+  checked by reg_map only when run by hand (`TESTS=reg_map CONFIGS=smartnic_main`; at
+  integration it failed only on the end-of-test guard, since fixed, and was not rerun).
 - `make perf` was not rerun after the monitor, trace, regulators and firewall went in, so the
   throughput figures above are the ones measured before (the clock-converter fix's figures
   come from the run on its own branch); the benchmarks with trace and all counters enabled
