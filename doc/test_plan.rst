@@ -537,6 +537,290 @@ arb_hotspot
   all 8 managers on one subordinate); bringup-min prints only. Does not measure: the benchmark
   with 8 subordinates, trace and counters enabled.
 
+
+Periphery and review tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the unit pages (QoS regulator, firewall and fault log, performance monitor,
+trace) and the registers chapter; each file's header states its stimulus and checks. The
+expected values come from the reference model's extensions (``dv/model/hk_qos_*``,
+``hk_fw_*``, ``hk_flog_model``, ``hk_perf_*``, ``hk_trace_*``) and the generated register
+table. Status at the first run on the merged tree is in ``dv/known_failures.txt``; the long
+ones run in bringup-min only in CI (README, known issues).
+
+reg_map
+  every register of the SystemRDL description (the generated table hk_reg_table of the
+  configuration) at its address, with its reset value and access type: after reset each register
+  reads its reset value with reserved bits 0 and no PSLVERR; then RW bits take a written pattern
+  and keep it, RO bits ignore writes, W1C bits stay 0 when 1 is written with nothing to clear, WO
+  registers read 0; each register is restored to its reset value before the next. Accesses are
+  secure and privileged (PPROT = 3'b000 is secure data unprivileged, so PPROT[0] = 1 is set) so
+  that no block refuses them, and no AXI traffic runs.
+
+addr_map
+  the address map at its edges. - The reference model's address map (hk_addr_map, typed from the
+  architecture specification, section "Address map") is compared rule by rule with the RTL's
+  configuration include as the testbench top read it (hk_dv_cfg): number of rules, address width,
+  base, mask, subordinate and region.
+
+w_order_full
+  the request crossbar's W-order FIFO of a subordinate filled to its depth (HK_W_ORDER_DEPTH: 8
+  in smartnic-main, 4 in bringup-min) while another granted AW waits for it, the state the
+  architecture's W-ordering rule must survive without deadlock. For each subordinate of the test,
+  every manager sends writes of 4 to 16 beats there with its W beats right behind its AWs, while
+  the subordinate takes W beats rarely (WREADY 5%), so that granted AWs pile up in the FIFO
+  faster than their WLASTs leave it; once the W-order observer (hk_w_order_obs) has seen the FIFO
+  full with an AW waiting, WREADY returns to 100% and the writes drain.
+
+qos_rate
+  the QoS regulator's token buckets (QoS regulator page, "Token buckets", "Admitted rate"). Two
+  direct managers stream reads and writes of INCR bursts to a zero-wait subordinate; each phase
+  programs, with the managers idle, the byte buckets of manager 0 and the transaction buckets of
+  manager 1 for reads and for writes (depth, rate, enable: the registers chapter's sequence),
+  with depths of at least cost_max + RATE_INT (the page's depth for an exact rate), then
+  measures, after a warm-up, the admitted bytes and transactions over a window of cycles at the
+  manager ports (the regulator's interface).
+
+qos_outstanding
+  the QoS regulator's outstanding-count limits (QoS regulator page, "Outstanding limits"). Two
+  direct managers stream reads and writes to a subordinate that answers after 30 to 60 cycles, so
+  that their outstanding counts build up.
+
+qos_elevate
+  latency-driven AxQOS elevation and its release (QoS regulator page, "Latency, moving average
+  and AxQOS elevation"; registers chapter, QOS_STATUS). Manager 0 streams reads and writes at
+  AxQOS 2 to the target subordinate, whose response latency the test switches between slow (60 to
+  80 cycles) and fast (zero).
+
+qos_override
+  the per-direction AxQOS override (QoS regulator page, "Presented AxQOS"; registers chapter,
+  QOS_CTRL.RD_OVR_EN / WR_OVR_EN, QOS_OVR). Managers 0 and 1 stream reads and writes with a
+  random AxQOS per request to the target subordinate.
+
+qos_badprog
+  the QoS regulator page's "Bad programming" cases, each with traffic through the regulator, and
+  the register block's errors. Manager 0 streams reads and writes of INCR8 bursts to the target
+  subordinate; every phase is programmed with the manager idle unless said, and ends with the
+  manager idle and the regulator off.
+
+fw_perm
+  the firewall's permissions bit by bit (firewall and fault log page, "Regions", "Verdict"). On a
+  target subordinate at the fabric width and clock, and on one with a width or clock converter: -
+  masks: region k covers one page and clears one bit of RD_MASK or WR_MASK (manager k's read, or
+  manager k's write); every manager reads and writes every such page: exactly the cleared bit's
+  manager and direction get DECERR; - AxPROT: region k covers one page and clears one admission
+  bit (ADM_SECURE, ADM_NONSECURE, ADM_PRIV, ADM_UNPRIV, ADM_DATA, ADM_INSTR; as many at a time as
+  there are regions); a read and a write with each of the eight AxPROT values to each page:
+  DECERR exactly where AxPROT needs the cleared bit; - kinds: a write-only, a read-only and a
+  read-write region; AtomicStore needs write, AtomicLoad, AtomicSwap and AtomicCompare need read
+  and write, an exclusive read needs read and an exclusive write needs write.
+
+fw_rand
+  random firewall tables with random traffic; the model decides every request (firewall and fault
+  log page, "Verdict", "Points in time"; requirements, "Address decoder and firewall"). Per
+  round: every subordinate gets a random table (random default action; regions over the first
+  pages of its range, some overlapping, some with LIMIT below BASE, random read and write masks
+  and admission bits, mostly admitting), committed with the traffic idle; then every manager
+  sends random traffic (all burst kinds, random AxPROT, IDs reused) into those pages with random
+  backpressure and latency at every port; then the fault log is drained and every firewall's
+  status read.
+
+fw_overlap
+  overlapping regions (firewall and fault log page, "Verdict": the most restrictive wins;
+  "Configuration check": FW_OVERLAP_MAP, FW_STATUS.OVERLAP, the configuration event and
+  IRQ_STATUS[HK_IRQ_FW]). On one subordinate: - region 0 admits everything on pages 0..3; region
+  1 (pages 2..5) lets only manager 0 read and nobody write; with more regions, region 2 equal to
+  region 0 (identical ranges overlap) and region 3 on pages 6..7, adjacent to region 1 (no
+  overlap); - per page and manager a read and a write: allowed only where every covering region
+  permits; the log names the lowest denying region; - FW_STATUS.OVERLAP = 1 and FW_OVERLAP_MAP
+  exactly the overlapping regions (model); the configuration event sets IRQ_STATUS[3]; with
+  IRQ_ENABLE[3] irq rises, the W1C clear lowers it; a table without overlap then clears OVERLAP
+  and the map, and raises no event.
+
+fw_default
+  the default action (firewall and fault log page, "Regions": FW_CTRL.DEFAULT_ALLOW; "Verdict":
+  cause FW_NO_REGION). On every subordinate in turn: - the reset table (every region disabled,
+  DEFAULT_ALLOW = 1): everything allowed, FW_CTRL reads 1; - DEFAULT_ALLOW = 0 and no region:
+  every read and write denied, logged with cause 2; - DEFAULT_ALLOW = 0 with one region admitting
+  pages 2..3: those pages allowed, the others denied; a disabled region (EN = 0) with the same
+  fields as an admitting one changes nothing; - DEFAULT_ALLOW = 1 with a region that denies page
+  3: only page 3 denied (cause 1).
+
+fw_lock
+  the lock and PPROT rules (firewall and fault log page, "Lock and PPROT rule"; register map,
+  FW_GLOBAL and "Firewall registers", rules). Steps, each access checked against the model and
+  the PSLVERR of each also against the test's own expectation: - SECURE_CFG = 0: a non-secure
+  unprivileged write of a region word is accepted; - a commit in progress (held: the subordinate
+  takes no read, so a read waits at the checker input and the commit point cannot come): writes
+  to the shadow table and a second FW_COMMIT get PSLVERR and change nothing; FW_STATUS stays
+  writable; the commit completes once the subordinate takes reads again; - SECURE_CFG set by a
+  non-secure write (judged by the rule before it); then non-secure or unprivileged writes of
+  FW_CTRL, a region word, FW_COMMIT, FW_STATUS, a read-only firewall register and FW_GLOBAL get
+  PSLVERR and have no effect; secure privileged ones are accepted; the fault log's own registers
+  (FLOG_POP, FLOG_CLEAR) accept any PPROT; reads are never refused; - LOCK set while a commit is
+  pending: the commit completes; then FW_CTRL, region words, FW_COMMIT and FW_GLOBAL get PSLVERR
+  even from a secure privileged access, COMMIT_DONE can still be cleared, reads work, and the
+  traffic follows the table committed last.
+
+fw_irq
+  the interrupt bits of the fault log and the firewall (registers chapter, "Interrupts":
+  IRQ_STATUS W1C latches the units' pulses, IRQ_ENABLE RW, IRQ_PENDING = STATUS & ENABLE, irq =
+  |IRQ_PENDING; HK_IRQ_FAULT = 0, HK_IRQ_FAULT_OVF = 1, HK_IRQ_FW = 3). Steps, every read and irq
+  sample against the model and the key bits also against the test's expectation: - reset values
+  0, irq low; IRQ_ENABLE written all ones reads only the implemented bits; - a denial with the
+  enables off: STATUS[0] set, PENDING 0, irq low; enable bit 0: PENDING[0] and irq; W1C clears it
+  (a write of 0 does not); a decode error sets it again; - an overflowing log: STATUS[1]; enable
+  bit 1: irq; clear; - a commit with a bad region: STATUS[3]; enable bit 3: irq; clear; a clean
+  commit: no event.
+
+fw_rewrite
+  the requirements' directed corner case "a firewall rewrite while bursts are mid-flight"
+  (firewall and fault log page, "Shadow table, commit and configuration check", "Points in
+  time"). Every manager whose port is not wider than the fabric (a wider port's downsizer issues
+  pieces that a commit point may separate) keeps up to eight random bursts (every length, size
+  and burst type, random AxPROT) in flight to eight pages of one subordinate at the fabric width,
+  with random backpressure and latency; the other managers send to the other subordinates.
+
+fw_reset
+  reset with faults pending (firewall and fault log page, "Buffers": reset empties the FIFO,
+  clears the first-fault register, FLOG_LOST and OVF, discards the events in the pipeline;
+  "Shadow table, commit and configuration check": after reset every region is disabled and
+  DEFAULT_ALLOW = 1; "Lock and PPROT rule": LOCK and SECURE_CFG are cleared only by reset).
+  Twice: tables that deny on two subordinates, a full log with lost events and a first fault,
+  SECURE_CFG and LOCK set, a commit pending on one subordinate; then random traffic from every
+  manager with denials and decode errors in flight, and the fabric reset at a random moment under
+  it.
+
+fw_badinput
+  bad region programming (firewall and fault log page, "Bad input", "Configuration check"). On
+  one subordinate, one commit of: - region 0 with LIMIT below BASE (pages 3 down to 1), denying
+  everybody: covers no page; - region 1 with BASE past the address space (the first page above
+  ADDR_W), denying everybody: loaded disabled, covers no page; - region 2 from page 10 with LIMIT
+  past the address space (all ones), denying everybody: extends to the last page, so pages 10 and
+  above of the subordinate are denied, page 9 not; - region 3 (with four regions or more)
+  admitting pages 1..3, the nominal range of region 0: no overlap with an empty region.
+
+flog_ovf
+  fault-log overflow, FLOG_LOST, OVF and the first-fault register (firewall and fault log page,
+  "Logging rules"; register map, "Fault log and firewall global registers"). With one subordinate
+  denying everything (default deny, no region): - FAULT_LOG_DEPTH + 3 denials one after the
+  other: COUNT = DEPTH, FULL, OVF, FLOG_LOST = 3, FIRST_VALID and the first-fault words name the
+  first denial (the test's own checks, beside the model's); - one pop, one more denial: logged
+  (COUNT back to DEPTH, LOST unchanged); - FLOG_CLEAR.FIRST: FIRST_VALID 0 and the words 0; the
+  next denial is the new first fault; - FLOG_CLEAR.LOST: FLOG_LOST 0 and OVF 0; - denials and
+  decode errors from every manager at once (events in the same cycle: the lowest index is logged,
+  the others counted lost), the log drained; - the count saturates nowhere near here; FLOG_CFG
+  reads the depth, regions and sources.
+
+flog_pop_same
+  a pop in the same cycle as a new event (firewall and fault log page, "Logging rules": the
+  selected record enters a full FIFO when it is popped in the same cycle, "the same cycle" being
+  the L3 cycle of the event and the access cycle of the pop; "Register-bus timing"). Repeatedly:
+  the log is filled to FAULT_LOG_DEPTH records with denials; then a denied read and a write of
+  FLOG_POP are started with a relative delay that sweeps over the range in which the pop's access
+  cycle and the denial's L3 cycle meet (the APB clock converter adds its own phase).
+
+perf_count
+  counter reconciliation. Every counter of every group against the testbench's own count
+  (hk_perf_model, from the observed fabric signals and the testbench's own latency list),
+  exactly, over random traffic with backpressure: per round the groups are bound to distinct
+  sources (rounds shift the binding, so every source of the configuration is observed) with
+  random filters and histogram bins, cleared and started; random traffic with random valid gaps,
+  ready backpressure, latency, reordering, error responses and decode errors runs on every
+  manager; a snapshot is taken and every register read back while the traffic runs (the live
+  counters go on) and again after it has drained and the monitor is stopped.
+
+perf_hist
+  the latency histogram and statistics (performance monitor page, "Latency histogram and
+  statistics", "Transaction latency"). Every manager source, read and write, is observed by a
+  group (as many as there are groups), each with its own bin_cnt: narrow bin_cnt from the
+  shortest latencies (width 1 to 3), wide bin_cnt (16 to 64), a base above most latencies (most
+  in HIST_UNDER), a base of 0 with width 1 (most in HIST_OVER), and the ID-range filter (only the
+  latencies of completions whose ID is in the range count).
+
+perf_snapshot
+  snapshot consistency and the control timing (performance monitor page, "Control: start, stop,
+  freeze, snapshot, clear"). Under random traffic with backpressure, with every group enabled:
+  snapshots taken while counting, each read back whole (every group, ELAPSED, SNAP_TIME) while
+  the live counters go on, and compared with the model, which copies all groups at the
+  register-bus cycle of the command: so every group's copy must come from the same cycle; a
+  second snapshot later must show every counter grown by exactly the model's count; SNAPSHOT with
+  CLEAR in one write (the copy before the clear); FREEZE and RUN = 0 under traffic (nothing
+  counted while frozen or stopped; ELAPSED stands); a group's EN turned off and on while counting
+  (exact from the write's cycle); counter loads of random values in every group while stopped,
+  counting on top of the loaded values.
+
+perf_overflow
+  counter width, overflow flags and the interrupt (performance monitor page, "Counters, width and
+  overflow"). Every counter of one group per phase, and ELAPSED, are loaded a little below all
+  ones (LAT_SUM below 2**48) and counting runs under traffic, so that they pass all ones: - wrap
+  mode: the counters wrap modulo 2**32 (2**48), the GRP_OVF bits of the counters that passed are
+  set, PERF_OVF shows the group, PERF_STATUS.ELAPSED_OVF is set; the unit's interrupt event
+  pulses after each rising flag (the model checks every pulse and every missing one); IRQ_STATUS
+  bit HK_IRQ_PERF is set, and with IRQ_ENABLE's bit the irq output is high; GRP_OVF, ELAPSED_OVF
+  and IRQ_STATUS are cleared by writing 1; - saturate mode: the same loads stay at all ones, the
+  flags are set alike; - FREEZE_ON_OVF: counting stops four cycles after the overflowing event,
+  FREEZE and OVF_FROZEN read 1, the snapshot copies all groups at one cycle; CLEAR clears the
+  flags and OVF_FROZEN.
+
+perf_badprog
+  the performance monitor page's "Bad programming" and the register map's access rules, each
+  checked against the model: - a bin width of 0: GRP_STATUS.BAD_BIN reads 1, every latency below
+  BIN_BASE counts in HIST_UNDER and every other in HIST_OVER, the other statistics as usual; - a
+  group bound to a port that does not exist (bringup-min: managers 2 to 7, subordinates 3 to 7;
+  smartnic-main has 8 of each, so every index exists and BAD_PORT must read 0): BAD_PORT reads 1
+  and every counted cycle is idle, nothing else counts; - filter ranges with LO > HI and BASE >
+  LIMIT match nothing; - every offset of the monitor's range without a register and every group
+  block at or above HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word of the unused
+  group offsets, of the global block and of one absent group, and random offsets); writes to
+  read-only registers are ignored without error; byte strobes on RW registers.
+
+trace_wrap
+  the trace in wrap mode, decoded back to the scoreboard's transactions (trace page, "Filter",
+  "Packet format", "Ring, modes, start and stop", "Reading the ring"). Per round: STOP, wait for
+  ACTIVE = 0 and BUSY = 0, CLEAR, a filter (round 0 the reset filter, which admits every event;
+  later rounds random masks, directions, classes, ID match, address window, errors only), START,
+  random traffic with backpressure, error responses and decode errors, STOP; then the decoder
+  reads the ring over APB and matches every packet to an admitted event of the trace model, in
+  order per source, with every field and the timestamp, and on the ports without a converter to
+  the port's transaction (hk_trace_decoder).
+
+trace_stop
+  stop mode and the trace interrupt (trace page, "Ring, modes, start and stop", "Interrupt", "Bad
+  programming"). MODE = 1, START, random traffic until the ring is full: then FULL, STOP_FULL and
+  WRAPPED are set (the filling write into the last entry moves WR_PTR to 0), ACTIVE falls,
+  IRQ_STATUS bit HK_IRQ_TRACE is set; the decoder matches the ENTRIES packets and explains
+  TRACE_LOST by the events observed up to the filling write; START with FULL = 1 is refused
+  (PSLVERR); STOP_FULL is cleared by writing 1; CLEAR and START again trace; a STOP by command
+  raises no interrupt.
+
+trace_burst
+  loss and markers under bursts of events (trace page, "Queues, merge and loss"), against the
+  trace model: - one source at up to one event per cycle (manager 0's read responses only,
+  single-beat reads to zero-latency subordinates): every stage moves one packet per cycle, so
+  nothing may be lost (TRACE_LOST = 0, every admitted event in the ring); - every source of every
+  manager busy (single-beat reads and writes from every manager at full rate, every event
+  admitted): more events per cycle than the ring takes, so packets are dropped: the decoder
+  checks that every dropped event is counted once in TRACE_LOST, that the markers' counts add up
+  to TRACE_LOST, each marker's count against the drops before it, and every written packet
+  against its event. The test fails when the burst drops nothing.
+
+trace_trigger
+  start and stop by trigger (trace page, "Ring, modes, start and stop": triggers, interrupt). The
+  trace's trigger inputs come from the fault log and from a threshold of the performance monitor;
+  the testbench top drives a one-cycle pulse on an input in their place
+  (hk_dv_cfg::trig_pulse_req), observed by the trace model like any event.
+
+trace_badprog
+  the trace page's "Bad programming" and the register map (trace page, "Register access";
+  registers chapter, "Trace registers"): reset values of every register; TRACE_INFO; TRACE_RD_PTR
+  written with ENTRIES, ENTRIES + 5 and 0xFFFF is refused with PSLVERR and keeps its value;
+  TRACE_CMD with several command bits is refused and has no effect; CLEAR and a TRACE_CTRL write
+  while ACTIVE are refused (MODE unchanged); TRACE_TRIG takes every value of its four bits (no
+  code is refused); offsets of the range without a register read 0 with PSLVERR and ignore
+  writes; byte strobes on the filter registers; after all of it the trace still records and
+  decodes.
+
 Benchmarks (``make perf``)
 --------------------------
 

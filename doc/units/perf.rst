@@ -460,7 +460,7 @@ Verification notes
 
 The top-level tests reconcile every counter against the testbench's own count of the
 conditions above, from the named signals and the scoreboard, over a counting window that the
-testbench delimits by the cycles T of its own ``rb_req`` pulses. The designer's smoke checks are
+testbench delimits by the cycles T of its own ``rb_req`` pulses. The unit's own smoke checks are
 not the unit's verification: ``dv/unit/perf`` drives ``hk_perf`` alone (bringup-min sizes, three
 seeds) with random per-cycle conditions and compares every counter of four groups with its own
 count of the tables above; the manager-node unit testbench (``dv/unit/node``) runs

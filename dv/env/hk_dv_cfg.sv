@@ -33,7 +33,7 @@ class hk_dv_cfg;
   static bit sub_port_async[MAX_PORTS];
   static bit [4:0] mgr_slice;  // {R, AR, B, W, AW}, 1 = full register slice
   static bit [4:0] sub_slice;
-  // Exclusive accesses and atomics (interface contract, "Configuration values"): per
+  // Exclusive accesses and atomics (architecture specification, "Configurations"): per
   // subordinate, 1 when the subordinate has its own exclusive monitor / executes AWATOP itself;
   // exclusive monitors per subordinate without native exclusives. fabric_exatom is 1 when the
   // top level contains the exclusive monitor and the atomic engine in front of the subordinates

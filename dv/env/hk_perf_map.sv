@@ -139,13 +139,13 @@ class hk_perf_map;
   localparam int unsigned PERF_ACK_DELAY = 3;
   localparam int unsigned TRACE_ACK_DELAY = 2;
   localparam int unsigned TRACE_DATA0_ACK_DELAY = 4;
-  // Interrupt bits of IRQ_STATUS (interface contract, "Interrupts").
+  // Interrupt bits of IRQ_STATUS (registers chapter, "Interrupts").
   localparam int unsigned IRQ_PERF = 5;
   localparam int unsigned IRQ_TRACE = 6;
   localparam bit [15:0] IRQ_STATUS = 16'h0020;
   localparam bit [15:0] IRQ_ENABLE = 16'h0024;
 
-  // Configuration values (interface contract, "Configuration values"; unit pages).
+  // Configuration values (architecture specification, "Configurations"; unit pages).
   static function int unsigned perf_groups();
     return (hk_dv_cfg::num_mgr > 2) ? 16 : 4;
   endfunction

@@ -103,7 +103,7 @@ class hk_exatom_model;
     return (m << 8) | s;
   endfunction
 
-  // Fabric ID fields once the write-table bit exists (interface contract, "Fabric ID"):
+  // Fabric ID fields once the write-table bit exists (architecture specification, "Fabric channels"):
   // {manager index, write-table bit, rid}.
   function bit fid_wbit(bit [15:0] fid);
     return fid[rid_w];

@@ -7,7 +7,7 @@
 // input handshakes and its commit pulse as they happen (hk_fw_probe) and judges each request
 // with the table in force in the cycle of its handshake. Register accesses are taken at the
 // register-bus request of the firewall's block (also from the probe): a write takes effect in
-// some cycle between that request and the block's acknowledge (interface contract: "no later
+// some cycle between that request and the block's acknowledge (registers chapter, "Register bus": "no later
 // than the acknowledge"), a read returns the state of a cycle in that window. Where a commit
 // point falls into that window the status bits that change there are not checked (care mask)
 // and a refused or accepted shadow write is learnt from its PSLVERR.

@@ -10,8 +10,8 @@
 // cycles from that request's address handshake, saturated at 65535. R beats of an atomic with
 // read data carry the AW's ID, which no other transaction of the manager has outstanding (AXI
 // rule for atomics): they complete no read.
-// Time base: top_time counts one per cycle from 0 after the fabric reset (interface contract,
-// "Shared time base"); the observer checks that it does and keeps the offset, so that a cycle
+// Time base: top_time counts one per cycle from 0 after the fabric reset (architecture
+// specification, "Time base"); the observer checks that it does and keeps the offset, so that a cycle
 // of the testbench's counter converts to the time-base value that a packet or SNAP_TIME shows.
 class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   localparam int unsigned NM = 8;

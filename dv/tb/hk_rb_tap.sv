@@ -1,6 +1,6 @@
 // Hickory-AXI testbench tap: bound to the register-bus blocks of the fault log (BLK = 0) and of
 // the firewalls (BLK = 1); records into hk_fw_probe every register-bus request (the fault log's
-// tap only, as every block sees the one shared bus: interface contract, "Register bus") and the
+// tap only, as every block sees the one shared bus: registers chapter, "Register bus") and the
 // block's own acknowledges with their read data and error. Ports only.
 `ifndef HK_RB_TAP_SV
 `define HK_RB_TAP_SV

@@ -86,7 +86,7 @@ virtual class hk_test_exatom_base extends hk_test_base;
     return hk_dv_cfg::sub_native_atomic[s] || hk_dv_cfg::fabric_exatom;
   endfunction
 
-  // The fabric ID has the write-table bit (interface contract, "Fabric ID"): only then do the
+  // The fabric ID has the write-table bit (architecture specification, "Fabric channels"): only then do the
   // R beats of an atomic find their way back and is an atomic's ID unique at the subordinate
   // against reads (the README's known issues). Until then these tests send AtomicStore only,
   // and a manager that sends atomics to a subordinate sends it no reads (even managers send

@@ -1,5 +1,5 @@
-// Hickory-AXI test fw_irq: the interrupt bits of the fault log and the firewall (interface
-// contract, "Interrupts": IRQ_STATUS W1C latches the units' pulses, IRQ_ENABLE RW, IRQ_PENDING
+// Hickory-AXI test fw_irq: the interrupt bits of the fault log and the firewall (registers
+// chapter, "Interrupts": IRQ_STATUS W1C latches the units' pulses, IRQ_ENABLE RW, IRQ_PENDING
 // = STATUS & ENABLE, irq = |IRQ_PENDING; HK_IRQ_FAULT = 0, HK_IRQ_FAULT_OVF = 1, HK_IRQ_FW = 3).
 // Steps, every read and irq sample against the model and the key bits also against the test's
 // expectation:

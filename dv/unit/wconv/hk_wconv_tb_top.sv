@@ -3,8 +3,8 @@
 // instance, and the test run: +HK_TEST=<rand|rate|directed> selects the test, +HK_SEED=<n>
 // the seed of $urandom, +HK_INST=<name> one instance. Closes with "HK_TEST <name> PASSED" or
 // "HK_TEST <name> FAILED (<n> errors)" and exit code 0 or 1.
-// Instances: the width ratios of the shipped configurations (interfaces contract, section
-// "Configuration values"): upsizers 64->256 and 128->256 (manager ports M7, M5 of
+// Instances: the width ratios of the shipped configurations (architecture specification,
+// "Configurations"): upsizers 64->256 and 128->256 (manager ports M7, M5 of
 // smartnic-main), 256->512 (DDR subordinate ports), downsizers 512->256 (manager port M6),
 // 256->64 (subordinate port S7), 64->32 (bringup-min subordinate port S2, its ID, address and
 // user widths and MAX_OUT), and the ratio 16 both ways (32->512, 512->32).

@@ -186,10 +186,12 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 
 ## Measured figures
 
-Every figure below names the target that measured it. `make test` on a fresh clone: 57 passed,
-0 failed, 2 known failures (smartnic-main exatom_rand and arb_hotspot, `dv/known_failures.txt`). The machine that ran them was shared
-with other builds (load average 15 to 35 on 8 cores), so wall-clock times are not
-representative; cycle counts are.
+Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
+fresh clone of main with an empty HOME, 8 cores: "98 passed, 0 failed" (109 top-level runs and
+4 unit testbenches), 15 known-failure runs (`dv/known_failures.txt`), "CI: passed in 555 s".
+The suite was not timed on 2 cores this time (the last 2-core figure, 696 s, was taken before
+the periphery's tests joined; the top-level runs now take about 425 s on 8 cores, so a 2-core
+machine needs well over ten minutes: see the known issues).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
@@ -433,9 +435,9 @@ Checks not run or not complete:
   yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
   codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
   wrong rule in the configuration include) were not run.
-- Suite time: `.ci/run` (lint, elaboration and `make test`: 57 runs and 2 unit testbenches)
-  passed in 696 s on a fresh clone restricted to 2 cores (`taskset -c 0,1`; build 293 s), 285 s
-  on 8 cores: past CI's aim of ten minutes on 2 cores by about two minutes. The testbench's own
+- Suite time: `.ci/run` passed in 555 s on 8 cores (109 top-level runs, 4 unit testbenches);
+  on 2 cores it was last measured at 696 s with 57 runs, before the periphery's tests joined,
+  and was not measured again: the aim of ten minutes on 2 cores is missed. The testbench's own
   scheduling overhead was cut (one interface-driven client per port instead of a process per
   channel, no mailboxes; about 2.5 times fewer instructions per fabric cycle by callgrind), but
   smartnic-main still runs near 1,000 fabric cycles per second and bringup-min near 10,000,
