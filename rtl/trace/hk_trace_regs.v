@@ -230,6 +230,7 @@ module hk_trace_regs #(
   reg trr_win_valid_q;  // the window holds a written entry
   reg [HK_TRC_PKT_W-1:32] trr_win_q;  // read window, words 1-3 (word 0 is returned at once)
   reg trr_d0_pend_q;  // a TRACE_DATA0 read waits for the RAM
+  reg trr_d0_zero_q;  // that read is of an entry not yet written: it returns zeros
   reg trr_ack_q;
   reg trr_err_q;
   reg [31:0] trr_rdata_q;
@@ -279,11 +280,14 @@ module hk_trace_regs #(
   wire [HK_TRC_TRIG_ACT_W-1:0] trr_perf_act_new =
       trr_wdata_q[HK_TRC_TRIG_PERF_LSB+:HK_TRC_TRIG_ACT_W];
 
-  // Window reads: DATA0 of a written entry goes to the RAM; of an unwritten one it fails.
+  // Window reads: every TRACE_DATA0 read goes to the RAM, so it is acknowledged after the RAM
+  // read in every case; for an entry not yet written the RAM data is replaced by zeros (and
+  // the window cleared) when it returns.
   wire trr_written = wrapped_i || (trr_rd_ptr_q < wr_ptr_i);
   wire trr_d0_rd = trr_rd && trr_o_data0;
-  wire trr_d0_ram = trr_d0_rd && trr_written;
+  wire trr_d0_ram = trr_d0_rd;
   wire trr_d0_bad = trr_d0_rd && !trr_written;
+  wire trr_d0_zero = trr_d0_pend_q ? trr_d0_zero_q : trr_d0_bad;  // this read returns zeros
   wire trr_d3_rd = trr_rd && trr_o_data3;
 
   wire trr_err = trr_req_q && (!trr_mapped || trr_err_cmd || trr_err_ctrl || trr_err_rd_ptr);
@@ -505,7 +509,7 @@ module hk_trace_regs #(
       end
     end else if (trr_d0_pend_q && rd_valid_i) begin
       trr_ack_d   = 1'b1;
-      trr_rdata_d = rd_data_i[31:0];
+      trr_rdata_d = trr_d0_zero_q ? 32'd0 : rd_data_i[31:0];
     end
   end
 
@@ -532,6 +536,7 @@ module hk_trace_regs #(
       trr_addr_hi_q    <= {HK_TRC_ADDR_W{1'b1}};
       trr_win_valid_q  <= 1'b0;
       trr_d0_pend_q    <= 1'b0;
+      trr_d0_zero_q    <= 1'b0;
       trr_ack_q        <= 1'b0;
       trr_err_q        <= 1'b0;
       trr_rdata_q      <= 32'd0;
@@ -554,22 +559,19 @@ module hk_trace_regs #(
       trr_id_mask_q    <= trr_id_mask_d;
       trr_addr_lo_q    <= trr_alo64_d[HK_TRC_ADDR_W-1:0];
       trr_addr_hi_q    <= trr_ahi64_d[HK_TRC_ADDR_W-1:0];
-      if (trr_d0_bad) begin
-        trr_win_valid_q <= 1'b0;
-      end else if (trr_d0_pend_q && rd_valid_i) begin
-        trr_win_valid_q <= 1'b1;
+      if (trr_d0_pend_q && rd_valid_i) begin
+        trr_win_valid_q <= !trr_d0_zero_q;
       end
       trr_d0_pend_q <= trr_d0_ram || (trr_d0_pend_q && !rd_valid_i);
+      trr_d0_zero_q <= trr_d0_zero;
       trr_ack_q     <= trr_ack_d;
       trr_err_q     <= trr_err_d;
       trr_rdata_q   <= trr_rdata_d;
       trr_irq_q     <= trr_stop_trig_evt || fill_i;
       // Read window: software-visible, so reset to 0; loaded by a TRACE_DATA0 read, cleared
       // by one of an unwritten entry.
-      if (trr_d0_bad) begin
-        trr_win_q <= {(HK_TRC_PKT_W - 32) {1'b0}};
-      end else if (trr_d0_pend_q && rd_valid_i) begin
-        trr_win_q <= rd_data_i[HK_TRC_PKT_W-1:32];
+      if (trr_d0_pend_q && rd_valid_i) begin
+        trr_win_q <= trr_d0_zero_q ? {(HK_TRC_PKT_W - 32) {1'b0}} : rd_data_i[HK_TRC_PKT_W-1:32];
       end
     end
   end

@@ -272,8 +272,7 @@ Failing tests (all in `dv/known_failures.txt`):
   subordinate while an atomic's lock is held); whether that is a fault of the atomic engine's
   lock or of the rule's overlap test is not analysed. The same test in bringup-min passes.
 - smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
-- The periphery tests that fail at their first run on the merged tree (trace_wrap,
-  trace_badprog, trace_burst, trace_stop, trace_trigger in both configurations; smartnic-main
+- The periphery tests that fail at their first run on the merged tree (trace_stop; smartnic-main
   port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min; qos_rate on its
   own premise check and qos_elevate on the register model's IRQ_STATUS expectation, in both
   configurations), each with its first error in `dv/known_failures.txt`. smartnic-main
@@ -336,6 +335,9 @@ Limitations:
   and R (both configurations have them). Group configuration written while counting applies
   from an event cycle between T-1 and T+1 of its request (RUN, FREEZE, EN and the commands are
   exact).
+- Trace: a TRACE_DATA0 read of an entry not yet written is answered after the RAM read like
+  every other TRACE_DATA0 read (four cycles, as its page states), with zeros; it was answered
+  two cycles early, which the trace tests caught at their first run and which is fixed.
 - Trace: of its two trigger inputs the fault log's "fault logged" pulse is connected; the
   counter-threshold input is tied to 0 (the performance monitor has no threshold output). The
   R beats of an atomic give a read-response packet without latency (LAT_VALID = 0).
