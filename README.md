@@ -187,10 +187,10 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
-fresh clone of main with an empty HOME, 8 cores: "98 passed, 0 failed" (109 top-level runs and
-4 unit testbenches), 15 known-failure runs (`dv/known_failures.txt`), "CI: passed in 555 s".
+fresh clone of main with an empty HOME, 8 cores: "104 passed, 0 failed" (109 top-level runs and
+4 unit testbenches), 9 known-failure runs (`dv/known_failures.txt`), "CI: passed in 527 s".
 The suite was not timed on 2 cores this time (the last 2-core figure, 696 s, was taken before
-the periphery's tests joined; the top-level runs now take about 425 s on 8 cores, so a 2-core
+the periphery's tests joined; the top-level runs now take about 400 s on 8 cores, so a 2-core
 machine needs well over ten minutes: see the known issues).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
@@ -437,7 +437,7 @@ Checks not run or not complete:
   yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
   codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
   wrong rule in the configuration include) were not run.
-- Suite time: `.ci/run` passed in 555 s on 8 cores (109 top-level runs, 4 unit testbenches);
+- Suite time: `.ci/run` passed in 527 s on 8 cores (109 top-level runs, 4 unit testbenches);
   on 2 cores it was last measured at 696 s with 57 runs, before the periphery's tests joined,
   and was not measured again: the aim of ten minutes on 2 cores is missed. The testbench's own
   scheduling overhead was cut (one interface-driven client per port instead of a process per
