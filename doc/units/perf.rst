@@ -126,8 +126,8 @@ read source, AW arbiters for the write source). A manager requests one subordina
 direction at a time, so LOST and OWN_USED of a manager source come from one arbiter; OWN_UNU
 and OTHER can hold at several subordinates at once and count the cycle once.
 
-Until the QoS regulator and the firewall are connected at the top level, their event inputs
-are tied to 0 (section "Integration"), so QOS and FW count 0.
+The QoS regulator's and the firewall's event outputs are connected at the top level (section
+"Integration").
 
 Cycle accounting
 ----------------
@@ -450,10 +450,9 @@ Integration
 ``hk_xbar`` instantiates one ``hk_perf_lat`` per manager and one ``hk_perf``, both on ``aclk``
 with the fabric reset and the shared time base ``top_time``, and connects the monitor to the
 register bus (``top_rb_*_perf``; ``rb_prot`` is not connected, the monitor does not check it) and
-``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. The inputs of units not yet present are
-tied to 0 at ``hk_xbar`` with a comment naming their producer: the QoS regulator's
-``evt_*_stall_*_o`` (manager sources, QOS) and the firewall's ``evt_ar_drain_o`` /
-``evt_aw_drain_o`` (subordinate sources, FW).
+``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. The QOS input of a manager source is
+the OR of that manager's regulator outputs ``evt_*_stall_*_o`` of the direction; the FW input
+of a subordinate source is the firewall's ``evt_ar_drain_o`` / ``evt_aw_drain_o``.
 
 Verification notes
 ------------------

@@ -273,8 +273,9 @@ on the fabric clock. TRACE_TRIG gives each two action bits, START and STOP (both
 trigger is ignored; both 1: it acts as a stop). A start trigger sets
 ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
 ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
-effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. Until their producers
-are merged, both inputs are tied to 0 in ``hk_xbar``.
+effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. In
+``hk_xbar`` the fault trigger is the fault log's "fault logged" pulse; the counter-threshold
+trigger is tied to 0 (the performance monitor has no threshold output).
 
 Interrupt: ``irq_o`` is a one-cycle pulse (a register) in the cycle after the trace stopped
 because the ring filled in stop mode or because of a stop trigger; hk_regs latches it in

@@ -921,8 +921,7 @@ module hk_xbar (
           // Status
           .wr_idle_o         (top_wr_idle[gm]),
           .rd_idle_o         (top_rd_idle[gm]),
-          // Stall causes: for the performance monitor, which is not built yet (README, known
-          // issues); unconnected until then.
+          // Stall causes, read by the performance monitor
           .rd_stall_full_o   (top_rd_stall_full[gm]),
           .rd_stall_dest_o   (top_rd_stall_dest[gm]),
           .rd_stall_space_o  (top_rd_stall_space[gm]),
