@@ -83,8 +83,22 @@ manager's port conversion and its node (``doc/units/qos.rst``); the firewall fir
 subordinate node (``doc/units/firewall.rst``); the performance monitor and the per-transaction
 latency unit (``doc/units/perf.rst``) and the trace (``doc/units/trace.rst``) observe the
 manager ports' fabric-side AXI, the request crossbar's inputs and arbiters and the subordinate
-nodes' fabric-side streams, and never stall traffic. The debug manager and the
-outstanding-transaction snapshot are not built (README, known issues).
+nodes' fabric-side streams, and never stall traffic. The debug AXI manager
+(``doc/units/dbg.rst``) is one more fabric manager with a manager node of its own; the
+outstanding-transaction snapshot (``doc/units/snapshot.rst``) copies every manager node's tables.
+
+Fabric managers
+~~~~~~~~~~~~~~~
+
+The fabric has ``NUM_FMGR = NUM_MGR + 1`` managers: the manager ports 0 to ``NUM_MGR - 1`` and
+the debug manager, fabric manager ``NUM_MGR``. Every unit behind the manager nodes (request and
+response crossbars, arbiters, firewalls, exclusive monitors, atomic engines, fault log) is sized
+for ``NUM_FMGR`` managers, and the manager index field is ``MGR_IDX_W = clog2(NUM_FMGR)`` bits
+(smartnic-main 4, bringup-min 2). Register fields that name a manager by its index name fabric
+managers: the firewall's ``RD_MASK``/``WR_MASK`` (bit ``m``), the TDMA slot values (``m + 1``),
+the send limits, the fault log's manager field. Units in front of the manager nodes exist per
+manager port only: clock and width converters, QoS regulators, the performance monitor's
+manager-port binding and the trace's manager-side sources.
 
 Conventions
 -----------

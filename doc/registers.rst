@@ -34,10 +34,14 @@ Offset    Name                Access  Fields
                                       entries (2**RID_W), [31:24] FID_W
 0x010     CFG2                RO      [7:0] MAX_OUT_RD, [15:8] MAX_OUT_WR, [23:16]
                                       W_ORDER_DEPTH, [31:24] USER_W
+0x014     CFG3                RO      [7:0] NUM_FMGR (fabric managers: manager ports and the
+                                      debug manager), [15:8] DBG_IDX (the debug manager's
+                                      fabric manager index, NUM_MGR)
 0x020     IRQ_STATUS          W1C     latched interrupt events, unmasked ("Interrupts"): [0]
                                       FAULT (a fault record entered the fault log); [1]
                                       FAULT_OVF (a fault was not logged); [3] FW; [4] QOS; [5]
-                                      PERF; [6] TRACE; [2], [7], [8], [15:9] reserved, read 0
+                                      PERF; [6] TRACE; [7] DBG_DONE; [8] DBG_ERR; [2],
+                                      [15:9] reserved, read 0
 0x024     IRQ_ENABLE          RW      [15:0] enable per IRQ_STATUS bit (reserved bits read 0);
                                       reset 0
 0x028     IRQ_PENDING         RO      [15:0] IRQ_STATUS & IRQ_ENABLE
@@ -53,9 +57,8 @@ Offset    Name                Access  Fields
                                       global control 0x3000 to 0x30FF ("Performance monitor
                                       registers")
 0x3100    Trace               mixed   0x3100 to 0x33FF ("Trace registers")
-0x3400    reserved            --      0x3400 to 0x37FF: debug manager (not built); PSLVERR
-0x4000    reserved            --      0x4000 to 0x7FFF: outstanding-transaction snapshot (not
-                                      built); PSLVERR
+0x3400    Debug manager       mixed   0x3400 to 0x3FFF ("Debug manager registers")
+0x4000    Snapshot            mixed   0x4000 to 0x7FFF ("Snapshot registers")
 ========  ==================  ======  =========================================================
 
 All other offsets return ``pslverr``, among them the arbiter blocks of subordinates that do not
@@ -106,8 +109,9 @@ Bit       Name         Source
 4         QOS          a regulator started raising AxQOS on a missed latency target
 5         PERF         a performance counter overflowed
 6         TRACE        the trace stopped: full in stop mode, or a trigger
-7, 8      DBG_DONE,    debug manager transfer done, error (reserved: not built)
-          DBG_ERR
+7         DBG_DONE     a debug-manager transfer completed
+8         DBG_ERR      a debug-manager start was refused (busy or illegal attributes), or a
+                       transfer ended with SLVERR or DECERR
 ========  ===========  ============================================================================
 
 Fault log
@@ -145,17 +149,18 @@ Offset    Name                Access  Fields
                                       PENDING (RO): a swap is requested and not yet done by
                                       both channels; [2] BAD_FRAME (W1C): the last commit had
                                       ARB_FRAME_LEN > ARB_SLOTS (TDMA off is loaded); [3]
-                                      BAD_SLOT (W1C): the last commit had a reserved slot
-                                      within the frame naming a manager >= NUM_MGR (loaded as
+                                      BAD_SLOT (W1C): the last commit had a slot within the
+                                      frame with a value above NUM_FMGR (loaded as
                                       unreserved); reset 0
 +0x14     ARB_IRQ_EN          RW      [0], [2], [3]: interrupt enable of ARB_STATUS bits 0, 2,
                                       3; reset 0
-+0x20+4k  ARB_SEND_LIMIT_k    RW      k = 0 .. ceil(NUM_MGR/2)-1: [11:0] send
-                                      limit of manager 2k, [27:16] of manager 2k+1, in beats;
++0x20+4k  ARB_SEND_LIMIT_k    RW      k = 0 .. ceil(NUM_FMGR/2)-1: [11:0] send
+                                      limit of fabric manager 2k, [27:16] of 2k+1, in beats;
                                       0 and 1: one grant per sequence; reset 0
 +0x40+4k  ARB_SLOT_k          RW      shadow, k = 0 .. ARB_SLOTS/8-1: slot 8k+j
-                                      in bits [4j+3:4j]: [4j+3] reserved, [4j+2:4j] owner
-                                      manager index; reset 0 (unreserved)
+                                      in bits [4j+3:4j]: 0 = unreserved, m + 1 = reserved for
+                                      fabric manager m (m = NUM_MGR: the debug manager);
+                                      reset 0 (unreserved)
 ========  ==================  ======  =========================================================
 
 ARB_SLOTS is 64 in smartnic-main (8 slot words) and 16 in bringup-min (2 slot words).
@@ -268,9 +273,10 @@ Offset    Name                Access  Fields
                                       first page, address bits [43:12]; reset 0
 +0x104    REGION_LIMIT_r      RW      shadow, [31:0] last page (inclusive), address bits
                                       [43:12]; reset 0
-+0x108    REGION_PERM_r       RW      shadow, [7:0] RD_MASK (bit m: manager m may read),
-                                      [15:8] WR_MASK (bit m: manager m may write); bits for
-                                      m >= NUM_MGR read 0; reset 0
++0x108    REGION_PERM_r       RW      shadow, [NUM_FMGR-1:0] RD_MASK (bit m: fabric manager
+                                      m may read), [16+NUM_FMGR-1:16] WR_MASK (bit m: fabric
+                                      manager m may write; bit NUM_MGR: the debug manager);
+                                      other bits read 0; reset 0
 +0x10C    REGION_CTRL_r       RW      shadow, [0] EN; [1] ADM_SECURE; [2] ADM_NONSECURE; [3]
                                       ADM_PRIV; [4] ADM_UNPRIV; [5] ADM_DATA; [6] ADM_INSTR;
                                       reset 0
@@ -518,3 +524,54 @@ Programming sequence: STOP and wait for ACTIVE = 0 and BUSY = 0; CLEAR; write TR
 filter and TRACE_TRIG; START (or arm a start trigger). To read: STOP (or wait for the
 interrupt), wait for BUSY = 0, read TRACE_WR_PTR, set TRACE_RD_PTR to the oldest entry and read
 four words per entry; TRACE_LOST gives the drops.
+
+Debug manager registers
+-----------------------
+
+Range 0x3400-0x3FFF, served by the debug manager's register-bus block (``hk_dbg_regs``;
+``doc/units/dbg.rst``). Other offsets of the range return ``pslverr``. ``NW = 16 x DATA_W / 32``
+buffer words (128 in smartnic-main, 32 in bringup-min).
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
+0x3400    DBG_ADDR_LO         RW      [31:0] start address bits [31:0]; reset 0
+0x3404    DBG_ADDR_HI         RW      [ADDR_W-33:0] address bits [ADDR_W-1:32] (one stored,
+                                      unused bit when ADDR_W = 32); reset 0
+0x3408    DBG_CFG             RW      [3:0] LEN; [6:4] SIZE; [9:8] BURST (reset 1, INCR);
+                                      [12] WRITE; [18:16] PROT; [23:20] QOS; [27:24] CACHE
+0x340C    DBG_CMD             WO      [0] START; reads 0
+0x3410    DBG_STATUS          mixed   [0] BUSY (RO); [1] DONE (W1C); [2] REFUSED (W1C); [3]
+                                      BAD_PROG (W1C); [5:4] RESP (RO); [6] RESP_ERR (W1C);
+                                      [12:8] RBEATS (RO); reset 0
+0x3800+4w DBG_WBUF_w          RW      w = 0 .. NW-1: bits [32 (w mod (DATA_W/32)) +: 32] of
+                                      write beat w / (DATA_W/32); reset 0
+0x3C00+4w DBG_RBUF_w          RO      the same layout for the read beats; reset 0
+========  ==================  ======  =========================================================
+
+While BUSY is 1, writes to DBG_ADDR_LO, DBG_ADDR_HI, DBG_CFG and DBG_WBUF_w are ignored and
+return ``pslverr``.
+
+Snapshot registers
+------------------
+
+Range 0x4000-0x7FFF, served by the snapshot's register-bus block (``hk_snap``;
+``doc/units/snapshot.rst``). Other offsets of the range return ``pslverr``; every register is RO
+except SNAP_CMD, and every reset value is 0.
+
+=================  ==================  ======  ================================================
+Offset             Name                Access  Fields
+=================  ==================  ======  ================================================
+0x4000             SNAP_CMD            WO      [0] CAPTURE; reads 0
+0x4004             SNAP_STATUS         RO      [0] VALID: a capture has been taken
+0x4008             SNAP_TIME           RO      [31:0] time base in the capture cycle
+0x4100+0x100m      SNAP_OUT_m          RO      [7:0] RD, [23:16] WR: transactions in flight
++0x04              SNAP_ROB_m          RO      [15:0] RD_BEATS, [23:16] WR_HELD
++0x08              SNAP_AGE_RD_m       RO      [31:0] age of the oldest read in flight
++0x0C              SNAP_AGE_WR_m       RO      [31:0] age of the oldest write in flight
++0x40+4e           SNAP_RD_ENTRY_m_e   RO      read remapper entry e: [7:0] COUNT, [15:8] MID,
+                                               [19:16] DEST, [20] DEST_ERR, [31] VALID
++0x80+4e           SNAP_WR_ENTRY_m_e   RO      write remapper entry e, the same fields
+=================  ==================  ======  ================================================
+
+m = 0 .. NUM_FMGR-1 (the debug manager last), e = 0 .. 2**RID_W-1.

@@ -46,23 +46,23 @@ extern "C" {
 #define HK_CFG0_R__DATA_W_bw 16
 #define HK_CFG0_R__DATA_W_reset 0x100
 
-// reg - hk_cfg1_r
-#define HK_CFG1_R__ADDR_W_bm 0xff
-#define HK_CFG1_R__ADDR_W_bp 0
-#define HK_CFG1_R__ADDR_W_bw 8
-#define HK_CFG1_R__ADDR_W_reset 0x28
-#define HK_CFG1_R__MGR_ID_W_bm 0xff00
-#define HK_CFG1_R__MGR_ID_W_bp 8
-#define HK_CFG1_R__MGR_ID_W_bw 8
-#define HK_CFG1_R__MGR_ID_W_reset 0x8
-#define HK_CFG1_R__RID_ENTRIES_bm 0xff0000
-#define HK_CFG1_R__RID_ENTRIES_bp 16
-#define HK_CFG1_R__RID_ENTRIES_bw 8
-#define HK_CFG1_R__RID_ENTRIES_reset 0x10
-#define HK_CFG1_R__FID_W_bm 0xff000000
-#define HK_CFG1_R__FID_W_bp 24
-#define HK_CFG1_R__FID_W_bw 8
-#define HK_CFG1_R__FID_W_reset 0x8
+// reg - hk_cfg1_r_V_FID_W_9
+#define HK_CFG1_R_V_FID_W_9__ADDR_W_bm 0xff
+#define HK_CFG1_R_V_FID_W_9__ADDR_W_bp 0
+#define HK_CFG1_R_V_FID_W_9__ADDR_W_bw 8
+#define HK_CFG1_R_V_FID_W_9__ADDR_W_reset 0x28
+#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bm 0xff00
+#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bp 8
+#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bw 8
+#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_reset 0x8
+#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bm 0xff0000
+#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bp 16
+#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bw 8
+#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_reset 0x10
+#define HK_CFG1_R_V_FID_W_9__FID_W_bm 0xff000000
+#define HK_CFG1_R_V_FID_W_9__FID_W_bp 24
+#define HK_CFG1_R_V_FID_W_9__FID_W_bw 8
+#define HK_CFG1_R_V_FID_W_9__FID_W_reset 0x9
 
 // reg - hk_cfg2_r
 #define HK_CFG2_R__MAX_OUT_RD_bm 0xff
@@ -81,6 +81,16 @@ extern "C" {
 #define HK_CFG2_R__USER_W_bp 24
 #define HK_CFG2_R__USER_W_bw 8
 #define HK_CFG2_R__USER_W_reset 0x8
+
+// reg - hk_cfg3_r
+#define HK_CFG3_R__NUM_FMGR_bm 0xff
+#define HK_CFG3_R__NUM_FMGR_bp 0
+#define HK_CFG3_R__NUM_FMGR_bw 8
+#define HK_CFG3_R__NUM_FMGR_reset 0x9
+#define HK_CFG3_R__DBG_IDX_bm 0xff00
+#define HK_CFG3_R__DBG_IDX_bp 8
+#define HK_CFG3_R__DBG_IDX_bw 8
+#define HK_CFG3_R__DBG_IDX_reset 0x8
 
 // reg - hk_irq_status_r
 #define HK_IRQ_STATUS_R__FAULT_bm 0x1
@@ -107,6 +117,14 @@ extern "C" {
 #define HK_IRQ_STATUS_R__TRACE_bp 6
 #define HK_IRQ_STATUS_R__TRACE_bw 1
 #define HK_IRQ_STATUS_R__TRACE_reset 0x0
+#define HK_IRQ_STATUS_R__DBG_DONE_bm 0x80
+#define HK_IRQ_STATUS_R__DBG_DONE_bp 7
+#define HK_IRQ_STATUS_R__DBG_DONE_bw 1
+#define HK_IRQ_STATUS_R__DBG_DONE_reset 0x0
+#define HK_IRQ_STATUS_R__DBG_ERR_bm 0x100
+#define HK_IRQ_STATUS_R__DBG_ERR_bp 8
+#define HK_IRQ_STATUS_R__DBG_ERR_bw 1
+#define HK_IRQ_STATUS_R__DBG_ERR_reset 0x0
 
 // reg - hk_irq_enable_r
 #define HK_IRQ_ENABLE_R__FAULT_bm 0x1
@@ -133,6 +151,14 @@ extern "C" {
 #define HK_IRQ_ENABLE_R__TRACE_bp 6
 #define HK_IRQ_ENABLE_R__TRACE_bw 1
 #define HK_IRQ_ENABLE_R__TRACE_reset 0x0
+#define HK_IRQ_ENABLE_R__DBG_DONE_bm 0x80
+#define HK_IRQ_ENABLE_R__DBG_DONE_bp 7
+#define HK_IRQ_ENABLE_R__DBG_DONE_bw 1
+#define HK_IRQ_ENABLE_R__DBG_DONE_reset 0x0
+#define HK_IRQ_ENABLE_R__DBG_ERR_bm 0x100
+#define HK_IRQ_ENABLE_R__DBG_ERR_bp 8
+#define HK_IRQ_ENABLE_R__DBG_ERR_bw 1
+#define HK_IRQ_ENABLE_R__DBG_ERR_reset 0x0
 
 // reg - hk_irq_pending_r
 #define HK_IRQ_PENDING_R__FAULT_bm 0x1
@@ -159,6 +185,14 @@ extern "C" {
 #define HK_IRQ_PENDING_R__TRACE_bp 6
 #define HK_IRQ_PENDING_R__TRACE_bw 1
 #define HK_IRQ_PENDING_R__TRACE_reset 0x0
+#define HK_IRQ_PENDING_R__DBG_DONE_bm 0x80
+#define HK_IRQ_PENDING_R__DBG_DONE_bp 7
+#define HK_IRQ_PENDING_R__DBG_DONE_bw 1
+#define HK_IRQ_PENDING_R__DBG_DONE_reset 0x0
+#define HK_IRQ_PENDING_R__DBG_ERR_bm 0x100
+#define HK_IRQ_PENDING_R__DBG_ERR_bp 8
+#define HK_IRQ_PENDING_R__DBG_ERR_bw 1
+#define HK_IRQ_PENDING_R__DBG_ERR_reset 0x0
 
 // reg - hk_arb_rf::ARB_CTRL
 #define HK_ARB_RF__ARB_CTRL__QOS_EN_bm 0x1
@@ -269,8 +303,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t ARB_STATUS;
     uint32_t ARB_IRQ_EN;
     uint8_t RESERVED_18_1f[0x8];
-    uint32_t ARB_SEND_LIMIT[4];
-    uint8_t RESERVED_30_3f[0x10];
+    uint32_t ARB_SEND_LIMIT[5];
+    uint8_t RESERVED_34_3f[0xc];
     uint32_t ARB_SLOT[8];
     uint8_t RESERVED_60_7f[0x20];
 } hk_arb_rf__stride80_t;
@@ -722,10 +756,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_FW_RF__FW_CFG__ADDR_W_bp 8
 #define HK_FW_RF__FW_CFG__ADDR_W_bw 8
 #define HK_FW_RF__FW_CFG__ADDR_W_reset 0x28
-#define HK_FW_RF__FW_CFG__NUM_MGR_bm 0xff0000
-#define HK_FW_RF__FW_CFG__NUM_MGR_bp 16
-#define HK_FW_RF__FW_CFG__NUM_MGR_bw 8
-#define HK_FW_RF__FW_CFG__NUM_MGR_reset 0x8
+#define HK_FW_RF__FW_CFG__NUM_FMGR_bm 0xff0000
+#define HK_FW_RF__FW_CFG__NUM_FMGR_bp 16
+#define HK_FW_RF__FW_CFG__NUM_FMGR_bw 8
+#define HK_FW_RF__FW_CFG__NUM_FMGR_reset 0x9
 
 // reg - hk_fw_region_rf::BASE
 #define HK_FW_REGION_RF__BASE__PAGE_bm 0xffffffff
@@ -740,13 +774,13 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_FW_REGION_RF__LIMIT__PAGE_reset 0x0
 
 // reg - hk_fw_region_rf::PERM
-#define HK_FW_REGION_RF__PERM__RD_MASK_bm 0xff
+#define HK_FW_REGION_RF__PERM__RD_MASK_bm 0x1ff
 #define HK_FW_REGION_RF__PERM__RD_MASK_bp 0
-#define HK_FW_REGION_RF__PERM__RD_MASK_bw 8
+#define HK_FW_REGION_RF__PERM__RD_MASK_bw 9
 #define HK_FW_REGION_RF__PERM__RD_MASK_reset 0x0
-#define HK_FW_REGION_RF__PERM__WR_MASK_bm 0xff00
-#define HK_FW_REGION_RF__PERM__WR_MASK_bp 8
-#define HK_FW_REGION_RF__PERM__WR_MASK_bw 8
+#define HK_FW_REGION_RF__PERM__WR_MASK_bm 0x1ff0000
+#define HK_FW_REGION_RF__PERM__WR_MASK_bp 16
+#define HK_FW_REGION_RF__PERM__WR_MASK_bw 9
 #define HK_FW_REGION_RF__PERM__WR_MASK_reset 0x0
 
 // reg - hk_fw_region_rf::CTRL
@@ -1271,14 +1305,211 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TRACE_DATA3;
 } hk_trace_rf_t;
 
-// addrmap - hk_regs
+// reg - hk_dbg_rf::DBG_ADDR_LO
+#define HK_DBG_RF__DBG_ADDR_LO__ADDR_bm 0xffffffff
+#define HK_DBG_RF__DBG_ADDR_LO__ADDR_bp 0
+#define HK_DBG_RF__DBG_ADDR_LO__ADDR_bw 32
+#define HK_DBG_RF__DBG_ADDR_LO__ADDR_reset 0x0
+
+// reg - hk_dbg_rf::DBG_ADDR_HI
+#define HK_DBG_RF__DBG_ADDR_HI__ADDR_bm 0xff
+#define HK_DBG_RF__DBG_ADDR_HI__ADDR_bp 0
+#define HK_DBG_RF__DBG_ADDR_HI__ADDR_bw 8
+#define HK_DBG_RF__DBG_ADDR_HI__ADDR_reset 0x0
+
+// reg - hk_dbg_rf::DBG_CFG
+#define HK_DBG_RF__DBG_CFG__LEN_bm 0xf
+#define HK_DBG_RF__DBG_CFG__LEN_bp 0
+#define HK_DBG_RF__DBG_CFG__LEN_bw 4
+#define HK_DBG_RF__DBG_CFG__LEN_reset 0x0
+#define HK_DBG_RF__DBG_CFG__SIZE_bm 0x70
+#define HK_DBG_RF__DBG_CFG__SIZE_bp 4
+#define HK_DBG_RF__DBG_CFG__SIZE_bw 3
+#define HK_DBG_RF__DBG_CFG__SIZE_reset 0x0
+#define HK_DBG_RF__DBG_CFG__BURST_bm 0x300
+#define HK_DBG_RF__DBG_CFG__BURST_bp 8
+#define HK_DBG_RF__DBG_CFG__BURST_bw 2
+#define HK_DBG_RF__DBG_CFG__BURST_reset 0x1
+#define HK_DBG_RF__DBG_CFG__WRITE_bm 0x1000
+#define HK_DBG_RF__DBG_CFG__WRITE_bp 12
+#define HK_DBG_RF__DBG_CFG__WRITE_bw 1
+#define HK_DBG_RF__DBG_CFG__WRITE_reset 0x0
+#define HK_DBG_RF__DBG_CFG__PROT_bm 0x70000
+#define HK_DBG_RF__DBG_CFG__PROT_bp 16
+#define HK_DBG_RF__DBG_CFG__PROT_bw 3
+#define HK_DBG_RF__DBG_CFG__PROT_reset 0x0
+#define HK_DBG_RF__DBG_CFG__QOS_bm 0xf00000
+#define HK_DBG_RF__DBG_CFG__QOS_bp 20
+#define HK_DBG_RF__DBG_CFG__QOS_bw 4
+#define HK_DBG_RF__DBG_CFG__QOS_reset 0x0
+#define HK_DBG_RF__DBG_CFG__CACHE_bm 0xf000000
+#define HK_DBG_RF__DBG_CFG__CACHE_bp 24
+#define HK_DBG_RF__DBG_CFG__CACHE_bw 4
+#define HK_DBG_RF__DBG_CFG__CACHE_reset 0x0
+
+// reg - hk_dbg_rf::DBG_CMD
+#define HK_DBG_RF__DBG_CMD__START_bm 0x1
+#define HK_DBG_RF__DBG_CMD__START_bp 0
+#define HK_DBG_RF__DBG_CMD__START_bw 1
+#define HK_DBG_RF__DBG_CMD__START_reset 0x0
+
+// reg - hk_dbg_rf::DBG_STATUS
+#define HK_DBG_RF__DBG_STATUS__BUSY_bm 0x1
+#define HK_DBG_RF__DBG_STATUS__BUSY_bp 0
+#define HK_DBG_RF__DBG_STATUS__BUSY_bw 1
+#define HK_DBG_RF__DBG_STATUS__BUSY_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__DONE_bm 0x2
+#define HK_DBG_RF__DBG_STATUS__DONE_bp 1
+#define HK_DBG_RF__DBG_STATUS__DONE_bw 1
+#define HK_DBG_RF__DBG_STATUS__DONE_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__REFUSED_bm 0x4
+#define HK_DBG_RF__DBG_STATUS__REFUSED_bp 2
+#define HK_DBG_RF__DBG_STATUS__REFUSED_bw 1
+#define HK_DBG_RF__DBG_STATUS__REFUSED_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__BAD_PROG_bm 0x8
+#define HK_DBG_RF__DBG_STATUS__BAD_PROG_bp 3
+#define HK_DBG_RF__DBG_STATUS__BAD_PROG_bw 1
+#define HK_DBG_RF__DBG_STATUS__BAD_PROG_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__RESP_bm 0x30
+#define HK_DBG_RF__DBG_STATUS__RESP_bp 4
+#define HK_DBG_RF__DBG_STATUS__RESP_bw 2
+#define HK_DBG_RF__DBG_STATUS__RESP_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__RESP_ERR_bm 0x40
+#define HK_DBG_RF__DBG_STATUS__RESP_ERR_bp 6
+#define HK_DBG_RF__DBG_STATUS__RESP_ERR_bw 1
+#define HK_DBG_RF__DBG_STATUS__RESP_ERR_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__RBEATS_bm 0x1f00
+#define HK_DBG_RF__DBG_STATUS__RBEATS_bp 8
+#define HK_DBG_RF__DBG_STATUS__RBEATS_bw 5
+#define HK_DBG_RF__DBG_STATUS__RBEATS_reset 0x0
+
+// reg - hk_dbg_rf::DBG_WBUF
+#define HK_DBG_RF__DBG_WBUF__DATA_bm 0xffffffff
+#define HK_DBG_RF__DBG_WBUF__DATA_bp 0
+#define HK_DBG_RF__DBG_WBUF__DATA_bw 32
+#define HK_DBG_RF__DBG_WBUF__DATA_reset 0x0
+
+// reg - hk_dbg_rf::DBG_RBUF
+#define HK_DBG_RF__DBG_RBUF__DATA_bm 0xffffffff
+#define HK_DBG_RF__DBG_RBUF__DATA_bp 0
+#define HK_DBG_RF__DBG_RBUF__DATA_bw 32
+#define HK_DBG_RF__DBG_RBUF__DATA_reset 0x0
+
+// regfile - hk_dbg_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t DBG_ADDR_LO;
+    uint32_t DBG_ADDR_HI;
+    uint32_t DBG_CFG;
+    uint32_t DBG_CMD;
+    uint32_t DBG_STATUS;
+    uint8_t RESERVED_14_3ff[0x3ec];
+    uint32_t DBG_WBUF[128];
+    uint8_t RESERVED_600_7ff[0x200];
+    uint32_t DBG_RBUF[128];
+} hk_dbg_rf_t;
+
+// reg - hk_snap_rf::SNAP_CMD
+#define HK_SNAP_RF__SNAP_CMD__CAPTURE_bm 0x1
+#define HK_SNAP_RF__SNAP_CMD__CAPTURE_bp 0
+#define HK_SNAP_RF__SNAP_CMD__CAPTURE_bw 1
+#define HK_SNAP_RF__SNAP_CMD__CAPTURE_reset 0x0
+
+// reg - hk_snap_rf::SNAP_STATUS
+#define HK_SNAP_RF__SNAP_STATUS__VALID_bm 0x1
+#define HK_SNAP_RF__SNAP_STATUS__VALID_bp 0
+#define HK_SNAP_RF__SNAP_STATUS__VALID_bw 1
+#define HK_SNAP_RF__SNAP_STATUS__VALID_reset 0x0
+
+// reg - hk_snap_rf::SNAP_TIME
+#define HK_SNAP_RF__SNAP_TIME__TIME_bm 0xffffffff
+#define HK_SNAP_RF__SNAP_TIME__TIME_bp 0
+#define HK_SNAP_RF__SNAP_TIME__TIME_bw 32
+#define HK_SNAP_RF__SNAP_TIME__TIME_reset 0x0
+
+// reg - hk_snap_mgr_rf::SNAP_OUT
+#define HK_SNAP_MGR_RF__SNAP_OUT__RD_bm 0xff
+#define HK_SNAP_MGR_RF__SNAP_OUT__RD_bp 0
+#define HK_SNAP_MGR_RF__SNAP_OUT__RD_bw 8
+#define HK_SNAP_MGR_RF__SNAP_OUT__RD_reset 0x0
+#define HK_SNAP_MGR_RF__SNAP_OUT__WR_bm 0xff0000
+#define HK_SNAP_MGR_RF__SNAP_OUT__WR_bp 16
+#define HK_SNAP_MGR_RF__SNAP_OUT__WR_bw 8
+#define HK_SNAP_MGR_RF__SNAP_OUT__WR_reset 0x0
+
+// reg - hk_snap_mgr_rf::SNAP_ROB
+#define HK_SNAP_MGR_RF__SNAP_ROB__RD_BEATS_bm 0xffff
+#define HK_SNAP_MGR_RF__SNAP_ROB__RD_BEATS_bp 0
+#define HK_SNAP_MGR_RF__SNAP_ROB__RD_BEATS_bw 16
+#define HK_SNAP_MGR_RF__SNAP_ROB__RD_BEATS_reset 0x0
+#define HK_SNAP_MGR_RF__SNAP_ROB__WR_HELD_bm 0xff0000
+#define HK_SNAP_MGR_RF__SNAP_ROB__WR_HELD_bp 16
+#define HK_SNAP_MGR_RF__SNAP_ROB__WR_HELD_bw 8
+#define HK_SNAP_MGR_RF__SNAP_ROB__WR_HELD_reset 0x0
+
+// reg - hk_snap_mgr_rf::SNAP_AGE_RD
+#define HK_SNAP_MGR_RF__SNAP_AGE_RD__AGE_bm 0xffffffff
+#define HK_SNAP_MGR_RF__SNAP_AGE_RD__AGE_bp 0
+#define HK_SNAP_MGR_RF__SNAP_AGE_RD__AGE_bw 32
+#define HK_SNAP_MGR_RF__SNAP_AGE_RD__AGE_reset 0x0
+
+// reg - hk_snap_mgr_rf::SNAP_AGE_WR
+#define HK_SNAP_MGR_RF__SNAP_AGE_WR__AGE_bm 0xffffffff
+#define HK_SNAP_MGR_RF__SNAP_AGE_WR__AGE_bp 0
+#define HK_SNAP_MGR_RF__SNAP_AGE_WR__AGE_bw 32
+#define HK_SNAP_MGR_RF__SNAP_AGE_WR__AGE_reset 0x0
+
+// reg - hk_snap_mgr_rf::hk_snap_entry_r
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__COUNT_bm 0xff
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__COUNT_bp 0
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__COUNT_bw 8
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__COUNT_reset 0x0
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__MID_bm 0xff00
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__MID_bp 8
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__MID_bw 8
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__MID_reset 0x0
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_bm 0xf0000
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_bp 16
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_bw 4
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_reset 0x0
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_ERR_bm 0x100000
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_ERR_bp 20
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_ERR_bw 1
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__DEST_ERR_reset 0x0
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__VALID_bm 0x80000000
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__VALID_bp 31
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__VALID_bw 1
+#define HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R__VALID_reset 0x0
+
+// regfile - hk_snap_mgr_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t SNAP_OUT;
+    uint32_t SNAP_ROB;
+    uint32_t SNAP_AGE_RD;
+    uint32_t SNAP_AGE_WR;
+    uint8_t RESERVED_10_3f[0x30];
+    uint32_t SNAP_RD_ENTRY[16];
+    uint32_t SNAP_WR_ENTRY[16];
+    uint8_t RESERVED_c0_ff[0x40];
+} hk_snap_mgr_rf__stride100_t;
+
+// regfile - hk_snap_rf
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t SNAP_CMD;
+    uint32_t SNAP_STATUS;
+    uint32_t SNAP_TIME;
+    uint8_t RESERVED_c_ff[0xf4];
+    hk_snap_mgr_rf__stride100_t MGR[9];
+} hk_snap_rf_t;
+
+// addrmap - hk_regs_FID_W_9
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
     uint32_t VERSION;
     uint32_t CFG0;
     uint32_t CFG1;
     uint32_t CFG2;
-    uint8_t RESERVED_14_1f[0xc];
+    uint32_t CFG3;
+    uint8_t RESERVED_18_1f[0x8];
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_PENDING;
@@ -1292,10 +1523,14 @@ typedef struct __attribute__ ((__packed__)) {
     hk_perf_glb_rf_t PERF;
     uint8_t RESERVED_301c_30ff[0xe4];
     hk_trace_rf_t TRACE;
-} hk_regs_t;
+    uint8_t RESERVED_3190_33ff[0x270];
+    hk_dbg_rf_t DBG;
+    uint8_t RESERVED_3e00_3fff[0x200];
+    hk_snap_rf_t SNAP;
+} hk_regs_FID_W_9_t;
 
 
-static_assert(sizeof(hk_regs_t) == 0x3190, "Packing error");
+static_assert(sizeof(hk_regs_FID_W_9_t) == 0x4a00, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -12,9 +12,12 @@
 `include "rdl/hk_regs_trace.rdl"
 `include "rdl/hk_regs_flog.rdl"
 `include "rdl/hk_regs_fw.rdl"
+`include "rdl/hk_regs_dbg.rdl"
+`include "rdl/hk_regs_snap.rdl"
 
 addrmap hk_regs #(
     longint NUM_MGR = 8,
+    longint NUM_FMGR = 9,
     longint NUM_SUB = 8,
     longint DATA_W = 256,
     longint ADDR_W = 40,
@@ -44,11 +47,12 @@ addrmap hk_regs #(
       CFG1 @ 0x00C;
   hk_cfg2_r #(.V_MAX_OUT_RD(MAX_OUT_RD), .V_MAX_OUT_WR(MAX_OUT_WR),
               .V_W_ORDER_DEPTH(W_ORDER_DEPTH), .V_USER_W(USER_W)) CFG2 @ 0x010;
+  hk_cfg3_r #(.V_NUM_FMGR(NUM_FMGR), .V_DBG_IDX(NUM_MGR)) CFG3 @ 0x014;
   hk_irq_status_r IRQ_STATUS @ 0x020;
   hk_irq_enable_r IRQ_ENABLE @ 0x024;
   hk_irq_pending_r IRQ_PENDING @ 0x028;
 
-  hk_arb_rf #(.NUM_MGR(NUM_MGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
+  hk_arb_rf #(.NUM_FMGR(NUM_FMGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
 
   hk_qos_rf QOS[NUM_MGR] @ 0x800 += 0x80;
   hk_perf_grp_rf PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
@@ -57,6 +61,8 @@ addrmap hk_regs #(
                 .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
   hk_flog_rf #(.MGR_ID_W(MGR_ID_W), .NUM_SUB(NUM_SUB), .DEPTH(FAULT_LOG_DEPTH),
                .FW_REGIONS(FW_REGIONS), .NUM_EVT(2 * NUM_MGR + 2 * NUM_SUB)) FLOG @ 0x0C00;
-  hk_fw_rf #(.NUM_MGR(NUM_MGR), .FW_REGIONS(FW_REGIONS), .ADDR_W(ADDR_W)) FW[NUM_SUB] @ 0x1000
+  hk_fw_rf #(.NUM_FMGR(NUM_FMGR), .FW_REGIONS(FW_REGIONS), .ADDR_W(ADDR_W)) FW[NUM_SUB] @ 0x1000
       += 0x200;
+  hk_dbg_rf #(.DATA_W(DATA_W), .ADDR_W(ADDR_W)) DBG @ 0x3400;
+  hk_snap_rf #(.NUM_FMGR(NUM_FMGR), .RID_ENTRIES(RID_ENTRIES)) SNAP @ 0x4000;
 };

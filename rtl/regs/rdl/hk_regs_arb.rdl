@@ -1,7 +1,7 @@
 // Hickory-AXI register description: the arbiter block of one subordinate port (Hickory-AXI
 // registers, "Arbiter registers"; the arbiter unit page). Part of hk_regs.rdl.
 
-regfile hk_arb_rf #(longint NUM_MGR = 8, longint ARB_SLOTS = 64) {
+regfile hk_arb_rf #(longint NUM_FMGR = 9, longint ARB_SLOTS = 64) {
   name = "ARB";
   desc = "Two-level arbiter of one subordinate port (AW and AR).";
 
@@ -35,7 +35,7 @@ regfile hk_arb_rf #(longint NUM_MGR = 8, longint ARB_SLOTS = 64) {
     field { sw = r; hw = w; desc = "a swap is requested and not yet done"; } PENDING[1:1] = 0;
     field { sw = rw; onwrite = woclr; hw = w; desc = "the last commit had ARB_FRAME_LEN > ARB_SLOTS"; }
         BAD_FRAME[2:2] = 0;
-    field { sw = rw; onwrite = woclr; hw = w; desc = "the last commit had a slot naming a manager >= NUM_MGR"; }
+    field { sw = rw; onwrite = woclr; hw = w; desc = "the last commit had a slot value above NUM_FMGR (no such manager)"; }
         BAD_SLOT[3:3] = 0;
   } ARB_STATUS @ 0x10;
 
@@ -48,14 +48,14 @@ regfile hk_arb_rf #(longint NUM_MGR = 8, longint ARB_SLOTS = 64) {
 
   reg {
     name = "ARB_SEND_LIMIT";
-    desc = "Send limits in beats of managers 2k and 2k+1; 0 and 1: one grant per sequence.";
+    desc = "Send limits in beats of fabric managers 2k and 2k+1; 0 and 1: one grant per sequence.";
     field { sw = rw; hw = r; } LIMIT_EVEN[11:0] = 0;
     field { sw = rw; hw = r; } LIMIT_ODD[27:16] = 0;
-  } ARB_SEND_LIMIT[(NUM_MGR + 1) / 2] @ 0x20 += 4;
+  } ARB_SEND_LIMIT[(NUM_FMGR + 1) / 2] @ 0x20 += 4;
 
   reg {
     name = "ARB_SLOT";
-    desc = "Shadow: slots 8k to 8k+7, 4 bits each: [3] reserved for the owner, [2:0] owner.";
+    desc = "Shadow: slots 8k to 8k+7, 4 bits each: 0 = unreserved, m + 1 = reserved for fabric manager m.";
     field { sw = rw; hw = r; } SLOT0[3:0] = 0;
     field { sw = rw; hw = r; } SLOT1[7:4] = 0;
     field { sw = rw; hw = r; } SLOT2[11:8] = 0;

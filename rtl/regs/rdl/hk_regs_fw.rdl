@@ -2,7 +2,7 @@
 // 0x200 x s (Hickory-AXI registers, "Firewall registers"; the firewall and fault log page).
 // Part of hk_regs.rdl. "Shadow" registers are loaded into the firewall by a commit.
 
-regfile hk_fw_region_rf #(longint NUM_MGR = 8) {
+regfile hk_fw_region_rf #(longint NUM_FMGR = 9) {
   name = "REGION";
   desc = "Shadow: one region of 4 KB pages, its permissions and AxPROT admission.";
 
@@ -20,9 +20,9 @@ regfile hk_fw_region_rf #(longint NUM_MGR = 8) {
 
   reg {
     name = "REGION_PERM";
-    desc = "Shadow: bit m of RD_MASK / WR_MASK: manager m may read / write.";
-    field { sw = rw; hw = r; } RD_MASK[NUM_MGR-1:0] = 0;
-    field { sw = rw; hw = r; } WR_MASK[8+NUM_MGR-1:8] = 0;
+    desc = "Shadow: bit m of RD_MASK / WR_MASK: fabric manager m may read / write.";
+    field { sw = rw; hw = r; } RD_MASK[NUM_FMGR-1:0] = 0;
+    field { sw = rw; hw = r; } WR_MASK[16+NUM_FMGR-1:16] = 0;
   } PERM @ 0x8;
 
   reg {
@@ -40,7 +40,7 @@ regfile hk_fw_region_rf #(longint NUM_MGR = 8) {
   } CTRL @ 0xC;
 };
 
-regfile hk_fw_rf #(longint NUM_MGR = 8, longint FW_REGIONS = 16, longint ADDR_W = 40) {
+regfile hk_fw_rf #(longint NUM_FMGR = 9, longint FW_REGIONS = 16, longint ADDR_W = 40) {
   name = "FW";
   desc = "Address firewall of one subordinate port.";
 
@@ -84,8 +84,8 @@ regfile hk_fw_rf #(longint NUM_MGR = 8, longint FW_REGIONS = 16, longint ADDR_W 
     default hw = na;
     field { desc = "regions"; } REGIONS[7:0] = FW_REGIONS;
     field { desc = "address width"; } ADDR_W[15:8] = ADDR_W;
-    field { desc = "managers"; } NUM_MGR[23:16] = NUM_MGR;
+    field { desc = "fabric managers (manager ports and the debug manager)"; } NUM_FMGR[23:16] = NUM_FMGR;
   } FW_CFG @ 0x014;
 
-  hk_fw_region_rf #(.NUM_MGR(NUM_MGR)) REGION[FW_REGIONS] @ 0x100 += 0x10;
+  hk_fw_region_rf #(.NUM_FMGR(NUM_FMGR)) REGION[FW_REGIONS] @ 0x100 += 0x10;
 };

@@ -50,9 +50,18 @@ reg hk_cfg2_r #(longint V_MAX_OUT_RD = 32, longint V_MAX_OUT_WR = 32, longint V_
   field { sw = r; hw = na; desc = "AWUSER / ARUSER width"; } USER_W[31:24] = V_USER_W;
 };
 
+reg hk_cfg3_r #(longint V_NUM_FMGR = 9, longint V_DBG_IDX = 8) {
+  name = "CFG3";
+  desc = "Configuration: fabric managers and the debug manager's fabric manager index.";
+  field { sw = r; hw = na; desc = "fabric managers: manager ports and the debug manager"; }
+      NUM_FMGR[7:0] = V_NUM_FMGR;
+  field { sw = r; hw = na; desc = "fabric manager index of the debug manager"; }
+      DBG_IDX[15:8] = V_DBG_IDX;
+};
+
 reg hk_irq_status_r {
   name = "IRQ_STATUS";
-  desc = "Latched interrupt events (unmasked; bit positions of rtl/include/hk_regs.vh; bit 2 and 7 to 15 are reserved); write 1 to clear.";
+  desc = "Latched interrupt events (unmasked; bit positions of rtl/include/hk_regs.vh; bit 2 and 9 to 15 are reserved); write 1 to clear.";
   default sw = rw;
   default onwrite = woclr;
   default hw = w;
@@ -62,6 +71,9 @@ reg hk_irq_status_r {
   field { desc = "a regulator started raising AxQOS"; } QOS[4:4] = 0;
   field { desc = "a performance counter overflowed"; } PERF[5:5] = 0;
   field { desc = "the trace stopped"; } TRACE[6:6] = 0;
+  field { desc = "a debug-manager transfer completed"; } DBG_DONE[7:7] = 0;
+  field { desc = "a debug-manager start was refused or a transfer ended with SLVERR or DECERR"; }
+      DBG_ERR[8:8] = 0;
 };
 
 reg hk_irq_pending_r {
@@ -75,6 +87,8 @@ reg hk_irq_pending_r {
   field {} QOS[4:4] = 0;
   field {} PERF[5:5] = 0;
   field {} TRACE[6:6] = 0;
+  field {} DBG_DONE[7:7] = 0;
+  field {} DBG_ERR[8:8] = 0;
 };
 
 reg hk_irq_enable_r {
@@ -88,4 +102,6 @@ reg hk_irq_enable_r {
   field {} QOS[4:4] = 0;
   field {} PERF[5:5] = 0;
   field {} TRACE[6:6] = 0;
+  field {} DBG_DONE[7:7] = 0;
+  field {} DBG_ERR[8:8] = 0;
 };
