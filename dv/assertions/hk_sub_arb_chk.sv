@@ -60,7 +60,7 @@ module hk_sub_arb_chk #(
 
   localparam integer MIN_IDX_W = (NUM_MGR > 1) ? $clog2(NUM_MGR) : 1;
 
-  if (NUM_MGR < 1 || NUM_MGR > 8) begin : g_bad_num_mgr
+  if (NUM_MGR < 1 || NUM_MGR > 9) begin : g_bad_num_mgr
     initial $fatal(1, "ERROR: hk_sub_arb_chk: NUM_MGR = %0d is not supported", NUM_MGR);
   end
   if (MGR_IDX_W < MIN_IDX_W) begin : g_bad_mgr_idx_w
@@ -145,31 +145,32 @@ module hk_sub_arb_chk #(
   logic [6:0] act_frame_q;
   logic [8:0] act_slot_beats_q;  // 1 .. 256
   logic       act_rsv_q                                                             [ARB_SLOTS];
-  logic [2:0] act_mgr_q                                                             [ARB_SLOTS];
+  logic [3:0] act_mgr_q                                                             [ARB_SLOTS];
   logic [6:0] pos_q;
   logic [9:0] used_q;  // beats charged to the current slot (a burst may overrun it)
 
-  // The shadow as the swap loads it: a frame longer than the table gives TDMA off; a reserved
-  // slot naming no manager is loaded as unreserved.
+  // The shadow as the swap loads it: a frame longer than the table gives TDMA off; slot value
+  // 0 is unreserved, m + 1 reserves the slot for fabric manager m, a value above NUM_MGR (no
+  // such manager) is loaded as unreserved (Hickory-AXI registers, "Arbiter registers").
   logic [6:0] ld_frame;
   logic [8:0] ld_slot_beats;
   logic       ld_rsv                                                                [ARB_SLOTS];
-  logic [2:0] ld_mgr                                                                [ARB_SLOTS];
+  logic [3:0] ld_mgr                                                                [ARB_SLOTS];
   always_comb begin
     ld_frame = (32'(cfg_i[HK_ARB_CFG_FRAME_LSB+:7]) > ARB_SLOTS) ? 7'd0 :
         cfg_i[HK_ARB_CFG_FRAME_LSB+:7];
     ld_slot_beats = 9'(cfg_i[HK_ARB_CFG_SLOT_LEN_LSB+:8]) + 9'd1;
     for (int k = 0; k < ARB_SLOTS; k++) begin
-      ld_rsv[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+3] &&
-          32'(cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:3]) < NUM_MGR;
-      ld_mgr[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:3];
+      ld_rsv[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4] != 4'd0 &&
+          32'(cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4]) <= NUM_MGR;
+      ld_mgr[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4] - 4'd1;
     end
   end
 
   logic [6:0] cur_frame;
   logic [8:0] cur_slot_beats;
   logic       cur_rsv        [ARB_SLOTS];
-  logic [2:0] cur_mgr        [ARB_SLOTS];
+  logic [3:0] cur_mgr        [ARB_SLOTS];
   logic [6:0] cur_pos;
   logic [9:0] cur_used;
   always_comb begin
@@ -185,7 +186,7 @@ module hk_sub_arb_chk #(
 
   // Owner of the current slot.
   logic       own_valid;
-  logic [2:0] own_mgr;
+  logic [3:0] own_mgr;
   always_comb begin
     own_valid = 1'b0;
     own_mgr   = '0;

@@ -129,6 +129,10 @@ module hk_xbar_chk (
   `include "hk_axi_defs.vh"
 
   localparam integer NM = HK_NUM_MGR;
+  // Fabric managers (architecture specification, "Fabric managers"): the manager ports, then the
+  // debug manager; the fabric ID is {manager index, write-table bit, rid}.
+  localparam integer NFM = HK_NUM_MGR + 1;
+  localparam integer FID_MGR_LSB = HK_RID_W + 1;
   localparam integer NS = HK_NUM_SUB;
   localparam integer MIW = HK_MGR_ID_W;
   localparam integer FIW = HK_FID_W;
@@ -453,12 +457,14 @@ module hk_xbar_chk (
 
     a_aw_id_names_manager :
     assert property (@(posedge port_clk) disable iff (port_in_reset)
-        !sub_awvalid[s] || 32'(sub_awid[s*FIW+HK_RID_W+:HK_MGR_IDX_W]) < NM)
-    else $error("%m: AWID 0x%0h at subordinate %0d names no manager", sub_awid[s*FIW+:FIW], s);
+        !sub_awvalid[s] || 32'(sub_awid[s*FIW+FID_MGR_LSB+:HK_MGR_IDX_W]) < NFM)
+    else
+      $error("%m: AWID 0x%0h at subordinate %0d names no fabric manager", sub_awid[s*FIW+:FIW], s);
     a_ar_id_names_manager :
     assert property (@(posedge port_clk) disable iff (port_in_reset)
-        !sub_arvalid[s] || 32'(sub_arid[s*FIW+HK_RID_W+:HK_MGR_IDX_W]) < NM)
-    else $error("%m: ARID 0x%0h at subordinate %0d names no manager", sub_arid[s*FIW+:FIW], s);
+        !sub_arvalid[s] || 32'(sub_arid[s*FIW+FID_MGR_LSB+:HK_MGR_IDX_W]) < NFM)
+    else
+      $error("%m: ARID 0x%0h at subordinate %0d names no fabric manager", sub_arid[s*FIW+:FIW], s);
 
     a_aw_address_mapped :
     assert property (@(posedge port_clk) disable iff (port_in_reset) !sub_awvalid[s] || aw_mapped)

@@ -19,6 +19,11 @@ class hk_dv_cfg;
   static int unsigned user_w;
   static int unsigned mgr_id_w;  // AXI ID width at the manager ports
   static int unsigned rid_w;  // remapped ID width
+  // Fabric managers (architecture specification, "Fabric managers"): the manager ports 0 to
+  // num_mgr - 1 and the debug manager, fabric manager dbg_idx = num_mgr; num_fmgr = num_mgr + 1.
+  // The manager index field of the fabric ID (mgr_idx_w bits) names a fabric manager.
+  static int unsigned num_fmgr;
+  static int unsigned dbg_idx;
   static int unsigned mgr_idx_w;
   static int unsigned sub_idx_w;
   static int unsigned fid_w;  // AXI ID width at the subordinate ports

@@ -178,9 +178,9 @@ class hk_perf_model extends hk_obs_listener;
   endfunction
 
   protected function void mgr_cond(hk_fab_obs o, int unsigned m, bit wr, hk_perf_cond c);
-    bit [7:0] others;
+    bit [hk_fab_obs::NFM-1:0] others;  // every fabric manager but m, the debug manager included
     c.clear();
-    others = ~(8'd1 << m);
+    others = ~(hk_fab_obs::NFM'(1) << m);
     if (!wr) begin
       c.beat = o.m_rvalid[m] && o.m_rready[m];
       c.req = o.x_arvalid[m];

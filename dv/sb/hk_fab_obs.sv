@@ -16,6 +16,7 @@
 class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   localparam int unsigned NM = 8;
   localparam int unsigned NS = 8;
+  localparam int unsigned NFM = NM + 1;  // fabric managers: the ports and the debug manager
   localparam longint unsigned LAT_MAX = 65535;
 
   virtual hk_obs_if vif;
@@ -50,9 +51,9 @@ class hk_fab_obs extends hk_axi_client_pkg::hk_axi_client;
   bit [NS-1:0][63:0] s_awaddr, s_araddr;
   bit [NS-1:0][7:0] s_awlen, s_arlen;
   bit [NS-1:0][3:0] s_awqos, s_arqos;
-  bit [2*NS-1:0][NM-1:0] arb_req, arb_take, arb_owner;
+  bit [2*NS-1:0][NFM-1:0] arb_req, arb_take, arb_owner;
   bit [2*NS-1:0] arb_lvl1, arb_reserved;
-  bit [NS-1:0][NM-1:0] wow;
+  bit [NS-1:0][NFM-1:0] wow;
   bit [31:0] time_base;
   bit rb_req, rb_write;
   bit [15:0] rb_addr;

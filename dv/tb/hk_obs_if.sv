@@ -16,113 +16,114 @@ interface hk_obs_if (
 );
   localparam int unsigned NM = 8;  // most managers
   localparam int unsigned NS = 8;  // most subordinates
+  localparam int unsigned NFM = NM + 1;  // most fabric managers: the ports and the debug manager
 
   // Manager m's fabric-side AXI (hk_xbar g_mgr[m].mgc_*), the fabric width.
-  logic [  NM-1:0]         m_awvalid;
-  logic [  NM-1:0]         m_awready;
-  logic [  NM-1:0][  15:0] m_awid;
-  logic [  NM-1:0][  63:0] m_awaddr;
-  logic [  NM-1:0][   7:0] m_awlen;
-  logic [  NM-1:0][   3:0] m_awqos;
-  logic [  NM-1:0][   5:0] m_awatop;
-  logic [  NM-1:0]         m_wvalid;
-  logic [  NM-1:0]         m_wready;
-  logic [  NM-1:0]         m_bvalid;
-  logic [  NM-1:0]         m_bready;
-  logic [  NM-1:0][  15:0] m_bid;
-  logic [  NM-1:0][   1:0] m_bresp;
-  logic [  NM-1:0]         m_arvalid;
-  logic [  NM-1:0]         m_arready;
-  logic [  NM-1:0][  15:0] m_arid;
-  logic [  NM-1:0][  63:0] m_araddr;
-  logic [  NM-1:0][   7:0] m_arlen;
-  logic [  NM-1:0][   3:0] m_arqos;
-  logic [  NM-1:0]         m_rvalid;
-  logic [  NM-1:0]         m_rready;
-  logic [  NM-1:0][  15:0] m_rid;
-  logic [  NM-1:0][   1:0] m_rresp;
-  logic [  NM-1:0]         m_rlast;
+  logic [  NM-1:0]          m_awvalid;
+  logic [  NM-1:0]          m_awready;
+  logic [  NM-1:0][   15:0] m_awid;
+  logic [  NM-1:0][   63:0] m_awaddr;
+  logic [  NM-1:0][    7:0] m_awlen;
+  logic [  NM-1:0][    3:0] m_awqos;
+  logic [  NM-1:0][    5:0] m_awatop;
+  logic [  NM-1:0]          m_wvalid;
+  logic [  NM-1:0]          m_wready;
+  logic [  NM-1:0]          m_bvalid;
+  logic [  NM-1:0]          m_bready;
+  logic [  NM-1:0][   15:0] m_bid;
+  logic [  NM-1:0][    1:0] m_bresp;
+  logic [  NM-1:0]          m_arvalid;
+  logic [  NM-1:0]          m_arready;
+  logic [  NM-1:0][   15:0] m_arid;
+  logic [  NM-1:0][   63:0] m_araddr;
+  logic [  NM-1:0][    7:0] m_arlen;
+  logic [  NM-1:0][    3:0] m_arqos;
+  logic [  NM-1:0]          m_rvalid;
+  logic [  NM-1:0]          m_rready;
+  logic [  NM-1:0][   15:0] m_rid;
+  logic [  NM-1:0][    1:0] m_rresp;
+  logic [  NM-1:0]          m_rlast;
 
   // Manager node m towards the request crossbar (top_aw_* / top_ar_*): handshake, decoded
   // subordinate and the AX payload fields (architecture, "Fabric channels").
-  logic [  NM-1:0]         x_awvalid;
-  logic [  NM-1:0]         x_awready;
-  logic [  NM-1:0][   3:0] x_awsub;
-  logic [  NM-1:0][  63:0] x_awaddr;
-  logic [  NM-1:0][   7:0] x_awlen;
-  logic [  NM-1:0][   2:0] x_awsize;
-  logic [  NM-1:0][   1:0] x_awburst;
-  logic [  NM-1:0][  15:0] x_awmid;
-  logic [  NM-1:0]         x_arvalid;
-  logic [  NM-1:0]         x_arready;
-  logic [  NM-1:0][   3:0] x_arsub;
-  logic [  NM-1:0][  63:0] x_araddr;
-  logic [  NM-1:0][   7:0] x_arlen;
-  logic [  NM-1:0][   2:0] x_arsize;
-  logic [  NM-1:0][   1:0] x_arburst;
-  logic [  NM-1:0][  15:0] x_armid;
+  logic [  NM-1:0]          x_awvalid;
+  logic [  NM-1:0]          x_awready;
+  logic [  NM-1:0][    3:0] x_awsub;
+  logic [  NM-1:0][   63:0] x_awaddr;
+  logic [  NM-1:0][    7:0] x_awlen;
+  logic [  NM-1:0][    2:0] x_awsize;
+  logic [  NM-1:0][    1:0] x_awburst;
+  logic [  NM-1:0][   15:0] x_awmid;
+  logic [  NM-1:0]          x_arvalid;
+  logic [  NM-1:0]          x_arready;
+  logic [  NM-1:0][    3:0] x_arsub;
+  logic [  NM-1:0][   63:0] x_araddr;
+  logic [  NM-1:0][    7:0] x_arlen;
+  logic [  NM-1:0][    2:0] x_arsize;
+  logic [  NM-1:0][    1:0] x_arburst;
+  logic [  NM-1:0][   15:0] x_armid;
 
   // Manager node m's decode-error events (the error responder takes a request): write and read.
-  logic [  NM-1:0]         d_awvalid;
-  logic [  NM-1:0][  63:0] d_awaddr;
-  logic [  NM-1:0][  15:0] d_awid;
-  logic [  NM-1:0]         d_arvalid;
-  logic [  NM-1:0][  63:0] d_araddr;
-  logic [  NM-1:0][  15:0] d_arid;
+  logic [  NM-1:0]          d_awvalid;
+  logic [  NM-1:0][   63:0] d_awaddr;
+  logic [  NM-1:0][   15:0] d_awid;
+  logic [  NM-1:0]          d_arvalid;
+  logic [  NM-1:0][   63:0] d_araddr;
+  logic [  NM-1:0][   15:0] d_arid;
 
   // Manager node m's stall outputs.
-  logic [  NM-1:0]         rd_stall_full;
-  logic [  NM-1:0]         rd_stall_dest;
-  logic [  NM-1:0]         rd_stall_space;
-  logic [  NM-1:0]         wr_stall_full;
+  logic [  NM-1:0]          rd_stall_full;
+  logic [  NM-1:0]          rd_stall_dest;
+  logic [  NM-1:0]          rd_stall_space;
+  logic [  NM-1:0]          wr_stall_full;
 
   // Subordinate s's fabric-side streams (top_sub_*), between the crossbars and hk_sub_node.
-  logic [  NS-1:0]         s_awvalid;
-  logic [  NS-1:0]         s_awready;
-  logic [  NS-1:0][  15:0] s_awid;
-  logic [  NS-1:0][  63:0] s_awaddr;
-  logic [  NS-1:0][   7:0] s_awlen;
-  logic [  NS-1:0][   3:0] s_awqos;
-  logic [  NS-1:0]         s_wvalid;
-  logic [  NS-1:0]         s_wready;
-  logic [  NS-1:0]         s_arvalid;
-  logic [  NS-1:0]         s_arready;
-  logic [  NS-1:0][  15:0] s_arid;
-  logic [  NS-1:0][  63:0] s_araddr;
-  logic [  NS-1:0][   7:0] s_arlen;
-  logic [  NS-1:0][   3:0] s_arqos;
-  logic [  NS-1:0]         s_rvalid;
-  logic [  NS-1:0]         s_rready;
+  logic [  NS-1:0]          s_awvalid;
+  logic [  NS-1:0]          s_awready;
+  logic [  NS-1:0][   15:0] s_awid;
+  logic [  NS-1:0][   63:0] s_awaddr;
+  logic [  NS-1:0][    7:0] s_awlen;
+  logic [  NS-1:0][    3:0] s_awqos;
+  logic [  NS-1:0]          s_wvalid;
+  logic [  NS-1:0]          s_wready;
+  logic [  NS-1:0]          s_arvalid;
+  logic [  NS-1:0]          s_arready;
+  logic [  NS-1:0][   15:0] s_arid;
+  logic [  NS-1:0][   63:0] s_araddr;
+  logic [  NS-1:0][    7:0] s_arlen;
+  logic [  NS-1:0][    3:0] s_arqos;
+  logic [  NS-1:0]          s_rvalid;
+  logic [  NS-1:0]          s_rready;
 
   // Arbiter exports of hk_xbar_req, index a = 2s (AW of s) or 2s + 1 (AR of s): request and
-  // taken vectors over the managers, first-level grant, slot owner (one-hot or zero), reserved;
-  // W-order wait, bit m of wow[s].
-  logic [2*NS-1:0][NM-1:0] arb_req;
-  logic [2*NS-1:0][NM-1:0] arb_take;
-  logic [2*NS-1:0]         arb_lvl1;
-  logic [2*NS-1:0][NM-1:0] arb_owner;
-  logic [2*NS-1:0]         arb_reserved;
-  logic [  NS-1:0][NM-1:0] wow;
+  // taken vectors over the fabric managers (bit m: fabric manager m, the debug manager last),
+  // first-level grant, slot owner (one-hot or zero), reserved; W-order wait, bit m of wow[s].
+  logic [2*NS-1:0][NFM-1:0] arb_req;
+  logic [2*NS-1:0][NFM-1:0] arb_take;
+  logic [2*NS-1:0]          arb_lvl1;
+  logic [2*NS-1:0][NFM-1:0] arb_owner;
+  logic [2*NS-1:0]          arb_reserved;
+  logic [  NS-1:0][NFM-1:0] wow;
 
   // Shared time base (top_time).
-  logic [    31:0]         time_base;
+  logic [    31:0]          time_base;
 
   // Register bus (hk_regs to the blocks) and the acknowledges of the two observed blocks.
-  logic                    rb_req;
-  logic                    rb_write;
-  logic [    15:0]         rb_addr;
-  logic [    31:0]         rb_wdata;
-  logic [     3:0]         rb_strb;
-  logic                    rb_ack_perf;
-  logic                    rb_err_perf;
-  logic                    rb_ack_trace;
-  logic                    rb_err_trace;
+  logic                     rb_req;
+  logic                     rb_write;
+  logic [    15:0]          rb_addr;
+  logic [    31:0]          rb_wdata;
+  logic [     3:0]          rb_strb;
+  logic                     rb_ack_perf;
+  logic                     rb_err_perf;
+  logic                     rb_ack_trace;
+  logic                     rb_err_trace;
   // Interrupt event pulses of the two units (irq_evt of hk_regs).
-  logic                    irq_perf;
-  logic                    irq_trace;
+  logic                     irq_perf;
+  logic                     irq_trace;
   // The trace's trigger inputs (one-cycle pulses).
-  logic                    trig_fault;
-  logic                    trig_perf;
+  logic                     trig_fault;
+  logic                     trig_perf;
 
   clocking mon_cb @(posedge aclk);
     default input #1step;

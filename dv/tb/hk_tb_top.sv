@@ -46,6 +46,9 @@ module hk_tb_top;
   localparam integer MGR_DATA_TOT_W = f_mgr_data_lsb(HK_NUM_MGR);
   localparam integer SUB_DATA_TOT_W = f_sub_data_lsb(HK_NUM_SUB);
   localparam integer NM = HK_NUM_MGR;
+  // Fabric managers (architecture specification, "Fabric managers"): the manager ports, then the
+  // debug manager.
+  localparam integer NFM = HK_NUM_MGR + 1;
   localparam integer NS = HK_NUM_SUB;
   localparam integer MIW = HK_MGR_ID_W;
   localparam integer SIW = HK_FID_W;
@@ -688,13 +691,14 @@ module hk_tb_top;
   end
 
   // Arbiter exports of the request crossbar (performance monitor page, "Exports added to other
-  // units"), index 2s (AW of s) or 2s + 1 (AR of s), bit m per manager.
+  // units"), index 2s (AW of s) or 2s + 1 (AR of s), bit m per fabric manager (the request
+  // crossbar serves NFM = NUM_MGR + 1 of them, the debug manager last).
   for (genvar a = 0; a < 16; a++) begin : g_obs_arb
     if (a < 2 * NS) begin : g_on
-      assign u_obs_if.arb_req[a] = 8'(u_dut.u_xbar_req.arb_evt_req_o[a*NM+:NM]);
-      assign u_obs_if.arb_take[a] = 8'(u_dut.u_xbar_req.arb_evt_take_o[a*NM+:NM]);
+      assign u_obs_if.arb_req[a] = 9'(u_dut.u_xbar_req.arb_evt_req_o[a*NFM+:NFM]);
+      assign u_obs_if.arb_take[a] = 9'(u_dut.u_xbar_req.arb_evt_take_o[a*NFM+:NFM]);
       assign u_obs_if.arb_lvl1[a] = u_dut.u_xbar_req.arb_evt_lvl1_o[a];
-      assign u_obs_if.arb_owner[a] = 8'(u_dut.u_xbar_req.arb_evt_owner_o[a*NM+:NM]);
+      assign u_obs_if.arb_owner[a] = 9'(u_dut.u_xbar_req.arb_evt_owner_o[a*NFM+:NFM]);
       assign u_obs_if.arb_reserved[a] = u_dut.u_xbar_req.arb_evt_reserved_o[a];
     end else begin : g_off
       assign u_obs_if.arb_req[a] = '0;
@@ -706,7 +710,7 @@ module hk_tb_top;
   end
   for (genvar s = 0; s < 8; s++) begin : g_obs_wow
     if (s < NS) begin : g_on
-      assign u_obs_if.wow[s] = 8'(u_dut.u_xbar_req.w_order_wait_o[s*NM+:NM]);
+      assign u_obs_if.wow[s] = 9'(u_dut.u_xbar_req.w_order_wait_o[s*NFM+:NFM]);
     end else begin : g_off
       assign u_obs_if.wow[s] = '0;
     end
@@ -766,9 +770,17 @@ module hk_tb_top;
     hk_dv_cfg::user_w = HK_USER_W;
     hk_dv_cfg::mgr_id_w = HK_MGR_ID_W;
     hk_dv_cfg::rid_w = HK_RID_W;
-    hk_dv_cfg::mgr_idx_w = HK_MGR_IDX_W;
+    // Fabric managers, manager index and fabric ID widths as the architecture specification
+    // derives them ("Fabric managers", "IDs"); the top level's derivation must agree.
+    hk_dv_cfg::num_fmgr = HK_NUM_MGR + 1;
+    hk_dv_cfg::dbg_idx = HK_NUM_MGR;
+    hk_dv_cfg::mgr_idx_w = $clog2(hk_dv_cfg::num_fmgr);
     hk_dv_cfg::sub_idx_w = HK_SUB_IDX_W;
-    hk_dv_cfg::fid_w = HK_FID_W;
+    hk_dv_cfg::fid_w = hk_dv_cfg::mgr_idx_w + 1 + HK_RID_W;
+    if (hk_dv_cfg::mgr_idx_w != HK_MGR_IDX_W || hk_dv_cfg::fid_w != HK_FID_W) begin
+      $fatal(1, "hk_tb_top: MGR_IDX_W %0d / FID_W %0d of hk_cfg.vh, the specification's %0d / %0d",
+             HK_MGR_IDX_W, HK_FID_W, hk_dv_cfg::mgr_idx_w, hk_dv_cfg::fid_w);
+    end
     hk_dv_cfg::max_out_rd = HK_MAX_OUT_RD;
     hk_dv_cfg::max_out_wr = HK_MAX_OUT_WR;
     hk_dv_cfg::w_order_depth = HK_W_ORDER_DEPTH;

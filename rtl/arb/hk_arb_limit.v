@@ -10,7 +10,7 @@
 // Timing: the continuing sequence's sum and limit compare come from registers and the
 // sequence owner's request (selected by the registered one-hot), the fresh-sequence compares
 // run per manager in parallel; the grant selects the results through AND-OR muxes.
-// Parameters: NUM_MGR 1..8.
+// Parameters: NUM_MGR 1..9.
 `default_nettype none
 
 module hk_arb_limit #(
@@ -37,9 +37,9 @@ module hk_arb_limit #(
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_arb_limit: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_arb_limit: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end

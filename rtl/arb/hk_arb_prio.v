@@ -6,7 +6,7 @@
 // Timing: every pairwise compare qos[m] >= qos[n] runs in parallel (NUM_MGR x NUM_MGR 4-bit
 // compares), then an AND over n per m: a tree of about 5 gate levels, independent of the 16
 // priority levels and without a chain over the managers.
-// Parameters: NUM_MGR 1..8.
+// Parameters: NUM_MGR 1..9.
 `default_nettype none
 
 module hk_arb_prio #(
@@ -22,9 +22,9 @@ module hk_arb_prio #(
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_arb_prio: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_arb_prio: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end

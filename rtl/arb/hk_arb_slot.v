@@ -8,13 +8,14 @@
 // Swap: while swap_req_i is high, the active copy is loaded from the shadow inputs at the next
 // frame boundary (the grant ending the last slot, any cycle with TDMA off, or a cycle without
 // requests and without a waiting grant); the frame restarts at slot 0. Loaded values are
-// sanitized: a frame length above ARB_SLOTS loads as 0 (TDMA off), a reserved slot naming a
-// manager >= NUM_MGR loads as unreserved. swap_ack_o pulses in the cycle after the swap; no
-// second swap happens until swap_req_i has fallen.
+// sanitized: a frame length above ARB_SLOTS loads as 0 (TDMA off), a slot value above NUM_MGR
+// (value m + 1 reserves the slot for fabric manager m) loads as unreserved. swap_ack_o pulses
+// in the cycle after the swap; no second swap happens until swap_req_i has fallen.
 // Latency: the owner register changes in the cycle after the grant that ends a slot.
 // Timing: the slot-end compare and the remaining-beats difference are formed per manager from
 // registers and request payloads in parallel; the one-hot grant only selects them.
-// Parameters: NUM_MGR 1..8, MGR_IDX_W = max(1, clog2(NUM_MGR)), ARB_SLOTS 8..64 (multiple of 8).
+// Parameters: NUM_MGR 1..9 fabric managers, MGR_IDX_W = max(1, clog2(NUM_MGR)), ARB_SLOTS
+// 8..64 (multiple of 8).
 `default_nettype none
 
 module hk_arb_slot #(
@@ -28,7 +29,7 @@ module hk_arb_slot #(
     // Shadow programming, read only in the cycle of a swap
     input  wire [            6:0] frame_i,      // shadow frame length in slots
     input  wire [            7:0] slot_len_i,   // shadow slot length in beats minus 1
-    input  wire [ARB_SLOTS*4-1:0] table_i,      // shadow slot table {reserved, owner}
+    input  wire [ARB_SLOTS*4-1:0] table_i,      // shadow slot table, 0 or owner + 1
     input  wire                   swap_req_i,   // load the shadow at the next boundary
     output wire                   swap_ack_o,   // the shadow was loaded last cycle
     // Arbitration of the channel
@@ -47,13 +48,14 @@ module hk_arb_slot #(
   localparam integer MGR_IDX_W_EXP = (NUM_MGR > 1) ? $clog2(NUM_MGR) : 1;
   localparam integer EW = 1 + MGR_IDX_W;  // active entry: {valid, owner index}
   localparam [HK_ARB_FRAME_W-1:0] FRAME_MAX = ARB_SLOTS[HK_ARB_FRAME_W-1:0];
-  localparam [HK_ARB_ENTRY_MGR_W:0] MGR_LIMIT = NUM_MGR[HK_ARB_ENTRY_MGR_W:0];  // first bad index
+  localparam [HK_ARB_ENTRY_W-1:0] ENTRY_MAX = NUM_MGR[HK_ARB_ENTRY_W-1:0];  // last valid value
+  localparam [MGR_IDX_W-1:0] IDX_ONE = 1;
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_arb_slot: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_arb_slot: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end
@@ -110,18 +112,18 @@ module hk_arb_slot #(
 
   assign slot_tdma_on = (slot_frame_q != {HK_ARB_FRAME_W{1'b0}});
 
-  // Sanitized shadow: frame length above the table size loads as TDMA off; a reserved slot
-  // naming a manager that does not exist loads as unreserved.
+  // Sanitized shadow: frame length above the table size loads as TDMA off; a slot value above
+  // NUM_MGR names no manager and loads as unreserved. The active entry holds {valid, value - 1}
+  // (a 4-bit decrement per slot, read only in the swap cycle).
   always @(*) begin : p_shadow
-    integer                          k;
-    reg                              rsv;
-    reg     [HK_ARB_ENTRY_MGR_W-1:0] mgr;
+    integer                      k;
+    reg     [HK_ARB_ENTRY_W-1:0] ent;
     slot_frame_shadow = (frame_i > FRAME_MAX) ? {HK_ARB_FRAME_W{1'b0}} : frame_i;
     for (k = 0; k < ARB_SLOTS; k = k + 1) begin
-      rsv = table_i[k*HK_ARB_ENTRY_W+HK_ARB_ENTRY_RSV_BIT];
-      mgr = table_i[k*HK_ARB_ENTRY_W+:HK_ARB_ENTRY_MGR_W];
-      slot_tbl_shadow[k*EW+MGR_IDX_W] = rsv && ({1'b0, mgr} < MGR_LIMIT);
-      slot_tbl_shadow[k*EW+:MGR_IDX_W] = mgr[MGR_IDX_W-1:0];
+      ent = table_i[k*HK_ARB_ENTRY_W+:HK_ARB_ENTRY_W];
+      slot_tbl_shadow[k*EW+MGR_IDX_W] = (ent != HK_ARB_ENTRY_FREE) && (ent <= ENTRY_MAX);
+      // A valid value is at most NUM_MGR <= 2**MGR_IDX_W: its low bits minus one are the index.
+      slot_tbl_shadow[k*EW+:MGR_IDX_W] = ent[MGR_IDX_W-1:0] - IDX_ONE;
     end
   end
 

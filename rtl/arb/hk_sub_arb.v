@@ -14,7 +14,7 @@
 // Timing: requests come from registers; AxQOS priority is a parallel pairwise compare; the slot
 // owner and sequence owner are registers; the grant is one-hot and selects the payload and the
 // per-manager slot and sequence updates through AND-OR muxes.
-// Parameters: NUM_MGR 1..8; MGR_IDX_W = max(1, clog2(NUM_MGR)); PAYLOAD_W >= 1; LEN_LSB and
+// Parameters: NUM_MGR 1..9; MGR_IDX_W = max(1, clog2(NUM_MGR)); PAYLOAD_W >= 1; LEN_LSB and
 // QOS_LSB place the 8-bit AxLEN and 4-bit AxQOS in the payload; ARB_SLOTS 8..64, multiple of 8.
 `default_nettype none
 
@@ -64,9 +64,9 @@ module hk_sub_arb #(
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_sub_arb: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_sub_arb: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end

@@ -14,8 +14,9 @@
 // is denied.
 // Handshakes: valid/ready streams; s_aw_ready_o / s_ar_ready_o do not depend on the verdict;
 // m_ valids are held until taken.
-// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..8; MGR_ID_W 1..16; ADDR_W 16..44;
-// DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 2..16; OUT_MAX >= 1.
+// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..9 fabric managers; MGR_ID_W 1..16;
+// ADDR_W 16..44; DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 2..16;
+// OUT_MAX >= 1.
 `default_nettype none
 
 module hk_fw #(
@@ -184,10 +185,10 @@ module hk_fw #(
         $finish;
       end
     end
-    if ((NUM_MGR < 1) || (NUM_MGR > 8) || (NUM_MGR > (1 << MGR_IDX_W)) || (MGR_IDX_W > 4))
+    if ((NUM_MGR < 1) || (NUM_MGR > 9) || (NUM_MGR > (1 << MGR_IDX_W)) || (MGR_IDX_W > 4))
     begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_fw: NUM_MGR = %0d must be 1..8 and fit MGR_IDX_W (<= 4)", NUM_MGR);
+        $display("ERROR: hk_fw: NUM_MGR = %0d must be 1..9 and fit MGR_IDX_W (<= 4)", NUM_MGR);
         $finish;
       end
     end

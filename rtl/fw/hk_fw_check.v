@@ -6,7 +6,8 @@
 // Latency: combinational. Two page comparators per region in parallel, the mask lookups beside
 // them, then OR trees over the regions; no priority logic (the log encodes deny_o later).
 // Handshakes: none.
-// Parameters: NUM_MGR 1..8, MGR_IDX_W >= 1, ADDR_W 16..44, FW_REGIONS 1..16 (checked by hk_fw).
+// Parameters: NUM_MGR 1..9 fabric managers, MGR_IDX_W >= 1, ADDR_W 16..44, FW_REGIONS 1..16
+// (checked by hk_fw).
 `default_nettype none
 
 module hk_fw_check #(

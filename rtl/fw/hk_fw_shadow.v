@@ -14,7 +14,8 @@
 // Handshakes: acc_i one cycle per access; commit_req_o level until commit_ack_i.
 // Refusals (err_o, no effect): any write without prot_ok_i; writes of FW_CTRL, FW_COMMIT and
 // the region words while lock_i or PENDING; unmapped words.
-// Parameters: NUM_MGR 1..8, ADDR_W 16..44, FW_REGIONS a power of two 2..16 (checked by hk_fw).
+// Parameters: NUM_MGR 1..9 fabric managers, ADDR_W 16..44, FW_REGIONS a power of two 2..16
+// (checked by hk_fw).
 `default_nettype none
 
 module hk_fw_shadow #(
@@ -73,7 +74,7 @@ module hk_fw_shadow #(
   localparam [7:0] CFG_REGIONS = FW_REGIONS[7:0];
   localparam [4:0] NR_5 = FW_REGIONS[4:0];
   localparam [7:0] CFG_ADDR_W = ADDR_W[7:0];
-  localparam [7:0] CFG_NUM_MGR = NUM_MGR[7:0];
+  localparam [7:0] CFG_NUM_FMGR = NUM_MGR[7:0];  // FW_CFG.NUM_FMGR
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -426,7 +427,7 @@ module hk_fw_shadow #(
         end
         WORD_OVL_MAP: val[FW_REGIONS-1:0] = fsh_ovl_map_q;
         WORD_BAD_MAP: val[FW_REGIONS-1:0] = fsh_bad_map_q;
-        WORD_CFG:     val = {8'd0, CFG_NUM_MGR, CFG_ADDR_W, CFG_REGIONS};
+        WORD_CFG:     val = {8'd0, CFG_NUM_FMGR, CFG_ADDR_W, CFG_REGIONS};
         default:      val = 32'd0;
       endcase
     end

@@ -1,14 +1,15 @@
 // Hickory-AXI: arbiter configuration bus and slot-table fields (arbiter page, "Ports"; register
 // map, "Arbiter registers"). Included inside a module body; the including module must declare
-// the parameters NUM_MGR and ARB_SLOTS.
+// the parameters NUM_MGR (the fabric managers the arbiter serves) and ARB_SLOTS.
 //
 // Field widths fixed by the register map.
 localparam integer HK_ARB_FRAME_W = 7;  // frame length in slots, 0 .. ARB_SLOTS
 localparam integer HK_ARB_SLOT_LEN_W = 8;  // slot length in beats minus 1
 localparam integer HK_ARB_LIMIT_W = 12;  // send limit in beats
-localparam integer HK_ARB_ENTRY_W = 4;  // slot entry: {reserved, owner manager index}
-localparam integer HK_ARB_ENTRY_MGR_W = 3;  // owner manager index field of a slot entry
-localparam integer HK_ARB_ENTRY_RSV_BIT = 3;  // reserved bit of a slot entry
+// Slot entry: 0 = unreserved, m + 1 = reserved for fabric manager m; a value above NUM_MGR
+// names no manager (BAD_SLOT at the commit, loaded as unreserved).
+localparam integer HK_ARB_ENTRY_W = 4;
+localparam [HK_ARB_ENTRY_W-1:0] HK_ARB_ENTRY_FREE = 4'd0;  // unreserved slot
 localparam integer HK_ARB_POS_W = 6;  // slot position, 0 .. 63
 localparam integer HK_ARB_QOS_W = 4;  // AxQOS
 localparam integer HK_ARB_BEAT_W = 9;  // beats of one burst, 1 .. 256

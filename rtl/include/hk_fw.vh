@@ -1,7 +1,7 @@
 // Hickory-AXI: firewall table and fault-record fields (firewall and fault log page; register
 // map, "Fault log and firewall global registers", "Firewall registers").
 // Included inside a module body after hk_axi_defs.vh. The including module must declare the
-// parameters NUM_MGR, ADDR_W, MGR_ID_W and FW_REGIONS.
+// parameters NUM_MGR (the fabric managers), ADDR_W, MGR_ID_W and FW_REGIONS.
 
 // Page numbers: regions are whole 4 KB pages.
 localparam integer HK_FW_PAGE_LSB = 12;  // address bit of page bit 0
@@ -37,9 +37,10 @@ localparam integer HK_FW_CFG_W = HK_FW_CFG_REGION_LSB + FW_REGIONS * HK_FW_ENT_W
 localparam integer HK_FW_RCTRL_EN_BIT = 0;
 localparam integer HK_FW_RCTRL_ADM_LSB = 1;
 localparam integer HK_FW_RCTRL_W = HK_FW_RCTRL_ADM_LSB + HK_FW_ADM_W;
-// REGION_PERM register fields.
+// REGION_PERM register fields: RD_MASK at [NUM_MGR-1:0], WR_MASK at [16 +: NUM_MGR], bit m for
+// fabric manager m.
 localparam integer HK_FW_PERM_RD_LSB = 0;
-localparam integer HK_FW_PERM_WR_LSB = 8;
+localparam integer HK_FW_PERM_WR_LSB = 16;
 // FW_STATUS register bits.
 localparam integer HK_FW_ST_PENDING_BIT = 0;
 localparam integer HK_FW_ST_DONE_BIT = 1;

@@ -14,8 +14,8 @@
 // take their ID from the write remapper; their B is released after the last R beat.
 // Decode errors: derr_*_o pulse when hk_err_sub takes the request, with the address, the
 // payload's manager-ID field, AxPROT, AxLEN and AxSIZE (the fault log's record). Status: the remappers' stall causes, one cycle per stalled cycle.
-// Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..7; the
-// others are checked by the units that use them.
+// Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..8 (fabric
+// manager index; the debug manager is the last); the others are checked by the units using them.
 `default_nettype none
 
 module hk_mgr_node #(
@@ -282,9 +282,9 @@ module hk_mgr_node #(
   // Parameter checks.
   // ---------------------------------------------------------------------------------------
   generate
-    if ((MGR_IDX < 0) || (MGR_IDX > 7)) begin : g_err_mgr_idx
+    if ((MGR_IDX < 0) || (MGR_IDX > 8)) begin : g_err_mgr_idx
       initial begin
-        $display("ERROR: hk_mgr_node: MGR_IDX = %0d must be 0..7", MGR_IDX);
+        $display("ERROR: hk_mgr_node: MGR_IDX = %0d must be 0..8", MGR_IDX);
         $finish;
       end
     end

@@ -9,88 +9,90 @@
 // are acknowledged 3 cycles after the request.
 // Handshakes: register bus (rb_req_i pulse, rb_ack_o pulse); observation only towards the
 // fabric: no output of this unit reaches a valid, ready or payload of the fabric.
-// Parameters: NUM_MGR, NUM_SUB 1..8; GROUPS 1..16; ADDR_W 32..63; MGR_ID_W, FID_W 1..16.
+// Parameters: NUM_MGR (manager ports), NUM_SUB 1..8; NUM_FMGR = NUM_MGR + 1 (fabric managers, the
+// arbiter vectors); GROUPS 1..16; ADDR_W 32..63; MGR_ID_W, FID_W 1..16.
 `default_nettype none
 
 module hk_perf #(
     parameter integer NUM_MGR  = 2,
+    parameter integer NUM_FMGR = NUM_MGR + 1,
     parameter integer NUM_SUB  = 3,
     parameter integer GROUPS   = 4,
     parameter integer ADDR_W   = 32,
     parameter integer MGR_ID_W = 4,
     parameter integer FID_W    = 4
 ) (
-    input  wire                         clk_i,               // fabric clock
-    input  wire                         rst_ni,              // asynchronous reset, active low
-    input  wire [                 31:0] time_i,              // shared time base
+    input  wire                          clk_i,               // fabric clock
+    input  wire                          rst_ni,              // asynchronous reset, active low
+    input  wire [                  31:0] time_i,              // shared time base
     // Register bus
-    input  wire                         rb_req_i,            // request pulse
-    input  wire                         rb_write_i,          // write
-    input  wire [                 15:0] rb_addr_i,           // byte address
-    input  wire [                 31:0] rb_wdata_i,          // write data
-    input  wire [                  3:0] rb_strb_i,           // write strobes
-    output wire                         rb_ack_o,            // acknowledge pulse
-    output wire [                 31:0] rb_rdata_o,          // read data (0 without ack)
-    output wire                         rb_err_o,            // PSLVERR with the ack
-    output wire                         irq_o,               // HK_IRQ_PERF: a counter overflowed
+    input  wire                          rb_req_i,            // request pulse
+    input  wire                          rb_write_i,          // write
+    input  wire [                  15:0] rb_addr_i,           // byte address
+    input  wire [                  31:0] rb_wdata_i,          // write data
+    input  wire [                   3:0] rb_strb_i,           // write strobes
+    output wire                          rb_ack_o,            // acknowledge pulse
+    output wire [                  31:0] rb_rdata_o,          // read data (0 without ack)
+    output wire                          rb_err_o,            // PSLVERR with the ack
+    output wire                          irq_o,               // HK_IRQ_PERF: a counter overflowed
     // Manager ports: fabric-side AXI (mgc), per manager m
-    input  wire [          NUM_MGR-1:0] m_ar_valid_i,        // ARVALID
-    input  wire [          NUM_MGR-1:0] m_ar_ready_i,        // ARREADY
-    input  wire [ NUM_MGR*MGR_ID_W-1:0] m_ar_id_i,           // ARID
-    input  wire [        NUM_MGR*4-1:0] m_ar_qos_i,          // ARQOS
-    input  wire [   NUM_MGR*ADDR_W-1:0] m_ar_addr_i,         // ARADDR
-    input  wire [        NUM_MGR*8-1:0] m_ar_len_i,          // ARLEN
-    input  wire [          NUM_MGR-1:0] m_r_valid_i,         // RVALID
-    input  wire [          NUM_MGR-1:0] m_r_ready_i,         // RREADY
-    input  wire [ NUM_MGR*MGR_ID_W-1:0] m_r_id_i,            // RID
-    input  wire [          NUM_MGR-1:0] m_aw_valid_i,        // AWVALID
-    input  wire [          NUM_MGR-1:0] m_aw_ready_i,        // AWREADY
-    input  wire [ NUM_MGR*MGR_ID_W-1:0] m_aw_id_i,           // AWID
-    input  wire [        NUM_MGR*4-1:0] m_aw_qos_i,          // AWQOS
-    input  wire [   NUM_MGR*ADDR_W-1:0] m_aw_addr_i,         // AWADDR
-    input  wire [        NUM_MGR*8-1:0] m_aw_len_i,          // AWLEN
-    input  wire [          NUM_MGR-1:0] m_w_valid_i,         // WVALID
-    input  wire [          NUM_MGR-1:0] m_w_ready_i,         // WREADY
-    input  wire [ NUM_MGR*MGR_ID_W-1:0] m_b_id_i,            // BID
+    input  wire [           NUM_MGR-1:0] m_ar_valid_i,        // ARVALID
+    input  wire [           NUM_MGR-1:0] m_ar_ready_i,        // ARREADY
+    input  wire [  NUM_MGR*MGR_ID_W-1:0] m_ar_id_i,           // ARID
+    input  wire [         NUM_MGR*4-1:0] m_ar_qos_i,          // ARQOS
+    input  wire [    NUM_MGR*ADDR_W-1:0] m_ar_addr_i,         // ARADDR
+    input  wire [         NUM_MGR*8-1:0] m_ar_len_i,          // ARLEN
+    input  wire [           NUM_MGR-1:0] m_r_valid_i,         // RVALID
+    input  wire [           NUM_MGR-1:0] m_r_ready_i,         // RREADY
+    input  wire [  NUM_MGR*MGR_ID_W-1:0] m_r_id_i,            // RID
+    input  wire [           NUM_MGR-1:0] m_aw_valid_i,        // AWVALID
+    input  wire [           NUM_MGR-1:0] m_aw_ready_i,        // AWREADY
+    input  wire [  NUM_MGR*MGR_ID_W-1:0] m_aw_id_i,           // AWID
+    input  wire [         NUM_MGR*4-1:0] m_aw_qos_i,          // AWQOS
+    input  wire [    NUM_MGR*ADDR_W-1:0] m_aw_addr_i,         // AWADDR
+    input  wire [         NUM_MGR*8-1:0] m_aw_len_i,          // AWLEN
+    input  wire [           NUM_MGR-1:0] m_w_valid_i,         // WVALID
+    input  wire [           NUM_MGR-1:0] m_w_ready_i,         // WREADY
+    input  wire [  NUM_MGR*MGR_ID_W-1:0] m_b_id_i,            // BID
     // Manager nodes, regulators and latency units, per manager m
-    input  wire [          NUM_MGR-1:0] m_ar_req_i,          // AR at the request crossbar
-    input  wire [          NUM_MGR-1:0] m_aw_req_i,          // AW at the request crossbar
-    input  wire [          NUM_MGR-1:0] m_rd_stall_full_i,   // read remapper full
-    input  wire [          NUM_MGR-1:0] m_rd_stall_dest_i,   // AR needs reorder space
-    input  wire [          NUM_MGR-1:0] m_rd_stall_space_i,  // AR needs reorder space
-    input  wire [          NUM_MGR-1:0] m_wr_stall_full_i,   // write remapper full
-    input  wire [          NUM_MGR-1:0] m_rd_qos_stall_i,    // regulator holds the AR
-    input  wire [          NUM_MGR-1:0] m_wr_qos_stall_i,    // regulator holds the AW
-    input  wire [          NUM_MGR-1:0] m_lat_rd_valid_i,    // read completes
-    input  wire [       NUM_MGR*16-1:0] m_lat_rd_cycles_i,   // its latency
-    input  wire [          NUM_MGR-1:0] m_lat_wr_valid_i,    // write completes
-    input  wire [       NUM_MGR*16-1:0] m_lat_wr_cycles_i,   // its latency
+    input  wire [           NUM_MGR-1:0] m_ar_req_i,          // AR at the request crossbar
+    input  wire [           NUM_MGR-1:0] m_aw_req_i,          // AW at the request crossbar
+    input  wire [           NUM_MGR-1:0] m_rd_stall_full_i,   // read remapper full
+    input  wire [           NUM_MGR-1:0] m_rd_stall_dest_i,   // AR needs reorder space
+    input  wire [           NUM_MGR-1:0] m_rd_stall_space_i,  // AR needs reorder space
+    input  wire [           NUM_MGR-1:0] m_wr_stall_full_i,   // write remapper full
+    input  wire [           NUM_MGR-1:0] m_rd_qos_stall_i,    // regulator holds the AR
+    input  wire [           NUM_MGR-1:0] m_wr_qos_stall_i,    // regulator holds the AW
+    input  wire [           NUM_MGR-1:0] m_lat_rd_valid_i,    // read completes
+    input  wire [        NUM_MGR*16-1:0] m_lat_rd_cycles_i,   // its latency
+    input  wire [           NUM_MGR-1:0] m_lat_wr_valid_i,    // write completes
+    input  wire [        NUM_MGR*16-1:0] m_lat_wr_cycles_i,   // its latency
     // Subordinate ports: the subordinate nodes' fabric-side streams, per subordinate s
-    input  wire [          NUM_SUB-1:0] s_ar_valid_i,        // AR valid
-    input  wire [          NUM_SUB-1:0] s_ar_ready_i,        // AR ready
-    input  wire [    NUM_SUB*FID_W-1:0] s_ar_id_i,           // fabric ID
-    input  wire [        NUM_SUB*4-1:0] s_ar_qos_i,          // AxQOS
-    input  wire [   NUM_SUB*ADDR_W-1:0] s_ar_addr_i,         // AxADDR
-    input  wire [        NUM_SUB*8-1:0] s_ar_len_i,          // AxLEN
-    input  wire [          NUM_SUB-1:0] s_r_valid_i,         // R valid
-    input  wire [          NUM_SUB-1:0] s_r_ready_i,         // R ready
-    input  wire [          NUM_SUB-1:0] s_aw_valid_i,        // AW valid
-    input  wire [          NUM_SUB-1:0] s_aw_ready_i,        // AW ready
-    input  wire [    NUM_SUB*FID_W-1:0] s_aw_id_i,           // fabric ID
-    input  wire [        NUM_SUB*4-1:0] s_aw_qos_i,          // AxQOS
-    input  wire [   NUM_SUB*ADDR_W-1:0] s_aw_addr_i,         // AxADDR
-    input  wire [        NUM_SUB*8-1:0] s_aw_len_i,          // AxLEN
-    input  wire [          NUM_SUB-1:0] s_w_valid_i,         // W valid
-    input  wire [          NUM_SUB-1:0] s_w_ready_i,         // W ready
-    input  wire [          NUM_SUB-1:0] s_ar_drain_i,        // firewall holds AR
-    input  wire [          NUM_SUB-1:0] s_aw_drain_i,        // firewall holds AW
-    // Arbiters, index c = 2s (AW of s) or 2s + 1 (AR of s); [c][m] at c*NUM_MGR+m
-    input  wire [2*NUM_SUB*NUM_MGR-1:0] arb_req_i,           // m requests channel c
-    input  wire [2*NUM_SUB*NUM_MGR-1:0] arb_take_i,          // m's request is taken
-    input  wire [        2*NUM_SUB-1:0] arb_lvl1_i,          // first-level grant
-    input  wire [2*NUM_SUB*NUM_MGR-1:0] arb_owner_i,         // m owns the current slot
-    input  wire [        2*NUM_SUB-1:0] arb_reserved_i,      // the current slot is reserved
-    input  wire [  NUM_SUB*NUM_MGR-1:0] w_order_wait_i       // [s][m]: m's W waits at s
+    input  wire [           NUM_SUB-1:0] s_ar_valid_i,        // AR valid
+    input  wire [           NUM_SUB-1:0] s_ar_ready_i,        // AR ready
+    input  wire [     NUM_SUB*FID_W-1:0] s_ar_id_i,           // fabric ID
+    input  wire [         NUM_SUB*4-1:0] s_ar_qos_i,          // AxQOS
+    input  wire [    NUM_SUB*ADDR_W-1:0] s_ar_addr_i,         // AxADDR
+    input  wire [         NUM_SUB*8-1:0] s_ar_len_i,          // AxLEN
+    input  wire [           NUM_SUB-1:0] s_r_valid_i,         // R valid
+    input  wire [           NUM_SUB-1:0] s_r_ready_i,         // R ready
+    input  wire [           NUM_SUB-1:0] s_aw_valid_i,        // AW valid
+    input  wire [           NUM_SUB-1:0] s_aw_ready_i,        // AW ready
+    input  wire [     NUM_SUB*FID_W-1:0] s_aw_id_i,           // fabric ID
+    input  wire [         NUM_SUB*4-1:0] s_aw_qos_i,          // AxQOS
+    input  wire [    NUM_SUB*ADDR_W-1:0] s_aw_addr_i,         // AxADDR
+    input  wire [         NUM_SUB*8-1:0] s_aw_len_i,          // AxLEN
+    input  wire [           NUM_SUB-1:0] s_w_valid_i,         // W valid
+    input  wire [           NUM_SUB-1:0] s_w_ready_i,         // W ready
+    input  wire [           NUM_SUB-1:0] s_ar_drain_i,        // firewall holds AR
+    input  wire [           NUM_SUB-1:0] s_aw_drain_i,        // firewall holds AW
+    // Arbiters, index c = 2s (AW of s) or 2s + 1 (AR of s); [c][m] at c*NUM_FMGR+m
+    input  wire [2*NUM_SUB*NUM_FMGR-1:0] arb_req_i,           // m requests channel c
+    input  wire [2*NUM_SUB*NUM_FMGR-1:0] arb_take_i,          // m's request is taken
+    input  wire [         2*NUM_SUB-1:0] arb_lvl1_i,          // first-level grant
+    input  wire [2*NUM_SUB*NUM_FMGR-1:0] arb_owner_i,         // m owns the current slot
+    input  wire [         2*NUM_SUB-1:0] arb_reserved_i,      // the current slot is reserved
+    input  wire [  NUM_SUB*NUM_FMGR-1:0] w_order_wait_i       // [s][m]: m's W waits at s
 );
 
   `include "hk_perf.vh"
@@ -106,6 +108,12 @@ module hk_perf #(
         $finish;
       end
     end
+    if (NUM_FMGR != NUM_MGR + 1) begin : g_err_num_fmgr
+      initial begin
+        $display("ERROR: hk_perf: NUM_FMGR = %0d must be NUM_MGR + 1", NUM_FMGR);
+        $finish;
+      end
+    end
     if ((GROUPS < 1) || (GROUPS > 16)) begin : g_err_groups
       initial begin
         $display("ERROR: hk_perf: GROUPS = %0d must be 1..16", GROUPS);
@@ -118,6 +126,7 @@ module hk_perf #(
 
   hk_perf_src #(
       .NUM_MGR (NUM_MGR),
+      .NUM_FMGR(NUM_FMGR),
       .NUM_SUB (NUM_SUB),
       .ADDR_W  (ADDR_W),
       .MGR_ID_W(MGR_ID_W),

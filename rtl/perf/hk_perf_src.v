@@ -5,13 +5,15 @@
 // read, 1 write. Bundle (hk_perf.vh, HK_PERF_E_*): the condition bits, then the request fields
 // {len, addr, qos, id} of a TXN, then {latency id, latency cycles} of a LAT event.
 // Latency: one cycle (the bundle register). Handshakes: none; observation only.
-// Timing: per source an OR over at most NUM_SUB or NUM_MGR terms of arbiter bits, from
+// Timing: per source an OR over at most NUM_SUB or NUM_FMGR terms of arbiter bits, from
 // registers and handshakes of the fabric, into the bundle register.
-// Parameters: NUM_MGR, NUM_SUB 1..8; ADDR_W; MGR_ID_W, FID_W <= ID_W <= 16.
+// Parameters: NUM_MGR (manager ports), NUM_SUB 1..8; NUM_FMGR = NUM_MGR + 1 (fabric managers:
+// the arbiter vectors; the debug manager is the last); ADDR_W; MGR_ID_W, FID_W <= ID_W <= 16.
 `default_nettype none
 
 module hk_perf_src #(
     parameter integer NUM_MGR  = 2,
+    parameter integer NUM_FMGR = NUM_MGR + 1,
     parameter integer NUM_SUB  = 3,
     parameter integer ADDR_W   = 32,
     parameter integer MGR_ID_W = 4,
@@ -72,13 +74,13 @@ module hk_perf_src #(
     input  wire [                NUM_SUB-1:0] s_w_ready_i,         // W ready
     input  wire [                NUM_SUB-1:0] s_ar_drain_i,        // firewall holds AR
     input  wire [                NUM_SUB-1:0] s_aw_drain_i,        // firewall holds AW
-    // Arbiters, index c = 2s (AW of s) or 2s + 1 (AR of s); [c][m] at c*NUM_MGR+m
-    input  wire [      2*NUM_SUB*NUM_MGR-1:0] arb_req_i,           // m requests channel c
-    input  wire [      2*NUM_SUB*NUM_MGR-1:0] arb_take_i,          // m's request is taken
+    // Arbiters, index c = 2s (AW of s) or 2s + 1 (AR of s); [c][m] at c*NUM_FMGR+m
+    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_req_i,           // m requests channel c
+    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_take_i,          // m's request is taken
     input  wire [              2*NUM_SUB-1:0] arb_lvl1_i,          // first-level grant
-    input  wire [      2*NUM_SUB*NUM_MGR-1:0] arb_owner_i,         // m owns the current slot
+    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_owner_i,         // m owns the current slot
     input  wire [              2*NUM_SUB-1:0] arb_reserved_i,      // the current slot is reserved
-    input  wire [        NUM_SUB*NUM_MGR-1:0] w_order_wait_i,      // [s][m]: m's W waits at s
+    input  wire [       NUM_SUB*NUM_FMGR-1:0] w_order_wait_i,      // [s][m]: m's W waits at s
     // Bundles
     output wire [2*(NUM_MGR+NUM_SUB)*B_W-1:0] src_o                // stage-0 registers per source
 );
@@ -140,16 +142,16 @@ module hk_perf_src #(
         for (s = 0; s < NUM_SUB; s = s + 1) begin
           c = 2 * s + ((d == 1) ? CH_AW : CH_AR);
           others_taken = 1'b0;
-          for (k = 0; k < NUM_MGR; k = k + 1) begin
+          for (k = 0; k < NUM_FMGR; k = k + 1) begin
             if (k != m) begin
-              others_taken = others_taken | arb_take_i[c*NUM_MGR+k];
+              others_taken = others_taken | arb_take_i[c*NUM_FMGR+k];
             end
           end
-          lost = lost | (arb_req_i[c*NUM_MGR+m] & others_taken);
-          own_used = own_used | (arb_take_i[c*NUM_MGR+m] & arb_lvl1_i[c]);
-          own_unused = own_unused | (arb_owner_i[c*NUM_MGR+m] & ~arb_req_i[c*NUM_MGR+m]);
-          other = other | (arb_owner_i[c*NUM_MGR+m] & others_taken & ~arb_lvl1_i[c]);
-          wow = wow | w_order_wait_i[s*NUM_MGR+m];
+          lost = lost | (arb_req_i[c*NUM_FMGR+m] & others_taken);
+          own_used = own_used | (arb_take_i[c*NUM_FMGR+m] & arb_lvl1_i[c]);
+          own_unused = own_unused | (arb_owner_i[c*NUM_FMGR+m] & ~arb_req_i[c*NUM_FMGR+m]);
+          other = other | (arb_owner_i[c*NUM_FMGR+m] & others_taken & ~arb_lvl1_i[c]);
+          wow = wow | w_order_wait_i[s*NUM_FMGR+m];
         end
         if (d == 0) begin
           b[HK_PERF_E_BEAT]      = m_r_valid_i[m] & m_r_ready_i[m];
@@ -214,12 +216,12 @@ module hk_perf_src #(
         any_wait = 1'b0;
         owner_req = 1'b0;
         wow = 1'b0;
-        for (k = 0; k < NUM_MGR; k = k + 1) begin
-          any_req = any_req | arb_req_i[c*NUM_MGR+k];
-          any_take = any_take | arb_take_i[c*NUM_MGR+k];
-          any_wait = any_wait | (arb_req_i[c*NUM_MGR+k] & ~arb_take_i[c*NUM_MGR+k]);
-          owner_req = owner_req | (arb_req_i[c*NUM_MGR+k] & arb_owner_i[c*NUM_MGR+k]);
-          wow = wow | w_order_wait_i[s*NUM_MGR+k];
+        for (k = 0; k < NUM_FMGR; k = k + 1) begin
+          any_req = any_req | arb_req_i[c*NUM_FMGR+k];
+          any_take = any_take | arb_take_i[c*NUM_FMGR+k];
+          any_wait = any_wait | (arb_req_i[c*NUM_FMGR+k] & ~arb_take_i[c*NUM_FMGR+k]);
+          owner_req = owner_req | (arb_req_i[c*NUM_FMGR+k] & arb_owner_i[c*NUM_FMGR+k]);
+          wow = wow | w_order_wait_i[s*NUM_FMGR+k];
         end
         if (d == 0) begin
           b[HK_PERF_E_BEAT]     = s_r_valid_i[s] & s_r_ready_i[s];

@@ -1,23 +1,23 @@
 // hk_fault_log: fault log of decode errors and firewall denials (firewall and fault log page,
 // section "Fault log").
 // Function: NUM_EVT = 2*NUM_MGR + 2*NUM_SUB one-cycle event inputs (2m: decode error of a read
-// of manager m, 2m+1: of a write; 2*NUM_MGR + 2s: firewall denial of a read at subordinate s,
-// +1: of a write), each with a source record (hk_fw.vh). Of one cycle's events the lowest
-// index is selected and written, with its direction, subordinate index and the time of that
-// cycle, into a FIFO of DEPTH records if the FIFO has room or is popped in the same cycle;
-// every other event, and the selected one when it finds no room, is lost and counted in a
-// 32-bit saturating counter with a sticky flag. The first selected record after reset or a
-// first-fault clear is also kept until the next clear.
+// of fabric manager m, 2m+1: of a write; 2*NUM_MGR + 2s: firewall denial of a read at
+// subordinate s, +1: of a write), each with a source record (hk_fw.vh). Of one cycle's events
+// the lowest index is written, with its direction, subordinate index and time, into a FIFO of
+// DEPTH records if the FIFO has room or is popped in the same cycle; every other event, and
+// the selected one when it finds no room, is lost and counted in a 32-bit saturating counter
+// with a sticky flag. The first record after reset or a first-fault clear is kept until the
+// next clear.
 // Latency: pipelined, L1 group select (groups of 8: priority select and popcount), L2 group
 // select and total count, L3 FIFO write, lost count and first-fault capture, L4 counter add:
 // head_*, count_o and first_* show an event three cycles after it arrives, lost_o four;
 // logged_o and lost_evt_o pulse three cycles after (registered outputs).
 // Handshakes: events are never stalled. pop_i removes the head (ignored when empty) and frees
-// its entry for a record written in the same cycle (the FIFO has DEPTH + 1 entries, at most
-// DEPTH occupied). clr_lost_i zeroes the counter and the flag (losses of the same cycle are
-// counted after the clear); clr_first_i empties the first-fault register (a record selected
-// in the same cycle becomes the new first fault).
-// Parameters: NUM_MGR 1..8, NUM_SUB 1..8, ADDR_W 16..64, MGR_ID_W 1..16, DEPTH 1..254.
+// its entry for a record written in the same cycle (DEPTH + 1 entries, at most DEPTH used).
+// clr_lost_i zeroes the counter and the flag (losses of the same cycle count after it);
+// clr_first_i empties the first-fault register (a record of that cycle becomes the new one).
+// Parameters: NUM_MGR 1..9 (fabric managers), NUM_SUB 1..8, ADDR_W 16..64, MGR_ID_W 1..16,
+// DEPTH 1..254.
 `default_nettype none
 
 module hk_fault_log #(
@@ -91,9 +91,9 @@ module hk_fault_log #(
   output wire lost_evt_o;  // one cycle: events were lost
 
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8) || (NUM_SUB < 1) || (NUM_SUB > 8)) begin : g_err_num
+    if ((NUM_MGR < 1) || (NUM_MGR > 9) || (NUM_SUB < 1) || (NUM_SUB > 8)) begin : g_err_num
       initial begin
-        $display("ERROR: hk_fault_log: NUM_MGR = %0d, NUM_SUB = %0d must be 1..8", NUM_MGR,
+        $display("ERROR: hk_fault_log: NUM_MGR = %0d must be 1..9, NUM_SUB = %0d 1..8", NUM_MGR,
                  NUM_SUB);
         $finish;
       end

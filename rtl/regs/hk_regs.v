@@ -19,20 +19,21 @@
 `default_nettype none
 
 module hk_regs #(
-    parameter integer NUM_MGR       = 2,
-    parameter integer NUM_SUB       = 3,
-    parameter integer ADDR_W        = 32,
-    parameter integer DATA_W        = 64,
-    parameter integer MGR_ID_W      = 4,
-    parameter integer RID_W         = 2,
-    parameter integer FID_W         = 3,
-    parameter integer MAX_OUT_RD    = 4,
-    parameter integer MAX_OUT_WR    = 4,
+    parameter integer NUM_MGR = 2,  // manager ports
+    parameter integer NUM_FMGR = NUM_MGR + 1,  // fabric managers: ports and debug manager
+    parameter integer NUM_SUB = 3,
+    parameter integer ADDR_W = 32,
+    parameter integer DATA_W = 64,
+    parameter integer MGR_ID_W = 4,
+    parameter integer RID_W = 2,
+    parameter integer FID_W = 3,
+    parameter integer MAX_OUT_RD = 4,
+    parameter integer MAX_OUT_WR = 4,
     parameter integer W_ORDER_DEPTH = 4,
-    parameter integer USER_W        = 2,
-    parameter integer ARB_SLOTS     = 16,
+    parameter integer USER_W = 2,
+    parameter integer ARB_SLOTS = 16,
     // Arbiter configuration bus width: HK_ARB_CFG_W of hk_arb.vh (checked by hk_regs_arb)
-    parameter integer ARB_CFG_W     = 1 + 7 + 8 + NUM_MGR * 12 + ARB_SLOTS * 4
+    parameter integer ARB_CFG_W = 1 + 7 + 8 + NUM_FMGR * 12 + ARB_SLOTS * 4
 ) (
     // APB clock and reset
     input  wire                         pclk_i,          // APB clock
@@ -79,6 +80,7 @@ module hk_regs #(
   localparam [9:0] OFS_CFG0 = 10'h002;
   localparam [9:0] OFS_CFG1 = 10'h003;
   localparam [9:0] OFS_CFG2 = 10'h004;
+  localparam [9:0] OFS_CFG3 = 10'h005;
   localparam [9:0] OFS_IRQ_STATUS = 10'h008;
   localparam [9:0] OFS_IRQ_ENABLE = 10'h009;
   localparam [9:0] OFS_IRQ_PENDING = 10'h00A;
@@ -100,6 +102,9 @@ module hk_regs #(
   localparam [7:0] CFG_MAX_OUT_WR = MAX_OUT_WR[7:0];
   localparam [7:0] CFG_W_ORDER_DEPTH = W_ORDER_DEPTH[7:0];
   localparam [7:0] CFG_USER_W = USER_W[7:0];
+  // CFG3: fabric managers and the debug manager's fabric manager index (the last one).
+  localparam [7:0] CFG_NUM_FMGR = NUM_FMGR[7:0];
+  localparam [7:0] CFG_DBG_IDX = NUM_MGR[7:0];
   // Arbiter blocks: word offsets 0x100-0x1FF (bytes 0x400-0x7FF), 32 words per subordinate.
   localparam [1:0] ARB_REGION = 2'b01;  // regs_word[9:8]
 
@@ -117,6 +122,12 @@ module hk_regs #(
     if ((NUM_MGR < 1) || (NUM_MGR > 16)) begin : g_err_num_mgr
       initial begin
         $display("ERROR: hk_regs: NUM_MGR = %0d is outside 1..16", NUM_MGR);
+        $finish;
+      end
+    end
+    if (NUM_FMGR != NUM_MGR + 1) begin : g_err_num_fmgr
+      initial begin
+        $display("ERROR: hk_regs: NUM_FMGR = %0d must be NUM_MGR + 1 = %0d", NUM_FMGR, NUM_MGR + 1);
         $finish;
       end
     end
@@ -342,7 +353,7 @@ module hk_regs #(
           (regs_word[7:5] == s[2:0]);
 
       hk_regs_arb #(
-          .NUM_MGR  (NUM_MGR),
+          .NUM_MGR  (NUM_FMGR),
           .ARB_SLOTS(ARB_SLOTS),
           .ARB_CFG_W(ARB_CFG_W)
       ) u_arb (
@@ -386,6 +397,7 @@ module hk_regs #(
       OFS_CFG0: regs_rdata = {CFG_DATA_W, CFG_NUM_SUB, CFG_NUM_MGR};
       OFS_CFG1: regs_rdata = {CFG_FID_W, CFG_RID_ENTRIES, CFG_MGR_ID_W, CFG_ADDR_W};
       OFS_CFG2: regs_rdata = {CFG_USER_W, CFG_W_ORDER_DEPTH, CFG_MAX_OUT_WR, CFG_MAX_OUT_RD};
+      OFS_CFG3: regs_rdata = {16'd0, CFG_DBG_IDX, CFG_NUM_FMGR};
       OFS_IRQ_STATUS: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q};
       OFS_IRQ_ENABLE: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_enable_q};
       OFS_IRQ_PENDING: regs_rdata = {{(32 - IRQ_W) {1'b0}}, regs_irq_status_q & regs_irq_enable_q};

@@ -12,7 +12,7 @@
 // Handshakes: the access inputs are the APB4 access phase decoded by hk_regs (zero wait
 // states); swap_req_o/swap_ack_i per channel: request level until the acknowledge pulse.
 // Ordering: a status bit that is set and written 1 in the same cycle stays set.
-// Parameters: NUM_MGR 1..8, ARB_SLOTS 8..64 (multiple of 8).
+// Parameters: NUM_MGR 1..9 fabric managers, ARB_SLOTS 8..64 (multiple of 8).
 `default_nettype none
 
 module hk_regs_arb #(
@@ -50,11 +50,11 @@ module hk_regs_arb #(
   localparam [4:0] OFS_COMMIT = 5'h03;
   localparam [4:0] OFS_STATUS = 5'h04;
   localparam [4:0] OFS_IRQ_EN = 5'h05;
-  localparam [2:0] OFS_LIMIT_HI = 3'b010;  // ARB_SEND_LIMIT_k at 0x08 + k: word_i[4:2]
+  localparam [1:0] OFS_LIMIT_HI = 2'b01;  // ARB_SEND_LIMIT_k at 0x08 + k: word_i[4:3]
   localparam [1:0] OFS_SLOT_HI = 2'b10;  // ARB_SLOT_k at 0x10 + k: word_i[4:3]
   localparam integer LIMIT_WORDS = (NUM_MGR + 1) / 2;
   localparam integer SLOT_WORDS = ARB_SLOTS / 8;
-  localparam [2:0] LIMIT_WORDS_W = LIMIT_WORDS[2:0];
+  localparam [3:0] LIMIT_WORDS_W = LIMIT_WORDS[3:0];
   localparam [3:0] SLOT_WORDS_W = SLOT_WORDS[3:0];
   // ARB_STATUS bits (the interrupt-capable ones are also the ARB_IRQ_EN bits).
   localparam integer ST_SWAP_DONE = 0;
@@ -63,13 +63,13 @@ module hk_regs_arb #(
   localparam integer ST_BAD_SLOT = 3;
   localparam [3:0] ST_IRQ_MASK = 4'b1101;
   localparam [HK_ARB_FRAME_W-1:0] FRAME_MAX = ARB_SLOTS[HK_ARB_FRAME_W-1:0];
-  localparam [HK_ARB_ENTRY_MGR_W:0] MGR_LIMIT = NUM_MGR[HK_ARB_ENTRY_MGR_W:0];
+  localparam [HK_ARB_ENTRY_W-1:0] ENTRY_MAX = NUM_MGR[HK_ARB_ENTRY_W-1:0];  // last valid value
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_regs_arb: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_regs_arb: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end
@@ -120,15 +120,15 @@ module hk_regs_arb #(
 
   assign rarb_wr = sel_i && write_i;
   assign rarb_slot_word = (word_i[4:3] == OFS_SLOT_HI) && ({1'b0, word_i[2:0]} < SLOT_WORDS_W);
-  assign rarb_limit_word = (word_i[4:2] == OFS_LIMIT_HI) && ({1'b0, word_i[1:0]} < LIMIT_WORDS_W);
+  assign rarb_limit_word = (word_i[4:3] == OFS_LIMIT_HI) && ({1'b0, word_i[2:0]} < LIMIT_WORDS_W);
   assign rarb_shadow_word = (word_i == OFS_FRAME_LEN) || (word_i == OFS_SLOT_LEN) ||
       (word_i == OFS_COMMIT) || rarb_slot_word;
   assign rarb_locked = rarb_wr && rarb_pending_q && rarb_shadow_word;
   assign rarb_wr_ok = rarb_wr && !rarb_locked;
   assign rarb_mask = {{8{strb_i[3]}}, {8{strb_i[2]}}, {8{strb_i[1]}}, {8{strb_i[0]}}};
 
-  // Shadow checks at the commit: frame length above the table, or a reserved slot within the
-  // frame that names a manager that does not exist.
+  // Shadow checks at the commit: frame length above the table, or a slot within the frame whose
+  // value is above NUM_MGR (it names no fabric manager).
   reg        rarb_bad_frame;
   reg        rarb_bad_slot;
   wire       rarb_commit;
@@ -136,15 +136,13 @@ module hk_regs_arb #(
   wire       rarb_complete;
 
   always @(*) begin : p_check
-    integer                          k;
-    reg     [HK_ARB_ENTRY_MGR_W-1:0] mgr;
-    reg                              rsv;
+    integer                      k;
+    reg     [HK_ARB_ENTRY_W-1:0] ent;
     rarb_bad_frame = (rarb_frame_q > FRAME_MAX);
     rarb_bad_slot  = 1'b0;
     for (k = 0; k < ARB_SLOTS; k = k + 1) begin
-      mgr = rarb_table_q[k*HK_ARB_ENTRY_W+:HK_ARB_ENTRY_MGR_W];
-      rsv = rarb_table_q[k*HK_ARB_ENTRY_W+HK_ARB_ENTRY_RSV_BIT];
-      if ((k[HK_ARB_FRAME_W-1:0] < rarb_frame_q) && rsv && ({1'b0, mgr} >= MGR_LIMIT)) begin
+      ent = rarb_table_q[k*HK_ARB_ENTRY_W+:HK_ARB_ENTRY_W];
+      if ((k[HK_ARB_FRAME_W-1:0] < rarb_frame_q) && (ent > ENTRY_MAX)) begin
         rarb_bad_slot = !rarb_bad_frame;
       end
     end
@@ -211,14 +209,15 @@ module hk_regs_arb #(
     end
   end
 
-  // Send limits: manager 2k in bits [11:0], 2k+1 in bits [27:16] of word k; bytes by strobe.
+  // Send limits: fabric manager 2k in bits [11:0], 2k+1 in bits [27:16] of word k; bytes by
+  // strobe.
   always @(*) begin : p_limit_next
     integer m;
     reg [HK_ARB_LIMIT_W-1:0] old;
     rarb_limit_d = rarb_limit_q;
     for (m = 0; m < NUM_MGR; m = m + 1) begin
       old = rarb_limit_q[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W];
-      if (rarb_wr_ok && rarb_limit_word && (word_i[1:0] == m[2:1])) begin
+      if (rarb_wr_ok && rarb_limit_word && (word_i[2:0] == m[3:1])) begin
         if (m[0] == 1'b0) begin
           rarb_limit_d[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W] = {
             strb_i[1] ? wdata_i[11:8] : old[11:8], strb_i[0] ? wdata_i[7:0] : old[7:0]
@@ -272,10 +271,10 @@ module hk_regs_arb #(
       end
     end
     for (m = 0; m < NUM_MGR; m = m + 1) begin
-      if ((word_i[1:0] == m[2:1]) && (m[0] == 1'b0)) begin
+      if ((word_i[2:0] == m[3:1]) && (m[0] == 1'b0)) begin
         limit_word[11:0] = rarb_limit_q[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W];
       end
-      if ((word_i[1:0] == m[2:1]) && (m[0] == 1'b1)) begin
+      if ((word_i[2:0] == m[3:1]) && (m[0] == 1'b1)) begin
         limit_word[27:16] = rarb_limit_q[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W];
       end
     end

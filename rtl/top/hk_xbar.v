@@ -1,9 +1,10 @@
 // hk_xbar: Hickory-AXI top level. AXI4 crossbar with AXI5 atomics (AWATOP) for HK_NUM_MGR
 // manager ports and HK_NUM_SUB subordinate ports, configured by hk_cfg.vh.
 // Structure: per manager port hk_mgr_conv (clock, then width conversion) and hk_mgr_node
-// (slices, decoders, ID remappers, reorder buffers, W routing, decode-error responder); the
-// request crossbar hk_xbar_req (per-subordinate AW/AR arbitration, W-order FIFOs) and the
-// response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
+// (slices, decoders, ID remappers, reorder buffers, W routing, decode-error responder), then
+// the debug manager's hk_mgr_node (fabric manager HK_DBG_IDX); the request crossbar
+// hk_xbar_req (per-subordinate AW/AR arbitration over the fabric managers, W-order FIFOs) and
+// the response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
 // hk_sub_node (atomic engine, exclusive monitor, slices) and hk_sub_conv (width, then clock);
 // the register block hk_regs on aclk behind the APB clock converter hk_apb_cdc.
 // Latency with full slices, no contention, synchronous ports at the fabric width (fabric
@@ -132,8 +133,9 @@ module hk_xbar (
   localparam integer USER_W = HK_USER_W;
   localparam integer MGR_ID_W = HK_MGR_ID_W;
   `include "hk_fabric.vh"
-  // Names that hk_arb.vh expects.
-  localparam integer NUM_MGR = HK_NUM_MGR;
+  // Names that hk_arb.vh and hk_fw.vh expect: the arbiters and firewalls serve the fabric
+  // managers (the manager ports and the debug manager).
+  localparam integer NUM_MGR = HK_NUM_FMGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
   `include "hk_qos.vh"
@@ -144,7 +146,9 @@ module hk_xbar (
   `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
-  localparam integer NM = HK_NUM_MGR;
+  localparam integer NM = HK_NUM_MGR;  // manager ports
+  localparam integer NFM = HK_NUM_FMGR;  // fabric managers: the manager ports, then the debug one
+  localparam integer DBG = HK_DBG_IDX;  // fabric manager index of the debug manager
   localparam integer NS = HK_NUM_SUB;
   localparam integer MIW = HK_MGR_ID_W;
   localparam integer FIW = HK_FID_W;
@@ -176,6 +180,18 @@ module hk_xbar (
   endfunction
 
   localparam [31:0] MGR_DATA_SUM = mgr_data_lsb(NM);
+
+  // Manager node of the debug manager (fabric manager DBG): the debug manager issues one
+  // transaction at a time of at most 16 beats at the fabric width (debug manager page,
+  // "Transfer"). Two reads and two writes in flight, and a read reorder buffer of 32 beats
+  // (two 16-beat bursts), are the node's smallest sizes that cover such a burst with a second
+  // one issued behind it.
+  localparam integer DBG_MAX_OUT_RD = 2;
+  localparam integer DBG_MAX_OUT_WR = 2;
+  localparam integer DBG_ROB_RD_BEATS = 32;
+  // Transactions of one direction in flight at a subordinate: every manager port's, plus the
+  // debug manager's.
+  localparam integer SUB_OUT_MAX = NM * HK_MAX_OUT_WR + DBG_MAX_OUT_WR;
   localparam [31:0] SUB_DATA_SUM = sub_data_lsb(NS);
 
   // ---------------------------------------------------------------------------------------
@@ -359,40 +375,40 @@ module hk_xbar (
   );
 
   // ---------------------------------------------------------------------------------------
-  // Fabric streams between the manager nodes and the crossbars (index m)
-  wire [NM-1:0] top_aw_valid;
-  wire [NM-1:0] top_aw_ready;
-  wire [NM*RIW-1:0] top_aw_rid;
-  wire [NM*SIW-1:0] top_aw_sub;
-  wire [NM*HK_AX_W-1:0] top_aw_payload;
-  wire [NM-1:0] top_w_valid;
-  wire [NM-1:0] top_w_ready;
-  wire [NM*SIW-1:0] top_w_sub;
-  wire [NM*HK_W_W-1:0] top_w_payload;
-  wire [NM-1:0] top_ar_valid;
-  wire [NM-1:0] top_ar_ready;
-  wire [NM*RIW-1:0] top_ar_rid;
-  wire [NM*SIW-1:0] top_ar_sub;
-  wire [NM*HK_AX_W-1:0] top_ar_payload;
-  wire [NM-1:0] top_b_valid;
-  wire [NM-1:0] top_b_ready;
-  wire [NM*RIW-1:0] top_b_rid;
-  wire [NM*HK_RESP_W-1:0] top_b_resp;
-  wire [NM-1:0] top_r_valid;
-  wire [NM-1:0] top_r_ready;
-  wire [NM*(RIW+1)-1:0] top_r_rid;  // {write-table bit, rid}
-  wire [NM*HK_R_W-1:0] top_r_payload;
-  wire [NM-1:0] top_err_b_valid;
-  wire [NM-1:0] top_err_b_ready;
-  wire [NM*RIW-1:0] top_err_b_rid;
-  wire [NM*HK_RESP_W-1:0] top_err_b_resp;
-  wire [NM-1:0] top_err_r_valid;
-  wire [NM-1:0] top_err_r_ready;
-  wire [NM*(RIW+1)-1:0] top_err_r_rid;  // {write-table bit, rid}
-  wire [NM*HK_R_W-1:0] top_err_r_payload;
-  wire [2*NM-1:0] top_derr_valid;
-  wire [2*NM*ADDR_W-1:0] top_derr_addr;
-  wire [2*NM*MIW-1:0] top_derr_id;
+  // Fabric streams between the manager nodes and the crossbars (index m: fabric manager m)
+  wire [NFM-1:0] top_aw_valid;
+  wire [NFM-1:0] top_aw_ready;
+  wire [NFM*RIW-1:0] top_aw_rid;
+  wire [NFM*SIW-1:0] top_aw_sub;
+  wire [NFM*HK_AX_W-1:0] top_aw_payload;
+  wire [NFM-1:0] top_w_valid;
+  wire [NFM-1:0] top_w_ready;
+  wire [NFM*SIW-1:0] top_w_sub;
+  wire [NFM*HK_W_W-1:0] top_w_payload;
+  wire [NFM-1:0] top_ar_valid;
+  wire [NFM-1:0] top_ar_ready;
+  wire [NFM*RIW-1:0] top_ar_rid;
+  wire [NFM*SIW-1:0] top_ar_sub;
+  wire [NFM*HK_AX_W-1:0] top_ar_payload;
+  wire [NFM-1:0] top_b_valid;
+  wire [NFM-1:0] top_b_ready;
+  wire [NFM*RIW-1:0] top_b_rid;
+  wire [NFM*HK_RESP_W-1:0] top_b_resp;
+  wire [NFM-1:0] top_r_valid;
+  wire [NFM-1:0] top_r_ready;
+  wire [NFM*(RIW+1)-1:0] top_r_rid;  // {write-table bit, rid}
+  wire [NFM*HK_R_W-1:0] top_r_payload;
+  wire [NFM-1:0] top_err_b_valid;
+  wire [NFM-1:0] top_err_b_ready;
+  wire [NFM*RIW-1:0] top_err_b_rid;
+  wire [NFM*HK_RESP_W-1:0] top_err_b_resp;
+  wire [NFM-1:0] top_err_r_valid;
+  wire [NFM-1:0] top_err_r_ready;
+  wire [NFM*(RIW+1)-1:0] top_err_r_rid;  // {write-table bit, rid}
+  wire [NFM*HK_R_W-1:0] top_err_r_payload;
+  wire [2*NFM-1:0] top_derr_valid;
+  wire [2*NFM*ADDR_W-1:0] top_derr_addr;
+  wire [2*NFM*MIW-1:0] top_derr_id;
   // Response handshakes at each manager node's fabric-side AXI (the mgc_ streams), for the
   // trace: B, and R with RLAST, with the manager ID and the response.
   wire [NM-1:0] top_trc_b_valid;
@@ -401,9 +417,9 @@ module hk_xbar (
   wire [NM-1:0] top_trc_r_valid;
   wire [NM*MIW-1:0] top_trc_r_id;
   wire [NM*HK_RESP_W-1:0] top_trc_r_resp;
-  wire [2*NM*HK_PROT_W-1:0] top_derr_prot;
-  wire [2*NM*HK_LEN_W-1:0] top_derr_len;
-  wire [2*NM*HK_SIZE_W-1:0] top_derr_size;
+  wire [2*NFM*HK_PROT_W-1:0] top_derr_prot;
+  wire [2*NFM*HK_LEN_W-1:0] top_derr_len;
+  wire [2*NFM*HK_SIZE_W-1:0] top_derr_size;
   // Firewalls, per subordinate s: configuration from hk_fw_regs, commit handshake, status.
   wire [NS*HK_FW_CFG_W-1:0] top_fw_cfg;
   wire [NS-1:0] top_fw_commit_req;
@@ -414,10 +430,11 @@ module hk_xbar (
   wire top_fw_cfg_evt;
   wire top_fw_lock;
   wire top_fw_secure;
-  // Fault events: 2m read / 2m+1 write decode error of manager m; 2NM+2s read / 2NM+2s+1 write
-  // firewall denial at subordinate s (hk_fault_log's order).
-  wire [2*NM+2*NS-1:0] top_flt_valid;
-  wire [(2*NM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
+  // Fault events: 2m read / 2m+1 write decode error of fabric manager m (the debug manager's
+  // pair is 2 DBG, 2 DBG + 1); 2NFM+2s read / 2NFM+2s+1 write firewall denial at subordinate s
+  // (hk_fault_log's order).
+  wire [2*NFM+2*NS-1:0] top_flt_valid;
+  wire [(2*NFM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
   // Performance events of the firewalls: the drains feed the performance monitor; the denial
   // pulses have no consumer (the fault log takes the denials' records).
   (* maybe_unused *)
@@ -426,12 +443,12 @@ module hk_xbar (
   wire [NS-1:0] top_unused_fw_ar_deny;
   wire [NS-1:0] top_fw_evt_aw_drain;
   wire [NS-1:0] top_fw_evt_ar_drain;
-  // Idle status per manager node: read by the outstanding-transaction snapshot of the register
-  // block, which is not built yet (README, known issues).
+  // Idle status per manager node (fabric manager m): read by the outstanding-transaction
+  // snapshot of the register block, which is not built yet (README, known issues).
   (* maybe_unused *)
-  wire [NM-1:0] top_wr_idle;
+  wire [NFM-1:0] top_wr_idle;
   (* maybe_unused *)
-  wire [NM-1:0] top_rd_idle;
+  wire [NFM-1:0] top_rd_idle;
   // Stall causes per manager node: inputs of the performance monitor.
   wire [NM-1:0] top_rd_stall_full;
   wire [NM-1:0] top_rd_stall_dest;
@@ -468,14 +485,14 @@ module hk_xbar (
   (* maybe_unused *)
   wire [2*NS-1:0] top_unused_arb_evt_other_used;
   (* maybe_unused *)
-  wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
-  // Arbitration state and W-order wait for the performance monitor.
-  wire [2*NS*NM-1:0] top_arb_evt_req;
-  wire [2*NS*NM-1:0] top_arb_evt_take;
+  wire [2*NS*NFM-1:0] top_unused_arb_evt_wait;
+  // Arbitration state and W-order wait for the performance monitor, per fabric manager.
+  wire [2*NS*NFM-1:0] top_arb_evt_req;
+  wire [2*NS*NFM-1:0] top_arb_evt_take;
   wire [2*NS-1:0] top_arb_evt_lvl1;
-  wire [2*NS*NM-1:0] top_arb_evt_owner;
+  wire [2*NS*NFM-1:0] top_arb_evt_owner;
   wire [2*NS-1:0] top_arb_evt_reserved;
-  wire [NS*NM-1:0] top_w_order_wait;
+  wire [NS*NFM-1:0] top_w_order_wait;
 
   // Per-transaction latency per manager at the fabric-side AXI (doc/units/perf.rst,
   // "Transaction latency"); consumed by the trace unit and the performance monitor.
@@ -1005,9 +1022,271 @@ module hk_xbar (
   endgenerate
 
   // ---------------------------------------------------------------------------------------
+  // Debug manager's AXI towards its manager node (fabric clock, fabric width). The debug
+  // manager has no clock or width converter and no QoS regulator; the performance monitor's
+  // manager-port groups, the latency units and the trace's manager-side sources observe the
+  // manager ports only.
+  wire dbm_awvalid;
+  wire dbm_awready;
+  wire [MIW-1:0] dbm_awid;
+  wire [ADDR_W-1:0] dbm_awaddr;
+  wire [HK_LEN_W-1:0] dbm_awlen;
+  wire [HK_SIZE_W-1:0] dbm_awsize;
+  wire [HK_BURST_W-1:0] dbm_awburst;
+  wire [HK_LOCK_W-1:0] dbm_awlock;
+  wire [HK_CACHE_W-1:0] dbm_awcache;
+  wire [HK_PROT_W-1:0] dbm_awprot;
+  wire [HK_QOS_W-1:0] dbm_awqos;
+  wire [USER_W-1:0] dbm_awuser;
+  wire [HK_ATOP_W-1:0] dbm_awatop;
+  wire dbm_wvalid;
+  wire dbm_wready;
+  wire [DATA_W-1:0] dbm_wdata;
+  wire [DATA_W/8-1:0] dbm_wstrb;
+  wire dbm_wlast;
+  wire dbm_bvalid;
+  wire dbm_bready;
+  wire [MIW-1:0] dbm_bid;
+  wire [HK_RESP_W-1:0] dbm_bresp;
+  wire dbm_arvalid;
+  wire dbm_arready;
+  wire [MIW-1:0] dbm_arid;
+  wire [ADDR_W-1:0] dbm_araddr;
+  wire [HK_LEN_W-1:0] dbm_arlen;
+  wire [HK_SIZE_W-1:0] dbm_arsize;
+  wire [HK_BURST_W-1:0] dbm_arburst;
+  wire [HK_LOCK_W-1:0] dbm_arlock;
+  wire [HK_CACHE_W-1:0] dbm_arcache;
+  wire [HK_PROT_W-1:0] dbm_arprot;
+  wire [HK_QOS_W-1:0] dbm_arqos;
+  wire [USER_W-1:0] dbm_aruser;
+  wire dbm_rvalid;
+  wire dbm_rready;
+  wire [MIW-1:0] dbm_rid;
+  wire [DATA_W-1:0] dbm_rdata;
+  wire [HK_RESP_W-1:0] dbm_rresp;
+  wire dbm_rlast;
+
+  // Idle tie-off of the debug manager's AXI: the debug manager (hk_dbg_mgr) is not built yet
+  // (README, known issues). No request is presented and every response is accepted. Its
+  // instance replaces this block.
+  assign dbm_awvalid = 1'b0;
+  assign dbm_awid    = {MIW{1'b0}};
+  assign dbm_awaddr  = {ADDR_W{1'b0}};
+  assign dbm_awlen   = {HK_LEN_W{1'b0}};
+  assign dbm_awsize  = {HK_SIZE_W{1'b0}};
+  assign dbm_awburst = HK_BURST_INCR;
+  assign dbm_awlock  = {HK_LOCK_W{1'b0}};
+  assign dbm_awcache = {HK_CACHE_W{1'b0}};
+  assign dbm_awprot  = {HK_PROT_W{1'b0}};
+  assign dbm_awqos   = {HK_QOS_W{1'b0}};
+  assign dbm_awuser  = {USER_W{1'b0}};
+  assign dbm_awatop  = {HK_ATOP_W{1'b0}};
+  assign dbm_wvalid  = 1'b0;
+  assign dbm_wdata   = {DATA_W{1'b0}};
+  assign dbm_wstrb   = {(DATA_W / 8) {1'b0}};
+  assign dbm_wlast   = 1'b0;
+  assign dbm_bready  = 1'b1;
+  assign dbm_arvalid = 1'b0;
+  assign dbm_arid    = {MIW{1'b0}};
+  assign dbm_araddr  = {ADDR_W{1'b0}};
+  assign dbm_arlen   = {HK_LEN_W{1'b0}};
+  assign dbm_arsize  = {HK_SIZE_W{1'b0}};
+  assign dbm_arburst = HK_BURST_INCR;
+  assign dbm_arlock  = {HK_LOCK_W{1'b0}};
+  assign dbm_arcache = {HK_CACHE_W{1'b0}};
+  assign dbm_arprot  = {HK_PROT_W{1'b0}};
+  assign dbm_arqos   = {HK_QOS_W{1'b0}};
+  assign dbm_aruser  = {USER_W{1'b0}};
+  assign dbm_rready  = 1'b1;
+  // The node's outputs towards the debug manager have no load until it is built.
+  (* maybe_unused *)
+  wire dbm_unused_tieoff;
+  assign dbm_unused_tieoff = ^{
+    dbm_awready,
+    dbm_wready,
+    dbm_bvalid,
+    dbm_bid,
+    dbm_bresp,
+    dbm_arready,
+    dbm_rvalid,
+    dbm_rid,
+    dbm_rdata,
+    dbm_rresp,
+    dbm_rlast
+  };
+
+  // Manager node of fabric manager DBG: the same node as a manager port's, connected to the
+  // crossbars like the others; its decode-error events go to the fault log (event pair
+  // 2 DBG, 2 DBG + 1).
+  generate
+    if (1) begin : g_dbg
+      localparam integer DBG_TAG_RD_W = (DBG_MAX_OUT_RD > 1) ? $clog2(DBG_MAX_OUT_RD) : 1;
+      localparam integer DBG_TAG_WR_W = (DBG_MAX_OUT_WR > 1) ? $clog2(DBG_MAX_OUT_WR) : 1;
+      // Outputs with no consumer for the debug manager: the stall causes (the performance
+      // monitor's manager-port groups observe the manager ports only) and the reorder tags
+      // (no latency unit).
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_full;
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_dest;
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_space;
+      (* maybe_unused *)
+      wire dbg_unused_wr_stall_full;
+      (* maybe_unused *)
+      wire dbg_unused_lat_rd_alloc;
+      (* maybe_unused *)
+      wire [DBG_TAG_RD_W-1:0] dbg_unused_lat_rd_alloc_tag;
+      (* maybe_unused *)
+      wire dbg_unused_lat_r_last;
+      (* maybe_unused *)
+      wire dbg_unused_lat_r_read;
+      (* maybe_unused *)
+      wire [DBG_TAG_RD_W-1:0] dbg_unused_lat_r_tag;
+      (* maybe_unused *)
+      wire dbg_unused_lat_wr_alloc;
+      (* maybe_unused *)
+      wire [DBG_TAG_WR_W-1:0] dbg_unused_lat_wr_alloc_tag;
+      (* maybe_unused *)
+      wire dbg_unused_lat_b_dlv;
+      (* maybe_unused *)
+      wire [DBG_TAG_WR_W-1:0] dbg_unused_lat_b_tag;
+
+      hk_mgr_node #(
+          .MGR_IDX     (DBG),
+          .NUM_SUB     (NS),
+          .SUB_IDX_W   (SIW),
+          .ADDR_W      (ADDR_W),
+          .DATA_W      (DATA_W),
+          .USER_W      (USER_W),
+          .MGR_ID_W    (MIW),
+          .RID_W       (RIW),
+          .MAX_OUT_RD  (DBG_MAX_OUT_RD),
+          .MAX_OUT_WR  (DBG_MAX_OUT_WR),
+          .ROB_RD_BEATS(DBG_ROB_RD_BEATS),
+          .NUM_RULES   (HK_NUM_RULES),
+          .RULE_BASE   (HK_RULE_BASE),
+          .RULE_MASK   (HK_RULE_MASK),
+          .RULE_SUB    (HK_RULE_SUB),
+          .RULE_REGION (HK_RULE_REGION),
+          .SLICE       (HK_MGR_SLICE)
+      ) u_mgr_node (
+          .clk_i             (aclk),
+          .rst_ni            (top_fabric_rst_n),
+          // AXI at the fabric width, from the debug manager
+          .axi_awvalid_i     (dbm_awvalid),
+          .axi_awready_o     (dbm_awready),
+          .axi_awid_i        (dbm_awid),
+          .axi_awaddr_i      (dbm_awaddr),
+          .axi_awlen_i       (dbm_awlen),
+          .axi_awsize_i      (dbm_awsize),
+          .axi_awburst_i     (dbm_awburst),
+          .axi_awlock_i      (dbm_awlock),
+          .axi_awcache_i     (dbm_awcache),
+          .axi_awprot_i      (dbm_awprot),
+          .axi_awqos_i       (dbm_awqos),
+          .axi_awuser_i      (dbm_awuser),
+          .axi_awatop_i      (dbm_awatop),
+          .axi_wvalid_i      (dbm_wvalid),
+          .axi_wready_o      (dbm_wready),
+          .axi_wdata_i       (dbm_wdata),
+          .axi_wstrb_i       (dbm_wstrb),
+          .axi_wlast_i       (dbm_wlast),
+          .axi_bvalid_o      (dbm_bvalid),
+          .axi_bready_i      (dbm_bready),
+          .axi_bid_o         (dbm_bid),
+          .axi_bresp_o       (dbm_bresp),
+          .axi_arvalid_i     (dbm_arvalid),
+          .axi_arready_o     (dbm_arready),
+          .axi_arid_i        (dbm_arid),
+          .axi_araddr_i      (dbm_araddr),
+          .axi_arlen_i       (dbm_arlen),
+          .axi_arsize_i      (dbm_arsize),
+          .axi_arburst_i     (dbm_arburst),
+          .axi_arlock_i      (dbm_arlock),
+          .axi_arcache_i     (dbm_arcache),
+          .axi_arprot_i      (dbm_arprot),
+          .axi_arqos_i       (dbm_arqos),
+          .axi_aruser_i      (dbm_aruser),
+          .axi_rvalid_o      (dbm_rvalid),
+          .axi_rready_i      (dbm_rready),
+          .axi_rid_o         (dbm_rid),
+          .axi_rdata_o       (dbm_rdata),
+          .axi_rresp_o       (dbm_rresp),
+          .axi_rlast_o       (dbm_rlast),
+          // AW, W, AR towards the request crossbar
+          .aw_valid_o        (top_aw_valid[DBG]),
+          .aw_ready_i        (top_aw_ready[DBG]),
+          .aw_rid_o          (top_aw_rid[DBG*RIW+:RIW]),
+          .aw_sub_o          (top_aw_sub[DBG*SIW+:SIW]),
+          .aw_payload_o      (top_aw_payload[DBG*HK_AX_W+:HK_AX_W]),
+          .w_valid_o         (top_w_valid[DBG]),
+          .w_ready_i         (top_w_ready[DBG]),
+          .w_sub_o           (top_w_sub[DBG*SIW+:SIW]),
+          .w_payload_o       (top_w_payload[DBG*HK_W_W+:HK_W_W]),
+          .ar_valid_o        (top_ar_valid[DBG]),
+          .ar_ready_i        (top_ar_ready[DBG]),
+          .ar_rid_o          (top_ar_rid[DBG*RIW+:RIW]),
+          .ar_sub_o          (top_ar_sub[DBG*SIW+:SIW]),
+          .ar_payload_o      (top_ar_payload[DBG*HK_AX_W+:HK_AX_W]),
+          // B, R from the response crossbar
+          .b_valid_i         (top_b_valid[DBG]),
+          .b_ready_o         (top_b_ready[DBG]),
+          .b_rid_i           (top_b_rid[DBG*RIW+:RIW]),
+          .b_resp_i          (top_b_resp[DBG*HK_RESP_W+:HK_RESP_W]),
+          .r_valid_i         (top_r_valid[DBG]),
+          .r_ready_o         (top_r_ready[DBG]),
+          .r_rid_i           (top_r_rid[DBG*(RIW+1)+:RIW+1]),
+          .r_payload_i       (top_r_payload[DBG*HK_R_W+:HK_R_W]),
+          // Decode-error responses towards the response crossbar
+          .err_b_valid_o     (top_err_b_valid[DBG]),
+          .err_b_ready_i     (top_err_b_ready[DBG]),
+          .err_b_rid_o       (top_err_b_rid[DBG*RIW+:RIW]),
+          .err_b_resp_o      (top_err_b_resp[DBG*HK_RESP_W+:HK_RESP_W]),
+          .err_r_valid_o     (top_err_r_valid[DBG]),
+          .err_r_ready_i     (top_err_r_ready[DBG]),
+          .err_r_rid_o       (top_err_r_rid[DBG*(RIW+1)+:RIW+1]),
+          .err_r_payload_o   (top_err_r_payload[DBG*HK_R_W+:HK_R_W]),
+          // Decode-error events towards the fault log
+          .derr_aw_valid_o   (top_derr_valid[2*DBG+1]),
+          .derr_aw_addr_o    (top_derr_addr[(2*DBG+1)*ADDR_W+:ADDR_W]),
+          .derr_aw_id_o      (top_derr_id[(2*DBG+1)*MIW+:MIW]),
+          .derr_aw_prot_o    (top_derr_prot[(2*DBG+1)*HK_PROT_W+:HK_PROT_W]),
+          .derr_aw_len_o     (top_derr_len[(2*DBG+1)*HK_LEN_W+:HK_LEN_W]),
+          .derr_aw_size_o    (top_derr_size[(2*DBG+1)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_ar_valid_o   (top_derr_valid[2*DBG]),
+          .derr_ar_addr_o    (top_derr_addr[(2*DBG)*ADDR_W+:ADDR_W]),
+          .derr_ar_id_o      (top_derr_id[(2*DBG)*MIW+:MIW]),
+          .derr_ar_prot_o    (top_derr_prot[(2*DBG)*HK_PROT_W+:HK_PROT_W]),
+          .derr_ar_len_o     (top_derr_len[(2*DBG)*HK_LEN_W+:HK_LEN_W]),
+          .derr_ar_size_o    (top_derr_size[(2*DBG)*HK_SIZE_W+:HK_SIZE_W]),
+          // Status
+          .wr_idle_o         (top_wr_idle[DBG]),
+          .rd_idle_o         (top_rd_idle[DBG]),
+          // Stall causes (no consumer)
+          .rd_stall_full_o   (dbg_unused_rd_stall_full),
+          .rd_stall_dest_o   (dbg_unused_rd_stall_dest),
+          .rd_stall_space_o  (dbg_unused_rd_stall_space),
+          .wr_stall_full_o   (dbg_unused_wr_stall_full),
+          // Reorder tags (no latency unit)
+          .lat_rd_alloc_o    (dbg_unused_lat_rd_alloc),
+          .lat_rd_alloc_tag_o(dbg_unused_lat_rd_alloc_tag),
+          .lat_r_last_o      (dbg_unused_lat_r_last),
+          .lat_r_read_o      (dbg_unused_lat_r_read),
+          .lat_r_tag_o       (dbg_unused_lat_r_tag),
+          .lat_wr_alloc_o    (dbg_unused_lat_wr_alloc),
+          .lat_wr_alloc_tag_o(dbg_unused_lat_wr_alloc_tag),
+          .lat_b_dlv_o       (dbg_unused_lat_b_dlv),
+          .lat_b_tag_o       (dbg_unused_lat_b_tag)
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
   // Request crossbar: AW/AR arbitration per subordinate, W ordering
   hk_xbar_req #(
-      .NUM_MGR      (NM),
+      .NUM_MGR      (NFM),
       .NUM_SUB      (NS),
       .MGR_IDX_W    (HK_MGR_IDX_W),
       .SUB_IDX_W    (SIW),
@@ -1070,7 +1349,7 @@ module hk_xbar (
   // ---------------------------------------------------------------------------------------
   // Response crossbar: B/R arbitration per manager, with each manager's error responder
   hk_xbar_resp #(
-      .NUM_MGR  (NM),
+      .NUM_MGR  (NFM),
       .NUM_SUB  (NS),
       .MGR_IDX_W(HK_MGR_IDX_W),
       .RID_W    (RIW),
@@ -1184,7 +1463,7 @@ module hk_xbar (
       hk_sub_node #(
           .FID_W(FIW),
           .MGR_IDX_W(HK_MGR_IDX_W),
-          .NUM_MGR(NM),
+          .NUM_MGR(NFM),
           .RID_W(RIW),
           .ADDR_W(ADDR_W),
           .DATA_W(DATA_W),
@@ -1195,7 +1474,7 @@ module hk_xbar (
           .NATIVE_ATOMIC(NATIVE_ATOMIC),
           .EXCL_MONITORS(HK_EXCL_MONITORS),
           .FW_REGIONS(HK_FW_REGIONS),
-          .OUT_MAX(NM * HK_MAX_OUT_WR)
+          .OUT_MAX(SUB_OUT_MAX)
       ) u_sub_node (
           .clk_i          (aclk),
           .rst_ni         (top_fabric_rst_n),
@@ -1203,10 +1482,10 @@ module hk_xbar (
           .fw_cfg_i       (top_fw_cfg[gs*HK_FW_CFG_W+:HK_FW_CFG_W]),
           .fw_commit_req_i(top_fw_commit_req[gs]),
           .fw_commit_ack_o(top_fw_commit_ack[gs]),
-          .flt_aw_valid_o (top_flt_valid[2*NM+2*gs+1]),
-          .flt_aw_rec_o   (top_flt_rec[(2*NM+2*gs+1)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
-          .flt_ar_valid_o (top_flt_valid[2*NM+2*gs]),
-          .flt_ar_rec_o   (top_flt_rec[(2*NM+2*gs)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .flt_aw_valid_o (top_flt_valid[2*NFM+2*gs+1]),
+          .flt_aw_rec_o   (top_flt_rec[(2*NFM+2*gs+1)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .flt_ar_valid_o (top_flt_valid[2*NFM+2*gs]),
+          .flt_ar_rec_o   (top_flt_rec[(2*NFM+2*gs)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
           .evt_aw_deny_o  (top_unused_fw_aw_deny[gs]),
           .evt_ar_deny_o  (top_unused_fw_ar_deny[gs]),
           .evt_aw_drain_o (top_fw_evt_aw_drain[gs]),
@@ -1489,6 +1768,7 @@ module hk_xbar (
 
   hk_perf #(
       .NUM_MGR (NM),
+      .NUM_FMGR(NFM),
       .NUM_SUB (NS),
       .GROUPS  (HK_PERF_GROUPS),
       .ADDR_W  (ADDR_W),
@@ -1527,8 +1807,8 @@ module hk_xbar (
       .m_w_valid_i       (top_pm_w_valid),
       .m_w_ready_i       (top_pm_w_ready),
       .m_b_id_i          (top_pm_b_id),
-      .m_ar_req_i        (top_ar_valid),
-      .m_aw_req_i        (top_aw_valid),
+      .m_ar_req_i        (top_ar_valid[NM-1:0]),
+      .m_aw_req_i        (top_aw_valid[NM-1:0]),
       .m_rd_stall_full_i (top_rd_stall_full),
       .m_rd_stall_dest_i (top_rd_stall_dest),
       .m_rd_stall_space_i(top_rd_stall_space),
@@ -1648,14 +1928,14 @@ module hk_xbar (
       .time_i         (top_time),
       // Requests at the request crossbar's inputs
       .req_aw_valid_i (top_trc_aw_valid),
-      .req_aw_sub_i   (top_aw_sub),
+      .req_aw_sub_i   (top_aw_sub[NM*SIW-1:0]),
       .req_aw_addr_i  (top_trc_aw_addr),
       .req_aw_len_i   (top_trc_aw_len),
       .req_aw_size_i  (top_trc_aw_size),
       .req_aw_burst_i (top_trc_aw_burst),
       .req_aw_id_i    (top_trc_aw_id),
       .req_ar_valid_i (top_trc_ar_valid),
-      .req_ar_sub_i   (top_ar_sub),
+      .req_ar_sub_i   (top_ar_sub[NM*SIW-1:0]),
       .req_ar_addr_i  (top_trc_ar_addr),
       .req_ar_len_i   (top_trc_ar_len),
       .req_ar_size_i  (top_trc_ar_size),
@@ -1699,7 +1979,7 @@ module hk_xbar (
 
   // Firewall register blocks (0x1000-0x1FFF): shadow tables and commits of every subordinate.
   hk_fw_regs #(
-      .NUM_MGR   (NM),
+      .NUM_MGR   (NFM),
       .NUM_SUB   (NS),
       .ADDR_W    (ADDR_W),
       .MGR_ID_W  (MIW),
@@ -1727,10 +2007,11 @@ module hk_xbar (
       .cfg_evt_o   (top_fw_cfg_evt)
   );
 
-  // Fault records of the decode errors (manager nodes): cause DECERR, region 0.
+  // Fault records of the decode errors (manager nodes, the debug manager's included): cause
+  // DECERR, region 0, the fabric manager index in the manager field.
   genvar ge;
   generate
-    for (ge = 0; ge < 2 * NM; ge = ge + 1) begin : g_derr_rec
+    for (ge = 0; ge < 2 * NFM; ge = ge + 1) begin : g_derr_rec
       localparam integer MGR = ge / 2;
       assign top_flt_valid[ge] = top_derr_valid[ge];
       assign top_flt_rec[ge*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
@@ -1749,7 +2030,7 @@ module hk_xbar (
   // Fault log and the global firewall words (0x0C00-0x0FFF).
 
   hk_fault_log_regs #(
-      .NUM_MGR   (NM),
+      .NUM_MGR   (NFM),
       .NUM_SUB   (NS),
       .ADDR_W    (ADDR_W),
       .MGR_ID_W  (MIW),
@@ -1795,6 +2076,7 @@ module hk_xbar (
 
   hk_regs #(
       .NUM_MGR      (NM),
+      .NUM_FMGR     (NFM),
       .NUM_SUB      (NS),
       .ADDR_W       (ADDR_W),
       .DATA_W       (DATA_W),

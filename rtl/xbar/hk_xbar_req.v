@@ -15,9 +15,9 @@
 // Handshakes: AXI valid/ready; grants are held until taken (hk_sub_arb); sub_aw_valid_o cannot
 // fall once high, because FIFO room only shrinks by an AW handshake.
 // Timing: all selects are decoded one-hot and muxed AND-OR; the arbiters run in parallel.
-// Parameters: NUM_MGR, NUM_SUB 1..8; MGR_IDX_W, SUB_IDX_W = max(1, clog2(count)); FID_W =
-// MGR_IDX_W + 1 + RID_W; AX_W >= 1; W_W >= 2 (last bit most significant); W_ORDER_DEPTH >= 1;
-// AX_LEN_LSB, AX_QOS_LSB: AxLEN and AxQOS in the AX payload; ARB_SLOTS 8..64.
+// Parameters: NUM_MGR 1..9 fabric managers, NUM_SUB 1..8; MGR_IDX_W, SUB_IDX_W = max(1,
+// clog2(count)); FID_W = MGR_IDX_W+1+RID_W; AX_W >= 1; W_W >= 2 (last bit most significant);
+// W_ORDER_DEPTH >= 1; AX_LEN_LSB, AX_QOS_LSB: AxLEN, AxQOS in the AX payload; ARB_SLOTS 8..64.
 `default_nettype none
 
 module hk_xbar_req #(
@@ -108,9 +108,9 @@ module hk_xbar_req #(
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_xbar_req: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_xbar_req: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end

@@ -16,8 +16,8 @@
 // so an output beat stays stable until mgr_*_ready_i. sub_*_ready_o[s] is the ready of the
 // manager that s's response names, through the grant.
 // Timing: destination decode one-hot per source, arbiters in parallel, AND-OR muxes.
-// Parameters: NUM_MGR and NUM_SUB 1..8; MGR_IDX_W = max(1, clog2(NUM_MGR)); RID_W >= 1;
-// FID_W = MGR_IDX_W + 1 + RID_W; R_W >= 1.
+// Parameters: NUM_MGR 1..9 (fabric managers), NUM_SUB 1..8; MGR_IDX_W = max(1,
+// clog2(NUM_MGR)); RID_W >= 1; FID_W = MGR_IDX_W + 1 + RID_W; R_W >= 1.
 `default_nettype none
 
 module hk_xbar_resp #(
@@ -86,9 +86,9 @@ module hk_xbar_resp #(
 
   // Parameter checks.
   generate
-    if ((NUM_MGR < 1) || (NUM_MGR > 8)) begin : g_err_num_mgr
+    if ((NUM_MGR < 1) || (NUM_MGR > 9)) begin : g_err_num_mgr
       initial begin
-        $display("ERROR: hk_xbar_resp: NUM_MGR = %0d must be 1..8", NUM_MGR);
+        $display("ERROR: hk_xbar_resp: NUM_MGR = %0d must be 1..9", NUM_MGR);
         $finish;
       end
     end
