@@ -72,7 +72,7 @@ Register bus
 hk_regs reaches the units' register blocks over one internal bus on the fabric clock
 (``rtl/include/hk_regs.vh`` names the ranges):
 
-* An APB access phase whose address is in a block's range (256-byte pages 0x08 to 0x33 of the
+* An APB access phase whose address is in a block's range (256-byte pages 0x08 to 0x7F of the
   table above) starts one request: ``rb_req`` is high for one cycle with ``rb_write``,
   ``rb_addr`` (byte address, bits [1:0] zero), ``rb_wdata``, ``rb_strb`` (0 on reads) and
   ``rb_prot`` (the access's PPROT), all registered, stable while the request is out.
