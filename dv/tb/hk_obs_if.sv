@@ -70,6 +70,13 @@ interface hk_obs_if (
   logic [  NM-1:0][  63:0] d_araddr;
   logic [  NM-1:0][  15:0] d_arid;
 
+  // Manager m's QoS regulator towards its node (hk_xbar g_mgr[m].qsg_*): the request valid
+  // that the regulator presents and the node's ready (QoS regulator page, "Handshakes").
+  logic [  NM-1:0]         q_awvalid;
+  logic [  NM-1:0]         q_awready;
+  logic [  NM-1:0]         q_arvalid;
+  logic [  NM-1:0]         q_arready;
+
   // Manager node m's stall outputs.
   logic [  NM-1:0]         rd_stall_full;
   logic [  NM-1:0]         rd_stall_dest;
@@ -134,6 +141,7 @@ interface hk_obs_if (
     input x_awvalid, x_awready, x_awsub, x_awaddr, x_awlen, x_awsize, x_awburst, x_awmid;
     input x_arvalid, x_arready, x_arsub, x_araddr, x_arlen, x_arsize, x_arburst, x_armid;
     input d_awvalid, d_awaddr, d_awid, d_arvalid, d_araddr, d_arid;
+    input q_awvalid, q_awready, q_arvalid, q_arready;
     input rd_stall_full, rd_stall_dest, rd_stall_space, wr_stall_full;
     input s_awvalid, s_awready, s_awid, s_awaddr, s_awlen, s_awqos, s_wvalid, s_wready;
     input s_arvalid, s_arready, s_arid, s_araddr, s_arlen, s_arqos, s_rvalid, s_rready;

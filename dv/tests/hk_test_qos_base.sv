@@ -300,6 +300,26 @@ virtual class hk_test_qos_base extends hk_test_base;
     return meas;
   endfunction
 
+  // The regulator's side of "the node accepts at once": per manager and direction, the cycles
+  // in which the regulator presented a request towards the node (hk_obs_if q_*: m_axvalid_o)
+  // and the node did not take it. Observed at the regulator-to-node handshake itself, because
+  // the model's gate is not exact there under a fractional rate (the phase of the fraction,
+  // set by the enable write's cycle inside its APB access, is not visible at the ports).
+  longint unsigned node_held[MAX_MGR][2];
+
+  task node_watch();
+    virtual hk_obs_if vif;
+    vif = hk_dv_cfg::obs_vif;
+    forever begin
+      @(vif.mon_cb);
+      if (!vif.mon_cb.aresetn) continue;
+      for (int unsigned m = 0; m < n_direct; m++) begin
+        if (vif.mon_cb.q_arvalid[m] && !vif.mon_cb.q_arready[m]) node_held[m][RD]++;
+        if (vif.mon_cb.q_awvalid[m] && !vif.mon_cb.q_awready[m]) node_held[m][WR]++;
+      end
+    end
+  endtask
+
   // The window premise: a request of m, direction d, waited in every cycle of [c0, c1) without
   // an admission (the feeder kept it queued): cycles with nothing waiting and no admission.
   function longint unsigned starved_cycles(int unsigned m, int unsigned d, longint unsigned w0,

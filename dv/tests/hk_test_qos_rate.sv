@@ -16,8 +16,10 @@
 // Checks: per bucket, the admitted cost over the window within the page's bound
 // |A(N) - R x N| <= D + cost_max + 2, and in every sub-window A <= D + cost_max + R x N + 1;
 // the window premise (a request waited in every cycle without an admission, and the regulator,
-// not the node, held it: both reported, and a phase in which either fails in more than 1% of
-// the window is an error); no admission while the model's gate was closed
+// not the node, held it: the node took every request the regulator presented in the cycle it
+// was presented, observed at the regulator-to-node handshake; both reported, and a phase in
+// which either fails in more than 1% of the window is an error); no admission while the
+// model's gate was closed
 // (hk_qos_model, every cycle); the scoreboard (nothing lost, AxQOS unchanged); the bound
 // checkers (hk_qos_chk). +HK_QOS_WINDOW=<cycles> (default 4,000).
 // W: the regulator has no W port (the top level wires W from the port conversion to the node);
@@ -43,7 +45,7 @@ class hk_test_qos_rate extends hk_test_qos_base;
     longint unsigned c0;
     longint unsigned w0[2][2];
     longint unsigned a0[2][2];
-    longint unsigned h0[2][2];
+    longint unsigned h0[2][2];  // node_held at the window's start
     longint dp0[2];
     longint cmax0;
     longint dp1;
@@ -72,7 +74,7 @@ class hk_test_qos_rate extends hk_test_qos_base;
       for (int unsigned d = 0; d < 2; d++) begin
         w0[m][d] = env.model.qos[m].wait_cycles[d];
         a0[m][d] = env.model.qos[m].adm_n[d];
-        h0[m][d] = env.model.qos[m].held_cycles[d];
+        h0[m][d] = node_held[m][d];
       end
     end
     c0 = hk_dv_cfg::cycle() + 1;
@@ -86,7 +88,7 @@ class hk_test_qos_rate extends hk_test_qos_base;
         if (m == 1 && d == WR && r1_wr == 0) continue;
         st = starved_cycles(m, d, w0[m][d], a0[m][d], 64'(window) + 2);
         r = (m == 0) ? ((d == RD) ? r0_rd : r0_wr) : ((d == RD) ? r1_rd : r1_wr);
-        node_wait = (env.model.qos[m].wait_cycles[d] - w0[m][d]) - (env.model.qos[m].held_cycles[d] - h0[m][d]);
+        node_wait = node_held[m][d] - h0[m][d];
         $display("%s", $sformatf(
                            {"HK_INFO %s mgr%0d %s: %0d cycles of the window without a waiting ",
                             "request, %0d with a request the node did not take"}, tag, m,
@@ -118,6 +120,7 @@ class hk_test_qos_rate extends hk_test_qos_base;
     fork
       w_watch(0);
       w_watch(1);
+      node_watch();
     join_none
     // Manager 1's bursts are short (2, 2 and 1 beats) and the rates are chosen so that the two
     // managers' data beats together (a narrow beat is a beat) stay below 0.75 per cycle at the
