@@ -638,6 +638,14 @@ class hk_reg_model;
       unk = irq_x | irq_win;
       care[15:0] = ~unk;
       data = {16'd0, ((a == OFS_IRQ_STATUS) ? irq_status : (irq_status & irq_enable)) & ~unk};
+      // HK_IRQ_QOS comes from the regulators' elevation starts, not from a pulse of ipend.
+      begin
+        bit qk;
+        bit qv;
+        qv = qos_irq(a_lo, a_hi, qk);
+        data[IRQ_QOS_BIT] = qv && (a == OFS_IRQ_STATUS || irq_enable[IRQ_QOS_BIT]);
+        care[IRQ_QOS_BIT] = qk || (a == OFS_IRQ_PENDING && !irq_enable[IRQ_QOS_BIT]);
+      end
       for (int unsigned b = 0; b < 16; b++) begin
         if (!irq_x[b]) continue;
         if (a == OFS_IRQ_STATUS) begin
@@ -778,6 +786,10 @@ class hk_reg_model;
       clr = {strb[1] ? data[15:8] : 8'h00, strb[0] ? data[7:0] : 8'h00};
       irq_status = irq_status & ~clr;
       irq_x = irq_x & ~clr;
+      if (clr[IRQ_QOS_BIT]) begin
+        qirq_clr_lo = a_lo;
+        qirq_clr_hi = a_hi;
+      end
       // A pulse visible before the window's end after a clear in it: open.
       irq_settle(a_hi, clr);
       return;
