@@ -7,7 +7,10 @@
 // ACTIVE: a START or STOP command of a register-bus request in cycle T changes ACTIVE for the
 // events of cycle T + 2 on (the edge that starts the acknowledge cycle); a CLEAR empties the
 // lists. A stop by a full ring in stop mode happens at an internal cycle that the ports do not
-// show: the model keeps admitting and the decoder bounds that cycle (see there). Triggers: a
+// show: the model keeps admitting and the decoder bounds that cycle (see there); once the
+// decoder has placed the filling write (ring_filled()), ACTIVE is 0 and FULL is 1 until a
+// CLEAR, so that a START in stop mode or a start trigger is refused, as the page's "Bad
+// programming" and "Triggers" say, and the CLEAR empties the lists. Triggers: a
 // pulse in cycle t on a trigger input whose TRACE_TRIG action is start sets ACTIVE from cycle
 // t + 1; one whose action is stop clears it from t + 1 when it is set, and the unit's
 // interrupt event must pulse (within IRQ_WINDOW cycles); a stop wins over a start of the same
@@ -34,6 +37,7 @@ class hk_trace_model extends hk_obs_listener;
   bit [5:0] trig;
   // ACTIVE and its scheduled changes (cycle, value).
   bit active;
+  bit full;  // stop mode: the ring filled (known from ring_filled() on, until CLEAR)
   longint unsigned act_at[$];
   bit act_val[$];
   // Admitted events per source since the last CLEAR, in observation order.
@@ -74,6 +78,7 @@ class hk_trace_model extends hk_obs_listener;
     addr_hi = 64'hFF_FFFF_FFFF;
     trig = 0;
     active = 0;
+    full = 0;
     for (int unsigned i = 0; i < MAX_SRC; i++) ev_cnt[i] = 0;
     act_at.delete();
     act_val.delete();
@@ -103,7 +108,7 @@ class hk_trace_model extends hk_obs_listener;
         bit [2:0] c;
         c = (strb[0]) ? wdata[2:0] : 3'd0;
         if ($countones(c) != 1) return;
-        if (c[hk_perf_map::TCMD_START]) begin
+        if (c[hk_perf_map::TCMD_START] && !(mode_stop && full)) begin
           schedule(t + 64'(hk_perf_map::TRACE_ACK_DELAY), 1'b1);
           t_start = t;
         end
@@ -111,7 +116,10 @@ class hk_trace_model extends hk_obs_listener;
           schedule(t + 64'(hk_perf_map::TRACE_ACK_DELAY), 1'b0);
           t_stop = t;
         end
-        if (c[hk_perf_map::TCMD_CLEAR] && !active) clear_lists();
+        if (c[hk_perf_map::TCMD_CLEAR] && !active) begin
+          clear_lists();
+          full = 0;
+        end
       end
       hk_perf_map::TRACE_CTRL: begin
         if (!active && strb[0]) mode_stop = wdata[0];
@@ -183,7 +191,7 @@ class hk_trace_model extends hk_obs_listener;
       schedule(o.cyc + 1, 1'b0);
       n_trig_stop++;
       irq_due.push_back(o.cyc);
-    end else if (start && !stop && !active) begin
+    end else if (start && !stop && !active && !full) begin
       schedule(o.cyc + 1, 1'b1);
       n_trig_start++;
     end
@@ -285,6 +293,15 @@ class hk_trace_model extends hk_obs_listener;
     p.seq = adm[src].size();
     adm[src].push_back(p);
     n_admitted++;
+  endfunction
+
+  // The decoder has found the ring filled in stop mode (the filling write lies before the
+  // current cycle): the trace stopped there, and it stays full until CLEAR. The events the model
+  // admitted after the fill stay in the lists for the decoder, which bounds them; CLEAR drops
+  // them.
+  function void ring_filled();
+    full   = 1'b1;
+    active = 1'b0;
   endfunction
 
   // Admitted events with cycle <= c.

@@ -10,11 +10,15 @@
 //   first retained packet);
 // - loss: dropped events = TRACE_LOST, and the markers' counts add up to it; each marker's
 //   running sum lies between the drops of events at least MARK_LAG_MAX cycles older than the
-//   marker and those at least MARK_LAG_MIN older (the page: drops reach the pending count two
-//   cycles after they happen, a marker carries the count up to the cycle before it); in stop
-//   mode with a full ring, the drops after the filling write are in TRACE_LOST only, at a cycle
-//   the ports do not show: some fill cycle not earlier than the newest written event must
-//   explain TRACE_LOST exactly;
+//   marker and those at least MARK_LAG_MIN older (the page: a drop reaches the pending count
+//   four cycles after it happens, a marker carries the count up to the cycle in which the
+//   writer takes it); in stop mode with a full ring, the drops after the filling write are in
+//   TRACE_LOST only, at a cycle the ports do not show: some fill cycle not earlier than the
+//   newest written event must explain TRACE_LOST exactly, counting every admitted event after
+//   its source's last packet that was observed up to that cycle. Such an event was dropped
+//   either at its source queue (then a marker written before the fill may count it) or at the
+//   full ring (TRACE_LOST only), so for the markers it is a possible drop, not a certain one;
+//   the model is then told that the ring filled (ACTIVE 0, FULL 1 until CLEAR);
 // - a wrapped ring without loss holds the newest events of every source, ENTRIES in all, and
 //   TRACE_WR_PTR equals the number written modulo ENTRIES;
 // - on manager ports without a converter (hk_trace_link) every request packet carries the
@@ -128,6 +132,7 @@ class hk_trace_decoder;
     int unsigned ptr[hk_trace_model::MAX_SRC];
     bit first_seen[hk_trace_model::MAX_SRC];
     longint unsigned drop_cyc[$];
+    longint unsigned tail_cyc[$];  // stop mode, full ring: events after their source's last packet
     longint unsigned max_cyc;
     int unsigned n_tail;
     bit ovw;  // the ring may have been overwritten (wrap mode, wrapped)
@@ -205,6 +210,7 @@ class hk_trace_decoder;
           drop_cyc.push_back(pe.tm.adm[s][i].cyc);
           n_dropped++;
         end else begin
+          tail_cyc.push_back(pe.tm.adm[s][i].cyc);
           n_tail++;
         end
       end
@@ -216,9 +222,12 @@ class hk_trace_decoder;
     end
     if (!stop_full && !ovw && marker_sum != longint'(lost))
       error($sformatf("the markers count %0d drops, TRACE_LOST is %0d", marker_sum, lost));
-    if (stop_full) check_fill(n_dropped, max_cyc);
+    if (stop_full) begin
+      check_fill(n_dropped, max_cyc, tail_cyc);
+      pe.tm.ring_filled();
+    end
     if (ovw && lost == 0) check_wrapped();
-    if (!ovw) check_markers(drop_cyc);
+    if (!ovw) check_markers(drop_cyc, tail_cyc);
     $display("%s", $sformatf({"HK_INFO trace decoder: %0d entries (%s, WR_PTR %0d), %0d packets ",
                               "matched, %0d markers counting %0d, %0d admitted events dropped, ",
                               "TRACE_LOST %0d, %0d packets compared with the port"}, ring.size(),
@@ -232,22 +241,21 @@ class hk_trace_decoder;
   endfunction
 
   // Stop mode, full ring: the drops before the fill are the skipped events; the events after
-  // each source's last packet are dropped when observed up to the filling write's cycle t
-  // (ACTIVE falls after it) and not admitted after it. Some t not earlier than the newest
-  // written event must give TRACE_LOST.
-  function void check_fill(int unsigned skipped, longint unsigned max_cyc);
-    longint unsigned tail_cyc[$];
+  // each source's last packet (tail_cyc, their observation cycles) are dropped when observed up
+  // to the filling write's cycle t (ACTIVE falls after it), whether before or after the newest
+  // written event, and not admitted after it. Some t not earlier than the newest written event
+  // must give TRACE_LOST.
+  function void check_fill(int unsigned skipped, longint unsigned max_cyc,
+                           longint unsigned tail_cyc[$]);
     bit ok;
     if (ring.size() != entries)
       error($sformatf("stop mode: the ring holds %0d entries, a full ring %0d", ring.size(), entries
             ));
-    for (int unsigned s = 0; s < hk_trace_model::MAX_SRC; s++)
-    foreach (pe.tm.adm[s][i]) if (!pe.tm.adm[s][i].matched) tail_cyc.push_back(pe.tm.adm[s][i].cyc);
     ok = 1'b0;
     for (longint unsigned t = max_cyc; t <= max_cyc + 64'(FILL_SPAN); t++) begin
       int unsigned n;
       n = skipped;
-      foreach (tail_cyc[i]) if (tail_cyc[i] <= t && tail_cyc[i] > max_cyc) n++;
+      foreach (tail_cyc[i]) if (tail_cyc[i] <= t) n++;
       if (n == lost) begin
         ok = 1'b1;
         break;
@@ -295,8 +303,10 @@ class hk_trace_decoder;
             ));
   endfunction
 
-  // Each marker's running count against the drops before it (see the header).
-  function void check_markers(longint unsigned drop_cyc[$]);
+  // Each marker's running count against the drops before it (see the header): drop_cyc the
+  // certain drops, maybe_cyc the events that may have been dropped at their source queue (stop
+  // mode, full ring) and so may be counted too.
+  function void check_markers(longint unsigned drop_cyc[$], longint unsigned maybe_cyc[$]);
     longint unsigned run;
     drop_cyc.sort();
     run = 0;
@@ -313,6 +323,7 @@ class hk_trace_decoder;
         if (drop_cyc[i] + 64'(MARK_LAG_MAX) <= w) lo++;
         if (drop_cyc[i] + 64'(MARK_LAG_MIN) <= w) hi++;
       end
+      foreach (maybe_cyc[i]) if (maybe_cyc[i] + 64'(MARK_LAG_MIN) <= w) hi++;
       if (run < 64'(lo) || run > 64'(hi))
         error($sformatf(
               {
