@@ -62,7 +62,7 @@ Offset    Name                Access  Fields
 ========  ==================  ======  =========================================================
 
 All other offsets return ``pslverr``, among them the arbiter blocks of subordinates that do not
-exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_MGR. A
+exist and the slot and send-limit words beyond the configuration's ARB_SLOTS and NUM_FMGR. A
 unit block that is not built answers nothing; hk_regs then returns ``pslverr`` after its
 timeout.
 
@@ -268,7 +268,7 @@ Offset    Name                Access  Fields
                                       overlaps another enabled region; reset 0
 +0x010    FW_BAD_MAP          RO      [FW_REGIONS-1:0] bit r: region r of the table in force
                                       is bad; reset 0
-+0x014    FW_CFG              RO      [7:0] FW_REGIONS; [15:8] ADDR_W; [23:16] NUM_MGR
++0x014    FW_CFG              RO      [7:0] FW_REGIONS; [15:8] ADDR_W; [23:16] NUM_FMGR
 +0x100    REGION_BASE_r       RW      shadow, r = 0 .. FW_REGIONS-1 at +0x100 + 0x10 x r: [31:0]
                                       first page, address bits [43:12]; reset 0
 +0x104    REGION_LIMIT_r      RW      shadow, [31:0] last page (inclusive), address bits

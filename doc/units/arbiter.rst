@@ -2,7 +2,10 @@ Arbiter (``hk_sub_arb``)
 ========================
 
 ``rtl/arb/hk_sub_arb.v`` arbitrates one address channel (AW or AR) of one subordinate port among
-the ``NUM_MGR`` managers. The request crossbar (``doc/units/xbar.rst``) has two per subordinate
+the ``NUM_MGR`` managers it serves: the fabric managers (architecture specification, "Fabric
+managers"), that is the manager ports and the debug manager, so the top level sets ``NUM_MGR``
+to ``NUM_FMGR = HK_NUM_MGR + 1`` and manager index ``HK_NUM_MGR`` is the debug manager. The
+request crossbar (``doc/units/xbar.rst``) has two per subordinate
 port. The scheme is the two-level arbitration of Lahtinen, "Design and Analysis of
 Interconnection Architectures for On-Chip Digital Systems", section 6.3 "Arbitration of HIBI"
 (its table 6.3 lists the parameters: time frame length, timeslots, priority, send limit),
@@ -43,9 +46,10 @@ widths).
 Ports
 -----
 
-Parameters: ``NUM_MGR`` (1 to 8), ``MGR_IDX_W`` (max(1, clog2(NUM_MGR))), ``PAYLOAD_W``,
-``LEN_LSB`` and ``QOS_LSB`` (positions of the 8-bit AxLEN and the 4-bit AxQOS fields in each
-request payload), ``ARB_SLOTS`` (slots of the frame table: 8 to 64, a multiple of 8).
+Parameters: ``NUM_MGR`` (1 to 9 fabric managers), ``MGR_IDX_W`` (max(1, clog2(NUM_MGR))),
+``PAYLOAD_W``, ``LEN_LSB`` and ``QOS_LSB`` (positions of the 8-bit AxLEN and the 4-bit AxQOS
+fields in each request payload), ``ARB_SLOTS`` (slots of the frame table: 8 to 64, a multiple of
+8).
 
 =============================  =================================================================
 Port group                     Ports
@@ -79,8 +83,9 @@ Field                  Bits                        Meaning
                                                    ``ARB_SLOTS``; 0 disables TDMA
 ``SLOT_LEN``           8                           shadow slot length in beats, minus 1
 ``SEND_LIMIT``         ``NUM_MGR`` x 12            send limit of each manager in beats
-``SLOT``               ``ARB_SLOTS`` x 4           shadow slot table: per slot bit 3 reserved,
-                                                   bits 2:0 owner manager index
+``SLOT``               ``ARB_SLOTS`` x 4           shadow slot table, the register's slot values:
+                                                   0 = unreserved, m + 1 = reserved for manager
+                                                   m; a value above ``NUM_MGR`` names no manager
 =====================  ==========================  =============================================
 
 ``QOS_EN`` and ``SEND_LIMIT`` act directly (they change between grants only, see "Hazards").
@@ -231,9 +236,11 @@ Nothing hangs and every value has a defined meaning:
   This is the reset value; it is not an error.
 * ``FRAME_LEN`` > ``ARB_SLOTS``: the swap loads ``FRAME_LEN`` = 0 (TDMA off) and ARB_STATUS.
   BAD_FRAME is set at the commit.
-* A reserved slot within the frame naming a manager index >= ``NUM_MGR``: that slot is loaded
-  as unreserved (the second level uses it) and ARB_STATUS.BAD_SLOT is set at the commit. Slots
-  at or beyond ``FRAME_LEN`` are not used and not checked.
+* A slot within the frame whose value is above ``NUM_MGR`` (value m + 1 reserves a slot for
+  manager m, so such a value names no manager): that slot is loaded as unreserved (the second
+  level uses it) and ARB_STATUS.BAD_SLOT is set at the commit. Slots at or beyond
+  ``FRAME_LEN`` are not used and not checked. The loaded entry is {valid, value - 1}: a 4-bit
+  compare and decrement per slot, evaluated only in the swap cycle.
 * ``SLOT_LEN``: every value is legal (1 to 256 beats); ``SEND_LIMIT``: every value is legal.
 * A frame with no slot reserved for a manager gives it second-level grants only.
 
@@ -282,9 +289,10 @@ No payload buffer. Per channel (``NUM_MGR`` = N, ``ARB_SLOTS`` = S):
 * ``hk_arb_limit``: sequence valid 1, owner one-hot N, beat count 13 (reset).
 * ``hk_sub_arb``: hold flag, level and one-hot N + 2, round-robin pointer N (reset).
 
-smartnic-main (S = 64, N = 8): 256 table bits per channel, 16 channels: 4,096 flops of active
-tables, plus the 2,048 shadow bits in the register block. bringup-min (S = 16, N = 2): 32 table
-bits per channel, 6 channels.
+smartnic-main (S = 64, N = 9 fabric managers, MGR_IDX_W = 4): 320 table bits per channel, 16
+channels: 5,120 flops of active tables, plus the 2,048 shadow bits in the register block.
+bringup-min (S = 16, N = 3, MGR_IDX_W = 2): 48 table bits per channel, 6 channels. (Figures
+computed from the widths, not read from a synthesis report.)
 
 Table size: smartnic-main has 64 slots, a share step of 1/64 (1.6%) for 8 managers. bringup-min
 has 16 slots: with 2 managers a step of 6.25% expresses every split to within the 2% target's

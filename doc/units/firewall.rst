@@ -36,8 +36,8 @@ Field            Meaning
 EN               1: the region takes part in the check; 0: it is ignored
 BASE             first 4 KB page of the region: the address bits [43:12] of its first byte
 LIMIT            last 4 KB page of the region (inclusive): address bits [43:12] of its last byte
-RD_MASK          bit m: manager m may read (NUM_MGR bits)
-WR_MASK          bit m: manager m may write (NUM_MGR bits)
+RD_MASK          bit m: fabric manager m may read (NUM_MGR bits; REGION_PERM [NUM_MGR-1:0])
+WR_MASK          bit m: fabric manager m may write (NUM_MGR bits; REGION_PERM [16 +: NUM_MGR])
 ADM_SECURE       admits AxPROT[1] = 0 (secure)
 ADM_NONSECURE    admits AxPROT[1] = 1 (non-secure)
 ADM_PRIV         admits AxPROT[0] = 1 (privileged)
@@ -350,7 +350,8 @@ Port                   Meaning
 ``evt_*_o``            the events above
 =====================  =========================================================================
 
-Parameters (checked at elaboration): ``FID_W = MGR_IDX_W + 1 + RID_W``, ``NUM_MGR`` 1..8,
+Parameters (checked at elaboration): ``FID_W = MGR_IDX_W + 1 + RID_W``, ``NUM_MGR`` 1..9 (the
+fabric managers: the top level passes ``NUM_FMGR``, the manager ports and the debug manager),
 ``MGR_ID_W`` 1..16, ``ADDR_W`` 16..44, ``DATA_W`` a power of two 32..1024, ``USER_W`` 1..64,
 ``FW_REGIONS`` a power of two 2..16 (the region index is 4 bits in the log; the pair sequencer
 splits its counter into two indices), ``OUT_MAX`` >= 1 (transactions of one direction in flight
@@ -365,9 +366,10 @@ requirements' figure for smartnic-main.
 Buffers and state
 -----------------
 
-* Active table: FW_REGIONS x (1 + 6 + 2 NUM_MGR + 2 PAGE_W) flops + DEFAULT_ALLOW: 16 x 79 + 1 in
-  smartnic-main, 4 x 51 + 1 in bringup-min. EN and DEFAULT_ALLOW are reset; the other fields
-  are loaded at a commit and need no reset (a disabled region's fields are not used).
+* Active table: FW_REGIONS x (1 + 6 + 2 NUM_MGR + 2 PAGE_W) flops + DEFAULT_ALLOW: 16 x 81 + 1 in
+  smartnic-main (NUM_MGR = 9 fabric managers), 4 x 53 + 1 in bringup-min (NUM_MGR = 3). EN and
+  DEFAULT_ALLOW are reset; the other fields are loaded at a commit and need no reset (a disabled
+  region's fields are not used).
 * Shadow table in the register block: the register words as written (32-bit BASE and LIMIT).
 * Denial state per channel: one denied request (fabric ID, length, atomic kind) and its
   pending flags; one is enough because the channel is held while it is served. Deny vector and
@@ -409,9 +411,11 @@ the denials of every firewall. It replaces the register block's decode-error log
 Event sources
 -------------
 
-``NUM_EVT = 2 NUM_MGR + 2 NUM_SUB`` one-cycle event inputs, indexed:
+``NUM_EVT = 2 NUM_MGR + 2 NUM_SUB`` one-cycle event inputs, with ``NUM_MGR`` the fabric managers
+(``NUM_FMGR`` at the top level: 34 events in smartnic-main, 12 in bringup-min), indexed:
 
-* ``2m``: decode error of a read of manager m, ``2m + 1``: of a write (the manager node's
+* ``2m``: decode error of a read of fabric manager m, ``2m + 1``: of a write; the debug manager's
+  node is fabric manager ``HK_NUM_MGR`` and has its own pair (the manager node's
   ``derr_ar_*`` / ``derr_aw_*`` ports: pulse when its error responder takes the request, with
   the address, manager ID, AxPROT, AxLEN and AxSIZE);
 * ``2 NUM_MGR + 2s``: firewall denial of a read at subordinate s, ``2 NUM_MGR + 2s + 1``: of a
@@ -498,5 +502,5 @@ Buffers
 Reset with faults pending: reset empties the FIFO, clears the first-fault register, FLOG_LOST
 and OVF; events in the pipeline are discarded.
 
-Parameters: ``NUM_MGR`` 1..8, ``NUM_SUB`` 1..8, ``ADDR_W`` 16..64, ``MGR_ID_W`` 1..16,
-``DEPTH`` 1..254.
+Parameters: ``NUM_MGR`` 1..9 (fabric managers), ``NUM_SUB`` 1..8, ``ADDR_W`` 16..64,
+``MGR_ID_W`` 1..16, ``DEPTH`` 1..254.

@@ -190,7 +190,8 @@ beats of one manager ID contiguous (``doc/units/rob.rst``).
 Parameters
 ----------
 
-``MGR_IDX`` 0..7 is checked by the node; the decoder checks the rule
+``MGR_IDX`` 0..8 (the fabric manager index: the manager ports 0 to ``NUM_MGR - 1``, the debug
+manager's node ``NUM_MGR``, instantiated in ``hk_xbar`` as ``g_dbg``) is checked by the node; the decoder checks the rule
 table, ``NUM_SUB`` and ``SUB_IDX_W``; the remappers check ``RID_W``, ``MAX_OUT_RD`` and
 ``MAX_OUT_WR``; ``hk_rob_rd`` checks ``ROB_RD_BEATS``; ``hk_mgr_port`` checks ``MGR_ID_W`` 1..32, ``ADDR_W`` 12..64, ``DATA_W`` (a
 power of two, 32..1024) and ``USER_W`` 1..64. An illegal value prints ``ERROR: <module>: ...``

@@ -211,7 +211,9 @@ Mode   Name                  A transaction matches when
 0      none                  always
 1      ID range              ``ID_LO <= ID <= ID_HI`` (unsigned). ID: the AxID at a manager port
                              (``HK_MGR_ID_W`` bits), the fabric ID ``{manager index, write-table
-                             bit, rid}`` at a subordinate port (``HK_FID_W`` bits); zero-extended
+                             bit, rid}`` at a subordinate port (``HK_FID_W`` bits: 9 in
+                             smartnic-main, 5 in bringup-min, with the manager index of the
+                             fabric managers, the debug manager's included); zero-extended
                              to 16 bits
 2      AxQOS range           ``QOS_LO <= AxQOS <= QOS_HI``. At a manager port the AxQOS at
                              ``mgc`` (the manager's value, before any elevation by the regulator);
@@ -437,7 +439,13 @@ Output ports only, without a change of behaviour:
 * ``hk_xbar_req``: the same per subordinate and channel, ``arb_evt_req_o[2*NUM_SUB][NUM_MGR]``,
   ``arb_evt_take_o``, ``arb_evt_lvl1_o[2*NUM_SUB]``, ``arb_evt_owner_o``,
   ``arb_evt_reserved_o`` (bit order of the other ``arb_evt_*``: index 2s for AW of s, 2s+1 for AR),
-  and ``w_order_wait_o[NUM_SUB][NUM_MGR]`` (bit s*NUM_MGR+m: ``wow[s][m]``).
+  and ``w_order_wait_o[NUM_SUB][NUM_MGR]`` (bit s*NUM_MGR+m: ``wow[s][m]``). The request
+  crossbar's ``NUM_MGR`` is the fabric managers' count (``NUM_FMGR``, the debug manager last), so
+  ``hk_perf`` takes these vectors with its parameter ``NUM_FMGR`` (= ``NUM_MGR + 1``, checked):
+  the manager-port sources read bits m < ``NUM_MGR`` (a grant to any other fabric manager, the
+  debug manager's too, counts as lost arbitration for manager m), the subordinate sources OR
+  over all ``NUM_FMGR`` bits, so the debug manager's arbitration is seen at the subordinate
+  ports only.
 * ``hk_rob_rd`` / ``hk_rob_wr``: the allocated tag ``alloc_tag_o`` and the delivered tag
   ``dlv_valid_o``, ``dlv_tag_o`` (and a ``TAG_W`` parameter, checked); through ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` to
   ``hk_mgr_node``: ``lat_rd_alloc_o``, ``lat_rd_alloc_tag_o``, ``lat_r_last_o``,

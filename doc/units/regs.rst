@@ -40,8 +40,11 @@ APB access
   registers are ignored without error. ``pstrb_i[0]`` gates the writes of IRQ_ENABLE and
   IRQ_STATUS (all their writable bits are in byte 0); a write to DERR_LOG_POP pops whatever its
   strobes. ``pprot_i`` is not checked.
-* Constant registers (ID, VERSION, CFG0 to CFG2) are localparams from the parameters. The
-  parameters are checked at elaboration against the widths of their fields (for example
+* Constant registers (ID, VERSION, CFG0 to CFG3) are localparams from the parameters. CFG3 at
+  0x014 is {DBG_IDX[15:8] = NUM_MGR, NUM_FMGR[7:0]}: parameter ``NUM_FMGR``, the fabric managers
+  (the manager ports and the debug manager, architecture specification "Fabric managers"),
+  checked to be ``NUM_MGR + 1``. The parameters are checked at elaboration against the widths of
+  their fields (for example
   NUM_MGR 1 to 16 for the 4-bit manager index of DERR_LOG_INFO, RID_W 0 to 7 for the 8-bit remap
   entry count, DERR_LOG_DEPTH 1 to 254).
 
@@ -87,10 +90,15 @@ Arbiter blocks (``hk_regs_arb``)
 
 One ``hk_regs_arb`` per subordinate holds that subordinate's arbiter registers ("Hickory-AXI
 registers", "Arbiter registers") and drives its configuration bus (``hk_arb.vh``) to the
-request crossbar.
+request crossbar. ``hk_regs`` sets its ``NUM_MGR`` to ``NUM_FMGR``: slot values and send limits
+name fabric managers (9 in smartnic-main, 3 in bringup-min).
 
 * Decode: offsets 0x400 to 0x7FF (``paddr[11:10]`` = 01); ``paddr[9:7]`` selects the block, and a
-  block exists only for s < NUM_SUB; ``paddr[6:2]`` is the word within it. A block returns read
+  block exists only for s < NUM_SUB; ``paddr[6:2]`` is the word within it. The send-limit words
+  ARB_SEND_LIMIT_k are words 0x08 + k for k < ceil(NUM_FMGR / 2) (5 words, up to offset 0x30, in
+  smartnic-main; 2 in bringup-min); the slot words start at word 0x10. With NUM_FMGR odd (both
+  shipped configurations) the last word's field [27:16] names no fabric manager: it is stored
+  and read back, as the register description declares it read-write, and drives nothing. A block returns read
   data only when selected, so the blocks' read data and PSLVERR flags join the main read
   multiplexer by OR.
 * Registers: all reset; the configuration bus is their flop outputs (ARB_CTRL, the shadow frame
@@ -99,8 +107,9 @@ request crossbar.
   ``swap_req`` of each channel is ``PENDING && !done``. Each ``swap_ack`` pulse sets its
   channel's done flag; the cycle in which both are done clears PENDING and sets SWAP_DONE.
   BAD_FRAME and BAD_SLOT are set at the commit from a compare of the shadow values (the frame
-  length against ARB_SLOTS; each slot below the frame length whose reserved bit is set against
-  NUM_MGR, in parallel).
+  length against ARB_SLOTS; the 4-bit value of each slot below the frame length against
+  NUM_FMGR, in parallel: 0 is unreserved, m + 1 reserves the slot for fabric manager m, a larger
+  value is BAD_SLOT).
 * Lock: while PENDING, a write to the shadow registers or ARB_COMMIT changes nothing and raises
   PSLVERR in its access phase.
 * Interrupt: each block's ``ARB_STATUS & ARB_IRQ_EN``, from the next register values, is ORed

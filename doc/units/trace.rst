@@ -55,7 +55,8 @@ Shared names (packet fields, event types, register offsets, field positions) are
 Parameters
 ----------
 
-``NUM_MGR`` (1 to 8), ``NUM_SUB`` (1 to 8), ``SUB_IDX_W``, ``ADDR_W`` (1 to 40), ``MGR_ID_W``
+``NUM_MGR`` (1 to 8, the manager ports: the top level passes ``HK_NUM_MGR``, not the fabric
+managers' ``HK_NUM_FMGR``), ``NUM_SUB`` (1 to 8), ``SUB_IDX_W``, ``ADDR_W`` (1 to 40), ``MGR_ID_W``
 (1 to 8), ``ENTRIES`` (``HK_TRACE_ENTRIES``, a power of two, 4 to 65536), ``ENTRY_W``
 (``HK_TRACE_ENTRY_W``, must be 128), ``SRC_DEPTH`` (source queue depth, 1 to 8; 2 in both
 configurations), ``LAT_DELAY`` (0 to 3: cycles from a response handshake at the manager node's
@@ -179,7 +180,8 @@ Word   Bits     Field          Meaning
                                are not used (an entry with TYPE 0 was never written by the unit)
 1      3        DERR           request decoded to no subordinate (decode error); SUB, LEN, SIZE
                                and BURST are 0 for it
-1      6:4      MGR            manager index
+1      6:4      MGR            manager port index (0 to 7; the trace observes the manager ports
+                               only, not the debug manager, fabric manager ``NUM_MGR``)
 1      7        LAT_VALID      responses: LATENCY holds the latency unit's value
 1      10:8     SUB            requests: subordinate index (0 with DERR)
 1      11       (0)

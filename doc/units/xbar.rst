@@ -7,6 +7,12 @@ state and the W-order FIFOs. The register slices of the manager and subordinate 
 pipeline registers on either side. The ports are the ones in the architecture specification,
 section "Unit interfaces".
 
+Both serve the fabric managers (architecture specification, "Fabric managers"): the top level
+sets their ``NUM_MGR`` to ``NUM_FMGR = HK_NUM_MGR + 1``, the manager ports' nodes at indices 0
+to ``HK_NUM_MGR - 1`` and the debug manager's node at index ``HK_NUM_MGR``, and ``MGR_IDX_W``
+to ``clog2(NUM_FMGR)`` (4 in smartnic-main, 2 in bringup-min). ``NUM_MGR`` is 1 to 9,
+``NUM_SUB`` 1 to 8 (checked at elaboration).
+
 Request crossbar (``hk_xbar_req``)
 ----------------------------------
 
@@ -249,7 +255,8 @@ Dropped responses
 
 A fabric ID whose manager index is ``NUM_MGR`` or more matches no manager, and a B with
 write-table bit 0 belongs to no write. This can happen only when a subordinate returns an ID
-it was never given (for the manager index, only when ``NUM_MGR`` is not a power of two). Such
+it was never given (for the manager index, only when ``NUM_MGR`` is not a power of two, as in
+both shipped configurations: 9 and 3 fabric managers). Such
 a response is accepted (``sub_*_ready_o[s]`` high) and dropped. A faulty subordinate therefore
 cannot block its B or R channel, and with it the responses of every manager. The protocol
 checker flags the response. The logic is one NOR of the decode per source, and is constant zero

@@ -574,6 +574,7 @@ module hk_xbar_chk (
   localparam logic [15:0] REG_CFG0 = 16'h008;
   localparam logic [15:0] REG_CFG1 = 16'h00C;
   localparam logic [15:0] REG_CFG2 = 16'h010;
+  localparam logic [15:0] REG_CFG3 = 16'h014;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h020;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h024;
   localparam logic [15:0] REG_IRQ_PENDING = 16'h028;
@@ -587,6 +588,8 @@ module hk_xbar_chk (
   localparam logic [31:0] CFG2_VALUE = {
     8'(HK_USER_W), 8'(HK_W_ORDER_DEPTH), 8'(HK_MAX_OUT_WR), 8'(HK_MAX_OUT_RD)
   };
+  // CFG3: {DBG_IDX = NUM_MGR, NUM_FMGR} (registers chapter, "Register map").
+  localparam logic [31:0] CFG3_VALUE = {16'd0, 8'(NM), 8'(NFM)};
   // Arbiter register blocks (registers chapter, "Arbiter registers"): one per subordinate at
   // 0x400 + 0x80 x s.
   localparam int ARB_BASE = 'h400;
@@ -611,7 +614,8 @@ module hk_xbar_chk (
     rel = (32'(reg_offset) - ARB_BASE) % ARB_BLK;
     if (32'(reg_offset) >= ARB_BASE && 32'(reg_offset) < ARB_BASE + ARB_BLK * HK_NUM_SUB) begin
       if (rel <= 'h14) arb_mapped = 1'b1;
-      if (rel >= 'h20 && rel < 'h20 + 4 * ((HK_NUM_MGR + 1) / 2)) arb_mapped = 1'b1;
+      // ARB_SEND_LIMIT_k, k < ceil(NUM_FMGR / 2): two fabric managers per word.
+      if (rel >= 'h20 && rel < 'h20 + 4 * ((NFM + 1) / 2)) arb_mapped = 1'b1;
       if (rel >= 'h40 && rel < 'h40 + 4 * (HK_ARB_SLOTS / 8)) arb_mapped = 1'b1;
       arb_lockable = arb_mapped && ((rel >= 'h04 && rel <= 'h0C) || rel >= 'h40);
     end
@@ -620,8 +624,8 @@ module hk_xbar_chk (
   logic reg_mapped;
   always_comb begin
     case (reg_offset)
-      REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-      REG_IRQ_PENDING:
+      REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3, REG_IRQ_STATUS,
+      REG_IRQ_ENABLE, REG_IRQ_PENDING:
       reg_mapped = 1'b1;
       default: reg_mapped = arb_mapped;
     endcase
@@ -673,6 +677,7 @@ module hk_xbar_chk (
        reg_offset == REG_CFG0 ? prdata == CFG0_VALUE :
        reg_offset == REG_CFG1 ? prdata == CFG1_VALUE :
        reg_offset == REG_CFG2 ? prdata == CFG2_VALUE :
+       reg_offset == REG_CFG3 ? prdata == CFG3_VALUE :
        reg_offset == REG_IRQ_STATUS ? (prdata & ~32'(IRQ_SRC_MASK)) == '0 :
        reg_offset == REG_IRQ_ENABLE ? prdata == 32'(irq_enable_q) :
        !reg_mapped ? prdata == '0 : 1'b1))

@@ -27,16 +27,18 @@ class hk_arb_prog;
   // ARB_CTRL and the send-limit words of t (no swap needed).
   task write_live(int unsigned s, hk_arb_table t);
     wr(s, hk_arb_reg_model::OFS_CTRL, {31'd0, t.qos_en});
-    for (int unsigned k = 0; k < (hk_dv_cfg::num_mgr + 1) / 2; k++) begin
+    // ARB_SEND_LIMIT_k for k < ceil(NUM_FMGR / 2): fabric managers 2k and 2k + 1.
+    for (int unsigned k = 0; k < (hk_dv_cfg::num_fmgr + 1) / 2; k++) begin
       bit [31:0] w;
       w = '0;
       w[11:0] = 12'(t.send_limit[2*k]);
-      if (2 * k + 1 < hk_dv_cfg::num_mgr) w[27:16] = 12'(t.send_limit[2*k+1]);
+      if (2 * k + 1 < hk_dv_cfg::num_fmgr) w[27:16] = 12'(t.send_limit[2*k+1]);
       wr(s, hk_arb_reg_model::OFS_SEND_LIMIT + 7'(4 * k), w);
     end
   endtask
 
-  // The shadow registers of t: frame length, slot length, slot words.
+  // The shadow registers of t: frame length, slot length, slot words (4 bits per slot: 0 =
+  // unreserved, m + 1 = reserved for fabric manager m).
   task write_shadow(int unsigned s, hk_arb_table t);
     wr(s, hk_arb_reg_model::OFS_FRAME_LEN, 32'(t.frame_len));
     wr(s, hk_arb_reg_model::OFS_SLOT_LEN, 32'(t.slot_beats - 1));
@@ -44,7 +46,7 @@ class hk_arb_prog;
       bit [31:0] w;
       w = '0;
       for (int unsigned j = 0; j < 8; j++) begin
-        w[4*j+:4] = {t.slot_res[8*k+j], 3'(t.slot_mgr[8*k+j])};
+        w[4*j+:4] = t.slot_res[8*k+j] ? 4'(t.slot_mgr[8*k+j] + 1) : 4'd0;
       end
       wr(s, hk_arb_reg_model::OFS_SLOT + 7'(4 * k), w);
     end

@@ -40,12 +40,13 @@ class hk_fw_prog;
     env.apb.prot = p;
   endtask
 
-  // One region's four words (shadow).
+  // One region's four words (shadow). REGION_PERM: RD_MASK at [15:0], WR_MASK at [31:16], bit m
+  // for fabric manager m (bits of managers that do not exist are written and read back 0).
   task write_region(int unsigned s, int unsigned r, bit [31:0] base, bit [31:0] limit,
-                    bit [7:0] rd_mask, bit [7:0] wr_mask, bit [5:0] adm, bit en);
+                    bit [15:0] rd_mask, bit [15:0] wr_mask, bit [5:0] adm, bit en);
     wr(region_addr(s, r, 0), base);
     wr(region_addr(s, r, 1), limit);
-    wr(region_addr(s, r, 2), {16'd0, wr_mask, rd_mask});
+    wr(region_addr(s, r, 2), {wr_mask, rd_mask});
     wr(region_addr(s, r, 3), {25'd0, adm, en});
   endtask
 

@@ -34,8 +34,11 @@ class hk_arb_reg_model;
   localparam bit [3:0] IRQ_EN_MASK = 4'b1101;
   localparam int unsigned MAX_SUB = 8;
   localparam int unsigned MAX_SLOT_WORDS = hk_arb_table::MAX_SLOTS / 8;
+  localparam int unsigned MAX_LIMIT_WORDS = (hk_arb_table::MAX_MGR + 1) / 2;
 
-  int unsigned num_mgr;
+  // Fabric managers (NUM_FMGR, architecture specification "Fabric managers"): the slot values
+  // and send limits name them.
+  int unsigned num_fmgr;
   int unsigned num_sub;
   int unsigned arb_slots;
 
@@ -43,7 +46,7 @@ class hk_arb_reg_model;
   bit [6:0] frame_len[MAX_SUB];
   bit [7:0] slot_len[MAX_SUB];
   bit [31:0] slot_w[MAX_SUB][MAX_SLOT_WORDS];
-  bit [31:0] limit_w[MAX_SUB][4];
+  bit [31:0] limit_w[MAX_SUB][MAX_LIMIT_WORDS];
   bit [3:0] status[MAX_SUB];
   bit [3:0] status_unk[MAX_SUB];  // bits whose value the model does not know
   bit [3:0] irq_en[MAX_SUB];
@@ -63,8 +66,8 @@ class hk_arb_reg_model;
   protected bit [3:0] tent_strb;
   protected longint unsigned tent_c;
 
-  function new(int unsigned n_mgr, int unsigned n_sub, int unsigned slots);
-    num_mgr   = n_mgr;
+  function new(int unsigned n_fmgr, int unsigned n_sub, int unsigned slots);
+    num_fmgr  = n_fmgr;
     num_sub   = n_sub;
     arb_slots = slots;
     reset();
@@ -76,7 +79,7 @@ class hk_arb_reg_model;
       frame_len[s] = '0;
       slot_len[s] = 8'd7;
       for (int unsigned k = 0; k < MAX_SLOT_WORDS; k++) slot_w[s][k] = '0;
-      for (int unsigned k = 0; k < 4; k++) limit_w[s][k] = '0;
+      for (int unsigned k = 0; k < MAX_LIMIT_WORDS; k++) limit_w[s][k] = '0;
       status[s] = '0;
       status_unk[s] = '0;
       irq_en[s] = '0;
@@ -103,7 +106,8 @@ class hk_arb_reg_model;
       OFS_CTRL, OFS_FRAME_LEN, OFS_SLOT_LEN, OFS_COMMIT, OFS_STATUS, OFS_IRQ_EN: return 1'b1;
       default: ;
     endcase
-    if (ofs >= OFS_SEND_LIMIT && ofs < OFS_SEND_LIMIT + 7'(4 * ((num_mgr + 1) / 2))) return 1'b1;
+    // ARB_SEND_LIMIT_k, k < ceil(NUM_FMGR / 2).
+    if (ofs >= OFS_SEND_LIMIT && ofs < OFS_SEND_LIMIT + 7'(4 * ((num_fmgr + 1) / 2))) return 1'b1;
     if (ofs >= OFS_SLOT && ofs < OFS_SLOT + 7'(4 * (arb_slots / 8))) return 1'b1;
     return 1'b0;
   endfunction
@@ -226,7 +230,7 @@ class hk_arb_reg_model;
     end else begin
       bad_slot = 1'b0;
       for (int unsigned k = 0; k < t.frame_len; k++) begin
-        if (t.slot_res[k] && t.slot_mgr[k] >= num_mgr) bad_slot = 1'b1;
+        if (t.slot_res[k] && t.slot_mgr[k] >= num_fmgr) bad_slot = 1'b1;
       end
       if (bad_slot) status[s][ST_BAD_SLOT] = 1'b1;
     end
@@ -305,7 +309,8 @@ class hk_arb_reg_model;
     return v;
   endfunction
 
-  // The shadow registers of block s as a table (with the live QoS and send limits).
+  // The shadow registers of block s as a table (with the live QoS and send limits). Slot value
+  // (4 bits): 0 = unreserved, m + 1 = reserved for fabric manager m.
   function hk_arb_table shadow_table(int unsigned s);
     hk_arb_table t = new();
     t.frame_len  = 32'(frame_len[s]);
@@ -313,11 +318,11 @@ class hk_arb_reg_model;
     for (int unsigned k = 0; k < arb_slots; k++) begin
       bit [3:0] e;
       e = slot_w[s][k/8][4*(k%8)+:4];
-      t.slot_res[k] = e[3];
-      t.slot_mgr[k] = 32'(e[2:0]);
+      t.slot_res[k] = (e != 4'd0);
+      t.slot_mgr[k] = (e != 4'd0) ? 32'(e) - 1 : 0;
     end
     t.qos_en = qos_en[s];
-    for (int unsigned m = 0; m < num_mgr; m++) begin
+    for (int unsigned m = 0; m < num_fmgr; m++) begin
       t.send_limit[m] = 32'((m % 2 == 0) ? limit_w[s][m/2][11:0] : limit_w[s][m/2][27:16]);
     end
     return t;

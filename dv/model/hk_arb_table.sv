@@ -1,20 +1,23 @@
 // Hickory-AXI reference model: the arbitration settings of one subordinate port as software
 // programs them (registers chapter, "Arbiter registers"; arbiter page, "Frame and slots"): the
 // frame length in slots (0 = TDMA off), the slot length in data beats, the slot table (per slot:
-// reserved, owner manager index), AxQOS priority on or off and the send limit per manager in
-// beats. The frame and slots follow the time frame length and timeslot parameters of Lahtinen,
+// reserved, owner fabric manager index), AxQOS priority on or off and the send limit per fabric
+// manager in beats. Fabric managers (architecture specification, "Fabric managers"): the manager
+// ports 0 to NUM_MGR - 1, then the debug manager; the arbiter serves NUM_FMGR = NUM_MGR + 1. The frame and slots follow the time frame length and timeslot parameters of Lahtinen,
 // "Design and Analysis of Interconnection Architectures for On-Chip Digital Systems", section
 // 6.3 "Arbitration of HIBI", table 6.3, with slot time counted in granted data beats.
 // Plain data with the load rules of the arbiter page, "Bad programming"; no timing.
 class hk_arb_table;
   localparam int unsigned MAX_SLOTS = 64;
-  localparam int unsigned MAX_MGR = 8;
+  localparam int unsigned MAX_MGR = 9;  // most fabric managers
   localparam int NO_OWNER = -1;
 
   int unsigned frame_len;  // slots per frame; 0 = TDMA off
   int unsigned slot_beats;  // beats per slot, 1 to 256 (ARB_SLOT_LEN + 1)
   bit slot_res[MAX_SLOTS];  // slot reserved
-  int unsigned slot_mgr[MAX_SLOTS];  // owner of a reserved slot (3-bit field)
+  // Owner fabric manager of a reserved slot, 0 to 14 (slot value owner + 1 in 4 bits); an owner
+  // >= NUM_FMGR is bad programming.
+  int unsigned slot_mgr[MAX_SLOTS];
   bit qos_en;  // AxQOS priority on the second level
   int unsigned send_limit[MAX_MGR];  // beats; 0 and 1: one grant per sequence
 
@@ -64,7 +67,7 @@ class hk_arb_table;
 
   // The table the swap loads from these shadow values (arbiter page, "Bad programming"): a
   // frame longer than n_slots gives TDMA off; a reserved slot within the frame that names a
-  // manager >= n_mgr is loaded as unreserved.
+  // fabric manager >= n_mgr (n_mgr = NUM_FMGR) is loaded as unreserved.
   function hk_arb_table loaded(int unsigned n_slots, int unsigned n_mgr);
     hk_arb_table t = copy();
     if (t.frame_len > n_slots) t.frame_len = 0;

@@ -26,7 +26,7 @@ class hk_flog_model;
   localparam bit [15:0] OFS_HEAD = 16'h0C10;  // INFO, ADDR_LO, ADDR_HI, ATTR, TIME
   localparam bit [15:0] OFS_FIRST = 16'h0C30;
   localparam bit [15:0] OFS_CFG = 16'h0C44;
-  localparam int unsigned MAX_EVT = 32;
+  localparam int unsigned MAX_EVT = 34;  // 2 x 9 fabric managers + 2 x 8 subordinates
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   typedef struct {
@@ -61,7 +61,7 @@ class hk_flog_model;
   int unsigned wr_ofs = 1;
 
   int unsigned depth;
-  int unsigned num_mgr;
+  int unsigned num_mgr;  // fabric managers (NUM_FMGR): decode-error sources 2m, 2m + 1
   int unsigned num_sub;
   int unsigned addr_w;
   int unsigned n_regions;

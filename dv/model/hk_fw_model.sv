@@ -108,8 +108,10 @@ class hk_fw_model;
     cfg_evt_q.delete();
   endfunction
 
-  function bit [7:0] mgr_mask();
-    return 8'((16'd1 << num_mgr) - 16'd1);
+  // The mask bits that exist: one per fabric manager (num_mgr is NUM_FMGR here: the manager
+  // ports and the debug manager, architecture specification "Fabric managers").
+  function bit [15:0] mgr_mask();
+    return 16'((32'd1 << num_mgr) - 32'd1);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -295,7 +297,8 @@ class hk_fw_model;
     case (w)
       0: return t.base[r];
       1: return t.limit[r];
-      2: return {16'd0, t.wr_mask[r] & mgr_mask(), t.rd_mask[r] & mgr_mask()};
+      // REGION_PERM: RD_MASK at [NUM_FMGR-1:0], WR_MASK at [16 +: NUM_FMGR], other bits 0.
+      2: return {t.wr_mask[r] & mgr_mask(), t.rd_mask[r] & mgr_mask()};
       default: return {25'd0, t.adm[r], t.en[r]};
     endcase
   endfunction
@@ -453,8 +456,8 @@ class hk_fw_model;
         0: shadow[s].base[r] = v;
         1: shadow[s].limit[r] = v;
         2: begin
-          shadow[s].rd_mask[r] = v[7:0] & mgr_mask();
-          shadow[s].wr_mask[r] = v[15:8] & mgr_mask();
+          shadow[s].rd_mask[r] = v[15:0] & mgr_mask();
+          shadow[s].wr_mask[r] = v[31:16] & mgr_mask();
         end
         default: begin
           shadow[s].en[r]  = v[0];

@@ -20,15 +20,15 @@ class hk_fw_table;
   localparam bit [1:0] CAUSE_NONE = 2'd2;
 
   int unsigned n_regions;
-  int unsigned num_mgr;
+  int unsigned num_mgr;  // fabric managers (NUM_FMGR): the manager ports and the debug manager
   int unsigned addr_w;
 
   bit default_allow;
   bit en[MAX_REGIONS];
   bit [31:0] base[MAX_REGIONS];  // first page
   bit [31:0] limit[MAX_REGIONS];  // last page, inclusive
-  bit [7:0] rd_mask[MAX_REGIONS];
-  bit [7:0] wr_mask[MAX_REGIONS];
+  bit [15:0] rd_mask[MAX_REGIONS];  // bit m: fabric manager m may read
+  bit [15:0] wr_mask[MAX_REGIONS];  // bit m: fabric manager m may write
   bit [5:0] adm[MAX_REGIONS];
 
   // Configuration check of the table (valid after load()).

@@ -16,6 +16,7 @@
 //   elevation, width conversion, and arbitration-share accounting.
 class hk_ref_model;
   localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_FMGR = MAX_PORTS + 1;  // fabric managers: the ports, the debug one
   localparam bit [1:0] RESP_OKAY = 2'b00;
   localparam bit [1:0] RESP_EXOKAY = 2'b01;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
@@ -24,7 +25,11 @@ class hk_ref_model;
   // ---------------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------------
-  int unsigned num_mgr;
+  int unsigned num_mgr;  // manager ports
+  // Fabric managers (architecture specification, "Fabric managers"): the manager ports, then the
+  // debug manager (fabric manager dbg_idx = num_mgr); the manager index of a fabric ID names one.
+  int unsigned num_fmgr;
+  int unsigned dbg_idx;
   int unsigned num_sub;
   int unsigned addr_w;
   int unsigned data_w;
@@ -41,8 +46,8 @@ class hk_ref_model;
   // a subordinate and its answer there, and the peak: a lower bound of what the manager's
   // remapper holds in flight, so that it never exceeds the configured limit (MAX_OUT_RD,
   // MAX_OUT_WR) in any test (rid_issue).
-  int unsigned out_now[MAX_PORTS][2];
-  int unsigned out_peak[MAX_PORTS][2];
+  int unsigned out_now[MAX_FMGR][2];  // per fabric manager
+  int unsigned out_peak[MAX_FMGR][2];
   int unsigned mgr_bytes[MAX_PORTS];
   int unsigned sub_bytes[MAX_PORTS];
   bit [63:0] rule_base[$];
@@ -88,6 +93,8 @@ class hk_ref_model;
 
   function void load_cfg();
     num_mgr = hk_dv_cfg::num_mgr;
+    num_fmgr = hk_dv_cfg::num_fmgr;
+    dbg_idx = hk_dv_cfg::dbg_idx;
     num_sub = hk_dv_cfg::num_sub;
     addr_w = hk_dv_cfg::addr_w;
     data_w = hk_dv_cfg::data_w;
@@ -129,9 +136,12 @@ class hk_ref_model;
     foreach (mem[s]) mem[s] = new(s, sub_bytes[s]);
     exa = new(num_sub, sub_bytes, mgr_bytes);
     regs = new();
-    fw = new(num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
-    flog = new(hk_dv_cfg::fault_log_depth, num_mgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
+    // The firewalls' masks and the fault log's event sources cover the fabric managers.
+    fw = new(num_fmgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
+    flog = new(hk_dv_cfg::fault_log_depth, num_fmgr, num_sub, addr_w, hk_dv_cfg::fw_regions);
     regs.num_mgr = num_mgr;
+    regs.num_fmgr = hk_dv_cfg::num_fmgr;
+    regs.dbg_idx = hk_dv_cfg::dbg_idx;
     regs.num_sub = num_sub;
     regs.data_w = data_w;
     regs.addr_w = addr_w;
@@ -549,7 +559,8 @@ class hk_ref_model;
   function void arb_note(int unsigned sub, int unsigned mgr, bit is_write, int unsigned beats,
                          longint unsigned cycle);
     int unsigned k;
-    k = (sub << 4) | (mgr << 1) | int'(is_write);
+    // Key {sub, fabric manager (4 bits: up to 9 with the debug manager), direction}.
+    k = (sub << 5) | (mgr << 1) | int'(is_write);
     arb_beats[k] = (arb_beats.exists(k) ? arb_beats[k] : 0) + longint'(beats);
   endfunction
 
@@ -560,9 +571,9 @@ class hk_ref_model;
     tot = 0;
     own = 0;
     foreach (arb_beats[k]) begin
-      if ((k >> 4) != sub) continue;
+      if ((k >> 5) != sub) continue;
       tot += arb_beats[k];
-      if (((k >> 1) & 7) == mgr) own += arb_beats[k];
+      if (((k >> 1) & 15) == mgr) own += arb_beats[k];
     end
     return (tot == 0) ? 0.0 : real'(own) / real'(tot);
   endfunction

@@ -51,6 +51,7 @@ class hk_reg_model;
   localparam bit [15:0] OFS_CFG0 = 16'h008;
   localparam bit [15:0] OFS_CFG1 = 16'h00C;
   localparam bit [15:0] OFS_CFG2 = 16'h010;
+  localparam bit [15:0] OFS_CFG3 = 16'h014;
   localparam bit [15:0] OFS_IRQ_STATUS = 16'h020;
   localparam bit [15:0] OFS_IRQ_ENABLE = 16'h024;
   localparam bit [15:0] OFS_IRQ_PENDING = 16'h028;
@@ -95,8 +96,11 @@ class hk_reg_model;
     derr_ev_t ev;
   } entry_t;
 
-  // Configuration values shown in CFG0..CFG2.
+  // Configuration values shown in CFG0..CFG3; num_fmgr (fabric managers: the manager ports and
+  // the debug manager) also sizes the arbiter blocks' slot values and send limits.
   int unsigned num_mgr;
+  int unsigned num_fmgr;
+  int unsigned dbg_idx;
   int unsigned num_sub;
   int unsigned data_w;
   int unsigned addr_w;
@@ -565,7 +569,7 @@ class hk_reg_model;
   // Accesses
   // ---------------------------------------------------------------------------------------------
   function hk_arb_reg_model arb();
-    if (arb_q == null) arb_q = new(num_mgr, num_sub, arb_slots);
+    if (arb_q == null) arb_q = new(num_fmgr, num_sub, arb_slots);
     return arb_q;
   endfunction
 
@@ -705,6 +709,7 @@ class hk_reg_model;
       OFS_CFG0: data = {data_w[15:0], num_sub[7:0], num_mgr[7:0]};
       OFS_CFG1: data = {fid_w[7:0], 8'((1 << rid_w) & 'hFF), mgr_id_w[7:0], addr_w[7:0]};
       OFS_CFG2: data = {user_w[7:0], w_order_depth[7:0], max_out_wr[7:0], max_out_rd[7:0]};
+      OFS_CFG3: data = {16'd0, dbg_idx[7:0], num_fmgr[7:0]};
       OFS_IRQ_STATUS: begin
         bit qk;
         data = {16'd0, irq_status};
@@ -793,7 +798,7 @@ class hk_reg_model;
       return;
     end
     case (a)
-      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_IRQ_PENDING, OFS_FLOG_STATUS,
+      OFS_ID, OFS_VERSION, OFS_CFG0, OFS_CFG1, OFS_CFG2, OFS_CFG3, OFS_IRQ_PENDING, OFS_FLOG_STATUS,
       OFS_FLOG_LOST, OFS_DERR_LOG_INFO, OFS_DERR_LOG_ADDR_LO, OFS_DERR_LOG_ADDR_HI:
       ;  // read-only: ignored without error
       OFS_IRQ_STATUS: begin
@@ -853,6 +858,7 @@ class hk_reg_model;
       OFS_CFG0: return "CFG0";
       OFS_CFG1: return "CFG1";
       OFS_CFG2: return "CFG2";
+      OFS_CFG3: return "CFG3";
       OFS_IRQ_STATUS: return "IRQ_STATUS";
       OFS_IRQ_ENABLE: return "IRQ_ENABLE";
       OFS_IRQ_PENDING: return "IRQ_PENDING";

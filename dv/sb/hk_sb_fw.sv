@@ -241,7 +241,7 @@ class hk_sb_fw;
     if (!v.allow) begin
       flt_t f;
       f.c = p.c + 2;
-      f.idx = 2 * model.num_mgr + 2 * p.sub + (p.is_write ? 1 : 0);
+      f.idx = 2 * model.num_fmgr + 2 * p.sub + (p.is_write ? 1 : 0);
       f.rec.addr = p.addr;
       f.rec.len = p.len;
       f.rec.size = p.size;
@@ -255,8 +255,9 @@ class hk_sb_fw;
       f.rec.time_v = 32'(top_time(f.c));
       fexp_q.push_back(f);
     end
-    if (m >= model.num_mgr) begin
-      err($sformatf("firewall %0d: request of fabric ID 0x%0h names no manager", p.sub, p.fid));
+    if (m >= model.num_fmgr) begin
+      err($sformatf("firewall %0d: request of fabric ID 0x%0h names no fabric manager", p.sub, p.fid
+          ));
       return;
     end
     k = sb.key_route(m, p.sub, p.is_write);
@@ -358,7 +359,7 @@ class hk_sb_fw;
             "fault event of index %0d, beyond the %0d sources", ev[i].e_idx, flog.num_evt()));
         continue;
       end
-      if (ev[i].e_idx < 2 * model.num_mgr) begin
+      if (ev[i].e_idx < 2 * model.num_fmgr) begin
         int unsigned k;
         flt_t f;
         o.sub = 0;
@@ -375,7 +376,7 @@ class hk_sb_fw;
       end else begin
         int found;
         string d;
-        o.sub = (ev[i].e_idx - 2 * model.num_mgr) / 2;
+        o.sub = (ev[i].e_idx - 2 * model.num_fmgr) / 2;
         found = -1;
         foreach (fexp_q[j]) begin
           if (fexp_q[j].c != c) break;

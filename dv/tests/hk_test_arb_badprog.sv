@@ -6,9 +6,12 @@
 //   frame0:    ARB_FRAME_LEN = 0 with slots reserved: TDMA off (not an error), round-robin;
 //   bigframe:  ARB_FRAME_LEN = ARB_SLOTS + 1: BAD_FRAME, TDMA off loaded; its interrupt;
 //   maxframe:  ARB_FRAME_LEN = 127 (the field's largest value): BAD_FRAME as well;
-//   badslot:   a reserved slot naming a manager >= NUM_MGR (bringup-min only: in smartnic-main
-//              the 3-bit owner field names only existing managers): BAD_SLOT, the slot loaded
-//              as unreserved; its interrupt;
+//   badslot:   a slot value of NUM_FMGR + 1, the smallest that names no fabric manager (slot
+//              value m + 1 reserves the slot for fabric manager m; NUM_FMGR = NUM_MGR + 1 with
+//              the debug manager): BAD_SLOT, the slot loaded as unreserved; its interrupt;
+//   dbgslot:   a slot reserved for the debug manager (value NUM_FMGR, the largest valid one):
+//              no BAD_SLOT; the debug manager does not request, so the slot's beats go to the
+//              second level;
 //   slot1:     ARB_SLOT_LEN = 0 (1-beat slots, 8-beat bursts): each burst ends its slot whole;
 //   slot256:   ARB_SLOT_LEN = 255 (256-beat slots);
 //   locked:    a second commit right after a first one under a frame of about 1,000 beats: while
@@ -57,7 +60,7 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     longint unsigned dummy[MAX_MGR];
     int unsigned n_win;
     program_table(t, swap_bound(cur), t_done);
-    ld = t.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_mgr);
+    ld = t.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_fmgr);
     $display("HK_INFO %s %s: shadow %s; loaded %s", name, tag, t.sprint(), ld.sprint());
     measure(64, dummy, dummy);
     n_win = n_frames * grants_per_frame(ld);
@@ -117,7 +120,7 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     if (!ok) error("locked: no swap seen");
     prog.wr(target, hk_arb_reg_model::OFS_STATUS, 32'hD);
     measure(64, dummy, dummy);
-    exp   = exp.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_mgr);
+    exp   = exp.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_fmgr);
     n_win = frames * grants_per_frame(exp);
     measure(n_win, got_r, got_w);
     void'(check_shares("locked", CH_R, exp, n_win, got_r));
@@ -143,15 +146,16 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     t.frame_len = 127;
     bad_case("maxframe", t, frames);
     status_and_irq();
-    if (hk_dv_cfg::num_mgr < 8) begin
-      t = tbl_quarter(burst_beats);
-      t.slot_mgr[1] = hk_dv_cfg::num_mgr + 3;  // a reserved slot naming no manager
-      bad_case("badslot", t, frames);
-      status_and_irq();
-    end else begin
-      $display("HK_INFO %s badslot: not expressible with %0d managers (3-bit owner field)", name,
-               hk_dv_cfg::num_mgr);
-    end
+    t = tbl_quarter(burst_beats);
+    t.slot_res[1] = 1'b1;
+    t.slot_mgr[1] = hk_dv_cfg::num_fmgr;  // slot value NUM_FMGR + 1: no such fabric manager
+    bad_case("badslot", t, frames);
+    status_and_irq();
+    t = tbl_quarter(burst_beats);
+    t.slot_res[1] = 1'b1;
+    t.slot_mgr[1] = hk_dv_cfg::dbg_idx;  // slot value NUM_FMGR: the debug manager
+    bad_case("dbgslot", t, frames);
+    status_and_irq();
     t = tbl_quarter(1);
     bad_case("slot1", t, frames);
     t = tbl_quarter(256);

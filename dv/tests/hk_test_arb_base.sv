@@ -244,7 +244,7 @@ virtual class hk_test_arb_base extends hk_test_base;
       req[m]   = (m < hk_dv_cfg::num_mgr) && ((c == CH_R) ? feed_rd[m] : feed_wr[m]);
       beats[m] = burst_beats;
     end
-    hk_arb_model::predict_shares(hk_dv_cfg::num_mgr, hk_dv_cfg::arb_slots, t, req, qos, beats,
+    hk_arb_model::predict_shares(hk_dv_cfg::num_fmgr, hk_dv_cfg::arb_slots, t, req, qos, beats,
                                  n_win, share, max_run);
   endfunction
 

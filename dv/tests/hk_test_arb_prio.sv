@@ -152,7 +152,8 @@ class hk_test_arb_prio extends hk_test_arb_base;
     int unsigned n_wr[MAX_MGR];
     int unsigned nm;
     nm = hk_dv_cfg::num_mgr;
-    for (int c = 0; c < 2; c++) mdl[c] = new(nm, hk_dv_cfg::arb_slots);
+    // The arbiter serves the fabric managers (the debug manager does not request here).
+    for (int c = 0; c < 2; c++) mdl[c] = new(hk_dv_cfg::num_fmgr, hk_dv_cfg::arb_slots);
     n_rd = '{default: 0};
     n_wr = '{default: 0};
     // At most the crossbar's outstanding limit per manager (bringup-min: 4), so that every

@@ -66,13 +66,13 @@ virtual class hk_test_fw_base extends hk_test_base;
 
   // A table with every region disabled and the given default action.
   function hk_fw_table empty_table(bit default_allow);
-    hk_fw_table t = new(hk_dv_cfg::fw_regions, hk_dv_cfg::num_mgr, hk_dv_cfg::addr_w);
+    hk_fw_table t = new(hk_dv_cfg::fw_regions, hk_dv_cfg::num_fmgr, hk_dv_cfg::addr_w);
     t.default_allow = default_allow;
     return t;
   endfunction
 
   function void set_region(hk_fw_table t, int unsigned r, bit [31:0] base, bit [31:0] limit,
-                           bit [7:0] rd_mask, bit [7:0] wr_mask, bit [5:0] adm);
+                           bit [15:0] rd_mask, bit [15:0] wr_mask, bit [5:0] adm);
     t.en[r] = 1'b1;
     t.base[r] = base;
     t.limit[r] = limit;
@@ -81,8 +81,9 @@ virtual class hk_test_fw_base extends hk_test_base;
     t.adm[r] = adm;
   endfunction
 
-  function bit [7:0] all_mgrs();
-    return 8'((32'd1 << hk_dv_cfg::num_mgr) - 32'd1);
+  // Every fabric manager's mask bit: the manager ports' and the debug manager's (bit NUM_MGR).
+  function bit [15:0] all_mgrs();
+    return 16'((32'd1 << hk_dv_cfg::num_fmgr) - 32'd1);
   endfunction
 
   // Program table t on subordinate s (idle traffic: the commit point comes after the check).

@@ -64,7 +64,7 @@ class hk_test_fw_default extends hk_test_fw_base;
       load_table(s, t);
       probe_pages(s, in23, "default deny, region on pages 2..3");
       t = empty_table(1'b1);
-      set_region(t, 0, p0 + 3, p0 + 3, 8'h00, 8'h00, ADM_ALL);
+      set_region(t, 0, p0 + 3, p0 + 3, 16'h0000, 16'h0000, ADM_ALL);
       load_table(s, t);
       probe_pages(s, only3, "default allow, region denying page 3");
       prog.drain_log(n, drain_max);

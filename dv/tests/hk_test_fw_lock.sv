@@ -112,7 +112,7 @@ class hk_test_fw_lock extends hk_test_fw_base;
     // Secure privileged: accepted. Region 1 admits page 1 to nobody's writes.
     w(hk_fw_prog::region_addr(s, 1, 0), p0 + 1, P_SP, 1'b0, "BASE secure");
     w(hk_fw_prog::region_addr(s, 1, 1), p0 + 1, P_SP, 1'b0, "LIMIT secure");
-    w(hk_fw_prog::region_addr(s, 1, 2), {24'd0, all_mgrs()}, P_SP, 1'b0, "PERM secure");
+    w(hk_fw_prog::region_addr(s, 1, 2), {16'd0, all_mgrs()}, P_SP, 1'b0, "PERM secure");
     w(hk_fw_prog::region_addr(s, 1, 3), 32'h7F, P_SP, 1'b0, "CTRL secure");
     // Commit, held by a waiting read as above, and LOCK while it is pending: it completes.
     env.sub_cfg[s].arready_pct = 0;

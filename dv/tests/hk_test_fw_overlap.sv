@@ -35,9 +35,9 @@ class hk_test_fw_overlap extends hk_test_fw_base;
     p0 = page_of(page_addr(target, 0));
     t = empty_table(1'b1);
     set_region(t, 0, p0, p0 + 3, all_mgrs(), all_mgrs(), ADM_ALL);
-    if (nr > 1) set_region(t, 1, p0 + 2, p0 + 5, 8'h01, 8'h00, ADM_ALL);
+    if (nr > 1) set_region(t, 1, p0 + 2, p0 + 5, 16'h0001, 16'h0000, ADM_ALL);
     if (nr > 2) set_region(t, 2, p0, p0 + 3, all_mgrs(), all_mgrs(), ADM_ALL);
-    if (nr > 3) set_region(t, 3, p0 + 6, p0 + 7, all_mgrs(), 8'h00, ADM_ALL);
+    if (nr > 3) set_region(t, 3, p0 + 6, p0 + 7, all_mgrs(), 16'h0000, ADM_ALL);
     env.reg_write(hk_reg_model::OFS_IRQ_ENABLE, 32'h0008);
     load_table(target, t);
     prog.read_status(target, st, ovl, bad);
@@ -74,7 +74,7 @@ class hk_test_fw_overlap extends hk_test_fw_base;
     // A table without overlap: OVERLAP and the map clear, no configuration event.
     t = empty_table(1'b1);
     set_region(t, 0, p0, p0 + 1, all_mgrs(), all_mgrs(), ADM_ALL);
-    if (nr > 1) set_region(t, 1, p0 + 2, p0 + 3, 8'h00, 8'h00, ADM_ALL);
+    if (nr > 1) set_region(t, 1, p0 + 2, p0 + 3, 16'h0000, 16'h0000, ADM_ALL);
     load_table(target, t);
     prog.read_status(target, st, ovl, bad);
     if (st[hk_fw_model::ST_OVERLAP] || ovl != 0)

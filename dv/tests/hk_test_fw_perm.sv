@@ -55,8 +55,8 @@ class hk_test_fw_perm extends hk_test_fw_base;
       t = empty_table(1'b1);
       for (int unsigned k = k0; k < k0 + nr && k < total; k++) begin
         bit [31:0] pg;
-        bit [ 7:0] rm;
-        bit [ 7:0] wm;
+        bit [15:0] rm;
+        bit [15:0] wm;
         pg = page_of(page_addr(s, 16 + k));
         rm = all_mgrs();
         wm = all_mgrs();
@@ -139,7 +139,8 @@ class hk_test_fw_perm extends hk_test_fw_base;
     for (int unsigned k = 0; k < nreg; k++) begin
       bit [31:0] pg;
       pg = page_of(page_addr(s, 60 + k));
-      set_region(t, k, pg, pg, (k == 0) ? 8'd0 : all_mgrs(), (k == 1) ? 8'd0 : all_mgrs(), ADM_ALL);
+      set_region(t, k, pg, pg, (k == 0) ? 16'd0 : all_mgrs(), (k == 1) ? 16'd0 : all_mgrs(),
+                 ADM_ALL);
     end
     load_table(s, t);
     for (int unsigned k = 0; k < nreg; k++) begin

@@ -33,9 +33,11 @@ class hk_test_fw_rand extends hk_test_fw_base;
     return a;
   endfunction
 
-  function bit [7:0] rand_mask();
-    bit [7:0] m;
-    for (int unsigned b = 0; b < hk_dv_cfg::num_mgr; b++) m[b] = chance(75);
+  // A bit per fabric manager (the debug manager's too: it is programmed and read back).
+  function bit [15:0] rand_mask();
+    bit [15:0] m;
+    m = '0;
+    for (int unsigned b = 0; b < hk_dv_cfg::num_fmgr; b++) m[b] = chance(75);
     return m & all_mgrs();
   endfunction
 

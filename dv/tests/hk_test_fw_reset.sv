@@ -71,7 +71,7 @@ class hk_test_fw_reset extends hk_test_fw_base;
       if (hk_dv_cfg::num_sub > 1) begin
         p0 = page_of(page_addr(1, 0));
         t  = empty_table(1'b1);
-        set_region(t, 0, p0, p0 + 3, 8'h00, all_mgrs(), ADM_ALL);
+        set_region(t, 0, p0, p0 + 3, 16'h0000, all_mgrs(), ADM_ALL);
         load_table(1, t);
       end
       for (int unsigned i = 0; i < hk_dv_cfg::fault_log_depth + 2; i++)

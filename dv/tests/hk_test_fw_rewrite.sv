@@ -52,7 +52,7 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
     t  = empty_table(1'b0);
     set_region(t, 0, p0 + (b ? 4 : 0), p0 + (b ? 7 : 3), all_mgrs(), all_mgrs(), ADM_ALL);
     if (hk_dv_cfg::fw_regions > 1)
-      set_region(t, 1, p0 + (b ? 0 : 4), p0 + (b ? 3 : 7), all_mgrs(), 8'h00, 6'b111101);
+      set_region(t, 1, p0 + (b ? 0 : 4), p0 + (b ? 3 : 7), all_mgrs(), 16'h0000, 6'b111101);
     return t;
   endfunction
 
@@ -67,8 +67,8 @@ class hk_test_fw_rewrite extends hk_test_fw_base;
       if (!chance(70)) continue;
       b = p0 + 32'(urange(0, n_pages - 1));
       for (int unsigned k = 0; k < 6; k++) adm[k] = chance(80);
-      set_region(t, r, b, b + 32'(urange(0, 2)), 8'($urandom) & all_mgrs(),
-                 8'($urandom) & all_mgrs(), adm);
+      set_region(t, r, b, b + 32'(urange(0, 2)), 16'($urandom) & all_mgrs(),
+                 16'($urandom) & all_mgrs(), adm);
     end
     return t;
   endfunction

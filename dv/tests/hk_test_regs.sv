@@ -1,16 +1,17 @@
 // Hickory-AXI test regs: the register block over APB, every access compared with the register
 // model (the register map of the registers chapter and the configuration): ID, VERSION and
-// CFG0-CFG2; reset values; writes to read-only registers ignored; paddr[1:0] ignored; PSLVERR
+// CFG0-CFG3; reset values; writes to read-only registers ignored; paddr[1:0] ignored; PSLVERR
 // and read data 0 on unmapped offsets; IRQ_ENABLE read-write with byte strobes; IRQ_STATUS set by
 // a decode error and cleared by writing 1; irq with the enable off and on; DERR_LOG_POP on an
 // empty log; then a random sequence of reads and writes of every offset.
 class hk_test_regs extends hk_test_base;
-  localparam bit [15:0] MAPPED[13] = '{
+  localparam bit [15:0] MAPPED[14] = '{
       16'h000,
       16'h004,
       16'h008,
       16'h00C,
       16'h010,
+      16'h014,
       16'h020,
       16'h024,
       16'h028,
@@ -23,8 +24,7 @@ class hk_test_regs extends hk_test_base;
   // Unmapped: holes of hk_regs' own range, the reserved ranges (debug manager, snapshot, above
   // 0x8000), and block ranges whose unit is not built yet (answered after the register bus
   // timeout).
-  localparam bit [15:0] UNMAPPED[12] = '{
-      16'h014,
+  localparam bit [15:0] UNMAPPED[11] = '{
       16'h018,
       16'h01C,
       16'h02C,
@@ -59,7 +59,7 @@ class hk_test_regs extends hk_test_base;
       error($sformatf("%s = %0d, the configuration gives %0d", what, got, v));
   endfunction
 
-  // ID, VERSION and CFG0-CFG2 field by field, against the register map and the configuration
+  // ID, VERSION and CFG0-CFG3 field by field, against the register map and the configuration
   // (independently of the register model, which the scoreboard also compares).
   task identification();
     bit [31:0] d;
@@ -84,6 +84,12 @@ class hk_test_regs extends hk_test_base;
     field("CFG2 MAX_OUT_WR", d, 8, 8, hk_dv_cfg::max_out_wr);
     field("CFG2 W_ORDER_DEPTH", d, 16, 8, hk_dv_cfg::w_order_depth);
     field("CFG2 USER_W", d, 24, 8, hk_dv_cfg::user_w);
+    // CFG3: fabric managers (the manager ports and the debug manager) and the debug manager's
+    // fabric manager index (architecture specification, "Fabric managers").
+    env.reg_read(hk_reg_model::OFS_CFG3, d, e);
+    field("CFG3 NUM_FMGR", d, 0, 8, hk_dv_cfg::num_mgr + 1);
+    field("CFG3 DBG_IDX", d, 8, 8, hk_dv_cfg::num_mgr);
+    field("CFG3 bits 31:16", d, 16, 16, 0);
   endtask
 
   task decode_error(int unsigned m, bit is_write);
@@ -105,7 +111,7 @@ class hk_test_regs extends hk_test_base;
     for (int unsigned b = 1; b < 4; b++) rd(16'h000 | 16'(b));
     for (int unsigned b = 1; b < 4; b++) rd(16'h008 | 16'(b));
     // Writes to read-only registers are ignored without error.
-    for (int unsigned i = 0; i < 5; i++) begin
+    for (int unsigned i = 0; i < 6; i++) begin
       env.reg_write(MAPPED[i], $urandom);
       rd(MAPPED[i]);
     end
@@ -151,9 +157,9 @@ class hk_test_regs extends hk_test_base;
     // Random accesses of mapped and unmapped offsets with random data, strobes and PPROT.
     for (int unsigned i = 0; i < n_random; i++) begin
       case ($urandom % 4)
-        0: a = UNMAPPED[$urandom%12];
+        0: a = UNMAPPED[$urandom%11];
         1: a = 16'($urandom % 'h800);  // hk_regs' own range only
-        default: a = MAPPED[$urandom%13] | 16'($urandom % 4);
+        default: a = MAPPED[$urandom%14] | 16'($urandom % 4);
       endcase
       env.apb.prot = 3'($urandom);
       if (chance(50)) rd(a);

@@ -53,6 +53,9 @@ module hk_regs_arb #(
   localparam [1:0] OFS_LIMIT_HI = 2'b01;  // ARB_SEND_LIMIT_k at 0x08 + k: word_i[4:3]
   localparam [1:0] OFS_SLOT_HI = 2'b10;  // ARB_SLOT_k at 0x10 + k: word_i[4:3]
   localparam integer LIMIT_WORDS = (NUM_MGR + 1) / 2;
+  // Send-limit fields: two per word. With NUM_MGR odd the last word's upper field names no
+  // manager; it is stored and read back as the register map describes it, and not used.
+  localparam integer LIMIT_N = 2 * LIMIT_WORDS;
   localparam integer SLOT_WORDS = ARB_SLOTS / 8;
   localparam [3:0] LIMIT_WORDS_W = LIMIT_WORDS[3:0];
   localparam [3:0] SLOT_WORDS_W = SLOT_WORDS[3:0];
@@ -96,8 +99,8 @@ module hk_regs_arb #(
   reg  [       HK_ARB_SLOT_LEN_W-1:0] rarb_slot_len_q;
   reg  [ARB_SLOTS*HK_ARB_ENTRY_W-1:0] rarb_table_d;
   reg  [ARB_SLOTS*HK_ARB_ENTRY_W-1:0] rarb_table_q;
-  reg  [  NUM_MGR*HK_ARB_LIMIT_W-1:0] rarb_limit_d;
-  reg  [  NUM_MGR*HK_ARB_LIMIT_W-1:0] rarb_limit_q;
+  reg  [  LIMIT_N*HK_ARB_LIMIT_W-1:0] rarb_limit_d;
+  reg  [  LIMIT_N*HK_ARB_LIMIT_W-1:0] rarb_limit_q;
   reg                                 rarb_pending_d;
   reg                                 rarb_pending_q;
   reg  [                         1:0] rarb_done_d;  // channel has swapped
@@ -215,7 +218,7 @@ module hk_regs_arb #(
     integer m;
     reg [HK_ARB_LIMIT_W-1:0] old;
     rarb_limit_d = rarb_limit_q;
-    for (m = 0; m < NUM_MGR; m = m + 1) begin
+    for (m = 0; m < LIMIT_N; m = m + 1) begin
       old = rarb_limit_q[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W];
       if (rarb_wr_ok && rarb_limit_word && (word_i[2:0] == m[3:1])) begin
         if (m[0] == 1'b0) begin
@@ -237,7 +240,7 @@ module hk_regs_arb #(
       rarb_frame_q    <= HK_ARB_FRAME_RESET;
       rarb_slot_len_q <= HK_ARB_SLOT_LEN_RESET;
       rarb_table_q    <= {(ARB_SLOTS * HK_ARB_ENTRY_W) {1'b0}};
-      rarb_limit_q    <= {(NUM_MGR * HK_ARB_LIMIT_W) {1'b0}};
+      rarb_limit_q    <= {(LIMIT_N * HK_ARB_LIMIT_W) {1'b0}};
       rarb_pending_q  <= 1'b0;
       rarb_done_q     <= 2'b00;
       rarb_status_q   <= 4'd0;
@@ -270,7 +273,7 @@ module hk_regs_arb #(
         slot_word = slot_word | rarb_table_q[k*32+:32];
       end
     end
-    for (m = 0; m < NUM_MGR; m = m + 1) begin
+    for (m = 0; m < LIMIT_N; m = m + 1) begin
       if ((word_i[2:0] == m[3:1]) && (m[0] == 1'b0)) begin
         limit_word[11:0] = rarb_limit_q[m*HK_ARB_LIMIT_W+:HK_ARB_LIMIT_W];
       end
@@ -301,10 +304,16 @@ module hk_regs_arb #(
     endcase
   end
 
-  assign rdata_o    = (sel_i && !write_i && rarb_mapped) ? rarb_rdata : 32'd0;
-  assign mapped_o   = rarb_mapped;
-  assign err_o      = rarb_locked;
-  assign cfg_o      = {rarb_table_q, rarb_limit_q, rarb_slot_len_q, rarb_frame_q, rarb_qos_en_q};
+  assign rdata_o = (sel_i && !write_i && rarb_mapped) ? rarb_rdata : 32'd0;
+  assign mapped_o = rarb_mapped;
+  assign err_o = rarb_locked;
+  assign cfg_o = {
+    rarb_table_q,
+    rarb_limit_q[NUM_MGR*HK_ARB_LIMIT_W-1:0],
+    rarb_slot_len_q,
+    rarb_frame_q,
+    rarb_qos_en_q
+  };
   assign swap_req_o = {2{rarb_pending_q}} & ~rarb_done_q;
   assign irq_next_o = |(rarb_status_d & rarb_irq_en_d);
 

@@ -1,9 +1,11 @@
 // Hickory-AXI performance-monitor smoke check: the signals between the test class and hk_perf
-// (bringup-min sizes: 2 managers, 3 subordinates, 4 groups, 32-bit addresses, 4-bit IDs).
+// (bringup-min sizes: 2 managers, 3 fabric managers with the debug manager, 3 subordinates, 4
+// groups, 32-bit addresses, 4-bit IDs).
 interface hk_perf_if (
     input logic clk
 );
   localparam int NM = 2;
+  localparam int NFM = NM + 1;  // fabric managers: the arbiter vectors
   localparam int NS = 3;
   localparam int G = 4;
   localparam int AW = 32;
@@ -35,7 +37,7 @@ interface hk_perf_if (
   logic [NS*AW-1:0] s_ar_addr, s_aw_addr;
   logic [NS*8-1:0] s_ar_len, s_aw_len;
   // Arbiters
-  logic [2*NS*NM-1:0] arb_req, arb_take, arb_owner;
+  logic [2*NS*NFM-1:0] arb_req, arb_take, arb_owner;
   logic [2*NS-1:0] arb_lvl1, arb_reserved;
-  logic [NS*NM-1:0] w_order_wait;
+  logic [NS*NFM-1:0] w_order_wait;
 endinterface

@@ -7,6 +7,7 @@
 // every register and compares. Signals are driven and sampled at the falling clock edge.
 class hk_perf_smoke;
   localparam int NM = 2;
+  localparam int NFM = NM + 1;  // fabric managers (the debug manager last): the arbiter vectors
   localparam int NS = 3;
   localparam int G = 4;
   localparam int NC = 30;
@@ -143,12 +144,12 @@ class hk_perf_smoke;
         bit others;
         ch = 2 * t + (d ? 0 : 1);
         others = 0;
-        for (int k = 0; k < NM; k++) if (k != p) others |= vif.arb_take[ch*NM+k];
-        c.lost |= vif.arb_req[ch*NM+p] & others;
-        c.own_used |= vif.arb_take[ch*NM+p] & vif.arb_lvl1[ch];
-        c.own_unu |= vif.arb_owner[ch*NM+p] & !vif.arb_req[ch*NM+p];
-        c.other |= vif.arb_owner[ch*NM+p] & others & !vif.arb_lvl1[ch];
-        if (d) c.worder |= vif.w_order_wait[t*NM+p];
+        for (int k = 0; k < NFM; k++) if (k != p) others |= vif.arb_take[ch*NFM+k];
+        c.lost |= vif.arb_req[ch*NFM+p] & others;
+        c.own_used |= vif.arb_take[ch*NFM+p] & vif.arb_lvl1[ch];
+        c.own_unu |= vif.arb_owner[ch*NFM+p] & !vif.arb_req[ch*NFM+p];
+        c.other |= vif.arb_owner[ch*NFM+p] & others & !vif.arb_lvl1[ch];
+        if (d) c.worder |= vif.w_order_wait[t*NFM+p];
       end
       c.remap = d ? vif.m_wr_stall_full[p] : vif.m_rd_stall_full[p];
       c.rob = d ? 0 : (vif.m_rd_stall_dest[p] | vif.m_rd_stall_space[p]);
@@ -171,12 +172,12 @@ class hk_perf_smoke;
       any_take = 0;
       any_wait = 0;
       owner_req = 0;
-      for (int k = 0; k < NM; k++) begin
-        c.req |= vif.arb_req[ch*NM+k];
-        any_take |= vif.arb_take[ch*NM+k];
-        any_wait |= vif.arb_req[ch*NM+k] & !vif.arb_take[ch*NM+k];
-        owner_req |= vif.arb_req[ch*NM+k] & vif.arb_owner[ch*NM+k];
-        if (d) c.worder |= vif.w_order_wait[p*NM+k];
+      for (int k = 0; k < NFM; k++) begin
+        c.req |= vif.arb_req[ch*NFM+k];
+        any_take |= vif.arb_take[ch*NFM+k];
+        any_wait |= vif.arb_req[ch*NFM+k] & !vif.arb_take[ch*NFM+k];
+        owner_req |= vif.arb_req[ch*NFM+k] & vif.arb_owner[ch*NFM+k];
+        if (d) c.worder |= vif.w_order_wait[p*NFM+k];
       end
       c.lost = any_take & any_wait;
       c.own_used = any_take & vif.arb_lvl1[ch];

@@ -12,6 +12,7 @@ module hk_perf_tb;
 
   hk_perf #(
       .NUM_MGR (2),
+      .NUM_FMGR(3),
       .NUM_SUB (3),
       .GROUPS  (4),
       .ADDR_W  (32),

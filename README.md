@@ -147,6 +147,7 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 | Fabric data width | 256 | 64 |
 | Address width | 40 | 32 |
 | Manager ID width / remap entries | 8 / 16 | 4 / 4 |
+| Fabric managers (ports and the debug manager) / fabric ID width at the subordinates | 9 / 9 | 3 / 5 |
 | Outstanding reads / writes per manager | 32 / 32 | 4 / 4 |
 | Read reorder buffer per manager | 256 beats | 32 beats |
 | Manager port widths | M0-M4 256, M5 128, M6 512, M7 64 | 64, 64 |
@@ -281,10 +282,12 @@ Failing tests (all in `dv/known_failures.txt`):
   that test).
 
 Features not built yet:
-- Debug AXI manager (an additional fabric manager index driven from registers) and the
-  outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
-  the oldest transaction's age): not started; their register ranges (0x3400, 0x4000) answer
-  PSLVERR.
+- Debug AXI manager (fabric manager NUM_MGR, driven from registers): its manager node is in
+  the fabric, behind the crossbars, arbiters (slot value NUM_MGR + 1), firewalls (mask bit
+  NUM_MGR) and fault log like the ports' nodes, with its AXI inputs tied idle; the manager
+  itself is not built. The outstanding-transaction snapshot (frozen copy of the remapper tables,
+  reorder occupancy and the oldest transaction's age) is not started. Their register ranges
+  (0x3400, 0x4000) answer PSLVERR.
 - The C driver is compiled in CI but not yet run against the RTL (no DPI-C test); the
   integration guide (`doc/integration.rst`) does not yet cover the periphery's bring-up
   sequence, and there is no FuseSoC core file.
