@@ -72,6 +72,10 @@ rtl/trace/hk_trace_mgr.v
 rtl/trace/hk_trace_ring.v
 rtl/trace/hk_trace_regs.v
 rtl/trace/hk_trace.v
+rtl/dbg/hk_dbg_mux.v
+rtl/dbg/hk_dbg_regs.v
+rtl/dbg/hk_dbg_axi.v
+rtl/dbg/hk_dbg_mgr.v
 rtl/regs/hk_fault_log.v
 rtl/regs/hk_fault_log_regs.v
 rtl/regs/hk_regs_arb.v

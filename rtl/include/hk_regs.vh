@@ -26,6 +26,8 @@ localparam [7:0] HK_RB_PERF_FIRST = 8'h20;  // 0x2000 - 0x30FF
 localparam [7:0] HK_RB_PERF_LAST = 8'h30;
 localparam [7:0] HK_RB_TRACE_FIRST = 8'h31;  // 0x3100 - 0x33FF
 localparam [7:0] HK_RB_TRACE_LAST = 8'h33;
+localparam [7:0] HK_RB_DBG_FIRST = 8'h34;  // 0x3400 - 0x3FFF
+localparam [7:0] HK_RB_DBG_LAST = 8'h3F;
 // Cycles hk_regs waits for a block's acknowledge before it answers PSLVERR (a range whose
 // block is not built in this release, or a block that does not answer).
 localparam integer HK_RB_TIMEOUT = 15;
