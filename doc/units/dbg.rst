@@ -1,8 +1,9 @@
 Debug AXI manager
 =================
 
-``rtl/dbg``: ``hk_dbg_mgr`` (the AXI manager and its transfer control) and ``hk_dbg_regs`` (its
-register-bus block and the data buffers). One instance per crossbar, in both configurations.
+``rtl/dbg``: ``hk_dbg_mgr`` (the AXI manager and its transfer control, with ``hk_dbg_axi``) and
+``hk_dbg_regs`` (its register-bus block and the data buffers). One instance per crossbar, in both
+configurations.
 
 Purpose
 -------
@@ -89,12 +90,175 @@ Register rules
 Microarchitecture
 -----------------
 
-The unit page's module headers state the implementation; the requirements on it:
+Files and modules (``rtl/dbg``; names of offsets, fields and limits in ``rtl/include/hk_dbg.vh``):
 
-* The buffers are datapath registers with enables (16 x ``DATA_W`` bits each), with a valid bit
-  per buffer word (reset) so that unwritten words read 0; the register-bus read path is
-  registered (the answer within the bus's 8 cycles) and its multiplexer is a tree.
-* The AXI outputs come from registers; the attribute check at START is a registered comparison
-  (no combinational path from the register bus to AXI outputs).
-* Latency: AR or AW is presented to the node no more than 3 cycles after the START write's
-  acknowledge; W beat ``n + 1`` follows beat ``n`` in the next cycle while WREADY is high.
+==============  ===============================================================================
+Module          Function
+==============  ===============================================================================
+hk_dbg_mgr      top: the ports of the unit, the parameter checks, the two halves below
+hk_dbg_regs     register-bus block: request register, decode and refusals, DBG_ADDR_LO/HI,
+                DBG_CFG, the registered attribute check, DBG_STATUS, the START decision, the
+                buffers DBG_WBUF and DBG_RBUF with their valid bits, the read tree, the
+                acknowledge and the two interrupt events
+hk_dbg_axi      transfer sequencing: AWVALID, ARVALID, the W beats with their strobes, B and R
+                intake, the R-beat writes into DBG_RBUF, the completion report
+hk_dbg_mux      binary two-input multiplexer tree (``2**SEL_W`` entries of ``W`` bits), used for
+                every beat and word selection of the buffers
+==============  ===============================================================================
+
+Parameters: ``ADDR_W`` 32 to 64 (``DBG_ADDR_LO`` holds 32 bits, ``DBG_ADDR_HI`` at most 32),
+``DATA_W`` 64, 128, 256 or 512 (``NW = 16 x DATA_W / 32`` words must fit the 256-word buffer
+windows; 64 is the narrowest fabric of the shipped configurations), ``USER_W`` and ``MGR_ID_W``
+at least 1. Each module checks its own at elaboration (``ERROR: hk_dbg_...``).
+
+Register-bus pipeline
+~~~~~~~~~~~~~~~~~~~~~
+
+Cycle 0 is the cycle of ``rb_req_i``; every request of the range takes the same path and is
+acknowledged in cycle 3 (the bus allows 1 to 8).
+
+======  =====================================================================================
+Cycle   Action
+======  =====================================================================================
+0       Request register: in-range flag (``rb_addr_i[15:8]`` from ``HK_RB_DBG_FIRST`` to
+        ``HK_RB_DBG_LAST``), write flag, window (``rb_addr_i[11:10]``: control, WBUF, RBUF),
+        word index (``rb_addr_i[9:2]``), write data, strobes.
+1       Decode: the offset, the PSLVERR cases (an offset that is no register, a buffer word at
+        or above ``NW``, a write to DBG_ADDR_LO/HI, DBG_CFG or DBG_WBUF while BUSY). Writes take
+        effect at the end of the cycle (byte strobes merged; W1C bits and DBG_CMD on strobe lane
+        0). START is decided: refused while BUSY (REFUSED), refused on ``dbr_chk_bad_q``
+        (BAD_PROG), otherwise BUSY is set. A buffer read goes through the first level of the
+        read tree: 32 entries (16 DBG_WBUF beats, 16 DBG_RBUF beats) of ``DATA_W`` bits, five
+        levels of two-input multiplexers, masked by the words' valid bits, into a
+        ``DATA_W``-bit register.
+2       Second level: the word of the registered beat (``DATA_W/32`` entries: 3 levels in
+        smartnic-main, 1 in bringup-min), or the control register word (DBG_CMD and the
+        unwritten offsets read 0), into the read-data register; the accepted START is the
+        one-cycle ``start_o`` register.
+3       ``rb_ack_o``, ``rb_rdata_o``, ``rb_err_o`` from registers; read data 0 on writes and
+        on refused reads, and in every other cycle.
+======  =====================================================================================
+
+Writes to DBG_RBUF and to the read-only fields of DBG_STATUS are ignored without error (the
+general rule of the register map). A DBG_WBUF write with all strobes 0 changes nothing and leaves
+an unwritten word unwritten.
+
+START and the attribute check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``dbr_chk_bad_q`` is a register loaded every cycle from the stored DBG_ADDR_LO and DBG_CFG:
+  SIZE above ``clog2(DATA_W/8)``; BURST = 3; WRAP with LEN not 1, 3, 7 or 15 or with address
+  bits below ``2**SIZE`` not 0; INCR with ``(DBG_ADDR_LO[11:0] aligned down to 2**SIZE) +
+  (LEN + 1) x 2**SIZE > 4096`` (a 13-bit add after a shift of at most 7). FIXED has no boundary
+  check. No path runs from the register bus to the check or from the check to an AXI output.
+* Hazard: the check follows a DBG_ADDR or DBG_CFG write one cycle late (the write takes effect at
+  the end of its cycle 1, the check at the end of cycle 2). A START is decided in cycle 1 of a
+  later request, and by the bus rules that request starts no earlier than the cycle after the
+  previous acknowledge (cycle 4), so its cycle 1 is cycle 5 or later: the check is current.
+* BUSY is 1 from cycle 2 of the START write (before its acknowledge in cycle 3); from then on the
+  held registers are refused, so the attribute registers drive the AW and AR payload directly
+  without a copy.
+
+Transfer (``hk_dbg_axi``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Latency: ``start_o`` in cycle 2 sets AWVALID, WVALID with beat 0 (write) or ARVALID (read) at
+  the end of cycle 2: the address channel is presented in cycle 3, the cycle of the START
+  write's acknowledge (the specification allows up to 3 cycles after it).
+* AXI outputs: AWVALID, ARVALID, WVALID, WLAST, WDATA and WSTRB are registers of
+  ``hk_dbg_axi``; AxADDR, AxLEN, AxSIZE, AxBURST, AxPROT, AxQOS and AxCACHE are the attribute
+  registers of ``hk_dbg_regs``; AxID, AxLOCK, AxUSER, AWATOP are constant 0, BREADY and RREADY
+  constant 1.
+* W: the registers ``dba_widx_q`` (index of the next beat to load, 0 when no W is due) and
+  ``dba_waddr_q`` (its lane address, ``clog2(DATA_W/8)`` bits) make beat ``n + 1`` ready for the
+  handshake of beat ``n``, so beats follow one per cycle while WREADY is high. The beat data comes
+  from a 16-entry tree over DBG_WBUF (four levels, ``DATA_W`` bits) masked by the valid bits;
+  WLAST is ``index = LEN``.
+* W strobes, on lane addresses (the beat address modulo ``DATA_W/8``): lane ``i`` is set when
+  ``i >= a`` and ``i | m = a | m``, ``a`` the beat's lane address and ``m = 2**SIZE - 1``. The
+  next lane address is ``(a & ~k) | (((a | m) + 1) & k)`` with the burst mask ``k``: 0 for FIXED
+  (the address repeats), all ones for INCR (``(a | m) + 1`` is the address aligned down plus
+  ``2**SIZE``, which also takes an unaligned beat 0 to the aligned beat 1), ``(LEN << SIZE) | m``
+  for WRAP (``(LEN + 1) x 2**SIZE - 1``, LEN + 1 being a power of two); the wrap boundary above
+  the lane bits does not change the lanes.
+* Completion of a write: one cycle after the B handshake, ``done_o`` (register) with BRESP. A B
+  that arrives before the AW handshake or the last W handshake (outside the AXI protocol) is
+  kept in ``dba_bseen_q`` and completes the transfer once both have gone, so the node never holds
+  W beats of a finished transfer.
+* Read: every R beat with ARVALID low and a read in progress is taken; beat ``n`` (``n < 16``) is
+  written into DBG_RBUF beat ``n`` at its handshake, straight from RDATA (enable from the 5-bit
+  beat counter); ``dba_racc_q`` keeps the first RRESP that is not OKAY. The beat with RLAST
+  completes the transfer one cycle later (``done_o`` with the response and the counter). Beats
+  past the 16th (outside the protocol for LEN below 16) are counted, saturating at 31, and not
+  stored.
+* Status update: at ``done_o`` ``hk_dbg_regs`` clears BUSY, sets DONE, loads RESP, loads RBEATS
+  (read only; a write leaves it), sets RESP_ERR on SLVERR or DECERR, and pulses ``evt_done_o``
+  (and ``evt_err_o`` with RESP_ERR) one cycle later: BUSY = 0 and the events two cycles after the
+  B handshake or the R beat with RLAST. RESP and RBEATS therefore keep the previous transfer's
+  values while a transfer is in progress. ``evt_err_o`` also pulses in cycle 2 of a refused
+  START.
+
+Buffers
+~~~~~~~
+
+* DBG_WBUF and DBG_RBUF: 16 x ``DATA_W`` flops each, with enables and no reset; DBG_WBUF has one
+  enable per byte of each 32-bit word, DBG_RBUF one per beat.
+* Valid bits (reset): one per DBG_WBUF word, one per DBG_RBUF beat (a beat is always written
+  whole, so a bit per word would repeat it). A word or beat whose bit is 0 reads 0 and is sent
+  as 0 in WDATA. The first write of a DBG_WBUF word writes 0 into the bytes whose strobe is 0,
+  so a word marked valid holds no unwritten byte and no read-modify-write is needed.
+* DBG_RBUF reads during a read return the beats received so far: an R beat written in the cycle
+  of a read's first level is seen by that read or by the next, both of which are "received so
+  far".
+
+Cases the specification leaves open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sections above do not decide these; the RTL takes the readings below.
+
+* RESP and RBEATS change at completion only ("At completion: ... updated"); while a transfer is
+  in progress they show the previous transfer's values, and a write leaves RBEATS as it was.
+* A B before the AW handshake or the last W handshake, R beats past the 16th, and an early RLAST
+  are outside the AXI protocol: the first completes the write once AW and every W beat have
+  gone; the second are counted (RBEATS saturates at 31) and not stored; the third completes the
+  read with the beats counted so far.
+* EXOKAY counts as a response that is not OKAY for RESP (it cannot occur: AxLOCK is 0) and does
+  not set RESP_ERR.
+* A DBG_WBUF write with all byte strobes 0 changes nothing (while BUSY it is refused like every
+  DBG_WBUF write).
+
+Flop count and timing
+~~~~~~~~~~~~~~~~~~~~~
+
+Flops of ``hk_dbg_mgr`` (the parts by the RTL's declarations; the total as Yosys counts it after
+``proc``, ``opt`` and ``techmap`` of the unit alone, which removes a few constant bits):
+
+=============================================  ==============  ===============
+Part                                           smartnic-main   bringup-min
+=============================================  ==============  ===============
+DBG_WBUF + DBG_RBUF (2 x 16 x ``DATA_W``)      8,192           2,048
+valid bits (``NW`` + 16)                       144             48
+read tree first-level register                 256             64
+W beat registers (WDATA, WSTRB)                288             72
+request, decode stage, read data, acknowledge  92              90
+transfer registers, check, status, events      77              70
+transfer sequencing (``hk_dbg_axi`` control)   29              27
+sum of the parts                               9,078           2,419
+**total (Yosys)**                              **9,075**       **2,418**
+=============================================  ==============  ===============
+
+Deepest paths by construction (register to register): the START decision (request registers,
+offset compare, BUSY and the check register, to BUSY and ``start_o``); the read tree's first
+level (five multiplexer levels over 32 entries, select fan-out ``DATA_W`` x 16 per level-0
+select bit); the W beat load (four levels over 16 entries, to WDATA); the strobe and next-address
+logic (a ``clog2(DATA_W/8)``-bit add and compares). The attribute check is a 13-bit add behind a
+shift, alone in its cycle.
+
+Standalone synthesis (``make synth-unit SYN_TOP=hk_dbg_mgr``, smartnic-main parameters
+``ADDR_W`` 40, ``DATA_W`` 256, ``USER_W`` 8, ``MGR_ID_W`` 8; OpenROAD flow on ASAP7, slang front
+end, ``-noabc``), then static timing of the synthesized netlist before placement at the slow
+corner, 2 ns clock, input and output delays of 600 ps: 54,621 cells, 7,367 um2; worst slack
+register to register +1.27 ns (DBG_CFG.SIZE through the 4 KB check to ``dbr_chk_bad_q``), input
+to register +1.00 ns (RVALID to the DBG_RBUF beat enables), register to output +1.11 ns, no
+input-to-output path; no failing endpoint. Not run: placement, routing (the buffering of the
+tree selects' fan-out is therefore not in these figures), the fast corner, bringup-min.

@@ -1,12 +1,12 @@
 // hk_dbg_regs: register-bus block of the debug manager (0x3400-0x3FFF) with the transfer
 // registers, the status, the START decision and the two 16-beat data buffers.
 // Function: DBG_ADDR_LO/HI, DBG_CFG, DBG_CMD, DBG_STATUS, DBG_WBUF_w, DBG_RBUF_w (Hickory-AXI
-// registers, "Debug manager registers"). Cycle 1 registers a request of the range; cycle 2
-// performs it (writes take effect at its end) and takes a buffer read through the first,
-// registered level of the read tree (beat of either buffer); cycle 3 selects the word of the
-// beat or a control register; rb_ack_o is high in cycle 4, three cycles after rb_req_i. START
-// is decided in cycle 2 against BUSY and the registered attribute check (dbr_chk_bad_q, from
-// the stored DBG_ADDR and DBG_CFG); start_o pulses in cycle 3.
+// registers, "Debug manager registers"). Latency, cycle 0 being that of rb_req_i: cycle 1
+// performs the registered request (writes take effect at its end) and takes a buffer read
+// through the registered first level of the read tree (a beat of either buffer); cycle 2
+// selects the word of the beat or a control register; rb_ack_o is high in cycle 3. START is
+// decided in cycle 1 against BUSY and the registered attribute check (dbr_chk_bad_q, from the
+// stored DBG_ADDR and DBG_CFG); BUSY is 1 from cycle 2, start_o pulses in cycle 2.
 // Handshakes: rb_req_i is a one-cycle pulse, one request at a time, the next one no earlier
 // than the cycle after rb_ack_o (the register bus rules), so dbr_chk_bad_q always reflects the
 // last DBG_ADDR or DBG_CFG write. rb_ack_o, rb_rdata_o, rb_err_o are registers, 0 outside the
@@ -149,7 +149,7 @@ module hk_dbg_regs #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Cycle 1: request register. Only requests in the range are taken.
+  // Cycle 0: request register. Only requests in the range are taken.
   // ---------------------------------------------------------------------------------------
   wire dbr_in_range = (rb_addr_i[15:8] >= HK_RB_DBG_FIRST) && (rb_addr_i[15:8] <= HK_RB_DBG_LAST);
   // PPROT is not checked; the byte address bits [1:0] are 0 by the register bus rules.
@@ -181,7 +181,7 @@ module hk_dbg_regs #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Cycle 2: decode.
+  // Cycle 1: decode; writes and the START decision take effect at the end of the cycle.
   // ---------------------------------------------------------------------------------------
   wire dbr_wr = dbr_req_q && dbr_write_q;
   wire dbr_rd = dbr_req_q && !dbr_write_q;
@@ -463,7 +463,7 @@ module hk_dbg_regs #(
   assign wb_data_o = dbr_wb_beat & word_mask(dbr_wb_valid);
 
   // ---------------------------------------------------------------------------------------
-  // Read tree, level 1 (cycle 2, registered): the beat of either buffer, masked by its valid
+  // Read tree, level 1 (cycle 1, registered): the beat of either buffer, masked by its valid
   // bits. Select {buffer, beat}: entries 0-15 DBG_WBUF beats, 16-31 DBG_RBUF beats.
   // ---------------------------------------------------------------------------------------
   wire [HK_DBG_BEAT_IDX_W:0] dbr_rd_sel = {dbr_w_rbuf, dbr_widx[WIDX_W-1:BW_W]};
@@ -526,7 +526,8 @@ module hk_dbg_regs #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Read tree, level 2 (cycle 3): the word of the beat, or a control register; acknowledge.
+  // Read tree, level 2 (cycle 2): the word of the beat, or a control register; the registered
+  // acknowledge is high in cycle 3.
   // ---------------------------------------------------------------------------------------
   wire [31:0] dbr_rd_word;
 
