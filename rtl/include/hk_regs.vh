@@ -12,8 +12,8 @@ localparam integer HK_IRQ_FW = 3;  // firewall configuration status (set at a co
 localparam integer HK_IRQ_QOS = 4;  // a regulator started raising AxQOS
 localparam integer HK_IRQ_PERF = 5;  // a performance counter overflowed
 localparam integer HK_IRQ_TRACE = 6;  // the trace stopped (full in stop mode, or a trigger)
-localparam integer HK_IRQ_DBG_DONE = 7;  // reserved: debug manager transfer done
-localparam integer HK_IRQ_DBG_ERR = 8;  // reserved: debug manager transfer error
+localparam integer HK_IRQ_DBG_DONE = 7;  // a debug-manager transfer completed
+localparam integer HK_IRQ_DBG_ERR = 8;  // a debug-manager START refused, or SLVERR / DECERR
 
 // Register-bus block ranges: byte address bits [15:8] (256-byte pages).
 localparam [7:0] HK_RB_QOS_FIRST = 8'h08;  // 0x0800 - 0x0BFF

@@ -108,12 +108,11 @@ module hk_regs #(
   // Arbiter blocks: word offsets 0x100-0x1FF (bytes 0x400-0x7FF), 32 words per subordinate.
   localparam [1:0] ARB_REGION = 2'b01;  // regs_word[9:8]
 
-  // IRQ_STATUS / IRQ_ENABLE bits (hk_regs.vh); the reserved bits (HK_IRQ_ARB, the debug
-  // manager's, 9 to 15) stay 0.
+  // IRQ_STATUS / IRQ_ENABLE bits (hk_regs.vh); the reserved bits (HK_IRQ_ARB, 9 to 15) stay 0.
   localparam integer IRQ_W = HK_IRQ_W;
   localparam [IRQ_W-1:0] IRQ_IMPL_MASK = (16'd1 << HK_IRQ_FAULT) | (16'd1 << HK_IRQ_FAULT_OVF) |
       (16'd1 << HK_IRQ_FW) | (16'd1 << HK_IRQ_QOS) | (16'd1 << HK_IRQ_PERF) |
-      (16'd1 << HK_IRQ_TRACE);
+      (16'd1 << HK_IRQ_TRACE) | (16'd1 << HK_IRQ_DBG_DONE) | (16'd1 << HK_IRQ_DBG_ERR);
   // Own range: byte addresses 0x0000-0x07FF.
   localparam [4:0] OWN_PAGE_HI = 5'd0;  // paddr[15:11]
 
@@ -237,7 +236,8 @@ module hk_regs #(
       ((rb_page >= HK_RB_FLOG_FIRST) && (rb_page <= HK_RB_FLOG_LAST)) ||
       ((rb_page >= HK_RB_FW_FIRST) && (rb_page <= HK_RB_FW_LAST)) ||
       ((rb_page >= HK_RB_PERF_FIRST) && (rb_page <= HK_RB_PERF_LAST)) ||
-      ((rb_page >= HK_RB_TRACE_FIRST) && (rb_page <= HK_RB_TRACE_LAST));
+      ((rb_page >= HK_RB_TRACE_FIRST) && (rb_page <= HK_RB_TRACE_LAST)) ||
+      ((rb_page >= HK_RB_DBG_FIRST) && (rb_page <= HK_RB_DBG_LAST));
   // The access phase of a block access lasts from the request to the cycle after rb_done_q;
   // the done cycle is the access phase's last, so it must not start a second request.
   assign rb_start = psel_i && penable_i && !regs_own && rb_in_block && !rb_busy_q && !rb_done_q;

@@ -2,9 +2,9 @@
 // manager ports and HK_NUM_SUB subordinate ports, configured by hk_cfg.vh.
 // Structure: per manager port hk_mgr_conv (clock, then width conversion) and hk_mgr_node
 // (slices, decoders, ID remappers, reorder buffers, W routing, decode-error responder), then
-// the debug manager's hk_mgr_node (fabric manager HK_DBG_IDX); the request crossbar
-// hk_xbar_req (per-subordinate AW/AR arbitration over the fabric managers, W-order FIFOs) and
-// the response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
+// the debug manager hk_dbg_mgr and its hk_mgr_node (fabric manager HK_DBG_IDX); the request
+// crossbar hk_xbar_req (per-subordinate AW/AR arbitration over the fabric managers, W-order
+// FIFOs) and the response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
 // hk_sub_node (atomic engine, exclusive monitor, slices) and hk_sub_conv (width, then clock);
 // the register block hk_regs on aclk behind the APB clock converter hk_apb_cdc.
 // Latency with full slices, no contention, synchronous ports at the fabric width (fabric
@@ -1067,54 +1067,7 @@ module hk_xbar (
   wire [HK_RESP_W-1:0] dbm_rresp;
   wire dbm_rlast;
 
-  // Idle tie-off of the debug manager's AXI: the debug manager (hk_dbg_mgr) is not built yet
-  // (README, known issues). No request is presented and every response is accepted. Its
-  // instance replaces this block.
-  assign dbm_awvalid = 1'b0;
-  assign dbm_awid    = {MIW{1'b0}};
-  assign dbm_awaddr  = {ADDR_W{1'b0}};
-  assign dbm_awlen   = {HK_LEN_W{1'b0}};
-  assign dbm_awsize  = {HK_SIZE_W{1'b0}};
-  assign dbm_awburst = HK_BURST_INCR;
-  assign dbm_awlock  = {HK_LOCK_W{1'b0}};
-  assign dbm_awcache = {HK_CACHE_W{1'b0}};
-  assign dbm_awprot  = {HK_PROT_W{1'b0}};
-  assign dbm_awqos   = {HK_QOS_W{1'b0}};
-  assign dbm_awuser  = {USER_W{1'b0}};
-  assign dbm_awatop  = {HK_ATOP_W{1'b0}};
-  assign dbm_wvalid  = 1'b0;
-  assign dbm_wdata   = {DATA_W{1'b0}};
-  assign dbm_wstrb   = {(DATA_W / 8) {1'b0}};
-  assign dbm_wlast   = 1'b0;
-  assign dbm_bready  = 1'b1;
-  assign dbm_arvalid = 1'b0;
-  assign dbm_arid    = {MIW{1'b0}};
-  assign dbm_araddr  = {ADDR_W{1'b0}};
-  assign dbm_arlen   = {HK_LEN_W{1'b0}};
-  assign dbm_arsize  = {HK_SIZE_W{1'b0}};
-  assign dbm_arburst = HK_BURST_INCR;
-  assign dbm_arlock  = {HK_LOCK_W{1'b0}};
-  assign dbm_arcache = {HK_CACHE_W{1'b0}};
-  assign dbm_arprot  = {HK_PROT_W{1'b0}};
-  assign dbm_arqos   = {HK_QOS_W{1'b0}};
-  assign dbm_aruser  = {USER_W{1'b0}};
-  assign dbm_rready  = 1'b1;
-  // The node's outputs towards the debug manager have no load until it is built.
-  (* maybe_unused *)
-  wire dbm_unused_tieoff;
-  assign dbm_unused_tieoff = ^{
-    dbm_awready,
-    dbm_wready,
-    dbm_bvalid,
-    dbm_bid,
-    dbm_bresp,
-    dbm_arready,
-    dbm_rvalid,
-    dbm_rid,
-    dbm_rdata,
-    dbm_rresp,
-    dbm_rlast
-  };
+  // The debug manager itself (u_dbg_mgr) sits with the register-bus blocks below.
 
   // Manager node of fabric manager DBG: the same node as a manager port's, connected to the
   // crossbars like the others; its decode-error events go to the fault log (event pair
@@ -1733,16 +1686,89 @@ module hk_xbar (
   wire        top_rb_ack_trace;
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
+  wire        top_rb_ack_dbg;
+  wire [31:0] top_rb_rdata_dbg;
+  wire        top_rb_err_dbg;
 
   // Every unit block drives its own top_rb_* wires (u_qos_regs, u_fw_regs, u_fault_log,
-  // u_perf, u_trace).
+  // u_perf, u_trace, u_dbg_mgr).
 
   assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
-      top_rb_ack_trace;
+      top_rb_ack_trace |
+      top_rb_ack_dbg;
   assign top_rb_rdata = top_rb_rdata_qos | top_rb_rdata_fw | top_rb_rdata_flog |
-      top_rb_rdata_perf | top_rb_rdata_trace;
+      top_rb_rdata_perf | top_rb_rdata_trace |
+      top_rb_rdata_dbg;
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
-      top_rb_err_trace;
+      top_rb_err_trace |
+      top_rb_err_dbg;
+
+  // Debug manager (doc/units/dbg.rst): fabric manager HK_DBG_IDX, driven from its registers
+  // at 0x3400-0x3FFF; its AXI (dbm_*) goes to the manager node g_dbg, its events to
+  // IRQ_STATUS bits HK_IRQ_DBG_DONE and HK_IRQ_DBG_ERR.
+  wire top_irq_dbg_done;  // a debug-manager transfer completed
+  wire top_irq_dbg_err;  // a START was refused, or a transfer ended with SLVERR or DECERR
+
+  hk_dbg_mgr #(
+      .ADDR_W  (ADDR_W),
+      .DATA_W  (DATA_W),
+      .USER_W  (USER_W),
+      .MGR_ID_W(MIW)
+  ) u_dbg_mgr (
+      .clk_i      (aclk),
+      .rst_ni     (top_fabric_rst_n),
+      .rb_req_i   (top_rb_req),
+      .rb_write_i (top_rb_write),
+      .rb_addr_i  (top_rb_addr),
+      .rb_wdata_i (top_rb_wdata),
+      .rb_strb_i  (top_rb_strb),
+      .rb_prot_i  (top_rb_prot),
+      .rb_ack_o   (top_rb_ack_dbg),
+      .rb_rdata_o (top_rb_rdata_dbg),
+      .rb_err_o   (top_rb_err_dbg),
+      .m_awvalid_o(dbm_awvalid),
+      .m_awready_i(dbm_awready),
+      .m_awid_o   (dbm_awid),
+      .m_awaddr_o (dbm_awaddr),
+      .m_awlen_o  (dbm_awlen),
+      .m_awsize_o (dbm_awsize),
+      .m_awburst_o(dbm_awburst),
+      .m_awlock_o (dbm_awlock),
+      .m_awcache_o(dbm_awcache),
+      .m_awprot_o (dbm_awprot),
+      .m_awqos_o  (dbm_awqos),
+      .m_awuser_o (dbm_awuser),
+      .m_awatop_o (dbm_awatop),
+      .m_wvalid_o (dbm_wvalid),
+      .m_wready_i (dbm_wready),
+      .m_wdata_o  (dbm_wdata),
+      .m_wstrb_o  (dbm_wstrb),
+      .m_wlast_o  (dbm_wlast),
+      .m_bvalid_i (dbm_bvalid),
+      .m_bready_o (dbm_bready),
+      .m_bid_i    (dbm_bid),
+      .m_bresp_i  (dbm_bresp),
+      .m_arvalid_o(dbm_arvalid),
+      .m_arready_i(dbm_arready),
+      .m_arid_o   (dbm_arid),
+      .m_araddr_o (dbm_araddr),
+      .m_arlen_o  (dbm_arlen),
+      .m_arsize_o (dbm_arsize),
+      .m_arburst_o(dbm_arburst),
+      .m_arlock_o (dbm_arlock),
+      .m_arcache_o(dbm_arcache),
+      .m_arprot_o (dbm_arprot),
+      .m_arqos_o  (dbm_arqos),
+      .m_aruser_o (dbm_aruser),
+      .m_rvalid_i (dbm_rvalid),
+      .m_rready_o (dbm_rready),
+      .m_rid_i    (dbm_rid),
+      .m_rdata_i  (dbm_rdata),
+      .m_rresp_i  (dbm_rresp),
+      .m_rlast_i  (dbm_rlast),
+      .evt_done_o (top_irq_dbg_done),
+      .evt_err_o  (top_irq_dbg_err)
+  );
 
   // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
   // subordinate nodes' fabric-side streams; never stalls traffic.
@@ -2072,6 +2098,8 @@ module hk_xbar (
     top_irq_evt[HK_IRQ_QOS]       = top_qos_irq_evt;
     top_irq_evt[HK_IRQ_PERF]      = top_irq_perf;
     top_irq_evt[HK_IRQ_TRACE]     = top_irq_trace;
+    top_irq_evt[HK_IRQ_DBG_DONE]  = top_irq_dbg_done;
+    top_irq_evt[HK_IRQ_DBG_ERR]   = top_irq_dbg_err;
   end
 
   hk_regs #(

@@ -29,8 +29,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
                                  |    hk_mgr_node), hk_fw_regs (firewall shadow tables),
                                  |    hk_fault_log_regs (decode errors, firewall denials),
                                  +--> hk_perf (counter groups), hk_trace (trace RAM ring):
-                                      observe the manager ports, arbiters and subordinate
-                                      nodes; hk_perf_lat per manager; never stall traffic
+                                 |    observe the manager ports, arbiters and subordinate
+                                 |    nodes; hk_perf_lat per manager; never stall traffic
+                                 +--> hk_dbg_mgr (debug AXI manager): fabric manager NUM_MGR
+                                      through its own hk_mgr_node into hk_xbar_req
 ```
 
 ## What works today
@@ -89,6 +91,12 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 - Per-transaction latency per manager (`hk_perf_lat`): cycles from each AR / AW handshake to its
   RLAST / B handshake at the manager's fabric-side AXI, exact (issue times kept per reorder
   tag), exported as `top_lat_*` for the trace and the monitor's histograms.
+- Debug AXI manager (`rtl/dbg`, `doc/units/dbg.rst`): one read or write of up to 16 beats at
+  the fabric width driven from registers at 0x3400-0x3FFF (address, attributes, a 16-beat write
+  buffer and read buffer), issued as fabric manager NUM_MGR through a manager node of its own;
+  START refused while busy or with illegal attributes, W strobes by the AXI address rules,
+  completion and error interrupts (IRQ_STATUS bits 7 and 8). Its product tests and its
+  testbench monitor are not in yet (known issues).
 - Transaction trace (`rtl/trace`, `doc/units/trace.rst`): a filter (manager mask, subordinate
   mask and decode errors, direction, request/response classes, address window, ID match and
   mask, error responses only) selects requests at the request crossbar's inputs, decode-error
@@ -255,6 +263,7 @@ output delays of 30% of the period:
 | hk_excl_mon, 8 monitors, smartnic-main | 12,800 | +1298 ps | 0 | `make synth-unit` |
 | hk_qos (one manager's regulator), smartnic-main | 6,686 | +681 ps | 0 | `make synth-unit` |
 | hk_trace, smartnic-main (8 fakeram7_128x64, 512 x 128) | 60,613 | +1212 ps | 0 | `make synth-unit` |
+| hk_dbg_mgr, smartnic-main (`ADDR_W` 40, `DATA_W` 256) | 54,621 | +1271 ps | 0 | `make synth-unit` |
 | hk_fw, 16 regions, smartnic-main (in to out +155 ps: 645 ps from the request to `m_ar_valid_o`) | 13,847 | +1119 ps | 0 | `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
@@ -281,10 +290,16 @@ Failing tests (all in `dv/known_failures.txt`):
   that test).
 
 Features not built yet:
-- Debug AXI manager (an additional fabric manager index driven from registers) and the
-  outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
-  the oldest transaction's age): not started; their register ranges (0x3400, 0x4000) answer
-  PSLVERR.
+- Outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
+  the oldest transaction's age): not started; its register range (0x4000) answers PSLVERR.
+- Debug AXI manager: built and connected, but no product test or testbench monitor of it yet;
+  run on it so far: lint, elaboration, standalone synthesis, and directed checks outside the
+  suite (a unit-level check at 64, 256 and 512 bits; a top-level write, read-back, narrow
+  unaligned write, decode error and bad-attribute refusal in bringup-min). The scoreboard does
+  not yet know fabric manager NUM_MGR: a test that starts a debug-manager transfer reports its
+  transactions at the subordinates as invented. The register checker's and the register model's
+  interrupt mask (bits 0-6) predate IRQ_STATUS bits 7 and 8, so `regs` reports IRQ_ENABLE
+  read-backs of bits 7 and 8 as mismatches.
 - The C driver is compiled in CI but not yet run against the RTL (no DPI-C test); the
   integration guide (`doc/integration.rst`) does not yet cover the periphery's bring-up
   sequence, and there is no FuseSoC core file.
@@ -457,7 +472,7 @@ Checks not run or not complete:
 - `rtl/`: `include/` (AXI encodings, fabric payload packing, configurations), `common/` (register
   slice, FIFOs, arbiter, synchronizers, RAM wrappers and their ASAP7 mappings), `mgr/`,
   `decode/`, `remap/`, `rob/`, `arb/`, `xbar/`, `sub/`, `wconv/`, `cdc/`, `excl/`, `atomic/`,
-  `regs/`, `top/`; `.f` file lists.
+  `regs/`, `dbg/`, `top/`; `.f` file lists.
 - `dv/`: `agents/` (AXI, APB), `model/`, `sb/`, `cov/`, `env/`, `tests/`, `tb/`, `assertions/`,
   `unit/` (unit testbenches), `models/` (simulation models of the ASAP7 RAM macros),
   `run_tests.sh`, `known_failures.txt`.
