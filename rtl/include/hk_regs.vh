@@ -12,8 +12,8 @@ localparam integer HK_IRQ_FW = 3;  // firewall configuration status (set at a co
 localparam integer HK_IRQ_QOS = 4;  // a regulator started raising AxQOS
 localparam integer HK_IRQ_PERF = 5;  // a performance counter overflowed
 localparam integer HK_IRQ_TRACE = 6;  // the trace stopped (full in stop mode, or a trigger)
-localparam integer HK_IRQ_DBG_DONE = 7;  // reserved: debug manager transfer done
-localparam integer HK_IRQ_DBG_ERR = 8;  // reserved: debug manager transfer error
+localparam integer HK_IRQ_DBG_DONE = 7;  // a debug-manager transfer completed
+localparam integer HK_IRQ_DBG_ERR = 8;  // a debug-manager START refused, or SLVERR / DECERR
 
 // Register-bus block ranges: byte address bits [15:8] (256-byte pages).
 localparam [7:0] HK_RB_QOS_FIRST = 8'h08;  // 0x0800 - 0x0BFF
@@ -26,6 +26,8 @@ localparam [7:0] HK_RB_PERF_FIRST = 8'h20;  // 0x2000 - 0x30FF
 localparam [7:0] HK_RB_PERF_LAST = 8'h30;
 localparam [7:0] HK_RB_TRACE_FIRST = 8'h31;  // 0x3100 - 0x33FF
 localparam [7:0] HK_RB_TRACE_LAST = 8'h33;
+localparam [7:0] HK_RB_DBG_FIRST = 8'h34;  // 0x3400 - 0x3FFF
+localparam [7:0] HK_RB_DBG_LAST = 8'h3F;
 // Cycles hk_regs waits for a block's acknowledge before it answers PSLVERR (a range whose
 // block is not built in this release, or a block that does not answer).
 localparam integer HK_RB_TIMEOUT = 15;
