@@ -19,7 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*sub_aresetn*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/hk_reset_sync.v"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/hk_reset_sync_dual.v"
 
-// The manager nodes' idle flags are for the register block's outstanding-transaction snapshot,
-// which is not built yet (README, known issues).
+// The manager nodes' idle flags have no reader: the outstanding-transaction snapshot reads the
+// remappers' totals instead.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*top_wr_idle*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hk_xbar.v" -match "*top_rd_idle*"

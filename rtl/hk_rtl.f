@@ -74,6 +74,8 @@ rtl/trace/hk_trace_regs.v
 rtl/trace/hk_trace.v
 rtl/regs/hk_fault_log.v
 rtl/regs/hk_fault_log_regs.v
+rtl/regs/hk_snap_age.v
+rtl/regs/hk_snap.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v
 rtl/top/hk_xbar.v

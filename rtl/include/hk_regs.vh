@@ -26,6 +26,14 @@ localparam [7:0] HK_RB_PERF_FIRST = 8'h20;  // 0x2000 - 0x30FF
 localparam [7:0] HK_RB_PERF_LAST = 8'h30;
 localparam [7:0] HK_RB_TRACE_FIRST = 8'h31;  // 0x3100 - 0x33FF
 localparam [7:0] HK_RB_TRACE_LAST = 8'h33;
+localparam [7:0] HK_RB_SNAP_FIRST = 8'h40;  // 0x4000 - 0x7FFF
+localparam [7:0] HK_RB_SNAP_LAST = 8'h7F;
 // Cycles hk_regs waits for a block's acknowledge before it answers PSLVERR (a range whose
 // block is not built in this release, or a block that does not answer).
 localparam integer HK_RB_TIMEOUT = 15;
+
+// Outstanding-transaction snapshot: widths of the count fields of SNAP_OUT, SNAP_ROB and
+// SNAP_*_ENTRY (Hickory-AXI registers, "Snapshot registers"), which the manager nodes' snapshot
+// outputs use too.
+localparam integer HK_SNAP_CNT_W = 8;  // COUNT, SNAP_OUT.RD/WR, SNAP_ROB.WR_HELD
+localparam integer HK_SNAP_BEATS_W = 16;  // SNAP_ROB.RD_BEATS

@@ -1,19 +1,21 @@
 // hk_mgr_node: fabric entry of one manager port (index MGR_IDX). A thin top over
 // hk_mgr_port (five slices, packing), hk_mgr_wr_path (AW decode, write remapper, W-route FIFO,
 // write-response reorder table, B ID restore), hk_mgr_rd_path (AR decode, read remapper, read
-// reorder buffer, R ID restore) and hk_err_sub (decode-error responder, including the R beats
-// of atomics), with the error responder's payloads and the decode-error events.
+// reorder buffer, R ID restore) and hk_err_sub (decode-error responder, atomics' R beats too).
 // Latency (full slices): AW/AR two cycles from the port handshake to aw_valid_o/ar_valid_o;
 // W one cycle to w_valid_o once the burst's AW has left the remapper; B/R one cycle from
-// b_valid_i/r_valid_i into the manager-port slice for a direct response (the reorder units'
-// input slices), one more to the port; buffered responses wait for their predecessors.
+// b_valid_i/r_valid_i into the manager-port slice for a direct response, one more to the port;
+// buffered responses wait for their predecessors.
 // Handshakes: valid/ready streams; every output valid comes from registers or a held grant and
 // is held until taken. Ordering: per manager ID and direction, responses reach the manager in
-// issue order (reorder units); W bursts follow AW grant order (W-route FIFO).
-// Atomics with read data: R beats with write-table bit 1 bypass the read reorder buffer and
-// take their ID from the write remapper; their B is released after the last R beat.
-// Decode errors: derr_*_o pulse when hk_err_sub takes the request, with the address, the
-// payload's manager-ID field, AxPROT, AxLEN and AxSIZE (the fault log's record). Status: the remappers' stall causes, one cycle per stalled cycle.
+// issue order (reorder units); W bursts follow AW grant order (W-route FIFO). Atomics with read
+// data: R beats with write-table bit 1 bypass the read reorder buffer and take their ID from
+// the write remapper; their B is released after the last R beat.
+// Outputs: derr_*_o pulse when hk_err_sub takes a request (the fault log's record); stall
+// causes one cycle per stalled cycle; lat_*_o the reorder tags at acceptance and delivery.
+// Snapshot (observation only): obs_{rd,wr}_{valid,id,dest,cnt}_o the remapper tables (entry e
+// at [e*W +: W], dest {decode error, subordinate}), obs_*_total_o their totals, obs_rd_beats_o
+// read-buffer beats allocated, obs_wr_held_o Bs held in the reorder table.
 // Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..7; the
 // others are checked by the units that use them.
 `default_nettype none
@@ -151,16 +153,41 @@ module hk_mgr_node #(
     lat_wr_alloc_o,
     lat_wr_alloc_tag_o,
     lat_b_dlv_o,
-    lat_b_tag_o
+    lat_b_tag_o,
+    // Snapshot observation: read remapper table and total, read reorder buffer beats
+    obs_rd_valid_o,
+    obs_rd_id_o,
+    obs_rd_dest_o,
+    obs_rd_cnt_o,
+    obs_rd_total_o,
+    obs_rd_beats_o,
+    // Snapshot observation: write remapper table and total, B responses held
+    obs_wr_valid_o,
+    obs_wr_id_o,
+    obs_wr_dest_o,
+    obs_wr_cnt_o,
+    obs_wr_total_o,
+    obs_wr_held_o
 );
 
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
+  `include "hk_regs.vh"
 
   localparam [DATA_W-1:0] ERR_R_DATA = {DATA_W{1'b0}};
   // Reorder tag widths of the two directions.
   localparam integer TAG_RD_W = (MAX_OUT_RD > 1) ? $clog2(MAX_OUT_RD) : 1;
   localparam integer TAG_WR_W = (MAX_OUT_WR > 1) ? $clog2(MAX_OUT_WR) : 1;
+  // Snapshot observation widths: remapper entries, destination {decode error, subordinate},
+  // the units' count widths of the two directions and the read reorder buffer's beat count.
+  // The outputs zero-extend the counts to the snapshot register fields (HK_SNAP_CNT_W,
+  // HK_SNAP_BEATS_W), so that every node has the same output widths.
+  localparam integer NUM_RID = 1 << RID_W;
+  localparam integer DEST_W = SUB_IDX_W + 1;
+  localparam integer CNT_RD_W = $clog2(MAX_OUT_RD + 1);
+  localparam integer CNT_WR_W = $clog2(MAX_OUT_WR + 1);
+  localparam integer BEATS_W = $clog2(ROB_RD_BEATS + 1);
+  localparam integer SCW = HK_SNAP_CNT_W;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -277,6 +304,19 @@ module hk_mgr_node #(
   output wire [TAG_WR_W-1:0] lat_wr_alloc_tag_o;  // the tag it takes
   output wire lat_b_dlv_o;  // a B enters the manager-port B slice
   output wire [TAG_WR_W-1:0] lat_b_tag_o;  // that write's tag
+  // Snapshot observation (register outputs; entry e's field at [e*W +: W])
+  output wire [NUM_RID-1:0] obs_rd_valid_o;  // read remapper entry in use
+  output wire [NUM_RID*MGR_ID_W-1:0] obs_rd_id_o;  // its manager ID
+  output wire [NUM_RID*DEST_W-1:0] obs_rd_dest_o;  // its {decode error, subordinate index}
+  output wire [NUM_RID*SCW-1:0] obs_rd_cnt_o;  // its reads in flight
+  output wire [SCW-1:0] obs_rd_total_o;  // reads in flight (remapper total)
+  output wire [HK_SNAP_BEATS_W-1:0] obs_rd_beats_o;  // read reorder buffer beats allocated
+  output wire [NUM_RID-1:0] obs_wr_valid_o;  // write remapper entry in use
+  output wire [NUM_RID*MGR_ID_W-1:0] obs_wr_id_o;  // its manager ID
+  output wire [NUM_RID*DEST_W-1:0] obs_wr_dest_o;  // its {decode error, subordinate index}
+  output wire [NUM_RID*SCW-1:0] obs_wr_cnt_o;  // its writes in flight
+  output wire [SCW-1:0] obs_wr_total_o;  // writes in flight (remapper total)
+  output wire [SCW-1:0] obs_wr_held_o;  // B responses held in the reorder table
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -285,6 +325,14 @@ module hk_mgr_node #(
     if ((MGR_IDX < 0) || (MGR_IDX > 7)) begin : g_err_mgr_idx
       initial begin
         $display("ERROR: hk_mgr_node: MGR_IDX = %0d must be 0..7", MGR_IDX);
+        $finish;
+      end
+    end
+    // The snapshot's count fields hold the counts with at least one leading zero bit.
+    if ((MAX_OUT_RD > 127) || (MAX_OUT_WR > 127) || (ROB_RD_BEATS > 16384)) begin : g_err_obs_w
+      initial begin
+        $display("ERROR: hk_mgr_node: MAX_OUT_RD = %0d, MAX_OUT_WR = %0d must be at most 127, %s",
+                 MAX_OUT_RD, MAX_OUT_WR, "ROB_RD_BEATS at most 16384 (snapshot fields)");
         $finish;
       end
     end
@@ -388,19 +436,26 @@ module hk_mgr_node #(
   // ---------------------------------------------------------------------------------------
   // Write and read paths.
   // ---------------------------------------------------------------------------------------
-  wire                mgn_esb_aw_valid;
-  wire                mgn_esb_aw_ready;
-  wire [   RID_W-1:0] mgn_esb_aw_rid;
-  wire [ HK_AX_W-1:0] mgn_esb_aw_payload;
-  wire                mgn_esb_w_valid;
-  wire                mgn_esb_w_ready;
-  wire                mgn_esb_ar_valid;
-  wire                mgn_esb_ar_ready;
-  wire [   RID_W-1:0] mgn_esb_ar_rid;
-  wire [ HK_AX_W-1:0] mgn_esb_ar_payload;
-  wire [   RID_W-1:0] mgn_atom_rid;  // write rid of the R beat into the R slice
-  wire [MGR_ID_W-1:0] mgn_atom_id;  // its manager ID from the write remapper
-  wire                mgn_atom_done;  // an atomic's last R beat is delivered
+  wire                        mgn_esb_aw_valid;
+  wire                        mgn_esb_aw_ready;
+  wire [           RID_W-1:0] mgn_esb_aw_rid;
+  wire [         HK_AX_W-1:0] mgn_esb_aw_payload;
+  wire                        mgn_esb_w_valid;
+  wire                        mgn_esb_w_ready;
+  wire                        mgn_esb_ar_valid;
+  wire                        mgn_esb_ar_ready;
+  wire [           RID_W-1:0] mgn_esb_ar_rid;
+  wire [         HK_AX_W-1:0] mgn_esb_ar_payload;
+  wire [           RID_W-1:0] mgn_atom_rid;  // write rid of the R beat into the R slice
+  wire [        MGR_ID_W-1:0] mgn_atom_id;  // its manager ID from the write remapper
+  wire                        mgn_atom_done;  // an atomic's last R beat is delivered
+  // Snapshot counts at the units' widths.
+  wire [NUM_RID*CNT_RD_W-1:0] mgn_obs_rd_cnt;
+  wire [        CNT_RD_W-1:0] mgn_obs_rd_total;
+  wire [         BEATS_W-1:0] mgn_obs_rd_beats;
+  wire [NUM_RID*CNT_WR_W-1:0] mgn_obs_wr_cnt;
+  wire [        CNT_WR_W-1:0] mgn_obs_wr_total;
+  wire [        CNT_WR_W-1:0] mgn_obs_wr_held;
 
   hk_mgr_wr_path #(
       .NUM_SUB    (NUM_SUB),
@@ -457,7 +512,13 @@ module hk_mgr_node #(
       .lat_alloc_o     (lat_wr_alloc_o),
       .lat_alloc_tag_o (lat_wr_alloc_tag_o),
       .lat_b_dlv_o     (lat_b_dlv_o),
-      .lat_b_tag_o     (lat_b_tag_o)
+      .lat_b_tag_o     (lat_b_tag_o),
+      .obs_valid_o     (obs_wr_valid_o),
+      .obs_id_o        (obs_wr_id_o),
+      .obs_dest_o      (obs_wr_dest_o),
+      .obs_cnt_o       (mgn_obs_wr_cnt),
+      .obs_total_o     (mgn_obs_wr_total),
+      .obs_held_o      (mgn_obs_wr_held)
   );
 
   hk_mgr_rd_path #(
@@ -510,8 +571,33 @@ module hk_mgr_node #(
       .lat_alloc_tag_o (lat_rd_alloc_tag_o),
       .lat_r_last_o    (lat_r_last_o),
       .lat_r_read_o    (lat_r_read_o),
-      .lat_r_tag_o     (lat_r_tag_o)
+      .lat_r_tag_o     (lat_r_tag_o),
+      .obs_valid_o     (obs_rd_valid_o),
+      .obs_id_o        (obs_rd_id_o),
+      .obs_dest_o      (obs_rd_dest_o),
+      .obs_cnt_o       (mgn_obs_rd_cnt),
+      .obs_total_o     (mgn_obs_rd_total),
+      .obs_beats_o     (mgn_obs_rd_beats)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Snapshot observation: the counts zero-extended to the snapshot fields (wires only).
+  // ---------------------------------------------------------------------------------------
+  genvar ge;
+  generate
+    for (ge = 0; ge < NUM_RID; ge = ge + 1) begin : g_obs_entry
+      assign obs_rd_cnt_o[ge*SCW+:SCW] = {
+        {(SCW - CNT_RD_W) {1'b0}}, mgn_obs_rd_cnt[ge*CNT_RD_W+:CNT_RD_W]
+      };
+      assign obs_wr_cnt_o[ge*SCW+:SCW] = {
+        {(SCW - CNT_WR_W) {1'b0}}, mgn_obs_wr_cnt[ge*CNT_WR_W+:CNT_WR_W]
+      };
+    end
+  endgenerate
+  assign obs_rd_total_o = {{(SCW - CNT_RD_W) {1'b0}}, mgn_obs_rd_total};
+  assign obs_wr_total_o = {{(SCW - CNT_WR_W) {1'b0}}, mgn_obs_wr_total};
+  assign obs_wr_held_o  = {{(SCW - CNT_WR_W) {1'b0}}, mgn_obs_wr_held};
+  assign obs_rd_beats_o = {{(HK_SNAP_BEATS_W - BEATS_W) {1'b0}}, mgn_obs_rd_beats};
 
   // ---------------------------------------------------------------------------------------
   // Decode-error responder and its events.

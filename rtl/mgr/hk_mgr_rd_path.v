@@ -9,7 +9,7 @@
 // from r_valid_i to mr_valid_o for a direct beat (the reorder buffer's input slice).
 // Handshakes: valid/ready streams; every output valid is held with its payload until taken.
 // A read's buffer space and tag are allocated in the cycle the remapper accepts it, before it
-// can reach a subordinate.
+// can reach a subordinate. obs_*: register outputs of the remapper and the buffer (snapshot).
 // Parameters: as hk_mgr_node (architecture specification, "Manager node"); ROB_RD_BEATS a
 // power of two (hk_rob_rd checks it).
 `default_nettype none
@@ -73,13 +73,23 @@ module hk_mgr_rd_path #(
     lat_alloc_tag_o,
     lat_r_last_o,
     lat_r_read_o,
-    lat_r_tag_o
+    lat_r_tag_o,
+    // Snapshot observation (register outputs)
+    obs_valid_o,
+    obs_id_o,
+    obs_dest_o,
+    obs_cnt_o,
+    obs_total_o,
+    obs_beats_o
 );
 
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
 
   localparam integer TAG_W = (MAX_OUT_RD > 1) ? $clog2(MAX_OUT_RD) : 1;
+  localparam integer NUM_RID = 1 << RID_W;
+  localparam integer CNT_W = $clog2(MAX_OUT_RD + 1);  // remapper count width
+  localparam integer BEATS_W = $clog2(ROB_RD_BEATS + 1);  // reorder buffer beat count width
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -125,6 +135,13 @@ module hk_mgr_rd_path #(
   output wire lat_r_last_o;  // an R beat with RLAST enters the manager-port slice
   output wire lat_r_read_o;  // ... of a read (0: of an atomic, write-table bit 1)
   output wire [TAG_W-1:0] lat_r_tag_o;  // the read's tag (with lat_r_read_o)
+  // Snapshot observation: the read remapper's table and total, the reorder buffer's beats
+  output wire [NUM_RID-1:0] obs_valid_o;  // entry e in use
+  output wire [NUM_RID*MGR_ID_W-1:0] obs_id_o;  // entry e's manager ID
+  output wire [NUM_RID*(SUB_IDX_W+1)-1:0] obs_dest_o;  // entry e's {decode error, subordinate}
+  output wire [NUM_RID*CNT_W-1:0] obs_cnt_o;  // entry e's reads in flight
+  output wire [CNT_W-1:0] obs_total_o;  // reads in flight
+  output wire [BEATS_W-1:0] obs_beats_o;  // reorder buffer beats allocated
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: address decode, region insert, reorder space query.
@@ -218,7 +235,12 @@ module hk_mgr_rd_path #(
       .idle_o            (idle_o),
       .stall_full_o      (stall_full_o),
       .stall_dest_o      (stall_dest_o),
-      .stall_space_o     (stall_space_o)
+      .stall_space_o     (stall_space_o),
+      .obs_valid_o       (obs_valid_o),
+      .obs_id_o          (obs_id_o),
+      .obs_dest_o        (obs_dest_o),
+      .obs_cnt_o         (obs_cnt_o),
+      .obs_total_o       (obs_total_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -271,7 +293,8 @@ module hk_mgr_rd_path #(
       .idle_o            (mrp_rob_idle_unused),
       .alloc_tag_o       (lat_alloc_tag_o),
       .dlv_valid_o       (mrp_rob_dlv_unused),
-      .dlv_tag_o         (lat_r_tag_o)
+      .dlv_tag_o         (lat_r_tag_o),
+      .obs_beats_o       (obs_beats_o)
   );
 
   assign mrp_r_rid    = mrp_r_out_rid[RID_W-1:0];

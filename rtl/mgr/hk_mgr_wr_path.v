@@ -13,6 +13,7 @@
 // handshake; W beats move only while its head names their destination.
 // Ordering: one AW at a time leaves the remapper, in manager order, in the cycle of its grant,
 // so the W-route FIFO holds this manager's AWs in grant order (W-ordering deadlock rule).
+// obs_*: register outputs of the remapper and the reorder table (snapshot observation).
 // Parameters: as hk_mgr_node (architecture specification, "Manager node").
 `default_nettype none
 
@@ -80,7 +81,14 @@ module hk_mgr_wr_path #(
     lat_alloc_o,
     lat_alloc_tag_o,
     lat_b_dlv_o,
-    lat_b_tag_o
+    lat_b_tag_o,
+    // Snapshot observation (register outputs)
+    obs_valid_o,
+    obs_id_o,
+    obs_dest_o,
+    obs_cnt_o,
+    obs_total_o,
+    obs_held_o
 );
 
   `include "hk_axi_defs.vh"
@@ -92,6 +100,8 @@ module hk_mgr_wr_path #(
   localparam integer WRT_W = WRT_ERR_BIT + 1;
   localparam integer WRT_CNT_W = $clog2(MAX_OUT_WR + 1);
   localparam integer TAG_W = (MAX_OUT_WR > 1) ? $clog2(MAX_OUT_WR) : 1;
+  localparam integer NUM_RID = 1 << RID_W;
+  localparam integer CNT_W = $clog2(MAX_OUT_WR + 1);  // remapper and held count width
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -143,6 +153,13 @@ module hk_mgr_wr_path #(
   output wire [TAG_W-1:0] lat_alloc_tag_o;  // the tag it takes
   output wire lat_b_dlv_o;  // a B is delivered into the manager-port slice
   output wire [TAG_W-1:0] lat_b_tag_o;  // that write's tag
+  // Snapshot observation: the write remapper's table and total, the reorder table's held Bs
+  output wire [NUM_RID-1:0] obs_valid_o;  // entry e in use
+  output wire [NUM_RID*MGR_ID_W-1:0] obs_id_o;  // entry e's manager ID
+  output wire [NUM_RID*(SUB_IDX_W+1)-1:0] obs_dest_o;  // entry e's {decode error, subordinate}
+  output wire [NUM_RID*CNT_W-1:0] obs_cnt_o;  // entry e's writes in flight
+  output wire [CNT_W-1:0] obs_total_o;  // writes in flight
+  output wire [CNT_W-1:0] obs_held_o;  // B responses held in the reorder table
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: address decode, region insert.
@@ -236,7 +253,12 @@ module hk_mgr_wr_path #(
       .idle_o            (idle_o),
       .stall_full_o      (stall_full_o),
       .stall_dest_o      (mwp_stall_dest_unused),
-      .stall_space_o     (mwp_stall_space_unused)
+      .stall_space_o     (mwp_stall_space_unused),
+      .obs_valid_o       (obs_valid_o),
+      .obs_id_o          (obs_id_o),
+      .obs_dest_o        (obs_dest_o),
+      .obs_cnt_o         (obs_cnt_o),
+      .obs_total_o       (obs_total_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -331,7 +353,8 @@ module hk_mgr_wr_path #(
       .idle_o            (mwp_rob_idle_unused),
       .alloc_tag_o       (lat_alloc_tag_o),
       .dlv_valid_o       (lat_b_dlv_o),
-      .dlv_tag_o         (lat_b_tag_o)
+      .dlv_tag_o         (lat_b_tag_o),
+      .obs_held_o        (obs_held_o)
   );
 
   assign lat_alloc_o = mwp_alloc;

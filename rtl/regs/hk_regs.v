@@ -226,7 +226,8 @@ module hk_regs #(
       ((rb_page >= HK_RB_FLOG_FIRST) && (rb_page <= HK_RB_FLOG_LAST)) ||
       ((rb_page >= HK_RB_FW_FIRST) && (rb_page <= HK_RB_FW_LAST)) ||
       ((rb_page >= HK_RB_PERF_FIRST) && (rb_page <= HK_RB_PERF_LAST)) ||
-      ((rb_page >= HK_RB_TRACE_FIRST) && (rb_page <= HK_RB_TRACE_LAST));
+      ((rb_page >= HK_RB_TRACE_FIRST) && (rb_page <= HK_RB_TRACE_LAST)) ||
+      ((rb_page >= HK_RB_SNAP_FIRST) && (rb_page <= HK_RB_SNAP_LAST));
   // The access phase of a block access lasts from the request to the cycle after rb_done_q;
   // the done cycle is the access phase's last, so it must not start a second request.
   assign rb_start = psel_i && penable_i && !regs_own && rb_in_block && !rb_busy_q && !rb_done_q;

@@ -12,6 +12,7 @@
 // out_ready_i, req_id_i, req_sub_i, req_err_i and req_space_i, never from req_valid_i. alloc_*
 // describe the request in the cycle it is accepted. A completion frees count, entry and total
 // from the next cycle on; a hit on the same entry in the completion cycle keeps the entry.
+// obs_*: the table and total registers, unchanged (observation only, no load on the paths).
 // Parameters: MGR_ID_W, RID_W, MAX_OUT, SUB_IDX_W, PAYLOAD_W, each >= 1.
 `default_nettype none
 
@@ -56,7 +57,13 @@ module hk_id_remap #(
     output wire idle_o,  // no transaction outstanding
     output wire stall_full_o,  // request held: no entry or MAX_OUT in flight
     output wire stall_dest_o,  // held: ID elsewhere, no reorder space
-    output wire stall_space_o  // held: behind a buffered one, no space
+    output wire stall_space_o,  // held: behind a buffered one, no space
+    // Observation (outputs of the table registers, for the outstanding-transaction snapshot)
+    output wire [(1<<RID_W)-1:0] obs_valid_o,  // entry e in use
+    output wire [(1<<RID_W)*MGR_ID_W-1:0] obs_id_o,  // entry e's manager ID at [e*MGR_ID_W +:]
+    output wire [(1<<RID_W)*(SUB_IDX_W+1)-1:0] obs_dest_o,  // entry e's {decode error, sub}
+    output wire [(1<<RID_W)*$clog2(MAX_OUT+1)-1:0] obs_cnt_o,  // entry e's count
+    output wire [$clog2(MAX_OUT+1)-1:0] obs_total_o  // transactions in flight (total count)
 );
 
   // Table size, count width and the destination field {decode error, subordinate index}.
@@ -392,6 +399,14 @@ module hk_id_remap #(
   assign out_err_o     = rmp_out_err_q;
   assign out_payload_o = rmp_out_payload_q;
   assign idle_o        = (rmp_total_q == CNT_ZERO);
+
+  // Observation: the table registers themselves. The manager ID and destination of an entry
+  // that is not valid are the values of its last allocation (never written after reset).
+  assign obs_valid_o   = rmp_valid_q;
+  assign obs_id_o      = rmp_id_q;
+  assign obs_dest_o    = rmp_dest_q;
+  assign obs_cnt_o     = rmp_cnt_q;
+  assign obs_total_o   = rmp_total_q;
 
 endmodule
 

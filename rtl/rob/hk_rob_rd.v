@@ -12,6 +12,7 @@
 // from three cycles after its last beat is stored. One beat in and one out per cycle.
 // Handshakes: in_ready_o is the input slice's register; out_* from a two-input round-robin
 // with grant hold (hk_rr_arb) over stage 1 and the read register, stable until out_ready_i.
+// obs_beats_o: beats allocated (DEPTH minus the free-count register), observation only.
 // Parameters: RID_W >= 1; MAX_OUT >= 1 (tags, = MAX_OUT_RD); DEPTH a power of two >= 2 (beats);
 // DATA_W >= 1 (R payload: data, resp, last).
 `default_nettype none
@@ -24,33 +25,35 @@ module hk_rob_rd #(
     parameter integer TAG_W   = 5     // tag width: max(1, clog2(MAX_OUT)) (checked)
 ) (
     // Clock and reset
-    input  wire              clk_i,               // fabric clock
-    input  wire              rst_ni,              // asynchronous reset, active low
+    input  wire                       clk_i,               // fabric clock
+    input  wire                       rst_ni,              // asynchronous reset, active low
     // Space query for the request at the remapper input
-    input  wire [       7:0] req_len_i,           // its ARLEN
-    output wire              space_ok_o,          // ARLEN+1 beats and a slot are free
+    input  wire [                7:0] req_len_i,           // its ARLEN
+    output wire                       space_ok_o,          // ARLEN+1 beats and a slot are free
     // Allocation: the remapper accepts the request
-    input  wire              alloc_valid_i,       // request accepted this cycle
-    input  wire [ RID_W-1:0] alloc_rid_i,         // its rid
-    input  wire              alloc_buf_i,         // it is buffered
-    input  wire              alloc_pred_valid_i,  // its ID has an undelivered read
-    input  wire [ RID_W-1:0] alloc_pred_rid_i,    // rid of the ID's youngest read
+    input  wire                       alloc_valid_i,       // request accepted this cycle
+    input  wire [          RID_W-1:0] alloc_rid_i,         // its rid
+    input  wire                       alloc_buf_i,         // it is buffered
+    input  wire                       alloc_pred_valid_i,  // its ID has an undelivered read
+    input  wire [          RID_W-1:0] alloc_pred_rid_i,    // rid of the ID's youngest read
     // R in, from the response crossbar
-    input  wire              in_valid_i,          // R beat valid
-    output wire              in_ready_o,          // R beat taken
-    input  wire [   RID_W:0] in_rid_i,            // {write-table bit, rid}
-    input  wire [DATA_W+2:0] in_payload_i,        // R payload {last, resp, data}
+    input  wire                       in_valid_i,          // R beat valid
+    output wire                       in_ready_o,          // R beat taken
+    input  wire [            RID_W:0] in_rid_i,            // {write-table bit, rid}
+    input  wire [         DATA_W+2:0] in_payload_i,        // R payload {last, resp, data}
     // R out, towards the ID restore and the manager-port slice
-    output wire              out_valid_o,         // R beat valid
-    input  wire              out_ready_i,         // R beat taken
-    output wire [   RID_W:0] out_rid_o,           // {write-table bit, rid}
-    output wire [DATA_W+2:0] out_payload_o,       // R payload {last, resp, data}
+    output wire                       out_valid_o,         // R beat valid
+    input  wire                       out_ready_i,         // R beat taken
+    output wire [            RID_W:0] out_rid_o,           // {write-table bit, rid}
+    output wire [         DATA_W+2:0] out_payload_o,       // R payload {last, resp, data}
     // Status
-    output wire              idle_o,              // no read in flight, no space allocated
+    output wire                       idle_o,              // no read in flight, no space allocated
     // Tags for the latency unit (observation only)
-    output wire [ TAG_W-1:0] alloc_tag_o,         // tag taken by this cycle's allocation
-    output wire              dlv_valid_o,         // a read's last beat leaves on out_*
-    output wire [ TAG_W-1:0] dlv_tag_o            // that read's tag
+    output wire [          TAG_W-1:0] alloc_tag_o,         // tag taken by this cycle's allocation
+    output wire                       dlv_valid_o,         // a read's last beat leaves on out_*
+    output wire [          TAG_W-1:0] dlv_tag_o,           // that read's tag
+    // Observation for the outstanding-transaction snapshot
+    output wire [$clog2(DEPTH+1)-1:0] obs_beats_o          // beats allocated: DEPTH - free count
 );
 
   `include "hk_axi_defs.vh"
@@ -628,6 +631,9 @@ module hk_rob_rd #(
 
   assign idle_o = rdb_ord_idle && (rdb_slot_cnt_q == {SCNT_W{1'b0}}) && !rdb_rdv_q &&
       !rdb_cur_act_q;
+
+  // Observation only: the complement of the free-count register (no load on any path).
+  assign obs_beats_o = FREE_ALL - rdb_free_q;
 
 endmodule
 

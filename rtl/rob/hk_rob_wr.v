@@ -12,6 +12,7 @@
 // cycle after it becomes eligible. One B in and one out per cycle.
 // Handshakes: in_ready_o is the input slice's register; out_* from a two-input round-robin
 // with grant hold (hk_rr_arb), stable until out_ready_i.
+// obs_held_o: B responses stored and not yet delivered (observation only, from registers).
 // Parameters: RID_W >= 1; MAX_OUT >= 1 (tags, = MAX_OUT_WR).
 `default_nettype none
 
@@ -21,34 +22,36 @@ module hk_rob_wr #(
     parameter integer TAG_W   = 5    // tag width: max(1, clog2(MAX_OUT)) (checked)
 ) (
     // Clock and reset
-    input  wire             clk_i,               // fabric clock
-    input  wire             rst_ni,              // asynchronous reset, active low
+    input wire clk_i,  // fabric clock
+    input wire rst_ni,  // asynchronous reset, active low
     // Allocation: the remapper accepts the write
-    input  wire             alloc_valid_i,       // write accepted this cycle
-    input  wire [RID_W-1:0] alloc_rid_i,         // its rid
-    input  wire             alloc_buf_i,         // it is buffered
-    input  wire             alloc_atom_i,        // it is an atomic with read data
-    input  wire             alloc_pred_valid_i,  // its ID has an undelivered write
-    input  wire [RID_W-1:0] alloc_pred_rid_i,    // rid of the ID's youngest write
+    input wire alloc_valid_i,  // write accepted this cycle
+    input wire [RID_W-1:0] alloc_rid_i,  // its rid
+    input wire alloc_buf_i,  // it is buffered
+    input wire alloc_atom_i,  // it is an atomic with read data
+    input wire alloc_pred_valid_i,  // its ID has an undelivered write
+    input wire [RID_W-1:0] alloc_pred_rid_i,  // rid of the ID's youngest write
     // B in, from the response crossbar
-    input  wire             in_valid_i,          // B valid
-    output wire             in_ready_o,          // B taken
-    input  wire [RID_W-1:0] in_rid_i,            // rid
-    input  wire [      1:0] in_resp_i,           // BRESP
+    input wire in_valid_i,  // B valid
+    output wire in_ready_o,  // B taken
+    input wire [RID_W-1:0] in_rid_i,  // rid
+    input wire [1:0] in_resp_i,  // BRESP
     // B out, towards the ID restore and the manager-port slice
-    output wire             out_valid_o,         // B valid
-    input  wire             out_ready_i,         // B taken
-    output wire [RID_W-1:0] out_rid_o,           // rid
-    output wire [      1:0] out_resp_o,          // BRESP
+    output wire out_valid_o,  // B valid
+    input wire out_ready_i,  // B taken
+    output wire [RID_W-1:0] out_rid_o,  // rid
+    output wire [1:0] out_resp_o,  // BRESP
     // Atomic read done
-    input  wire             atom_done_i,         // last R beat of an atomic delivered
-    input  wire [RID_W-1:0] atom_rid_i,          // its write rid
+    input wire atom_done_i,  // last R beat of an atomic delivered
+    input wire [RID_W-1:0] atom_rid_i,  // its write rid
     // Status
-    output wire             idle_o,              // no write in flight
+    output wire idle_o,  // no write in flight
     // Tags for the latency unit (observation only)
-    output wire [TAG_W-1:0] alloc_tag_o,         // tag taken by this cycle's allocation
-    output wire             dlv_valid_o,         // a B leaves on out_*
-    output wire [TAG_W-1:0] dlv_tag_o            // that write's tag
+    output wire [TAG_W-1:0] alloc_tag_o,  // tag taken by this cycle's allocation
+    output wire dlv_valid_o,  // a B leaves on out_*
+    output wire [TAG_W-1:0] dlv_tag_o,  // that write's tag
+    // Observation for the outstanding-transaction snapshot
+    output wire [$clog2(MAX_OUT+1)-1:0] obs_held_o  // B responses held: stored or in out reg
 );
 
   `include "hk_axi_defs.vh"
@@ -369,6 +372,37 @@ module hk_rob_wr #(
   end
 
   assign idle_o = rwb_ord_idle && !rwb_obv_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Observation only: B responses held, the received flags plus the output register (a tag
+  // leaves the received set when it enters the output register, so none is counted twice).
+  // An adder tree over registers; nothing on the B path reads it.
+  // ---------------------------------------------------------------------------------------
+  localparam integer HELD_W = $clog2(MAX_OUT + 1);
+  localparam integer HELD_N = 1 << $clog2(MAX_OUT + 1);  // leaves: a power of two > MAX_OUT
+
+  function [HELD_W-1:0] count_held;
+    input [MAX_OUT-1:0] flags;
+    input extra;
+    reg [HELD_N*HELD_W-1:0] lv;
+    integer l;
+    integer j;
+    begin
+      lv = {(HELD_N * HELD_W) {1'b0}};
+      for (j = 0; j < MAX_OUT; j = j + 1) begin
+        lv[j*HELD_W+:HELD_W] = {{(HELD_W - 1) {1'b0}}, flags[j]};
+      end
+      lv[MAX_OUT*HELD_W+:HELD_W] = {{(HELD_W - 1) {1'b0}}, extra};
+      for (l = 1; l < HELD_N; l = l * 2) begin
+        for (j = 0; j < HELD_N; j = j + 2 * l) begin
+          lv[j*HELD_W+:HELD_W] = lv[j*HELD_W+:HELD_W] + lv[(j+l)*HELD_W+:HELD_W];
+        end
+      end
+      count_held = lv[0+:HELD_W];
+    end
+  endfunction
+
+  assign obs_held_o = count_held(rwb_rcvd_q, rwb_obv_q);
 
 endmodule
 

@@ -426,8 +426,8 @@ module hk_xbar (
   wire [NS-1:0] top_unused_fw_ar_deny;
   wire [NS-1:0] top_fw_evt_aw_drain;
   wire [NS-1:0] top_fw_evt_ar_drain;
-  // Idle status per manager node: read by the outstanding-transaction snapshot of the register
-  // block, which is not built yet (README, known issues).
+  // Idle status per manager node: no reader (the outstanding-transaction snapshot reads the
+  // remappers' totals instead).
   (* maybe_unused *)
   wire [NM-1:0] top_wr_idle;
   (* maybe_unused *)
@@ -438,8 +438,8 @@ module hk_xbar (
   wire [NM-1:0] top_rd_stall_space;
   wire [NM-1:0] top_wr_stall_full;
 
-  // Clock converter status per port (fabric clock): inputs of the outstanding-transaction
-  // snapshot of the register block, which is not built yet (README, known issues).
+  // Clock converter status per port (fabric clock): no reader (the outstanding-transaction
+  // snapshot does not include the clock converters).
   localparam integer PCW = $clog2(HK_PORT_MAX_OUT + 1);
   (* maybe_unused *)
   wire [NM-1:0] top_unused_mgr_port_down;
@@ -485,6 +485,34 @@ module hk_xbar (
   wire [16*NM-1:0] top_lat_rd_cycles;
   wire [NM-1:0] top_lat_wr_valid;
   wire [16*NM-1:0] top_lat_wr_cycles;
+
+  // Outstanding-transaction snapshot (doc/units/snapshot.rst): every manager node's remapper
+  // tables and totals, reorder occupancy and transaction events (index m; entry e of m at
+  // m*SNE+e), wires from the nodes' registers into hk_snap.
+  localparam integer SNE = 1 << RIW;  // remapper entries per manager and direction
+  localparam integer SDW = SIW + 1;  // destination {decode error, subordinate index}
+  localparam integer SCW = HK_SNAP_CNT_W;
+  localparam integer SBW = HK_SNAP_BEATS_W;
+  wire [NM*SNE-1:0] top_snp_rd_valid;
+  wire [NM*SNE*MIW-1:0] top_snp_rd_id;
+  wire [NM*SNE*SDW-1:0] top_snp_rd_dest;
+  wire [NM*SNE*SCW-1:0] top_snp_rd_cnt;
+  wire [NM*SCW-1:0] top_snp_rd_total;
+  wire [NM*SBW-1:0] top_snp_rd_beats;
+  wire [NM*SNE-1:0] top_snp_wr_valid;
+  wire [NM*SNE*MIW-1:0] top_snp_wr_id;
+  wire [NM*SNE*SDW-1:0] top_snp_wr_dest;
+  wire [NM*SNE*SCW-1:0] top_snp_wr_cnt;
+  wire [NM*SCW-1:0] top_snp_wr_total;
+  wire [NM*SCW-1:0] top_snp_wr_held;
+  wire [NM-1:0] top_snp_rd_acc;
+  wire [NM*TAG_RD_W-1:0] top_snp_rd_acc_tag;
+  wire [NM-1:0] top_snp_rd_cpl;
+  wire [NM*TAG_RD_W-1:0] top_snp_rd_cpl_tag;
+  wire [NM-1:0] top_snp_wr_acc;
+  wire [NM*TAG_WR_W-1:0] top_snp_wr_acc_tag;
+  wire [NM-1:0] top_snp_wr_cpl;
+  wire [NM*TAG_WR_W-1:0] top_snp_wr_cpl_tag;
 
   // Performance monitor observation vectors (doc/units/perf.rst, "Observation points"):
   // manager m's fabric-side AXI (mgc) and the subordinate nodes' fabric-side request fields.
@@ -935,8 +963,32 @@ module hk_xbar (
           .lat_wr_alloc_o    (mgc_lat_wr_alloc),
           .lat_wr_alloc_tag_o(mgc_lat_wr_alloc_tag),
           .lat_b_dlv_o       (mgc_lat_b_dlv),
-          .lat_b_tag_o       (mgc_lat_b_tag)
+          .lat_b_tag_o       (mgc_lat_b_tag),
+          // Snapshot observation
+          .obs_rd_valid_o    (top_snp_rd_valid[gm*SNE+:SNE]),
+          .obs_rd_id_o       (top_snp_rd_id[gm*SNE*MIW+:SNE*MIW]),
+          .obs_rd_dest_o     (top_snp_rd_dest[gm*SNE*SDW+:SNE*SDW]),
+          .obs_rd_cnt_o      (top_snp_rd_cnt[gm*SNE*SCW+:SNE*SCW]),
+          .obs_rd_total_o    (top_snp_rd_total[gm*SCW+:SCW]),
+          .obs_rd_beats_o    (top_snp_rd_beats[gm*SBW+:SBW]),
+          .obs_wr_valid_o    (top_snp_wr_valid[gm*SNE+:SNE]),
+          .obs_wr_id_o       (top_snp_wr_id[gm*SNE*MIW+:SNE*MIW]),
+          .obs_wr_dest_o     (top_snp_wr_dest[gm*SNE*SDW+:SNE*SDW]),
+          .obs_wr_cnt_o      (top_snp_wr_cnt[gm*SNE*SCW+:SNE*SCW]),
+          .obs_wr_total_o    (top_snp_wr_total[gm*SCW+:SCW]),
+          .obs_wr_held_o     (top_snp_wr_held[gm*SCW+:SCW])
       );
+
+      // Snapshot events: acceptance and completion by reorder tag (a read completes on its
+      // RLAST into the manager-port slice; an atomic's R beats complete nothing).
+      assign top_snp_rd_acc[gm] = mgc_lat_rd_alloc;
+      assign top_snp_rd_acc_tag[gm*TAG_RD_W+:TAG_RD_W] = mgc_lat_rd_alloc_tag;
+      assign top_snp_rd_cpl[gm] = mgc_lat_r_last && mgc_lat_r_read;
+      assign top_snp_rd_cpl_tag[gm*TAG_RD_W+:TAG_RD_W] = mgc_lat_r_tag;
+      assign top_snp_wr_acc[gm] = mgc_lat_wr_alloc;
+      assign top_snp_wr_acc_tag[gm*TAG_WR_W+:TAG_WR_W] = mgc_lat_wr_alloc_tag;
+      assign top_snp_wr_cpl[gm] = mgc_lat_b_dlv;
+      assign top_snp_wr_cpl_tag[gm*TAG_WR_W+:TAG_WR_W] = mgc_lat_b_tag;
 
       // Observation by the performance monitor: this manager's fabric-side AXI.
       assign top_pm_ar_valid[gm] = mgc_arvalid;
@@ -1454,16 +1506,68 @@ module hk_xbar (
   wire        top_rb_ack_trace;
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
+  wire        top_rb_ack_snap;
+  wire [31:0] top_rb_rdata_snap;
+  wire        top_rb_err_snap;
 
   // Every unit block drives its own top_rb_* wires (u_qos_regs, u_fw_regs, u_fault_log,
-  // u_perf, u_trace).
+  // u_perf, u_trace, u_snap).
 
   assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
-      top_rb_ack_trace;
+      top_rb_ack_trace | top_rb_ack_snap;
   assign top_rb_rdata = top_rb_rdata_qos | top_rb_rdata_fw | top_rb_rdata_flog |
-      top_rb_rdata_perf | top_rb_rdata_trace;
+      top_rb_rdata_perf | top_rb_rdata_trace | top_rb_rdata_snap;
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
-      top_rb_err_trace;
+      top_rb_err_trace | top_rb_err_snap;
+
+  // Outstanding-transaction snapshot (0x4000-0x7FFF): a frozen copy of every manager node's
+  // remapper tables, reorder occupancy and oldest-transaction ages; never stalls traffic.
+  hk_snap #(
+      .NUM_FMGR    (NM),
+      .MGR_ID_W    (MIW),
+      .SUB_IDX_W   (SIW),
+      .RID_W       (RIW),
+      .TAG_RD_W    (TAG_RD_W),
+      .TAG_WR_W    (TAG_WR_W),
+      .MAX_OUT_RD_M({NM{HK_MAX_OUT_RD[7:0]}}),
+      .MAX_OUT_WR_M({NM{HK_MAX_OUT_WR[7:0]}})
+  ) u_snap (
+      .clk_i       (aclk),
+      .rst_ni      (top_fabric_rst_n),
+      // Register bus
+      .rb_req_i    (top_rb_req),
+      .rb_write_i  (top_rb_write),
+      .rb_addr_i   (top_rb_addr),
+      .rb_wdata_i  (top_rb_wdata),
+      .rb_strb_i   (top_rb_strb),
+      .rb_prot_i   (top_rb_prot),
+      .rb_ack_o    (top_rb_ack_snap),
+      .rb_rdata_o  (top_rb_rdata_snap),
+      .rb_err_o    (top_rb_err_snap),
+      // Time base
+      .time_i      (top_time),
+      // Manager nodes
+      .rd_valid_i  (top_snp_rd_valid),
+      .rd_id_i     (top_snp_rd_id),
+      .rd_dest_i   (top_snp_rd_dest),
+      .rd_cnt_i    (top_snp_rd_cnt),
+      .rd_total_i  (top_snp_rd_total),
+      .rd_beats_i  (top_snp_rd_beats),
+      .wr_valid_i  (top_snp_wr_valid),
+      .wr_id_i     (top_snp_wr_id),
+      .wr_dest_i   (top_snp_wr_dest),
+      .wr_cnt_i    (top_snp_wr_cnt),
+      .wr_total_i  (top_snp_wr_total),
+      .wr_held_i   (top_snp_wr_held),
+      .rd_acc_i    (top_snp_rd_acc),
+      .rd_acc_tag_i(top_snp_rd_acc_tag),
+      .rd_cpl_i    (top_snp_rd_cpl),
+      .rd_cpl_tag_i(top_snp_rd_cpl_tag),
+      .wr_acc_i    (top_snp_wr_acc),
+      .wr_acc_tag_i(top_snp_wr_acc_tag),
+      .wr_cpl_i    (top_snp_wr_cpl),
+      .wr_cpl_tag_i(top_snp_wr_cpl_tag)
+  );
 
   // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
   // subordinate nodes' fabric-side streams; never stalls traffic.
