@@ -110,10 +110,10 @@ tag's decoded acceptance as enable); a wrap count, the wraps of the time base si
 acceptance, counted when ``time_i`` is 2**32-1 and saturating at 2. The oldest transaction is
 the one with the largest key ``{in flight, wraps, ~A}``: a transaction accepted before the
 last wrap is older than every one accepted after it, and within one epoch the smaller ``A``
-is older. A tree of 4-input maximum stages finds it: each node compares its four keys
-pairwise (six 35-bit compares in parallel, ties to the lower input) and selects the winner
-into a register, so one compare and one 4:1 select lie between registers; wrap counts in the
-tree registers count on like the tags'. ``LEVELS = max(1, ceil(log4(MAX_OUT)))`` stages:
+is older. A tree of 4-input maximum stages finds it: each node compares inputs 0 and 1 and
+inputs 2 and 3 (35-bit compares, a tie to the lower input), then the two winners, and loads
+the winner into a register, so two compares and two 2:1 selects lie between registers; wrap
+counts in the tree registers count on like the tags'. ``LEVELS = max(1, ceil(log4(MAX_OUT)))`` stages:
 smartnic-main (32 tags) 32, 8, 2, 1 in three stages. The last stage forms ``time_i - A``
 modulo 2**32 (one 33-bit addition of ``time_i``, ``~A`` and a carry-in): wraps = 0 gives the
 age; wraps = 1 gives it when ``time_i < A`` and 2**32-1 otherwise (the age is 2**32 or more);

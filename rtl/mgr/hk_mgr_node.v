@@ -16,8 +16,8 @@
 // Snapshot (observation only): obs_{rd,wr}_{valid,id,dest,cnt}_o the remapper tables (entry e
 // at [e*W +: W], dest {decode error, subordinate}), obs_*_total_o their totals, obs_rd_beats_o
 // read-buffer beats allocated, obs_wr_held_o Bs held in the reorder table.
-// Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..7; the
-// others are checked by the units that use them.
+// Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..8 (fabric
+// manager index, the debug manager last); the others are checked by the units using them.
 `default_nettype none
 
 module hk_mgr_node #(
@@ -322,9 +322,9 @@ module hk_mgr_node #(
   // Parameter checks.
   // ---------------------------------------------------------------------------------------
   generate
-    if ((MGR_IDX < 0) || (MGR_IDX > 7)) begin : g_err_mgr_idx
+    if ((MGR_IDX < 0) || (MGR_IDX > 8)) begin : g_err_mgr_idx
       initial begin
-        $display("ERROR: hk_mgr_node: MGR_IDX = %0d must be 0..7", MGR_IDX);
+        $display("ERROR: hk_mgr_node: MGR_IDX = %0d must be 0..8", MGR_IDX);
         $finish;
       end
     end

@@ -14,8 +14,8 @@
 // Handshakes: none; observation only. At most one acceptance and one completion per cycle; a
 // tag is accepted only while free (the reorder unit's lowest free tag). time_i is the
 // free-running time base (one count per cycle).
-// Timing: a tree stage is six parallel 35-bit compares per node and a 4:1 select; the last
-// stage is one 33-bit subtraction.
+// Timing: a tree stage is two levels of a 35-bit compare and a 2:1 select (three compares per
+// node); the last stage is one 33-bit subtraction.
 // Parameters: MAX_OUT 1..64 (tags); TAG_W = max(1, clog2(MAX_OUT)).
 `default_nettype none
 
@@ -205,8 +205,7 @@ module hk_snap_age #(
       for (gj = 0; gj < N_OUT; gj = gj + 1) begin : g_node
         wire [4*KEY_W-1:0] agu_in;
         wire [        3:0] agu_in_vld;
-        wire [        3:0] agu_sel;
-        reg  [  KEY_W-1:0] agu_win;
+        wire [  KEY_W-1:0] agu_win;
         // Inputs.
         for (gi = 0; gi < 4; gi = gi + 1) begin : g_in
           localparam integer SRC = 4 * gj + gi;
@@ -221,25 +220,15 @@ module hk_snap_age #(
           end
           assign agu_in_vld[gi] = agu_in[gi*KEY_W+KEY_VLD_BIT];
         end
-        // Pairwise compares in parallel; a tie goes to the lower input. Exactly one input wins.
-        wire agu_ge01 = (agu_in[0*KEY_W+:KEY_W] >= agu_in[1*KEY_W+:KEY_W]);
-        wire agu_ge02 = (agu_in[0*KEY_W+:KEY_W] >= agu_in[2*KEY_W+:KEY_W]);
-        wire agu_ge03 = (agu_in[0*KEY_W+:KEY_W] >= agu_in[3*KEY_W+:KEY_W]);
-        wire agu_ge12 = (agu_in[1*KEY_W+:KEY_W] >= agu_in[2*KEY_W+:KEY_W]);
-        wire agu_ge13 = (agu_in[1*KEY_W+:KEY_W] >= agu_in[3*KEY_W+:KEY_W]);
-        wire agu_ge23 = (agu_in[2*KEY_W+:KEY_W] >= agu_in[3*KEY_W+:KEY_W]);
-        assign agu_sel[0] = agu_ge01 && agu_ge02 && agu_ge03;
-        assign agu_sel[1] = !agu_ge01 && agu_ge12 && agu_ge13;
-        assign agu_sel[2] = !agu_ge02 && !agu_ge12 && agu_ge23;
-        assign agu_sel[3] = !agu_ge03 && !agu_ge13 && !agu_ge23;
-
-        always @(*) begin : p_win
-          integer i;
-          agu_win = {KEY_W{1'b0}};
-          for (i = 0; i < 4; i = i + 1) begin
-            agu_win = agu_win | (agu_in[i*KEY_W+:KEY_W] & {KEY_W{agu_sel[i]}});
-          end
-        end
+        // Two compare levels: inputs 0/1 and 2/3 in parallel, then the two winners; a tie goes
+        // to the lower input (the lower pair), so the result is the lowest input of largest key.
+        wire [KEY_W-1:0] agu_k0 = agu_in[0*KEY_W+:KEY_W];
+        wire [KEY_W-1:0] agu_k1 = agu_in[1*KEY_W+:KEY_W];
+        wire [KEY_W-1:0] agu_k2 = agu_in[2*KEY_W+:KEY_W];
+        wire [KEY_W-1:0] agu_k3 = agu_in[3*KEY_W+:KEY_W];
+        wire [KEY_W-1:0] agu_w01 = (agu_k0 >= agu_k1) ? agu_k0 : agu_k1;
+        wire [KEY_W-1:0] agu_w23 = (agu_k2 >= agu_k3) ? agu_k2 : agu_k3;
+        assign agu_win = (agu_w01 >= agu_w23) ? agu_w01 : agu_w23;
 
         assign agu_node_ctl_d[(OFF_OUT+gj)*CTL_W+:CTL_W] = {
           agu_win[KEY_VLD_BIT], wrap_inc(agu_win[KEY_WRAP_LSB+:WRAP_W], agu_wrap_now)
