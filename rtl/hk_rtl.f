@@ -78,6 +78,8 @@ rtl/dbg/hk_dbg_axi.v
 rtl/dbg/hk_dbg_mgr.v
 rtl/regs/hk_fault_log.v
 rtl/regs/hk_fault_log_regs.v
+rtl/regs/hk_snap_age.v
+rtl/regs/hk_snap.v
 rtl/regs/hk_regs_arb.v
 rtl/regs/hk_regs.v
 rtl/top/hk_xbar.v
