@@ -10,8 +10,10 @@
 // overflow"). The expected value of every register read comes from read_expect().
 // Group configuration is taken as written at its register-bus cycle; the page leaves its effect
 // open by a cycle while counting, so the tests program groups while no cycle is counted.
-// The interrupt event: every overflow flag that rises must give an irq_evt pulse of the unit
-// within IRQ_WINDOW cycles, and no pulse comes without such a rise.
+// The interrupt event ("Counters, width and overflow": a one-cycle pulse in a cycle after any
+// overflow flag of the monitor went from 0 to 1): every cycle in which a flag rises must give
+// its own irq_evt pulse of the unit within IRQ_WINDOW cycles, pulses and rise cycles pair one to
+// one in order, and no pulse comes without an unpaired rise before it.
 class hk_perf_model extends hk_obs_listener;
   localparam int unsigned MAX_GRP = 16;
   localparam int unsigned N_SRC = 32;
@@ -34,7 +36,8 @@ class hk_perf_model extends hk_obs_listener;
   bit snap_valid;
   longint unsigned freeze_at;  // cycle from which FREEZE is set by an overflow (0: none)
   bit freeze_pending;
-  // Overflow rises waiting for their interrupt pulse, and pulses seen.
+  // Cycles with an overflow flag rise waiting for their interrupt pulse (each cycle once), and
+  // pulses seen.
   longint unsigned irq_due[$];
   longint unsigned n_irq_pulses;
   longint unsigned n_ovf_rises;
@@ -136,19 +139,22 @@ class hk_perf_model extends hk_obs_listener;
 
   protected function void note_rise(longint unsigned c);
     if (debug) $display("HK_DEBUG perf %0d: overflow flag rise", c);
-    irq_due.push_back(c);
     n_ovf_rises++;
+    // Flags rising in one cycle (several counters, groups or ELAPSED) give one pulse.
+    if (irq_due.size() != 0 && irq_due[$] == c) return;
+    irq_due.push_back(c);
   endfunction
 
-  // Interrupt pulses: each flag rise of cycle t gives one within t + 1 .. t + IRQ_WINDOW;
-  // rises in nearby cycles may share a pulse.
+  // Interrupt pulses: the flag rises of cycle t give one pulse within t + 1 .. t + IRQ_WINDOW.
+  // A pulse pairs with the oldest rise cycle not yet paired; rises in different cycles each
+  // have their own pulse, also when they are a few cycles apart.
   protected function void check_irq(hk_fab_obs o);
     if (o.irq_perf) begin
       if (debug) $display("HK_DEBUG perf %0d: interrupt pulse", o.cyc);
       n_irq_pulses++;
-      if (irq_due.size() == 0)
+      if (irq_due.size() == 0 || irq_due[0] >= o.cyc)
         error($sformatf("interrupt pulse in cycle %0d without an overflow", o.cyc));
-      else while (irq_due.size() != 0 && irq_due[0] < o.cyc) void'(irq_due.pop_front());
+      else void'(irq_due.pop_front());
     end
     if (irq_due.size() != 0 && o.cyc > irq_due[0] + 64'(IRQ_WINDOW)) begin
       error($sformatf(
