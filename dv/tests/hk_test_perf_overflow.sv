@@ -10,7 +10,10 @@
 // - saturate mode: the same loads stay at all ones, the flags are set alike;
 // - FREEZE_ON_OVF: counting stops four cycles after the overflowing event, FREEZE and
 //   OVF_FROZEN read 1, the snapshot copies all groups at one cycle; CLEAR clears the flags and
-//   OVF_FROZEN.
+//   OVF_FROZEN. The first overflow freezes every counter, so the group must overflow no later
+//   than ELAPSED: its counters are loaded at most a third of ELAPSED's margin below all ones
+//   (one of its three cycle-class counters counts every counted cycle, so one of them passes
+//   all ones by the cycle in which ELAPSED does).
 // Every register is compared with the model after each phase.
 class hk_test_perf_overflow extends hk_test_mon_base;
   function new();
@@ -39,12 +42,14 @@ class hk_test_perf_overflow extends hk_test_mon_base;
   task phase(string what, bit sat, bit foo);
     bit [31:0] v;
     int unsigned g;
+    int unsigned el_margin;
     g = $urandom % pe.pm.n_grp;
     pe.perf_ctrl(1'b0, 1'b0, sat, foo);
     pe.perf_cmd(1'b0, 1'b1);
     bind_spread($urandom % 8);
-    load_high(g, 40);
-    pe.perf_wr(hk_perf_map::PERF_ELAPSED, 32'hFFFF_FFFF - 32'(urange(0, 100)));
+    el_margin = urange(0, 100);
+    load_high(g, foo ? el_margin / 3 : 40);
+    pe.perf_wr(hk_perf_map::PERF_ELAPSED, 32'hFFFF_FFFF - 32'(el_margin));
     pe.wr_ok(hk_perf_map::IRQ_STATUS, 32'h0000_FFFF);
     pe.perf_ctrl(1'b1, 1'b0, sat, foo);
     send_random((hk_dv_cfg::num_mgr > 2) ? 10 : 40);
