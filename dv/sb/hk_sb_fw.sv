@@ -9,6 +9,15 @@
 //   one request must get the same verdict, else the test mixed a commit into a split burst,
 //   which the model reports as beyond it); the fabric request's manager ID, AxPROT and address
 //   must be the manager request's (the address of its piece on a converted path);
+// - a manager port reset (clock conversion unit page, "One-sided reset"): a request that the
+//   manager's clock converter had accepted but neither issued nor was presenting vanishes and
+//   never reaches a firewall or the error responder, while the converter keeps the issue order
+//   of the rest. A request that the port-reset scoreboard lets vanish (hk_sb_port_reset,
+//   vanish_ok) and that has no verdict yet is passed over when a younger request of its manager,
+//   subordinate and direction is at the firewall input instead (a decode error likewise when a
+//   younger decode-error event of its manager and direction comes), and is dropped at the end
+//   of the test; the writes whose W burst the manager had not finished at the reset join the
+//   queues in AW order (abandoned());
 // - a denied request must never reach a subordinate (the scoreboard removes it from the routing
 //   queues and reports it as a denied request there) and is answered with DECERR;
 // - checks the commit point of every commit (hk_fw_model);
@@ -89,6 +98,7 @@ class hk_sb_fw;
   longint unsigned n_derr_evt;
   longint unsigned n_rb;
   longint unsigned n_commit;
+  longint unsigned n_vanished;  // requests passed over after a manager port reset
 
   function new(hk_scoreboard sb, hk_ref_model model);
     this.sb = sb;
@@ -135,8 +145,55 @@ class hk_sb_fw;
         k
     ) && vdone_q[k].size() > 0 && vwait_q[k].size() > 0) begin
       verdict_t v;
+      skip_vanished(k, vdone_q[k][0]);
+      if (!vwait_q.exists(k)) break;
       v = vdone_q[k].pop_front();
       apply_verdict(k, v);
+    end
+    if (vdone_q.exists(k) && vdone_q[k].size() == 0) vdone_q.delete(k);
+  endfunction
+
+  // A write of manager m whose W burst the manager had not finished at its port's reset (r, made
+  // by hk_sb_port_reset in AW order, after every write of m the monitor had posted): its AW may
+  // have been issued by the clock converter and then reaches a firewall or the error responder.
+  function void abandoned(hk_model_txn r);
+    if (!on) return;
+    if (r.to_err) derr_req(r);
+    else mgr_req(r);
+  endfunction
+
+  // Request r can vanish at a manager port reset and has no verdict yet.
+  function bit may_vanish(hk_model_txn r);
+    return sb.prst.active && sb.prst.vanish_ok.exists(r.uid) && r.fw_judged == 0;
+  endfunction
+
+  // The firewall-input request of v can be (the next piece of) manager request r: its manager
+  // ID, AxPROT and the address of the piece (model.derr_addrs, the pieces in issue order).
+  function bit fw_same(hk_model_txn r, verdict_t v);
+    bit [63:0] a  [$];
+    bit [63:0] pa;
+    model.derr_addrs(r.mgr, r.mreq, a);
+    pa = (r.fw_judged < a.size()) ? a[r.fw_judged] : r.x_addr;
+    return v.req.mid == r.id && v.req.prot == r.x_prot &&
+        (v.req.addr & model.addr_mask) == (pa & model.addr_mask);
+  endfunction
+
+  // Before verdict v is given to the head of queue k: heads that vanished at a manager port
+  // reset leave the queue (the converter keeps the issue order, so a request younger than the
+  // head at the firewall input means that the head never comes).
+  function void skip_vanished(int unsigned k, verdict_t v);
+    while (vwait_q.exists(
+        k
+    ) && vwait_q[k].size() > 0 && may_vanish(
+        vwait_q[k][0]
+    ) && !fw_same(
+        vwait_q[k][0], v
+    )) begin
+      hk_model_txn r;
+      r = vwait_q[k].pop_front();
+      r.fw_open = 1'b0;
+      n_vanished++;
+      if (vwait_q[k].size() == 0) vwait_q.delete(k);
     end
   endfunction
 
@@ -260,6 +317,7 @@ class hk_sb_fw;
       return;
     end
     k = sb.key_route(m, p.sub, p.is_write);
+    skip_vanished(k, v);
     if (vwait_q.exists(k) && vwait_q[k].size() > 0) apply_verdict(k, v);
     else vdone_q[k].push_back(v);
   endfunction
@@ -293,6 +351,16 @@ class hk_sb_fw;
       flt_t o;
       hk_flog_model::rec_t x;
       string d;
+      // An expected decode error that vanished at a manager port reset: the event is a younger
+      // request's.
+      if (sb.prst.active && sb.prst.vanish_ok.exists(
+              dexp_q[k][0].r.uid
+          ) && (dobs_q[k][0].rec.addr != dexp_q[k][0].addr ||
+                dobs_q[k][0].rec.mid != dexp_q[k][0].r.id)) begin
+        void'(dexp_q[k].pop_front());
+        n_vanished++;
+        continue;
+      end
       e = dexp_q[k].pop_front();
       o = dobs_q[k].pop_front();
       x.addr = e.addr;
@@ -662,8 +730,10 @@ class hk_sb_fw;
     if (!on) return;
     drain(hk_dv_cfg::cycle());
     foreach (vwait_q[k])
-    foreach (vwait_q[k][i])
-    err($sformatf("%s: never judged at its firewall", vwait_q[k][i].where_str()));
+    foreach (vwait_q[k][i]) begin
+      if (may_vanish(vwait_q[k][i])) n_vanished++;
+      else err($sformatf("%s: never judged at its firewall", vwait_q[k][i].where_str()));
+    end
     foreach (vdone_q[k])
     foreach (vdone_q[k][i])
     err($sformatf(
@@ -677,10 +747,15 @@ class hk_sb_fw;
         vdone_q[k][i].c
         ));
     foreach (dexp_q[k])
-    foreach (dexp_q[k][i])
-    err($sformatf(
-        "%s: no decode-error event for address 0x%0h", dexp_q[k][i].r.where_str(), dexp_q[k][i].addr
-        ));
+    foreach (dexp_q[k][i]) begin
+      if (sb.prst.active && sb.prst.vanish_ok.exists(dexp_q[k][i].r.uid)) n_vanished++;
+      else
+        err($sformatf(
+            "%s: no decode-error event for address 0x%0h",
+            dexp_q[k][i].r.where_str(),
+            dexp_q[k][i].addr
+            ));
+    end
     foreach (dobs_q[k])
     foreach (dobs_q[k][i])
     err($sformatf(
@@ -721,8 +796,9 @@ class hk_sb_fw;
             {"hk_scoreboard: firewall: %0d judged, %0d denied, %0d allowed, %0d commit points; ",
              "fault log: %0d denial events, %0d decode-error events, %0d logged, %0d lost ",
              "(%0d to a full log, %0d to a coinciding event), %0d pops in the cycle of a push ",
-             "into a full log; %0d register-bus accesses; %0d checks, %0d errors"}, fw.n_judged,
-              n_denied, n_allowed, n_commit, n_flt_evt, n_derr_evt, flog.n_logged, flog.n_lost,
-              flog.n_full_lost, flog.n_coincide, flog.n_pop_same, n_rb, n_chk, n_err));
+             "into a full log; %0d register-bus accesses; %0d requests vanished at a manager ",
+             "port reset; %0d checks, %0d errors"}, fw.n_judged, n_denied, n_allowed, n_commit,
+              n_flt_evt, n_derr_evt, flog.n_logged, flog.n_lost, flog.n_full_lost, flog.n_coincide,
+              flog.n_pop_same, n_rb, n_vanished, n_chk, n_err));
   endfunction
 endclass

@@ -24,7 +24,8 @@
 //   beats with WSTRB = 0: every beat with a strobe set must equal the manager's beat at that
 //   position, and only beats the manager sent may carry strobes (relaxed_w), so no beat is lost,
 //   duplicated or moved on the surviving side; writes whose W burst the manager had not finished
-//   are added from the agent's aborted transactions (aborted()), in AW order.
+//   are added from the agent's aborted transactions (aborted()), in AW order, also to the
+//   firewall scoreboard's queues (hk_sb_fw::abandoned).
 // Requests skipped at a subordinate (a younger request of the same manager and direction
 // arrived first) can no longer arrive, per the issue order that the converters keep, and leave
 // the routing queue.
@@ -181,9 +182,15 @@ class hk_sb_port_reset;
         );
       abandon(r);
       w_sent[r.uid] = t.t_beat.size();
-      if (r.to_err) continue;
+      if (r.to_err) begin
+        sb.fwsb.abandoned(r);
+        continue;
+      end
       sb.route_push(sb.key_route(m, r.sub, 1'b1), r);
       if (sb.conv.on_path(m, r.sub)) sb.conv.mgr_req(m, r.sub, 1'b1);
+      // Its firewall verdict, if its AW reaches the firewall (after the routing queue, where a
+      // denial removes it).
+      sb.fwsb.abandoned(r);
     end
     aborted_q.delete(m);
     mgr_collect.delete(m);
