@@ -22,7 +22,9 @@
 //   hk_atomic_model's result on exactly the IB bytes, or is absent after a read error or a
 //   failed compare; R at the manager carries V; B follows the response table of the engine's
 //   unit page. Between the engine's read and the end of its write no other request that
-//   overlaps the atomic's container reaches the subordinate (hazard lock).
+//   overlaps the atomic's container reaches the subordinate (hazard lock); the range compared
+//   is that of the fabric request as it left the engine, also where a subordinate port's width
+//   converter reshapes it (conv_lock_check).
 class hk_exatom_model;
   localparam int unsigned MAX_PORTS = 8;
   localparam bit [1:0] OKAY = 2'b00;
@@ -796,24 +798,48 @@ class hk_exatom_model;
     end
   endfunction
 
-  // A request at subordinate s that is not the engine's: it must not overlap a hazard lock in
+  // A request at subordinate s that is not the engine's, on a path without a width converter
+  // (t is the fabric request as it left the engine): it must not overlap a hazard lock in
   // force at its handshake. Returns "" or an error.
   function string lock_check(int unsigned s, hk_axi_txn t);
     bit [63:0] lo;
     bit [63:0] hi;
-    if (!locks.exists(s)) return "";
     hk_excl_model::footprint(t.addr, t.len, t.size, t.burst, lo, hi);
+    return lock_check_fp(s, t, lo, hi);
+  endfunction
+
+  // Piece t of manager request r reached subordinate s on a converted path (hk_sb_conv matched
+  // it). The lock acts on the request as it leaves the engine, at the fabric width, ahead of the
+  // subordinate port's width converter (atomic engine page, "Address-range hazard lock"); that
+  // converter may widen the request (an upsizer fetches whole wide beats) or split it, so the
+  // range compared is that of the fabric request the piece belongs to (fab_req_fp), at the
+  // piece's handshake.
+  function string conv_lock_check(int unsigned s, hk_model_txn r, hk_axi_txn t);
+    bit [63:0] lo;
+    bit [63:0] hi;
+    if (r == null) return lock_check(s, t);
+    fab_req_fp(r, t, lo, hi);
+    return lock_check_fp(s, t, lo, hi);
+  endfunction
+
+  // Request t with the byte range [lo, hi] against the hazard locks of subordinate s.
+  protected function string lock_check_fp(int unsigned s, hk_axi_txn t, bit [63:0] lo,
+                                          bit [63:0] hi);
+    if (!locks.exists(s)) return "";
     foreach (locks[s][i]) begin
       lock_t l;
       l = locks[s][i];
       if (t.t_req > l.from && (l.open || t.t_req < l.upto) && lo <= l.hi && l.lo <= hi)
         return $sformatf(
             {
-              "%s at 0x%0h reached the subordinate in cycle %0d, inside the hazard lock of an",
-              " atomic of manager %0d on [0x%0h, 0x%0h] (engine read in cycle %0d, lock %s)"
+              "%s at 0x%0h (fabric range [0x%0h, 0x%0h]) reached the subordinate in cycle %0d,",
+              " inside the hazard lock of an atomic of manager %0d on [0x%0h, 0x%0h] (engine",
+              " read in cycle %0d, lock %s)"
             },
             t.is_write ? "write" : "read",
             t.addr,
+            lo,
+            hi,
             t.t_req,
             l.mgr,
             l.lo,

@@ -428,6 +428,9 @@ class hk_sb_conv;
     end
     take_bytes(o, t, model.sub_bytes[p.sub]);
     model.exa.conv_attach(p.sub, r, t, o.pieces.size() == 1);
+    msg = model.exa.conv_lock_check(p.sub, r, t);
+    sb.n_chk[hk_scoreboard::CHK_ORDER]++;
+    if (msg != "") sb.err(hk_scoreboard::CHK_ORDER, $sformatf("subordinate %0d: %s", p.sub, msg));
     if (o.pieces.size() == 2) n_multi++;
     // Header fields a width converter keeps (AxLOCK: at completion).
     d = "";

@@ -664,10 +664,14 @@ class hk_scoreboard;
       sub_q[key_sub(s, t.is_write, t.id)].push_back(r);
       return;
     end
-    msg = model.exa.lock_check(s, t);
-    n_chk[CHK_ORDER]++;
-    if (msg != "") err(CHK_ORDER, $sformatf("subordinate %0d: %s", s, msg));
     m = model.fid_mgr(t.id);
+    // The hazard lock of the atomic engines; on a converted path once the piece is matched to
+    // its manager request (hk_sb_conv), with the range of its fabric request.
+    if (!conv.on_path(m, s)) begin
+      msg = model.exa.lock_check(s, t);
+      n_chk[CHK_ORDER]++;
+      if (msg != "") err(CHK_ORDER, $sformatf("subordinate %0d: %s", s, msg));
+    end
     prst.sub_seen(s);
     if (conv.on_path(m, s)) begin
       conv.sub_req(s, t, m);
