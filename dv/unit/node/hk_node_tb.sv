@@ -96,6 +96,21 @@ module hk_node_tb;
   wire                lat_wr_valid;
   wire [        15:0] lat_wr_cycles;
   wire [        31:0] lat_time;
+  // Snapshot observation outputs (remapper tables, totals, reorder occupancy): not checked by
+  // this testbench.
+  localparam integer NUM_RID = 1 << RID_W;
+  wire [              NUM_RID-1:0] obs_rd_valid;
+  wire [     NUM_RID*MGR_ID_W-1:0] obs_rd_id;
+  wire [NUM_RID*(SUB_IDX_W+1)-1:0] obs_rd_dest;
+  wire [            NUM_RID*8-1:0] obs_rd_cnt;
+  wire [                      7:0] obs_rd_total;
+  wire [                     15:0] obs_rd_beats;
+  wire [              NUM_RID-1:0] obs_wr_valid;
+  wire [     NUM_RID*MGR_ID_W-1:0] obs_wr_id;
+  wire [NUM_RID*(SUB_IDX_W+1)-1:0] obs_wr_dest;
+  wire [            NUM_RID*8-1:0] obs_wr_cnt;
+  wire [                      7:0] obs_wr_total;
+  wire [                      7:0] obs_wr_held;
 
   hk_mgr_node #(
       .MGR_IDX     (0),
@@ -214,7 +229,19 @@ module hk_node_tb;
       .lat_wr_alloc_o    (lat_wr_alloc),
       .lat_wr_alloc_tag_o(lat_wr_alloc_tag),
       .lat_b_dlv_o       (lat_b_dlv),
-      .lat_b_tag_o       (lat_b_tag)
+      .lat_b_tag_o       (lat_b_tag),
+      .obs_rd_valid_o    (obs_rd_valid),
+      .obs_rd_id_o       (obs_rd_id),
+      .obs_rd_dest_o     (obs_rd_dest),
+      .obs_rd_cnt_o      (obs_rd_cnt),
+      .obs_rd_total_o    (obs_rd_total),
+      .obs_rd_beats_o    (obs_rd_beats),
+      .obs_wr_valid_o    (obs_wr_valid),
+      .obs_wr_id_o       (obs_wr_id),
+      .obs_wr_dest_o     (obs_wr_dest),
+      .obs_wr_cnt_o      (obs_wr_cnt),
+      .obs_wr_total_o    (obs_wr_total),
+      .obs_wr_held_o     (obs_wr_held)
   );
 
   hk_timestamp #(
