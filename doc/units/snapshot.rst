@@ -149,13 +149,28 @@ tags. smartnic-main (9 fabric managers): about 7,000 copy bits and 18 age units 
 
 Timing (500 MHz on ASAP7): the tag registers are enabled by the node's acceptance and
 completion handshakes through a tag decode, as the reorder units' own tag registers are; a
-tree stage is one 35-bit compare and a 4:1 AND-OR select; the age stage one 33-bit addition
-and a 2:1 select; the read stages are AND-OR selects of at most 36 words and at most 63
-managers between registers.
+tree stage is two 35-bit compares and two 2:1 selects; the age stage one 33-bit addition and
+a 2:1 select; the read stages are AND-OR selects of at most 36 words and at most 63 managers
+between registers.
+
+Synthesis (``make synth-unit``, ASAP7, slow corner, 2 ns clock, 30% of the period as input
+and output delay, before placement): ``hk_snap_age`` with 32 tags 12,193 cells, worst slack
+register to register 943 ps, input to register 596 ps; ``hk_snap`` with the smartnic-main
+parameters (9 fabric managers, the debug manager's 2 tags per direction) 217,216 cells, worst
+slack register to register 757 ps, input to register 291 ps, no failing endpoint. The 16 age
+units of 32 tags are about 195,000 of those cells (per tag a 35-bit register with its load
+enable and its share of the compare tree): the exact ages dominate the snapshot's area. Not
+run: placement and routing, and the whole crossbar's synthesis with
+the snapshot.
 
 Verification. The testbench and the checkers of the snapshot are written from this page by
-someone other than the designer. The designer's own check, not part of the suite, ran
-``hk_snap_age`` alone in Verilator against a cycle model (random acceptances and completions
+someone other than the designer; they do not exist yet. The designer's own checks, not part
+of the suite, in Verilator: ``hk_snap`` alone (3 fabric managers, 4 entries) with random node outputs,
+every offset of the globals, the three manager blocks and one page beyond read before any
+capture, after a SNAP_CMD write without strobe lane 0 and after each of five captures, with a
+read and a write accepted and completed on two managers between captures: values, PSLVERR and
+the three-cycle acknowledge as stated here, no mismatch; and
+``hk_snap_age`` alone against a cycle model (random acceptances and completions
 by lowest free tag, a 64-bit virtual time with jumps that stop short of a wrap and step
 through it, quiet phases): MAX_OUT 1, 4, 13, 32 and 64, 200,000 cycles each, no mismatch
 with the exact age where no event fell in the lag window and with the window rule elsewhere,
