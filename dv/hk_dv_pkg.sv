@@ -37,6 +37,7 @@ package hk_dv_pkg;
   `include "dv/model/hk_fw_model.sv"
   `include "dv/model/hk_flog_model.sv"
   `include "dv/model/hk_reg_model.sv"
+  `include "dv/model/hk_dbg_model.sv"
   // Register table generated from the SystemRDL description (make regs), of this configuration.
 `ifdef HK_CFG_SMARTNIC_MAIN
   `include "dv/model/hk_reg_table_smartnic_main.sv"
@@ -68,7 +69,11 @@ package hk_dv_pkg;
   `include "dv/env/hk_env_sink.sv"
   `include "dv/env/hk_env_port.sv"
   `include "dv/env/hk_env_tap.sv"
+  `include "dv/env/hk_dbm_sink.sv"
+  `include "dv/env/hk_dbm_mon.sv"
   `include "dv/env/hk_env.sv"
+  `include "dv/env/hk_snap_copy.sv"
+  `include "dv/env/hk_snap_log.sv"
   `include "dv/env/hk_arb_prog.sv"
   `include "dv/sb/hk_trace_link.sv"
   `include "dv/env/hk_perf_env.sv"
@@ -149,5 +154,13 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_flog_pop_same.sv"
   `include "dv/tests/hk_test_fw_badinput.sv"
   `include "dv/tests/hk_test_fw_registry.sv"
+  // Debug manager and snapshot tests.
+  `include "dv/tests/hk_test_dbg_base.sv"
+  `include "dv/tests/hk_test_dbg_rw.sv"
+  `include "dv/tests/hk_test_dbg_err.sv"
+  `include "dv/tests/hk_test_snap_base.sv"
+  `include "dv/tests/hk_test_snap_hung.sv"
+  `include "dv/tests/hk_test_snap_live.sv"
+  `include "dv/tests/hk_test_dbg_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

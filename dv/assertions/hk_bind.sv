@@ -889,3 +889,69 @@ bind hk_fault_log hk_fault_log_chk #(
     .logged_o     (logged_o),
     .lost_evt_o   (lost_evt_o)
 );
+
+// Debug AXI manager: AXI manager rules on its outputs (valid held, payload stable, one
+// transaction in flight, W after AW, WLAST on beat AWLEN, fixed ID, lock, user and atop, the
+// readies high) and its register-bus answers. Snapshot: its register-bus answers.
+`include "dv/assertions/hk_dbg_mgr_chk.sv"
+`include "dv/assertions/hk_snap_chk.sv"
+
+bind hk_dbg_mgr hk_dbg_mgr_chk #(
+    .ADDR_W  (ADDR_W),
+    .DATA_W  (DATA_W),
+    .USER_W  (USER_W),
+    .MGR_ID_W(MGR_ID_W)
+) u_hk_dbg_mgr_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rb_req_i   (rb_req_i),
+    .rb_addr_i  (rb_addr_i),
+    .rb_ack_o   (rb_ack_o),
+    .rb_rdata_o (rb_rdata_o),
+    .rb_err_o   (rb_err_o),
+    .m_awvalid_o(m_awvalid_o),
+    .m_awready_i(m_awready_i),
+    .m_awid_o   (m_awid_o),
+    .m_awaddr_o (m_awaddr_o),
+    .m_awlen_o  (m_awlen_o),
+    .m_awsize_o (m_awsize_o),
+    .m_awburst_o(m_awburst_o),
+    .m_awlock_o (m_awlock_o),
+    .m_awcache_o(m_awcache_o),
+    .m_awprot_o (m_awprot_o),
+    .m_awqos_o  (m_awqos_o),
+    .m_awuser_o (m_awuser_o),
+    .m_awatop_o (m_awatop_o),
+    .m_wvalid_o (m_wvalid_o),
+    .m_wready_i (m_wready_i),
+    .m_wdata_o  (m_wdata_o),
+    .m_wstrb_o  (m_wstrb_o),
+    .m_wlast_o  (m_wlast_o),
+    .m_bvalid_i (m_bvalid_i),
+    .m_bready_o (m_bready_o),
+    .m_arvalid_o(m_arvalid_o),
+    .m_arready_i(m_arready_i),
+    .m_arid_o   (m_arid_o),
+    .m_araddr_o (m_araddr_o),
+    .m_arlen_o  (m_arlen_o),
+    .m_arsize_o (m_arsize_o),
+    .m_arburst_o(m_arburst_o),
+    .m_arlock_o (m_arlock_o),
+    .m_arcache_o(m_arcache_o),
+    .m_arprot_o (m_arprot_o),
+    .m_arqos_o  (m_arqos_o),
+    .m_aruser_o (m_aruser_o),
+    .m_rvalid_i (m_rvalid_i),
+    .m_rready_o (m_rready_o),
+    .m_rlast_i  (m_rlast_i)
+);
+
+bind hk_snap hk_snap_chk u_hk_snap_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rb_req_i  (rb_req_i),
+    .rb_addr_i (rb_addr_i),
+    .rb_ack_o  (rb_ack_o),
+    .rb_rdata_o(rb_rdata_o),
+    .rb_err_o  (rb_err_o)
+);

@@ -5,7 +5,9 @@
 // keeps the cycle counter, samples irq and runs the reset controller that tests drive through
 // reset_req.
 class hk_dv_cfg;
-  localparam int unsigned MAX_PORTS = 8;
+  // Ports and fabric managers: up to 8 manager ports plus the debug manager (fabric manager
+  // NUM_MGR, the architecture specification's "Fabric managers"), up to 8 subordinate ports.
+  localparam int unsigned MAX_PORTS = 9;
   localparam int unsigned MAX_RULES = 16;
 
   // Configuration name: "bringup_min" or "smartnic_main".
@@ -19,6 +21,11 @@ class hk_dv_cfg;
   static int unsigned user_w;
   static int unsigned mgr_id_w;  // AXI ID width at the manager ports
   static int unsigned rid_w;  // remapped ID width
+  // Fabric managers (architecture specification, "Fabric managers"): the manager ports 0 to
+  // num_mgr - 1 and the debug manager, fabric manager dbg_idx = num_mgr; num_fmgr = num_mgr + 1.
+  // The manager index field of the fabric ID (mgr_idx_w bits) names a fabric manager.
+  static int unsigned num_fmgr;
+  static int unsigned dbg_idx;
   static int unsigned mgr_idx_w;
   static int unsigned sub_idx_w;
   static int unsigned fid_w;  // AXI ID width at the subordinate ports
@@ -60,6 +67,9 @@ class hk_dv_cfg;
   static virtual hk_axi_if mgr_vif[MAX_PORTS];
   static virtual hk_axi_if sub_vif[MAX_PORTS];
   static virtual hk_apb_if apb_vif;
+  // The debug manager's AXI wires towards its manager node (the dbm_* wires of hk_xbar), observed
+  // only: every field is driven from the design.
+  static virtual hk_axi_if dbm_vif;
   // Fabric-internal observation points of the performance monitor and the trace.
   static virtual hk_obs_if obs_vif;
   // Trigger pulses into the trace (bit 0 fault, bit 1 performance-counter threshold): the test

@@ -62,6 +62,8 @@ class hk_env;
   // Port clients (counters, stall coverage) and aborted transactions not yet noted, per manager.
   hk_env_port mgr_port[MAX_PORTS];
   hk_env_port sub_port[MAX_PORTS];
+  // Passive monitor of the debug manager (fabric manager NUM_MGR) at its dbm_* wires.
+  hk_dbm_mon dbm;
   protected hk_axi_txn abort_q[MAX_PORTS][$];
   // Listeners of the monitor reports (after the scoreboard).
   hk_env_tap taps[$];
@@ -208,6 +210,7 @@ class hk_env;
       sub[s].connect(req, rsp);
       sub_port[s] = new(this, 1'b1, s, hk_dv_cfg::sub_vif[s]);
     end
+    if (hk_dv_cfg::dbm_vif != null) dbm = new(this, hk_dv_cfg::dbm_vif, model.dbg);
     apb = new("apb", hk_dv_cfg::apb_vif);
     apb.prot = 3'($urandom);
     built = 1'b1;
@@ -221,6 +224,7 @@ class hk_env;
       mgr_port[m].vif.clients.push_back(mgr_port[m]);
     for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++)
       sub_port[s].vif.clients.push_back(sub_port[s]);
+    if (dbm != null) dbm.start();
     if ($test$plusargs("HK_TRACE")) begin
       for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
         automatic int unsigned mm = m;
@@ -457,6 +461,8 @@ class hk_env;
     for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++) begin
       if (!sub[s].idle() || sub[s].mon.outstanding() != 0) return 1'b0;
     end
+    // A debug-manager transfer that was started and has not completed.
+    if (dbm != null && (dbm.mon.outstanding() != 0 || model.dbg.busy)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -519,7 +525,9 @@ class hk_env;
   function void flush();
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) mgr[m].flush(1'b1);
     for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++) sub[s].flush();
+    if (dbm != null) dbm.mon.flush();
     sb.flush();
+    model.dbg.reset();
     drain_done();
   endfunction
 
@@ -622,6 +630,10 @@ class hk_env;
       if (!sub[s].idle() || sub[s].mon.outstanding() != 0)
         error($sformatf("subordinate agent %0d is not idle at the end", s));
     end
+    if (dbm != null && (dbm.mon.outstanding() != 0 || model.dbg.busy))
+      error($sformatf(
+            "the debug manager's transfer (%s) has not completed at the end", model.dbg.xfer_str()
+            ));
   endfunction
 
   static function string stage_of(hk_model_txn r);
@@ -645,6 +657,13 @@ class hk_env;
                sub[s].idle(), sub[s].drv.outstanding_wr(), sub[s].drv.outstanding_rd(),
                sub[s].mon.outstanding());
     end
+    if (dbm != null)
+      $display(
+          "HK_HANG debug manager: busy %0d (%s), monitor outstanding %0d",
+          model.dbg.busy,
+          model.dbg.xfer_str(),
+          dbm.mon.outstanding()
+      );
     begin
       hk_model_txn q[$];
       model.outstanding(q);

@@ -24,7 +24,7 @@
 //   unit page. Between the engine's read and the end of its write no other request that
 //   overlaps the atomic's container reaches the subordinate (hazard lock).
 class hk_exatom_model;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] EXOKAY = 2'b01;
   localparam bit [1:0] SLVERR = 2'b10;

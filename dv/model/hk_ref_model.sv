@@ -15,7 +15,7 @@
 // - hooks for the units not built yet: firewall, exclusive monitor, atomic engine, QoS
 //   elevation, width conversion, and arbitration-share accounting.
 class hk_ref_model;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
   localparam bit [1:0] RESP_OKAY = 2'b00;
   localparam bit [1:0] RESP_EXOKAY = 2'b01;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
@@ -25,6 +25,8 @@ class hk_ref_model;
   // Configuration
   // ---------------------------------------------------------------------------------------------
   int unsigned num_mgr;
+  // Fabric managers: the manager ports 0 to num_mgr - 1 and the debug manager, num_mgr.
+  int unsigned num_fmgr;
   int unsigned num_sub;
   int unsigned addr_w;
   int unsigned data_w;
@@ -65,6 +67,7 @@ class hk_ref_model;
   hk_qos_model qos[MAX_PORTS];  // QoS regulator of each manager
   hk_fw_model fw;  // address firewalls (verdicts, tables, registers)
   hk_flog_model flog;  // fault log
+  hk_dbg_model dbg;  // debug manager registers and transfers
 
   // ---------------------------------------------------------------------------------------------
   // Per-ID ordering: queues keyed by {manager, direction, manager ID}.
@@ -88,6 +91,7 @@ class hk_ref_model;
 
   function void load_cfg();
     num_mgr = hk_dv_cfg::num_mgr;
+    num_fmgr = hk_dv_cfg::num_fmgr;
     num_sub = hk_dv_cfg::num_sub;
     addr_w = hk_dv_cfg::addr_w;
     data_w = hk_dv_cfg::data_w;
@@ -153,6 +157,7 @@ class hk_ref_model;
                    qos_regs);
       qos_regs.qm[m] = qos[m];
     end
+    dbg = new(regs);
     if (hk_dv_cfg::has_fw) begin
       regs.flog = flog;
       regs.fw   = fw;
@@ -376,7 +381,7 @@ class hk_ref_model;
         max_out_rd,
         max_out_wr
     );
-    for (int unsigned m = 0; m < num_mgr; m++)
+    for (int unsigned m = 0; m < num_fmgr; m++)
     s = {s, $sformatf(" m%0d %0d/%0d", m, out_peak[m][0], out_peak[m][1])};
     return s;
   endfunction

@@ -114,9 +114,12 @@ class hk_reg_model;
   entry_t log_q[$];  // the decode-error log, head first
   bit [15:0] irq_status;
   bit [15:0] irq_enable;
-  // IRQ_ENABLE bits that exist (Hickory-AXI registers, "Interrupts"): 0, 1, 3 to 6; the others
+  // IRQ_ENABLE bits that exist (Hickory-AXI registers, "Interrupts"): 0, 1, 3 to 8; the others
   // are reserved and read 0.
-  localparam bit [15:0] IRQ_ENABLE_MASK = 16'h007B;
+  localparam bit [15:0] IRQ_ENABLE_MASK = 16'h01FB;
+  // The debug manager's events (bits DBG_DONE and DBG_ERR), given by hk_dbg_model as pulses.
+  localparam int unsigned IRQ_DBG_DONE_BIT = 7;
+  localparam int unsigned IRQ_DBG_ERR_BIT = 8;
   int unsigned arb_slots;  // slots of each arbiter frame table (ARB_SLOTS)
   // The arbiter register blocks (registers chapter, "Arbiter registers"), built on first use.
   hk_arb_reg_model arb_q;
@@ -210,12 +213,22 @@ class hk_reg_model;
     end
   endfunction
 
+  // An interrupt event of another unit (the debug manager): IRQ_STATUS bit b is set from some
+  // cycle in vis_lo..vis_hi on.
+  function void ext_pulse(int unsigned b, longint unsigned vis_lo, longint unsigned vis_hi);
+    pulse_t p;
+    p.b = b;
+    p.vis_lo = vis_lo;
+    p.vis_hi = vis_hi;
+    ipend.push_back(p);
+  endfunction
+
   // Pulses seen by an access in cycles a_lo..a_hi: those visible before a_lo are set; those
   // that may become visible inside the window are not checked by the access (irq_win).
   function void irq_advance(longint unsigned a_lo, longint unsigned a_hi);
     pulse_t keep[$];
     irq_win = '0;
-    if (flog == null && fw == null) return;
+    if (flog == null && fw == null && ipend.size() == 0) return;
     irq_collect(a_hi + 1);
     foreach (ipend[i]) begin
       if (ipend[i].vis_hi <= a_lo) begin

@@ -73,7 +73,7 @@ class hk_sb_conv;
 
   // A width converter is on the path from manager m to subordinate s.
   function bit on_path(int unsigned m, int unsigned s);
-    if (m >= model.num_mgr || s >= model.num_sub) return 1'b0;
+    if (m >= model.num_fmgr || s >= model.num_sub) return 1'b0;
     return all_paths || model.mgr_bytes[m] != fab_bytes || model.sub_bytes[s] != fab_bytes;
   endfunction
 

@@ -24,7 +24,7 @@
 typedef class hk_scoreboard;
 
 class hk_sb_fw;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
 
   typedef struct {
     longint unsigned c;
@@ -255,7 +255,7 @@ class hk_sb_fw;
       f.rec.time_v = 32'(top_time(f.c));
       fexp_q.push_back(f);
     end
-    if (m >= model.num_mgr) begin
+    if (m >= model.num_fmgr) begin
       err($sformatf("firewall %0d: request of fabric ID 0x%0h names no manager", p.sub, p.fid));
       return;
     end

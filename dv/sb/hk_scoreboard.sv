@@ -25,7 +25,7 @@ typedef class hk_sb_port_reset;
 typedef class hk_sb_fw;
 
 class hk_scoreboard;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
   localparam int unsigned MAX_MSGS = 20;  // end-of-test messages printed per category
   localparam int unsigned SEARCH_DEPTH = 64;  // requests searched when diagnosing a mismatch
 
@@ -234,6 +234,7 @@ class hk_scoreboard;
     n = 0;
     foreach (n_err[k]) n += n_err[k];
     if (fwsb != null) n += 32'(fwsb.n_err);
+    if (model != null && model.dbg != null) n += model.dbg.n_err;
     return n;
   endfunction
 
@@ -319,6 +320,7 @@ class hk_scoreboard;
          " %0d; resets %0d"}, n_deferred, n_unchecked_reset, n_flush);
     prst.report();
     fwsb.report();
+    model.dbg.report();
     $display("hk_scoreboard: total %0d checks, %0d errors", checks(), errors());
     report_latency();
   endfunction
@@ -350,8 +352,9 @@ class hk_scoreboard;
     int unsigned reuse;
     string msg;
     n_mgr_req++;
-    if (m >= model.num_mgr) begin
-      err(CHK_ROUTE, $sformatf("request from manager port %0d, which the configuration lacks", m));
+    if (m >= model.num_fmgr) begin
+      err(CHK_ROUTE, $sformatf("request from fabric manager %0d, which the configuration lacks", m
+          ));
       return;
     end
     r = model.route(m, t);
@@ -459,13 +462,13 @@ class hk_scoreboard;
         t.addr
     );
     k = key_route(m, s, t.is_write);
-    if (m < model.num_mgr && route_head_matches(k, t)) return take_route(k, 0);
-    if (m < model.num_mgr) begin
+    if (m < model.num_fmgr && route_head_matches(k, t)) return take_route(k, 0);
+    if (m < model.num_fmgr) begin
       hk_model_txn rs;
       rs = prst.skip_match(k, t);
       if (rs != null) return rs;
     end
-    if (m < model.num_mgr && deny_q.exists(k)) begin
+    if (m < model.num_fmgr && deny_q.exists(k)) begin
       foreach (deny_q[k][i]) begin
         if (key_match(deny_q[k][i], t)) begin
           n_chk[CHK_FW]++;
@@ -490,7 +493,7 @@ class hk_scoreboard;
       return null;
     end
     if (ds != s) begin
-      for (int unsigned m2 = 0; m2 < model.num_mgr; m2++) begin
+      for (int unsigned m2 = 0; m2 < model.num_fmgr; m2++) begin
         if (route_head_matches(key_route(m2, ds, t.is_write), t)) begin
           err(CHK_ROUTE, $sformatf(
               "%s: the address maps to subordinate %0d (request of manager %0d)", what, ds, m2));
@@ -498,7 +501,7 @@ class hk_scoreboard;
         end
       end
     end
-    for (int unsigned m2 = 0; m2 < model.num_mgr; m2++) begin
+    for (int unsigned m2 = 0; m2 < model.num_fmgr; m2++) begin
       if (m2 == m) continue;
       if (route_head_matches(key_route(m2, s, t.is_write), t)) begin
         err(CHK_FID, $sformatf(
@@ -510,7 +513,7 @@ class hk_scoreboard;
         return take_route(key_route(m2, s, t.is_write), 0);
       end
     end
-    if (m < model.num_mgr && route_q.exists(k)) begin
+    if (m < model.num_fmgr && route_q.exists(k)) begin
       for (int unsigned i = 1; i < route_q[k].size() && i < SEARCH_DEPTH; i++) begin
         if (key_match(route_q[k][i], t)) begin
           err(CHK_ORDER, $sformatf(
@@ -1277,6 +1280,13 @@ class hk_scoreboard;
       void'(fwsb.apb_access(1'b0, addr, 32'd0, 4'h0, prot, c0, c1, data, slverr));
       return;
     end
+    // The debug manager's block: its register-level model.
+    if (hk_dbg_model::in_range(addr)) begin
+      n_chk[CHK_REG]++;
+      msg = model.dbg.read(addr, data, slverr, c0, c1);
+      if (msg != "") err(CHK_REG, msg);
+      return;
+    end
     model.regs.read(addr, c0, c1, data, x, care, xe, msg);
     if (msg != "") err(CHK_REG, msg);
     n_chk[CHK_REG]++;
@@ -1312,6 +1322,12 @@ class hk_scoreboard;
     if (fwsb.on && fwsb.in_blocks(addr)) begin
       n_chk[CHK_REG]++;
       void'(fwsb.apb_access(1'b1, addr, data, strb, prot, c0, c1, 32'd0, slverr));
+      return;
+    end
+    if (hk_dbg_model::in_range(addr)) begin
+      n_chk[CHK_REG]++;
+      msg = model.dbg.write(addr, data, strb, slverr, c0, c1);
+      if (msg != "") err(CHK_REG, msg);
       return;
     end
     model.regs.write(addr, data, strb, c0, c1, xe, msg);

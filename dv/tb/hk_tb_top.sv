@@ -384,6 +384,64 @@ module hk_tb_top;
     end
   end
 
+  // The debug manager's AXI wires towards its manager node (the dbm_* wires of hk_xbar; the
+  // architecture specification, "Fabric managers"), on the fabric clock: an interface that only
+  // observes them (every field is driven from the design, no agent drives it), for the
+  // environment's passive monitor of fabric manager NUM_MGR.
+`ifndef HK_DBM_SCOPE
+  `define HK_DBM_SCOPE u_dut
+`endif
+  hk_axi_if u_dbm_if (
+      .aclk   (aclk),
+      .aresetn(aresetn)
+  );
+  assign u_dbm_if.awvalid = `HK_DBM_SCOPE.dbm_awvalid;
+  assign u_dbm_if.awready = `HK_DBM_SCOPE.dbm_awready;
+  assign u_dbm_if.awid = IF_ID_W'(`HK_DBM_SCOPE.dbm_awid);
+  assign u_dbm_if.awaddr = IF_ADDR_W'(`HK_DBM_SCOPE.dbm_awaddr);
+  assign u_dbm_if.awlen = `HK_DBM_SCOPE.dbm_awlen;
+  assign u_dbm_if.awsize = `HK_DBM_SCOPE.dbm_awsize;
+  assign u_dbm_if.awburst = `HK_DBM_SCOPE.dbm_awburst;
+  assign u_dbm_if.awlock = `HK_DBM_SCOPE.dbm_awlock;
+  assign u_dbm_if.awcache = `HK_DBM_SCOPE.dbm_awcache;
+  assign u_dbm_if.awprot = `HK_DBM_SCOPE.dbm_awprot;
+  assign u_dbm_if.awqos = `HK_DBM_SCOPE.dbm_awqos;
+  assign u_dbm_if.awregion = 4'd0;
+  assign u_dbm_if.awuser = IF_USER_W'(`HK_DBM_SCOPE.dbm_awuser);
+  assign u_dbm_if.awatop = `HK_DBM_SCOPE.dbm_awatop;
+  assign u_dbm_if.wvalid = `HK_DBM_SCOPE.dbm_wvalid;
+  assign u_dbm_if.wready = `HK_DBM_SCOPE.dbm_wready;
+  assign u_dbm_if.wdata = IF_DATA_W'(`HK_DBM_SCOPE.dbm_wdata);
+  assign u_dbm_if.wstrb = IF_STRB_W'(`HK_DBM_SCOPE.dbm_wstrb);
+  assign u_dbm_if.wlast = `HK_DBM_SCOPE.dbm_wlast;
+  assign u_dbm_if.bvalid = `HK_DBM_SCOPE.dbm_bvalid;
+  assign u_dbm_if.bready = `HK_DBM_SCOPE.dbm_bready;
+  assign u_dbm_if.bid = IF_ID_W'(`HK_DBM_SCOPE.dbm_bid);
+  assign u_dbm_if.bresp = `HK_DBM_SCOPE.dbm_bresp;
+  assign u_dbm_if.arvalid = `HK_DBM_SCOPE.dbm_arvalid;
+  assign u_dbm_if.arready = `HK_DBM_SCOPE.dbm_arready;
+  assign u_dbm_if.arid = IF_ID_W'(`HK_DBM_SCOPE.dbm_arid);
+  assign u_dbm_if.araddr = IF_ADDR_W'(`HK_DBM_SCOPE.dbm_araddr);
+  assign u_dbm_if.arlen = `HK_DBM_SCOPE.dbm_arlen;
+  assign u_dbm_if.arsize = `HK_DBM_SCOPE.dbm_arsize;
+  assign u_dbm_if.arburst = `HK_DBM_SCOPE.dbm_arburst;
+  assign u_dbm_if.arlock = `HK_DBM_SCOPE.dbm_arlock;
+  assign u_dbm_if.arcache = `HK_DBM_SCOPE.dbm_arcache;
+  assign u_dbm_if.arprot = `HK_DBM_SCOPE.dbm_arprot;
+  assign u_dbm_if.arqos = `HK_DBM_SCOPE.dbm_arqos;
+  assign u_dbm_if.arregion = 4'd0;
+  assign u_dbm_if.aruser = IF_USER_W'(`HK_DBM_SCOPE.dbm_aruser);
+  assign u_dbm_if.rvalid = `HK_DBM_SCOPE.dbm_rvalid;
+  assign u_dbm_if.rready = `HK_DBM_SCOPE.dbm_rready;
+  assign u_dbm_if.rid = IF_ID_W'(`HK_DBM_SCOPE.dbm_rid);
+  assign u_dbm_if.rdata = IF_DATA_W'(`HK_DBM_SCOPE.dbm_rdata);
+  assign u_dbm_if.rresp = `HK_DBM_SCOPE.dbm_rresp;
+  assign u_dbm_if.rlast = `HK_DBM_SCOPE.dbm_rlast;
+  initial begin
+    hk_dv_cfg::dbm_vif = u_dbm_if;
+    vif_count = vif_count + 1;
+  end
+
   hk_apb_if u_apb_if (
       .pclk   (pclk),
       .presetn(presetn)
@@ -766,9 +824,17 @@ module hk_tb_top;
     hk_dv_cfg::user_w = HK_USER_W;
     hk_dv_cfg::mgr_id_w = HK_MGR_ID_W;
     hk_dv_cfg::rid_w = HK_RID_W;
-    hk_dv_cfg::mgr_idx_w = HK_MGR_IDX_W;
+    // Fabric managers, manager index and fabric ID widths as the architecture specification
+    // derives them ("Fabric managers", "IDs"); the top level's derivation must agree.
+    hk_dv_cfg::num_fmgr = HK_NUM_MGR + 1;
+    hk_dv_cfg::dbg_idx = HK_NUM_MGR;
+    hk_dv_cfg::mgr_idx_w = $clog2(hk_dv_cfg::num_fmgr);
     hk_dv_cfg::sub_idx_w = HK_SUB_IDX_W;
-    hk_dv_cfg::fid_w = HK_FID_W;
+    hk_dv_cfg::fid_w = hk_dv_cfg::mgr_idx_w + 1 + HK_RID_W;
+    if (hk_dv_cfg::mgr_idx_w != HK_MGR_IDX_W || hk_dv_cfg::fid_w != HK_FID_W) begin
+      $fatal(1, "hk_tb_top: MGR_IDX_W %0d / FID_W %0d of hk_cfg.vh, the specification's %0d / %0d",
+             HK_MGR_IDX_W, HK_FID_W, hk_dv_cfg::mgr_idx_w, hk_dv_cfg::fid_w);
+    end
     hk_dv_cfg::max_out_rd = HK_MAX_OUT_RD;
     hk_dv_cfg::max_out_wr = HK_MAX_OUT_WR;
     hk_dv_cfg::w_order_depth = HK_W_ORDER_DEPTH;
@@ -782,6 +848,9 @@ module hk_tb_top;
       hk_dv_cfg::mgr_port_data_w[k] = 32'(HK_MGR_PORT_DATA_W[PORT_W_BITS*k+:PORT_W_BITS]);
       hk_dv_cfg::mgr_port_async[k]  = HK_MGR_PORT_ASYNC[k];
     end
+    // The debug manager, fabric manager NUM_MGR, is at the fabric width on the fabric clock.
+    hk_dv_cfg::mgr_port_data_w[NM] = HK_DATA_W;
+    hk_dv_cfg::mgr_port_async[NM]  = 1'b0;
     for (int k = 0; k < NS; k++) begin
       hk_dv_cfg::sub_port_data_w[k] = 32'(HK_SUB_PORT_DATA_W[PORT_W_BITS*k+:PORT_W_BITS]);
       hk_dv_cfg::sub_port_async[k]  = HK_SUB_PORT_ASYNC[k];
@@ -867,7 +936,7 @@ module hk_tb_top;
     hk_dv_cfg::test_name = test_name;
     hk_dv_cfg::seed = seed;
     void'($urandom(seed));
-    wait (vif_count == NM + NS + 2);
+    wait (vif_count == NM + NS + 3);
     test = hk_test_registry::create(test_name);
     if (test == null) begin
       $error("unknown test %s; tests: %s", test_name, hk_test_registry::names());

@@ -36,6 +36,11 @@ class hk_axi_sub_cfg;
   // beat granularity).
   int unsigned r_interleave_pct = 30;
 
+  // Hold: while set, no B response and no R beat is presented (a subordinate that stops
+  // answering); a response already presented stays valid until its handshake (AMBA AXI), and
+  // AW, W and AR are still accepted. Clearing it lets the held responses go.
+  bit hold_rsp = 1'b0;
+
   // Error injection per transaction: chance of SLVERR, and of DECERR. A write with an injected
   // error is still applied to memory; a read with one still returns memory data.
   int unsigned slverr_pct = 0;

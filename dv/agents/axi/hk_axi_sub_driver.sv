@@ -10,6 +10,7 @@
 // - Within one edge the order is AW, W (memory written), then AR (memory read): a read whose AR
 //   handshake is at the same edge as a W beat sees that beat.
 // - An injected SLVERR or DECERR changes only the response code.
+// - While cfg.hold_rsp is set no new B or R beat is presented (requests are still accepted).
 // Responses: B becomes ready a drawn latency after the later of the AW and the last W beat, R
 // a drawn latency after the AR. Per ID and direction responses stay in acceptance order; only
 // the oldest response of an ID is eligible. Among eligible responses a random one goes first
@@ -413,7 +414,7 @@ class hk_axi_sub_driver;
 
   protected function void next_b();
     int unsigned idx;
-    if (b_v || b_pool.size() == 0) return;
+    if (b_v || b_pool.size() == 0 || cfg.hold_rsp) return;
     if (cfg.b_gap_pct != 0 && $urandom_range(99) < cfg.b_gap_pct) return;
     if (cfg.reorder) begin
       idx = $urandom_range(b_pool.size() - 1);
@@ -431,7 +432,7 @@ class hk_axi_sub_driver;
   protected function void next_r();
     int unsigned beat;
     bit stay;
-    if (r_v || r_pool.size() == 0) return;
+    if (r_v || r_pool.size() == 0 || cfg.hold_rsp) return;
     if (cfg.r_gap_pct != 0 && $urandom_range(99) < cfg.r_gap_pct) return;
     stay = (r_cur != null) &&
         (!cfg.reorder || cfg.r_interleave_pct == 0 || $urandom_range(99) >= cfg.r_interleave_pct);

@@ -1,0 +1,103 @@
+// Hickory-AXI testbench: a listener of the environment's monitor reports (hk_env_tap) that keeps,
+// per fabric manager and direction, the cycles of every transaction at the manager's side: the
+// address handshake at the manager port (or at the debug manager's wires), the first R beat
+// and the last response handshake. The snapshot tests bound what a capture in cycle C may show
+// with it: a transaction is surely in flight at the remapper in C when its request came at
+// least lat_in cycles before C and its response at least lat_out cycles after C, and it may be
+// in flight when its request came no later than C and its response no earlier than C (the
+// remapper accepts after the port's handshake and completes before the port's response).
+class hk_snap_log extends hk_env_tap;
+  localparam int unsigned MAX_FMGR = hk_dv_cfg::MAX_PORTS;
+  localparam longint unsigned OPEN = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  typedef struct {
+    longint unsigned t_req;
+    longint unsigned t_first;  // first R beat (reads), OPEN before it
+    longint unsigned t_rsp;  // OPEN while outstanding
+    int unsigned fab_beats;  // fabric beats of a read (an upper bound)
+  } rec_t;
+
+  // Per {manager, direction}: records by transaction uid.
+  rec_t rec[int unsigned][int unsigned];
+  int unsigned fab_bytes;
+  longint unsigned n_rec;
+
+  function new();
+    fab_bytes = hk_dv_cfg::data_w / 8;
+  endfunction
+
+  static function int unsigned key(int unsigned m, bit is_write);
+    return (m << 1) | int'(is_write);
+  endfunction
+
+  virtual function void observed(int unsigned kind, int unsigned port, hk_axi_txn t);
+    int unsigned k;
+    rec_t r;
+    int unsigned ratio;
+    if (kind != hk_env_sink::MGR_REQ && kind != hk_env_sink::MGR_RSP) return;
+    k = key(port, t.is_write);
+    if (kind == hk_env_sink::MGR_REQ) begin
+      ratio = hk_dv_cfg::mgr_bytes(port) / fab_bytes;
+      if (ratio == 0) ratio = 1;
+      r.t_req = t.t_req;
+      r.t_first = OPEN;
+      r.t_rsp = OPEN;
+      r.fab_beats = (int'(t.len) + 1) * ratio + 1;
+      rec[k][t.uid] = r;
+      n_rec++;
+      return;
+    end
+    if (!rec.exists(k) || !rec[k].exists(t.uid)) return;
+    rec[k][t.uid].t_rsp = t.t_rsp;
+    if (!t.is_write) rec[k][t.uid].t_first = t.t_data;
+  endfunction
+
+  // Bounds for a capture in cycle c of manager m's direction: n_lo..n_hi transactions in flight,
+  // age_lo..age_hi the age of the oldest (age_hi 0 when none may be in flight), beats_lo..beats_hi
+  // read-reorder beats (reads only). lag: the age unit's observation lag.
+  function void bounds(int unsigned m, bit is_write, longint unsigned c, int unsigned lat_in,
+                       int unsigned lat_out, int unsigned lag, output int unsigned n_lo,
+                       output int unsigned n_hi, output longint unsigned age_lo,
+                       output longint unsigned age_hi, output int unsigned beats_lo,
+                       output int unsigned beats_hi);
+    int unsigned k;
+    rec_t r;
+    n_lo = 0;
+    n_hi = 0;
+    age_lo = 0;
+    age_hi = 0;
+    beats_lo = 0;
+    beats_hi = 0;
+    k = key(m, is_write);
+    if (!rec.exists(k)) return;
+    foreach (rec[k][u]) begin
+      r = rec[k][u];
+      if (r.t_req > c) continue;
+      // May be in flight in C (or, for the age, in one of the lag cycles before it).
+      if (r.t_rsp == OPEN || r.t_rsp + 1 >= c) begin
+        n_hi++;
+        beats_hi += r.fab_beats;
+      end
+      if (r.t_rsp == OPEN || r.t_rsp + longint'(lag) + 1 >= c) begin
+        if (c - r.t_req + 1 > age_hi) age_hi = c - r.t_req + 1;
+      end
+      // Surely in flight in C and in the lag cycles before it.
+      if (r.t_req + longint'(lat_in) + longint'(lag) < c &&
+          (r.t_rsp == OPEN || r.t_rsp > c + longint'(lat_out))) begin
+        n_lo++;
+        if (c - r.t_req - longint'(lat_in) > age_lo) age_lo = c - r.t_req - longint'(lat_in);
+        if (!is_write && (r.t_first == OPEN || r.t_first > c + longint'(lat_out))) beats_lo = 1;
+      end
+    end
+  endfunction
+
+  // Drops the records that completed before cycle c (they cannot matter to a later capture).
+  function void prune(longint unsigned c);
+    foreach (rec[k]) begin
+      int unsigned drop[$];
+      foreach (rec[k][u])
+      if (rec[k][u].t_rsp != OPEN && rec[k][u].t_rsp + 64 < c) drop.push_back(u);
+      foreach (drop[i]) rec[k].delete(drop[i]);
+    end
+  endfunction
+endclass
