@@ -92,6 +92,29 @@ Testbench structure
   interface blocks from the clock nets; a class process waiting on a virtual interface would
   be resumed at every evaluation of every time step, which with the asynchronous port clocks
   of smartnic-main is several times per fabric cycle.
+* The debug manager (fabric manager ``NUM_MGR``): ``hk_tb_top`` connects one more
+  ``hk_axi_if`` to the ``dbm_*`` wires of ``hk_xbar`` (the debug manager towards its manager
+  node), every field driven from the design. ``hk_dbm_mon``, a client of that interface like
+  the agents (no process of its own), steps an ``hk_axi_mgr_monitor`` on it: its requests and
+  responses reach the scoreboard as fabric manager ``NUM_MGR``'s (routing, header fields, W
+  data, read data against the memory image, responses; the subordinate side accepts fabric IDs
+  naming ``NUM_MGR``), and the debug manager's register-level model ``hk_dbg_model``, which the
+  scoreboard also gives every APB access of 0x3400-0x3FFF: registers with strobes and reset
+  values, PSLVERR on the range's holes and on the writes refused while BUSY, START refused while
+  BUSY (REFUSED) or with illegal attributes (BAD_PROG, nothing issued), the header and every W
+  beat of the transaction a START issues (WDATA from ``DBG_WBUF``, WSTRB from the beat address
+  of ``hk_burst_addr`` and the model's own lane computation), AR or AW presented within 3 cycles
+  of the START access, W not before AW, BREADY and RREADY high, and at completion BUSY, DONE,
+  RESP (first RRESP that is not OKAY), RESP_ERR, RBEATS, ``DBG_RBUF``, and the DBG_DONE and
+  DBG_ERR events into the register model's IRQ_STATUS bits 7 and 8 and ``irq``. A register
+  access in whose window a completion falls does not check the bits the completion changes.
+* The snapshot tests read the copy with ``hk_snap_copy`` (every register of 0x4000-0x7FFF that
+  the configuration has, fields unpacked, reserved bits and PSLVERR noted) and bound it with
+  ``hk_snap_log``, a listener of the environment's reports that keeps the manager-side cycles
+  of every transaction (request, first R beat, response). The capture cycle is SNAP_TIME on the
+  testbench's cycle count (the time base counts fabric cycles since reset).
+* The subordinate agent's ``hold_rsp`` stops every B and R (requests are still accepted) until
+  it is cleared: a subordinate that never answers.
 * Every test prints, besides its own figures, the latency per manager (address handshake to
   last response, mean and maximum in cycles), the data beats per cycle at every subordinate
   port, and the scoreboard's path latencies (AR, AW, first W beat, first R beat, B).
@@ -820,6 +843,67 @@ trace_badprog
   code is refused); offsets of the range without a register read 0 with PSLVERR and ignore
   writes; byte strobes on the filter registers; after all of it the trace still records and
   decodes.
+
+Debug manager and snapshot tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the debug manager's and the snapshot's unit pages and the registers chapter
+("Debug manager registers", "Snapshot registers", "Interrupts"), not from their RTL. The debug
+manager's transfers are programmed through its registers (``hk_test_dbg_base``), so every
+access is checked by ``hk_dbg_model`` and every transaction by the scoreboard; each test adds
+its own directed expectations. The snapshot tests compare captures with the reference model's
+outstanding list and with ``hk_snap_log`` (``hk_test_snap_base``). Bound checkers:
+``hk_dbg_mgr_chk`` (AXI manager rules on the debug manager's outputs: valid held until ready,
+stable payload, one transaction in flight, no AW and AR together, W not before its AW, WLAST on
+beat AWLEN, ID, lock, user and atop 0, BREADY and RREADY high; its register-bus answers) and
+``hk_snap_chk`` (register-bus answer exactly once within 8 cycles, read data and error 0
+outside the acknowledge).
+
+dbg_rw
+  the debug manager reaches every subordinate: per subordinate, burst type (FIXED, INCR, WRAP)
+  and case, a write of the full width or a narrower size, 1 to 16 beats (WRAP 2, 4, 8, 16),
+  aligned or, for INCR and FIXED, unaligned (an INCR moved back in its page so that it keeps
+  the 4 KB rule), then a read of the same bytes with other attributes and a read elsewhere,
+  under random back-pressure and latency at every subordinate port while every manager port
+  sends random traffic; RESP OKAY expected for each.
+
+dbg_err
+  errors, refusals and interrupts: a firewall region that denies fabric manager NUM_MGR only
+  (DECERR for a debug read and write, the fault log's head record with manager index NUM_MGR,
+  the subordinate and cause "region"; a manager port allowed in the same page); SLVERR from
+  every subordinate (the agents' error injection); DECERR at an unmapped address (zero read
+  buffer, the fault log's record with manager NUM_MGR, cause "decode error"); START while BUSY
+  with a subordinate holding its responses (REFUSED, IRQ_STATUS bit 8, the held read completes
+  unchanged after the release with RBEATS = LEN + 1); writes to DBG_ADDR_LO, DBG_ADDR_HI,
+  DBG_CFG and DBG_WBUF while BUSY (PSLVERR, values unchanged); illegal attributes (SIZE above
+  the bus, BURST = 3, WRAP of LEN 2, an unaligned WRAP, an INCR across 4 KB: BAD_PROG, bit 8,
+  nothing issued); IRQ_ENABLE bits 7 and 8 with ``irq`` rising and falling with the W1C clears;
+  reset values and holes of the range.
+
+snap_hung
+  per target subordinate (one at the fabric width, one with a converter) that holds every
+  response while each manager port issues up to its outstanding limits of reads and writes to
+  it (IDs reused) and the debug manager a read or write: with the traffic static, each fabric
+  manager's read and write entries as a set of {MID, DEST, COUNT} (the entry index is the
+  implementation's), SNAP_OUT and the ages against the model's outstanding list (the age from
+  the oldest request's port cycle, accepted at most a few cycles later), WR_HELD 0, RD_BEATS at
+  most the reads' beats; the copy unchanged when read again; a second capture with the same
+  entries and every age grown by exactly the SNAP_TIME difference; after the release every
+  field 0. Before any capture every register reads 0 and VALID is 0.
+
+snap_live
+  captures at random times under random traffic with decode errors and SLVERR, random
+  subordinate back-pressure and latency (the managers' readies high, so a response leaves the
+  node within a bounded time) and debug transfers now and then. Per copy: no PSLVERR, fields
+  within their widths, VALID, the totals equal to the valid entries' counts, SNAP_TIME inside
+  the capture's APB access and growing from capture to capture; once the responses are known,
+  per fabric manager and direction the total between the transactions surely and possibly in
+  flight at the remapper in the capture cycle, the age between the oldest surely-in-flight
+  transaction's age less its acceptance latency (and the age unit's lag of 4 cycles) and the
+  oldest possibly-in-flight one's, RD_BEATS between 0 (at least 1 while a read surely in flight
+  has no beat delivered) and the possibly-in-flight reads' beats. At the end everything reads 0,
+  and holes of the range (the global words, each manager block beyond its entries, blocks of
+  managers that do not exist, the range's last word) answer PSLVERR to reads and writes.
 
 Benchmarks (``make perf``)
 --------------------------

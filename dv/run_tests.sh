@@ -93,6 +93,13 @@ TEST_LIST=(
   "fw_badinput:1"
   "flog_ovf:1"
   "fw_irq:1"
+  # Debug manager and outstanding-transaction snapshot.
+  "dbg_rw:1,2:bringup_min"
+  "dbg_rw:1:smartnic_main"
+  "dbg_err:1"
+  "snap_hung:1"
+  "snap_live:1,2:bringup_min"
+  "snap_live:1:smartnic_main"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on

@@ -20,9 +20,9 @@ class hk_test_regs extends hk_test_base;
       16'h03C,
       16'h040
   };
-  // Unmapped: holes of hk_regs' own range, the reserved ranges (debug manager, snapshot, above
-  // 0x8000), and block ranges whose unit is not built yet (answered after the register bus
-  // timeout).
+  // Unmapped: holes of hk_regs' own range, offsets without a register in the debug manager's
+  // and the snapshot's ranges, the range above 0x8000, and block ranges whose unit is not built
+  // yet (answered after the register bus timeout).
   localparam bit [15:0] UNMAPPED[12] = '{
       16'h014,
       16'h018,
@@ -31,8 +31,8 @@ class hk_test_regs extends hk_test_base;
       16'h044,
       16'h100,
       16'h3FC,
-      16'h3400,
-      16'h4000,
+      16'h3414,
+      16'h400C,
       16'h7FFC,
       16'h8000,
       16'hFFFC
