@@ -12,7 +12,9 @@
 //   DBG_ERR events into the register model's IRQ_STATUS (bits 7 and 8).
 // Its inputs: the APB accesses of the range (the scoreboard routes them here, with the cycles
 // c0..c1 of the APB transfer) and the debug manager's transactions as the passive monitor of
-// the dbm_* wires reports them (request with all W beats; response). An access takes effect at
+// the dbm_* wires reports them (request with all W beats; response). An event is visible in
+// IRQ_STATUS from some cycle after its cause: from the START access (a refusal) or the
+// completion (DONE, an error) to 6 cycles later. An access takes effect at
 // some cycle inside its window; where a completion falls into that window the bits it changes
 // are not checked by that access. The scoreboard checks the data against the memory image, as
 // for every manager.
@@ -423,7 +425,7 @@ class hk_dbg_model;
     if (bz == 1) begin
       refused = 1'b1;
       n_refused++;
-      regs.ext_pulse(IRQ_ERR, c0 + 1, c1 + 3);
+      regs.ext_pulse(IRQ_ERR, c0 + 1, c1 + 6);
       return;
     end
     a   = cfg_addr();
@@ -431,7 +433,7 @@ class hk_dbg_model;
     if (why != "") begin
       bad_prog = 1'b1;
       n_bad_prog++;
-      regs.ext_pulse(IRQ_ERR, c0 + 1, c1 + 3);
+      regs.ext_pulse(IRQ_ERR, c0 + 1, c1 + 6);
       return;
     end
     busy = 1'b1;
@@ -599,11 +601,11 @@ class hk_dbg_model;
     done = 1'b1;
     have_done = 1'b1;
     t_done = t.t_rsp;
-    regs.ext_pulse(IRQ_DONE, t_done + 1, t_done + 4);
+    regs.ext_pulse(IRQ_DONE, t_done + 1, t_done + 6);
     if (resp[1]) begin
       resp_err = 1'b1;
       n_rsp_err++;
-      regs.ext_pulse(IRQ_ERR, t_done + 1, t_done + 4);
+      regs.ext_pulse(IRQ_ERR, t_done + 1, t_done + 6);
     end
   endfunction
 
