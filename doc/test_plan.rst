@@ -898,10 +898,13 @@ snap_live
   within their widths, VALID, the totals equal to the valid entries' counts, SNAP_TIME inside
   the capture's APB access and growing from capture to capture; once the responses are known,
   per fabric manager and direction the total between the transactions surely and possibly in
-  flight at the remapper in the capture cycle, the age between the oldest surely-in-flight
-  transaction's age less its acceptance latency (and the age unit's lag of 4 cycles) and the
-  oldest possibly-in-flight one's, RD_BEATS between 0 (at least 1 while a read surely in flight
-  has no beat delivered) and the possibly-in-flight reads' beats. At the end everything reads 0,
+  flight at the remapper in the capture cycle (surely: the request had reached its subordinate,
+  noted from the model's outstanding list at the capture, and its response came at the port
+  more than 8 cycles later), the age between the capture cycle less the subordinate arrival of
+  the oldest surely-in-flight transaction (in flight through the age unit's lag of 4 cycles) and
+  the
+  oldest possibly-in-flight one's, RD_BEATS at most the possibly-in-flight reads' beats (no
+  lower bound: only the reads that the remapper buffers take reorder space). At the end everything reads 0,
   and holes of the range (the global words, each manager block beyond its entries, blocks of
   managers that do not exist, the range's last word) answer PSLVERR to reads and writes.
 

@@ -638,9 +638,9 @@ module hk_xbar_chk (
 
   // IRQ_ENABLE as written through the port: RW, reset 0, byte lanes with a 0 strobe unchanged;
   // the bits of the interrupt sources (registers chapter, "Interrupts": fault, fault overflow,
-  // firewall, QoS, performance monitor, trace; bit 2 reserved for the arbiter blocks, which
-  // interrupt through ARB_IRQ_EN, and the debug manager's bits not built).
-  localparam logic [15:0] IRQ_SRC_MASK = 16'h007B;
+  // firewall, QoS, performance monitor, trace, the debug manager's DBG_DONE and DBG_ERR; bit 2
+  // reserved for the arbiter blocks, which interrupt through ARB_IRQ_EN).
+  localparam logic [15:0] IRQ_SRC_MASK = 16'h01FB;
   logic [15:0] irq_enable_q;
   always @(posedge pclk) begin : p_irq_enable
     if (!presetn) irq_enable_q <= '0;

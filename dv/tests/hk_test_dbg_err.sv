@@ -92,13 +92,13 @@ class hk_test_dbg_err extends hk_test_dbg_base;
 
   task phase_fw();
     hk_fw_table t;
-    bit [7:0] mask;
+    bit [15:0] mask;
     bit [31:0] pg;
     xfer_t x;
     hk_axi_txn m;
     bit ok;
     $display("HK_INFO %s: firewall denial of the debug manager at subordinate %0d", name, tgt);
-    mask = 8'(((32'd1 << hk_dv_cfg::num_fmgr) - 32'd1) & ~(32'd1 << hk_dv_cfg::dbg_idx));
+    mask = 16'(((32'd1 << hk_dv_cfg::num_fmgr) - 32'd1) & ~(32'd1 << hk_dv_cfg::dbg_idx));
     t = new(hk_dv_cfg::fw_regions, hk_dv_cfg::num_fmgr, hk_dv_cfg::addr_w);
     t.default_allow = 1'b1;
     pg = 32'(page_addr(tgt, 5) >> 12);
@@ -160,7 +160,7 @@ class hk_test_dbg_err extends hk_test_dbg_base;
       if (w == 0) begin
         bit [31:0] d;
         bit e;
-        for (int unsigned k = 0; k < 4 * wpb; k++) begin
+        for (int unsigned k = 0; k < (32'(x.len) + 1) * wpb; k++) begin
           rd(DBG_RBUF + 16'(4 * k), d, e);
           if (d != 0)
             error($sformatf("DBG_RBUF_%0d = 0x%08h after a decode error, expected 0", k, d));
@@ -222,13 +222,14 @@ class hk_test_dbg_err extends hk_test_dbg_base;
     if (!st[0]) error("the held read completed while its subordinate held the response");
     env.sub_cfg[tgt].hold_rsp = 1'b0;
     wait_idle_dbg(ok, st);
-    if (ok && (st[5:4] != 0 || !st[1] || st[12:8] != 5'd9 || !st[2]))
+    if (ok && (st[5:4] != 0 || !st[1] || st[12:8] != 5'(x.len) + 5'd1 || !st[2]))
       error($sformatf(
             {
               "DBG_STATUS 0x%08h after the released read: DONE, REFUSED, RESP OKAY and",
-              " RBEATS 9 expected"
+              " RBEATS %0d expected"
             },
-            st
+            st,
+            32'(x.len) + 1
             ));
     read_rbuf(32'(x.len));
     n_phase++;

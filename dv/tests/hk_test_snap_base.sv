@@ -59,6 +59,8 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
     if (!t_off_known) measure_offset();
     c = new();
     c.capture(env);
+    // The requests that have reached their subordinate by now (the capture cycle is earlier).
+    if (log != null) log.note_sub(env.model);
     c.read(env);
     n_cap++;
     if (c.cap_err) error($sformatf("%s: the SNAP_CMD write answered PSLVERR", what));

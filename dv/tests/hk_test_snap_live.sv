@@ -8,10 +8,11 @@
 // the valid entries' counts, SNAP_TIME inside the capture's access) and, once the responses
 // after its capture cycle C are known, hk_test_snap_base::compare_live: per fabric manager and
 // direction the total between the transactions surely in flight at the remapper in C and those
-// possibly in flight, the age at least the oldest surely-in-flight transaction's age less its
-// acceptance latency (in flight through the age unit's lag) and at most the oldest
-// possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight reads' beats and not
-// 0 while a read surely in flight has no beat delivered. SNAP_TIME grows from capture to
+// possibly in flight (surely: it had reached its subordinate by C and was answered at the port
+// more than a few cycles after C), the age at least C minus the subordinate arrival of the
+// oldest surely-in-flight transaction (in flight through the age unit's lag) and at most the
+// oldest possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight reads' beats
+// (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME grows from capture to
 // capture. At the end, with the traffic drained, a capture reads 0 everywhere, and offsets of
 // the range without a register (holes of the global words, of each manager's block beyond its
 // entries, the blocks of managers that do not exist, the last word of the range) answer
