@@ -12,8 +12,8 @@
 // more than a few cycles after C), the age at least C minus the subordinate arrival of the
 // oldest surely-in-flight transaction (in flight through the age unit's lag) and at most the
 // oldest possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight reads' beats
-// (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME grows from capture to
-// capture. At the end, with the traffic drained, a capture reads 0 everywhere, and offsets of
+// (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME
+// grows from capture to capture. At the end, with the traffic drained, a capture reads 0 everywhere, and offsets of
 // the range without a register (holes of the global words, of each manager's block beyond its
 // entries, the blocks of managers that do not exist, the last word of the range) answer
 // PSLVERR while the registers do not.
