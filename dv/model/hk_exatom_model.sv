@@ -26,7 +26,7 @@
 //   is that of the fabric request as it left the engine, also where a subordinate port's width
 //   converter reshapes it (conv_lock_check).
 class hk_exatom_model;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] EXOKAY = 2'b01;
   localparam bit [1:0] SLVERR = 2'b10;

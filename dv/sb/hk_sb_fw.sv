@@ -33,7 +33,7 @@
 typedef class hk_scoreboard;
 
 class hk_sb_fw;
-  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PORTS = hk_dv_cfg::MAX_PORTS;  // fabric managers, subordinates
 
   typedef struct {
     longint unsigned c;
