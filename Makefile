@@ -100,11 +100,14 @@ lint-regs:
 	    exit 1; }; \
 	done
 
-# The C driver on the generated header compiles without a warning.
+# The C driver on the generated header, and the driver test program that the DPI-C bridge runs
+# (dv/dpi), compile as C11 without a warning.
 lint-sw:
-	@echo "lint: gcc -Wall -Wextra -Werror sw/"
+	@echo "lint: gcc -Wall -Wextra -Werror sw/ dv/dpi/"
 	@mkdir -p $(BUILD)/sw
 	@gcc -std=c11 -Wall -Wextra -Werror -pedantic -Isw -c sw/hk_driver.c -o $(BUILD)/sw/hk_driver.o
+	@gcc -std=c11 -Wall -Wextra -Werror -pedantic -Isw -Idv/dpi -c dv/dpi/hk_drv_prog.c \
+	  -o $(BUILD)/sw/hk_drv_prog.o
 
 # Rewrites every RTL and testbench file in the house layout.
 format:

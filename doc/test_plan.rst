@@ -821,6 +821,46 @@ trace_badprog
   writes; byte strobes on the filter registers; after all of it the trace still records and
   decodes.
 
+Driver tests
+~~~~~~~~~~~~
+
+The C driver (``sw/hk_driver.c``) runs against the RTL: its register functions go through a
+DPI-C bridge (``dv/dpi/hk_drv_bridge.cpp``, ``dv/env/hk_drv_bridge.sv``) to the testbench's APB
+requester. A step of the driver test program (``dv/dpi/hk_drv_prog.c``, plain C on the driver's
+interface) runs in a thread of its own; its accesses are posted one at a time and performed by
+the test's process, which waits while the program computes, so only the testbench thread
+touches the simulation and the accesses fall in the same cycles in every run. Every access is
+checked where a model predicts it: the performance monitor's range against the performance
+model, hk_regs' registers, the arbiters, regulators, firewalls and fault log against the
+register, arbiter, QoS, firewall and fault-log models; the trace, debug-manager and snapshot
+ranges pass unchecked (a PSLVERR there fails the test) and the test checks what the driver
+returns. The bridge and the program are compiled into both configurations' testbench; the
+program also compiles as C11 in ``make lint`` (``lint-sw``).
+
+drv_smoke
+  the driver's bring-up and collection paths (integration guide, "Software bring-up"; registers
+  chapter, the programming sequences). INIT: ``hk_init`` returns HK_OK and the configuration it
+  read equals the testbench's (every CFG field, NUM_FMGR = NUM_MGR + 1, DBG_IDX = NUM_MGR, the
+  firewall regions, fault-log depth, counter groups and trace entries). SETUP: a firewall table
+  on subordinate 0 (region 0: pages 2-3, manager 0 may not write; region 1: page 0, manager 1
+  may not read), committed and waited for; a send limit and a slot table of 8 slots (managers 0
+  and 1, the debug manager, unreserved slots; the fabric-manager slot encoding) on subordinate
+  1, committed and waited for; every counter group bound to a manager port and direction,
+  cleared and started; the trace filter (every event) and start in wrap mode; the FAULT
+  interrupt enabled; every return code HK_OK, no OVERLAP, BAD, BAD_FRAME or BAD_SLOT. Traffic:
+  the two denied accesses (DECERR expected by the test) and two allowed ones, then random
+  traffic with backpressure and decode errors (about a third of the ring in events). COLLECT:
+  the monitor stopped, one snapshot, every group read by the driver and its copy compared word
+  for word with the performance model's snapshot, the model's slot counters of managers 0 and 1
+  not zero (the slot table is in force); the trace dumped by the driver and matched by the trace
+  decoder against the trace model; the fault log drained by the driver, its decoded records
+  compared with the test's own decoding of the raw head words (which the fault-log model
+  checked), the first two records the directed denials; irq against the register model.
+
+Not run yet: the debug-manager transfer (``hk_dbg_write``, ``hk_dbg_read``) and the snapshot
+read (``hk_snap_capture``, ``hk_snap_read``) of the driver are compiled, and the program has
+their steps, but no test calls them (the README's known-issues list).
+
 Benchmarks (``make perf``)
 --------------------------
 

@@ -75,6 +75,7 @@ package hk_dv_pkg;
   `include "dv/sb/hk_trace_decoder.sv"
   `include "dv/env/hk_mon_bench.sv"
   `include "dv/env/hk_fw_prog.sv"
+  `include "dv/env/hk_drv_bridge.sv"
   `include "dv/tests/hk_test_base.sv"
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
@@ -149,5 +150,8 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_flog_pop_same.sv"
   `include "dv/tests/hk_test_fw_badinput.sv"
   `include "dv/tests/hk_test_fw_registry.sv"
+  // Driver tests (the C driver through the DPI-C bridge).
+  `include "dv/tests/hk_test_drv_smoke.sv"
+  `include "dv/tests/hk_test_drv_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

@@ -93,6 +93,8 @@ TEST_LIST=(
   "fw_badinput:1"
   "flog_ovf:1"
   "fw_irq:1"
+  # The C driver run against the RTL through the DPI-C bridge.
+  "drv_smoke:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
@@ -125,6 +127,10 @@ BUILD_JOBS=${BUILD_JOBS:-$JOBS}
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps +1364-2005ext+v --top-module hk_tb_top
         --x-assign unique --x-initial unique -O2 --output-split-cfuncs 400 -j "$BUILD_JOBS")
+# The DPI-C bridge and the driver test program with the C driver (Verilator compiles them as
+# C++ in the model's build; the program's thread needs -pthread).
+DPI_SRCS=(dv/dpi/hk_drv_bridge.cpp dv/dpi/hk_drv_prog.c sw/hk_driver.c)
+VFLAGS+=("${DPI_SRCS[@]}" -CFLAGS "-I$PWD/sw -I$PWD/dv/dpi -pthread" -LDFLAGS -pthread)
 OBJ=obj
 if [ "$COVERAGE" = 1 ]; then
   VFLAGS+=(--coverage-line --coverage-user)

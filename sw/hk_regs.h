@@ -46,23 +46,23 @@ extern "C" {
 #define HK_CFG0_R__DATA_W_bw 16
 #define HK_CFG0_R__DATA_W_reset 0x100
 
-// reg - hk_cfg1_r_V_FID_W_9
-#define HK_CFG1_R_V_FID_W_9__ADDR_W_bm 0xff
-#define HK_CFG1_R_V_FID_W_9__ADDR_W_bp 0
-#define HK_CFG1_R_V_FID_W_9__ADDR_W_bw 8
-#define HK_CFG1_R_V_FID_W_9__ADDR_W_reset 0x28
-#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bm 0xff00
-#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bp 8
-#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_bw 8
-#define HK_CFG1_R_V_FID_W_9__MGR_ID_W_reset 0x8
-#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bm 0xff0000
-#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bp 16
-#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_bw 8
-#define HK_CFG1_R_V_FID_W_9__RID_ENTRIES_reset 0x10
-#define HK_CFG1_R_V_FID_W_9__FID_W_bm 0xff000000
-#define HK_CFG1_R_V_FID_W_9__FID_W_bp 24
-#define HK_CFG1_R_V_FID_W_9__FID_W_bw 8
-#define HK_CFG1_R_V_FID_W_9__FID_W_reset 0x9
+// reg - hk_cfg1_r
+#define HK_CFG1_R__ADDR_W_bm 0xff
+#define HK_CFG1_R__ADDR_W_bp 0
+#define HK_CFG1_R__ADDR_W_bw 8
+#define HK_CFG1_R__ADDR_W_reset 0x28
+#define HK_CFG1_R__MGR_ID_W_bm 0xff00
+#define HK_CFG1_R__MGR_ID_W_bp 8
+#define HK_CFG1_R__MGR_ID_W_bw 8
+#define HK_CFG1_R__MGR_ID_W_reset 0x8
+#define HK_CFG1_R__RID_ENTRIES_bm 0xff0000
+#define HK_CFG1_R__RID_ENTRIES_bp 16
+#define HK_CFG1_R__RID_ENTRIES_bw 8
+#define HK_CFG1_R__RID_ENTRIES_reset 0x10
+#define HK_CFG1_R__FID_W_bm 0xff000000
+#define HK_CFG1_R__FID_W_bp 24
+#define HK_CFG1_R__FID_W_bw 8
+#define HK_CFG1_R__FID_W_reset 0x9
 
 // reg - hk_cfg2_r
 #define HK_CFG2_R__MAX_OUT_RD_bm 0xff
@@ -1501,7 +1501,7 @@ typedef struct __attribute__ ((__packed__)) {
     hk_snap_mgr_rf__stride100_t MGR[9];
 } hk_snap_rf_t;
 
-// addrmap - hk_regs_FID_W_9
+// addrmap - hk_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
     uint32_t VERSION;
@@ -1527,10 +1527,10 @@ typedef struct __attribute__ ((__packed__)) {
     hk_dbg_rf_t DBG;
     uint8_t RESERVED_3e00_3fff[0x200];
     hk_snap_rf_t SNAP;
-} hk_regs_FID_W_9_t;
+} hk_regs_t;
 
 
-static_assert(sizeof(hk_regs_FID_W_9_t) == 0x4a00, "Packing error");
+static_assert(sizeof(hk_regs_t) == 0x4a00, "Packing error");
 
 #ifdef __cplusplus
 }

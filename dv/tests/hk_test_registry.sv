@@ -14,7 +14,9 @@ class hk_test_registry;
       " ",
       hk_test_mon_registry::names(),
       " ",
-      hk_test_fw_registry::names()
+      hk_test_fw_registry::names(),
+      " ",
+      hk_test_drv_registry::names()
     };
   endfunction
 
@@ -154,6 +156,7 @@ class hk_test_registry;
         if (t == null) t = hk_test_corner_registry::create(name);
         if (t == null) t = hk_test_mon_registry::create(name);
         if (t == null) t = hk_test_fw_registry::create(name);
+        if (t == null) t = hk_test_drv_registry::create(name);
         return t;
       end
     endcase

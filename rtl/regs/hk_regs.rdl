@@ -23,7 +23,7 @@ addrmap hk_regs #(
     longint ADDR_W = 40,
     longint MGR_ID_W = 8,
     longint RID_ENTRIES = 16,
-    longint FID_W = 8,
+    longint FID_W = 9,
     longint MAX_OUT_RD = 32,
     longint MAX_OUT_WR = 32,
     longint W_ORDER_DEPTH = 8,

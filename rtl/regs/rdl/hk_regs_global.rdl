@@ -26,7 +26,7 @@ reg hk_cfg0_r #(longint V_NUM_MGR = 8, longint V_NUM_SUB = 8, longint V_DATA_W =
 };
 
 reg hk_cfg1_r #(longint V_ADDR_W = 40, longint V_MGR_ID_W = 8, longint V_RID_ENTRIES = 16,
-                longint V_FID_W = 8) {
+                longint V_FID_W = 9) {
   name = "CFG1";
   desc = "Configuration: address and ID widths.";
   field { sw = r; hw = na; desc = "address width"; } ADDR_W[7:0] = V_ADDR_W;

@@ -1,0 +1,19 @@
+// Hickory-AXI test registry of the driver tests (the C driver run through the DPI-C bridge):
+// maps a +HK_TEST name to its test class (consulted by hk_test_registry for the names it does
+// not know).
+class hk_test_drv_registry;
+  static function string names();
+    return "drv_smoke";
+  endfunction
+
+  static function hk_test_base create(string name);
+    hk_test_drv_smoke t0;
+    case (name)
+      "drv_smoke": begin
+        t0 = new();
+        return t0;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
