@@ -61,17 +61,17 @@ The time base of the fault log, the performance monitor and the trace (``hk_time
 Resets
 ------
 
-=================  ==================  ==========================================================
-Reset              Clock               Resets
-=================  ==================  ==========================================================
-``aresetn``        ``aclk``            the fabric, every synchronous port, the register block and
-                                       the fabric side of every clock converter; also the port
-                                       side of every asynchronous port's converter (through
-                                       ``hk_reset_sync_dual``)
-``mgr_aresetn[k]`` ``mgr_aclk[k]``     the port side of asynchronous manager port k only
-``sub_aresetn[s]`` ``sub_aclk[s]``     the port side of asynchronous subordinate port s only
-``presetn``        ``pclk``            the APB side of ``hk_apb_cdc``
-=================  ==================  ==========================================================
+===================  ==================  ========================================================
+Reset                Clock               Resets
+===================  ==================  ========================================================
+``aresetn``          ``aclk``            the fabric, every synchronous port, the register block
+                                         and the fabric side of every clock converter; also the
+                                         port side of every asynchronous port's converter
+                                         (through ``hk_reset_sync_dual``)
+``mgr_aresetn[k]``   ``mgr_aclk[k]``     the port side of asynchronous manager port k only
+``sub_aresetn[s]``   ``sub_aclk[s]``     the port side of asynchronous subordinate port s only
+``presetn``          ``pclk``            the APB side of ``hk_apb_cdc``
+===================  ==================  ========================================================
 
 * All resets are active low, asserted asynchronously and released synchronously inside the
   block (``hk_reset_sync``, ``hk_reset_sync_dual``, two stages). The clocks must run for the
@@ -197,8 +197,8 @@ Timing constraints
   configuration's period (1,600 ps or 4,000 ps). No clock groups are declared.
 * Port delays: every AXI input and output of a port has an input or output delay of 30 % of its
   clock's period (``hk_io_fraction``), on the port's own clock; the APB pins on ``pclk``;
-  ``irq`` an output delay on ``aclk``. The integrator's budget is therefore 70 % of the cycle
-  outside the block for each port.
+  ``irq`` an output delay on ``aclk``. The logic outside the block may therefore take 30 % of
+  the cycle on each port (the block's ports are register slices or FIFO flops on both sides).
 * Resets: ``set_false_path`` from ``aresetn``, ``presetn``, ``mgr_aresetn[*]`` and
   ``sub_aresetn[*]``: they reach only reset synchronizers, whose recovery and removal are timed
   at the synchronizer flops by their own clocks (``make elab`` checks that no reset input

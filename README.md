@@ -111,6 +111,15 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   file is stale and compiles the C driver (`sw/hk_driver.c`) with `-Wall -Wextra -Werror`; the
   test `reg_map` checks every register's address, reset value and access type against the
   table.
+- C driver (`sw/hk_driver.h`): register access through two functions the integrator supplies
+  (or plain memory-mapped access), initialisation with a configuration check, interrupts, the
+  fault-log drain, firewall tables with commit and lock, slot tables with commit and swap,
+  regulators, counter binding, snapshot and read, trace filter, start, stop and dump,
+  debug-manager transfers and the snapshot read, every wait bounded. The test `drv_smoke` runs
+  the driver itself against the RTL: a DPI-C bridge (`dv/dpi`) hands its register accesses to
+  the testbench's APB requester, and the models check them and what the driver returns.
+- Integration guide (`doc/integration.rst`) and a FuseSoC core file (`hickory_axi.core`: RTL,
+  testbench and driver file sets; lint, test and elaboration targets per configuration).
 - Address firewall at every subordinate (`rtl/fw`, `doc/units/firewall.rst`): 16 regions of 4 KB
   pages per subordinate in smartnic-main (4 in bringup-min), each with enable, per-manager read
   and write masks and AxPROT admission (secure / non-secure, privileged / unprivileged, data /
@@ -279,15 +288,23 @@ Failing tests (all in `dv/known_failures.txt`):
   port_reset_mgr passed before the firewall's scoreboard joined: a regression of the
   testbench, not of the design (the firewall is in its reset state, allowing everything, in
   that test).
+- `drv_smoke` (both configurations): the RTL of this tree has no CFG3 and decodes ARB_SLOT in
+  the earlier {reserved, manager} form, so `hk_init` reports an inconsistent configuration and
+  the driver refuses the fabric-manager masks and slot owners; it passes only once the
+  fabric-manager change (architecture specification, "Fabric managers") is in the RTL.
 
 Features not built yet:
 - Debug AXI manager (an additional fabric manager index driven from registers) and the
   outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
   the oldest transaction's age): not started; their register ranges (0x3400, 0x4000) answer
   PSLVERR.
-- The C driver is compiled in CI but not yet run against the RTL (no DPI-C test); the
-  integration guide (`doc/integration.rst`) does not yet cover the periphery's bring-up
-  sequence, and there is no FuseSoC core file.
+- The driver's debug-manager and snapshot functions (`hk_dbg_write`, `hk_dbg_read`,
+  `hk_snap_capture`, `hk_snap_read`) are compiled but not run against the RTL: their units are
+  not built (line above).
+- FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
+  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min` and
+  `elab_bringup_min` ran and passed; the core file repeats the file lists of `rtl/hk_rtl.f`
+  and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
 - The performance monitor has no counter-threshold output, so the trace's second trigger input
   is tied to 0. Status outputs without a reader: the clock converters' port-down and
   outstanding counts, the manager nodes' idle flags, the arbiters' slot events (read by the
