@@ -331,7 +331,7 @@ int hk_arb_program(const hk_dev_t *dev, uint32_t sub, uint32_t slots, uint32_t f
         return HK_E_ARG;
     }
     for (k = 0u; k < frame_len; k++) {
-        if (slot_owner[k] >= (int)dev->cfg.num_fmgr) {
+        if (slot_owner[k] < -1 || slot_owner[k] >= (int)dev->cfg.num_fmgr) {
             return HK_E_ARG;
         }
     }

@@ -164,7 +164,7 @@ int hk_fw_lock(const hk_dev_t *dev, int secure_cfg);
  * in data beats (1 to 256). Writes the shadow frame length, slot length and every slot word and
  * commits them; the swap happens at each channel's next frame boundary. Returns HK_E_ARG (an
  * argument out of range: sub, slots not a multiple of 8 or above 64, frame_len above slots, an
- * owner at or above num_fmgr), HK_E_BUSY while a previous swap is pending (nothing written),
+ * owner below -1 or at or above num_fmgr), HK_E_BUSY while a previous swap is pending (nothing written),
  * HK_OK otherwise. */
 int hk_arb_program(const hk_dev_t *dev, uint32_t sub, uint32_t slots, uint32_t frame_len,
                    uint32_t slot_beats, const int *slot_owner);

@@ -302,8 +302,9 @@ Features not built yet:
   `hk_snap_capture`, `hk_snap_read`) are compiled but not run against the RTL: their units are
   not built (line above).
 - FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
-  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min` and
-  `elab_bringup_min` ran and passed; the core file repeats the file lists of `rtl/hk_rtl.f`
+  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
+  `elab_bringup_min` and `test_bringup_min` (test smoke, seed 1) ran and passed; the
+  smartnic-main targets were not run. The core file repeats the file lists of `rtl/hk_rtl.f`
   and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
 - The performance monitor has no counter-threshold output, so the trace's second trigger input
   is tied to 0. Status outputs without a reader: the clock converters' port-down and
