@@ -857,6 +857,18 @@ drv_smoke
   compared with the test's own decoding of the raw head words (which the fault-log model
   checked), the first two records the directed denials; irq against the register model.
 
+drv_regs
+  the driver's other configuration calls (registers chapter, "QoS regulator registers",
+  "Arbiter registers", "Interrupts", "Fault log and firewall global registers"): a regulator
+  (read byte and transaction buckets, a write byte bucket, a read outstanding limit, a write
+  latency target with its window, shift and elevation levels), an arbiter's AxQOS priority and a
+  send limit of fabric manager 1, the interrupt enables (two set, one cleared), three calls the
+  driver must refuse with HK_E_ARG (a frame longer than the slot table, a slot owner that is no
+  fabric manager, a counter group that does not exist), the firewall lock and a table refused
+  after it with HK_E_LOCKED. Every access is checked by the models; the words the program reads
+  back are compared with the registers chapter's encodings of the values the test asked for,
+  and every return code with the test's expectation.
+
 Not run yet: the debug-manager transfer (``hk_dbg_write``, ``hk_dbg_read``) and the snapshot
 read (``hk_snap_capture``, ``hk_snap_read``) of the driver are compiled, and the program has
 their steps, but no test calls them (the README's known-issues list).

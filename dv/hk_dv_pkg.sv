@@ -152,6 +152,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_fw_registry.sv"
   // Driver tests (the C driver through the DPI-C bridge).
   `include "dv/tests/hk_test_drv_smoke.sv"
+  `include "dv/tests/hk_test_drv_regs.sv"
   `include "dv/tests/hk_test_drv_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

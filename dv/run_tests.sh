@@ -95,6 +95,7 @@ TEST_LIST=(
   "fw_irq:1"
   # The C driver run against the RTL through the DPI-C bridge.
   "drv_smoke:1"
+  "drv_regs:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on

@@ -36,9 +36,11 @@ struct Bridge {
     std::vector<uint32_t> results;
 };
 
+// Never destroyed: a program thread may still wait on it when the simulation ends (a watchdog
+// $finish in the middle of a step), so no destructor may run under it at exit.
 Bridge &bridge() {
-    static Bridge b;
-    return b;
+    static Bridge *b = new Bridge;
+    return *b;
 }
 
 // One access from the program's thread: post it and wait for the answer.

@@ -9,7 +9,9 @@
  * firewall table, a slot table, the counter groups and the trace and enables the FAULT
  * interrupt; COLLECT stops the monitor, takes a snapshot and reads every group, dumps the
  * trace and drains the fault log; DBG writes and reads back one debug-manager transfer; SNAP
- * captures and reads the outstanding-transaction snapshot.
+ * captures and reads the outstanding-transaction snapshot; REGS programs a regulator, an
+ * arbiter's AxQOS priority and send limit and the interrupt enables, reads the registers back,
+ * locks the firewalls and tries calls that the driver must refuse.
  */
 #include <stddef.h>
 #include <stdint.h>
@@ -22,6 +24,7 @@
 #define HK_STEP_COLLECT 2u
 #define HK_STEP_DBG 3u
 #define HK_STEP_SNAP 4u
+#define HK_STEP_REGS 5u
 
 /* Parameters of SETUP. */
 #define P_FW_SUB 0u
@@ -34,6 +37,10 @@
 #define P_ARB_LIMIT_MGR 14u
 #define P_ARB_LIMIT 15u
 #define P_ARB_OWNER 16u  /* frame owners from here: a fabric manager index, or 0xFFFFFFFF */
+
+/* Parameters of REGS. */
+#define P_REGS_MGR 0u
+#define P_REGS_SUB 1u
 
 /* Parameters of DBG. */
 #define P_DBG_ADDR_LO 0u
@@ -315,6 +322,62 @@ static int step_snap(void)
     return rc;
 }
 
+/* QoS block of manager port m, word at byte offset ofs of the block (registers chapter, "QoS
+ * regulator registers"). */
+static uint32_t qos_word(uint32_t m, uint32_t ofs)
+{
+    return hk_rd(&dev, (uint32_t)offsetof(hk_regs_t, QOS) +
+                           m * (uint32_t)sizeof(hk_qos_rf__stride80_t) + ofs);
+}
+
+static int step_regs(void)
+{
+    uint32_t m = hk_host_param(P_REGS_MGR);
+    uint32_t s = hk_host_param(P_REGS_SUB);
+    uint32_t arb = (uint32_t)offsetof(hk_regs_t, ARB) + s * (uint32_t)sizeof(hk_arb_rf__stride80_t);
+    int owner[2];
+    uint32_t ofs;
+
+    hk_qos_set_rate(&dev, m, HK_QOS_RD, 0x018000u, 4096u, 0x002000u, 8u);
+    hk_qos_set_rate(&dev, m, HK_QOS_WR, 0x020000u, 2048u, 0u, 0u);
+    hk_qos_set_out_limit(&dev, m, HK_QOS_RD, 3u);
+    hk_qos_set_out_limit(&dev, m, HK_QOS_WR, 0u);
+    hk_qos_set_latency(&dev, m, HK_QOS_WR, 200u, 8u, 2u, 1u, 3u);
+    /* QOS_CTRL, the rates and depths, OUT_LIMIT, LAT_TARGET, LAT_CFG, ELEV. */
+    hk_host_result(qos_word(m, 0x00u));
+    for (ofs = 0x10u; ofs <= 0x2Cu; ofs += 4u) {
+        hk_host_result(qos_word(m, ofs));
+    }
+    hk_host_result(qos_word(m, 0x08u));
+    hk_host_result(qos_word(m, 0x30u));
+    hk_host_result(qos_word(m, 0x34u));
+    hk_host_result(qos_word(m, 0x38u));
+    hk_host_result(hk_qos_take_elev_start(&dev, m));
+
+    hk_arb_set_qos(&dev, s, 1);
+    hk_host_result((uint32_t)hk_arb_set_send_limit(&dev, s, 1u, 300u));
+    hk_host_result(hk_rd(&dev, arb + (uint32_t)offsetof(hk_arb_rf__stride80_t, ARB_CTRL)));
+    hk_host_result(hk_rd(&dev, arb + (uint32_t)offsetof(hk_arb_rf__stride80_t, ARB_SEND_LIMIT)));
+
+    hk_irq_enable(&dev, HK_IRQ_STATUS_R__FAULT_bm | HK_IRQ_STATUS_R__TRACE_bm);
+    hk_irq_disable(&dev, HK_IRQ_STATUS_R__FAULT_bm);
+    hk_host_result(hk_rd(&dev, (uint32_t)offsetof(hk_regs_t, IRQ_ENABLE)));
+
+    /* Refused calls: nothing may be written. */
+    owner[0] = 0;
+    owner[1] = 99;
+    hk_host_result((uint32_t)hk_arb_program(&dev, s, 16u, 24u, 4u, owner));
+    hk_host_result((uint32_t)hk_arb_program(&dev, s, 16u, 2u, 4u, owner));
+    hk_host_result((uint32_t)hk_perf_bind(&dev, dev.cfg.perf_groups, 0, 0u, 0, 0u, 1));
+
+    /* The lock: from then on no table can be programmed. */
+    hk_host_result((uint32_t)hk_fw_lock(&dev, 0));
+    hk_host_result((uint32_t)hk_fw_program(&dev, 0u, NULL, 0u, 1));
+    hk_host_result(hk_rd(&dev, (uint32_t)offsetof(hk_regs_t, FLOG) +
+                                   (uint32_t)offsetof(hk_flog_rf_t, FW_GLOBAL)));
+    return HK_OK;
+}
+
 int hk_drv_prog_step(uint32_t step)
 {
     switch (step) {
@@ -328,6 +391,8 @@ int hk_drv_prog_step(uint32_t step)
         return step_dbg();
     case HK_STEP_SNAP:
         return step_snap();
+    case HK_STEP_REGS:
+        return step_regs();
     default:
         return HK_E_ARG;
     }

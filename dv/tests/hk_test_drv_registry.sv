@@ -3,15 +3,20 @@
 // not know).
 class hk_test_drv_registry;
   static function string names();
-    return "drv_smoke";
+    return "drv_smoke drv_regs";
   endfunction
 
   static function hk_test_base create(string name);
     hk_test_drv_smoke t0;
+    hk_test_drv_regs  t1;
     case (name)
       "drv_smoke": begin
         t0 = new();
         return t0;
+      end
+      "drv_regs": begin
+        t1 = new();
+        return t1;
       end
       default: return null;
     endcase

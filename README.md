@@ -288,10 +288,12 @@ Failing tests (all in `dv/known_failures.txt`):
   port_reset_mgr passed before the firewall's scoreboard joined: a regression of the
   testbench, not of the design (the firewall is in its reset state, allowing everything, in
   that test).
-- `drv_smoke` (both configurations): the RTL of this tree has no CFG3 and decodes ARB_SLOT in
-  the earlier {reserved, manager} form, so `hk_init` reports an inconsistent configuration and
-  the driver refuses the fabric-manager masks and slot owners; it passes only once the
-  fabric-manager change (architecture specification, "Fabric managers") is in the RTL.
+- `drv_smoke` and `drv_regs` (both configurations): the RTL of this tree has no CFG3 and
+  decodes ARB_SLOT in the earlier {reserved, manager} form, so `hk_init` reports an
+  inconsistent configuration and the driver refuses the fabric-manager masks, slot owners and
+  send limits; they can pass only once the fabric-manager change (architecture specification,
+  "Fabric managers") is in the RTL and in the testbench's register, firewall and fault-log
+  models.
 
 Features not built yet:
 - Debug AXI manager (an additional fabric manager index driven from registers) and the
