@@ -1,9 +1,10 @@
 // hk_xbar: Hickory-AXI top level. AXI4 crossbar with AXI5 atomics (AWATOP) for HK_NUM_MGR
 // manager ports and HK_NUM_SUB subordinate ports, configured by hk_cfg.vh.
 // Structure: per manager port hk_mgr_conv (clock, then width conversion) and hk_mgr_node
-// (slices, decoders, ID remappers, reorder buffers, W routing, decode-error responder); the
-// request crossbar hk_xbar_req (per-subordinate AW/AR arbitration, W-order FIFOs) and the
-// response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
+// (slices, decoders, ID remappers, reorder buffers, W routing, decode-error responder), then
+// the debug manager hk_dbg_mgr and its hk_mgr_node (fabric manager HK_DBG_IDX); the request
+// crossbar hk_xbar_req (per-subordinate AW/AR arbitration over the fabric managers, W-order
+// FIFOs) and the response crossbar hk_xbar_resp (per-manager B/R arbitration); per subordinate port
 // hk_sub_node (atomic engine, exclusive monitor, slices) and hk_sub_conv (width, then clock);
 // the register block hk_regs on aclk behind the APB clock converter hk_apb_cdc.
 // Latency with full slices, no contention, synchronous ports at the fabric width (fabric
@@ -132,8 +133,9 @@ module hk_xbar (
   localparam integer USER_W = HK_USER_W;
   localparam integer MGR_ID_W = HK_MGR_ID_W;
   `include "hk_fabric.vh"
-  // Names that hk_arb.vh expects.
-  localparam integer NUM_MGR = HK_NUM_MGR;
+  // Names that hk_arb.vh and hk_fw.vh expect: the arbiters and firewalls serve the fabric
+  // managers (the manager ports and the debug manager).
+  localparam integer NUM_MGR = HK_NUM_FMGR;
   localparam integer ARB_SLOTS = HK_ARB_SLOTS;
   `include "hk_arb.vh"
   `include "hk_qos.vh"
@@ -144,7 +146,9 @@ module hk_xbar (
   `include "hk_regs.vh"
 
   localparam [31:0] DATA_W_U = HK_DATA_W;
-  localparam integer NM = HK_NUM_MGR;
+  localparam integer NM = HK_NUM_MGR;  // manager ports
+  localparam integer NFM = HK_NUM_FMGR;  // fabric managers: the manager ports, then the debug one
+  localparam integer DBG = HK_DBG_IDX;  // fabric manager index of the debug manager
   localparam integer NS = HK_NUM_SUB;
   localparam integer MIW = HK_MGR_ID_W;
   localparam integer FIW = HK_FID_W;
@@ -176,6 +180,18 @@ module hk_xbar (
   endfunction
 
   localparam [31:0] MGR_DATA_SUM = mgr_data_lsb(NM);
+
+  // Manager node of the debug manager (fabric manager DBG): the debug manager issues one
+  // transaction at a time of at most 16 beats at the fabric width (debug manager page,
+  // "Transfer"). Two reads and two writes in flight, and a read reorder buffer of 32 beats
+  // (two 16-beat bursts), are the node's smallest sizes that cover such a burst with a second
+  // one issued behind it.
+  localparam integer DBG_MAX_OUT_RD = 2;
+  localparam integer DBG_MAX_OUT_WR = 2;
+  localparam integer DBG_ROB_RD_BEATS = 32;
+  // Transactions of one direction in flight at a subordinate: every manager port's, plus the
+  // debug manager's.
+  localparam integer SUB_OUT_MAX = NM * HK_MAX_OUT_WR + DBG_MAX_OUT_WR;
   localparam [31:0] SUB_DATA_SUM = sub_data_lsb(NS);
 
   // ---------------------------------------------------------------------------------------
@@ -359,40 +375,40 @@ module hk_xbar (
   );
 
   // ---------------------------------------------------------------------------------------
-  // Fabric streams between the manager nodes and the crossbars (index m)
-  wire [NM-1:0] top_aw_valid;
-  wire [NM-1:0] top_aw_ready;
-  wire [NM*RIW-1:0] top_aw_rid;
-  wire [NM*SIW-1:0] top_aw_sub;
-  wire [NM*HK_AX_W-1:0] top_aw_payload;
-  wire [NM-1:0] top_w_valid;
-  wire [NM-1:0] top_w_ready;
-  wire [NM*SIW-1:0] top_w_sub;
-  wire [NM*HK_W_W-1:0] top_w_payload;
-  wire [NM-1:0] top_ar_valid;
-  wire [NM-1:0] top_ar_ready;
-  wire [NM*RIW-1:0] top_ar_rid;
-  wire [NM*SIW-1:0] top_ar_sub;
-  wire [NM*HK_AX_W-1:0] top_ar_payload;
-  wire [NM-1:0] top_b_valid;
-  wire [NM-1:0] top_b_ready;
-  wire [NM*RIW-1:0] top_b_rid;
-  wire [NM*HK_RESP_W-1:0] top_b_resp;
-  wire [NM-1:0] top_r_valid;
-  wire [NM-1:0] top_r_ready;
-  wire [NM*(RIW+1)-1:0] top_r_rid;  // {write-table bit, rid}
-  wire [NM*HK_R_W-1:0] top_r_payload;
-  wire [NM-1:0] top_err_b_valid;
-  wire [NM-1:0] top_err_b_ready;
-  wire [NM*RIW-1:0] top_err_b_rid;
-  wire [NM*HK_RESP_W-1:0] top_err_b_resp;
-  wire [NM-1:0] top_err_r_valid;
-  wire [NM-1:0] top_err_r_ready;
-  wire [NM*(RIW+1)-1:0] top_err_r_rid;  // {write-table bit, rid}
-  wire [NM*HK_R_W-1:0] top_err_r_payload;
-  wire [2*NM-1:0] top_derr_valid;
-  wire [2*NM*ADDR_W-1:0] top_derr_addr;
-  wire [2*NM*MIW-1:0] top_derr_id;
+  // Fabric streams between the manager nodes and the crossbars (index m: fabric manager m)
+  wire [NFM-1:0] top_aw_valid;
+  wire [NFM-1:0] top_aw_ready;
+  wire [NFM*RIW-1:0] top_aw_rid;
+  wire [NFM*SIW-1:0] top_aw_sub;
+  wire [NFM*HK_AX_W-1:0] top_aw_payload;
+  wire [NFM-1:0] top_w_valid;
+  wire [NFM-1:0] top_w_ready;
+  wire [NFM*SIW-1:0] top_w_sub;
+  wire [NFM*HK_W_W-1:0] top_w_payload;
+  wire [NFM-1:0] top_ar_valid;
+  wire [NFM-1:0] top_ar_ready;
+  wire [NFM*RIW-1:0] top_ar_rid;
+  wire [NFM*SIW-1:0] top_ar_sub;
+  wire [NFM*HK_AX_W-1:0] top_ar_payload;
+  wire [NFM-1:0] top_b_valid;
+  wire [NFM-1:0] top_b_ready;
+  wire [NFM*RIW-1:0] top_b_rid;
+  wire [NFM*HK_RESP_W-1:0] top_b_resp;
+  wire [NFM-1:0] top_r_valid;
+  wire [NFM-1:0] top_r_ready;
+  wire [NFM*(RIW+1)-1:0] top_r_rid;  // {write-table bit, rid}
+  wire [NFM*HK_R_W-1:0] top_r_payload;
+  wire [NFM-1:0] top_err_b_valid;
+  wire [NFM-1:0] top_err_b_ready;
+  wire [NFM*RIW-1:0] top_err_b_rid;
+  wire [NFM*HK_RESP_W-1:0] top_err_b_resp;
+  wire [NFM-1:0] top_err_r_valid;
+  wire [NFM-1:0] top_err_r_ready;
+  wire [NFM*(RIW+1)-1:0] top_err_r_rid;  // {write-table bit, rid}
+  wire [NFM*HK_R_W-1:0] top_err_r_payload;
+  wire [2*NFM-1:0] top_derr_valid;
+  wire [2*NFM*ADDR_W-1:0] top_derr_addr;
+  wire [2*NFM*MIW-1:0] top_derr_id;
   // Response handshakes at each manager node's fabric-side AXI (the mgc_ streams), for the
   // trace: B, and R with RLAST, with the manager ID and the response.
   wire [NM-1:0] top_trc_b_valid;
@@ -401,9 +417,9 @@ module hk_xbar (
   wire [NM-1:0] top_trc_r_valid;
   wire [NM*MIW-1:0] top_trc_r_id;
   wire [NM*HK_RESP_W-1:0] top_trc_r_resp;
-  wire [2*NM*HK_PROT_W-1:0] top_derr_prot;
-  wire [2*NM*HK_LEN_W-1:0] top_derr_len;
-  wire [2*NM*HK_SIZE_W-1:0] top_derr_size;
+  wire [2*NFM*HK_PROT_W-1:0] top_derr_prot;
+  wire [2*NFM*HK_LEN_W-1:0] top_derr_len;
+  wire [2*NFM*HK_SIZE_W-1:0] top_derr_size;
   // Firewalls, per subordinate s: configuration from hk_fw_regs, commit handshake, status.
   wire [NS*HK_FW_CFG_W-1:0] top_fw_cfg;
   wire [NS-1:0] top_fw_commit_req;
@@ -414,10 +430,11 @@ module hk_xbar (
   wire top_fw_cfg_evt;
   wire top_fw_lock;
   wire top_fw_secure;
-  // Fault events: 2m read / 2m+1 write decode error of manager m; 2NM+2s read / 2NM+2s+1 write
-  // firewall denial at subordinate s (hk_fault_log's order).
-  wire [2*NM+2*NS-1:0] top_flt_valid;
-  wire [(2*NM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
+  // Fault events: 2m read / 2m+1 write decode error of fabric manager m (the debug manager's
+  // pair is 2 DBG, 2 DBG + 1); 2NFM+2s read / 2NFM+2s+1 write firewall denial at subordinate s
+  // (hk_fault_log's order).
+  wire [2*NFM+2*NS-1:0] top_flt_valid;
+  wire [(2*NFM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
   // Performance events of the firewalls: the drains feed the performance monitor; the denial
   // pulses have no consumer (the fault log takes the denials' records).
   (* maybe_unused *)
@@ -426,20 +443,20 @@ module hk_xbar (
   wire [NS-1:0] top_unused_fw_ar_deny;
   wire [NS-1:0] top_fw_evt_aw_drain;
   wire [NS-1:0] top_fw_evt_ar_drain;
-  // Idle status per manager node: read by the outstanding-transaction snapshot of the register
-  // block, which is not built yet (README, known issues).
+  // Idle status per manager node (fabric manager m): no reader (the outstanding-transaction
+  // snapshot reads the remappers' totals instead).
   (* maybe_unused *)
-  wire [NM-1:0] top_wr_idle;
+  wire [NFM-1:0] top_wr_idle;
   (* maybe_unused *)
-  wire [NM-1:0] top_rd_idle;
+  wire [NFM-1:0] top_rd_idle;
   // Stall causes per manager node: inputs of the performance monitor.
   wire [NM-1:0] top_rd_stall_full;
   wire [NM-1:0] top_rd_stall_dest;
   wire [NM-1:0] top_rd_stall_space;
   wire [NM-1:0] top_wr_stall_full;
 
-  // Clock converter status per port (fabric clock): inputs of the outstanding-transaction
-  // snapshot of the register block, which is not built yet (README, known issues).
+  // Clock converter status per port (fabric clock): no reader (the outstanding-transaction
+  // snapshot does not include the clock converters).
   localparam integer PCW = $clog2(HK_PORT_MAX_OUT + 1);
   (* maybe_unused *)
   wire [NM-1:0] top_unused_mgr_port_down;
@@ -468,14 +485,14 @@ module hk_xbar (
   (* maybe_unused *)
   wire [2*NS-1:0] top_unused_arb_evt_other_used;
   (* maybe_unused *)
-  wire [2*NS*NM-1:0] top_unused_arb_evt_wait;
-  // Arbitration state and W-order wait for the performance monitor.
-  wire [2*NS*NM-1:0] top_arb_evt_req;
-  wire [2*NS*NM-1:0] top_arb_evt_take;
+  wire [2*NS*NFM-1:0] top_unused_arb_evt_wait;
+  // Arbitration state and W-order wait for the performance monitor, per fabric manager.
+  wire [2*NS*NFM-1:0] top_arb_evt_req;
+  wire [2*NS*NFM-1:0] top_arb_evt_take;
   wire [2*NS-1:0] top_arb_evt_lvl1;
-  wire [2*NS*NM-1:0] top_arb_evt_owner;
+  wire [2*NS*NFM-1:0] top_arb_evt_owner;
   wire [2*NS-1:0] top_arb_evt_reserved;
-  wire [NS*NM-1:0] top_w_order_wait;
+  wire [NS*NFM-1:0] top_w_order_wait;
 
   // Per-transaction latency per manager at the fabric-side AXI (doc/units/perf.rst,
   // "Transaction latency"); consumed by the trace unit and the performance monitor.
@@ -485,6 +502,34 @@ module hk_xbar (
   wire [16*NM-1:0] top_lat_rd_cycles;
   wire [NM-1:0] top_lat_wr_valid;
   wire [16*NM-1:0] top_lat_wr_cycles;
+
+  // Outstanding-transaction snapshot (doc/units/snapshot.rst): every manager node's remapper
+  // tables and totals, reorder occupancy and transaction events (index m; entry e of m at
+  // m*SNE+e), wires from the nodes' registers into hk_snap.
+  localparam integer SNE = 1 << RIW;  // remapper entries per manager and direction
+  localparam integer SDW = SIW + 1;  // destination {decode error, subordinate index}
+  localparam integer SCW = HK_SNAP_CNT_W;
+  localparam integer SBW = HK_SNAP_BEATS_W;
+  wire [NFM*SNE-1:0] top_snp_rd_valid;
+  wire [NFM*SNE*MIW-1:0] top_snp_rd_id;
+  wire [NFM*SNE*SDW-1:0] top_snp_rd_dest;
+  wire [NFM*SNE*SCW-1:0] top_snp_rd_cnt;
+  wire [NFM*SCW-1:0] top_snp_rd_total;
+  wire [NFM*SBW-1:0] top_snp_rd_beats;
+  wire [NFM*SNE-1:0] top_snp_wr_valid;
+  wire [NFM*SNE*MIW-1:0] top_snp_wr_id;
+  wire [NFM*SNE*SDW-1:0] top_snp_wr_dest;
+  wire [NFM*SNE*SCW-1:0] top_snp_wr_cnt;
+  wire [NFM*SCW-1:0] top_snp_wr_total;
+  wire [NFM*SCW-1:0] top_snp_wr_held;
+  wire [NFM-1:0] top_snp_rd_acc;
+  wire [NFM*TAG_RD_W-1:0] top_snp_rd_acc_tag;
+  wire [NFM-1:0] top_snp_rd_cpl;
+  wire [NFM*TAG_RD_W-1:0] top_snp_rd_cpl_tag;
+  wire [NFM-1:0] top_snp_wr_acc;
+  wire [NFM*TAG_WR_W-1:0] top_snp_wr_acc_tag;
+  wire [NFM-1:0] top_snp_wr_cpl;
+  wire [NFM*TAG_WR_W-1:0] top_snp_wr_cpl_tag;
 
   // Performance monitor observation vectors (doc/units/perf.rst, "Observation points"):
   // manager m's fabric-side AXI (mgc) and the subordinate nodes' fabric-side request fields.
@@ -935,8 +980,32 @@ module hk_xbar (
           .lat_wr_alloc_o    (mgc_lat_wr_alloc),
           .lat_wr_alloc_tag_o(mgc_lat_wr_alloc_tag),
           .lat_b_dlv_o       (mgc_lat_b_dlv),
-          .lat_b_tag_o       (mgc_lat_b_tag)
+          .lat_b_tag_o       (mgc_lat_b_tag),
+          // Snapshot observation
+          .obs_rd_valid_o    (top_snp_rd_valid[gm*SNE+:SNE]),
+          .obs_rd_id_o       (top_snp_rd_id[gm*SNE*MIW+:SNE*MIW]),
+          .obs_rd_dest_o     (top_snp_rd_dest[gm*SNE*SDW+:SNE*SDW]),
+          .obs_rd_cnt_o      (top_snp_rd_cnt[gm*SNE*SCW+:SNE*SCW]),
+          .obs_rd_total_o    (top_snp_rd_total[gm*SCW+:SCW]),
+          .obs_rd_beats_o    (top_snp_rd_beats[gm*SBW+:SBW]),
+          .obs_wr_valid_o    (top_snp_wr_valid[gm*SNE+:SNE]),
+          .obs_wr_id_o       (top_snp_wr_id[gm*SNE*MIW+:SNE*MIW]),
+          .obs_wr_dest_o     (top_snp_wr_dest[gm*SNE*SDW+:SNE*SDW]),
+          .obs_wr_cnt_o      (top_snp_wr_cnt[gm*SNE*SCW+:SNE*SCW]),
+          .obs_wr_total_o    (top_snp_wr_total[gm*SCW+:SCW]),
+          .obs_wr_held_o     (top_snp_wr_held[gm*SCW+:SCW])
       );
+
+      // Snapshot events: acceptance and completion by reorder tag (a read completes on its
+      // RLAST into the manager-port slice; an atomic's R beats complete nothing).
+      assign top_snp_rd_acc[gm] = mgc_lat_rd_alloc;
+      assign top_snp_rd_acc_tag[gm*TAG_RD_W+:TAG_RD_W] = mgc_lat_rd_alloc_tag;
+      assign top_snp_rd_cpl[gm] = mgc_lat_r_last && mgc_lat_r_read;
+      assign top_snp_rd_cpl_tag[gm*TAG_RD_W+:TAG_RD_W] = mgc_lat_r_tag;
+      assign top_snp_wr_acc[gm] = mgc_lat_wr_alloc;
+      assign top_snp_wr_acc_tag[gm*TAG_WR_W+:TAG_WR_W] = mgc_lat_wr_alloc_tag;
+      assign top_snp_wr_cpl[gm] = mgc_lat_b_dlv;
+      assign top_snp_wr_cpl_tag[gm*TAG_WR_W+:TAG_WR_W] = mgc_lat_b_tag;
 
       // Observation by the performance monitor: this manager's fabric-side AXI.
       assign top_pm_ar_valid[gm] = mgc_arvalid;
@@ -1005,9 +1074,254 @@ module hk_xbar (
   endgenerate
 
   // ---------------------------------------------------------------------------------------
+  // Debug manager's AXI towards its manager node (fabric clock, fabric width). The debug
+  // manager has no clock or width converter and no QoS regulator; the performance monitor's
+  // manager-port groups, the latency units and the trace's manager-side sources observe the
+  // manager ports only.
+  wire dbm_awvalid;
+  wire dbm_awready;
+  wire [MIW-1:0] dbm_awid;
+  wire [ADDR_W-1:0] dbm_awaddr;
+  wire [HK_LEN_W-1:0] dbm_awlen;
+  wire [HK_SIZE_W-1:0] dbm_awsize;
+  wire [HK_BURST_W-1:0] dbm_awburst;
+  wire [HK_LOCK_W-1:0] dbm_awlock;
+  wire [HK_CACHE_W-1:0] dbm_awcache;
+  wire [HK_PROT_W-1:0] dbm_awprot;
+  wire [HK_QOS_W-1:0] dbm_awqos;
+  wire [USER_W-1:0] dbm_awuser;
+  wire [HK_ATOP_W-1:0] dbm_awatop;
+  wire dbm_wvalid;
+  wire dbm_wready;
+  wire [DATA_W-1:0] dbm_wdata;
+  wire [DATA_W/8-1:0] dbm_wstrb;
+  wire dbm_wlast;
+  wire dbm_bvalid;
+  wire dbm_bready;
+  wire [MIW-1:0] dbm_bid;
+  wire [HK_RESP_W-1:0] dbm_bresp;
+  wire dbm_arvalid;
+  wire dbm_arready;
+  wire [MIW-1:0] dbm_arid;
+  wire [ADDR_W-1:0] dbm_araddr;
+  wire [HK_LEN_W-1:0] dbm_arlen;
+  wire [HK_SIZE_W-1:0] dbm_arsize;
+  wire [HK_BURST_W-1:0] dbm_arburst;
+  wire [HK_LOCK_W-1:0] dbm_arlock;
+  wire [HK_CACHE_W-1:0] dbm_arcache;
+  wire [HK_PROT_W-1:0] dbm_arprot;
+  wire [HK_QOS_W-1:0] dbm_arqos;
+  wire [USER_W-1:0] dbm_aruser;
+  wire dbm_rvalid;
+  wire dbm_rready;
+  wire [MIW-1:0] dbm_rid;
+  wire [DATA_W-1:0] dbm_rdata;
+  wire [HK_RESP_W-1:0] dbm_rresp;
+  wire dbm_rlast;
+
+  // The debug manager itself (u_dbg_mgr) sits with the register-bus blocks below.
+
+  // Manager node of fabric manager DBG: the same node as a manager port's, connected to the
+  // crossbars like the others; its decode-error events go to the fault log (event pair
+  // 2 DBG, 2 DBG + 1).
+  generate
+    if (1) begin : g_dbg
+      localparam integer DBG_TAG_RD_W = (DBG_MAX_OUT_RD > 1) ? $clog2(DBG_MAX_OUT_RD) : 1;
+      localparam integer DBG_TAG_WR_W = (DBG_MAX_OUT_WR > 1) ? $clog2(DBG_MAX_OUT_WR) : 1;
+      // Outputs with no consumer for the debug manager: the stall causes (the performance
+      // monitor's manager-port groups observe the manager ports only). Its reorder tags feed
+      // the snapshot only (no latency unit).
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_full;
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_dest;
+      (* maybe_unused *)
+      wire dbg_unused_rd_stall_space;
+      (* maybe_unused *)
+      wire dbg_unused_wr_stall_full;
+      wire dbg_lat_rd_alloc;
+      wire [DBG_TAG_RD_W-1:0] dbg_lat_rd_alloc_tag;
+      wire dbg_lat_r_last;
+      wire dbg_lat_r_read;
+      wire [DBG_TAG_RD_W-1:0] dbg_lat_r_tag;
+      wire dbg_lat_wr_alloc;
+      wire [DBG_TAG_WR_W-1:0] dbg_lat_wr_alloc_tag;
+      wire dbg_lat_b_dlv;
+      wire [DBG_TAG_WR_W-1:0] dbg_lat_b_tag;
+
+      hk_mgr_node #(
+          .MGR_IDX     (DBG),
+          .NUM_SUB     (NS),
+          .SUB_IDX_W   (SIW),
+          .ADDR_W      (ADDR_W),
+          .DATA_W      (DATA_W),
+          .USER_W      (USER_W),
+          .MGR_ID_W    (MIW),
+          .RID_W       (RIW),
+          .MAX_OUT_RD  (DBG_MAX_OUT_RD),
+          .MAX_OUT_WR  (DBG_MAX_OUT_WR),
+          .ROB_RD_BEATS(DBG_ROB_RD_BEATS),
+          .NUM_RULES   (HK_NUM_RULES),
+          .RULE_BASE   (HK_RULE_BASE),
+          .RULE_MASK   (HK_RULE_MASK),
+          .RULE_SUB    (HK_RULE_SUB),
+          .RULE_REGION (HK_RULE_REGION),
+          .SLICE       (HK_MGR_SLICE)
+      ) u_mgr_node (
+          .clk_i             (aclk),
+          .rst_ni            (top_fabric_rst_n),
+          // AXI at the fabric width, from the debug manager
+          .axi_awvalid_i     (dbm_awvalid),
+          .axi_awready_o     (dbm_awready),
+          .axi_awid_i        (dbm_awid),
+          .axi_awaddr_i      (dbm_awaddr),
+          .axi_awlen_i       (dbm_awlen),
+          .axi_awsize_i      (dbm_awsize),
+          .axi_awburst_i     (dbm_awburst),
+          .axi_awlock_i      (dbm_awlock),
+          .axi_awcache_i     (dbm_awcache),
+          .axi_awprot_i      (dbm_awprot),
+          .axi_awqos_i       (dbm_awqos),
+          .axi_awuser_i      (dbm_awuser),
+          .axi_awatop_i      (dbm_awatop),
+          .axi_wvalid_i      (dbm_wvalid),
+          .axi_wready_o      (dbm_wready),
+          .axi_wdata_i       (dbm_wdata),
+          .axi_wstrb_i       (dbm_wstrb),
+          .axi_wlast_i       (dbm_wlast),
+          .axi_bvalid_o      (dbm_bvalid),
+          .axi_bready_i      (dbm_bready),
+          .axi_bid_o         (dbm_bid),
+          .axi_bresp_o       (dbm_bresp),
+          .axi_arvalid_i     (dbm_arvalid),
+          .axi_arready_o     (dbm_arready),
+          .axi_arid_i        (dbm_arid),
+          .axi_araddr_i      (dbm_araddr),
+          .axi_arlen_i       (dbm_arlen),
+          .axi_arsize_i      (dbm_arsize),
+          .axi_arburst_i     (dbm_arburst),
+          .axi_arlock_i      (dbm_arlock),
+          .axi_arcache_i     (dbm_arcache),
+          .axi_arprot_i      (dbm_arprot),
+          .axi_arqos_i       (dbm_arqos),
+          .axi_aruser_i      (dbm_aruser),
+          .axi_rvalid_o      (dbm_rvalid),
+          .axi_rready_i      (dbm_rready),
+          .axi_rid_o         (dbm_rid),
+          .axi_rdata_o       (dbm_rdata),
+          .axi_rresp_o       (dbm_rresp),
+          .axi_rlast_o       (dbm_rlast),
+          // AW, W, AR towards the request crossbar
+          .aw_valid_o        (top_aw_valid[DBG]),
+          .aw_ready_i        (top_aw_ready[DBG]),
+          .aw_rid_o          (top_aw_rid[DBG*RIW+:RIW]),
+          .aw_sub_o          (top_aw_sub[DBG*SIW+:SIW]),
+          .aw_payload_o      (top_aw_payload[DBG*HK_AX_W+:HK_AX_W]),
+          .w_valid_o         (top_w_valid[DBG]),
+          .w_ready_i         (top_w_ready[DBG]),
+          .w_sub_o           (top_w_sub[DBG*SIW+:SIW]),
+          .w_payload_o       (top_w_payload[DBG*HK_W_W+:HK_W_W]),
+          .ar_valid_o        (top_ar_valid[DBG]),
+          .ar_ready_i        (top_ar_ready[DBG]),
+          .ar_rid_o          (top_ar_rid[DBG*RIW+:RIW]),
+          .ar_sub_o          (top_ar_sub[DBG*SIW+:SIW]),
+          .ar_payload_o      (top_ar_payload[DBG*HK_AX_W+:HK_AX_W]),
+          // B, R from the response crossbar
+          .b_valid_i         (top_b_valid[DBG]),
+          .b_ready_o         (top_b_ready[DBG]),
+          .b_rid_i           (top_b_rid[DBG*RIW+:RIW]),
+          .b_resp_i          (top_b_resp[DBG*HK_RESP_W+:HK_RESP_W]),
+          .r_valid_i         (top_r_valid[DBG]),
+          .r_ready_o         (top_r_ready[DBG]),
+          .r_rid_i           (top_r_rid[DBG*(RIW+1)+:RIW+1]),
+          .r_payload_i       (top_r_payload[DBG*HK_R_W+:HK_R_W]),
+          // Decode-error responses towards the response crossbar
+          .err_b_valid_o     (top_err_b_valid[DBG]),
+          .err_b_ready_i     (top_err_b_ready[DBG]),
+          .err_b_rid_o       (top_err_b_rid[DBG*RIW+:RIW]),
+          .err_b_resp_o      (top_err_b_resp[DBG*HK_RESP_W+:HK_RESP_W]),
+          .err_r_valid_o     (top_err_r_valid[DBG]),
+          .err_r_ready_i     (top_err_r_ready[DBG]),
+          .err_r_rid_o       (top_err_r_rid[DBG*(RIW+1)+:RIW+1]),
+          .err_r_payload_o   (top_err_r_payload[DBG*HK_R_W+:HK_R_W]),
+          // Decode-error events towards the fault log
+          .derr_aw_valid_o   (top_derr_valid[2*DBG+1]),
+          .derr_aw_addr_o    (top_derr_addr[(2*DBG+1)*ADDR_W+:ADDR_W]),
+          .derr_aw_id_o      (top_derr_id[(2*DBG+1)*MIW+:MIW]),
+          .derr_aw_prot_o    (top_derr_prot[(2*DBG+1)*HK_PROT_W+:HK_PROT_W]),
+          .derr_aw_len_o     (top_derr_len[(2*DBG+1)*HK_LEN_W+:HK_LEN_W]),
+          .derr_aw_size_o    (top_derr_size[(2*DBG+1)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_ar_valid_o   (top_derr_valid[2*DBG]),
+          .derr_ar_addr_o    (top_derr_addr[(2*DBG)*ADDR_W+:ADDR_W]),
+          .derr_ar_id_o      (top_derr_id[(2*DBG)*MIW+:MIW]),
+          .derr_ar_prot_o    (top_derr_prot[(2*DBG)*HK_PROT_W+:HK_PROT_W]),
+          .derr_ar_len_o     (top_derr_len[(2*DBG)*HK_LEN_W+:HK_LEN_W]),
+          .derr_ar_size_o    (top_derr_size[(2*DBG)*HK_SIZE_W+:HK_SIZE_W]),
+          // Status
+          .wr_idle_o         (top_wr_idle[DBG]),
+          .rd_idle_o         (top_rd_idle[DBG]),
+          // Stall causes (no consumer)
+          .rd_stall_full_o   (dbg_unused_rd_stall_full),
+          .rd_stall_dest_o   (dbg_unused_rd_stall_dest),
+          .rd_stall_space_o  (dbg_unused_rd_stall_space),
+          .wr_stall_full_o   (dbg_unused_wr_stall_full),
+          // Reorder tags (the snapshot's events)
+          .lat_rd_alloc_o    (dbg_lat_rd_alloc),
+          .lat_rd_alloc_tag_o(dbg_lat_rd_alloc_tag),
+          .lat_r_last_o      (dbg_lat_r_last),
+          .lat_r_read_o      (dbg_lat_r_read),
+          .lat_r_tag_o       (dbg_lat_r_tag),
+          .lat_wr_alloc_o    (dbg_lat_wr_alloc),
+          .lat_wr_alloc_tag_o(dbg_lat_wr_alloc_tag),
+          .lat_b_dlv_o       (dbg_lat_b_dlv),
+          .lat_b_tag_o       (dbg_lat_b_tag),
+          // Snapshot observation
+          .obs_rd_valid_o    (top_snp_rd_valid[DBG*SNE+:SNE]),
+          .obs_rd_id_o       (top_snp_rd_id[DBG*SNE*MIW+:SNE*MIW]),
+          .obs_rd_dest_o     (top_snp_rd_dest[DBG*SNE*SDW+:SNE*SDW]),
+          .obs_rd_cnt_o      (top_snp_rd_cnt[DBG*SNE*SCW+:SNE*SCW]),
+          .obs_rd_total_o    (top_snp_rd_total[DBG*SCW+:SCW]),
+          .obs_rd_beats_o    (top_snp_rd_beats[DBG*SBW+:SBW]),
+          .obs_wr_valid_o    (top_snp_wr_valid[DBG*SNE+:SNE]),
+          .obs_wr_id_o       (top_snp_wr_id[DBG*SNE*MIW+:SNE*MIW]),
+          .obs_wr_dest_o     (top_snp_wr_dest[DBG*SNE*SDW+:SNE*SDW]),
+          .obs_wr_cnt_o      (top_snp_wr_cnt[DBG*SNE*SCW+:SNE*SCW]),
+          .obs_wr_total_o    (top_snp_wr_total[DBG*SCW+:SCW]),
+          .obs_wr_held_o     (top_snp_wr_held[DBG*SCW+:SCW])
+      );
+
+      // Snapshot events of the debug manager (tags zero-extended to the manager ports' width).
+      assign top_snp_rd_acc[DBG] = dbg_lat_rd_alloc;
+      assign top_snp_rd_acc_tag[DBG*TAG_RD_W+:DBG_TAG_RD_W] = dbg_lat_rd_alloc_tag;
+      assign top_snp_rd_cpl[DBG] = dbg_lat_r_last && dbg_lat_r_read;
+      assign top_snp_rd_cpl_tag[DBG*TAG_RD_W+:DBG_TAG_RD_W] = dbg_lat_r_tag;
+      assign top_snp_wr_acc[DBG] = dbg_lat_wr_alloc;
+      assign top_snp_wr_acc_tag[DBG*TAG_WR_W+:DBG_TAG_WR_W] = dbg_lat_wr_alloc_tag;
+      assign top_snp_wr_cpl[DBG] = dbg_lat_b_dlv;
+      assign top_snp_wr_cpl_tag[DBG*TAG_WR_W+:DBG_TAG_WR_W] = dbg_lat_b_tag;
+      if (TAG_RD_W > DBG_TAG_RD_W) begin : g_rd_tag_ext
+        assign top_snp_rd_acc_tag[DBG*TAG_RD_W+DBG_TAG_RD_W+:TAG_RD_W-DBG_TAG_RD_W] = {
+          (TAG_RD_W - DBG_TAG_RD_W) {1'b0}
+        };
+        assign top_snp_rd_cpl_tag[DBG*TAG_RD_W+DBG_TAG_RD_W+:TAG_RD_W-DBG_TAG_RD_W] = {
+          (TAG_RD_W - DBG_TAG_RD_W) {1'b0}
+        };
+      end
+      if (TAG_WR_W > DBG_TAG_WR_W) begin : g_wr_tag_ext
+        assign top_snp_wr_acc_tag[DBG*TAG_WR_W+DBG_TAG_WR_W+:TAG_WR_W-DBG_TAG_WR_W] = {
+          (TAG_WR_W - DBG_TAG_WR_W) {1'b0}
+        };
+        assign top_snp_wr_cpl_tag[DBG*TAG_WR_W+DBG_TAG_WR_W+:TAG_WR_W-DBG_TAG_WR_W] = {
+          (TAG_WR_W - DBG_TAG_WR_W) {1'b0}
+        };
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
   // Request crossbar: AW/AR arbitration per subordinate, W ordering
   hk_xbar_req #(
-      .NUM_MGR      (NM),
+      .NUM_MGR      (NFM),
       .NUM_SUB      (NS),
       .MGR_IDX_W    (HK_MGR_IDX_W),
       .SUB_IDX_W    (SIW),
@@ -1070,7 +1384,7 @@ module hk_xbar (
   // ---------------------------------------------------------------------------------------
   // Response crossbar: B/R arbitration per manager, with each manager's error responder
   hk_xbar_resp #(
-      .NUM_MGR  (NM),
+      .NUM_MGR  (NFM),
       .NUM_SUB  (NS),
       .MGR_IDX_W(HK_MGR_IDX_W),
       .RID_W    (RIW),
@@ -1184,7 +1498,7 @@ module hk_xbar (
       hk_sub_node #(
           .FID_W(FIW),
           .MGR_IDX_W(HK_MGR_IDX_W),
-          .NUM_MGR(NM),
+          .NUM_MGR(NFM),
           .RID_W(RIW),
           .ADDR_W(ADDR_W),
           .DATA_W(DATA_W),
@@ -1195,7 +1509,7 @@ module hk_xbar (
           .NATIVE_ATOMIC(NATIVE_ATOMIC),
           .EXCL_MONITORS(HK_EXCL_MONITORS),
           .FW_REGIONS(HK_FW_REGIONS),
-          .OUT_MAX(NM * HK_MAX_OUT_WR)
+          .OUT_MAX(SUB_OUT_MAX)
       ) u_sub_node (
           .clk_i          (aclk),
           .rst_ni         (top_fabric_rst_n),
@@ -1203,10 +1517,10 @@ module hk_xbar (
           .fw_cfg_i       (top_fw_cfg[gs*HK_FW_CFG_W+:HK_FW_CFG_W]),
           .fw_commit_req_i(top_fw_commit_req[gs]),
           .fw_commit_ack_o(top_fw_commit_ack[gs]),
-          .flt_aw_valid_o (top_flt_valid[2*NM+2*gs+1]),
-          .flt_aw_rec_o   (top_flt_rec[(2*NM+2*gs+1)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
-          .flt_ar_valid_o (top_flt_valid[2*NM+2*gs]),
-          .flt_ar_rec_o   (top_flt_rec[(2*NM+2*gs)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .flt_aw_valid_o (top_flt_valid[2*NFM+2*gs+1]),
+          .flt_aw_rec_o   (top_flt_rec[(2*NFM+2*gs+1)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
+          .flt_ar_valid_o (top_flt_valid[2*NFM+2*gs]),
+          .flt_ar_rec_o   (top_flt_rec[(2*NFM+2*gs)*HK_FLT_SRC_W+:HK_FLT_SRC_W]),
           .evt_aw_deny_o  (top_unused_fw_aw_deny[gs]),
           .evt_ar_deny_o  (top_unused_fw_ar_deny[gs]),
           .evt_aw_drain_o (top_fw_evt_aw_drain[gs]),
@@ -1454,16 +1768,140 @@ module hk_xbar (
   wire        top_rb_ack_trace;
   wire [31:0] top_rb_rdata_trace;
   wire        top_rb_err_trace;
+  wire        top_rb_ack_dbg;
+  wire [31:0] top_rb_rdata_dbg;
+  wire        top_rb_err_dbg;
+
+  wire        top_rb_ack_snap;
+  wire [31:0] top_rb_rdata_snap;
+  wire        top_rb_err_snap;
 
   // Every unit block drives its own top_rb_* wires (u_qos_regs, u_fw_regs, u_fault_log,
-  // u_perf, u_trace).
+  // u_perf, u_trace, u_dbg_mgr, u_snap).
 
   assign top_rb_ack = top_rb_ack_qos | top_rb_ack_fw | top_rb_ack_flog | top_rb_ack_perf |
-      top_rb_ack_trace;
+      top_rb_ack_trace | top_rb_ack_dbg | top_rb_ack_snap;
   assign top_rb_rdata = top_rb_rdata_qos | top_rb_rdata_fw | top_rb_rdata_flog |
-      top_rb_rdata_perf | top_rb_rdata_trace;
+      top_rb_rdata_perf | top_rb_rdata_trace | top_rb_rdata_dbg | top_rb_rdata_snap;
   assign top_rb_err = top_rb_err_qos | top_rb_err_fw | top_rb_err_flog | top_rb_err_perf |
-      top_rb_err_trace;
+      top_rb_err_trace | top_rb_err_dbg | top_rb_err_snap;
+
+  // Debug manager (doc/units/dbg.rst): fabric manager HK_DBG_IDX, driven from its registers
+  // at 0x3400-0x3FFF; its AXI (dbm_*) goes to the manager node g_dbg, its events to
+  // IRQ_STATUS bits HK_IRQ_DBG_DONE and HK_IRQ_DBG_ERR.
+  wire top_irq_dbg_done;  // a debug-manager transfer completed
+  wire top_irq_dbg_err;  // a START was refused, or a transfer ended with SLVERR or DECERR
+
+  hk_dbg_mgr #(
+      .ADDR_W  (ADDR_W),
+      .DATA_W  (DATA_W),
+      .USER_W  (USER_W),
+      .MGR_ID_W(MIW)
+  ) u_dbg_mgr (
+      .clk_i      (aclk),
+      .rst_ni     (top_fabric_rst_n),
+      .rb_req_i   (top_rb_req),
+      .rb_write_i (top_rb_write),
+      .rb_addr_i  (top_rb_addr),
+      .rb_wdata_i (top_rb_wdata),
+      .rb_strb_i  (top_rb_strb),
+      .rb_prot_i  (top_rb_prot),
+      .rb_ack_o   (top_rb_ack_dbg),
+      .rb_rdata_o (top_rb_rdata_dbg),
+      .rb_err_o   (top_rb_err_dbg),
+      .m_awvalid_o(dbm_awvalid),
+      .m_awready_i(dbm_awready),
+      .m_awid_o   (dbm_awid),
+      .m_awaddr_o (dbm_awaddr),
+      .m_awlen_o  (dbm_awlen),
+      .m_awsize_o (dbm_awsize),
+      .m_awburst_o(dbm_awburst),
+      .m_awlock_o (dbm_awlock),
+      .m_awcache_o(dbm_awcache),
+      .m_awprot_o (dbm_awprot),
+      .m_awqos_o  (dbm_awqos),
+      .m_awuser_o (dbm_awuser),
+      .m_awatop_o (dbm_awatop),
+      .m_wvalid_o (dbm_wvalid),
+      .m_wready_i (dbm_wready),
+      .m_wdata_o  (dbm_wdata),
+      .m_wstrb_o  (dbm_wstrb),
+      .m_wlast_o  (dbm_wlast),
+      .m_bvalid_i (dbm_bvalid),
+      .m_bready_o (dbm_bready),
+      .m_bid_i    (dbm_bid),
+      .m_bresp_i  (dbm_bresp),
+      .m_arvalid_o(dbm_arvalid),
+      .m_arready_i(dbm_arready),
+      .m_arid_o   (dbm_arid),
+      .m_araddr_o (dbm_araddr),
+      .m_arlen_o  (dbm_arlen),
+      .m_arsize_o (dbm_arsize),
+      .m_arburst_o(dbm_arburst),
+      .m_arlock_o (dbm_arlock),
+      .m_arcache_o(dbm_arcache),
+      .m_arprot_o (dbm_arprot),
+      .m_arqos_o  (dbm_arqos),
+      .m_aruser_o (dbm_aruser),
+      .m_rvalid_i (dbm_rvalid),
+      .m_rready_o (dbm_rready),
+      .m_rid_i    (dbm_rid),
+      .m_rdata_i  (dbm_rdata),
+      .m_rresp_i  (dbm_rresp),
+      .m_rlast_i  (dbm_rlast),
+      .evt_done_o (top_irq_dbg_done),
+      .evt_err_o  (top_irq_dbg_err)
+  );
+
+  // Outstanding-transaction snapshot (0x4000-0x7FFF): a frozen copy of every fabric manager
+  // node's remapper tables, reorder occupancy and oldest-transaction ages (the debug manager's
+  // last); never stalls traffic.
+  hk_snap #(
+      .NUM_FMGR    (NFM),
+      .MGR_ID_W    (MIW),
+      .SUB_IDX_W   (SIW),
+      .RID_W       (RIW),
+      .TAG_RD_W    (TAG_RD_W),
+      .TAG_WR_W    (TAG_WR_W),
+      .MAX_OUT_RD_M({DBG_MAX_OUT_RD[7:0], {NM{HK_MAX_OUT_RD[7:0]}}}),
+      .MAX_OUT_WR_M({DBG_MAX_OUT_WR[7:0], {NM{HK_MAX_OUT_WR[7:0]}}})
+  ) u_snap (
+      .clk_i       (aclk),
+      .rst_ni      (top_fabric_rst_n),
+      // Register bus
+      .rb_req_i    (top_rb_req),
+      .rb_write_i  (top_rb_write),
+      .rb_addr_i   (top_rb_addr),
+      .rb_wdata_i  (top_rb_wdata),
+      .rb_strb_i   (top_rb_strb),
+      .rb_prot_i   (top_rb_prot),
+      .rb_ack_o    (top_rb_ack_snap),
+      .rb_rdata_o  (top_rb_rdata_snap),
+      .rb_err_o    (top_rb_err_snap),
+      // Time base
+      .time_i      (top_time),
+      // Manager nodes
+      .rd_valid_i  (top_snp_rd_valid),
+      .rd_id_i     (top_snp_rd_id),
+      .rd_dest_i   (top_snp_rd_dest),
+      .rd_cnt_i    (top_snp_rd_cnt),
+      .rd_total_i  (top_snp_rd_total),
+      .rd_beats_i  (top_snp_rd_beats),
+      .wr_valid_i  (top_snp_wr_valid),
+      .wr_id_i     (top_snp_wr_id),
+      .wr_dest_i   (top_snp_wr_dest),
+      .wr_cnt_i    (top_snp_wr_cnt),
+      .wr_total_i  (top_snp_wr_total),
+      .wr_held_i   (top_snp_wr_held),
+      .rd_acc_i    (top_snp_rd_acc),
+      .rd_acc_tag_i(top_snp_rd_acc_tag),
+      .rd_cpl_i    (top_snp_rd_cpl),
+      .rd_cpl_tag_i(top_snp_rd_cpl_tag),
+      .wr_acc_i    (top_snp_wr_acc),
+      .wr_acc_tag_i(top_snp_wr_acc_tag),
+      .wr_cpl_i    (top_snp_wr_cpl),
+      .wr_cpl_tag_i(top_snp_wr_cpl_tag)
+  );
 
   // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
   // subordinate nodes' fabric-side streams; never stalls traffic.
@@ -1489,6 +1927,7 @@ module hk_xbar (
 
   hk_perf #(
       .NUM_MGR (NM),
+      .NUM_FMGR(NFM),
       .NUM_SUB (NS),
       .GROUPS  (HK_PERF_GROUPS),
       .ADDR_W  (ADDR_W),
@@ -1527,8 +1966,8 @@ module hk_xbar (
       .m_w_valid_i       (top_pm_w_valid),
       .m_w_ready_i       (top_pm_w_ready),
       .m_b_id_i          (top_pm_b_id),
-      .m_ar_req_i        (top_ar_valid),
-      .m_aw_req_i        (top_aw_valid),
+      .m_ar_req_i        (top_ar_valid[NM-1:0]),
+      .m_aw_req_i        (top_aw_valid[NM-1:0]),
       .m_rd_stall_full_i (top_rd_stall_full),
       .m_rd_stall_dest_i (top_rd_stall_dest),
       .m_rd_stall_space_i(top_rd_stall_space),
@@ -1648,14 +2087,14 @@ module hk_xbar (
       .time_i         (top_time),
       // Requests at the request crossbar's inputs
       .req_aw_valid_i (top_trc_aw_valid),
-      .req_aw_sub_i   (top_aw_sub),
+      .req_aw_sub_i   (top_aw_sub[NM*SIW-1:0]),
       .req_aw_addr_i  (top_trc_aw_addr),
       .req_aw_len_i   (top_trc_aw_len),
       .req_aw_size_i  (top_trc_aw_size),
       .req_aw_burst_i (top_trc_aw_burst),
       .req_aw_id_i    (top_trc_aw_id),
       .req_ar_valid_i (top_trc_ar_valid),
-      .req_ar_sub_i   (top_ar_sub),
+      .req_ar_sub_i   (top_ar_sub[NM*SIW-1:0]),
       .req_ar_addr_i  (top_trc_ar_addr),
       .req_ar_len_i   (top_trc_ar_len),
       .req_ar_size_i  (top_trc_ar_size),
@@ -1699,7 +2138,7 @@ module hk_xbar (
 
   // Firewall register blocks (0x1000-0x1FFF): shadow tables and commits of every subordinate.
   hk_fw_regs #(
-      .NUM_MGR   (NM),
+      .NUM_MGR   (NFM),
       .NUM_SUB   (NS),
       .ADDR_W    (ADDR_W),
       .MGR_ID_W  (MIW),
@@ -1727,10 +2166,11 @@ module hk_xbar (
       .cfg_evt_o   (top_fw_cfg_evt)
   );
 
-  // Fault records of the decode errors (manager nodes): cause DECERR, region 0.
+  // Fault records of the decode errors (manager nodes, the debug manager's included): cause
+  // DECERR, region 0, the fabric manager index in the manager field.
   genvar ge;
   generate
-    for (ge = 0; ge < 2 * NM; ge = ge + 1) begin : g_derr_rec
+    for (ge = 0; ge < 2 * NFM; ge = ge + 1) begin : g_derr_rec
       localparam integer MGR = ge / 2;
       assign top_flt_valid[ge] = top_derr_valid[ge];
       assign top_flt_rec[ge*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
@@ -1749,7 +2189,7 @@ module hk_xbar (
   // Fault log and the global firewall words (0x0C00-0x0FFF).
 
   hk_fault_log_regs #(
-      .NUM_MGR   (NM),
+      .NUM_MGR   (NFM),
       .NUM_SUB   (NS),
       .ADDR_W    (ADDR_W),
       .MGR_ID_W  (MIW),
@@ -1791,10 +2231,13 @@ module hk_xbar (
     top_irq_evt[HK_IRQ_QOS]       = top_qos_irq_evt;
     top_irq_evt[HK_IRQ_PERF]      = top_irq_perf;
     top_irq_evt[HK_IRQ_TRACE]     = top_irq_trace;
+    top_irq_evt[HK_IRQ_DBG_DONE]  = top_irq_dbg_done;
+    top_irq_evt[HK_IRQ_DBG_ERR]   = top_irq_dbg_err;
   end
 
   hk_regs #(
       .NUM_MGR      (NM),
+      .NUM_FMGR     (NFM),
       .NUM_SUB      (NS),
       .ADDR_W       (ADDR_W),
       .DATA_W       (DATA_W),
