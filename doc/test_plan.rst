@@ -869,9 +869,25 @@ drv_regs
   back are compared with the registers chapter's encodings of the values the test asked for,
   and every return code with the test's expectation.
 
-Not run yet: the debug-manager transfer (``hk_dbg_write``, ``hk_dbg_read``) and the snapshot
-read (``hk_snap_capture``, ``hk_snap_read``) of the driver are compiled, and the program has
-their steps, but no test calls them (the README's known-issues list).
+drv_dbg
+  the driver's debug-manager transfers (debug manager page, "Transfer"; registers chapter,
+  "Debug manager registers"). Three transfers, each written with ``hk_dbg_write`` and read back
+  with ``hk_dbg_read`` with the same attributes: an INCR burst of 4 full-width beats to
+  subordinate 0 (HK_OK, RESP OKAY, RBEATS 4, the read-back words equal to the reference model's
+  memory image of those bytes after the write and to the words written); the same to an address
+  that no rule maps (HK_E_RESP with RESP DECERR for both, no hang); a WRAP burst of 3 beats
+  (HK_E_BAD_PROG for both, nothing issued).
+
+drv_snap
+  the driver's snapshot read (snapshot page, "Captured state", "Reading the copy"), expected
+  values from what the test keeps in flight: on the idle fabric, VALID, SNAP_TIME between the
+  time base before and after the step and every fabric manager empty (no transaction, no
+  reorder occupancy, ages 0, every remapper entry invalid); then with up to 3 single-beat reads
+  of manager 0 held at subordinate 0 (it answers after 4,000 cycles) and a capture 300 cycles
+  later: manager 0's SNAP_OUT.RD equal to the reads held, one valid read entry per ID (COUNT 1,
+  its MID, DEST 0), no write entry, reorder beats at most the reads held, AGE_RD the cycles
+  since the oldest read's port handshake less 0 to 6 cycles of the node's input path; every
+  other fabric manager empty.
 
 Benchmarks (``make perf``)
 --------------------------

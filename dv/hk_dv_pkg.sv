@@ -153,6 +153,8 @@ package hk_dv_pkg;
   // Driver tests (the C driver through the DPI-C bridge).
   `include "dv/tests/hk_test_drv_smoke.sv"
   `include "dv/tests/hk_test_drv_regs.sv"
+  `include "dv/tests/hk_test_drv_dbg.sv"
+  `include "dv/tests/hk_test_drv_snap.sv"
   `include "dv/tests/hk_test_drv_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

@@ -96,6 +96,8 @@ TEST_LIST=(
   # The C driver run against the RTL through the DPI-C bridge.
   "drv_smoke:1"
   "drv_regs:1"
+  "drv_dbg:1"
+  "drv_snap:1"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
