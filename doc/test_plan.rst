@@ -908,6 +908,74 @@ snap_live
   and holes of the range (the global words, each manager block beyond its entries, blocks of
   managers that do not exist, the range's last word) answer PSLVERR to reads and writes.
 
+Driver tests
+~~~~~~~~~~~~
+
+The C driver (``sw/hk_driver.c``) runs against the RTL: its register functions go through a
+DPI-C bridge (``dv/dpi/hk_drv_bridge.cpp``, ``dv/env/hk_drv_bridge.sv``) to the testbench's APB
+requester. A step of the driver test program (``dv/dpi/hk_drv_prog.c``, plain C on the driver's
+interface) runs in a thread of its own; its accesses are posted one at a time and performed by
+the test's process, which waits while the program computes, so only the testbench thread
+touches the simulation and the accesses fall in the same cycles in every run. Every access is
+checked where a model predicts it: the performance monitor's range against the performance
+model, hk_regs' registers, the arbiters, regulators, firewalls and fault log against the
+register, arbiter, QoS, firewall and fault-log models; the trace, debug-manager and snapshot
+ranges pass unchecked (a PSLVERR there fails the test) and the test checks what the driver
+returns. The bridge and the program are compiled into both configurations' testbench; the
+program also compiles as C11 in ``make lint`` (``lint-sw``).
+
+drv_smoke
+  the driver's bring-up and collection paths (integration guide, "Software bring-up"; registers
+  chapter, the programming sequences). INIT: ``hk_init`` returns HK_OK and the configuration it
+  read equals the testbench's (every CFG field, NUM_FMGR = NUM_MGR + 1, DBG_IDX = NUM_MGR, the
+  firewall regions, fault-log depth, counter groups and trace entries). SETUP: a firewall table
+  on subordinate 0 (region 0: pages 2-3, manager 0 may not write; region 1: page 0, manager 1
+  may not read), committed and waited for; a send limit and a slot table of 8 slots (managers 0
+  and 1, the debug manager, unreserved slots; the fabric-manager slot encoding) on subordinate
+  1, committed and waited for; every counter group bound to a manager port and direction,
+  cleared and started; the trace filter (every event) and start in wrap mode; the FAULT
+  interrupt enabled; every return code HK_OK, no OVERLAP, BAD, BAD_FRAME or BAD_SLOT. Traffic:
+  the two denied accesses (DECERR expected by the test) and two allowed ones, then random
+  traffic with backpressure and decode errors (about a third of the ring in events). COLLECT:
+  the monitor stopped, one snapshot, every group read by the driver and its copy compared word
+  for word with the performance model's snapshot, the model's slot counters of managers 0 and 1
+  not zero (the slot table is in force); the trace dumped by the driver and matched by the trace
+  decoder against the trace model; the fault log drained by the driver, its decoded records
+  compared with the test's own decoding of the raw head words (which the fault-log model
+  checked), the first two records the directed denials; irq against the register model.
+
+drv_regs
+  the driver's other configuration calls (registers chapter, "QoS regulator registers",
+  "Arbiter registers", "Interrupts", "Fault log and firewall global registers"): a regulator
+  (read byte and transaction buckets, a write byte bucket, a read outstanding limit, a write
+  latency target with its window, shift and elevation levels), an arbiter's AxQOS priority and a
+  send limit of fabric manager 1, the interrupt enables (two set, one cleared), three calls the
+  driver must refuse with HK_E_ARG (a frame longer than the slot table, a slot owner that is no
+  fabric manager, a counter group that does not exist), the firewall lock and a table refused
+  after it with HK_E_LOCKED. Every access is checked by the models; the words the program reads
+  back are compared with the registers chapter's encodings of the values the test asked for,
+  and every return code with the test's expectation.
+
+drv_dbg
+  the driver's debug-manager transfers (debug manager page, "Transfer"; registers chapter,
+  "Debug manager registers"). Three transfers, each written with ``hk_dbg_write`` and read back
+  with ``hk_dbg_read`` with the same attributes: an INCR burst of 4 full-width beats to
+  subordinate 0 (HK_OK, RESP OKAY, RBEATS 4, the read-back words equal to the reference model's
+  memory image of those bytes after the write and to the words written); the same to an address
+  that no rule maps (HK_E_RESP with RESP DECERR for both, no hang); a WRAP burst of 3 beats
+  (HK_E_BAD_PROG for both, nothing issued).
+
+drv_snap
+  the driver's snapshot read (snapshot page, "Captured state", "Reading the copy"), expected
+  values from what the test keeps in flight: on the idle fabric, VALID, SNAP_TIME between the
+  time base before and after the step and every fabric manager empty (no transaction, no
+  reorder occupancy, ages 0, every remapper entry invalid); then with up to 3 single-beat reads
+  of manager 0 held at subordinate 0 (it answers after 4,000 cycles) and a capture 300 cycles
+  later: manager 0's SNAP_OUT.RD equal to the reads held, one valid read entry per ID (COUNT 1,
+  its MID, DEST 0), no write entry, reorder beats at most the reads held, AGE_RD the cycles
+  since the oldest read's port handshake less 0 to 6 cycles of the node's input path; every
+  other fabric manager empty.
+
 Benchmarks (``make perf``)
 --------------------------
 
