@@ -142,10 +142,12 @@ action in the same cycle).
 2. Configuration check: in the ``FW_REGIONS * FW_REGIONS + 1`` cycles after the write's access
    cycle the shadow table is checked (section "Configuration check"; cycle numbers in section
    "Register-bus timing"). Its results are held until the commit point.
-3. Then the register block requests the load (``commit_req``). The firewall loads the table at
-   the end of the first cycle in which the request is high and neither checker has a request
-   waiting at its input (``s_aw_valid && !s_aw_ready`` or ``s_ar_valid && !s_ar_ready``). That
-   cycle is the **commit point**; ``hk_fw`` pulses ``commit_ack_o`` in it.
+3. Then the register block requests the load (``commit_req``). The firewall registers the
+   decision in the first cycle in which the request is high and neither checker has a request
+   waiting at its input (``s_aw_valid && !s_aw_ready`` or ``s_ar_valid && !s_ar_ready``), the
+   *decision cycle*. In the next cycle neither checker takes a request (both ``s_`` readies and
+   ``m_`` valids are low), and the table is loaded at the end of that cycle. That cycle is the
+   **commit point**; ``hk_fw`` pulses ``commit_ack_o`` in it.
 4. In the cycle after the commit point the new table is in force. FW_STATUS: PENDING falls,
    COMMIT_DONE is set (W1C), OVERLAP, BAD, FW_OVERLAP_MAP and FW_BAD_MAP show the check of the
    committed table. If OVERLAP or BAD is 1, the subordinate's configuration event pulses once,
@@ -156,6 +158,11 @@ and not yet taken must keep its verdict (its ``m_`` valid must not fall), so the
 changes under a waiting request. The wait ends at the latest when the subordinate takes the
 waiting request, or when a denial's hold ends (section "Denial, drain and ordering"); it does
 not depend on the register bus.
+
+Why the decision is registered: the waiting flags come from the arbiter's granted valid and the
+downstream slice's ready, and the load enable drives the whole active table and, through the
+node, the register block's status and the firewall interrupt event. The flop cuts that path in
+the firewall; the one cycle in which the checkers take nothing keeps every verdict on one table.
 
 Reset: the active and shadow tables have every region disabled (EN = 0, all other region
 fields 0) and DEFAULT_ALLOW = 1, so after reset every request is allowed, as without a
@@ -264,7 +271,7 @@ Both register-bus blocks (``hk_fw_regs`` for 0x1000-0x1FFF, ``hk_fault_log_regs`
 "The same cycle" in the fault log's rules is the access cycle of the pop or clear. A FW_COMMIT
 write with its access cycle w sets PENDING at the end of w; the check runs in cycles w + 1 to
 w + FW_REGIONS^2 + 1; ``commit_req`` is high from cycle w + FW_REGIONS^2 + 2 until the commit
-point, which is that cycle or a later one.
+point, which is one cycle after the decision cycle, itself that cycle or a later one.
 
 Points in time
 --------------
@@ -279,9 +286,10 @@ Verdict of a request                  the cycle of its handshake at the firewall
 Table in force                        the reset table until the first commit point; the table
                                       committed at commit point t from cycle t + 1
 Commit point                          the cycle in which ``hk_fw.commit_ack_o`` is high: the
-                                      first cycle, at or after the access cycle of the FW_COMMIT
-                                      write + ``FW_REGIONS^2 + 2``, with no request waiting at
-                                      either checker input
+                                      cycle after the decision cycle, which is the first cycle,
+                                      at or after the access cycle of the FW_COMMIT write +
+                                      ``FW_REGIONS^2 + 2``, with no request waiting at either
+                                      checker input; no request is taken at the commit point
 FW_STATUS after a commit              updated in the cycle after the commit point
 Denial event (to the log, to the      two cycles after the denied request's handshake
 performance monitor)
@@ -379,7 +387,8 @@ Hazards
 
 * Valid stability towards the next unit: the verdict of a waiting request cannot change (the
   table does not change under a waiting request; ``go`` can only rise while a request waits,
-  because it falls only after a handshake).
+  because it falls only after a handshake or in the load cycle of a commit, which follows a
+  cycle without a waiting request).
 * A W beat before its AW: cannot reach the firewall (the request crossbar's W-order FIFO is
   written at the AW grant and its output is registered).
 * Reset: all flags, counters and the enables of the active table are reset; after reset every

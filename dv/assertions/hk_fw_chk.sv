@@ -16,7 +16,8 @@
 //     service, AxLEN + 1 beats (an atomic: AWLEN + 1, AtomicCompare (AWLEN + 1) / 2, at least 1)
 //     with RLAST on the last;
 //   - events: evt_x_deny_o and flt_x_valid_o pulse exactly two cycles after a denied handshake;
-//     commit_ack_o only while commit_req_i is high, never with a request waiting at either input.
+//     commit_ack_o only while commit_req_i is high, in the cycle after one with commit_req_i high
+//     and no request waiting at either input, and with neither input taking a request.
 // Model state is reset at a rising edge that samples rst_ni low.
 
 `ifndef HK_FW_CHK_SV
@@ -323,11 +324,20 @@ module hk_fw_chk #(
         ar_deny_d[1]
     );
 
+  // The previous cycle could decide a commit: requested, no request waiting at either input.
+  logic cmt_free_q;
+  always @(posedge clk_i) begin : p_cmt_free
+    cmt_free_q <= commit_req_i && !(s_aw_valid_i && !s_aw_ready_o) &&
+        !(s_ar_valid_i && !s_ar_ready_o);
+  end
+
   a_commit_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit_ack_o || (commit_req_i && !(s_aw_valid_i && !s_aw_ready_o) &&
-                        !(s_ar_valid_i && !s_ar_ready_o)))
-  else $error("%m: commit_ack without a request, or with a request waiting at an input");
+      !commit_ack_o || (commit_req_i && cmt_free_q && !s_aw_ready_o && !s_ar_ready_o))
+  else
+    $error(
+        "%m: commit_ack without a request, after a cycle with a request waiting, or with a ready"
+    );
 
   // ------------------------------------------------------------------------------------------
   // W: per write in AW order, allowed (beats pass) or denied (drained, AxLEN + 1 of them).

@@ -12,10 +12,11 @@
 // point falls into that window the status bits that change there are not checked (care mask)
 // and a refused or accepted shadow write is learnt from its PSLVERR.
 //
-// Commit point check: the first cycle at or after FW_REGIONS^2 + 2 cycles after the FW_COMMIT
-// write took effect in which neither checker input has a request waiting; with the write's
-// cycle known to its window [lo, hi], the acknowledge must come at or after lo + R^2 + 2, in a
-// cycle without a waiting request, and no cycle from hi + R^2 + 2 to it may be without one.
+// Commit point check: the cycle after the decision cycle, the first cycle at or after
+// FW_REGIONS^2 + 2 cycles after the FW_COMMIT write took effect in which neither checker input
+// has a request waiting; with the write's cycle known to its window [lo, hi], the decision must
+// come at or after lo + R^2 + 2, in a cycle without a waiting request, and no cycle from
+// hi + R^2 + 2 to it may be without one.
 class hk_fw_model;
   localparam int unsigned MAX_SUB = 8;
   localparam bit [15:0] FW_BASE = 16'h1000;
@@ -35,6 +36,7 @@ class hk_fw_model;
   localparam int unsigned ST_OVERLAP = 2;
   localparam int unsigned ST_BAD = 3;
   localparam int unsigned CHECK_LAT = 2;
+  localparam int unsigned ACK_LAT = 1;  // decision cycle to commit point
 
   int unsigned num_mgr;
   int unsigned num_sub;
@@ -57,6 +59,8 @@ class hk_fw_model;
   // from which the current value of the flag holds, and its history since the commit write.
   bit wait_now[MAX_SUB][2];
   bit no_wait[MAX_SUB];  // neither channel waits
+  bit wait_before[MAX_SUB][2];  // the flags before their last change
+  longint unsigned wait_chg_c[MAX_SUB];  // cycle of the last change
   // Cycle of the last commit point per subordinate (0: none), for the access windows.
   longint unsigned last_ack[MAX_SUB];
   // Configuration events (OVERLAP or BAD at a commit point): cycle of each, not yet taken by
@@ -100,6 +104,8 @@ class hk_fw_model;
       done_unknown[s] = 1'b0;
       wait_now[s] = '{1'b0, 1'b0};
       no_wait[s] = 1'b1;
+      wait_before[s] = '{1'b0, 1'b0};
+      wait_chg_c[s] = 0;
       ff_found[s] = 1'b0;
       last_ack[s] = 0;
     end
@@ -161,6 +167,8 @@ class hk_fw_model;
         ff_cycle[s] = c;
       end
     end
+    wait_before[s] = wait_now[s];
+    wait_chg_c[s] = c;
     wait_now[s][0] = ar_wait;
     wait_now[s][1] = aw_wait;
     no_wait[s] = nw;
@@ -170,11 +178,14 @@ class hk_fw_model;
   longint unsigned ff_cycle[MAX_SUB];
 
   // hk_fw of subordinate s pulsed commit_ack in cycle c (its waiting flags of that cycle are
-  // already applied). Returns "" or what is wrong with the commit point.
+  // already applied); the decision was made in cycle dc = c - ACK_LAT, with that cycle's
+  // waiting flags. Returns "" or what is wrong with the commit point.
   function string commit_ack(int unsigned s, longint unsigned c);
     longint unsigned d;
     longint unsigned lo;
     longint unsigned hi;
+    longint unsigned dc;
+    bit [1:0] w_dc;
     string msg;
     msg = "";
     d   = 64'(n_regions * n_regions + CHECK_LAT);
@@ -183,15 +194,18 @@ class hk_fw_model;
     end
     lo = cw_lo[s] + d;
     hi = cw_hi[s] + d;
-    if (!ff_found[s] && c >= hi && no_wait[s]) begin
+    dc = c - 64'(ACK_LAT);
+    w_dc = (wait_chg_c[s] > dc) ? {wait_before[s][1], wait_before[s][0]} :
+        {wait_now[s][1], wait_now[s][0]};
+    if (!ff_found[s] && dc >= hi && w_dc == 2'b00) begin
       ff_found[s] = 1'b1;
       ff_cycle[s] = hi;
     end
-    if (c < lo) begin
+    if (dc < lo) begin
       msg = $sformatf(
           {
-            "subordinate %0d: commit point in cycle %0d, before FW_REGIONS^2 + 2 = %0d cycles ",
-            "after the FW_COMMIT write (cycles %0d..%0d)"
+            "subordinate %0d: commit point in cycle %0d, decided before FW_REGIONS^2 + 2 = %0d ",
+            "cycles after the FW_COMMIT write (cycles %0d..%0d)"
           },
           s,
           c,
@@ -199,15 +213,18 @@ class hk_fw_model;
           cw_lo[s],
           cw_hi[s]
       );
-    end else if (!no_wait[s]) begin
+    end else if (w_dc != 2'b00) begin
       msg = $sformatf(
-          "subordinate %0d: commit point in cycle %0d with a request waiting (AR %0d, AW %0d)",
+          {
+            "subordinate %0d: commit point in cycle %0d, decided with a request waiting ",
+            "(AR %0d, AW %0d)"
+          },
           s,
           c,
-          wait_now[s][0],
-          wait_now[s][1]
+          w_dc[0],
+          w_dc[1]
       );
-    end else if (c > hi && ff_found[s] && ff_cycle[s] < c) begin
+    end else if (dc > hi && ff_found[s] && ff_cycle[s] < dc) begin
       msg = $sformatf(
           {
             "subordinate %0d: commit point in cycle %0d, but no request waited in cycle %0d, ",
@@ -238,7 +255,8 @@ class hk_fw_model;
       longint unsigned hi;
       if (!pending[s]) continue;
       hi = cw_hi[s] + 64'(n_regions * n_regions + CHECK_LAT);
-      if (now > hi && (ff_found[s] || no_wait[s]))
+      if (ff_found[s] && ff_cycle[s] > hi) hi = ff_cycle[s];
+      if (now > hi + 64'(ACK_LAT) && (ff_found[s] || no_wait[s]))
         return $sformatf(
             {
               "subordinate %0d: no commit point by cycle %0d, although no request waited from ",

@@ -6,12 +6,12 @@
 // after its W beats are drained, a read with AxLEN+1 beats, an atomic with data also its R
 // beats. Ordering: the channel of a denial takes no further request until the denial's last
 // response is taken, and the responses wait until every older transaction of their kind below
-// has responded, so per fabric ID the order is the issue order. The active table is loaded
-// from cfg_i at the first cycle with commit_req_i high and no request waiting at either input
-// (commit_ack_o pulses), so no waiting request changes its verdict.
+// has responded, so per fabric ID the order is the issue order. Commit: a flop notes the first
+// cycle with commit_req_i high and no request waiting at either input; in the next cycle both
+// inputs take nothing, cfg_i is loaded and commit_ack_o pulses, so no verdict sees the change.
 // Latency: zero cycles on every channel for allowed traffic; fault events two cycles after the
 // denied handshake. Throughput: one request and one beat per cycle per channel while nothing
-// is denied.
+// is denied (a commit's load cycle takes no request).
 // Handshakes: valid/ready streams; s_aw_ready_o / s_ar_ready_o do not depend on the verdict;
 // m_ valids are held until taken.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..9 fabric managers; MGR_ID_W 1..16;
@@ -243,9 +243,23 @@ module hk_fw #(
   reg  [     HK_FW_CFG_W-1:0] fw_tbl;
   wire                        fw_aw_wait;
   wire                        fw_ar_wait;
+  wire                        fw_cmt_d;
+  reg                         fw_cmt_q;  // the table is loaded at the end of this cycle
 
-  // A request waiting at an input keeps the table it is being judged by.
-  assign commit_ack_o = commit_req_i && !fw_aw_wait && !fw_ar_wait;
+  // A request waiting at an input keeps the table it is being judged by. The decision is
+  // registered: the waiting flags come through the arbiter's grant and the subordinate's ready,
+  // and the load enable fans out to the whole table and to the register block's status. In
+  // the load cycle both inputs take nothing.
+  assign fw_cmt_d = commit_req_i && !fw_aw_wait && !fw_ar_wait && !fw_cmt_q;
+  assign commit_ack_o = fw_cmt_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_cmt_q <= 1'b0;
+    end else begin
+      fw_cmt_q <= fw_cmt_d;
+    end
+  end
 
   reg [FW_REGIONS-1:0] fw_en_d;
 
@@ -364,10 +378,11 @@ module hk_fw #(
   wire fw_w_alw_zero = (fw_w_alw_q == {CNT_W{1'b0}});
   wire fw_aw_hold = fw_dw_w_pend_q || fw_dw_b_pend_q || fw_dw_r_pend_q;
 
-  // go: registered conditions only (no denial being served, room in the counters).
+  // go: registered conditions only (no denial being served, room in the counters, no table
+  // load in this cycle).
   wire fw_aw_go = !fw_aw_hold && (fw_wr_out_q != CNT_MAX) && (fw_atr_out_q != CNT_MAX) &&
-      (fw_w_alw_q != CNT_MAX);
-  wire fw_ar_go = !fw_dr_pend_q && (fw_rd_out_q != CNT_MAX);
+      (fw_w_alw_q != CNT_MAX) && !fw_cmt_q;
+  wire fw_ar_go = !fw_dr_pend_q && (fw_rd_out_q != CNT_MAX) && !fw_cmt_q;
 
   assign s_aw_ready_o = m_aw_ready_i && fw_aw_go;
   assign m_aw_valid_o = s_aw_valid_i && fw_aw_allow && fw_aw_go;
