@@ -307,7 +307,10 @@ HIST_OVER       L >= T_8
 The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear ``LAT_MIN`` is
 0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events: their latency
 registers keep their clear values. The thresholds are products of a register with the constants
-0 to 8 (shift and add), computed in a register stage from ``HIST_CFG``; no divide.
+0 to 8, computed from ``HIST_CFG`` in two register stages of one adder each: ``k x BIN_W`` (a
+shift, or one add or subtract of two shifted copies: 3 = 2 + 1, 5 = 4 + 1, 6 = 4 + 2, 7 = 8 - 1),
+then ``BIN_BASE + k x BIN_W``; no divide. A ``HIST_CFG`` write whose ``rb_req`` is in cycle T
+applies to the latency events of cycles T+1 on.
 
 Counters, width and overflow
 ----------------------------

@@ -77,6 +77,13 @@ module hk_perf_grp #(
         $finish;
       end
     end
+    if (HK_PERF_BINS != 8) begin : g_err_bins
+      initial begin
+        $display("ERROR: hk_perf_grp: HK_PERF_BINS = %0d, the threshold products need 8",
+                 HK_PERF_BINS);
+        $finish;
+      end
+    end
   endgenerate
 
   function [31:0] merge32;
@@ -245,38 +252,57 @@ module hk_perf_grp #(
   // ---------------------------------------------------------------------------------------
   // Stage 2: classification, filter, histogram bin.
   // ---------------------------------------------------------------------------------------
-  // Thresholds BIN_BASE + k x BIN_W, k = 0 .. 8, from HIST_CFG (a register stage; shift-add
-  // of constant multiples).
-  wire [HK_PERF_THR_W-1:0] pgr_bin_w = {4'd0, pgr_hist_q[15:0]};
-  wire [HK_PERF_THR_W-1:0] pgr_bin_base = {4'd0, pgr_hist_q[31:16]};
+  // Thresholds BIN_BASE + k x BIN_W, k = 0 .. 8, from HIST_CFG in two register stages, one
+  // adder deep each: the products k x BIN_W (a shift, or one add or subtract of two shifted
+  // copies: 3 = 2 + 1, 5 = 4 + 1, 6 = 4 + 2, 7 = 8 - 1) with BIN_BASE beside them, so that both
+  // fields of one HIST_CFG value meet; then BIN_BASE + k x BIN_W.
+  wire [                 HK_PERF_THR_W-1:0] pgr_bin_w = {4'd0, pgr_hist_q[15:0]};
+  wire [                 HK_PERF_THR_W-1:0] pgr_bin_base = {4'd0, pgr_hist_q[31:16]};
 
-  // Control state (they decide bins): reset; they follow HIST_CFG one cycle later, long
+  // Control state (they decide bins): reset; they follow HIST_CFG two cycles later, long
   // before any latency can be counted after a reset or a write.
-  reg [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_thr_d;
-  reg [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_thr_q;
+  reg  [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_prod_d;
+  reg  [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_prod_q;
+  reg  [                 HK_PERF_THR_W-1:0] pgr_base_p_q;
+  reg  [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_thr_d;
+  reg  [(HK_PERF_BINS+1)*HK_PERF_THR_W-1:0] pgr_thr_q;
+
+  always @(*) begin : p_prod_next
+    integer k;
+    reg [HK_PERF_THR_W-1:0] prod;
+    for (k = 0; k <= HK_PERF_BINS; k = k + 1) begin
+      case (k)
+        0: prod = {HK_PERF_THR_W{1'b0}};
+        1: prod = pgr_bin_w;
+        2: prod = pgr_bin_w << 1;
+        3: prod = (pgr_bin_w << 1) + pgr_bin_w;
+        4: prod = pgr_bin_w << 2;
+        5: prod = (pgr_bin_w << 2) + pgr_bin_w;
+        6: prod = (pgr_bin_w << 2) + (pgr_bin_w << 1);
+        7: prod = (pgr_bin_w << 3) - pgr_bin_w;
+        default: prod = pgr_bin_w << 3;
+      endcase
+      pgr_prod_d[k*HK_PERF_THR_W+:HK_PERF_THR_W] = prod;
+    end
+  end
 
   always @(*) begin : p_thr_next
     integer k;
-    integer j;
-    reg [HK_PERF_THR_W-1:0] acc;
-    reg [3:0] kb;
     for (k = 0; k <= HK_PERF_BINS; k = k + 1) begin
-      acc = pgr_bin_base;
-      kb  = k[3:0];
-      for (j = 0; j < 4; j = j + 1) begin
-        if (kb[j]) begin
-          acc = acc + (pgr_bin_w << j);
-        end
-      end
-      pgr_thr_d[k*HK_PERF_THR_W+:HK_PERF_THR_W] = acc;
+      pgr_thr_d[k*HK_PERF_THR_W+:HK_PERF_THR_W] =
+          pgr_base_p_q + pgr_prod_q[k*HK_PERF_THR_W+:HK_PERF_THR_W];
     end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin : p_thr
     if (!rst_ni) begin
-      pgr_thr_q <= {((HK_PERF_BINS + 1) * HK_PERF_THR_W) {1'b0}};
+      pgr_prod_q   <= {((HK_PERF_BINS + 1) * HK_PERF_THR_W) {1'b0}};
+      pgr_base_p_q <= {HK_PERF_THR_W{1'b0}};
+      pgr_thr_q    <= {((HK_PERF_BINS + 1) * HK_PERF_THR_W) {1'b0}};
     end else begin
-      pgr_thr_q <= pgr_thr_d;
+      pgr_prod_q   <= pgr_prod_d;
+      pgr_base_p_q <= pgr_bin_base;
+      pgr_thr_q    <= pgr_thr_d;
     end
   end
 
