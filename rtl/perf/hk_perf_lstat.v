@@ -7,8 +7,9 @@
 // sum 0, minimum 0xFFFF, maximum 0 (then this cycle's latency); loads replace the strobed bytes
 // of LAT_SUM_LO (sum [31:0]), LAT_SUM_HI (sum [47:32]) or LAT_MINMAX ({max, min}); a load of
 // the upper part drops the pending carry of the old value. Overflow of the 48-bit sum pulses
-// ovf_o (the carry out of the upper part); with sat_i the sum then reads all ones (a sticky
-// flag, cleared by a clear or a load of the sum) and stops adding.
+// ovf_o in the cycle of the add that passes all ones (a lower carry while the upper part with
+// its pending carry is 0xFFFF); with sat_i the sum then reads all ones from the next cycle (a
+// sticky flag, cleared by a clear or a load of the sum) and stops adding.
 // Latency: updates visible in the next cycle (the carry one more).
 // Timing: a 32-bit add, a 16-bit increment and two 16-bit compares, each from registers.
 // Parameters: none (widths from hk_perf.vh).
@@ -53,7 +54,7 @@ module hk_perf_lstat (
   wire [32:0] pls_lo_sum;
   wire [16:0] pls_hi_sum;
   wire        pls_add;
-  wire        pls_ovf;
+  wire        pls_ovf;  // this cycle's add passes 2**48 - 1
   reg  [31:0] pls_snap_lo_q;
   reg  [15:0] pls_snap_hi_q;
   reg  [31:0] pls_snap_mm_q;
@@ -106,7 +107,10 @@ module hk_perf_lstat (
   assign pls_add    = lat_valid_i && !pls_sat_keep;
   assign pls_lo_sum = {1'b0, pls_lo_base} + {17'd0, pls_add ? lat_i : 16'd0};
   assign pls_hi_sum = {1'b0, pls_hi_base} + {16'd0, pls_keep_c};
-  assign pls_ovf    = pls_hi_sum[16];
+  // The carry into bit 48 is decided here, not one cycle later at the upper part's increment,
+  // so that the flag, the freeze and the saturation follow the add itself. An upper part that
+  // wraps with the pending carry was counted at the add that made that carry.
+  assign pls_ovf    = pls_lo_sum[32] && (pls_hi_sum == 17'h0_FFFF);
 
   always @(*) begin : p_sum_next
     pls_lo_d  = pls_lo_sum[31:0];

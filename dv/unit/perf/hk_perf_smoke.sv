@@ -4,7 +4,10 @@
 // read with an ID filter, a group bound to a port that does not exist), a counter preloaded
 // to overflow; the class counts every condition itself from the unit page's tables, cycle by
 // cycle in the counting window given by its own rb_req cycles, then takes a snapshot, reads
-// every register and compares. Signals are driven and sampled at the falling clock edge.
+// every register and compares. Then overflow phases, each against the same cycle count: the
+// 48-bit latency sum saturating with a snapshot in the cycle after the overflowing event, and
+// FREEZE_ON_OVF with the sum's overflow (counting stops four cycles after the event; unit
+// page, "Counters, width and overflow"). Signals are driven and sampled at the falling edge.
 class hk_perf_smoke;
   localparam int NM = 2;
   localparam int NS = 3;
@@ -29,6 +32,23 @@ class hk_perf_smoke;
   longint unsigned lsum[G];
   int lmin[G], lmax[G];
   bit [NC-1:0] ovf[G];
+  // Overflow behaviour (PERF_CTRL) and state: saturated flags, the freeze by an overflow.
+  bit sat_mode = 0;
+  bit freeze_on_ovf = 0;
+  bit frozen = 0;
+  longint freeze_from = -1;  // first cycle not counted after an overflow (-1: none)
+  bit cyc_ovf;  // an overflow in this cycle's update
+  bit lsum_ovf_now;  // the latency sum overflowed in this cycle's update
+  int n_rises = 0;  // flags that went from 0 to 1
+  bit [NC-1:0] satf[G];
+  bit lsat[G];
+  bit elapsed_ovf = 0;
+  bit elapsed_sat = 0;
+  // Snapshot copies, taken at the SNAPSHOT write's cycle.
+  bit [31:0] snap_cnt[G][NC];
+  longint unsigned snap_lsum[G];
+  int snap_lmin[G], snap_lmax[G];
+  int unsigned snap_elapsed;
 
   function new(virtual hk_perf_if vif);
     this.vif = vif;
@@ -50,6 +70,8 @@ class hk_perf_smoke;
       lmin[g] = 16'hFFFF;
       lmax[g] = 0;
       ovf[g] = '0;
+      satf[g] = '0;
+      lsat[g] = 0;
       foreach (cnt[g][k]) cnt[g][k] = 0;
     end
   endfunction
@@ -192,17 +214,57 @@ class hk_perf_smoke;
     return c;
   endfunction
 
+  // An increment that passes all ones is an overflow; with SAT the counter then stays at all
+  // ones and is not passed again until a clear or a load.
   function void inc(int g, int k, int unsigned by = 1);
     bit [32:0] s;
+    if (satf[g][k]) return;
     s = {1'b0, cnt[g][k]} + by;
-    if (s[32]) ovf[g][k] = 1;
+    if (s[32]) begin
+      if (!ovf[g][k]) n_rises++;
+      ovf[g][k] = 1;
+      cyc_ovf   = 1;
+      if (sat_mode) begin
+        s[31:0] = 32'hFFFF_FFFF;
+        satf[g][k] = 1;
+      end
+    end
     cnt[g][k] = s[31:0];
+  endfunction
+
+  function void add_lat(int g, int l);
+    if (lsat[g]) return;
+    lsum[g] += longint'(l);
+    if (lsum[g] >= (64'd1 << 48)) begin
+      if (!ovf[g][17]) n_rises++;
+      ovf[g][17] = 1;
+      cyc_ovf = 1;
+      lsum_ovf_now = 1;
+      if (sat_mode) begin
+        lsum[g] = (64'd1 << 48) - 1;
+        lsat[g] = 1;
+      end else lsum[g] -= (64'd1 << 48);
+    end
   endfunction
 
   // Count the events of this cycle.
   function void model_cycle();
-    if (!running) return;
-    elapsed++;
+    cyc_ovf = 0;
+    lsum_ovf_now = 0;
+    if (freeze_from >= 0 && longint'(cyc) >= freeze_from) begin
+      frozen = 1;
+      freeze_from = -1;
+    end
+    if (!running || frozen) return;
+    if (!elapsed_sat) begin
+      if (elapsed == 32'hFFFF_FFFF) begin
+        if (!elapsed_ovf) n_rises++;
+        elapsed_ovf = 1;
+        cyc_ovf = 1;
+        if (sat_mode) elapsed_sat = 1;
+        else elapsed = 0;
+      end else elapsed++;
+    end
     for (int g = 0; g < G; g++) begin
       cond_t c;
       bit m;
@@ -235,7 +297,7 @@ class hk_perf_smoke;
       if (c.lat && (mode[g] != 1 || (c.lid >= id_lo[g] && c.lid <= id_hi[g]))) begin
         int bin;
         inc(g, 16);
-        lsum[g] += c.lat_c;
+        add_lat(g, c.lat_c);
         if (c.lat_c < lmin[g]) lmin[g] = c.lat_c;
         if (c.lat_c > lmax[g]) lmax[g] = c.lat_c;
         if (c.lat_c < bin_base[g]) bin = 0;
@@ -244,6 +306,8 @@ class hk_perf_smoke;
         inc(g, 20 + bin);
       end
     end
+    // FREEZE_ON_OVF: the events of cycles t to t + 3 are counted, those of t + 4 on are not.
+    if (cyc_ovf && freeze_on_ovf && freeze_from < 0) freeze_from = longint'(cyc) + 4;
   endfunction
 
   // One cycle: sample this cycle's outputs, drive its inputs, count it.
@@ -292,7 +356,38 @@ class hk_perf_smoke;
   // Model of the register writes that matter for the counts (applied in cycle T).
   function void model_write(bit [15:0] a, bit [31:0] d);
     int g;
-    if (a == 16'h3000) running = d[0];
+    if (a == 16'h3000) begin
+      running = d[0];
+      frozen = d[1];
+      sat_mode = d[2];
+      freeze_on_ovf = d[3];
+    end
+    if (a == 16'h3004 && d[0]) begin
+      snap_cnt = cnt;
+      snap_lsum = lsum;
+      snap_lmin = lmin;
+      snap_lmax = lmax;
+      snap_elapsed = elapsed;
+    end
+    if (a == 16'h3004 && d[1]) begin
+      foreach (cnt[g2]) begin
+        foreach (cnt[g2][k]) cnt[g2][k] = 0;
+        lsum[g2] = 0;
+        lmin[g2] = 16'hFFFF;
+        lmax[g2] = 0;
+        ovf[g2]  = '0;
+        satf[g2] = '0;
+        lsat[g2] = 0;
+      end
+      elapsed = 0;
+      elapsed_ovf = 0;
+      elapsed_sat = 0;
+    end
+    if (a == 16'h3008 && d[2]) elapsed_ovf = 0;
+    if (a == 16'h3014) begin
+      elapsed = d;
+      elapsed_sat = 0;
+    end
     if (a[15:12] == 2 && a[11:8] < G) begin
       g = a[11:8];
       case (a[7:0])
@@ -311,13 +406,31 @@ class hk_perf_smoke;
           q_lo[g] = d[3:0];
           q_hi[g] = d[11:8];
         end
-        8'h18:   a_base[g] = d;
-        8'h20:   a_limit[g] = d;
+        8'h18: a_base[g] = d;
+        8'h20: a_limit[g] = d;
         8'h28: begin
           bin_w[g] = d[15:0];
           bin_base[g] = d[31:16];
         end
-        default: if (a[7:0] >= 8'h40 && a[7:0] < 8'hB8) cnt[g][(a[7:0]-8'h40)/4] = d;
+        8'h08: ovf[g] = ovf[g] & ~d[NC-1:0];
+        8'h84: begin
+          lsum[g] = {lsum[g][63:32], d};
+          lsat[g] = 0;
+        end
+        8'h88: begin
+          lsum[g] = {16'd0, d[15:0], lsum[g][31:0]};
+          lsat[g] = 0;
+        end
+        8'h8C: begin
+          lmin[g] = d[15:0];
+          lmax[g] = d[31:16];
+        end
+        default: begin
+          if (a[7:0] >= 8'h40 && a[7:0] < 8'hB8) begin
+            cnt[g][(a[7:0]-8'h40)/4]  = d;
+            satf[g][(a[7:0]-8'h40)/4] = 0;
+          end
+        end
       endcase
     end
   endfunction
@@ -344,6 +457,71 @@ class hk_perf_smoke;
     access (wr_, a, 32'h1234_5678, rd, err);
     if (!err) error($sformatf("access to 0x%04h: no PSLVERR", a));
     if (rd != 0) error($sformatf("access to 0x%04h: read data 0x%08h with PSLVERR", a, rd));
+  endtask
+
+  // The snapshot copies against the model's copies of the SNAPSHOT write's cycle; the flags
+  // live (read while stopped).
+  task check_snap(string what);
+    for (int g = 0; g < G; g++) begin
+      for (int k = 0; k < NC; k++) begin
+        bit [31:0] e;
+        if (k == 17) e = snap_lsum[g][31:0];
+        else if (k == 18) e = {16'd0, snap_lsum[g][47:32]};
+        else if (k == 19) e = {16'(snap_lmax[g]), 16'(snap_lmin[g])};
+        else e = snap_cnt[g][k];
+        check(16'h2000 + 16'(g * 256) + 16'h40 + 16'(4 * k), e, $sformatf(
+              "%s: group %0d counter %0d", what, g, k));
+      end
+      check(16'h2008 + 16'(g * 256), {2'b00, ovf[g]}, $sformatf("%s: group %0d GRP_OVF", what, g));
+    end
+    check(16'h3014, snap_elapsed, $sformatf("%s: ELAPSED", what));
+  endtask
+
+  // Stopped and cleared, then PERF_CTRL = ctrl (RUN 0) and the latency sum of group 0 loaded
+  // to 2**48 - 256.
+  task prepare_sum(bit [31:0] ctrl);
+    wr(16'h3000, 32'h0);
+    wr(16'h3004, 32'h2);  // CLEAR
+    wr(16'h3000, ctrl);
+    wr(16'h2084, 32'hFFFF_FF00);
+    wr(16'h2088, 32'h0000_FFFF);
+  endtask
+
+  // SAT: the sum saturates; a SNAPSHOT whose request cycle is the one after the overflowing
+  // latency event copies all ones.
+  task phase_sum_sat();
+    int n;
+    prepare_sum(32'h4);
+    wr(16'h3000, 32'h5);  // RUN, SAT
+    n = 0;
+    do begin
+      step();
+      n++;
+    end while (!lsum_ovf_now && n < 2000);
+    if (!lsum_ovf_now) error("sum phase: the latency sum did not overflow (test premise)");
+    wr(16'h3004, 32'h1);  // SNAPSHOT, requested in the cycle after the overflowing event
+    wr(16'h3000, 32'h4);  // stop
+    repeat (6) step();
+    check_snap("sum saturated, snapshot after the overflow");
+  endtask
+
+  // FREEZE_ON_OVF with the sum's overflow in wrap mode: counting stops four cycles after the
+  // overflowing event, as for every counter.
+  task phase_freeze_sum();
+    int n;
+    prepare_sum(32'h8);
+    wr(16'h3000, 32'h9);  // RUN, FREEZE_ON_OVF
+    n = 0;
+    do begin
+      step();
+      n++;
+    end while (!frozen && n < 2000);
+    if (!frozen) error("freeze phase: no freeze by the latency sum's overflow (test premise)");
+    repeat (10) step();
+    wr(16'h3004, 32'h1);  // SNAPSHOT
+    wr(16'h3000, 32'h0);  // stop
+    repeat (6) step();
+    check_snap("freeze on the latency sum's overflow");
   endtask
 
   task run();
@@ -401,6 +579,8 @@ class hk_perf_smoke;
     check_err(0, 16'h20B8);
     check(16'h3010, 32'h0020_0804, "PERF_INFO");
     if (n_irq < 1) error("no HK_IRQ_PERF pulse for the overflow of group 0 CYC_XFER");
+    phase_sum_sat();
+    phase_freeze_sum();
     $display("HK_RESULT perf_smoke cycles %0d elapsed %0d irq pulses %0d", cyc, elapsed, n_irq);
     for (int g = 0; g < G; g++)
       $display(
