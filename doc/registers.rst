@@ -482,10 +482,12 @@ Offset    Name                Access  Fields
 0x3104    TRACE_CMD           WO      [0] START, [1] STOP, [2] CLEAR; one bit per write
                                       (several: PSLVERR, no effect); reads 0
 0x3108    TRACE_STATUS        mixed   [0] ACTIVE (RO), [1] BUSY (RO): admitted packets not yet
-                                      written or dropped, [2] FULL (RO): stop mode, the ring
-                                      filled, [3] WRAPPED (RO); [8] STOP_FULL (W1C): stopped
-                                      because the ring filled, [9] STOP_TRIG (W1C): stopped by a
-                                      trigger, [10] START_TRIG (W1C): started by a trigger;
+                                      written or dropped, and in the cycle after ACTIVE fell
+                                      (trace page, "Ring, modes, start and stop"), [2] FULL
+                                      (RO): stop mode, the ring filled, [3] WRAPPED (RO); [8]
+                                      STOP_FULL (W1C): stopped because the ring filled, [9]
+                                      STOP_TRIG (W1C): stopped by a trigger, [10] START_TRIG
+                                      (W1C): started by a trigger;
                                       reset 0. A set and a clear in one cycle: the bit stays set
 0x310C    TRACE_WR_PTR        RO      [PTR_W-1:0] index of the next entry written; [31]
                                       WRAPPED

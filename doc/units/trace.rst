@@ -265,7 +265,10 @@ write in cycle t changes it from cycle t + 1 (events of cycle t still see the ol
 BUSY (STATUS): admitted packets are in the unit's queues or pipeline and not yet written or
 dropped. After a stop, the queued packets are still written (wrap mode, or stop mode while
 the ring has room); software waits for ACTIVE = 0 and BUSY = 0 before it reads WR_PTR and the
-ring.
+ring. BUSY is the OR of the pipeline's valids of the previous cycle and of ACTIVE of the
+previous cycle: an event admitted in the last active cycle t is in a capture register in t + 1,
+which the registered OR shows only from t + 2, so BUSY reads 1 in the cycle after ACTIVE falls
+whether or not such an event came. The refusals below use the same BUSY.
 
 Triggers: ``trig_fault_i`` (a fault was logged; from the fault log) and ``trig_perf_i`` (a
 performance counter crossed its threshold; from the performance monitor) are one-cycle pulses

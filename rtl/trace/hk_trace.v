@@ -377,7 +377,9 @@ module hk_trace #(
   );
 
   // BUSY, registered: every admitted packet is visible in some stage's valid in every cycle
-  // until it is written or counted, so a one-cycle-old OR never misses one.
+  // from the cycle after its observation until it is written or counted, so this OR shows it
+  // from the second cycle after its observation on; hk_trace_regs covers the first with
+  // ACTIVE of the previous cycle (a packet is admitted only while ACTIVE is 1).
   reg trc_busy_q;
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -212,6 +212,7 @@ module hk_trace_regs #(
   // Registers
   // ---------------------------------------------------------------------------------------
   reg trr_active_q;
+  reg trr_active_p_q;  // ACTIVE of the previous cycle
   reg trr_mode_q;
   reg trr_stop_full_q;
   reg trr_stop_trig_q;
@@ -254,7 +255,10 @@ module hk_trace_regs #(
   wire trr_cmd_multi = (trr_cmd_bits != 3'b000) && (trr_cmd_bits != 3'b001) &&
       (trr_cmd_bits != 3'b010) && (trr_cmd_bits != 3'b100);
   wire trr_full = trr_mode_q && wrapped_i;
-  wire trr_idle = !trr_active_q && !busy_i;
+  // busy_i is the stage valids of the previous cycle: an event admitted in the last active
+  // cycle sits in a capture register in the cycle after it, where busy_i cannot show it yet.
+  wire trr_busy = busy_i || trr_active_p_q;
+  wire trr_idle = !trr_active_q && !trr_busy;
   wire trr_err_cmd = trr_cmd_wr && (trr_cmd_multi ||
       (trr_cmd_bits[HK_TRC_CMD_START_BIT] && trr_full) ||
       (trr_cmd_bits[HK_TRC_CMD_CLEAR_BIT] && !trr_idle));
@@ -454,7 +458,7 @@ module hk_trace_regs #(
   always @(*) begin : p_words
     trr_status_word = 32'd0;
     trr_status_word[HK_TRC_ST_ACTIVE_BIT] = trr_active_q;
-    trr_status_word[HK_TRC_ST_BUSY_BIT] = busy_i;
+    trr_status_word[HK_TRC_ST_BUSY_BIT] = trr_busy;
     trr_status_word[HK_TRC_ST_FULL_BIT] = trr_full;
     trr_status_word[HK_TRC_ST_WRAPPED_BIT] = wrapped_i;
     trr_status_word[HK_TRC_ST_STOP_FULL_BIT] = trr_stop_full_q;
@@ -519,6 +523,7 @@ module hk_trace_regs #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trr_active_q     <= 1'b0;
+      trr_active_p_q   <= 1'b0;
       trr_mode_q       <= 1'b0;
       trr_stop_full_q  <= 1'b0;
       trr_stop_trig_q  <= 1'b0;
@@ -544,6 +549,7 @@ module hk_trace_regs #(
       trr_win_q        <= {(HK_TRC_PKT_W - 32) {1'b0}};
     end else begin
       trr_active_q     <= trr_active_d;
+      trr_active_p_q   <= trr_active_q;
       trr_mode_q       <= trr_mode_d;
       trr_stop_full_q  <= trr_stop_full_d;
       trr_stop_trig_q  <= trr_stop_trig_d;

@@ -3,7 +3,7 @@
 // ring's packets against packets built here from the trace unit page ("Packet format",
 // "Filter") and the register map ("Trace registers"), never from the RTL's include.
 // Phases: reset values, every event type, filters, a burst with loss and markers, stop mode,
-// wrap mode, triggers and interrupt, bad programming.
+// wrap mode, triggers and interrupt, BUSY in the cycle after a stop, bad programming.
 class hk_trace_unit_test #(
     int NM = 2,
     int NS = 3,
@@ -582,6 +582,34 @@ class hk_trace_unit_test #(
     wr(TRIG, 32'h0);
   endtask
 
+  // A stop trigger in the cycle of an admitted event, and a register access whose access cycle
+  // is the next one: the event is then in a capture register, not yet written, so BUSY reads 1
+  // and CLEAR is refused (trace page, "Ring, modes, start and stop", "Bad programming").
+  task automatic phase_busy_race();
+    bit [31:0] d;
+    bit err;
+    for (int round = 0; round < 2; round++) begin
+      restart();
+      wr(TRIG, 32'h2);  // fault: stop
+      wr(CMD, 32'h1);  // START
+      steps(8);
+      vif.trig_fault = 1'b1;
+      ev_req(1'b0, 0, 0, 40'h100, 8'd1, 3'd3, 2'd1, 8'd9);
+      if (exp_q.size() != 1) fail("busy race: the event was not admitted (test premise)");
+      if (round == 0) begin
+        rb(1'b1, CMD, 32'h4, 4'hF, d, err);  // CLEAR, access cycle after the event's
+        if (!err) fail("busy race: CLEAR in the cycle after the last admitted event accepted");
+      end else begin
+        rb(1'b0, STATUS, 32'd0, 4'h0, d, err);
+        if (err || d[1:0] == 2'b00)
+          fail($sformatf("busy race: STATUS 0x%h after the last admitted event", d));
+      end
+      check_ring_exact();
+      wr(STATUS, 32'h600);
+      wr(TRIG, 32'h0);
+    end
+  endtask
+
   task automatic phase_badprog();
     bit [31:0] d;
     restart();
@@ -616,6 +644,7 @@ class hk_trace_unit_test #(
     phase_stop_mode();
     phase_wrap();
     phase_trigger();
+    phase_busy_race();
     phase_badprog();
   endtask
 endclass
