@@ -206,8 +206,8 @@ Offset    Name                Access  Fields
                                       saturating at 0xFFFF_FFFF; reset 0
 0x0C08    FLOG_CLEAR          WO      [0] LOST: zero FLOG_LOST and OVF; [1] FIRST: empty the
                                       first-fault registers; reads 0
-0x0C0C    FLOG_POP            WO      any write removes the head record; ignored when the FIFO
-                                      is empty; reads 0
+0x0C0C    FLOG_POP            WO      a write with strobe lane 0 (any value) removes the head
+                                      record; ignored when the FIFO is empty; reads 0
 0x0C10    FLOG_HEAD_INFO      RO      head record INFO word (below); 0 when empty
 0x0C14    FLOG_HEAD_ADDR_LO   RO      head record AxADDR[31:0]
 0x0C18    FLOG_HEAD_ADDR_HI   RO      head record AxADDR[ADDR_W-1:32]
@@ -482,17 +482,20 @@ Offset    Name                Access  Fields
 0x3104    TRACE_CMD           WO      [0] START, [1] STOP, [2] CLEAR; one bit per write
                                       (several: PSLVERR, no effect); reads 0
 0x3108    TRACE_STATUS        mixed   [0] ACTIVE (RO), [1] BUSY (RO): admitted packets not yet
-                                      written or dropped, [2] FULL (RO): stop mode, the ring
-                                      filled, [3] WRAPPED (RO); [8] STOP_FULL (W1C): stopped
-                                      because the ring filled, [9] STOP_TRIG (W1C): stopped by a
-                                      trigger, [10] START_TRIG (W1C): started by a trigger;
+                                      written or dropped, and in the cycle after ACTIVE fell
+                                      (trace page, "Ring, modes, start and stop"), [2] FULL
+                                      (RO): stop mode, the ring filled, [3] WRAPPED (RO); [8]
+                                      STOP_FULL (W1C): stopped because the ring filled, [9]
+                                      STOP_TRIG (W1C): stopped by a trigger, [10] START_TRIG
+                                      (W1C): started by a trigger;
                                       reset 0. A set and a clear in one cycle: the bit stays set
 0x310C    TRACE_WR_PTR        RO      [PTR_W-1:0] index of the next entry written; [31]
                                       WRAPPED
 0x3110    TRACE_RD_PTR        RW      [PTR_W-1:0] entry index of the read window (PTR_W =
                                       clog2(ENTRIES)); reset 0; a write whose bits [15:0] are
                                       >= ENTRIES is refused (PSLVERR); advanced by a read of
-                                      TRACE_DATA3
+                                      TRACE_DATA3; a write (and CLEAR) empties the window
+                                      register
 0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
 0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
                                       entry (4), [31:24] packet format version (1)

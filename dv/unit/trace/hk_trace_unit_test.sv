@@ -3,7 +3,8 @@
 // ring's packets against packets built here from the trace unit page ("Packet format",
 // "Filter") and the register map ("Trace registers"), never from the RTL's include.
 // Phases: reset values, every event type, filters, a burst with loss and markers, stop mode,
-// wrap mode, triggers and interrupt, bad programming.
+// wrap mode, triggers and interrupt, BUSY in the cycle after a stop, the read window after
+// CLEAR and a RD_PTR write, a START with a stop trigger while stopped, bad programming.
 class hk_trace_unit_test #(
     int NM = 2,
     int NS = 3,
@@ -582,6 +583,100 @@ class hk_trace_unit_test #(
     wr(TRIG, 32'h0);
   endtask
 
+  // A stop trigger in the cycle of an admitted event, and a register access whose access cycle
+  // is the next one: the event is then in a capture register, not yet written, so BUSY reads 1
+  // and CLEAR is refused (trace page, "Ring, modes, start and stop", "Bad programming").
+  task automatic phase_busy_race();
+    bit [31:0] d;
+    bit err;
+    for (int round = 0; round < 2; round++) begin
+      restart();
+      wr(TRIG, 32'h2);  // fault: stop
+      wr(CMD, 32'h1);  // START
+      steps(8);
+      vif.trig_fault = 1'b1;
+      ev_req(1'b0, 0, 0, 40'h100, 8'd1, 3'd3, 2'd1, 8'd9);
+      if (exp_q.size() != 1) fail("busy race: the event was not admitted (test premise)");
+      if (round == 0) begin
+        rb(1'b1, CMD, 32'h4, 4'hF, d, err);  // CLEAR, access cycle after the event's
+        if (!err) fail("busy race: CLEAR in the cycle after the last admitted event accepted");
+      end else begin
+        rb(1'b0, STATUS, 32'd0, 4'h0, d, err);
+        if (err || d[1:0] == 2'b00)
+          fail($sformatf("busy race: STATUS 0x%h after the last admitted event", d));
+      end
+      check_ring_exact();
+      wr(STATUS, 32'h600);
+      wr(TRIG, 32'h0);
+    end
+  endtask
+
+  // CLEAR and a TRACE_RD_PTR write empty the read window: DATA1 - 3 read 0 and TRACE_DATA3
+  // does not advance RD_PTR before the next TRACE_DATA0 read of a written entry (trace page,
+  // "Reading the ring").
+  task automatic phase_window();
+    bit [31:0] d;
+    restart();
+    wr(CMD, 32'h1);  // START
+    ev_req(1'b0, 0, 0, 40'h100, 8'd1, 3'd3, 2'd1, 8'd9);
+    step();
+    ev_req(1'b1, 0, 0, 40'h140, 8'd3, 3'd3, 2'd1, 8'd9);
+    step();
+    if (exp_q.size() != 2) fail("window: the events were not admitted (test premise)");
+    wr(CMD, 32'h2);  // STOP
+    wait_idle();
+    exp_q.delete();
+    rd(DATA0, d);
+    if (d == 0) fail("window: entry 0 reads as unwritten (test premise)");
+    wr(RD_PTR, 32'h1);
+    rd_check(DATA0 + 4, 32'd0);
+    rd_check(DATA0 + 8, 32'd0);
+    rd_check(DATA0 + 12, 32'd0);
+    rd_check(RD_PTR, 32'h1);  // no advance by the window of entry 0
+    wr(RD_PTR, 32'h0);
+    rd(DATA0, d);
+    wr(CMD, 32'h4);  // CLEAR
+    rd_check(DATA0 + 4, 32'd0);
+    rd_check(DATA0 + 8, 32'd0);
+    rd_check(DATA0 + 12, 32'd0);
+    rd_check(RD_PTR, 32'h0);  // no advance by the window of the entry read before CLEAR
+  endtask
+
+  // A START command performed in the cycle of a stop trigger while ACTIVE = 0: the trigger has
+  // no effect (no STOP_TRIG, no interrupt) and the trace starts (trace page, "Ring, modes, start
+  // and stop", "Triggers").
+  task automatic phase_start_stop_trig();
+    bit [31:0] st;
+    int waited;
+    restart();
+    wr(TRIG, 32'h2);  // fault: stop
+    irq_count = 0;
+    vif.rb_req = 1'b1;
+    vif.rb_write = 1'b1;
+    vif.rb_addr = CMD;
+    vif.rb_wdata = 32'h1;  // START
+    vif.rb_strb = 4'hF;
+    vif.rb_prot = 3'b000;
+    step();
+    vif.trig_fault = 1'b1;  // the access cycle of the START
+    step();
+    waited = 0;
+    while (!vif.rb_ack && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!vif.rb_ack || vif.rb_err) fail("START with a stop trigger: no acknowledge or PSLVERR");
+    step();
+    rd(STATUS, st);
+    if (st[0] != 1'b1 || st[9] != 1'b0)
+      fail($sformatf("START with a stop trigger while stopped: STATUS 0x%h", st));
+    if (irq_count != 0)
+      fail($sformatf("START with a stop trigger: %0d interrupt pulses", irq_count));
+    wr(TRIG, 32'h0);
+    wr(CMD, 32'h2);  // STOP
+    wait_idle();
+  endtask
+
   task automatic phase_badprog();
     bit [31:0] d;
     restart();
@@ -616,6 +711,9 @@ class hk_trace_unit_test #(
     phase_stop_mode();
     phase_wrap();
     phase_trigger();
+    phase_busy_race();
+    phase_window();
+    phase_start_stop_trig();
     phase_badprog();
   endtask
 endclass
