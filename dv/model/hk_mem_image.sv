@@ -287,32 +287,38 @@ class hk_mem_image;
   endfunction
 
   // Make bytes unknown: the strobed bytes of a write that may or may not have landed (all bytes
-  // of its burst when its beats were not observed), on a bus of wbytes bytes.
+  // of its burst when its beats were not observed), on a bus of wbytes bytes. The same bytes
+  // become unknown in the expectation of every read still waiting for settlement: such a read
+  // had its AR while a write may have been in progress at the subordinate, and when that write is
+  // the one made unknown here (a subordinate port reset interrupted it after some of its W beats,
+  // so its monitor never posts it), no later write can settle which prefix of it the read saw.
   function void mark_unknown_write(hk_axi_txn t, int unsigned wbytes);
+    bit touched[bit [63:0]];
     if (t.data.size() == 0) begin
       for (int unsigned b = 0; b <= int'(t.len); b++) begin
         bit [63:0] ba;
         ba = hk_burst_addr::beat_addr(t.addr, t.len, t.size, t.burst, b);
-        mark_unknown_bytes(ba & ~((64'd1 << t.size) - 64'd1), 64'd1 << t.size);
+        mark_unknown_bytes(ba & ~((64'd1 << t.size) - 64'd1), 64'd1 << t.size, touched);
       end
-      return;
-    end
-    for (int unsigned b = 0; b < t.data.size(); b++) begin
-      bit [63:0] base;
-      bit [63:0] stb;
-      int unsigned lo;
-      int unsigned hi;
-      base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(t.addr, t.len, t.size, t.burst, b),
-                                     wbytes);
-      hk_burst_addr::beat_lanes(t.addr, t.len, t.size, t.burst, b, wbytes, lo, hi);
-      stb = (b < t.strb.size()) ? t.strb[b] : 64'd0;
-      for (int unsigned l = lo; l <= hi; l++) begin
-        if (stb[l]) mark_unknown_bytes(base + 64'(l), 64'd1);
+    end else begin
+      for (int unsigned b = 0; b < t.data.size(); b++) begin
+        bit [63:0] base;
+        bit [63:0] stb;
+        int unsigned lo;
+        int unsigned hi;
+        base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(t.addr, t.len, t.size, t.burst, b),
+                                       wbytes);
+        hk_burst_addr::beat_lanes(t.addr, t.len, t.size, t.burst, b, wbytes, lo, hi);
+        stb = (b < t.strb.size()) ? t.strb[b] : 64'd0;
+        for (int unsigned l = lo; l <= hi; l++) begin
+          if (stb[l]) mark_unknown_bytes(base + 64'(l), 64'd1, touched);
+        end
       end
     end
+    foreach (pend[i]) unknown_in_read(pend[i], touched);
   endfunction
 
-  function void mark_unknown_bytes(bit [63:0] a, bit [63:0] n);
+  function void mark_unknown_bytes(bit [63:0] a, bit [63:0] n, ref bit touched[bit [63:0]]);
     word_t w;
     for (bit [63:0] i = 0; i < n; i++) begin
       bit [63:0] x;
@@ -321,6 +327,18 @@ class hk_mem_image;
       w.known[x[2:0]] = 1'b0;
       w.unk[x[2:0]] = 1'b1;
       img[x>>3] = w;
+      touched[x] = 1'b1;
+    end
+  endfunction
+
+  // The bytes of set touched become unknown in the expectation of read r.
+  function void unknown_in_read(hk_model_txn r, ref bit touched[bit [63:0]]);
+    for (int unsigned b = 0; b < r.exp_care.size(); b++) begin
+      for (int unsigned l = 0; l < r.lane_bytes; l++) begin
+        if (!r.exp_care[b][l] || !touched.exists(r.exp_addr0[b] + 64'(l))) continue;
+        r.exp_known[b][l] = 1'b0;
+        r.exp_unk[b][l]   = 1'b1;
+      end
     end
   endfunction
 
