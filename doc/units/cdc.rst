@@ -44,9 +44,12 @@ Parameters ``W`` (>= 1), ``DEPTH`` (a power of two, >= 2), ``STAGES`` (synchroni
   could disagree).
   Each pointer crosses to the other side through ``hk_sync`` with ``STAGES`` flops. Gray code
   changes one bit per increment, so a sample taken during a change is the old or the new value.
-* Flags: ``wr_ready_o`` (not full) and ``rd_valid_o`` (not empty) are registers, computed from the
-  next own pointer and the synchronized other pointer. A push per write-clock cycle and a pop per
-  read-clock cycle are possible while the FIFO is neither full nor empty.
+* Flags: ``wr_ready_o`` (not full) is a register, computed from the next own pointer and the
+  synchronized read pointer. ``rd_valid_o`` (not empty) is a register computed the same way with
+  ``WR_COMMIT = 0``; with ``WR_COMMIT = 1`` it is the comparison of the read pointer register
+  with the last synchronizer stage (no flag register), which gives back the write cycle that the
+  commit adds (section "Sizing"). A push per write-clock cycle and a pop per read-clock cycle are
+  possible while the FIFO is neither full nor empty.
 * ``WR_COMMIT = 1``: the entry is written at the push edge and the write pointer advances one
   write-clock edge later, from a pending-commit flag that ``wr_commit_rst_ni`` clears. This is for
   a write side that may be reset alone while the read side runs: an asynchronous reset that
@@ -55,37 +58,48 @@ Parameters ``W`` (>= 1), ``DEPTH`` (a power of two, >= 2), ``STAGES`` (synchroni
   reset arrives resolves to the old or the new pointer, and the entry behind the new one was
   written a full cycle earlier. With ``WR_COMMIT = 0`` the pointer advances at the push edge.
 * A pop takes effect only while the own read pointer differs from the synchronized write
-  pointer (the registered flag says the same in normal operation; the comparison keeps the
+  pointer (the flag says the same in normal operation; the comparison keeps the
   pointers ordered in the one cycle after an asynchronous reset of the reader's control logic).
 * Resets: ``wr_rst_ni`` clears the write pointer, the full flag and the write side's
-  synchronizer; ``rd_rst_ni`` the read pointer, the empty flag and the read side's synchronizer.
+  synchronizer; ``rd_rst_ni`` the read pointer, the empty flag (``WR_COMMIT = 0``) and the read
+  side's synchronizer.
   Both must be asserted together (the pointers of the two sides are equal only after both were
   cleared). ``hk_axi_cdc`` keeps the port side's pointers out of the port reset for that reason
   (section "One-sided reset").
 * Latency from the push edge: after ``WR_COMMIT`` write-clock cycles the pointer is published;
   the first read-clock edge after that (0 to 1 read-clock cycle) starts the synchronizer;
-  ``rd_valid_o`` rises at the (STAGES + 1)-th read-clock edge from there, so with STAGES = 2 the
-  entry can be popped 3 to 4 read-clock cycles after publication.
+  ``rd_valid_o`` rises at the (STAGES + 1)-th read-clock edge from there with ``WR_COMMIT = 0``
+  and at the STAGES-th with ``WR_COMMIT = 1``, so with STAGES = 2 the entry can be popped 3 to 4
+  read-clock cycles after publication without a commit, 2 to 3 with one.
 
 Sizing. A slot written at time t0 can be written again after the reader has seen it, popped it
 and the writer has seen the pop. With ``STAGES = 2`` the worst case (no metastability) is
-``T_slot = WR_COMMIT * Tw + 4 Tr + 4 Tw`` (per side: up to one cycle to the first synchronizer
-edge, two synchronizer cycles, the flag register, and the handshake edge). A FIFO sustains the
-slower side's full rate when ``DEPTH >= T_slot / max(Tw, Tr)``:
+``T_slot = 4 Tr + 4 Tw`` without a commit (per side: up to one cycle to the first synchronizer
+edge, two synchronizer cycles, the flag register, and the handshake edge) and
+``T_slot = Tw + 3 Tr + 4 Tw`` with one (the commit cycle, and no read flag register). A FIFO
+sustains the slower side's full rate when ``DEPTH >= T_slot / max(Tw, Tr)``:
 
 =================  ======  =========  ========  ===========  =================
 writer -> reader   Tw ns   Tr ns      commit    T_slot ns    DEPTH needed
 =================  ======  =========  ========  ===========  =================
-625 -> 500         1.6     2.0        1         16.0         8.0
+625 -> 500         1.6     2.0        1         14.0         7.0
 500 -> 625         2.0     1.6        0         14.4         7.2
-250 -> 500         4.0     2.0        1         28.0         7.0
+250 -> 500         4.0     2.0        1         26.0         6.5
 500 -> 250         2.0     4.0        0         24.0         6.0
+500 -> 500         2.0     2.0        1         16.0         8.0
+500 -> 500         2.0     2.0        0         16.0         8.0
 =================  ======  =========  ========  ===========  =================
 
 In ``hk_axi_cdc`` the port side writes with ``WR_COMMIT = 1`` and the fabric side with
 ``WR_COMMIT = 0``, so ``DEPTH = 8`` sustains one beat per cycle of the slower clock on every
-channel at 625/500/250 MHz; at 625 -> 500 there is no margin, so a synchronizer flop that
-resolves a cycle late can cost one bubble. The average phase gives 7.1 entries there.
+channel at 625/500/250 MHz, with at least 1.6 ns of margin (the equal-clock rows, a port run on
+the fabric clock, need exactly 8 entries in the worst phase, which is the phase of one common
+clock, where no synchronizer flop can resolve late). With a flag register on both sides a
+commit would add a write cycle to the round trip: 9 cycles with equal clocks, one entry per 9
+cycles short of full rate (8 beats in 9 cycles, one lost cycle per INCR8 burst), and no margin
+at 625 -> 500. The equal-clock row with a commit is what ``make perf`` measures at the
+asynchronous ports, which it runs on the fabric clock (README, "Measured figures"); the other
+rows are computed from the formula and were not measured on this FIFO.
 
 AXI clock converter (``hk_axi_cdc``)
 ------------------------------------
@@ -104,9 +118,12 @@ R        ``m_`` clock      id, data, resp, last                                I
 =======  ================  ==================================================  ===========
 
 The FIFOs written by the port side use ``WR_COMMIT = 1``. The unit adds no register on the
-FIFO outputs; every valid and ready at both sides is a FIFO flag register ANDed with registered
-state of the side (run flags, table room, hold flags), never with a reset; at a subordinate port
-``s_awready_o`` and ``s_arready_o`` also see the atomic terms below.
+FIFO outputs; every valid and ready at both sides is a FIFO flag ANDed with registered state of
+the side (run flags, table room, hold flags), never with a reset; at a subordinate port
+``s_awready_o`` and ``s_arready_o`` also see the atomic terms below. The flags at the port side
+are registers; the valids of the FIFOs that the port writes, read on the fabric side, are the
+pointer comparison of ``hk_fifo_async`` (two registers and a 4-bit compare), which stays inside
+the block.
 
 Latency per channel (push edge to valid at the far side, STAGES = 2), at the reference clocks:
 
@@ -117,21 +134,23 @@ Channel                            subordinate port (M side    manager port (S s
 AW, W, AR (fabric -> port)         3 to 4 port cycles:         --
                                    12-16 ns at 250 MHz,
                                    4.8-6.4 ns at 625 MHz
-AW, W, AR (port -> fabric)         --                          1 port cycle + 3 to 4 fabric
-                                                               cycles: 7.6-9.6 ns
-B, R (port -> fabric)              1 port cycle + 3 to 4       --
-                                   fabric cycles: 10-12 ns
-                                   at 250, 7.6-9.6 ns at 625
+AW, W, AR (port -> fabric)         --                          1 port cycle + 2 to 3 fabric
+                                                               cycles: 5.6-7.6 ns
+B, R (port -> fabric)              1 port cycle + 2 to 3       --
+                                   fabric cycles: 8-10 ns
+                                   at 250, 5.6-7.6 ns at 625
 B, R (fabric -> port)              --                          3 to 4 port cycles:
                                                                4.8-6.4 ns
 =================================  ==========================  ===========================
 
 ("3 to 4" cycles: 0 to 1 cycle to the first synchronizer edge, 2 synchronizer cycles and the
-flag register; the beat is valid in the cycle after.) Measured on ``hk_fifo_async`` alone (time
-from the push edge to the read edge that pops, 40 pushes at drifting phase): 13.4-15.4 ns at
-500 -> 250, 5.0-6.2 ns at 500 -> 625, 7.8-9.4 ns at 625 -> 500 with commit, 11.4 ns at
-250 -> 500 with commit. On a manager port the fabric side issues
-a W beat only for a burst whose AW it has already issued (a W beat leaves at the earliest one
+flag register; the beat is valid in the cycle after. "2 to 3": the same without the flag
+register.) Measured on ``hk_fifo_async`` alone while every FIFO still had its read flag
+register (time from the push edge to the read edge that pops, 40 pushes at drifting phase):
+13.4-15.4 ns at 500 -> 250, 5.0-6.2 ns at 500 -> 625, 7.8-9.4 ns at 625 -> 500 with commit,
+11.4 ns at 250 -> 500 with commit; without that register the last two are one fabric cycle
+shorter by construction (5.8-7.4 ns and 9.4 ns), not measured again. On a manager port the
+fabric side issues a W beat only for a burst whose AW it has already issued (a W beat leaves at the earliest one
 fabric cycle after its AW's handshake), so that the fabric side can always complete a burst it
 has started (section "One-sided reset").
 
@@ -379,3 +398,17 @@ of the slower clock with both sides always ready. The APB converter with a regis
 random wait states and random ``presetn`` pulses: every read returns the last written value.
 Not run: AtomicSwap and AtomicCompare (only the beat count formula differs), exclusive
 accesses, wide IDs and data in simulation (only lint and elaboration), formal proofs.
+
+These debug runs were made while every FIFO had its read flag register and were not repeated
+after the FIFOs with a commit lost theirs. Run on the current state, with the FIFO checker and
+the converter checker bound to every instance: bringup-min clock_mix, clock_mix_alt, width_mix
+(seeds 1, 2) and port_reset_sub (seeds 1 to 5), smartnic-main clock_mix, clock_mix_alt and
+port_reset_sub (seed 1), all passing; smartnic-main port_reset_mgr stops on the firewall
+scoreboard's known defect before it judges the converter (the test list of known failures), and
+bringup-min has no asynchronous manager port for it. ``make perf``, whose 8-to-8 benchmark runs
+every port on the fabric clock: S4 W (from the manager port M4, through its converter) and S6 R
+(through the converter of S6) 1.000 beats per cycle, where the flag register on both sides gave
+0.889. Seeds 2 and 3 of bringup-min port_reset_sub each have a read that reaches the
+subordinate while a write is in progress there and returns some of that write's bytes, and a
+port reset that then cuts the write short: the testbench's memory image treats the bytes of such
+a write as unknown in that read's expectation too (with either form of the flag).

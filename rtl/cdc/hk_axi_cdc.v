@@ -7,8 +7,8 @@
 // hk_axi_cdc_mgr_ctl, at most MAX_OUT per direction) and completes them itself while the port
 // is down; hk_axi_cdc_rst runs the reset handshake. The unit page "Clock conversion" gives the
 // sequence and what each side sees.
-// Latency: 3 to 4 cycles of the receiving clock per channel, plus one cycle of the port clock
-// on the channels that the port side writes (delayed commit, hk_fifo_async WR_COMMIT).
+// Latency: 3 to 4 cycles of the receiving clock per channel; on the channels that the port side
+// writes one port cycle (delayed commit, hk_fifo_async WR_COMMIT) plus 2 to 3 fabric cycles.
 // Handshakes: AXI valid/ready at both sides; one beat per cycle of the slower clock with
 // DEPTH = 8 at the reference clocks.
 // Resets: each asserted asynchronously and released synchronously to its own clock; a fabric

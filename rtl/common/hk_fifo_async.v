@@ -7,11 +7,14 @@
 // edge later; wr_commit_rst_ni clears that pending commit, so a write side that is reset alone
 // in the middle of a push never publishes an entry that may have captured a changing input.
 // Latency: WR_COMMIT write cycles, then rd_valid_o rises at the (STAGES+1)-th read edge after
-// the published pointer is stable: 3 to 4 read cycles with STAGES = 2.
-// Handshakes: valid/ready on both sides; wr_ready_o (not full) and rd_valid_o (not empty) are
-// registers; wr_ready_o is low during wr_rst_ni. One push per write cycle and one pop per read
-// cycle. A pop takes effect only while the pointers differ (guard for a reader whose control
-// logic was reset asynchronously). wr_rst_ni and rd_rst_ni must be asserted together.
+// the published pointer is stable (3 to 4 read cycles with STAGES = 2), with WR_COMMIT = 1 at
+// the STAGES-th (2 to 3): there rd_valid_o is the pointer comparison, which takes back the
+// commit cycle, so the slot round trip is the same in both modes.
+// Handshakes: valid/ready on both sides; wr_ready_o (not full) is a register, rd_valid_o (not
+// empty) a register with WR_COMMIT = 0; wr_ready_o is low during wr_rst_ni. One push per write
+// cycle and one pop per read cycle. A pop takes effect only while the pointers differ (guard for
+// a reader whose control logic was reset asynchronously). Assert wr_rst_ni and rd_rst_ni
+// together.
 // Parameters: W >= 1, DEPTH a power of two >= 2, STAGES >= 2, WR_COMMIT 0 or 1.
 `default_nettype none
 
@@ -78,8 +81,8 @@ module hk_fifo_async #(
   // Read side state (declared first: the write side samples rd_gray_q)
   reg  [       PW-1:0] rd_gray_d;
   reg  [       PW-1:0] rd_gray_q;
-  reg                  rd_valid_d;
-  reg                  rd_valid_q;
+  wire                 rd_valid;
+  wire                 rd_differ;
   reg  [        W-1:0] rd_head;
   wire [       PW-1:0] rd_wgray;
   wire [       PW-1:0] rd_bin;
@@ -206,23 +209,52 @@ module hk_fifo_async #(
       .q_o   (rd_wgray)
   );
 
-  assign rd_pop = rd_valid_q && rd_ready_i && (rd_gray_q != rd_wgray);
+  // Not empty: the own pointer differs from the synchronized write pointer.
+  assign rd_differ = (rd_gray_q != rd_wgray);
+  assign rd_pop = rd_valid && rd_ready_i && rd_differ;
   assign rd_bin_next = rd_bin + {{(PW - 1) {1'b0}}, rd_pop};
 
   always @(*) begin
-    rd_gray_d  = rd_bin_next ^ (rd_bin_next >> 1);
-    rd_valid_d = (rd_gray_d != rd_wgray);
+    rd_gray_d = rd_bin_next ^ (rd_bin_next >> 1);
   end
 
   always @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
-      rd_gray_q  <= PTR_ZERO;
-      rd_valid_q <= 1'b0;
+      rd_gray_q <= PTR_ZERO;
     end else begin
-      rd_gray_q  <= rd_gray_d;
-      rd_valid_q <= rd_valid_d;
+      rd_gray_q <= rd_gray_d;
     end
   end
+
+  // The slot round trip (push, publish, synchronize, flag, pop, synchronize back, full flag)
+  // sets the rate: DEPTH entries per round trip. The delayed commit adds a write cycle to it,
+  // so with WR_COMMIT = 1 the read side drops its flag register and rd_valid_o is the
+  // comparison of two registers (the own pointer and the last synchronizer stage): the round
+  // trip is then 8 cycles with equal clocks and STAGES = 2 in both modes, and DEPTH = 8 carries
+  // one entry per cycle. The FIFOs with a commit are those that a port writes, so this valid
+  // stays inside the block (the reader is the fabric side).
+  generate
+    if (WR_COMMIT == 1) begin : g_rd_flag_cmp
+      assign rd_valid = rd_differ;
+    end else begin : g_rd_flag_reg
+      reg rd_valid_d;
+      reg rd_valid_q;
+
+      always @(*) begin
+        rd_valid_d = (rd_gray_d != rd_wgray);
+      end
+
+      always @(posedge rd_clk_i or negedge rd_rst_ni) begin
+        if (!rd_rst_ni) begin
+          rd_valid_q <= 1'b0;
+        end else begin
+          rd_valid_q <= rd_valid_d;
+        end
+      end
+
+      assign rd_valid = rd_valid_q;
+    end
+  endgenerate
 
   // Head read: the entry was written at least STAGES read cycles before its pointer arrived
   // (multicycle path, bounded by the set_max_delay of the clock-conversion constraints).
@@ -236,7 +268,7 @@ module hk_fifo_async #(
     end
   end
 
-  assign rd_valid_o = rd_valid_q;
+  assign rd_valid_o = rd_valid;
   assign rd_data_o  = rd_head;
 
 endmodule
