@@ -135,8 +135,9 @@ coverage:
 # (every port on aclk): builds the smartnic-main testbench as the test target does and runs the
 # benchmark tests of dv/run_tests.sh's PERF list (two runs at a time unless JOBS is given);
 # prints every figure beside its target ("HK_PERF <name> <value> target <t> PASS|FAIL") and
-# fails on a missed target. Logs in build/test/smartnic_main/perf_*.log.
-PERF_LOGS = $(BUILD)/test/smartnic_main/perf_*.log
+# fails on a missed target. Logs in $(TEST_ROOT)/smartnic_main/perf_*.log (TEST_ROOT as for
+# dv/run_tests.sh, default build/test).
+PERF_LOGS = $(or $(TEST_ROOT),$(BUILD)/test)/smartnic_main/perf_*.log
 perf:
 	@PERF=1 CONFIGS=smartnic_main UNITS=none JOBS=$${JOBS:-2} dv/run_tests.sh; rc=$$?; \
 	  echo "perf: smartnic-main, every port on the fabric clock (fabric clock throughout)"; \
