@@ -214,19 +214,23 @@ input slice, the manager-port slice.
 Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requirements'
 "fabric clock throughout", converters in place, zero-wait subordinates, no backpressure,
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
-in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured on the tree
-before the subordinate node's R path was shortened (the latency line above is the newer one):
+in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured with
+`JOBS=3 TEST_ROOT=... make perf` (the PERF list of `dv/run_tests.sh`, run in parts on one
+build):
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
 | 8 managers to 8 subordinates (m to m), R / W beats per cycle at S0-S3 (512 bits, from 256-bit M0-M3) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S4 (256 bits, from M4) | at least 0.95 | 1.000 / 0.889 | FAIL (W) |
+| same at S4 (256 bits, from M4, through its clock converter) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S5 (256 bits, from 128-bit M5) | at least 0.95 | 0.500 / 0.500 | FAIL |
-| same at S6 (256 bits, from 512-bit M6) | at least 0.95 | 0.889 / 1.000 | FAIL (R) |
+| same at S6 (256 bits, from 512-bit M6, through the clock converter of S6) | at least 0.95 | 1.000 / 1.000 | PASS |
 | same at S7 (64 bits, from M7) | at least 0.95 | 1.000 / 1.000 | PASS |
 | All 8 managers on S4, R / W beats per cycle | at least 0.92 | 1.000 / 1.000 | PASS |
-| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.280 / 0.254 | report |
-| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.484 / 0.358 | report |
+| With trace and all counters enabled (perf_one_to_one_mon: 16 groups enabled, trace in wrap mode admitting every event, counters reconciled afterwards), 8 to 8 at S0-S3 / S4 / S5 / S6 / S7, R and W alike | at least 0.95 | 0.500 / 1.000 / 0.500 / 1.000 / 1.000 | FAIL at S0-S3 and S5, as without monitoring |
+| With trace and all counters enabled (perf_all_to_one_mon), all 8 managers on S4, R / W | at least 0.92 | 1.000 / 1.000 | PASS |
+| No contention, synchronous fabric-width paths (8), AR / first R cycles, maximum (perf_latency) | at most 4 / 3 | 4 / 3 | PASS |
+| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.282 / 0.249 | report |
+| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.482 / 0.358 | report |
 
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
@@ -299,18 +303,11 @@ Targets missed (the requirements' figures; best figures measured):
   W 0.843. The 64- and 128-bit managers cannot feed W data to the 256-bit port at full rate when
   they win a grant; no wrong grant was seen.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
-  port (`make perf`): met at S7 only. At S0-S3 (512-bit, fed by 256-bit managers) and S5
+  port (`make perf`), also with trace and all counters enabled (perf_one_to_one_mon, the same
+  figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5
   (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
-  them; at S4 (W, 0.889) and S6 (R, 0.889) one cycle per INCR8 burst is lost where the data
-  crosses a clock converter from its port side to the fabric side. Cause: the asynchronous
-  FIFOs that the port side writes publish an entry one cycle late (the delayed commit that
-  protects one-sided reset) and register their flags on both sides, so a slot takes 9 cycles
-  to come back and 8 entries give 8 beats in 9 cycles. A fix that compares the read pointer
-  with the synchronized write pointer directly reached 1.000 at S4 and S6 (`make perf`) but
-  broke one-sided reset (`port_reset_sub` seed 2 in bringup-min read one wrong byte after a
-  port reset; with the old FIFO both seeds pass), so it was withdrawn; deeper FIFOs (16
-  entries: 0.997 on the FIFO alone) are the other route, not taken yet.
+  them.
 - Latency on synchronous ports with a width converter (`make test`, latency): AR 6 to 8 and
   the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
   upsizer). The converters' registered stages (2 to 4
@@ -401,10 +398,9 @@ Checks not run or not complete:
   only, so smartnic-main's own register map (its arrays of 8 subordinates and 16 groups) is
   checked by reg_map only when run by hand (`TESTS=reg_map CONFIGS=smartnic_main`; at
   integration it failed only on the end-of-test guard, since fixed, and was not rerun).
-- `make perf` was not rerun after the monitor, trace, regulators and firewall went in, so the
-  throughput figures above are the ones measured before (the clock-converter fix's figures
-  come from the run on its own branch); the benchmarks with trace and all counters enabled
-  (`perf_one_to_one_mon`, `perf_all_to_one_mon`) have not run.
+- `make perf` ran on the tree with the monitor, trace, regulators and firewall in, as the
+  table above gives; the periphery's features (TDMA, QoS, firewall) are in their reset state
+  there, except in the _mon runs, which enable every counter group and the trace.
 - Firewall: not covered by a test yet: a denied exclusive read arms no monitor and a denied
   exclusive write clears none; the drain events; the hold-and-drain ordering cases one by one
   (only DECERR burst contiguity and per-ID order are checked); FLOG_LOST saturation; FLOG_CLEAR
