@@ -304,7 +304,7 @@ clock_mix, clock_mix_alt
   when no port is asynchronous. Does not check: the latency figures of the clock conversion page
   (printed only), metastability (a two-valued simulator resolves every sample).
 
-port_reset_sub (2 seeds), port_reset_mgr (2 seeds, smartnic-main)
+port_reset_sub (3 seeds in bringup-min, 1 in smartnic-main), port_reset_mgr (smartnic-main)
   Purpose: the requirements' directed corner case "reset of one asynchronous port while the
   other side carries traffic" (clock conversion page, "One-sided reset"): port_reset_sub resets
   an asynchronous subordinate port (bringup-min's subordinate 1; in smartnic-main a random DDR
@@ -329,7 +329,10 @@ port_reset_sub (2 seeds), port_reset_mgr (2 seeds, smartnic-main)
   surviving side, nothing duplicated, nothing lost: every transaction gets exactly one response,
   every sent transaction completes or was aborted by the reset); every round drains (nothing
   hangs: no handshake for 50,000 cycles is a hang); the resets hit transactions in flight
-  (the test fails otherwise); after the last reset, behind subordinates with a 300-cycle latency,
+  (the test fails otherwise); a read that reaches the subordinate while a write is in progress
+  there, when the reset then cuts that write short, is checked with the write's bytes unknown
+  (the memory image, ``hk_mem_image``; bringup-min seeds 2 and 3 have such a read); after the
+  last reset, behind subordinates with a 300-cycle latency,
   exactly as many reads (then writes) reach the subordinate before its first response as the
   limits allow (through a subordinate port: the converter's MAX_OUT of 8 or 32, or all managers'
   limits together if lower; through a manager port: its limit of 32), so the outstanding counts

@@ -52,7 +52,7 @@ TEST_LIST=(
   "width_mix:1:smartnic_main"
   "clock_mix:1"
   "clock_mix_alt:1"
-  "port_reset_sub:1,2:bringup_min"
+  "port_reset_sub:1,2,3:bringup_min"
   "port_reset_sub:1:smartnic_main"
   "port_reset_mgr:1:smartnic_main"
   # Two-level arbitration.
