@@ -26,6 +26,8 @@ class hk_perf_latency extends hk_perf_base;
   function new();
     super.new("perf_latency");
     max_cycles = 200_000;
+    // Reads only: the traffic minimum of the test base asks for one write too.
+    min_wr = 0;
   endfunction
 
   task watch_sub(int unsigned s);
