@@ -150,9 +150,9 @@ register (time from the push edge to the read edge that pops, 40 pushes at drift
 13.4-15.4 ns at 500 -> 250, 5.0-6.2 ns at 500 -> 625, 7.8-9.4 ns at 625 -> 500 with commit,
 11.4 ns at 250 -> 500 with commit; without that register the last two are one fabric cycle
 shorter by construction (5.8-7.4 ns and 9.4 ns), not measured again. On a manager port the
-fabric side issues a W beat only for a burst whose AW it has already issued (a W beat leaves at the earliest one
-fabric cycle after its AW's handshake), so that the fabric side can always complete a burst it
-has started (section "One-sided reset").
+fabric side issues a W beat only for a burst whose AW it has already issued (a W beat leaves at
+the earliest one fabric cycle after its AW's handshake), so that the fabric side can always
+complete a burst it has started (section "One-sided reset").
 
 Outstanding transactions. The fabric side counts the transactions in flight through the port,
 at most MAX_OUT per direction; a new AW or AR waits (ready low) while its direction holds
