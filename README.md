@@ -204,7 +204,7 @@ synchronous paths without a converter; the requirements' limits are for synchron
 | smartnic-main, width converter at the subordinate port (S7) | 8 | 9 | | | | `make test` (latency) |
 | smartnic-main, paths with a clock converter (S0-S3, S6, M4) | 6 to 22 | 6 to 16 | | | | `make test` (latency) |
 | bringup-min, width converter at S2 (downsizer) | 8 | 7 | | | | `make test` (latency) |
-| bringup-min, clock converter at S1 (625 MHz) | 7 | 7 to 8 | | | | `make test` (latency) |
+| bringup-min, clock converter at S1 (625 MHz) | 7 | 6 to 7 | 8 | 9 | 7 to 8 | `make test` (latency) |
 
 At the fabric width the path is: manager-port slice, remapper output register, arbiter into the
 atomic engine's AR register (the exclusive monitor behind it adds none), subordinate-port slice;
