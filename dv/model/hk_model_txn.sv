@@ -45,6 +45,7 @@ class hk_model_txn;
   int unsigned rid;
   bit rid_held;  // counted in the model's rid tables until the subordinate
                  // response retires it
+  bit out_counted;  // counted against its manager's outstanding limit (rid_issue)
 
   // Expected read data: one entry per beat, lanes of the manager port's bus. A lane in
   // exp_care is checked when its byte is known (exp_known); a lane that is neither known nor

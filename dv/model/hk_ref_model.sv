@@ -322,8 +322,10 @@ class hk_ref_model;
   endfunction
 
   // A request reached the subordinate with rid r.rid: check it against the outstanding ones of
-  // its manager and direction, then count it. Returns "" or what is inconsistent.
-  function string rid_issue(hk_model_txn r);
+  // its manager and direction, then count it. Returns "" or what is inconsistent. count_limit:
+  // the request is one fabric transaction, counted against its manager's outstanding limit (0
+  // for a subordinate-port piece that may be one of several of a fabric transaction).
+  function string rid_issue(hk_model_txn r, bit count_limit = 1'b1);
     int unsigned ki;
     int unsigned kr;
     string msg;
@@ -349,10 +351,11 @@ class hk_ref_model;
       );
     end
     if (msg != "") return msg;
-    out_now[r.mgr][r.is_write]++;
+    r.out_counted = count_limit;
+    if (count_limit) out_now[r.mgr][r.is_write]++;
     if (out_now[r.mgr][r.is_write] > out_peak[r.mgr][r.is_write])
       out_peak[r.mgr][r.is_write] = out_now[r.mgr][r.is_write];
-    if (out_now[r.mgr][r.is_write] > (r.is_write ? max_out_wr : max_out_rd))
+    if (count_limit && out_now[r.mgr][r.is_write] > (r.is_write ? max_out_wr : max_out_rd))
       msg = $sformatf(
           "%0d %s of manager %0d in flight at the subordinates, above its limit of %0d",
           out_now[r.mgr][r.is_write],
@@ -390,7 +393,8 @@ class hk_ref_model;
     r.rid_held = 1'b0;
     ki = key_mdi(r.mgr, r.is_write, r.id) | ((r.sub + 1) << 20);
     kr = key_mdi(r.mgr, r.is_write, 16'(r.rid));
-    if (out_now[r.mgr][r.is_write] > 0) out_now[r.mgr][r.is_write]--;
+    if (r.out_counted && out_now[r.mgr][r.is_write] > 0) out_now[r.mgr][r.is_write]--;
+    r.out_counted = 1'b0;
     if (rid_of_id_cnt.exists(ki) && rid_of_id_cnt[ki] > 0) rid_of_id_cnt[ki]--;
     if (id_of_rid_cnt.exists(kr) && id_of_rid_cnt[kr] > 0) id_of_rid_cnt[kr]--;
   endfunction

@@ -454,7 +454,11 @@ class hk_sb_conv;
              ));
     sb.n_chk[hk_scoreboard::CHK_FID]++;
     if (mgr_splits(r.mgr)) begin
-      // Each piece is a fabric transaction: its rid is issued and retired on its own.
+      // Each piece is a fabric transaction: its rid is issued and retired on its own. Where the
+      // subordinate's downsizer splits too (a 512-bit manager to a port narrower than the
+      // fabric), a fabric piece may reach the subordinate as several pieces that the model
+      // cannot group: those are checked for their rid but not counted against the manager's
+      // outstanding limit, which the model then does not check on that path.
       if (p.snap == null) begin
         p.snap = new();
         p.snap.is_write = t.is_write;
@@ -466,7 +470,7 @@ class hk_sb_conv;
       p.snap.id = r.id;
       p.snap.fid = t.id;
       p.snap.rid = model.fid_rid(t.id);
-      msg = model.rid_issue(p.snap);
+      msg = model.rid_issue(p.snap, model.sub_bytes[p.sub] >= fab_bytes);
       if (msg != "") sb.err(hk_scoreboard::CHK_FID, $sformatf("%s: %s", r.where_str(), msg));
       if (p.rsp != null) model.rid_retire(p.snap);
     end
