@@ -64,7 +64,7 @@ Reorder buffer     ``rtl/rob``         read reorder buffer, write-response reord
 Arbiter            ``rtl/arb``         hk_sub_arb
 Crossbar           ``rtl/xbar``        hk_xbar_req, hk_xbar_resp
 Subordinate port   ``rtl/sub``         hk_sub_port, hk_sub_node
-Width converter    ``rtl/wconv``       hk_axi_upsizer, hk_axi_downsizer
+Width converter    ``rtl/wconv``       hk_axi_upsizer, hk_axi_downsizer, hk_axi_wgate
 Clock converter    ``rtl/cdc``         hk_axi_cdc, hk_apb_cdc
 Exclusive monitor  ``rtl/excl``        hk_excl_mon
 Atomic engine      ``rtl/atomic``      hk_atomic_eng
@@ -319,7 +319,9 @@ Port-side conversion and subordinate-side units
 
 * Manager port k: top-level pins (``mgr_aclk[k]`` if asynchronous) -> ``hk_axi_cdc`` (if
   ``HK_MGR_PORT_ASYNC[k]``) -> ``hk_axi_upsizer`` or ``hk_axi_downsizer`` (if the port width
-  differs from the fabric width; on the fabric clock) (``hk_mgr_conv``) -> ``hk_qos`` (the
+  differs from the fabric width; on the fabric clock; behind an upsizer the write-burst gate
+  ``hk_axi_wgate``, which passes an AW on with its burst's W data collected,
+  ``doc/units/wconv.rst``) (``hk_mgr_conv``) -> ``hk_qos`` (the
   QoS regulator: gates AW and AR, may raise AxQOS, observes B and R, adds no cycle;
   ``doc/units/qos.rst``) -> ``hk_mgr_node``.
 * Subordinate port s: ``hk_sub_node`` -> width converter (fabric clock) -> ``hk_axi_cdc`` (if

@@ -31,6 +31,7 @@ rtl/wconv/hk_wconv_slots.v
 rtl/wconv/hk_wconv_up_conv.v
 rtl/wconv/hk_wconv_dn_split.v
 rtl/wconv/hk_axi_upsizer.v
+rtl/wconv/hk_axi_wgate.v
 rtl/wconv/hk_axi_downsizer.v
 rtl/cdc/hk_axi_cdc_otab.v
 rtl/cdc/hk_axi_cdc_sub_ctl.v

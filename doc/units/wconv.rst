@@ -333,6 +333,48 @@ Handshakes and hazards
 * Reset: control state (slice valids, FIFO pointers, slot valid, head, tail and counters) is
   reset; data, address and ID registers have enables and no reset.
 
+Write-burst gate (``hk_axi_wgate``)
+-----------------------------------
+
+Behind the upsizer of a manager port narrower than the fabric (smartnic-main M5, 128 bits, and
+M7, 64 bits), ``hk_mgr_conv`` places ``hk_axi_wgate #(AW_W, W_W, DEPTH, MAX_OUT)`` between the
+upsizer's AW and W outputs and the manager node. Why: the request crossbar grants an AW and
+then the subordinate's W channel takes that burst's W beats in grant order (architecture
+specification, "Ordering rules"). A narrow manager produces a fabric beat only every RATIO
+cycles (packed) or sends narrow data in fabric beats one per cycle, so without the gate its granted
+burst stalls the subordinate's W channel for the cycles the upsizer still needs to collect it
+(the hotspot benchmark: 9 idle W cycles per 8-beat burst of the 64-bit manager, 3 per burst of
+the 128-bit one).
+
+* W: the upsizer's W beats (fabric width) enter a FIFO of ``DEPTH`` beats (``hk_fifo_sync``,
+  ``HK_WGATE_DEPTH`` = 8: one INCR8 at the fabric width) and leave it in order; they may leave
+  before their AW, as AXI allows and as the manager node accepts (its W slice waits for the
+  route).
+* AW: the oldest AW waits until the last W beat of its burst has entered the FIFO. The upsizer
+  sends W in AW order, so a counter of WLAST beats entered less AWs passed (signed) decides it:
+  the AW passes while the counter is positive. It also passes while the FIFO is full (a burst
+  longer than ``DEPTH`` beats, or W held downstream), so the gate never waits for space that
+  only the AW's own grant can free; such a burst behaves as without the gate. A presented AW
+  stays presented until taken (a registered hold flag).
+* Deadlock: the W FIFO fills from the upsizer, whose W path depends on its AW having entered
+  its AW output slice, not on the AW's handshake at the gate (section "Pipeline and latency"),
+  so an AW waiting at the gate always gets its burst's W beats or a full FIFO.
+* Cost: W one cycle (the FIFO). AW: a burst's AW leaves in the cycle after its WLAST entered
+  the FIFO, instead of before its first W beat, so it waits for the collection of the burst
+  (one narrow beat per cycle: 8 cycles for an INCR8 of narrow beats, 32 for 8 fabric beats from
+  the 64-bit manager); a write's completion (AW to B) grows by that time at an idle subordinate,
+  and a busy subordinate spends no W cycle waiting for it. Reads are not affected. Measured
+  (``make test``, test latency, smartnic-main, single writes of 1, 4 and 8 beats from M5, M6
+  and M7, M6 without a gate): AW at the subordinate 9 to 13 cycles after the manager port's
+  handshake (7 to 9 without the gate), first W beat 10 to 14 (8 to 11). Storage: ``DEPTH`` x
+  (FAB_DATA_W x 9 / 8 + 1) flops, 2,312 per gated port in smartnic-main.
+* Measured effect (``make test``, arb_hotspot, smartnic-main, all 8 managers on S4): W 1.000
+  beats per cycle with TDMA and AxQOS priority on and with plain round-robin (0.910 and 0.843
+  without the gate), R 0.942 unchanged; ``make perf`` figures unchanged.
+
+Parameters ``AW_W`` >= 1, ``W_W`` >= 2 (WLAST in bit 0), ``DEPTH`` >= 2, ``MAX_OUT`` >= 1, each
+checked at elaboration.
+
 Parameters
 ----------
 

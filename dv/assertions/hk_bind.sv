@@ -19,6 +19,7 @@
 `include "dv/assertions/hk_reg_slice_chk.sv"
 `include "dv/assertions/hk_atomic_rsp_chk.sv"
 `include "dv/assertions/hk_fifo_sync_chk.sv"
+`include "dv/assertions/hk_axi_wgate_chk.sv"
 `include "dv/assertions/hk_fifo_async_chk.sv"
 `include "dv/assertions/hk_axi_cdc_chk.sv"
 `include "dv/assertions/hk_rr_arb_chk.sv"
@@ -548,6 +549,25 @@ bind hk_fifo_sync hk_fifo_sync_chk #(
     .out_ready_i(out_ready_i),
     .out_data_o (out_data_o),
     .count_o    (count_o)
+);
+
+bind hk_axi_wgate hk_axi_wgate_chk #(
+    .AW_W   (AW_W),
+    .DEPTH  (DEPTH),
+    .MAX_OUT(MAX_OUT)
+) u_hk_axi_wgate_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .s_awvalid_i(s_awvalid_i),
+    .s_awready_o(s_awready_o),
+    .s_wvalid_i (s_wvalid_i),
+    .s_wready_o (s_wready_o),
+    .s_wlast_i  (s_w_i[0]),
+    .m_awvalid_o(m_awvalid_o),
+    .m_awready_i(m_awready_i),
+    .m_aw_o     (m_aw_o),
+    .m_wvalid_o (m_wvalid_o),
+    .m_wready_i (m_wready_i)
 );
 
 bind hk_rr_arb hk_rr_arb_chk #(

@@ -55,6 +55,9 @@ localparam integer HK_EXCL_MONITORS = 8;  // per subordinate without native excl
 // each asynchronous FIFO.
 localparam integer HK_PORT_MAX_OUT = 32;
 localparam integer HK_CDC_DEPTH = 8;
+// Write-burst gate behind the upsizer of a manager port narrower than the fabric: fabric W
+// beats held so that an AW leaves only with its burst's data (one INCR8 at the fabric width).
+localparam integer HK_WGATE_DEPTH = 8;
 
 // Register-slice mode per channel, {R, AR, B, W, AW}, 1 = full (skid buffer), 0 = bypass.
 localparam [4:0] HK_MGR_SLICE = 5'b11111;

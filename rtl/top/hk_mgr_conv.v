@@ -2,7 +2,8 @@
 // hk_mgr_node. Function: with ASYNC = 1 an hk_axi_cdc takes the five channels from the
 // manager's clock (port_clk_i) to the fabric clock; then, where PORT_DATA_W differs from
 // FAB_DATA_W, an hk_axi_upsizer or hk_axi_downsizer converts to the fabric width on the fabric
-// clock. A synchronous port at the fabric width is wired through.
+// clock; behind an upsizer, hk_axi_wgate holds each AW until its burst's W data is collected.
+// A synchronous port at the fabric width is wired through.
 // Latency: the sum of the instantiated units' latencies (doc/units/cdc.rst, wconv.rst); zero
 // when nothing is instantiated.
 // Handshakes: AXI valid/ready on both sides; s_* in the port clock domain (the fabric clock
@@ -10,7 +11,8 @@
 // Resets: port_rst_ni and fab_rst_ni are released synchronously to their own clocks (the
 // caller's hk_reset_sync outputs); port_rst_ni may be asserted alone (hk_axi_cdc's
 // one-sided reset). A synchronous port uses fab_rst_ni only.
-// Parameters: ID_W 1..32; PORT_DATA_W and FAB_DATA_W 32..512, powers of two; ASYNC 0 or 1.
+// Parameters: ID_W 1..32; PORT_DATA_W and FAB_DATA_W 32..512, powers of two; ASYNC 0 or 1;
+// WGATE_DEPTH >= 2 (checked by hk_axi_wgate, used behind an upsizer only).
 `default_nettype none
 
 module hk_mgr_conv #(
@@ -21,7 +23,8 @@ module hk_mgr_conv #(
     parameter integer FAB_DATA_W  = 64,
     parameter integer ASYNC       = 0,
     parameter integer MAX_OUT     = 8,
-    parameter integer CDC_DEPTH   = 8
+    parameter integer CDC_DEPTH   = 8,
+    parameter integer WGATE_DEPTH = 8
 ) (
     // Clocks and resets
     port_clk_i,
@@ -454,6 +457,30 @@ module hk_mgr_conv #(
   // ---------------------------------------------------------------------------------------
   generate
     if (PORT_DATA_W < FAB_DATA_W) begin : g_upsize
+      // The upsizer's AW and W pass the write-burst gate (hk_axi_wgate): an AW goes to the
+      // manager node only with its burst's W data collected at the fabric width.
+      localparam integer UPG_AW_W = ID_W + ADDR_W + HK_LEN_W + HK_SIZE_W + HK_BURST_W +
+          HK_LOCK_W + HK_CACHE_W + HK_PROT_W + HK_QOS_W + HK_REGION_W + USER_W + HK_ATOP_W;
+      localparam integer UPG_W_W = FAB_DATA_W + FAB_DATA_W / 8 + 1;
+      wire                    upg_awvalid;
+      wire                    upg_awready;
+      wire [        ID_W-1:0] upg_awid;
+      wire [      ADDR_W-1:0] upg_awaddr;
+      wire [    HK_LEN_W-1:0] upg_awlen;
+      wire [   HK_SIZE_W-1:0] upg_awsize;
+      wire [  HK_BURST_W-1:0] upg_awburst;
+      wire [   HK_LOCK_W-1:0] upg_awlock;
+      wire [  HK_CACHE_W-1:0] upg_awcache;
+      wire [   HK_PROT_W-1:0] upg_awprot;
+      wire [    HK_QOS_W-1:0] upg_awqos;
+      wire [ HK_REGION_W-1:0] upg_awregion;
+      wire [      USER_W-1:0] upg_awuser;
+      wire [   HK_ATOP_W-1:0] upg_awatop;
+      wire                    upg_wvalid;
+      wire                    upg_wready;
+      wire [  FAB_DATA_W-1:0] upg_wdata;
+      wire [FAB_DATA_W/8-1:0] upg_wstrb;
+      wire                    upg_wlast;
       hk_axi_upsizer #(
           .ID_W    (ID_W),
           .ADDR_W  (ADDR_W),
@@ -506,25 +533,25 @@ module hk_mgr_conv #(
           .s_rdata_o   (mcv_c_rdata),
           .s_rresp_o   (mcv_c_rresp),
           .s_rlast_o   (mcv_c_rlast),
-          .m_awvalid_o (m_awvalid_o),
-          .m_awready_i (m_awready_i),
-          .m_awid_o    (m_awid_o),
-          .m_awaddr_o  (m_awaddr_o),
-          .m_awlen_o   (m_awlen_o),
-          .m_awsize_o  (m_awsize_o),
-          .m_awburst_o (m_awburst_o),
-          .m_awlock_o  (m_awlock_o),
-          .m_awcache_o (m_awcache_o),
-          .m_awprot_o  (m_awprot_o),
-          .m_awqos_o   (m_awqos_o),
-          .m_awregion_o(m_awregion_o),
-          .m_awuser_o  (m_awuser_o),
-          .m_awatop_o  (m_awatop_o),
-          .m_wvalid_o  (m_wvalid_o),
-          .m_wready_i  (m_wready_i),
-          .m_wdata_o   (m_wdata_o),
-          .m_wstrb_o   (m_wstrb_o),
-          .m_wlast_o   (m_wlast_o),
+          .m_awvalid_o (upg_awvalid),
+          .m_awready_i (upg_awready),
+          .m_awid_o    (upg_awid),
+          .m_awaddr_o  (upg_awaddr),
+          .m_awlen_o   (upg_awlen),
+          .m_awsize_o  (upg_awsize),
+          .m_awburst_o (upg_awburst),
+          .m_awlock_o  (upg_awlock),
+          .m_awcache_o (upg_awcache),
+          .m_awprot_o  (upg_awprot),
+          .m_awqos_o   (upg_awqos),
+          .m_awregion_o(upg_awregion),
+          .m_awuser_o  (upg_awuser),
+          .m_awatop_o  (upg_awatop),
+          .m_wvalid_o  (upg_wvalid),
+          .m_wready_i  (upg_wready),
+          .m_wdata_o   (upg_wdata),
+          .m_wstrb_o   (upg_wstrb),
+          .m_wlast_o   (upg_wlast),
           .m_bvalid_i  (m_bvalid_i),
           .m_bready_o  (m_bready_o),
           .m_bid_i     (m_bid_i),
@@ -548,6 +575,54 @@ module hk_mgr_conv #(
           .m_rdata_i   (m_rdata_i),
           .m_rresp_i   (m_rresp_i),
           .m_rlast_i   (m_rlast_i)
+      );
+
+      hk_axi_wgate #(
+          .AW_W   (UPG_AW_W),
+          .W_W    (UPG_W_W),
+          .DEPTH  (WGATE_DEPTH),
+          .MAX_OUT(MAX_OUT)
+      ) u_wgate (
+          .clk_i(fab_clk_i),
+          .rst_ni(fab_rst_ni),
+          .s_awvalid_i(upg_awvalid),
+          .s_awready_o(upg_awready),
+          .s_aw_i({
+            upg_awatop,
+            upg_awuser,
+            upg_awregion,
+            upg_awqos,
+            upg_awprot,
+            upg_awcache,
+            upg_awlock,
+            upg_awburst,
+            upg_awsize,
+            upg_awlen,
+            upg_awaddr,
+            upg_awid
+          }),
+          .s_wvalid_i(upg_wvalid),
+          .s_wready_o(upg_wready),
+          .s_w_i({upg_wdata, upg_wstrb, upg_wlast}),
+          .m_awvalid_o(m_awvalid_o),
+          .m_awready_i(m_awready_i),
+          .m_aw_o({
+            m_awatop_o,
+            m_awuser_o,
+            m_awregion_o,
+            m_awqos_o,
+            m_awprot_o,
+            m_awcache_o,
+            m_awlock_o,
+            m_awburst_o,
+            m_awsize_o,
+            m_awlen_o,
+            m_awaddr_o,
+            m_awid_o
+          }),
+          .m_wvalid_o(m_wvalid_o),
+          .m_wready_i(m_wready_i),
+          .m_w_o({m_wdata_o, m_wstrb_o, m_wlast_o})
       );
     end else if (PORT_DATA_W > FAB_DATA_W) begin : g_downsize
       hk_axi_downsizer #(

@@ -663,7 +663,8 @@ module hk_xbar (
           .FAB_DATA_W (DATA_W),
           .ASYNC      (ASYNC),
           .MAX_OUT    (HK_PORT_MAX_OUT),
-          .CDC_DEPTH  (HK_CDC_DEPTH)
+          .CDC_DEPTH  (HK_CDC_DEPTH),
+          .WGATE_DEPTH(HK_WGATE_DEPTH)
       ) u_mgr_conv (
           .port_clk_i   (mgc_port_clk),
           .port_rst_ni  (mgc_port_rst_n),
