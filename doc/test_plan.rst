@@ -532,12 +532,13 @@ arb_hotspot
   2 x NUM_MGR slots, one reserved per manager, the rest unreserved, QoS on, a distinct AxQOS per
   manager, highest for manager 0. Measures R and W beats per cycle at the port over 2,000
   cycles (``+HK_ARB_WINDOW=<n>``) after 300 cycles of warm-up, for both settings. Measured in
-  smartnic-main: baseline R 0.942, W 0.843; TDMA and AxQOS R 0.942, W 0.910 (below 0.92: the
-  test fails, listed in ``dv/known_failures.txt``); with the 64-bit manager 7 at the highest
-  AxQOS instead (an earlier variant) R 0.942, W 0.385, as its port delivers a quarter of the
-  fabric's W rate: the narrow managers' W data, not the arbiter's decisions, bounds W. Checks:
-  smartnic-main, each of R and W of the TDMA and AxQOS window at least 0.92 (requirements, "Performance targets",
-  all 8 managers on one subordinate); bringup-min prints only. Does not measure: the benchmark
+  smartnic-main with the write-burst gate behind the narrow managers' upsizers (width
+  conversion page, "Write-burst gate"): baseline R 0.942, W 1.000; TDMA and AxQOS R 0.942,
+  W 1.000 (without the gate W was 0.843 and 0.910: a granted 64- or 128-bit manager's W data
+  was not there yet). Per manager the test also prints the cycles without W data while its AW
+  was the oldest open one at the port (0 for every manager with the gate). Checks:
+  smartnic-main, each of R and W of the TDMA and AxQOS window at least 0.92 (requirements,
+  "Performance targets", all 8 managers on one subordinate); bringup-min prints only. Does not measure: the benchmark
   with 8 subordinates, trace and counters enabled.
 
 

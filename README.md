@@ -56,7 +56,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   including each piece of a split write and the atomic engine's writes.
 - Width converters (upsizer and downsizer, ratios 2 to 16): INCR, WRAP, FIXED, narrow and
   unaligned transfers, packing where modifiable, burst splitting and response merging, several
-  transactions in flight, one narrow beat per cycle.
+  transactions in flight, one narrow beat per cycle. Behind the upsizer of a manager port
+  narrower than the fabric, a write-burst gate passes an AW on only with its burst's W data
+  collected (or its 8-beat buffer full), so a granted narrow manager never stalls a
+  subordinate's W channel.
 - Clock converters on every asynchronous port: gray-coded asynchronous FIFOs on all five
   channels, and one-sided port reset (the transactions in flight complete on the fabric side
   with error responses; the port resumes after its reset). The APB4 register port crosses from
@@ -200,7 +203,7 @@ synchronous paths without a converter; the requirements' limits are for synchron
 | Path class | AR (limit 4) | First R beat (limit 3) | AW | First W beat | B | Measured by |
 |---|---|---|---|---|---|---|
 | Synchronous, fabric width (smartnic-main M0-M3 to S4, S5; bringup-min to S0) | 4 | 3 | 5 | 6 | 4 | `make test` (latency) |
-| smartnic-main, width converter at the manager port (M5, M6, M7 to S4, S5) | 6 to 8 | 6 to 7 | 7 to 9 | 8 to 11 | | `make test` (latency) |
+| smartnic-main, width converter at the manager port (M5, M6, M7 to S4, S5; AW and W include the write-burst gate's collection of the burst at M5 and M7) | 6 to 8 | 6 to 7 | 9 to 13 | 10 to 14 | | `make test` (latency) |
 | smartnic-main, width converter at the subordinate port (S7) | 8 | 9 | | | | `make test` (latency) |
 | smartnic-main, paths with a clock converter (S0-S3, S6, M4) | 6 to 22 | 6 to 16 | | | | `make test` (latency) |
 | bringup-min, width converter at S2 (downsizer) | 8 | 7 | | | | `make test` (latency) |
@@ -239,7 +242,8 @@ arb_hotspot; the model predicts each share from the slot table):
 |---|---|---|---|
 | Share of the beats of a manager holding 25% of the frame's slots, over 50 frames | 25% +- 2% | 25.00% | PASS |
 | Other tables (one owner, equal split, a manager without a slot) | the model's shares | equal to the model's | PASS |
-| All 8 managers on one subordinate with TDMA and AxQOS priority on, R / W beats per cycle | at least 0.92 | 0.942 / 0.910 | FAIL (W) |
+| All 8 managers on one subordinate with TDMA and AxQOS priority on, R / W beats per cycle | at least 0.92 | 0.942 / 1.000 | PASS |
+| The same traffic with the reset settings (plain round-robin), R / W | (none) | 0.942 / 1.000 | report |
 
 Unit testbenches (`make test`): the width converters move one narrow beat per cycle on W and R
 at every ratio (upsizer 64, 128, 256 and 32 to wider; downsizer 512, 256, 64 to narrower); the
@@ -274,8 +278,9 @@ Failing tests (all in `dv/known_failures.txt`):
 - smartnic-main `exatom_rand`: the exclusive model's clear footprint is fixed, and the test now
   stops on the scoreboard's atomic hazard-lock rule (a read at subordinate 2 reaching the
   subordinate while an atomic's lock is held); whether that is a fault of the atomic engine's
-  lock or of the rule's overlap test is not analysed. The same test in bringup-min passes.
-- smartnic-main `arb_hotspot`: the missed hotspot target below (W 0.910 against 0.92).
+  lock or of the rule's overlap test is not analysed. The same test in bringup-min passes, and
+  smartnic-main seed 1 passes since the write-burst gate changed the narrow managers' write
+  timing (the case is no longer reached; the line stays until the report is analysed).
 - The periphery tests that fail at their first run on the merged tree (trace_stop; smartnic-main
   port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min; qos_rate on its
   own premise check and qos_elevate on the register model's IRQ_STATUS expectation, in both
@@ -298,10 +303,6 @@ Features not built yet:
   performance monitor through its own exports), the regulators' elevation levels.
 
 Targets missed (the requirements' figures; best figures measured):
-- All 8 managers on one subordinate with TDMA and AxQOS priority on (`make test`, arb_hotspot):
-  W 0.910 beats per cycle against 0.92 (R 0.942); with plain round-robin the same traffic gives
-  W 0.843. The 64- and 128-bit managers cannot feed W data to the 256-bit port at full rate when
-  they win a grant; no wrong grant was seen.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
   port (`make perf`), also with trace and all counters enabled (perf_one_to_one_mon, the same
   figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5
@@ -370,6 +371,10 @@ Limitations:
   so an out-of-order subordinate can hold new requests back with fewer than 32 in flight;
   requests still in the FIFOs when a port resets are answered with SLVERR even if the
   subordinate had completed them; WLAST towards the fabric comes from the beat count.
+- Write-burst gate (behind the upsizers of M5 and M7 in smartnic-main): a write's AW reaches
+  the fabric only after its burst's W data is collected (up to 32 cycles for 8 fabric beats
+  from the 64-bit port); a burst of more than 8 fabric beats passes on a full buffer and can
+  still make a subordinate's W channel wait for the rest of its data.
 - Width converters: unpacked traffic (non-modifiable, FIXED, exclusive) uses 1/RATIO of the
   wide bus; the upsizer's packed write register carries earlier data on strobe-low lanes; the
   downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
