@@ -370,7 +370,8 @@ the 128-bit one).
   (FAB_DATA_W x 9 / 8 + 1) flops, 2,312 per gated port in smartnic-main.
 * Measured effect (``make test``, arb_hotspot, smartnic-main, all 8 managers on S4): W 1.000
   beats per cycle with TDMA and AxQOS priority on and with plain round-robin (0.910 and 0.843
-  without the gate), R 0.942 unchanged; ``make perf`` figures unchanged.
+  without the gate), R 0.942 unchanged; the target figures of ``make perf`` unchanged, its
+  uniform-traffic reference figures R / W 0.267 / 0.250 (0.282 / 0.249 without the gate).
 
 Parameters ``AW_W`` >= 1, ``W_W`` >= 2 (WLAST in bit 0), ``DEPTH`` >= 2, ``MAX_OUT`` >= 1, each
 checked at elaboration.

@@ -218,8 +218,9 @@ Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requ
 "fabric clock throughout", converters in place, zero-wait subordinates, no backpressure,
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
 in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured with
-`JOBS=3 TEST_ROOT=... make perf` (the PERF list of `dv/run_tests.sh`, run in parts on one
-build):
+the PERF list of `dv/run_tests.sh` (`PERF=1 CONFIGS=smartnic_main dv/run_tests.sh`, what
+`make perf` runs) on the final tree; the figures other than the uniform ones were the same
+before the write-burst gate went in:
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
@@ -232,8 +233,8 @@ build):
 | With trace and all counters enabled (perf_one_to_one_mon: 16 groups enabled, trace in wrap mode admitting every event, counters reconciled afterwards), 8 to 8 at S0-S3 / S4 / S5 / S6 / S7, R and W alike | at least 0.95 | 0.500 / 1.000 / 0.500 / 1.000 / 1.000 | FAIL at S0-S3 and S5, as without monitoring |
 | With trace and all counters enabled (perf_all_to_one_mon), all 8 managers on S4, R / W | at least 0.92 | 1.000 / 1.000 | PASS |
 | No contention, synchronous fabric-width paths (8), AR / first R cycles, maximum (perf_latency) | at most 4 / 3 | 4 / 3 | PASS |
-| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.282 / 0.249 | report |
-| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.482 / 0.358 | report |
+| Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.267 / 0.250 (0.282 / 0.249 without the write-burst gate) | report |
+| The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.492 / 0.374 (0.482 / 0.358 without the gate) | report |
 
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
