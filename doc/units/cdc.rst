@@ -403,7 +403,7 @@ These debug runs were made while every FIFO had its read flag register and were 
 after the FIFOs with a commit lost theirs. Run on the current state, with the FIFO checker and
 the converter checker bound to every instance: bringup-min clock_mix, clock_mix_alt, width_mix
 (seeds 1, 2) and port_reset_sub (seeds 1 to 5), smartnic-main clock_mix, clock_mix_alt and
-port_reset_sub (seed 1), all passing; smartnic-main port_reset_mgr stops on the firewall
+port_reset_sub (seeds 1 to 3), all passing; smartnic-main port_reset_mgr stops on the firewall
 scoreboard's known defect before it judges the converter (the test list of known failures), and
 bringup-min has no asynchronous manager port for it. ``make perf``, whose 8-to-8 benchmark runs
 every port on the fabric clock: S4 W (from the manager port M4, through its converter) and S6 R
