@@ -623,8 +623,11 @@ class hk_dbg_model;
 
   function void report();
     flush_early();
-    $display({"hk_dbg_model: %0d starts, %0d refused busy, %0d refused for attributes; %0d reads, ",
-              "%0d writes completed (%0d with SLVERR or DECERR); %0d checks, %0d errors"}, n_start,
-               n_refused, n_bad_prog, n_rd, n_wr, n_rsp_err, n_chk, n_err);
+    $display(
+        "%s",
+        $sformatf(
+            {"hk_dbg_model: %0d starts, %0d refused busy, %0d refused for attributes; %0d reads,",
+             " %0d writes completed (%0d with SLVERR or DECERR); %0d checks, %0d errors"}, n_start,
+              n_refused, n_bad_prog, n_rd, n_wr, n_rsp_err, n_chk, n_err));
   endfunction
 endclass

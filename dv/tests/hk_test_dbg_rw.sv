@@ -85,8 +85,10 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
     l = "";
     for (int unsigned n = 1; n <= 16; n++)
     if (n_len[n] != 0) l = {l, $sformatf(" %0d:%0d", n, n_len[n])};
-    $display({"HK_INFO %s: %0d debug transfers (%0d narrow, %0d unaligned writes), lengths%s;",
-              " %0d background transactions"}, name, n_xfer, n_narrow, n_unaligned, l, n_bg);
+    $display("%s",
+             $sformatf(
+                 {"HK_INFO %s: %0d debug transfers (%0d narrow, %0d unaligned writes), lengths%s;",
+                  " %0d background transactions"}, name, n_xfer, n_narrow, n_unaligned, l, n_bg));
     if (env.model.dbg.n_rd == 0 || env.model.dbg.n_wr == 0)
       error("the debug manager completed no read or no write");
   endfunction

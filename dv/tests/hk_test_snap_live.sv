@@ -12,10 +12,10 @@
 // more than a few cycles after C), the age at least C minus the subordinate arrival of the
 // oldest surely-in-flight transaction (in flight through the age unit's lag) and at most the
 // oldest possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight reads' beats
-// (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME
-// grows from capture to capture. At the end, with the traffic drained, a capture reads 0 everywhere, and offsets of
-// the range without a register (holes of the global words, of each manager's block beyond its
-// entries, the blocks of managers that do not exist, the last word of the range) answer
+// (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME grows
+// from capture to capture. At the end, with the traffic drained, a capture reads 0 everywhere, and
+// offsets of the range without a register (holes of the global words, of each manager's block
+// beyond its entries, the blocks of managers that do not exist, the last word of the range) answer
 // PSLVERR while the registers do not.
 class hk_test_snap_live extends hk_test_snap_base;
   int unsigned n_caps;
@@ -143,7 +143,8 @@ class hk_test_snap_live extends hk_test_snap_base;
   endtask
 
   virtual function void report();
-    $display({"HK_INFO %s: %0d captures, %0d comparisons, %0d background transactions,",
-              " %0d debug transfers"}, name, n_cap, n_cmp, n_bg, env.model.dbg.n_start);
+    $display("%s", $sformatf(
+                       {"HK_INFO %s: %0d captures, %0d comparisons, %0d background transactions,",
+                        " %0d debug transfers"}, name, n_cap, n_cmp, n_bg, env.model.dbg.n_start));
   endfunction
 endclass
