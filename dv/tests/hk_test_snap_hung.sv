@@ -120,6 +120,14 @@ class hk_test_snap_hung extends hk_test_snap_base;
     wait_cycles(50);
     take(c1, "first capture");
     compare_static(c1, $sformatf("subordinate %0d held, first capture", s));
+    for (int unsigned m = 0; m < c1.n_fmgr; m++) begin
+      string rq[$];
+      string wq[$];
+      c1.entry_set(m, 1'b0, rq);
+      c1.entry_set(m, 1'b1, wq);
+      $display("HK_INFO %s: manager %0d: read entries %s age %0d, write entries %s age %0d", name,
+               m, set_str(rq), c1.age_rd[m], set_str(wq), c1.age_wr[m]);
+    end
     for (int unsigned m = 0; m < c1.n_fmgr; m++)
       if (c1.wr_held[m] != 0)
         error($sformatf("manager %0d: WR_HELD %0d with no B response returned", m, c1.wr_held[m]));
