@@ -136,7 +136,8 @@ Configuration parameters
 ------------------------
 
 The parameters are localparams of ``rtl/include/hk_cfg_<name>.vh``; ``hk_cfg.vh`` derives
-``HK_MGR_IDX_W``, ``HK_SUB_IDX_W`` and ``HK_FID_W``. The legal range is the intersection of the
+``HK_DBG_IDX = HK_NUM_MGR`` (the debug manager's fabric manager index), ``HK_NUM_FMGR =
+HK_NUM_MGR + 1``, ``HK_MGR_IDX_W = clog2(HK_NUM_FMGR)``, ``HK_SUB_IDX_W`` and ``HK_FID_W``. The legal range is the intersection of the
 elaboration checks of the units that take the value (an illegal value prints ``ERROR:
 <module>: ...`` and stops elaboration in Yosys and the simulation at time zero; the architecture
 specification, "Conventions"). Read from the RTL's checks:
@@ -157,10 +158,11 @@ Parameter                   smartnic-main     bringup-min         Legal range (c
                                                                   the width converters)
 ``HK_USER_W``               8                 2                   1..64
 ``HK_MGR_ID_W``             8                 4                   1..8 (hk_trace's ID field)
-``HK_RID_W``                4                 2                   >= 1; ``HK_FID_W`` =
+``HK_RID_W``                4                 2                   1..4 (hk_snap: 16 entries per
+                                                                  block); ``HK_FID_W`` =
                                                                   ``HK_MGR_IDX_W + 1 + HK_RID_W``
                                                                   at most 12 (hk_atomic_order)
-``HK_MAX_OUT_RD/_WR``       32 / 32           4 / 4               1..255 (hk_regs' CFG2 fields)
+``HK_MAX_OUT_RD/_WR``       32 / 32           4 / 4               1..64 (hk_snap's reorder tags)
 ``HK_ROB_RD_BEATS``         256               32                  power of two >= 2 (hk_rob_rd)
 ``HK_W_ORDER_DEPTH``        8                 4                   >= 1
 ``HK_ARB_SLOTS``            64                16                  8..64, a multiple of 8

@@ -16,7 +16,7 @@ if {$hk_cfg == "smartnic_main"} {
   set hk_addr_w 40
   set hk_mid_w 8
   set hk_user_w 8
-  set hk_fid_w 8
+  set hk_fid_w 9
   set hk_mgr_dw {256 256 256 256 256 128 512 64}
   set hk_sub_dw {512 512 512 512 256 256 256 64}
   set hk_mgr_async {{4 1600}}
@@ -25,7 +25,7 @@ if {$hk_cfg == "smartnic_main"} {
   set hk_addr_w 32
   set hk_mid_w 4
   set hk_user_w 2
-  set hk_fid_w 4
+  set hk_fid_w 5
   set hk_mgr_dw {64 64}
   set hk_sub_dw {64 64 32}
   set hk_mgr_async {}
