@@ -18,6 +18,7 @@ filesets:
       - rtl/include/hk_cfg.vh: {is_include_file: true, include_path: rtl/include}
       - rtl/include/hk_cfg_bringup_min.vh: {is_include_file: true, include_path: rtl/include}
       - rtl/include/hk_cfg_smartnic_main.vh: {is_include_file: true, include_path: rtl/include}
+      - rtl/include/hk_dbg.vh: {is_include_file: true, include_path: rtl/include}
       - rtl/include/hk_fabric.vh: {is_include_file: true, include_path: rtl/include}
       - rtl/include/hk_fw.vh: {is_include_file: true, include_path: rtl/include}
       - rtl/include/hk_perf.vh: {is_include_file: true, include_path: rtl/include}
@@ -101,8 +102,14 @@ filesets:
       - rtl/trace/hk_trace_ring.v
       - rtl/trace/hk_trace_regs.v
       - rtl/trace/hk_trace.v
+      - rtl/dbg/hk_dbg_mux.v
+      - rtl/dbg/hk_dbg_regs.v
+      - rtl/dbg/hk_dbg_axi.v
+      - rtl/dbg/hk_dbg_mgr.v
       - rtl/regs/hk_fault_log.v
       - rtl/regs/hk_fault_log_regs.v
+      - rtl/regs/hk_snap_age.v
+      - rtl/regs/hk_snap.v
       - rtl/regs/hk_regs_arb.v
       - rtl/regs/hk_regs.v
       - rtl/top/hk_xbar.v
@@ -245,8 +252,11 @@ filesets:
       - dv/tests/hk_test_clock_mix.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_corner_registry.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_decerr_mix.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_drv_dbg.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_drv_registry.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_drv_regs.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_drv_smoke.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_drv_snap.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_exatom_base.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_exatom_rand.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_excl_fail_intervening.sv: {is_include_file: true, include_path: .}
