@@ -857,6 +857,12 @@ drv_smoke
   compared with the test's own decoding of the raw head words (which the fault-log model
   checked), the first two records the directed denials; irq against the register model.
 
+  Deliberate faults, each applied to a copy of the driver and run once in bringup-min (seed 1),
+  not in the product: counter 3 (TXNS) read from counter 4's offset in ``hk_perf_read_group``,
+  and the manager and subordinate fields of a record exchanged in ``hk_fault_drain``: drv_smoke
+  failed on both (TXNS against the model in all four groups; the second record against its raw
+  words and against the directed denial).
+
 drv_regs
   the driver's other configuration calls (registers chapter, "QoS regulator registers",
   "Arbiter registers", "Interrupts", "Fault log and firewall global registers"): a regulator
