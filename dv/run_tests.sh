@@ -52,7 +52,7 @@ TEST_LIST=(
   "width_mix:1:smartnic_main"
   "clock_mix:1"
   "clock_mix_alt:1"
-  "port_reset_sub:1,2:bringup_min"
+  "port_reset_sub:1,2,3:bringup_min"
   "port_reset_sub:1:smartnic_main"
   "port_reset_mgr:1:smartnic_main"
   # Two-level arbitration.
@@ -93,6 +93,13 @@ TEST_LIST=(
   "fw_badinput:1"
   "flog_ovf:1"
   "fw_irq:1"
+  # Debug manager and outstanding-transaction snapshot.
+  "dbg_rw:1,2:bringup_min"
+  "dbg_rw:1:smartnic_main"
+  "dbg_err:1"
+  "snap_hung:1"
+  "snap_live:1,2:bringup_min"
+  "snap_live:1:smartnic_main"
   # The C driver run against the RTL through the DPI-C bridge.
   "drv_smoke:1"
   "drv_regs:1"

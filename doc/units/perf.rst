@@ -309,7 +309,10 @@ HIST_OVER       L >= T_8
 The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear ``LAT_MIN`` is
 0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events: their latency
 registers keep their clear values. The thresholds are products of a register with the constants
-0 to 8 (shift and add), computed in a register stage from ``HIST_CFG``; no divide.
+0 to 8, computed from ``HIST_CFG`` in two register stages of one adder each: ``k x BIN_W`` (a
+shift, or one add or subtract of two shifted copies: 3 = 2 + 1, 5 = 4 + 1, 6 = 4 + 2, 7 = 8 - 1),
+then ``BIN_BASE + k x BIN_W``; no divide. A ``HIST_CFG`` write whose ``rb_req`` is in cycle T
+applies to the latency events of cycles T+1 on.
 
 Counters, width and overflow
 ----------------------------
@@ -324,6 +327,13 @@ register). ``PERF_CTRL.FREEZE_ON_OVF`` = 1 makes an overflow also set ``PERF_CTR
 ``PERF_STATUS.OVF_FROZEN``: counting then stops four cycles after the overflowing event (for
 an overflow by an event of cycle t, the events of cycles t to t+3 are counted, those of t+4 and
 later are not), so that all groups stop at one cycle and the set stays consistent.
+
+One event per overflow: with ``SAT`` = 1 a counter that an increment took past all ones is
+*saturated* (a sticky flag per counter, as for the sum) until a clear or a load of that counter;
+its further increments change nothing and are no overflow. So a ``GRP_OVF`` bit cleared by
+software stays 0 while its counter stays saturated, no further ``HK_IRQ_PERF`` pulse comes from
+it, and after ``FREEZE_ON_OVF`` software can clear ``FREEZE`` and count on with the saturated
+counter at all ones. ``SAT`` = 0 does not end a saturation.
 
 Control: start, stop, freeze, snapshot, clear
 ----------------------------------------------

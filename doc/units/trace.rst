@@ -260,14 +260,19 @@ from ENTRIES - 1 to 0 sets WRAPPED.
 
 ACTIVE: 0 after reset. It is set by the command START and by a start trigger, and cleared by
 the command STOP, by a stop trigger and by a full ring in stop mode; a stop wins over a start in
-the same cycle. A command changes ACTIVE at the clock edge that starts its acknowledge cycle
+the same cycle, except that a stop trigger acts only while ACTIVE = 1 (while ACTIVE = 0 it has
+no effect: a START command whose acknowledge cycle follows the trigger's cycle starts the
+trace). A command changes ACTIVE at the clock edge that starts its acknowledge cycle
 (an event observed in the acknowledge cycle sees the new value); a trigger pulse or the filling
 write in cycle t changes it from cycle t + 1 (events of cycle t still see the old value).
 
 BUSY (STATUS): admitted packets are in the unit's queues or pipeline and not yet written or
 dropped. After a stop, the queued packets are still written (wrap mode, or stop mode while
 the ring has room); software waits for ACTIVE = 0 and BUSY = 0 before it reads WR_PTR and the
-ring.
+ring. BUSY is the OR of the pipeline's valids of the previous cycle and of ACTIVE of the
+previous cycle: an event admitted in the last active cycle t is in a capture register in t + 1,
+which the registered OR shows only from t + 2, so BUSY reads 1 in the cycle after ACTIVE falls
+whether or not such an event came. The refusals below use the same BUSY.
 
 Triggers: ``trig_fault_i`` (a fault was logged; from the fault log) and ``trig_perf_i`` (a
 performance counter crossed its threshold; from the performance monitor) are one-cycle pulses
@@ -275,7 +280,8 @@ on the fabric clock. TRACE_TRIG gives each two action bits, START and STOP (both
 trigger is ignored; both 1: it acts as a stop). A start trigger sets
 ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
 ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
-effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. In
+effect (a stop trigger while ACTIVE = 0 does not hold back a START command); a start trigger and
+a stop trigger in the same cycle: the stop wins and START_TRIG is not set. In
 ``hk_xbar`` the fault trigger is the fault log's "fault logged" pulse; the counter-threshold
 trigger is tied to 0 (the performance monitor has no threshold output).
 
@@ -302,6 +308,10 @@ Software sets TRACE_RD_PTR to an entry index and reads TRACE_DATA0 - TRACE_DATA3
   unwritten entry (past the newest packet, or any entry after CLEAR) returns 0 (TYPE 0: no
   packet) without an error, clears the window register (DATA1 - 3 then read 0) and does not let
   TRACE_DATA3 advance RD_PTR, so software that reads on past the newest packet stops there.
+* CLEAR and an accepted TRACE_RD_PTR write empty the window register likewise (DATA1 - 3 read
+  0, TRACE_DATA3 does not advance RD_PTR until the next TRACE_DATA0 read of a written entry):
+  the window never shows an entry other than the last one read at the current RD_PTR, and none
+  after CLEAR.
 * Reading while the trace is active in wrap mode may return an entry that is overwritten in the
   same moment (it is then the new one); stop the trace to read a consistent ring.
 

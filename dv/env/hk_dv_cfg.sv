@@ -5,7 +5,9 @@
 // keeps the cycle counter, samples irq and runs the reset controller that tests drive through
 // reset_req.
 class hk_dv_cfg;
-  localparam int unsigned MAX_PORTS = 8;
+  // Ports and fabric managers: up to 8 manager ports plus the debug manager (fabric manager
+  // NUM_MGR, the architecture specification's "Fabric managers"), up to 8 subordinate ports.
+  localparam int unsigned MAX_PORTS = 9;
   localparam int unsigned MAX_RULES = 16;
 
   // Configuration name: "bringup_min" or "smartnic_main".
@@ -65,6 +67,9 @@ class hk_dv_cfg;
   static virtual hk_axi_if mgr_vif[MAX_PORTS];
   static virtual hk_axi_if sub_vif[MAX_PORTS];
   static virtual hk_apb_if apb_vif;
+  // The debug manager's AXI wires towards its manager node (the dbm_* wires of hk_xbar), observed
+  // only: every field is driven from the design.
+  static virtual hk_axi_if dbm_vif;
   // Fabric-internal observation points of the performance monitor and the trace.
   static virtual hk_obs_if obs_vif;
   // Trigger pulses into the trace (bit 0 fault, bit 1 performance-counter threshold): the test

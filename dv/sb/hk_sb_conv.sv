@@ -73,7 +73,7 @@ class hk_sb_conv;
 
   // A width converter is on the path from manager m to subordinate s.
   function bit on_path(int unsigned m, int unsigned s);
-    if (m >= model.num_mgr || s >= model.num_sub) return 1'b0;
+    if (m >= model.num_fmgr || s >= model.num_sub) return 1'b0;
     return all_paths || model.mgr_bytes[m] != fab_bytes || model.sub_bytes[s] != fab_bytes;
   endfunction
 
@@ -428,6 +428,9 @@ class hk_sb_conv;
     end
     take_bytes(o, t, model.sub_bytes[p.sub]);
     model.exa.conv_attach(p.sub, r, t, o.pieces.size() == 1);
+    msg = model.exa.conv_lock_check(p.sub, r, t);
+    sb.n_chk[hk_scoreboard::CHK_ORDER]++;
+    if (msg != "") sb.err(hk_scoreboard::CHK_ORDER, $sformatf("subordinate %0d: %s", p.sub, msg));
     if (o.pieces.size() == 2) n_multi++;
     // Header fields a width converter keeps (AxLOCK: at completion).
     d = "";

@@ -212,6 +212,7 @@ module hk_trace_regs #(
   // Registers
   // ---------------------------------------------------------------------------------------
   reg trr_active_q;
+  reg trr_active_p_q;  // ACTIVE of the previous cycle
   reg trr_mode_q;
   reg trr_stop_full_q;
   reg trr_stop_trig_q;
@@ -254,7 +255,10 @@ module hk_trace_regs #(
   wire trr_cmd_multi = (trr_cmd_bits != 3'b000) && (trr_cmd_bits != 3'b001) &&
       (trr_cmd_bits != 3'b010) && (trr_cmd_bits != 3'b100);
   wire trr_full = trr_mode_q && wrapped_i;
-  wire trr_idle = !trr_active_q && !busy_i;
+  // busy_i is the stage valids of the previous cycle: an event admitted in the last active
+  // cycle sits in a capture register in the cycle after it, where busy_i cannot show it yet.
+  wire trr_busy = busy_i || trr_active_p_q;
+  wire trr_idle = !trr_active_q && !trr_busy;
   wire trr_err_cmd = trr_cmd_wr && (trr_cmd_multi ||
       (trr_cmd_bits[HK_TRC_CMD_START_BIT] && trr_full) ||
       (trr_cmd_bits[HK_TRC_CMD_CLEAR_BIT] && !trr_idle));
@@ -289,6 +293,9 @@ module hk_trace_regs #(
   wire trr_d0_bad = trr_d0_rd && !trr_written;
   wire trr_d0_zero = trr_d0_pend_q ? trr_d0_zero_q : trr_d0_bad;  // this read returns zeros
   wire trr_d3_rd = trr_rd && trr_o_data3;
+  // CLEAR and a new RD_PTR empty the window: it then belongs to no entry, so DATA1 - 3 read 0
+  // and DATA3 does not advance RD_PTR before the next TRACE_DATA0 read of a written entry.
+  wire trr_win_drop = trr_cmd_clear || (trr_rd_ptr_wr && !trr_err_rd_ptr);
 
   wire trr_err = trr_req_q && (!trr_mapped || trr_err_cmd || trr_err_ctrl || trr_err_rd_ptr);
 
@@ -303,9 +310,12 @@ module hk_trace_regs #(
       (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_START_BIT]);
   wire trr_trig_stop = (trig_fault_i && trr_fault_act_q[HK_TRC_ACT_STOP_BIT]) ||
       (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_STOP_BIT]);
-  wire trr_any_stop = trr_cmd_stop || trr_trig_stop || fill_i;
+  // A stop trigger acts on a running trace only: while ACTIVE = 0 it does not block a START
+  // command of its cycle; over a start trigger of its cycle it wins in either state.
   wire trr_stop_trig_evt = trr_trig_stop && trr_active_q;
-  wire trr_start_trig_evt = trr_trig_start && !trr_active_q && !trr_full && !trr_any_stop;
+  wire trr_any_stop = trr_cmd_stop || trr_stop_trig_evt || fill_i;
+  wire trr_start_trig_evt = trr_trig_start && !trr_trig_stop && !trr_active_q && !trr_full &&
+      !trr_any_stop;
   wire trr_st_w1c = trr_wr && trr_o_status && trr_strb_q[1];
   reg trr_active_d;
   reg trr_stop_full_d;
@@ -454,7 +464,7 @@ module hk_trace_regs #(
   always @(*) begin : p_words
     trr_status_word = 32'd0;
     trr_status_word[HK_TRC_ST_ACTIVE_BIT] = trr_active_q;
-    trr_status_word[HK_TRC_ST_BUSY_BIT] = busy_i;
+    trr_status_word[HK_TRC_ST_BUSY_BIT] = trr_busy;
     trr_status_word[HK_TRC_ST_FULL_BIT] = trr_full;
     trr_status_word[HK_TRC_ST_WRAPPED_BIT] = wrapped_i;
     trr_status_word[HK_TRC_ST_STOP_FULL_BIT] = trr_stop_full_q;
@@ -519,6 +529,7 @@ module hk_trace_regs #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trr_active_q     <= 1'b0;
+      trr_active_p_q   <= 1'b0;
       trr_mode_q       <= 1'b0;
       trr_stop_full_q  <= 1'b0;
       trr_stop_trig_q  <= 1'b0;
@@ -544,6 +555,7 @@ module hk_trace_regs #(
       trr_win_q        <= {(HK_TRC_PKT_W - 32) {1'b0}};
     end else begin
       trr_active_q     <= trr_active_d;
+      trr_active_p_q   <= trr_active_q;
       trr_mode_q       <= trr_mode_d;
       trr_stop_full_q  <= trr_stop_full_d;
       trr_stop_trig_q  <= trr_stop_trig_d;
@@ -559,7 +571,9 @@ module hk_trace_regs #(
       trr_id_mask_q    <= trr_id_mask_d;
       trr_addr_lo_q    <= trr_alo64_d[HK_TRC_ADDR_W-1:0];
       trr_addr_hi_q    <= trr_ahi64_d[HK_TRC_ADDR_W-1:0];
-      if (trr_d0_pend_q && rd_valid_i) begin
+      if (trr_win_drop) begin
+        trr_win_valid_q <= 1'b0;
+      end else if (trr_d0_pend_q && rd_valid_i) begin
         trr_win_valid_q <= !trr_d0_zero_q;
       end
       trr_d0_pend_q <= trr_d0_ram || (trr_d0_pend_q && !rd_valid_i);
@@ -569,8 +583,10 @@ module hk_trace_regs #(
       trr_rdata_q   <= trr_rdata_d;
       trr_irq_q     <= trr_stop_trig_evt || fill_i;
       // Read window: software-visible, so reset to 0; loaded by a TRACE_DATA0 read, cleared
-      // by one of an unwritten entry.
-      if (trr_d0_pend_q && rd_valid_i) begin
+      // by one of an unwritten entry, by CLEAR and by a TRACE_RD_PTR write.
+      if (trr_win_drop) begin
+        trr_win_q <= {(HK_TRC_PKT_W - 32) {1'b0}};
+      end else if (trr_d0_pend_q && rd_valid_i) begin
         trr_win_q <= trr_d0_zero_q ? {(HK_TRC_PKT_W - 32) {1'b0}} : rd_data_i[HK_TRC_PKT_W-1:32];
       end
     end
