@@ -420,7 +420,7 @@ Offset    Name                Access  Fields
 +0x00     GRP_CTRL            RW      [0] EN: the group counts; [1] DIR: 0 = read, 1 = write;
                                       [2] SUB: 0 = manager port, 1 = subordinate port; [6:4]
                                       PORT: port index; [9:8] FLT_MODE: 0 none, 1 ID range, 2
-                                      AxQOS range, 3 address window; reset 0
+                                      AxQOS range, 3 address window; reset 0; other bits 0
 +0x04     GRP_STATUS          RO      [0] BAD_PORT: PORT names no port of kind SUB; [1]
                                       BAD_BIN: HIST_CFG.BIN_W = 0
 +0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed; bit 17 for

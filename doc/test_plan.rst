@@ -773,7 +773,8 @@ perf_badprog
   LIMIT match nothing; - every offset of the monitor's range without a register and every group
   block at or above HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word of the unused
   group offsets, of the global block and of one absent group, and random offsets); writes to
-  read-only registers are ignored without error; byte strobes on RW registers.
+  read-only registers are ignored without error; byte strobes on RW registers; GRP_CTRL written
+  with ones reads its fields only (bits 3 and 7 read 0).
 
 trace_wrap
   the trace in wrap mode, decoded back to the scoreboard's transactions (trace page, "Filter",

@@ -252,10 +252,7 @@ class hk_perf_grp_model;
   function void read(bit [7:0] ofs, output bit [31:0] data, output bit [31:0] care);
     care = '1;
     case (ofs)
-      hk_perf_map::GRP_CTRL: begin
-        data = grp_ctrl;
-        care = 32'h0000_0377;  // the defined fields
-      end
+      hk_perf_map::GRP_CTRL: data = grp_ctrl;  // written masked: the other bits read 0
       hk_perf_map::GRP_STATUS: begin
         data = {30'd0, bin_w() == 0, bad_port()};
         care = 32'h0000_0003;

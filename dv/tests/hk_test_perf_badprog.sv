@@ -9,7 +9,8 @@
 // - every offset of the monitor's range without a register and every group block at or above
 //   HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word of the unused group offsets,
 //   of the global block and of one absent group, and random offsets); writes to read-only
-//   registers are ignored without error; byte strobes on RW registers.
+//   registers are ignored without error; byte strobes on RW registers; GRP_CTRL's bits without
+//   a field read 0.
 class hk_test_perf_badprog extends hk_test_mon_base;
   function new();
     super.new("perf_badprog");
@@ -132,6 +133,15 @@ class hk_test_perf_badprog extends hk_test_mon_base;
       ofs = rw[$urandom%7];
       pe.perf_wr(hk_perf_map::grp_addr(g, ofs), $urandom, 4'($urandom));
       pe.perf_check(hk_perf_map::grp_addr(g, ofs), "after a strobed write");
+    end
+    // GRP_CTRL written with ones (EN = 0; the monitor is stopped): the bits without a field read
+    // 0. The group's binding is restored afterwards.
+    for (int unsigned g = 0; g < pe.pm.n_grp; g++) begin
+      bit [31:0] keep;
+      keep = pe.pm.grp[g].grp_ctrl;
+      pe.perf_wr(hk_perf_map::grp_addr(g, hk_perf_map::GRP_CTRL), 32'hFFFF_FFFE);
+      pe.perf_check(hk_perf_map::grp_addr(g, hk_perf_map::GRP_CTRL), "GRP_CTRL written with ones");
+      pe.perf_wr(hk_perf_map::grp_addr(g, hk_perf_map::GRP_CTRL), keep);
     end
   endtask
 endclass

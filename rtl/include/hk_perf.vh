@@ -61,6 +61,10 @@ localparam integer HK_PERF_GC_PORT_W = 3;
 localparam integer HK_PERF_GC_FLT_LSB = 8;
 localparam integer HK_PERF_GC_FLT_W = 2;
 localparam integer HK_PERF_GC_W = 10;
+// GRP_CTRL bits that hold a field (bits 3 and 7 are none: they read 0).
+localparam [HK_PERF_GC_W-1:0] HK_PERF_GC_MASK = (1 << HK_PERF_GC_EN) | (1 << HK_PERF_GC_DIR) |
+    (1 << HK_PERF_GC_SUB) | (((1 << HK_PERF_GC_PORT_W) - 1) << HK_PERF_GC_PORT_LSB) |
+    (((1 << HK_PERF_GC_FLT_W) - 1) << HK_PERF_GC_FLT_LSB);
 // Filter modes.
 localparam [1:0] HK_PERF_FLT_NONE = 2'd0;
 localparam [1:0] HK_PERF_FLT_ID_RANGE = 2'd1;

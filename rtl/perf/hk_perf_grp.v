@@ -156,7 +156,7 @@ module hk_perf_grp #(
     pgr_addr_new  = 64'd0;
     if (wr_i) begin
       case (wr_off_i)
-        HK_PERF_GRP_CTRL: pgr_ctrl_d = pgr_ctrl_new[HK_PERF_GC_W-1:0];
+        HK_PERF_GRP_CTRL: pgr_ctrl_d = pgr_ctrl_new[HK_PERF_GC_W-1:0] & HK_PERF_GC_MASK;
         HK_PERF_FLT_ID: pgr_flt_id_d = pgr_flt_id_new;
         HK_PERF_FLT_QOS: pgr_flt_qos_d = {pgr_qos_new[11:8], pgr_qos_new[3:0]};
         HK_PERF_FLT_BASE_LO: pgr_addr_new = pgr_base_lo_new;
