@@ -206,8 +206,8 @@ Offset    Name                Access  Fields
                                       saturating at 0xFFFF_FFFF; reset 0
 0x0C08    FLOG_CLEAR          WO      [0] LOST: zero FLOG_LOST and OVF; [1] FIRST: empty the
                                       first-fault registers; reads 0
-0x0C0C    FLOG_POP            WO      any write removes the head record; ignored when the FIFO
-                                      is empty; reads 0
+0x0C0C    FLOG_POP            WO      a write with strobe lane 0 (any value) removes the head
+                                      record; ignored when the FIFO is empty; reads 0
 0x0C10    FLOG_HEAD_INFO      RO      head record INFO word (below); 0 when empty
 0x0C14    FLOG_HEAD_ADDR_LO   RO      head record AxADDR[31:0]
 0x0C18    FLOG_HEAD_ADDR_HI   RO      head record AxADDR[ADDR_W-1:32]

@@ -706,7 +706,8 @@ flog_ovf
   denying everything (default deny, no region): - FAULT_LOG_DEPTH + 3 denials one after the
   other: COUNT = DEPTH, FULL, OVF, FLOG_LOST = 3, FIRST_VALID and the first-fault words name the
   first denial (the test's own checks, beside the model's); - one pop, one more denial: logged
-  (COUNT back to DEPTH, LOST unchanged); - FLOG_CLEAR.FIRST: FIRST_VALID 0 and the words 0; the
+  (COUNT back to DEPTH, LOST unchanged); a FLOG_POP write without strobe lane 0 pops nothing;
+  - FLOG_CLEAR.FIRST: FIRST_VALID 0 and the words 0; the
   next denial is the new first fault; - FLOG_CLEAR.LOST: FLOG_LOST 0 and OVF 0; - denials and
   decode errors from every manager at once (events in the same cycle: the lowest index is logged,
   the others counted lost), the log drained; - the count saturates nowhere near here; FLOG_CFG

@@ -464,7 +464,8 @@ Logging rules
   it entered the FIFO; later events do not overwrite it until the next clear.
 * Interrupts: IRQ_STATUS[HK_IRQ_FAULT] (bit 0) is set when a record enters the FIFO;
   IRQ_STATUS[HK_IRQ_FAULT_OVF] (bit 1) when at least one event is lost.
-* Pop: a write to ``FLOG_POP`` removes the head record (ignored when empty). The head words
+* Pop: a write to ``FLOG_POP`` with strobe lane 0 removes the head record (ignored when
+  empty; the register map's strobe rule for the fault log's range). The head words
   read the record at the head of the FIFO; INFO.VALID = 0 when the FIFO is empty (then the
   other head words read 0).
 * Clear: ``FLOG_CLEAR.LOST`` zeroes FLOG_LOST and OVF; events lost in the same cycle as the

@@ -147,7 +147,7 @@ class hk_flog_model;
     case ({
       a[15:2], 2'b00
     })
-      OFS_POP: x.pop = 1'b1;
+      OFS_POP: x.pop = strb[0];
       OFS_CLEAR: begin
         x.clr_lost  = strb[0] && d[0];
         x.clr_first = strb[0] && d[1];

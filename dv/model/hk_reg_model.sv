@@ -42,7 +42,7 @@
 // are reported as beyond the model.
 //
 // Choices where the register map is silent: W1C bits are cleared only when byte lane 0 is
-// strobed; a write to DERR_LOG_POP pops whatever its strobes; with an empty log the head-entry
+// strobed; with an empty log the head-entry
 // fields of DERR_LOG_INFO other than bit 0 and both address registers are not specified (their
 // care mask is 0), except DERR_LOG_ADDR_HI, which is 0 when ADDR_W <= 32.
 class hk_reg_model;
@@ -833,8 +833,9 @@ class hk_reg_model;
         if (strb[1]) irq_enable[15:8] = data[15:8] & IRQ_ENABLE_MASK[15:8];
       end
       OFS_DERR_LOG_POP: begin
-        if (log_q.size() > 0) void'(log_q.pop_front());
-        else if (amb_n_open && amb_lmax > amb_lmin && msg == "")
+        // The range's rule: a WO action acts on a write with strobe lane 0.
+        if (strb[0] && log_q.size() > 0) void'(log_q.pop_front());
+        else if (strb[0] && amb_n_open && amb_lmax > amb_lmin && msg == "")
           msg = "DERR_LOG_POP while the model does not know whether the log holds an entry";
       end
       default: slverr = 1'b1;

@@ -4,7 +4,8 @@
 // - FAULT_LOG_DEPTH + 3 denials one after the other: COUNT = DEPTH, FULL, OVF, FLOG_LOST = 3,
 //   FIRST_VALID and the first-fault words name the first denial (the test's own checks, beside
 //   the model's);
-// - one pop, one more denial: logged (COUNT back to DEPTH, LOST unchanged);
+// - one pop, one more denial: logged (COUNT back to DEPTH, LOST unchanged); a FLOG_POP write
+//   without strobe lane 0 pops nothing (register map, the fault log range's strobe rule);
 // - FLOG_CLEAR.FIRST: FIRST_VALID 0 and the words 0; the next denial is the new first fault;
 // - FLOG_CLEAR.LOST: FLOG_LOST 0 and OVF 0;
 // - denials and decode errors from every manager at once (events in the same cycle: the lowest
@@ -64,6 +65,11 @@ class hk_test_flog_ovf extends hk_test_fw_base;
     status(st, lost);
     if (st[7:0] != depth[7:0] || lost != 3)
       error($sformatf("after pop and denial: FLOG_STATUS 0x%08h FLOG_LOST %0d", st, lost));
+    prog.wr(hk_flog_model::OFS_POP, 32'h0, 4'hE);
+    wait_cycles(10);
+    status(st, lost);
+    if (st[7:0] != depth[7:0])
+      error($sformatf("after a FLOG_POP write without strobe lane 0: FLOG_STATUS 0x%08h", st));
     // First fault cleared and captured anew.
     prog.clear(1'b0, 1'b1);
     prog.read_first();

@@ -141,7 +141,7 @@ module hk_fault_log_regs #(
   wire       flr_glb_refused = flr_wr && flr_glb &&
       (flr_lock_q || (flr_secure_q && (flr_prot_q != HK_FW_PPROT_SECURE_PRIV)));
   wire flr_glb_wr = flr_wr0 && flr_glb && !flr_glb_refused;
-  wire flr_pop = flr_wr && (flr_word_q == WORD_POP);
+  wire flr_pop = flr_wr0 && (flr_word_q == WORD_POP);
   wire flr_clr_lost = flr_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_LOST_BIT];
   wire flr_clr_first = flr_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_FIRST_BIT];
 
