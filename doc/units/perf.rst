@@ -326,6 +326,13 @@ register). ``PERF_CTRL.FREEZE_ON_OVF`` = 1 makes an overflow also set ``PERF_CTR
 an overflow by an event of cycle t, the events of cycles t to t+3 are counted, those of t+4 and
 later are not), so that all groups stop at one cycle and the set stays consistent.
 
+One event per overflow: with ``SAT`` = 1 a counter that an increment took past all ones is
+*saturated* (a sticky flag per counter, as for the sum) until a clear or a load of that counter;
+its further increments change nothing and are no overflow. So a ``GRP_OVF`` bit cleared by
+software stays 0 while its counter stays saturated, no further ``HK_IRQ_PERF`` pulse comes from
+it, and after ``FREEZE_ON_OVF`` software can clear ``FREEZE`` and count on with the saturated
+counter at all ones. ``SAT`` = 0 does not end a saturation.
+
 Control: start, stop, freeze, snapshot, clear
 ----------------------------------------------
 

@@ -19,7 +19,9 @@ class hk_perf_grp_model;
   bit [31:0] hist_cfg;
   // Live state.
   longint unsigned live[N_CNT];  // counters 0..16 and 20..29 (32 bits)
+  bit live_sat[N_CNT];  // saturated (saturate mode): no count, no overflow until a clear or load
   longint unsigned lat_sum;  // 48 bits
+  bit lat_sat;  // the sum saturated (saturate mode): it adds nothing until a clear or a load
   int unsigned lat_min;
   int unsigned lat_max;
   bit [31:0] ovf;
@@ -49,7 +51,9 @@ class hk_perf_grp_model;
 
   function void clear();
     for (int unsigned k = 0; k < N_CNT; k++) live[k] = 0;
+    for (int unsigned k = 0; k < N_CNT; k++) live_sat[k] = 1'b0;
     lat_sum = 0;
+    lat_sat = 1'b0;
     lat_min = 32'hFFFF;
     lat_max = 0;
     ovf = '0;
@@ -133,10 +137,13 @@ class hk_perf_grp_model;
   function void load(int unsigned k, bit [31:0] wdata, bit [3:0] strb);
     loaded = 1'b1;
     case (k)
-      hk_perf_map::C_LAT_SUM_LO:
-      lat_sum = {16'd0, lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};
+      hk_perf_map::C_LAT_SUM_LO: begin
+        lat_sum = {16'd0, lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};
+        lat_sat = 1'b0;
+      end
       hk_perf_map::C_LAT_SUM_HI: begin
         bit [31:0] hi;
+        lat_sat = 1'b0;
         hi = merge({16'd0, 16'(lat_sum >> 32)}, wdata, strb);
         lat_sum = {16'd0, hi[15:0], lat_sum[31:0]};
       end
@@ -146,18 +153,24 @@ class hk_perf_grp_model;
         lat_min = int'(mm[15:0]);
         lat_max = int'(mm[31:16]);
       end
-      default: live[k] = 64'(merge(32'(live[k]), wdata, strb));
+      default: begin
+        live[k] = 64'(merge(32'(live[k]), wdata, strb));
+        live_sat[k] = 1'b0;
+      end
     endcase
   endfunction
 
-  // Increment counter k by inc; returns 1 on an overflow (an increment that passes all ones).
+  // Increment counter k by inc; returns 1 on an overflow (an increment that passes all ones;
+  // a counter saturated by one is not passed again until a clear or a load).
   function bit inc(int unsigned k, longint unsigned n, bit sat);
     longint unsigned v;
     if (n == 0) return 1'b0;
+    if (live_sat[k]) return 1'b0;
     v = live[k] + n;
     if (v > MAX32) begin
       live[k] = sat ? MAX32 : (v & MAX32);
-      ovf[k]  = 1'b1;
+      live_sat[k] = sat;
+      ovf[k] = 1'b1;
       return 1'b1;
     end
     live[k] = v;
@@ -219,8 +232,11 @@ class hk_perf_grp_model;
       longint unsigned s;
       o |= inc(hk_perf_map::C_LAT_COUNT, 1, sat);
       s = lat_sum + longint'(c.lat_cycles);
-      if (s > MAX48) begin
+      if (lat_sat) begin
+        // Saturated: nothing added, no further overflow.
+      end else if (s > MAX48) begin
         lat_sum = sat ? MAX48 : (s & MAX48);
+        lat_sat = sat;
         ovf[hk_perf_map::OVF_LAT_SUM] = 1'b1;
         o = 1'b1;
       end else begin

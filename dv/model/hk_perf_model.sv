@@ -29,6 +29,7 @@ class hk_perf_model extends hk_obs_listener;
   bit ovf_frozen;
   bit elapsed_ovf;
   longint unsigned elapsed;
+  bit elapsed_sat;  // saturated (saturate mode): no count, no overflow until a clear or load
   bit [31:0] snap_elapsed;
   bit [31:0] snap_time;
   bit snap_valid;
@@ -68,6 +69,7 @@ class hk_perf_model extends hk_obs_listener;
     ovf_frozen = 0;
     elapsed_ovf = 0;
     elapsed = 0;
+    elapsed_sat = 0;
     // Snapshot copies reset to the clear values.
     snap_valid = 1;
     snap_elapsed = 0;
@@ -111,8 +113,11 @@ class hk_perf_model extends hk_obs_listener;
     n_counted++;
     form_conditions(o);
     any_ovf = 1'b0;
-    if (elapsed + 1 > MAX32) begin
+    if (elapsed_sat) begin
+      // Saturated: ELAPSED stays at all ones without a further overflow.
+    end else if (elapsed + 1 > MAX32) begin
       elapsed = sat() ? MAX32 : 0;
+      elapsed_sat = sat();
       if (!elapsed_ovf) note_rise(o.cyc);
       elapsed_ovf = 1'b1;
       any_ovf = 1'b1;
@@ -277,8 +282,10 @@ class hk_perf_model extends hk_obs_listener;
           if (m[hk_perf_map::STATUS_OVF_FROZEN]) ovf_frozen = 1'b0;
           if (m[hk_perf_map::STATUS_ELAPSED_OVF]) elapsed_ovf = 1'b0;
         end
-        hk_perf_map::PERF_ELAPSED:
-        elapsed = 64'(hk_perf_grp_model::merge(32'(elapsed), wdata, strb));
+        hk_perf_map::PERF_ELAPSED: begin
+          elapsed = 64'(hk_perf_grp_model::merge(32'(elapsed), wdata, strb));
+          elapsed_sat = 1'b0;
+        end
         default: ;
       endcase
     end else begin
@@ -301,6 +308,7 @@ class hk_perf_model extends hk_obs_listener;
   protected function void clear(longint unsigned t);
     for (int unsigned g = 0; g < n_grp; g++) grp[g].clear();
     elapsed = 0;
+    elapsed_sat = 1'b0;
     elapsed_ovf = 1'b0;
     ovf_frozen = 1'b0;
     t_clear = t;

@@ -3,8 +3,8 @@
 // load (load_i) from the byte-merged load_data_i (load_strb_i lanes replace the count's bytes),
 // both plus inc_i of the same cycle; a load takes precedence over a clear. An increment that
 // passes all ones pulses ovf_o and then wraps (sat_i = 0) or leaves the count at all ones
-// (sat_i = 1). snap_i copies the count before this cycle's update into snap_o (CLR_VAL after
-// reset).
+// (sat_i = 1: a sticky flag holds it there, with no further ovf_o, until a clear or a load).
+// snap_i copies the count before this cycle's update into snap_o (CLR_VAL after reset).
 // Latency: the count includes inc_i from the next cycle; ovf_o is combinational with the update.
 // Handshakes: none.
 // Timing: one W-bit adder from the count register and a registered increment, the selects
@@ -49,6 +49,7 @@ module hk_perf_cnt #(
 
   reg  [W-1:0] pcn_cnt_q;
   reg  [W-1:0] pcn_cnt_d;
+  reg          pcn_sat_q;  // saturated (sat_i mode): the count stays at all ones
   reg  [W-1:0] pcn_snap_q;
   reg  [W-1:0] pcn_base;
   reg  [W-1:0] pcn_load_val;
@@ -74,9 +75,13 @@ module hk_perf_cnt #(
 
   assign pcn_sum = {1'b0, pcn_base} + {{(W + 1 - INC_W) {1'b0}}, inc_i};
 
+  // One overflow event per overflow: a saturated count is not passed again by its increments.
+  wire pcn_sat_keep = pcn_sat_q && !clr_i && !load_i;
+  wire pcn_sat_d = pcn_sat_keep || (pcn_sum[W] && sat_i);
+
   always @(*) begin : p_next
     pcn_cnt_d = pcn_sum[W-1:0];
-    if (pcn_sum[W] && sat_i) begin
+    if ((pcn_sum[W] && sat_i) || pcn_sat_keep) begin
       pcn_cnt_d = ALL_ONES;
     end
   end
@@ -84,8 +89,10 @@ module hk_perf_cnt #(
   always @(posedge clk_i or negedge rst_ni) begin : p_cnt
     if (!rst_ni) begin
       pcn_cnt_q <= CLR_VAL;
+      pcn_sat_q <= 1'b0;
     end else begin
       pcn_cnt_q <= pcn_cnt_d;
+      pcn_sat_q <= pcn_sat_d;
     end
   end
 
@@ -100,7 +107,7 @@ module hk_perf_cnt #(
   end
 
   assign snap_o = pcn_snap_q;
-  assign ovf_o  = pcn_sum[W];
+  assign ovf_o  = pcn_sum[W] && !pcn_sat_keep;
 
 endmodule
 

@@ -5,8 +5,9 @@
 // to overflow; the class counts every condition itself from the unit page's tables, cycle by
 // cycle in the counting window given by its own rb_req cycles, then takes a snapshot, reads
 // every register and compares. Then overflow phases, each against the same cycle count: the
-// 48-bit latency sum saturating with a snapshot in the cycle after the overflowing event, and
-// FREEZE_ON_OVF with the sum's overflow (counting stops four cycles after the event; unit
+// 48-bit latency sum saturating with a snapshot in the cycle after the overflowing event,
+// FREEZE_ON_OVF with the sum's overflow (counting stops four cycles after the event), and
+// saturated counters and ELAPSED that a W1C of their flags does not make overflow again (unit
 // page, "Counters, width and overflow"). Signals are driven and sampled at the falling edge.
 class hk_perf_smoke;
   localparam int NM = 2;
@@ -524,6 +525,36 @@ class hk_perf_smoke;
     check_snap("freeze on the latency sum's overflow");
   endtask
 
+  // SAT: group 0's cycle counters and ELAPSED loaded to all ones saturate at their next count;
+  // after a W1C of their flags they stay saturated without a further overflow (no flag, no
+  // interrupt).
+  task phase_sat_once();
+    int irq0;
+    int rises0;
+    wr(16'h3000, 32'h0);
+    wr(16'h3004, 32'h2);  // CLEAR
+    wr(16'h3000, 32'h4);  // SAT, stopped
+    for (int k = 0; k < 3; k++) wr(16'h2040 + 16'(4 * k), 32'hFFFF_FFFF);
+    wr(16'h3014, 32'hFFFF_FFFF);  // ELAPSED
+    wr(16'h3000, 32'h5);  // RUN, SAT
+    repeat (200) step();
+    if (satf[0][2:0] != 3'b111 || !elapsed_sat)
+      error("saturate phase: a cycle counter or ELAPSED did not saturate (test premise)");
+    wr(16'h2008, 32'hFFFF_FFFF);  // GRP_OVF of group 0: W1C
+    wr(16'h3008, 32'h0000_0004);  // ELAPSED_OVF: W1C
+    irq0   = n_irq;
+    rises0 = n_rises;
+    repeat (200) step();
+    wr(16'h3000, 32'h4);  // stop
+    repeat (6) step();
+    check(16'h2008, {2'b00, ovf[0]}, "saturated counters after a W1C: group 0 GRP_OVF");
+    check(16'h3008, {29'd0, elapsed_ovf, 2'b00}, "saturated ELAPSED after a W1C: PERF_STATUS");
+    if (n_rises == rises0 && n_irq != irq0)
+      error($sformatf("saturated counters after a W1C: %0d HK_IRQ_PERF pulses", n_irq - irq0));
+    wr(16'h3004, 32'h1);  // SNAPSHOT
+    check_snap("saturated counters");
+  endtask
+
   task run();
     vif.rst_n  = 0;
     vif.rb_req = 0;
@@ -581,6 +612,7 @@ class hk_perf_smoke;
     if (n_irq < 1) error("no HK_IRQ_PERF pulse for the overflow of group 0 CYC_XFER");
     phase_sum_sat();
     phase_freeze_sum();
+    phase_sat_once();
     $display("HK_RESULT perf_smoke cycles %0d elapsed %0d irq pulses %0d", cyc, elapsed, n_irq);
     for (int g = 0; g < G; g++)
       $display(
