@@ -494,7 +494,8 @@ Offset    Name                Access  Fields
 0x3110    TRACE_RD_PTR        RW      [PTR_W-1:0] entry index of the read window (PTR_W =
                                       clog2(ENTRIES)); reset 0; a write whose bits [15:0] are
                                       >= ENTRIES is refused (PSLVERR); advanced by a read of
-                                      TRACE_DATA3
+                                      TRACE_DATA3; a write (and CLEAR) empties the window
+                                      register
 0x3114    TRACE_LOST          RO      [31:0] admitted events dropped since CLEAR, saturating
 0x3118    TRACE_INFO          RO      [15:0] ENTRIES (0 = 65536), [23:16] 32-bit words per
                                       entry (4), [31:24] packet format version (1)

@@ -303,6 +303,10 @@ Software sets TRACE_RD_PTR to an entry index and reads TRACE_DATA0 - TRACE_DATA3
   unwritten entry (past the newest packet, or any entry after CLEAR) returns 0 (TYPE 0: no
   packet) without an error, clears the window register (DATA1 - 3 then read 0) and does not let
   TRACE_DATA3 advance RD_PTR, so software that reads on past the newest packet stops there.
+* CLEAR and an accepted TRACE_RD_PTR write empty the window register likewise (DATA1 - 3 read
+  0, TRACE_DATA3 does not advance RD_PTR until the next TRACE_DATA0 read of a written entry):
+  the window never shows an entry other than the last one read at the current RD_PTR, and none
+  after CLEAR.
 * Reading while the trace is active in wrap mode may return an entry that is overwritten in the
   same moment (it is then the new one); stop the trace to read a consistent ring.
 

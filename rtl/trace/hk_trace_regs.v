@@ -293,6 +293,9 @@ module hk_trace_regs #(
   wire trr_d0_bad = trr_d0_rd && !trr_written;
   wire trr_d0_zero = trr_d0_pend_q ? trr_d0_zero_q : trr_d0_bad;  // this read returns zeros
   wire trr_d3_rd = trr_rd && trr_o_data3;
+  // CLEAR and a new RD_PTR empty the window: it then belongs to no entry, so DATA1 - 3 read 0
+  // and DATA3 does not advance RD_PTR before the next TRACE_DATA0 read of a written entry.
+  wire trr_win_drop = trr_cmd_clear || (trr_rd_ptr_wr && !trr_err_rd_ptr);
 
   wire trr_err = trr_req_q && (!trr_mapped || trr_err_cmd || trr_err_ctrl || trr_err_rd_ptr);
 
@@ -565,7 +568,9 @@ module hk_trace_regs #(
       trr_id_mask_q    <= trr_id_mask_d;
       trr_addr_lo_q    <= trr_alo64_d[HK_TRC_ADDR_W-1:0];
       trr_addr_hi_q    <= trr_ahi64_d[HK_TRC_ADDR_W-1:0];
-      if (trr_d0_pend_q && rd_valid_i) begin
+      if (trr_win_drop) begin
+        trr_win_valid_q <= 1'b0;
+      end else if (trr_d0_pend_q && rd_valid_i) begin
         trr_win_valid_q <= !trr_d0_zero_q;
       end
       trr_d0_pend_q <= trr_d0_ram || (trr_d0_pend_q && !rd_valid_i);
@@ -575,8 +580,10 @@ module hk_trace_regs #(
       trr_rdata_q   <= trr_rdata_d;
       trr_irq_q     <= trr_stop_trig_evt || fill_i;
       // Read window: software-visible, so reset to 0; loaded by a TRACE_DATA0 read, cleared
-      // by one of an unwritten entry.
-      if (trr_d0_pend_q && rd_valid_i) begin
+      // by one of an unwritten entry, by CLEAR and by a TRACE_RD_PTR write.
+      if (trr_win_drop) begin
+        trr_win_q <= {(HK_TRC_PKT_W - 32) {1'b0}};
+      end else if (trr_d0_pend_q && rd_valid_i) begin
         trr_win_q <= trr_d0_zero_q ? {(HK_TRC_PKT_W - 32) {1'b0}} : rd_data_i[HK_TRC_PKT_W-1:32];
       end
     end

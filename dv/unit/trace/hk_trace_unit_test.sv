@@ -3,7 +3,8 @@
 // ring's packets against packets built here from the trace unit page ("Packet format",
 // "Filter") and the register map ("Trace registers"), never from the RTL's include.
 // Phases: reset values, every event type, filters, a burst with loss and markers, stop mode,
-// wrap mode, triggers and interrupt, BUSY in the cycle after a stop, bad programming.
+// wrap mode, triggers and interrupt, BUSY in the cycle after a stop, the read window after
+// CLEAR and a RD_PTR write, bad programming.
 class hk_trace_unit_test #(
     int NM = 2,
     int NS = 3,
@@ -610,6 +611,37 @@ class hk_trace_unit_test #(
     end
   endtask
 
+  // CLEAR and a TRACE_RD_PTR write empty the read window: DATA1 - 3 read 0 and TRACE_DATA3
+  // does not advance RD_PTR before the next TRACE_DATA0 read of a written entry (trace page,
+  // "Reading the ring").
+  task automatic phase_window();
+    bit [31:0] d;
+    restart();
+    wr(CMD, 32'h1);  // START
+    ev_req(1'b0, 0, 0, 40'h100, 8'd1, 3'd3, 2'd1, 8'd9);
+    step();
+    ev_req(1'b1, 0, 0, 40'h140, 8'd3, 3'd3, 2'd1, 8'd9);
+    step();
+    if (exp_q.size() != 2) fail("window: the events were not admitted (test premise)");
+    wr(CMD, 32'h2);  // STOP
+    wait_idle();
+    exp_q.delete();
+    rd(DATA0, d);
+    if (d == 0) fail("window: entry 0 reads as unwritten (test premise)");
+    wr(RD_PTR, 32'h1);
+    rd_check(DATA0 + 4, 32'd0);
+    rd_check(DATA0 + 8, 32'd0);
+    rd_check(DATA0 + 12, 32'd0);
+    rd_check(RD_PTR, 32'h1);  // no advance by the window of entry 0
+    wr(RD_PTR, 32'h0);
+    rd(DATA0, d);
+    wr(CMD, 32'h4);  // CLEAR
+    rd_check(DATA0 + 4, 32'd0);
+    rd_check(DATA0 + 8, 32'd0);
+    rd_check(DATA0 + 12, 32'd0);
+    rd_check(RD_PTR, 32'h0);  // no advance by the window of the entry read before CLEAR
+  endtask
+
   task automatic phase_badprog();
     bit [31:0] d;
     restart();
@@ -645,6 +677,7 @@ class hk_trace_unit_test #(
     phase_wrap();
     phase_trigger();
     phase_busy_race();
+    phase_window();
     phase_badprog();
   endtask
 endclass
