@@ -258,7 +258,9 @@ from ENTRIES - 1 to 0 sets WRAPPED.
 
 ACTIVE: 0 after reset. It is set by the command START and by a start trigger, and cleared by
 the command STOP, by a stop trigger and by a full ring in stop mode; a stop wins over a start in
-the same cycle. A command changes ACTIVE at the clock edge that starts its acknowledge cycle
+the same cycle, except that a stop trigger acts only while ACTIVE = 1 (while ACTIVE = 0 it has
+no effect: a START command whose acknowledge cycle follows the trigger's cycle starts the
+trace). A command changes ACTIVE at the clock edge that starts its acknowledge cycle
 (an event observed in the acknowledge cycle sees the new value); a trigger pulse or the filling
 write in cycle t changes it from cycle t + 1 (events of cycle t still see the old value).
 
@@ -276,7 +278,8 @@ on the fabric clock. TRACE_TRIG gives each two action bits, START and STOP (both
 trigger is ignored; both 1: it acts as a stop). A start trigger sets
 ACTIVE and START_TRIG (not while FULL = 1, as START); a stop trigger while ACTIVE = 1 clears
 ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not change ACTIVE has no
-effect; a start and a stop in the same cycle: the stop wins and START_TRIG is not set. In
+effect (a stop trigger while ACTIVE = 0 does not hold back a START command); a start trigger and
+a stop trigger in the same cycle: the stop wins and START_TRIG is not set. In
 ``hk_xbar`` the fault trigger is the fault log's "fault logged" pulse; the counter-threshold
 trigger is tied to 0 (the performance monitor has no threshold output).
 

@@ -310,9 +310,12 @@ module hk_trace_regs #(
       (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_START_BIT]);
   wire trr_trig_stop = (trig_fault_i && trr_fault_act_q[HK_TRC_ACT_STOP_BIT]) ||
       (trig_perf_i && trr_perf_act_q[HK_TRC_ACT_STOP_BIT]);
-  wire trr_any_stop = trr_cmd_stop || trr_trig_stop || fill_i;
+  // A stop trigger acts on a running trace only: while ACTIVE = 0 it does not block a START
+  // command of its cycle; over a start trigger of its cycle it wins in either state.
   wire trr_stop_trig_evt = trr_trig_stop && trr_active_q;
-  wire trr_start_trig_evt = trr_trig_start && !trr_active_q && !trr_full && !trr_any_stop;
+  wire trr_any_stop = trr_cmd_stop || trr_stop_trig_evt || fill_i;
+  wire trr_start_trig_evt = trr_trig_start && !trr_trig_stop && !trr_active_q && !trr_full &&
+      !trr_any_stop;
   wire trr_st_w1c = trr_wr && trr_o_status && trr_strb_q[1];
   reg trr_active_d;
   reg trr_stop_full_d;

@@ -4,7 +4,7 @@
 // "Filter") and the register map ("Trace registers"), never from the RTL's include.
 // Phases: reset values, every event type, filters, a burst with loss and markers, stop mode,
 // wrap mode, triggers and interrupt, BUSY in the cycle after a stop, the read window after
-// CLEAR and a RD_PTR write, bad programming.
+// CLEAR and a RD_PTR write, a START with a stop trigger while stopped, bad programming.
 class hk_trace_unit_test #(
     int NM = 2,
     int NS = 3,
@@ -642,6 +642,41 @@ class hk_trace_unit_test #(
     rd_check(RD_PTR, 32'h0);  // no advance by the window of the entry read before CLEAR
   endtask
 
+  // A START command performed in the cycle of a stop trigger while ACTIVE = 0: the trigger has
+  // no effect (no STOP_TRIG, no interrupt) and the trace starts (trace page, "Ring, modes, start
+  // and stop", "Triggers").
+  task automatic phase_start_stop_trig();
+    bit [31:0] st;
+    int waited;
+    restart();
+    wr(TRIG, 32'h2);  // fault: stop
+    irq_count = 0;
+    vif.rb_req = 1'b1;
+    vif.rb_write = 1'b1;
+    vif.rb_addr = CMD;
+    vif.rb_wdata = 32'h1;  // START
+    vif.rb_strb = 4'hF;
+    vif.rb_prot = 3'b000;
+    step();
+    vif.trig_fault = 1'b1;  // the access cycle of the START
+    step();
+    waited = 0;
+    while (!vif.rb_ack && waited < 8) begin
+      step();
+      waited++;
+    end
+    if (!vif.rb_ack || vif.rb_err) fail("START with a stop trigger: no acknowledge or PSLVERR");
+    step();
+    rd(STATUS, st);
+    if (st[0] != 1'b1 || st[9] != 1'b0)
+      fail($sformatf("START with a stop trigger while stopped: STATUS 0x%h", st));
+    if (irq_count != 0)
+      fail($sformatf("START with a stop trigger: %0d interrupt pulses", irq_count));
+    wr(TRIG, 32'h0);
+    wr(CMD, 32'h2);  // STOP
+    wait_idle();
+  endtask
+
   task automatic phase_badprog();
     bit [31:0] d;
     restart();
@@ -678,6 +713,7 @@ class hk_trace_unit_test #(
     phase_trigger();
     phase_busy_race();
     phase_window();
+    phase_start_stop_trig();
     phase_badprog();
   endtask
 endclass
