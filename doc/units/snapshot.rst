@@ -22,25 +22,32 @@ in which the write takes effect, no later than its acknowledge), for every fabri
 * **ID-remapper tables**, read and write, every entry ``e`` of ``2**RID_W``: ``VALID`` (the entry
   is in use), ``MID`` (the manager ID it holds), ``DEST`` and ``DEST_ERR`` (its destination: a
   subordinate index, or the decode-error responder), ``COUNT`` (its transactions in flight). The
-  values are those the remapper's table registers hold in cycle ``C``.
+  values are those the remapper's table registers hold in cycle ``C``. For an entry with
+  ``VALID = 0`` only ``VALID`` and ``COUNT`` (0) are defined: ``MID``, ``DEST`` and ``DEST_ERR``
+  are the entry's last allocation (undefined if it was never allocated since reset).
 * **Totals**: ``SNAP_OUT.RD`` and ``.WR``, the remappers' in-flight totals in cycle ``C`` (the sum
   of the valid entries' counts).
 * **Reorder occupancy**: ``SNAP_ROB.RD_BEATS``, fabric beats of the read reorder buffer allocated
-  in cycle ``C``; ``SNAP_ROB.WR_HELD``, B responses held in the write-response reorder table.
+  in cycle ``C`` (space is reclaimed in allocation order, so a delivered read's beats count until
+  every older allocation is reclaimed); ``SNAP_ROB.WR_HELD``, B responses held in the
+  write-response reorder table (stored responses and its output register; a B in its input
+  slice is not counted).
 * **Ages**: ``SNAP_AGE_RD`` and ``SNAP_AGE_WR``: ``C - A``, where ``A`` is the cycle in which the
   remapper accepted the oldest transaction of that manager and direction that is still in
   flight (accepted and not yet completed by the remapper's completion); 0 when none is in
   flight; saturating at ``2**32 - 1``. The age unit may observe the set of transactions in
   flight up to ``L`` cycles late (``L`` at most 4, stated in ``hk_snap_age``'s header): the age
   is exact whenever no transaction of that manager and direction was accepted or completed in
-  cycles ``C - L`` to ``C``; otherwise it is the age of a transaction that was in flight in one
-  of those cycles.
+  cycles ``C - L`` to ``C``; otherwise it is the age in ``C`` of the oldest transaction in
+  flight in one of those cycles, or 0 if none was in flight in one of them.
 * ``SNAP_TIME``: the time base (``hk_timestamp``) in cycle ``C``. ``SNAP_STATUS.VALID`` is 1 from
   the first capture on.
 
-Acceptance and completion are the remapper's: a transaction is in flight from its acceptance
-(the remapper's request handshake) until its completion (the last R beat or the B delivered to
-the manager port's side of the node). An atomic with read data is a write; its R beats do not
+Acceptance and completion are the remapper's: a transaction is in flight from the cycle of its
+acceptance (the remapper's request handshake) up to, not including, the cycle of its completion
+(the last R beat or the B delivered to the manager port's side of the node). The remapper's
+table retires the transaction (``COUNT``, total, ``VALID``) one cycle after the completion, so a
+capture in that cycle shows it in the table and not in the age. An atomic with read data is a write; its R beats do not
 make it a read.
 
 Reading the copy
