@@ -154,6 +154,7 @@ filesets:
       - dv/assertions/hk_axi_downsizer_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_axi_protocol_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_axi_upsizer_chk.sv: {is_include_file: true, include_path: .}
+      - dv/assertions/hk_dbg_mgr_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_err_sub_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_excl_mon_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_fault_log_chk.sv: {is_include_file: true, include_path: .}
@@ -169,6 +170,7 @@ filesets:
       - dv/assertions/hk_rob_wr_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_rr_arb_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_rr_pick_chk.sv: {is_include_file: true, include_path: .}
+      - dv/assertions/hk_snap_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_stream_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_sub_arb_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_sub_port_chk.sv: {is_include_file: true, include_path: .}
@@ -180,6 +182,8 @@ filesets:
       - dv/assertions/hk_xbar_tap_chk.sv: {is_include_file: true, include_path: .}
       - dv/cov/hk_coverage.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_arb_prog.sv: {is_include_file: true, include_path: .}
+      - dv/env/hk_dbm_mon.sv: {is_include_file: true, include_path: .}
+      - dv/env/hk_dbm_sink.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_drv_bridge.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_dv_cfg.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_dv_clk.sv: {is_include_file: true, include_path: .}
@@ -192,12 +196,15 @@ filesets:
       - dv/env/hk_mon_bench.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_perf_env.sv: {is_include_file: true, include_path: .}
       - dv/env/hk_perf_map.sv: {is_include_file: true, include_path: .}
+      - dv/env/hk_snap_copy.sv: {is_include_file: true, include_path: .}
+      - dv/env/hk_snap_log.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_addr_map.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_arb_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_arb_reg_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_arb_table.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_atomic_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_burst_addr.sv: {is_include_file: true, include_path: .}
+      - dv/model/hk_dbg_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_exatom_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_excl_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_flog_model.sv: {is_include_file: true, include_path: .}
@@ -251,6 +258,10 @@ filesets:
       - dv/tests/hk_test_base.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_clock_mix.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_corner_registry.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_dbg_base.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_dbg_err.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_dbg_registry.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_dbg_rw.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_decerr_mix.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_drv_dbg.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_drv_registry.sv: {is_include_file: true, include_path: .}
@@ -298,6 +309,9 @@ filesets:
       - dv/tests/hk_test_regs.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_reset_under_traffic.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_smoke.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_snap_base.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_snap_hung.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_snap_live.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_tdma_share.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_tdma_swap.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_throughput.sv: {is_include_file: true, include_path: .}
