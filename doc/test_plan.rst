@@ -923,10 +923,10 @@ interface) runs in a thread of its own; its accesses are posted one at a time an
 the test's process, which waits while the program computes, so only the testbench thread
 touches the simulation and the accesses fall in the same cycles in every run. Every access is
 checked where a model predicts it: the performance monitor's range against the performance
-model, hk_regs' registers, the arbiters, regulators, firewalls and fault log against the
-register, arbiter, QoS, firewall and fault-log models; the trace, debug-manager and snapshot
-ranges pass unchecked (a PSLVERR there fails the test) and the test checks what the driver
-returns. The bridge and the program are compiled into both configurations' testbench; the
+model, hk_regs' registers, the arbiters, regulators, firewalls, fault log and debug manager
+against the register, arbiter, QoS, firewall, fault-log and debug-manager models; the trace and
+snapshot ranges pass unchecked (a PSLVERR there fails the test) and the test checks what the
+driver returns. The bridge and the program are compiled into both configurations' testbench; the
 program also compiles as C11 in ``make lint`` (``lint-sw``).
 
 drv_smoke

@@ -7,11 +7,11 @@
 // simulation; the program's accesses fall in the same cycles in every run.
 // Every access is checked by the testbench's models where they predict it: the performance
 // monitor's range against hk_perf_model (through hk_perf_env), hk_regs' own registers, the
-// arbiters, the regulators, the firewalls and the fault log against the register, arbiter, QoS,
-// firewall and fault-log models (through hk_env's reg_read / reg_write and the scoreboard). The
-// trace, debug-manager and snapshot ranges are passed through unchecked (the tests check what
-// the driver returns, for example with the trace decoder); a PSLVERR there is an error unless
-// raw_err_ok is set. Reads of the fault log's head words are kept (flog_addr / flog_data) so
+// arbiters, the regulators, the firewalls, the fault log and the debug manager against the
+// register, arbiter, QoS, firewall, fault-log and debug-manager models (through hk_env's
+// reg_read / reg_write and the scoreboard). The trace and snapshot ranges are passed through
+// unchecked (the tests check what the driver returns, for example with the trace decoder); a
+// PSLVERR there is an error unless raw_err_ok is set. Reads of the fault log's head words are kept (flog_addr / flog_data) so
 // that a test can decode the records itself and compare them with the driver's.
 import "DPI-C" function int hk_drv_begin(input int step);
 import "DPI-C" function int hk_drv_next(
@@ -33,8 +33,10 @@ class hk_drv_bridge;
   localparam int unsigned KIND_WRITE = 2;
   localparam bit [15:0] FLOG_HEAD_FIRST = 16'h0C10;
   localparam bit [15:0] FLOG_HEAD_LAST = 16'h0C20;
-  localparam bit [15:0] RAW_FIRST = 16'h3100;  // trace, debug manager, snapshot
-  localparam bit [15:0] RAW_LAST = 16'h7FFF;
+  localparam bit [15:0] TRACE_FIRST = 16'h3100;  // passed through: trace, snapshot
+  localparam bit [15:0] TRACE_LAST = 16'h33FF;
+  localparam bit [15:0] SNAP_FIRST = 16'h4000;
+  localparam bit [15:0] SNAP_LAST = 16'h7FFF;
 
   hk_env env;
   hk_perf_env pe;
@@ -61,7 +63,7 @@ class hk_drv_bridge;
   endfunction
 
   static function bit is_raw(bit [15:0] a);
-    return a >= RAW_FIRST && a <= RAW_LAST;
+    return (a >= TRACE_FIRST && a <= TRACE_LAST) || (a >= SNAP_FIRST && a <= SNAP_LAST);
   endfunction
 
   // One access of the program, routed to the checker that predicts it.

@@ -126,8 +126,7 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   debug-manager transfers and the snapshot read, every wait bounded. The tests `drv_smoke`,
   `drv_regs`, `drv_dbg` and `drv_snap` run the driver itself against the RTL: a DPI-C bridge
   (`dv/dpi`) hands its register accesses to the testbench's APB requester, and the models check
-  them and what the driver returns (bringup-min: `drv_smoke`, `drv_regs`, `drv_snap` pass;
-  `drv_dbg` fails on the scoreboard, see the known issues).
+  them and what the driver returns (all four pass in bringup-min; not run in smartnic-main).
 - Integration guide (`doc/integration.rst`) and a FuseSoC core file (`hickory_axi.core`: RTL,
   testbench and driver file sets; lint, test and elaboration targets per configuration).
 - Address firewall at every subordinate (`rtl/fw`, `doc/units/firewall.rst`): 16 regions of 4 KB
@@ -307,10 +306,6 @@ Failing tests (all in `dv/known_failures.txt`):
   port_reset_mgr passed before the firewall's scoreboard joined: a regression of the
   testbench, not of the design (the firewall is in its reset state, allowing everything, in
   that test).
-- `drv_dbg`: the scoreboard does not know fabric manager NUM_MGR yet (no monitor of the debug
-  manager), so the debug manager's transactions at the subordinate are reported as matching no
-  manager request; the test's own checks (return codes, RESP, RBEATS, read-back against the
-  model's memory image, DECERR and BAD_PROG reporting) pass.
 
 Features not built yet:
 - Outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
@@ -323,9 +318,8 @@ Features not built yet:
   transactions at the subordinates as invented. The register checker's and the register model's
   interrupt mask (bits 0-6) predate IRQ_STATUS bits 7 and 8, so `regs` reports IRQ_ENABLE
   read-backs of bits 7 and 8 as mismatches.
-- The driver's debug-manager functions (`hk_dbg_write`, `hk_dbg_read`) run in `drv_dbg`
-  (failing on the scoreboard, above) and its snapshot functions (`hk_snap_capture`,
-  `hk_snap_read`) in `drv_snap`; both tests ran in bringup-min only.
+- The driver tests (`drv_smoke`, `drv_regs`, `drv_dbg`, `drv_snap`) ran in bringup-min only;
+  their smartnic-main runs were not made.
 - FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
   `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
   `elab_bringup_min` and `test_bringup_min` (test smoke, seed 1) ran and passed; the
