@@ -322,8 +322,8 @@ Features not built yet:
   their smartnic-main runs were not made.
 - FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
   `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
-  `elab_bringup_min` and `test_bringup_min` (test smoke, seed 1) ran and passed; the
-  smartnic-main targets were not run. The core file repeats the file lists of `rtl/hk_rtl.f`
+  `elab_bringup_min` and `test_bringup_min` (tests smoke and drv_snap, seed 1, one run each)
+  ran and passed; the smartnic-main targets were not run. The core file repeats the file lists of `rtl/hk_rtl.f`
   and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
 - The performance monitor has no counter-threshold output, so the trace's second trigger input
   is tied to 0. Status outputs without a reader: the clock converters' port-down and
