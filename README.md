@@ -32,7 +32,9 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
                                  |    observe the manager ports, arbiters and subordinate
                                  |    nodes; hk_perf_lat per manager; never stall traffic
                                  +--> hk_dbg_mgr (debug AXI manager): fabric manager NUM_MGR
-                                      through its own hk_mgr_node into hk_xbar_req
+                                 |    through its own hk_mgr_node into hk_xbar_req
+                                 +--> hk_snap (outstanding-transaction snapshot of every
+                                      manager node)
 ```
 
 ## What works today
@@ -98,8 +100,17 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   the fabric width driven from registers at 0x3400-0x3FFF (address, attributes, a 16-beat write
   buffer and read buffer), issued as fabric manager NUM_MGR through a manager node of its own;
   START refused while busy or with illegal attributes, W strobes by the AXI address rules,
-  completion and error interrupts (IRQ_STATUS bits 7 and 8). Its product tests and its
-  testbench monitor are not in yet (known issues).
+  completion and error interrupts (IRQ_STATUS bits 7 and 8). The firewall masks, the slot
+  tables, the send limits and the fault log name it by its index like any manager. Tests
+  `dbg_rw`, `dbg_err` and `drv_dbg`; a passive monitor of its AXI feeds the scoreboard.
+- Outstanding-transaction snapshot (`rtl/regs/hk_snap.v`, `hk_snap_age.v`,
+  `doc/units/snapshot.rst`): a register command copies, in one cycle, every fabric manager's
+  read and write ID-remapper tables (entry valid, manager ID, destination, count), the
+  remappers' totals, the read reorder buffer's allocated beats and the write-response table's
+  held B count, and the age of the oldest outstanding read and write per manager (exact ages
+  from per-tag acceptance times and a pipelined tree, at most 4 cycles of lag); software reads
+  the copy at 0x4000-0x7FFF while traffic goes on. Tests `snap_hung` (a subordinate that holds
+  its responses) and `snap_live`, and `drv_snap` through the driver.
 - Transaction trace (`rtl/trace`, `doc/units/trace.rst`): a filter (manager mask, subordinate
   mask and decode errors, direction, request/response classes, address window, ID match and
   mask, error responses only) selects requests at the request crossbar's inputs, decode-error
@@ -312,23 +323,6 @@ Failing tests (all in `dv/known_failures.txt`):
   that test).
 
 Features not built yet:
-- Outstanding-transaction snapshot (frozen copy of the remapper tables, reorder occupancy and
-  the oldest transaction's age): not started; its register range (0x4000) answers PSLVERR.
-- Debug AXI manager: built and connected, but no product test or testbench monitor of it yet;
-  run on it so far: lint, elaboration, standalone synthesis, and directed checks outside the
-  suite (a unit-level check at 64, 256 and 512 bits; a top-level write, read-back, narrow
-  unaligned write, decode error and bad-attribute refusal in bringup-min). The scoreboard does
-  not yet know fabric manager NUM_MGR: a test that starts a debug-manager transfer reports its
-  transactions at the subordinates as invented. The register checker's and the register model's
-  interrupt mask (bits 0-6) predate IRQ_STATUS bits 7 and 8, so `regs` reports IRQ_ENABLE
-  read-backs of bits 7 and 8 as mismatches.
-- The driver tests (`drv_smoke`, `drv_regs`, `drv_dbg`, `drv_snap`) ran in bringup-min only;
-  their smartnic-main runs were not made.
-- FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
-  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
-  `elab_bringup_min` and `test_bringup_min` (tests smoke and drv_snap, seed 1, one run each)
-  ran and passed; the smartnic-main targets were not run. The core file repeats the file lists of `rtl/hk_rtl.f`
-  and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
 - The performance monitor has no counter-threshold output, so the trace's second trigger input
   is tied to 0. Status outputs without a reader: the clock converters' port-down and
   outstanding counts, the manager nodes' idle flags, the arbiters' slot events (read by the
@@ -424,6 +418,11 @@ Limitations:
 - Native exclusives of a subordinate are never used (see the exclusive monitor line).
 
 Checks not run or not complete:
+- FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
+  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
+  `elab_bringup_min` and `test_bringup_min` (tests smoke and drv_snap, seed 1, one run each)
+  ran and passed; the smartnic-main targets were not run. The core file repeats the file
+  lists of `rtl/hk_rtl.f` and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
 - The periphery's tests were first run together at integration, on one tree holding every
   unit (`make test` with `UNITS=none`, both configurations): the failures that remain are
   listed in `dv/known_failures.txt` with their first error; their causes (design, specification
