@@ -26,9 +26,10 @@ Place in the fabric
 * The firewall masks (``REGION_PERM`` bit ``NUM_MGR``), the TDMA slot tables (slot value
   ``NUM_MGR + 1``) and the send limits name it by its index. The fault log records its decode
   errors and denials with manager index ``NUM_MGR``.
-* The performance monitor's manager-port groups and the trace's manager-side sources observe the
-  manager ports only; the debug manager's transactions are seen by groups bound to subordinate
-  ports and by the subordinate-side trace events, with manager index ``NUM_MGR``.
+* The performance monitor's manager-port groups and the trace's sources observe the manager
+  ports only: the debug manager's transactions are counted by groups bound to subordinate
+  ports and do not reach the trace (its request and response sources sit at the manager
+  ports' nodes).
 
 Transfer
 --------
