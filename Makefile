@@ -1,5 +1,6 @@
 # Hickory-AXI: lint, elaboration and test targets. Commands run from the repository root.
-# make lint | make elab | make test | make coverage | make all | make perf (benchmark, not CI)
+# make lint | make elab | make test | make test-full | make coverage | make all | make perf (benchmark,
+# not CI)
 
 CONFIGS := bringup_min smartnic_main
 RTL_SRCS := $(shell grep -v '^+' rtl/hk_rtl.f)
@@ -7,8 +8,8 @@ DV_SRCS := $(shell find dv -name '*.sv' 2>/dev/null | sort)
 FMT_FLAGS := --indentation_spaces=2 --column_limit=100
 BUILD := build
 
-.PHONY: all lint lint-verilator lint-slang lint-verible elab test coverage format clean synth synth-unit \
-  perf
+.PHONY: all lint lint-verilator lint-slang lint-verible elab test test-full coverage format clean synth \
+  synth-unit perf
 
 all: lint elab test
 
@@ -124,9 +125,15 @@ elab:
 	    script lint/hk_elab_checks.ys" || exit 1; \
 	done
 
-# Self-checking tests of both configurations; prints "N passed, N failed".
+# Self-checking tests of both configurations; prints "N passed, N failed". make test is CI's
+# list: every test in bringup-min, and in smartnic-main the random core test, the targets and
+# the tests of what only smartnic-main has; make test-full adds the smartnic-main runs of the
+# other tests (dv/run_tests.sh, FULL_LIST).
 test:
 	dv/run_tests.sh
+
+test-full:
+	FULL=1 dv/run_tests.sh
 
 # The same tests with line/branch and covergroup coverage; the RTL figures and the annotated
 # sources in build/coverage (no threshold yet).

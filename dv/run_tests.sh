@@ -9,6 +9,7 @@
 # JOBS (default nproc), COVERAGE=1 (line, branch and covergroup coverage build and data files),
 # UNITS (unit testbench names of dv/unit/, default all; "none" runs none), PERF=1 (the
 # benchmark list below instead of the test list, every run with +HK_FABRIC_CLK: make perf),
+# FULL=1 (the test list plus FULL_LIST, the smartnic-main runs that CI leaves out: make test-full),
 # TEST_ROOT (default build/test: the build and log folder, one subfolder per configuration),
 # BUILD=0 (run an existing build of TEST_ROOT without rebuilding it), BUILD_JOBS (Verilator -j,
 # default JOBS).
@@ -26,11 +27,8 @@ TEST_LIST=(
   "rand_traffic:1,2,3:bringup_min"
   "rand_traffic:1:smartnic_main"
   "w_order_deadlock:1,2:bringup_min"
-  "w_order_deadlock:1:smartnic_main"
   "reset_under_traffic:1,2:bringup_min"
-  "reset_under_traffic:2:smartnic_main"
   "decerr_mix:1,2:bringup_min"
-  "decerr_mix:1:smartnic_main"
   "id_reuse:1"
   "w_order_full:1"
   "addr_map:1"
@@ -42,69 +40,105 @@ TEST_LIST=(
   # Exclusive accesses and atomics.
   "exatom_rand:1,2:bringup_min"
   "exatom_rand:1:smartnic_main"
-  "excl_fail_intervening:1"
-  "excl_monitor_replace:1"
+  "excl_fail_intervening:1:bringup_min"
+  "excl_monitor_replace:1:bringup_min"
   "excl_split_race:1"
-  "atomic_read_overlap:1"
-  "atomic_error:1"
+  "atomic_read_overlap:1:bringup_min"
+  "atomic_error:1:bringup_min"
   # Width and clock conversion.
   "width_mix:1,2:bringup_min"
   "width_mix:1:smartnic_main"
   "clock_mix:1"
   "clock_mix_alt:1"
   "port_reset_sub:1,2,3:bringup_min"
-  "port_reset_sub:1:smartnic_main"
   "port_reset_mgr:1:smartnic_main"
   # Two-level arbitration.
   "tdma_share:1"
-  "tdma_swap:1"
-  "arb_prio:1"
-  "arb_badprog:1"
+  "tdma_swap:1:bringup_min"
+  "arb_prio:1:bringup_min"
+  "arb_badprog:1:bringup_min"
   "arb_hotspot:1"
   # QoS regulators.
-  "qos_rate:1"
-  "qos_outstanding:1"
-  "qos_elevate:1"
-  "qos_override:1"
-  "qos_badprog:1"
+  "qos_rate:1:bringup_min"
+  "qos_outstanding:1:bringup_min"
+  "qos_elevate:1:bringup_min"
+  "qos_override:1:bringup_min"
+  "qos_badprog:1:bringup_min"
   # Performance monitor and trace. The long runs are in bringup-min only: in smartnic-main they
   # take 50 to 270 s each (about 1,000 cycles/s), past CI's time on 2 cores (README, known
   # issues); smartnic-main keeps the shorter ones.
   "perf_count:1,2:bringup_min"
-  "perf_hist:1"
+  "perf_hist:1:bringup_min"
   "perf_snapshot:1:bringup_min"
   "perf_overflow:1:bringup_min"
-  "perf_badprog:1"
+  "perf_badprog:1:bringup_min"
   "trace_wrap:1,2:bringup_min"
   "trace_stop:1:bringup_min"
   "trace_burst:1:bringup_min"
   "trace_trigger:1:bringup_min"
-  "trace_badprog:1"
+  "trace_badprog:1:bringup_min"
   # Firewall and fault log.
   "fw_rewrite:1,2:bringup_min"
   "fw_rewrite:1:smartnic_main"
   "fw_rand:1,2:bringup_min"
-  "fw_perm:1"
-  "fw_reset:1"
-  "flog_pop_same:1"
-  "fw_lock:1"
-  "fw_overlap:1"
+  "fw_perm:1:bringup_min"
+  "fw_reset:1:bringup_min"
+  "flog_pop_same:1:bringup_min"
+  "fw_lock:1:bringup_min"
+  "fw_overlap:1:bringup_min"
   "fw_default:1:bringup_min"
-  "fw_badinput:1"
-  "flog_ovf:1"
-  "fw_irq:1"
+  "fw_badinput:1:bringup_min"
+  "flog_ovf:1:bringup_min"
+  "fw_irq:1:bringup_min"
   # Debug manager and outstanding-transaction snapshot.
   "dbg_rw:1,2:bringup_min"
   "dbg_rw:1:smartnic_main"
-  "dbg_err:1"
-  "snap_hung:1"
+  "dbg_err:1:bringup_min"
+  "snap_hung:1:bringup_min"
   "snap_live:1,2:bringup_min"
   "snap_live:1:smartnic_main"
   # The C driver run against the RTL through the DPI-C bridge.
-  "drv_smoke:1"
-  "drv_regs:1"
-  "drv_dbg:1"
+  "drv_smoke:1:bringup_min"
+  "drv_regs:1:bringup_min"
+  "drv_dbg:1:bringup_min"
   "drv_snap:1"
+)
+
+# Added by FULL=1 (make test-full): the smartnic-main runs of tests that CI runs in bringup-min
+# only, so that CI's list fits its time on 2 cores (README, "Build and test").
+FULL_LIST=(
+  "w_order_deadlock:1:smartnic_main"
+  "reset_under_traffic:2:smartnic_main"
+  "decerr_mix:1:smartnic_main"
+  "excl_fail_intervening:1:smartnic_main"
+  "excl_monitor_replace:1:smartnic_main"
+  "atomic_read_overlap:1:smartnic_main"
+  "atomic_error:1:smartnic_main"
+  "port_reset_sub:1:smartnic_main"
+  "tdma_swap:1:smartnic_main"
+  "arb_prio:1:smartnic_main"
+  "arb_badprog:1:smartnic_main"
+  "qos_rate:1:smartnic_main"
+  "qos_outstanding:1:smartnic_main"
+  "qos_elevate:1:smartnic_main"
+  "qos_override:1:smartnic_main"
+  "qos_badprog:1:smartnic_main"
+  "perf_hist:1:smartnic_main"
+  "perf_badprog:1:smartnic_main"
+  "trace_badprog:1:smartnic_main"
+  "fw_perm:1:smartnic_main"
+  "fw_reset:1:smartnic_main"
+  "flog_pop_same:1:smartnic_main"
+  "fw_lock:1:smartnic_main"
+  "fw_overlap:1:smartnic_main"
+  "fw_badinput:1:smartnic_main"
+  "flog_ovf:1:smartnic_main"
+  "fw_irq:1:smartnic_main"
+  "dbg_err:1:smartnic_main"
+  "snap_hung:1:smartnic_main"
+  "drv_smoke:1:smartnic_main"
+  "drv_regs:1:smartnic_main"
+  "drv_dbg:1:smartnic_main"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
@@ -120,6 +154,9 @@ PERF_LIST=(
   "perf_all_to_one_mon:1:smartnic_main"
 )
 RUN_ARGS=()
+if [ "${FULL:-0}" = 1 ]; then
+  TEST_LIST+=("${FULL_LIST[@]}")
+fi
 if [ "${PERF:-0}" = 1 ]; then
   TEST_LIST=("${PERF_LIST[@]}")
   RUN_ARGS+=(+HK_FABRIC_CLK)
