@@ -14,6 +14,8 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
   int unsigned n_narrow;
   int unsigned n_unaligned;
   int unsigned n_len[17];
+  int unsigned len_next;  // the last FIXED or INCR write length
+  int unsigned n_one;  // writes so far
 
   function new();
     super.new("dbg_rw");
@@ -31,11 +33,13 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
     return 3'(urange(0, max_size_fab()));
   endfunction
 
-  function int unsigned beats_of(int unsigned i, bit [1:0] burst);
+  // WRAP: 2, 4, 8, 16 beats by case; FIXED and INCR: 1 to 16 in turn over the test's writes
+  // (every length at least once), a random length for the other reads.
+  function int unsigned beats_of(int unsigned i, bit [1:0] burst, bit next = 1'b1);
     if (burst == WRAP) return 2 << (i % 4);
-    if (i == 0) return 16;
-    if (i == 1) return 1;
-    return urange(1, 16);
+    if (!next) return urange(1, 16);
+    len_next = (len_next % 16) + 1;
+    return len_next;
   endfunction
 
   task one(int unsigned s, bit [1:0] burst, int unsigned i);
@@ -44,9 +48,11 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
     bit [31:0] st;
     bit [63:0] a;
     a = rand_addr_in_sub(s);
-    // Aligned to the size on every other case, otherwise as drawn (INCR and FIXED unaligned).
+    // Aligned to the size on every other write, otherwise as drawn (INCR and FIXED unaligned).
     w = legal_xfer(a, burst, size_of(i), beats_of(i, burst), 1'b1);
-    if (i % 2 == 0) w = legal_xfer((a >> w.size) << w.size, burst, w.size, 32'(w.len) + 1, 1'b1);
+    n_one++;
+    if (n_one % 2 == 0)
+      w = legal_xfer((a >> w.size) << w.size, burst, w.size, 32'(w.len) + 1, 1'b1);
     if (w.size < 3'(max_size_fab())) n_narrow++;
     if ((w.addr & ((64'd1 << w.size) - 64'd1)) != 0) n_unaligned++;
     n_len[32'(w.len)+1]++;
@@ -62,7 +68,7 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
     if (st[5:4] != 2'b00)
       error($sformatf("subordinate %0d, %s: RESP %0d", s, xfer_str(r), st[5:4]));
     // A read elsewhere in the subordinate.
-    r = legal_xfer(rand_addr_in_sub(s), burst, size_of(i + 1), beats_of(i + 1, burst), 1'b0);
+    r = legal_xfer(rand_addr_in_sub(s), burst, size_of(i + 1), beats_of(i + 1, burst, 1'b0), 1'b0);
     run_xfer(r, st);
   endtask
 
@@ -89,6 +95,9 @@ class hk_test_dbg_rw extends hk_test_dbg_base;
              $sformatf(
                  {"HK_INFO %s: %0d debug transfers (%0d narrow, %0d unaligned writes), lengths%s;",
                   " %0d background transactions"}, name, n_xfer, n_narrow, n_unaligned, l, n_bg));
+    for (int unsigned n = 1; n <= 16; n++)
+    if (n_len[n] == 0) error($sformatf("no debug write of %0d beats", n));
+    if (n_unaligned == 0 || n_narrow == 0) error("no unaligned or no narrow debug write");
     if (env.model.dbg.n_rd == 0 || env.model.dbg.n_wr == 0)
       error("the debug manager completed no read or no write");
   endfunction
