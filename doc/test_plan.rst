@@ -861,11 +861,13 @@ outside the acknowledge).
 
 dbg_rw
   the debug manager reaches every subordinate: per subordinate, burst type (FIXED, INCR, WRAP)
-  and case, a write of the full width or a narrower size, 1 to 16 beats (WRAP 2, 4, 8, 16),
-  aligned or, for INCR and FIXED, unaligned (an INCR moved back in its page so that it keeps
-  the 4 KB rule), then a read of the same bytes with other attributes and a read elsewhere,
-  under random back-pressure and latency at every subordinate port while every manager port
-  sends random traffic; RESP OKAY expected for each.
+  and case, a write of the full width or a narrower size (FIXED and INCR writes take the
+  lengths 1 to 16 in turn, WRAP 2, 4, 8, 16), aligned or, on every other write, as drawn (INCR
+  and FIXED unaligned; an INCR moved back in its page so that it keeps the 4 KB rule), then a
+  read of the same bytes with other attributes and a read elsewhere, under random back-pressure
+  and latency at every subordinate port while every manager port sends random traffic; RESP
+  OKAY expected for each; the test fails when a length, an unaligned or a narrow write is
+  missing.
 
 dbg_err
   errors, refusals and interrupts: a firewall region that denies fabric manager NUM_MGR only
