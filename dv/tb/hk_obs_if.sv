@@ -73,10 +73,10 @@ interface hk_obs_if (
 
   // Manager m's QoS regulator towards its node (hk_xbar g_mgr[m].qsg_*): the request valid
   // that the regulator presents and the node's ready (QoS regulator page, "Handshakes").
-  logic [  NM-1:0]         q_awvalid;
-  logic [  NM-1:0]         q_awready;
-  logic [  NM-1:0]         q_arvalid;
-  logic [  NM-1:0]         q_arready;
+  logic [  NM-1:0]          q_awvalid;
+  logic [  NM-1:0]          q_awready;
+  logic [  NM-1:0]          q_arvalid;
+  logic [  NM-1:0]          q_arready;
 
   // Manager node m's stall outputs.
   logic [  NM-1:0]          rd_stall_full;
