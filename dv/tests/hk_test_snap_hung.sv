@@ -86,10 +86,10 @@ class hk_test_snap_hung extends hk_test_snap_base;
       nr = urange(1, hk_dv_cfg::max_out_rd);
       nw = urange(1, hk_dv_cfg::max_out_wr);
       for (int unsigned i = 0; i < nr; i++)
-      env.send(incr_txn(m, 1'b0, rand_addr_in_sub(s) & ~64'h3F, urange(1, 8), 16'($urandom % n_ids)
+      env.send(incr_txn(m, 1'b0, rand_addr_in_sub(s) & ~64'hFFF, urange(1, 8), 16'($urandom % n_ids)
                ));
       for (int unsigned i = 0; i < nw; i++)
-      env.send(incr_txn(m, 1'b1, rand_addr_in_sub(s) & ~64'h3F, urange(1, 8), 16'($urandom % n_ids)
+      env.send(incr_txn(m, 1'b1, rand_addr_in_sub(s) & ~64'hFFF, urange(1, 8), 16'($urandom % n_ids)
                ));
       n_rd += nr;
       n_wr += nw;
