@@ -204,10 +204,15 @@ make lint elab test
   the RTL and Verible's format check on RTL and testbench. Waivers with reasons in `lint/`.
 - `make elab`: Yosys (`read_slang`) reads each configuration and fails on a latch, a
   combinational loop, an undriven or multiply driven net, or a reset net that reaches logic.
-- `make test`: the unit testbenches of `dv/unit/` and the top-level tests of both
-  configurations on fixed seeds, with all checkers on, from Verilator's random initial state;
-  closes with "N passed, N failed". Tests in `dv/known_failures.txt` are reported and do not
-  fail the target.
+- `make test`: the unit testbenches of `dv/unit/` and the top-level tests on fixed seeds, with
+  all checkers on, from Verilator's random initial state; closes with "N passed, N failed".
+  Tests in `dv/known_failures.txt` are reported and do not fail the target. This is CI's list:
+  every test in bringup-min; in smartnic-main (about ten times slower to simulate) the random
+  core tests, the targets (latency, throughput, TDMA share, hotspot) and the tests of what only
+  smartnic-main has (the asynchronous manager port, its converters, the debug manager and
+  snapshot at its widths).
+- `make test-full`: the same plus the smartnic-main runs of every other test (the periphery's
+  directed tests, the corner cases and the driver tests; `FULL_LIST` in `dv/run_tests.sh`).
 - `make coverage`: the same tests with line, branch and covergroup coverage.
 - `make perf` (a benchmark, not part of CI): the requirements' throughput and latency figures
   in smartnic-main, each printed beside its target; fails on a missed target.
@@ -296,6 +301,8 @@ output delays of 30% of the period:
 | hk_trace, smartnic-main (8 fakeram7_128x64, 512 x 128) | 60,613 | +1212 ps | 0 | `make synth-unit` |
 | hk_dbg_mgr, smartnic-main (`ADDR_W` 40, `DATA_W` 256) | 54,621 | +1271 ps | 0 | `make synth-unit` |
 | hk_fw, 16 regions, smartnic-main (in to out +155 ps: 645 ps from the request to `m_ar_valid_o`) | 13,847 | +1119 ps | 0 | `make synth-unit` |
+| hk_snap_age, 32 tags (one per manager node and direction: 18 in smartnic-main) | 12,193 | +943 ps | 0 | `make synth-unit` |
+| hk_snap, smartnic-main (9 fabric managers, 18 hk_snap_age) | 217,216 | +757 ps | 0 | the flow of `make synth-unit` on a wrapper that sets its vector parameters (not in the repository) |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
