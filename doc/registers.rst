@@ -410,6 +410,10 @@ Offset    Name                Access  Fields
                                       live counter
 +0x18     SNAP_TIME           RO      time base (``top_time``) in the cycle of the last
                                       snapshot request
++0x20     PERF_THR_SEL        RW      counter threshold trigger: [3:0] GRP, [12:8] CNT (the
+                                      group's counter at offset 0x40 + 4 CNT), [31] EN; reset 0
++0x24     PERF_THR_VAL        RW      [31:0] the threshold; reset 0
++0x28     PERF_THR_STATUS     W1C     [0] HIT: the threshold trigger pulsed; reset 0
 ========  ==================  ======  =========================================================
 
 Group block (offsets from 0x2000 + 0x100 x g):

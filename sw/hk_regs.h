@@ -1063,6 +1063,32 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GLB_RF__SNAP_TIME__TIME_bw 32
 #define HK_PERF_GLB_RF__SNAP_TIME__TIME_reset 0x0
 
+// reg - hk_perf_glb_rf::PERF_THR_SEL
+#define HK_PERF_GLB_RF__PERF_THR_SEL__GRP_bm 0xf
+#define HK_PERF_GLB_RF__PERF_THR_SEL__GRP_bp 0
+#define HK_PERF_GLB_RF__PERF_THR_SEL__GRP_bw 4
+#define HK_PERF_GLB_RF__PERF_THR_SEL__GRP_reset 0x0
+#define HK_PERF_GLB_RF__PERF_THR_SEL__CNT_bm 0x1f00
+#define HK_PERF_GLB_RF__PERF_THR_SEL__CNT_bp 8
+#define HK_PERF_GLB_RF__PERF_THR_SEL__CNT_bw 5
+#define HK_PERF_GLB_RF__PERF_THR_SEL__CNT_reset 0x0
+#define HK_PERF_GLB_RF__PERF_THR_SEL__EN_bm 0x80000000
+#define HK_PERF_GLB_RF__PERF_THR_SEL__EN_bp 31
+#define HK_PERF_GLB_RF__PERF_THR_SEL__EN_bw 1
+#define HK_PERF_GLB_RF__PERF_THR_SEL__EN_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_THR_VAL
+#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bm 0xffffffff
+#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bp 0
+#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bw 32
+#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_reset 0x0
+
+// reg - hk_perf_glb_rf::PERF_THR_STATUS
+#define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bm 0x1
+#define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bp 0
+#define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bw 1
+#define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_reset 0x0
+
 // regfile - hk_perf_glb_rf
 typedef struct __attribute__ ((__packed__)) {
     uint32_t PERF_CTRL;
@@ -1072,6 +1098,10 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PERF_INFO;
     uint32_t ELAPSED;
     uint32_t SNAP_TIME;
+    uint8_t RESERVED_1c_1f[0x4];
+    uint32_t PERF_THR_SEL;
+    uint32_t PERF_THR_VAL;
+    uint32_t PERF_THR_STATUS;
 } hk_perf_glb_rf_t;
 
 // reg - hk_trace_rf::TRACE_CTRL
@@ -1521,7 +1551,7 @@ typedef struct __attribute__ ((__packed__)) {
     hk_fw_rf_t FW[8];
     hk_perf_grp_rf__stride100_t PERF_GRP[16];
     hk_perf_glb_rf_t PERF;
-    uint8_t RESERVED_301c_30ff[0xe4];
+    uint8_t RESERVED_302c_30ff[0xd4];
     hk_trace_rf_t TRACE;
     uint8_t RESERVED_3190_33ff[0x270];
     hk_dbg_rf_t DBG;

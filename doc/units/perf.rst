@@ -370,6 +370,29 @@ reset to the clear values (0; ``LAT_MINMAX`` 0x0000_FFFF; ``SNAP_TIME`` 0), so b
 counter registers are read-only (what a read returns does not change by a write); the load
 that a write performs acts on the live counter and shows only in the next snapshot.
 
+Counter threshold trigger
+-------------------------
+
+One comparator watches one live counter and gives the trace its second trigger input
+(``doc/units/trace.rst``, "Start, stop and triggers"). Registers in the global block
+(``doc/registers.rst``, "Performance monitor registers"): ``PERF_THR_SEL`` (0x3020: ``GRP``
+[3:0], ``CNT`` [12:8], ``EN`` [31]), ``PERF_THR_VAL`` (0x3024: the threshold ``T``),
+``PERF_THR_STATUS`` (0x3028: ``HIT``, W1C). Reset: all 0.
+
+* ``CNT`` selects the live counter of group ``GRP`` whose register is at group offset
+  ``0x40 + 4 CNT`` (``CYC_IDLE`` is 0, ``HIST_OVER`` 29). ``CNT`` 18 (``LAT_SUM_HI``) and 19
+  (``LAT_MINMAX``), ``CNT`` above 29 and ``GRP`` at or above the configuration's group count name
+  no counter: the trigger never pulses; the fields are stored as written.
+* With ``EN = 1`` the trigger pulses for one cycle when the selected live counter's value
+  crosses upward: it is ``>= T`` and was ``< T`` at the previous comparison. A write to
+  ``PERF_THR_SEL`` or ``PERF_THR_VAL`` re-arms it (the previous comparison counts as "below"), so
+  a counter that is already ``>= T`` pulses once at the first comparison after the write; a
+  counter cleared or loaded below ``T`` re-arms it too. The comparison is unsigned on the 32-bit
+  value; it runs whether or not the monitor is counting.
+* The pulse follows the counter's value with a fixed lag of at most 4 cycles (a registered
+  select over the groups and counters, then the compare), stated in ``hk_perf``'s header; it
+  sets ``HIT`` and drives the trace's ``trig_perf`` input. It raises no interrupt of its own.
+
 Bad programming
 ---------------
 

@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 461;
+  localparam int unsigned N = 464;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -3310,6 +3310,36 @@ class hk_reg_table;
       };
       333:
       e = '{
+          16'h3020,
+          "PERF.PERF_THR_SEL",
+          32'h00000000,
+          32'h00000000,
+          32'h80001F0F,
+          32'h00000000,
+          32'h00000000
+      };
+      334:
+      e = '{
+          16'h3024,
+          "PERF.PERF_THR_VAL",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      335:
+      e = '{
+          16'h3028,
+          "PERF.PERF_THR_STATUS",
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000001,
+          32'h00000000
+      };
+      336:
+      e = '{
           16'h3100,
           "TRACE.TRACE_CTRL",
           32'h00000000,
@@ -3318,7 +3348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      334:
+      337:
       e = '{
           16'h3104,
           "TRACE.TRACE_CMD",
@@ -3328,7 +3358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000007
       };
-      335:
+      338:
       e = '{
           16'h3108,
           "TRACE.TRACE_STATUS",
@@ -3338,7 +3368,7 @@ class hk_reg_table;
           32'h00000700,
           32'h00000000
       };
-      336:
+      339:
       e = '{
           16'h310C,
           "TRACE.TRACE_WR_PTR",
@@ -3348,7 +3378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      337:
+      340:
       e = '{
           16'h3110,
           "TRACE.TRACE_RD_PTR",
@@ -3358,7 +3388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      338:
+      341:
       e = '{
           16'h3114,
           "TRACE.TRACE_LOST",
@@ -3368,7 +3398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      339:
+      342:
       e = '{
           16'h3118,
           "TRACE.TRACE_INFO",
@@ -3378,7 +3408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      340:
+      343:
       e = '{
           16'h3120,
           "TRACE.TRACE_TRIG",
@@ -3388,7 +3418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      341:
+      344:
       e = '{
           16'h3140,
           "TRACE.FILT_CTRL",
@@ -3398,7 +3428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      342:
+      345:
       e = '{
           16'h3144,
           "TRACE.FILT_MGR",
@@ -3408,7 +3438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      343:
+      346:
       e = '{
           16'h3148,
           "TRACE.FILT_SUB",
@@ -3418,7 +3448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      344:
+      347:
       e = '{
           16'h314C,
           "TRACE.FILT_ID",
@@ -3428,7 +3458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      345:
+      348:
       e = '{
           16'h3150,
           "TRACE.FILT_ADDR_LO",
@@ -3438,7 +3468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      346:
+      349:
       e = '{
           16'h3154,
           "TRACE.FILT_ADDR_LO_HI",
@@ -3448,7 +3478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      347:
+      350:
       e = '{
           16'h3158,
           "TRACE.FILT_ADDR_HI",
@@ -3458,7 +3488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      348:
+      351:
       e = '{
           16'h315C,
           "TRACE.FILT_ADDR_HI_HI",
@@ -3468,7 +3498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      349:
+      352:
       e = '{
           16'h3180,
           "TRACE.TRACE_DATA0",
@@ -3478,7 +3508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      350:
+      353:
       e = '{
           16'h3184,
           "TRACE.TRACE_DATA1",
@@ -3488,7 +3518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      351:
+      354:
       e = '{
           16'h3188,
           "TRACE.TRACE_DATA2",
@@ -3498,7 +3528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      352:
+      355:
       e = '{
           16'h318C,
           "TRACE.TRACE_DATA3",
@@ -3508,7 +3538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      353:
+      356:
       e = '{
           16'h3400,
           "DBG.DBG_ADDR_LO",
@@ -3518,7 +3548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      354:
+      357:
       e = '{
           16'h3404,
           "DBG.DBG_ADDR_HI",
@@ -3528,7 +3558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      355:
+      358:
       e = '{
           16'h3408,
           "DBG.DBG_CFG",
@@ -3538,7 +3568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      356:
+      359:
       e = '{
           16'h340C,
           "DBG.DBG_CMD",
@@ -3548,7 +3578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      357:
+      360:
       e = '{
           16'h3410,
           "DBG.DBG_STATUS",
@@ -3558,7 +3588,7 @@ class hk_reg_table;
           32'h0000004E,
           32'h00000000
       };
-      358:
+      361:
       e = '{
           16'h3800,
           "DBG.DBG_WBUF[0]",
@@ -3568,7 +3598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      359:
+      362:
       e = '{
           16'h3804,
           "DBG.DBG_WBUF[1]",
@@ -3578,7 +3608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      360:
+      363:
       e = '{
           16'h3808,
           "DBG.DBG_WBUF[2]",
@@ -3588,7 +3618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      361:
+      364:
       e = '{
           16'h380C,
           "DBG.DBG_WBUF[3]",
@@ -3598,7 +3628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      362:
+      365:
       e = '{
           16'h3810,
           "DBG.DBG_WBUF[4]",
@@ -3608,7 +3638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      363:
+      366:
       e = '{
           16'h3814,
           "DBG.DBG_WBUF[5]",
@@ -3618,7 +3648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      364:
+      367:
       e = '{
           16'h3818,
           "DBG.DBG_WBUF[6]",
@@ -3628,7 +3658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      365:
+      368:
       e = '{
           16'h381C,
           "DBG.DBG_WBUF[7]",
@@ -3638,7 +3668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      366:
+      369:
       e = '{
           16'h3820,
           "DBG.DBG_WBUF[8]",
@@ -3648,7 +3678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      367:
+      370:
       e = '{
           16'h3824,
           "DBG.DBG_WBUF[9]",
@@ -3658,7 +3688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      368:
+      371:
       e = '{
           16'h3828,
           "DBG.DBG_WBUF[10]",
@@ -3668,7 +3698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      369:
+      372:
       e = '{
           16'h382C,
           "DBG.DBG_WBUF[11]",
@@ -3678,7 +3708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      370:
+      373:
       e = '{
           16'h3830,
           "DBG.DBG_WBUF[12]",
@@ -3688,7 +3718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      371:
+      374:
       e = '{
           16'h3834,
           "DBG.DBG_WBUF[13]",
@@ -3698,7 +3728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      372:
+      375:
       e = '{
           16'h3838,
           "DBG.DBG_WBUF[14]",
@@ -3708,7 +3738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      373:
+      376:
       e = '{
           16'h383C,
           "DBG.DBG_WBUF[15]",
@@ -3718,7 +3748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      374:
+      377:
       e = '{
           16'h3840,
           "DBG.DBG_WBUF[16]",
@@ -3728,7 +3758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      375:
+      378:
       e = '{
           16'h3844,
           "DBG.DBG_WBUF[17]",
@@ -3738,7 +3768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      376:
+      379:
       e = '{
           16'h3848,
           "DBG.DBG_WBUF[18]",
@@ -3748,7 +3778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      377:
+      380:
       e = '{
           16'h384C,
           "DBG.DBG_WBUF[19]",
@@ -3758,7 +3788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      378:
+      381:
       e = '{
           16'h3850,
           "DBG.DBG_WBUF[20]",
@@ -3768,7 +3798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      379:
+      382:
       e = '{
           16'h3854,
           "DBG.DBG_WBUF[21]",
@@ -3778,7 +3808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      380:
+      383:
       e = '{
           16'h3858,
           "DBG.DBG_WBUF[22]",
@@ -3788,7 +3818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      381:
+      384:
       e = '{
           16'h385C,
           "DBG.DBG_WBUF[23]",
@@ -3798,7 +3828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      382:
+      385:
       e = '{
           16'h3860,
           "DBG.DBG_WBUF[24]",
@@ -3808,7 +3838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      383:
+      386:
       e = '{
           16'h3864,
           "DBG.DBG_WBUF[25]",
@@ -3818,7 +3848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      384:
+      387:
       e = '{
           16'h3868,
           "DBG.DBG_WBUF[26]",
@@ -3828,7 +3858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      385:
+      388:
       e = '{
           16'h386C,
           "DBG.DBG_WBUF[27]",
@@ -3838,7 +3868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      386:
+      389:
       e = '{
           16'h3870,
           "DBG.DBG_WBUF[28]",
@@ -3848,7 +3878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      387:
+      390:
       e = '{
           16'h3874,
           "DBG.DBG_WBUF[29]",
@@ -3858,7 +3888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      388:
+      391:
       e = '{
           16'h3878,
           "DBG.DBG_WBUF[30]",
@@ -3868,7 +3898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      389:
+      392:
       e = '{
           16'h387C,
           "DBG.DBG_WBUF[31]",
@@ -3878,7 +3908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      390:
+      393:
       e = '{
           16'h3C00,
           "DBG.DBG_RBUF[0]",
@@ -3888,7 +3918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      391:
+      394:
       e = '{
           16'h3C04,
           "DBG.DBG_RBUF[1]",
@@ -3898,7 +3928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      392:
+      395:
       e = '{
           16'h3C08,
           "DBG.DBG_RBUF[2]",
@@ -3908,7 +3938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      393:
+      396:
       e = '{
           16'h3C0C,
           "DBG.DBG_RBUF[3]",
@@ -3918,7 +3948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      394:
+      397:
       e = '{
           16'h3C10,
           "DBG.DBG_RBUF[4]",
@@ -3928,7 +3958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      395:
+      398:
       e = '{
           16'h3C14,
           "DBG.DBG_RBUF[5]",
@@ -3938,7 +3968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      396:
+      399:
       e = '{
           16'h3C18,
           "DBG.DBG_RBUF[6]",
@@ -3948,7 +3978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      397:
+      400:
       e = '{
           16'h3C1C,
           "DBG.DBG_RBUF[7]",
@@ -3958,7 +3988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      398:
+      401:
       e = '{
           16'h3C20,
           "DBG.DBG_RBUF[8]",
@@ -3968,7 +3998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      399:
+      402:
       e = '{
           16'h3C24,
           "DBG.DBG_RBUF[9]",
@@ -3978,7 +4008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      400:
+      403:
       e = '{
           16'h3C28,
           "DBG.DBG_RBUF[10]",
@@ -3988,7 +4018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      401:
+      404:
       e = '{
           16'h3C2C,
           "DBG.DBG_RBUF[11]",
@@ -3998,7 +4028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      402:
+      405:
       e = '{
           16'h3C30,
           "DBG.DBG_RBUF[12]",
@@ -4008,7 +4038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      403:
+      406:
       e = '{
           16'h3C34,
           "DBG.DBG_RBUF[13]",
@@ -4018,7 +4048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      404:
+      407:
       e = '{
           16'h3C38,
           "DBG.DBG_RBUF[14]",
@@ -4028,7 +4058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      405:
+      408:
       e = '{
           16'h3C3C,
           "DBG.DBG_RBUF[15]",
@@ -4038,7 +4068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      406:
+      409:
       e = '{
           16'h3C40,
           "DBG.DBG_RBUF[16]",
@@ -4048,7 +4078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      407:
+      410:
       e = '{
           16'h3C44,
           "DBG.DBG_RBUF[17]",
@@ -4058,7 +4088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      408:
+      411:
       e = '{
           16'h3C48,
           "DBG.DBG_RBUF[18]",
@@ -4068,7 +4098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      409:
+      412:
       e = '{
           16'h3C4C,
           "DBG.DBG_RBUF[19]",
@@ -4078,7 +4108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      410:
+      413:
       e = '{
           16'h3C50,
           "DBG.DBG_RBUF[20]",
@@ -4088,7 +4118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      411:
+      414:
       e = '{
           16'h3C54,
           "DBG.DBG_RBUF[21]",
@@ -4098,7 +4128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      412:
+      415:
       e = '{
           16'h3C58,
           "DBG.DBG_RBUF[22]",
@@ -4108,7 +4138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      413:
+      416:
       e = '{
           16'h3C5C,
           "DBG.DBG_RBUF[23]",
@@ -4118,7 +4148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      414:
+      417:
       e = '{
           16'h3C60,
           "DBG.DBG_RBUF[24]",
@@ -4128,7 +4158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      415:
+      418:
       e = '{
           16'h3C64,
           "DBG.DBG_RBUF[25]",
@@ -4138,7 +4168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      416:
+      419:
       e = '{
           16'h3C68,
           "DBG.DBG_RBUF[26]",
@@ -4148,7 +4178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      417:
+      420:
       e = '{
           16'h3C6C,
           "DBG.DBG_RBUF[27]",
@@ -4158,7 +4188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      418:
+      421:
       e = '{
           16'h3C70,
           "DBG.DBG_RBUF[28]",
@@ -4168,7 +4198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      419:
+      422:
       e = '{
           16'h3C74,
           "DBG.DBG_RBUF[29]",
@@ -4178,7 +4208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      420:
+      423:
       e = '{
           16'h3C78,
           "DBG.DBG_RBUF[30]",
@@ -4188,7 +4218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      421:
+      424:
       e = '{
           16'h3C7C,
           "DBG.DBG_RBUF[31]",
@@ -4198,7 +4228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      422:
+      425:
       e = '{
           16'h4000,
           "SNAP.SNAP_CMD",
@@ -4208,7 +4238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      423:
+      426:
       e = '{
           16'h4004,
           "SNAP.SNAP_STATUS",
@@ -4218,7 +4248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      424:
+      427:
       e = '{
           16'h4008,
           "SNAP.SNAP_TIME",
@@ -4228,7 +4258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      425:
+      428:
       e = '{
           16'h4100,
           "SNAP.MGR[0].SNAP_OUT",
@@ -4238,7 +4268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      426:
+      429:
       e = '{
           16'h4104,
           "SNAP.MGR[0].SNAP_ROB",
@@ -4248,7 +4278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      427:
+      430:
       e = '{
           16'h4108,
           "SNAP.MGR[0].SNAP_AGE_RD",
@@ -4258,7 +4288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      428:
+      431:
       e = '{
           16'h410C,
           "SNAP.MGR[0].SNAP_AGE_WR",
@@ -4268,7 +4298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      429:
+      432:
       e = '{
           16'h4140,
           "SNAP.MGR[0].SNAP_RD_ENTRY[0]",
@@ -4278,7 +4308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      430:
+      433:
       e = '{
           16'h4144,
           "SNAP.MGR[0].SNAP_RD_ENTRY[1]",
@@ -4288,7 +4318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      431:
+      434:
       e = '{
           16'h4148,
           "SNAP.MGR[0].SNAP_RD_ENTRY[2]",
@@ -4298,7 +4328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      432:
+      435:
       e = '{
           16'h414C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[3]",
@@ -4308,7 +4338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      433:
+      436:
       e = '{
           16'h4180,
           "SNAP.MGR[0].SNAP_WR_ENTRY[0]",
@@ -4318,7 +4348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      434:
+      437:
       e = '{
           16'h4184,
           "SNAP.MGR[0].SNAP_WR_ENTRY[1]",
@@ -4328,7 +4358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      435:
+      438:
       e = '{
           16'h4188,
           "SNAP.MGR[0].SNAP_WR_ENTRY[2]",
@@ -4338,7 +4368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      436:
+      439:
       e = '{
           16'h418C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[3]",
@@ -4348,7 +4378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      437:
+      440:
       e = '{
           16'h4200,
           "SNAP.MGR[1].SNAP_OUT",
@@ -4358,7 +4388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      438:
+      441:
       e = '{
           16'h4204,
           "SNAP.MGR[1].SNAP_ROB",
@@ -4368,7 +4398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      439:
+      442:
       e = '{
           16'h4208,
           "SNAP.MGR[1].SNAP_AGE_RD",
@@ -4378,7 +4408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      440:
+      443:
       e = '{
           16'h420C,
           "SNAP.MGR[1].SNAP_AGE_WR",
@@ -4388,7 +4418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      441:
+      444:
       e = '{
           16'h4240,
           "SNAP.MGR[1].SNAP_RD_ENTRY[0]",
@@ -4398,7 +4428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      442:
+      445:
       e = '{
           16'h4244,
           "SNAP.MGR[1].SNAP_RD_ENTRY[1]",
@@ -4408,7 +4438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      443:
+      446:
       e = '{
           16'h4248,
           "SNAP.MGR[1].SNAP_RD_ENTRY[2]",
@@ -4418,7 +4448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      444:
+      447:
       e = '{
           16'h424C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[3]",
@@ -4428,7 +4458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      445:
+      448:
       e = '{
           16'h4280,
           "SNAP.MGR[1].SNAP_WR_ENTRY[0]",
@@ -4438,7 +4468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      446:
+      449:
       e = '{
           16'h4284,
           "SNAP.MGR[1].SNAP_WR_ENTRY[1]",
@@ -4448,7 +4478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      447:
+      450:
       e = '{
           16'h4288,
           "SNAP.MGR[1].SNAP_WR_ENTRY[2]",
@@ -4458,7 +4488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      448:
+      451:
       e = '{
           16'h428C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[3]",
@@ -4468,7 +4498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      449:
+      452:
       e = '{
           16'h4300,
           "SNAP.MGR[2].SNAP_OUT",
@@ -4478,7 +4508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      450:
+      453:
       e = '{
           16'h4304,
           "SNAP.MGR[2].SNAP_ROB",
@@ -4488,7 +4518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      451:
+      454:
       e = '{
           16'h4308,
           "SNAP.MGR[2].SNAP_AGE_RD",
@@ -4498,7 +4528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      452:
+      455:
       e = '{
           16'h430C,
           "SNAP.MGR[2].SNAP_AGE_WR",
@@ -4508,7 +4538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      453:
+      456:
       e = '{
           16'h4340,
           "SNAP.MGR[2].SNAP_RD_ENTRY[0]",
@@ -4518,7 +4548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      454:
+      457:
       e = '{
           16'h4344,
           "SNAP.MGR[2].SNAP_RD_ENTRY[1]",
@@ -4528,7 +4558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      455:
+      458:
       e = '{
           16'h4348,
           "SNAP.MGR[2].SNAP_RD_ENTRY[2]",
@@ -4538,7 +4568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      456:
+      459:
       e = '{
           16'h434C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[3]",
@@ -4548,7 +4578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      457:
+      460:
       e = '{
           16'h4380,
           "SNAP.MGR[2].SNAP_WR_ENTRY[0]",
@@ -4558,7 +4588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      458:
+      461:
       e = '{
           16'h4384,
           "SNAP.MGR[2].SNAP_WR_ENTRY[1]",
@@ -4568,7 +4598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      459:
+      462:
       e = '{
           16'h4388,
           "SNAP.MGR[2].SNAP_WR_ENTRY[2]",
@@ -4578,7 +4608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      460:
+      463:
       e = '{
           16'h438C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[3]",

@@ -168,4 +168,25 @@ regfile hk_perf_glb_rf #(longint PERF_GROUPS = 16) {
     desc = "Time base in the cycle of the last snapshot request.";
     field { sw = r; hw = w; } TIME[31:0] = 0;
   } SNAP_TIME @ 0x18;
+
+  reg {
+    name = "PERF_THR_SEL";
+    desc = "Counter threshold trigger: the live counter watched (performance monitor page, \"Counter threshold trigger\").";
+    default sw = rw;
+    default hw = r;
+    field { desc = "group"; } GRP[3:0] = 0;
+    field { desc = "counter: the group's counter register at offset 0x40 + 4 CNT"; } CNT[12:8] = 0;
+    field { desc = "1 = the trigger is armed"; } EN[31:31] = 0;
+  } PERF_THR_SEL @ 0x20;
+
+  reg {
+    name = "PERF_THR_VAL";
+    desc = "Counter threshold trigger: the threshold.";
+    field { sw = rw; hw = r; } VALUE[31:0] = 0;
+  } PERF_THR_VAL @ 0x24;
+
+  reg {
+    name = "PERF_THR_STATUS";
+    field { sw = rw; onwrite = woclr; hw = w; desc = "the threshold trigger pulsed"; } HIT[0:0] = 0;
+  } PERF_THR_STATUS @ 0x28;
 };
