@@ -467,6 +467,20 @@ when the AW arrives); each grant's data beats are counted. Shares are taken over
 grants (frame length times the grants of one slot) and compared with ``hk_arb_model``, the
 transaction-level model of the arbiter page (levels, beat-charged slots, round-robin pointer,
 grant sequences, shadow swap, load rules); 2 percentage points of tolerance, the requirement's.
+The model's premise is that every manager requests at every arbitration. It holds for reads and
+for every manager without a write-burst gate. On W it does not hold for a manager behind a
+gate (width conversion page, "Write-burst gate": smartnic-main M5 and M7): its AW is presented
+only once the burst's W data is collected, at its port's bytes per cycle, into a FIFO of one
+INCR8 at the fabric width, and the arbiter page gives the beats of its slot in which it does
+not request to the second level. Its W share is therefore checked, 2 points of tolerance on
+each side, between two model figures: the share with continuous requests (the most it can
+receive) and the least share the specification allows, from ``hk_arb_model``'s supply-limited
+prediction: the gated manager starts its slot with a full FIFO, collects its port's bytes per
+fabric cycle while the FIFO has room, requests only while it holds a collected burst, and the
+port moves one beat per cycle (the fastest, so the least collection time between grants).
+Where its collection keeps up with its grants (short slots, slots spread over the frame,
+TDMA off) the two figures are equal and the check is the one of a continuous manager; the log
+marks a bounded check "(gated)". The managers without a gate keep the model's share +- 2 points.
 The arbiter is programmed over APB through ``hk_arb_prog`` (the registers chapter's programming
 sequence), every access checked against the register model (``hk_arb_reg_model`` under
 ``hk_reg_model``). The register model does not know the cycle of a swap under traffic: from the
@@ -545,8 +559,15 @@ arb_badprog
   unreserved; smartnic-main's 3-bit owner field names only existing managers); ARB_SLOT_LEN = 0
   (1-beat slots, whole 8-beat bursts) and 255; a second programming right after a commit under a
   frame of about 1,000 beats (while pending: PSLVERR, no effect; the shares follow the table that
-  took effect). Nothing hangs: the drain completes with reset settings restored. Does not check:
-  send limits near 4,095 beats (legal; not exercised).
+  took effect). Nothing hangs: the drain completes with reset settings restored. slot256 (one
+  256-beat slot per manager, 2 frames): in smartnic-main the gated managers M5 and M7 cannot
+  supply 32 bursts within their slot (a 64-bit port collects one 8-beat fabric burst in 32
+  cycles, a 128-bit one in 16, and the gate holds one burst), so the other managers take part
+  of their slots at the second level, as the arbiter page specifies; their W shares are checked
+  between the supply-limited least share and the 12.5 % of continuous requests (see above), the
+  six continuous managers against the model's 12.5 % +- 2 points as before (measured with the
+  gate: M5 9.38 %, M7 8.79 %, the others 13.48 to 13.67 %, the beats that the gated owners leave
+  going to them). Does not check: send limits near 4,095 beats (legal; not exercised).
 
 arb_hotspot
   Purpose: the requirements' hotspot figure with the arbiter's levels in use. Stimulus: every

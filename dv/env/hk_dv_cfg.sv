@@ -32,6 +32,7 @@ class hk_dv_cfg;
   static int unsigned max_out_rd;  // outstanding reads per manager
   static int unsigned max_out_wr;  // outstanding writes per manager
   static int unsigned w_order_depth;
+  static int unsigned wgate_depth;  // write-burst gate FIFO behind an upsizer, fabric beats
   static int unsigned derr_log_depth;
   static int unsigned arb_slots;  // slots of each arbiter frame table (ARB_SLOTS)
   static int unsigned mgr_port_data_w[MAX_PORTS];
@@ -118,6 +119,12 @@ class hk_dv_cfg;
 
   static function int unsigned sub_bytes(int unsigned s);
     return sub_port_data_w[s] / 8;
+  endfunction
+
+  // Manager port m has a write-burst gate (width conversion page, "Write-burst gate"): it sits
+  // behind the upsizer of a manager port narrower than the fabric.
+  static function bit mgr_wgate(int unsigned m);
+    return m < num_mgr && mgr_port_data_w[m] < data_w;
   endfunction
 
   // Address mask of addr_w bits.

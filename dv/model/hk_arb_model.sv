@@ -230,4 +230,69 @@ class hk_arb_model;
       share[m] = (total == 0) ? 0.0 : real'(won[m]) / real'(total);
     end
   endfunction
+
+  // Share prediction at a saturated port with supply-limited managers on W: the write-burst
+  // gate (width conversion page, "Write-burst gate") presents a manager's AW only once its
+  // burst's W data is collected, so a gated manager requests only while it holds a collected
+  // burst. Manager m with cap_bytes[m] != 0 holds at most cap_bytes[m] bytes of collected W data
+  // (the gate's FIFO), starts full (it has waited for its slot), collects rate[m] bytes per
+  // cycle while it has room, and gives up burst_bytes[m] at each of its grants; the others
+  // request at every grant as in predict_shares. Time advances one cycle per granted beat, the
+  // fastest a port moves, so the collection between two grants is the least the specification
+  // allows: a gated manager's share is then the least it can receive (the port's real rate,
+  // below one beat per cycle, only adds collection time); with continuous requests
+  // (predict_shares) it receives the most. A cycle with no requester advances time by one.
+  static function void predict_shares_supply(
+      int unsigned num_mgr, int unsigned num_slots, hk_arb_table t, bit req[MAX_MGR],
+      bit [3:0] qos[MAX_MGR], int unsigned beats[MAX_MGR], int unsigned n_grants,
+      int unsigned rate[MAX_MGR], int unsigned cap_bytes[MAX_MGR],
+      int unsigned burst_bytes[MAX_MGR], output real share[MAX_MGR]);
+    hk_arb_model mdl;
+    longint unsigned won[MAX_MGR];
+    longint unsigned fill[MAX_MGR];
+    longint unsigned total;
+    bit req_now[MAX_MGR];
+    int w;
+    int unsigned lvl;
+    int unsigned n;
+    int unsigned idle;
+    int unsigned cycles;
+    mdl = new(num_mgr, num_slots);
+    mdl.load(t);
+    total = 0;
+    for (int unsigned m = 0; m < MAX_MGR; m++) begin
+      won[m]  = 0;
+      fill[m] = 64'(cap_bytes[m]);
+    end
+    n = 0;
+    idle = 0;
+    // idle bounds the cycles without a requester (every gated manager collects within
+    // burst_bytes / rate cycles; a manager with rate 0 never requests).
+    while (n < n_grants && idle < 100_000) begin
+      for (int unsigned m = 0; m < MAX_MGR; m++) begin
+        req_now[m] = req[m] && (cap_bytes[m] == 0 || fill[m] >= 64'(burst_bytes[m]));
+      end
+      w = mdl.predict(req_now, qos, lvl);
+      if (w == NONE) begin
+        cycles = 1;
+        idle++;
+      end else begin
+        void'(mdl.granted(w, beats[w], lvl));
+        if (cap_bytes[w] != 0) fill[w] -= 64'(burst_bytes[w]);
+        won[w] += 64'(beats[w]);
+        total += 64'(beats[w]);
+        cycles = beats[w];
+        n++;
+      end
+      for (int unsigned m = 0; m < MAX_MGR; m++) begin
+        if (cap_bytes[m] != 0) begin
+          fill[m] += 64'(rate[m]) * 64'(cycles);
+          if (fill[m] > 64'(cap_bytes[m])) fill[m] = 64'(cap_bytes[m]);
+        end
+      end
+    end
+    for (int unsigned m = 0; m < MAX_MGR; m++) begin
+      share[m] = (total == 0) ? 0.0 : real'(won[m]) / real'(total);
+    end
+  endfunction
 endclass

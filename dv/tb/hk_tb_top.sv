@@ -850,6 +850,7 @@ module hk_tb_top;
     hk_dv_cfg::max_out_rd = HK_MAX_OUT_RD;
     hk_dv_cfg::max_out_wr = HK_MAX_OUT_WR;
     hk_dv_cfg::w_order_depth = HK_W_ORDER_DEPTH;
+    hk_dv_cfg::wgate_depth = HK_WGATE_DEPTH;
     hk_dv_cfg::derr_log_depth = HK_FAULT_LOG_DEPTH;
     hk_dv_cfg::arb_slots = HK_ARB_SLOTS;
     hk_dv_cfg::fw_regions = HK_FW_REGIONS;

@@ -13,7 +13,9 @@
 //              no BAD_SLOT; the debug manager does not request, so the slot's beats go to the
 //              second level;
 //   slot1:     ARB_SLOT_LEN = 0 (1-beat slots, 8-beat bursts): each burst ends its slot whole;
-//   slot256:   ARB_SLOT_LEN = 255 (256-beat slots);
+//   slot256:   ARB_SLOT_LEN = 255 (256-beat slots); a manager behind a write-burst gate cannot
+//              supply its slot's 32 bursts at its port's rate, so its W share is checked between
+//              the model's supply-limited least share and its reservation (hk_test_arb_base);
 //   locked:    a second commit right after a first one under a frame of about 1,000 beats: while
 //              the first swap is pending the shadow writes and the commit get PSLVERR and have
 //              no effect (the model accepts either answer); the shares then follow the table

@@ -248,10 +248,51 @@ virtual class hk_test_arb_base extends hk_test_base;
                                  n_win, share, max_run);
   endfunction
 
-  // Measured shares of channel c against the model; returns the largest deviation.
+  // The least share of each manager on channel c that the specification allows when the
+  // write-burst gates (width conversion page, "Write-burst gate") limit when the gated managers
+  // request: on W, a manager behind a gate requests only while it holds a collected burst, and
+  // it collects its port's bytes per fabric cycle into the gate's FIFO of wgate_depth fabric
+  // beats (hk_arb_model::predict_shares_supply). Equal to predict()'s share for every manager
+  // without a gate in the common case, and for a gated manager whose collection keeps up with
+  // its grants; gated[m] tells which managers are supply-limited. A burst longer than the FIFO
+  // passes the gate while the FIFO is full, as without the gate: not limited. Ports are
+  // synchronous to the fabric (every gated port of the shipped configurations is).
+  function void predict_least(hk_arb_table t, int c, int unsigned n_win, output real share[MAX_MGR],
+                              output bit gated[MAX_MGR]);
+    bit req[MAX_MGR];
+    int unsigned beats[MAX_MGR];
+    int unsigned rate[MAX_MGR];
+    int unsigned cap[MAX_MGR];
+    int unsigned bb[MAX_MGR];
+    for (int unsigned m = 0; m < MAX_MGR; m++) begin
+      req[m]   = (m < hk_dv_cfg::num_mgr) && ((c == CH_R) ? feed_rd[m] : feed_wr[m]);
+      beats[m] = burst_beats;
+      bb[m]    = burst_beats * hk_dv_cfg::sub_bytes(target);
+      gated[m] = (c == CH_W) && hk_dv_cfg::mgr_wgate(m) && burst_beats <= hk_dv_cfg::wgate_depth;
+      rate[m]  = gated[m] ? hk_dv_cfg::mgr_bytes(m) : 0;
+      cap[m]   = gated[m] ? hk_dv_cfg::wgate_depth * hk_dv_cfg::data_w / 8 : 0;
+    end
+    hk_arb_model::predict_shares_supply(hk_dv_cfg::num_fmgr, hk_dv_cfg::arb_slots, t, req, qos,
+                                        beats, n_win, rate, cap, bb, share);
+  endfunction
+
+  // Measured shares of channel c against the model; returns the largest deviation. A manager
+  // that requests at every arbitration (no write-burst gate, or reads) is checked against the
+  // model's share +- SHARE_TOL. A manager behind a write-burst gate requests on W only while
+  // it holds a collected burst, so the model's premise (a request at every arbitration) does
+  // not hold for it; the arbiter page gives the beats of its slot that it does not request to
+  // the second level. Its W share is checked between the least share that its collection rate
+  // allows (predict_least) and the share with continuous requests, each +- SHARE_TOL; where
+  // its collection keeps up with its grants the two are equal and the check is the same.
   function real check_shares(string tag, int c, hk_arb_table t, int unsigned n_win,
                              longint unsigned got[MAX_MGR]);
     real pred[MAX_MGR];
+    real least[MAX_MGR];
+    bit gated[MAX_MGR];
+    real lo;
+    real hi;
+    bit bounded;
+    string mdl_txt;
     real meas;
     real dev;
     real worst;
@@ -262,6 +303,7 @@ virtual class hk_test_arb_base extends hk_test_base;
     worst = 0.0;
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) tot += got[m];
     predict(t, c, n_win, pred, max_run);
+    predict_least(t, c, n_win, least, gated);
     // bringup-min: a manager keeps a request at the arbiter for one grant after another only
     // in runs of one (4 outstanding transactions, about 3 held between the arbiter and the
     // subordinate port), so the model's premise holds only for such sequences.
@@ -289,18 +331,23 @@ virtual class hk_test_arb_base extends hk_test_base;
     end
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
       meas = real'(got[m]) / real'(tot);
-      dev  = (meas > pred[m]) ? meas - pred[m] : pred[m] - meas;
+      bounded = gated[m] && (least[m] < pred[m] - 0.0001 || least[m] > pred[m] + 0.0001);
+      lo = bounded ? ((least[m] < pred[m]) ? least[m] : pred[m]) : pred[m];
+      hi = bounded ? ((least[m] > pred[m]) ? least[m] : pred[m]) : pred[m];
+      dev = (meas > hi) ? meas - hi : ((meas < lo) ? lo - meas : 0.0);
       if (dev > worst) worst = dev;
-      $display("HK_PERF   mgr%0d: %0d beats, share %6.2f %%, model %6.2f %%, slots %0d of %0d", m,
-               got[m], 100.0 * meas, 100.0 * pred[m], t.owned_slots(m), t.frame_len);
+      if (bounded) mdl_txt = $sformatf("%6.2f to %6.2f %% (gated)", 100.0 * lo, 100.0 * hi);
+      else mdl_txt = $sformatf("%6.2f %%", 100.0 * pred[m]);
+      $display("HK_PERF   mgr%0d: %0d beats, share %6.2f %%, model %s, slots %0d of %0d", m,
+               got[m], 100.0 * meas, mdl_txt, t.owned_slots(m), t.frame_len);
       if (strict && dev > SHARE_TOL)
         error($sformatf(
-              "%s: manager %0d receives %0.2f %% of the %s beats, the model %0.2f %% (+-%0.0f %%)",
+              "%s: manager %0d receives %0.2f %% of the %s beats, the model %s (+-%0.0f %%)",
               tag,
               m,
               100.0 * meas,
               (c == CH_R) ? "R" : "W",
-              100.0 * pred[m],
+              mdl_txt,
               100.0 * SHARE_TOL
               ));
     end

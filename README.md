@@ -400,7 +400,14 @@ Limitations:
 - Write-burst gate (behind the upsizers of M5 and M7 in smartnic-main): a write's AW reaches
   the fabric only after its burst's W data is collected (up to 32 cycles for 8 fabric beats
   from the 64-bit port); a burst of more than 8 fabric beats passes on a full buffer and can
-  still make a subordinate's W channel wait for the rest of its data.
+  still make a subordinate's W channel wait for the rest of its data. Slot shares: a gated
+  manager requests only while it holds a collected burst, and the arbiter gives the beats of
+  its slot that it does not request to the second level, so the requirements' slot-share
+  target (25 % of the slots, 25 % +- 2 % of the beats) is missed on W by a gated manager whose
+  slot is longer than it can collect while the slot lasts: `arb_badprog` slot256 (one 256-beat
+  slot per manager, 12.5 % each) measured M5 9.38 % and M7 8.79 % of the W beats (the test
+  checks them between the supply-limited least share and 12.5 %, see the test plan); with the
+  slots of one or two bursts of `tdma_share` and `tdma_swap` their shares are exact.
 - Width converters: unpacked traffic (non-modifiable, FIXED, exclusive) uses 1/RATIO of the
   wide bus; the upsizer's packed write register carries earlier data on strobe-low lanes; the
   downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
