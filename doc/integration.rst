@@ -129,8 +129,8 @@ Interrupt              ``aclk``              ``irq``
 * With the shipped slice masks (all ones) every AXI port is registered inside the block: inputs
   go to a register slice or a FIFO flop, outputs come from one. A slice in bypass mode makes that
   port combinational to the next unit.
-* The trace's trigger inputs are internal (the fault log's event and a performance-monitor
-  threshold, the latter tied to 0); there are no trigger pins.
+* The trace's trigger inputs are internal (the fault log's event and the performance monitor's
+  counter threshold trigger); there are no trigger pins.
 
 Configuration parameters
 ------------------------

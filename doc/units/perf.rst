@@ -389,9 +389,15 @@ One comparator watches one live counter and gives the trace its second trigger i
   a counter that is already ``>= T`` pulses once at the first comparison after the write; a
   counter cleared or loaded below ``T`` re-arms it too. The comparison is unsigned on the 32-bit
   value; it runs whether or not the monitor is counting.
-* The pulse follows the counter's value with a fixed lag of at most 4 cycles (a registered
-  select over the groups and counters, then the compare), stated in ``hk_perf``'s header; it
+* The pulse follows the counter's value with a fixed lag of 3 cycles (a registered select over
+  the counters of each group, a registered select over the groups, then the compare into the
+  pulse register): it is high in cycle t+3 when the selected live counter first holds a value
+  ``>= T`` in cycle t, so cycle e+7 for an event of cycle e (stated in ``hk_perf``'s header). It
   sets ``HIT`` and drives the trace's ``trig_perf`` input. It raises no interrupt of its own.
+  After a write to ``PERF_THR_SEL`` or ``PERF_THR_VAL`` in cycle T, the first comparison is of
+  the value the new selection shows in cycle T+1 (pulse at the earliest in cycle T+4); the
+  values in the pipeline at the write are not compared. A set of ``HIT`` wins over a W1C of the
+  same cycle; ``PERF_CMD.CLEAR`` does not clear it.
 
 Bad programming
 ---------------

@@ -283,7 +283,8 @@ ACTIVE, sets STOP_TRIG and pulses ``irq_o``. A trigger whose action does not cha
 effect (a stop trigger while ACTIVE = 0 does not hold back a START command); a start trigger and
 a stop trigger in the same cycle: the stop wins and START_TRIG is not set. In
 ``hk_xbar`` the fault trigger is the fault log's "fault logged" pulse; the counter-threshold
-trigger is tied to 0 (the performance monitor has no threshold output).
+trigger is the performance monitor's threshold pulse (performance monitor page, "Counter
+threshold trigger").
 
 Interrupt: ``irq_o`` is a one-cycle pulse (a register) in the cycle after the trace stopped
 because the ring filled in stop mode or because of a stop trigger; hk_regs latches it in

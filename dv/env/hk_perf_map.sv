@@ -17,6 +17,10 @@ class hk_perf_map;
   localparam bit [15:0] PERF_INFO = 16'h3010;
   localparam bit [15:0] PERF_ELAPSED = 16'h3014;
   localparam bit [15:0] PERF_SNAP_TIME = 16'h3018;
+  localparam bit [15:0] PERF_THR_SEL = 16'h3020;
+  localparam bit [15:0] PERF_THR_VAL = 16'h3024;
+  localparam bit [15:0] PERF_THR_STATUS = 16'h3028;
+  localparam bit [31:0] THR_SEL_MASK = 32'h8000_1F0F;  // GRP [3:0], CNT [12:8], EN [31]
   // PERF_CTRL fields.
   localparam int unsigned CTRL_RUN = 0;
   localparam int unsigned CTRL_FREEZE = 1;

@@ -35,6 +35,10 @@ class hk_perf_model extends hk_obs_listener;
   bit [31:0] snap_elapsed;
   bit [31:0] snap_time;
   bit snap_valid;
+  // Counter threshold trigger: the stored fields only; the trigger and HIT are not modelled
+  // here (HIT reads as "not predicted").
+  bit [31:0] thr_sel;
+  bit [31:0] thr_val;
   longint unsigned freeze_at;  // cycle from which FREEZE is set by an overflow (0: none)
   bit freeze_pending;
   // Cycles with an overflow flag rise waiting for their interrupt pulse (each cycle once), and
@@ -77,6 +81,8 @@ class hk_perf_model extends hk_obs_listener;
     snap_valid = 1;
     snap_elapsed = 0;
     snap_time = 0;
+    thr_sel = 0;
+    thr_val = 0;
     freeze_pending = 0;
     irq_due.delete();
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g].reset();
@@ -292,6 +298,9 @@ class hk_perf_model extends hk_obs_listener;
           elapsed = 64'(hk_perf_grp_model::merge(32'(elapsed), wdata, strb));
           elapsed_sat = 1'b0;
         end
+        hk_perf_map::PERF_THR_SEL:
+        thr_sel = hk_perf_grp_model::merge(thr_sel, wdata, strb) & hk_perf_map::THR_SEL_MASK;
+        hk_perf_map::PERF_THR_VAL: thr_val = hk_perf_grp_model::merge(thr_val, wdata, strb);
         default: ;
       endcase
     end else begin
@@ -352,6 +361,9 @@ class hk_perf_model extends hk_obs_listener;
           data = snap_time;
           if (!snap_valid) care = '0;
         end
+        hk_perf_map::PERF_THR_SEL: data = thr_sel;
+        hk_perf_map::PERF_THR_VAL: data = thr_val;
+        hk_perf_map::PERF_THR_STATUS: care = 32'hFFFF_FFFE;  // HIT not predicted
         default: err = 1'b1;
       endcase
     end else begin

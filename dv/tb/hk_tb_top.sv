@@ -794,8 +794,8 @@ module hk_tb_top;
   assign u_obs_if.rb_err_trace = u_dut.top_rb_err_trace;
   assign u_obs_if.irq_perf = u_dut.top_irq_evt[5];
   assign u_obs_if.irq_trace = u_dut.top_irq_evt[6];
-  // The trace's trigger inputs (from the fault log and a threshold of the performance monitor,
-  // tied to 0 at the top level until those producers are connected): a test's request
+  // The trace's trigger inputs (from the fault log and the performance monitor's counter
+  // threshold trigger): a test's request
   // (hk_dv_cfg::trig_pulse_req) drives a one-cycle pulse on the top-level wire in their place,
   // from a falling edge of aclk to the next one.
   assign u_obs_if.trig_fault = u_dut.u_trace.trig_fault_i;

@@ -26,6 +26,9 @@ localparam [7:0] HK_PERF_OVF = 8'h0C;
 localparam [7:0] HK_PERF_INFO = 8'h10;
 localparam [7:0] HK_PERF_ELAPSED = 8'h14;
 localparam [7:0] HK_PERF_SNAP_TIME = 8'h18;
+localparam [7:0] HK_PERF_THR_SEL = 8'h20;
+localparam [7:0] HK_PERF_THR_VAL = 8'h24;
+localparam [7:0] HK_PERF_THR_STATUS = 8'h28;
 // PERF_CTRL fields.
 localparam integer HK_PERF_CTRL_RUN = 0;
 localparam integer HK_PERF_CTRL_FREEZE = 1;
@@ -39,6 +42,14 @@ localparam integer HK_PERF_CMD_CLEAR = 1;
 localparam integer HK_PERF_STATUS_COUNTING = 0;
 localparam integer HK_PERF_STATUS_OVF_FROZEN = 1;
 localparam integer HK_PERF_STATUS_ELAPSED_OVF = 2;
+// PERF_THR_SEL fields (other bits read 0), PERF_THR_STATUS fields.
+localparam integer HK_PERF_TS_GRP_LSB = 0;
+localparam integer HK_PERF_TS_GRP_W = 4;
+localparam integer HK_PERF_TS_CNT_LSB = 8;
+localparam integer HK_PERF_TS_CNT_W = 5;
+localparam integer HK_PERF_TS_EN = 31;
+localparam [31:0] HK_PERF_TS_MASK = 32'h8000_1F0F;
+localparam integer HK_PERF_THR_HIT = 0;
 
 // Group block offsets (within 0x100).
 localparam [7:0] HK_PERF_GRP_CTRL = 8'h00;

@@ -2,11 +2,12 @@
 // at run time to one port and direction, counting data beats, the cycle accounting of idle,
 // arbitration and transfer time, stall cycles by cause, TDMA slot use, filtered transactions
 // and a latency histogram with minimum, maximum, sum and count; global start, stop, freeze,
-// snapshot and clear; registers on the register bus at 0x2000 - 0x30FF.
-// Structure: hk_perf_src (stage 0, one bundle register per source), GROUPS x hk_perf_grp
-// (stages 1 to 3), hk_perf_regs (register block, commands, interrupt).
+// snapshot and clear; a counter threshold trigger; registers on the register bus at 0x2000 -
+// 0x30FF. Structure: hk_perf_src (stage 0, one bundle register per source), GROUPS x
+// hk_perf_grp (stages 1 to 3), hk_perf_regs (register block, commands, interrupt), hk_perf_thr.
 // Latency: an event of cycle t is in the counters at the end of cycle t+3; register accesses
-// are acknowledged 3 cycles after the request.
+// are acknowledged 3 cycles after the request; trig_o pulses 3 cycles after the cycle in which
+// the selected live counter first holds a value >= the threshold (cycle t+7 for an event of t).
 // Handshakes: register bus (rb_req_i pulse, rb_ack_o pulse); observation only towards the
 // fabric: no output of this unit reaches a valid, ready or payload of the fabric.
 // Parameters: NUM_MGR (manager ports), NUM_SUB 1..8; NUM_FMGR = NUM_MGR + 1 (fabric managers, the
@@ -35,6 +36,7 @@ module hk_perf #(
     output wire [                  31:0] rb_rdata_o,          // read data (0 without ack)
     output wire                          rb_err_o,            // PSLVERR with the ack
     output wire                          irq_o,               // HK_IRQ_PERF: a counter overflowed
+    output wire                          trig_o,              // counter crossed its threshold
     // Manager ports: fabric-side AXI (mgc), per manager m
     input  wire [           NUM_MGR-1:0] m_ar_valid_i,        // ARVALID
     input  wire [           NUM_MGR-1:0] m_ar_ready_i,        // ARREADY
@@ -211,6 +213,14 @@ module hk_perf #(
   wire [   GROUPS-1:0] prf_ovf_any;
   wire [   GROUPS-1:0] prf_ovf_new;
   wire [   GROUPS-1:0] prf_ovf_evt;
+  wire                 prf_thr_en;
+  wire [          3:0] prf_thr_grp;
+  wire [          4:0] prf_thr_cnt;
+  wire [         31:0] prf_thr_val;
+  wire                 prf_thr_rearm;
+  wire                 prf_thr_grp_en;
+  wire [GROUPS*32-1:0] prf_thr_grp_val;
+  wire                 prf_thr_trig;
 
   genvar gg;
   generate
@@ -242,7 +252,10 @@ module hk_perf #(
           .load_strb_i(prf_load_strb),
           .ovf_any_o  (prf_ovf_any[gg]),
           .ovf_new_o  (prf_ovf_new[gg]),
-          .ovf_evt_o  (prf_ovf_evt[gg])
+          .ovf_evt_o  (prf_ovf_evt[gg]),
+          .thr_en_i   (prf_thr_grp_en),
+          .thr_cnt_i  (prf_thr_cnt),
+          .thr_val_o  (prf_thr_grp_val[gg*32+:32])
       );
     end
   endgenerate
@@ -279,8 +292,31 @@ module hk_perf #(
       .ovf_any_i  (prf_ovf_any),
       .ovf_new_i  (prf_ovf_new),
       .ovf_evt_i  (prf_ovf_evt),
-      .irq_o      (irq_o)
+      .irq_o      (irq_o),
+      .thr_en_o   (prf_thr_en),
+      .thr_grp_o  (prf_thr_grp),
+      .thr_cnt_o  (prf_thr_cnt),
+      .thr_val_o  (prf_thr_val),
+      .thr_rearm_o(prf_thr_rearm),
+      .thr_trig_i (prf_thr_trig)
   );
+
+  hk_perf_thr #(
+      .GROUPS(GROUPS)
+  ) u_thr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (prf_thr_en),
+      .grp_i    (prf_thr_grp),
+      .cnt_i    (prf_thr_cnt),
+      .thr_i    (prf_thr_val),
+      .rearm_i  (prf_thr_rearm),
+      .grp_en_o (prf_thr_grp_en),
+      .grp_val_i(prf_thr_grp_val),
+      .trig_o   (prf_thr_trig)
+  );
+
+  assign trig_o = prf_thr_trig;
 
 endmodule
 

@@ -4,7 +4,8 @@
 // both plus inc_i of the same cycle; a load takes precedence over a clear. An increment that
 // passes all ones pulses ovf_o and then wraps (sat_i = 0) or leaves the count at all ones
 // (sat_i = 1: a sticky flag holds it there, with no further ovf_o, until a clear or a load).
-// snap_i copies the count before this cycle's update into snap_o (CLR_VAL after reset).
+// snap_i copies the count before this cycle's update into snap_o (CLR_VAL after reset); cnt_o
+// is the live count register.
 // Latency: the count includes inc_i from the next cycle; ovf_o is combinational with the update.
 // Handshakes: none.
 // Timing: one W-bit adder from the count register and a registered increment, the selects
@@ -27,6 +28,7 @@ module hk_perf_cnt #(
     input  wire             sat_i,        // 1: saturate, 0: wrap
     input  wire             snap_i,       // copy the count into snap_o
     output wire [    W-1:0] snap_o,       // snapshot copy
+    output wire [    W-1:0] cnt_o,        // live count (register)
     output wire             ovf_o         // this update passed all ones
 );
 
@@ -107,6 +109,7 @@ module hk_perf_cnt #(
   end
 
   assign snap_o = pcn_snap_q;
+  assign cnt_o  = pcn_cnt_q;
   assign ovf_o  = pcn_sum[W] && !pcn_sat_keep;
 
 endmodule

@@ -8,6 +8,8 @@
 // register block.
 // Latency: an event of cycle t enters stage 1 in t+1 and the counters at the end of t+3; the
 // commands (snap_i, clr_i, load_i) come aligned with the events of their request cycle.
+// Threshold select: thr_val_o is the live counter thr_cnt_i (0 for 18, 19 and above 29) of the
+// cycle before, a registered 32:1 select loaded while thr_en_i (hk_perf_thr).
 // Handshakes: none; observation only.
 // Timing: stage 1 is a one-hot AND-OR select over the source registers; stage 2 one compare
 // level (16-, 20- or ADDR_W-bit) and a few gates; stage 3 one 32-bit add.
@@ -47,7 +49,11 @@ module hk_perf_grp #(
     // Overflow
     output wire                               ovf_any_o,    // a flag of the group is set
     output wire                               ovf_new_o,    // a flag rose (registered pulse)
-    output wire                               ovf_evt_o     // a counter overflowed (registered)
+    output wire                               ovf_evt_o,    // a counter overflowed (registered)
+    // Threshold trigger: registered select of a live counter
+    input  wire                               thr_en_i,     // load the select register
+    input  wire [                        4:0] thr_cnt_i,    // counter index
+    output wire [                       31:0] thr_val_o     // live counter, one cycle later
 );
 
   `include "hk_perf.vh"
@@ -61,6 +67,7 @@ module hk_perf_grp #(
   localparam integer B_LID_LSB = B_LAT_LSB + 16;
   localparam integer NCNT = HK_PERF_C_NUM;
   localparam integer NH = HK_PERF_HIST_NUM;
+  localparam integer THR_N = 32;  // select inputs: the 5-bit counter index
   localparam [3:0] NUM_MGR_U = NUM_MGR[3:0] - 4'd1;  // last manager index
   localparam [3:0] NUM_SUB_U = NUM_SUB[3:0] - 4'd1;
 
@@ -409,6 +416,7 @@ module hk_perf_grp #(
   wire [NCNT*32-1:0] pgr_snap;  // snapshot copy of counter k at k*32
   wire [   NCNT-1:0] pgr_ovf;  // counter k overflowed in this update
   wire [   NCNT-1:0] pgr_load_k;
+  wire [THR_N*32-1:0] pgr_live;  // live counter k at k*32 (0 where no counter)
 
   genvar gk;
   generate
@@ -431,6 +439,7 @@ module hk_perf_grp #(
             .sat_i      (sat_i),
             .snap_i     (snap_i),
             .snap_o     (pgr_snap[gk*32+:32]),
+            .cnt_o      (pgr_live[gk*32+:32]),
             .ovf_o      (pgr_ovf[gk])
         );
       end else begin : g_one
@@ -448,6 +457,7 @@ module hk_perf_grp #(
             .sat_i      (sat_i),
             .snap_i     (snap_i),
             .snap_o     (pgr_snap[gk*32+:32]),
+            .cnt_o      (pgr_live[gk*32+:32]),
             .ovf_o      (pgr_ovf[gk])
         );
       end
@@ -467,6 +477,7 @@ module hk_perf_grp #(
           .sat_i      (sat_i),
           .snap_i     (snap_i),
           .snap_o     (pgr_snap[(HK_PERF_C_HIST_UNDER+gk)*32+:32]),
+          .cnt_o      (pgr_live[(HK_PERF_C_HIST_UNDER+gk)*32+:32]),
           .ovf_o      (pgr_ovf[HK_PERF_C_HIST_UNDER+gk])
       );
     end
@@ -490,11 +501,27 @@ module hk_perf_grp #(
       .snap_lo_o  (pgr_snap[HK_PERF_C_LAT_SUM_LO*32+:32]),
       .snap_hi_o  (pgr_snap_sum_hi),
       .snap_mm_o  (pgr_snap[HK_PERF_C_LAT_MINMAX*32+:32]),
+      .live_lo_o  (pgr_live[HK_PERF_C_LAT_SUM_LO*32+:32]),
       .ovf_o      (pgr_ovf[HK_PERF_C_LAT_SUM_LO])
   );
 
   assign pgr_snap[HK_PERF_C_LAT_SUM_HI*32+:32] = {16'd0, pgr_snap_sum_hi};
   assign pgr_ovf[HK_PERF_C_LAT_SUM_HI] = 1'b0;
+  // No live counter at the upper sum, the minimum and maximum and past the last counter.
+  assign pgr_live[HK_PERF_C_LAT_SUM_HI*32+:32] = 32'd0;
+  assign pgr_live[HK_PERF_C_LAT_MINMAX*32+:32] = 32'd0;
+  assign pgr_live[THR_N*32-1:NCNT*32] = {((THR_N - NCNT) * 32) {1'b0}};
+
+  // Threshold select: a 32:1 mux tree (five 2:1 levels), registered; datapath, with enable.
+  reg [31:0] pgr_tsel_q;
+
+  always @(posedge clk_i) begin : p_thr_sel
+    if (thr_en_i) begin
+      pgr_tsel_q <= pgr_live[{thr_cnt_i, 5'd0}+:32];
+    end
+  end
+
+  assign thr_val_o = pgr_tsel_q;
   assign pgr_ovf[HK_PERF_C_LAT_MINMAX] = 1'b0;
 
   // Overflow flags: set by an overflow, cleared by CLEAR (stage 3) or a W1C write (request

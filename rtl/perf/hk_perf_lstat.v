@@ -10,6 +10,7 @@
 // ovf_o in the cycle of the add that passes all ones (a lower carry while the upper part with
 // its pending carry is 0xFFFF); with sat_i the sum then reads all ones from the next cycle (a
 // sticky flag, cleared by a clear or a load of the sum) and stops adding.
+// live_lo_o: the live sum [31:0] (all ones once saturated), as LAT_SUM_LO would read.
 // Latency: updates visible in the next cycle (the carry one more).
 // Timing: a 32-bit add, a 16-bit increment and two 16-bit compares, each from registers.
 // Parameters: none (widths from hk_perf.vh).
@@ -31,6 +32,7 @@ module hk_perf_lstat (
     output wire [31:0] snap_lo_o,    // snapshot: sum [31:0]
     output wire [15:0] snap_hi_o,    // snapshot: sum [47:32]
     output wire [31:0] snap_mm_o,    // snapshot: {max, min}
+    output wire [31:0] live_lo_o,    // live sum [31:0]
     output wire        ovf_o         // the sum passed all ones
 );
 
@@ -164,6 +166,7 @@ module hk_perf_lstat (
   assign snap_lo_o = pls_snap_lo_q;
   assign snap_hi_o = pls_snap_hi_q;
   assign snap_mm_o = pls_snap_mm_q;
+  assign live_lo_o = pls_sat_q ? 32'hFFFF_FFFF : pls_lo_q;
   assign ovf_o     = pls_ovf;
 
 endmodule

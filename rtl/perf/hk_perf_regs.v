@@ -9,6 +9,8 @@
 // rb_ack_o pulse per request in the range; rb_rdata_o is 0 outside the acknowledge.
 // Overflow: counting stops (FREEZE) in the cycle after a registered overflow event of a group
 // when FREEZE_ON_OVF is set; irq_o pulses one cycle after a flag of the monitor rose.
+// Threshold trigger: PERF_THR_SEL and PERF_THR_VAL (fields to hk_perf_thr, thr_rearm_o in the
+// write's request cycle) and PERF_THR_STATUS.HIT (set by thr_trig_i, W1C on byte lane 0).
 // Parameters: GROUPS 1..16.
 `default_nettype none
 
@@ -49,7 +51,14 @@ module hk_perf_regs #(
     input  wire [   GROUPS-1:0] ovf_any_i,    // group flags set
     input  wire [   GROUPS-1:0] ovf_new_i,    // group flag rose (pulse)
     input  wire [   GROUPS-1:0] ovf_evt_i,    // group counter overflowed (pulse)
-    output wire                 irq_o         // HK_IRQ_PERF pulse
+    output wire                 irq_o,        // HK_IRQ_PERF pulse
+    // Threshold trigger
+    output wire                 thr_en_o,     // PERF_THR_SEL.EN
+    output wire [          3:0] thr_grp_o,    // PERF_THR_SEL.GRP
+    output wire [          4:0] thr_cnt_o,    // PERF_THR_SEL.CNT
+    output wire [         31:0] thr_val_o,    // PERF_THR_VAL
+    output wire                 thr_rearm_o,  // write to PERF_THR_SEL or PERF_THR_VAL (pulse)
+    input  wire                 thr_trig_i    // the trigger pulsed
 );
 
   `include "hk_perf.vh"
@@ -198,8 +207,43 @@ module hk_perf_regs #(
     end
   end
 
-  assign counting_o = prg_ctrl_q[HK_PERF_CTRL_RUN] && !prg_ctrl_q[HK_PERF_CTRL_FREEZE];
-  assign sat_o      = prg_ctrl_q[HK_PERF_CTRL_SAT];
+  // Threshold trigger registers: control state, reset 0; writes merge the strobed bytes.
+  reg [31:0] prg_thr_sel_q;
+  reg [31:0] prg_thr_val_q;
+  reg prg_thr_hit_q;
+  wire prg_thr_sel_wr = prg_glb_wr && (prg_off == HK_PERF_THR_SEL);
+  wire prg_thr_val_wr = prg_glb_wr && (prg_off == HK_PERF_THR_VAL);
+  wire        prg_thr_hit_clr = prg_glb_wr && (prg_off == HK_PERF_THR_STATUS) && rb_strb_i[0] &&
+      rb_wdata_i[HK_PERF_THR_HIT];
+  wire [31:0] prg_thr_sel_new = merge32(prg_thr_sel_q, rb_wdata_i, rb_strb_i) & HK_PERF_TS_MASK;
+  wire [31:0] prg_thr_val_new = merge32(prg_thr_val_q, rb_wdata_i, rb_strb_i);
+  // HIT: the trigger's pulse wins over a clear of the same cycle.
+  wire prg_thr_hit_d = thr_trig_i || (prg_thr_hit_q && !prg_thr_hit_clr);
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_thr_regs
+    if (!rst_ni) begin
+      prg_thr_sel_q <= 32'd0;
+      prg_thr_val_q <= 32'd0;
+      prg_thr_hit_q <= 1'b0;
+    end else begin
+      if (prg_thr_sel_wr) begin
+        prg_thr_sel_q <= prg_thr_sel_new;
+      end
+      if (prg_thr_val_wr) begin
+        prg_thr_val_q <= prg_thr_val_new;
+      end
+      prg_thr_hit_q <= prg_thr_hit_d;
+    end
+  end
+
+  assign thr_en_o    = prg_thr_sel_q[HK_PERF_TS_EN];
+  assign thr_grp_o   = prg_thr_sel_q[HK_PERF_TS_GRP_LSB+:HK_PERF_TS_GRP_W];
+  assign thr_cnt_o   = prg_thr_sel_q[HK_PERF_TS_CNT_LSB+:HK_PERF_TS_CNT_W];
+  assign thr_val_o   = prg_thr_val_q;
+  assign thr_rearm_o = prg_thr_sel_wr || prg_thr_val_wr;
+
+  assign counting_o  = prg_ctrl_q[HK_PERF_CTRL_RUN] && !prg_ctrl_q[HK_PERF_CTRL_FREEZE];
+  assign sat_o       = prg_ctrl_q[HK_PERF_CTRL_SAT];
 
   // ---------------------------------------------------------------------------------------
   // Command and load pipeline: three stages, beside the events of cycle T.
@@ -272,6 +316,8 @@ module hk_perf_regs #(
 
   // ELAPSED: counted cycles, at stage 3 like the group counters.
   wire [31:0] prg_el_snap;
+  (* unused *)
+  wire [31:0] prg_el_unused_live;  // ELAPSED is no threshold source
 
   hk_perf_cnt #(
       .W    (HK_PERF_CNT_W),
@@ -287,6 +333,7 @@ module hk_perf_regs #(
       .sat_i      (sat_o),
       .snap_i     (snap_o),
       .snap_o     (prg_el_snap),
+      .cnt_o      (prg_el_unused_live),
       .ovf_o      (prg_el_ovf)
   );
 
@@ -341,6 +388,9 @@ module hk_perf_regs #(
       HK_PERF_INFO: prg_glb_rd = {8'd0, HK_PERF_CNT_W[7:0], HK_PERF_BINS[7:0], GROUPS_U};
       HK_PERF_ELAPSED: prg_glb_rd = prg_el_snap;
       HK_PERF_SNAP_TIME: prg_glb_rd = prg_snap_time_q;
+      HK_PERF_THR_SEL: prg_glb_rd = prg_thr_sel_q;
+      HK_PERF_THR_VAL: prg_glb_rd = prg_thr_val_q;
+      HK_PERF_THR_STATUS: prg_glb_rd = {31'd0, prg_thr_hit_q};
       default: prg_glb_rd = 32'd0;
     endcase
   end
@@ -351,7 +401,8 @@ module hk_perf_regs #(
     if (prg_a_in_grp) begin
       prg_a_mapped = GRP_MASK[prg_a_grp] && prg_a_grp_mapped;
     end else begin
-      prg_a_mapped = (prg_a_off <= HK_PERF_SNAP_TIME) && (prg_a_off[1:0] == 2'b00);
+      prg_a_mapped = ((prg_a_off <= HK_PERF_SNAP_TIME) || ((prg_a_off >= HK_PERF_THR_SEL) &&
+          (prg_a_off <= HK_PERF_THR_STATUS))) && (prg_a_off[1:0] == 2'b00);
     end
   end
 

@@ -1907,6 +1907,7 @@ module hk_xbar (
   // Performance monitor (doc/units/perf.rst): observes the manager ports, the arbiters and the
   // subordinate nodes' fabric-side streams; never stalls traffic.
   wire top_irq_perf;
+  wire top_perf_trig;  // counter threshold trigger (to the trace)
 
   genvar gps;
   generate
@@ -1948,6 +1949,7 @@ module hk_xbar (
       .rb_rdata_o        (top_rb_rdata_perf),
       .rb_err_o          (top_rb_err_perf),
       .irq_o             (top_irq_perf),
+      .trig_o            (top_perf_trig),
       // Manager ports
       .m_ar_valid_i      (top_pm_ar_valid),
       .m_ar_ready_i      (top_pm_ar_ready),
@@ -2063,14 +2065,14 @@ module hk_xbar (
 
   wire top_irq_trace;  // the trace stopped (full in stop mode, or a trigger)
 
-  // Trace triggers: the fault log's "fault logged" pulse, and a performance-counter threshold
-  // pulse, tied to 0: the performance monitor has no threshold output (README, known issues).
+  // Trace triggers: the fault log's "fault logged" pulse, and the performance monitor's counter
+  // threshold pulse (PERF_THR_SEL, PERF_THR_VAL; from u_perf).
   wire top_irq_fault;  // a fault was logged (from u_fault_log)
   wire top_irq_fault_ovf;  // a fault was not logged (from u_fault_log)
   wire top_trig_fault;
   wire top_trig_perf;
   assign top_trig_fault = top_irq_fault;
-  assign top_trig_perf  = 1'b0;
+  assign top_trig_perf  = top_perf_trig;
 
   hk_trace #(
       .NUM_MGR  (NM),

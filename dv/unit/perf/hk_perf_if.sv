@@ -18,6 +18,7 @@ interface hk_perf_if (
   logic [31:0] rb_wdata;
   logic [ 3:0] rb_strb;
   logic rb_ack, rb_err, irq;
+  logic trig;  // threshold trigger (not checked by the smoke test)
   logic [31:0] rb_rdata;
   // Manager ports
   logic [NM-1:0] m_ar_valid, m_ar_ready, m_r_valid, m_r_ready, m_aw_valid, m_aw_ready;

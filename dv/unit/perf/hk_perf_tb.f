@@ -2,6 +2,7 @@
 rtl/common/hk_fifo_sync.v
 rtl/perf/hk_perf_cnt.v
 rtl/perf/hk_perf_lstat.v
+rtl/perf/hk_perf_thr.v
 rtl/perf/hk_perf_src.v
 rtl/perf/hk_perf_grp.v
 rtl/perf/hk_perf_regs.v

@@ -31,6 +31,7 @@ module hk_perf_tb;
       .rb_rdata_o        (vif.rb_rdata),
       .rb_err_o          (vif.rb_err),
       .irq_o             (vif.irq),
+      .trig_o            (vif.trig),
       .m_ar_valid_i      (vif.m_ar_valid),
       .m_ar_ready_i      (vif.m_ar_ready),
       .m_ar_id_i         (vif.m_ar_id),

@@ -1,0 +1,110 @@
+// hk_perf_thr: counter threshold trigger of the performance monitor (doc/units/perf.rst,
+// "Counter threshold trigger"): group select, unsigned compare and the upward-crossing pulse.
+// Function: stage A is in the groups (hk_perf_grp: the live counter cnt_i of each group,
+// registered while en_i); stage B registers group grp_i's value; stage C compares it with
+// thr_i (>=) and pulses trig_o where the compare is true and the previous one was false. The
+// selection names a counter only for grp_i < GROUPS and cnt_i 0 .. 29 other than 18 and 19;
+// data selected before a rearm_i (a write to PERF_THR_SEL or PERF_THR_VAL) is not compared and
+// counts as "below", so a counter already at or above thr_i pulses once after the write.
+// Latency: trig_o is a register, high 3 cycles after the cycle in which the selected live
+// counter holds the crossing value (A in the next cycle, B one later, C registers trig_o).
+// Handshakes: none; trig_o is a one-cycle pulse per crossing.
+// Timing: stage B a 16:1 32-bit mux tree; stage C one 32-bit compare and a few gates.
+// Parameters: GROUPS 1..16.
+`default_nettype none
+
+module hk_perf_thr #(
+    parameter integer GROUPS = 4
+) (
+    input  wire                 clk_i,      // fabric clock
+    input  wire                 rst_ni,     // asynchronous reset, active low
+    // PERF_THR_SEL and PERF_THR_VAL fields (registers of hk_perf_regs)
+    input  wire                 en_i,       // EN: the trigger is armed
+    input  wire [          3:0] grp_i,      // GRP: group
+    input  wire [          4:0] cnt_i,      // CNT: counter index in the group
+    input  wire [         31:0] thr_i,      // the threshold
+    input  wire                 rearm_i,    // a write to PERF_THR_SEL or PERF_THR_VAL (pulse)
+    // Stage A: the groups' registered selects
+    output wire                 grp_en_o,   // load the groups' select registers
+    input  wire [GROUPS*32-1:0] grp_val_i,  // group g's selected live counter at g*32
+    // Trigger
+    output wire                 trig_o      // upward crossing (one-cycle pulse)
+);
+
+  `include "hk_perf.vh"
+
+  localparam integer NGRP = 16;  // groups the 4-bit GRP field names
+  localparam [4:0] GROUPS_U = GROUPS[4:0];
+
+  generate
+    if ((GROUPS < 1) || (GROUPS > NGRP)) begin : g_err_groups
+      initial begin
+        $display("ERROR: hk_perf_thr: GROUPS = %0d must be 1..16", GROUPS);
+        $finish;
+      end
+    end
+  endgenerate
+
+  // The selection names a counter.
+  wire pth_cnt_ok = (cnt_i < HK_PERF_C_NUM[4:0]) && (cnt_i != HK_PERF_C_LAT_SUM_HI[4:0]) &&
+      (cnt_i != HK_PERF_C_LAT_MINMAX[4:0]);
+  wire pth_grp_ok = ({1'b0, grp_i} < GROUPS_U);
+  wire pth_sel_ok = en_i && pth_cnt_ok && pth_grp_ok;
+
+  // Group values padded to the 16 groups of the field.
+  wire [NGRP*32-1:0] pth_grp_val;
+
+  generate
+    if (GROUPS < NGRP) begin : g_pad
+      assign pth_grp_val = {{((NGRP - GROUPS) * 32) {1'b0}}, grp_val_i};
+    end else begin : g_full
+      assign pth_grp_val = grp_val_i;
+    end
+  endgenerate
+
+  // Control state: the valid bits of stages A and B, the previous compare, the pulse.
+  reg pth_a_v_q;
+  reg pth_b_v_q;
+  reg pth_prev_q;
+  reg pth_trig_q;
+  // Datapath: stage A's group index, stage B's value.
+  reg [3:0] pth_a_grp_q;
+  reg [31:0] pth_b_val_q;
+
+  wire pth_ge = pth_b_v_q && (pth_b_val_q >= thr_i);
+  wire pth_prev_d = pth_ge && !rearm_i;
+  wire pth_trig_d = en_i && pth_ge && !pth_prev_q && !rearm_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_ctrl
+    if (!rst_ni) begin
+      pth_a_v_q  <= 1'b0;
+      pth_b_v_q  <= 1'b0;
+      pth_prev_q <= 1'b0;
+      pth_trig_q <= 1'b0;
+    end else begin
+      pth_a_v_q  <= pth_sel_ok && !rearm_i;
+      pth_b_v_q  <= pth_a_v_q && !rearm_i;
+      pth_prev_q <= pth_prev_d;
+      pth_trig_q <= pth_trig_d;
+    end
+  end
+
+  always @(posedge clk_i) begin : p_a_grp
+    if (en_i) begin
+      pth_a_grp_q <= grp_i;
+    end
+  end
+
+  // Stage B: a 16:1 mux tree (four 2:1 levels), registered.
+  always @(posedge clk_i) begin : p_b_val
+    if (pth_a_v_q) begin
+      pth_b_val_q <= pth_grp_val[{pth_a_grp_q, 5'd0}+:32];
+    end
+  end
+
+  assign grp_en_o = en_i;
+  assign trig_o   = pth_trig_q;
+
+endmodule
+
+`default_nettype wire
