@@ -330,10 +330,9 @@ Failing tests (all in `dv/known_failures.txt`):
   that test).
 
 Features not built yet:
-- The performance monitor has no counter-threshold output, so the trace's second trigger input
-  is tied to 0. Status outputs without a reader: the clock converters' port-down and
-  outstanding counts, the manager nodes' idle flags, the arbiters' slot events (read by the
-  performance monitor through its own exports), the regulators' elevation levels.
+- Status outputs without a reader: the clock converters' port-down and outstanding counts, the
+  manager nodes' idle flags, the arbiters' slot events (read by the performance monitor through
+  its own exports), the regulators' elevation levels.
 
 Targets missed (the requirements' figures; best figures measured):
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
@@ -369,9 +368,10 @@ Limitations:
 - Trace: a TRACE_DATA0 read of an entry not yet written is answered after the RAM read like
   every other TRACE_DATA0 read (four cycles, as its page states), with zeros; it was answered
   two cycles early, which the trace tests caught at their first run and which is fixed.
-- Trace: of its two trigger inputs the fault log's "fault logged" pulse is connected; the
-  counter-threshold input is tied to 0 (the performance monitor has no threshold output). The
-  R beats of an atomic give a read-response packet without latency (LAT_VALID = 0).
+- Trace: its two trigger inputs are the fault log's "fault logged" pulse and the performance
+  monitor's counter threshold trigger (PERF_THR_SEL, PERF_THR_VAL; no product test of the
+  threshold trigger has run yet). The R beats of an atomic give a read-response packet without
+  latency (LAT_VALID = 0).
   Decode-error request packets carry address and ID only (no length, size or burst); a read's
   response is the RRESP of its last beat; response packets carry no subordinate or address and
   are not selected by the subordinate mask or the address window. The ring takes one packet per
