@@ -1,6 +1,6 @@
 # Hickory-AXI: lint, elaboration and test targets. Commands run from the repository root.
-# make lint | make elab | make test | make test-full | make coverage | make all | make perf (benchmark,
-# not CI)
+# make lint | make elab | make test | make test-full | make coverage | make all
+# make perf (benchmark, not CI) | make regs | make synth | make synth-unit
 
 CONFIGS := bringup_min smartnic_main
 RTL_SRCS := $(shell grep -v '^+' rtl/hk_rtl.f)
