@@ -313,21 +313,15 @@ Each line is a feature not built, a target missed, a limitation or a check not r
 reason. Failing tests are also listed, with their reasons, in `dv/known_failures.txt`, which
 `make test` reports without failing.
 
-Failing tests (all in `dv/known_failures.txt`):
-- smartnic-main `exatom_rand`: the exclusive model's clear footprint is fixed, and the test now
-  stops on the scoreboard's atomic hazard-lock rule (a read at subordinate 2 reaching the
-  subordinate while an atomic's lock is held); whether that is a fault of the atomic engine's
-  lock or of the rule's overlap test is not analysed. The same test in bringup-min passes.
-- The periphery tests that fail at their first run on the merged tree (smartnic-main
-  port_reset_mgr on a firewall-scoreboard defect; perf_overflow in bringup-min), each with its
-  first error in `dv/known_failures.txt`. qos_rate, qos_elevate and trace_stop failed there
-  too, on testbench faults (the premise check's use of the model's gate under a fractional
-  rate, the register model's HK_IRQ_QOS with the fault log present, the trace model's view of
-  a stop-mode fill and the decoder's marker bounds); fixed, they pass in both configurations
-  (trace_stop run by hand in smartnic-main, seed 1). smartnic-main
-  port_reset_mgr passed before the firewall's scoreboard joined: a regression of the
-  testbench, not of the design (the firewall is in its reset state, allowing everything, in
-  that test).
+Failing tests (all in `dv/known_failures.txt`): only the missed benchmark figure
+perf_one_to_one_mon (below, "Targets missed"). The failures of the last release's merged tree
+were analysed and fixed, each in the testbench (the design was right by its specification):
+exatom_rand (the hazard-lock rule judged a subordinate-side upsized piece instead of the fabric
+request), port_reset_mgr (the firewall scoreboard did not know the requests a manager-port reset
+answers inside the clock converter), perf_overflow (the model paired one interrupt pulse with
+several flag rises; the freeze phases' counter loads), qos_rate (the premise check's view of the
+fractional refill start), qos_elevate (the register model's QOS bit with the fault log present)
+and trace_stop (the model's stop-when-full fill, the decoder's marker bound).
 
 Features not built yet:
 - Status outputs without a reader: the clock converters' port-down and outstanding counts, the
