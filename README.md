@@ -436,12 +436,13 @@ Checks not run or not complete:
   listed in `dv/known_failures.txt` with their first error; their causes (design, specification
   or testbench) are not analysed. The unit testbenches (`dv/unit/*`) were not rerun on the
   merged tree (`make test` in CI runs them).
-- In smartnic-main, CI runs only the shorter periphery tests: reg_map, perf_count,
-  perf_snapshot, perf_overflow, trace_wrap, trace_stop, trace_burst, trace_trigger, fw_rand
-  and fw_default take 25 to 270 s each there (about 1,000 cycles/s) and run in bringup-min
-  only, so smartnic-main's own register map (its arrays of 8 subordinates and 16 groups) is
-  checked by reg_map only when run by hand (`TESTS=reg_map CONFIGS=smartnic_main`; at
-  integration it failed only on the end-of-test guard, since fixed, and was not rerun).
+- CI (`make test`) runs the periphery's directed tests, the corner cases and the driver tests
+  in bringup-min only; their smartnic-main runs are in `make test-full` (run for this state
+  before landing, see "Measured figures"). The long periphery tests (reg_map, perf_count,
+  perf_snapshot, perf_overflow, trace_wrap, trace_stop, trace_burst, trace_trigger, fw_rand,
+  fw_default, perf_thr) run in bringup-min only, also in `make test-full`: in smartnic-main they
+  take minutes each, so smartnic-main's own register map (its arrays of 8 subordinates and 16
+  groups) is checked by reg_map only when run by hand (`TESTS=reg_map CONFIGS=smartnic_main`).
 - `make perf` ran on the tree with the monitor, trace, regulators and firewall in, as the
   table above gives; the periphery's features (TDMA, QoS, firewall) are in their reset state
   there, except in the _mon runs, which enable every counter group and the trace.
