@@ -214,6 +214,7 @@ filesets:
       - dv/model/hk_model_txn.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_perf_cond.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_perf_grp_model.sv: {is_include_file: true, include_path: .}
+      - dv/model/hk_perf_thr_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_perf_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_qos_bucket_model.sv: {is_include_file: true, include_path: .}
       - dv/model/hk_qos_lat_model.sv: {is_include_file: true, include_path: .}
@@ -319,6 +320,7 @@ filesets:
       - dv/tests/hk_test_trace_burst.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_trace_stop.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_trace_trigger.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_perf_thr.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_trace_wrap.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_w_order_deadlock.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_w_order_full.sv: {is_include_file: true, include_path: .}

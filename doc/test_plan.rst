@@ -840,6 +840,27 @@ trace_trigger
   the testbench top drives a one-cycle pulse on an input in their place
   (hk_dv_cfg::trig_pulse_req), observed by the trace model like any event.
 
+perf_thr
+  the counter threshold trigger (performance monitor page, "Counter threshold trigger";
+  registers chapter, "Performance monitor registers"; trace page, "Ring, modes, start and stop":
+  the trigger input trig_perf), every expectation from the model, which compares the selected
+  counter's model value every cycle and pairs every pulse on the trace's trig_perf input with a
+  crossing or a re-arm, within the page's lag of at most 4 cycles after the counter's value (the
+  model's value of a cycle reaches the live counter after the page's four pipeline stages: a
+  window of 8 cycles), the crossings' lag the same for all: - reset values and read-back of
+  PERF_THR_SEL, PERF_THR_VAL and PERF_THR_STATUS (byte strobes, HIT written with ones while 0);
+  - two rounds (TXN_BEATS, CYC_XFER) of a group bound to a random manager port and direction: a
+  threshold a random distance above the counter, the trace armed to start on the threshold
+  trigger, traffic until the model's counter passes it: one pulse, HIT set, the trace started
+  (START_TRIG), HIT cleared by writing 1, no second pulse while the counter goes on above; the
+  trace armed to stop on the trigger and PERF_THR_VAL written below the counter (the second round
+  with the monitor stopped): one pulse at the first comparison, the trace stopped (STOP_TRIG, the
+  trace interrupt), the ring decoded against the events between the two pulses; - EN = 0 with a
+  crossing and with a threshold of 0: no pulse; - GRP at or above the group count, CNT 18, 19, 30
+  and 31 with a threshold of 0: no pulse, the fields read back as written; then a counter that
+  exists with a threshold of 0: one pulse. The test fails while the performance monitor has no
+  threshold output (the trace's trig_perf tied to 0).
+
 trace_badprog
   the trace page's "Bad programming" and the register map (trace page, "Register access";
   registers chapter, "Trace registers"): reset values of every register; TRACE_INFO; TRACE_RD_PTR

@@ -76,6 +76,7 @@ TEST_LIST=(
   "trace_stop:1:bringup_min"
   "trace_burst:1:bringup_min"
   "trace_trigger:1:bringup_min"
+  "perf_thr:1,2:bringup_min"
   "trace_badprog:1:bringup_min"
   # Firewall and fault log.
   "fw_rewrite:1,2:bringup_min"

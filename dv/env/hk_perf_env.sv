@@ -36,7 +36,7 @@ class hk_perf_env;
   endfunction
 
   function int unsigned errors();
-    return n_errors + obs.n_errors + pm.n_errors + tm.n_errors;
+    return n_errors + obs.n_errors + pm.n_errors + pm.thr.n_errors + tm.n_errors;
   endfunction
 
   // ------------------------------------------------------------------------------------------

@@ -17,6 +17,13 @@ class hk_perf_map;
   localparam bit [15:0] PERF_INFO = 16'h3010;
   localparam bit [15:0] PERF_ELAPSED = 16'h3014;
   localparam bit [15:0] PERF_SNAP_TIME = 16'h3018;
+  localparam bit [15:0] PERF_THR_SEL = 16'h3020;
+  localparam bit [15:0] PERF_THR_VAL = 16'h3024;
+  localparam bit [15:0] PERF_THR_STATUS = 16'h3028;
+  // PERF_THR_SEL fields.
+  localparam int unsigned THR_GRP_LSB = 0;
+  localparam int unsigned THR_CNT_LSB = 8;
+  localparam int unsigned THR_EN = 31;
   // PERF_CTRL fields.
   localparam int unsigned CTRL_RUN = 0;
   localparam int unsigned CTRL_FREEZE = 1;

@@ -10,6 +10,8 @@
 // overflow"). The expected value of every register read comes from read_expect().
 // Group configuration is taken as written at its register-bus cycle; the page leaves its effect
 // open by a cycle while counting, so the tests program groups while no cycle is counted.
+// The counter threshold trigger is modelled by hk_perf_thr_model (thr): its registers are
+// written here, and it compares the selected counter's model value every cycle, counted or not.
 // The interrupt event ("Counters, width and overflow": a one-cycle pulse in a cycle after any
 // overflow flag of the monitor went from 0 to 1): every cycle in which a flag rises must give
 // its own irq_evt pulse of the unit within IRQ_WINDOW cycles, pulses and rise cycles pair one to
@@ -24,6 +26,7 @@ class hk_perf_model extends hk_obs_listener;
   int unsigned n_grp;
   hk_perf_grp_model grp[MAX_GRP];
   hk_perf_cond cond[N_SRC];
+  hk_perf_thr_model thr;
   bit src_exists[N_SRC];
 
   // Global state.
@@ -55,6 +58,7 @@ class hk_perf_model extends hk_obs_listener;
     n_grp = hk_perf_map::perf_groups();
     debug = $test$plusargs("HK_MON_DEBUG");
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g] = new(g);
+    thr = new();
     for (int unsigned i = 0; i < N_SRC; i++) begin
       cond[i] = new();
       src_exists[i] = (i < 16) ? (i / 2 < hk_dv_cfg::num_mgr) : ((i - 16) / 2 < hk_dv_cfg::num_sub);
@@ -80,6 +84,7 @@ class hk_perf_model extends hk_obs_listener;
     freeze_pending = 0;
     irq_due.delete();
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g].reset();
+    thr.reset();
   endfunction
 
   virtual function void obs_reset();
@@ -112,7 +117,10 @@ class hk_perf_model extends hk_obs_listener;
     end
     check_irq(o);
     counted = run() && !frozen();
-    if (!counted) return;
+    if (!counted) begin
+      thr_cycle(o);
+      return;
+    end
     n_counted++;
     form_conditions(o);
     any_ovf = 1'b0;
@@ -140,6 +148,23 @@ class hk_perf_model extends hk_obs_listener;
       freeze_pending = 1'b1;
       freeze_at = o.cyc + 64'(FREEZE_DELAY);
     end
+    thr_cycle(o);
+  endfunction
+
+  // The threshold comparison of this cycle (after its events) and the observed trigger pulse.
+  protected function void thr_cycle(hk_fab_obs o);
+    bit ok;
+    bit [31:0] v;
+    ok = thr.valid(n_grp);
+    v  = ok ? grp[thr.grp()].live_word(thr.cnt()) : 32'd0;
+    thr.compare(o.cyc, ok, v);
+    thr.observe(o.cyc, o.trig_perf);
+  endfunction
+
+  // The selected counter's model value now (0 when the selection names no counter).
+  function bit [31:0] thr_value();
+    if (!thr.valid(n_grp)) return 32'd0;
+    return grp[thr.grp()].live_word(thr.cnt());
   endfunction
 
   protected function void note_rise(longint unsigned c);
@@ -292,6 +317,8 @@ class hk_perf_model extends hk_obs_listener;
           elapsed = 64'(hk_perf_grp_model::merge(32'(elapsed), wdata, strb));
           elapsed_sat = 1'b0;
         end
+        hk_perf_map::PERF_THR_SEL, hk_perf_map::PERF_THR_VAL, hk_perf_map::PERF_THR_STATUS:
+        thr.write(addr, wdata, strb, t);
         default: ;
       endcase
     end else begin
@@ -352,6 +379,8 @@ class hk_perf_model extends hk_obs_listener;
           data = snap_time;
           if (!snap_valid) care = '0;
         end
+        hk_perf_map::PERF_THR_SEL, hk_perf_map::PERF_THR_VAL, hk_perf_map::PERF_THR_STATUS:
+        thr.read(addr, data, care);
         default: err = 1'b1;
       endcase
     end else begin
@@ -367,6 +396,7 @@ class hk_perf_model extends hk_obs_listener;
 
   // Open interrupt expectations at the end of a test.
   function void end_check();
+    thr.end_check();
     if (irq_due.size() != 0)
       error($sformatf("%0d overflow(s) without their interrupt pulse", irq_due.size()));
   endfunction

@@ -6,7 +6,7 @@ class hk_test_mon_registry;
     return {
       "perf_count perf_hist perf_snapshot perf_overflow perf_badprog ",
       "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ",
-      "perf_all_to_one_mon trace_trigger"
+      "perf_all_to_one_mon trace_trigger perf_thr"
     };
   endfunction
 
@@ -23,6 +23,7 @@ class hk_test_mon_registry;
     hk_perf_one_to_one_mon t9;
     hk_perf_all_to_one_mon t10;
     hk_test_trace_trigger t11;
+    hk_test_perf_thr t12;
     case (name)
       "perf_count": begin
         t0 = new();
@@ -71,6 +72,10 @@ class hk_test_mon_registry;
       "trace_trigger": begin
         t11 = new();
         return t11;
+      end
+      "perf_thr": begin
+        t12 = new();
+        return t12;
       end
       default: return null;
     endcase

@@ -77,6 +77,8 @@ class hk_test_trace_trigger extends hk_test_mon_base;
       error("the testbench cannot drive the trace's trigger inputs in this build");
       return;
     end
+    // The testbench drives the trigger input: the threshold model does not pair its pulses.
+    pe.pm.thr.check_pulses = 1'b0;
     env.profile_random(30);
     pe.wr_ok(hk_perf_map::IRQ_STATUS, 32'h0000_FFFF);
     round(0, 1);
