@@ -845,9 +845,9 @@ perf_thr
   registers chapter, "Performance monitor registers"; trace page, "Ring, modes, start and stop":
   the trigger input trig_perf), every expectation from the model, which compares the selected
   counter's model value every cycle and pairs every pulse on the trace's trig_perf input with a
-  crossing or a re-arm, within the page's lag of at most 4 cycles after the counter's value (the
-  model's value of a cycle reaches the live counter after the page's four pipeline stages: a
-  window of 8 cycles), the crossings' lag the same for all: - reset values and read-back of
+  crossing or a re-arm at the page's cycle (a crossing's pulse exactly 7 cycles after the event
+  that made the model's counter pass the threshold; a re-arm's 4 to 8 cycles after the write,
+  the page's earliest plus a slack for events just before the write): - reset values and read-back of
   PERF_THR_SEL, PERF_THR_VAL and PERF_THR_STATUS (byte strobes, HIT written with ones while 0);
   - two rounds (TXN_BEATS, CYC_XFER) of a group bound to a random manager port and direction: a
   threshold a random distance above the counter, the trace armed to start on the threshold

@@ -5,16 +5,18 @@
 // selected counter's value in the model (the events of the cycle included), whether or not the
 // monitor counts. A comparison with the value >= T that follows one below T (or the first one
 // after a write of PERF_THR_SEL or PERF_THR_VAL) is a crossing: one pulse is due.
-// Pulse window: the page states a lag of at most LAG cycles after the counter's value; the
-// model's value of cycle c reaches the live counter register after the four pipeline stages of
-// the page ("Pipeline and timing"), so a pulse due in cycle c must be seen on the trace's
-// trig_perf input in a cycle c + 1 .. c + CNT_DELAY + LAG. A write's re-arm pulse gets the same
-// window from the write's register-bus cycle. The lag of the crossings is fixed: every crossing
-// pulse must have the lag of the first one. Pulses and due cycles pair one to one in order.
+// Pulse timing (the page): the pulse is high 3 cycles after the selected live counter first
+// holds a value >= T, so in cycle e + CROSS_LAG for an event of cycle e (the model's cycle of
+// the crossing): exactly then. After a write in cycle T the first comparison is of the value
+// shown in cycle T + 1: a re-arm pulse is due at the earliest in cycle T + REARM_LAG; the model
+// accepts it up to REARM_LAG + REARM_SLACK (events just before the write can move it). HIT is
+// set with the pulse (a set wins over a W1C of the same cycle); while a pulse is due HIT is not
+// predicted. Pulses and due crossings pair one to one in order.
 class hk_perf_thr_model;
-  localparam int unsigned CNT_DELAY = 4;
-  localparam int unsigned LAG = 4;
-  localparam int unsigned WINDOW = CNT_DELAY + LAG;
+  localparam int unsigned CROSS_LAG = 7;
+  localparam int unsigned REARM_LAG = 4;
+  localparam int unsigned REARM_SLACK = 4;
+  localparam int unsigned WINDOW = REARM_LAG + REARM_SLACK;
   localparam bit [31:0] SEL_MASK = 32'h8000_1F0F;  // EN [31], CNT [12:8], GRP [3:0]
 
   bit [31:0] sel;
@@ -25,7 +27,7 @@ class hk_perf_thr_model;
   // Due pulses: cycle and kind (1: a crossing of the counter, 0: the re-arm by a write).
   longint unsigned due_at[$];
   bit due_cross[$];
-  int lag_fixed;  // lag of the first crossing pulse, -1 before it
+  longint unsigned n_cross_ok;  // crossing pulses seen at their cycle
   bit check_pulses;  // 0 while a test drives the trace's trigger input itself
   longint unsigned n_due;
   longint unsigned last_due;  // cycle of the last crossing or re-arm comparison
@@ -54,7 +56,6 @@ class hk_perf_thr_model;
     rearm_pending = 1'b0;
     due_at.delete();
     due_cross.delete();
-    lag_fixed = -1;
   endfunction
 
   function bit en();
@@ -106,10 +107,9 @@ class hk_perf_thr_model;
         if (check_pulses) begin
           due_at.push_back(c);
           due_cross.push_back(!rearm_pending);
-        end
+        end else hit = 1'b1;
         n_due++;
         last_due = c;
-        hit = 1'b1;
         if (debug)
           $display(
               "HK_DEBUG perf_thr %0d: crossing, counter %0d >= %0d (%s)",
@@ -126,41 +126,46 @@ class hk_perf_thr_model;
     rearm_pending = 1'b0;
   endfunction
 
+  // Earliest and latest cycle of the oldest due pulse.
+  function longint unsigned first_at();
+    return due_at[0] + 64'(due_cross[0] ? CROSS_LAG : REARM_LAG);
+  endfunction
+  function longint unsigned last_at();
+    return due_at[0] + 64'(due_cross[0] ? CROSS_LAG : WINDOW);
+  endfunction
+
   // The trace's trig_perf input in cycle c: pairs with the oldest due pulse.
   function void observe(longint unsigned c, bit pulse);
-    if (pulse && check_pulses) begin
+    if (!check_pulses) begin
+      due_at.delete();
+      due_cross.delete();
+      return;
+    end
+    if (pulse) begin
       n_pulses++;
       last_pulse = c;
-      if (due_at.size() == 0 || due_at[0] >= c)
-        error($sformatf("threshold pulse in cycle %0d without a crossing", c));
+      if (due_at.size() == 0 || c < first_at())
+        error($sformatf(
+              "threshold pulse in cycle %0d without a crossing due (SEL 0x%08h, T %0d)", c, sel, val
+              ));
       else begin
         last_lag = int'(c - due_at[0]);
-        if (due_cross[0]) begin
-          if (lag_fixed < 0) lag_fixed = int'(last_lag);
-          else if (int'(last_lag) != lag_fixed)
-            error($sformatf(
-                  "threshold pulse in cycle %0d: lag %0d cycles after the crossing, the first %0d",
-                  c,
-                  last_lag,
-                  lag_fixed
-                  ));
-        end
+        if (due_cross[0]) n_cross_ok++;
+        hit = 1'b1;
         void'(due_at.pop_front());
         void'(due_cross.pop_front());
       end
     end
-    if (!check_pulses) begin
-      due_at.delete();
-      due_cross.delete();
-    end
-    if (due_at.size() != 0 && c > due_at[0] + 64'(WINDOW)) begin
+    if (due_at.size() != 0 && c >= last_at() && !(pulse && c == last_at())) begin
       error($sformatf(
-            "no threshold pulse within %0d cycles of the crossing in cycle %0d (SEL 0x%08h, T %0d)",
-            WINDOW,
+            "no threshold pulse in cycle %0d for the %s in cycle %0d (SEL 0x%08h, T %0d)",
+            last_at(),
+            due_cross[0] ? "crossing" : "re-arm",
             due_at[0],
             sel,
             val
             ));
+      hit = 1'b1;
       void'(due_at.pop_front());
       void'(due_cross.pop_front());
     end
@@ -183,7 +188,7 @@ class hk_perf_thr_model;
       hk_perf_map::PERF_THR_VAL: data = val;
       default: begin
         data = {31'd0, hit};
-        care = pending() ? 32'h0 : 32'h1;
+        care = pending() ? 32'hFFFF_FFFE : 32'hFFFF_FFFF;
       end
     endcase
   endfunction

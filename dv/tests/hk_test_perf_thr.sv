@@ -295,12 +295,7 @@ class hk_test_perf_thr extends hk_test_mon_base;
     crossing_round(1, hk_perf_map::C_XFER);
     disabled();
     bad_selections();
-    if (pe.pm.thr.lag_fixed >= 0)
-      $display(
-          "HK_INFO %s: threshold pulses %0d, crossing lag %0d cycles",
-          name,
-          pe.pm.thr.n_pulses,
-          pe.pm.thr.lag_fixed
-      );
+    $display("HK_INFO %s: %0d threshold pulses, %0d of them crossings at the page's cycle", name,
+             pe.pm.thr.n_pulses, pe.pm.thr.n_cross_ok);
   endtask
 endclass
