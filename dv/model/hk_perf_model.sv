@@ -10,6 +10,8 @@
 // overflow"). The expected value of every register read comes from read_expect().
 // Group configuration is taken as written at its register-bus cycle; the page leaves its effect
 // open by a cycle while counting, so the tests program groups while no cycle is counted.
+// The counter threshold trigger is modelled by hk_perf_thr_model (thr): its registers are
+// written here, and it compares the selected counter's model value every cycle, counted or not.
 // The interrupt event ("Counters, width and overflow": a one-cycle pulse in a cycle after any
 // overflow flag of the monitor went from 0 to 1): every cycle in which a flag rises must give
 // its own irq_evt pulse of the unit within IRQ_WINDOW cycles, pulses and rise cycles pair one to
@@ -24,6 +26,7 @@ class hk_perf_model extends hk_obs_listener;
   int unsigned n_grp;
   hk_perf_grp_model grp[MAX_GRP];
   hk_perf_cond cond[N_SRC];
+  hk_perf_thr_model thr;
   bit src_exists[N_SRC];
 
   // Global state.
@@ -35,10 +38,6 @@ class hk_perf_model extends hk_obs_listener;
   bit [31:0] snap_elapsed;
   bit [31:0] snap_time;
   bit snap_valid;
-  // Counter threshold trigger: the stored fields only; the trigger and HIT are not modelled
-  // here (HIT reads as "not predicted").
-  bit [31:0] thr_sel;
-  bit [31:0] thr_val;
   longint unsigned freeze_at;  // cycle from which FREEZE is set by an overflow (0: none)
   bit freeze_pending;
   // Cycles with an overflow flag rise waiting for their interrupt pulse (each cycle once), and
@@ -59,6 +58,7 @@ class hk_perf_model extends hk_obs_listener;
     n_grp = hk_perf_map::perf_groups();
     debug = $test$plusargs("HK_MON_DEBUG");
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g] = new(g);
+    thr = new();
     for (int unsigned i = 0; i < N_SRC; i++) begin
       cond[i] = new();
       src_exists[i] = (i < 16) ? (i / 2 < hk_dv_cfg::num_mgr) : ((i - 16) / 2 < hk_dv_cfg::num_sub);
@@ -81,11 +81,10 @@ class hk_perf_model extends hk_obs_listener;
     snap_valid = 1;
     snap_elapsed = 0;
     snap_time = 0;
-    thr_sel = 0;
-    thr_val = 0;
     freeze_pending = 0;
     irq_due.delete();
     for (int unsigned g = 0; g < MAX_GRP; g++) grp[g].reset();
+    thr.reset();
   endfunction
 
   virtual function void obs_reset();
@@ -118,7 +117,10 @@ class hk_perf_model extends hk_obs_listener;
     end
     check_irq(o);
     counted = run() && !frozen();
-    if (!counted) return;
+    if (!counted) begin
+      thr_cycle(o);
+      return;
+    end
     n_counted++;
     form_conditions(o);
     any_ovf = 1'b0;
@@ -146,6 +148,23 @@ class hk_perf_model extends hk_obs_listener;
       freeze_pending = 1'b1;
       freeze_at = o.cyc + 64'(FREEZE_DELAY);
     end
+    thr_cycle(o);
+  endfunction
+
+  // The threshold comparison of this cycle (after its events) and the observed trigger pulse.
+  protected function void thr_cycle(hk_fab_obs o);
+    bit ok;
+    bit [31:0] v;
+    ok = thr.valid(n_grp);
+    v  = ok ? grp[thr.grp()].live_word(thr.cnt()) : 32'd0;
+    thr.compare(o.cyc, ok, v);
+    thr.observe(o.cyc, o.trig_perf);
+  endfunction
+
+  // The selected counter's model value now (0 when the selection names no counter).
+  function bit [31:0] thr_value();
+    if (!thr.valid(n_grp)) return 32'd0;
+    return grp[thr.grp()].live_word(thr.cnt());
   endfunction
 
   protected function void note_rise(longint unsigned c);
@@ -298,9 +317,8 @@ class hk_perf_model extends hk_obs_listener;
           elapsed = 64'(hk_perf_grp_model::merge(32'(elapsed), wdata, strb));
           elapsed_sat = 1'b0;
         end
-        hk_perf_map::PERF_THR_SEL:
-        thr_sel = hk_perf_grp_model::merge(thr_sel, wdata, strb) & hk_perf_map::THR_SEL_MASK;
-        hk_perf_map::PERF_THR_VAL: thr_val = hk_perf_grp_model::merge(thr_val, wdata, strb);
+        hk_perf_map::PERF_THR_SEL, hk_perf_map::PERF_THR_VAL, hk_perf_map::PERF_THR_STATUS:
+        thr.write(addr, wdata, strb, t);
         default: ;
       endcase
     end else begin
@@ -361,9 +379,8 @@ class hk_perf_model extends hk_obs_listener;
           data = snap_time;
           if (!snap_valid) care = '0;
         end
-        hk_perf_map::PERF_THR_SEL: data = thr_sel;
-        hk_perf_map::PERF_THR_VAL: data = thr_val;
-        hk_perf_map::PERF_THR_STATUS: care = 32'hFFFF_FFFE;  // HIT not predicted
+        hk_perf_map::PERF_THR_SEL, hk_perf_map::PERF_THR_VAL, hk_perf_map::PERF_THR_STATUS:
+        thr.read(addr, data, care);
         default: err = 1'b1;
       endcase
     end else begin
@@ -379,6 +396,7 @@ class hk_perf_model extends hk_obs_listener;
 
   // Open interrupt expectations at the end of a test.
   function void end_check();
+    thr.end_check();
     if (irq_due.size() != 0)
       error($sformatf("%0d overflow(s) without their interrupt pulse", irq_due.size()));
   endfunction
