@@ -93,21 +93,21 @@ TEST_LIST=(
   "fw_irq:1:bringup_min"
   # Debug manager and outstanding-transaction snapshot.
   "dbg_rw:1,2:bringup_min"
-  "dbg_rw:1:smartnic_main"
   "dbg_err:1:bringup_min"
   "snap_hung:1:bringup_min"
   "snap_live:1,2:bringup_min"
-  "snap_live:1:smartnic_main"
   # The C driver run against the RTL through the DPI-C bridge.
   "drv_smoke:1:bringup_min"
   "drv_regs:1:bringup_min"
-  "drv_dbg:1:bringup_min"
+  "drv_dbg:1"
   "drv_snap:1"
 )
 
 # Added by FULL=1 (make test-full): the smartnic-main runs of tests that CI runs in bringup-min
 # only, so that CI's list fits its time on 2 cores (README, "Build and test").
 FULL_LIST=(
+  "dbg_rw:1:smartnic_main"
+  "snap_live:1:smartnic_main"
   "w_order_deadlock:1:smartnic_main"
   "reset_under_traffic:2:smartnic_main"
   "decerr_mix:1:smartnic_main"
@@ -139,7 +139,6 @@ FULL_LIST=(
   "snap_hung:1:smartnic_main"
   "drv_smoke:1:smartnic_main"
   "drv_regs:1:smartnic_main"
-  "drv_dbg:1:smartnic_main"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
