@@ -225,11 +225,13 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
-fresh clone of main with an empty HOME, 8 cores: "104 passed, 0 failed" (109 top-level runs and
-4 unit testbenches), 9 known-failure runs (`dv/known_failures.txt`), "CI: passed in 527 s".
-The suite was not timed on 2 cores this time (the last 2-core figure, 696 s, was taken before
-the periphery's tests joined; the top-level runs now take about 400 s on 8 cores, so a 2-core
-machine needs well over ten minutes: see the known issues).
+fresh clone of main with an empty HOME, on 6 cores (`taskset -c 2-7`, while a 2-core run used
+the other two): "101 passed, 0 failed" (97 top-level runs and 4 unit testbenches), 0 known
+failures, "CI: passed in 1021 s" (build 447 s, the runs 790 s). On 2 cores (`taskset -c 0,1`):
+"101 passed, 0 failed", "CI: passed in 2177 s" (build 1006 s). `make test-full` (CI's list plus the smartnic-main runs of the other tests) on
+the tree before its last fixes, 7 jobs: 129 passed, 3 failed: arb_badprog in smartnic-main
+(fixed afterwards: the share model and the write-burst gate, passing in its own run) and the
+two time-outs listed in `dv/known_failures.txt` (dbg_rw, snap_live in smartnic-main).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
@@ -313,8 +315,11 @@ Each line is a feature not built, a target missed, a limitation or a check not r
 reason. Failing tests are also listed, with their reasons, in `dv/known_failures.txt`, which
 `make test` reports without failing.
 
-Failing tests (all in `dv/known_failures.txt`): only the missed benchmark figure
-perf_one_to_one_mon (below, "Targets missed"). The failures of the last release's merged tree
+Failing tests (all in `dv/known_failures.txt`): the missed benchmark figure perf_one_to_one_mon
+(below, "Targets missed"), and in `make test-full` only, dbg_rw and snap_live in smartnic-main:
+their length (every subordinate and burst case with background traffic, up to 3,000,000
+cycles) runs past the runner's 900 s time-out at smartnic-main's simulation speed, with 3.5 to
+3.7 GB of memory when stopped (not analysed; both pass in bringup-min, seeds 1 and 2). The failures of the last release's merged tree
 were analysed and fixed, each in the testbench (the design was right by its specification):
 exatom_rand (the hazard-lock rule judged a subordinate-side upsized piece instead of the fabric
 request), port_reset_mgr (the firewall scoreboard did not know the requests a manager-port reset
@@ -478,15 +483,15 @@ Checks not run or not complete:
   yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
   codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
   wrong rule in the configuration include) were not run.
-- Suite time: `.ci/run` passed in 527 s on 8 cores (109 top-level runs, 4 unit testbenches);
-  on 2 cores it was last measured at 696 s with 57 runs, before the periphery's tests joined,
-  and was not measured again: the aim of ten minutes on 2 cores is missed. The testbench's own
-  scheduling overhead was cut (one interface-driven client per port instead of a process per
-  channel, no mailboxes; about 2.5 times fewer instructions per fabric cycle by callgrind), but
-  smartnic-main still runs near 1,000 fabric cycles per second and bringup-min near 10,000,
-  against the review's 10,000 and 50,000; the random tests were not lengthened. The remaining
-  cost is the scoreboard's byte-level checks, the bound checkers and the design itself; the
-  smartnic-main C++ model takes several minutes to compile.
+- Suite time: the aim of ten minutes is missed. `.ci/run` took 1021 s on 6 cores and 2177 s
+  on 2 cores (see "Measured figures"), although CI's list now runs the periphery's directed
+  tests in bringup-min only (`make test-full` has the rest). The two Verilator builds take about
+  450 s of it on 6 cores; smartnic-main simulates at 400 to 1,000 fabric cycles per second and
+  bringup-min at 2,000 to 5,000 (the runner's figures), against the review's 10,000 and 50,000.
+  A profile of a bringup-min run (perf) is flat: the scheduler, assertion control and class
+  reference counting, no single hot spot; the testbench's process structure was cut in an
+  earlier release (about 2.5 times fewer instructions per cycle), and no further attempt was
+  made in this one. The random tests were not lengthened.
 - The bound checkers of the clock converter bind to internal net names; some rules of the
   exclusive monitor's and atomic engine's checkers have never been seen firing.
 - Verilator 5.052 drops a clocking-block output drive that equals a stale value of the block
