@@ -228,8 +228,8 @@ Every figure below names the target that measured it. `.ci/run` (make lint elab 
 fresh clone of main with an empty HOME, on 6 cores (`taskset -c 2-7`, while a 2-core run used
 the other two): "101 passed, 0 failed" (97 top-level runs and 4 unit testbenches), 0 known
 failures, "CI: passed in 1021 s" (build 447 s, the runs 790 s). On 2 cores (`taskset -c 0,1`):
-"101 passed, 0 failed", "CI: passed in 2177 s" (build 1006 s). `make test-full` (CI's list plus the smartnic-main runs of the other tests) on
-the tree before its last fixes, 7 jobs: 129 passed, 3 failed: arb_badprog in smartnic-main
+"101 passed, 0 failed", "CI: passed in 2177 s" (build 1006 s). `make test-full` (CI's list plus the smartnic-main runs of the other
+tests) on the tree before its last fixes, 7 jobs: 129 passed, 3 failed: arb_badprog in smartnic-main
 (fixed afterwards: the share model and the write-burst gate, passing in its own run) and the
 two time-outs listed in `dv/known_failures.txt` (dbg_rw, snap_live in smartnic-main).
 
@@ -319,8 +319,8 @@ Failing tests (all in `dv/known_failures.txt`): the missed benchmark figure perf
 (below, "Targets missed"), and in `make test-full` only, dbg_rw and snap_live in smartnic-main:
 their length (every subordinate and burst case with background traffic, up to 3,000,000
 cycles) runs past the runner's 900 s time-out at smartnic-main's simulation speed, with 3.5 to
-3.7 GB of memory when stopped (not analysed; both pass in bringup-min, seeds 1 and 2). The failures of the last release's merged tree
-were analysed and fixed, each in the testbench (the design was right by its specification):
+3.7 GB of memory when stopped (not analysed; both pass in bringup-min, seeds 1 and 2).
+The failures of the last release's merged tree were analysed and fixed, each in the testbench (the design was right by its specification):
 exatom_rand (the hazard-lock rule judged a subordinate-side upsized piece instead of the fabric
 request), port_reset_mgr (the firewall scoreboard did not know the requests a manager-port reset
 answers inside the clock converter), perf_overflow (the model paired one interrupt pulse with
@@ -436,11 +436,10 @@ Checks not run or not complete:
   `elab_bringup_min` and `test_bringup_min` (tests smoke and drv_snap, seed 1, one run each)
   ran and passed; the smartnic-main targets were not run. The core file repeats the file
   lists of `rtl/hk_rtl.f` and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
-- The periphery's tests were first run together at integration, on one tree holding every
-  unit (`make test` with `UNITS=none`, both configurations): the failures that remain are
-  listed in `dv/known_failures.txt` with their first error; their causes (design, specification
-  or testbench) are not analysed. The unit testbenches (`dv/unit/*`) were not rerun on the
-  merged tree (`make test` in CI runs them).
+- The units of this release were tested on their own branches, then together on the merged
+  tree (`make test-full` equivalent, both configurations, and `.ci/run` on a fresh clone); the
+  share tests were rerun after the last arbitration-model fix in smartnic-main only, by their
+  own run, not in a full run of the final tree. No new unit was synthesized with the rest.
 - CI (`make test`) runs the periphery's directed tests, the corner cases and the driver tests
   in bringup-min only; their smartnic-main runs are in `make test-full` (run for this state
   before landing, see "Measured figures"). The long periphery tests (reg_map, perf_count,
