@@ -334,6 +334,12 @@ Features not built yet:
   its own exports), the regulators' elevation levels.
 
 Targets missed (the requirements' figures; best figures measured):
+- Slot share of the narrow, write-gated managers M5 and M7 on W with slots longer than they
+  can collect in (`make test-full`, arb_badprog slot256 in smartnic-main: 9.38 % and 8.79 %
+  against 12.5 % +- 2 %; the cause is under "Limitations", write-burst gate). The share of a
+  manager holding 25 % of the slots is met (`make test`, tdma_share: 25.00 %).
+- CI's ten minutes: `.ci/run` 1021 s on 6 cores, 2177 s on 2 cores (see "Measured figures" and
+  the suite-time line under "Checks not run").
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
   port (`make perf`), also with trace and all counters enabled (perf_one_to_one_mon, the same
   figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5
