@@ -633,10 +633,26 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_FLOG_ATTR_R__SIZE_bp 8
 #define HK_FLOG_ATTR_R__SIZE_bw 3
 #define HK_FLOG_ATTR_R__SIZE_reset 0x0
+#define HK_FLOG_ATTR_R__LOCK_bm 0x800
+#define HK_FLOG_ATTR_R__LOCK_bp 11
+#define HK_FLOG_ATTR_R__LOCK_bw 1
+#define HK_FLOG_ATTR_R__LOCK_reset 0x0
 #define HK_FLOG_ATTR_R__PROT_bm 0x7000
 #define HK_FLOG_ATTR_R__PROT_bp 12
 #define HK_FLOG_ATTR_R__PROT_bw 3
 #define HK_FLOG_ATTR_R__PROT_reset 0x0
+#define HK_FLOG_ATTR_R__ATOP_bm 0x3f0000
+#define HK_FLOG_ATTR_R__ATOP_bp 16
+#define HK_FLOG_ATTR_R__ATOP_bw 6
+#define HK_FLOG_ATTR_R__ATOP_reset 0x0
+#define HK_FLOG_ATTR_R__PERM_bm 0x7000000
+#define HK_FLOG_ATTR_R__PERM_bp 24
+#define HK_FLOG_ATTR_R__PERM_bw 3
+#define HK_FLOG_ATTR_R__PERM_reset 0x0
+#define HK_FLOG_ATTR_R__PROTO_bm 0x70000000
+#define HK_FLOG_ATTR_R__PROTO_bp 28
+#define HK_FLOG_ATTR_R__PROTO_bw 3
+#define HK_FLOG_ATTR_R__PROTO_reset 0x0
 
 // reg - hk_flog_time_r
 #define HK_FLOG_TIME_R__TIME_bm 0xffffffff

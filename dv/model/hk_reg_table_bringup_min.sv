@@ -883,7 +883,7 @@ class hk_reg_table;
           16'h0C1C,
           "FLOG.FLOG_HEAD_ATTR",
           32'h00000000,
-          32'h000077FF,
+          32'h773F7FFF,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -933,7 +933,7 @@ class hk_reg_table;
           16'h0C3C,
           "FLOG.FLOG_FIRST_ATTR",
           32'h00000000,
-          32'h000077FF,
+          32'h773F7FFF,
           32'h00000000,
           32'h00000000,
           32'h00000000

@@ -43,6 +43,19 @@ localparam [HK_NUM_SUB-1:0] HK_SUB_NATIVE_EXCL = 3'b000;
 localparam [HK_NUM_SUB-1:0] HK_SUB_NATIVE_ATOMIC = 3'b000;
 localparam integer HK_EXCL_MONITORS = 2;  // per subordinate without native exclusives
 
+// Subordinate node (subordinate node page): in-flight tracker entries per direction (the
+// transactions in flight below the node's units at one subordinate: 32 INCR8 reads cover 256
+// beats, enough for a DDR channel's latency), the tracker's page tag bits (fewer than the page
+// number: a folded tag, conservative), atomics in progress per atomic engine, subordinates that
+// do not support exclusives (no monitor; an exclusive gets OKAY, never EXOKAY), and the
+// firewall's table at reset (1 = allow everything until the first commit).
+localparam integer HK_SUB_TRK_RD = 8;
+localparam integer HK_SUB_TRK_WR = 8;
+localparam integer HK_SUB_TRK_TAG_W = 20;
+localparam integer HK_ATOMIC_SLOTS = 2;
+localparam [HK_NUM_SUB-1:0] HK_SUB_EXCL_NONE = 3'b000;
+localparam integer HK_FW_RESET_ALLOW = 1;
+
 // Conversion units: transactions in flight per direction through a width or clock converter,
 // and the entries of each asynchronous FIFO.
 localparam integer HK_PORT_MAX_OUT = 8;

@@ -57,6 +57,22 @@ localparam integer HK_FLT_CAUSE_W = 2;
 localparam [HK_FLT_CAUSE_W-1:0] HK_FLT_CAUSE_DECERR = 2'd0;  // no subordinate's range
 localparam [HK_FLT_CAUSE_W-1:0] HK_FLT_CAUSE_FW_REGION = 2'd1;  // a region denied it
 localparam [HK_FLT_CAUSE_W-1:0] HK_FLT_CAUSE_FW_NONE = 2'd2;  // no region, default deny
+localparam [HK_FLT_CAUSE_W-1:0] HK_FLT_CAUSE_PROTO = 2'd3;  // protocol fault, PROTO field
+
+// The permission that failed (CAUSE FW_REGION): the check of the lowest denying region.
+localparam integer HK_FLT_PERM_W = 3;
+localparam [HK_FLT_PERM_W-1:0] HK_FLT_PERM_NONE = 3'd0;  // not a region denial
+localparam [HK_FLT_PERM_W-1:0] HK_FLT_PERM_MASK = 3'd1;  // the manager's read or write mask
+localparam [HK_FLT_PERM_W-1:0] HK_FLT_PERM_SECURE = 3'd2;  // AxPROT[1] admission
+localparam [HK_FLT_PERM_W-1:0] HK_FLT_PERM_PRIV = 3'd3;  // AxPROT[0] admission
+localparam [HK_FLT_PERM_W-1:0] HK_FLT_PERM_INSTR = 3'd4;  // AxPROT[2] admission
+
+// The protocol fault (CAUSE PROTO).
+localparam integer HK_FLT_PROTO_W = 3;
+localparam [HK_FLT_PROTO_W-1:0] HK_FLT_PROTO_NONE = 3'd0;  // not a protocol fault
+localparam [HK_FLT_PROTO_W-1:0] HK_FLT_PROTO_MGR_4K = 3'd1;  // burst crosses 4 KB, manager port
+localparam [HK_FLT_PROTO_W-1:0] HK_FLT_PROTO_WLAST = 3'd2;  // W beats differ from AWLEN + 1
+localparam [HK_FLT_PROTO_W-1:0] HK_FLT_PROTO_FW_4K = 3'd3;  // burst crosses 4 KB, firewall
 
 // Source record of a fault event (from a manager node or a firewall), least significant first.
 localparam integer HK_FLT_IDX_W = 4;  // manager, subordinate and region index fields
@@ -68,7 +84,11 @@ localparam integer HK_FLT_MID_LSB = HK_FLT_PROT_LSB + HK_PROT_W;
 localparam integer HK_FLT_MGR_LSB = HK_FLT_MID_LSB + MGR_ID_W;
 localparam integer HK_FLT_CAUSE_LSB = HK_FLT_MGR_LSB + HK_FLT_IDX_W;
 localparam integer HK_FLT_REGION_LSB = HK_FLT_CAUSE_LSB + HK_FLT_CAUSE_W;
-localparam integer HK_FLT_SRC_W = HK_FLT_REGION_LSB + HK_FLT_IDX_W;
+localparam integer HK_FLT_LOCK_LSB = HK_FLT_REGION_LSB + HK_FLT_IDX_W;  // AxLOCK
+localparam integer HK_FLT_ATOP_LSB = HK_FLT_LOCK_LSB + HK_LOCK_W;  // AWATOP, 0 for a read
+localparam integer HK_FLT_PERM_LSB = HK_FLT_ATOP_LSB + HK_ATOP_W;
+localparam integer HK_FLT_PROTO_LSB = HK_FLT_PERM_LSB + HK_FLT_PERM_W;
+localparam integer HK_FLT_SRC_W = HK_FLT_PROTO_LSB + HK_FLT_PROTO_W;
 // Log entry: the source record, then the direction, the subordinate index and the time.
 localparam integer HK_FLT_TIME_W = 32;
 localparam integer HK_FLT_WRITE_BIT = HK_FLT_SRC_W;

@@ -218,7 +218,11 @@ module hk_fault_log_regs #(
         3'd3: begin
           flr_rec_word[7:0]   = ent[HK_FLT_LEN_LSB+:HK_LEN_W];
           flr_rec_word[10:8]  = ent[HK_FLT_SIZE_LSB+:HK_SIZE_W];
+          flr_rec_word[11]    = ent[HK_FLT_LOCK_LSB];
           flr_rec_word[14:12] = ent[HK_FLT_PROT_LSB+:HK_PROT_W];
+          flr_rec_word[21:16] = ent[HK_FLT_ATOP_LSB+:HK_ATOP_W];
+          flr_rec_word[26:24] = ent[HK_FLT_PERM_LSB+:HK_FLT_PERM_W];
+          flr_rec_word[30:28] = ent[HK_FLT_PROTO_LSB+:HK_FLT_PROTO_W];
         end
         default: flr_rec_word = ent[HK_FLT_TIME_LSB+:HK_FLT_TIME_W];
       endcase

@@ -2177,6 +2177,10 @@ module hk_xbar (
       localparam integer MGR = ge / 2;
       assign top_flt_valid[ge] = top_derr_valid[ge];
       assign top_flt_rec[ge*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
+        HK_FLT_PROTO_NONE,
+        HK_FLT_PERM_NONE,
+        {HK_ATOP_W{1'b0}},
+        {HK_LOCK_W{1'b0}},
         {HK_FLT_IDX_W{1'b0}},
         HK_FLT_CAUSE_DECERR,
         MGR[HK_FLT_IDX_W-1:0],

@@ -10,7 +10,7 @@ reg hk_flog_info_r #(longint MGR_ID_W = 8) {
   default hw = w;
   field { desc = "a record is present"; } VALID[0:0] = 0;
   field { desc = "1 = write, 0 = read"; } WRITE[1:1] = 0;
-  field { desc = "0 decode error, 1 firewall region, 2 firewall no region (default deny)"; }
+  field { desc = "0 decode error, 1 firewall region, 2 firewall no region, 3 protocol fault"; }
       CAUSE[3:2] = 0;
   field { desc = "the denying region (CAUSE 1)"; } REGION[7:4] = 0;
   field { desc = "manager index"; } MGR[11:8] = 0;
@@ -26,12 +26,18 @@ reg hk_flog_addr_r {
 
 reg hk_flog_attr_r {
   name = "FLOG_ATTR";
-  desc = "Record: AxLEN, AxSIZE, AxPROT.";
+  desc = "Record: AxLEN, AxSIZE, AxLOCK, AxPROT, AWATOP, failed permission, protocol fault.";
   default sw = r;
   default hw = w;
   field {} LEN[7:0] = 0;
   field {} SIZE[10:8] = 0;
+  field {} LOCK[11:11] = 0;
   field {} PROT[14:12] = 0;
+  field { desc = "AWATOP (0 for a read)"; } ATOP[21:16] = 0;
+  field { desc = "CAUSE 1: 1 manager mask, 2 AxPROT[1], 3 AxPROT[0], 4 AxPROT[2] admission"; }
+      PERM[26:24] = 0;
+  field { desc = "CAUSE 3: 1 4 KB crossing at the port, 2 W beats not AWLEN+1, 3 4 KB at firewall"; }
+      PROTO[30:28] = 0;
 };
 
 reg hk_flog_time_r {

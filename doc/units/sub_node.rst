@@ -1,0 +1,203 @@
+Subordinate node (hk_sub_node) and in-flight tracker (hk_sub_track)
+===================================================================
+
+Function
+--------
+
+``hk_sub_node`` (``rtl/sub``) is the fabric side of one subordinate port. Requests from the
+request crossbar pass, in this order:
+
+::
+
+   request crossbar -> hk_fw -> hk_atomic_eng -> hk_excl_mon -> [tracker point] -> hk_sub_port
+   response crossbar <-------------------------------------------------------------+
+                                hk_sub_track (beside, observes the tracker point)
+
+* ``hk_fw`` (firewall page): the only register of the node's request path above
+  ``hk_sub_port``: an input register on AW and AR, the verdict judged on that register.
+* ``hk_atomic_eng`` (atomic engine page), where ``HK_SUB_NATIVE_ATOMIC[s] = 0``.
+* ``hk_excl_mon`` (exclusive monitor page), where ``HK_SUB_NATIVE_EXCL[s] = 0`` and
+  ``HK_SUB_EXCL_NONE[s] = 0``. Where ``HK_SUB_EXCL_NONE[s] = 1`` the subordinate does not
+  support exclusives: there is no monitor, an exclusive access is passed on as a normal access
+  (AxLOCK 0 at the port) and gets the subordinate's OKAY, never EXOKAY, as the AMBA AXI
+  protocol specification, "Exclusive accesses", requires of a subordinate without exclusive
+  support.
+* ``hk_sub_port``: register slices and unpacking to AXI (subordinate port page).
+* ``hk_sub_track``: the in-flight tracker, one per node (below).
+
+The node's design rule: a local hazard never stalls the port. A hazard holds only the
+transactions it concerns: a firewall denial holds its own manager at this subordinate; an
+atomic's lock holds the requests that overlap its bytes; an exclusive read waits for the
+older writes that overlap it; AXI ordering holds the later requests of the same fabric ID
+behind a held one. Every other request passes at one per cycle per channel.
+
+Latency budget
+--------------
+
+On AW and AR the node has exactly one register above ``hk_sub_port``: the firewall's input
+register. The atomic engine and the exclusive monitor have no AW or AR input register; their
+decisions (lock compare, tracker capacity, exclusive checks) are computed from the
+firewall's register in parallel with the firewall's verdict and end in ``hk_sub_port``'s
+slice input (or in a unit's park register). With full ``hk_sub_port`` slices the AR path at a
+synchronous fabric-width port stays at 4 cycles from the manager port's handshake
+(architecture specification, "Latency"). W, B and R add no cycle over the previous node.
+
+In-flight tracker
+-----------------
+
+Purpose: one record of the transactions in flight below the node's units, shared by the
+atomic engine and the exclusive monitor to decide hazards against the *older overlapping*
+transactions only. (The firewall keeps per-manager in-flight counts at its own boundary: it
+must also count the requests that the engine or the monitor hold between it and the tracker
+point; firewall page.)
+
+Tracker point: the request handshake between ``hk_excl_mon``'s ``m_`` side (or the unit above
+it, where there is no monitor) and ``hk_sub_port``. Age is the order of acceptance at that
+point: every entry is older than every request still above the point. Responses are observed
+at the same boundary, from ``hk_sub_port`` upwards.
+
+Entries: ``TRK_RD`` read entries and ``TRK_WR`` write entries (``HK_SUB_TRK_RD`` /
+``HK_SUB_TRK_WR``: 32 and 32 in smartnic-main, 8 and 8 in bringup-min). The tracker's size is
+the node's acceptance capability: with no free entry of a direction the node presents no
+request of that direction to ``hk_sub_port`` (the ``rd_full_o`` / ``wr_full_o`` flags are
+registers). 32 INCR8 reads in flight cover 256 beats, which hides about 200 cycles of memory
+latency at one beat per cycle (requirements, "Sizing"). Each entry holds:
+
+====================  ===========================================================================
+Field                 Meaning
+====================  ===========================================================================
+valid                 in flight
+fid                   fabric ID (``FID_W`` bits)
+qpos                  number of older valid entries of the same direction and fabric ID
+                      (``clog2(TRK)`` bits): responses of one ID return in order, so the entry
+                      with ``qpos = 0`` is the one that the next response of that ID retires
+tag                   page tag: the page number ``AxADDR[ADDR_W-1:12]`` folded by XOR into
+                      ``TAG_W`` bits (``HK_SUB_TRK_TAG_W``: 12 in smartnic-main, 20 = the whole
+                      page number in bringup-min). Two pages with equal tags compare as the same
+                      page, so a hazard may be found where there is none, never missed.
+first, last           first and last 64-byte line of the burst in its page (6 bits each)
+wild                  the burst leaves its 4 KB page (illegal in AXI): overlaps every query
+====================  ===========================================================================
+
+Range of a request (allocation and queries alike), from AxADDR, AxLEN, AxSIZE, AxBURST: INCR
+from AxADDR aligned to AxSIZE to that plus ``(AxLEN + 1) << AxSIZE`` minus one (wild when it
+passes the page's end); WRAP the wrap container; FIXED one transfer. Overlap of two ranges:
+equal tags and ``first_a <= last_b`` and ``first_b <= last_a``, or either wild. The granule
+is the 64-byte line: requests to different bytes of one line compare as overlapping.
+
+Allocation: at the request handshake at the tracker point, into the lowest free entry of the
+direction (priority encoder); ``qpos`` = the number of valid entries of that direction with the
+same fabric ID, minus one if one of them retires in the same cycle. At most one read and one
+write are allocated per cycle.
+
+Retirement: a B handshake from ``hk_sub_port`` retires the write entry with the B's ID and
+``qpos = 0``; an R handshake with RLAST retires the read entry with the R's ID and
+``qpos = 0``; every other valid entry of that ID and direction decrements its ``qpos``. A
+response whose ID has no valid entry (a fault below) retires nothing. The atomic engine's own
+read and write pass the tracker point like any request and are tracked like them.
+
+Outputs (all from registers, or from registers and the query inputs through comparators):
+
+==========================  =====================================================================
+Port                        Meaning
+==========================  =====================================================================
+``rd_full_o``, ``wr_full_o``  no free entry of that direction (registered)
+``rd_free_o[TRK_RD]``,      one-hot or zero: the entry that retires in this cycle (combinational
+``wr_free_o[TRK_WR]``       from the response handshake and the ID compare)
+``q_*`` per query port      for the request at the query port's inputs (AxADDR, AxLEN, AxSIZE,
+                            AxBURST, fabric ID): ``q_rd_ovl_o`` / ``q_wr_ovl_o``, the valid entries
+                            that overlap it; ``q_rd_fid_o`` / ``q_wr_fid_o``, the valid entries
+                            with its fabric ID; none of them includes an entry that retires in
+                            this cycle
+==========================  =====================================================================
+
+Query ports (``hk_sub.vh``): ``HK_TRK_Q_ATOMIC`` wired by the node to the atomic engine's
+``s_aw`` request, ``HK_TRK_Q_EXCL_AR`` and ``HK_TRK_Q_EXCL_AW`` to the monitor's ``s_ar`` and
+``s_aw`` requests. A unit that needs to wait for older transactions takes a *snapshot*: it
+registers the query vector in the cycle it accepts the request, then clears a bit whenever the
+tracker's free vector shows that entry retiring, and waits until its snapshot is zero. A
+snapshot holds only entries that were valid when it was taken, so it never waits for a
+younger transaction, and an entry that is freed and allocated again is not waited for twice.
+
+Timing: a query is a range computation (a shift and a 12-bit add) and ``TRK`` comparators of
+``TAG_W + 12`` bits per direction, about 0.6 ns; its users register the result. Retirement is
+an ``FID_W``-bit compare per entry on the registered response of ``hk_sub_port``'s slice.
+
+Area budget (smartnic-main parameters, ``make synth-unit``): at most 12,000 cells; the unit's
+measured figure is in section "Implementation figures".
+
+Ordering rules of the node
+--------------------------
+
+* Atomic engine (atomic engine page). Because no unit above the engine reorders requests,
+  every request that reaches the engine is younger than every atomic already in a slot. An
+  atomic is taken into a free slot only while the engine's ``m_aw`` shows no request
+  presented and not accepted, so every older write has passed the tracker point. Its
+  snapshot is the overlapping read and write entries at the take; its read is issued when the
+  snapshot is zero. Its lock (the container's bytes) holds every later request that overlaps
+  it, from the take until the write's B: a held read is parked in the engine so that later
+  reads pass; a held write is kept at the head of AW (its W data cannot be passed by another
+  burst's without a buffer; the unit page states the rule it builds). A request with the same
+  fabric ID as a parked or held one waits behind it (AXI orders one ID's transactions).
+* Exclusive monitor (exclusive monitor page). An exclusive read takes the snapshot of the
+  overlapping write entries when it arrives; it is parked until the snapshot is zero, then
+  forwarded, and arms its monitor at that forward. Later reads pass it, except those with its
+  fabric ID. No AW is held for it. A failing exclusive write is not forwarded: its W beats are
+  drained and its B (OKAY) is answered by the monitor after the older write entries with its
+  fabric ID have retired (its ``q_wr_fid`` snapshot); B responses of that ID from below pass
+  while that snapshot is not zero and wait while the answer is due.
+* Firewall (firewall page). A denial holds its manager at this subordinate: the firewall's
+  hold mask removes that manager's requests from this subordinate's arbiter until the
+  denial's response has been taken; requests of that manager already past the arbiter queue
+  behind the denial. The DECERR response waits for that manager's older transactions below
+  the firewall (per-manager counters) and is merged into B and R while other managers'
+  responses flow.
+
+Deadlock freedom: every wait is for a transaction that is older and below the waiting point
+(a snapshot) or for an atomic that is older (a lock). An entry in the tracker retires without
+any dependence on a request above the tracker point: its W beats are ahead of every later
+burst's in the node's W order (no unit reorders AWs of pass-through writes), and its response
+drains into the space that the manager nodes reserved at issue (architecture specification,
+"Ordering rules"). So the wait-for relation points from younger to older and has no cycle.
+
+Ports of hk_sub_node beyond the previous node
+---------------------------------------------
+
+===========================  ====================================================================
+Port                         Meaning
+===========================  ====================================================================
+``fw_hold_aw_o[NUM_MGR]``,   the firewall's hold masks, one bit per fabric manager (registered):
+``fw_hold_ar_o[NUM_MGR]``    the request crossbar's arbiter of this subordinate grants no AW / AR
+                             of a manager whose bit is set
+``excl_clr_o[NUM_MGR]``      one-cycle pulse: an armed monitor of that fabric manager was cleared
+                             by a write of another manager (an event for wait-for-event loops;
+                             ORed over the subordinates at the top level into
+                             ``top_excl_evt_o``)
+===========================  ====================================================================
+
+Parameters added: ``TRK_RD``, ``TRK_WR``, ``TRK_TAG_W`` (tracker), ``ATOMIC_SLOTS``
+(``HK_ATOMIC_SLOTS``: 4 in smartnic-main, 2 in bringup-min), ``EXCL_NONE`` (0 or 1),
+``FW_RESET_ALLOW`` (``HK_FW_RESET_ALLOW``: 1 = the firewall's reset table allows everything,
+0 = it denies everything until the first commit; 1 in both shipped configurations).
+
+Area budgets per unit
+---------------------
+
+Per instance at smartnic-main parameters, measured with ``make synth-unit``; each unit page
+states its measured cells beside its budget, and a unit over budget is in the known-issues
+list with its figure.
+
+=========================  =========
+Unit                       Budget
+=========================  =========
+``hk_sub_track``           12,000
+``hk_atomic_eng``          25,000
+``hk_excl_mon``            12,000
+``hk_fw``                  15,000
+``hk_sub_node`` (whole)    70,000
+=========================  =========
+
+Implementation figures
+----------------------
+
+Not yet measured.
