@@ -1,6 +1,6 @@
 # Hickory-AXI: lint, elaboration and test targets. Commands run from the repository root.
 # make lint | make elab | make test | make test-full | make coverage | make all
-# make perf (benchmark, not CI) | make regs | make synth | make synth-unit
+# make formal | make perf (benchmark, not CI) | make regs | make synth | make synth-unit
 
 CONFIGS := bringup_min smartnic_main
 RTL_SRCS := $(shell grep -v '^+' rtl/hk_rtl.f)
@@ -9,7 +9,7 @@ FMT_FLAGS := --indentation_spaces=2 --column_limit=100
 BUILD := build
 
 .PHONY: all lint lint-verilator lint-slang lint-verible elab test test-full coverage format clean synth \
-  synth-unit perf
+  synth-unit perf formal
 
 all: lint elab test
 
@@ -140,6 +140,11 @@ test-full:
 coverage:
 	COVERAGE=1 dv/run_tests.sh
 	dv/cov_report.sh
+
+# SymbiYosys proofs of the small control blocks with their bound checkers (dv/formal/run.sh);
+# fails unless every proof ends in PASS.
+formal:
+	dv/formal/run.sh
 
 # Benchmark of the requirements' performance targets at smartnic-main, fabric clock throughout
 # (every port on aclk): builds the smartnic-main testbench as the test target does and runs the
