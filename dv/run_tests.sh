@@ -227,12 +227,35 @@ done
 t_built=$(date +%s.%N)
 echo "build: $(elapsed "$t_start" "$t_built") s"
 
-# known_failures.txt: "<config or *> <test> [seed=<n>] <reason>" per line ("unit <unit> <reason>"
-# for a unit testbench), # starts a comment.
+# known_failures.txt: "<config or *> <test> [seed=<n>] expect=<signature> <reason>" per line
+# ("unit <unit> expect=<signature> <reason>" for a unit testbench), # starts a comment. The
+# signature is how the listed failure shows: "timeout" (the runner's time-out), or an extended
+# regular expression without spaces that must match a line of the run's log (for example
+# "^HK_PERF_[a-z0-9_]*_util.*FAIL" written as "^HK_PERF.*_util.*FAIL"). A listed run that fails
+# without its signature, or a line without one, is an ordinary failure.
 is_known() {
   [ -f "$KNOWN" ] || return 1
   awk -v c="$1" -v t="$2" -v s="seed=$3" '$0 !~ /^[[:space:]]*(#|$)/ && ($1 == c || $1 == "*") &&
     $2 == t && ($3 !~ /^seed=/ || $3 == s) { found = 1 } END { exit found ? 0 : 1 }' "$KNOWN"
+}
+
+# The signature of the listed failure of <config> <test> <seed>: printed, empty if none.
+known_sig() {
+  awk -v c="$1" -v t="$2" -v s="seed=$3" '$0 !~ /^[[:space:]]*(#|$)/ && ($1 == c || $1 == "*") &&
+    $2 == t && ($3 !~ /^seed=/ || $3 == s) {
+      for (i = 3; i <= NF; i++) if ($i ~ /^expect=/) { print substr($i, 8); exit }
+    }' "$KNOWN"
+}
+
+# A failed run shows its listed signature: $1 signature, $2 exit code, $3 log.
+sig_matches() {
+  local sig=$1 rc=$2 log=$3
+  [ -n "$sig" ] || return 1
+  if [ "$sig" = timeout ]; then
+    [ "$rc" -eq 124 ]
+  else
+    grep -qE -- "$sig" "$log"
+  fi
 }
 
 # One run: writes <log>.result with "PASS|FAIL <detail>" and prints one line.
@@ -279,8 +302,10 @@ run_one() {
     if [ $status = PASS ]; then
       status=KNOWN-PASS
       detail="listed in $KNOWN but passes"
-    else
+    elif sig_matches "$(known_sig "$cfg" "$test" "$seed")" "$rc" "$log"; then
       status=KNOWN-FAIL
+    else
+      detail="listed in $KNOWN, but not with its expected signature: $detail"
     fi
   fi
   echo "$status $detail" > "$log.result"
@@ -347,8 +372,10 @@ run_unit() {
     if [ $status = PASS ]; then
       status=KNOWN-PASS
       detail="listed in $KNOWN but passes"
-    else
+    elif sig_matches "$(known_sig unit "$unit" 0)" "$rc" "$log"; then
       status=KNOWN-FAIL
+    else
+      detail="listed in $KNOWN, but not with its expected signature: $detail"
     fi
   fi
   echo "$status $detail" > "$log.result"
