@@ -57,6 +57,9 @@ filesets:
       - rtl/xbar/hk_xbar_req.v
       - rtl/xbar/hk_xbar_resp.v
       - rtl/sub/hk_sub_port.v
+      - rtl/sub/hk_sub_range.v
+      - rtl/sub/hk_sub_track_dir.v
+      - rtl/sub/hk_sub_track.v
       - rtl/wconv/hk_wconv_slots.v
       - rtl/wconv/hk_wconv_up_conv.v
       - rtl/wconv/hk_wconv_dn_split.v

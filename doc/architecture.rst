@@ -330,8 +330,15 @@ Port-side conversion and subordinate-side units
 * Inside ``hk_sub_node``: request and response crossbars -> ``hk_fw`` (the firewall, at every
   subordinate; it adds no cycle) -> ``hk_atomic_eng`` (if the
   subordinate lacks native atomics, ``HK_SUB_NATIVE_ATOMIC[s] = 0``) -> ``hk_excl_mon`` (if it
-  lacks native exclusives, ``HK_SUB_NATIVE_EXCL[s] = 0``) -> ``hk_sub_port``. The monitor sees
-  the engine's read-modify-write writes and clears overlapping monitors on them.
+  lacks native exclusives, ``HK_SUB_NATIVE_EXCL[s] = 0``, and supports them,
+  ``HK_SUB_EXCL_NONE[s] = 0``; with ``HK_SUB_EXCL_NONE[s] = 1`` an exclusive passes as a
+  normal access, AxLOCK 0, and gets the subordinate's OKAY) -> tracker point ->
+  ``hk_sub_port``. The in-flight tracker ``hk_sub_track`` beside the tracker point records
+  every request accepted there until its last response (``HK_SUB_TRK_RD`` /
+  ``HK_SUB_TRK_WR`` entries, the node's acceptance capability) and tells the engine and the
+  monitor which older transactions overlap a request, so that they hold only the requests
+  that a hazard concerns (subordinate node page). The monitor sees the engine's
+  read-modify-write writes and clears overlapping monitors on them.
 * The converters have the same discrete AXI signal set on both sides (``s_*`` towards the
   manager, ``m_*`` towards the subordinate), so they chain in either order; the
   subordinate-side units have the packed fabric streams of ``hk_sub_port`` on both sides.

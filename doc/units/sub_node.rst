@@ -98,18 +98,18 @@ read and write pass the tracker point like any request and are tracked like them
 
 Outputs (all from registers, or from registers and the query inputs through comparators):
 
-==========================  =====================================================================
-Port                        Meaning
-==========================  =====================================================================
-``rd_full_o``, ``wr_full_o``  no free entry of that direction (registered)
-``rd_free_o[TRK_RD]``,      one-hot or zero: the entry that retires in this cycle (combinational
-``wr_free_o[TRK_WR]``       from the response handshake and the ID compare)
-``q_*`` per query port      for the request at the query port's inputs (AxADDR, AxLEN, AxSIZE,
-                            AxBURST, fabric ID): ``q_rd_ovl_o`` / ``q_wr_ovl_o``, the valid entries
-                            that overlap it; ``q_rd_fid_o`` / ``q_wr_fid_o``, the valid entries
-                            with its fabric ID; none of them includes an entry that retires in
-                            this cycle
-==========================  =====================================================================
+==============================  ====================================================================
+Port                            Meaning
+==============================  ====================================================================
+``rd_full_o``, ``wr_full_o``    no free entry of that direction (registered)
+``rd_free_o[TRK_RD]``,          one-hot or zero: the entry that retires in this cycle (combinational
+``wr_free_o[TRK_WR]``           from the response handshake and the ID compare)
+``q_*`` per query port          for the request at the query port's inputs (AxADDR, AxLEN, AxSIZE,
+                                AxBURST, fabric ID): ``q_rd_ovl_o`` / ``q_wr_ovl_o``, the valid
+                                entries that overlap it; ``q_rd_fid_o`` / ``q_wr_fid_o``, the valid
+                                entries with its fabric ID; none of them includes an entry that
+                                retires in this cycle
+==============================  ====================================================================
 
 Query ports (``hk_sub.vh``): ``HK_TRK_Q_ATOMIC`` wired by the node to the atomic engine's
 ``s_aw`` request, ``HK_TRK_Q_EXCL_AR`` and ``HK_TRK_Q_EXCL_AW`` to the monitor's ``s_ar`` and
@@ -125,6 +125,84 @@ an ``FID_W``-bit compare per entry on the registered response of ``hk_sub_port``
 
 Area budget (smartnic-main parameters, ``make synth-unit``): at most 12,000 cells; the unit's
 measured figure is in section "Implementation figures".
+
+Tracker implementation
+----------------------
+
+Files: ``hk_sub_range`` (the range of one request), ``hk_sub_track_dir`` (the entries of one
+direction: allocation, retirement, queries) and ``hk_sub_track`` (two ``hk_sub_range`` for the
+allocations, ``NUM_Q`` for the query ports, one ``hk_sub_track_dir`` per direction).
+
+Ports of ``hk_sub_track`` (parameters ``FID_W``, ``ADDR_W``, ``TRK_RD``, ``TRK_WR``,
+``TAG_W``, ``NUM_Q``; query port q at ``[q*width +: width]`` of a packed vector):
+
+==============================================  ====================================================
+Port                                            Meaning
+==============================================  ====================================================
+``clk_i``, ``rst_ni``                           fabric clock, asynchronous reset (active low)
+``ar_hs_i``, ``ar_fid_i``                       AR handshake at the tracker point, its fabric ID
+``ar_addr_i``, ``ar_len_i``                     its ARADDR, ARLEN
+``ar_size_i``, ``ar_burst_i``                   its ARSIZE, ARBURST
+``aw_hs_i``, ``aw_fid_i``                       AW handshake at the tracker point, its fabric ID
+``aw_addr_i``, ``aw_len_i``                     its AWADDR, AWLEN
+``aw_size_i``, ``aw_burst_i``                   its AWSIZE, AWBURST
+``r_hs_i``, ``r_last_i``, ``r_id_i``            R handshake at the tracker point, RLAST, RID
+``b_hs_i``, ``b_id_i``                          B handshake at the tracker point, BID
+``rd_full_o``, ``wr_full_o``                    no free entry of that direction (registers)
+``rd_free_o[TRK_RD]``, ``wr_free_o[TRK_WR]``    the entry that retires in this cycle
+``q_addr_i[NUM_Q*ADDR_W]``                      per query port: AxADDR
+``q_len_i[NUM_Q*8]``, ``q_size_i[NUM_Q*3]``     per query port: AxLEN, AxSIZE
+``q_burst_i[NUM_Q*2]``                          per query port: AxBURST
+``q_fid_i[NUM_Q*FID_W]``                        per query port: fabric ID
+``q_rd_ovl_o[NUM_Q*TRK_RD]``                    the valid read entries that overlap the query
+``q_wr_ovl_o[NUM_Q*TRK_WR]``                    the valid write entries that overlap the query
+``q_rd_fid_o[NUM_Q*TRK_RD]``                    the valid read entries with the query's ID
+``q_wr_fid_o[NUM_Q*TRK_WR]``                    the valid write entries with the query's ID
+==============================================  ====================================================
+
+Elaboration checks: ``FID_W`` 1..32, ``ADDR_W`` 13..64, ``TRK_RD`` and ``TRK_WR`` 2..32,
+``TAG_W`` 1..``ADDR_W - 12``, ``NUM_Q`` at least 1.
+
+Pipeline. The tracker has no register on the request path and adds no cycle: an allocation
+writes its entry at the clock edge that ends the handshake, so the entry is valid, and seen by
+the queries, from the next cycle. A user that takes a snapshot in the cycle in which an older
+request of the direction it waits for passes the tracker point does not see that request's
+entry; the take rules of the ordering section below keep such a request from being older (the
+atomic engine takes only while its ``m_aw`` shows no request; a read and a write in flight at
+the same time are unordered in AXI).
+
+* Allocation: the lowest free entry is the lowest set bit of the inverted valid vector
+  (``x & (~x + 1)``), computed from registers only. ``qpos`` is the population count, a
+  balanced adder tree of ``clog2(TRK)`` levels, of the valid entries whose ID equals the
+  allocation's, less one when the entry that retires in the same cycle is one of them (an AND
+  of the one-hot free vector with those compares, then a decrement selected by it).
+* Full flags: ``full`` is registered from the next valid vector (every entry valid after this
+  cycle's allocation and retirement). An entry that retires in a cycle is free for an
+  allocation from the next cycle; a node with all entries in use therefore accepts a request
+  one cycle after a retirement, and a node below capacity accepts one request per cycle and
+  direction.
+* Retirement: per entry, ``valid``, an ``FID_W``-bit equality of the entry's ID with the
+  response's ID, and ``qpos = 0``; the handshake (``r_hs_i && r_last_i``, ``b_hs_i``) is the
+  last AND. The response's valid, ID and RLAST come from ``hk_sub_port``'s B and R slice
+  registers (full mode) and the entries are registers, so the only late input is the response
+  crossbar's ready inside the handshake. The other valid entries of that ID decrement
+  ``qpos``.
+* Queries: ``hk_sub_range`` (a shift of AxLEN by AxSIZE, a 16-bit add of the page offset and
+  the span, the tag's XOR fold), then per entry a ``TAG_W``-bit equality, two 6-bit magnitude
+  compares and an ``FID_W``-bit equality, and last the AND with ``valid`` and not retiring.
+  The free vector, with the response crossbar's ready in it, enters only that last AND.
+
+Timing argument: the query path is about 12 gate levels (range about 6, compares about 4, the
+ANDs 2) from the query inputs, which come from the firewall's input register or from the
+engine's output, to the user's snapshot register. The retirement path is the registered
+response ID through about 4 levels of compare, then the handshake AND, to the entries' ``valid``
+and ``qpos`` registers and to the users. The allocation path is the allocation's ID through the
+compares and the count tree (about 10 levels) to the new entry's ``qpos`` register. The
+figures of section "Implementation figures" give the measured worst slack.
+
+Reset: ``valid``, ``qpos`` and the full flags are reset; an entry's ID, tag, lines and wild flag
+are datapath registers written at allocation (enable: the allocation's one-hot select) and read
+only while the entry is valid.
 
 Ordering rules of the node
 --------------------------

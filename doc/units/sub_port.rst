@@ -47,6 +47,12 @@ arbitration starts from the slice output registers. In bypass mode a channel is 
 stability rules of the AXI handshake rest on the unit on the other side: the crossbar's
 arbiters hold a grant until it is taken.
 
+In ``hk_sub_node`` the AW and AR inputs are the tracker point (subordinate node page, "In-flight
+tracker"): the node holds ``aw_valid_i`` / ``ar_valid_i`` low, and the ready it passes up, while
+the tracker has no free entry of that direction, and the tracker allocates on the handshakes
+there. It retires entries on the handshakes of ``b_valid_o`` and of ``r_valid_o`` with RLAST,
+whose valid, ID and RLAST are the slice's output registers in full mode.
+
 Hazards
 -------
 

@@ -1,37 +1,45 @@
-// hk_sub_node: fabric side of one subordinate port.
-// Function: on the packed fabric streams from the request and response crossbars, the address
-// firewall hk_fw (denied requests answered with DECERR, never forwarded), then the atomic
-// engine hk_atomic_eng (NATIVE_ATOMIC = 0: the subordinate does not execute AWATOP itself),
-// then the exclusive monitor hk_excl_mon (NATIVE_EXCL = 0: the subordinate has no exclusive
-// monitor of its own), then hk_sub_port (slices, unpacking to AXI). The monitor sees the
-// engine's read-modify-write writes and clears the monitors they overlap. A unit that the
-// subordinate does not need is not instantiated (its place is wired through).
-// Latency: hk_sub_port's, plus one cycle per channel for each instantiated unit on
-// pass-through traffic, except: the firewall adds none; the monitor behind the engine adds none on AR; with
-// hk_sub_port's R and B slices in full mode, neither unit adds a cycle on R, and the engine none
-// on B (at the units' instances; unit pages of the atomic engine and the exclusive monitor).
+// hk_sub_node: fabric side of one subordinate port (subordinate node page).
+// Function: on the fabric streams, the firewall hk_fw (denials answered with DECERR, never
+// forwarded), the atomic engine hk_atomic_eng (NATIVE_ATOMIC = 0), the exclusive monitor
+// hk_excl_mon (NATIVE_EXCL = 0; EXCL_NONE, no exclusive support below, is not built yet: it
+// is instantiated as NATIVE_EXCL says), then the tracker
+// point and hk_sub_port (slices, unpacking to AXI). The in-flight tracker hk_sub_track records
+// the requests accepted at the tracker point until their last response, holds AR / AW there
+// while all entries of that direction are in use, and tells the engine and the monitor which
+// older transactions overlap a request. A unit not needed is wired through.
+// Latency: hk_sub_port's, plus one cycle per channel for each instantiated unit on pass-through
+// traffic, except: the firewall and the tracker add none; the monitor behind the engine none on
+// AR; with hk_sub_port's R and B slices in full mode, neither unit adds a cycle on R, and the
+// engine none on B (unit pages of the atomic engine and the exclusive monitor).
 // Handshakes: valid/ready streams on the fabric side; AXI valid/ready on the subordinate side.
-// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NATIVE_EXCL and NATIVE_ATOMIC 0 or 1;
-// EXCL_MONITORS 1..64; OUT_MAX: transactions of one direction that can be in flight at the
-// subordinate (managers times outstanding per manager); NUM_MGR, FW_REGIONS as hk_fw; the
-// others as hk_sub_port.
+// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NATIVE_EXCL, NATIVE_ATOMIC, EXCL_NONE 0 or 1 (not
+// NATIVE_EXCL and EXCL_NONE both); EXCL_MONITORS 1..64; OUT_MAX: transactions of a direction in
+// flight at the subordinate; TRK_RD, TRK_WR 2..32, TRK_TAG_W 1..ADDR_W-12 (tracker); NUM_MGR,
+// FW_REGIONS, FW_RESET_ALLOW (1: the reset table allows all, 0: denies all until the first
+// commit) as hk_fw; ATOMIC_SLOTS as hk_atomic_eng; the others as hk_sub_port.
 `default_nettype none
 
 module hk_sub_node #(
-    parameter integer       FID_W         = 4,
-    parameter integer       MGR_IDX_W     = 1,
-    parameter integer       NUM_MGR       = 2,
-    parameter integer       RID_W         = 2,
-    parameter integer       MGR_ID_W      = 4,
-    parameter integer       ADDR_W        = 32,
-    parameter integer       DATA_W        = 64,
-    parameter integer       USER_W        = 1,
-    parameter         [4:0] SLICE         = 5'b11111,
-    parameter integer       NATIVE_EXCL   = 1,
-    parameter integer       NATIVE_ATOMIC = 1,
-    parameter integer       EXCL_MONITORS = 2,
-    parameter integer       FW_REGIONS    = 4,
-    parameter integer       OUT_MAX       = 8
+    parameter integer       FID_W          = 4,
+    parameter integer       MGR_IDX_W      = 1,
+    parameter integer       NUM_MGR        = 2,
+    parameter integer       RID_W          = 2,
+    parameter integer       MGR_ID_W       = 4,
+    parameter integer       ADDR_W         = 32,
+    parameter integer       DATA_W         = 64,
+    parameter integer       USER_W         = 1,
+    parameter         [4:0] SLICE          = 5'b11111,
+    parameter integer       NATIVE_EXCL    = 1,
+    parameter integer       NATIVE_ATOMIC  = 1,
+    parameter integer       EXCL_MONITORS  = 2,
+    parameter integer       FW_REGIONS     = 4,
+    parameter integer       OUT_MAX        = 8,
+    parameter integer       TRK_RD         = 8,
+    parameter integer       TRK_WR         = 8,
+    parameter integer       TRK_TAG_W      = 20,
+    parameter integer       ATOMIC_SLOTS   = 2,
+    parameter integer       EXCL_NONE      = 0,
+    parameter integer       FW_RESET_ALLOW = 1
 ) (
     // Clock and reset
     clk_i,
@@ -116,6 +124,7 @@ module hk_sub_node #(
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
   `include "hk_fw.vh"
+  `include "hk_sub.vh"
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -209,6 +218,18 @@ module hk_sub_node #(
     if ((NATIVE_ATOMIC != 0) && (NATIVE_ATOMIC != 1)) begin : g_err_native_atomic
       initial begin
         $display("ERROR: hk_sub_node: NATIVE_ATOMIC = %0d must be 0 or 1", NATIVE_ATOMIC);
+        $finish;
+      end
+    end
+    if ((EXCL_NONE != 0) && (EXCL_NONE != 1)) begin : g_err_excl_none
+      initial begin
+        $display("ERROR: hk_sub_node: EXCL_NONE = %0d must be 0 or 1", EXCL_NONE);
+        $finish;
+      end
+    end
+    if ((EXCL_NONE == 1) && (NATIVE_EXCL == 1)) begin : g_err_excl_native_none
+      initial begin
+        $display("ERROR: hk_sub_node: NATIVE_EXCL and EXCL_NONE must not both be 1");
         $finish;
       end
     end
@@ -534,6 +555,120 @@ module hk_sub_node #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
+  // Tracker point: the request handshake between the sbn_e_ streams and hk_sub_port. The
+  // tracker's registered full flags hold AR / AW here (valid down and ready up), so a request
+  // is accepted only with a free entry of its direction; W is not gated (its AW was accepted).
+  // Responses are observed on hk_sub_port's B and R outputs, registers in full slice mode.
+  // ---------------------------------------------------------------------------------------
+  wire sbn_p_aw_valid;
+  wire sbn_p_aw_ready;
+  wire sbn_p_ar_valid;
+  wire sbn_p_ar_ready;
+  wire sbn_trk_rd_full;
+  wire sbn_trk_wr_full;
+
+  assign sbn_p_aw_valid = sbn_e_aw_valid && !sbn_trk_wr_full;
+  assign sbn_e_aw_ready = sbn_p_aw_ready && !sbn_trk_wr_full;
+  assign sbn_p_ar_valid = sbn_e_ar_valid && !sbn_trk_rd_full;
+  assign sbn_e_ar_ready = sbn_p_ar_ready && !sbn_trk_rd_full;
+
+  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
+  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
+  // that overlap the port's request and those with its fabric ID.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the atomic engine and the exclusive monitor.
+  (* maybe_unused *)
+  wire [TRK_RD-1:0] sbn_trk_rd_free;
+  (* maybe_unused *)
+  wire [TRK_WR-1:0] sbn_trk_wr_free;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Query inputs: the atomic engine's s_aw request (the firewall's m_aw), the monitor's s_ar
+  // and s_aw requests (the engine's m_ar and m_aw).
+  wire [HK_TRK_NUM_Q*ADDR_W-1:0] sbn_trk_q_addr;
+  wire [HK_TRK_NUM_Q*HK_LEN_W-1:0] sbn_trk_q_len;
+  wire [HK_TRK_NUM_Q*HK_SIZE_W-1:0] sbn_trk_q_size;
+  wire [HK_TRK_NUM_Q*HK_BURST_W-1:0] sbn_trk_q_burst;
+  wire [HK_TRK_NUM_Q*FID_W-1:0] sbn_trk_q_fid;
+
+  assign sbn_trk_q_addr[HK_TRK_Q_ATOMIC*ADDR_W+:ADDR_W] = sbn_f_aw_payload[HK_AX_ADDR_LSB+:ADDR_W];
+  assign sbn_trk_q_len[HK_TRK_Q_ATOMIC*HK_LEN_W+:HK_LEN_W] =
+      sbn_f_aw_payload[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign sbn_trk_q_size[HK_TRK_Q_ATOMIC*HK_SIZE_W+:HK_SIZE_W] =
+      sbn_f_aw_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  assign sbn_trk_q_burst[HK_TRK_Q_ATOMIC*HK_BURST_W+:HK_BURST_W] =
+      sbn_f_aw_payload[HK_AX_BURST_LSB+:HK_BURST_W];
+  assign sbn_trk_q_fid[HK_TRK_Q_ATOMIC*FID_W+:FID_W] = sbn_f_aw_id;
+
+  assign sbn_trk_q_addr[HK_TRK_Q_EXCL_AR*ADDR_W+:ADDR_W] = sbn_a_ar_payload[HK_AX_ADDR_LSB+:ADDR_W];
+  assign sbn_trk_q_len[HK_TRK_Q_EXCL_AR*HK_LEN_W+:HK_LEN_W] =
+      sbn_a_ar_payload[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign sbn_trk_q_size[HK_TRK_Q_EXCL_AR*HK_SIZE_W+:HK_SIZE_W] =
+      sbn_a_ar_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  assign sbn_trk_q_burst[HK_TRK_Q_EXCL_AR*HK_BURST_W+:HK_BURST_W] =
+      sbn_a_ar_payload[HK_AX_BURST_LSB+:HK_BURST_W];
+  assign sbn_trk_q_fid[HK_TRK_Q_EXCL_AR*FID_W+:FID_W] = sbn_a_ar_id;
+
+  assign sbn_trk_q_addr[HK_TRK_Q_EXCL_AW*ADDR_W+:ADDR_W] = sbn_a_aw_payload[HK_AX_ADDR_LSB+:ADDR_W];
+  assign sbn_trk_q_len[HK_TRK_Q_EXCL_AW*HK_LEN_W+:HK_LEN_W] =
+      sbn_a_aw_payload[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign sbn_trk_q_size[HK_TRK_Q_EXCL_AW*HK_SIZE_W+:HK_SIZE_W] =
+      sbn_a_aw_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  assign sbn_trk_q_burst[HK_TRK_Q_EXCL_AW*HK_BURST_W+:HK_BURST_W] =
+      sbn_a_aw_payload[HK_AX_BURST_LSB+:HK_BURST_W];
+  assign sbn_trk_q_fid[HK_TRK_Q_EXCL_AW*FID_W+:FID_W] = sbn_a_aw_id;
+
+  hk_sub_track #(
+      .FID_W (FID_W),
+      .ADDR_W(ADDR_W),
+      .TRK_RD(TRK_RD),
+      .TRK_WR(TRK_WR),
+      .TAG_W (TRK_TAG_W),
+      .NUM_Q (HK_TRK_NUM_Q)
+  ) u_track (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ar_hs_i   (sbn_e_ar_valid && sbn_e_ar_ready),
+      .ar_fid_i  (sbn_e_ar_id),
+      .ar_addr_i (sbn_e_ar_payload[HK_AX_ADDR_LSB+:ADDR_W]),
+      .ar_len_i  (sbn_e_ar_payload[HK_AX_LEN_LSB+:HK_LEN_W]),
+      .ar_size_i (sbn_e_ar_payload[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .ar_burst_i(sbn_e_ar_payload[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .aw_hs_i   (sbn_e_aw_valid && sbn_e_aw_ready),
+      .aw_fid_i  (sbn_e_aw_id),
+      .aw_addr_i (sbn_e_aw_payload[HK_AX_ADDR_LSB+:ADDR_W]),
+      .aw_len_i  (sbn_e_aw_payload[HK_AX_LEN_LSB+:HK_LEN_W]),
+      .aw_size_i (sbn_e_aw_payload[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .aw_burst_i(sbn_e_aw_payload[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .r_hs_i    (sbn_e_r_valid && sbn_e_r_ready),
+      .r_last_i  (sbn_e_r_payload[HK_R_LAST_LSB]),
+      .r_id_i    (sbn_e_r_id),
+      .b_hs_i    (sbn_e_b_valid && sbn_e_b_ready),
+      .b_id_i    (sbn_e_b_id),
+      .rd_full_o (sbn_trk_rd_full),
+      .wr_full_o (sbn_trk_wr_full),
+      .rd_free_o (sbn_trk_rd_free),
+      .wr_free_o (sbn_trk_wr_free),
+      .q_addr_i  (sbn_trk_q_addr),
+      .q_len_i   (sbn_trk_q_len),
+      .q_size_i  (sbn_trk_q_size),
+      .q_burst_i (sbn_trk_q_burst),
+      .q_fid_i   (sbn_trk_q_fid),
+      .q_rd_ovl_o(sbn_trk_q_rd_ovl),
+      .q_wr_ovl_o(sbn_trk_q_wr_ovl),
+      .q_rd_fid_o(sbn_trk_q_rd_fid),
+      .q_wr_fid_o(sbn_trk_q_wr_fid)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Subordinate-port slices.
   // ---------------------------------------------------------------------------------------
   hk_sub_port #(
@@ -546,8 +681,8 @@ module hk_sub_node #(
   ) u_sub_port (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .aw_valid_i    (sbn_e_aw_valid),
-      .aw_ready_o    (sbn_e_aw_ready),
+      .aw_valid_i    (sbn_p_aw_valid),
+      .aw_ready_o    (sbn_p_aw_ready),
       .aw_id_i       (sbn_e_aw_id),
       .aw_payload_i  (sbn_e_aw_payload),
       .w_valid_i     (sbn_e_w_valid),
@@ -557,8 +692,8 @@ module hk_sub_node #(
       .b_ready_i     (sbn_e_b_ready),
       .b_id_o        (sbn_e_b_id),
       .b_resp_o      (sbn_e_b_resp),
-      .ar_valid_i    (sbn_e_ar_valid),
-      .ar_ready_o    (sbn_e_ar_ready),
+      .ar_valid_i    (sbn_p_ar_valid),
+      .ar_ready_o    (sbn_p_ar_ready),
       .ar_id_i       (sbn_e_ar_id),
       .ar_payload_i  (sbn_e_ar_payload),
       .r_valid_o     (sbn_e_r_valid),

@@ -1510,7 +1510,13 @@ module hk_xbar (
           .NATIVE_ATOMIC(NATIVE_ATOMIC),
           .EXCL_MONITORS(HK_EXCL_MONITORS),
           .FW_REGIONS(HK_FW_REGIONS),
-          .OUT_MAX(SUB_OUT_MAX)
+          .OUT_MAX(SUB_OUT_MAX),
+          .TRK_RD(HK_SUB_TRK_RD),
+          .TRK_WR(HK_SUB_TRK_WR),
+          .TRK_TAG_W(HK_SUB_TRK_TAG_W),
+          .ATOMIC_SLOTS(HK_ATOMIC_SLOTS),
+          .EXCL_NONE(HK_SUB_EXCL_NONE[gs] ? 1 : 0),
+          .FW_RESET_ALLOW(HK_FW_RESET_ALLOW)
       ) u_sub_node (
           .clk_i          (aclk),
           .rst_ni         (top_fabric_rst_n),
