@@ -279,6 +279,10 @@ Error behaviour
   atomic that returns data) and never reaches the subordinate; its responses follow every older
   transaction at that subordinate (``doc/units/firewall.rst``). Each denial is an event to the
   fault log.
+* R beats of an atomic answered with an error (decode-error responder, firewall denial, atomic
+  engine for an illegal atomic), as many as a legal atomic of that AWLEN returns: AtomicLoad,
+  AtomicSwap and the reserved ``11xxxx`` codes ``AWLEN + 1`` beats, AtomicCompare
+  ``max(1, (AWLEN + 1) / 2)`` beats, AtomicStore none.
 * Subordinate responses (OKAY, EXOKAY, SLVERR, DECERR) pass to the manager unchanged.
 * A response whose fabric ID names a manager index that does not exist is accepted and dropped,
   so that a faulty subordinate cannot hang the crossbar; the protocol checker flags it.

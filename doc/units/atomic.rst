@@ -6,35 +6,60 @@ Function
 
 ``hk_atomic_eng`` (``rtl/atomic``) executes AXI atomic transactions (AWATOP not zero) for a
 subordinate that cannot (``HK_SUB_NATIVE_ATOMIC[s] = 0``). It sits in the subordinate node, on
-the fabric clock and at the fabric width, right after the crossbars:
-request/response crossbar -> ``hk_atomic_eng`` -> ``hk_excl_mon`` (if the subordinate lacks
-native exclusives) -> ``hk_sub_port``.
+the fabric clock and at the fabric width, between the firewall and the exclusive monitor
+(subordinate node page, "Function"):
+``hk_fw`` -> ``hk_atomic_eng`` -> ``hk_excl_mon`` -> [tracker point] -> ``hk_sub_port``.
 
 Each atomic (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare; AMBA AXI protocol
-specification, "Atomic transactions") is taken off the AW and W streams and run as a
-read-modify-write towards the subordinate: an AR for the target bytes, the operation on the
-returned data, then an AW and W with the result. The original data returns on R for
-AtomicLoad, AtomicSwap and AtomicCompare; the B comes after the write's B. All other traffic,
-exclusive accesses included, passes through as normal traffic, subject to the address-range
-hazard lock (below). Responses to the fabric merge the subordinate's B and R streams with the
-engine's own.
+specification, "Atomic transactions") is taken off the AW and W streams into one of
+``NUM_SLOTS`` slots and run as a read-modify-write towards the subordinate: an AR for the target
+bytes, the operation on the returned data, then an AW and W with the result. Up to
+``NUM_SLOTS`` atomics are in progress at once, each with its own address-range lock, its own
+snapshot of the older overlapping transactions in the node's in-flight tracker, and its own
+operand and result buffers; one pipelined ALU is shared by the slots. All other traffic,
+exclusive accesses included, passes through on wires, held only where it overlaps a lock
+(below). The engine's R and B responses merge with the responses from below.
 
-Modules: ``hk_atomic_eng`` (the unit: input registers, W-order FIFOs, the slot and its
-sequence), ``hk_atomic_rsp`` (the response merge, one on R and one on B), ``hk_atomic_dec``
-(classification and legality of an atomic AW, its lock range), ``hk_atomic_ovl`` (overlap of
-an AR or AW with the lock, one per channel), ``hk_atomic_order`` (per-ID in-flight and older-transaction counters),
-``hk_atomic_dp`` (operand capture, the operation, result beats).
+Modules:
+
+====================  ======================================================================
+Module                Job
+====================  ======================================================================
+``hk_atomic_eng``     the unit: slot allocation, AW/AR/W pass-through with the lock and park
+                      decisions, the W-order FIFOs, arbitration of the slots' AR, AW, W and
+                      responses, the R and B merges
+``hk_atomic_slot``    one atomic in progress: its state, lock range, tracker snapshot, fields,
+                      container buffer, original-value and result buffer
+``hk_atomic_dp``      the shared data path: the W and R lane shifts into a slot's buffers, the
+                      pipelined ALU, the W beats of a slot's result
+``hk_atomic_park``    the AR park buffer (``PARK`` entries)
+``hk_atomic_dec``     classification and legality of an atomic AW, its lock range
+``hk_atomic_ovl``     a request's byte range and its overlap with each slot's lock
+``hk_atomic_rsp``     the response merge, one on R and one on B
+====================  ======================================================================
 
 Ports
 -----
 
 The stream ports of the subordinate-side units in the architecture specification, section
 "Unit interfaces" (identical on ``hk_excl_mon``), packed as in ``rtl/include/hk_fabric.vh``:
-``clk_i, rst_ni``; upstream (from the crossbars) ``s_aw_*``, ``s_w_*``, ``s_b_*``, ``s_ar_*``,
+``clk_i, rst_ni``; upstream (from the firewall) ``s_aw_*``, ``s_w_*``, ``s_b_*``, ``s_ar_*``,
 ``s_r_*``; downstream (towards the exclusive monitor or ``hk_sub_port``) ``m_aw_*``, ``m_w_*``,
 ``m_b_*``, ``m_ar_*``, ``m_r_*``, each ``valid``/``ready``, IDs of ``FID_W`` bits, payloads of
 ``HK_AX_W``, ``HK_W_W``, 2 (B resp) and ``HK_R_W`` bits. The port table is in the exclusive
-monitor's unit page, section "Ports".
+monitor's unit page, section "Ports". The in-flight tracker's ports (subordinate node page,
+"In-flight tracker"):
+
+==========================  ==================================================================
+Port                        Meaning
+==========================  ==================================================================
+``trk_rd_ovl_i[TRK_RD]``    the tracker's read entries that overlap the request at ``s_aw``
+                            (query port ``HK_TRK_Q_ATOMIC``), without the entries that retire in
+                            this cycle
+``trk_wr_ovl_i[TRK_WR]``    the same for the write entries
+``trk_rd_free_i[TRK_RD]``   one-hot or zero: the read entry that retires in this cycle
+``trk_wr_free_i[TRK_WR]``   the same for the write entries
+==========================  ==================================================================
 
 Parameters
 ----------
@@ -49,9 +74,10 @@ Parameter          Meaning                                           smartnic-ma
 ``ADDR_W``         address width                                     40              32
 ``DATA_W``         fabric data width                                 256             64
 ``USER_W``         AxUSER width                                      8               2
-``NUM_SLOTS``      atomics in progress at once                       1               1
-``ID_OUT_MAX``     pass-through transactions in flight per fabric    32              4
-                   ID, at most
+``NUM_SLOTS``      atomics in progress at once (``HK_ATOMIC_SLOTS``) 4               2
+``TRK_RD``         the tracker's read entries (``HK_SUB_TRK_RD``)    32              8
+``TRK_WR``         the tracker's write entries (``HK_SUB_TRK_WR``)   32              8
+``PARK``           AR park buffer entries                            2               2
 ``WQ_DEPTH``       AWs whose W beats are not yet all passed, per     8               8
                    W-order FIFO
 ``R_REG``          1: R output register after the merge; 0: none     0               0
@@ -59,20 +85,14 @@ Parameter          Meaning                                           smartnic-ma
 ``B_REG``          the same on B                                     0               0
 =================  ================================================  ==============  ===========
 
-``NUM_SLOTS`` is 1 in this version: one atomic is in progress at a time, and an atomic that
-arrives while the slot is busy waits at the head of the AW channel (the AWs behind it wait with
-it; ARs keep flowing). Another value stops elaboration. ``ID_OUT_MAX`` sizes the per-ID
-counters of the hazard lock (``clog2(ID_OUT_MAX + 1)`` bits); the configuration's outstanding
-limit per manager and direction (``HK_MAX_OUT_RD``, ``HK_MAX_OUT_WR``) is the right value, and a
-count at the limit stalls its channel rather than overflow. ``R_REG`` and ``B_REG`` are set by
-the subordinate node (section "Response merge and output registers" below); in both shipped
-configurations they are 0. Defaults: ``NUM_SLOTS`` 1, ``ID_OUT_MAX`` 32, ``WQ_DEPTH`` 8,
-``R_REG`` 1, ``B_REG`` 1.
+Defaults: ``NUM_SLOTS`` 2, ``TRK_RD`` and ``TRK_WR`` 8, ``PARK`` 2, ``WQ_DEPTH`` 8, ``R_REG`` and
+``B_REG`` 1. ``R_REG`` and ``B_REG`` are set by the subordinate node (section "Response merge
+and output registers"); in both shipped configurations they are 0.
 
 Checks at elaboration (``ERROR: hk_atomic_eng: ...`` and ``$finish``): ``FID_W = MGR_IDX_W + 1
 + RID_W``; ``MGR_IDX_W``, ``RID_W`` at least 1; ``MGR_ID_W`` 1..32; ``ADDR_W`` 16..64;
-``DATA_W`` a power of two, 64..1024; ``USER_W`` 1..64; ``NUM_SLOTS`` = 1; ``ID_OUT_MAX`` at
-least 1; ``WQ_DEPTH`` at least 1; ``R_REG``, ``B_REG`` 0 or 1.
+``DATA_W`` a power of two, 64..1024; ``USER_W`` 1..64; ``NUM_SLOTS`` 1..8; ``TRK_RD``,
+``TRK_WR`` 1..64; ``PARK`` 1..4; ``WQ_DEPTH`` at least 1; ``R_REG``, ``B_REG`` 0 or 1.
 
 Atomic transactions executed
 ----------------------------
@@ -90,15 +110,19 @@ AWATOP            Transaction     IB         Legal (else: error, below)
 ``110000``        AtomicSwap      ``OB``     as AtomicStore
 ``110001``        AtomicCompare   ``OB / 2`` ``OB`` 2, 4, 8, 16 or 32; AWADDR aligned to ``IB``;
                                              if ``OB <= BB``: AWLEN 0; if ``OB > BB``: AWSIZE
-                                             = ``log2(BB)``, AWLEN + 1 = ``OB / BB``, and
-                                             AWBURST WRAP when AWADDR is not aligned to ``OB``
-                                             (INCR or WRAP when it is)
+                                             equal to ``log2(BB)`` (full-width beats),
+                                             AWLEN + 1 = ``OB / BB``, and AWBURST WRAP when
+                                             AWADDR is not aligned to ``OB`` (INCR or WRAP when
+                                             it is)
 other ``11xxxx``  reserved        -          never legal
 ================  ==============  =========  =================================================
 
-``e`` is AWATOP[3], the endianness of an AtomicStore or AtomicLoad (1 = big-endian); ``ooo`` is
-AWATOP[2:0]: ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN. On a 64-bit fabric an AtomicCompare of
-16 or 32 bytes spans 2 or 4 W beats; on a 256-bit fabric every legal atomic is one W beat.
+A multi-beat AtomicCompare must use full-width beats (the AMBA AXI protocol specification,
+"Atomic transactions": a transaction of more than one transfer has AWSIZE equal to the data bus
+width); one with a narrower AWSIZE is illegal, whatever its total size. ``e`` is AWATOP[3], the
+endianness of an AtomicStore or AtomicLoad (1 = big-endian); ``ooo`` is AWATOP[2:0]: ADD, CLR,
+EOR, SET, SMAX, SMIN, UMAX, UMIN. On a 64-bit fabric an AtomicCompare of 16 or 32 bytes spans 2
+or 4 W beats; on a 256-bit fabric every legal atomic is one W beat.
 
 Operands, with every value taken in memory byte order (byte 0 at the lowest address):
 
@@ -140,24 +164,39 @@ transaction, and the write-table bit keeps it different from every read at the s
 the engine recognizes its own R and B by the ID. The other AX fields (cache, prot, qos, region,
 user, manager ID) are copied from the atomic's AW; lock is 0 and atop 0.
 
-1. *Take*: the atomic AW leaves the AW input register into the slot; the hazard lock starts
-   (below). Its W beats are taken from the W stream (in AW order) into the container buffer.
-2. *Drain*: the engine waits until every older transaction has completed (hazard lock) and all
-   W beats of the atomic are in.
-3. *Read*: AR with ``ARADDR`` = AWADDR, ``ARSIZE = log2(min(IB, BB))``, ``ARLEN = IB / BB - 1``
-   if ``IB > BB`` else 0, ``ARBURST`` INCR. The R beats (1, or 2 for a 16-byte compare on a
-   64-bit fabric) are kept as returned (data and resp).
-4. *Compute*: five cycles (see "Pipeline").
-5. *Write* (skipped after a read error or a failed compare): AW with the read's address, size,
-   length and burst; W beats with the result in the byte lanes of the addressed bytes, WSTRB set
-   on exactly those bytes.
-6. *Respond*: for AtomicLoad, AtomicSwap, AtomicCompare the R beats of step 3 go to the fabric
-   as the subordinate returned them (data, resp), RLAST on the last, with the atomic's fabric
-   ID, as soon as the read has completed (before the write). That is the inbound beat count and
-   placement of the AMBA AXI protocol specification, "Atomic transactions": one beat when
-   ``IB <= BB`` (the original data in the byte lanes of the addressed bytes), ``IB / BB`` beats
-   otherwise (an AtomicCompare of ``AWLEN + 1`` beats returns half as many). The B goes to the
-   fabric after the write's B has arrived (or, without a write, after the read).
+1. *Reserve* (cycle 0): the atomic is at ``s_aw``, it overlaps no lock (otherwise it is held
+   like any AW, below), a slot is free and the input W-order FIFO has room. The lowest free slot
+   loads the atomic's fields and lock range; the lock holds from the next cycle. The atomic is
+   not yet accepted (``s_aw_ready`` low). An illegal atomic skips the reservation: it is taken
+   into a free slot at once, with no lock, no snapshot and no request below.
+2. *Take* (cycle 1 at the earliest): ``s_aw_ready`` high. The slot registers its *snapshot*,
+   the tracker's overlap vectors ``trk_rd_ovl_i`` and ``trk_wr_ovl_i`` for the atomic at
+   ``s_aw``. The take waits while an AR that was presented on ``m_ar`` in the reserve cycle and
+   not accepted is still unaccepted (it is older than the lock and is not withdrawn; once
+   accepted it is in the tracker). Every AW that passed before the atomic has been accepted on
+   ``m_aw`` (the atomic is at the head of AW, and the AW path is wires to the tracker point), so
+   every older write is in the tracker at the take; the AR taken in the reserve cycle is too,
+   and from cycle 1 the lock holds the overlapping ARs. From then on a snapshot bit is cleared
+   when ``trk_rd_free_i`` / ``trk_wr_free_i`` shows that entry retiring. The atomic's W beats
+   are taken from the W stream (in AW order) into the slot's container buffer.
+3. *Read*: when the snapshot is zero (every older overlapping transaction has completed), the
+   slot requests ``m_ar``: ``ARADDR`` = AWADDR, ``ARSIZE = log2(min(IB, BB))``,
+   ``ARLEN = IB / BB - 1`` if ``IB > BB`` else 0, ``ARBURST`` INCR. The R beats (1, or 2 for a
+   16-byte compare on a 64-bit fabric) are taken as they arrive: their original value ``V``
+   (the ``IB`` bytes at AWADDR, shifted to byte 0) goes into the slot's value buffer; for
+   AtomicLoad, AtomicSwap and AtomicCompare the beat goes on to the fabric in the same
+   handshake (data and RLAST as returned, EXOKAY turned into OKAY), for AtomicStore it is
+   consumed.
+4. *Compute*: after the last R beat and the last W beat, the slot requests the ALU (section
+   "Pipeline"); one slot enters per cycle. AtomicSwap and AtomicCompare finish in the issue
+   cycle (the result is a copy of W bytes, the compare equality is one 128-bit compare), the
+   arithmetic operations after three cycles. The result replaces ``V`` in the value buffer.
+5. *Write* (skipped after a read error or a failed compare): the slot requests ``m_aw`` with
+   the read's address, size, length and burst; then its W beats with the result in the byte
+   lanes of the addressed bytes, WSTRB set on exactly those bytes.
+6. *Respond*: the write's B, when it arrives with the atomic's ID, goes on to the fabric as
+   the atomic's B (EXOKAY turned into OKAY) and its handshake ends the lock and frees the slot.
+   Without a write (read error, failed compare, illegal atomic) the slot presents its own B.
 
 Responses, exactly:
 
@@ -170,12 +209,19 @@ read OKAY, write B error        read beats, OKAY                            the 
 read beat(s) with an error      read beats as returned, each with its own   resp of the first
                                 resp; no write                              beat with an error
 AtomicCompare, values differ    read beats, OKAY; no write                  OKAY
-not legal (table above)         ``AWLEN + 1`` beats for Load and Swap        SLVERR
-                                codes and reserved ``11xxxx`` codes,
-                                ``max(1, (AWLEN + 1) / 2)`` for Compare;
-                                data 0, SLVERR; nothing is sent to the
+not legal (table above)         the R-beat rule below, data 0, SLVERR,      SLVERR
+                                RLAST on the last; nothing is sent to the
                                 subordinate
 ==============================  ==========================================  =================
+
+R-beat rule, the same for every unit that answers an atomic with read data (this engine, the
+firewall's denial and the manager node's decode-error responder; architecture specification,
+"Error behaviour"): AtomicLoad, AtomicSwap and the reserved ``11xxxx`` codes get ``AWLEN + 1``
+beats, AtomicCompare gets ``max(1, (AWLEN + 1) / 2)`` beats, AtomicStore none. For a legal
+atomic this is the engine's read: one beat when ``IB <= BB`` (the original data in the byte lanes
+of the addressed bytes), ``IB / BB`` beats otherwise (an AtomicCompare of ``AWLEN + 1`` beats
+returns half as many). The engine presents an illegal atomic's R beats after its W beats have
+been dropped, and its B after the last of them.
 
 An EXOKAY from below (not expected: the engine's requests are not exclusive) counts as OKAY.
 
@@ -184,39 +230,46 @@ Address-range hazard lock
 
 The lock makes the atomic indivisible with respect to all traffic that passes the engine:
 
-* *Range*: the container ``[C, C + OB - 1]`` (at most 32 bytes, aligned).
-* *Younger traffic*: from the take until the write's B has arrived (or the read has completed
-  when there is no write), an AR or AW whose byte range overlaps the lock range is held at the
-  engine's output; it leaves after the lock ends. A request's range is computed as in
-  the exclusive monitor's unit page, section "Writes and overlap" (a superset of its bytes). The compare
-  uses the 4 KiB page and the offset in it: same page (address bits ``ADDR_W-1..12``) and
-  overlapping offsets; a request whose range runs past its 4 KiB page (illegal in AXI) counts
-  as overlapping. Non-overlapping requests pass while the lock is held. A held request holds
-  the requests behind it on its channel (AXI channels are in order here); the other channel
-  keeps flowing.
-* *Older traffic*: the atomic's read is issued only after every AR and AW that passed the
-  engine before the atomic's snapshot (below) has completed (RLAST, B). This waits for every
-  older transaction, not only the overlapping ones: the engine keeps no addresses of
-  transactions in flight, only a count per fabric ID, so "older and overlapping" is served by
-  the superset "older".
-* Snapshot: taken in the first cycle after the take in which no request that was being
-  presented on ``m_ar`` or ``m_aw`` at the take is still unaccepted (such a request was
-  presented before the lock and is not withdrawn; it counts as older). From the take on, a
-  request presented for the first time is checked against the lock.
+* *Range*: the container ``[C, C + OB - 1]`` (at most 32 bytes, aligned), one per slot, held
+  from the cycle after the reservation until the handshake of the write's B, or until the read
+  ends the atomic (read error, failed compare).
+* *Range of a request*: from AxADDR, AxLEN, AxSIZE, AxBURST, a superset of its bytes: INCR from
+  AxADDR aligned to AxSIZE to that plus ``(AxLEN + 1) << AxSIZE`` minus one, WRAP the wrap
+  container, FIXED one transfer (the exclusive monitor's unit page, section "Writes and
+  overlap"). It *overlaps* a lock when it is in the lock's 4 KiB page (address bits
+  ``ADDR_W-1..12``) and the offsets overlap, or whenever its range leaves its own page (illegal
+  in AXI): such a request overlaps every lock, including one on the next page that the request
+  runs into.
+* *Later ARs*: an AR at ``s_ar`` that overlaps a lock, or that has the fabric ID of a parked AR,
+  is *parked*: it is accepted into the park buffer (``PARK`` entries, its payload and range), so
+  that later ARs that overlap no lock pass it. A parked AR is presented on ``m_ar`` when it
+  overlaps no lock (the overlap is compared every cycle against the slots' locks, so a lock that
+  starts while it is parked holds it too) and no older parked AR has its ID; ARs of one ID leave
+  in their order. With the park buffer full, an AR that must be parked waits at ``s_ar`` (the
+  ARs behind it wait with it).
+* *Later AWs*: an AW at ``s_aw`` that overlaps a lock (an atomic included) stays at the head of
+  AW until the lock ends; the AWs behind it wait with it. Rule and cost: a held write's W beats
+  are at the head of the W stream from the firewall, ahead of every later write's, and AXI W
+  data carries no ID, so a later AW can pass a held one only if the held one's W beats are
+  buffered. That would take a W buffer for a whole burst per held AW (256 beats of
+  ``DATA_W`` bits: 8 KiB at smartnic-main, behind the RAM wrapper); it is not built. The AW
+  channel stalls only while an overlapping write waits, at most for one atomic's read and
+  write below the engine.
+* *Older traffic*: the atomic's read waits until its snapshot is zero: every read and write
+  entry of the tracker that overlapped the atomic at the take has retired. Non-overlapping
+  older traffic is not waited for. The tracker compares 64-byte lines with a folded page tag
+  (subordinate node page, "In-flight tracker"), so a snapshot may hold an entry that does not
+  overlap the bytes, never miss one that does.
+* Valid stability: a pass-through AR presented on ``m_ar`` and not accepted when a lock starts
+  stays presented until taken; it is older than the atomic and the take waits for it (step 2).
+  A pass-through AW never sees a lock start while it is presented, because a lock starts only
+  from the atomic at the head of AW.
 
-Per-ID counting: ``cnt[f]`` counts the pass-through transactions of fabric ID ``f`` in flight
-below the engine (``m_ar``/``m_aw`` handshake up, RLAST/B handshake down). At the snapshot
-``old[f] = cnt[f]`` for every ``f`` (completions of that cycle applied, issues of that cycle
-not). Responses of one ID return in issue order, so a completion of ``f`` while ``old[f] > 0``
-is an older transaction and decreases ``old[f]``. The drain ends when every ``old[f]`` is 0 (an
-OR tree over the per-ID non-zero flags). A completion of an ID with nothing in flight (a fault
-below) changes no counter. The counters cost ``2 * 2^FID_W * clog2(ID_OUT_MAX + 1)`` flops: 3,072 in
-smartnic-main, 96 in bringup-min.
-
-Resulting order: the atomic is ordered after every transaction that passed the engine before
-it, and before every overlapping transaction that arrives after it. An exclusive write counts as
-a normal write here, and the exclusive monitor below sees the engine's write (it clears the
-overlapping monitors).
+Resulting order: the atomic is ordered after every overlapping transaction that passed the
+engine before its reservation, and before every overlapping transaction that arrives after it.
+An exclusive write counts as a normal write here, and the exclusive monitor below sees the
+engine's write (it clears the overlapping monitors). Atomics with disjoint containers run
+concurrently; an atomic that overlaps another's lock waits at the head of AW like any write.
 
 Pass-through traffic
 --------------------
@@ -224,10 +277,12 @@ Pass-through traffic
 =====================================  ======  =================================================
 Path                                   Cycles  Stage
 =====================================  ======  =================================================
-AW, AR: ``s_`` handshake to ``m_``     1       input register (``hk_reg_slice``, full), then the
-                                               hazard check on its outputs
-W: ``s_`` handshake to ``m_``          1       input register; the beat leaves when its AW has
-                                               been forwarded (W-order FIFOs)
+AW, AR: ``s_`` handshake to ``m_``     0       wires; valid gated by the lock and park
+                                               decisions, computed from the request at ``s_``
+                                               (the firewall's register)
+AR from the park buffer                1 min.  the park register
+W: ``s_`` handshake to ``m_``          0       wires; the beat leaves when the W-order heads
+                                               say pass-through
 B, R: ``m_`` handshake to ``s_``       0       ``R_REG`` / ``B_REG`` 0 (shipped
                                                configurations): the merge with the engine's
                                                responses is a grant-held select, no register
@@ -235,177 +290,157 @@ B, R: ``m_`` handshake to ``s_``       0       ``R_REG`` / ``B_REG`` 0 (shipped
                                                (``hk_reg_slice``) after the merge
 =====================================  ======  =================================================
 
-One beat per cycle per channel. The engine's own AR and AW take the ``m_`` port when the slot
-requests it and no pass-through request is being presented unaccepted; a pass-through request
-is not presented while the slot requests. The engine's R and B responses have priority over
-pass-through responses (at most two R beats and one B per atomic), except over a pass-through
-response that is already presented and not yet taken (below).
+One beat per cycle per channel. The engine has no AW, AR or W input register: the firewall's
+input register is the node's only register on AW and AR above ``hk_sub_port`` (subordinate node
+page, "Latency budget"). On ``m_ar`` a request presented and not accepted keeps the port; else
+a slot's AR (round-robin among the slots), else a parked AR that may leave, else the AR at
+``s_ar``. On ``m_aw`` a pass-through AW presented and not accepted keeps the port; else a slot's
+AW (round-robin), else the AW at ``s_aw``. A slot requests each port once per atomic, so
+pass-through traffic loses at most ``NUM_SLOTS`` cycles per atomic on each.
+
+Write data order: an input W-order FIFO (atomic or pass-through, and the slot) is pushed at
+each ``s_aw`` handshake; an output W-order FIFO (engine or pass-through, and the slot) at each
+``m_aw`` handshake. A W burst at ``s_w`` goes to its slot's container buffer when the input
+head says atomic; a pass-through W burst leaves when both heads say pass-through; a slot's W
+beats leave when the output head names it. Both FIFOs are ``hk_fifo_sync`` of ``WQ_DEPTH``
+entries and pop on WLAST; a full FIFO stalls the AW that would push it. A slot issues its AW
+only with its result computed, so its W beats are ready when the output head reaches them.
 
 Response merge and output registers
 -----------------------------------
 
-``hk_atomic_rsp`` merges the engine's own response (R beats from the R beat buffer, B from the
-slot's response register) with the pass-through response from below, the engine's first:
+``hk_atomic_rsp`` merges the engine's own responses (a slot's B, an illegal atomic's R beats;
+one slot at a time, round-robin, an illegal atomic's R burst kept whole) with the responses
+from below, which include the engine's read beats of an AtomicLoad, AtomicSwap or
+AtomicCompare and the engine's write B, forwarded as the atomic's:
 
 * ``REG = 1`` (``R_REG``, ``B_REG`` = 1): the merge feeds an output register (``hk_reg_slice``,
   full); one cycle on the channel.
 * ``REG = 0``: no register; the output is a 2:1 select between the engine's registers and the
-  stream from below. A pass-through response presented and not taken holds the select (a
+  stream from below. A response from below presented and not taken holds the select (a
   one-bit register, set while it waits), so an engine response that becomes valid meanwhile
   waits behind it and the output stays stable, as the AMBA AXI protocol requires for a
-  response that waits for READY. The engine holds its own response until taken. The ready
-  towards below is the fabric's ready while the select is on pass-through: no state of the
-  engine lies between the two.
+  response that waits for READY. The engine holds its own response until taken.
 
 The subordinate node sets ``REG = 0`` on R where ``hk_sub_port``'s R slice is in full mode (the
 exclusive monitor between them passes R on wires behind the engine), and on B where the
-exclusive monitor's B register or ``hk_sub_port``'s B slice is in full mode. The paths then run
-from that register through the monitor's response substitution (an ID compare), the engine's
-ID compare for its own responses and the select, into the response crossbar and the reorder
-unit's input slice; the ready runs back from that slice through the crossbar's grant to the
-register below and to the in-flight counters of both units. The pre-placement timing of these
-paths is in section "Implementation figures".
+exclusive monitor's B register or ``hk_sub_port``'s B slice is in full mode.
 
-Pass-through responses are presented unchanged: a pass-through beat waiting for READY is
-stable because the register below holds it, and the monitor's substitution for it cannot change
-while it waits (the exclusive monitor's unit page, section "Latency and throughput").
-
-Write data order: an input W-order FIFO (one bit: atomic or pass-through) is pushed when an AW
-leaves the AW input register (forwarded, or taken into the slot); an output W-order FIFO (one
-bit: engine or pass-through) is pushed at each ``m_aw`` handshake. A W burst at the input goes
-to the slot when the input head says atomic; a pass-through W burst leaves when both heads say
-pass-through; the engine's W beats leave when the output head says engine. Both FIFOs are
-``hk_fifo_sync`` of ``WQ_DEPTH`` entries and pop on WLAST; a full FIFO stalls the AW that
-would push it.
-
-Response merge and per-ID order: an R beat from below whose ID is the slot's, while the slot
-waits for its read, is the engine's (kept, not forwarded); a B whose ID is the slot's while the
-slot waits for its write's B is the engine's. Every other response passes. The atomic's ID is
-used by no other outstanding transaction (AXI rule above), so taking the engine's responses
-out and inserting the atomic's own responses changes the order of no ID's responses.
+Per-ID order: an R beat from below whose ID is a slot's, while that slot waits for its read, is
+the engine's; a B whose ID is a slot's while that slot waits for its write's B is the engine's.
+Every other response passes. The atomic's ID is used by no other outstanding transaction (AXI
+rule above), so taking the engine's responses out or forwarding them as the atomic's changes
+the order of no ID's responses. The engine's own R beats (illegal atomics) may interleave with
+other IDs' beats from below, as AXI allows for different IDs.
 
 Pipeline
 --------
 
-One atomic at a time; the data path is a fixed sequence of registered steps, each a short
-logic depth for the 500 MHz fabric clock:
+The data path is shared by the slots; each step is a short logic depth for the 500 MHz fabric
+clock:
 
 =====  ========================================================================================
 Step   Work
 =====  ========================================================================================
-W      each atomic W beat is shifted by its lane offset into the 32-byte container buffer (the
-       byte-lane shift has its own register stage)
-R      each R beat of the engine's read is registered as returned (replayed on R later)
-E1     byte-lane shifts: ``V`` (16 bytes) from the R beats at the address offset; the compare
-       and swap halves and the operand from the container
-E2     operand preparation: byte reversal for big-endian, sign or zero extension to 64 bits by
-       size, the 128-bit equality of the original and the compare value
-E3     one 64-bit adder and the signed and unsigned 64-bit compares, in parallel (the 128-bit
-       compare equality is registered in E2)
-E4     the result selected by AWATOP (bitwise operations, max/min by the compare flags, sum,
-       swap or compare value), cut to the inbound bytes, byte reversal back to memory order for
-       big-endian
-E5     byte-lane shift of the result into the write beats and their strobes
+W      each atomic W beat is shifted by its container's lane offset (a byte-lane shifter on the
+       W stream) into its slot's 32-byte container buffer
+R      each R beat of a slot's read is shifted by the address's lane offset (a byte-lane shifter
+       on the R stream) into the slot's 16-byte value buffer
+E1     issue (one slot per cycle, round-robin): the slot's buffers selected; AtomicCompare: the
+       compare and swap halves of the container, the 128-bit equality with ``V``, the swap
+       value into the slot's result; AtomicSwap: ``D`` into the result; arithmetic: ``V`` and
+       ``D`` cut to the inbound bytes, byte-reversed for big-endian, registered
+E2     one 64-bit adder and the unsigned and signed 64-bit compares, in parallel (signed as
+       unsigned with the sign bit of the inbound size inverted)
+E3     the result selected by AWATOP (bitwise operations, max/min by the compare flags, sum),
+       cut to the inbound bytes, byte-reversed back for big-endian, into the slot's result
+Wout   the slot's result shifted into the byte lanes of its write beats, with the strobes (a
+       byte-lane shifter on the engine's W output)
 =====  ========================================================================================
 
-Latency of an atomic with no older traffic, cycles counted from the cycle in which it is taken
-from the AW input register (cycle 0); measured in a unit simulation with zero-latency responses
-and no backpressure: AW handshake at the engine's input, take one cycle later, AR 3, last R
-beat 4, R to the fabric 6, AW 11, W 12, B from below 13, B to the fabric 15 (with ``R_REG`` and
-``B_REG`` 1; with 0, as in the shipped configurations, R to the fabric and B to the fabric each
-come one cycle earlier, 5 and 14: the output register is not on the path; derived from the
-logic, not measured in the unit simulation):
-
-===========================================  ==================================================
-Event                                        Cycle
-===========================================  ==================================================
-snapshot (no older AR presented)             1
-engine's AR presented on ``m_ar``            3 at the earliest, and not before the cycle after
-                                             the atomic's last W beat entered the engine plus 1
-R beats to the fabric (``s_r`` valid)        2 cycles after the read's last R beat (1 with
-                                             ``R_REG`` 0)
-engine's AW presented on ``m_aw``            7 cycles after the read's last R beat
-engine's W beats                             from the cycle after its AW handshake (if no
-                                             older pass-through W burst is ahead of it)
-B to the fabric (``s_b`` valid)              2 cycles after the write's B (1 with ``B_REG`` 0)
-lock released                                the cycle after the write's B
-===========================================  ==================================================
+Latency of an atomic with no older overlapping traffic and no contention, derived from the RTL
+(not measured in a unit simulation), cycles from the reservation (cycle 0): take 1, the
+engine's AR 2, result 1 cycle (swap, compare) or 3 cycles (arithmetic) after both the last R
+beat and the last W beat are in, the engine's AW in the cycle after the result, its W beats from
+the cycle after the AW handshake, the atomic's B in the cycle of the write's B from below
+(``B_REG`` 0), the lock released in the cycle after that handshake. The R beats of a Load, Swap
+or Compare reach the fabric in the cycle they arrive from below (``R_REG`` 0).
 
 Buffers and state, and why
 --------------------------
 
-* Input registers AW, AR, W: ``hk_reg_slice`` in full mode (two entries each), full
-  throughput. Output registers B, R: the same with ``B_REG``, ``R_REG`` 1; with 0, a one-bit
-  hold register each (section "Response merge and output registers"): the path from the
-  register below runs through the select, one beat per cycle.
-* Slot: the atomic's ID and AX fields, state, container buffer (32 bytes), R beat buffer
-  (``max(1, 16 / BB)`` beats with resp), result beats (the same count), the lock range.
-  32 bytes are the largest outbound data (AtomicCompare), 16 the largest inbound.
-* Two W-order FIFOs of ``WQ_DEPTH`` entries of one bit.
-* Per-ID counters ``cnt`` and ``old`` and the total counters (hazard lock, above).
+* Per slot: state, the atomic's ID and AX fields, the lock range (page and two 12-bit offsets),
+  the snapshot (``TRK_RD + TRK_WR`` bits), the container buffer (32 bytes, the largest outbound
+  data), the value buffer (16 bytes, the largest inbound data: ``V``, then the result), resp of
+  the first read error. No R beat buffer: the engine's read beats are forwarded as they arrive.
+* The ALU's stage registers: 2 x 64 bits after E1, 3 x 64 bits and two flags after E2.
+* AR park buffer: ``PARK`` entries of the AR's ID, payload and range offsets. Two entries let
+  one ID's held AR and one other held AR wait while the rest pass; a third held AR waits at
+  ``s_ar``.
+* Two W-order FIFOs of ``WQ_DEPTH`` entries of ``1 + clog2(NUM_SLOTS)`` bits.
+* No per-ID counters: the in-flight tracker of the node keeps the older transactions.
 
 Hazards and deadlock
 --------------------
 
-* Older traffic: the drain waits only for transactions already forwarded below the engine;
-  they complete without the engine (their W beats are ahead of the atomic's in the W stream,
-  and their responses go through the output registers, which the engine does not block for
-  long).
-* Younger overlapping traffic: held requests wait for the slot's write B, which depends only on
-  the subordinate. A held AW has no W-order entry yet, so its W beats wait at the W input; the
-  atomic's W beats are ahead of them (the atomic is older), so the slot never waits for them.
-* An atomic waiting for the slot holds the AW channel behind it; the slot in progress needs
+Every wait points from a younger request to an older one (subordinate node page, "Ordering
+rules of the node"):
+
+* A slot's read waits for tracker entries that were valid at its take: they are below the
+  engine and retire without it (their W beats are ahead of every later burst's in the W order,
+  their responses pass the merge, which the engine never blocks for long).
+* A parked AR or a held AW waits for the locks of older atomics; a lock ends with the write's B,
+  which depends only on the snapshot (older), the atomic's own W beats (ahead of the held AW's
+  in the W stream, because the atomic was accepted first) and the subordinate.
+* A slot's AW and W need ``m_aw`` and ``m_w``: a held AW is not presented, so it never occupies
+  ``m_aw``; the slot's W entry in the output W-order FIFO follows only older bursts, whose W
+  beats are ahead in the W stream or already in their slot.
+* An atomic waiting for a free slot holds the AW channel behind it; the slots in progress need
   nothing from that channel.
-* Valid stability: a pass-through request being presented is not withdrawn when a lock starts
-  (it is older by definition); the engine's own request is presented only while no
-  pass-through request is presented, and then stays until taken.
-* Reset: slot state, flags, counters and FIFO state are reset; data buffers have no reset.
+* Valid stability: a request presented on ``m_ar`` or ``m_aw`` keeps the port until taken; the
+  engine's own requests come from registers and stay until taken.
+* Reads that passed the engine before the reservation but are still held in the exclusive
+  monitor below (an exclusive read waiting for older writes) are not in the snapshot; they may
+  reach the subordinate during the lock. A read between the atomic's read and write sees the
+  value before the atomic, which is an order that the atomic allows.
+* Reset: slot states, locks, flags, snapshots, park valid bits and FIFO state are reset; data
+  buffers have no reset.
+
+Timing
+------
+
+The pass-through AR and AW valid paths run from the firewall's register through the range
+computation (a shift and a 16-bit add), ``NUM_SLOTS`` range compares and the park-ID compares,
+the port selection, then through the exclusive monitor into ``hk_sub_port``'s slice; the
+budget for this chain is about 1.2 ns of logic. The tracker's overlap vectors end in the slots'
+snapshot registers. The R and B paths from ``hk_sub_port``'s slices run through
+``NUM_SLOTS`` ID compares and the select. The ALU's heaviest stage is E2 (one 64-bit add and
+two 64-bit compares from registers into registers). Figures: section "Implementation figures".
 
 Implementation figures
 ----------------------
 
-Standalone synthesis with the OpenROAD flow on ASAP7 (slang front end, ``-noabc``), smartnic-main
-parameters (``FID_W`` 8, ``DATA_W`` 256, ``ID_OUT_MAX`` 32), then static timing of the synthesized
-netlist before placement at the slow corner, 2 ns clock, 400 ps input and output delays: 48,238
-cells, 6,694 um2 (the per-ID counters, 3,072 flops, are the largest part); worst slack register
-to register +0.87 ns (AW register through the lock overlap check and the issue handshake to a
-per-ID counter), input to register +0.76 ns, register to output +0.77 ns, input to output
-+0.96 ns; no failing endpoint. Not run: placement, routing, the fast corner.
-
-The subordinate node with the engine and the monitor (``hk_sub_node``, smartnic-main parameters
-of subordinate 4: ``FID_W`` 8, ``DATA_W`` 256, ``EXCL_MONITORS`` 8, ``OUT_MAX`` 256), the same
-flow and corner, 2 ns clock, input and output delays of 400 ps and, in brackets, of 600 ps (the
-unit synthesis constraints, 30% of the period): 71,089 cells; worst slack register to register
-+0.81 ns (the AR input register through the lock check to a per-ID counter, as in the engine
-alone), no failing endpoint. The paths of the response merge without registers (``R_REG``,
-``B_REG`` 0): ``hk_sub_port``'s R slice to the node's R outputs, 7 cells deep, +1.24 ns
-(+1.04 ns); the monitor's B register to the B outputs, 7 cells, +1.21 ns (+1.01 ns); the
-fabric's R ready to a per-ID counter of the engine (handshake, completion, counter update),
-14 cells, +0.94 ns (+0.74 ns); the B ready likewise, 14 cells, +0.98 ns (+0.78 ns). The output
-slack is what remains for the response crossbar and the reorder unit's input slice behind the
-node; the input slack for the crossbar's grant in front of the ready. With output registers on
-R and B (``R_REG``, ``B_REG`` 1), the same node: 75,404 cells, worst register to register
-+0.84 ns; R slice to the engine's per-ID counter 19 cells, +1.04 ns; ready to the engine's R
-register 7 cells, +1.29 ns (+1.09 ns). Not run: the whole design with the crossbar, placement,
-routing, the fast corner.
+Not yet measured for this design (``make synth-unit SYN_TOP=hk_atomic_eng`` at smartnic-main
+parameters; budget 25,000 cells, subordinate node page, "Area budgets per unit").
 
 Limitations
 -----------
 
-* One atomic in progress (``NUM_SLOTS`` = 1); a second one waits.
-* The drain waits for every older transaction, overlapping or not: an atomic behind a stream of
-  long-latency reads waits for them.
-* A held overlapping request blocks its channel for later, non-overlapping requests.
+* ``NUM_SLOTS`` atomics in progress; a further atomic waits at the head of AW.
+* A held overlapping AW blocks the AWs behind it (rule and cost above).
+* With ``PARK`` ARs parked, a further AR that must be parked blocks the ARs behind it.
 * The engine relies on the AXI rule that an atomic's ID is not used by another outstanding
   transaction; a manager that breaks it can have a response taken for the engine's.
 
 Observable properties
 ---------------------
 
-For checkers and tests: pass-through requests, beats and responses are unchanged and in order;
-every atomic gets exactly one B and, for Load, Swap and Compare, the R beats of the response
-table; memory after a sequence of atomics and normal accesses equals a reference model that
-performs each atomic indivisibly at its take, in the order above; no request that overlaps a
-lock range is on ``m_ar``/``m_aw`` between the take and the end of the lock, except the
-engine's own and requests that were being presented at the take; the engine's read is not
-issued while a transaction older than the snapshot is in flight below the engine.
+For checkers and tests: pass-through requests, beats and responses are unchanged and in order
+per ID; every atomic gets exactly one B and, for Load, Swap and Compare, the R beats of the
+R-beat rule; memory after a sequence of atomics and normal accesses equals a reference model
+that performs each atomic indivisibly between its take and its write, in the order above; no
+request that overlaps a lock range is on ``m_ar``/``m_aw`` from the cycle after the
+reservation to the end of the lock, except the engine's own and an AR that was being presented
+in the reservation cycle; the engine's read is not issued while an older transaction that
+overlaps the atomic is in flight below the engine. Older transactions that do not overlap the
+atomic may still be in flight when the engine's read leaves.
