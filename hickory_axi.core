@@ -69,7 +69,9 @@ filesets:
       - rtl/cdc/hk_axi_cdc.v
       - rtl/cdc/hk_apb_cdc.v
       - rtl/excl/hk_excl_mon.v
-      - rtl/atomic/hk_atomic_order.v
+      - rtl/atomic/hk_atomic_rng.v
+      - rtl/atomic/hk_atomic_park.v
+      - rtl/atomic/hk_atomic_slot.v
       - rtl/atomic/hk_atomic_dp.v
       - rtl/atomic/hk_atomic_dec.v
       - rtl/atomic/hk_atomic_ovl.v

@@ -34,7 +34,8 @@ Module                Job
                       pipelined ALU, the W beats of a slot's result
 ``hk_atomic_park``    the AR park buffer (``PARK`` entries)
 ``hk_atomic_dec``     classification and legality of an atomic AW, its lock range
-``hk_atomic_ovl``     a request's byte range and its overlap with each slot's lock
+``hk_atomic_rng``     a request's byte range in its 4 KiB page, and whether it leaves the page
+``hk_atomic_ovl``     the overlap of a range with each slot's lock
 ``hk_atomic_rsp``     the response merge, one on R and one on B
 ====================  ======================================================================
 
@@ -67,8 +68,9 @@ Parameters
 =================  ================================================  ==============  ===========
 Parameter          Meaning                                           smartnic-main   bringup-min
 =================  ================================================  ==============  ===========
-``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``        8               4
-``MGR_IDX_W``      manager index width                               3               1
+``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``        9               5
+``MGR_IDX_W``      manager index width (fabric managers: the         4               2
+                   managers and the debug manager)
 ``RID_W``          remapped ID width                                 4               2
 ``MGR_ID_W``       manager ID width                                  8               4
 ``ADDR_W``         address width                                     40              32

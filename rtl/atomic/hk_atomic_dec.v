@@ -59,8 +59,9 @@ module hk_atomic_dec #(
   end
 
   // AtomicStore, AtomicLoad, AtomicSwap: 1..8 bytes in one beat, aligned. AtomicCompare: 2..32
-  // outbound bytes, aligned to the inbound size, one beat up to the bus width, else full-width
-  // beats with WRAP when AWADDR is the upper half of the container.
+  // outbound bytes, aligned to the inbound size, one beat up to the bus width, else beats of
+  // exactly the bus width (AWSIZE = log2 of the bytes per beat; a narrower AWSIZE is illegal)
+  // with WRAP when AWADDR is the upper half of the container.
   always @(*) begin : p_legal
     reg std_ok;
     reg cmp_ok;
@@ -68,16 +69,17 @@ module hk_atomic_dec #(
     single = (osz_o <= BB_SZ3);
     std_ok = (dec_arith || dec_swap) && (len_i == 8'd0) && (size_i <= 3'd3) &&
         ((addr_lo_i[2:0] & dec_span[2:0]) == 3'd0);
-    cmp_ok = cmp_o && dec_opow && (osz_o != 3'd0) && (size_i <= BB_SZ3) &&
+    cmp_ok = cmp_o && dec_opow && (osz_o != 3'd0) &&
         ((addr_lo_i[4:0] & dec_span[5:1]) == 5'd0) &&
         (single ? (len_i == 8'd0) :
-         ((burst_i == HK_BURST_WRAP) ||
-          ((burst_i == HK_BURST_INCR) && ((addr_lo_i[4:0] & dec_span[4:0]) == 5'd0))));
+         ((size_i == BB_SZ3) && ((burst_i == HK_BURST_WRAP) ||
+          ((burst_i == HK_BURST_INCR) && ((addr_lo_i[4:0] & dec_span[4:0]) == 5'd0)))));
     legal_o = std_ok || cmp_ok;
     isz_o = cmp_o ? (osz_o - 3'd1) : size_i;
     nb2_o = (isz_o > BB_SZ3);
-    // R beats: the engine's read beats; for an illegal atomic the count of the AXI rules
-    // (AWLEN + 1, half of it for AtomicCompare).
+    // R beats of an illegal atomic (the R-beat rule of the unit page): AWLEN + 1, for
+    // AtomicCompare max(1, (AWLEN + 1) / 2); a legal atomic's are its read's beats, the same
+    // count.
     if (legal_o) begin
       rn_m1_o = {7'd0, nb2_o};
     end else if (cmp_o) begin

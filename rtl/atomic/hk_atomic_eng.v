@@ -1,38 +1,38 @@
 // hk_atomic_eng: atomic engine for a subordinate without native atomics (AWATOP != 0).
-// Function: an atomic AW is taken off the AW stream into the slot (one atomic at a time), its
-// W beats into the data path; after every older transaction has completed it issues an AR for
-// the target bytes (the atomic's fabric ID), computes the result (hk_atomic_dp) and issues an AW
-// and W with it; R returns the original data (AtomicLoad, Swap, Compare), B follows the write's
-// B. An illegal atomic gets SLVERR without any request below. Hazard lock: from the take until
-// the write's B, an AR or AW that overlaps the atomic's container is held; the others pass.
-// Pass-through traffic: AW, AR, W input registers (hk_reg_slice); W bursts follow AW order
-// through an input and an output W-order FIFO; the engine's R and B merged ahead of
-// pass-through responses (hk_atomic_rsp), into an output register (R_REG, B_REG = 1) or by a
-// grant-held select where the responses from below leave a register (0).
-// Latency: one cycle per channel for pass-through traffic (R, B: zero with R_REG, B_REG 0); an
-// atomic takes the drain, the read, five compute cycles, the write and one cycle to B.
-// Handshakes: valid/ready streams; m_aw_valid_o and m_ar_valid_o are held until taken (a
-// pass-through request presented when a lock starts is not withdrawn).
-// Ordering: hk_atomic_order counts pass-through transactions in flight per fabric ID and marks
-// those older than the atomic's snapshot; the read waits until none is left. hk_atomic_dec
-// classifies the atomic, hk_atomic_ovl checks AR and AW against the lock.
+// Function: up to NUM_SLOTS atomics in progress (hk_atomic_slot), each with its own lock on its
+// container, its snapshot of the older overlapping transactions in the node's in-flight
+// tracker, and its operand and result buffers; one shared pipelined ALU (hk_atomic_dp). An
+// atomic is reserved into a free slot at s_aw (lock on), taken one cycle later (snapshot),
+// read when its snapshot is zero, computed, written; its R beats (Load, Swap, Compare) and the
+// write's B are forwarded from below; an illegal atomic gets SLVERR without any request below.
+// Pass-through AW, AR, W: wires from s_ to m_, valid gated by the lock: an AR that overlaps a
+// lock (or has the ID of a parked AR) is parked (hk_atomic_park) so that later ARs pass; an AW
+// that overlaps a lock stays at the head of AW. W bursts follow AW order through an input and
+// an output W-order FIFO. The engine's own R and B merged with the responses from below
+// (hk_atomic_rsp): output register (R_REG, B_REG = 1) or grant-held select (0).
+// Latency: zero cycles on every pass-through channel (R, B: one with R_REG, B_REG 1); an atomic:
+// see the unit page, "Pipeline".
+// Handshakes: valid/ready streams; a request presented on m_ar or m_aw is held until taken.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; MGR_ID_W 1..32; ADDR_W 16..64; DATA_W a power of
-// two 64..1024; USER_W 1..64; NUM_SLOTS 1; ID_OUT_MAX, WQ_DEPTH >= 1; R_REG, B_REG 0 or 1.
+// two 64..1024; USER_W 1..64; NUM_SLOTS 1..8; TRK_RD, TRK_WR 1..64; PARK 1..4; WQ_DEPTH >= 1;
+// R_REG, B_REG 0 or 1.
 `default_nettype none
 
 module hk_atomic_eng #(
-    parameter integer FID_W      = 4,
-    parameter integer MGR_IDX_W  = 1,
-    parameter integer RID_W      = 2,
-    parameter integer MGR_ID_W   = 4,
-    parameter integer ADDR_W     = 32,
-    parameter integer DATA_W     = 64,
-    parameter integer USER_W     = 2,
-    parameter integer NUM_SLOTS  = 1,
-    parameter integer ID_OUT_MAX = 32,
-    parameter integer WQ_DEPTH   = 8,
-    parameter integer R_REG      = 1,
-    parameter integer B_REG      = 1
+    parameter integer FID_W     = 4,
+    parameter integer MGR_IDX_W = 1,
+    parameter integer RID_W     = 2,
+    parameter integer MGR_ID_W  = 4,
+    parameter integer ADDR_W    = 32,
+    parameter integer DATA_W    = 64,
+    parameter integer USER_W    = 2,
+    parameter integer NUM_SLOTS = 2,
+    parameter integer TRK_RD    = 8,
+    parameter integer TRK_WR    = 8,
+    parameter integer PARK      = 2,
+    parameter integer WQ_DEPTH  = 8,
+    parameter integer R_REG     = 1,
+    parameter integer B_REG     = 1
 ) (
     // Clock and reset
     clk_i,
@@ -84,7 +84,12 @@ module hk_atomic_eng #(
     m_r_valid_i,
     m_r_ready_o,
     m_r_id_i,
-    m_r_payload_i
+    m_r_payload_i,
+    // In-flight tracker (query port HK_TRK_Q_ATOMIC on the s_aw request)
+    trk_rd_ovl_i,
+    trk_wr_ovl_i,
+    trk_rd_free_i,
+    trk_wr_free_i
 );
 
   `include "hk_axi_defs.vh"
@@ -92,28 +97,19 @@ module hk_atomic_eng #(
 
   localparam integer BB = DATA_W / 8;  // bytes per beat
   localparam integer BB_SZ = $clog2(BB);
-  localparam integer NRB = (DATA_W >= 128) ? 1 : 128 / DATA_W;  // beats of 16 inbound bytes
-  localparam integer RIDX_W = $clog2(NRB + 1);
+  localparam integer NCH = (DATA_W >= 256) ? 1 : 256 / DATA_W;  // container chunks
+  localparam integer VCH = (DATA_W >= 128) ? 1 : 128 / DATA_W;  // value chunks
   localparam integer LO_W = (BB_SZ > 5) ? BB_SZ : 5;
-  localparam integer AX_SLC_W = HK_AX_W + FID_W;
+  localparam integer SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam integer PG_W = ADDR_W - 12;  // 4 KiB page number
+  localparam integer WQ_W = SLOT_W + 1;  // W-order entry: {slot, atomic / engine}
   localparam integer B_SLC_W = HK_B_W + FID_W;
   localparam integer R_SLC_W = HK_R_W + FID_W;
-  localparam integer PAGE_LSB = 12;  // 4 KiB pages
-  localparam [2:0] BB_SZ3 = BB_SZ[2:0];
 
-  // Slot states.
-  localparam integer ST_W = 4;
-  localparam [ST_W-1:0] ST_IDLE = 4'd0;  // no atomic
-  localparam [ST_W-1:0] ST_LOCK = 4'd1;  // lock on; an older presented AR is still unaccepted
-  localparam [ST_W-1:0] ST_DRAIN = 4'd2;  // older transactions and the atomic's W beats
-  localparam [ST_W-1:0] ST_RDREQ = 4'd3;  // the engine's AR is presented
-  localparam [ST_W-1:0] ST_RDATA = 4'd4;  // its R beats are awaited
-  localparam [ST_W-1:0] ST_CALC = 4'd5;  // hk_atomic_dp computes
-  localparam [ST_W-1:0] ST_WRREQ = 4'd6;  // the engine's AW is presented
-  localparam [ST_W-1:0] ST_WDATA = 4'd7;  // its W beats leave
-  localparam [ST_W-1:0] ST_BWAIT = 4'd8;  // its B is awaited
-  localparam [ST_W-1:0] ST_ILLW = 4'd9;  // illegal atomic: its W beats are dropped
-  localparam [ST_W-1:0] ST_RESP = 4'd10;  // B (and R beats) to the fabric
+  // Sources of m_ar.
+  localparam [1:0] ARS_PT = 2'd0;  // the AR at s_ar
+  localparam [1:0] ARS_PARK = 2'd1;  // a parked AR
+  localparam [1:0] ARS_ENG = 2'd2;  // a slot's read
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -166,6 +162,12 @@ module hk_atomic_eng #(
   output wire m_r_ready_o;  // R beat taken
   input wire [FID_W-1:0] m_r_id_i;  // fabric ID
   input wire [HK_R_W-1:0] m_r_payload_i;  // R payload
+  // In-flight tracker
+  input wire [TRK_RD-1:0] trk_rd_ovl_i;  // read entries overlapping the request at s_aw
+  input wire [TRK_WR-1:0] trk_wr_ovl_i;  // write entries overlapping the request at s_aw
+  input wire [TRK_RD-1:0] trk_rd_free_i;  // read entry retiring (one-hot or zero)
+  input wire [TRK_WR-1:0] trk_wr_free_i;  // write entry retiring (one-hot or zero)
+
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -202,9 +204,21 @@ module hk_atomic_eng #(
         $finish;
       end
     end
-    if (NUM_SLOTS != 1) begin : g_err_num_slots
+    if ((NUM_SLOTS < 1) || (NUM_SLOTS > 8)) begin : g_err_num_slots
       initial begin
-        $display("ERROR: hk_atomic_eng: NUM_SLOTS = %0d must be 1", NUM_SLOTS);
+        $display("ERROR: hk_atomic_eng: NUM_SLOTS = %0d must be 1..8", NUM_SLOTS);
+        $finish;
+      end
+    end
+    if ((TRK_RD < 1) || (TRK_RD > 64) || (TRK_WR < 1) || (TRK_WR > 64)) begin : g_err_trk
+      initial begin
+        $display("ERROR: hk_atomic_eng: TRK_RD %0d, TRK_WR %0d must be 1..64", TRK_RD, TRK_WR);
+        $finish;
+      end
+    end
+    if ((PARK < 1) || (PARK > 4)) begin : g_err_park
+      initial begin
+        $display("ERROR: hk_atomic_eng: PARK = %0d must be 1..4", PARK);
         $finish;
       end
     end
@@ -214,97 +228,120 @@ module hk_atomic_eng #(
         $finish;
       end
     end
-    if ((ID_OUT_MAX < 1) || (WQ_DEPTH < 1)) begin : g_err_depths
+    if (WQ_DEPTH < 1) begin : g_err_depth
       initial begin
-        $display("ERROR: hk_atomic_eng: ID_OUT_MAX %0d, WQ_DEPTH %0d must be >= 1", ID_OUT_MAX,
-                 WQ_DEPTH);
+        $display("ERROR: hk_atomic_eng: WQ_DEPTH %0d must be >= 1", WQ_DEPTH);
         $finish;
       end
     end
   endgenerate
 
-  // ---------------------------------------------------------------------------------------
-  // Input registers.
-  // ---------------------------------------------------------------------------------------
-  wire                ae_aw_valid;
-  wire [AX_SLC_W-1:0] ae_aw_data;
-  wire                ae_aw_ready;
-  wire                ae_ar_valid;
-  wire [AX_SLC_W-1:0] ae_ar_data;
-  wire                ae_ar_ready;
-  wire                ae_win_valid;
-  wire [  HK_W_W-1:0] ae_win_data;
-  wire                ae_win_ready;
+  // Index of the set bit of a one-hot vector (0 for zero).
+  function [SLOT_W-1:0] ae_idx;
+    input [NUM_SLOTS-1:0] oh;
+    integer k;
+    begin
+      ae_idx = {SLOT_W{1'b0}};
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        if (oh[k]) ae_idx = ae_idx | k[SLOT_W-1:0];
+      end
+    end
+  endfunction
 
-  hk_reg_slice #(
-      .W   (AX_SLC_W),
-      .MODE(HK_SLICE_FULL)
-  ) u_aw_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_aw_valid_i),
-      .in_ready_o (s_aw_ready_o),
-      .in_data_i  ({s_aw_id_i, s_aw_payload_i}),
-      .out_valid_o(ae_aw_valid),
-      .out_ready_i(ae_aw_ready),
-      .out_data_o (ae_aw_data)
+  // ---------------------------------------------------------------------------------------
+  // Slot outputs and inputs.
+  // ---------------------------------------------------------------------------------------
+  wire [        NUM_SLOTS-1:0] sl_free;
+  wire [        NUM_SLOTS-1:0] sl_rsv;
+  wire [        NUM_SLOTS-1:0] sl_lock_on;
+  wire [   NUM_SLOTS*PG_W-1:0] sl_lock_page;
+  wire [     NUM_SLOTS*12-1:0] sl_lock_lo;
+  wire [     NUM_SLOTS*12-1:0] sl_lock_hi;
+  wire [  NUM_SLOTS*FID_W-1:0] sl_fid;
+  wire [        NUM_SLOTS-1:0] sl_ret;
+  wire [NUM_SLOTS*HK_AX_W-1:0] sl_eng_ax;
+  wire [      NUM_SLOTS*6-1:0] sl_op;
+  wire [      NUM_SLOTS*3-1:0] sl_isz;
+  wire [      NUM_SLOTS*3-1:0] sl_osz;
+  wire [     NUM_SLOTS*12-1:0] sl_addr_lo;
+  wire [        NUM_SLOTS-1:0] sl_nb2;
+  wire [    NUM_SLOTS*256-1:0] sl_cbuf;
+  wire [    NUM_SLOTS*128-1:0] sl_vbuf;
+  wire [        NUM_SLOTS-1:0] sl_ar_req;
+  wire [        NUM_SLOTS-1:0] sl_rd_wait;
+  wire [        NUM_SLOTS-1:0] sl_rbeat;
+  wire [        NUM_SLOTS-1:0] sl_alu_req;
+  wire [        NUM_SLOTS-1:0] sl_aw_req;
+  wire [        NUM_SLOTS-1:0] sl_b_wait;
+  wire [        NUM_SLOTS-1:0] sl_rgen_valid;
+  wire [        NUM_SLOTS-1:0] sl_rgen_last;
+  wire [        NUM_SLOTS-1:0] sl_bgen_valid;
+  wire [      NUM_SLOTS*2-1:0] sl_bgen_resp;
+  reg  [        NUM_SLOTS-1:0] sl_alloc;
+  reg  [        NUM_SLOTS-1:0] sl_take;
+  reg  [        NUM_SLOTS-1:0] sl_wcap;
+  reg  [        NUM_SLOTS-1:0] sl_rcap;
+  reg  [        NUM_SLOTS-1:0] sl_alu_wb;
+  reg  [        NUM_SLOTS-1:0] sl_wout_last;
+  reg  [        NUM_SLOTS-1:0] sl_b_fwd;
+  wire [        NUM_SLOTS-1:0] sl_ar_ack;
+  wire [        NUM_SLOTS-1:0] sl_aw_ack;
+  wire [        NUM_SLOTS-1:0] sl_alu_issue;
+  wire [        NUM_SLOTS-1:0] sl_rgen_ack;
+  wire [        NUM_SLOTS-1:0] sl_bgen_ack;
+
+  // ---------------------------------------------------------------------------------------
+  // The request at s_aw: class, legality, lock range, overlap with the locks.
+  // ---------------------------------------------------------------------------------------
+  wire [           ADDR_W-1:0] ae_aw_addr = s_aw_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
+  wire [         HK_LEN_W-1:0] ae_aw_len = s_aw_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
+  wire [        HK_SIZE_W-1:0] ae_aw_size = s_aw_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  wire [       HK_BURST_W-1:0] ae_aw_burst = s_aw_payload_i[HK_AX_BURST_LSB+:HK_BURST_W];
+  wire [        HK_ATOP_W-1:0] ae_aw_atop = s_aw_payload_i[HK_AX_ATOP_LSB+:HK_ATOP_W];
+  wire                         ae_aw_atomic = (ae_aw_atop != {HK_ATOP_W{1'b0}});
+  wire [                 11:0] ae_aw_start;
+  wire [                 11:0] ae_aw_end;
+  wire                         ae_aw_wild;
+  wire [        NUM_SLOTS-1:0] ae_aw_hitv;
+  wire [                  2:0] ae_t_osz;
+  wire [                  2:0] ae_t_isz;
+  wire                         ae_t_legal;
+  wire                         ae_t_nb2;
+  wire [         HK_LEN_W-1:0] ae_t_rn_m1;
+  (* unused *)
+  wire                         ae_t_cmp_unused;
+  wire [                 11:0] ae_t_lk_lo;
+  wire [                 11:0] ae_t_lk_hi;
+
+  hk_atomic_rng u_aw_rng (
+      .addr_lo_i(ae_aw_addr[11:0]),
+      .len_i    (ae_aw_len),
+      .size_i   (ae_aw_size),
+      .burst_i  (ae_aw_burst),
+      .start_o  (ae_aw_start),
+      .end_o    (ae_aw_end),
+      .wild_o   (ae_aw_wild)
   );
 
-  hk_reg_slice #(
-      .W   (AX_SLC_W),
-      .MODE(HK_SLICE_FULL)
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_ar_valid_i),
-      .in_ready_o (s_ar_ready_o),
-      .in_data_i  ({s_ar_id_i, s_ar_payload_i}),
-      .out_valid_o(ae_ar_valid),
-      .out_ready_i(ae_ar_ready),
-      .out_data_o (ae_ar_data)
+  hk_atomic_ovl #(
+      .ADDR_W(ADDR_W),
+      .N     (NUM_SLOTS)
+  ) u_aw_ovl (
+      .page_i     (ae_aw_addr[ADDR_W-1:12]),
+      .start_i    (ae_aw_start),
+      .end_i      (ae_aw_end),
+      .wild_i     (ae_aw_wild),
+      .lock_on_i  (sl_lock_on),
+      .lock_page_i(sl_lock_page),
+      .lock_lo_i  (sl_lock_lo),
+      .lock_hi_i  (sl_lock_hi),
+      .hit_o      (ae_aw_hitv)
   );
-
-  hk_reg_slice #(
-      .W   (HK_W_W),
-      .MODE(HK_SLICE_FULL)
-  ) u_w_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_w_valid_i),
-      .in_ready_o (s_w_ready_o),
-      .in_data_i  (s_w_payload_i),
-      .out_valid_o(ae_win_valid),
-      .out_ready_i(ae_win_ready),
-      .out_data_o (ae_win_data)
-  );
-
-  wire [   HK_AX_W-1:0] ae_aw_pl = ae_aw_data[0+:HK_AX_W];
-  wire [     FID_W-1:0] ae_aw_fid = ae_aw_data[HK_AX_W+:FID_W];
-  wire [    ADDR_W-1:0] ae_aw_addr = ae_aw_pl[HK_AX_ADDR_LSB+:ADDR_W];
-  wire [  HK_LEN_W-1:0] ae_aw_len = ae_aw_pl[HK_AX_LEN_LSB+:HK_LEN_W];
-  wire [ HK_SIZE_W-1:0] ae_aw_size = ae_aw_pl[HK_AX_SIZE_LSB+:HK_SIZE_W];
-  wire [HK_BURST_W-1:0] ae_aw_burst = ae_aw_pl[HK_AX_BURST_LSB+:HK_BURST_W];
-  wire [ HK_ATOP_W-1:0] ae_aw_atop = ae_aw_pl[HK_AX_ATOP_LSB+:HK_ATOP_W];
-  wire                  ae_aw_atomic = (ae_aw_atop != {HK_ATOP_W{1'b0}});
-  wire [   HK_AX_W-1:0] ae_ar_pl = ae_ar_data[0+:HK_AX_W];
-  wire [     FID_W-1:0] ae_ar_fid = ae_ar_data[HK_AX_W+:FID_W];
-
-  // ---------------------------------------------------------------------------------------
-  // The atomic at the AW register output: class, sizes, legality, lock range.
-  // ---------------------------------------------------------------------------------------
-  wire [           2:0] ae_t_osz;
-  wire [           2:0] ae_t_isz;
-  wire                  ae_t_legal;
-  wire                  ae_t_nb2;  // the read and the write take two beats
-  wire [  HK_LEN_W-1:0] ae_t_rn_m1;  // R beats - 1 for the fabric
-  wire                  ae_t_cmp;
-  wire [  PAGE_LSB-1:0] ae_t_lk_lo;
-  wire [  PAGE_LSB-1:0] ae_t_lk_hi;
 
   hk_atomic_dec #(
       .DATA_W(DATA_W)
   ) u_dec (
-      .addr_lo_i(ae_aw_addr[PAGE_LSB-1:0]),
+      .addr_lo_i(ae_aw_addr[11:0]),
       .len_i    (ae_aw_len),
       .size_i   (ae_aw_size),
       .burst_i  (ae_aw_burst),
@@ -314,115 +351,28 @@ module hk_atomic_eng #(
       .legal_o  (ae_t_legal),
       .nb2_o    (ae_t_nb2),
       .rn_m1_o  (ae_t_rn_m1),
-      .cmp_o    (ae_t_cmp),
+      .cmp_o    (ae_t_cmp_unused),
       .lk_lo_o  (ae_t_lk_lo),
       .lk_hi_o  (ae_t_lk_hi)
   );
 
-  // ---------------------------------------------------------------------------------------
-  // Slot registers (datapath, loaded at the take).
-  // ---------------------------------------------------------------------------------------
-  reg [FID_W-1:0] ae_sl_fid_q;
-  reg [HK_AX_W-1:0] ae_sl_pl_q;
-  reg [2:0] ae_sl_isz_q;
-  reg [2:0] ae_sl_osz_q;
-  reg ae_sl_nb2_q;
-  reg ae_sl_ret_q;  // returns R data
-  reg ae_sl_cmp_q;
-  reg ae_sl_legal_q;
-  reg [HK_LEN_W-1:0] ae_sl_rn_m1_q;
-  reg [ADDR_W-PAGE_LSB-1:0] ae_sl_lk_page_q;
-  reg [PAGE_LSB-1:0] ae_sl_lk_lo_q;
-  reg [PAGE_LSB-1:0] ae_sl_lk_hi_q;
-  reg [ST_W-1:0] ae_st_d;
-  reg [ST_W-1:0] ae_st_q;
-  wire ae_take;
-
-  always @(posedge clk_i) begin
-    if (ae_take) begin
-      ae_sl_fid_q     <= ae_aw_fid;
-      ae_sl_pl_q      <= ae_aw_pl;
-      ae_sl_isz_q     <= ae_t_isz;
-      ae_sl_osz_q     <= ae_t_osz;
-      ae_sl_nb2_q     <= ae_t_nb2;
-      ae_sl_ret_q     <= ae_aw_atop[5];
-      ae_sl_cmp_q     <= ae_t_cmp;
-      ae_sl_legal_q   <= ae_t_legal;
-      ae_sl_rn_m1_q   <= ae_t_rn_m1;
-      ae_sl_lk_page_q <= ae_aw_addr[ADDR_W-1:PAGE_LSB];
-      ae_sl_lk_lo_q   <= ae_t_lk_lo;
-      ae_sl_lk_hi_q   <= ae_t_lk_hi;
-    end
-  end
-
-  // The engine's AR and AW: the atomic's fields with the read/write geometry, lock 0, atop 0.
-  reg [HK_AX_W-1:0] ae_eng_ax;
-
-  always @(*) begin
-    ae_eng_ax = ae_sl_pl_q;
-    ae_eng_ax[HK_AX_LEN_LSB+:HK_LEN_W] = {7'd0, ae_sl_nb2_q};
-    ae_eng_ax[HK_AX_SIZE_LSB+:HK_SIZE_W] = (ae_sl_isz_q > BB_SZ3) ? BB_SZ3 : ae_sl_isz_q;
-    ae_eng_ax[HK_AX_BURST_LSB+:HK_BURST_W] = HK_BURST_INCR;
-    ae_eng_ax[HK_AX_LOCK_LSB] = HK_LOCK_NORMAL;
-    ae_eng_ax[HK_AX_ATOP_LSB+:HK_ATOP_W] = {HK_ATOP_W{1'b0}};
-  end
+  wire                          ae_aw_hit = (ae_aw_hitv != {NUM_SLOTS{1'b0}});
 
   // ---------------------------------------------------------------------------------------
-  // Control registers and shared wires.
-  // ---------------------------------------------------------------------------------------
-  reg                           ae_lock_d;
-  reg                           ae_lock_q;
-  reg                           ae_ar_pend_d;  // a pass-through AR was presented and not taken
-  reg                           ae_ar_pend_q;
-  reg                           ae_aw_pend_d;  // a pass-through AW was presented and not taken
-  reg                           ae_aw_pend_q;
-  reg                           ae_ar_old_d;  // that AR was presented before the lock started
-  reg                           ae_ar_old_q;
-  reg  [                   1:0] ae_wcap_idx_d;
-  reg  [                   1:0] ae_wcap_idx_q;
-  reg                           ae_wdone_d;
-  reg                           ae_wdone_q;
-  reg  [            RIDX_W-1:0] ae_rcap_idx_d;
-  reg  [            RIDX_W-1:0] ae_rcap_idx_q;
-  reg                           ae_rerr_d;
-  reg                           ae_rerr_q;
-  reg  [         HK_RESP_W-1:0] ae_bresp_d;
-  reg  [         HK_RESP_W-1:0] ae_bresp_q;
-  reg                           ae_calc_go_d;
-  reg                           ae_calc_go_q;
-  reg                           ae_rret_d;  // R beats to the fabric are pending
-  reg                           ae_rret_q;
-  reg  [          HK_LEN_W-1:0] ae_rret_idx_d;
-  reg  [          HK_LEN_W-1:0] ae_rret_idx_q;
-  reg                           ae_bsent_d;
-  reg                           ae_bsent_q;
-  reg                           ae_wout_idx_d;
-  reg                           ae_wout_idx_q;
-  reg  [             2*NRB-1:0] ae_rresp_q;
-  wire                          ae_snap;
-  wire                          ae_old_zero;
-  wire                          ae_ar_full;
-  wire                          ae_aw_full;
-  wire                          ae_calc_done;
-  wire                          ae_match;
-  wire [        NRB*DATA_W-1:0] ae_wr_beats;
-  wire [            NRB*BB-1:0] ae_wr_strb;
-  wire [        NRB*DATA_W-1:0] ae_rd_beats;
-
-  // ---------------------------------------------------------------------------------------
-  // W-order FIFOs: input side {atomic}, output side {engine}.
+  // W-order FIFOs: input side {slot, atomic} per s_aw handshake, output side {slot, engine}
+  // per m_aw handshake.
   // ---------------------------------------------------------------------------------------
   wire                          ae_wqi_in_valid;
-  wire                          ae_wqi_in_data;
+  wire [              WQ_W-1:0] ae_wqi_in_data;
   wire                          ae_wqi_in_ready;
   wire                          ae_wqi_valid;
-  wire                          ae_wqi_atomic;
+  wire [              WQ_W-1:0] ae_wqi_data;
   wire                          ae_wqi_pop;
   wire                          ae_wqo_in_valid;
-  wire                          ae_wqo_in_data;
+  wire [              WQ_W-1:0] ae_wqo_in_data;
   wire                          ae_wqo_in_ready;
   wire                          ae_wqo_valid;
-  wire                          ae_wqo_eng;
+  wire [              WQ_W-1:0] ae_wqo_data;
   wire                          ae_wqo_pop;
   (* unused *)
   wire [$clog2(WQ_DEPTH+1)-1:0] ae_wqi_count_unused;
@@ -430,7 +380,7 @@ module hk_atomic_eng #(
   wire [$clog2(WQ_DEPTH+1)-1:0] ae_wqo_count_unused;
 
   hk_fifo_sync #(
-      .W    (1),
+      .W    (WQ_W),
       .DEPTH(WQ_DEPTH)
   ) u_wq_in (
       .clk_i      (clk_i),
@@ -440,12 +390,12 @@ module hk_atomic_eng #(
       .in_data_i  (ae_wqi_in_data),
       .out_valid_o(ae_wqi_valid),
       .out_ready_i(ae_wqi_pop),
-      .out_data_o (ae_wqi_atomic),
+      .out_data_o (ae_wqi_data),
       .count_o    (ae_wqi_count_unused)
   );
 
   hk_fifo_sync #(
-      .W    (1),
+      .W    (WQ_W),
       .DEPTH(WQ_DEPTH)
   ) u_wq_out (
       .clk_i      (clk_i),
@@ -455,177 +405,409 @@ module hk_atomic_eng #(
       .in_data_i  (ae_wqo_in_data),
       .out_valid_o(ae_wqo_valid),
       .out_ready_i(ae_wqo_pop),
-      .out_data_o (ae_wqo_eng),
+      .out_data_o (ae_wqo_data),
       .count_o    (ae_wqo_count_unused)
   );
 
   // ---------------------------------------------------------------------------------------
-  // AW: take an atomic into the free slot; forward others unless they overlap the lock; the
-  // engine's AW takes the port when no pass-through AW is pending.
+  // AW: reserve a legal atomic into the lowest free slot (lock on from the next cycle), take it
+  // one cycle later or when the AR that was waiting on m_ar at the reservation has left; take
+  // an illegal atomic at once. Forward other AWs unless they overlap a lock; a slot's AW takes
+  // the port when no pass-through AW is presented and waiting.
   // ---------------------------------------------------------------------------------------
-  wire ae_aw_hazard;
+  reg     [NUM_SLOTS-1:0] ae_free_low;  // lowest free slot
+  reg                     ae_aw_pend_d;  // a pass-through AW was presented and not taken
+  reg                     ae_aw_pend_q;
+  reg                     ae_ar_old_d;  // an AR presented at the reservation is not yet taken
+  reg                     ae_ar_old_q;
+  wire    [NUM_SLOTS-1:0] ae_aw_gnt;
+  wire    [   SLOT_W-1:0] ae_aw_gnt_idx;
+  wire                    ae_aw_gnt_valid;
+  wire                    ae_eng_aw_hs;
 
-  hk_atomic_ovl #(
-      .ADDR_W(ADDR_W)
-  ) u_aw_ovl (
-      .addr_i   (ae_aw_addr),
-      .len_i    (ae_aw_len),
-      .size_i   (ae_aw_size),
-      .burst_i  (ae_aw_burst),
-      .lock_on_i(ae_lock_q),
-      .page_i   (ae_sl_lk_page_q),
-      .lo_i     (ae_sl_lk_lo_q),
-      .hi_i     (ae_sl_lk_hi_q),
-      .hit_o    (ae_aw_hazard)
+  integer                 f;
+  always @(*) begin
+    ae_free_low = {NUM_SLOTS{1'b0}};
+    for (f = NUM_SLOTS - 1; f >= 0; f = f - 1) begin
+      if (sl_free[f]) begin
+        ae_free_low = {NUM_SLOTS{1'b0}};
+        ae_free_low[f] = 1'b1;
+      end
+    end
+  end
+
+  wire ae_rsv_any = (sl_rsv != {NUM_SLOTS{1'b0}});
+  wire ae_alloc = s_aw_valid_i && ae_aw_atomic && !ae_aw_hit && !ae_rsv_any && !ae_aw_pend_q &&
+       (sl_free != {NUM_SLOTS{1'b0}}) && ae_wqi_in_ready;
+  wire ae_take_ill = ae_alloc && !ae_t_legal;
+  wire ae_take_leg = s_aw_valid_i && ae_rsv_any && !ae_ar_old_q;
+  wire [NUM_SLOTS-1:0] ae_take_slot = ae_take_ill ? ae_free_low : sl_rsv;
+
+  always @(*) begin
+    sl_alloc = ae_alloc ? ae_free_low : {NUM_SLOTS{1'b0}};
+    sl_take  = ae_take_leg ? sl_rsv : {NUM_SLOTS{1'b0}};
+  end
+
+  hk_rr_arb #(
+      .N    (NUM_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_aw_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sl_aw_req),
+      .gnt_o      (ae_aw_gnt),
+      .gnt_idx_o  (ae_aw_gnt_idx),
+      .gnt_valid_o(ae_aw_gnt_valid),
+      .ack_i      (ae_eng_aw_hs)
   );
 
-  wire ae_eng_aw_req = (ae_st_q == ST_WRREQ) && ae_wqo_in_ready;
-  wire ae_eng_aw_valid = ae_eng_aw_req && !ae_aw_pend_q;
-  wire ae_pt_aw_ok = ae_aw_valid && !ae_aw_atomic && ae_wqi_in_ready && ae_wqo_in_ready &&
-       !ae_aw_full;
-  wire ae_pt_aw_valid = ae_pt_aw_ok && (ae_aw_pend_q || (!ae_aw_hazard && !ae_eng_aw_req));
-  wire ae_pt_aw_hs = ae_pt_aw_valid && m_aw_ready_i;
-  wire ae_eng_aw_hs = ae_eng_aw_valid && m_aw_ready_i;
+  reg [FID_W-1:0] ae_eng_aw_id;
+  reg [HK_AX_W-1:0] ae_eng_aw_ax;
 
-  assign ae_take = ae_aw_valid && ae_aw_atomic && (ae_st_q == ST_IDLE) && ae_wqi_in_ready;
-  assign ae_aw_ready = ae_take || ae_pt_aw_hs;
+  integer ga;
+  always @(*) begin
+    ae_eng_aw_id = {FID_W{1'b0}};
+    ae_eng_aw_ax = {HK_AX_W{1'b0}};
+    for (ga = 0; ga < NUM_SLOTS; ga = ga + 1) begin
+      if (ae_aw_gnt[ga]) begin
+        ae_eng_aw_id = ae_eng_aw_id | sl_fid[ga*FID_W+:FID_W];
+        ae_eng_aw_ax = ae_eng_aw_ax | sl_eng_ax[ga*HK_AX_W+:HK_AX_W];
+      end
+    end
+  end
+
+  wire ae_eng_aw_cand = ae_aw_gnt_valid && ae_wqo_in_ready;
+  wire ae_eng_aw_valid = ae_eng_aw_cand && !ae_aw_pend_q;
+  wire ae_pt_aw_ok = s_aw_valid_i && !ae_aw_atomic && !ae_aw_hit && ae_wqi_in_ready &&
+       ae_wqo_in_ready;
+  wire ae_pt_aw_valid = ae_pt_aw_ok && (ae_aw_pend_q || !ae_eng_aw_cand);
+  wire ae_pt_aw_hs = ae_pt_aw_valid && m_aw_ready_i;
+
+  assign ae_eng_aw_hs = ae_eng_aw_valid && m_aw_ready_i;
+  assign sl_aw_ack = ae_eng_aw_hs ? ae_aw_gnt : {NUM_SLOTS{1'b0}};
+  assign s_aw_ready_o = ae_pt_aw_hs || ae_take_ill || ae_take_leg;
   assign m_aw_valid_o = ae_eng_aw_valid || ae_pt_aw_valid;
-  assign m_aw_id_o = ae_eng_aw_valid ? ae_sl_fid_q : ae_aw_fid;
-  assign m_aw_payload_o = ae_eng_aw_valid ? ae_eng_ax : ae_aw_pl;
-  assign ae_wqi_in_valid = ae_take || ae_pt_aw_hs;
-  assign ae_wqi_in_data = ae_take;
+  assign m_aw_id_o = ae_eng_aw_valid ? ae_eng_aw_id : s_aw_id_i;
+  assign m_aw_payload_o = ae_eng_aw_valid ? ae_eng_aw_ax : s_aw_payload_i;
+  assign ae_wqi_in_valid = ae_pt_aw_hs || ae_take_ill || ae_take_leg;
+  assign ae_wqi_in_data = ae_pt_aw_hs ? {WQ_W{1'b0}} : {ae_idx(ae_take_slot), 1'b1};
   assign ae_wqo_in_valid = ae_pt_aw_hs || ae_eng_aw_hs;
-  assign ae_wqo_in_data = ae_eng_aw_hs;
+  assign ae_wqo_in_data = ae_eng_aw_hs ? {ae_aw_gnt_idx, 1'b1} : {WQ_W{1'b0}};
 
   always @(*) begin
     ae_aw_pend_d = ae_pt_aw_valid && !m_aw_ready_i;
   end
 
   // ---------------------------------------------------------------------------------------
-  // AR: the same rule; the engine's AR takes the port when no pass-through AR is pending.
+  // AR: a slot's read first, then a parked AR that may leave, then the AR at s_ar unless it
+  // must be parked (it overlaps a lock or has a parked AR's ID); a presented AR keeps m_ar.
   // ---------------------------------------------------------------------------------------
-  wire ae_ar_hazard;
+  wire [   ADDR_W-1:0] ae_ar_addr = s_ar_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
+  wire [         11:0] ae_ar_start;
+  wire [         11:0] ae_ar_end;
+  wire                 ae_ar_wild;
+  wire [NUM_SLOTS-1:0] ae_ar_hitv;
+  wire                 ae_pk_id_hit;
+  wire                 ae_pk_in_ready;
+  wire                 ae_pk_out_valid;
+  wire [    FID_W-1:0] ae_pk_out_id;
+  wire [  HK_AX_W-1:0] ae_pk_out_ax;
+  wire [NUM_SLOTS-1:0] ae_ar_gnt;
+  (* unused *)
+  wire [   SLOT_W-1:0] ae_ar_gnt_idx_unused;
+  wire                 ae_ar_gnt_valid;
+  reg                  ae_ar_pend_d;  // the AR presented on m_ar was not taken
+  reg                  ae_ar_pend_q;
+  reg  [          1:0] ae_ar_src_d;
+  reg  [          1:0] ae_ar_src_q;
+  reg  [          1:0] ae_ar_src;
 
-  hk_atomic_ovl #(
-      .ADDR_W(ADDR_W)
-  ) u_ar_ovl (
-      .addr_i   (ae_ar_pl[HK_AX_ADDR_LSB+:ADDR_W]),
-      .len_i    (ae_ar_pl[HK_AX_LEN_LSB+:HK_LEN_W]),
-      .size_i   (ae_ar_pl[HK_AX_SIZE_LSB+:HK_SIZE_W]),
-      .burst_i  (ae_ar_pl[HK_AX_BURST_LSB+:HK_BURST_W]),
-      .lock_on_i(ae_lock_q),
-      .page_i   (ae_sl_lk_page_q),
-      .lo_i     (ae_sl_lk_lo_q),
-      .hi_i     (ae_sl_lk_hi_q),
-      .hit_o    (ae_ar_hazard)
+  hk_atomic_rng u_ar_rng (
+      .addr_lo_i(ae_ar_addr[11:0]),
+      .len_i    (s_ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W]),
+      .size_i   (s_ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .burst_i  (s_ar_payload_i[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .start_o  (ae_ar_start),
+      .end_o    (ae_ar_end),
+      .wild_o   (ae_ar_wild)
   );
 
-  wire ae_eng_ar_req = (ae_st_q == ST_RDREQ);
-  wire ae_eng_ar_valid = ae_eng_ar_req && !ae_ar_pend_q;
-  wire ae_pt_ar_valid = ae_ar_valid && !ae_ar_full &&
-       (ae_ar_pend_q || (!ae_ar_hazard && !ae_eng_ar_req));
-  wire ae_pt_ar_hs = ae_pt_ar_valid && m_ar_ready_i;
-  wire ae_eng_ar_hs = ae_eng_ar_valid && m_ar_ready_i;
+  hk_atomic_ovl #(
+      .ADDR_W(ADDR_W),
+      .N     (NUM_SLOTS)
+  ) u_ar_ovl (
+      .page_i     (ae_ar_addr[ADDR_W-1:12]),
+      .start_i    (ae_ar_start),
+      .end_i      (ae_ar_end),
+      .wild_i     (ae_ar_wild),
+      .lock_on_i  (sl_lock_on),
+      .lock_page_i(sl_lock_page),
+      .lock_lo_i  (sl_lock_lo),
+      .lock_hi_i  (sl_lock_hi),
+      .hit_o      (ae_ar_hitv)
+  );
 
-  assign ae_ar_ready = ae_pt_ar_hs;
-  assign m_ar_valid_o = ae_eng_ar_valid || ae_pt_ar_valid;
-  assign m_ar_id_o = ae_eng_ar_valid ? ae_sl_fid_q : ae_ar_fid;
-  assign m_ar_payload_o = ae_eng_ar_valid ? ae_eng_ax : ae_ar_pl;
+  wire ae_ar_park_need = (ae_ar_hitv != {NUM_SLOTS{1'b0}}) || ae_pk_id_hit;
+  wire ae_ar_pt_pend = ae_ar_pend_q && (ae_ar_src_q == ARS_PT);
+  wire ae_pk_go = s_ar_valid_i && ae_ar_park_need && !ae_ar_pt_pend;
+  wire ae_pk_hs = ae_pk_go && ae_pk_in_ready;
 
   always @(*) begin
-    ae_ar_pend_d = ae_pt_ar_valid && !m_ar_ready_i;
+    if (ae_ar_pend_q) begin
+      ae_ar_src = ae_ar_src_q;
+    end else if (ae_ar_gnt_valid) begin
+      ae_ar_src = ARS_ENG;
+    end else if (ae_pk_out_valid) begin
+      ae_ar_src = ARS_PARK;
+    end else begin
+      ae_ar_src = ARS_PT;
+    end
   end
 
-  // An AR presented and not taken in the take cycle is older than the atomic: the snapshot
-  // waits until it has been taken (and counted).
+  reg [FID_W-1:0] ae_eng_ar_id;
+  reg [HK_AX_W-1:0] ae_eng_ar_ax;
+
+  integer gr;
+  always @(*) begin
+    ae_eng_ar_id = {FID_W{1'b0}};
+    ae_eng_ar_ax = {HK_AX_W{1'b0}};
+    for (gr = 0; gr < NUM_SLOTS; gr = gr + 1) begin
+      if (ae_ar_gnt[gr]) begin
+        ae_eng_ar_id = ae_eng_ar_id | sl_fid[gr*FID_W+:FID_W];
+        ae_eng_ar_ax = ae_eng_ar_ax | sl_eng_ax[gr*HK_AX_W+:HK_AX_W];
+      end
+    end
+  end
+
+  wire ae_pt_ar_valid = (ae_ar_src == ARS_PT) && s_ar_valid_i && (ae_ar_pend_q || !ae_ar_park_need);
+  wire ae_eng_ar_valid = (ae_ar_src == ARS_ENG) && ae_ar_gnt_valid;
+  wire ae_pk_ar_valid = (ae_ar_src == ARS_PARK) && ae_pk_out_valid;
+  wire ae_m_ar_hs = m_ar_valid_o && m_ar_ready_i;
+  wire ae_eng_ar_hs = ae_eng_ar_valid && m_ar_ready_i;
+
+  hk_rr_arb #(
+      .N    (NUM_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_ar_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sl_ar_req),
+      .gnt_o      (ae_ar_gnt),
+      .gnt_idx_o  (ae_ar_gnt_idx_unused),
+      .gnt_valid_o(ae_ar_gnt_valid),
+      .ack_i      (ae_eng_ar_hs)
+  );
+
+  hk_atomic_park #(
+      .FID_W (FID_W),
+      .ADDR_W(ADDR_W),
+      .AX_W  (HK_AX_W),
+      .N_LOCK(NUM_SLOTS),
+      .PARK  (PARK)
+  ) u_park (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_id_i    (s_ar_id_i),
+      .id_hit_o   (ae_pk_id_hit),
+      .in_valid_i (ae_pk_go),
+      .in_ready_o (ae_pk_in_ready),
+      .in_ax_i    (s_ar_payload_i),
+      .in_start_i (ae_ar_start),
+      .in_end_i   (ae_ar_end),
+      .in_wild_i  (ae_ar_wild),
+      .lock_on_i  (sl_lock_on),
+      .lock_page_i(sl_lock_page),
+      .lock_lo_i  (sl_lock_lo),
+      .lock_hi_i  (sl_lock_hi),
+      .out_valid_o(ae_pk_out_valid),
+      .out_pres_i (ae_ar_src == ARS_PARK),
+      .out_ready_i(m_ar_ready_i),
+      .out_id_o   (ae_pk_out_id),
+      .out_ax_o   (ae_pk_out_ax)
+  );
+
+  assign sl_ar_ack = ae_eng_ar_hs ? ae_ar_gnt : {NUM_SLOTS{1'b0}};
+  assign m_ar_valid_o = ae_pt_ar_valid || ae_eng_ar_valid || ae_pk_ar_valid;
+  assign m_ar_id_o = (ae_ar_src == ARS_ENG) ? ae_eng_ar_id :
+                     (ae_ar_src == ARS_PARK) ? ae_pk_out_id : s_ar_id_i;
+  assign m_ar_payload_o = (ae_ar_src == ARS_ENG) ? ae_eng_ar_ax :
+                          (ae_ar_src == ARS_PARK) ? ae_pk_out_ax : s_ar_payload_i;
+  assign s_ar_ready_o = (ae_pt_ar_valid && m_ar_ready_i) || ae_pk_hs;
+
+  always @(*) begin
+    ae_ar_pend_d = m_ar_valid_o && !m_ar_ready_i;
+    ae_ar_src_d  = ae_ar_src;
+  end
+
+  // An AR presented and not taken in the reservation cycle is older than the lock and is not
+  // withdrawn: the take waits until it has been taken (and so allocated in the tracker). A
+  // slot's own read overlaps no other lock and is not waited for.
   always @(*) begin
     ae_ar_old_d = ae_ar_old_q;
-    if (ae_take) begin
-      ae_ar_old_d = ae_ar_pend_d;
-    end else if (ae_pt_ar_hs) begin
+    if (ae_alloc && ae_t_legal) begin
+      ae_ar_old_d = m_ar_valid_o && !m_ar_ready_i && (ae_ar_src != ARS_ENG);
+    end else if (ae_m_ar_hs) begin
       ae_ar_old_d = 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // W: atomic bursts into the data path; pass-through bursts when both W-order heads say so;
-  // the engine's beats when the output head says engine.
+  // W: atomic bursts into their slot; pass-through bursts when both W-order heads say so; a
+  // slot's beats when the output head names it.
   // ---------------------------------------------------------------------------------------
-  wire ae_w_cap = ae_wqi_valid && ae_wqi_atomic;
-  wire ae_pt_w_go = ae_wqi_valid && !ae_wqi_atomic && ae_wqo_valid && !ae_wqo_eng;
-  wire ae_eng_w_go = ae_wqo_valid && ae_wqo_eng;
-  wire ae_win_last = ae_win_data[HK_W_LAST_LSB];
-  wire ae_w_cap_hs = ae_win_valid && ae_w_cap;
-  wire ae_eng_w_last = !ae_sl_nb2_q || ae_wout_idx_q;
-  reg [HK_W_W-1:0] ae_eng_w;
+  wire                 ae_wqi_atomic = ae_wqi_data[0];
+  wire    [SLOT_W-1:0] ae_wqi_slot = ae_wqi_data[1+:SLOT_W];
+  wire                 ae_wqo_eng = ae_wqo_data[0];
+  wire    [SLOT_W-1:0] ae_wqo_slot = ae_wqo_data[1+:SLOT_W];
+  wire                 ae_w_cap = ae_wqi_valid && ae_wqi_atomic;
+  wire                 ae_pt_w_go = ae_wqi_valid && !ae_wqi_atomic && ae_wqo_valid && !ae_wqo_eng;
+  wire                 ae_eng_w_go = ae_wqo_valid && ae_wqo_eng;
+  wire                 ae_s_w_last = s_w_payload_i[HK_W_LAST_LSB];
+  wire                 ae_w_cap_hs = s_w_valid_i && ae_w_cap;
+  reg     [       1:0] ae_wcap_idx_d;  // beat index of the atomic W burst being taken
+  reg     [       1:0] ae_wcap_idx_q;
+  reg                  ae_wout_idx_d;  // beat index of the slot's W burst leaving
+  reg                  ae_wout_idx_q;
+  wire    [DATA_W-1:0] ae_eng_w_data;
+  wire    [    BB-1:0] ae_eng_w_strb;
+  wire    [     255:0] ae_wcap_data;
+  wire    [   NCH-1:0] ae_wcap_chunk;
+  reg     [  LO_W-1:0] ae_w_addr_lo;
+  reg     [       2:0] ae_w_osz;
+  reg     [     127:0] ae_o_res;
+  reg     [  LO_W-1:0] ae_o_addr_lo;
+  reg     [       2:0] ae_o_isz;
+  reg                  ae_o_nb2;
 
-  always @(*) begin : p_eng_w
-    integer b;
-    ae_eng_w = {HK_W_W{1'b0}};
-    for (b = 0; b < NRB; b = b + 1) begin
-      if (ae_wout_idx_q == b[0]) begin
-        ae_eng_w[HK_W_DATA_LSB+:DATA_W] = ae_wr_beats[b*DATA_W+:DATA_W];
-        ae_eng_w[HK_W_STRB_LSB+:HK_STRB_W] = ae_wr_strb[b*BB+:BB];
+  integer              wf;
+  always @(*) begin
+    ae_w_addr_lo = {LO_W{1'b0}};
+    ae_w_osz     = 3'd0;
+    ae_o_res     = 128'd0;
+    ae_o_addr_lo = {LO_W{1'b0}};
+    ae_o_isz     = 3'd0;
+    ae_o_nb2     = 1'b0;
+    for (wf = 0; wf < NUM_SLOTS; wf = wf + 1) begin
+      if (ae_wqi_slot == wf[SLOT_W-1:0]) begin
+        ae_w_addr_lo = sl_addr_lo[wf*12+:LO_W];
+        ae_w_osz     = sl_osz[wf*3+:3];
+      end
+      if (ae_wqo_slot == wf[SLOT_W-1:0]) begin
+        ae_o_res     = sl_vbuf[wf*128+:128];
+        ae_o_addr_lo = sl_addr_lo[wf*12+:LO_W];
+        ae_o_isz     = sl_isz[wf*3+:3];
+        ae_o_nb2     = sl_nb2[wf];
       end
     end
-    ae_eng_w[HK_W_LAST_LSB] = ae_eng_w_last;
   end
 
-  assign ae_win_ready = ae_w_cap || (ae_pt_w_go && m_w_ready_i);
-  assign m_w_valid_o = ae_eng_w_go || (ae_pt_w_go && ae_win_valid);
-  assign m_w_payload_o = ae_eng_w_go ? ae_eng_w : ae_win_data;
-  assign ae_wqi_pop = ae_win_valid && ae_win_ready && ae_win_last;
+  wire ae_eng_w_last = !ae_o_nb2 || ae_wout_idx_q;
+  wire [HK_W_W-1:0] ae_eng_w = {ae_eng_w_last, ae_eng_w_strb, ae_eng_w_data};
+
+  assign s_w_ready_o = ae_w_cap || (ae_pt_w_go && m_w_ready_i);
+  assign m_w_valid_o = ae_eng_w_go || (ae_pt_w_go && s_w_valid_i);
+  assign m_w_payload_o = ae_eng_w_go ? ae_eng_w : s_w_payload_i;
+  assign ae_wqi_pop = s_w_valid_i && s_w_ready_o && ae_s_w_last;
   assign ae_wqo_pop = m_w_valid_o && m_w_ready_i && m_w_payload_o[HK_W_LAST_LSB];
+
+  integer wc;
+  always @(*) begin
+    for (wc = 0; wc < NUM_SLOTS; wc = wc + 1) begin
+      sl_wcap[wc] = ae_w_cap_hs && (ae_wqi_slot == wc[SLOT_W-1:0]);
+      sl_wout_last[wc] = ae_eng_w_go && m_w_ready_i && ae_eng_w_last &&
+          (ae_wqo_slot == wc[SLOT_W-1:0]);
+    end
+  end
 
   always @(*) begin
     ae_wcap_idx_d = ae_wcap_idx_q;
-    ae_wdone_d = ae_wdone_q;
-    if (ae_take) begin
-      ae_wcap_idx_d = 2'd0;
-      ae_wdone_d = 1'b0;
-    end else if (ae_w_cap_hs) begin
-      ae_wcap_idx_d = ae_wcap_idx_q + 2'd1;
-      ae_wdone_d = ae_win_last;
+    if (ae_w_cap_hs) begin
+      ae_wcap_idx_d = ae_s_w_last ? 2'd0 : ae_wcap_idx_q + 2'd1;
     end
   end
 
   always @(*) begin
     ae_wout_idx_d = ae_wout_idx_q;
-    if (ae_eng_aw_hs) begin
-      ae_wout_idx_d = 1'b0;
-    end else if (ae_eng_w_go && m_w_ready_i) begin
-      ae_wout_idx_d = !ae_wout_idx_q;
+    if (ae_eng_w_go && m_w_ready_i) begin
+      ae_wout_idx_d = !ae_eng_w_last;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // R: the engine's read data is kept; the engine's R beats go out ahead of pass-through.
+  // R: a beat from below with a reading slot's ID is that slot's; it is forwarded (Load,
+  // Swap, Compare; EXOKAY as OKAY) or consumed (Store). An illegal atomic's beats come from
+  // its slot, one slot's burst at a time.
   // ---------------------------------------------------------------------------------------
-  wire ae_eng_r_take = m_r_valid_i && (ae_st_q == ST_RDATA) && (m_r_id_i == ae_sl_fid_q);
-  wire [HK_RESP_W-1:0] ae_r_resp = m_r_payload_i[HK_R_RESP_LSB+:HK_RESP_W];
-  wire ae_r_last = m_r_payload_i[HK_R_LAST_LSB];
-  wire ae_r_eng_ready;
-  wire ae_rret_last = (ae_rret_idx_q == ae_sl_rn_m1_q);
-  reg [HK_R_W-1:0] ae_eng_r;
+  reg     [NUM_SLOTS-1:0] ae_r_match;
+  reg     [     LO_W-1:0] ae_r_addr_lo;
+  reg     [          2:0] ae_r_isz;
+  reg                     ae_r_idx;
 
-  always @(*) begin : p_eng_r
-    integer b;
-    ae_eng_r = {HK_R_W{1'b0}};
-    for (b = 0; b < NRB; b = b + 1) begin
-      if (ae_rret_idx_q[0] == b[0]) begin
-        ae_eng_r[HK_R_DATA_LSB+:DATA_W] = ae_rd_beats[b*DATA_W+:DATA_W];
-        ae_eng_r[HK_R_RESP_LSB+:HK_RESP_W] = ae_rresp_q[2*b+1] ? ae_rresp_q[2*b+:2] : HK_RESP_OKAY;
+  integer                 rm;
+  always @(*) begin
+    ae_r_addr_lo = {LO_W{1'b0}};
+    ae_r_isz     = 3'd0;
+    ae_r_idx     = 1'b0;
+    for (rm = 0; rm < NUM_SLOTS; rm = rm + 1) begin
+      ae_r_match[rm] = sl_rd_wait[rm] && (m_r_id_i == sl_fid[rm*FID_W+:FID_W]);
+      if (ae_r_match[rm]) begin
+        ae_r_addr_lo = ae_r_addr_lo | sl_addr_lo[rm*12+:LO_W];
+        ae_r_isz     = ae_r_isz | sl_isz[rm*3+:3];
+        ae_r_idx     = ae_r_idx | sl_rbeat[rm];
       end
     end
-    // An illegal atomic: zero data, SLVERR.
-    if (!ae_sl_legal_q) begin
-      ae_eng_r[HK_R_DATA_LSB+:DATA_W]    = {DATA_W{1'b0}};
-      ae_eng_r[HK_R_RESP_LSB+:HK_RESP_W] = HK_RESP_SLVERR;
-    end
-    ae_eng_r[HK_R_LAST_LSB] = ae_rret_last;
   end
 
+  wire ae_r_eng = (ae_r_match != {NUM_SLOTS{1'b0}});
+  wire ae_r_fwd = ((ae_r_match & sl_ret) != {NUM_SLOTS{1'b0}});
+  wire ae_r_consume = ae_r_eng && !ae_r_fwd;
+  wire [HK_RESP_W-1:0] ae_r_resp = m_r_payload_i[HK_R_RESP_LSB+:HK_RESP_W];
+  reg [HK_R_W-1:0] ae_r_pt;
+  wire [127:0] ae_rcap_data;
+  wire [VCH-1:0] ae_rcap_chunk;
+  wire [NUM_SLOTS-1:0] ae_rg_gnt;
+  (* unused *)
+  wire [SLOT_W-1:0] ae_rg_gnt_idx_unused;
+  wire ae_rg_gnt_valid;
+  wire ae_r_eng_ready;
   wire ae_r_pt_ready;
+  reg [FID_W-1:0] ae_rg_id;
+  reg ae_rg_last;
+
+  always @(*) begin
+    ae_r_pt = m_r_payload_i;
+    if (ae_r_eng) begin
+      ae_r_pt[HK_R_RESP_LSB] = ae_r_resp[0] && ae_r_resp[1];
+    end
+  end
+
+  integer rg;
+  always @(*) begin
+    ae_rg_id   = {FID_W{1'b0}};
+    ae_rg_last = 1'b0;
+    for (rg = 0; rg < NUM_SLOTS; rg = rg + 1) begin
+      if (ae_rg_gnt[rg]) begin
+        ae_rg_id   = ae_rg_id | sl_fid[rg*FID_W+:FID_W];
+        ae_rg_last = ae_rg_last | sl_rgen_last[rg];
+      end
+    end
+  end
+
+  wire ae_rg_hs = ae_rg_gnt_valid && ae_r_eng_ready;
+  wire [HK_R_W-1:0] ae_rg_beat = {ae_rg_last, HK_RESP_SLVERR, {DATA_W{1'b0}}};
+
+  hk_rr_arb #(
+      .N    (NUM_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_rg_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sl_rgen_valid),
+      .gnt_o      (ae_rg_gnt),
+      .gnt_idx_o  (ae_rg_gnt_idx_unused),
+      .gnt_valid_o(ae_rg_gnt_valid),
+      .ack_i      (ae_rg_hs && ae_rg_last)
+  );
 
   hk_atomic_rsp #(
       .W  (R_SLC_W),
@@ -633,52 +815,66 @@ module hk_atomic_eng #(
   ) u_r_rsp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .eng_valid_i(ae_rret_q),
+      .eng_valid_i(ae_rg_gnt_valid),
       .eng_ready_o(ae_r_eng_ready),
-      .eng_data_i ({ae_sl_fid_q, ae_eng_r}),
-      .pt_valid_i (m_r_valid_i && !ae_eng_r_take),
+      .eng_data_i ({ae_rg_id, ae_rg_beat}),
+      .pt_valid_i (m_r_valid_i && !ae_r_consume),
       .pt_ready_o (ae_r_pt_ready),
-      .pt_data_i  ({m_r_id_i, m_r_payload_i}),
+      .pt_data_i  ({m_r_id_i, ae_r_pt}),
       .out_valid_o(s_r_valid_o),
       .out_ready_i(s_r_ready_i),
       .out_data_o ({s_r_id_o, s_r_payload_o})
   );
 
-  assign m_r_ready_o = ae_eng_r_take || ae_r_pt_ready;
-  wire ae_pt_r_cpl = m_r_valid_i && m_r_ready_o && !ae_eng_r_take && ae_r_last;
-  wire ae_rret_hs = ae_rret_q && ae_r_eng_ready;
-  wire ae_rd_done = ae_eng_r_take && ae_r_last;
-  wire ae_rd_err = ae_rerr_q || ae_r_resp[1];
+  assign m_r_ready_o = ae_r_consume || ae_r_pt_ready;
+  assign sl_rgen_ack = ae_rg_hs ? ae_rg_gnt : {NUM_SLOTS{1'b0}};
 
   always @(*) begin
-    ae_rcap_idx_d = ae_rcap_idx_q;
-    ae_rerr_d = ae_rerr_q;
-    if (ae_take) begin
-      ae_rcap_idx_d = {RIDX_W{1'b0}};
-      ae_rerr_d = 1'b0;
-    end else if (ae_eng_r_take) begin
-      ae_rcap_idx_d = ae_rcap_idx_q + {{(RIDX_W - 1) {1'b0}}, 1'b1};
-      ae_rerr_d = ae_rd_err;
-    end
+    sl_rcap = (m_r_valid_i && m_r_ready_o) ? ae_r_match : {NUM_SLOTS{1'b0}};
   end
 
-  always @(posedge clk_i) begin : p_rresp
-    integer b;
-    for (b = 0; b < NRB; b = b + 1) begin
-      if (ae_eng_r_take && (ae_rcap_idx_q == b[RIDX_W-1:0])) begin
-        ae_rresp_q[2*b+:2] <= ae_r_resp;
+  // ---------------------------------------------------------------------------------------
+  // B: the B from below with a writing slot's ID is the atomic's B (EXOKAY as OKAY); a slot
+  // without a write presents its own.
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_SLOTS-1:0] ae_b_match;
+  wire [NUM_SLOTS-1:0] ae_bg_gnt;
+  (* unused *)
+  wire [SLOT_W-1:0] ae_bg_gnt_idx_unused;
+  wire ae_bg_gnt_valid;
+  wire ae_b_eng_ready;
+  reg [FID_W-1:0] ae_bg_id;
+  reg [HK_RESP_W-1:0] ae_bg_resp;
+
+  integer bm;
+  always @(*) begin
+    ae_bg_id   = {FID_W{1'b0}};
+    ae_bg_resp = HK_RESP_OKAY;
+    for (bm = 0; bm < NUM_SLOTS; bm = bm + 1) begin
+      ae_b_match[bm] = sl_b_wait[bm] && (m_b_id_i == sl_fid[bm*FID_W+:FID_W]);
+      if (ae_bg_gnt[bm]) begin
+        ae_bg_id   = ae_bg_id | sl_fid[bm*FID_W+:FID_W];
+        ae_bg_resp = ae_bg_resp | sl_bgen_resp[bm*2+:2];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // B: the engine's write B is kept; the atomic's B goes out ahead of pass-through.
-  // ---------------------------------------------------------------------------------------
-  wire ae_eng_b_take = m_b_valid_i && (ae_st_q == ST_BWAIT) && (m_b_id_i == ae_sl_fid_q);
-  wire ae_eng_b_valid = (ae_st_q == ST_RESP) && !ae_bsent_q;
-  wire ae_b_eng_ready;
+  wire ae_b_eng = (ae_b_match != {NUM_SLOTS{1'b0}});
+  wire [HK_RESP_W-1:0] ae_b_pt = {m_b_resp_i[1], m_b_resp_i[0] && (m_b_resp_i[1] || !ae_b_eng)};
+  wire ae_bg_hs = ae_bg_gnt_valid && ae_b_eng_ready;
 
-  wire ae_b_pt_ready;
+  hk_rr_arb #(
+      .N    (NUM_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_bg_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sl_bgen_valid),
+      .gnt_o      (ae_bg_gnt),
+      .gnt_idx_o  (ae_bg_gnt_idx_unused),
+      .gnt_valid_o(ae_bg_gnt_valid),
+      .ack_i      (ae_bg_hs)
+  );
 
   hk_atomic_rsp #(
       .W  (B_SLC_W),
@@ -686,178 +882,231 @@ module hk_atomic_eng #(
   ) u_b_rsp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .eng_valid_i(ae_eng_b_valid),
+      .eng_valid_i(ae_bg_gnt_valid),
       .eng_ready_o(ae_b_eng_ready),
-      .eng_data_i ({ae_sl_fid_q, ae_bresp_q}),
-      .pt_valid_i (m_b_valid_i && !ae_eng_b_take),
-      .pt_ready_o (ae_b_pt_ready),
-      .pt_data_i  ({m_b_id_i, m_b_resp_i}),
+      .eng_data_i ({ae_bg_id, ae_bg_resp}),
+      .pt_valid_i (m_b_valid_i),
+      .pt_ready_o (m_b_ready_o),
+      .pt_data_i  ({m_b_id_i, ae_b_pt}),
       .out_valid_o(s_b_valid_o),
       .out_ready_i(s_b_ready_i),
       .out_data_o ({s_b_id_o, s_b_resp_o})
   );
 
-  assign m_b_ready_o = ae_eng_b_take || ae_b_pt_ready;
-  wire ae_pt_b_cpl = m_b_valid_i && m_b_ready_o && !ae_eng_b_take;
-
-  // ---------------------------------------------------------------------------------------
-  // Slot sequence.
-  // ---------------------------------------------------------------------------------------
-  assign ae_snap = (ae_st_q == ST_LOCK) && !ae_ar_old_q;
+  assign sl_bgen_ack = ae_bg_hs ? ae_bg_gnt : {NUM_SLOTS{1'b0}};
 
   always @(*) begin
-    ae_st_d = ae_st_q;
-    case (ae_st_q)
-      ST_IDLE:  if (ae_take) ae_st_d = ae_t_legal ? ST_LOCK : ST_ILLW;
-      ST_LOCK:  if (ae_snap) ae_st_d = ST_DRAIN;
-      ST_DRAIN: if (ae_old_zero && ae_wdone_q) ae_st_d = ST_RDREQ;
-      ST_RDREQ: if (ae_eng_ar_hs) ae_st_d = ST_RDATA;
-      ST_RDATA: if (ae_rd_done) ae_st_d = ae_rd_err ? ST_RESP : ST_CALC;
-      ST_CALC:  if (ae_calc_done) ae_st_d = (ae_sl_cmp_q && !ae_match) ? ST_RESP : ST_WRREQ;
-      ST_WRREQ: if (ae_eng_aw_hs) ae_st_d = ST_WDATA;
-      ST_WDATA: if (ae_eng_w_go && m_w_ready_i && ae_eng_w_last) ae_st_d = ST_BWAIT;
-      ST_BWAIT: if (ae_eng_b_take) ae_st_d = ST_RESP;
-      ST_ILLW:  if (ae_wdone_q) ae_st_d = ST_RESP;
-      ST_RESP:  if (ae_bsent_q && !ae_rret_q) ae_st_d = ST_IDLE;
-      default:  ae_st_d = ST_IDLE;
-    endcase
-  end
-
-  // The lock holds from the take of a legal atomic until its write's B, or until the read
-  // ends the atomic (read error, compare mismatch).
-  always @(*) begin
-    ae_lock_d = ae_lock_q;
-    if (ae_take) begin
-      ae_lock_d = ae_t_legal;
-    end else if (ae_eng_b_take || ((ae_st_q == ST_RDATA) && ae_rd_done && ae_rd_err) ||
-                 ((ae_st_q == ST_CALC) && ae_calc_done && ae_sl_cmp_q && !ae_match)) begin
-      ae_lock_d = 1'b0;
-    end
-  end
-
-  // B response: the first read error; else the write's error; else OKAY. Illegal: SLVERR.
-  always @(*) begin
-    ae_bresp_d = ae_bresp_q;
-    if (ae_take) begin
-      ae_bresp_d = ae_t_legal ? HK_RESP_OKAY : HK_RESP_SLVERR;
-    end else if (ae_eng_r_take && ae_r_resp[1] && !ae_rerr_q) begin
-      ae_bresp_d = ae_r_resp;
-    end else if (ae_eng_b_take && m_b_resp_i[1]) begin
-      ae_bresp_d = m_b_resp_i;
-    end
-  end
-
-  always @(*) begin
-    ae_calc_go_d = (ae_st_q == ST_RDATA) && ae_rd_done && !ae_rd_err;
-  end
-
-  // R beats to the fabric: after the read (legal) or after the dropped W beats (illegal).
-  always @(*) begin
-    ae_rret_d = ae_rret_q;
-    ae_rret_idx_d = ae_rret_idx_q;
-    if (((ae_st_q == ST_RDATA) && ae_rd_done) || ((ae_st_q == ST_ILLW) && ae_wdone_q)) begin
-      ae_rret_d = ae_sl_ret_q;
-      ae_rret_idx_d = {HK_LEN_W{1'b0}};
-    end else if (ae_rret_hs) begin
-      ae_rret_d = !ae_rret_last;
-      ae_rret_idx_d = ae_rret_idx_q + 8'd1;
-    end
-  end
-
-  always @(*) begin
-    ae_bsent_d = ae_bsent_q;
-    if (ae_take) begin
-      ae_bsent_d = 1'b0;
-    end else if (ae_eng_b_valid && ae_b_eng_ready) begin
-      ae_bsent_d = 1'b1;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ae_st_q       <= ST_IDLE;
-      ae_lock_q     <= 1'b0;
-      ae_ar_pend_q  <= 1'b0;
-      ae_aw_pend_q  <= 1'b0;
-      ae_ar_old_q   <= 1'b0;
-      ae_wcap_idx_q <= 2'd0;
-      ae_wdone_q    <= 1'b0;
-      ae_rcap_idx_q <= {RIDX_W{1'b0}};
-      ae_rerr_q     <= 1'b0;
-      ae_bresp_q    <= HK_RESP_OKAY;
-      ae_calc_go_q  <= 1'b0;
-      ae_rret_q     <= 1'b0;
-      ae_rret_idx_q <= {HK_LEN_W{1'b0}};
-      ae_bsent_q    <= 1'b0;
-      ae_wout_idx_q <= 1'b0;
-    end else begin
-      ae_st_q       <= ae_st_d;
-      ae_lock_q     <= ae_lock_d;
-      ae_ar_pend_q  <= ae_ar_pend_d;
-      ae_aw_pend_q  <= ae_aw_pend_d;
-      ae_ar_old_q   <= ae_ar_old_d;
-      ae_wcap_idx_q <= ae_wcap_idx_d;
-      ae_wdone_q    <= ae_wdone_d;
-      ae_rcap_idx_q <= ae_rcap_idx_d;
-      ae_rerr_q     <= ae_rerr_d;
-      ae_bresp_q    <= ae_bresp_d;
-      ae_calc_go_q  <= ae_calc_go_d;
-      ae_rret_q     <= ae_rret_d;
-      ae_rret_idx_q <= ae_rret_idx_d;
-      ae_bsent_q    <= ae_bsent_d;
-      ae_wout_idx_q <= ae_wout_idx_d;
-    end
+    sl_b_fwd = (m_b_valid_i && m_b_ready_o) ? ae_b_match : {NUM_SLOTS{1'b0}};
   end
 
   // ---------------------------------------------------------------------------------------
-  // Per-ID order counters and the data path.
+  // The shared ALU: one slot enters per cycle (round-robin).
   // ---------------------------------------------------------------------------------------
-  hk_atomic_order #(
-      .FID_W  (FID_W),
-      .CNT_MAX(ID_OUT_MAX)
-  ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .iss_ar_i    (ae_pt_ar_hs),
-      .iss_ar_fid_i(ae_ar_fid),
-      .iss_aw_i    (ae_pt_aw_hs),
-      .iss_aw_fid_i(ae_aw_fid),
-      .cpl_r_i     (ae_pt_r_cpl),
-      .cpl_r_fid_i (m_r_id_i),
-      .cpl_b_i     (ae_pt_b_cpl),
-      .cpl_b_fid_i (m_b_id_i),
-      .snap_i      (ae_snap),
-      .old_zero_o  (ae_old_zero),
-      .ar_fid_i    (ae_ar_fid),
-      .ar_full_o   (ae_ar_full),
-      .aw_fid_i    (ae_aw_fid),
-      .aw_full_o   (ae_aw_full)
+  wire [NUM_SLOTS-1:0] ae_alu_gnt;
+  wire [   SLOT_W-1:0] ae_alu_gnt_idx;
+  wire                 ae_alu_gnt_valid;
+  reg  [          5:0] ae_alu_op;
+  reg  [          2:0] ae_alu_isz;
+  reg  [          2:0] ae_alu_osz;
+  reg  [     LO_W-1:0] ae_alu_addr_lo;
+  reg  [        255:0] ae_alu_cbuf;
+  reg  [        127:0] ae_alu_vbuf;
+  wire                 ae_alu_match;
+  wire [        127:0] ae_alu_imm;
+  wire                 ae_alu_wb_valid;
+  wire [   SLOT_W-1:0] ae_alu_wb_slot;
+  wire [        127:0] ae_alu_wb_data;
+
+  hk_rr_arb #(
+      .N    (NUM_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_alu_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sl_alu_req),
+      .gnt_o      (ae_alu_gnt),
+      .gnt_idx_o  (ae_alu_gnt_idx),
+      .gnt_valid_o(ae_alu_gnt_valid),
+      .ack_i      (ae_alu_gnt_valid)
   );
+
+  integer al;
+  always @(*) begin
+    ae_alu_op      = 6'd0;
+    ae_alu_isz     = 3'd0;
+    ae_alu_osz     = 3'd0;
+    ae_alu_addr_lo = {LO_W{1'b0}};
+    ae_alu_cbuf    = 256'd0;
+    ae_alu_vbuf    = 128'd0;
+    for (al = 0; al < NUM_SLOTS; al = al + 1) begin
+      if (ae_alu_gnt[al]) begin
+        ae_alu_op      = ae_alu_op | sl_op[al*6+:6];
+        ae_alu_isz     = ae_alu_isz | sl_isz[al*3+:3];
+        ae_alu_osz     = ae_alu_osz | sl_osz[al*3+:3];
+        ae_alu_addr_lo = ae_alu_addr_lo | sl_addr_lo[al*12+:LO_W];
+        ae_alu_cbuf    = ae_alu_cbuf | sl_cbuf[al*256+:256];
+        ae_alu_vbuf    = ae_alu_vbuf | sl_vbuf[al*128+:128];
+      end
+    end
+  end
+
+  assign sl_alu_issue = ae_alu_gnt_valid ? ae_alu_gnt : {NUM_SLOTS{1'b0}};
+
+  integer wb;
+  always @(*) begin
+    for (wb = 0; wb < NUM_SLOTS; wb = wb + 1) begin
+      sl_alu_wb[wb] = ae_alu_wb_valid && (ae_alu_wb_slot == wb[SLOT_W-1:0]);
+    end
+  end
 
   hk_atomic_dp #(
       .DATA_W(DATA_W),
-      .NRB   (NRB),
-      .LO_W  (LO_W)
+      .NCH   (NCH),
+      .VCH   (VCH),
+      .LO_W  (LO_W),
+      .SLOT_W(SLOT_W)
   ) u_dp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .op_i        (ae_sl_pl_q[HK_AX_ATOP_LSB+:HK_ATOP_W]),
-      .isz_i       (ae_sl_isz_q),
-      .osz_i       (ae_sl_osz_q),
-      .addr_lo_i   (ae_sl_pl_q[HK_AX_ADDR_LSB+:LO_W]),
-      .w_en_i      (ae_w_cap_hs),
+      .w_data_i    (s_w_payload_i[HK_W_DATA_LSB+:DATA_W]),
+      .w_addr_lo_i (ae_w_addr_lo),
+      .w_osz_i     (ae_w_osz),
       .w_idx_i     (ae_wcap_idx_q),
-      .w_data_i    (ae_win_data[HK_W_DATA_LSB+:DATA_W]),
-      .r_en_i      (ae_eng_r_take),
-      .r_idx_i     (ae_rcap_idx_q),
+      .wcap_data_o (ae_wcap_data),
+      .wcap_chunk_o(ae_wcap_chunk),
       .r_data_i    (m_r_payload_i[HK_R_DATA_LSB+:DATA_W]),
-      .calc_start_i(ae_calc_go_q),
-      .calc_done_o (ae_calc_done),
-      .match_o     (ae_match),
-      .wr_beats_o  (ae_wr_beats),
-      .wr_strb_o   (ae_wr_strb),
-      .rd_beats_o  (ae_rd_beats)
+      .r_addr_lo_i (ae_r_addr_lo),
+      .r_isz_i     (ae_r_isz),
+      .r_idx_i     (ae_r_idx),
+      .rcap_data_o (ae_rcap_data),
+      .rcap_chunk_o(ae_rcap_chunk),
+      .issue_i     (ae_alu_gnt_valid),
+      .issue_slot_i(ae_alu_gnt_idx),
+      .op_i        (ae_alu_op),
+      .isz_i       (ae_alu_isz),
+      .osz_i       (ae_alu_osz),
+      .addr_lo_i   (ae_alu_addr_lo),
+      .cbuf_i      (ae_alu_cbuf),
+      .vbuf_i      (ae_alu_vbuf),
+      .match_o     (ae_alu_match),
+      .imm_data_o  (ae_alu_imm),
+      .wb_valid_o  (ae_alu_wb_valid),
+      .wb_slot_o   (ae_alu_wb_slot),
+      .wb_data_o   (ae_alu_wb_data),
+      .o_res_i     (ae_o_res),
+      .o_addr_lo_i (ae_o_addr_lo),
+      .o_isz_i     (ae_o_isz),
+      .o_nb2_i     (ae_o_nb2),
+      .o_idx_i     (ae_wout_idx_q),
+      .o_data_o    (ae_eng_w_data),
+      .o_strb_o    (ae_eng_w_strb)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // The slots.
+  // ---------------------------------------------------------------------------------------
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
+      hk_atomic_slot #(
+          .FID_W   (FID_W),
+          .ADDR_W  (ADDR_W),
+          .DATA_W  (DATA_W),
+          .USER_W  (USER_W),
+          .MGR_ID_W(MGR_ID_W),
+          .TRK_RD  (TRK_RD),
+          .TRK_WR  (TRK_WR),
+          .NCH     (NCH),
+          .VCH     (VCH),
+          .AX_W    (HK_AX_W)
+      ) u_slot (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .alloc_i       (sl_alloc[s]),
+          .alloc_legal_i (ae_t_legal),
+          .alloc_fid_i   (s_aw_id_i),
+          .alloc_ax_i    (s_aw_payload_i),
+          .alloc_isz_i   (ae_t_isz),
+          .alloc_osz_i   (ae_t_osz),
+          .alloc_nb2_i   (ae_t_nb2),
+          .alloc_rn_m1_i (ae_t_rn_m1),
+          .alloc_lk_lo_i (ae_t_lk_lo),
+          .alloc_lk_hi_i (ae_t_lk_hi),
+          .take_i        (sl_take[s]),
+          .trk_rd_ovl_i  (trk_rd_ovl_i),
+          .trk_wr_ovl_i  (trk_wr_ovl_i),
+          .trk_rd_free_i (trk_rd_free_i),
+          .trk_wr_free_i (trk_wr_free_i),
+          .wcap_i        (sl_wcap[s]),
+          .wcap_last_i   (ae_s_w_last),
+          .wcap_data_i   (ae_wcap_data),
+          .wcap_chunk_i  (ae_wcap_chunk),
+          .ar_req_o      (sl_ar_req[s]),
+          .ar_ack_i      (sl_ar_ack[s]),
+          .rd_wait_o     (sl_rd_wait[s]),
+          .rbeat_o       (sl_rbeat[s]),
+          .rcap_i        (sl_rcap[s]),
+          .rcap_last_i   (m_r_payload_i[HK_R_LAST_LSB]),
+          .rcap_resp_i   (ae_r_resp),
+          .rcap_data_i   (ae_rcap_data),
+          .rcap_chunk_i  (ae_rcap_chunk),
+          .alu_req_o     (sl_alu_req[s]),
+          .alu_issue_i   (sl_alu_issue[s]),
+          .alu_match_i   (ae_alu_match),
+          .alu_imm_data_i(ae_alu_imm),
+          .alu_wb_i      (sl_alu_wb[s]),
+          .alu_wb_data_i (ae_alu_wb_data),
+          .aw_req_o      (sl_aw_req[s]),
+          .aw_ack_i      (sl_aw_ack[s]),
+          .wout_last_i   (sl_wout_last[s]),
+          .b_wait_o      (sl_b_wait[s]),
+          .b_fwd_i       (sl_b_fwd[s]),
+          .rgen_valid_o  (sl_rgen_valid[s]),
+          .rgen_last_o   (sl_rgen_last[s]),
+          .rgen_ack_i    (sl_rgen_ack[s]),
+          .bgen_valid_o  (sl_bgen_valid[s]),
+          .bgen_resp_o   (sl_bgen_resp[s*2+:2]),
+          .bgen_ack_i    (sl_bgen_ack[s]),
+          .free_o        (sl_free[s]),
+          .rsv_o         (sl_rsv[s]),
+          .lock_on_o     (sl_lock_on[s]),
+          .lock_page_o   (sl_lock_page[s*PG_W+:PG_W]),
+          .lock_lo_o     (sl_lock_lo[s*12+:12]),
+          .lock_hi_o     (sl_lock_hi[s*12+:12]),
+          .fid_o         (sl_fid[s*FID_W+:FID_W]),
+          .ret_o         (sl_ret[s]),
+          .eng_ax_o      (sl_eng_ax[s*HK_AX_W+:HK_AX_W]),
+          .op_o          (sl_op[s*6+:6]),
+          .isz_o         (sl_isz[s*3+:3]),
+          .osz_o         (sl_osz[s*3+:3]),
+          .addr_lo_o     (sl_addr_lo[s*12+:12]),
+          .nb2_o         (sl_nb2[s]),
+          .cbuf_o        (sl_cbuf[s*256+:256]),
+          .vbuf_o        (sl_vbuf[s*128+:128])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Control registers.
+  // ---------------------------------------------------------------------------------------
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ae_aw_pend_q  <= 1'b0;
+      ae_ar_pend_q  <= 1'b0;
+      ae_ar_src_q   <= ARS_PT;
+      ae_ar_old_q   <= 1'b0;
+      ae_wcap_idx_q <= 2'd0;
+      ae_wout_idx_q <= 1'b0;
+    end else begin
+      ae_aw_pend_q  <= ae_aw_pend_d;
+      ae_ar_pend_q  <= ae_ar_pend_d;
+      ae_ar_src_q   <= ae_ar_src_d;
+      ae_ar_old_q   <= ae_ar_old_d;
+      ae_wcap_idx_q <= ae_wcap_idx_d;
+      ae_wout_idx_q <= ae_wout_idx_d;
+    end
+  end
 
 endmodule
 

@@ -1,42 +1,40 @@
-// hk_atomic_ovl: overlap of a request with the atomic engine's lock range.
-// Function: the request's byte range (a superset of its bytes: INCR from AxADDR aligned to
-// AxSIZE, WRAP the wrap container, FIXED one transfer) is compared with the lock range within
-// the 4 KiB page: hit when the lock is on, the page is the same and the offsets overlap, or when
-// the range runs past the request's page (illegal in AXI; counted as overlapping).
-// Latency: combinational (a shift, a 16-bit adder, two 12-bit compares, a page compare).
+// hk_atomic_ovl: overlap of one request's range with the locks of the atomic engine's slots.
+// Function: hit_o[k] when lock k is on and the request (its page, its first and last byte
+// offsets from hk_atomic_rng) overlaps the lock's bytes: the same 4 KiB page and overlapping
+// offsets, or, whatever the page, a request range that leaves its own page (wild_i). The wild
+// rule holds a burst that starts on the page before a lock and crosses into it.
+// Latency: combinational (a page compare and two 12-bit compares per lock, in parallel).
 // Handshakes: none.
-// Parameters: ADDR_W 16..64 (checked by hk_atomic_eng).
+// Parameters: ADDR_W 16..64, N >= 1 locks (checked by hk_atomic_eng).
 `default_nettype none
 
 module hk_atomic_ovl #(
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer N      = 1
 ) (
     // The request
-    input  wire [   ADDR_W-1:0] addr_i,     // AxADDR
-    input  wire [          7:0] len_i,      // AxLEN
-    input  wire [          2:0] size_i,     // AxSIZE
-    input  wire [          1:0] burst_i,    // AxBURST
-    // The lock
-    input  wire                 lock_on_i,  // a lock is held
-    input  wire [ADDR_W-12-1:0] page_i,     // its 4 KiB page
-    input  wire [         11:0] lo_i,       // its first byte offset
-    input  wire [         11:0] hi_i,       // its last byte offset
+    input  wire [      ADDR_W-13:0] page_i,       // AxADDR[ADDR_W-1:12]
+    input  wire [             11:0] start_i,      // first byte offset in the page
+    input  wire [             11:0] end_i,        // last byte offset in the page
+    input  wire                     wild_i,       // the range leaves its page
+    // The locks
+    input  wire [            N-1:0] lock_on_i,    // lock k is held
+    input  wire [N*(ADDR_W-12)-1:0] lock_page_i,  // its 4 KiB page
+    input  wire [         N*12-1:0] lock_lo_i,    // its first byte offset
+    input  wire [         N*12-1:0] lock_hi_i,    // its last byte offset
     // Result
-    output wire                 hit_o       // the request must wait for the lock
+    output reg  [            N-1:0] hit_o         // the request must wait for lock k
 );
 
-  `include "hk_axi_defs.vh"
+  localparam integer PG_W = ADDR_W - 12;
 
-  wire [14:0] ovl_smask = ~({15{1'b1}} << size_i);
-  wire [14:0] ovl_span = (burst_i == HK_BURST_FIXED) ? ovl_smask :
-                         (({7'd0, len_i} << size_i) | ovl_smask);
-  wire [11:0] ovl_start = addr_i[11:0] & ~((burst_i == HK_BURST_WRAP) ? ovl_span[11:0] :
-                                            ovl_smask[11:0]);
-  wire [15:0] ovl_end = {4'd0, ovl_start} + {1'b0, ovl_span};
-  wire ovl_cross = (ovl_end[15:12] != 4'd0);
-
-  assign hit_o = lock_on_i && (addr_i[ADDR_W-1:12] == page_i) &&
-      (ovl_cross || ((ovl_start <= hi_i) && (lo_i <= ovl_end[11:0])));
+  integer k;
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      hit_o[k] = lock_on_i[k] && (wild_i || ((page_i == lock_page_i[k*PG_W+:PG_W]) &&
+                 (start_i <= lock_hi_i[k*12+:12]) && (lock_lo_i[k*12+:12] <= end_i)));
+    end
+  end
 
 endmodule
 

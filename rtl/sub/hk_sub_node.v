@@ -369,16 +369,18 @@ module hk_sub_node #(
   generate
     if (NATIVE_ATOMIC == 0) begin : g_atomic
       hk_atomic_eng #(
-          .FID_W     (FID_W),
-          .MGR_IDX_W (MGR_IDX_W),
-          .RID_W     (RID_W),
-          .MGR_ID_W  (MGR_ID_W),
-          .ADDR_W    (ADDR_W),
-          .DATA_W    (DATA_W),
-          .USER_W    (USER_W),
-          .ID_OUT_MAX(OUT_MAX),
-          .R_REG     (ATOM_R_REG),
-          .B_REG     (ATOM_B_REG)
+          .FID_W    (FID_W),
+          .MGR_IDX_W(MGR_IDX_W),
+          .RID_W    (RID_W),
+          .MGR_ID_W (MGR_ID_W),
+          .ADDR_W   (ADDR_W),
+          .DATA_W   (DATA_W),
+          .USER_W   (USER_W),
+          .NUM_SLOTS(2),
+          .TRK_RD   (8),
+          .TRK_WR   (8),
+          .R_REG    (ATOM_R_REG),
+          .B_REG    (ATOM_B_REG)
       ) u_atomic (
           .clk_i         (clk_i),
           .rst_ni        (rst_ni),
@@ -419,7 +421,11 @@ module hk_sub_node #(
           .m_r_valid_i   (sbn_a_r_valid),
           .m_r_ready_o   (sbn_a_r_ready),
           .m_r_id_i      (sbn_a_r_id),
-          .m_r_payload_i (sbn_a_r_payload)
+          .m_r_payload_i (sbn_a_r_payload),
+          .trk_rd_ovl_i  ({8{1'b0}}),
+          .trk_wr_ovl_i  ({8{1'b0}}),
+          .trk_rd_free_i ({8{1'b0}}),
+          .trk_wr_free_i ({8{1'b0}})
       );
     end else begin : g_no_atomic
       assign sbn_a_aw_valid = sbn_f_aw_valid;
