@@ -4,55 +4,68 @@ Exclusive monitor (hk_excl_mon)
 Function
 --------
 
-``hk_excl_mon`` (``rtl/excl``) gives exclusive-access support to a subordinate that has no
-exclusive monitor of its own (``HK_SUB_NATIVE_EXCL[s] = 0``). It sits in the subordinate node,
-on the fabric clock and at the fabric width, between the atomic engine (or the crossbars, where
-the subordinate has native atomics) and ``hk_sub_port``:
-request/response crossbar -> ``hk_atomic_eng`` -> ``hk_excl_mon`` -> ``hk_sub_port``. It therefore
-sees every write to the subordinate, including each piece of a write that a width converter on
-a manager port has split (each piece is a write of its own in the fabric) and the atomic
-engine's read-modify-write writes.
+``hk_excl_mon`` (``rtl/excl``: ``hk_excl_mon``, ``hk_excl_clr``, ``hk_excl_wrec``) gives
+exclusive-access support to a subordinate that has no exclusive monitor of its own
+(``HK_SUB_NATIVE_EXCL[s] = 0``) and that supports exclusives (``HK_SUB_EXCL_NONE[s] = 0``;
+where it is 1 the node has no monitor, subordinate node page). It sits in the subordinate node
+on the fabric clock and at the fabric width, between the atomic engine (or the firewall, where
+the subordinate has native atomics) and the tracker point above ``hk_sub_port`` (subordinate
+node page, "Function"). It sees every write to the subordinate, including each piece of a write
+that a width converter on a manager port has split and the atomic engine's read-modify-write
+writes.
 
 It follows the AMBA AXI protocol specification, "Exclusive accesses":
 
-* An exclusive read (ARLOCK = 1) that meets the rules for an exclusive access sets the monitor
-  of its ``{manager index, manager ID}`` (or re-arms it with the new address and size) and gets
-  EXOKAY in place of OKAY on its R beats.
+* A legal exclusive read (ARLOCK = 1) arms the monitor of its ``{manager index, manager ID}``
+  with its address and size and gets EXOKAY in place of OKAY on its R beats.
 * An exclusive write (AWLOCK = 1) is performed, and gets EXOKAY, only if the monitor of its
-  ``{manager index, manager ID}`` is still set with the same start address and the same number
-  of bytes. Otherwise it is not performed and gets OKAY.
-* Every write that overlaps a monitored byte range clears that monitor. A successful exclusive
-  write clears every monitor whose range it overlaps, its own included.
+  ``{manager index, manager ID}`` is still armed with the same start address and number of
+  bytes (and the liveness rule below does not make it fail). Otherwise it is not performed: it
+  is not forwarded, its W beats are drained, and the unit answers its B with OKAY.
+* Every forwarded write clears each monitor whose byte range it overlaps; a successful exclusive
+  write clears its own monitor too. A monitor may also be lost by replacement (the AXI
+  specification lets a monitor be lost at any time; the manager retries its sequence).
 
-Non-exclusive traffic passes unchanged with one added cycle per channel and one beat per cycle.
-The exclusive is resolved in the unit: every AW and AR leaves with AxLOCK = 0, so the
-subordinate sees a normal access; all other fields pass unchanged.
+Every AW and AR leaves with AxLOCK = 0: the subordinate sees normal accesses.
+
+The node's design rule holds here: a local hazard never stalls the port. An exclusive read waits
+only for the older writes that overlap it (in a park buffer, while later reads pass it); no AW
+waits for it. An exclusive write waits only for the clears of the writes forwarded in the two
+cycles before it. Per-ID order holds the later reads of an exclusive read's fabric ID behind it.
 
 Ports
 -----
 
-The stream ports of the subordinate-side units in the architecture specification, section "Unit
-interfaces" (identical on ``hk_atomic_eng``), packed as in ``rtl/include/hk_fabric.vh``:
+The stream ports of the subordinate-side units (architecture specification, "Unit
+interfaces"), packed as in ``rtl/include/hk_fabric.vh``, and the tracker's query results and
+free vectors (subordinate node page, "In-flight tracker"):
 
-=====================  ============================================================================
-Group                  Ports
-=====================  ============================================================================
-Clock, reset           ``clk_i``, ``rst_ni``
-Upstream AW            ``s_aw_valid_i, s_aw_ready_o, s_aw_id_i[FID_W], s_aw_payload_i[HK_AX_W]``
-Upstream W             ``s_w_valid_i, s_w_ready_o, s_w_payload_i[HK_W_W]``
-Upstream B             ``s_b_valid_o, s_b_ready_i, s_b_id_o[FID_W], s_b_resp_o[2]``
-Upstream AR            ``s_ar_valid_i, s_ar_ready_o, s_ar_id_i[FID_W], s_ar_payload_i[HK_AX_W]``
-Upstream R             ``s_r_valid_o, s_r_ready_i, s_r_id_o[FID_W], s_r_payload_o[HK_R_W]``
-Downstream AW          ``m_aw_valid_o, m_aw_ready_i, m_aw_id_o[FID_W], m_aw_payload_o[HK_AX_W]``
-Downstream W           ``m_w_valid_o, m_w_ready_i, m_w_payload_o[HK_W_W]``
-Downstream B           ``m_b_valid_i, m_b_ready_o, m_b_id_i[FID_W], m_b_resp_i[2]``
-Downstream AR          ``m_ar_valid_o, m_ar_ready_i, m_ar_id_o[FID_W], m_ar_payload_o[HK_AX_W]``
-Downstream R           ``m_r_valid_i, m_r_ready_o, m_r_id_i[FID_W], m_r_payload_i[HK_R_W]``
-=====================  ============================================================================
+======================  ===========================================================================
+Group                   Ports
+======================  ===========================================================================
+Clock, reset            ``clk_i``, ``rst_ni``
+Upstream AW             ``s_aw_valid_i, s_aw_ready_o, s_aw_id_i[FID_W], s_aw_payload_i[HK_AX_W]``
+Upstream W              ``s_w_valid_i, s_w_ready_o, s_w_payload_i[HK_W_W]``
+Upstream B              ``s_b_valid_o, s_b_ready_i, s_b_id_o[FID_W], s_b_resp_o[2]``
+Upstream AR             ``s_ar_valid_i, s_ar_ready_o, s_ar_id_i[FID_W], s_ar_payload_i[HK_AX_W]``
+Upstream R              ``s_r_valid_o, s_r_ready_i, s_r_id_o[FID_W], s_r_payload_o[HK_R_W]``
+Downstream AW, W, B,    ``m_*``, as upstream with the directions reversed (towards the tracker
+AR, R                   point and ``hk_sub_port``)
+Tracker                 ``trk_ar_wr_ovl_i[TRK_WR]``: valid write entries overlapping the read at
+                        ``s_ar`` (query ``HK_TRK_Q_EXCL_AR``); ``trk_ar_rd_fid_i[TRK_RD]``: valid
+                        read entries with its fabric ID (same query);
+                        ``trk_aw_wr_fid_i[TRK_WR]``: valid write entries with the fabric ID of the
+                        write at ``s_aw`` (query ``HK_TRK_Q_EXCL_AW``); ``trk_wr_free_i[TRK_WR]``,
+                        ``trk_rd_free_i[TRK_RD]``: the entries retiring in this cycle
+Event                   ``clr_evt_o[NUM_MGR]``: one-cycle pulse per fabric manager (below)
+======================  ===========================================================================
 
-IDs: the fabric ID is ``{manager index (MGR_IDX_W), write-table bit, rid (RID_W)}``; the
-manager ID is the AX payload's ``HK_AX_MID`` field. A read and a write of one manager ID carry
-different rids, so monitors are matched on ``{manager index, manager ID}``, never on the fabric
+The node wires the tracker ports; until the tracker is connected they are tied to zero, and then
+the waits that depend on it (older overlapping writes, same-ID responses) are not made.
+
+IDs: the fabric ID is ``{manager index (MGR_IDX_W), write-table bit, rid (RID_W)}``; the manager
+ID is the AX payload's ``HK_AX_MID`` field. A read and a write of one manager ID carry different
+rids, so monitors are matched on ``{manager index, manager ID}`` (a *pair*), never on the fabric
 ID.
 
 Parameters
@@ -61,70 +74,62 @@ Parameters
 =================  ===========================================  ==============  ============
 Parameter          Meaning                                      smartnic-main   bringup-min
 =================  ===========================================  ==============  ============
-``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``   8               4
-``MGR_IDX_W``      manager index width                          3               1
+``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``   9               5
+``MGR_IDX_W``      manager index width                          4               2
 ``RID_W``          remapped ID width                            4               2
 ``MGR_ID_W``       manager ID width                             8               4
+``NUM_MGR``        fabric managers (``clr_evt_o`` width)        9               3
 ``ADDR_W``         address width                                40              32
 ``DATA_W``         fabric data width                            256             64
 ``USER_W``         AxUSER width                                 8               2
 ``NUM_MON``        monitors (``HK_EXCL_MONITORS``)              8               2
-``WR_OUT_MAX``     writes in flight below the unit, at most     256             8
-``RD_OUT_MAX``     reads in flight below the unit, at most      256             8
-``WQ_DEPTH``       accepted AWs whose W beats are not all       8               8
-                   forwarded, at most
-``SLICE``          register per channel, ``{R, AR, B, W, AW}``  (integration)   (integration)
-                   (bit 0 = AW): 1 = ``hk_reg_slice`` full,
-                   0 = wires
+``TRK_RD``,        tracker entries (``HK_SUB_TRK_RD``,          32, 32          8, 8
+``TRK_WR``         ``HK_SUB_TRK_WR``)
+``PARK``           park buffer entries (AR side)                4               4
+``XW_MAX``         exclusive writes awaiting their B            4               4
+``WQ_DEPTH``       W-order FIFO entries                         8               8
+``PROT``           replacement protection, cycles               512             512
+``HOLD``           liveness priority hold, cycles               512             512
+``R_REG``          1 = R output register (``hk_reg_slice``      0 (node)        0 (node)
+                   full), 0 = wires
 =================  ===========================================  ==============  ============
 
-``WR_OUT_MAX`` and ``RD_OUT_MAX`` size the in-flight counters (``clog2(MAX + 1)`` bits); the
-values in the table are the configuration's managers times their outstanding writes or reads,
-so the limit never stalls in those configurations. Reaching a limit stalls the channel (no
-overflow). Defaults: ``NUM_MON`` 2, ``WR_OUT_MAX`` and ``RD_OUT_MAX`` 256, ``WQ_DEPTH`` 8,
-``SLICE`` ``5'b11111``.
-
-``SLICE``: the monitor's logic at its inputs and outputs is shallow (AxLOCK and the legality
-of an AR, a few registered flags, an ID compare on R and B), so a channel register can be
-left out where the neighbours register the channel. The subordinate node sets AR as wires
-behind ``hk_atomic_eng`` (whose AR output comes from its input register through its hazard
-check), and R as wires where ``hk_sub_port``'s R slice is in full mode, or behind the engine
-when the engine keeps its R output register instead: ``SLICE = 5'b00111`` behind the engine,
-``5'b01111`` without it (smartnic-main subordinate 6, whose atomics are native). Either saves
-one cycle of its path. With R as wires, and behind the engine with its R merge without a
-register (the atomic engine's unit page, section "Response merge and output registers"), the
-monitor's R output is not followed by a register in the node: it must stay
-stable while a beat waits for READY. It does: the beat comes from ``hk_sub_port``'s R slice,
-which holds it, and the substitution that marks it EXOKAY depends only on the exclusive-read
-flag and ID, which are set when an exclusive read is ordered (while no read of write-table bit
-0 is in flight below, so no such beat can be waiting) and cleared at the handshake of its last
-beat. Every behaviour on this page holds in both modes; only the cycle counts of the latency
-table change.
+The ID widths in the table are those of the configurations' fabric (``HK_FID_W``,
+``HK_MGR_IDX_W``, ``HK_RID_W``, ``HK_MGR_ID_W``). Defaults: ``NUM_MON`` 2, ``TRK_RD`` and
+``TRK_WR`` 8, ``PARK`` 4, ``XW_MAX`` 4, ``WQ_DEPTH`` 8, ``PROT`` and ``HOLD`` 512, ``R_REG`` 0.
+``PROT`` and ``HOLD`` are chosen above the time from an exclusive read's forward to its pair's
+exclusive write at a subordinate that answers reads 200 cycles after AR (requirements,
+"Sizing").
 
 Checks at elaboration (``ERROR: hk_excl_mon: ...`` and ``$finish``): ``FID_W = MGR_IDX_W + 1 +
 RID_W``; ``MGR_IDX_W``, ``RID_W`` at least 1; ``MGR_ID_W`` 1..32; ``ADDR_W`` 16..64; ``DATA_W``
-a power of two, 32..1024; ``USER_W`` 1..64; ``NUM_MON`` 1..64; ``WR_OUT_MAX``, ``RD_OUT_MAX``,
-``WQ_DEPTH`` at least 1.
+a power of two, 32..1024; ``USER_W`` 1..64; ``NUM_MGR`` 1..``2^MGR_IDX_W``; ``NUM_MON`` 1..64;
+``TRK_RD``, ``TRK_WR`` 1..64; ``PARK``, ``XW_MAX`` 1..16; ``WQ_DEPTH`` at least 1; ``PROT`` and
+``HOLD`` 1..65535; ``R_REG`` 0 or 1.
 
 Monitor state
 -------------
 
-``NUM_MON`` monitors, each a set of registers, compared in parallel:
+``NUM_MON`` monitors, registers compared in parallel:
 
-==========  ===========  ===============================================================
+==========  ===========  ========================================================================
 Field       Bits         Meaning
-==========  ===========  ===============================================================
-valid       1            set; reset to 0
-mgr         MGR_IDX_W    manager index of the exclusive read that set it
-mid         MGR_ID_W     manager ID of that read
+==========  ===========  ========================================================================
+valid       1            armed; reset to 0
+rec         1            holds a pair's record (set at the first arm, kept when the monitor is
+                         cleared); reset to 0
+mgr, mid    MGR_IDX_W,   the pair
+            MGR_ID_W
 start       ADDR_W       first byte address (aligned to the number of bytes)
 span        7            number of bytes minus 1 (0..127)
-==========  ===========  ===============================================================
+age         clog2(max(   cycles since the last arm, saturating at ``max(PROT, HOLD)``
+            PROT,HOLD)+1)
+lvl         3            the pair's failed exclusive writes since its last successful one,
+                         saturating at 7 (the liveness level)
+==========  ===========  ========================================================================
 
-The monitored byte range is ``[start, start | span]`` (``start`` is aligned, so the end needs
-no adder). No two valid monitors hold the same ``{mgr, mid}``. Besides the monitors the unit
-holds a round-robin replacement pointer, the in-flight counters and the two tracking registers
-below, all reset.
+The monitored byte range is ``[start, start | span]``. No two monitors with rec = 1 hold the
+same pair.
 
 Rules for an exclusive access
 -----------------------------
@@ -132,67 +137,127 @@ Rules for an exclusive access
 An access with AxLOCK = 1 is *legal* when (AMBA AXI protocol specification, "Exclusive
 accesses"): the number of bytes ``(AxLEN + 1) * 2^AxSIZE`` is a power of two up to 128, the
 burst length ``AxLEN + 1`` is 1, 2, 4, 8 or 16, the address is aligned to the number of bytes,
-and the burst is not FIXED with more than one beat.
-
-* A legal exclusive read arms a monitor (below). An exclusive read that is not legal is
-  forwarded as a normal read, arms nothing, and its R beats pass unchanged (OKAY tells the
-  manager that the exclusive access failed).
-* An exclusive write that is not legal fails like a write without a matching monitor.
+and the burst is not FIXED with more than one beat. An exclusive read that is not legal is a
+normal read (its R beats pass unchanged: OKAY tells the manager that the exclusive failed). An
+exclusive write that is not legal fails.
 
 Exclusive read
 --------------
 
-A legal exclusive read is forwarded only when the unit is *quiet*: no write is in flight below
-the unit (every forwarded AW has had its B), no write's clear is pending in the check pipeline,
-no read with write-table bit 0 is in flight (every forwarded such AR has had its RLAST), and no
-AW is being presented on ``m_aw`` unaccepted. While it waits it is held in the AR register
-(later ARs wait behind it, AXI order) and no further AW is forwarded.
+A legal exclusive read is taken from ``s_ar`` into a free park entry (``PARK`` entries) in the
+cycle it is presented; with no free entry it waits at ``s_ar``. In that cycle (its *order
+point*) the entry registers the snapshots ``trk_ar_wr_ovl_i`` (the older writes that overlap
+it) and ``trk_ar_rd_fid_i`` (the older reads of its fabric ID below); each snapshot bit is
+cleared when the tracker's free vector shows that entry retiring. It also counts the parked,
+not yet forwarded entries with its fabric ID (they are forwarded before it).
 
-In the cycle it is accepted by ``m_ar_ready_i`` (its *order point*), it arms a monitor, chosen in
-this order:
+It is forwarded on ``m_ar`` (its *forward*) when all of these hold:
 
-1. the valid monitor with the same ``{mgr, mid}`` (re-arm: start and span are replaced);
-2. otherwise the lowest-numbered monitor that is not valid;
-3. otherwise the monitor at the replacement pointer, which then advances by one (wrapping at
-   ``NUM_MON``): round-robin replacement. The manager whose monitor is replaced loses its
-   reservation; its next exclusive write fails (OKAY, not performed), which the AXI
-   specification allows (a monitor may be lost at any time; the manager retries the
-   read-write sequence).
+* its write snapshot is zero: every older overlapping write has had its B;
+* no older park entry with its fabric ID is still parked (AXI per-ID order);
+* a monitor can be armed for it (below);
+* no exclusive write is being decided or presented (see "Exclusive write").
 
-The read's R beats (the first read burst returned with its fabric ID after the order point;
-since no other read with write-table bit 0 was in flight, no earlier burst has that ID):
+Parked entries that may be forwarded are chosen round-robin, and a parked entry is forwarded
+before a read that arrives at ``s_ar`` in the same cycle. A presented request on ``m_ar`` stays
+presented until taken.
 
-* OKAY becomes EXOKAY;
-* SLVERR and DECERR pass unchanged, and the monitor that the read armed is cleared in the cycle
-  the beat enters the R register (an error does not set a monitor);
-* data, RLAST and ID pass unchanged.
+Later reads pass a parked one, except those with the fabric ID of a parked, not yet forwarded
+entry: such a read is parked too (with a zero write snapshot) and forwarded after it. Every
+other read passes from ``s_ar`` to ``m_ar`` combinationally. No AW is held for an exclusive read.
+
+At its forward the read arms a monitor, chosen in this order:
+
+1. the monitor whose record holds the read's pair (re-arm);
+2. otherwise the lowest-numbered monitor that is not armed and holds no record, else the
+   lowest-numbered one that is not armed;
+3. otherwise *replacement*: the first monitor at or after the replacement pointer (wrapping)
+   whose age is at least ``PROT``; the pointer then moves past it. A monitor armed less than
+   ``PROT`` cycles ago is never replaced. If every monitor is armed, protected and held by
+   another pair, the read stays parked (at most ``PROT`` cycles after the youngest arm).
+
+Arming sets start, span, the pair, age 0 and rec; lvl is kept on a re-arm and set to 0
+otherwise. The monitor is armed *unless a write ordered after the read's order point overlapped
+it while it was parked*: then the monitor is set as not armed (its record is still written),
+and the pair's exclusive write fails.
+
+Replacement protection: because a monitor is protected for ``PROT`` cycles after its arm, a pair
+whose exclusive write reaches the unit within ``PROT`` cycles of its read's forward never loses
+its monitor by replacement, however many pairs compete; more pairs than monitors therefore
+cannot livelock each other by replacing each other's monitors; the excess reads wait in the park
+(or at ``s_ar`` once the park is full).
+
+Its R beats are recognized by the fabric ID and the per-ID order of responses: they are the
+first burst of its fabric ID returned on ``m_r`` after every read in its read snapshot has
+retired and every read of its fabric ID forwarded from the park before it has returned RLAST.
+On those beats:
+
+* OKAY becomes EXOKAY; data, RLAST and ID pass unchanged;
+* SLVERR and DECERR pass unchanged, and the monitor that the read armed is cleared (an error
+  does not leave a monitor armed).
+
+The park entry of an exclusive read is freed by its RLAST; an entry of a normal read at its
+forward.
 
 Exclusive write
 ---------------
 
-Every exclusive AW (legal or not) is forwarded only when no write is in flight below the unit
-and no AW clear is pending; later AWs wait behind it. Its decision is taken at the end of the
-check pipeline (below), four cycles after its order point (its ``m_aw`` acceptance):
+An exclusive write (legal or not) at ``s_aw`` is decided in the first cycle in which no write's
+clear is pending (none was forwarded in the two cycles before) and no exclusive read is
+presented on ``m_ar`` and not taken. The decision is registered; in
+the next cycle the write acts on it, and until then no exclusive read is forwarded. Its *order
+point* is its forward (pass) or its acceptance (fail), the cycle after the decision; between
+them the monitor state does not change except by an error beat of an exclusive read.
 
-* *Pass*: the access is legal, and a valid monitor has the write's ``{mgr, mid}``, its start
-  address and its number of bytes minus 1 as span, with every clear of earlier writes applied.
-  The W beats pass unchanged; the write clears every monitor its range overlaps (its own too).
-  Its B: OKAY becomes EXOKAY; EXOKAY, SLVERR and DECERR pass unchanged.
-* *Fail*: otherwise. Method: the write is forwarded with every WSTRB bit of every beat forced to
-  0, so the subordinate performs a write that changes no byte, and returns its B in the normal
-  place of that ID's B stream; no response is held or reordered. Its B: OKAY and EXOKAY become
-  OKAY; SLVERR and DECERR pass unchanged (the subordinate reported a fault on the address). A
-  failing exclusive write clears no monitor.
+* *Pass*: the write is legal, the monitor holding its pair is armed with its start address and
+  its number of bytes minus 1 as span, and the liveness rule does not apply. The write is
+  forwarded on ``m_aw`` (AWLOCK 0); its W beats pass unchanged; its clear (below) clears every
+  monitor it overlaps, its own too; its pair's lvl becomes 0. Its B: OKAY becomes EXOKAY;
+  EXOKAY, SLVERR and DECERR pass unchanged. Its B is recognized as the first B of its fabric
+  ID from below after every write in its ``trk_aw_wr_fid_i`` snapshot (taken at its forward)
+  has retired.
+* *Fail*: otherwise. The write is not forwarded: it is accepted on ``s_aw`` (no ``m_aw``), its W
+  beats are accepted in W order and dropped, and it clears no monitor. If a monitor holds its
+  pair, that monitor's lvl increases by 1 (saturating at 7). Its B is OKAY, made by the unit
+  when all of these hold: its W beats have been drained (WLAST taken), every write in its
+  ``trk_aw_wr_fid_i`` snapshot (taken at its acceptance) has retired, and every failing
+  exclusive write of its fabric ID accepted before it has had its B. It is merged into the B
+  stream in per-ID order: a B from below with that fabric ID passes while the failing write's
+  snapshot is not zero (it answers an older write) and waits while the failing write's B is due
+  (it answers a younger one); Bs of other IDs pass.
 
-W beats of an exclusive write wait in the unit until its decision is known; W beats of other
-writes never wait for a decision.
+An exclusive write waits at ``s_aw`` while ``XW_MAX`` exclusive writes await their B (pass or
+fail). The wait for pending clears lasts at most two cycles after the last forwarded write,
+because no other write is forwarded while the exclusive write is at ``s_aw``: an exclusive write
+is decided at the earliest three cycles after the previous write's forward and acts one cycle
+later.
+
+Liveness rule
+-------------
+
+Among pairs competing for one address, a pair that has failed more often since its last success
+goes first:
+
+  An exclusive write that would pass fails if another pair's monitor is armed, was armed less
+  than ``HOLD`` cycles ago, overlaps the write's bytes, and has a greater lvl than the write's
+  own monitor.
+
+Since a failure raises lvl and a success resets it to 0, each pair that keeps spinning (exclusive
+read, then exclusive write, repeated) on one address succeeds within ``N`` of its attempts once
+it is among the pairs with the greatest lvl, ``N`` being the number of competing pairs, as long
+as ``N`` is at most 8, the pairs fit in the monitors (no record is replaced) and every exclusive
+write reaches the unit within ``HOLD`` cycles of its read's forward. For a test: with ``k``
+managers spinning on one word, no pair fails more than ``k`` times in a row (the dv model checks
+this with ``k <= NUM_MON``); two spinners alternate their successes. A failing pair whose
+monitor is cleared (by a write) or not armed holds no one back; a pair that stops after its read
+holds the others back for at most ``HOLD`` cycles.
 
 Writes and overlap
 ------------------
 
-Every write that is forwarded, except a failing exclusive write, clears each valid monitor whose
-byte range overlaps the write's byte range. The write's range is a superset of the bytes it can
-touch, computed from AWADDR, AWLEN, AWSIZE and AWBURST (WSTRB is not looked at):
+Every forwarded write (normal, atomic, passing exclusive) clears each monitor whose byte range
+overlaps the write's. The write's range is a superset of the bytes it can touch, computed from
+AWADDR, AWLEN, AWSIZE and AWBURST (WSTRB is not looked at):
 
 =======  ========================================================================================
 Burst    Range
@@ -203,59 +268,60 @@ WRAP     the wrap container ``[W, W + (AWLEN + 1) * 2^AWSIZE - 1]``, ``W`` = AWA
 FIXED    ``[A, A + 2^AWSIZE - 1]``
 =======  ========================================================================================
 
-Ranges are compared at full address width (a burst that crosses a 4 KiB boundary, illegal in
-AXI, is still compared over its whole range). An atomic passing to the subordinate (only where
-the subordinate has native atomics) counts as a write. Reads never clear a monitor.
+Ranges are compared at full address width. Reads never clear a monitor.
 
-Check pipeline: one comparator set per monitor, all in parallel, on a side pipeline that starts
-at the AW's order point (the ``m_aw`` handshake); the AW itself is not delayed by it.
+Clear pipeline (``hk_excl_clr``), beside the AW path (the AW is not delayed by it):
 
 =====  ==========================================================================================
 Stage  Work
 =====  ==========================================================================================
-c1     register of the forwarded AW: address, length, size, burst, lock, manager index, manager ID
-c2     size mask and span (``AWLEN << AWSIZE | (2^AWSIZE - 1)``, a shift, no adder), range start,
-       exclusive legality
-c3     range end (one ADDR_W adder with a 15-bit operand); per monitor: exact match of
-       ``{mgr, mid, start, span}`` for an exclusive write
-c4     per monitor: overlap ``start_w <= (start_m | span_m) && start_m <= end_w`` (two magnitude
-       comparators); the clear vector and the exclusive write's decision are registered at the
-       end of c4 and take effect in the next cycle
+c1     register of the forwarded AW (address, length, size, burst, manager index); span, start
+c2     range end (one ADDR_W adder with a 15-bit operand) registered; then per monitor and per
+       parked exclusive read: overlap ``start_w <= end_m && start_m <= end_w``; the clear is
+       applied at the end of c2
 =====  ==========================================================================================
+
+A write forwarded in cycle ``t`` is in c1 in ``t+1`` and in c2 in ``t+2``; its clear is seen
+from ``t+3``. A parked exclusive read ignores the clears of its first cycle in the park (those of
+writes forwarded before its order point); every later clear that overlaps it marks it *lost*
+(it will arm as not armed).
 
 Ordering of events
 ------------------
 
 The monitor state changes as if each event took effect at its order point, in order:
 
-* a write's order point is its ``m_aw`` handshake; its clear takes effect four cycles later, but
-  no state is read in between by anything ordered after it except through the same pipeline:
-  an exclusive write ordered later is decided at its own c4 with the state that includes every
-  earlier clear (the c4 decision ANDs the match of c3 with the valid flags as they stand at
-  c4), and an exclusive read waits until the pipeline is empty;
-* an exclusive read's order point is its ``m_ar`` handshake; it arms in that cycle.
-
-A write racing an exclusive read:
-
-* *The write reaches the unit (is forwarded) before the exclusive read's AR is forwarded.* The
-  read waits until that write has its B (it has been performed at the subordinate) and its
-  clear has been applied. The write is ordered before the read: it does not touch the new
-  monitor, and the read returns data that includes the write. Without this wait the
-  subordinate could perform the read first (AR and AW are independent channels) and the write
-  after, and a later exclusive write would wrongly succeed over it.
-* *The write is forwarded after the exclusive read's AR.* It is ordered after the read. If it
-  overlaps, it clears the monitor, so the exclusive write fails, whether the subordinate
-  performed the plain write before or after the read. A write held in the unit's AW register
-  while the exclusive read waits is forwarded after the read's order point, so it belongs to
-  this case.
-* An exclusive read and an AW are never ordered in the same cycle: no AW is forwarded while an
-  exclusive read waits in the AR register, and the read waits while an AW is being presented.
+* A write is ordered at its ``m_aw`` handshake. Its clear takes effect two cycles later; nothing
+  that reads the state in between is ordered after it except through the clear: an exclusive
+  write is decided only when no clear is pending; an exclusive read ordered after it (taken in
+  the same cycle or later) is either parked when the clear arrives (marked lost) or armed (its
+  monitor cleared).
+* An exclusive read is ordered at its order point (the cycle it is taken into the park). A write
+  forwarded before it is ordered before it: if it overlaps, the read waits until it has had its
+  B (so the read returns data that includes it) and its clear never touches the read's monitor.
+  A write forwarded in that cycle or later is ordered after it: if it overlaps, it clears the
+  read's monitor (or marks the parked read lost), so the pair's exclusive write fails, whether
+  the subordinate performed the write before or after the read.
+* An exclusive write is ordered at its forward or acceptance, with the decision taken on the
+  state of the cycle before, in which no clear was pending and no exclusive read was forwarded.
 
 Between writes the unit assumes what memories and memory controllers guarantee: overlapping
-writes take effect at the subordinate in the order of their AWs there (their W data arrives in
-that order). A successful exclusive write is ordered at its AW order point: a write forwarded
-after it, even if it arrives at the subordinate while the exclusive's data is still being
-written, is ordered after it.
+writes take effect at the subordinate in the order of their AWs there.
+
+Event output
+------------
+
+``clr_evt_o[m]`` pulses for one cycle (registered, one cycle after the cause) when a monitor or a
+parked exclusive read of fabric manager ``m`` loses its reservation because of another manager:
+
+* its monitor was armed and a write of another manager overlapped it (clear), or it was parked
+  and such a write marked it lost;
+* its armed monitor was replaced by an exclusive read of another manager.
+
+A manager index at or above ``NUM_MGR`` drives no bit. The node drives ``excl_clr_o`` with it;
+the top level ORs the subordinates' vectors into ``top_excl_evt_o`` (integration guide, "Ports"),
+for managers that wait for an event between exclusive sequences (a missed wake-up is avoided by
+also reporting replacement and lost parked reads).
 
 Latency and throughput
 ----------------------
@@ -263,100 +329,94 @@ Latency and throughput
 =====================================  ======  =================================================
 Path                                   Cycles  Stage
 =====================================  ======  =================================================
-AW, AR: ``s_`` handshake to ``m_``     1       input register (``hk_reg_slice``, full); 0
-                                               with the channel's ``SLICE`` bit 0
-W: ``s_`` handshake to ``m_``          1       input register (``hk_reg_slice``); a beat of a
-                                               normal write is accepted from the cycle after its
-                                               AW's ``s_aw`` handshake
-B, R: ``m_`` handshake to ``s_``       1       output register (``hk_reg_slice``) after the
-                                               response substitution; 0 with the channel's
-                                               ``SLICE`` bit 0
-Write clear                            4       after the write's ``m_aw`` handshake
-Exclusive write decision to its        4 + 1   first W beat passes ``m_w`` at the earliest five
-first W beat                                   cycles after its ``m_aw`` handshake
+AW, AR, W: ``s_`` to ``m_``            0       combinational (no input register; the
+                                               firewall's register is the node's only one)
+Exclusive read (parked)                >= 1    forwarded at the earliest in the cycle after it is
+                                               taken
+Exclusive write                        >= 1    decided in its first cycle at ``s_aw`` when no
+                                               clear is pending, acts in the next
+B: ``m_`` handshake to ``s_``          1       output register (``hk_reg_slice`` full) after
+                                               the merge of the unit's own B
+R: ``m_`` handshake to ``s_``          0       wires (``R_REG`` 0); 1 with ``R_REG`` 1
+Write clear                            2       applied at the end of the write's c2
 =====================================  ======  =================================================
 
-Every channel moves one beat per cycle while no exclusive access waits. Exclusive accesses cost
-throughput around them: an exclusive read waits for every read (write-table bit 0) and every
-write in flight below the unit to complete and holds the AW channel meanwhile; an exclusive
-write waits for every write in flight. Exclusive accesses are used for semaphores and locks
-and are rare next to the data traffic; the waits bound the state that the unit keeps to one
-exclusive read and one exclusive write in flight (below), instead of per-ID tracking.
+Every channel moves one beat per cycle. A pass-through AR or AW loses its cycle only to a parked
+read of its own fabric ID (AR), to a parked read being forwarded (AR, one cycle each), or to an
+exclusive write at ``s_aw`` ahead of it (AW).
 
 Buffers and state, and why
 --------------------------
 
-* Input registers AW, AR, W and output registers B, R: ``hk_reg_slice`` in full mode (two
-  entries each), so that no path runs through the unit and the channels keep full throughput.
-* W-order FIFO (``hk_fifo_sync``, ``WQ_DEPTH`` entries of 1 bit: the AW is exclusive), pushed at
-  each ``s_aw`` handshake, popped with each WLAST leaving the W input: it tells each W burst
-  whether it waits for an exclusive decision. Full stalls ``s_aw``. 8 entries match the request
-  crossbar's W-order FIFO of smartnic-main, so it does not limit W throughput.
-* Exclusive-read register: valid, fabric ID, monitor index. Set at the exclusive read's order
-  point, cleared by its RLAST. One is enough: a second exclusive read waits for the first to
-  complete (no read in flight).
-* Exclusive-write register: B pending, decision known, pass, fabric ID. One is enough for the
-  same reason.
-* In-flight counters: writes forwarded and not yet answered by B; reads with write-table bit 0
-  forwarded and not yet answered by RLAST (reads with write-table bit 1, the atomic engine's,
-  are not counted; an exclusive read never has that bit).
-* Check pipeline c1..c4: about ``2 * ADDR_W + 40`` bits per stage plus ``2 * NUM_MON`` hit bits.
-* Monitors: ``NUM_MON * (1 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7)`` flops: 8 x 59 in
-  smartnic-main, 2 x 45 in bringup-min.
+* Park buffer (``PARK`` entries, flops): valid, forwarded, exclusive, lost, first-cycle flag,
+  fabric ID, AX payload, write snapshot (``TRK_WR`` bits), read snapshot (``TRK_RD`` bits),
+  same-ID order bits (``PARK``), the count of same-ID reads forwarded from the park before it,
+  and the monitor it armed. Four entries take four exclusive reads of different pairs waiting
+  for their older writes, which covers the expected few spinning managers per subordinate.
+* W-order FIFO (``hk_fifo_sync``, ``WQ_DEPTH`` entries of ``1 + clog2(XW_MAX)`` bits: drop, and
+  the failing write's record), pushed at each ``s_aw`` handshake, popped with each WLAST taken
+  at ``s_w``. Full stalls ``s_aw``.
+* Exclusive-write records (``hk_excl_wrec``, ``XW_MAX`` entries): valid, pass, W drained,
+  fabric ID, ``trk_aw_wr_fid_i`` snapshot (``TRK_WR`` bits), same-ID order bits.
+* Exclusive-write decision register: decided, pass, the record's monitor.
+* Clear pipeline c1, c2: about ``2 * ADDR_W + 30`` bits.
+* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 3)`` flops.
 
 Hazards and deadlock
 --------------------
 
-* Per-ID order: B and R are never held or reordered; a failing exclusive write still reaches
-  the subordinate (with zero strobes) so its B keeps its place among that ID's B responses.
-* An exclusive read waiting for writes to drain: the writes in flight have been forwarded, so
-  their W beats are ahead of every later W beat in the W stream and move; their B responses do
-  not depend on this unit's request side. Writes held behind the read in the AW register may
-  have their W beats forwarded before their AW (the AXI protocol lets W precede AW); if the
-  subordinate waits for AW first, those beats wait in the W path, where nothing that the drain
-  needs is behind them.
-* An exclusive write's W beats wait for its decision, which comes from the check pipeline
-  unconditionally four cycles after its AW is forwarded.
-* Valid stability: ``m_aw_valid_o`` and ``m_ar_valid_o`` never drop before their handshake. A
-  presented AW is not withdrawn when an exclusive read arrives (the read waits instead); the
-  quiet condition of a presented exclusive read cannot end before its handshake, because
-  nothing else is forwarded meanwhile.
-* Reset: all valid flags, counters, pointers and FIFO state are reset; the monitors are invalid
-  after reset.
+* Every wait is for something older and below the tracker point, or bounded in cycles: a parked
+  read waits for older writes (they retire without depending on anything above the tracker
+  point, subordinate node page, "Deadlock freedom"), for older parked reads of its ID, for a
+  monitor (at most ``PROT`` cycles) and for an exclusive write's decision (one cycle, or while
+  the passing exclusive write is presented, which the tracker point takes without depending on
+  the park). An exclusive write waits at most two cycles for clears, while an exclusive read is
+  presented on ``m_ar`` (taken without depending on the AW side), or for a free record (records
+  are freed by B responses, which do not depend on the request side).
+* A failing write's B waits for its W beats to be drained. A B from below is held only while
+  that B is due and answers a younger write of the same fabric ID; that younger write's W beats
+  follow the failing write's in W order, so when its B exists the failing write's W beats have
+  been drained, the held-back B is due and leaves in the next cycle.
+* Valid stability: a request presented on ``m_aw`` or ``m_ar`` stays presented (with the same
+  payload) until taken; ``m_w_valid_o`` is ``s_w_valid_i`` and the head of the W-order FIFO.
+  With ``R_REG`` 0 the R output follows ``hk_sub_port``'s R slice, which holds a beat, and the
+  EXOKAY substitution changes only at R handshakes.
+* Reset: all valid flags, records, pointers, counters and FIFO state are reset.
 
 Timing
 ------
 
-* c2 is a 3-level shift of an 8-bit length by the size and masks; c3 one ADDR_W adder with a
-  15-bit operand (the rest an incrementer) beside a parallel equality compare per monitor; c4
-  two ADDR_W magnitude comparators per monitor in parallel. Each stage is about one 40-bit
-  compare or add, within the 2 ns cycle.
-* The arming choice (compare ``{mgr, mid}`` with every monitor, priority pick of a free one)
-  works from the AR register's outputs and the monitor registers, and only loads registers.
-* ``m_aw_valid_o``, ``m_ar_valid_o`` and ``s_w_ready_o`` are ANDs of registered flags.
+* ``s_ar`` to ``m_ar``: the legality of an exclusive read (a shift and compares on AxLEN and
+  AxSIZE) and a fabric-ID compare with each park entry choose between passing and parking.
+* The exclusive write's decision (an exact compare of ``{mgr, mid, start, span}`` with each
+  monitor and an aligned-block overlap and lvl compare for the liveness rule) works from the
+  ``s_aw`` inputs and ends in the decision register.
+* The arming choice (record compare, priority picks, rotating pick of an unprotected monitor)
+  works from the park's registers and the monitor registers and ends in registers.
+* Clear: c1 a shift and masks; c2 one ADDR_W adder into a register, then two ADDR_W magnitude
+  comparators per monitor and per park entry into the monitor valid flags.
 
 Implementation figures
 ----------------------
 
-Standalone synthesis with the OpenROAD flow on ASAP7 (slang front end, ``-noabc``), smartnic-main
-parameters with ``NUM_MON`` 8, then static timing of the synthesized netlist before placement at
-the slow corner, 2 ns clock, 400 ps input and output delays: 13,020 cells, 1,885 um2; worst
-slack register to register +1.27 ns (AR register through the arming choice to a monitor valid
-flag), input to register +1.25 ns, register to output +1.06 ns; no failing endpoint. Not run:
-placement, routing, the fast corner.
+Not yet measured for this structure (``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9
+MGR_IDX_W 4 RID_W 4 MGR_ID_W 8 NUM_MGR 9 ADDR_W 40 DATA_W 256 USER_W 8 NUM_MON 8 TRK_RD 32
+TRK_WR 32" SYN_CFG=smartnic_main``). Budget: 12,000 cells (subordinate node page, "Area budgets
+per unit").
 
 Observable properties
 ---------------------
 
 For checkers and tests:
 
-* every ``m_`` request equals its ``s_`` request (ID, payload with AxLOCK cleared) and leaves in
-  the same order; W
-  beats equal the input beats except WSTRB = 0 on every beat of a failing exclusive write;
-* B and R equal the subordinate's except the substitutions above (EXOKAY on the R beats of an
-  armed exclusive read answered OKAY; EXOKAY or OKAY on an exclusive write's B);
+* every ``m_aw`` request equals an ``s_aw`` request (ID, payload with AxLOCK cleared) in the same
+  order, except that failing exclusive writes do not appear on ``m_aw``; their W beats do not
+  appear on ``m_w``; every other W beat passes unchanged and in order;
+* every ``m_ar`` request equals an ``s_ar`` request with AxLOCK cleared; per fabric ID they
+  leave in their ``s_ar`` order; reads of different fabric IDs may leave out of order;
+* B and R equal the subordinate's except the substitutions above; per fabric ID, the B responses
+  on ``s_b`` (from below and made by the unit) are in the order of their AWs on ``s_aw``;
 * an exclusive write passes if and only if a reference monitor, updated at the order points
-  above with the same replacement rule, is set for its ``{mgr, mid}`` with its address and
-  size;
-* at most one exclusive read and one exclusive write are in flight below the unit;
-* after reset no monitor is valid.
+  above with the same arming, replacement and liveness rules, passes it;
+* no exclusive read is forwarded while an older overlapping write has not had its B;
+* after reset no monitor is armed.
