@@ -39,6 +39,8 @@ rtl/cdc/hk_axi_cdc_mgr_ctl.v
 rtl/cdc/hk_axi_cdc_rst.v
 rtl/cdc/hk_axi_cdc.v
 rtl/cdc/hk_apb_cdc.v
+rtl/excl/hk_excl_clr.v
+rtl/excl/hk_excl_wrec.v
 rtl/excl/hk_excl_mon.v
 rtl/atomic/hk_atomic_order.v
 rtl/atomic/hk_atomic_dp.v

@@ -1,37 +1,41 @@
 // hk_excl_mon: exclusive monitor for a subordinate without native exclusive support.
-// Function: NUM_MON monitors {manager index, manager ID, start, span}. A legal exclusive read
-// arms the monitor of its {manager, manager ID} at its m_ar handshake (re-arm, else lowest free,
-// else round-robin replacement) and gets EXOKAY for OKAY on its R beats; an error beat clears
-// the monitor. An exclusive write passes if that monitor is still set with its start and span;
-// a failing one is forwarded with every WSTRB bit 0 and its B OKAY. Every forwarded write except
-// a failing exclusive clears the monitors it overlaps, from a four-stage check pipeline.
-// Ordering: a legal exclusive read is forwarded only while no write or tbit-0 read is in flight
-// below and no clear is pending, and no AW is forwarded while it waits; an exclusive write is
-// forwarded only while no write is in flight. So one exclusive read and one exclusive write are
-// tracked at a time, and their responses are the first of their fabric IDs.
-// Latency: one cycle per channel (hk_reg_slice on AW, W, AR inputs and B, R outputs; SLICE
-// bit 0 makes a channel wires, order {R, AR, B, W, AW}); a clear
-// takes effect four cycles after its write's m_aw handshake; an exclusive write's W beats wait
-// for its decision (four cycles after its m_aw handshake).
-// Handshakes: valid/ready streams; m_aw_valid_o and m_ar_valid_o are held until taken.
+// Function: NUM_MON monitors {pair, start, span, age, lvl}. A legal exclusive read is parked
+// (PARK entries) with the tracker's snapshot of the older overlapping writes, forwarded when
+// they have retired, and arms its pair's monitor at that forward; later reads pass it except
+// those of its fabric ID; its R beats (the first burst of its ID after the older ones) get
+// EXOKAY. An exclusive write is decided when no clear is pending: a passing one is forwarded
+// and gets EXOKAY on its B; a failing one is not forwarded, its W beats are drained and its
+// OKAY B is made here in per-ID order (hk_excl_wrec). Every forwarded write clears the
+// monitors and parked exclusive reads it overlaps (hk_excl_clr). Replacement spares monitors
+// armed less than PROT cycles ago; the liveness rule lets the pair with more failures win for
+// HOLD cycles after its arm. clr_evt_o: a manager's reservation lost to another manager.
+// Latency: AW, AR, W combinational; B one cycle (register after the merge); R wires (R_REG 0)
+// or one cycle; a write's clear applies two cycles after its forward.
+// Handshakes: valid/ready streams; m_aw and m_ar requests stay presented until taken.
 // Requests leave with AxLOCK 0: the subordinate sees normal accesses.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; MGR_ID_W 1..32; ADDR_W 16..64; DATA_W a power of
-// two 32..1024; USER_W 1..64; NUM_MON 1..64; WR_OUT_MAX, RD_OUT_MAX, WQ_DEPTH >= 1.
+// two 32..1024; USER_W 1..64; NUM_MGR 1..2^MGR_IDX_W; NUM_MON 1..64; TRK_RD, TRK_WR 1..64;
+// PARK, XW_MAX 1..16; WQ_DEPTH >= 1; PROT, HOLD 1..65535; R_REG 0 or 1.
 `default_nettype none
 
 module hk_excl_mon #(
-    parameter integer       FID_W      = 4,
-    parameter integer       MGR_IDX_W  = 1,
-    parameter integer       RID_W      = 2,
-    parameter integer       MGR_ID_W   = 4,
-    parameter integer       ADDR_W     = 32,
-    parameter integer       DATA_W     = 64,
-    parameter integer       USER_W     = 2,
-    parameter integer       NUM_MON    = 2,
-    parameter integer       WR_OUT_MAX = 256,
-    parameter integer       RD_OUT_MAX = 256,
-    parameter integer       WQ_DEPTH   = 8,
-    parameter         [4:0] SLICE      = 5'b11111
+    parameter integer FID_W     = 4,
+    parameter integer MGR_IDX_W = 1,
+    parameter integer RID_W     = 2,
+    parameter integer MGR_ID_W  = 4,
+    parameter integer ADDR_W    = 32,
+    parameter integer DATA_W    = 64,
+    parameter integer USER_W    = 2,
+    parameter integer NUM_MGR   = 2,
+    parameter integer NUM_MON   = 2,
+    parameter integer TRK_RD    = 8,
+    parameter integer TRK_WR    = 8,
+    parameter integer PARK      = 4,
+    parameter integer XW_MAX    = 4,
+    parameter integer WQ_DEPTH  = 8,
+    parameter integer PROT      = 512,
+    parameter integer HOLD      = 512,
+    parameter integer R_REG     = 0
 ) (
     // Clock and reset
     clk_i,
@@ -83,7 +87,15 @@ module hk_excl_mon #(
     m_r_valid_i,
     m_r_ready_o,
     m_r_id_i,
-    m_r_payload_i
+    m_r_payload_i,
+    // In-flight tracker
+    trk_ar_wr_ovl_i,
+    trk_ar_rd_fid_i,
+    trk_aw_wr_fid_i,
+    trk_wr_free_i,
+    trk_rd_free_i,
+    // Events
+    clr_evt_o
 );
 
   `include "hk_axi_defs.vh"
@@ -91,29 +103,30 @@ module hk_excl_mon #(
 
   // Derived widths. Values from legal parameters, so that an illegal one reaches its check.
   localparam integer NUM_MON_C = (NUM_MON > 1) ? NUM_MON : 1;
+  localparam integer PARK_C = (PARK > 1) ? PARK : 1;
+  localparam integer XW_MAX_C = (XW_MAX > 1) ? XW_MAX : 1;
+  localparam integer TRK_RD_C = (TRK_RD > 1) ? TRK_RD : 1;
+  localparam integer TRK_WR_C = (TRK_WR > 1) ? TRK_WR : 1;
+  localparam integer NUM_MGR_C = (NUM_MGR > 1) ? NUM_MGR : 1;
   localparam integer MON_IDX_W = (NUM_MON_C > 1) ? $clog2(NUM_MON_C) : 1;
-  localparam integer WCNT_W = $clog2(((WR_OUT_MAX > 1) ? WR_OUT_MAX : 1) + 1);
-  localparam integer RCNT_W = $clog2(((RD_OUT_MAX > 1) ? RD_OUT_MAX : 1) + 1);
-  // SLICE bit per channel, {R, AR, B, W, AW} as in hk_sub_port: 1 = register (full), 0 = wires.
-  localparam integer AW_MODE = SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam integer W_MODE = SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam integer B_MODE = SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam integer AR_MODE = SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam integer R_MODE = SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam integer AX_SLC_W = HK_AX_W + FID_W;
-  localparam integer B_SLC_W = HK_B_W + FID_W;
-  localparam integer R_SLC_W = HK_R_W + FID_W;
+  localparam integer XW_IDX_W = (XW_MAX_C > 1) ? $clog2(XW_MAX_C) : 1;
+  localparam integer AHEAD_W = $clog2(PARK_C + 1);
+  localparam integer AGE_MAX = (PROT > HOLD) ? PROT : HOLD;
+  localparam integer AGE_W = $clog2(((AGE_MAX > 1) ? AGE_MAX : 1) + 1);
+  localparam integer LVL_W = 3;
   localparam integer SPAN_W = 15;  // bytes - 1 of a burst: 256 beats of up to 128 bytes
   localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
-  localparam integer FID_TBIT = RID_W;  // write-table bit of the fabric ID
   localparam integer FID_MGR_LSB = RID_W + 1;  // manager index field of the fabric ID
-  localparam [WCNT_W-1:0] WCNT_MAX = WR_OUT_MAX[WCNT_W-1:0];
-  localparam [RCNT_W-1:0] RCNT_MAX = RD_OUT_MAX[RCNT_W-1:0];
-  localparam [WCNT_W-1:0] WCNT_ONE = {{(WCNT_W - 1) {1'b0}}, 1'b1};
-  localparam [RCNT_W-1:0] RCNT_ONE = {{(RCNT_W - 1) {1'b0}}, 1'b1};
-  localparam integer MON_LAST_I = NUM_MON_C - 1;
-  localparam [MON_IDX_W-1:0] MON_LAST = MON_LAST_I[MON_IDX_W-1:0];
-  localparam [MON_IDX_W-1:0] MON_ONE = {{(MON_IDX_W - 1) {1'b0}}, 1'b1};
+  localparam integer WQ_W = 1 + XW_IDX_W;  // W-order entry: {record, drop}
+  localparam integer R_SLC_W = HK_R_W + FID_W;
+  localparam integer R_MODE = (R_REG != 0) ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam [AGE_W-1:0] AGE_TOP = AGE_MAX[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_PROT = PROT[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_HOLD = HOLD[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
+  localparam [LVL_W-1:0] LVL_TOP = {LVL_W{1'b1}};
+  localparam [LVL_W-1:0] LVL_ONE = {{(LVL_W - 1) {1'b0}}, 1'b1};
+  localparam [AHEAD_W-1:0] AHEAD_ONE = {{(AHEAD_W - 1) {1'b0}}, 1'b1};
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -146,7 +159,7 @@ module hk_excl_mon #(
   output wire m_aw_valid_o;  // AW valid
   input wire m_aw_ready_i;  // AW taken
   output wire [FID_W-1:0] m_aw_id_o;  // fabric ID
-  output wire [HK_AX_W-1:0] m_aw_payload_o;  // AX payload
+  output wire [HK_AX_W-1:0] m_aw_payload_o;  // AX payload (AxLOCK 0)
   // Downstream W
   output wire m_w_valid_o;  // W beat valid
   input wire m_w_ready_i;  // W beat taken
@@ -160,12 +173,20 @@ module hk_excl_mon #(
   output wire m_ar_valid_o;  // AR valid
   input wire m_ar_ready_i;  // AR taken
   output wire [FID_W-1:0] m_ar_id_o;  // fabric ID
-  output wire [HK_AX_W-1:0] m_ar_payload_o;  // AX payload
+  output wire [HK_AX_W-1:0] m_ar_payload_o;  // AX payload (AxLOCK 0)
   // Downstream R
   input wire m_r_valid_i;  // R beat valid
   output wire m_r_ready_o;  // R beat taken
   input wire [FID_W-1:0] m_r_id_i;  // fabric ID
   input wire [HK_R_W-1:0] m_r_payload_i;  // R payload
+  // In-flight tracker (query results for the requests at s_ar and s_aw; retiring entries)
+  input wire [TRK_WR_C-1:0] trk_ar_wr_ovl_i;  // write entries overlapping the s_ar read
+  input wire [TRK_RD_C-1:0] trk_ar_rd_fid_i;  // read entries with the s_ar read's fabric ID
+  input wire [TRK_WR_C-1:0] trk_aw_wr_fid_i;  // write entries with the s_aw write's fabric ID
+  input wire [TRK_WR_C-1:0] trk_wr_free_i;  // write entries retiring in this cycle
+  input wire [TRK_RD_C-1:0] trk_rd_free_i;  // read entries retiring in this cycle
+  // Events
+  output wire [NUM_MGR_C-1:0] clr_evt_o;  // one cycle: that manager's reservation was lost
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -202,25 +223,49 @@ module hk_excl_mon #(
         $finish;
       end
     end
+    if ((NUM_MGR < 1) || (NUM_MGR > (1 << MGR_IDX_W))) begin : g_err_num_mgr
+      initial begin
+        $display("ERROR: hk_excl_mon: NUM_MGR = %0d must be 1..2^MGR_IDX_W", NUM_MGR);
+        $finish;
+      end
+    end
     if ((NUM_MON < 1) || (NUM_MON > 64)) begin : g_err_num_mon
       initial begin
         $display("ERROR: hk_excl_mon: NUM_MON = %0d must be 1..64", NUM_MON);
         $finish;
       end
     end
-    if ((WR_OUT_MAX < 1) || (RD_OUT_MAX < 1) || (WQ_DEPTH < 1)) begin : g_err_depths
+    if ((TRK_RD < 1) || (TRK_RD > 64) || (TRK_WR < 1) || (TRK_WR > 64)) begin : g_err_trk
       initial begin
-        $display("ERROR: hk_excl_mon: WR_OUT_MAX %0d, RD_OUT_MAX %0d, WQ_DEPTH %0d must be >= 1",
-                 WR_OUT_MAX, RD_OUT_MAX, WQ_DEPTH);
+        $display("ERROR: hk_excl_mon: TRK_RD %0d, TRK_WR %0d must be 1..64", TRK_RD, TRK_WR);
+        $finish;
+      end
+    end
+    if ((PARK < 1) || (PARK > 16) || (XW_MAX < 1) || (XW_MAX > 16) || (WQ_DEPTH < 1))
+    begin : g_err_depths
+      initial begin
+        $display("ERROR: hk_excl_mon: PARK %0d, XW_MAX %0d must be 1..16, WQ_DEPTH %0d >= 1", PARK,
+                 XW_MAX, WQ_DEPTH);
+        $finish;
+      end
+    end
+    if ((PROT < 1) || (PROT > 65535) || (HOLD < 1) || (HOLD > 65535)) begin : g_err_times
+      initial begin
+        $display("ERROR: hk_excl_mon: PROT %0d, HOLD %0d must be 1..65535", PROT, HOLD);
+        $finish;
+      end
+    end
+    if ((R_REG != 0) && (R_REG != 1)) begin : g_err_r_reg
+      initial begin
+        $display("ERROR: hk_excl_mon: R_REG = %0d must be 0 or 1", R_REG);
         $finish;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Burst geometry helpers (constant-depth logic: a case table and a shift).
+  // Burst geometry (a case table and a shift).
   // ---------------------------------------------------------------------------------------
-  // 2^size - 1.
   function [SPAN_W-1:0] xm_size_mask;
     input [HK_SIZE_W-1:0] size;
     begin
@@ -264,552 +309,500 @@ module hk_excl_mon #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // AW input register and W-order FIFO (one bit per accepted AW: exclusive).
+  // Request fields. Every function is called unconditionally into a wire (read_slang makes
+  // latches of the variables of a function called under a condition).
   // ---------------------------------------------------------------------------------------
-  wire                          xm_aw_slc_in_ready;
-  wire                          xm_aw_slc_valid;
-  wire [          AX_SLC_W-1:0] xm_aw_slc_data;
-  wire                          xm_aw_slc_ready;
-  wire                          xm_wq_in_ready;
-  wire                          xm_wq_valid;
-  wire                          xm_wq_head_excl;
-  wire                          xm_wq_pop;
+  wire [SPAN_W-1:0] xm_ar_addr_lo = s_ar_payload_i[HK_AX_ADDR_LSB+:SPAN_W];
+  wire [HK_LEN_W-1:0] xm_ar_len = s_ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
+  wire [HK_SIZE_W-1:0] xm_ar_size = s_ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  wire [HK_BURST_W-1:0] xm_ar_burst = s_ar_payload_i[HK_AX_BURST_LSB+:HK_BURST_W];
+  wire xm_ar_legal = xm_excl_legal(xm_ar_addr_lo, xm_ar_len, xm_ar_size, xm_ar_burst);
+  wire xm_ar_xarm = s_ar_payload_i[HK_AX_LOCK_LSB] && xm_ar_legal;
+  wire [SPAN_W-1:0] xm_ar_span_unused = xm_burst_span(xm_ar_len, xm_ar_size);
+
+  wire [ADDR_W-1:0] xm_aw_addr = s_aw_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
+  wire [HK_LEN_W-1:0] xm_aw_len = s_aw_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
+  wire [HK_SIZE_W-1:0] xm_aw_size = s_aw_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  wire [HK_BURST_W-1:0] xm_aw_burst = s_aw_payload_i[HK_AX_BURST_LSB+:HK_BURST_W];
+  wire [MGR_IDX_W-1:0] xm_aw_mgr = s_aw_id_i[FID_MGR_LSB+:MGR_IDX_W];
+  wire [MGR_ID_W-1:0] xm_aw_mid = s_aw_payload_i[HK_AX_MID_LSB+:MGR_ID_W];
+  wire xm_aw_x = s_aw_payload_i[HK_AX_LOCK_LSB];
+  wire xm_aw_legal = xm_excl_legal(xm_aw_addr[SPAN_W-1:0], xm_aw_len, xm_aw_size, xm_aw_burst);
+  wire [SPAN_W-1:0] xm_aw_span_unused = xm_burst_span(xm_aw_len, xm_aw_size);
+  wire [MSPAN_W-1:0] xm_aw_span = xm_aw_span_unused[MSPAN_W-1:0];
+
+  // ---------------------------------------------------------------------------------------
+  // Monitor registers (flattened, monitor i at [i*W +: W]) and park registers (entry e).
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_MON_C-1:0] xm_mon_valid_q;
+  reg [NUM_MON_C-1:0] xm_mon_valid_d;
+  reg [NUM_MON_C-1:0] xm_mon_rec_q;
+  reg [NUM_MON_C-1:0] xm_mon_rec_d;
+  reg [NUM_MON_C*MGR_IDX_W-1:0] xm_mon_mgr_q;
+  reg [NUM_MON_C*MGR_ID_W-1:0] xm_mon_mid_q;
+  reg [NUM_MON_C*ADDR_W-1:0] xm_mon_start_q;
+  reg [NUM_MON_C*MSPAN_W-1:0] xm_mon_span_q;
+  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_q;
+  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_d;
+  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_q;
+  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_d;
+  reg [NUM_MON_C-1:0] xm_mon_rr_q;  // replacement pointer: monitors at or above it
+  reg [NUM_MON_C-1:0] xm_mon_rr_d;
+
+  reg [PARK_C-1:0] xm_pk_v_q;  // entry in use
+  reg [PARK_C-1:0] xm_pk_v_d;
+  reg [PARK_C-1:0] xm_pk_fwd_q;  // exclusive entry forwarded, its R beats awaited
+  reg [PARK_C-1:0] xm_pk_fwd_d;
+  reg [PARK_C-1:0] xm_pk_x_q;  // legal exclusive read
+  reg [PARK_C-1:0] xm_pk_x_d;
+  reg [PARK_C-1:0] xm_pk_fresh_q;  // first cycle in the park: clears are of older writes
+  reg [PARK_C-1:0] xm_pk_fresh_d;
+  reg [PARK_C-1:0] xm_pk_lost_q;  // overlapped by a younger write while parked
+  reg [PARK_C-1:0] xm_pk_lost_d;
+  reg [PARK_C*FID_W-1:0] xm_pk_fid_q;
+  reg [PARK_C*HK_AX_W-1:0] xm_pk_ax_q;
+  reg [PARK_C*MSPAN_W-1:0] xm_pk_span_q;
+  reg [PARK_C*MON_IDX_W-1:0] xm_pk_mon_q;  // monitor armed at the forward
+  reg [PARK_C*TRK_WR_C-1:0] xm_pk_swr_q;  // older overlapping writes not yet retired
+  reg [PARK_C*TRK_WR_C-1:0] xm_pk_swr_d;
+  reg [PARK_C*TRK_RD_C-1:0] xm_pk_srd_q;  // older reads of its ID below, not yet retired
+  reg [PARK_C*TRK_RD_C-1:0] xm_pk_srd_d;
+  reg [PARK_C*PARK_C-1:0] xm_pk_dep_q;  // older parked entries of its ID
+  reg [PARK_C*PARK_C-1:0] xm_pk_dep_d;
+  reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_q;  // bursts of its ID forwarded from the park before it
+  reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_d;
+  reg [PARK_C-1:0] xm_pk_rr_q;  // forward pointer: entries at or above it
+  reg [PARK_C-1:0] xm_pk_rr_d;
+  reg xm_pk_pres_q;  // a park entry is presented on m_ar and not taken
+  reg [PARK_C-1:0] xm_pk_pres_1h_q;  // that entry
+  reg xm_ar_pres_q;  // a pass-through read is presented on m_ar and not taken
+
+  // ---------------------------------------------------------------------------------------
+  // Clear pipeline.
+  // ---------------------------------------------------------------------------------------
+  wire xm_aw_fwd;
+  wire xm_clr_busy;
+  wire [NUM_MON_C-1:0] xm_clr_mon;
+  wire [PARK_C-1:0] xm_clr_park_raw;
+  wire [MGR_IDX_W-1:0] xm_clr_mgr;
+  reg [PARK_C*ADDR_W-1:0] xm_pk_start;
+
+  always @(*) begin : p_pk_start
+    integer e;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_start[e*ADDR_W+:ADDR_W] = xm_pk_ax_q[e*HK_AX_W+HK_AX_ADDR_LSB+:ADDR_W];
+    end
+  end
+
+  hk_excl_clr #(
+      .MGR_IDX_W(MGR_IDX_W),
+      .ADDR_W   (ADDR_W),
+      .NUM_MON  (NUM_MON_C),
+      .PARK     (PARK_C)
+  ) u_clr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .aw_fwd_i    (xm_aw_fwd),
+      .aw_addr_i   (xm_aw_addr),
+      .aw_len_i    (xm_aw_len),
+      .aw_size_i   (xm_aw_size),
+      .aw_burst_i  (xm_aw_burst),
+      .aw_mgr_i    (xm_aw_mgr),
+      .mon_start_i (xm_mon_start_q),
+      .mon_span_i  (xm_mon_span_q),
+      .park_start_i(xm_pk_start),
+      .park_span_i (xm_pk_span_q),
+      .busy_o      (xm_clr_busy),
+      .hit_mon_o   (xm_clr_mon),
+      .hit_park_o  (xm_clr_park_raw),
+      .wr_mgr_o    (xm_clr_mgr)
+  );
+
+  // A clear marks a parked, not yet forwarded exclusive read lost, except in its first cycle.
+  wire [PARK_C-1:0] xm_clr_park = xm_clr_park_raw & xm_pk_v_q & xm_pk_x_q & ~xm_pk_fwd_q &
+      ~xm_pk_fresh_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Monitor availability: pair records per park entry, free monitors, replaceable monitors.
+  // ---------------------------------------------------------------------------------------
+  reg [PARK_C*NUM_MON_C-1:0] xm_pk_rec_hit;  // entry e's pair recorded in monitor m
+  reg [PARK_C-1:0] xm_pk_mon_ok;  // a monitor can be armed for entry e
+  reg [NUM_MON_C-1:0] xm_mon_unprot;  // armed at least PROT cycles ago
+  reg [NUM_MON_C-1:0] xm_free0_1h;  // lowest monitor not armed and without a record
+  reg [NUM_MON_C-1:0] xm_free_1h;  // lowest monitor not armed
+
+  always @(*) begin : p_rec_hit
+    integer e;
+    integer m;
+    reg [MGR_IDX_W-1:0] pmgr;
+    reg [MGR_ID_W-1:0] pmid;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      pmgr = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
+      pmid = xm_pk_ax_q[e*HK_AX_W+HK_AX_MID_LSB+:MGR_ID_W];
+      for (m = 0; m < NUM_MON_C; m = m + 1) begin
+        xm_pk_rec_hit[e*NUM_MON_C+m] = xm_mon_rec_q[m] &&
+            (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == pmgr) &&
+            (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == pmid);
+      end
+    end
+  end
+
+  always @(*) begin : p_free
+    integer m;
+    integer j;
+    reg lower0;
+    reg lower;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      lower0 = 1'b0;
+      lower  = 1'b0;
+      for (j = 0; j < m; j = j + 1) begin
+        lower0 = lower0 || (!xm_mon_valid_q[j] && !xm_mon_rec_q[j]);
+        lower  = lower || !xm_mon_valid_q[j];
+      end
+      xm_free0_1h[m] = !xm_mon_valid_q[m] && !xm_mon_rec_q[m] && !lower0;
+      xm_free_1h[m] = !xm_mon_valid_q[m] && !lower;
+      xm_mon_unprot[m] = xm_mon_valid_q[m] && (xm_mon_age_q[m*AGE_W+:AGE_W] >= AGE_PROT);
+    end
+  end
+
+  always @(*) begin : p_mon_ok
+    integer e;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_mon_ok[e] = (|xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C]) || !(&xm_mon_valid_q) ||
+          (|xm_mon_unprot);
+    end
+  end
+
+  wire [NUM_MON_C-1:0] xm_victim_1h;
+  wire [NUM_MON_C-1:0] xm_victim_above;
+
+  hk_rr_pick #(
+      .N(NUM_MON_C)
+  ) u_victim_pick (
+      .req_i  (xm_mon_unprot),
+      .mask_i (xm_mon_rr_q),
+      .gnt_o  (xm_victim_1h),
+      .above_o(xm_victim_above)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Exclusive write decision (from the s_aw inputs and the monitor registers).
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_MON_C-1:0] xm_xw_pair;  // monitor holding the write's pair
+  reg [NUM_MON_C-1:0] xm_xw_match;  // ... armed with its start and span
+  reg [NUM_MON_C-1:0] xm_xw_ahead;  // another pair's young armed monitor with a higher lvl
+  reg [LVL_W-1:0] xm_xw_lvl;  // lvl of the write's pair
+
+  always @(*) begin : p_xw_pair
+    integer m;
+    xm_xw_lvl = {LVL_W{1'b0}};
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      xm_xw_pair[m] = xm_mon_rec_q[m] && (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == xm_aw_mgr) &&
+          (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == xm_aw_mid);
+      xm_xw_match[m] = xm_xw_pair[m] && xm_mon_valid_q[m] &&
+          (xm_mon_start_q[m*ADDR_W+:ADDR_W] == xm_aw_addr) &&
+          (xm_mon_span_q[m*MSPAN_W+:MSPAN_W] == xm_aw_span);
+      if (xm_xw_pair[m]) begin
+        xm_xw_lvl = xm_xw_lvl | xm_mon_lvl_q[m*LVL_W+:LVL_W];
+      end
+    end
+  end
+
+  // Both ranges are aligned blocks of at most 128 bytes (the write is legal when this counts):
+  // they overlap when they agree above the larger block's offset bits.
+  always @(*) begin : p_xw_ahead
+    integer m;
+    reg [ADDR_W-1:0] keep;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      keep = ~{{(ADDR_W - MSPAN_W) {1'b0}}, (xm_aw_span | xm_mon_span_q[m*MSPAN_W+:MSPAN_W])};
+      xm_xw_ahead[m] = xm_mon_valid_q[m] && !xm_xw_pair[m] &&
+          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) &&
+          (xm_mon_lvl_q[m*LVL_W+:LVL_W] > xm_xw_lvl) &&
+          (((xm_aw_addr ^ xm_mon_start_q[m*ADDR_W+:ADDR_W]) & keep) == {ADDR_W{1'b0}});
+    end
+  end
+
+  wire xm_xw_pass_now = xm_aw_legal && (|xm_xw_match) && !(|xm_xw_ahead);
+
+  // ---------------------------------------------------------------------------------------
+  // AW: normal writes pass combinationally; an exclusive write is decided (registered), then
+  // forwarded (pass) or accepted and dropped (fail) in a later cycle.
+  // ---------------------------------------------------------------------------------------
+  reg xm_xd_q;  // decision registered for the exclusive write at s_aw
+  reg xm_xd_d;
+  reg xm_xd_pass_q;
+  reg [NUM_MON_C-1:0] xm_xd_pair_q;
+  wire xm_pk_x_pres;  // an exclusive park entry is presented on m_ar and not taken
+  wire xm_wq_in_ready;
+  wire xm_xw_room;
+  wire [XW_IDX_W-1:0] xm_xw_idx;
+  wire xm_xw_decide = s_aw_valid_i && xm_aw_x && !xm_xd_q && !xm_clr_busy && !xm_pk_x_pres;
+  wire xm_arm_block = xm_xw_decide || xm_xd_q;
+  wire xm_aw_norm_go = !xm_aw_x && xm_wq_in_ready;
+  wire xm_aw_pass_go = xm_aw_x && xm_xd_q && xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
+  wire xm_aw_fail_go = xm_aw_x && xm_xd_q && !xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
+  reg [HK_AX_W-1:0] xm_m_aw_payload;
+
+  assign m_aw_valid_o = s_aw_valid_i && (xm_aw_norm_go || xm_aw_pass_go);
+  assign s_aw_ready_o = ((xm_aw_norm_go || xm_aw_pass_go) && m_aw_ready_i) || xm_aw_fail_go;
+  assign m_aw_id_o = s_aw_id_i;
+  always @(*) begin
+    xm_m_aw_payload = s_aw_payload_i;
+    xm_m_aw_payload[HK_AX_LOCK_LSB] = HK_LOCK_NORMAL;
+  end
+  assign m_aw_payload_o = xm_m_aw_payload;
+
+  wire xm_aw_hs = s_aw_valid_i && s_aw_ready_o;
+  assign xm_aw_fwd = m_aw_valid_o && m_aw_ready_i;
+  wire xm_xw_act = xm_aw_hs && xm_aw_x;  // the exclusive write passes or fails now
+
+  always @(*) begin
+    xm_xd_d = xm_xd_q;
+    if (xm_xw_decide) begin
+      xm_xd_d = 1'b1;
+    end else if (xm_xw_act) begin
+      xm_xd_d = 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (xm_xw_decide) begin
+      xm_xd_pass_q <= xm_xw_pass_now;
+      xm_xd_pair_q <= xm_xw_pair;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // W: in AW order; a failing exclusive write's beats are taken and dropped.
+  // ---------------------------------------------------------------------------------------
+  wire xm_wq_valid;
+  wire [WQ_W-1:0] xm_wq_head;
+  wire xm_wq_drop = xm_wq_head[0];
+  wire [XW_IDX_W-1:0] xm_wq_rec = xm_wq_head[1+:XW_IDX_W];
+  wire xm_w_last = s_w_payload_i[HK_W_LAST_LSB];
+  wire xm_w_hs = s_w_valid_i && s_w_ready_o;
+  wire xm_wq_pop = xm_w_hs && xm_w_last;
   (* unused *)
   wire [$clog2(WQ_DEPTH+1)-1:0] xm_wq_count_unused;  // fill level, not needed
 
-  assign s_aw_ready_o = xm_aw_slc_in_ready && xm_wq_in_ready;
-
-  hk_reg_slice #(
-      .W   (AX_SLC_W),
-      .MODE(AW_MODE)
-  ) u_aw_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_aw_valid_i && xm_wq_in_ready),
-      .in_ready_o (xm_aw_slc_in_ready),
-      .in_data_i  ({s_aw_id_i, s_aw_payload_i}),
-      .out_valid_o(xm_aw_slc_valid),
-      .out_ready_i(xm_aw_slc_ready),
-      .out_data_o (xm_aw_slc_data)
-  );
-
   hk_fifo_sync #(
-      .W    (1),
+      .W    (WQ_W),
       .DEPTH(WQ_DEPTH)
   ) u_wq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s_aw_valid_i && xm_aw_slc_in_ready),
+      .in_valid_i (xm_aw_hs),
       .in_ready_o (xm_wq_in_ready),
-      .in_data_i  (s_aw_payload_i[HK_AX_LOCK_LSB]),
+      .in_data_i  ({xm_xw_idx, xm_aw_x && !xm_xd_pass_q}),
       .out_valid_o(xm_wq_valid),
       .out_ready_i(xm_wq_pop),
-      .out_data_o (xm_wq_head_excl),
+      .out_data_o (xm_wq_head),
       .count_o    (xm_wq_count_unused)
   );
 
-  wire [ HK_AX_W-1:0] xm_aw_payload = xm_aw_slc_data[0+:HK_AX_W];
-  wire [   FID_W-1:0] xm_aw_fid = xm_aw_slc_data[HK_AX_W+:FID_W];
-  wire                xm_aw_excl = xm_aw_payload[HK_AX_LOCK_LSB];
+  assign s_w_ready_o   = xm_wq_valid && (xm_wq_drop || m_w_ready_i);
+  assign m_w_valid_o   = s_w_valid_i && xm_wq_valid && !xm_wq_drop;
+  assign m_w_payload_o = s_w_payload_i;
 
   // ---------------------------------------------------------------------------------------
-  // AR input register; legality of an exclusive read from its outputs.
+  // Exclusive-write records and the B merge.
   // ---------------------------------------------------------------------------------------
-  wire                xm_ar_slc_valid;
-  wire [AX_SLC_W-1:0] xm_ar_slc_data;
-  wire                xm_ar_slc_ready;
-
-  hk_reg_slice #(
-      .W   (AX_SLC_W),
-      .MODE(AR_MODE)
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_ar_valid_i),
-      .in_ready_o (s_ar_ready_o),
-      .in_data_i  ({s_ar_id_i, s_ar_payload_i}),
-      .out_valid_o(xm_ar_slc_valid),
-      .out_ready_i(xm_ar_slc_ready),
-      .out_data_o (xm_ar_slc_data)
+  hk_excl_wrec #(
+      .FID_W (FID_W),
+      .TRK_WR(TRK_WR_C),
+      .XW_MAX(XW_MAX_C),
+      .IDX_W (XW_IDX_W)
+  ) u_wrec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (xm_xw_act),
+      .alloc_pass_i (xm_xd_pass_q),
+      .alloc_fid_i  (s_aw_id_i),
+      .alloc_snap_i (trk_aw_wr_fid_i),
+      .room_o       (xm_xw_room),
+      .alloc_idx_o  (xm_xw_idx),
+      .wdone_i      (xm_wq_pop && xm_wq_drop),
+      .wdone_idx_i  (xm_wq_rec),
+      .trk_wr_free_i(trk_wr_free_i),
+      .m_b_valid_i  (m_b_valid_i),
+      .m_b_ready_o  (m_b_ready_o),
+      .m_b_id_i     (m_b_id_i),
+      .m_b_resp_i   (m_b_resp_i),
+      .s_b_valid_o  (s_b_valid_o),
+      .s_b_ready_i  (s_b_ready_i),
+      .s_b_id_o     (s_b_id_o),
+      .s_b_resp_o   (s_b_resp_o)
   );
 
-  wire [HK_AX_W-1:0] xm_ar_payload = xm_ar_slc_data[0+:HK_AX_W];
-  wire [FID_W-1:0] xm_ar_fid = xm_ar_slc_data[HK_AX_W+:FID_W];
-  wire [ADDR_W-1:0] xm_ar_addr = xm_ar_payload[HK_AX_ADDR_LSB+:ADDR_W];
-  wire [HK_LEN_W-1:0] xm_ar_len = xm_ar_payload[HK_AX_LEN_LSB+:HK_LEN_W];
-  wire [HK_SIZE_W-1:0] xm_ar_size = xm_ar_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
-  wire [HK_BURST_W-1:0] xm_ar_burst = xm_ar_payload[HK_AX_BURST_LSB+:HK_BURST_W];
-  wire [MGR_IDX_W-1:0] xm_ar_mgr = xm_ar_fid[FID_MGR_LSB+:MGR_IDX_W];
-  wire [MGR_ID_W-1:0] xm_ar_mid = xm_ar_payload[HK_AX_MID_LSB+:MGR_ID_W];
-  wire xm_ar_tbit = xm_ar_fid[FID_TBIT];
-  // A legal exclusive read at the head of the AR register: it arms a monitor when forwarded.
-  // Every function is called unconditionally into a wire (read_slang makes latches of the
-  // variables of a function called under a condition).
-  wire xm_ar_legal = xm_excl_legal(xm_ar_addr[SPAN_W-1:0], xm_ar_len, xm_ar_size, xm_ar_burst);
-  wire xm_ar_xarm = xm_ar_slc_valid && xm_ar_payload[HK_AX_LOCK_LSB] && xm_ar_legal;
-  // Span of the exclusive read (below 128 bytes when legal, so 7 bits).
-  wire [SPAN_W-1:0] xm_ar_span_unused = xm_burst_span(xm_ar_len, xm_ar_size);
-  wire [MSPAN_W-1:0] xm_ar_span = xm_ar_span_unused[MSPAN_W-1:0];
-
   // ---------------------------------------------------------------------------------------
-  // In-flight counters, check-pipeline state and the forwarding conditions.
+  // AR: park or pass. A read parks when it is a legal exclusive or has the fabric ID of a
+  // parked entry not yet forwarded.
   // ---------------------------------------------------------------------------------------
-  reg [WCNT_W-1:0] xm_wr_cnt_d;
-  reg [WCNT_W-1:0] xm_wr_cnt_q;
-  reg [RCNT_W-1:0] xm_rd_cnt_d;
-  reg [RCNT_W-1:0] xm_rd_cnt_q;
-  reg xm_aw_pend_d;  // an AW was presented on m_aw and not taken
-  reg xm_aw_pend_q;
-  reg xm_valid_s1_q;
-  reg xm_valid_s2_q;
-  reg xm_valid_s3_q;
-  reg xm_valid_s4_q;
-  wire xm_chk_busy;
-  wire xm_wr_zero;
-  wire xm_rd_zero;
-  wire xm_quiet;
-  wire xm_aw_go;
-  reg [HK_AX_W-1:0] xm_m_aw_payload;
-  reg [HK_AX_W-1:0] xm_m_ar_payload;
-  wire xm_ar_go;
-  wire xm_aw_hs;
-  wire xm_ar_hs;
-  wire xm_b_hs;
-  wire xm_r_hs;
-  wire xm_r_last;
+  reg [ PARK_C-1:0] xm_pk_same;  // parked, not forwarded, with the s_ar read's fabric ID
+  reg [ PARK_C-1:0] xm_pk_ins_1h;  // lowest free entry
+  reg [AHEAD_W-1:0] xm_pk_same_cnt;
+  reg [ PARK_C-1:0] xm_pk_ready;  // may be forwarded
 
-  assign xm_chk_busy = xm_valid_s1_q || xm_valid_s2_q || xm_valid_s3_q || xm_valid_s4_q;
-  assign xm_wr_zero = (xm_wr_cnt_q == {WCNT_W{1'b0}});
-  assign xm_rd_zero = (xm_rd_cnt_q == {RCNT_W{1'b0}});
-  // Quiet: an exclusive read may take its order point.
-  assign xm_quiet = xm_wr_zero && xm_rd_zero && !xm_chk_busy && !xm_aw_pend_q;
-
-  // AW: a presented AW stays presented; otherwise none is forwarded while a legal exclusive
-  // read waits in the AR register, and an exclusive one waits for all writes to complete.
-  assign xm_aw_go = xm_aw_pend_q || (!xm_ar_xarm && (xm_wr_cnt_q != WCNT_MAX) &&
-                                     (!xm_aw_excl || (xm_wr_zero && !xm_chk_busy)));
-  assign m_aw_valid_o = xm_aw_slc_valid && xm_aw_go;
-  assign xm_aw_slc_ready = m_aw_ready_i && xm_aw_go;
-  assign m_aw_id_o = xm_aw_fid;
-  // The exclusive is resolved here: the subordinate sees a normal access (AxLOCK 0).
-  always @(*) begin
-    xm_m_aw_payload = xm_aw_payload;
-    xm_m_aw_payload[HK_AX_LOCK_LSB] = HK_LOCK_NORMAL;
+  always @(*) begin : p_pk_same
+    integer e;
+    integer j;
+    reg lower;
+    xm_pk_same_cnt = {AHEAD_W{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_same[e] = xm_pk_v_q[e] && !xm_pk_fwd_q[e] && (xm_pk_fid_q[e*FID_W+:FID_W] == s_ar_id_i);
+      if (xm_pk_same[e]) begin
+        xm_pk_same_cnt = xm_pk_same_cnt + AHEAD_ONE;
+      end
+      lower = 1'b0;
+      for (j = 0; j < e; j = j + 1) begin
+        lower = lower || !xm_pk_v_q[j];
+      end
+      xm_pk_ins_1h[e] = !xm_pk_v_q[e] && !lower;
+    end
   end
-  assign m_aw_payload_o = xm_m_aw_payload;
-  assign xm_aw_hs = m_aw_valid_o && m_aw_ready_i;
 
-  // AR: a legal exclusive read waits for quiet; a counted read for counter room.
-  assign xm_ar_go = (!xm_ar_xarm || xm_quiet) && (xm_ar_tbit || (xm_rd_cnt_q != RCNT_MAX));
-  assign m_ar_valid_o = xm_ar_slc_valid && xm_ar_go;
-  assign xm_ar_slc_ready = m_ar_ready_i && xm_ar_go;
-  assign m_ar_id_o = xm_ar_fid;
+  always @(*) begin : p_pk_ready
+    integer e;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_ready[e] = xm_pk_v_q[e] && !xm_pk_fwd_q[e] &&
+          (xm_pk_swr_q[e*TRK_WR_C+:TRK_WR_C] == {TRK_WR_C{1'b0}}) &&
+          (xm_pk_dep_q[e*PARK_C+:PARK_C] == {PARK_C{1'b0}}) &&
+          (!xm_pk_x_q[e] || (xm_pk_mon_ok[e] && !xm_arm_block));
+    end
+  end
+
+  wire [PARK_C-1:0] xm_pk_pick_1h;
+  (* unused *)
+  wire [PARK_C-1:0] xm_pk_pick_above_unused;  // the pointer follows the forwarded entry
+
+  hk_rr_pick #(
+      .N(PARK_C)
+  ) u_park_pick (
+      .req_i  (xm_pk_ready),
+      .mask_i (xm_pk_rr_q),
+      .gnt_o  (xm_pk_pick_1h),
+      .above_o(xm_pk_pick_above_unused)
+  );
+
+  // The park presents a held entry, else a ready one unless a pass-through read is held.
+  wire xm_pk_sel_valid = xm_pk_pres_q || (!xm_ar_pres_q && (|xm_pk_ready));
+  wire [PARK_C-1:0] xm_pk_sel_1h = xm_pk_pres_q ? xm_pk_pres_1h_q : xm_pk_pick_1h;
+  wire xm_ar_park = xm_ar_xarm || (|xm_pk_same);
+  wire xm_pk_room = !(&xm_pk_v_q);
+  wire xm_ar_ins = s_ar_valid_i && xm_ar_park && xm_pk_room;
+  wire xm_pk_fwd_hs = xm_pk_sel_valid && m_ar_ready_i;
+  reg [FID_W-1:0] xm_pk_sel_fid;
+  reg [HK_AX_W-1:0] xm_pk_sel_ax;
+  reg [PARK_C-1:0] xm_pk_sel_above;
+
+  always @(*) begin : p_pk_sel
+    integer e;
+    integer j;
+    xm_pk_sel_fid = {FID_W{1'b0}};
+    xm_pk_sel_ax  = {HK_AX_W{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      if (xm_pk_sel_1h[e]) begin
+        xm_pk_sel_fid = xm_pk_sel_fid | xm_pk_fid_q[e*FID_W+:FID_W];
+        xm_pk_sel_ax  = xm_pk_sel_ax | xm_pk_ax_q[e*HK_AX_W+:HK_AX_W];
+      end
+      xm_pk_sel_above[e] = 1'b0;
+      for (j = 0; j < e; j = j + 1) begin
+        xm_pk_sel_above[e] = xm_pk_sel_above[e] | xm_pk_sel_1h[j];
+      end
+    end
+  end
+
+  reg [HK_AX_W-1:0] xm_m_ar_payload;
+
+  assign m_ar_valid_o = xm_pk_sel_valid || (s_ar_valid_i && !xm_ar_park);
+  assign s_ar_ready_o = xm_ar_park ? xm_pk_room : (m_ar_ready_i && !xm_pk_sel_valid);
+  assign m_ar_id_o = xm_pk_sel_valid ? xm_pk_sel_fid : s_ar_id_i;
   always @(*) begin
-    xm_m_ar_payload = xm_ar_payload;
+    xm_m_ar_payload = xm_pk_sel_valid ? xm_pk_sel_ax : s_ar_payload_i;
     xm_m_ar_payload[HK_AX_LOCK_LSB] = HK_LOCK_NORMAL;
   end
   assign m_ar_payload_o = xm_m_ar_payload;
-  assign xm_ar_hs = m_ar_valid_o && m_ar_ready_i;
-
-  always @(*) begin
-    xm_aw_pend_d = m_aw_valid_o && !m_aw_ready_i;
-  end
-
-  // Writes: + forwarded AW, - B taken. Reads with write-table bit 0: + AR, - RLAST. A
-  // response without a request in flight (a fault below) does not wrap the counter.
-  always @(*) begin
-    xm_wr_cnt_d = xm_wr_cnt_q;
-    if (xm_aw_hs && !(xm_b_hs && !xm_wr_zero)) begin
-      xm_wr_cnt_d = xm_wr_cnt_q + WCNT_ONE;
-    end else if (!xm_aw_hs && xm_b_hs && !xm_wr_zero) begin
-      xm_wr_cnt_d = xm_wr_cnt_q - WCNT_ONE;
-    end
-  end
-
-  wire xm_rd_inc = xm_ar_hs && !xm_ar_tbit;
-  wire xm_rd_dec = xm_r_hs && xm_r_last && !m_r_id_i[FID_TBIT] && !xm_rd_zero;
-
-  always @(*) begin
-    xm_rd_cnt_d = xm_rd_cnt_q;
-    if (xm_rd_inc && !xm_rd_dec) begin
-      xm_rd_cnt_d = xm_rd_cnt_q + RCNT_ONE;
-    end else if (!xm_rd_inc && xm_rd_dec) begin
-      xm_rd_cnt_d = xm_rd_cnt_q - RCNT_ONE;
-    end
-  end
+  assign xm_pk_x_pres   = xm_pk_pres_q && (|(xm_pk_pres_1h_q & xm_pk_x_q));
 
   // ---------------------------------------------------------------------------------------
-  // Monitor registers (flattened, monitor i at [i*W +: W]).
+  // Arming at the forward of an exclusive park entry: its pair's record, else a free monitor
+  // (one without a record first), else the replacement pick.
   // ---------------------------------------------------------------------------------------
-  reg  [          NUM_MON_C-1:0] xm_mon_valid_d;
-  reg  [          NUM_MON_C-1:0] xm_mon_valid_q;
-  reg  [NUM_MON_C*MGR_IDX_W-1:0] xm_mon_mgr_q;
-  reg  [ NUM_MON_C*MGR_ID_W-1:0] xm_mon_mid_q;
-  reg  [   NUM_MON_C*ADDR_W-1:0] xm_mon_start_q;
-  reg  [  NUM_MON_C*MSPAN_W-1:0] xm_mon_span_q;
-  reg  [          MON_IDX_W-1:0] xm_rr_ptr_d;
-  reg  [          MON_IDX_W-1:0] xm_rr_ptr_q;
+  wire xm_arm = xm_pk_fwd_hs && (|(xm_pk_sel_1h & xm_pk_x_q));
+  reg [NUM_MON_C-1:0] xm_arm_hit;
+  reg [NUM_MON_C-1:0] xm_arm_1h;
+  reg xm_arm_lost;  // the entry was overlapped by a younger write
+  reg [MGR_IDX_W-1:0] xm_arm_mgr;
+  reg [MGR_ID_W-1:0] xm_arm_mid;
+  reg [MSPAN_W-1:0] xm_arm_span;
+  reg [MON_IDX_W-1:0] xm_arm_idx;
+  wire xm_arm_replace = !(|xm_arm_hit) && (&xm_mon_valid_q);
 
-  // ---------------------------------------------------------------------------------------
-  // Arming: pick the monitor for the exclusive read at the head of the AR register.
-  // ---------------------------------------------------------------------------------------
-  reg  [          NUM_MON_C-1:0] xm_arm_hit;
-  reg  [          NUM_MON_C-1:0] xm_arm_free1h;
-  reg  [          MON_IDX_W-1:0] xm_arm_hit_idx;
-  reg  [          MON_IDX_W-1:0] xm_arm_free_idx;
-  reg  [          MON_IDX_W-1:0] xm_arm_idx;
-  reg                            xm_arm_replace;
-  wire                           xm_arm = xm_ar_hs && xm_ar_xarm;
-
-  always @(*) begin : p_arm_hit
-    integer i;
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      xm_arm_hit[i] = xm_mon_valid_q[i] && (xm_mon_mgr_q[i*MGR_IDX_W+:MGR_IDX_W] == xm_ar_mgr) &&
-          (xm_mon_mid_q[i*MGR_ID_W+:MGR_ID_W] == xm_ar_mid);
-    end
-  end
-
-  // Lowest free monitor: bit i when it is free and no lower one is.
-  always @(*) begin : p_arm_free
-    integer i;
-    integer j;
-    reg lower_free;
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      lower_free = 1'b0;
-      for (j = 0; j < i; j = j + 1) begin
-        lower_free = lower_free || !xm_mon_valid_q[j];
-      end
-      xm_arm_free1h[i] = !xm_mon_valid_q[i] && !lower_free;
-    end
-  end
-
-  always @(*) begin : p_arm_idx
-    integer i;
-    xm_arm_hit_idx  = {MON_IDX_W{1'b0}};
-    xm_arm_free_idx = {MON_IDX_W{1'b0}};
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      if (xm_arm_hit[i]) begin
-        xm_arm_hit_idx = xm_arm_hit_idx | i[MON_IDX_W-1:0];
-      end
-      if (xm_arm_free1h[i]) begin
-        xm_arm_free_idx = xm_arm_free_idx | i[MON_IDX_W-1:0];
+  always @(*) begin : p_arm
+    integer e;
+    integer m;
+    xm_arm_hit  = {NUM_MON_C{1'b0}};
+    xm_arm_lost = 1'b0;
+    xm_arm_span = {MSPAN_W{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      if (xm_pk_sel_1h[e]) begin
+        xm_arm_hit  = xm_arm_hit | xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C];
+        xm_arm_lost = xm_arm_lost | xm_pk_lost_q[e] | xm_clr_park[e];
+        xm_arm_span = xm_arm_span | xm_pk_span_q[e*MSPAN_W+:MSPAN_W];
       end
     end
-    xm_arm_replace = !(|xm_arm_hit) && (&xm_mon_valid_q);
+    xm_arm_mgr = xm_pk_sel_fid[FID_MGR_LSB+:MGR_IDX_W];
+    xm_arm_mid = xm_pk_sel_ax[HK_AX_MID_LSB+:MGR_ID_W];
     if (|xm_arm_hit) begin
-      xm_arm_idx = xm_arm_hit_idx;
-    end else if (!xm_arm_replace) begin
-      xm_arm_idx = xm_arm_free_idx;
+      xm_arm_1h = xm_arm_hit;
+    end else if (|xm_free0_1h) begin
+      xm_arm_1h = xm_free0_1h;
+    end else if (!(&xm_mon_valid_q)) begin
+      xm_arm_1h = xm_free_1h;
     end else begin
-      xm_arm_idx = xm_rr_ptr_q;
+      xm_arm_1h = xm_victim_1h;
     end
-  end
-
-  // Round-robin replacement pointer: advances past the monitor it replaced.
-  always @(*) begin
-    xm_rr_ptr_d = xm_rr_ptr_q;
-    if (xm_arm && xm_arm_replace) begin
-      if (xm_rr_ptr_q == MON_LAST) begin
-        xm_rr_ptr_d = {MON_IDX_W{1'b0}};
-      end else begin
-        xm_rr_ptr_d = xm_rr_ptr_q + MON_ONE;
+    xm_arm_idx = {MON_IDX_W{1'b0}};
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      if (xm_arm_1h[m]) begin
+        xm_arm_idx = xm_arm_idx | m[MON_IDX_W-1:0];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Check pipeline: s1 forwarded AW; s2 span and start; s3 end and exact match; s4 overlap.
+  // R: the beats of a forwarded exclusive entry (first burst of its ID after the older ones)
+  // get EXOKAY for OKAY; an error beat clears its monitor; its RLAST frees the entry.
   // ---------------------------------------------------------------------------------------
-  reg [    ADDR_W-1:0] xm_addr_s1_q;
-  reg [  HK_LEN_W-1:0] xm_len_s1_q;
-  reg [ HK_SIZE_W-1:0] xm_size_s1_q;
-  reg [HK_BURST_W-1:0] xm_burst_s1_q;
-  reg                  xm_excl_s1_q;
-  reg [ MGR_IDX_W-1:0] xm_mgr_s1_q;
-  reg [  MGR_ID_W-1:0] xm_mid_s1_q;
+  wire [HK_RESP_W-1:0] xm_r_resp = m_r_payload_i[HK_R_RESP_LSB+:HK_RESP_W];
+  wire xm_r_last = m_r_payload_i[HK_R_LAST_LSB];
+  wire xm_r_hs = m_r_valid_i && m_r_ready_o;
+  reg [PARK_C-1:0] xm_r_fid_hit;  // entry with the beat's fabric ID
+  reg [PARK_C-1:0] xm_r_own;  // the beat is the entry's
+  reg [MON_IDX_W-1:0] xm_r_mon;
+  reg [HK_R_W-1:0] xm_r_beat;
+  wire [R_SLC_W-1:0] xm_r_slc_out;
 
-  always @(posedge clk_i) begin
-    if (xm_aw_hs) begin
-      xm_addr_s1_q  <= xm_aw_payload[HK_AX_ADDR_LSB+:ADDR_W];
-      xm_len_s1_q   <= xm_aw_payload[HK_AX_LEN_LSB+:HK_LEN_W];
-      xm_size_s1_q  <= xm_aw_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
-      xm_burst_s1_q <= xm_aw_payload[HK_AX_BURST_LSB+:HK_BURST_W];
-      xm_excl_s1_q  <= xm_aw_excl;
-      xm_mgr_s1_q   <= xm_aw_fid[FID_MGR_LSB+:MGR_IDX_W];
-      xm_mid_s1_q   <= xm_aw_payload[HK_AX_MID_LSB+:MGR_ID_W];
-    end
-  end
-
-  // s1 -> s2: the range start and span of the write (a superset of its bytes).
-  wire [SPAN_W-1:0] xm_smask_s1 = xm_size_mask(xm_size_s1_q);
-  wire [SPAN_W-1:0] xm_bspan_s1 = xm_burst_span(xm_len_s1_q, xm_size_s1_q);
-  wire xm_legal_s1 = xm_excl_legal(
-      xm_addr_s1_q[SPAN_W-1:0], xm_len_s1_q, xm_size_s1_q, xm_burst_s1_q
-  );
-  wire [SPAN_W-1:0] xm_span_s1 = (xm_burst_s1_q == HK_BURST_FIXED) ? xm_smask_s1 : xm_bspan_s1;
-  wire [SPAN_W-1:0] xm_amask_s1 = (xm_burst_s1_q == HK_BURST_WRAP) ? xm_span_s1 : xm_smask_s1;
-  wire [ADDR_W-1:0] xm_start_s1 = xm_addr_s1_q & ~{{(ADDR_W - SPAN_W) {1'b0}}, xm_amask_s1};
-
-  reg [ADDR_W-1:0] xm_start_s2_q;
-  reg [SPAN_W-1:0] xm_span_s2_q;
-  reg xm_excl_s2_q;
-  reg xm_legal_s2_q;
-  reg [MGR_IDX_W-1:0] xm_mgr_s2_q;
-  reg [MGR_ID_W-1:0] xm_mid_s2_q;
-
-  always @(posedge clk_i) begin
-    if (xm_valid_s1_q) begin
-      xm_start_s2_q <= xm_start_s1;
-      xm_span_s2_q  <= xm_span_s1;
-      xm_excl_s2_q  <= xm_excl_s1_q;
-      xm_legal_s2_q <= xm_legal_s1;
-      xm_mgr_s2_q   <= xm_mgr_s1_q;
-      xm_mid_s2_q   <= xm_mid_s1_q;
-    end
-  end
-
-  // s2 -> s3: range end; exact match of every monitor for an exclusive write.
-  reg [NUM_MON_C-1:0] xm_match_s2;
-  wire [ADDR_W-1:0] xm_end_s2 = xm_start_s2_q + {{(ADDR_W - SPAN_W) {1'b0}}, xm_span_s2_q};
-
-  always @(*) begin : p_match
-    integer i;
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      xm_match_s2[i] = (xm_mon_mgr_q[i*MGR_IDX_W+:MGR_IDX_W] == xm_mgr_s2_q) &&
-          (xm_mon_mid_q[i*MGR_ID_W+:MGR_ID_W] == xm_mid_s2_q) &&
-          (xm_mon_start_q[i*ADDR_W+:ADDR_W] == xm_start_s2_q) &&
-          (xm_mon_span_q[i*MSPAN_W+:MSPAN_W] == xm_span_s2_q[MSPAN_W-1:0]);
-    end
-  end
-
-  reg [   ADDR_W-1:0] xm_start_s3_q;
-  reg [   ADDR_W-1:0] xm_end_s3_q;
-  reg                 xm_excl_s3_q;
-  reg                 xm_legal_s3_q;
-  reg [NUM_MON_C-1:0] xm_match_s3_q;
-
-  always @(posedge clk_i) begin
-    if (xm_valid_s2_q) begin
-      xm_start_s3_q <= xm_start_s2_q;
-      xm_end_s3_q   <= xm_end_s2;
-      xm_excl_s3_q  <= xm_excl_s2_q;
-      xm_legal_s3_q <= xm_legal_s2_q;
-      xm_match_s3_q <= xm_match_s2;
-    end
-  end
-
-  // s3 -> s4: overlap of the write's range with every monitor's range.
-  reg [NUM_MON_C-1:0] xm_ovl_s3;
-
-  always @(*) begin : p_overlap
-    integer i;
-    reg [ADDR_W-1:0] mon_start;
-    reg [ADDR_W-1:0] mon_end;
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      mon_start = xm_mon_start_q[i*ADDR_W+:ADDR_W];
-      mon_end = mon_start | {{(ADDR_W - MSPAN_W) {1'b0}}, xm_mon_span_q[i*MSPAN_W+:MSPAN_W]};
-      xm_ovl_s3[i] = (xm_start_s3_q <= mon_end) && (mon_start <= xm_end_s3_q);
-    end
-  end
-
-  reg                 xm_excl_s4_q;
-  reg                 xm_legal_s4_q;
-  reg [NUM_MON_C-1:0] xm_match_s4_q;
-  reg [NUM_MON_C-1:0] xm_ovl_s4_q;
-
-  always @(posedge clk_i) begin
-    if (xm_valid_s3_q) begin
-      xm_excl_s4_q  <= xm_excl_s3_q;
-      xm_legal_s4_q <= xm_legal_s3_q;
-      xm_match_s4_q <= xm_match_s3_q;
-      xm_ovl_s4_q   <= xm_ovl_s3;
-    end
-  end
-
-  // s4: the exclusive decision on the valid flags as they stand now (earlier clears applied),
-  // and the clear vector: every write but a failing exclusive one clears what it overlaps.
-  wire xm_pass_s4 = xm_legal_s4_q && (|(xm_match_s4_q & xm_mon_valid_q));
-  wire xm_xdec_s4 = xm_valid_s4_q && xm_excl_s4_q;
-  wire [NUM_MON_C-1:0] xm_clr_s4 =
-      (xm_valid_s4_q && (!xm_excl_s4_q || xm_pass_s4)) ? xm_ovl_s4_q : {NUM_MON_C{1'b0}};
-
-  // ---------------------------------------------------------------------------------------
-  // Exclusive read and write tracking.
-  // ---------------------------------------------------------------------------------------
-  reg xm_xr_valid_d;
-  reg xm_xr_valid_q;
-  reg [FID_W-1:0] xm_xr_fid_q;
-  reg [MON_IDX_W-1:0] xm_xr_mon_q;
-  reg xm_xw_bpend_d;  // the exclusive write's B is awaited
-  reg xm_xw_bpend_q;
-  reg xm_xw_res_d;  // the decision is known and its W beats not all passed
-  reg xm_xw_res_q;
-  reg xm_xw_pass_q;
-  reg [FID_W-1:0] xm_xw_fid_q;
-  wire xm_r_is_x;
-  wire xm_r_err_clr;
-  wire xm_b_is_x;
-  wire xm_w_hs;
-  wire xm_w_last;
-
-  always @(*) begin
-    xm_xr_valid_d = xm_xr_valid_q;
-    if (xm_arm) begin
-      xm_xr_valid_d = 1'b1;
-    end else if (xm_r_hs && xm_r_is_x && xm_r_last) begin
-      xm_xr_valid_d = 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (xm_arm) begin
-      xm_xr_fid_q <= xm_ar_fid;
-      xm_xr_mon_q <= xm_arm_idx;
-    end
-  end
-
-  always @(*) begin
-    xm_xw_bpend_d = xm_xw_bpend_q;
-    if (xm_aw_hs && xm_aw_excl) begin
-      xm_xw_bpend_d = 1'b1;
-    end else if (xm_b_hs && xm_b_is_x) begin
-      xm_xw_bpend_d = 1'b0;
-    end
-  end
-
-  always @(*) begin
-    xm_xw_res_d = xm_xw_res_q;
-    if (xm_xdec_s4) begin
-      xm_xw_res_d = 1'b1;
-    end else if (xm_w_hs && xm_w_last && xm_wq_head_excl) begin
-      xm_xw_res_d = 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (xm_aw_hs && xm_aw_excl) begin
-      xm_xw_fid_q <= xm_aw_fid;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (xm_xdec_s4) begin
-      xm_xw_pass_q <= xm_pass_s4;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Monitor next state: arm (only while the check pipeline is empty and no read is in
-  // flight, so never together with a clear of the same monitor), clears from the pipeline and
-  // from an error beat of the armed exclusive read.
-  // ---------------------------------------------------------------------------------------
-  always @(*) begin : p_mon_valid
-    integer i;
-    for (i = 0; i < NUM_MON_C; i = i + 1) begin
-      xm_mon_valid_d[i] = xm_mon_valid_q[i];
-      if (xm_clr_s4[i] || (xm_r_err_clr && (xm_xr_mon_q == i[MON_IDX_W-1:0]))) begin
-        xm_mon_valid_d[i] = 1'b0;
-      end
-      if (xm_arm && (xm_arm_idx == i[MON_IDX_W-1:0])) begin
-        xm_mon_valid_d[i] = 1'b1;
+  always @(*) begin : p_r_own
+    integer e;
+    xm_r_mon = {MON_IDX_W{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_r_fid_hit[e] = xm_pk_v_q[e] && (xm_pk_fid_q[e*FID_W+:FID_W] == m_r_id_i);
+      xm_r_own[e] = xm_r_fid_hit[e] && xm_pk_x_q[e] && xm_pk_fwd_q[e] &&
+          (xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] == {TRK_RD_C{1'b0}}) &&
+          (xm_pk_ahead_q[e*AHEAD_W+:AHEAD_W] == {AHEAD_W{1'b0}});
+      if (xm_r_own[e]) begin
+        xm_r_mon = xm_r_mon | xm_pk_mon_q[e*MON_IDX_W+:MON_IDX_W];
       end
     end
   end
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_MON_C; g = g + 1) begin : g_mon
-      always @(posedge clk_i) begin
-        if (xm_arm && (xm_arm_idx == g[MON_IDX_W-1:0])) begin
-          xm_mon_mgr_q[g*MGR_IDX_W+:MGR_IDX_W] <= xm_ar_mgr;
-          xm_mon_mid_q[g*MGR_ID_W+:MGR_ID_W]   <= xm_ar_mid;
-          xm_mon_start_q[g*ADDR_W+:ADDR_W]     <= xm_ar_addr;
-          xm_mon_span_q[g*MSPAN_W+:MSPAN_W]    <= xm_ar_span;
-        end
-      end
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------------------
-  // W: beats of an exclusive write wait for its decision; a failing one has WSTRB forced to 0.
-  // ---------------------------------------------------------------------------------------
-  wire              xm_w_go = xm_wq_valid && (!xm_wq_head_excl || xm_xw_res_q);
-  wire              xm_w_slc_in_ready;
-  wire              xm_w_kill = xm_wq_head_excl && !xm_xw_pass_q;
-  wire [HK_W_W-1:0] xm_w_beat;
-
-  assign s_w_ready_o = xm_w_slc_in_ready && xm_w_go;
-  assign xm_w_hs = s_w_valid_i && s_w_ready_o;
-  assign xm_w_last = s_w_payload_i[HK_W_LAST_LSB];
-  assign xm_wq_pop = xm_w_hs && xm_w_last;
-
-  assign xm_w_beat[HK_W_DATA_LSB+:DATA_W] = s_w_payload_i[HK_W_DATA_LSB+:DATA_W];
-  assign xm_w_beat[HK_W_STRB_LSB+:HK_STRB_W] =
-      xm_w_kill ? {HK_STRB_W{1'b0}} : s_w_payload_i[HK_W_STRB_LSB+:HK_STRB_W];
-  assign xm_w_beat[HK_W_LAST_LSB] = xm_w_last;
-
-  hk_reg_slice #(
-      .W   (HK_W_W),
-      .MODE(W_MODE)
-  ) u_w_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s_w_valid_i && xm_w_go),
-      .in_ready_o (xm_w_slc_in_ready),
-      .in_data_i  (xm_w_beat),
-      .out_valid_o(m_w_valid_o),
-      .out_ready_i(m_w_ready_i),
-      .out_data_o (m_w_payload_o)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // B: the exclusive write's B gets EXOKAY (pass) or OKAY (fail); errors pass unchanged.
-  // ---------------------------------------------------------------------------------------
-  reg  [HK_RESP_W-1:0] xm_b_resp;
-  wire [  B_SLC_W-1:0] xm_b_slc_out;
-
-  assign xm_b_is_x = xm_xw_bpend_q && (m_b_id_i == xm_xw_fid_q);
-  assign xm_b_hs   = m_b_valid_i && m_b_ready_o;
-
-  always @(*) begin
-    xm_b_resp = m_b_resp_i;
-    if (xm_b_is_x && !m_b_resp_i[1]) begin
-      xm_b_resp = xm_xw_pass_q ? HK_RESP_EXOKAY : HK_RESP_OKAY;
-    end
-  end
-
-  hk_reg_slice #(
-      .W   (B_SLC_W),
-      .MODE(B_MODE)
-  ) u_b_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_b_valid_i),
-      .in_ready_o (m_b_ready_o),
-      .in_data_i  ({m_b_id_i, xm_b_resp}),
-      .out_valid_o(s_b_valid_o),
-      .out_ready_i(s_b_ready_i),
-      .out_data_o (xm_b_slc_out)
-  );
-
-  assign s_b_resp_o = xm_b_slc_out[HK_B_RESP_LSB+:HK_RESP_W];
-  assign s_b_id_o   = xm_b_slc_out[HK_B_W+:FID_W];
-
-  // ---------------------------------------------------------------------------------------
-  // R: the armed exclusive read's beats get EXOKAY for OKAY; an error beat clears its monitor.
-  // ---------------------------------------------------------------------------------------
-  wire [HK_RESP_W-1:0] xm_r_resp_in = m_r_payload_i[HK_R_RESP_LSB+:HK_RESP_W];
-  reg  [   HK_R_W-1:0] xm_r_beat;
-  wire [  R_SLC_W-1:0] xm_r_slc_out;
-
-  assign xm_r_is_x    = xm_xr_valid_q && (m_r_id_i == xm_xr_fid_q);
-  assign xm_r_hs      = m_r_valid_i && m_r_ready_o;
-  assign xm_r_last    = m_r_payload_i[HK_R_LAST_LSB];
-  assign xm_r_err_clr = xm_r_hs && xm_r_is_x && xm_r_resp_in[1];
+  wire xm_r_is_x = |xm_r_own;
+  wire xm_r_err_clr = xm_r_hs && xm_r_is_x && xm_r_resp[1];
 
   always @(*) begin
     xm_r_beat = m_r_payload_i;
-    if (xm_r_is_x && (xm_r_resp_in == HK_RESP_OKAY)) begin
+    if (xm_r_is_x && (xm_r_resp == HK_RESP_OKAY)) begin
       xm_r_beat[HK_R_RESP_LSB+:HK_RESP_W] = HK_RESP_EXOKAY;
     end
   end
@@ -832,35 +825,210 @@ module hk_excl_mon #(
   assign s_r_id_o      = xm_r_slc_out[HK_R_W+:FID_W];
 
   // ---------------------------------------------------------------------------------------
+  // Park next state.
+  // ---------------------------------------------------------------------------------------
+  wire [PARK_C-1:0] xm_pk_leave = xm_pk_fwd_hs ? xm_pk_sel_1h : {PARK_C{1'b0}};
+  wire [PARK_C-1:0] xm_pk_rdone = (xm_r_hs && xm_r_last) ? xm_r_own : {PARK_C{1'b0}};
+  wire [PARK_C-1:0] xm_pk_ins = xm_ar_ins ? xm_pk_ins_1h : {PARK_C{1'b0}};
+
+  always @(*) begin : p_pk_next
+    integer e;
+    reg [AHEAD_W-1:0] ahead;
+    xm_pk_v_d     = (xm_pk_v_q & ~(xm_pk_leave & ~xm_pk_x_q) & ~xm_pk_rdone) | xm_pk_ins;
+    xm_pk_fwd_d   = ((xm_pk_fwd_q | (xm_pk_leave & xm_pk_x_q)) & ~xm_pk_rdone) & ~xm_pk_ins;
+    xm_pk_x_d     = (xm_pk_x_q & ~xm_pk_ins) | (xm_ar_xarm ? xm_pk_ins : {PARK_C{1'b0}});
+    xm_pk_fresh_d = xm_pk_ins;
+    xm_pk_lost_d  = (xm_pk_lost_q | xm_clr_park) & ~xm_pk_ins;
+    xm_pk_swr_d   = xm_pk_swr_q;
+    xm_pk_srd_d   = xm_pk_srd_q;
+    xm_pk_dep_d   = xm_pk_dep_q;
+    xm_pk_ahead_d = xm_pk_ahead_q;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_swr_d[e*TRK_WR_C+:TRK_WR_C] = xm_pk_swr_q[e*TRK_WR_C+:TRK_WR_C] & ~trk_wr_free_i;
+      xm_pk_srd_d[e*TRK_RD_C+:TRK_RD_C] = xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] & ~trk_rd_free_i;
+      xm_pk_dep_d[e*PARK_C+:PARK_C] = xm_pk_dep_q[e*PARK_C+:PARK_C] & ~xm_pk_leave;
+      // An RLAST of its ID after its read snapshot has retired ends a burst forwarded from the
+      // park before it.
+      ahead = xm_pk_ahead_q[e*AHEAD_W+:AHEAD_W];
+      if (xm_r_hs && xm_r_last && xm_r_fid_hit[e] && (ahead != {AHEAD_W{1'b0}}) &&
+          (xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] == {TRK_RD_C{1'b0}})) begin
+        xm_pk_ahead_d[e*AHEAD_W+:AHEAD_W] = ahead - AHEAD_ONE;
+      end
+      if (xm_pk_ins[e]) begin
+        xm_pk_swr_d[e*TRK_WR_C+:TRK_WR_C] =
+            xm_ar_xarm ? (trk_ar_wr_ovl_i & ~trk_wr_free_i) : {TRK_WR_C{1'b0}};
+        xm_pk_srd_d[e*TRK_RD_C+:TRK_RD_C] =
+            xm_ar_xarm ? (trk_ar_rd_fid_i & ~trk_rd_free_i) : {TRK_RD_C{1'b0}};
+        xm_pk_dep_d[e*PARK_C+:PARK_C] = xm_pk_same & ~xm_pk_leave;
+        xm_pk_ahead_d[e*AHEAD_W+:AHEAD_W] = xm_pk_same_cnt;
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < PARK_C; g = g + 1) begin : g_pk
+      always @(posedge clk_i) begin
+        if (xm_pk_ins[g]) begin
+          xm_pk_fid_q[g*FID_W+:FID_W]      <= s_ar_id_i;
+          xm_pk_ax_q[g*HK_AX_W+:HK_AX_W]   <= s_ar_payload_i;
+          xm_pk_span_q[g*MSPAN_W+:MSPAN_W] <= xm_ar_span_unused[MSPAN_W-1:0];
+        end
+        if (xm_arm && xm_pk_sel_1h[g]) begin
+          xm_pk_mon_q[g*MON_IDX_W+:MON_IDX_W] <= xm_arm_idx;
+        end
+      end
+    end
+  endgenerate
+
+  // Presented requests on m_ar stay presented until taken.
+  always @(*) begin
+    xm_pk_rr_d = xm_pk_rr_q;
+    if (xm_pk_fwd_hs) begin
+      xm_pk_rr_d = xm_pk_sel_above;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Monitor next state: clears (c2 write, error beat), arm, age, lvl, replacement pointer.
+  // ---------------------------------------------------------------------------------------
+  always @(*) begin : p_mon_next
+    integer m;
+    reg [AGE_W-1:0] age;
+    reg [LVL_W-1:0] lvl;
+    xm_mon_valid_d = xm_mon_valid_q & ~xm_clr_mon;
+    xm_mon_rec_d   = xm_mon_rec_q;
+    xm_mon_age_d   = xm_mon_age_q;
+    xm_mon_lvl_d   = xm_mon_lvl_q;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      if (xm_r_err_clr && (xm_r_mon == m[MON_IDX_W-1:0])) begin
+        xm_mon_valid_d[m] = 1'b0;
+      end
+      age = xm_mon_age_q[m*AGE_W+:AGE_W];
+      if (age != AGE_TOP) begin
+        xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
+      end
+      lvl = xm_mon_lvl_q[m*LVL_W+:LVL_W];
+      if (xm_xw_act && xm_xd_pair_q[m]) begin
+        if (xm_xd_pass_q) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
+        end else if (lvl != LVL_TOP) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = lvl + LVL_ONE;
+        end
+      end
+      // The arm overrides the clears of this cycle: a clear of an older write must not touch
+      // the new monitor, and a younger one is in xm_arm_lost through the park compare.
+      if (xm_arm && xm_arm_1h[m]) begin
+        xm_mon_valid_d[m] = !xm_arm_lost;
+        xm_mon_rec_d[m] = 1'b1;
+        xm_mon_age_d[m*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+        if (!xm_arm_hit[m]) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    xm_mon_rr_d = xm_mon_rr_q;
+    if (xm_arm && xm_arm_replace) begin
+      xm_mon_rr_d = xm_victim_above;
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_MON_C; g = g + 1) begin : g_mon
+      always @(posedge clk_i) begin
+        if (xm_arm && xm_arm_1h[g]) begin
+          xm_mon_mgr_q[g*MGR_IDX_W+:MGR_IDX_W] <= xm_arm_mgr;
+          xm_mon_mid_q[g*MGR_ID_W+:MGR_ID_W]   <= xm_arm_mid;
+          xm_mon_start_q[g*ADDR_W+:ADDR_W]     <= xm_pk_sel_ax[HK_AX_ADDR_LSB+:ADDR_W];
+          xm_mon_span_q[g*MSPAN_W+:MSPAN_W]    <= xm_arm_span;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Events: a reservation lost to another manager (clear of an armed monitor or a parked
+  // exclusive read, replacement of an armed monitor).
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_MGR_C-1:0] xm_evt_d;
+  reg [NUM_MGR_C-1:0] xm_evt_q;
+
+  always @(*) begin : p_evt
+    integer k;
+    integer m;
+    integer e;
+    reg [MGR_IDX_W-1:0] own;
+    xm_evt_d = {NUM_MGR_C{1'b0}};
+    for (k = 0; k < NUM_MGR_C; k = k + 1) begin
+      for (m = 0; m < NUM_MON_C; m = m + 1) begin
+        own = xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W];
+        if ((own == k[MGR_IDX_W-1:0]) && xm_mon_valid_q[m] &&
+            ((xm_clr_mon[m] && (xm_clr_mgr != own)) ||
+             (xm_arm && xm_arm_replace && xm_arm_1h[m] && (xm_arm_mgr != own)))) begin
+          xm_evt_d[k] = 1'b1;
+        end
+      end
+      for (e = 0; e < PARK_C; e = e + 1) begin
+        own = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
+        if ((own == k[MGR_IDX_W-1:0]) && xm_clr_park[e] && !xm_pk_lost_q[e] &&
+            (xm_clr_mgr != own)) begin
+          xm_evt_d[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign clr_evt_o = xm_evt_q;
+
+  // ---------------------------------------------------------------------------------------
   // Control registers.
   // ---------------------------------------------------------------------------------------
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xm_wr_cnt_q    <= {WCNT_W{1'b0}};
-      xm_rd_cnt_q    <= {RCNT_W{1'b0}};
-      xm_aw_pend_q   <= 1'b0;
-      xm_valid_s1_q  <= 1'b0;
-      xm_valid_s2_q  <= 1'b0;
-      xm_valid_s3_q  <= 1'b0;
-      xm_valid_s4_q  <= 1'b0;
-      xm_mon_valid_q <= {NUM_MON_C{1'b0}};
-      xm_rr_ptr_q    <= {MON_IDX_W{1'b0}};
-      xm_xr_valid_q  <= 1'b0;
-      xm_xw_bpend_q  <= 1'b0;
-      xm_xw_res_q    <= 1'b0;
+      xm_mon_valid_q  <= {NUM_MON_C{1'b0}};
+      xm_mon_rec_q    <= {NUM_MON_C{1'b0}};
+      xm_mon_age_q    <= {(NUM_MON_C * AGE_W) {1'b0}};
+      xm_mon_lvl_q    <= {(NUM_MON_C * LVL_W) {1'b0}};
+      xm_mon_rr_q     <= {NUM_MON_C{1'b1}};
+      xm_pk_v_q       <= {PARK_C{1'b0}};
+      xm_pk_fwd_q     <= {PARK_C{1'b0}};
+      xm_pk_x_q       <= {PARK_C{1'b0}};
+      xm_pk_fresh_q   <= {PARK_C{1'b0}};
+      xm_pk_lost_q    <= {PARK_C{1'b0}};
+      xm_pk_swr_q     <= {(PARK_C * TRK_WR_C) {1'b0}};
+      xm_pk_srd_q     <= {(PARK_C * TRK_RD_C) {1'b0}};
+      xm_pk_dep_q     <= {(PARK_C * PARK_C) {1'b0}};
+      xm_pk_ahead_q   <= {(PARK_C * AHEAD_W) {1'b0}};
+      xm_pk_rr_q      <= {PARK_C{1'b1}};
+      xm_pk_pres_q    <= 1'b0;
+      xm_pk_pres_1h_q <= {PARK_C{1'b0}};
+      xm_ar_pres_q    <= 1'b0;
+      xm_xd_q         <= 1'b0;
+      xm_evt_q        <= {NUM_MGR_C{1'b0}};
     end else begin
-      xm_wr_cnt_q    <= xm_wr_cnt_d;
-      xm_rd_cnt_q    <= xm_rd_cnt_d;
-      xm_aw_pend_q   <= xm_aw_pend_d;
-      xm_valid_s1_q  <= xm_aw_hs;
-      xm_valid_s2_q  <= xm_valid_s1_q;
-      xm_valid_s3_q  <= xm_valid_s2_q;
-      xm_valid_s4_q  <= xm_valid_s3_q;
-      xm_mon_valid_q <= xm_mon_valid_d;
-      xm_rr_ptr_q    <= xm_rr_ptr_d;
-      xm_xr_valid_q  <= xm_xr_valid_d;
-      xm_xw_bpend_q  <= xm_xw_bpend_d;
-      xm_xw_res_q    <= xm_xw_res_d;
+      xm_mon_valid_q  <= xm_mon_valid_d;
+      xm_mon_rec_q    <= xm_mon_rec_d;
+      xm_mon_age_q    <= xm_mon_age_d;
+      xm_mon_lvl_q    <= xm_mon_lvl_d;
+      xm_mon_rr_q     <= xm_mon_rr_d;
+      xm_pk_v_q       <= xm_pk_v_d;
+      xm_pk_fwd_q     <= xm_pk_fwd_d;
+      xm_pk_x_q       <= xm_pk_x_d;
+      xm_pk_fresh_q   <= xm_pk_fresh_d;
+      xm_pk_lost_q    <= xm_pk_lost_d;
+      xm_pk_swr_q     <= xm_pk_swr_d;
+      xm_pk_srd_q     <= xm_pk_srd_d;
+      xm_pk_dep_q     <= xm_pk_dep_d;
+      xm_pk_ahead_q   <= xm_pk_ahead_d;
+      xm_pk_rr_q      <= xm_pk_rr_d;
+      xm_pk_pres_q    <= xm_pk_sel_valid && !m_ar_ready_i;
+      xm_pk_pres_1h_q <= xm_pk_sel_1h;
+      xm_ar_pres_q    <= s_ar_valid_i && !xm_ar_park && !xm_pk_sel_valid && !m_ar_ready_i;
+      xm_xd_q         <= xm_xd_d;
+      xm_evt_q        <= xm_evt_d;
     end
   end
 

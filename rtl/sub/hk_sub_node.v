@@ -48,6 +48,8 @@ module hk_sub_node #(
     evt_ar_deny_o,
     evt_aw_drain_o,
     evt_ar_drain_o,
+    // Exclusive monitor event
+    excl_clr_o,
     // Fabric side (from the request crossbar, to the response crossbar)
     aw_valid_i,
     aw_ready_o,
@@ -132,6 +134,8 @@ module hk_sub_node #(
   output wire evt_ar_deny_o;  // one cycle: a read was denied
   output wire evt_aw_drain_o;  // the AW channel is held for a denial
   output wire evt_ar_drain_o;  // the AR channel is held for a denial
+  // Exclusive monitor event
+  output wire [NUM_MGR-1:0] excl_clr_o;  // one cycle: that manager's reservation was lost
   // Fabric side
   input wire aw_valid_i;  // AW valid
   output wire aw_ready_o;  // AW taken
@@ -445,70 +449,77 @@ module hk_sub_node #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Exclusive monitor, SLICE {R, AR, B, W, AW}. AR: behind the atomic engine, whose AR input is
-  // a register, the monitor's AR register is left out. R: left out where another register is on
-  // the R path, hk_sub_port's R slice below or the engine's R output register above (which the
-  // engine has only where that slice is bypassed). So the units add no cycle on R, and
-  // together one on AR.
-  localparam [0:0] EXCL_AR_REG = (NATIVE_ATOMIC == 0) ? 1'b0 : 1'b1;
-  localparam [0:0] EXCL_R_REG = (SLICE[4] || (NATIVE_ATOMIC == 0)) ? 1'b0 : 1'b1;
-  localparam [4:0] EXCL_SLICE = {EXCL_R_REG, EXCL_AR_REG, 3'b111};
+  // Exclusive monitor: no AW, AR or W register (combinational pass-through); B from its own
+  // register after the merge of its B responses; R as wires where another register is on the R
+  // path (hk_sub_port's R slice below, or the atomic engine's R output register above, which the
+  // engine has only where that slice is bypassed). The tracker's query results and free vectors
+  // are tied to zero until the tracker is in the node: then the monitor makes no wait on older
+  // writes or reads.
+  localparam integer EXCL_R_REG = (SLICE[4] || (NATIVE_ATOMIC == 0)) ? 0 : 1;
+  localparam integer EXCL_TRK = 8;
   // ---------------------------------------------------------------------------------------
   generate
     if (NATIVE_EXCL == 0) begin : g_excl
       hk_excl_mon #(
-          .FID_W     (FID_W),
-          .MGR_IDX_W (MGR_IDX_W),
-          .RID_W     (RID_W),
-          .MGR_ID_W  (MGR_ID_W),
-          .ADDR_W    (ADDR_W),
-          .DATA_W    (DATA_W),
-          .USER_W    (USER_W),
-          .NUM_MON   (EXCL_MONITORS),
-          .WR_OUT_MAX(OUT_MAX),
-          .RD_OUT_MAX(OUT_MAX),
-          .SLICE     (EXCL_SLICE)
+          .FID_W    (FID_W),
+          .MGR_IDX_W(MGR_IDX_W),
+          .RID_W    (RID_W),
+          .MGR_ID_W (MGR_ID_W),
+          .ADDR_W   (ADDR_W),
+          .DATA_W   (DATA_W),
+          .USER_W   (USER_W),
+          .NUM_MGR  (NUM_MGR),
+          .NUM_MON  (EXCL_MONITORS),
+          .TRK_RD   (EXCL_TRK),
+          .TRK_WR   (EXCL_TRK),
+          .R_REG    (EXCL_R_REG)
       ) u_excl (
-          .clk_i         (clk_i),
-          .rst_ni        (rst_ni),
-          .s_aw_valid_i  (sbn_a_aw_valid),
-          .s_aw_ready_o  (sbn_a_aw_ready),
-          .s_aw_id_i     (sbn_a_aw_id),
-          .s_aw_payload_i(sbn_a_aw_payload),
-          .s_w_valid_i   (sbn_a_w_valid),
-          .s_w_ready_o   (sbn_a_w_ready),
-          .s_w_payload_i (sbn_a_w_payload),
-          .s_b_valid_o   (sbn_a_b_valid),
-          .s_b_ready_i   (sbn_a_b_ready),
-          .s_b_id_o      (sbn_a_b_id),
-          .s_b_resp_o    (sbn_a_b_resp),
-          .s_ar_valid_i  (sbn_a_ar_valid),
-          .s_ar_ready_o  (sbn_a_ar_ready),
-          .s_ar_id_i     (sbn_a_ar_id),
-          .s_ar_payload_i(sbn_a_ar_payload),
-          .s_r_valid_o   (sbn_a_r_valid),
-          .s_r_ready_i   (sbn_a_r_ready),
-          .s_r_id_o      (sbn_a_r_id),
-          .s_r_payload_o (sbn_a_r_payload),
-          .m_aw_valid_o  (sbn_e_aw_valid),
-          .m_aw_ready_i  (sbn_e_aw_ready),
-          .m_aw_id_o     (sbn_e_aw_id),
-          .m_aw_payload_o(sbn_e_aw_payload),
-          .m_w_valid_o   (sbn_e_w_valid),
-          .m_w_ready_i   (sbn_e_w_ready),
-          .m_w_payload_o (sbn_e_w_payload),
-          .m_b_valid_i   (sbn_e_b_valid),
-          .m_b_ready_o   (sbn_e_b_ready),
-          .m_b_id_i      (sbn_e_b_id),
-          .m_b_resp_i    (sbn_e_b_resp),
-          .m_ar_valid_o  (sbn_e_ar_valid),
-          .m_ar_ready_i  (sbn_e_ar_ready),
-          .m_ar_id_o     (sbn_e_ar_id),
-          .m_ar_payload_o(sbn_e_ar_payload),
-          .m_r_valid_i   (sbn_e_r_valid),
-          .m_r_ready_o   (sbn_e_r_ready),
-          .m_r_id_i      (sbn_e_r_id),
-          .m_r_payload_i (sbn_e_r_payload)
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .s_aw_valid_i   (sbn_a_aw_valid),
+          .s_aw_ready_o   (sbn_a_aw_ready),
+          .s_aw_id_i      (sbn_a_aw_id),
+          .s_aw_payload_i (sbn_a_aw_payload),
+          .s_w_valid_i    (sbn_a_w_valid),
+          .s_w_ready_o    (sbn_a_w_ready),
+          .s_w_payload_i  (sbn_a_w_payload),
+          .s_b_valid_o    (sbn_a_b_valid),
+          .s_b_ready_i    (sbn_a_b_ready),
+          .s_b_id_o       (sbn_a_b_id),
+          .s_b_resp_o     (sbn_a_b_resp),
+          .s_ar_valid_i   (sbn_a_ar_valid),
+          .s_ar_ready_o   (sbn_a_ar_ready),
+          .s_ar_id_i      (sbn_a_ar_id),
+          .s_ar_payload_i (sbn_a_ar_payload),
+          .s_r_valid_o    (sbn_a_r_valid),
+          .s_r_ready_i    (sbn_a_r_ready),
+          .s_r_id_o       (sbn_a_r_id),
+          .s_r_payload_o  (sbn_a_r_payload),
+          .m_aw_valid_o   (sbn_e_aw_valid),
+          .m_aw_ready_i   (sbn_e_aw_ready),
+          .m_aw_id_o      (sbn_e_aw_id),
+          .m_aw_payload_o (sbn_e_aw_payload),
+          .m_w_valid_o    (sbn_e_w_valid),
+          .m_w_ready_i    (sbn_e_w_ready),
+          .m_w_payload_o  (sbn_e_w_payload),
+          .m_b_valid_i    (sbn_e_b_valid),
+          .m_b_ready_o    (sbn_e_b_ready),
+          .m_b_id_i       (sbn_e_b_id),
+          .m_b_resp_i     (sbn_e_b_resp),
+          .m_ar_valid_o   (sbn_e_ar_valid),
+          .m_ar_ready_i   (sbn_e_ar_ready),
+          .m_ar_id_o      (sbn_e_ar_id),
+          .m_ar_payload_o (sbn_e_ar_payload),
+          .m_r_valid_i    (sbn_e_r_valid),
+          .m_r_ready_o    (sbn_e_r_ready),
+          .m_r_id_i       (sbn_e_r_id),
+          .m_r_payload_i  (sbn_e_r_payload),
+          .trk_ar_wr_ovl_i({EXCL_TRK{1'b0}}),
+          .trk_ar_rd_fid_i({EXCL_TRK{1'b0}}),
+          .trk_aw_wr_fid_i({EXCL_TRK{1'b0}}),
+          .trk_wr_free_i  ({EXCL_TRK{1'b0}}),
+          .trk_rd_free_i  ({EXCL_TRK{1'b0}}),
+          .clr_evt_o      (excl_clr_o)
       );
     end else begin : g_no_excl
       assign sbn_e_aw_valid = sbn_a_aw_valid;
@@ -530,6 +541,7 @@ module hk_sub_node #(
       assign sbn_e_r_ready = sbn_a_r_ready;
       assign sbn_a_r_id = sbn_e_r_id;
       assign sbn_a_r_payload = sbn_e_r_payload;
+      assign excl_clr_o = {NUM_MGR{1'b0}};
     end
   endgenerate
 

@@ -121,7 +121,8 @@ module hk_xbar (
     pready,
     prdata,
     pslverr,
-    irq
+    irq,
+    top_excl_evt_o
 );
 
   `include "hk_cfg.vh"
@@ -321,6 +322,9 @@ module hk_xbar (
   output wire [HK_APB_DATA_W-1:0] prdata;
   output wire pslverr;
   output wire irq;  // level, high while an enabled interrupt status bit is set
+  // Exclusive monitors: one cycle per fabric manager, a reservation of that manager was lost to
+  // another manager (OR over the subordinates), for wait-for-event loops
+  output wire [HK_NUM_FMGR-1:0] top_excl_evt_o;
 
   // ---------------------------------------------------------------------------------------
   // Configuration checks (port widths and clocking are checked by the conversion units).
@@ -443,6 +447,9 @@ module hk_xbar (
   wire [NS-1:0] top_unused_fw_ar_deny;
   wire [NS-1:0] top_fw_evt_aw_drain;
   wire [NS-1:0] top_fw_evt_ar_drain;
+  // Exclusive monitor events per subordinate s at [s*NFM +: NFM], ORed into top_excl_evt_o.
+  wire [NS*NFM-1:0] top_excl_clr;
+  reg [NFM-1:0] top_excl_evt;
   // Idle status per manager node (fabric manager m): no reader (the outstanding-transaction
   // snapshot reads the remappers' totals instead).
   (* maybe_unused *)
@@ -575,6 +582,16 @@ module hk_xbar (
       top_qos_evt_wr_stall_out;
   assign top_fw_ar_drain = top_fw_evt_ar_drain;
   assign top_fw_aw_drain = top_fw_evt_aw_drain;
+
+  always @(*) begin : p_excl_evt
+    integer s;
+    top_excl_evt = {NFM{1'b0}};
+    for (s = 0; s < NS; s = s + 1) begin
+      top_excl_evt = top_excl_evt | top_excl_clr[s*NFM+:NFM];
+    end
+  end
+
+  assign top_excl_evt_o = top_excl_evt;
 
   // QoS regulators: configuration and status per manager (register block to regulator), the
   // elevation-start pulses, and the stall-cause and elevation events. The stall causes feed the
@@ -1526,6 +1543,8 @@ module hk_xbar (
           .evt_ar_deny_o  (top_unused_fw_ar_deny[gs]),
           .evt_aw_drain_o (top_fw_evt_aw_drain[gs]),
           .evt_ar_drain_o (top_fw_evt_ar_drain[gs]),
+          // Exclusive monitor event
+          .excl_clr_o     (top_excl_clr[gs*NFM+:NFM]),
           // Fabric side
           .aw_valid_i     (top_sub_aw_valid[gs]),
           .aw_ready_o     (top_sub_aw_ready[gs]),

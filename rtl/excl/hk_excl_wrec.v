@@ -1,0 +1,225 @@
+// hk_excl_wrec: exclusive-write records and B merge of the exclusive monitor.
+// Function: one record per exclusive write awaiting its B (XW_MAX). A passing write's record
+// marks the first B of its fabric ID from below after its snapshot (the older write entries of
+// its ID in the tracker) has retired: OKAY becomes EXOKAY. A failing write's record makes its
+// OKAY B once its W beats are drained, its snapshot has retired and every older failing write
+// of its ID has had its B; a B from below of that ID waits while it is due (per-ID order).
+// Latency: B one cycle (hk_reg_slice full after the merge); a due record's B enters the slice
+// before the B from below.
+// Handshakes: valid/ready on m_b and s_b; alloc_i only while room_o; alloc_idx_o is the record
+// that alloc_i takes (lowest free).
+// Parameters: FID_W >= 1; TRK_WR, XW_MAX >= 1 (checked by hk_excl_mon).
+`default_nettype none
+
+module hk_excl_wrec #(
+    parameter integer FID_W  = 4,
+    parameter integer TRK_WR = 8,
+    parameter integer XW_MAX = 4,
+    parameter integer IDX_W  = 2   // clog2(XW_MAX), at least 1
+) (
+    // Clock and reset
+    input  wire              clk_i,          // fabric clock
+    input  wire              rst_ni,         // asynchronous reset, active low
+    // Allocation (an exclusive write is forwarded or accepted as failing)
+    input  wire              alloc_i,        // take a record
+    input  wire              alloc_pass_i,   // the write passes (forwarded)
+    input  wire [ FID_W-1:0] alloc_fid_i,    // its fabric ID
+    input  wire [TRK_WR-1:0] alloc_snap_i,   // older write entries of its fabric ID
+    output wire              room_o,         // a record is free
+    output wire [ IDX_W-1:0] alloc_idx_o,    // the record alloc_i takes
+    // W drained (WLAST of a failing write taken at s_w)
+    input  wire              wdone_i,        // drained in this cycle
+    input  wire [ IDX_W-1:0] wdone_idx_i,    // its record
+    // Tracker
+    input  wire [TRK_WR-1:0] trk_wr_free_i,  // write entries retiring in this cycle
+    // B from below
+    input  wire              m_b_valid_i,    // B valid
+    output wire              m_b_ready_o,    // B taken
+    input  wire [ FID_W-1:0] m_b_id_i,       // fabric ID
+    input  wire [       1:0] m_b_resp_i,     // BRESP
+    // B upstream
+    output wire              s_b_valid_o,    // B valid
+    input  wire              s_b_ready_i,    // B taken
+    output wire [ FID_W-1:0] s_b_id_o,       // fabric ID
+    output wire [       1:0] s_b_resp_o      // BRESP
+);
+
+  `include "hk_axi_defs.vh"
+
+  localparam integer B_SLC_W = FID_W + HK_RESP_W;
+
+  reg [       XW_MAX-1:0] xb_v_q;
+  reg [       XW_MAX-1:0] xb_pass_q;
+  reg [       XW_MAX-1:0] xb_wd_q;
+  reg [ XW_MAX*FID_W-1:0] xb_fid_q;
+  reg [XW_MAX*TRK_WR-1:0] xb_snap_q;
+  reg [XW_MAX*XW_MAX-1:0] xb_dep_q;
+  reg [       XW_MAX-1:0] xb_v_d;
+  reg [       XW_MAX-1:0] xb_pass_d;
+  reg [       XW_MAX-1:0] xb_wd_d;
+  reg [XW_MAX*TRK_WR-1:0] xb_snap_d;
+  reg [XW_MAX*XW_MAX-1:0] xb_dep_d;
+
+  // ---------------------------------------------------------------------------------------
+  // Record state per entry: free, lowest free, due (failing), first in its ID (snapshot and
+  // older failing writes retired), ID compare with the B from below.
+  // ---------------------------------------------------------------------------------------
+  reg [       XW_MAX-1:0] xb_free_1h;
+  reg [        IDX_W-1:0] xb_free_idx;
+  reg [       XW_MAX-1:0] xb_first;
+  reg [       XW_MAX-1:0] xb_due;
+  reg [       XW_MAX-1:0] xb_due_1h;
+  reg [       XW_MAX-1:0] xb_bid_hit;
+  reg [       XW_MAX-1:0] xb_same_fid;  // failing records with the allocated write's ID
+
+  always @(*) begin : p_state
+    integer i;
+    integer j;
+    reg lower;
+    xb_free_idx = {IDX_W{1'b0}};
+    for (i = 0; i < XW_MAX; i = i + 1) begin
+      lower = 1'b0;
+      for (j = 0; j < i; j = j + 1) begin
+        lower = lower || !xb_v_q[j];
+      end
+      xb_free_1h[i] = !xb_v_q[i] && !lower;
+      if (xb_free_1h[i]) begin
+        xb_free_idx = xb_free_idx | i[IDX_W-1:0];
+      end
+      xb_first[i] = xb_v_q[i] && (xb_snap_q[i*TRK_WR+:TRK_WR] == {TRK_WR{1'b0}}) &&
+          (xb_dep_q[i*XW_MAX+:XW_MAX] == {XW_MAX{1'b0}});
+      xb_due[i] = xb_first[i] && !xb_pass_q[i] && xb_wd_q[i];
+      xb_bid_hit[i] = xb_first[i] && (xb_fid_q[i*FID_W+:FID_W] == m_b_id_i);
+      xb_same_fid[i] = xb_v_q[i] && !xb_pass_q[i] && (xb_fid_q[i*FID_W+:FID_W] == alloc_fid_i);
+    end
+  end
+
+  // Lowest due record.
+  always @(*) begin : p_due_pick
+    integer i;
+    integer j;
+    reg lower;
+    for (i = 0; i < XW_MAX; i = i + 1) begin
+      lower = 1'b0;
+      for (j = 0; j < i; j = j + 1) begin
+        lower = lower || xb_due[j];
+      end
+      xb_due_1h[i] = xb_due[i] && !lower;
+    end
+  end
+
+  assign room_o      = !(&xb_v_q);
+  assign alloc_idx_o = xb_free_idx;
+
+  // ---------------------------------------------------------------------------------------
+  // B merge: a due record's B first; a B from below waits while a failing record of its ID is
+  // first in its ID (that B answers a younger write); a passing record's B gets EXOKAY.
+  // ---------------------------------------------------------------------------------------
+  wire                 xb_due_any = |xb_due;
+  wire                 xb_hold = |(xb_bid_hit & ~xb_pass_q);
+  wire [   XW_MAX-1:0] xb_pass_hit = xb_bid_hit & xb_pass_q;
+  wire                 xb_slc_in_ready;
+  wire                 xb_slc_in_valid = xb_due_any || (m_b_valid_i && !xb_hold);
+  reg  [    FID_W-1:0] xb_due_fid;
+  reg  [HK_RESP_W-1:0] xb_below_resp;
+  wire [  B_SLC_W-1:0] xb_slc_in;
+  wire [  B_SLC_W-1:0] xb_slc_out;
+
+  always @(*) begin : p_due_fid
+    integer i;
+    xb_due_fid = {FID_W{1'b0}};
+    for (i = 0; i < XW_MAX; i = i + 1) begin
+      if (xb_due_1h[i]) begin
+        xb_due_fid = xb_due_fid | xb_fid_q[i*FID_W+:FID_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    xb_below_resp = m_b_resp_i;
+    if ((|xb_pass_hit) && (m_b_resp_i == HK_RESP_OKAY)) begin
+      xb_below_resp = HK_RESP_EXOKAY;
+    end
+  end
+
+  assign m_b_ready_o = xb_slc_in_ready && !xb_due_any && !xb_hold;
+  assign xb_slc_in   = xb_due_any ? {xb_due_fid, HK_RESP_OKAY} : {m_b_id_i, xb_below_resp};
+
+  hk_reg_slice #(
+      .W   (B_SLC_W),
+      .MODE(HK_SLICE_FULL)
+  ) u_b_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (xb_slc_in_valid),
+      .in_ready_o (xb_slc_in_ready),
+      .in_data_i  (xb_slc_in),
+      .out_valid_o(s_b_valid_o),
+      .out_ready_i(s_b_ready_i),
+      .out_data_o (xb_slc_out)
+  );
+
+  assign s_b_id_o   = xb_slc_out[HK_RESP_W+:FID_W];
+  assign s_b_resp_o = xb_slc_out[0+:HK_RESP_W];
+
+  // Records that finish in this cycle: a due one sent, a passing one's B taken from below.
+  wire xb_m_b_hs = m_b_valid_i && m_b_ready_o;
+  wire [XW_MAX-1:0] xb_done = (xb_due_any && xb_slc_in_ready) ? xb_due_1h :
+      (xb_m_b_hs ? xb_pass_hit : {XW_MAX{1'b0}});
+
+  // ---------------------------------------------------------------------------------------
+  // Next state.
+  // ---------------------------------------------------------------------------------------
+  always @(*) begin : p_next
+    integer i;
+    xb_v_d    = xb_v_q & ~xb_done;
+    xb_wd_d   = xb_wd_q;
+    xb_pass_d = xb_pass_q;
+    xb_snap_d = xb_snap_q;
+    xb_dep_d  = xb_dep_q;
+    for (i = 0; i < XW_MAX; i = i + 1) begin
+      xb_snap_d[i*TRK_WR+:TRK_WR] = xb_snap_q[i*TRK_WR+:TRK_WR] & ~trk_wr_free_i;
+      xb_dep_d[i*XW_MAX+:XW_MAX]  = xb_dep_q[i*XW_MAX+:XW_MAX] & ~xb_done;
+      if (wdone_i && (wdone_idx_i == i[IDX_W-1:0])) begin
+        xb_wd_d[i] = 1'b1;
+      end
+      if (alloc_i && xb_free_1h[i]) begin
+        xb_v_d[i] = 1'b1;
+        xb_pass_d[i] = alloc_pass_i;
+        xb_wd_d[i] = 1'b0;
+        xb_snap_d[i*TRK_WR+:TRK_WR] = alloc_snap_i & ~trk_wr_free_i;
+        xb_dep_d[i*XW_MAX+:XW_MAX] = alloc_pass_i ? {XW_MAX{1'b0}} : (xb_same_fid & ~xb_done);
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < XW_MAX; g = g + 1) begin : g_rec
+      always @(posedge clk_i) begin
+        if (alloc_i && xb_free_1h[g]) begin
+          xb_fid_q[g*FID_W+:FID_W] <= alloc_fid_i;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xb_v_q    <= {XW_MAX{1'b0}};
+      xb_pass_q <= {XW_MAX{1'b0}};
+      xb_wd_q   <= {XW_MAX{1'b0}};
+      xb_snap_q <= {(XW_MAX * TRK_WR) {1'b0}};
+      xb_dep_q  <= {(XW_MAX * XW_MAX) {1'b0}};
+    end else begin
+      xb_v_q    <= xb_v_d;
+      xb_pass_q <= xb_pass_d;
+      xb_wd_q   <= xb_wd_d;
+      xb_snap_q <= xb_snap_d;
+      xb_dep_q  <= xb_dep_d;
+    end
+  end
+
+endmodule
+
+`default_nettype wire
