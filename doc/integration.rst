@@ -117,6 +117,9 @@ APB4 register port     ``pclk``              ``psel penable pwrite paddr[15:0] p
                                              pstrb[3:0] pprot[2:0] pready prdata[31:0]
                                              pslverr``
 Interrupt              ``aclk``              ``irq``
+Exclusive events       ``aclk``              ``top_excl_evt_o[HK_NUM_FMGR]``: one bit per
+                                             fabric manager (the manager ports, then the debug
+                                             manager), a one-cycle pulse from a register
 =====================  ====================  ===============================================
 
 * A subordinate must return on B and R the ID it received (``{manager index, write-table bit,
@@ -129,6 +132,11 @@ Interrupt              ``aclk``              ``irq``
 * With the shipped slice masks (all ones) every AXI port is registered inside the block: inputs
   go to a register slice or a FIFO flop, outputs come from one. A slice in bypass mode makes that
   port combinational to the next unit.
+* ``top_excl_evt_o[m]`` pulses when an exclusive reservation of fabric manager ``m`` at any
+  subordinate's exclusive monitor is lost to another manager (an overlapping write, or the
+  replacement of its monitor; exclusive monitor page, "Event output"): the ORed events of the
+  subordinates, for a manager that waits for an event between exclusive sequences (an Arm
+  core's event input, for example). Leave it open where no manager uses it.
 * The trace's trigger inputs are internal (the fault log's event and the performance monitor's
   counter threshold trigger); there are no trigger pins.
 

@@ -272,6 +272,8 @@ module hk_tb_top;
   wire [31:0] prdata;
   wire pslverr;
   wire irq;
+  // exclusive monitor events (one bit per fabric manager; no reader in the testbench yet)
+  wire [HK_NUM_FMGR-1:0] top_excl_evt;
 
   // ------------------------------------------------------------------------------------------
   // Interfaces. Fields driven by the testbench feed the DUT with their low bits; fields driven
@@ -581,7 +583,10 @@ module hk_tb_top;
       .prdata      (prdata),
       .pslverr     (pslverr),
       // interrupt
-      .irq         (irq)
+      .irq         (irq),
+
+      // exclusive monitor events
+      .top_excl_evt_o(top_excl_evt)
   );
 
   // ------------------------------------------------------------------------------------------
