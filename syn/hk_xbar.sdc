@@ -130,12 +130,15 @@ for {set k 0} {$k < [llength $hk_sub_dw]} {incr k} {
   }
 }
 
-# APB4 on pclk; the interrupt is a register output on aclk.
+# APB4 on pclk; the interrupt and the exclusive monitors' events are register outputs on aclk
+# (the events an OR of one register per subordinate).
 set hk_pclk_io [expr {$hk_pclk_period * $hk_io_fraction}]
 set_input_delay $hk_pclk_io -clock pclk \
   [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
 set_output_delay $hk_pclk_io -clock pclk [get_ports {pready prdata[*] pslverr}]
 set_output_delay [expr {$hk_aclk_period * $hk_io_fraction}] -clock aclk [get_ports irq]
+set_output_delay [expr {$hk_aclk_period * $hk_io_fraction}] -clock aclk \
+  [get_ports {top_excl_evt_o[*]}]
 
 # Resets: asserted asynchronously, released through a reset synchronizer in each domain, so the
 # top-level reset inputs have no timed path except the synchronizers' asynchronous pins
