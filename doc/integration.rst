@@ -119,7 +119,7 @@ APB4 register port     ``pclk``              ``psel penable pwrite paddr[15:0] p
 Interrupt              ``aclk``              ``irq``
 Exclusive events       ``aclk``              ``top_excl_evt_o[HK_NUM_FMGR]``: one bit per
                                              fabric manager (the manager ports, then the debug
-                                             manager), a one-cycle pulse from a register
+                                             manager), one-cycle pulses, an OR of registers
 =====================  ====================  ===============================================
 
 * A subordinate must return on B and R the ID it received (``{manager index, write-table bit,

@@ -55,8 +55,8 @@ Tracker                 ``trk_ar_wr_ovl_i[TRK_WR]``: valid write entries overlap
                         ``s_ar`` (query ``HK_TRK_Q_EXCL_AR``); ``trk_ar_rd_fid_i[TRK_RD]``: valid
                         read entries with its fabric ID (same query);
                         ``trk_aw_wr_fid_i[TRK_WR]``: valid write entries with the fabric ID of the
-                        write at ``s_aw`` (query ``HK_TRK_Q_EXCL_AW``); ``trk_wr_free_i[TRK_WR]``,
-                        ``trk_rd_free_i[TRK_RD]``: the entries retiring in this cycle
+                        write at ``s_aw`` (query ``HK_TRK_Q_EXCL_AW``); ``trk_wr_free_i[TRK_WR]``:
+                        the write entries retiring in this cycle
 Event                   ``clr_evt_o[NUM_MGR]``: one-cycle pulse per fabric manager (below)
 ======================  ===========================================================================
 
@@ -122,14 +122,17 @@ mgr, mid    MGR_IDX_W,   the pair
             MGR_ID_W
 start       ADDR_W       first byte address (aligned to the number of bytes)
 span        7            number of bytes minus 1 (0..127)
-age         clog2(max(   cycles since the last arm, saturating at ``max(PROT, HOLD)``
-            PROT,HOLD)+1)
+age         AGE_W        32-cycle ticks since the last arm (a free-running prescaler), saturating
+                         at ``max(PROT_T, HOLD_T)``, ``PROT_T = ceil(PROT / 32) + 1``,
+                         ``HOLD_T = ceil(HOLD / 32) + 1``: 5 bits at the defaults
 lvl         3            the pair's failed exclusive writes since its last successful one,
                          saturating at 7 (the liveness level)
 ==========  ===========  ========================================================================
 
 The monitored byte range is ``[start, start | span]``. No two monitors with rec = 1 hold the
-same pair.
+same pair. A monitor is *protected* while its age is below ``PROT_T`` and *young* while its age
+is below ``HOLD_T``: from its arm, at least ``PROT`` (``HOLD``) cycles and fewer than ``PROT +
+64`` (``HOLD + 64``) cycles.
 
 Rules for an exclusive access
 -----------------------------
@@ -147,9 +150,11 @@ Exclusive read
 A legal exclusive read is taken from ``s_ar`` into a free park entry (``PARK`` entries) in the
 cycle it is presented; with no free entry it waits at ``s_ar``. In that cycle (its *order
 point*) the entry registers the snapshots ``trk_ar_wr_ovl_i`` (the older writes that overlap
-it) and ``trk_ar_rd_fid_i`` (the older reads of its fabric ID below); each snapshot bit is
-cleared when the tracker's free vector shows that entry retiring. It also counts the parked,
-not yet forwarded entries with its fabric ID (they are forwarded before it).
+it), whose bits are cleared when the tracker's free vector shows that entry retiring, and a
+count of the read bursts of its fabric ID that return before its own: the read entries of its
+fabric ID in the tracker (``trk_ar_rd_fid_i``) plus the parked, not yet forwarded entries with
+its fabric ID (they are forwarded before it). The count decreases by one with each RLAST of its
+fabric ID taken on ``m_r`` while it is not zero.
 
 It is forwarded on ``m_ar`` (its *forward*) when all of these hold:
 
@@ -172,8 +177,8 @@ At its forward the read arms a monitor, chosen in this order:
 2. otherwise the lowest-numbered monitor that is not armed and holds no record, else the
    lowest-numbered one that is not armed;
 3. otherwise *replacement*: the first monitor at or after the replacement pointer (wrapping)
-   whose age is at least ``PROT``; the pointer then moves past it. A monitor armed less than
-   ``PROT`` cycles ago is never replaced. If every monitor is armed, protected and held by
+   that is not protected; the pointer then moves past it. A monitor armed less than ``PROT``
+   cycles ago is never replaced. If every monitor is armed, protected and held by
    another pair, the read stays parked (at most ``PROT`` cycles after the youngest arm).
 
 Arming sets start, span, the pair, age 0 and rec; lvl is kept on a re-arm and set to 0
@@ -181,15 +186,15 @@ otherwise. The monitor is armed *unless a write ordered after the read's order p
 it while it was parked*: then the monitor is set as not armed (its record is still written),
 and the pair's exclusive write fails.
 
-Replacement protection: because a monitor is protected for ``PROT`` cycles after its arm, a pair
+Replacement protection: because a monitor is protected for at least ``PROT`` cycles after its
+arm, a pair
 whose exclusive write reaches the unit within ``PROT`` cycles of its read's forward never loses
 its monitor by replacement, however many pairs compete; more pairs than monitors therefore
 cannot livelock each other by replacing each other's monitors; the excess reads wait in the park
 (or at ``s_ar`` once the park is full).
 
-Its R beats are recognized by the fabric ID and the per-ID order of responses: they are the
-first burst of its fabric ID returned on ``m_r`` after every read in its read snapshot has
-retired and every read of its fabric ID forwarded from the park before it has returned RLAST.
+Its R beats are recognized by the fabric ID and the per-ID order of responses: once it is
+forwarded and its count is zero, the next burst of its fabric ID on ``m_r`` is its own.
 On those beats:
 
 * OKAY becomes EXOKAY; data, RLAST and ID pass unchanged;
@@ -205,7 +210,9 @@ Exclusive write
 An exclusive write (legal or not) at ``s_aw`` is decided in the first cycle in which no write's
 clear is pending (none was forwarded in the two cycles before) and no exclusive read is
 presented on ``m_ar`` and not taken. The decision is registered; in
-the next cycle the write acts on it, and until then no exclusive read is forwarded. Its *order
+the next cycle the write acts on it, and until then no exclusive read is forwarded. No decision
+is taken in the cycle after an exclusive write acted, so that a waiting exclusive read is
+forwarded between back-to-back exclusive writes. Its *order
 point* is its forward (pass) or its acceptance (fail), the cycle after the decision; between
 them the monitor state does not change except by an error beat of an exclusive read.
 
@@ -213,24 +220,26 @@ them the monitor state does not change except by an error beat of an exclusive r
   its number of bytes minus 1 as span, and the liveness rule does not apply. The write is
   forwarded on ``m_aw`` (AWLOCK 0); its W beats pass unchanged; its clear (below) clears every
   monitor it overlaps, its own too; its pair's lvl becomes 0. Its B: OKAY becomes EXOKAY;
-  EXOKAY, SLVERR and DECERR pass unchanged. Its B is recognized as the first B of its fabric
-  ID from below after every write in its ``trk_aw_wr_fid_i`` snapshot (taken at its forward)
-  has retired.
+  EXOKAY, SLVERR and DECERR pass unchanged. Its record counts the write entries of its fabric
+  ID in the tracker at its forward (``trk_aw_wr_fid_i``); each B of that fabric ID from below
+  decreases the count while it is not zero, and the first B of its fabric ID with the count at
+  zero is its own.
 * *Fail*: otherwise. The write is not forwarded: it is accepted on ``s_aw`` (no ``m_aw``), its W
   beats are accepted in W order and dropped, and it clears no monitor. If a monitor holds its
-  pair, that monitor's lvl increases by 1 (saturating at 7). Its B is OKAY, made by the unit
-  when all of these hold: its W beats have been drained (WLAST taken), every write in its
-  ``trk_aw_wr_fid_i`` snapshot (taken at its acceptance) has retired, and every failing
-  exclusive write of its fabric ID accepted before it has had its B. It is merged into the B
-  stream in per-ID order: a B from below with that fabric ID passes while the failing write's
-  snapshot is not zero (it answers an older write) and waits while the failing write's B is due
-  (it answers a younger one); Bs of other IDs pass.
+  pair, that monitor's lvl increases by 1 (saturating at 7). Its record counts, like a passing
+  one's, the write entries of its fabric ID in the tracker at its acceptance. Its B is OKAY,
+  made by the unit when all of these hold: its W beats have been drained (WLAST taken), its
+  count is zero, and every failing exclusive write of its fabric ID accepted before it has had
+  its B. It is merged into the B stream in per-ID order: a B from below with that fabric ID
+  passes while the failing write's count is not zero (it answers an older write) and waits once
+  the count is zero and no older failing write of the ID awaits its B (it answers a younger
+  write); Bs of other IDs pass. A made B enters the B register before a B from below.
 
 An exclusive write waits at ``s_aw`` while ``XW_MAX`` exclusive writes await their B (pass or
 fail). The wait for pending clears lasts at most two cycles after the last forwarded write,
 because no other write is forwarded while the exclusive write is at ``s_aw``: an exclusive write
-is decided at the earliest three cycles after the previous write's forward and acts one cycle
-later.
+is decided at the earliest three cycles after the previous write's forward (two after the
+previous exclusive write's act) and acts one cycle later.
 
 Liveness rule
 -------------
@@ -238,9 +247,9 @@ Liveness rule
 Among pairs competing for one address, a pair that has failed more often since its last success
 goes first:
 
-  An exclusive write that would pass fails if another pair's monitor is armed, was armed less
-  than ``HOLD`` cycles ago, overlaps the write's bytes, and has a greater lvl than the write's
-  own monitor.
+  An exclusive write that would pass fails if another pair's monitor is armed, young (armed
+  less than ``HOLD`` cycles ago, see "Monitor state"), overlaps the write's bytes, and has a
+  greater lvl than the write's own monitor.
 
 Since a failure raises lvl and a success resets it to 0, each pair that keeps spinning (exclusive
 read, then exclusive write, repeated) on one address succeeds within ``N`` of its attempts once
@@ -349,18 +358,22 @@ Buffers and state, and why
 --------------------------
 
 * Park buffer (``PARK`` entries, flops): valid, forwarded, exclusive, lost, first-cycle flag,
-  fabric ID, AX payload, write snapshot (``TRK_WR`` bits), read snapshot (``TRK_RD`` bits),
-  same-ID order bits (``PARK``), the count of same-ID reads forwarded from the park before it,
-  and the monitor it armed. Four entries take four exclusive reads of different pairs waiting
+  fabric ID, AX payload, span, write snapshot (``TRK_WR`` bits), same-ID order bits
+  (``PARK``), the count of same-ID bursts ahead (``clog2(TRK_RD + PARK + 1)`` bits), and the
+  monitor it armed. Four entries take four exclusive reads of different pairs waiting
   for their older writes, which covers the expected few spinning managers per subordinate.
 * W-order FIFO (``hk_fifo_sync``, ``WQ_DEPTH`` entries of ``1 + clog2(XW_MAX)`` bits: drop, and
   the failing write's record), pushed at each ``s_aw`` handshake, popped with each WLAST taken
   at ``s_w``. Full stalls ``s_aw``.
 * Exclusive-write records (``hk_excl_wrec``, ``XW_MAX`` entries): valid, pass, W drained,
-  fabric ID, ``trk_aw_wr_fid_i`` snapshot (``TRK_WR`` bits), same-ID order bits.
+  fabric ID, count of older writes of its ID (``clog2(TRK_WR + 1)`` bits), same-ID order bits.
 * Exclusive-write decision register: decided, pass, the record's monitor.
 * Clear pipeline c1, c2: about ``2 * ADDR_W + 30`` bits.
-* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 3)`` flops.
+* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 3)`` flops, and the
+  5-bit age prescaler. Counts in place of bit snapshots for the same-ID responses (one
+  population count of each query result at allocation) keep the records small; only the
+  overlapping-write snapshot of a parked read is a bit vector, because overlapping writes of
+  different IDs retire in any order.
 
 Hazards and deadlock
 --------------------

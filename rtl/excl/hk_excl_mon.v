@@ -93,7 +93,6 @@ module hk_excl_mon #(
     trk_ar_rd_fid_i,
     trk_aw_wr_fid_i,
     trk_wr_free_i,
-    trk_rd_free_i,
     // Events
     clr_evt_o
 );
@@ -110,9 +109,15 @@ module hk_excl_mon #(
   localparam integer NUM_MGR_C = (NUM_MGR > 1) ? NUM_MGR : 1;
   localparam integer MON_IDX_W = (NUM_MON_C > 1) ? $clog2(NUM_MON_C) : 1;
   localparam integer XW_IDX_W = (XW_MAX_C > 1) ? $clog2(XW_MAX_C) : 1;
-  localparam integer AHEAD_W = $clog2(PARK_C + 1);
-  localparam integer AGE_MAX = (PROT > HOLD) ? PROT : HOLD;
-  localparam integer AGE_W = $clog2(((AGE_MAX > 1) ? AGE_MAX : 1) + 1);
+  localparam integer AHEAD_W = $clog2(TRK_RD_C + PARK_C + 1);
+  localparam integer XW_CNT_W = $clog2(TRK_WR_C + 1);
+  // Ages count ticks of 2^TICK_W cycles; PROT_T and HOLD_T ticks after an arm are at least PROT
+  // and HOLD cycles, and less than 64 cycles more.
+  localparam integer TICK_W = 5;
+  localparam integer PROT_T = (PROT + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
+  localparam integer HOLD_T = (HOLD + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
+  localparam integer AGE_MAX = (PROT_T > HOLD_T) ? PROT_T : HOLD_T;
+  localparam integer AGE_W = $clog2(AGE_MAX + 1);
   localparam integer LVL_W = 3;
   localparam integer SPAN_W = 15;  // bytes - 1 of a burst: 256 beats of up to 128 bytes
   localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
@@ -121,8 +126,9 @@ module hk_excl_mon #(
   localparam integer R_SLC_W = HK_R_W + FID_W;
   localparam integer R_MODE = (R_REG != 0) ? HK_SLICE_FULL : HK_SLICE_BYPASS;
   localparam [AGE_W-1:0] AGE_TOP = AGE_MAX[AGE_W-1:0];
-  localparam [AGE_W-1:0] AGE_PROT = PROT[AGE_W-1:0];
-  localparam [AGE_W-1:0] AGE_HOLD = HOLD[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_PROT = PROT_T[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_HOLD = HOLD_T[AGE_W-1:0];
+  localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
   localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
   localparam [LVL_W-1:0] LVL_TOP = {LVL_W{1'b1}};
   localparam [LVL_W-1:0] LVL_ONE = {{(LVL_W - 1) {1'b0}}, 1'b1};
@@ -184,7 +190,6 @@ module hk_excl_mon #(
   input wire [TRK_RD_C-1:0] trk_ar_rd_fid_i;  // read entries with the s_ar read's fabric ID
   input wire [TRK_WR_C-1:0] trk_aw_wr_fid_i;  // write entries with the s_aw write's fabric ID
   input wire [TRK_WR_C-1:0] trk_wr_free_i;  // write entries retiring in this cycle
-  input wire [TRK_RD_C-1:0] trk_rd_free_i;  // read entries retiring in this cycle
   // Events
   output wire [NUM_MGR_C-1:0] clr_evt_o;  // one cycle: that manager's reservation was lost
 
@@ -365,11 +370,9 @@ module hk_excl_mon #(
   reg [PARK_C*MON_IDX_W-1:0] xm_pk_mon_q;  // monitor armed at the forward
   reg [PARK_C*TRK_WR_C-1:0] xm_pk_swr_q;  // older overlapping writes not yet retired
   reg [PARK_C*TRK_WR_C-1:0] xm_pk_swr_d;
-  reg [PARK_C*TRK_RD_C-1:0] xm_pk_srd_q;  // older reads of its ID below, not yet retired
-  reg [PARK_C*TRK_RD_C-1:0] xm_pk_srd_d;
   reg [PARK_C*PARK_C-1:0] xm_pk_dep_q;  // older parked entries of its ID
   reg [PARK_C*PARK_C-1:0] xm_pk_dep_d;
-  reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_q;  // bursts of its ID forwarded from the park before it
+  reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_q;  // bursts of its ID that return before its own
   reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_d;
   reg [PARK_C-1:0] xm_pk_rr_q;  // forward pointer: entries at or above it
   reg [PARK_C-1:0] xm_pk_rr_d;
@@ -536,7 +539,11 @@ module hk_excl_mon #(
   wire xm_wq_in_ready;
   wire xm_xw_room;
   wire [XW_IDX_W-1:0] xm_xw_idx;
-  wire xm_xw_decide = s_aw_valid_i && xm_aw_x && !xm_xd_q && !xm_clr_busy && !xm_pk_x_pres;
+  reg xm_xw_acted_q;  // an exclusive write acted in the previous cycle
+  // Not in the cycle after an act, so that a ready exclusive read gets a cycle to be forwarded
+  // between back-to-back exclusive writes.
+  wire xm_xw_decide = s_aw_valid_i && xm_aw_x && !xm_xd_q && !xm_clr_busy && !xm_pk_x_pres &&
+      !xm_xw_acted_q;
   wire xm_arm_block = xm_xw_decide || xm_xd_q;
   wire xm_aw_norm_go = !xm_aw_x && xm_wq_in_ready;
   wire xm_aw_pass_go = xm_aw_x && xm_xd_q && xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
@@ -611,27 +618,27 @@ module hk_excl_mon #(
       .FID_W (FID_W),
       .TRK_WR(TRK_WR_C),
       .XW_MAX(XW_MAX_C),
-      .IDX_W (XW_IDX_W)
+      .IDX_W (XW_IDX_W),
+      .CNT_W (XW_CNT_W)
   ) u_wrec (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (xm_xw_act),
-      .alloc_pass_i (xm_xd_pass_q),
-      .alloc_fid_i  (s_aw_id_i),
-      .alloc_snap_i (trk_aw_wr_fid_i),
-      .room_o       (xm_xw_room),
-      .alloc_idx_o  (xm_xw_idx),
-      .wdone_i      (xm_wq_pop && xm_wq_drop),
-      .wdone_idx_i  (xm_wq_rec),
-      .trk_wr_free_i(trk_wr_free_i),
-      .m_b_valid_i  (m_b_valid_i),
-      .m_b_ready_o  (m_b_ready_o),
-      .m_b_id_i     (m_b_id_i),
-      .m_b_resp_i   (m_b_resp_i),
-      .s_b_valid_o  (s_b_valid_o),
-      .s_b_ready_i  (s_b_ready_i),
-      .s_b_id_o     (s_b_id_o),
-      .s_b_resp_o   (s_b_resp_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (xm_xw_act),
+      .alloc_pass_i(xm_xd_pass_q),
+      .alloc_fid_i (s_aw_id_i),
+      .alloc_snap_i(trk_aw_wr_fid_i),
+      .room_o      (xm_xw_room),
+      .alloc_idx_o (xm_xw_idx),
+      .wdone_i     (xm_wq_pop && xm_wq_drop),
+      .wdone_idx_i (xm_wq_rec),
+      .m_b_valid_i (m_b_valid_i),
+      .m_b_ready_o (m_b_ready_o),
+      .m_b_id_i    (m_b_id_i),
+      .m_b_resp_i  (m_b_resp_i),
+      .s_b_valid_o (s_b_valid_o),
+      .s_b_ready_i (s_b_ready_i),
+      .s_b_id_o    (s_b_id_o),
+      .s_b_resp_o  (s_b_resp_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -658,6 +665,18 @@ module hk_excl_mon #(
         lower = lower || !xm_pk_v_q[j];
       end
       xm_pk_ins_1h[e] = !xm_pk_v_q[e] && !lower;
+    end
+  end
+
+  // Reads of the s_ar read's fabric ID below (the tracker's query result; an entry that retires
+  // in this cycle is not in it).
+  reg [AHEAD_W-1:0] xm_ar_rd_cnt;
+
+  always @(*) begin : p_ar_rd_cnt
+    integer i;
+    xm_ar_rd_cnt = {AHEAD_W{1'b0}};
+    for (i = 0; i < TRK_RD_C; i = i + 1) begin
+      xm_ar_rd_cnt = xm_ar_rd_cnt + {{(AHEAD_W - 1) {1'b0}}, trk_ar_rd_fid_i[i]};
     end
   end
 
@@ -789,7 +808,6 @@ module hk_excl_mon #(
     for (e = 0; e < PARK_C; e = e + 1) begin
       xm_r_fid_hit[e] = xm_pk_v_q[e] && (xm_pk_fid_q[e*FID_W+:FID_W] == m_r_id_i);
       xm_r_own[e] = xm_r_fid_hit[e] && xm_pk_x_q[e] && xm_pk_fwd_q[e] &&
-          (xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] == {TRK_RD_C{1'b0}}) &&
           (xm_pk_ahead_q[e*AHEAD_W+:AHEAD_W] == {AHEAD_W{1'b0}});
       if (xm_r_own[e]) begin
         xm_r_mon = xm_r_mon | xm_pk_mon_q[e*MON_IDX_W+:MON_IDX_W];
@@ -840,27 +858,21 @@ module hk_excl_mon #(
     xm_pk_fresh_d = xm_pk_ins;
     xm_pk_lost_d  = (xm_pk_lost_q | xm_clr_park) & ~xm_pk_ins;
     xm_pk_swr_d   = xm_pk_swr_q;
-    xm_pk_srd_d   = xm_pk_srd_q;
     xm_pk_dep_d   = xm_pk_dep_q;
     xm_pk_ahead_d = xm_pk_ahead_q;
     for (e = 0; e < PARK_C; e = e + 1) begin
       xm_pk_swr_d[e*TRK_WR_C+:TRK_WR_C] = xm_pk_swr_q[e*TRK_WR_C+:TRK_WR_C] & ~trk_wr_free_i;
-      xm_pk_srd_d[e*TRK_RD_C+:TRK_RD_C] = xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] & ~trk_rd_free_i;
       xm_pk_dep_d[e*PARK_C+:PARK_C] = xm_pk_dep_q[e*PARK_C+:PARK_C] & ~xm_pk_leave;
-      // An RLAST of its ID after its read snapshot has retired ends a burst forwarded from the
-      // park before it.
+      // An RLAST of its ID while bursts are counted ahead of it ends one of them (per-ID order).
       ahead = xm_pk_ahead_q[e*AHEAD_W+:AHEAD_W];
-      if (xm_r_hs && xm_r_last && xm_r_fid_hit[e] && (ahead != {AHEAD_W{1'b0}}) &&
-          (xm_pk_srd_q[e*TRK_RD_C+:TRK_RD_C] == {TRK_RD_C{1'b0}})) begin
+      if (xm_r_hs && xm_r_last && xm_r_fid_hit[e] && (ahead != {AHEAD_W{1'b0}})) begin
         xm_pk_ahead_d[e*AHEAD_W+:AHEAD_W] = ahead - AHEAD_ONE;
       end
       if (xm_pk_ins[e]) begin
         xm_pk_swr_d[e*TRK_WR_C+:TRK_WR_C] =
             xm_ar_xarm ? (trk_ar_wr_ovl_i & ~trk_wr_free_i) : {TRK_WR_C{1'b0}};
-        xm_pk_srd_d[e*TRK_RD_C+:TRK_RD_C] =
-            xm_ar_xarm ? (trk_ar_rd_fid_i & ~trk_rd_free_i) : {TRK_RD_C{1'b0}};
         xm_pk_dep_d[e*PARK_C+:PARK_C] = xm_pk_same & ~xm_pk_leave;
-        xm_pk_ahead_d[e*AHEAD_W+:AHEAD_W] = xm_pk_same_cnt;
+        xm_pk_ahead_d[e*AHEAD_W+:AHEAD_W] = xm_pk_same_cnt + xm_ar_rd_cnt;
       end
     end
   end
@@ -892,6 +904,10 @@ module hk_excl_mon #(
   // ---------------------------------------------------------------------------------------
   // Monitor next state: clears (c2 write, error beat), arm, age, lvl, replacement pointer.
   // ---------------------------------------------------------------------------------------
+  // Age tick: a free-running prescaler.
+  reg [TICK_W-1:0] xm_tick_cnt_q;
+  wire xm_tick = (xm_tick_cnt_q == {TICK_W{1'b1}});
+
   always @(*) begin : p_mon_next
     integer m;
     reg [AGE_W-1:0] age;
@@ -905,7 +921,7 @@ module hk_excl_mon #(
         xm_mon_valid_d[m] = 1'b0;
       end
       age = xm_mon_age_q[m*AGE_W+:AGE_W];
-      if (age != AGE_TOP) begin
+      if (xm_tick && (age != AGE_TOP)) begin
         xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
       end
       lvl = xm_mon_lvl_q[m*LVL_W+:LVL_W];
@@ -993,13 +1009,13 @@ module hk_excl_mon #(
       xm_mon_age_q    <= {(NUM_MON_C * AGE_W) {1'b0}};
       xm_mon_lvl_q    <= {(NUM_MON_C * LVL_W) {1'b0}};
       xm_mon_rr_q     <= {NUM_MON_C{1'b1}};
+      xm_tick_cnt_q   <= {TICK_W{1'b0}};
       xm_pk_v_q       <= {PARK_C{1'b0}};
       xm_pk_fwd_q     <= {PARK_C{1'b0}};
       xm_pk_x_q       <= {PARK_C{1'b0}};
       xm_pk_fresh_q   <= {PARK_C{1'b0}};
       xm_pk_lost_q    <= {PARK_C{1'b0}};
       xm_pk_swr_q     <= {(PARK_C * TRK_WR_C) {1'b0}};
-      xm_pk_srd_q     <= {(PARK_C * TRK_RD_C) {1'b0}};
       xm_pk_dep_q     <= {(PARK_C * PARK_C) {1'b0}};
       xm_pk_ahead_q   <= {(PARK_C * AHEAD_W) {1'b0}};
       xm_pk_rr_q      <= {PARK_C{1'b1}};
@@ -1007,6 +1023,7 @@ module hk_excl_mon #(
       xm_pk_pres_1h_q <= {PARK_C{1'b0}};
       xm_ar_pres_q    <= 1'b0;
       xm_xd_q         <= 1'b0;
+      xm_xw_acted_q   <= 1'b0;
       xm_evt_q        <= {NUM_MGR_C{1'b0}};
     end else begin
       xm_mon_valid_q  <= xm_mon_valid_d;
@@ -1014,13 +1031,13 @@ module hk_excl_mon #(
       xm_mon_age_q    <= xm_mon_age_d;
       xm_mon_lvl_q    <= xm_mon_lvl_d;
       xm_mon_rr_q     <= xm_mon_rr_d;
+      xm_tick_cnt_q   <= xm_tick_cnt_q + TICK_ONE;
       xm_pk_v_q       <= xm_pk_v_d;
       xm_pk_fwd_q     <= xm_pk_fwd_d;
       xm_pk_x_q       <= xm_pk_x_d;
       xm_pk_fresh_q   <= xm_pk_fresh_d;
       xm_pk_lost_q    <= xm_pk_lost_d;
       xm_pk_swr_q     <= xm_pk_swr_d;
-      xm_pk_srd_q     <= xm_pk_srd_d;
       xm_pk_dep_q     <= xm_pk_dep_d;
       xm_pk_ahead_q   <= xm_pk_ahead_d;
       xm_pk_rr_q      <= xm_pk_rr_d;
@@ -1028,6 +1045,7 @@ module hk_excl_mon #(
       xm_pk_pres_1h_q <= xm_pk_sel_1h;
       xm_ar_pres_q    <= s_ar_valid_i && !xm_ar_park && !xm_pk_sel_valid && !m_ar_ready_i;
       xm_xd_q         <= xm_xd_d;
+      xm_xw_acted_q   <= xm_xw_act;
       xm_evt_q        <= xm_evt_d;
     end
   end

@@ -518,7 +518,6 @@ module hk_sub_node #(
           .trk_ar_rd_fid_i({EXCL_TRK{1'b0}}),
           .trk_aw_wr_fid_i({EXCL_TRK{1'b0}}),
           .trk_wr_free_i  ({EXCL_TRK{1'b0}}),
-          .trk_rd_free_i  ({EXCL_TRK{1'b0}}),
           .clr_evt_o      (excl_clr_o)
       );
     end else begin : g_no_excl
