@@ -100,6 +100,10 @@ register on the fabric clock, high while IRQ_PENDING is not zero or while an arb
 ``ARB_STATUS & ARB_IRQ_EN`` not zero (the arbiter blocks keep their own status; bit 2 is
 reserved). Each unit's own status registers say which instance raised its bit.
 
+Once FW_GLOBAL.SECURE_CFG is 1, writes to IRQ_STATUS and IRQ_ENABLE need PPROT[1:0] = 2'b01
+(secure, privileged); any other write is refused with ``pslverr`` and changes nothing (firewall
+and fault log page, "Lock and PPROT rule"). IRQ_PENDING and reads are not restricted.
+
 ========  ===========  ============================================================================
 Bit       Name         Source
 ========  ===========  ============================================================================
@@ -204,8 +208,9 @@ Offset    Name                Access  Fields
                                       registers hold a record; reset 0
 0x0C04    FLOG_LOST           RO      [31:0] events not logged since the last FLOG_CLEAR.LOST,
                                       saturating at 0xFFFF_FFFF; reset 0
-0x0C08    FLOG_CLEAR          WO      [0] LOST: zero FLOG_LOST and OVF; [1] FIRST: empty the
-                                      first-fault registers; reads 0
+0x0C08    FLOG_CLEAR          WO      [0] LOST: zero FLOG_LOST, OVF, FLOG_LOST_MAP0 and
+                                      FLOG_LOST_MAP1; [1] FIRST: empty the first-fault
+                                      registers; reads 0
 0x0C0C    FLOG_POP            WO      a write with strobe lane 0 (any value) removes the head
                                       record; ignored when the FIFO is empty; reads 0
 0x0C10    FLOG_HEAD_INFO      RO      head record INFO word (below); 0 when empty
@@ -220,6 +225,10 @@ Offset    Name                Access  Fields
 0x0C40    FLOG_FIRST_TIME     RO      first-fault TIME
 0x0C44    FLOG_CFG            RO      [7:0] FAULT_LOG_DEPTH, [15:8] FW_REGIONS per
                                       subordinate, [23:16] NUM_EVT event sources
+0x0C48    FLOG_LOST_MAP0      RO      bit e: an event of source e (0-31) was lost since the
+                                      last FLOG_CLEAR.LOST; reset 0
+0x0C4C    FLOG_LOST_MAP1      RO      bit e - 32: the same for sources 32 to NUM_EVT - 1 (0
+                                      when NUM_EVT <= 32); reset 0
 0x0C80    FW_GLOBAL           RW1S    [0] LOCK, [1] SECURE_CFG: set-only (a write of 1 sets,
                                       0 has no effect), cleared by reset only; reset 0
 0x0C84    FW_SUMMARY          RO      [7:0] bit s: FW_STATUS.PENDING of subordinate s;
@@ -232,16 +241,22 @@ Record words (head and first fault alike):
 Word      Fields
 ========  ====================================================================================
 INFO      [0] VALID; [1] WRITE (1) / read (0); [3:2] CAUSE: 0 decode error, 1 firewall region,
-          2 firewall no region (default deny), 3 not used; [7:4] REGION (CAUSE 1, else 0);
-          [11:8] manager index; [15:12] subordinate index (CAUSE 1, 2; else 0); [31:16] manager
-          ID, zero-extended
-ATTR      [7:0] AxLEN; [10:8] AxSIZE; [14:12] AxPROT; other bits 0
+          2 firewall no region (default deny), 3 protocol fault; [7:4] REGION (CAUSE 1, else
+          0); [11:8] manager index; [15:12] subordinate index (firewall records; else 0);
+          [31:16] manager ID, zero-extended
+ATTR      [7:0] AxLEN; [10:8] AxSIZE; [11] AxLOCK; [14:12] AxPROT; [21:16] AWATOP (0 for a
+          read); [26:24] PERM (CAUSE 1: 1 manager mask, 2 AxPROT[1], 3 AxPROT[0], 4 AxPROT[2]
+          admission failed, of the lowest denying region); [30:28] PROTO (CAUSE 3: 1 4 KB
+          crossing at a manager port, 2 W beats not AWLEN + 1, 3 4 KB crossing at a
+          firewall); other bits 0
 TIME      [31:0] fabric cycle (``top_time``) in which the event reached the log
 ========  ====================================================================================
 
 Reading the log: read FLOG_HEAD_INFO; while VALID is 1, read the other head words and write
 FLOG_POP. FW_GLOBAL writes are refused with ``pslverr`` (no effect) once LOCK is set, and,
-once SECURE_CFG is set, unless PPROT[1:0] = 2'b01 (secure, privileged).
+once SECURE_CFG is set, unless PPROT[1:0] = 2'b01 (secure, privileged). Once SECURE_CFG is
+set, FLOG_POP and FLOG_CLEAR writes need the same secure privileged PPROT, or they are refused
+with ``pslverr`` and pop or clear nothing (LOCK does not restrict them).
 
 Firewall registers
 ------------------
@@ -257,7 +272,8 @@ of shadow registers return the shadow value.
 Offset    Name                Access  Fields
 ========  ==================  ======  =========================================================
 +0x000    FW_CTRL             RW      shadow, [0] DEFAULT_ALLOW: 1 = an address in no enabled
-                                      region is allowed, 0 = denied; reset 1
+                                      region is allowed, 0 = denied; reset FW_RESET_ALLOW
+                                      (1 in both shipped configurations)
 +0x004    FW_COMMIT           WO      a write with bit 0 = 1 starts a commit; reads 0
 +0x008    FW_STATUS           mixed   [0] PENDING (RO): a commit is started and its commit
                                       point not reached; [1] COMMIT_DONE (W1C): set in the

@@ -56,7 +56,8 @@ Port group                     Ports
 =============================  =================================================================
 Clock, reset                   ``clk_i``, ``rst_ni``
 Requests, one per manager      ``req_valid_i[NUM_MGR]``, ``req_ready_o[NUM_MGR]``,
-                               ``req_payload_i[NUM_MGR][PAYLOAD_W]``
+                               ``req_payload_i[NUM_MGR][PAYLOAD_W]``; ``hold_i[NUM_MGR]`` (section
+                               "Hold mask")
 Grant, to the subordinate      ``gnt_valid_o``, ``gnt_ready_i``, ``gnt_mgr_o[MGR_IDX_W]``,
 port                           ``gnt_payload_o[PAYLOAD_W]``
 Configuration, from the        ``cfg_i[ARB_CFG_W]`` (the subordinate's configuration bus, shared by
@@ -196,6 +197,22 @@ In each cycle, in this order:
 The grant is the first-level one-hot (cases 1 and 2 at the first level) or the pick's
 grant. A request is always granted when any manager requests: no case can leave every
 requester out.
+
+Hold mask
+---------
+
+Input ``hold_i[NUM_MGR]`` (registered at its source: the subordinate's firewall, firewall and
+fault log page, "Denial, hold and ordering"; ``hk_xbar_req``'s ``aw_hold_i`` / ``ar_hold_i``,
+subordinate s at bits ``[s*NUM_MGR +: NUM_MGR]``). A held manager's request is removed from
+every candidate case and from ``gnt_valid_o`` before arbitration, except for the grant that is
+already presented and not taken (``sarb_hold_q`` with ``sarb_hold_oh_q``): that grant stays
+offered until its handshake (AXI stability), and a hold that rises under it takes effect after
+the handshake. The arbiter sees ``req_valid_i & (~hold_i | (sarb_hold_oh_q & {N{sarb_hold_q}}))``:
+the mask comes from registers, so it adds one AND on each request of the request-to-grant path.
+A held manager's request counts as waiting in ``evt_wait_o`` (it is not taken); a slot owner
+that is held does not request, so its slot falls to the second level as for an idle owner. The
+starvation bound (section "Priority, round-robin and send limit") applies to a manager while
+it is not held. Its pointer and sequence state are unchanged by the hold.
 
 Shadow tables and the swap
 --------------------------

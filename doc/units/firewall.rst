@@ -16,13 +16,17 @@ Placement
 
 One firewall per subordinate port, first in ``hk_sub_node``, on the fabric clock and at the
 fabric width: request crossbar -> ``hk_fw`` -> atomic engine -> exclusive monitor ->
-``hk_sub_port``. It has one checker on AW and one on AR (``hk_fw_check``), behind the
-subordinate's arbiters, so the comparators scale with subordinates x regions x 2 and not with
-managers. The manager index of a request is the manager-index field of its fabric ID; the
-manager ID is the AX payload's ``HK_AX_MID`` field.
+``hk_sub_port``. It has an input register on AW and one on AR (``hk_reg_slice``, full mode), the
+node's only AW / AR register above ``hk_sub_port`` (subordinate node page, "Latency budget"):
+the arbiter's grant path ends at it. One checker per channel (``hk_fw_check``) judges the
+request at the register's output, so the verdict is not in series with the arbiter's grant,
+and the comparators scale with subordinates x regions x 2, not with managers. The manager
+index of a request is the manager-index field of its fabric ID; the manager ID is the AX
+payload's ``HK_AX_MID`` field.
 
-A denied request never goes further: it is answered by the firewall itself. Requests that are
-allowed pass with no added cycle.
+A denied request never goes further: the firewall answers it, and it holds only its own
+manager at this subordinate (section "Denial, hold and ordering"). An allowed request leaves
+the register towards the atomic engine in the cycle it is judged.
 
 Regions
 -------
@@ -48,11 +52,16 @@ ADM_INSTR        admits AxPROT[2] = 1 (instruction)
 
 Granule and alignment: regions are whole 4 KB pages. Region r covers the bytes
 ``[BASE * 4096, LIMIT * 4096 + 4095]``. A request is checked on the page of its start address
-``AxADDR[ADDR_W-1:12]``: an AXI burst does not cross a 4 KB boundary (AMBA AXI protocol
-specification, "Address structure"), so all of its bytes lie in that page, and a page is either
-wholly inside a region or wholly outside it. A burst that crosses a 4 KB boundary is illegal
-AXI; the firewall checks its start page only (known limitation: the manager port does not
-reject such bursts).
+``AxADDR[ADDR_W-1:12]``. An AXI burst does not cross a 4 KB boundary (AMBA AXI protocol
+specification, "Address structure"); the firewall does not trust the manager on it. A burst
+that crosses one is denied with its own cause, CAUSE 3 (protocol fault), PROTO 3
+(``HK_FLT_PROTO_FW_4K``), whatever the table (also under the reset table that allows
+everything): an INCR burst crosses when ``(AxADDR[11:0] with the bits below AxSIZE cleared) +
+((AxLEN + 1) << AxSIZE) > 4096``; a WRAP burst (a container of at most 16 x 128 bytes, aligned
+to its size) and a FIXED burst never cross. So every allowed burst lies in its start page, and
+judging that page judges every page the burst touches; a page is either wholly inside a region
+or wholly outside it. (The manager ports reject such bursts too, manager port page; the
+firewall's check covers every fabric manager, the debug manager included.)
 
 The default action (``FW_CTRL.DEFAULT_ALLOW``, one per subordinate) applies to an address that
 no enabled region covers: 1 = allow, 0 = deny.
@@ -95,10 +104,20 @@ Overlapping regions: the most restrictive wins. A page covered by several enable
 allowed only if every one of them permits the request. (This rule needs no priority logic in
 the verdict path; the index of the first denying region is computed for the log only.)
 
-Cause of a denial, recorded in the fault log:
+With the 4 KB check (``cross``, section "Regions"): ``allow = !cross && !(|deny) && ((|hit) ||
+DEFAULT_ALLOW)``.
 
-* ``|deny``: cause FW_REGION, region index = the lowest r with ``deny[r]``;
-* otherwise (no region hit and DEFAULT_ALLOW = 0): cause FW_NO_REGION, region index 0.
+Cause of a denial, recorded in the fault log (record fields in section "Record" of the fault
+log):
+
+* ``cross``: CAUSE 3 (PROTO), PROTO 3 (FW_4K), REGION 0, PERM 0;
+* otherwise ``|deny``: CAUSE 1 (FW_REGION), REGION = the lowest r with ``deny[r]``, PERM = the
+  first check of region r that fails, in this order: 1 (MASK) the manager's read mask bit
+  (``need_read``) or write mask bit (``need_write``) is 0; 2 (SECURE) the AxPROT[1]
+  admission; 3 (PRIV) the AxPROT[0] admission; 4 (INSTR) the AxPROT[2] admission;
+* otherwise (no region hit and DEFAULT_ALLOW = 0): CAUSE 2 (FW_NO_REGION), REGION 0, PERM 0.
+
+Every firewall record also carries the request's AxLOCK and AWATOP (0 for a read).
 
 Overlap status: at each commit the table being committed is checked for overlaps (section
 "Configuration check"). An overlap is legal; it is reported so that software can see that a
@@ -142,31 +161,36 @@ action in the same cycle).
 2. Configuration check: in the ``FW_REGIONS * FW_REGIONS + 1`` cycles after the write's access
    cycle the shadow table is checked (section "Configuration check"; cycle numbers in section
    "Register-bus timing"). Its results are held until the commit point.
-3. Then the register block requests the load (``commit_req``). The firewall registers the
-   decision in the first cycle in which the request is high and neither checker has a request
-   waiting at its input (``s_aw_valid && !s_aw_ready`` or ``s_ar_valid && !s_ar_ready``), the
-   *decision cycle*. In the next cycle neither checker takes a request (both ``s_`` readies and
-   ``m_`` valids are low), and the table is loaded at the end of that cycle. That cycle is the
-   **commit point**; ``hk_fw`` pulses ``commit_ack_o`` in it.
+3. Then the register block requests the load (``commit_req``, a level until the
+   acknowledge). The cycle after the first cycle with ``commit_req`` high is the **commit
+   point**: in it the firewall judges no request (section "Points in time": neither input
+   register releases a request that was not already presented at ``m_`` before), the table is
+   loaded at its end, and ``hk_fw`` pulses ``commit_ack_o``. A pending commit therefore stops
+   new requests at the checkers for that one cycle and cannot be starved: the commit point
+   follows the request by one cycle whatever the traffic.
 4. In the cycle after the commit point the new table is in force. FW_STATUS: PENDING falls,
    COMMIT_DONE is set (W1C), OVERLAP, BAD, FW_OVERLAP_MAP and FW_BAD_MAP show the check of the
    committed table. If OVERLAP or BAD is 1, the subordinate's configuration event pulses once,
    which sets IRQ_STATUS[HK_IRQ_FW] (interrupt bit 3).
 
-Why the load waits for a cycle without a waiting request: a request presented to the checker
-and not yet taken must keep its verdict (its ``m_`` valid must not fall), so the table never
-changes under a waiting request. The wait ends at the latest when the subordinate takes the
-waiting request, or when a denial's hold ends (section "Denial, drain and ordering"); it does
-not depend on the register bus.
+Why a request waiting at ``m_`` keeps its verdict: an allowed request presented at ``m_`` and
+not taken must keep its valid (AXI). The firewall notes it in a flag (``presented``) and keeps
+presenting it whatever the table does; its verdict was made in the cycle it was first
+presented, with the table then in force. So the load needs no cycle without a waiting request,
+and a subordinate that stops taking requests does not hold a commit back.
 
-Why the decision is registered: the waiting flags come from the arbiter's granted valid and the
-downstream slice's ready, and the load enable drives the whole active table and, through the
-node, the register block's status and the firewall interrupt event. The flop cuts that path in
-the firewall; the one cycle in which the checkers take nothing keeps every verdict on one table.
+Why the commit point is a registered cycle: the load enable drives the whole active table and,
+through the node, the register block's status and the firewall interrupt event; the flop cuts
+that path from ``commit_req``, and the one cycle without judgments keeps every verdict on one
+table.
 
-Reset: the active and shadow tables have every region disabled (EN = 0, all other region
-fields 0) and DEFAULT_ALLOW = 1, so after reset every request is allowed, as without a
-firewall.
+Reset: the active table has every region disabled (EN = 0, other region fields 0), and its
+DEFAULT_ALLOW is the parameter ``RESET_ALLOW`` (``hk_fw``, ``hk_fw_regs``; the node's
+``FW_RESET_ALLOW`` from ``HK_FW_RESET_ALLOW``, 1 in both shipped configurations, so bring-up
+needs no firewall programming). 1: every request is allowed after reset (4 KB-crossing bursts
+aside), as without a firewall; 0: every request is denied (CAUSE 2) until the first commit. The
+shadow FW_CTRL.DEFAULT_ALLOW resets to the same value, so a commit of an untouched shadow
+table keeps the reset behaviour.
 
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
@@ -200,61 +224,104 @@ Lock and PPROT rule
   write is refused with PSLVERR and has no effect. Reads are not restricted.
 
 Writing 0 to a set bit has no effect. A write of FW_GLOBAL that sets SECURE_CFG is itself
-judged by the rule in force before it (so a non-secure write may set it while it is 0). The
-fault log's own registers (pop, clear) are not restricted by LOCK or SECURE_CFG.
+judged by the rule in force before it (so a non-secure write may set it while it is 0).
 
-Denial, drain and ordering
---------------------------
+SECURE_CFG also governs the registers through which software could hide or discard the
+firewall's reports: FLOG_POP and FLOG_CLEAR (fault log) and IRQ_STATUS and IRQ_ENABLE (register
+block, "Interrupts"). Once SECURE_CFG is set, a write to one of them that is not a secure
+privileged access (PPROT[1:0] = 2'b01) is refused with PSLVERR and has no effect, so a
+non-secure agent can neither pop or clear the denial records nor mask or acknowledge the
+fault and firewall interrupts. LOCK does not apply to them: after lock, secure software still
+drains the log and handles interrupts. Reads are not restricted.
 
-Allowed requests: ``m_aw_valid = s_aw_valid && allow && go_aw``, ``s_aw_ready = m_aw_ready &&
-go_aw`` (AR the same). ``go`` is a registered condition (no denial being served on the
-channel, the in-flight counter below its limit). The ready towards the arbiter does not depend
-on the verdict: a denied request is taken when the next unit could have taken it, which keeps
-the comparators off the arbiter's acknowledge path.
+Denial, hold and ordering
+-------------------------
 
-A denied request is taken from the arbiter (its handshake at the firewall input) and then
-answered by the firewall:
+Judgment. The request at the output of an input register is judged when the channel may take
+it: not at the commit point, and on AW only with room in the firewall's W-order FIFO (below).
+An allowed request is presented at ``m_`` (``m_aw_valid = valid && (presented || (allow &&
+go))``) and leaves the register with the ``m_`` handshake; a denied request leaves the register
+in the cycle it is judged and is answered by the firewall. The ready of the register towards
+the arbiter is the register's own (registered): the verdict does not reach the arbiter.
 
-* Denied write (AW): its W beats are accepted and dropped (drained); after the drained WLAST,
-  and once every write that the firewall forwarded earlier has returned its B, one B with
-  DECERR and the request's fabric ID. An atomic that returns data (AWATOP[5] = 1) also gets R
-  beats with its fabric ID (write-table bit 1), zero data and DECERR, RLAST on the last:
-  AtomicLoad and AtomicSwap AWLEN + 1 beats, AtomicCompare (AWLEN + 1) / 2 beats (at least 1),
-  as the manager node's decode-error responder gives them. Those R beats start only after the
-  drained WLAST and once every atomic with data forwarded earlier has returned its RLAST.
+In-flight counts, per fabric manager m (``OUT_MAX`` bounds each count; the node passes the
+transactions of one direction the subordinate can have in flight):
+
+* ``rd_out[m]``: reads of m forwarded, minus RLAST handshakes at ``m_r`` with write-table bit 0
+  and manager field m;
+* ``wr_out[m]``: writes of m forwarded (atomics included), minus B handshakes at ``m_b`` of m;
+* ``atr_out[m]``: atomics of m with read data (AWATOP[5] = 1) forwarded, minus RLAST handshakes
+  at ``m_r`` with write-table bit 1 (an atomic's R beats carry the write table's ID) of m.
+
+An atomic with read data is counted as a write (to its B) and in ``atr_out`` (to its RLAST).
+
+Hold. ``hold_aw_o[m]`` / ``hold_ar_o[m]`` (registered, one bit per fabric manager) go to this
+subordinate's AW / AR arbiter in the request crossbar, which starts no grant to a manager whose
+bit is set (a grant already presented is held until taken; arbiter page, "Hold mask"). The bit
+of m is high in cycle t + 1 when, at the end of cycle t,
+
+* a request of m is in the channel's input register (entered, not yet left), or
+* a denial of m on that channel is in service: a denied read until its RLAST is taken; a denied
+  write until its B is taken and, for an atomic with read data, its RLAST.
+
+So a manager has at most one request in a firewall input register, and when it is denied no
+later request of it is in the register or granted: nothing of the held manager queues behind
+the denial, and no queue is needed, while every other manager's requests are judged and
+forwarded at one per cycle per channel. The cost is local to the manager: one subordinate
+grants a manager at most every second cycle per channel (bursts of two or more beats need that
+time on W and R anyway; single-beat requests of one manager alone to one subordinate run at
+half rate). A queue behind the denial would not serve the write channel: the W beats of a
+queued write precede those of younger writes of other managers in the subordinate's W order
+(the request crossbar's W-order FIFO is written at the grant), so younger writes could not be
+forwarded ahead of it without reordering W data.
+
+Denied responses, due per manager:
+
+* Denied write (AW): its W beats are accepted and dropped (drained). Its B (DECERR, the
+  request's fabric ID) is due once its WLAST is drained and ``wr_out[m] = 0``. An atomic with
+  read data also gets R beats with its fabric ID (write-table bit 1), zero data and DECERR,
+  RLAST on the last: AtomicLoad and AtomicSwap AWLEN + 1 beats, AtomicCompare max(1, (AWLEN + 1)
+  / 2) beats, as the manager node's decode-error responder gives them; due once its WLAST is
+  drained and ``atr_out[m] = 0``.
 * Denied read (AR): AxLEN + 1 R beats with DECERR, zero data, the request's fabric ID, RLAST on
-  the last, once every read forwarded earlier has returned its RLAST.
+  the last; due once ``rd_out[m] = 0``.
 
-Ordering mechanism: *hold and drain*. From the handshake of a denied request until its last
-response has been taken, the firewall takes no further request on that channel (``go`` is
-low): the AW channel is held until the denied write's B (and, for an atomic with data, its last
-R beat) has been taken, the AR channel until the denied read's RLAST has been taken. The
-denial's responses wait for every older response of the channel's kind below the firewall:
-writes forwarded without their B (counter ``wr_out``); reads forwarded without their RLAST
-(``rd_out``); atomics with data forwarded without their RLAST (``atr_out``). So a denial's
-response follows every older transaction at this subordinate, in particular every older one
-with the same fabric ID, and no younger one can overtake it (none is taken). This costs
-throughput only after a denial, which is a fault event; when nothing is denied, every channel
-moves one request or beat per cycle and the counters only count.
+Order per fabric ID: a denial's responses follow every older transaction of its manager at
+this subordinate (the counts are zero) and precede every younger one (none is granted until
+they are taken). The order of other managers' transactions does not depend on the denial.
 
-W beats: the W beats of the denied write are the last of the W stream at that moment (no AW
-is taken after it). The firewall counts the allowed AWs whose WLAST has not passed
-(``w_alw``); while that count is 0 and a denied write's beats are owed, W beats are drained
-(``s_w_ready = 1``, nothing on ``m_w``); otherwise W is wires to the next unit.
+W beats: the W beats at ``s_w`` arrive in the order of the AW grants at this subordinate,
+which is the order of the AWs in the input register. The firewall writes, for every AW that
+leaves the register, an entry (drain or pass, the manager index) into its W-order FIFO
+(``hk_fifo_sync``, ``W_DEPTH`` = ``HK_W_ORDER_DEPTH`` entries, as the request crossbar's, which
+holds an entry for every such AW whose WLAST has not passed). The head entry owns the beats at
+``s_w``: a pass entry's beats go to ``m_w`` (wires), a drain entry's are taken and dropped;
+WLAST pops the entry. A W beat whose AW has not left the register waits (no head entry), so
+the units below never see W before its AW: W moves at the earliest in the cycle after its AW
+was forwarded.
 
-B and R merge: the denial's B is presented only when ``wr_out = 0``, so no downstream B can be
-waiting; while it is presented the downstream B is not taken. The R generator starts a DECERR
-burst only in a cycle after which no downstream R beat is left presented but not taken, so the
-R stream towards the crossbar keeps the AXI stability rule; during the burst the downstream R is
-not taken. DECERR beats of the firewall and downstream beats of other IDs may interleave at
-burst boundaries of the DECERR burst (the AXI protocol allows R interleaving between IDs); the
-beats of one DECERR burst are contiguous. A read denial and an atomic denial pending together
-are served read first.
+B merge: the downstream B and the due DECERR B's share ``s_b``. The source alternates between
+the downstream B and the DECERR B's when both are waiting; among the due DECERR B's of several
+managers a round-robin pick chooses. A B presented and not taken keeps its source until taken
+(AXI stability); the downstream B is not taken while a DECERR B is presented.
 
-Deadlock freedom: the hold only delays later grants at this subordinate, which any arbitration
-may do; the transactions the denial waits for were granted before it, so their W beats are
-ahead in the subordinate's W-order FIFO and their responses drain into space the manager nodes
-reserved at issue (architecture specification, "Ordering rules").
+R merge: a DECERR burst (of a denied read or of a denied atomic with read data, round-robin
+over the 2 NUM_MGR sources) starts only in a cycle after which no downstream R beat is left
+presented but not taken, so the R stream towards the crossbar keeps the AXI stability rule;
+during the burst the downstream R is not taken; between two DECERR bursts the downstream R has
+at least one cycle. DECERR bursts and downstream beats of other IDs interleave at the DECERR
+bursts' boundaries (the AXI protocol allows R interleaving between IDs; the response crossbar
+routes by ID); the beats of one DECERR burst are contiguous.
+
+Throughput under a flood of denials: a manager that issues only denied requests costs the
+other managers its arbitration share (one request per grant, at most one every second cycle),
+its W beats in the W order at one per cycle like any write's, and one cycle per DECERR B or R
+beat in the merge; it holds no channel.
+
+Deadlock freedom: a denial waits only for older transactions of its own manager below the
+firewall, whose W beats are ahead in the W order and whose responses drain into space the
+manager nodes reserved at issue (architecture specification, "Ordering rules"); the hold only
+delays the held manager's later grants at this subordinate, which any arbitration may do.
 
 Register-bus timing
 -------------------
@@ -271,7 +338,7 @@ Both register-bus blocks (``hk_fw_regs`` for 0x1000-0x1FFF, ``hk_fault_log_regs`
 "The same cycle" in the fault log's rules is the access cycle of the pop or clear. A FW_COMMIT
 write with its access cycle w sets PENDING at the end of w; the check runs in cycles w + 1 to
 w + FW_REGIONS^2 + 1; ``commit_req`` is high from cycle w + FW_REGIONS^2 + 2 until the commit
-point, which is one cycle after the decision cycle, itself that cycle or a later one.
+point, which is the cycle after, w + FW_REGIONS^2 + 3.
 
 Points in time
 --------------
@@ -279,26 +346,32 @@ Points in time
 ====================================  =========================================================
 Event                                 Cycle
 ====================================  =========================================================
-Verdict of a request                  the cycle of its handshake at the firewall input
-                                      (``s_aw`` / ``s_ar`` of ``hk_fw``, the fabric-side AW /
-                                      AR handshake of ``hk_sub_node``), with the table in force
-                                      in that cycle
+Judgment cycle of a request           the first cycle in which it is at the output of the
+                                      firewall's input register (``s_`` handshake + 1 at the
+                                      earliest) and the channel may take it: not the commit
+                                      point; on AW, with room in the W-order FIFO. Its verdict
+                                      uses the table in force in that cycle; an allowed
+                                      request not taken by ``m_`` in it stays presented with
+                                      that verdict.
 Table in force                        the reset table until the first commit point; the table
                                       committed at commit point t from cycle t + 1
-Commit point                          the cycle in which ``hk_fw.commit_ack_o`` is high: the
-                                      cycle after the decision cycle, which is the first cycle,
-                                      at or after the access cycle of the FW_COMMIT write +
-                                      ``FW_REGIONS^2 + 2``, with no request waiting at either
-                                      checker input; no request is taken at the commit point
+Commit point                          the cycle after the first cycle with ``commit_req_i``
+                                      high (``hk_fw.commit_ack_o``); the access cycle of the
+                                      FW_COMMIT write + ``FW_REGIONS^2 + 3``; no request is
+                                      judged in it
 FW_STATUS after a commit              updated in the cycle after the commit point
-Denial event (to the log, to the      two cycles after the denied request's handshake
+Denial event (to the log, to the      two cycles after the denied request's judgment cycle
 performance monitor)
+Hold bit of manager m                 high from the cycle after m's request enters the input
+                                      register; low from the cycle after it left allowed, or
+                                      after the last response of its denial was taken
 ====================================  =========================================================
 
-A request that is still in the manager node or the request crossbar at the commit point is
-judged by the new table; a request that was taken before it completes under the old one. For
-the rewrite-under-traffic test: a request whose manager-port handshake follows the commit point
-is judged by the new table.
+A request that enters a firewall input register at or after the commit point is judged by the
+new table; a request judged before the commit point completes under the old one; a request in
+the register at the commit point and not yet presented is judged after it, by the new table.
+For the rewrite-under-traffic test: a request whose manager-port handshake follows the commit
+point is judged by the new table.
 
 Latency and throughput
 ----------------------
@@ -306,34 +379,42 @@ Latency and throughput
 ========================================  ======  ==============================================
 Path                                      Cycles  Stage
 ========================================  ======  ==============================================
-AW, AR, W allowed: ``s_`` to ``m_``       0       AND gates on valid, the verdict, a mux on ready
+AW, AR allowed: ``s_`` to ``m_``          1       input register; the verdict on its output
+W allowed: ``s_w`` to ``m_w``             0       wires, once its AW has been forwarded (the
+                                                  W-order FIFO entry shows one cycle after)
 B, R downstream: ``m_`` to ``s_``         0       a 2:1 multiplexer on a registered select
-Denied AR handshake to the first DECERR   2       at the earliest (``rd_out = 0``)
-R beat
-Denied AW: drained WLAST handshake to B   1       at the earliest (``wr_out = 0``)
+Denied AR judgment to its first DECERR R  2       at the earliest (``rd_out[m] = 0``)
+Denied AW: drained WLAST handshake to B   1       at the earliest (``wr_out[m] = 0``)
 Denied request to its log event           2       deny vector register, record register
 ========================================  ======  ==============================================
 
 The AR latency of the architecture specification (4 cycles at the synchronous fabric-width
-ports) is unchanged: the firewall adds no register. Timing: the checker's inputs are the
-arbiter's granted payload (the remapper's output registers through the arbiter's grant
-multiplexer) and the active table (registers). Per region two PAGE_W-bit magnitude comparators
-(a tree of about 7 gate levels for 28 bits) and the mask lookup (a NUM_MGR:1 multiplexer on the
-fabric ID's manager field, in parallel), then ``|deny`` and ``|hit`` as OR trees of
-FW_REGIONS inputs (4 levels), then the AND into ``m_aw_valid`` / ``m_ar_valid``, which ends at
-the next unit's input register. The path into the arbiter (ready) does not pass the
-comparators.
+ports) holds: the firewall's register replaces the atomic engine's input register (the AR path
+is the manager-port slice, the remapper's output register, the firewall's input register and
+the subordinate-port slice). Throughput: one request per cycle per channel at the subordinate
+(at most one every second cycle from one manager, section "Denial, hold and ordering"), one W,
+B and R beat per cycle.
+
+Timing: the arbiter's grant (the remapper's output registers through the arbiter's grant
+multiplexer) ends at the input register's data and valid flops. From the register: per region
+two PAGE_W-bit magnitude comparators (a tree of about 7 gate levels for 28 bits) and the mask
+lookup (a NUM_MGR:1 multiplexer on the fabric ID's manager field, in parallel), the 4 KB check
+(a 16-bit add), then ``|deny`` and ``|hit`` as OR trees of FW_REGIONS inputs (4 levels), then
+the AND into ``m_aw_valid`` / ``m_ar_valid`` and the register's own ready; ``m_`` valid goes on
+through the atomic engine's and the exclusive monitor's decisions into ``hk_sub_port``'s slice
+(subordinate node page, "Latency budget"). The hold bits are registers; the arbiter adds one
+AND on each request (arbiter page).
 
 Events
 ------
 
 Per subordinate (``hk_fw`` outputs, one-cycle, active high):
 
-* ``evt_aw_deny_o``, ``evt_ar_deny_o``: a request was denied (two cycles after its handshake;
-  the same pulse is the fault event to the log);
-* ``evt_aw_drain_o``, ``evt_ar_drain_o``: high in every cycle in which the channel is held for
-  a denial (from the cycle after the denied handshake until the cycle in which its last
-  response is taken);
+* ``evt_aw_deny_o``, ``evt_ar_deny_o``: a request was denied (two cycles after its judgment
+  cycle; the same pulse is the fault event to the log);
+* ``evt_aw_drain_o``, ``evt_ar_drain_o``: high in every cycle in which at least one denial of
+  that channel is in service (from the cycle after its judgment until the cycle in which its
+  last response is taken);
 * ``commit_ack_o``: the commit point.
 
 Per subordinate from the register block: the configuration event (OVERLAP or BAD at a
@@ -346,24 +427,27 @@ Ports and parameters
 ``hk_fw``: the stream ports of the subordinate-side units (``s_*`` from the crossbars,
 ``m_*`` towards the atomic engine), as ``hk_excl_mon`` has them, plus:
 
-=====================  =========================================================================
-Port                   Meaning
-=====================  =========================================================================
-``cfg_i[HK_FW_CFG_W]`` the shadow table in its loaded form (``hk_fw.vh``), stable while
-                       ``commit_req_i`` is high
-``commit_req_i``       a commit is requested (level, until ``commit_ack_o``)
-``commit_ack_o``       one-cycle: the table was loaded in this cycle (the commit point)
-``flt_aw_valid_o``,    one-cycle fault events, with the source record ``flt_*_rec_o``
-``flt_ar_valid_o``     ([HK_FLT_SRC_W], fields in ``hk_fw.vh``)
-``evt_*_o``            the events above
-=====================  =========================================================================
+=======================  =======================================================================
+Port                     Meaning
+=======================  =======================================================================
+``cfg_i[HK_FW_CFG_W]``   the shadow table in its loaded form (``hk_fw.vh``), stable while
+                         ``commit_req_i`` is high
+``commit_req_i``         a commit is requested (level, until ``commit_ack_o``)
+``commit_ack_o``         one-cycle: the table is loaded at the end of this cycle (commit point)
+``hold_aw_o[NUM_MGR]``,  registered hold bits per fabric manager, to this subordinate's AW / AR
+``hold_ar_o[NUM_MGR]``   arbiter (``hk_sub_node``'s ``fw_hold_aw_o`` / ``fw_hold_ar_o``)
+``flt_aw_valid_o``,      one-cycle fault events, with the source record ``flt_*_rec_o``
+``flt_ar_valid_o``       ([HK_FLT_SRC_W], fields in ``hk_fw.vh``)
+``evt_*_o``              the events above
+=======================  =======================================================================
 
 Parameters (checked at elaboration): ``FID_W = MGR_IDX_W + 1 + RID_W``, ``NUM_MGR`` 1..9 (the
 fabric managers: the top level passes ``NUM_FMGR``, the manager ports and the debug manager),
 ``MGR_ID_W`` 1..16, ``ADDR_W`` 16..44, ``DATA_W`` a power of two 32..1024, ``USER_W`` 1..64,
 ``FW_REGIONS`` a power of two 2..16 (the region index is 4 bits in the log; the pair sequencer
-splits its counter into two indices), ``OUT_MAX`` >= 1 (transactions of one direction in flight
-below the firewall, as ``hk_sub_node``'s; reaching it stalls the channel).
+splits its counter into two indices), ``OUT_MAX`` >= 1 (transactions of one direction that can
+be in flight below the firewall: no count of one manager exceeds it), ``W_DEPTH`` >= 1 (the
+request crossbar's ``W_ORDER_DEPTH``), ``RESET_ALLOW`` 0 or 1.
 
 Why bringup-min has 4 regions: bringup-min is the configuration that goes through layout, and
 the comparators are the firewall's area (2 channels x regions x 2 comparators per subordinate).
@@ -374,42 +458,38 @@ requirements' figure for smartnic-main.
 Buffers and state
 -----------------
 
+* Input registers: AW and AR, two entries each (``hk_reg_slice``) of the fabric ID and the AX
+  payload.
 * Active table: FW_REGIONS x (1 + 6 + 2 NUM_MGR + 2 PAGE_W) flops + DEFAULT_ALLOW: 16 x 81 + 1 in
   smartnic-main (NUM_MGR = 9 fabric managers), 4 x 53 + 1 in bringup-min (NUM_MGR = 3). EN and
   DEFAULT_ALLOW are reset; the other fields are loaded at a commit and need no reset (a disabled
   region's fields are not used).
 * Shadow table in the register block: the register words as written (32-bit BASE and LIMIT).
-* Denial state per channel: one denied request (fabric ID, length, atomic kind) and its
-  pending flags; one is enough because the channel is held while it is served. Deny vector and
-  fault record registers (two stages) for the log.
-* Counters ``wr_out``, ``rd_out``, ``atr_out``, ``w_alw``: ``clog2(OUT_MAX + 1)`` bits each.
+* Per fabric manager: the counts ``rd_out``, ``wr_out``, ``atr_out`` (``clog2(OUT_MAX + 1)``
+  bits each); a denied write (rid, R-beat count, W-drain, B and R flags) and a denied read
+  (rid, beat count, flag); one of each is enough because the hold admits no second request of
+  the manager while one is in service.
+* W-order FIFO: ``W_DEPTH`` entries of a drain bit and a manager index.
+* Merge state: the B source lock and alternation bit, the round-robin pointers, the R burst
+  generator (source, ID, length, beat count). Deny and failure vectors and fault record
+  registers (two stages) for the log.
 
 Hazards
 -------
 
-* Valid stability towards the next unit: the verdict of a waiting request cannot change (the
-  table does not change under a waiting request; ``go`` can only rise while a request waits,
-  because it falls only after a handshake or in the load cycle of a commit, which follows a
-  cycle without a waiting request).
-* A W beat before its AW: cannot reach the firewall (the request crossbar's W-order FIFO is
-  written at the AW grant and its output is registered).
-* Reset: all flags, counters and the enables of the active table are reset; after reset every
-  request is allowed.
+* Valid stability towards the next unit: once presented, an allowed request stays presented
+  (``presented`` flag) whatever the table; the commit point judges no new request.
+* A W beat before its AW leaves the register: waits at ``s_w`` (no W-order FIFO entry yet).
+* Counter wrap: a response without a forwarded request of its kind and manager (a fault below)
+  does not decrement a zero count.
+* Reset: all flags, counters, the input registers' valids and the enables of the active table
+  are reset; the reset table follows ``RESET_ALLOW``.
 
 Implementation figures
 ----------------------
 
-Standalone synthesis with the OpenROAD flow on ASAP7 (``make synth-unit``, slang front end,
-``-noabc``), ``hk_fw`` at smartnic-main parameters (FW_REGIONS 16, NUM_MGR 8, ADDR_W 40,
-OUT_MAX 256), static timing before placement at the slow corner, 2 ns clock, 600 ps input and
-output delays: 13,847 cells, 1,842 um2; worst slack register to register +1,119 ps (an active
-table register through a checker into the ``atr_out`` counter), input to register +621 ps,
-register to output +687 ps, input to output +155 ps (``s_ar_payload_i`` through the AR
-checker to ``m_ar_valid_o``: 645 ps of logic); no failing endpoint. In the node the checker's
-input arrives through the arbiter's grant (about 860 ps from the remapper's register, the
-arbiter page) and its output ends in the next unit's input register, so the whole path is
-about 1.6 to 1.7 ns by these figures; it was not timed end to end. Not run: placement,
-routing, the fast corner.
+Not yet measured for this structure (the figures of the previous structure, without input
+registers and with one denial per channel, no longer apply).
 
 Fault log
 =========
@@ -441,28 +521,42 @@ Word        Fields
 ==========  =================================================================================
 INFO        [0] VALID (a record is present); [1] WRITE (1) or read (0); [3:2] CAUSE: 0 decode
             error (no subordinate's address range), 1 firewall region (REGION denied it),
-            2 firewall no region (no enabled region, default deny); [7:4] REGION (CAUSE 1,
-            else 0); [11:8] manager index; [15:12] subordinate index (CAUSE 1 and 2; 0 for a
-            decode error); [31:16] manager ID (the AXI ID at the manager port, zero-extended)
+            2 firewall no region (no enabled region, default deny), 3 protocol fault (PROTO
+            says which); [7:4] REGION (CAUSE 1, else 0); [11:8] manager index; [15:12]
+            subordinate index (firewall records; 0 for a decode error); [31:16] manager ID
+            (the AXI ID at the manager port, zero-extended)
 ADDR_LO     AxADDR[31:0]
 ADDR_HI     AxADDR[ADDR_W-1:32], zero-extended; 0 when ADDR_W <= 32
-ATTR        [7:0] AxLEN, [10:8] AxSIZE, [14:12] AxPROT, others 0
+ATTR        [7:0] AxLEN, [10:8] AxSIZE, [11] AxLOCK, [14:12] AxPROT, [21:16] AWATOP (0 for
+            a read), [26:24] PERM (CAUSE 1: the failed check of the lowest denying region, 1
+            manager mask, 2 AxPROT[1], 3 AxPROT[0], 4 AxPROT[2] admission; else 0), [30:28]
+            PROTO (CAUSE 3: 1 4 KB crossing at a manager port, 2 W beats not AWLEN + 1, 3 4 KB
+            crossing at a firewall; else 0), others 0. A firewall record fills LOCK, ATOP,
+            PERM and PROTO; a decode-error record of a manager node has them 0.
 TIME        ``top_time`` (the fabric-cycle counter) in the cycle the event reached the log:
             for a decode error the cycle its error responder took the request, for a denial
-            two cycles after the firewall's handshake
+            two cycles after its judgment cycle
 ==========  =================================================================================
 
 Logging rules
 -------------
 
-* The log takes at most one record per cycle. Of the events of one cycle the one with the
-  lowest index is *selected*; every other event of that cycle is *lost*.
+* The log takes at most one record per cycle. Of the events of one cycle one is *selected*,
+  round-robin over the sources (two levels, section "Pipeline and timing"); every other event
+  of that cycle is *lost*. So a source that raises an event in every cycle (a flood of decode
+  errors) does not hide the events of others: with every source of that set raising one in
+  every cycle, each is selected at least once in every 8 x max(2, NUM_GRP) cycles (NUM_GRP =
+  ceil(NUM_EVT / 8): 40 cycles in smartnic-main, 16 in bringup-min), and a source of another
+  group of 8 sources than the flooding one is selected in the first cycle its group's turn
+  comes.
 * The selected record is written into the FIFO (``FAULT_LOG_DEPTH`` entries,
   ``HK_FAULT_LOG_DEPTH``: 16 in smartnic-main, 4 in bringup-min) if the FIFO holds fewer than
   FAULT_LOG_DEPTH records or is popped in the same cycle (the pop frees its entry for it);
   otherwise it is lost.
 * Every lost event, for either reason, increments ``FLOG_LOST`` (32 bits, saturating at
-  0xFFFF_FFFF) and sets ``FLOG_STATUS.OVF``. No event is lost without being counted.
+  0xFFFF_FFFF), sets ``FLOG_STATUS.OVF`` and sets its source's bit in the lost-event bitmap
+  ``FLOG_LOST_MAP0`` (sources 0-31) / ``FLOG_LOST_MAP1`` (sources 32 and up; source numbering
+  of section "Event sources"). No event is lost without being counted and its source marked.
 * First fault: the selected record of the first cycle with an event after reset or after a
   write of 1 to ``FLOG_CLEAR.FIRST`` is also copied into the FIRST_* registers, whether or not
   it entered the FIFO; later events do not overwrite it until the next clear.
@@ -472,8 +566,12 @@ Logging rules
   empty; the register map's strobe rule for the fault log's range). The head words
   read the record at the head of the FIFO; INFO.VALID = 0 when the FIFO is empty (then the
   other head words read 0).
-* Clear: ``FLOG_CLEAR.LOST`` zeroes FLOG_LOST and OVF; events lost in the same cycle as the
-  clear are counted after it (the counter holds their number). ``FLOG_CLEAR.FIRST`` empties the
+* Clear: ``FLOG_CLEAR.LOST`` zeroes FLOG_LOST, OVF and both lost-event bitmaps; events lost in
+  the same cycle as the clear are counted and marked after it (the counter holds their number,
+  the bitmaps their sources).
+* Secure configuration: once FW_GLOBAL.SECURE_CFG is set, FLOG_POP and FLOG_CLEAR writes are
+  accepted only from a secure privileged access (firewall section "Lock and PPROT rule");
+  any other is refused with PSLVERR and pops or clears nothing. ``FLOG_CLEAR.FIRST`` empties the
   first-fault register; an event selected in the same cycle is captured as the new first
   fault.
 
@@ -483,23 +581,31 @@ Pipeline and timing
 =====  ==================================================================================
 Stage  Work
 =====  ==================================================================================
-L1     per group of 8 sources: lowest valid event (priority one-hot, AND-OR multiplexer),
-       the number of valid events of the group (a popcount tree of 8); registered, with
-       ``top_time``
-L2     lowest valid group (at most 8 groups), total count (adder tree of the group counts);
-       registered: selected record, count
-L3     FIFO write (one push), number lost = count - pushed, first-fault capture; registered:
-       number lost, the interrupt pulses
-L4     FLOG_LOST += number lost, saturating (one 32-bit add on registered operands)
+L1     per group of 8 sources: the first valid event at or after the group's pointer, else
+       the lowest valid one (``hk_rr_pick``, AND-OR multiplexer), the number of valid events
+       of the group (a popcount tree of 8); registered, with ``top_time`` and the event
+       vector
+L2     the first valid group at or after the group pointer, else the lowest (``hk_rr_pick``
+       on at most 8 groups), total count (adder tree of the group counts); registered:
+       selected record, count, the event vector and the selected source (one-hot). The group
+       pointer moves past the selected group, and the selected group's pointer past its
+       selected source
+L3     FIFO write (one push), number lost = count - pushed, lost sources = the events of the
+       cycle but the pushed one, first-fault capture; registered: number lost, lost sources,
+       the interrupt pulses
+L4     FLOG_LOST += number lost, saturating (one 32-bit add on registered operands); the
+       bitmaps OR the lost sources in
 =====  ==================================================================================
 
 An event is written into the FIFO (and visible in FLOG_STATUS.COUNT and the head words) three
-cycles after it reaches the log; FLOG_LOST counts it four cycles after; the interrupt status
-bits are set four cycles after (one register in the log, one in IRQ_STATUS). "The same cycle"
-in the logging rules means the cycle of stage L3 for the events of one input cycle, and the
-cycle in which the register block's pop or clear takes effect. Each stage is at most one
-8-input priority multiplexer, an 8-input adder tree, or one 32-bit add: within the 2 ns cycle;
-the previous log's single-cycle count (about 42 gate levels) is gone.
+cycles after it reaches the log; FLOG_LOST and the bitmaps count it four cycles after; the
+interrupt status bits are set four cycles after (one register in the log, one in IRQ_STATUS).
+"The same cycle" in the logging rules means the cycle of stage L3 for the events of one input
+cycle, and the cycle in which the register block's pop or clear takes effect. The pointers are
+registers: a group's pointer moved by the selection in L2 of cycle t is used by L1 from cycle
+t + 1, so a group that wins L2 in consecutive cycles may log one source twice before the next
+(the bound above counts this). Each stage is at most one 8-input round-robin pick with its
+multiplexer, an 8-input adder tree, or one 32-bit add: within the 2 ns cycle.
 
 Buffers
 -------
@@ -507,10 +613,12 @@ Buffers
 * FIFO: ``hk_fifo_sync`` of FAULT_LOG_DEPTH + 1 entries, at most FAULT_LOG_DEPTH occupied (the
   spare entry lets a push and a pop of a full log happen in one cycle). Entry: the source
   record, direction, subordinate index and time: 109 bits in smartnic-main, 97 in bringup-min.
-* Pipeline registers L1-L3 and the first-fault record; FLOG_LOST (32 bits), OVF.
+* Pipeline registers L1-L3 (with the event vector of NUM_EVT bits in L1 and L2 and the lost
+  sources in L3) and the first-fault record; FLOG_LOST (32 bits), OVF; the lost-event bitmap
+  (NUM_EVT bits); the round-robin pointers (8 bits per group and NUM_GRP bits).
 
-Reset with faults pending: reset empties the FIFO, clears the first-fault register, FLOG_LOST
-and OVF; events in the pipeline are discarded.
+Reset with faults pending: reset empties the FIFO, clears the first-fault register, FLOG_LOST,
+OVF and the bitmaps, and resets the pointers; events in the pipeline are discarded.
 
 Parameters: ``NUM_MGR`` 1..9 (fabric managers), ``NUM_SUB`` 1..8, ``ADDR_W`` 16..64,
 ``MGR_ID_W`` 1..16, ``DEPTH`` 1..254.
