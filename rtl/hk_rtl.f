@@ -47,6 +47,7 @@ rtl/atomic/hk_atomic_ovl.v
 rtl/atomic/hk_atomic_rsp.v
 rtl/atomic/hk_atomic_eng.v
 rtl/fw/hk_fw_check.v
+rtl/fw/hk_fw_rec.v
 rtl/fw/hk_fw_resp.v
 rtl/fw/hk_fw.v
 rtl/fw/hk_fw_shadow.v

@@ -244,16 +244,18 @@ go))``) and leaves the register with the ``m_`` handshake; a denied request leav
 in the cycle it is judged and is answered by the firewall. The ready of the register towards
 the arbiter is the register's own (registered): the verdict does not reach the arbiter.
 
-In-flight counts, per fabric manager m (``OUT_MAX`` bounds each count; the node passes the
-transactions of one direction the subordinate can have in flight):
+In-flight counts, per fabric manager m (``MGR_OUT_MAX`` transactions of one direction of one
+fabric manager in flight: the node passes the larger of the per-manager outstanding reads and
+writes, 32 in smartnic-main, 4 in bringup-min):
 
 * ``rd_out[m]``: reads of m forwarded, minus RLAST handshakes at ``m_r`` with write-table bit 0
   and manager field m;
 * ``wr_out[m]``: writes of m forwarded (atomics included), minus B handshakes at ``m_b`` of m;
-* ``atr_out[m]``: atomics of m with read data (AWATOP[5] = 1) forwarded, minus RLAST handshakes
-  at ``m_r`` with write-table bit 1 (an atomic's R beats carry the write table's ID) of m.
+  an atomic with read data (AWATOP[5] = 1) is counted as a write twice, once to its B and once
+  to its RLAST at ``m_r`` (an atomic's R beats carry the write table's ID, write-table bit 1).
 
-An atomic with read data is counted as a write (to its B) and in ``atr_out`` (to its RLAST).
+So ``wr_out[m] = 0`` means that every write of m forwarded earlier has its B and every atomic
+of m with read data its last R beat.
 
 Hold. ``hold_aw_o[m]`` / ``hold_ar_o[m]`` (registered, one bit per fabric manager) go to this
 subordinate's AW / AR arbiter in the request crossbar, which starts no grant to a manager whose
@@ -282,7 +284,7 @@ Denied responses, due per manager:
   read data also gets R beats with its fabric ID (write-table bit 1), zero data and DECERR,
   RLAST on the last: AtomicLoad and AtomicSwap AWLEN + 1 beats, AtomicCompare max(1, (AWLEN + 1)
   / 2) beats, as the manager node's decode-error responder gives them; due once its WLAST is
-  drained and ``atr_out[m] = 0``.
+  drained and ``wr_out[m] = 0``.
 * Denied read (AR): AxLEN + 1 R beats with DECERR, zero data, the request's fabric ID, RLAST on
   the last; due once ``rd_out[m] = 0``.
 
@@ -385,7 +387,7 @@ W allowed: ``s_w`` to ``m_w``             0       wires, once its AW has been fo
 B, R downstream: ``m_`` to ``s_``         0       a 2:1 multiplexer on a registered select
 Denied AR judgment to its first DECERR R  2       at the earliest (``rd_out[m] = 0``)
 Denied AW: drained WLAST handshake to B   1       at the earliest (``wr_out[m] = 0``)
-Denied request to its log event           2       deny vector register, record register
+Denied request to its log event           2       record with its cause, record register
 ========================================  ======  ==============================================
 
 The AR latency of the architecture specification (4 cycles at the synchronous fabric-width
@@ -445,9 +447,9 @@ Parameters (checked at elaboration): ``FID_W = MGR_IDX_W + 1 + RID_W``, ``NUM_MG
 fabric managers: the top level passes ``NUM_FMGR``, the manager ports and the debug manager),
 ``MGR_ID_W`` 1..16, ``ADDR_W`` 16..44, ``DATA_W`` a power of two 32..1024, ``USER_W`` 1..64,
 ``FW_REGIONS`` a power of two 2..16 (the region index is 4 bits in the log; the pair sequencer
-splits its counter into two indices), ``OUT_MAX`` >= 1 (transactions of one direction that can
-be in flight below the firewall: no count of one manager exceeds it), ``W_DEPTH`` >= 1 (the
-request crossbar's ``W_ORDER_DEPTH``), ``RESET_ALLOW`` 0 or 1.
+splits its counter into two indices), ``MGR_OUT_MAX`` >= 1 (transactions of one direction that
+one fabric manager can have in flight below the firewall), ``W_DEPTH`` >= 1 (the request
+crossbar's ``W_ORDER_DEPTH``), ``RESET_ALLOW`` 0 or 1.
 
 Why bringup-min has 4 regions: bringup-min is the configuration that goes through layout, and
 the comparators are the firewall's area (2 channels x regions x 2 comparators per subordinate).
@@ -465,14 +467,15 @@ Buffers and state
   DEFAULT_ALLOW are reset; the other fields are loaded at a commit and need no reset (a disabled
   region's fields are not used).
 * Shadow table in the register block: the register words as written (32-bit BASE and LIMIT).
-* Per fabric manager: the counts ``rd_out``, ``wr_out``, ``atr_out`` (``clog2(OUT_MAX + 1)``
-  bits each); a denied write (rid, R-beat count, W-drain, B and R flags) and a denied read
+* Per fabric manager: the counts ``rd_out``, ``wr_out`` (``clog2(2 MGR_OUT_MAX + 1)`` bits
+  each: 7 in smartnic-main); a denied write (rid, R-beat count, W-drain, B and R flags) and a denied read
   (rid, beat count, flag); one of each is enough because the hold admits no second request of
   the manager while one is in service.
 * W-order FIFO: ``W_DEPTH`` entries of a drain bit and a manager index.
 * Merge state: the B source lock and alternation bit, the round-robin pointers, the R burst
-  generator (source, ID, length, beat count). Deny and failure vectors and fault record
-  registers (two stages) for the log.
+  generator (source, ID, length, beat count). Fault record registers (two stages) for the log;
+  the cause, region and failed check are encoded beside the verdict and registered with the
+  record.
 
 Hazards
 -------

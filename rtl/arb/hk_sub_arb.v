@@ -9,8 +9,9 @@
 // register. The slot, sequence and hold registers update in the cycle of the handshake.
 // Handshakes: req_valid_i[m]/req_ready_o[m] and gnt_valid_o/gnt_ready_i are AXI valid/ready;
 // req_ready_o[m] = grant[m] && gnt_ready_i. A grant not taken is held, whatever the slot,
-// swap, AxQOS or limits do meanwhile, so gnt_* stay stable until the handshake. Requesters
-// must not withdraw a request (AXI).
+// swap, AxQOS, limits or hold mask do meanwhile, so gnt_* stay stable until the handshake.
+// Requesters must not withdraw a request (AXI). Hold mask: no grant starts to a manager whose
+// hold_i bit is set (registered at its source; one AND on each request).
 // Timing: requests come from registers; AxQOS priority is a parallel pairwise compare; the slot
 // owner and sequence owner are registers; the grant is one-hot and selects the payload and the
 // per-manager slot and sequence updates through AND-OR muxes.
@@ -35,6 +36,7 @@ module hk_sub_arb #(
     input  wire [          NUM_MGR-1:0] req_valid_i,       // manager m requests this channel
     output wire [          NUM_MGR-1:0] req_ready_o,       // manager m's request is taken
     input  wire [NUM_MGR*PAYLOAD_W-1:0] req_payload_i,     // payload of manager m's request
+    input  wire [          NUM_MGR-1:0] hold_i,            // start no grant to manager m
     // Granted request towards the subordinate port
     output wire                         gnt_valid_o,       // a request is granted
     input  wire                         gnt_ready_i,       // the granted request is taken
@@ -93,9 +95,23 @@ module hk_sub_arb #(
     end
   endgenerate
 
+  // Grant hold state (declared here: the hold mask exempts the grant already presented).
+  reg                  sarb_hold_d;
+  reg                  sarb_hold_q;
+  reg  [  NUM_MGR-1:0] sarb_hold_oh_d;
+  reg  [  NUM_MGR-1:0] sarb_hold_oh_q;
+  reg                  sarb_hold_lvl1_d;
+  reg                  sarb_hold_lvl1_q;
+
+  // Hold mask: a held manager's request takes part in no candidate case, except the grant
+  // already presented and not taken, which stays offered until its handshake. The mask is
+  // from registers only.
+  wire [  NUM_MGR-1:0] sarb_hold_pass = ~hold_i | (sarb_hold_oh_q & {NUM_MGR{sarb_hold_q}});
+  wire [  NUM_MGR-1:0] sarb_req = req_valid_i & sarb_hold_pass;
+
   // Request fields.
-  reg [NUM_MGR*8-1:0] sarb_len;  // AxLEN per manager
-  reg [NUM_MGR*4-1:0] sarb_qos;  // AxQOS per manager
+  reg  [NUM_MGR*8-1:0] sarb_len;  // AxLEN per manager
+  reg  [NUM_MGR*4-1:0] sarb_qos;  // AxQOS per manager
 
   always @(*) begin : p_fields
     integer m;
@@ -126,13 +142,6 @@ module hk_sub_arb #(
   wire                 sarb_take;  // grant handshake
   reg  [MGR_IDX_W-1:0] sarb_gnt_idx;
   reg  [PAYLOAD_W-1:0] sarb_payload;
-  // Grant hold: the grant offered and not taken, and its level.
-  reg                  sarb_hold_d;
-  reg                  sarb_hold_q;
-  reg  [  NUM_MGR-1:0] sarb_hold_oh_d;
-  reg  [  NUM_MGR-1:0] sarb_hold_oh_q;
-  reg                  sarb_hold_lvl1_d;
-  reg                  sarb_hold_lvl1_q;
 
   // First level: TDMA slot table.
   hk_arb_slot #(
@@ -147,7 +156,7 @@ module hk_sub_arb #(
       .table_i    (cfg_i[HK_ARB_CFG_TABLE_LSB+:ARB_SLOTS*HK_ARB_ENTRY_W]),
       .swap_req_i (swap_req_i),
       .swap_ack_o (swap_ack_o),
-      .req_valid_i(req_valid_i),
+      .req_valid_i(sarb_req),
       .req_len_i  (sarb_len),
       .hold_i     (sarb_hold_q),
       .gnt_take_i (sarb_take),
@@ -160,7 +169,7 @@ module hk_sub_arb #(
   hk_arb_prio #(
       .NUM_MGR(NUM_MGR)
   ) u_prio (
-      .req_valid_i(req_valid_i),
+      .req_valid_i(sarb_req),
       .req_qos_i  (sarb_qos),
       .qos_en_i   (cfg_i[HK_ARB_CFG_QOS_EN_BIT]),
       .top_o      (sarb_top)
@@ -181,10 +190,10 @@ module hk_sub_arb #(
   // Candidate selection. A held grant keeps its manager and level; otherwise a requesting slot
   // owner wins at the first level; otherwise the round-robin core picks among the continuing
   // sequence owner alone, or the highest-AxQOS requesters.
-  assign sarb_owner_req = req_valid_i & sarb_owner;
-  assign sarb_seq_cont  = sarb_seq & req_valid_i & sarb_top;
+  assign sarb_owner_req = sarb_req & sarb_owner;
+  assign sarb_seq_cont  = sarb_seq & sarb_req & sarb_top;
   assign sarb_lvl1      = sarb_hold_q ? sarb_hold_lvl1_q : (|sarb_owner_req);
-  assign sarb_lvl1_gnt  = sarb_hold_q ? (sarb_hold_oh_q & req_valid_i) : sarb_owner_req;
+  assign sarb_lvl1_gnt  = sarb_hold_q ? (sarb_hold_oh_q & sarb_req) : sarb_owner_req;
 
   // Round-robin pick over the highest-AxQOS requesters, in parallel with the other cases (a
   // held grant, the slot owner and a continuing sequence are one-hot and need no pick), so the
@@ -202,7 +211,7 @@ module hk_sub_arb #(
   // Second-level grant: held, continuing sequence, or the pick.
   always @(*) begin : p_lvl2_gnt
     if (sarb_hold_q) begin
-      sarb_lvl2_gnt = sarb_hold_oh_q & req_valid_i;
+      sarb_lvl2_gnt = sarb_hold_oh_q & sarb_req;
     end else if (|sarb_seq_cont) begin
       sarb_lvl2_gnt = sarb_seq_cont;
     end else begin
@@ -232,8 +241,8 @@ module hk_sub_arb #(
 
   assign sarb_gnt       = sarb_lvl1 ? sarb_lvl1_gnt : sarb_lvl2_gnt;
   // Every case grants a requester whenever one requests (requesters never withdraw), so the
-  // valid is the OR of the requests, off the candidate path.
-  assign sarb_gnt_valid = |req_valid_i;
+  // valid is the OR of the (unheld) requests, off the candidate path.
+  assign sarb_gnt_valid = |sarb_req;
   assign sarb_take      = sarb_gnt_valid && gnt_ready_i;
 
   // Grant hold, and its level, for the next cycle.

@@ -1,35 +1,38 @@
 // hk_fw: address firewall of one subordinate port, first unit of hk_sub_node.
-// Function: one checker per channel (hk_fw_check on AW, on AR) judges each request at its s_
-// handshake against the active table (regions of 4 KB pages, per-manager read/write masks,
-// AxPROT admission, default action; most restrictive wins). Allowed requests pass to m_;
-// a denied one is taken, never forwarded, and answered here with DECERR (hk_fw_resp): a write
-// after its W beats are drained, a read with AxLEN+1 beats, an atomic with data also its R
-// beats. Ordering: the channel of a denial takes no further request until the denial's last
-// response is taken, and the responses wait until every older transaction of their kind below
-// has responded, so per fabric ID the order is the issue order. Commit: a flop notes the first
-// cycle with commit_req_i high and no request waiting at either input; in the next cycle both
-// inputs take nothing, cfg_i is loaded and commit_ack_o pulses, so no verdict sees the change.
-// Latency: zero cycles on every channel for allowed traffic; fault events two cycles after the
-// denied handshake. Throughput: one request and one beat per cycle per channel while nothing
-// is denied (a commit's load cycle takes no request).
-// Handshakes: valid/ready streams; s_aw_ready_o / s_ar_ready_o do not depend on the verdict;
-// m_ valids are held until taken.
-// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..9 fabric managers; MGR_ID_W 1..16;
-// ADDR_W 16..44; DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 2..16;
-// OUT_MAX >= 1.
+// Function: an input register per request channel (hk_reg_slice, full), the node's only AW/AR
+// register above hk_sub_port; one checker per channel (hk_fw_check) judges the request at the
+// register output against the active table (regions of 4 KB pages, per-manager read/write
+// masks, AxPROT admission, default action; most restrictive wins; a 4 KB-crossing burst is
+// denied). Allowed requests pass to m_; a denied one leaves the register, is never forwarded,
+// and is answered here with DECERR (hk_fw_resp): a write after its W beats are drained, a read
+// with AxLEN+1 beats, an atomic with data also its R beats, each once its manager's older
+// transactions below have responded (per-manager counts). A denial holds only its manager:
+// hold_*_o[m] (registered) keeps this subordinate's arbiter from granting m while m has a
+// request in the input register or a denial in service, so nothing of m queues behind it.
+// Commit: the cycle after commit_req_i rises judges no request, loads cfg_i and pulses
+// commit_ack_o; a request already presented at m_ keeps its verdict.
+// Latency: one cycle on AW and AR (the input register); W, B, R zero; fault events two cycles
+// after the denied request's judgment.
+// Handshakes: valid/ready streams; s_aw_ready_o / s_ar_ready_o are the registers' own; m_
+// valids are held until taken; W passes only after its AW was forwarded.
+// Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NUM_MGR 1..9; MGR_ID_W 1..16; ADDR_W 16..44;
+// DATA_W a power of two 32..1024; USER_W 1..64; FW_REGIONS a power of two 2..16; MGR_OUT_MAX >= 1;
+// W_DEPTH >= 1; RESET_ALLOW 0 or 1.
 `default_nettype none
 
 module hk_fw #(
-    parameter integer FID_W      = 4,
-    parameter integer MGR_IDX_W  = 1,
-    parameter integer RID_W      = 2,
-    parameter integer NUM_MGR    = 2,
-    parameter integer MGR_ID_W   = 4,
-    parameter integer ADDR_W     = 32,
-    parameter integer DATA_W     = 64,
-    parameter integer USER_W     = 2,
-    parameter integer FW_REGIONS = 4,
-    parameter integer OUT_MAX    = 8
+    parameter integer FID_W       = 4,
+    parameter integer MGR_IDX_W   = 1,
+    parameter integer RID_W       = 2,
+    parameter integer NUM_MGR     = 2,
+    parameter integer MGR_ID_W    = 4,
+    parameter integer ADDR_W      = 32,
+    parameter integer DATA_W      = 64,
+    parameter integer USER_W      = 2,
+    parameter integer FW_REGIONS  = 4,
+    parameter integer MGR_OUT_MAX = 4,
+    parameter integer W_DEPTH     = 4,
+    parameter integer RESET_ALLOW = 1
 ) (
     // Clock and reset
     clk_i,
@@ -94,7 +97,10 @@ module hk_fw #(
     evt_aw_deny_o,
     evt_ar_deny_o,
     evt_aw_drain_o,
-    evt_ar_drain_o
+    evt_ar_drain_o,
+    // Hold masks to this subordinate's arbiters
+    hold_aw_o,
+    hold_ar_o
 );
 
   `include "hk_axi_defs.vh"
@@ -102,12 +108,12 @@ module hk_fw #(
   `include "hk_fw.vh"
 
   // Derived widths. Values from legal parameters, so that an illegal one reaches its check.
-  localparam integer CNT_W = $clog2(((OUT_MAX > 1) ? OUT_MAX : 1) + 1);
-  localparam [CNT_W-1:0] CNT_MAX = OUT_MAX[CNT_W-1:0];
+  // Per-manager counts: an atomic with read data counts twice (its B and its RLAST).
+  localparam integer CNT_W = $clog2(2 * ((MGR_OUT_MAX > 1) ? MGR_OUT_MAX : 1) + 1);
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] CNT_TWO = {{(CNT_W - 2) {1'b0}}, 2'b10};
   localparam integer FID_TBIT = RID_W;  // write-table bit of the fabric ID
   localparam integer FID_MGR_LSB = RID_W + 1;  // manager index field of the fabric ID
-  localparam integer REGION_IDX_W = (FW_REGIONS > 1) ? $clog2(FW_REGIONS) : 1;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -173,6 +179,9 @@ module hk_fw #(
   output wire evt_ar_deny_o;  // one cycle: a read was denied
   output wire evt_aw_drain_o;  // the AW channel is held for a denial
   output wire evt_ar_drain_o;  // the AR channel is held for a denial
+  // Hold masks
+  output wire [NUM_MGR-1:0] hold_aw_o;  // bit m: grant no AW of fabric manager m (registered)
+  output wire [NUM_MGR-1:0] hold_ar_o;  // bit m: grant no AR of fabric manager m (registered)
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -223,9 +232,21 @@ module hk_fw #(
         $finish;
       end
     end
-    if (OUT_MAX < 1) begin : g_err_out_max
+    if (MGR_OUT_MAX < 1) begin : g_err_out_max
       initial begin
-        $display("ERROR: hk_fw: OUT_MAX = %0d must be >= 1", OUT_MAX);
+        $display("ERROR: hk_fw: MGR_OUT_MAX = %0d must be >= 1", MGR_OUT_MAX);
+        $finish;
+      end
+    end
+    if (W_DEPTH < 1) begin : g_err_w_depth
+      initial begin
+        $display("ERROR: hk_fw: W_DEPTH = %0d must be >= 1", W_DEPTH);
+        $finish;
+      end
+    end
+    if ((RESET_ALLOW != 0) && (RESET_ALLOW != 1)) begin : g_err_reset_allow
+      initial begin
+        $display("ERROR: hk_fw: RESET_ALLOW = %0d must be 0 or 1", RESET_ALLOW);
         $finish;
       end
     end
@@ -233,50 +254,42 @@ module hk_fw #(
 
   // ---------------------------------------------------------------------------------------
   // Active table. The enables and the default action are reset (every region disabled, the
-  // default allow); the other fields are loaded at a commit and unused while disabled.
+  // default action RESET_ALLOW); the other fields are loaded at a commit and unused while
+  // disabled.
   // ---------------------------------------------------------------------------------------
   localparam integer FLD_W = HK_FW_ENT_W - 1;  // region fields other than the enable
   localparam integer ELSB = HK_FW_CFG_REGION_LSB;  // first region entry in the table
-  reg                         fw_def_q;
-  reg  [      FW_REGIONS-1:0] fw_en_q;
-  reg  [FW_REGIONS*FLD_W-1:0] fw_fld_q;
-  reg  [     HK_FW_CFG_W-1:0] fw_tbl;
-  wire                        fw_aw_wait;
-  wire                        fw_ar_wait;
-  wire                        fw_cmt_d;
-  reg                         fw_cmt_q;  // the table is loaded at the end of this cycle
+  localparam [0:0] DEF_RESET = (RESET_ALLOW != 0) ? 1'b1 : 1'b0;
+  reg                        fw_def_q;
+  reg [      FW_REGIONS-1:0] fw_en_q;
+  reg [FW_REGIONS*FLD_W-1:0] fw_fld_q;
+  reg [     HK_FW_CFG_W-1:0] fw_tbl;
+  reg                        fw_cmt_q;  // commit point: the table is loaded at its end
 
-  // A request waiting at an input keeps the table it is being judged by. The decision is
-  // registered: the waiting flags come through the arbiter's grant and the subordinate's ready,
-  // and the load enable fans out to the whole table and to the register block's status. In
-  // the load cycle both inputs take nothing.
-  assign fw_cmt_d = commit_req_i && !fw_aw_wait && !fw_ar_wait && !fw_cmt_q;
+  // The commit point is the cycle after the first cycle with commit_req_i high; in it no
+  // request is judged (a request already presented at m_ keeps its verdict), so no verdict sees
+  // the change. The flop cuts the load enable, which fans out to the whole table and to the
+  // register block's status, from the register bus.
   assign commit_ack_o = fw_cmt_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_cmt_q <= 1'b0;
-    end else begin
-      fw_cmt_q <= fw_cmt_d;
-    end
-  end
 
   reg [FW_REGIONS-1:0] fw_en_d;
 
   always @(*) begin : p_tbl_en
     integer r;
     for (r = 0; r < FW_REGIONS; r = r + 1) begin
-      fw_en_d[r] = commit_ack_o ? cfg_i[ELSB+r*HK_FW_ENT_W+HK_FW_ENT_EN_BIT] : fw_en_q[r];
+      fw_en_d[r] = fw_cmt_q ? cfg_i[ELSB+r*HK_FW_ENT_W+HK_FW_ENT_EN_BIT] : fw_en_q[r];
     end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fw_def_q <= 1'b1;
+      fw_cmt_q <= 1'b0;
+      fw_def_q <= DEF_RESET;
       fw_en_q  <= {FW_REGIONS{1'b0}};
     end else begin
-      fw_en_q <= fw_en_d;
-      if (commit_ack_o) begin
+      fw_cmt_q <= commit_req_i && !fw_cmt_q;
+      fw_en_q  <= fw_en_d;
+      if (fw_cmt_q) begin
         fw_def_q <= cfg_i[HK_FW_CFG_DEFAULT_BIT];
       end
     end
@@ -284,7 +297,7 @@ module hk_fw #(
 
   always @(posedge clk_i) begin : p_tbl_fld
     integer r;
-    if (commit_ack_o) begin
+    if (fw_cmt_q) begin
       for (r = 0; r < FW_REGIONS; r = r + 1) begin
         fw_fld_q[r*FLD_W+:FLD_W] <= cfg_i[ELSB+r*HK_FW_ENT_W+HK_FW_ENT_ADM_LSB+:FLD_W];
       end
@@ -302,17 +315,67 @@ module hk_fw #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Checkers.
+  // Input registers: the arbiter's grant ends here; the verdict is judged on their outputs.
   // ---------------------------------------------------------------------------------------
-  wire [ADDR_W-1:0] fw_aw_addr = s_aw_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
-  wire [HK_ATOP_W-1:0] fw_aw_atop = s_aw_payload_i[HK_AX_ATOP_LSB+:HK_ATOP_W];
+  wire               fw_aw_v;  // a request at the AW register's output
+  wire               fw_aw_take;  // it leaves the register (forwarded or denied)
+  wire [  FID_W-1:0] fw_aw_id;
+  wire [HK_AX_W-1:0] fw_aw_pl;
+  wire               fw_ar_v;
+  wire               fw_ar_take;
+  wire [  FID_W-1:0] fw_ar_id;
+  wire [HK_AX_W-1:0] fw_ar_pl;
+
+  hk_reg_slice #(
+      .W   (FID_W + HK_AX_W),
+      .MODE(HK_SLICE_FULL)
+  ) u_aw_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_aw_valid_i),
+      .in_ready_o (s_aw_ready_o),
+      .in_data_i  ({s_aw_id_i, s_aw_payload_i}),
+      .out_valid_o(fw_aw_v),
+      .out_ready_i(fw_aw_take),
+      .out_data_o ({fw_aw_id, fw_aw_pl})
+  );
+
+  hk_reg_slice #(
+      .W   (FID_W + HK_AX_W),
+      .MODE(HK_SLICE_FULL)
+  ) u_ar_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_ar_valid_i),
+      .in_ready_o (s_ar_ready_o),
+      .in_data_i  ({s_ar_id_i, s_ar_payload_i}),
+      .out_valid_o(fw_ar_v),
+      .out_ready_i(fw_ar_take),
+      .out_data_o ({fw_ar_id, fw_ar_pl})
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Checkers and the 4 KB check, on the registers' outputs.
+  // ---------------------------------------------------------------------------------------
+  wire [    ADDR_W-1:0] fw_aw_addr = fw_aw_pl[HK_AX_ADDR_LSB+:ADDR_W];
+  wire [ HK_ATOP_W-1:0] fw_aw_atop = fw_aw_pl[HK_AX_ATOP_LSB+:HK_ATOP_W];
+  wire [  HK_LEN_W-1:0] fw_aw_len = fw_aw_pl[HK_AX_LEN_LSB+:HK_LEN_W];
+  wire [ MGR_IDX_W-1:0] fw_aw_mgr = fw_aw_id[FID_MGR_LSB+:MGR_IDX_W];
   // An atomic that returns data (AtomicLoad, AtomicSwap, AtomicCompare) also reads.
-  wire fw_aw_rdata = fw_aw_atop[HK_ATOP_W-1];
-  wire [ADDR_W-1:0] fw_ar_addr = s_ar_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
-  wire fw_aw_allow;
-  wire fw_ar_allow;
-  wire [FW_REGIONS-1:0] fw_aw_deny_vec;
-  wire [FW_REGIONS-1:0] fw_ar_deny_vec;
+  wire                  fw_aw_rdata = fw_aw_atop[HK_ATOP_W-1];
+  wire [    ADDR_W-1:0] fw_ar_addr = fw_ar_pl[HK_AX_ADDR_LSB+:ADDR_W];
+  wire [  HK_LEN_W-1:0] fw_ar_len = fw_ar_pl[HK_AX_LEN_LSB+:HK_LEN_W];
+  wire [ MGR_IDX_W-1:0] fw_ar_mgr = fw_ar_id[FID_MGR_LSB+:MGR_IDX_W];
+  wire                  fw_aw_tbl_allow;
+  wire                  fw_ar_tbl_allow;
+  wire [FW_REGIONS-1:0] fw_aw_dvec;
+  wire [FW_REGIONS-1:0] fw_ar_dvec;
+  wire [FW_REGIONS-1:0] fw_aw_mfail;
+  wire [FW_REGIONS-1:0] fw_ar_mfail;
+  wire [FW_REGIONS-1:0] fw_aw_sfail;
+  wire [FW_REGIONS-1:0] fw_ar_sfail;
+  wire [FW_REGIONS-1:0] fw_aw_pfail;
+  wire [FW_REGIONS-1:0] fw_ar_pfail;
 
   hk_fw_check #(
       .NUM_MGR   (NUM_MGR),
@@ -323,12 +386,15 @@ module hk_fw #(
   ) u_aw_check (
       .table_i  (fw_tbl),
       .page_i   (fw_aw_addr[ADDR_W-1:HK_FW_PAGE_LSB]),
-      .mgr_i    (s_aw_id_i[FID_MGR_LSB+:MGR_IDX_W]),
-      .prot_i   (s_aw_payload_i[HK_AX_PROT_LSB+:HK_PROT_W]),
+      .mgr_i    (fw_aw_mgr),
+      .prot_i   (fw_aw_pl[HK_AX_PROT_LSB+:HK_PROT_W]),
       .need_rd_i(fw_aw_rdata),
       .need_wr_i(1'b1),
-      .allow_o  (fw_aw_allow),
-      .deny_o   (fw_aw_deny_vec)
+      .allow_o  (fw_aw_tbl_allow),
+      .deny_o   (fw_aw_dvec),
+      .mfail_o  (fw_aw_mfail),
+      .sfail_o  (fw_aw_sfail),
+      .pfail_o  (fw_aw_pfail)
   );
 
   hk_fw_check #(
@@ -340,199 +406,333 @@ module hk_fw #(
   ) u_ar_check (
       .table_i  (fw_tbl),
       .page_i   (fw_ar_addr[ADDR_W-1:HK_FW_PAGE_LSB]),
-      .mgr_i    (s_ar_id_i[FID_MGR_LSB+:MGR_IDX_W]),
-      .prot_i   (s_ar_payload_i[HK_AX_PROT_LSB+:HK_PROT_W]),
+      .mgr_i    (fw_ar_mgr),
+      .prot_i   (fw_ar_pl[HK_AX_PROT_LSB+:HK_PROT_W]),
       .need_rd_i(1'b1),
       .need_wr_i(1'b0),
-      .allow_o  (fw_ar_allow),
-      .deny_o   (fw_ar_deny_vec)
+      .allow_o  (fw_ar_tbl_allow),
+      .deny_o   (fw_ar_dvec),
+      .mfail_o  (fw_ar_mfail),
+      .sfail_o  (fw_ar_sfail),
+      .pfail_o  (fw_ar_pfail)
   );
 
+  // An INCR burst crosses a 4 KB boundary when its aligned start in the page plus its bytes
+  // passes the page's end; WRAP and FIXED bursts stay inside their page.
+  function fw_cross4k;
+    input [11:0] addr;  // AxADDR[11:0]
+    input [HK_LEN_W-1:0] len;
+    input [HK_SIZE_W-1:0] size;
+    input [HK_BURST_W-1:0] burst;
+    reg [11:0] lo;
+    reg [16:0] bytes;
+    reg [16:0] last;
+    begin
+      lo = addr & ~((12'd1 << size) - 12'd1);
+      bytes = ({9'd0, len} + 17'd1) << size;
+      last = {5'd0, lo} + bytes;
+      fw_cross4k = (burst == HK_BURST_INCR) && (last > 17'd4096);
+    end
+  endfunction
+
+  wire fw_aw_cross = fw_cross4k(
+      fw_aw_addr[11:0],
+      fw_aw_len,
+      fw_aw_pl[HK_AX_SIZE_LSB+:HK_SIZE_W],
+      fw_aw_pl[HK_AX_BURST_LSB+:HK_BURST_W]
+  );
+  wire fw_ar_cross = fw_cross4k(
+      fw_ar_addr[11:0],
+      fw_ar_len,
+      fw_ar_pl[HK_AX_SIZE_LSB+:HK_SIZE_W],
+      fw_ar_pl[HK_AX_BURST_LSB+:HK_BURST_W]
+  );
+  wire fw_aw_allow = fw_aw_tbl_allow && !fw_aw_cross;
+  wire fw_ar_allow = fw_ar_tbl_allow && !fw_ar_cross;
+
   // ---------------------------------------------------------------------------------------
-  // Counters of what is in flight below, and the denial state.
+  // Judgment. go: registered conditions only (not the commit point; on AW room in the
+  // W-order FIFO). A request presented at m_ and not taken stays presented (presented flag),
+  // whatever the table; a denied request leaves the register in its judgment cycle (its
+  // manager has no other denial of this channel in service: the hold admits none).
   // ---------------------------------------------------------------------------------------
-  reg [CNT_W-1:0] fw_wr_out_d;  // writes forwarded, B not yet returned
-  reg [CNT_W-1:0] fw_wr_out_q;
-  reg [CNT_W-1:0] fw_rd_out_d;  // reads forwarded, RLAST not yet returned
-  reg [CNT_W-1:0] fw_rd_out_q;
-  reg [CNT_W-1:0] fw_atr_out_d;  // atomics with data forwarded, RLAST not yet returned
-  reg [CNT_W-1:0] fw_atr_out_q;
-  reg [CNT_W-1:0] fw_w_alw_d;  // forwarded AWs whose WLAST has not passed
-  reg [CNT_W-1:0] fw_w_alw_q;
-  reg fw_dw_w_pend_d;  // the denied write's W beats are still to be drained
-  reg fw_dw_w_pend_q;
-  reg fw_dw_b_pend_d;  // the denied write's B is still to be sent
-  reg fw_dw_b_pend_q;
-  reg fw_dw_r_pend_d;  // the denied atomic's R beats are still to be sent
-  reg fw_dw_r_pend_q;
-  reg fw_dr_pend_d;  // the denied read's R beats are still to be sent
-  reg fw_dr_pend_q;
-  reg [FID_W-1:0] fw_dw_fid_q;
-  reg [HK_LEN_W-1:0] fw_dw_rlen_q;
-  reg [FID_W-1:0] fw_dr_fid_q;
-  reg [HK_LEN_W-1:0] fw_dr_len_q;
+  wire fw_wq_room;
+  reg fw_aw_pres_q;
+  reg fw_ar_pres_q;
+  wire fw_aw_go = !fw_cmt_q && fw_wq_room;
+  wire fw_ar_go = !fw_cmt_q;
+  wire fw_aw_judge = fw_aw_v && !fw_aw_pres_q && fw_aw_go;
+  wire fw_ar_judge = fw_ar_v && !fw_ar_pres_q && fw_ar_go;
+  wire fw_aw_deny = fw_aw_judge && !fw_aw_allow;
+  wire fw_ar_deny = fw_ar_judge && !fw_ar_allow;
 
-  wire fw_wr_zero = (fw_wr_out_q == {CNT_W{1'b0}});
-  wire fw_rd_zero = (fw_rd_out_q == {CNT_W{1'b0}});
-  wire fw_atr_zero = (fw_atr_out_q == {CNT_W{1'b0}});
-  wire fw_w_alw_zero = (fw_w_alw_q == {CNT_W{1'b0}});
-  wire fw_aw_hold = fw_dw_w_pend_q || fw_dw_b_pend_q || fw_dw_r_pend_q;
+  assign m_aw_valid_o = fw_aw_v && (fw_aw_pres_q || (fw_aw_judge && fw_aw_allow));
+  assign m_aw_id_o = fw_aw_id;
+  assign m_aw_payload_o = fw_aw_pl;
+  assign m_ar_valid_o = fw_ar_v && (fw_ar_pres_q || (fw_ar_judge && fw_ar_allow));
+  assign m_ar_id_o = fw_ar_id;
+  assign m_ar_payload_o = fw_ar_pl;
 
-  // go: registered conditions only (no denial being served, room in the counters, no table
-  // load in this cycle).
-  wire fw_aw_go = !fw_aw_hold && (fw_wr_out_q != CNT_MAX) && (fw_atr_out_q != CNT_MAX) &&
-      (fw_w_alw_q != CNT_MAX) && !fw_cmt_q;
-  wire fw_ar_go = !fw_dr_pend_q && (fw_rd_out_q != CNT_MAX) && !fw_cmt_q;
+  wire fw_aw_fwd = m_aw_valid_o && m_aw_ready_i;
+  wire fw_ar_fwd = m_ar_valid_o && m_ar_ready_i;
+  assign fw_aw_take = fw_aw_fwd || fw_aw_deny;
+  assign fw_ar_take = fw_ar_fwd || fw_ar_deny;
 
-  assign s_aw_ready_o = m_aw_ready_i && fw_aw_go;
-  assign m_aw_valid_o = s_aw_valid_i && fw_aw_allow && fw_aw_go;
-  assign m_aw_id_o = s_aw_id_i;
-  assign m_aw_payload_o = s_aw_payload_i;
-  assign s_ar_ready_o = m_ar_ready_i && fw_ar_go;
-  assign m_ar_valid_o = s_ar_valid_i && fw_ar_allow && fw_ar_go;
-  assign m_ar_id_o = s_ar_id_i;
-  assign m_ar_payload_o = s_ar_payload_i;
+  // ---------------------------------------------------------------------------------------
+  // W order: one entry per AW that leaves the register (drain or pass, manager), in the
+  // order of the W bursts at s_w. W passes only with its entry at the head, so never before
+  // its AW was forwarded.
+  // ---------------------------------------------------------------------------------------
+  localparam integer WQ_W = 1 + MGR_IDX_W;
+  localparam integer WQ_CNT_W = $clog2(W_DEPTH + 1);
+  wire                 fw_wq_v;
+  wire                 fw_wq_drain;
+  wire [MGR_IDX_W-1:0] fw_wq_mgr;
+  wire                 fw_wq_pop;
+  // Fill level: not needed (room and head come from the flags).
+  (* unused *)
+  wire [ WQ_CNT_W-1:0] fw_unused_wq_count;
 
-  assign fw_aw_wait = s_aw_valid_i && !s_aw_ready_o;
-  assign fw_ar_wait = s_ar_valid_i && !s_ar_ready_o;
+  hk_fifo_sync #(
+      .W    (WQ_W),
+      .DEPTH(W_DEPTH)
+  ) u_w_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fw_aw_take),
+      .in_ready_o (fw_wq_room),
+      .in_data_i  ({fw_aw_deny, fw_aw_mgr}),
+      .out_valid_o(fw_wq_v),
+      .out_ready_i(fw_wq_pop),
+      .out_data_o ({fw_wq_drain, fw_wq_mgr}),
+      .count_o    (fw_unused_wq_count)
+  );
 
-  wire fw_aw_hs = s_aw_valid_i && s_aw_ready_o;
-  wire fw_aw_fwd = fw_aw_hs && fw_aw_allow;
-  wire fw_aw_deny = fw_aw_hs && !fw_aw_allow;
-  wire fw_ar_hs = s_ar_valid_i && s_ar_ready_o;
-  wire fw_ar_fwd = fw_ar_hs && fw_ar_allow;
-  wire fw_ar_deny = fw_ar_hs && !fw_ar_allow;
-
-  // W: beats belong to the denied write once every forwarded AW has had its WLAST (the denied
-  // AW is the youngest one taken: the channel is held after it).
-  wire fw_w_drain = fw_w_alw_zero && fw_dw_w_pend_q;
-  wire fw_w_hs = s_w_valid_i && s_w_ready_o;
   wire fw_w_last = s_w_payload_i[HK_W_LAST_LSB];
-
-  assign s_w_ready_o   = fw_w_drain ? 1'b1 : m_w_ready_i;
-  assign m_w_valid_o   = s_w_valid_i && !fw_w_drain;
+  assign s_w_ready_o   = fw_wq_v && (fw_wq_drain || m_w_ready_i);
+  assign m_w_valid_o   = s_w_valid_i && fw_wq_v && !fw_wq_drain;
   assign m_w_payload_o = s_w_payload_i;
+  assign fw_wq_pop     = s_w_valid_i && s_w_ready_o && fw_w_last;
+  wire fw_w_drain_last = fw_wq_pop && fw_wq_drain;
 
-  // Response side (hk_fw_resp below).
-  wire fw_b_req = fw_dw_b_pend_q && !fw_dw_w_pend_q && fw_wr_zero;
-  wire fw_r_ar_req = fw_dr_pend_q && fw_rd_zero;
-  wire fw_r_aw_req = fw_dw_r_pend_q && !fw_dw_w_pend_q && fw_atr_zero;
-  wire fw_b_done;
-  wire fw_r_ar_done;
-  wire fw_r_aw_done;
+  // ---------------------------------------------------------------------------------------
+  // Per fabric manager: in-flight counts below, denial state, register occupancy, holds.
+  // ---------------------------------------------------------------------------------------
   wire fw_m_b_hs = m_b_valid_i && m_b_ready_o;
   wire fw_m_r_last_hs = m_r_valid_i && m_r_ready_o && m_r_payload_i[HK_R_LAST_LSB];
+  wire [MGR_IDX_W-1:0] fw_b_mgr = m_b_id_i[FID_MGR_LSB+:MGR_IDX_W];
+  wire [MGR_IDX_W-1:0] fw_r_mgr = m_r_id_i[FID_MGR_LSB+:MGR_IDX_W];
+  wire [MGR_IDX_W-1:0] fw_s_aw_mgr = s_aw_id_i[FID_MGR_LSB+:MGR_IDX_W];
+  wire [MGR_IDX_W-1:0] fw_s_ar_mgr = s_ar_id_i[FID_MGR_LSB+:MGR_IDX_W];
+  wire fw_s_aw_hs = s_aw_valid_i && s_aw_ready_o;
+  wire fw_s_ar_hs = s_ar_valid_i && s_ar_ready_o;
+  // The denied write's R beats: AtomicLoad and AtomicSwap AWLEN+1, AtomicCompare
+  // max(1, (AWLEN+1)/2) (AWLEN >> 1 as a length).
+  wire [HK_LEN_W-1:0] fw_aw_rlen = (fw_aw_atop == HK_ATOP_COMPARE) ? (fw_aw_len >> 1) : fw_aw_len;
+  wire [NUM_MGR-1:0] fw_b_due;
+  wire [NUM_MGR-1:0] fw_b_done;
+  wire [2*NUM_MGR-1:0] fw_r_due;
+  wire [2*NUM_MGR-1:0] fw_r_done;
+  wire [NUM_MGR*RID_W-1:0] fw_b_rid;
+  wire [2*NUM_MGR*RID_W-1:0] fw_r_rid;
+  wire [2*NUM_MGR*HK_LEN_W-1:0] fw_r_len;
+  wire [NUM_MGR-1:0] fw_aw_busy;  // a write denial of m is in service
+  wire [NUM_MGR-1:0] fw_ar_busy;  // a read denial of m is in service
 
-  // Counters: a response without a request in flight (a fault below) does not wrap them.
-  always @(*) begin
-    fw_wr_out_d = fw_wr_out_q;
-    if (fw_aw_fwd && !(fw_m_b_hs && !fw_wr_zero)) begin
-      fw_wr_out_d = fw_wr_out_q + CNT_ONE;
-    end else if (!fw_aw_fwd && fw_m_b_hs && !fw_wr_zero) begin
-      fw_wr_out_d = fw_wr_out_q - CNT_ONE;
+  genvar gm;
+  generate
+    for (gm = 0; gm < NUM_MGR; gm = gm + 1) begin : g_mgr
+      wire is_aw = (fw_aw_mgr == gm);
+      wire is_ar = (fw_ar_mgr == gm);
+      wire is_b = (fw_b_mgr == gm);
+      wire is_r = (fw_r_mgr == gm);
+      // Writes of m forwarded and not responded: one per B, and one more per atomic with read
+      // data until its RLAST (write-table bit 1).
+      reg [CNT_W-1:0] wr_out_d;
+      reg [CNT_W-1:0] wr_out_q;
+      reg [CNT_W-1:0] rd_out_d;  // reads of m forwarded, RLAST not yet returned
+      reg [CNT_W-1:0] rd_out_q;
+      wire wr_zero = (wr_out_q == {CNT_W{1'b0}});
+      wire rd_zero = (rd_out_q == {CNT_W{1'b0}});
+      wire wr_inc = fw_aw_fwd && is_aw;
+      wire wr_dec_b = fw_m_b_hs && is_b;
+      wire wr_dec_r = fw_m_r_last_hs && is_r && m_r_id_i[FID_TBIT];
+      wire rd_inc = fw_ar_fwd && is_ar;
+      wire rd_dec = fw_m_r_last_hs && is_r && !m_r_id_i[FID_TBIT] && !rd_zero;
+      // Denial state.
+      reg dw_w_d;  // the denied write's W beats are still to be drained
+      reg dw_w_q;
+      reg dw_b_d;  // its B is still to be sent
+      reg dw_b_q;
+      reg dw_r_d;  // its R beats (atomic with data) are still to be sent
+      reg dw_r_q;
+      reg dr_d;  // the denied read's R beats are still to be sent
+      reg dr_q;
+      reg [RID_W-1:0] dw_rid_q;
+      reg [HK_LEN_W-1:0] dw_rlen_q;
+      reg [RID_W-1:0] dr_rid_q;
+      reg [HK_LEN_W-1:0] dr_len_q;
+      // Register occupancy: m has a request in the input register (at most one: the hold).
+      reg aw_in_d;
+      reg aw_in_q;
+      reg ar_in_d;
+      reg ar_in_q;
+      reg hold_aw_q;
+      reg hold_ar_q;
+
+      // A response without a transaction in flight (a fault below) does not wrap the count.
+      always @(*) begin : p_wr_out
+        reg [CNT_W-1:0] up;
+        reg [CNT_W-1:0] down;
+        up = wr_out_q;
+        if (wr_inc) begin
+          up = wr_out_q + (fw_aw_rdata ? CNT_TWO : CNT_ONE);
+        end
+        down = (wr_dec_b && wr_dec_r) ? CNT_TWO : ((wr_dec_b || wr_dec_r) ? CNT_ONE : {CNT_W{1'b0}});
+        wr_out_d = (up >= down) ? (up - down) : {CNT_W{1'b0}};
+      end
+
+      always @(*) begin
+        rd_out_d = rd_out_q;
+        if (rd_inc && !rd_dec) begin
+          rd_out_d = rd_out_q + CNT_ONE;
+        end else if (!rd_inc && rd_dec) begin
+          rd_out_d = rd_out_q - CNT_ONE;
+        end
+      end
+
+
+      // Denial flags: set in the judgment cycle, cleared by the last step of each response.
+      always @(*) begin
+        dw_w_d = dw_w_q;
+        dw_b_d = dw_b_q;
+        dw_r_d = dw_r_q;
+        if (fw_aw_deny && is_aw) begin
+          dw_w_d = 1'b1;
+          dw_b_d = 1'b1;
+          dw_r_d = fw_aw_rdata;
+        end else begin
+          if (fw_w_drain_last && (fw_wq_mgr == gm)) begin
+            dw_w_d = 1'b0;
+          end
+          if (fw_b_done[gm]) begin
+            dw_b_d = 1'b0;
+          end
+          if (fw_r_done[2*gm+1]) begin
+            dw_r_d = 1'b0;
+          end
+        end
+      end
+
+      always @(*) begin
+        dr_d = dr_q;
+        if (fw_ar_deny && is_ar) begin
+          dr_d = 1'b1;
+        end else if (fw_r_done[2*gm]) begin
+          dr_d = 1'b0;
+        end
+      end
+
+      always @(*) begin
+        aw_in_d = aw_in_q;
+        if (fw_s_aw_hs && (fw_s_aw_mgr == gm)) begin
+          aw_in_d = 1'b1;
+        end else if (fw_aw_take && is_aw) begin
+          aw_in_d = 1'b0;
+        end
+        ar_in_d = ar_in_q;
+        if (fw_s_ar_hs && (fw_s_ar_mgr == gm)) begin
+          ar_in_d = 1'b1;
+        end else if (fw_ar_take && is_ar) begin
+          ar_in_d = 1'b0;
+        end
+      end
+
+      always @(posedge clk_i) begin
+        if (fw_aw_deny && is_aw) begin
+          dw_rid_q  <= fw_aw_id[0+:RID_W];
+          dw_rlen_q <= fw_aw_rlen;
+        end
+        if (fw_ar_deny && is_ar) begin
+          dr_rid_q <= fw_ar_id[0+:RID_W];
+          dr_len_q <= fw_ar_len;
+        end
+      end
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wr_out_q  <= {CNT_W{1'b0}};
+          rd_out_q  <= {CNT_W{1'b0}};
+          dw_w_q    <= 1'b0;
+          dw_b_q    <= 1'b0;
+          dw_r_q    <= 1'b0;
+          dr_q      <= 1'b0;
+          aw_in_q   <= 1'b0;
+          ar_in_q   <= 1'b0;
+          hold_aw_q <= 1'b0;
+          hold_ar_q <= 1'b0;
+        end else begin
+          wr_out_q  <= wr_out_d;
+          rd_out_q  <= rd_out_d;
+          dw_w_q    <= dw_w_d;
+          dw_b_q    <= dw_b_d;
+          dw_r_q    <= dw_r_d;
+          dr_q      <= dr_d;
+          aw_in_q   <= aw_in_d;
+          ar_in_q   <= ar_in_d;
+          hold_aw_q <= aw_in_d || dw_w_d || dw_b_d || dw_r_d;
+          hold_ar_q <= ar_in_d || dr_d;
+        end
+      end
+
+      // Responses are due once the older transactions of m below have responded.
+      assign fw_b_due[gm] = dw_b_q && !dw_w_q && wr_zero;
+      assign fw_r_due[2*gm] = dr_q && rd_zero;
+      assign fw_r_due[2*gm+1] = dw_r_q && !dw_w_q && wr_zero;
+      assign fw_b_rid[gm*RID_W+:RID_W] = dw_rid_q;
+      assign fw_r_rid[2*gm*RID_W+:RID_W] = dr_rid_q;
+      assign fw_r_rid[(2*gm+1)*RID_W+:RID_W] = dw_rid_q;
+      assign fw_r_len[2*gm*HK_LEN_W+:HK_LEN_W] = dr_len_q;
+      assign fw_r_len[(2*gm+1)*HK_LEN_W+:HK_LEN_W] = dw_rlen_q;
+      assign fw_aw_busy[gm] = dw_w_q || dw_b_q || dw_r_q;
+      assign fw_ar_busy[gm] = dr_q;
+      assign hold_aw_o[gm] = hold_aw_q;
+      assign hold_ar_o[gm] = hold_ar_q;
     end
-  end
+  endgenerate
 
-  wire fw_rd_dec = fw_m_r_last_hs && !m_r_id_i[FID_TBIT] && !fw_rd_zero;
-
-  always @(*) begin
-    fw_rd_out_d = fw_rd_out_q;
-    if (fw_ar_fwd && !fw_rd_dec) begin
-      fw_rd_out_d = fw_rd_out_q + CNT_ONE;
-    end else if (!fw_ar_fwd && fw_rd_dec) begin
-      fw_rd_out_d = fw_rd_out_q - CNT_ONE;
-    end
-  end
-
-  wire fw_atr_inc = fw_aw_fwd && fw_aw_rdata;
-  wire fw_atr_dec = fw_m_r_last_hs && m_r_id_i[FID_TBIT] && !fw_atr_zero;
-
-  always @(*) begin
-    fw_atr_out_d = fw_atr_out_q;
-    if (fw_atr_inc && !fw_atr_dec) begin
-      fw_atr_out_d = fw_atr_out_q + CNT_ONE;
-    end else if (!fw_atr_inc && fw_atr_dec) begin
-      fw_atr_out_d = fw_atr_out_q - CNT_ONE;
-    end
-  end
-
-  wire fw_w_alw_dec = fw_w_hs && fw_w_last && !fw_w_drain && !fw_w_alw_zero;
-
-  always @(*) begin
-    fw_w_alw_d = fw_w_alw_q;
-    if (fw_aw_fwd && !fw_w_alw_dec) begin
-      fw_w_alw_d = fw_w_alw_q + CNT_ONE;
-    end else if (!fw_aw_fwd && fw_w_alw_dec) begin
-      fw_w_alw_d = fw_w_alw_q - CNT_ONE;
-    end
-  end
-
-  // Denial flags: set at the denied handshake, cleared by the last step of each response.
-  always @(*) begin
-    fw_dw_w_pend_d = fw_dw_w_pend_q;
-    fw_dw_b_pend_d = fw_dw_b_pend_q;
-    fw_dw_r_pend_d = fw_dw_r_pend_q;
-    if (fw_aw_deny) begin
-      fw_dw_w_pend_d = 1'b1;
-      fw_dw_b_pend_d = 1'b1;
-      fw_dw_r_pend_d = fw_aw_rdata;
+  // ---------------------------------------------------------------------------------------
+  // Presented flags.
+  // ---------------------------------------------------------------------------------------
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_aw_pres_q <= 1'b0;
+      fw_ar_pres_q <= 1'b0;
     end else begin
-      if (fw_w_hs && fw_w_last && fw_w_drain) begin
-        fw_dw_w_pend_d = 1'b0;
-      end
-      if (fw_b_done) begin
-        fw_dw_b_pend_d = 1'b0;
-      end
-      if (fw_r_aw_done) begin
-        fw_dw_r_pend_d = 1'b0;
-      end
+      fw_aw_pres_q <= m_aw_valid_o && !m_aw_ready_i;
+      fw_ar_pres_q <= m_ar_valid_o && !m_ar_ready_i;
     end
   end
 
-  always @(*) begin
-    fw_dr_pend_d = fw_dr_pend_q;
-    if (fw_ar_deny) begin
-      fw_dr_pend_d = 1'b1;
-    end else if (fw_r_ar_done) begin
-      fw_dr_pend_d = 1'b0;
-    end
-  end
-
-  // The denied requests' IDs and R lengths: AtomicLoad and AtomicSwap return AWLEN+1 beats,
-  // AtomicCompare (AWLEN+1)/2, at least one (AWLEN >> 1 as a length).
-  wire [HK_LEN_W-1:0] fw_aw_len = s_aw_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
-
-  always @(posedge clk_i) begin
-    if (fw_aw_deny) begin
-      fw_dw_fid_q  <= s_aw_id_i;
-      fw_dw_rlen_q <= (fw_aw_atop == HK_ATOP_COMPARE) ? (fw_aw_len >> 1) : fw_aw_len;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (fw_ar_deny) begin
-      fw_dr_fid_q <= s_ar_id_i;
-      fw_dr_len_q <= s_ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
-    end
-  end
-
+  // ---------------------------------------------------------------------------------------
+  // Response merge.
+  // ---------------------------------------------------------------------------------------
   hk_fw_resp #(
-      .FID_W (FID_W),
-      .DATA_W(DATA_W)
+      .NUM_MGR  (NUM_MGR),
+      .MGR_IDX_W(MGR_IDX_W),
+      .RID_W    (RID_W),
+      .FID_W    (FID_W),
+      .DATA_W   (DATA_W)
   ) u_resp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .b_req_i      (fw_b_req),
-      .b_fid_i      (fw_dw_fid_q),
+      .b_due_i      (fw_b_due),
+      .b_rid_i      (fw_b_rid),
       .b_done_o     (fw_b_done),
-      .r_ar_req_i   (fw_r_ar_req),
-      .r_ar_fid_i   (fw_dr_fid_q),
-      .r_ar_len_i   (fw_dr_len_q),
-      .r_ar_done_o  (fw_r_ar_done),
-      .r_aw_req_i   (fw_r_aw_req),
-      .r_aw_fid_i   (fw_dw_fid_q),
-      .r_aw_len_i   (fw_dw_rlen_q),
-      .r_aw_done_o  (fw_r_aw_done),
+      .r_due_i      (fw_r_due),
+      .r_rid_i      (fw_r_rid),
+      .r_len_i      (fw_r_len),
+      .r_done_o     (fw_r_done),
       .s_b_valid_o  (s_b_valid_o),
       .s_b_ready_i  (s_b_ready_i),
       .s_b_id_o     (s_b_id_o),
@@ -552,128 +752,78 @@ module hk_fw #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Fault records: d1 registers the denied request and its deny vector, d2 the record with
-  // the cause and the lowest denying region (a priority encoder on the registered vector).
+  // Fault records (hk_fw_rec: two stages).
   // ---------------------------------------------------------------------------------------
-  reg fw_aw_v_d1_q;
-  reg fw_ar_v_d1_q;
-  reg fw_aw_v_d2_q;
-  reg fw_ar_v_d2_q;
-  reg [HK_FLT_SRC_W-1:0] fw_aw_rec_d1_q;
-  reg [HK_FLT_SRC_W-1:0] fw_ar_rec_d1_q;
-  reg [FW_REGIONS-1:0] fw_aw_dvec_d1_q;
-  reg [FW_REGIONS-1:0] fw_ar_dvec_d1_q;
-  reg [HK_FLT_SRC_W-1:0] fw_aw_rec_d2_q;
-  reg [HK_FLT_SRC_W-1:0] fw_ar_rec_d2_q;
   reg [HK_FLT_SRC_W-1:0] fw_aw_rec_s0;
   reg [HK_FLT_SRC_W-1:0] fw_ar_rec_s0;
 
-  // Request fields of a record; the cause and region are filled in d2.
+  // Request fields of a record; the cause, region, failed permission and protocol fault are
+  // filled in by hk_fw_rec.
   always @(*) begin
     fw_aw_rec_s0 = {HK_FLT_SRC_W{1'b0}};
     fw_aw_rec_s0[HK_FLT_ADDR_LSB+:ADDR_W] = fw_aw_addr;
     fw_aw_rec_s0[HK_FLT_LEN_LSB+:HK_LEN_W] = fw_aw_len;
-    fw_aw_rec_s0[HK_FLT_SIZE_LSB+:HK_SIZE_W] = s_aw_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W];
-    fw_aw_rec_s0[HK_FLT_PROT_LSB+:HK_PROT_W] = s_aw_payload_i[HK_AX_PROT_LSB+:HK_PROT_W];
-    fw_aw_rec_s0[HK_FLT_MID_LSB+:MGR_ID_W] = s_aw_payload_i[HK_AX_MID_LSB+:MGR_ID_W];
-    fw_aw_rec_s0[HK_FLT_MGR_LSB+:MGR_IDX_W] = s_aw_id_i[FID_MGR_LSB+:MGR_IDX_W];
+    fw_aw_rec_s0[HK_FLT_SIZE_LSB+:HK_SIZE_W] = fw_aw_pl[HK_AX_SIZE_LSB+:HK_SIZE_W];
+    fw_aw_rec_s0[HK_FLT_PROT_LSB+:HK_PROT_W] = fw_aw_pl[HK_AX_PROT_LSB+:HK_PROT_W];
+    fw_aw_rec_s0[HK_FLT_MID_LSB+:MGR_ID_W] = fw_aw_pl[HK_AX_MID_LSB+:MGR_ID_W];
+    fw_aw_rec_s0[HK_FLT_MGR_LSB+:MGR_IDX_W] = fw_aw_mgr;
+    fw_aw_rec_s0[HK_FLT_LOCK_LSB+:HK_LOCK_W] = fw_aw_pl[HK_AX_LOCK_LSB+:HK_LOCK_W];
+    fw_aw_rec_s0[HK_FLT_ATOP_LSB+:HK_ATOP_W] = fw_aw_atop;
   end
 
   always @(*) begin
     fw_ar_rec_s0 = {HK_FLT_SRC_W{1'b0}};
     fw_ar_rec_s0[HK_FLT_ADDR_LSB+:ADDR_W] = fw_ar_addr;
-    fw_ar_rec_s0[HK_FLT_LEN_LSB+:HK_LEN_W] = s_ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W];
-    fw_ar_rec_s0[HK_FLT_SIZE_LSB+:HK_SIZE_W] = s_ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W];
-    fw_ar_rec_s0[HK_FLT_PROT_LSB+:HK_PROT_W] = s_ar_payload_i[HK_AX_PROT_LSB+:HK_PROT_W];
-    fw_ar_rec_s0[HK_FLT_MID_LSB+:MGR_ID_W] = s_ar_payload_i[HK_AX_MID_LSB+:MGR_ID_W];
-    fw_ar_rec_s0[HK_FLT_MGR_LSB+:MGR_IDX_W] = s_ar_id_i[FID_MGR_LSB+:MGR_IDX_W];
+    fw_ar_rec_s0[HK_FLT_LEN_LSB+:HK_LEN_W] = fw_ar_len;
+    fw_ar_rec_s0[HK_FLT_SIZE_LSB+:HK_SIZE_W] = fw_ar_pl[HK_AX_SIZE_LSB+:HK_SIZE_W];
+    fw_ar_rec_s0[HK_FLT_PROT_LSB+:HK_PROT_W] = fw_ar_pl[HK_AX_PROT_LSB+:HK_PROT_W];
+    fw_ar_rec_s0[HK_FLT_MID_LSB+:MGR_ID_W] = fw_ar_pl[HK_AX_MID_LSB+:MGR_ID_W];
+    fw_ar_rec_s0[HK_FLT_MGR_LSB+:MGR_IDX_W] = fw_ar_mgr;
+    fw_ar_rec_s0[HK_FLT_LOCK_LSB+:HK_LOCK_W] = fw_ar_pl[HK_AX_LOCK_LSB+:HK_LOCK_W];
   end
 
-  always @(posedge clk_i) begin
-    if (fw_aw_deny) begin
-      fw_aw_rec_d1_q  <= fw_aw_rec_s0;
-      fw_aw_dvec_d1_q <= fw_aw_deny_vec;
-    end
-    if (fw_ar_deny) begin
-      fw_ar_rec_d1_q  <= fw_ar_rec_s0;
-      fw_ar_dvec_d1_q <= fw_ar_deny_vec;
-    end
-  end
+  hk_fw_rec #(
+      .NUM_MGR   (NUM_MGR),
+      .ADDR_W    (ADDR_W),
+      .MGR_ID_W  (MGR_ID_W),
+      .FW_REGIONS(FW_REGIONS)
+  ) u_aw_rec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .deny_i (fw_aw_deny),
+      .rec_i  (fw_aw_rec_s0),
+      .cross_i(fw_aw_cross),
+      .dvec_i (fw_aw_dvec),
+      .mfail_i(fw_aw_mfail),
+      .sfail_i(fw_aw_sfail),
+      .pfail_i(fw_aw_pfail),
+      .valid_o(flt_aw_valid_o),
+      .rec_o  (flt_aw_rec_o)
+  );
 
-  // Cause and lowest denying region of a registered deny vector.
-  function [HK_FLT_CAUSE_W+HK_FLT_IDX_W-1:0] fw_cause;
-    input [FW_REGIONS-1:0] dvec;
-    integer r;
-    reg found;
-    reg [HK_FLT_IDX_W-1:0] idx;
-    begin
-      found = 1'b0;
-      idx   = {HK_FLT_IDX_W{1'b0}};
-      for (r = FW_REGIONS - 1; r >= 0; r = r - 1) begin
-        if (dvec[r]) begin
-          found = 1'b1;
-          idx   = r[HK_FLT_IDX_W-1:0];
-        end
-      end
-      fw_cause = {idx, found ? HK_FLT_CAUSE_FW_REGION : HK_FLT_CAUSE_FW_NONE};
-    end
-  endfunction
+  hk_fw_rec #(
+      .NUM_MGR   (NUM_MGR),
+      .ADDR_W    (ADDR_W),
+      .MGR_ID_W  (MGR_ID_W),
+      .FW_REGIONS(FW_REGIONS)
+  ) u_ar_rec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .deny_i (fw_ar_deny),
+      .rec_i  (fw_ar_rec_s0),
+      .cross_i(fw_ar_cross),
+      .dvec_i (fw_ar_dvec),
+      .mfail_i(fw_ar_mfail),
+      .sfail_i(fw_ar_sfail),
+      .pfail_i(fw_ar_pfail),
+      .valid_o(flt_ar_valid_o),
+      .rec_o  (flt_ar_rec_o)
+  );
 
-  wire [HK_FLT_CAUSE_W+HK_FLT_IDX_W-1:0] fw_aw_cause_d1 = fw_cause(fw_aw_dvec_d1_q);
-  wire [HK_FLT_CAUSE_W+HK_FLT_IDX_W-1:0] fw_ar_cause_d1 = fw_cause(fw_ar_dvec_d1_q);
-
-  always @(posedge clk_i) begin
-    if (fw_aw_v_d1_q) begin
-      fw_aw_rec_d2_q <= fw_aw_rec_d1_q;
-      fw_aw_rec_d2_q[HK_FLT_CAUSE_LSB+:HK_FLT_CAUSE_W+HK_FLT_IDX_W] <= fw_aw_cause_d1;
-    end
-    if (fw_ar_v_d1_q) begin
-      fw_ar_rec_d2_q <= fw_ar_rec_d1_q;
-      fw_ar_rec_d2_q[HK_FLT_CAUSE_LSB+:HK_FLT_CAUSE_W+HK_FLT_IDX_W] <= fw_ar_cause_d1;
-    end
-  end
-
-  assign flt_aw_valid_o = fw_aw_v_d2_q;
-  assign flt_aw_rec_o   = fw_aw_rec_d2_q;
-  assign flt_ar_valid_o = fw_ar_v_d2_q;
-  assign flt_ar_rec_o   = fw_ar_rec_d2_q;
-  assign evt_aw_deny_o  = fw_aw_v_d2_q;
-  assign evt_ar_deny_o  = fw_ar_v_d2_q;
-  assign evt_aw_drain_o = fw_aw_hold;
-  assign evt_ar_drain_o = fw_dr_pend_q;
-
-  // ---------------------------------------------------------------------------------------
-  // Control registers.
-  // ---------------------------------------------------------------------------------------
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_wr_out_q    <= {CNT_W{1'b0}};
-      fw_rd_out_q    <= {CNT_W{1'b0}};
-      fw_atr_out_q   <= {CNT_W{1'b0}};
-      fw_w_alw_q     <= {CNT_W{1'b0}};
-      fw_dw_w_pend_q <= 1'b0;
-      fw_dw_b_pend_q <= 1'b0;
-      fw_dw_r_pend_q <= 1'b0;
-      fw_dr_pend_q   <= 1'b0;
-      fw_aw_v_d1_q   <= 1'b0;
-      fw_ar_v_d1_q   <= 1'b0;
-      fw_aw_v_d2_q   <= 1'b0;
-      fw_ar_v_d2_q   <= 1'b0;
-    end else begin
-      fw_wr_out_q    <= fw_wr_out_d;
-      fw_rd_out_q    <= fw_rd_out_d;
-      fw_atr_out_q   <= fw_atr_out_d;
-      fw_w_alw_q     <= fw_w_alw_d;
-      fw_dw_w_pend_q <= fw_dw_w_pend_d;
-      fw_dw_b_pend_q <= fw_dw_b_pend_d;
-      fw_dw_r_pend_q <= fw_dw_r_pend_d;
-      fw_dr_pend_q   <= fw_dr_pend_d;
-      fw_aw_v_d1_q   <= fw_aw_deny;
-      fw_ar_v_d1_q   <= fw_ar_deny;
-      fw_aw_v_d2_q   <= fw_aw_v_d1_q;
-      fw_ar_v_d2_q   <= fw_ar_v_d1_q;
-    end
-  end
+  assign evt_aw_deny_o  = flt_aw_valid_o;
+  assign evt_ar_deny_o  = flt_ar_valid_o;
+  assign evt_aw_drain_o = |fw_aw_busy;
+  assign evt_ar_drain_o = |fw_ar_busy;
 
 endmodule
 

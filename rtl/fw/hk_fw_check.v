@@ -3,6 +3,8 @@
 // and the permission of the request (AxPROT admission, read mask and/or write mask of its
 // manager); deny_o[r] = hit && !permission. allow_o = no region denies, and some region hits
 // or the default action is allow: where regions overlap, the most restrictive wins.
+// For the log, per region: the manager's mask bit fails (mfail_o), the AxPROT[1] admission
+// fails (sfail_o), the AxPROT[0] admission fails (pfail_o); AxPROT[2] is the remaining cause.
 // Latency: combinational. Two page comparators per region in parallel, the mask lookups beside
 // them, then OR trees over the regions; no priority logic (the log encodes deny_o later).
 // Handshakes: none.
@@ -27,7 +29,10 @@ module hk_fw_check #(
     need_wr_i,
     // Verdict
     allow_o,
-    deny_o
+    deny_o,
+    mfail_o,
+    sfail_o,
+    pfail_o
 );
 
   `include "hk_axi_defs.vh"
@@ -44,6 +49,9 @@ module hk_fw_check #(
   // Verdict
   output wire allow_o;  // the request may pass
   output wire [FW_REGIONS-1:0] deny_o;  // region r hits and does not permit the request
+  output reg [FW_REGIONS-1:0] mfail_o;  // region r: the manager's mask bit is 0
+  output reg [FW_REGIONS-1:0] sfail_o;  // region r: AxPROT[1] not admitted
+  output reg [FW_REGIONS-1:0] pfail_o;  // region r: AxPROT[0] not admitted
 
   reg  [FW_REGIONS-1:0] fwc_hit;
   reg  [FW_REGIONS-1:0] fwc_perm;
@@ -56,6 +64,9 @@ module hk_fw_check #(
     reg rd_ok;
     reg wr_ok;
     reg prot_ok;
+    reg sec_ok;
+    reg priv_ok;
+    reg instr_ok;
     integer m;
     for (r = 0; r < FW_REGIONS; r = r + 1) begin
       ent   = table_i[HK_FW_CFG_REGION_LSB+r*HK_FW_ENT_W+:HK_FW_ENT_W];
@@ -71,10 +82,14 @@ module hk_fw_check #(
       end
       fwc_hit[r] = ent[HK_FW_ENT_EN_BIT] && (ent[HK_FW_ENT_BASE_LSB+:HK_FW_PAGE_W] <= page_i) &&
           (page_i <= ent[HK_FW_ENT_LIMIT_LSB+:HK_FW_PAGE_W]);
-      prot_ok = (prot_i[HK_PROT_NONSECURE_BIT] ? adm[HK_FW_ADM_NONSECURE] : adm[HK_FW_ADM_SECURE])
-          && (prot_i[HK_PROT_PRIVILEGED_BIT] ? adm[HK_FW_ADM_PRIV] : adm[HK_FW_ADM_UNPRIV])
-          && (prot_i[HK_PROT_INSTRUCTION_BIT] ? adm[HK_FW_ADM_INSTR] : adm[HK_FW_ADM_DATA]);
-      fwc_perm[r] = prot_ok && (!need_rd_i || rd_ok) && (!need_wr_i || wr_ok);
+      sec_ok = prot_i[HK_PROT_NONSECURE_BIT] ? adm[HK_FW_ADM_NONSECURE] : adm[HK_FW_ADM_SECURE];
+      priv_ok = prot_i[HK_PROT_PRIVILEGED_BIT] ? adm[HK_FW_ADM_PRIV] : adm[HK_FW_ADM_UNPRIV];
+      instr_ok = prot_i[HK_PROT_INSTRUCTION_BIT] ? adm[HK_FW_ADM_INSTR] : adm[HK_FW_ADM_DATA];
+      prot_ok = sec_ok && priv_ok && instr_ok;
+      mfail_o[r] = (need_rd_i && !rd_ok) || (need_wr_i && !wr_ok);
+      sfail_o[r] = !sec_ok;
+      pfail_o[r] = !priv_ok;
+      fwc_perm[r] = prot_ok && !mfail_o[r];
     end
   end
 

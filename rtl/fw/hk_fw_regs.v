@@ -12,11 +12,12 @@
 `default_nettype none
 
 module hk_fw_regs #(
-    parameter integer NUM_MGR    = 2,
-    parameter integer NUM_SUB    = 3,
-    parameter integer ADDR_W     = 32,
-    parameter integer MGR_ID_W   = 4,
-    parameter integer FW_REGIONS = 4
+    parameter integer NUM_MGR     = 2,
+    parameter integer NUM_SUB     = 3,
+    parameter integer ADDR_W      = 32,
+    parameter integer MGR_ID_W    = 4,
+    parameter integer FW_REGIONS  = 4,
+    parameter integer RESET_ALLOW = 1
 ) (
     // Clock and reset
     clk_i,
@@ -123,10 +124,11 @@ module hk_fw_regs #(
   generate
     for (s = 0; s < NUM_SUB; s = s + 1) begin : g_sub
       hk_fw_shadow #(
-          .NUM_MGR   (NUM_MGR),
-          .ADDR_W    (ADDR_W),
-          .MGR_ID_W  (MGR_ID_W),
-          .FW_REGIONS(FW_REGIONS)
+          .NUM_MGR    (NUM_MGR),
+          .ADDR_W     (ADDR_W),
+          .MGR_ID_W   (MGR_ID_W),
+          .FW_REGIONS (FW_REGIONS),
+          .RESET_ALLOW(RESET_ALLOW)
       ) u_shadow (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),

@@ -14,15 +14,17 @@
 // Handshakes: acc_i one cycle per access; commit_req_o level until commit_ack_i.
 // Refusals (err_o, no effect): any write without prot_ok_i; writes of FW_CTRL, FW_COMMIT and
 // the region words while lock_i or PENDING; unmapped words.
-// Parameters: NUM_MGR 1..9 fabric managers, ADDR_W 16..44, FW_REGIONS a power of two 2..16
+// Parameters: NUM_MGR 1..9 fabric managers, ADDR_W 16..44, FW_REGIONS a power of two 2..16;
+// RESET_ALLOW 0 or 1: the reset value of FW_CTRL.DEFAULT_ALLOW
 // (checked by hk_fw).
 `default_nettype none
 
 module hk_fw_shadow #(
-    parameter integer NUM_MGR    = 2,
-    parameter integer ADDR_W     = 32,
-    parameter integer MGR_ID_W   = 4,
-    parameter integer FW_REGIONS = 4
+    parameter integer NUM_MGR     = 2,
+    parameter integer ADDR_W      = 32,
+    parameter integer MGR_ID_W    = 4,
+    parameter integer FW_REGIONS  = 4,
+    parameter integer RESET_ALLOW = 1
 ) (
     // Clock and reset
     clk_i,
@@ -135,7 +137,7 @@ module hk_fw_shadow #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Shadow registers (reset: every region disabled and zero, default action allow).
+  // Shadow registers (reset: every region disabled and zero, default action RESET_ALLOW).
   // ---------------------------------------------------------------------------------------
   reg  [          FW_REGIONS*RPW-1:0] fsh_base_q;
   reg  [          FW_REGIONS*RPW-1:0] fsh_limit_q;
@@ -207,7 +209,7 @@ module hk_fw_shadow #(
       fsh_rmask_q <= {(FW_REGIONS * NUM_MGR) {1'b0}};
       fsh_wmask_q <= {(FW_REGIONS * NUM_MGR) {1'b0}};
       fsh_rctrl_q <= {(FW_REGIONS * HK_FW_RCTRL_W) {1'b0}};
-      fsh_def_q   <= 1'b1;
+      fsh_def_q   <= (RESET_ALLOW != 0);
     end else begin
       fsh_base_q  <= fsh_base_d;
       fsh_limit_q <= fsh_limit_d;

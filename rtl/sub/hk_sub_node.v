@@ -18,20 +18,26 @@
 `default_nettype none
 
 module hk_sub_node #(
-    parameter integer       FID_W         = 4,
-    parameter integer       MGR_IDX_W     = 1,
-    parameter integer       NUM_MGR       = 2,
-    parameter integer       RID_W         = 2,
-    parameter integer       MGR_ID_W      = 4,
-    parameter integer       ADDR_W        = 32,
-    parameter integer       DATA_W        = 64,
-    parameter integer       USER_W        = 1,
-    parameter         [4:0] SLICE         = 5'b11111,
-    parameter integer       NATIVE_EXCL   = 1,
-    parameter integer       NATIVE_ATOMIC = 1,
-    parameter integer       EXCL_MONITORS = 2,
-    parameter integer       FW_REGIONS    = 4,
-    parameter integer       OUT_MAX       = 8
+    parameter integer       FID_W          = 4,
+    parameter integer       MGR_IDX_W      = 1,
+    parameter integer       NUM_MGR        = 2,
+    parameter integer       RID_W          = 2,
+    parameter integer       MGR_ID_W       = 4,
+    parameter integer       ADDR_W         = 32,
+    parameter integer       DATA_W         = 64,
+    parameter integer       USER_W         = 1,
+    parameter         [4:0] SLICE          = 5'b11111,
+    parameter integer       NATIVE_EXCL    = 1,
+    parameter integer       NATIVE_ATOMIC  = 1,
+    parameter integer       EXCL_MONITORS  = 2,
+    parameter integer       FW_REGIONS     = 4,
+    parameter integer       OUT_MAX        = 8,
+    // Firewall: transactions of one direction one fabric manager can have in flight, W-order
+    // entries (the request crossbar's W_ORDER_DEPTH), the reset table (1 = allow everything,
+    // 0 = deny everything until the first commit)
+    parameter integer       FW_MGR_OUT_MAX = 4,
+    parameter integer       FW_W_DEPTH     = 4,
+    parameter integer       FW_RESET_ALLOW = 1
 ) (
     // Clock and reset
     clk_i,
@@ -48,6 +54,8 @@ module hk_sub_node #(
     evt_ar_deny_o,
     evt_aw_drain_o,
     evt_ar_drain_o,
+    fw_hold_aw_o,
+    fw_hold_ar_o,
     // Fabric side (from the request crossbar, to the response crossbar)
     aw_valid_i,
     aw_ready_o,
@@ -132,6 +140,8 @@ module hk_sub_node #(
   output wire evt_ar_deny_o;  // one cycle: a read was denied
   output wire evt_aw_drain_o;  // the AW channel is held for a denial
   output wire evt_ar_drain_o;  // the AR channel is held for a denial
+  output wire [NUM_MGR-1:0] fw_hold_aw_o;  // to this subordinate's AW arbiter: grant m nothing
+  output wire [NUM_MGR-1:0] fw_hold_ar_o;  // to this subordinate's AR arbiter: grant m nothing
   // Fabric side
   input wire aw_valid_i;  // AW valid
   output wire aw_ready_o;  // AW taken
@@ -244,20 +254,23 @@ module hk_sub_node #(
   wire [HK_R_W-1:0] sbn_f_r_payload;
 
   // ---------------------------------------------------------------------------------------
-  // Firewall, first in line: no register of its own (the next unit's input registers end its
-  // verdict path), so it adds no cycle.
+  // Firewall, first in line: its AW and AR input registers are the node's only AW/AR
+  // registers above hk_sub_port; the verdict is judged on them. A denial holds only its
+  // manager (fw_hold_*_o to the request crossbar's arbiters of this subordinate).
   // ---------------------------------------------------------------------------------------
   hk_fw #(
-      .FID_W     (FID_W),
-      .MGR_IDX_W (MGR_IDX_W),
-      .RID_W     (RID_W),
-      .NUM_MGR   (NUM_MGR),
-      .MGR_ID_W  (MGR_ID_W),
-      .ADDR_W    (ADDR_W),
-      .DATA_W    (DATA_W),
-      .USER_W    (USER_W),
-      .FW_REGIONS(FW_REGIONS),
-      .OUT_MAX   (OUT_MAX)
+      .FID_W      (FID_W),
+      .MGR_IDX_W  (MGR_IDX_W),
+      .RID_W      (RID_W),
+      .NUM_MGR    (NUM_MGR),
+      .MGR_ID_W   (MGR_ID_W),
+      .ADDR_W     (ADDR_W),
+      .DATA_W     (DATA_W),
+      .USER_W     (USER_W),
+      .FW_REGIONS (FW_REGIONS),
+      .MGR_OUT_MAX(FW_MGR_OUT_MAX),
+      .W_DEPTH    (FW_W_DEPTH),
+      .RESET_ALLOW(FW_RESET_ALLOW)
   ) u_fw (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -309,7 +322,9 @@ module hk_sub_node #(
       .evt_aw_deny_o (evt_aw_deny_o),
       .evt_ar_deny_o (evt_ar_deny_o),
       .evt_aw_drain_o(evt_aw_drain_o),
-      .evt_ar_drain_o(evt_ar_drain_o)
+      .evt_ar_drain_o(evt_ar_drain_o),
+      .hold_aw_o     (fw_hold_aw_o),
+      .hold_ar_o     (fw_hold_ar_o)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -442,6 +442,9 @@ module hk_xbar (
   (* maybe_unused *)
   wire [NS-1:0] top_unused_fw_ar_deny;
   wire [NS-1:0] top_fw_evt_aw_drain;
+  // Firewall hold masks, bit s*NFM+m: subordinate s's arbiter grants fabric manager m nothing.
+  wire [NS*NFM-1:0] top_fw_hold_aw;
+  wire [NS*NFM-1:0] top_fw_hold_ar;
   wire [NS-1:0] top_fw_evt_ar_drain;
   // Idle status per manager node (fabric manager m): no reader (the outstanding-transaction
   // snapshot reads the remappers' totals instead).
@@ -1365,6 +1368,9 @@ module hk_xbar (
       .sub_ar_ready_i      (top_sub_ar_ready),
       .sub_ar_id_o         (top_sub_ar_id),
       .sub_ar_payload_o    (top_sub_ar_payload),
+      // Hold masks from the firewalls
+      .aw_hold_i           (top_fw_hold_aw),
+      .ar_hold_i           (top_fw_hold_ar),
       // Arbiter programming from the register block
       .arb_cfg_i           (top_arb_cfg),
       .arb_swap_req_i      (top_arb_swap_req),
@@ -1510,7 +1516,10 @@ module hk_xbar (
           .NATIVE_ATOMIC(NATIVE_ATOMIC),
           .EXCL_MONITORS(HK_EXCL_MONITORS),
           .FW_REGIONS(HK_FW_REGIONS),
-          .OUT_MAX(SUB_OUT_MAX)
+          .OUT_MAX(SUB_OUT_MAX),
+          .FW_MGR_OUT_MAX((HK_MAX_OUT_RD > HK_MAX_OUT_WR) ? HK_MAX_OUT_RD : HK_MAX_OUT_WR),
+          .FW_W_DEPTH(HK_W_ORDER_DEPTH),
+          .FW_RESET_ALLOW(HK_FW_RESET_ALLOW)
       ) u_sub_node (
           .clk_i          (aclk),
           .rst_ni         (top_fabric_rst_n),
@@ -1526,6 +1535,8 @@ module hk_xbar (
           .evt_ar_deny_o  (top_unused_fw_ar_deny[gs]),
           .evt_aw_drain_o (top_fw_evt_aw_drain[gs]),
           .evt_ar_drain_o (top_fw_evt_ar_drain[gs]),
+          .fw_hold_aw_o   (top_fw_hold_aw[gs*NFM+:NFM]),
+          .fw_hold_ar_o   (top_fw_hold_ar[gs*NFM+:NFM]),
           // Fabric side
           .aw_valid_i     (top_sub_aw_valid[gs]),
           .aw_ready_o     (top_sub_aw_ready[gs]),
@@ -2141,11 +2152,12 @@ module hk_xbar (
 
   // Firewall register blocks (0x1000-0x1FFF): shadow tables and commits of every subordinate.
   hk_fw_regs #(
-      .NUM_MGR   (NFM),
-      .NUM_SUB   (NS),
-      .ADDR_W    (ADDR_W),
-      .MGR_ID_W  (MIW),
-      .FW_REGIONS(HK_FW_REGIONS)
+      .NUM_MGR    (NFM),
+      .NUM_SUB    (NS),
+      .ADDR_W     (ADDR_W),
+      .MGR_ID_W   (MIW),
+      .FW_REGIONS (HK_FW_REGIONS),
+      .RESET_ALLOW(HK_FW_RESET_ALLOW)
   ) u_fw_regs (
       .clk_i       (aclk),
       .rst_ni      (top_fabric_rst_n),
@@ -2282,6 +2294,7 @@ module hk_xbar (
       .rb_rdata_i    (top_rb_rdata),
       .rb_err_i      (top_rb_err),
       .irq_evt_i     (top_irq_evt),
+      .secure_cfg_i  (top_fw_secure),
       // Arbiter programming and swap handshakes (fabric clock)
       .arb_cfg_o     (top_arb_cfg),
       .arb_swap_req_o(top_arb_swap_req),

@@ -2,8 +2,7 @@
 // the managers whose request names s, the W-order FIFO and the W mux.
 // AW/AR: manager m requests s when mgr_*_valid_i[m] and mgr_*_sub_i[m] == s; the fabric ID is
 // {m, write-table bit, rid}, the bit 1 on AW and 0 on AR; mgr_*_ready_o[m] is the OR over s.
-// Arbiters: two-level (TDMA slots, AxQOS priority, round-robin, send limit), programmed by s's
-// configuration bus arb_cfg_i; swap handshakes and events pass through the arb_* ports.
+// Arbiters: two-level (TDMA, AxQOS, round-robin, send limit); arb_* configure and observe them.
 // W order: the W-order FIFO of s (hk_fifo_sync, W_ORDER_DEPTH entries of a manager index) is
 // written in the cycle of the AW handshake at s; the AW grant is offered (sub_aw_valid_o) and
 // taken only while that FIFO has room; a full FIFO stalls new AW grants at s, never W data.
@@ -13,7 +12,8 @@
 // the cycle after its AW handshake; first-word fall-through presents the next burst's manager
 // in the cycle after WLAST, so bursts follow without an idle cycle.
 // Handshakes: AXI valid/ready; grants are held until taken (hk_sub_arb); sub_aw_valid_o cannot
-// fall once high, because FIFO room only shrinks by an AW handshake.
+// fall once high, because FIFO room only shrinks by an AW handshake. aw_hold_i / ar_hold_i
+// [s*NUM_MGR+m] (s's firewall, registered): s's arbiter starts no grant to m.
 // Timing: all selects are decoded one-hot and muxed AND-OR; the arbiters run in parallel.
 // Parameters: NUM_MGR 1..9 fabric managers, NUM_SUB 1..8; MGR_IDX_W, SUB_IDX_W = max(1,
 // clog2(count)); FID_W = MGR_IDX_W+1+RID_W; AX_W >= 1; W_W >= 2 (last bit most significant);
@@ -71,6 +71,9 @@ module hk_xbar_req #(
     input  wire [          NUM_SUB-1:0] sub_ar_ready_i,        // subordinate port takes the AR
     output wire [    NUM_SUB*FID_W-1:0] sub_ar_id_o,           // fabric ID {manager, 0, rid}
     output wire [     NUM_SUB*AX_W-1:0] sub_ar_payload_o,      // AX payload
+    // Hold masks from the subordinates' firewalls, bit s*NUM_MGR+m: grant m nothing at s
+    input  wire [  NUM_SUB*NUM_MGR-1:0] aw_hold_i,             // on AW
+    input  wire [  NUM_SUB*NUM_MGR-1:0] ar_hold_i,             // on AR
     // Arbiter configuration, per subordinate, from the register block
     input  wire [NUM_SUB*ARB_CFG_W-1:0] arb_cfg_i,             // configuration bus of s
     input  wire [        2*NUM_SUB-1:0] arb_swap_req_i,        // bit 2s: AW of s, 2s+1: AR of s
@@ -266,6 +269,7 @@ module hk_xbar_req #(
           .req_valid_i     (xrq_aw_req[s*NUM_MGR+:NUM_MGR]),
           .req_ready_o     (xrq_aw_arb_ready[s*NUM_MGR+:NUM_MGR]),
           .req_payload_i   (xrq_aw_arb_payload),
+          .hold_i          (aw_hold_i[s*NUM_MGR+:NUM_MGR]),
           .gnt_valid_o     (xrq_aw_gnt_valid[s]),
           .gnt_ready_i     (xrq_aw_gnt_ready[s]),
           .gnt_mgr_o       (xrq_aw_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
@@ -353,6 +357,7 @@ module hk_xbar_req #(
           .req_valid_i     (xrq_ar_req[s*NUM_MGR+:NUM_MGR]),
           .req_ready_o     (xrq_ar_arb_ready[s*NUM_MGR+:NUM_MGR]),
           .req_payload_i   (xrq_ar_arb_payload),
+          .hold_i          (ar_hold_i[s*NUM_MGR+:NUM_MGR]),
           .gnt_valid_o     (sub_ar_valid_o[s]),
           .gnt_ready_i     (sub_ar_ready_i[s]),
           .gnt_mgr_o       (xrq_ar_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
