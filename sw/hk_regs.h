@@ -674,6 +674,18 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bw 8
 #define HK_FLOG_RF__FLOG_CFG__NUM_EVT_reset 0x22
 
+// reg - hk_flog_rf::FLOG_LOST_MAP0
+#define HK_FLOG_RF__FLOG_LOST_MAP0__LOST_bm 0xffffffff
+#define HK_FLOG_RF__FLOG_LOST_MAP0__LOST_bp 0
+#define HK_FLOG_RF__FLOG_LOST_MAP0__LOST_bw 32
+#define HK_FLOG_RF__FLOG_LOST_MAP0__LOST_reset 0x0
+
+// reg - hk_flog_rf::FLOG_LOST_MAP1
+#define HK_FLOG_RF__FLOG_LOST_MAP1__LOST_bm 0xffffffff
+#define HK_FLOG_RF__FLOG_LOST_MAP1__LOST_bp 0
+#define HK_FLOG_RF__FLOG_LOST_MAP1__LOST_bw 32
+#define HK_FLOG_RF__FLOG_LOST_MAP1__LOST_reset 0x0
+
 // reg - hk_flog_rf::FW_GLOBAL
 #define HK_FLOG_RF__FW_GLOBAL__LOCK_bm 0x1
 #define HK_FLOG_RF__FW_GLOBAL__LOCK_bp 0
@@ -716,7 +728,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t FLOG_FIRST_ATTR;
     uint32_t FLOG_FIRST_TIME;
     uint32_t FLOG_CFG;
-    uint8_t RESERVED_48_7f[0x38];
+    uint32_t FLOG_LOST_MAP0;
+    uint32_t FLOG_LOST_MAP1;
+    uint8_t RESERVED_50_7f[0x30];
     uint32_t FW_GLOBAL;
     uint32_t FW_SUMMARY;
 } hk_flog_rf_t;

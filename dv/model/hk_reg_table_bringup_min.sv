@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 464;
+  localparam int unsigned N = 466;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -960,6 +960,26 @@ class hk_reg_table;
       };
       98:
       e = '{
+          16'h0C48,
+          "FLOG.FLOG_LOST_MAP0",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      99:
+      e = '{
+          16'h0C4C,
+          "FLOG.FLOG_LOST_MAP1",
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000
+      };
+      100:
+      e = '{
           16'h0C80,
           "FLOG.FW_GLOBAL",
           32'h00000000,
@@ -968,7 +988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      99:
+      101:
       e = '{
           16'h0C84,
           "FLOG.FW_SUMMARY",
@@ -978,7 +998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      100:
+      102:
       e = '{
           16'h1000,
           "FW[0].FW_CTRL",
@@ -988,7 +1008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      101:
+      103:
       e = '{
           16'h1004,
           "FW[0].FW_COMMIT",
@@ -998,7 +1018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      102:
+      104:
       e = '{
           16'h1008,
           "FW[0].FW_STATUS",
@@ -1008,7 +1028,7 @@ class hk_reg_table;
           32'h00000002,
           32'h00000000
       };
-      103:
+      105:
       e = '{
           16'h100C,
           "FW[0].FW_OVERLAP_MAP",
@@ -1018,7 +1038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      104:
+      106:
       e = '{
           16'h1010,
           "FW[0].FW_BAD_MAP",
@@ -1028,7 +1048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      105:
+      107:
       e = '{
           16'h1014,
           "FW[0].FW_CFG",
@@ -1038,7 +1058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      106:
+      108:
       e = '{
           16'h1100,
           "FW[0].REGION[0].BASE",
@@ -1048,7 +1068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      107:
+      109:
       e = '{
           16'h1104,
           "FW[0].REGION[0].LIMIT",
@@ -1058,7 +1078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      108:
+      110:
       e = '{
           16'h1108,
           "FW[0].REGION[0].PERM",
@@ -1068,7 +1088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      109:
+      111:
       e = '{
           16'h110C,
           "FW[0].REGION[0].CTRL",
@@ -1078,7 +1098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      110:
+      112:
       e = '{
           16'h1110,
           "FW[0].REGION[1].BASE",
@@ -1088,7 +1108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      111:
+      113:
       e = '{
           16'h1114,
           "FW[0].REGION[1].LIMIT",
@@ -1098,7 +1118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      112:
+      114:
       e = '{
           16'h1118,
           "FW[0].REGION[1].PERM",
@@ -1108,7 +1128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      113:
+      115:
       e = '{
           16'h111C,
           "FW[0].REGION[1].CTRL",
@@ -1118,7 +1138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      114:
+      116:
       e = '{
           16'h1120,
           "FW[0].REGION[2].BASE",
@@ -1128,7 +1148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      115:
+      117:
       e = '{
           16'h1124,
           "FW[0].REGION[2].LIMIT",
@@ -1138,7 +1158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      116:
+      118:
       e = '{
           16'h1128,
           "FW[0].REGION[2].PERM",
@@ -1148,7 +1168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      117:
+      119:
       e = '{
           16'h112C,
           "FW[0].REGION[2].CTRL",
@@ -1158,7 +1178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      118:
+      120:
       e = '{
           16'h1130,
           "FW[0].REGION[3].BASE",
@@ -1168,7 +1188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      119:
+      121:
       e = '{
           16'h1134,
           "FW[0].REGION[3].LIMIT",
@@ -1178,7 +1198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      120:
+      122:
       e = '{
           16'h1138,
           "FW[0].REGION[3].PERM",
@@ -1188,7 +1208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      121:
+      123:
       e = '{
           16'h113C,
           "FW[0].REGION[3].CTRL",
@@ -1198,7 +1218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      122:
+      124:
       e = '{
           16'h1200,
           "FW[1].FW_CTRL",
@@ -1208,7 +1228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      123:
+      125:
       e = '{
           16'h1204,
           "FW[1].FW_COMMIT",
@@ -1218,7 +1238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      124:
+      126:
       e = '{
           16'h1208,
           "FW[1].FW_STATUS",
@@ -1228,7 +1248,7 @@ class hk_reg_table;
           32'h00000002,
           32'h00000000
       };
-      125:
+      127:
       e = '{
           16'h120C,
           "FW[1].FW_OVERLAP_MAP",
@@ -1238,7 +1258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      126:
+      128:
       e = '{
           16'h1210,
           "FW[1].FW_BAD_MAP",
@@ -1248,7 +1268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      127:
+      129:
       e = '{
           16'h1214,
           "FW[1].FW_CFG",
@@ -1258,7 +1278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      128:
+      130:
       e = '{
           16'h1300,
           "FW[1].REGION[0].BASE",
@@ -1268,7 +1288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      129:
+      131:
       e = '{
           16'h1304,
           "FW[1].REGION[0].LIMIT",
@@ -1278,7 +1298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      130:
+      132:
       e = '{
           16'h1308,
           "FW[1].REGION[0].PERM",
@@ -1288,7 +1308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      131:
+      133:
       e = '{
           16'h130C,
           "FW[1].REGION[0].CTRL",
@@ -1298,7 +1318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      132:
+      134:
       e = '{
           16'h1310,
           "FW[1].REGION[1].BASE",
@@ -1308,7 +1328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      133:
+      135:
       e = '{
           16'h1314,
           "FW[1].REGION[1].LIMIT",
@@ -1318,7 +1338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      134:
+      136:
       e = '{
           16'h1318,
           "FW[1].REGION[1].PERM",
@@ -1328,7 +1348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      135:
+      137:
       e = '{
           16'h131C,
           "FW[1].REGION[1].CTRL",
@@ -1338,7 +1358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      136:
+      138:
       e = '{
           16'h1320,
           "FW[1].REGION[2].BASE",
@@ -1348,7 +1368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      137:
+      139:
       e = '{
           16'h1324,
           "FW[1].REGION[2].LIMIT",
@@ -1358,7 +1378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      138:
+      140:
       e = '{
           16'h1328,
           "FW[1].REGION[2].PERM",
@@ -1368,7 +1388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      139:
+      141:
       e = '{
           16'h132C,
           "FW[1].REGION[2].CTRL",
@@ -1378,7 +1398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      140:
+      142:
       e = '{
           16'h1330,
           "FW[1].REGION[3].BASE",
@@ -1388,7 +1408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      141:
+      143:
       e = '{
           16'h1334,
           "FW[1].REGION[3].LIMIT",
@@ -1398,7 +1418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      142:
+      144:
       e = '{
           16'h1338,
           "FW[1].REGION[3].PERM",
@@ -1408,7 +1428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      143:
+      145:
       e = '{
           16'h133C,
           "FW[1].REGION[3].CTRL",
@@ -1418,7 +1438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      144:
+      146:
       e = '{
           16'h1400,
           "FW[2].FW_CTRL",
@@ -1428,7 +1448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      145:
+      147:
       e = '{
           16'h1404,
           "FW[2].FW_COMMIT",
@@ -1438,7 +1458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      146:
+      148:
       e = '{
           16'h1408,
           "FW[2].FW_STATUS",
@@ -1448,7 +1468,7 @@ class hk_reg_table;
           32'h00000002,
           32'h00000000
       };
-      147:
+      149:
       e = '{
           16'h140C,
           "FW[2].FW_OVERLAP_MAP",
@@ -1458,7 +1478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      148:
+      150:
       e = '{
           16'h1410,
           "FW[2].FW_BAD_MAP",
@@ -1468,7 +1488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      149:
+      151:
       e = '{
           16'h1414,
           "FW[2].FW_CFG",
@@ -1478,7 +1498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      150:
+      152:
       e = '{
           16'h1500,
           "FW[2].REGION[0].BASE",
@@ -1488,7 +1508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      151:
+      153:
       e = '{
           16'h1504,
           "FW[2].REGION[0].LIMIT",
@@ -1498,7 +1518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      152:
+      154:
       e = '{
           16'h1508,
           "FW[2].REGION[0].PERM",
@@ -1508,7 +1528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      153:
+      155:
       e = '{
           16'h150C,
           "FW[2].REGION[0].CTRL",
@@ -1518,7 +1538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      154:
+      156:
       e = '{
           16'h1510,
           "FW[2].REGION[1].BASE",
@@ -1528,7 +1548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      155:
+      157:
       e = '{
           16'h1514,
           "FW[2].REGION[1].LIMIT",
@@ -1538,7 +1558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      156:
+      158:
       e = '{
           16'h1518,
           "FW[2].REGION[1].PERM",
@@ -1548,7 +1568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      157:
+      159:
       e = '{
           16'h151C,
           "FW[2].REGION[1].CTRL",
@@ -1558,7 +1578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      158:
+      160:
       e = '{
           16'h1520,
           "FW[2].REGION[2].BASE",
@@ -1568,7 +1588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      159:
+      161:
       e = '{
           16'h1524,
           "FW[2].REGION[2].LIMIT",
@@ -1578,7 +1598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      160:
+      162:
       e = '{
           16'h1528,
           "FW[2].REGION[2].PERM",
@@ -1588,7 +1608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      161:
+      163:
       e = '{
           16'h152C,
           "FW[2].REGION[2].CTRL",
@@ -1598,7 +1618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      162:
+      164:
       e = '{
           16'h1530,
           "FW[2].REGION[3].BASE",
@@ -1608,7 +1628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      163:
+      165:
       e = '{
           16'h1534,
           "FW[2].REGION[3].LIMIT",
@@ -1618,7 +1638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      164:
+      166:
       e = '{
           16'h1538,
           "FW[2].REGION[3].PERM",
@@ -1628,7 +1648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      165:
+      167:
       e = '{
           16'h153C,
           "FW[2].REGION[3].CTRL",
@@ -1638,7 +1658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      166:
+      168:
       e = '{
           16'h2000,
           "PERF_GRP[0].GRP_CTRL",
@@ -1648,7 +1668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      167:
+      169:
       e = '{
           16'h2004,
           "PERF_GRP[0].GRP_STATUS",
@@ -1658,7 +1678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      168:
+      170:
       e = '{
           16'h2008,
           "PERF_GRP[0].GRP_OVF",
@@ -1668,7 +1688,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      169:
+      171:
       e = '{
           16'h2010,
           "PERF_GRP[0].FLT_ID",
@@ -1678,7 +1698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      170:
+      172:
       e = '{
           16'h2014,
           "PERF_GRP[0].FLT_QOS",
@@ -1688,7 +1708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      171:
+      173:
       e = '{
           16'h2018,
           "PERF_GRP[0].FLT_ADDR_BASE_LO",
@@ -1698,7 +1718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      172:
+      174:
       e = '{
           16'h201C,
           "PERF_GRP[0].FLT_ADDR_BASE_HI",
@@ -1708,7 +1728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      173:
+      175:
       e = '{
           16'h2020,
           "PERF_GRP[0].FLT_ADDR_LIMIT_LO",
@@ -1718,7 +1738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      174:
+      176:
       e = '{
           16'h2024,
           "PERF_GRP[0].FLT_ADDR_LIMIT_HI",
@@ -1728,7 +1748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      175:
+      177:
       e = '{
           16'h2028,
           "PERF_GRP[0].HIST_CFG",
@@ -1738,7 +1758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      176:
+      178:
       e = '{
           16'h2040,
           "PERF_GRP[0].CYC_IDLE",
@@ -1748,7 +1768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      177:
+      179:
       e = '{
           16'h2044,
           "PERF_GRP[0].CYC_ARB",
@@ -1758,7 +1778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      178:
+      180:
       e = '{
           16'h2048,
           "PERF_GRP[0].CYC_XFER",
@@ -1768,7 +1788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      179:
+      181:
       e = '{
           16'h204C,
           "PERF_GRP[0].TXNS",
@@ -1778,7 +1798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      180:
+      182:
       e = '{
           16'h2050,
           "PERF_GRP[0].TXN_BEATS",
@@ -1788,7 +1808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      181:
+      183:
       e = '{
           16'h2054,
           "PERF_GRP[0].STALL_ADDR",
@@ -1798,7 +1818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      182:
+      184:
       e = '{
           16'h2058,
           "PERF_GRP[0].STALL_DATA",
@@ -1808,7 +1828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      183:
+      185:
       e = '{
           16'h205C,
           "PERF_GRP[0].STALL_ARB",
@@ -1818,7 +1838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      184:
+      186:
       e = '{
           16'h2060,
           "PERF_GRP[0].STALL_WORDER",
@@ -1828,7 +1848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      185:
+      187:
       e = '{
           16'h2064,
           "PERF_GRP[0].STALL_REMAP",
@@ -1838,7 +1858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      186:
+      188:
       e = '{
           16'h2068,
           "PERF_GRP[0].STALL_ROB",
@@ -1848,7 +1868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      187:
+      189:
       e = '{
           16'h206C,
           "PERF_GRP[0].STALL_QOS",
@@ -1858,7 +1878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      188:
+      190:
       e = '{
           16'h2070,
           "PERF_GRP[0].STALL_FW",
@@ -1868,7 +1888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      189:
+      191:
       e = '{
           16'h2074,
           "PERF_GRP[0].SLOT_OWN_USED",
@@ -1878,7 +1898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      190:
+      192:
       e = '{
           16'h2078,
           "PERF_GRP[0].SLOT_OWN_UNUSED",
@@ -1888,7 +1908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      191:
+      193:
       e = '{
           16'h207C,
           "PERF_GRP[0].SLOT_OTHER_USED",
@@ -1898,7 +1918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      192:
+      194:
       e = '{
           16'h2080,
           "PERF_GRP[0].LAT_COUNT",
@@ -1908,7 +1928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      193:
+      195:
       e = '{
           16'h2084,
           "PERF_GRP[0].LAT_SUM_LO",
@@ -1918,7 +1938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      194:
+      196:
       e = '{
           16'h2088,
           "PERF_GRP[0].LAT_SUM_HI",
@@ -1928,7 +1948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      195:
+      197:
       e = '{
           16'h208C,
           "PERF_GRP[0].LAT_MINMAX",
@@ -1938,7 +1958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      196:
+      198:
       e = '{
           16'h2090,
           "PERF_GRP[0].HIST_UNDER",
@@ -1948,7 +1968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      197:
+      199:
       e = '{
           16'h2094,
           "PERF_GRP[0].HIST[0]",
@@ -1958,7 +1978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      198:
+      200:
       e = '{
           16'h2098,
           "PERF_GRP[0].HIST[1]",
@@ -1968,7 +1988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      199:
+      201:
       e = '{
           16'h209C,
           "PERF_GRP[0].HIST[2]",
@@ -1978,7 +1998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      200:
+      202:
       e = '{
           16'h20A0,
           "PERF_GRP[0].HIST[3]",
@@ -1988,7 +2008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      201:
+      203:
       e = '{
           16'h20A4,
           "PERF_GRP[0].HIST[4]",
@@ -1998,7 +2018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      202:
+      204:
       e = '{
           16'h20A8,
           "PERF_GRP[0].HIST[5]",
@@ -2008,7 +2028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      203:
+      205:
       e = '{
           16'h20AC,
           "PERF_GRP[0].HIST[6]",
@@ -2018,7 +2038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      204:
+      206:
       e = '{
           16'h20B0,
           "PERF_GRP[0].HIST[7]",
@@ -2028,7 +2048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      205:
+      207:
       e = '{
           16'h20B4,
           "PERF_GRP[0].HIST_OVER",
@@ -2038,7 +2058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      206:
+      208:
       e = '{
           16'h2100,
           "PERF_GRP[1].GRP_CTRL",
@@ -2048,7 +2068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      207:
+      209:
       e = '{
           16'h2104,
           "PERF_GRP[1].GRP_STATUS",
@@ -2058,7 +2078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      208:
+      210:
       e = '{
           16'h2108,
           "PERF_GRP[1].GRP_OVF",
@@ -2068,7 +2088,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      209:
+      211:
       e = '{
           16'h2110,
           "PERF_GRP[1].FLT_ID",
@@ -2078,7 +2098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      210:
+      212:
       e = '{
           16'h2114,
           "PERF_GRP[1].FLT_QOS",
@@ -2088,7 +2108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      211:
+      213:
       e = '{
           16'h2118,
           "PERF_GRP[1].FLT_ADDR_BASE_LO",
@@ -2098,7 +2118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      212:
+      214:
       e = '{
           16'h211C,
           "PERF_GRP[1].FLT_ADDR_BASE_HI",
@@ -2108,7 +2128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      213:
+      215:
       e = '{
           16'h2120,
           "PERF_GRP[1].FLT_ADDR_LIMIT_LO",
@@ -2118,7 +2138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      214:
+      216:
       e = '{
           16'h2124,
           "PERF_GRP[1].FLT_ADDR_LIMIT_HI",
@@ -2128,7 +2148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      215:
+      217:
       e = '{
           16'h2128,
           "PERF_GRP[1].HIST_CFG",
@@ -2138,7 +2158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      216:
+      218:
       e = '{
           16'h2140,
           "PERF_GRP[1].CYC_IDLE",
@@ -2148,7 +2168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      217:
+      219:
       e = '{
           16'h2144,
           "PERF_GRP[1].CYC_ARB",
@@ -2158,7 +2178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      218:
+      220:
       e = '{
           16'h2148,
           "PERF_GRP[1].CYC_XFER",
@@ -2168,7 +2188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      219:
+      221:
       e = '{
           16'h214C,
           "PERF_GRP[1].TXNS",
@@ -2178,7 +2198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      220:
+      222:
       e = '{
           16'h2150,
           "PERF_GRP[1].TXN_BEATS",
@@ -2188,7 +2208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      221:
+      223:
       e = '{
           16'h2154,
           "PERF_GRP[1].STALL_ADDR",
@@ -2198,7 +2218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      222:
+      224:
       e = '{
           16'h2158,
           "PERF_GRP[1].STALL_DATA",
@@ -2208,7 +2228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      223:
+      225:
       e = '{
           16'h215C,
           "PERF_GRP[1].STALL_ARB",
@@ -2218,7 +2238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      224:
+      226:
       e = '{
           16'h2160,
           "PERF_GRP[1].STALL_WORDER",
@@ -2228,7 +2248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      225:
+      227:
       e = '{
           16'h2164,
           "PERF_GRP[1].STALL_REMAP",
@@ -2238,7 +2258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      226:
+      228:
       e = '{
           16'h2168,
           "PERF_GRP[1].STALL_ROB",
@@ -2248,7 +2268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      227:
+      229:
       e = '{
           16'h216C,
           "PERF_GRP[1].STALL_QOS",
@@ -2258,7 +2278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      228:
+      230:
       e = '{
           16'h2170,
           "PERF_GRP[1].STALL_FW",
@@ -2268,7 +2288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      229:
+      231:
       e = '{
           16'h2174,
           "PERF_GRP[1].SLOT_OWN_USED",
@@ -2278,7 +2298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      230:
+      232:
       e = '{
           16'h2178,
           "PERF_GRP[1].SLOT_OWN_UNUSED",
@@ -2288,7 +2308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      231:
+      233:
       e = '{
           16'h217C,
           "PERF_GRP[1].SLOT_OTHER_USED",
@@ -2298,7 +2318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      232:
+      234:
       e = '{
           16'h2180,
           "PERF_GRP[1].LAT_COUNT",
@@ -2308,7 +2328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      233:
+      235:
       e = '{
           16'h2184,
           "PERF_GRP[1].LAT_SUM_LO",
@@ -2318,7 +2338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      234:
+      236:
       e = '{
           16'h2188,
           "PERF_GRP[1].LAT_SUM_HI",
@@ -2328,7 +2348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      235:
+      237:
       e = '{
           16'h218C,
           "PERF_GRP[1].LAT_MINMAX",
@@ -2338,7 +2358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      236:
+      238:
       e = '{
           16'h2190,
           "PERF_GRP[1].HIST_UNDER",
@@ -2348,7 +2368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      237:
+      239:
       e = '{
           16'h2194,
           "PERF_GRP[1].HIST[0]",
@@ -2358,7 +2378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      238:
+      240:
       e = '{
           16'h2198,
           "PERF_GRP[1].HIST[1]",
@@ -2368,7 +2388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      239:
+      241:
       e = '{
           16'h219C,
           "PERF_GRP[1].HIST[2]",
@@ -2378,7 +2398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      240:
+      242:
       e = '{
           16'h21A0,
           "PERF_GRP[1].HIST[3]",
@@ -2388,7 +2408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      241:
+      243:
       e = '{
           16'h21A4,
           "PERF_GRP[1].HIST[4]",
@@ -2398,7 +2418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      242:
+      244:
       e = '{
           16'h21A8,
           "PERF_GRP[1].HIST[5]",
@@ -2408,7 +2428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      243:
+      245:
       e = '{
           16'h21AC,
           "PERF_GRP[1].HIST[6]",
@@ -2418,7 +2438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      244:
+      246:
       e = '{
           16'h21B0,
           "PERF_GRP[1].HIST[7]",
@@ -2428,7 +2448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      245:
+      247:
       e = '{
           16'h21B4,
           "PERF_GRP[1].HIST_OVER",
@@ -2438,7 +2458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      246:
+      248:
       e = '{
           16'h2200,
           "PERF_GRP[2].GRP_CTRL",
@@ -2448,7 +2468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      247:
+      249:
       e = '{
           16'h2204,
           "PERF_GRP[2].GRP_STATUS",
@@ -2458,7 +2478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      248:
+      250:
       e = '{
           16'h2208,
           "PERF_GRP[2].GRP_OVF",
@@ -2468,7 +2488,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      249:
+      251:
       e = '{
           16'h2210,
           "PERF_GRP[2].FLT_ID",
@@ -2478,7 +2498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      250:
+      252:
       e = '{
           16'h2214,
           "PERF_GRP[2].FLT_QOS",
@@ -2488,7 +2508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      251:
+      253:
       e = '{
           16'h2218,
           "PERF_GRP[2].FLT_ADDR_BASE_LO",
@@ -2498,7 +2518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      252:
+      254:
       e = '{
           16'h221C,
           "PERF_GRP[2].FLT_ADDR_BASE_HI",
@@ -2508,7 +2528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      253:
+      255:
       e = '{
           16'h2220,
           "PERF_GRP[2].FLT_ADDR_LIMIT_LO",
@@ -2518,7 +2538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      254:
+      256:
       e = '{
           16'h2224,
           "PERF_GRP[2].FLT_ADDR_LIMIT_HI",
@@ -2528,7 +2548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      255:
+      257:
       e = '{
           16'h2228,
           "PERF_GRP[2].HIST_CFG",
@@ -2538,7 +2558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      256:
+      258:
       e = '{
           16'h2240,
           "PERF_GRP[2].CYC_IDLE",
@@ -2548,7 +2568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      257:
+      259:
       e = '{
           16'h2244,
           "PERF_GRP[2].CYC_ARB",
@@ -2558,7 +2578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      258:
+      260:
       e = '{
           16'h2248,
           "PERF_GRP[2].CYC_XFER",
@@ -2568,7 +2588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      259:
+      261:
       e = '{
           16'h224C,
           "PERF_GRP[2].TXNS",
@@ -2578,7 +2598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      260:
+      262:
       e = '{
           16'h2250,
           "PERF_GRP[2].TXN_BEATS",
@@ -2588,7 +2608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      261:
+      263:
       e = '{
           16'h2254,
           "PERF_GRP[2].STALL_ADDR",
@@ -2598,7 +2618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      262:
+      264:
       e = '{
           16'h2258,
           "PERF_GRP[2].STALL_DATA",
@@ -2608,7 +2628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      263:
+      265:
       e = '{
           16'h225C,
           "PERF_GRP[2].STALL_ARB",
@@ -2618,7 +2638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      264:
+      266:
       e = '{
           16'h2260,
           "PERF_GRP[2].STALL_WORDER",
@@ -2628,7 +2648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      265:
+      267:
       e = '{
           16'h2264,
           "PERF_GRP[2].STALL_REMAP",
@@ -2638,7 +2658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      266:
+      268:
       e = '{
           16'h2268,
           "PERF_GRP[2].STALL_ROB",
@@ -2648,7 +2668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      267:
+      269:
       e = '{
           16'h226C,
           "PERF_GRP[2].STALL_QOS",
@@ -2658,7 +2678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      268:
+      270:
       e = '{
           16'h2270,
           "PERF_GRP[2].STALL_FW",
@@ -2668,7 +2688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      269:
+      271:
       e = '{
           16'h2274,
           "PERF_GRP[2].SLOT_OWN_USED",
@@ -2678,7 +2698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      270:
+      272:
       e = '{
           16'h2278,
           "PERF_GRP[2].SLOT_OWN_UNUSED",
@@ -2688,7 +2708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      271:
+      273:
       e = '{
           16'h227C,
           "PERF_GRP[2].SLOT_OTHER_USED",
@@ -2698,7 +2718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      272:
+      274:
       e = '{
           16'h2280,
           "PERF_GRP[2].LAT_COUNT",
@@ -2708,7 +2728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      273:
+      275:
       e = '{
           16'h2284,
           "PERF_GRP[2].LAT_SUM_LO",
@@ -2718,7 +2738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      274:
+      276:
       e = '{
           16'h2288,
           "PERF_GRP[2].LAT_SUM_HI",
@@ -2728,7 +2748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      275:
+      277:
       e = '{
           16'h228C,
           "PERF_GRP[2].LAT_MINMAX",
@@ -2738,7 +2758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      276:
+      278:
       e = '{
           16'h2290,
           "PERF_GRP[2].HIST_UNDER",
@@ -2748,7 +2768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      277:
+      279:
       e = '{
           16'h2294,
           "PERF_GRP[2].HIST[0]",
@@ -2758,7 +2778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      278:
+      280:
       e = '{
           16'h2298,
           "PERF_GRP[2].HIST[1]",
@@ -2768,7 +2788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      279:
+      281:
       e = '{
           16'h229C,
           "PERF_GRP[2].HIST[2]",
@@ -2778,7 +2798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      280:
+      282:
       e = '{
           16'h22A0,
           "PERF_GRP[2].HIST[3]",
@@ -2788,7 +2808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      281:
+      283:
       e = '{
           16'h22A4,
           "PERF_GRP[2].HIST[4]",
@@ -2798,7 +2818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      282:
+      284:
       e = '{
           16'h22A8,
           "PERF_GRP[2].HIST[5]",
@@ -2808,7 +2828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      283:
+      285:
       e = '{
           16'h22AC,
           "PERF_GRP[2].HIST[6]",
@@ -2818,7 +2838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      284:
+      286:
       e = '{
           16'h22B0,
           "PERF_GRP[2].HIST[7]",
@@ -2828,7 +2848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      285:
+      287:
       e = '{
           16'h22B4,
           "PERF_GRP[2].HIST_OVER",
@@ -2838,7 +2858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      286:
+      288:
       e = '{
           16'h2300,
           "PERF_GRP[3].GRP_CTRL",
@@ -2848,7 +2868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      287:
+      289:
       e = '{
           16'h2304,
           "PERF_GRP[3].GRP_STATUS",
@@ -2858,7 +2878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      288:
+      290:
       e = '{
           16'h2308,
           "PERF_GRP[3].GRP_OVF",
@@ -2868,7 +2888,7 @@ class hk_reg_table;
           32'h3FF3FFFF,
           32'h00000000
       };
-      289:
+      291:
       e = '{
           16'h2310,
           "PERF_GRP[3].FLT_ID",
@@ -2878,7 +2898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      290:
+      292:
       e = '{
           16'h2314,
           "PERF_GRP[3].FLT_QOS",
@@ -2888,7 +2908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      291:
+      293:
       e = '{
           16'h2318,
           "PERF_GRP[3].FLT_ADDR_BASE_LO",
@@ -2898,7 +2918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      292:
+      294:
       e = '{
           16'h231C,
           "PERF_GRP[3].FLT_ADDR_BASE_HI",
@@ -2908,7 +2928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      293:
+      295:
       e = '{
           16'h2320,
           "PERF_GRP[3].FLT_ADDR_LIMIT_LO",
@@ -2918,7 +2938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      294:
+      296:
       e = '{
           16'h2324,
           "PERF_GRP[3].FLT_ADDR_LIMIT_HI",
@@ -2928,7 +2948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      295:
+      297:
       e = '{
           16'h2328,
           "PERF_GRP[3].HIST_CFG",
@@ -2938,7 +2958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      296:
+      298:
       e = '{
           16'h2340,
           "PERF_GRP[3].CYC_IDLE",
@@ -2948,7 +2968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      297:
+      299:
       e = '{
           16'h2344,
           "PERF_GRP[3].CYC_ARB",
@@ -2958,7 +2978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      298:
+      300:
       e = '{
           16'h2348,
           "PERF_GRP[3].CYC_XFER",
@@ -2968,7 +2988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      299:
+      301:
       e = '{
           16'h234C,
           "PERF_GRP[3].TXNS",
@@ -2978,7 +2998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      300:
+      302:
       e = '{
           16'h2350,
           "PERF_GRP[3].TXN_BEATS",
@@ -2988,7 +3008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      301:
+      303:
       e = '{
           16'h2354,
           "PERF_GRP[3].STALL_ADDR",
@@ -2998,7 +3018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      302:
+      304:
       e = '{
           16'h2358,
           "PERF_GRP[3].STALL_DATA",
@@ -3008,7 +3028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      303:
+      305:
       e = '{
           16'h235C,
           "PERF_GRP[3].STALL_ARB",
@@ -3018,7 +3038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      304:
+      306:
       e = '{
           16'h2360,
           "PERF_GRP[3].STALL_WORDER",
@@ -3028,7 +3048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      305:
+      307:
       e = '{
           16'h2364,
           "PERF_GRP[3].STALL_REMAP",
@@ -3038,7 +3058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      306:
+      308:
       e = '{
           16'h2368,
           "PERF_GRP[3].STALL_ROB",
@@ -3048,7 +3068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      307:
+      309:
       e = '{
           16'h236C,
           "PERF_GRP[3].STALL_QOS",
@@ -3058,7 +3078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      308:
+      310:
       e = '{
           16'h2370,
           "PERF_GRP[3].STALL_FW",
@@ -3068,7 +3088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      309:
+      311:
       e = '{
           16'h2374,
           "PERF_GRP[3].SLOT_OWN_USED",
@@ -3078,7 +3098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      310:
+      312:
       e = '{
           16'h2378,
           "PERF_GRP[3].SLOT_OWN_UNUSED",
@@ -3088,7 +3108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      311:
+      313:
       e = '{
           16'h237C,
           "PERF_GRP[3].SLOT_OTHER_USED",
@@ -3098,7 +3118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      312:
+      314:
       e = '{
           16'h2380,
           "PERF_GRP[3].LAT_COUNT",
@@ -3108,7 +3128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      313:
+      315:
       e = '{
           16'h2384,
           "PERF_GRP[3].LAT_SUM_LO",
@@ -3118,7 +3138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      314:
+      316:
       e = '{
           16'h2388,
           "PERF_GRP[3].LAT_SUM_HI",
@@ -3128,7 +3148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      315:
+      317:
       e = '{
           16'h238C,
           "PERF_GRP[3].LAT_MINMAX",
@@ -3138,7 +3158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      316:
+      318:
       e = '{
           16'h2390,
           "PERF_GRP[3].HIST_UNDER",
@@ -3148,7 +3168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      317:
+      319:
       e = '{
           16'h2394,
           "PERF_GRP[3].HIST[0]",
@@ -3158,7 +3178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      318:
+      320:
       e = '{
           16'h2398,
           "PERF_GRP[3].HIST[1]",
@@ -3168,7 +3188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      319:
+      321:
       e = '{
           16'h239C,
           "PERF_GRP[3].HIST[2]",
@@ -3178,7 +3198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      320:
+      322:
       e = '{
           16'h23A0,
           "PERF_GRP[3].HIST[3]",
@@ -3188,7 +3208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      321:
+      323:
       e = '{
           16'h23A4,
           "PERF_GRP[3].HIST[4]",
@@ -3198,7 +3218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      322:
+      324:
       e = '{
           16'h23A8,
           "PERF_GRP[3].HIST[5]",
@@ -3208,7 +3228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      323:
+      325:
       e = '{
           16'h23AC,
           "PERF_GRP[3].HIST[6]",
@@ -3218,7 +3238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      324:
+      326:
       e = '{
           16'h23B0,
           "PERF_GRP[3].HIST[7]",
@@ -3228,7 +3248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      325:
+      327:
       e = '{
           16'h23B4,
           "PERF_GRP[3].HIST_OVER",
@@ -3238,7 +3258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      326:
+      328:
       e = '{
           16'h3000,
           "PERF.PERF_CTRL",
@@ -3248,7 +3268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      327:
+      329:
       e = '{
           16'h3004,
           "PERF.PERF_CMD",
@@ -3258,7 +3278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000003
       };
-      328:
+      330:
       e = '{
           16'h3008,
           "PERF.PERF_STATUS",
@@ -3268,7 +3288,7 @@ class hk_reg_table;
           32'h00000006,
           32'h00000000
       };
-      329:
+      331:
       e = '{
           16'h300C,
           "PERF.PERF_OVF",
@@ -3278,7 +3298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      330:
+      332:
       e = '{
           16'h3010,
           "PERF.PERF_INFO",
@@ -3288,7 +3308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      331:
+      333:
       e = '{
           16'h3014,
           "PERF.ELAPSED",
@@ -3298,7 +3318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      332:
+      334:
       e = '{
           16'h3018,
           "PERF.SNAP_TIME",
@@ -3308,7 +3328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      333:
+      335:
       e = '{
           16'h3020,
           "PERF.PERF_THR_SEL",
@@ -3318,7 +3338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      334:
+      336:
       e = '{
           16'h3024,
           "PERF.PERF_THR_VAL",
@@ -3328,7 +3348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      335:
+      337:
       e = '{
           16'h3028,
           "PERF.PERF_THR_STATUS",
@@ -3338,7 +3358,7 @@ class hk_reg_table;
           32'h00000001,
           32'h00000000
       };
-      336:
+      338:
       e = '{
           16'h3100,
           "TRACE.TRACE_CTRL",
@@ -3348,7 +3368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      337:
+      339:
       e = '{
           16'h3104,
           "TRACE.TRACE_CMD",
@@ -3358,7 +3378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000007
       };
-      338:
+      340:
       e = '{
           16'h3108,
           "TRACE.TRACE_STATUS",
@@ -3368,7 +3388,7 @@ class hk_reg_table;
           32'h00000700,
           32'h00000000
       };
-      339:
+      341:
       e = '{
           16'h310C,
           "TRACE.TRACE_WR_PTR",
@@ -3378,7 +3398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      340:
+      342:
       e = '{
           16'h3110,
           "TRACE.TRACE_RD_PTR",
@@ -3388,7 +3408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      341:
+      343:
       e = '{
           16'h3114,
           "TRACE.TRACE_LOST",
@@ -3398,7 +3418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      342:
+      344:
       e = '{
           16'h3118,
           "TRACE.TRACE_INFO",
@@ -3408,7 +3428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      343:
+      345:
       e = '{
           16'h3120,
           "TRACE.TRACE_TRIG",
@@ -3418,7 +3438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      344:
+      346:
       e = '{
           16'h3140,
           "TRACE.FILT_CTRL",
@@ -3428,7 +3448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      345:
+      347:
       e = '{
           16'h3144,
           "TRACE.FILT_MGR",
@@ -3438,7 +3458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      346:
+      348:
       e = '{
           16'h3148,
           "TRACE.FILT_SUB",
@@ -3448,7 +3468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      347:
+      349:
       e = '{
           16'h314C,
           "TRACE.FILT_ID",
@@ -3458,7 +3478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      348:
+      350:
       e = '{
           16'h3150,
           "TRACE.FILT_ADDR_LO",
@@ -3468,7 +3488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      349:
+      351:
       e = '{
           16'h3154,
           "TRACE.FILT_ADDR_LO_HI",
@@ -3478,7 +3498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      350:
+      352:
       e = '{
           16'h3158,
           "TRACE.FILT_ADDR_HI",
@@ -3488,7 +3508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      351:
+      353:
       e = '{
           16'h315C,
           "TRACE.FILT_ADDR_HI_HI",
@@ -3498,7 +3518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      352:
+      354:
       e = '{
           16'h3180,
           "TRACE.TRACE_DATA0",
@@ -3508,7 +3528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      353:
+      355:
       e = '{
           16'h3184,
           "TRACE.TRACE_DATA1",
@@ -3518,7 +3538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      354:
+      356:
       e = '{
           16'h3188,
           "TRACE.TRACE_DATA2",
@@ -3528,7 +3548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      355:
+      357:
       e = '{
           16'h318C,
           "TRACE.TRACE_DATA3",
@@ -3538,7 +3558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      356:
+      358:
       e = '{
           16'h3400,
           "DBG.DBG_ADDR_LO",
@@ -3548,7 +3568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      357:
+      359:
       e = '{
           16'h3404,
           "DBG.DBG_ADDR_HI",
@@ -3558,7 +3578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      358:
+      360:
       e = '{
           16'h3408,
           "DBG.DBG_CFG",
@@ -3568,7 +3588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      359:
+      361:
       e = '{
           16'h340C,
           "DBG.DBG_CMD",
@@ -3578,7 +3598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      360:
+      362:
       e = '{
           16'h3410,
           "DBG.DBG_STATUS",
@@ -3588,7 +3608,7 @@ class hk_reg_table;
           32'h0000004E,
           32'h00000000
       };
-      361:
+      363:
       e = '{
           16'h3800,
           "DBG.DBG_WBUF[0]",
@@ -3598,7 +3618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      362:
+      364:
       e = '{
           16'h3804,
           "DBG.DBG_WBUF[1]",
@@ -3608,7 +3628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      363:
+      365:
       e = '{
           16'h3808,
           "DBG.DBG_WBUF[2]",
@@ -3618,7 +3638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      364:
+      366:
       e = '{
           16'h380C,
           "DBG.DBG_WBUF[3]",
@@ -3628,7 +3648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      365:
+      367:
       e = '{
           16'h3810,
           "DBG.DBG_WBUF[4]",
@@ -3638,7 +3658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      366:
+      368:
       e = '{
           16'h3814,
           "DBG.DBG_WBUF[5]",
@@ -3648,7 +3668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      367:
+      369:
       e = '{
           16'h3818,
           "DBG.DBG_WBUF[6]",
@@ -3658,7 +3678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      368:
+      370:
       e = '{
           16'h381C,
           "DBG.DBG_WBUF[7]",
@@ -3668,7 +3688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      369:
+      371:
       e = '{
           16'h3820,
           "DBG.DBG_WBUF[8]",
@@ -3678,7 +3698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      370:
+      372:
       e = '{
           16'h3824,
           "DBG.DBG_WBUF[9]",
@@ -3688,7 +3708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      371:
+      373:
       e = '{
           16'h3828,
           "DBG.DBG_WBUF[10]",
@@ -3698,7 +3718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      372:
+      374:
       e = '{
           16'h382C,
           "DBG.DBG_WBUF[11]",
@@ -3708,7 +3728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      373:
+      375:
       e = '{
           16'h3830,
           "DBG.DBG_WBUF[12]",
@@ -3718,7 +3738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      374:
+      376:
       e = '{
           16'h3834,
           "DBG.DBG_WBUF[13]",
@@ -3728,7 +3748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      375:
+      377:
       e = '{
           16'h3838,
           "DBG.DBG_WBUF[14]",
@@ -3738,7 +3758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      376:
+      378:
       e = '{
           16'h383C,
           "DBG.DBG_WBUF[15]",
@@ -3748,7 +3768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      377:
+      379:
       e = '{
           16'h3840,
           "DBG.DBG_WBUF[16]",
@@ -3758,7 +3778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      378:
+      380:
       e = '{
           16'h3844,
           "DBG.DBG_WBUF[17]",
@@ -3768,7 +3788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      379:
+      381:
       e = '{
           16'h3848,
           "DBG.DBG_WBUF[18]",
@@ -3778,7 +3798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      380:
+      382:
       e = '{
           16'h384C,
           "DBG.DBG_WBUF[19]",
@@ -3788,7 +3808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      381:
+      383:
       e = '{
           16'h3850,
           "DBG.DBG_WBUF[20]",
@@ -3798,7 +3818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      382:
+      384:
       e = '{
           16'h3854,
           "DBG.DBG_WBUF[21]",
@@ -3808,7 +3828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      383:
+      385:
       e = '{
           16'h3858,
           "DBG.DBG_WBUF[22]",
@@ -3818,7 +3838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      384:
+      386:
       e = '{
           16'h385C,
           "DBG.DBG_WBUF[23]",
@@ -3828,7 +3848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      385:
+      387:
       e = '{
           16'h3860,
           "DBG.DBG_WBUF[24]",
@@ -3838,7 +3858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      386:
+      388:
       e = '{
           16'h3864,
           "DBG.DBG_WBUF[25]",
@@ -3848,7 +3868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      387:
+      389:
       e = '{
           16'h3868,
           "DBG.DBG_WBUF[26]",
@@ -3858,7 +3878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      388:
+      390:
       e = '{
           16'h386C,
           "DBG.DBG_WBUF[27]",
@@ -3868,7 +3888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      389:
+      391:
       e = '{
           16'h3870,
           "DBG.DBG_WBUF[28]",
@@ -3878,7 +3898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      390:
+      392:
       e = '{
           16'h3874,
           "DBG.DBG_WBUF[29]",
@@ -3888,7 +3908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      391:
+      393:
       e = '{
           16'h3878,
           "DBG.DBG_WBUF[30]",
@@ -3898,7 +3918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      392:
+      394:
       e = '{
           16'h387C,
           "DBG.DBG_WBUF[31]",
@@ -3908,7 +3928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      393:
+      395:
       e = '{
           16'h3C00,
           "DBG.DBG_RBUF[0]",
@@ -3918,7 +3938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      394:
+      396:
       e = '{
           16'h3C04,
           "DBG.DBG_RBUF[1]",
@@ -3928,7 +3948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      395:
+      397:
       e = '{
           16'h3C08,
           "DBG.DBG_RBUF[2]",
@@ -3938,7 +3958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      396:
+      398:
       e = '{
           16'h3C0C,
           "DBG.DBG_RBUF[3]",
@@ -3948,7 +3968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      397:
+      399:
       e = '{
           16'h3C10,
           "DBG.DBG_RBUF[4]",
@@ -3958,7 +3978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      398:
+      400:
       e = '{
           16'h3C14,
           "DBG.DBG_RBUF[5]",
@@ -3968,7 +3988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      399:
+      401:
       e = '{
           16'h3C18,
           "DBG.DBG_RBUF[6]",
@@ -3978,7 +3998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      400:
+      402:
       e = '{
           16'h3C1C,
           "DBG.DBG_RBUF[7]",
@@ -3988,7 +4008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      401:
+      403:
       e = '{
           16'h3C20,
           "DBG.DBG_RBUF[8]",
@@ -3998,7 +4018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      402:
+      404:
       e = '{
           16'h3C24,
           "DBG.DBG_RBUF[9]",
@@ -4008,7 +4028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      403:
+      405:
       e = '{
           16'h3C28,
           "DBG.DBG_RBUF[10]",
@@ -4018,7 +4038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      404:
+      406:
       e = '{
           16'h3C2C,
           "DBG.DBG_RBUF[11]",
@@ -4028,7 +4048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      405:
+      407:
       e = '{
           16'h3C30,
           "DBG.DBG_RBUF[12]",
@@ -4038,7 +4058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      406:
+      408:
       e = '{
           16'h3C34,
           "DBG.DBG_RBUF[13]",
@@ -4048,7 +4068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      407:
+      409:
       e = '{
           16'h3C38,
           "DBG.DBG_RBUF[14]",
@@ -4058,7 +4078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      408:
+      410:
       e = '{
           16'h3C3C,
           "DBG.DBG_RBUF[15]",
@@ -4068,7 +4088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      409:
+      411:
       e = '{
           16'h3C40,
           "DBG.DBG_RBUF[16]",
@@ -4078,7 +4098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      410:
+      412:
       e = '{
           16'h3C44,
           "DBG.DBG_RBUF[17]",
@@ -4088,7 +4108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      411:
+      413:
       e = '{
           16'h3C48,
           "DBG.DBG_RBUF[18]",
@@ -4098,7 +4118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      412:
+      414:
       e = '{
           16'h3C4C,
           "DBG.DBG_RBUF[19]",
@@ -4108,7 +4128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      413:
+      415:
       e = '{
           16'h3C50,
           "DBG.DBG_RBUF[20]",
@@ -4118,7 +4138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      414:
+      416:
       e = '{
           16'h3C54,
           "DBG.DBG_RBUF[21]",
@@ -4128,7 +4148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      415:
+      417:
       e = '{
           16'h3C58,
           "DBG.DBG_RBUF[22]",
@@ -4138,7 +4158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      416:
+      418:
       e = '{
           16'h3C5C,
           "DBG.DBG_RBUF[23]",
@@ -4148,7 +4168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      417:
+      419:
       e = '{
           16'h3C60,
           "DBG.DBG_RBUF[24]",
@@ -4158,7 +4178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      418:
+      420:
       e = '{
           16'h3C64,
           "DBG.DBG_RBUF[25]",
@@ -4168,7 +4188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      419:
+      421:
       e = '{
           16'h3C68,
           "DBG.DBG_RBUF[26]",
@@ -4178,7 +4198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      420:
+      422:
       e = '{
           16'h3C6C,
           "DBG.DBG_RBUF[27]",
@@ -4188,7 +4208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      421:
+      423:
       e = '{
           16'h3C70,
           "DBG.DBG_RBUF[28]",
@@ -4198,7 +4218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      422:
+      424:
       e = '{
           16'h3C74,
           "DBG.DBG_RBUF[29]",
@@ -4208,7 +4228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      423:
+      425:
       e = '{
           16'h3C78,
           "DBG.DBG_RBUF[30]",
@@ -4218,7 +4238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      424:
+      426:
       e = '{
           16'h3C7C,
           "DBG.DBG_RBUF[31]",
@@ -4228,7 +4248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      425:
+      427:
       e = '{
           16'h4000,
           "SNAP.SNAP_CMD",
@@ -4238,7 +4258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      426:
+      428:
       e = '{
           16'h4004,
           "SNAP.SNAP_STATUS",
@@ -4248,7 +4268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      427:
+      429:
       e = '{
           16'h4008,
           "SNAP.SNAP_TIME",
@@ -4258,7 +4278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      428:
+      430:
       e = '{
           16'h4100,
           "SNAP.MGR[0].SNAP_OUT",
@@ -4268,7 +4288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      429:
+      431:
       e = '{
           16'h4104,
           "SNAP.MGR[0].SNAP_ROB",
@@ -4278,7 +4298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      430:
+      432:
       e = '{
           16'h4108,
           "SNAP.MGR[0].SNAP_AGE_RD",
@@ -4288,7 +4308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      431:
+      433:
       e = '{
           16'h410C,
           "SNAP.MGR[0].SNAP_AGE_WR",
@@ -4298,7 +4318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      432:
+      434:
       e = '{
           16'h4140,
           "SNAP.MGR[0].SNAP_RD_ENTRY[0]",
@@ -4308,7 +4328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      433:
+      435:
       e = '{
           16'h4144,
           "SNAP.MGR[0].SNAP_RD_ENTRY[1]",
@@ -4318,7 +4338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      434:
+      436:
       e = '{
           16'h4148,
           "SNAP.MGR[0].SNAP_RD_ENTRY[2]",
@@ -4328,7 +4348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      435:
+      437:
       e = '{
           16'h414C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[3]",
@@ -4338,7 +4358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      436:
+      438:
       e = '{
           16'h4180,
           "SNAP.MGR[0].SNAP_WR_ENTRY[0]",
@@ -4348,7 +4368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      437:
+      439:
       e = '{
           16'h4184,
           "SNAP.MGR[0].SNAP_WR_ENTRY[1]",
@@ -4358,7 +4378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      438:
+      440:
       e = '{
           16'h4188,
           "SNAP.MGR[0].SNAP_WR_ENTRY[2]",
@@ -4368,7 +4388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      439:
+      441:
       e = '{
           16'h418C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[3]",
@@ -4378,7 +4398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      440:
+      442:
       e = '{
           16'h4200,
           "SNAP.MGR[1].SNAP_OUT",
@@ -4388,7 +4408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      441:
+      443:
       e = '{
           16'h4204,
           "SNAP.MGR[1].SNAP_ROB",
@@ -4398,7 +4418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      442:
+      444:
       e = '{
           16'h4208,
           "SNAP.MGR[1].SNAP_AGE_RD",
@@ -4408,7 +4428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      443:
+      445:
       e = '{
           16'h420C,
           "SNAP.MGR[1].SNAP_AGE_WR",
@@ -4418,7 +4438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      444:
+      446:
       e = '{
           16'h4240,
           "SNAP.MGR[1].SNAP_RD_ENTRY[0]",
@@ -4428,7 +4448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      445:
+      447:
       e = '{
           16'h4244,
           "SNAP.MGR[1].SNAP_RD_ENTRY[1]",
@@ -4438,7 +4458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      446:
+      448:
       e = '{
           16'h4248,
           "SNAP.MGR[1].SNAP_RD_ENTRY[2]",
@@ -4448,7 +4468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      447:
+      449:
       e = '{
           16'h424C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[3]",
@@ -4458,7 +4478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      448:
+      450:
       e = '{
           16'h4280,
           "SNAP.MGR[1].SNAP_WR_ENTRY[0]",
@@ -4468,7 +4488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      449:
+      451:
       e = '{
           16'h4284,
           "SNAP.MGR[1].SNAP_WR_ENTRY[1]",
@@ -4478,7 +4498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      450:
+      452:
       e = '{
           16'h4288,
           "SNAP.MGR[1].SNAP_WR_ENTRY[2]",
@@ -4488,7 +4508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      451:
+      453:
       e = '{
           16'h428C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[3]",
@@ -4498,7 +4518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      452:
+      454:
       e = '{
           16'h4300,
           "SNAP.MGR[2].SNAP_OUT",
@@ -4508,7 +4528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      453:
+      455:
       e = '{
           16'h4304,
           "SNAP.MGR[2].SNAP_ROB",
@@ -4518,7 +4538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      454:
+      456:
       e = '{
           16'h4308,
           "SNAP.MGR[2].SNAP_AGE_RD",
@@ -4528,7 +4548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      455:
+      457:
       e = '{
           16'h430C,
           "SNAP.MGR[2].SNAP_AGE_WR",
@@ -4538,7 +4558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      456:
+      458:
       e = '{
           16'h4340,
           "SNAP.MGR[2].SNAP_RD_ENTRY[0]",
@@ -4548,7 +4568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      457:
+      459:
       e = '{
           16'h4344,
           "SNAP.MGR[2].SNAP_RD_ENTRY[1]",
@@ -4558,7 +4578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      458:
+      460:
       e = '{
           16'h4348,
           "SNAP.MGR[2].SNAP_RD_ENTRY[2]",
@@ -4568,7 +4588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      459:
+      461:
       e = '{
           16'h434C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[3]",
@@ -4578,7 +4598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      460:
+      462:
       e = '{
           16'h4380,
           "SNAP.MGR[2].SNAP_WR_ENTRY[0]",
@@ -4588,7 +4608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      461:
+      463:
       e = '{
           16'h4384,
           "SNAP.MGR[2].SNAP_WR_ENTRY[1]",
@@ -4598,7 +4618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      462:
+      464:
       e = '{
           16'h4388,
           "SNAP.MGR[2].SNAP_WR_ENTRY[2]",
@@ -4608,7 +4628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      463:
+      465:
       e = '{
           16'h438C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[3]",

@@ -3,18 +3,18 @@
 // Function: NUM_EVT = 2*NUM_MGR + 2*NUM_SUB one-cycle event inputs (2m: decode error of a read
 // of fabric manager m, 2m+1: of a write; 2*NUM_MGR + 2s: firewall denial of a read at
 // subordinate s, +1: of a write), each with a source record (hk_fw.vh). Of one cycle's events
-// the lowest index is written, with its direction, subordinate index and time, into a FIFO of
-// DEPTH records if the FIFO has room or is popped in the same cycle; every other event, and
-// the selected one when it finds no room, is lost and counted in a 32-bit saturating counter
-// with a sticky flag. The first record after reset or a first-fault clear is kept until the
-// next clear.
-// Latency: pipelined, L1 group select (groups of 8: priority select and popcount), L2 group
-// select and total count, L3 FIFO write, lost count and first-fault capture, L4 counter add:
-// head_*, count_o and first_* show an event three cycles after it arrives, lost_o four;
-// logged_o and lost_evt_o pulse three cycles after (registered outputs).
+// one, chosen round-robin over the sources (per group of 8, then over the groups), is written
+// with its direction, subordinate index and time into a FIFO of DEPTH records if the FIFO has
+// room or is popped in the same cycle; every other event, and the selected one when it finds
+// no room, is lost: counted in a 32-bit saturating counter with a sticky flag, and its source
+// marked in a lost-event bitmap. The first record after reset or a first-fault clear is kept
+// until the next clear.
+// Latency: L1 per-group pick and popcount, L2 group pick and count, L3 FIFO write, losses,
+// first fault, L4 counter and bitmap: head_*, count_o, first_* show an event three cycles after
+// it arrives, lost_o and lost_map_o four; logged_o, lost_evt_o pulse three after (registers).
 // Handshakes: events are never stalled. pop_i removes the head (ignored when empty) and frees
 // its entry for a record written in the same cycle (DEPTH + 1 entries, at most DEPTH used).
-// clr_lost_i zeroes the counter and the flag (losses of the same cycle count after it);
+// clr_lost_i zeroes the counter, flag and bitmap (losses of the same cycle count after it);
 // clr_first_i empties the first-fault register (a record of that cycle becomes the new one).
 // Parameters: NUM_MGR 1..9 (fabric managers), NUM_SUB 1..8, ADDR_W 16..64, MGR_ID_W 1..16,
 // DEPTH 1..254.
@@ -45,6 +45,7 @@ module hk_fault_log #(
     // Status
     count_o,
     lost_o,
+    lost_map_o,
     ovf_o,
     clr_lost_i,
     logged_o,
@@ -85,6 +86,7 @@ module hk_fault_log #(
   // Status
   output wire [7:0] count_o;  // records in the FIFO
   output wire [LOST_W-1:0] lost_o;  // events not logged, saturating
+  output wire [NUM_EVT-1:0] lost_map_o;  // bit e: an event of source e was not logged
   output wire ovf_o;  // an event was lost since the last clear
   input wire clr_lost_i;  // zero lost_o and ovf_o
   output wire logged_o;  // one cycle: a record entered the FIFO
@@ -147,43 +149,43 @@ module hk_fault_log #(
     end
   end
 
-  // Lower bits of bit k of a group of 8, for the one-hot pick of the lowest set bit (each bit
-  // with its own OR of the lower ones, no chain).
-  localparam [GRP*GRP-1:0] BELOW = {
-    8'b0111_1111,
-    8'b0011_1111,
-    8'b0001_1111,
-    8'b0000_1111,
-    8'b0000_0111,
-    8'b0000_0011,
-    8'b0000_0001,
-    8'b0000_0000
-  };
+  // ---------------------------------------------------------------------------------------
+  // L1: per group, the first valid event at or after the group's pointer (hk_rr_pick, AND-OR
+  // select) and the number of valid events (a three-level adder tree).
+  // ---------------------------------------------------------------------------------------
+  reg  [       NUM_PAD-1:0] flg_gptr_q;  // per group: sources at or above its pointer
+  wire [       NUM_PAD-1:0] flg_pick_s0;  // per group: the picked source, one-hot
+  wire [       NUM_PAD-1:0] flg_above_s0;  // per group: sources strictly above the pick
+  reg  [       NUM_GRP-1:0] flg_gv_s0;
+  reg  [ NUM_GRP*ENT_W-1:0] flg_gent_s0;
+  reg  [NUM_GRP*GCNT_W-1:0] flg_gcnt_s0;
 
-  // ---------------------------------------------------------------------------------------
-  // L1: per group, the lowest valid event (one-hot, AND-OR) and the number of valid events
-  // (a three-level adder tree).
-  // ---------------------------------------------------------------------------------------
-  reg [NUM_GRP-1:0] flg_gv_s0;
-  reg [NUM_GRP*ENT_W-1:0] flg_gent_s0;
-  reg [NUM_GRP*GCNT_W-1:0] flg_gcnt_s0;
+  genvar gg;
+  generate
+    for (gg = 0; gg < NUM_GRP; gg = gg + 1) begin : g_l1_pick
+      hk_rr_pick #(
+          .N(GRP)
+      ) u_pick (
+          .req_i  (flg_v[gg*GRP+:GRP]),
+          .mask_i (flg_gptr_q[gg*GRP+:GRP]),
+          .gnt_o  (flg_pick_s0[gg*GRP+:GRP]),
+          .above_o(flg_above_s0[gg*GRP+:GRP])
+      );
+    end
+  endgenerate
 
   always @(*) begin : p_l1
     integer g;
     integer k;
     reg [GRP-1:0] v;
-    reg [GRP-1:0] pick;
     reg [ENT_W-1:0] sel;
     reg [1:0] c2[0:3];
     reg [2:0] c4[0:1];
     for (g = 0; g < NUM_GRP; g = g + 1) begin
-      v = flg_v[g*GRP+:GRP];
-      for (k = 0; k < GRP; k = k + 1) begin
-        pick[k] = v[k] && !(|(v & BELOW[k*GRP+:GRP]));
-      end
+      v   = flg_v[g*GRP+:GRP];
       sel = {ENT_W{1'b0}};
       for (k = 0; k < GRP; k = k + 1) begin
-        sel = sel | (flg_ent[(g*GRP+k)*ENT_W+:ENT_W] & {ENT_W{pick[k]}});
+        sel = sel | (flg_ent[(g*GRP+k)*ENT_W+:ENT_W] & {ENT_W{flg_pick_s0[g*GRP+k]}});
       end
       for (k = 0; k < 4; k = k + 1) begin
         c2[k] = {1'b0, v[2*k]} + {1'b0, v[2*k+1]};
@@ -201,6 +203,9 @@ module hk_fault_log #(
   reg [NUM_GRP*ENT_W-1:0] flg_gent_l1_q;
   reg [NUM_GRP*GCNT_W-1:0] flg_gcnt_l1_q;
   reg [HK_FLT_TIME_W-1:0] flg_time_l1_q;
+  reg [NUM_EVT-1:0] flg_v_l1_q;  // the cycle's events
+  reg [NUM_PAD-1:0] flg_pick_l1_q;  // per group: the picked source
+  reg [NUM_PAD-1:0] flg_above_l1_q;  // per group: the pointer past the pick
 
   always @(posedge clk_i) begin : p_l1_data
     integer g;
@@ -215,33 +220,59 @@ module hk_fault_log #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // L2: the lowest valid group and the total count (groups padded to 8, three-level tree).
+  // L2: the first valid group at or after the group pointer (groups padded to 8) and the
+  // total count (three-level tree). The group pointer moves past the selected group, and that
+  // group's pointer past its pick.
   // ---------------------------------------------------------------------------------------
-  reg              flg_v_s1;
-  reg [ ENT_W-1:0] flg_ent_s1;
-  reg [TCNT_W-1:0] flg_cnt_s1;
+  reg                flg_v_s1;
+  reg  [  ENT_W-1:0] flg_ent_s1;
+  reg  [ TCNT_W-1:0] flg_cnt_s1;
+  reg  [    GRP-1:0] flg_gv_pad;
+  reg  [    GRP-1:0] flg_grp_mask_q;  // groups at or above the group pointer
+  wire [    GRP-1:0] flg_grp_pick;
+  wire [    GRP-1:0] flg_grp_above;
+  reg  [NUM_EVT-1:0] flg_sel_s1;  // the selected source, one-hot
+
+  always @(*) begin : p_gv_pad
+    integer g;
+    flg_gv_pad = {GRP{1'b0}};
+    for (g = 0; g < NUM_GRP; g = g + 1) begin
+      flg_gv_pad[g] = flg_gv_l1_q[g];
+    end
+  end
+
+  hk_rr_pick #(
+      .N(GRP)
+  ) u_grp_pick (
+      .req_i  (flg_gv_pad),
+      .mask_i (flg_grp_mask_q),
+      .gnt_o  (flg_grp_pick),
+      .above_o(flg_grp_above)
+  );
 
   always @(*) begin : p_l2
     integer g;
-    reg [GRP-1:0] gv;
-    reg [GRP-1:0] pick;
+    integer e;
     reg [GCNT_W-1:0] c1[0:7];
     reg [GCNT_W:0] c2[0:3];
     reg [GCNT_W+1:0] c4[0:1];
-    gv = {GRP{1'b0}};
     for (g = 0; g < GRP; g = g + 1) begin
       c1[g] = {GCNT_W{1'b0}};
     end
     for (g = 0; g < NUM_GRP; g = g + 1) begin
-      gv[g] = flg_gv_l1_q[g];
       c1[g] = flg_gcnt_l1_q[g*GCNT_W+:GCNT_W];
     end
-    for (g = 0; g < GRP; g = g + 1) begin
-      pick[g] = gv[g] && !(|(gv & BELOW[g*GRP+:GRP]));
-    end
     flg_ent_s1 = {ENT_W{1'b0}};
+    // Source g * GRP + k is the k-th of group g.
     for (g = 0; g < NUM_GRP; g = g + 1) begin
-      flg_ent_s1 = flg_ent_s1 | (flg_gent_l1_q[g*ENT_W+:ENT_W] & {ENT_W{pick[g]}});
+      for (e = 0; e < GRP; e = e + 1) begin
+        if (g * GRP + e < NUM_EVT) begin
+          flg_sel_s1[g*GRP+e] = flg_pick_l1_q[g*GRP+e] && flg_grp_pick[g];
+        end
+      end
+    end
+    for (g = 0; g < NUM_GRP; g = g + 1) begin
+      flg_ent_s1 = flg_ent_s1 | (flg_gent_l1_q[g*ENT_W+:ENT_W] & {ENT_W{flg_grp_pick[g]}});
     end
     flg_ent_s1[HK_FLT_TIME_LSB+:HK_FLT_TIME_W] = flg_time_l1_q;
     for (g = 0; g < 4; g = g + 1) begin
@@ -250,13 +281,28 @@ module hk_fault_log #(
     for (g = 0; g < 2; g = g + 1) begin
       c4[g] = {1'b0, c2[2*g]} + {1'b0, c2[2*g+1]};
     end
-    flg_v_s1   = |gv;
+    flg_v_s1   = |flg_gv_pad;
     flg_cnt_s1 = {1'b0, c4[0]} + {1'b0, c4[1]};
   end
 
-  reg              flg_v_l2_q;
-  reg [ ENT_W-1:0] flg_ent_l2_q;
-  reg [TCNT_W-1:0] flg_cnt_l2_q;
+  // Pointers: the selected group's pointer takes its registered "above" mask.
+  reg [NUM_PAD-1:0] flg_gptr_d;
+
+  always @(*) begin : p_gptr
+    integer g;
+    flg_gptr_d = flg_gptr_q;
+    for (g = 0; g < NUM_GRP; g = g + 1) begin
+      if (flg_grp_pick[g]) begin
+        flg_gptr_d[g*GRP+:GRP] = flg_above_l1_q[g*GRP+:GRP];
+      end
+    end
+  end
+
+  reg               flg_v_l2_q;
+  reg [  ENT_W-1:0] flg_ent_l2_q;
+  reg [ TCNT_W-1:0] flg_cnt_l2_q;
+  reg [NUM_EVT-1:0] flg_vv_l2_q;  // the cycle's events
+  reg [NUM_EVT-1:0] flg_sel_l2_q;  // the selected source
 
   always @(posedge clk_i) begin
     if (flg_v_s1) begin
@@ -314,6 +360,19 @@ module hk_fault_log #(
   reg [TCNT_W-1:0] flg_lost_l3_q;
   reg flg_logged_q;
   reg flg_clr_l3_q;
+  // Lost sources of the L3 cycle: every event but the pushed one.
+  wire [NUM_EVT-1:0] flg_lostv_s2 = flg_vv_l2_q & ~(flg_sel_l2_q &{NUM_EVT{flg_push}});
+  reg [NUM_EVT-1:0] flg_lostv_l3_q;
+  reg [NUM_EVT-1:0] flg_map_d;
+  reg [NUM_EVT-1:0] flg_map_q;
+
+  always @(*) begin
+    if (flg_clr_l3_q) begin
+      flg_map_d = flg_lostv_l3_q;
+    end else begin
+      flg_map_d = flg_map_q | flg_lostv_l3_q;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // L4: the lost counter (one add on registered operands), saturating at all ones. A clear
@@ -339,27 +398,47 @@ module hk_fault_log #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flg_gv_l1_q   <= {NUM_GRP{1'b0}};
-      flg_gcnt_l1_q <= {(NUM_GRP * GCNT_W) {1'b0}};
-      flg_v_l2_q    <= 1'b0;
-      flg_cnt_l2_q  <= {TCNT_W{1'b0}};
-      flg_first_v_q <= 1'b0;
-      flg_lost_l3_q <= {TCNT_W{1'b0}};
-      flg_logged_q  <= 1'b0;
-      flg_clr_l3_q  <= 1'b0;
-      flg_lost_q    <= {LOST_W{1'b0}};
-      flg_ovf_q     <= 1'b0;
+      flg_gv_l1_q    <= {NUM_GRP{1'b0}};
+      flg_v_l1_q     <= {NUM_EVT{1'b0}};
+      flg_pick_l1_q  <= {NUM_PAD{1'b0}};
+      flg_above_l1_q <= {NUM_PAD{1'b0}};
+      flg_gptr_q     <= {NUM_PAD{1'b1}};
+      flg_grp_mask_q <= {GRP{1'b1}};
+      flg_vv_l2_q    <= {NUM_EVT{1'b0}};
+      flg_sel_l2_q   <= {NUM_EVT{1'b0}};
+      flg_lostv_l3_q <= {NUM_EVT{1'b0}};
+      flg_map_q      <= {NUM_EVT{1'b0}};
+      flg_gcnt_l1_q  <= {(NUM_GRP * GCNT_W) {1'b0}};
+      flg_v_l2_q     <= 1'b0;
+      flg_cnt_l2_q   <= {TCNT_W{1'b0}};
+      flg_first_v_q  <= 1'b0;
+      flg_lost_l3_q  <= {TCNT_W{1'b0}};
+      flg_logged_q   <= 1'b0;
+      flg_clr_l3_q   <= 1'b0;
+      flg_lost_q     <= {LOST_W{1'b0}};
+      flg_ovf_q      <= 1'b0;
     end else begin
       flg_gv_l1_q   <= flg_gv_s0;
-      flg_gcnt_l1_q <= flg_gcnt_s0;
-      flg_v_l2_q    <= flg_v_s1;
-      flg_cnt_l2_q  <= flg_cnt_s1;
-      flg_first_v_q <= flg_first_v_d;
-      flg_lost_l3_q <= flg_v_l2_q ? flg_lost_s2 : {TCNT_W{1'b0}};
-      flg_logged_q  <= flg_push;
-      flg_clr_l3_q  <= clr_lost_i;
-      flg_lost_q    <= flg_lost_d;
-      flg_ovf_q     <= flg_ovf_d;
+      flg_v_l1_q    <= flg_v[NUM_EVT-1:0];
+      flg_pick_l1_q <= flg_pick_s0;
+      flg_above_l1_q <= flg_above_s0;
+      flg_gptr_q    <= flg_gptr_d;
+      if (flg_v_s1) begin
+        flg_grp_mask_q <= flg_grp_above;
+      end
+      flg_vv_l2_q    <= flg_v_l1_q;
+      flg_sel_l2_q   <= flg_sel_s1;
+      flg_lostv_l3_q <= flg_v_l2_q ? flg_lostv_s2 : {NUM_EVT{1'b0}};
+      flg_map_q      <= flg_map_d;
+      flg_gcnt_l1_q  <= flg_gcnt_s0;
+      flg_v_l2_q     <= flg_v_s1;
+      flg_cnt_l2_q   <= flg_cnt_s1;
+      flg_first_v_q  <= flg_first_v_d;
+      flg_lost_l3_q  <= flg_v_l2_q ? flg_lost_s2 : {TCNT_W{1'b0}};
+      flg_logged_q   <= flg_push;
+      flg_clr_l3_q   <= clr_lost_i;
+      flg_lost_q     <= flg_lost_d;
+      flg_ovf_q      <= flg_ovf_d;
     end
   end
 
@@ -368,6 +447,7 @@ module hk_fault_log #(
   assign first_o = flg_first_q;
   assign count_o = {{(8 - FIFO_CNT_W) {1'b0}}, flg_fifo_count};
   assign lost_o = flg_lost_q;
+  assign lost_map_o = flg_map_q;
   assign ovf_o = flg_ovf_q;
   assign logged_o = flg_logged_q;
   assign lost_evt_o = flg_lost_any;

@@ -8,6 +8,7 @@
 // Handshakes: rb_ (one request pulse, one acknowledge pulse; rb_rdata_o and rb_err_o are 0
 // outside the acknowledge). irq_fault_o and irq_ovf_o are one-cycle pulses.
 // Refusals (rb_err_o, no effect): unmapped offsets; FW_GLOBAL writes once LOCK is set, or once
+// SECURE_CFG is set without a secure privileged PPROT; FLOG_POP and FLOG_CLEAR writes once
 // SECURE_CFG is set without a secure privileged PPROT. Writes to read-only words are ignored.
 // Parameters: as hk_fault_log; FW_REGIONS is reported in FLOG_CFG only.
 `default_nettype none
@@ -63,6 +64,8 @@ module hk_fault_log_regs #(
   localparam [7:0] WORD_HEAD = 8'h04;  // five words: INFO, ADDR_LO, ADDR_HI, ATTR, TIME
   localparam [7:0] WORD_FIRST = 8'h0C;  // five words, as the head
   localparam [7:0] WORD_CFG = 8'h11;
+  localparam [7:0] WORD_LOST_MAP0 = 8'h12;  // lost-event bitmap, sources 0-31
+  localparam [7:0] WORD_LOST_MAP1 = 8'h13;  // sources 32 and up
   localparam [7:0] WORD_FW_GLOBAL = 8'h20;
   localparam [7:0] WORD_FW_SUMMARY = 8'h21;
   localparam [7:0] REC_WORDS = 8'd5;
@@ -141,9 +144,15 @@ module hk_fault_log_regs #(
   wire       flr_glb_refused = flr_wr && flr_glb &&
       (flr_lock_q || (flr_secure_q && (flr_prot_q != HK_FW_PPROT_SECURE_PRIV)));
   wire flr_glb_wr = flr_wr0 && flr_glb && !flr_glb_refused;
-  wire flr_pop = flr_wr0 && (flr_word_q == WORD_POP);
-  wire flr_clr_lost = flr_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_LOST_BIT];
-  wire flr_clr_first = flr_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_FIRST_BIT];
+  // Pop and clear follow the secure-configuration rule (not LOCK): once SECURE_CFG is set only
+  // a secure privileged access may discard or clear the records.
+  wire flr_log_ctl = (flr_word_q == WORD_POP) || (flr_word_q == WORD_CLEAR);
+  wire flr_log_refused = flr_wr && flr_log_ctl && flr_secure_q &&
+      (flr_prot_q != HK_FW_PPROT_SECURE_PRIV);
+  wire flr_log_wr0 = flr_wr0 && !flr_log_refused;
+  wire flr_pop = flr_log_wr0 && (flr_word_q == WORD_POP);
+  wire flr_clr_lost = flr_log_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_LOST_BIT];
+  wire flr_clr_first = flr_log_wr0 && (flr_word_q == WORD_CLEAR) && flr_wdata_q[CLR_FIRST_BIT];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,13 +167,14 @@ module hk_fault_log_regs #(
   assign lock_o   = flr_lock_q;
   assign secure_o = flr_secure_q;
 
-  wire             flr_head_valid;
-  wire [ENT_W-1:0] flr_head;
-  wire             flr_first_valid;
-  wire [ENT_W-1:0] flr_first;
-  wire [      7:0] flr_count;
-  wire [     31:0] flr_lost;
-  wire             flr_ovf;
+  wire               flr_head_valid;
+  wire [  ENT_W-1:0] flr_head;
+  wire               flr_first_valid;
+  wire [  ENT_W-1:0] flr_first;
+  wire [        7:0] flr_count;
+  wire [       31:0] flr_lost;
+  wire [NUM_EVT-1:0] flr_lost_map;
+  wire               flr_ovf;
 
   hk_fault_log #(
       .NUM_MGR   (NUM_MGR),
@@ -187,6 +197,7 @@ module hk_fault_log_regs #(
       .clr_first_i  (flr_clr_first),
       .count_o      (flr_count),
       .lost_o       (flr_lost),
+      .lost_map_o   (flr_lost_map),
       .ovf_o        (flr_ovf),
       .clr_lost_i   (flr_clr_lost),
       .logged_o     (irq_fault_o),
@@ -243,6 +254,7 @@ module hk_fault_log_regs #(
   wire [31:0] flr_first_word = flr_rec_word(flr_first_valid, flr_first, flr_first_k[2:0]);
   reg  [31:0] flr_rdata;
   reg         flr_mapped;
+  wire [63:0] flr_map64 = {{(64 - NUM_EVT) {1'b0}}, flr_lost_map};
 
   always @(*) begin
     flr_rdata  = 32'd0;
@@ -263,6 +275,8 @@ module hk_fault_log_regs #(
         WORD_CLEAR: flr_rdata = 32'd0;
         WORD_POP: flr_rdata = 32'd0;
         WORD_CFG: flr_rdata = {8'd0, CFG_NUM_EVT, CFG_REGIONS, CFG_DEPTH};
+        WORD_LOST_MAP0: flr_rdata = flr_map64[31:0];
+        WORD_LOST_MAP1: flr_rdata = flr_map64[63:32];
         WORD_FW_GLOBAL: begin
           flr_rdata[HK_FW_GLB_LOCK_BIT]   = flr_lock_q;
           flr_rdata[HK_FW_GLB_SECURE_BIT] = flr_secure_q;
@@ -292,7 +306,7 @@ module hk_fault_log_regs #(
       flr_acc_q   <= flr_hit;
       flr_ack_q   <= flr_acc_q;
       flr_rdata_q <= (flr_acc_q && !flr_write_q) ? flr_rdata : 32'd0;
-      flr_err_q   <= flr_acc_q && (!flr_mapped || flr_glb_refused);
+      flr_err_q   <= flr_acc_q && (!flr_mapped || flr_glb_refused || flr_log_refused);
     end
   end
 

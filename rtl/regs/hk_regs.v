@@ -15,6 +15,8 @@
 // blocks' interrupt requests. The fault log (decode errors and firewall denials) is a unit
 // block on the register bus (hk_fault_log_regs); its events arrive on irq_evt_i.
 // Ordering: a status bit that is set and written 1 in the same cycle stays set.
+// Security: once secure_cfg_i (FW_GLOBAL.SECURE_CFG) is set, IRQ_STATUS and IRQ_ENABLE writes
+// need a secure privileged PPROT; others get PSLVERR and change nothing.
 // Clock: everything runs on pclk_i (the fabric clock behind hk_apb_cdc).
 `default_nettype none
 
@@ -64,6 +66,8 @@ module hk_regs #(
     input  wire                         rb_err_i,        // OR of the blocks' errors
     // Interrupt events of the units: one-cycle pulses, bit positions of hk_regs.vh
     input  wire [                 15:0] irq_evt_i,       // set IRQ_STATUS bits
+    // Firewall secure-configuration rule (FW_GLOBAL.SECURE_CFG, from the fault log's block)
+    input  wire                         secure_cfg_i,    // IRQ writes need secure privileged
     // Arbiter programming, per subordinate; swap handshakes bit 2s: AW of s, 2s+1: AR of s
     output wire [NUM_SUB*ARB_CFG_W-1:0] arb_cfg_o,       // configuration bus of s
     output wire [        2*NUM_SUB-1:0] arb_swap_req_o,  // swap requested
@@ -306,13 +310,22 @@ module hk_regs #(
   reg                   regs_irq_d;
   reg                   regs_irq_q;
 
+  // IRQ_STATUS and IRQ_ENABLE follow the firewall's secure-configuration rule, so that a
+  // non-secure agent can neither acknowledge nor mask the fault and firewall interrupts.
+  localparam [1:0] PPROT_SECURE_PRIV = 2'b01;  // PPROT[1] = 0 secure, PPROT[0] = 1 privileged
+  wire regs_irq_word = (regs_word == OFS_IRQ_STATUS) || (regs_word == OFS_IRQ_ENABLE);
+  wire regs_irq_refused = regs_wr && regs_irq_word && secure_cfg_i &&
+      (pprot_i[1:0] != PPROT_SECURE_PRIV);
+  wire regs_irq_lane0 = regs_wr_lane0 && !regs_irq_refused;
+  wire regs_irq_lane1 = regs_wr_lane1 && !regs_irq_refused;
+
   always @(*) begin
     regs_irq_set   = irq_evt_i & IRQ_IMPL_MASK;
     regs_irq_clear = {IRQ_W{1'b0}};
-    if (regs_wr_lane0 && (regs_word == OFS_IRQ_STATUS)) begin
+    if (regs_irq_lane0 && (regs_word == OFS_IRQ_STATUS)) begin
       regs_irq_clear[7:0] = pwdata_i[7:0];
     end
-    if (regs_wr_lane1 && (regs_word == OFS_IRQ_STATUS)) begin
+    if (regs_irq_lane1 && (regs_word == OFS_IRQ_STATUS)) begin
       regs_irq_clear[15:8] = pwdata_i[15:8];
     end
     regs_irq_status_d = (regs_irq_status_q & ~regs_irq_clear) | regs_irq_set;
@@ -320,10 +333,10 @@ module hk_regs #(
 
   always @(*) begin
     regs_irq_enable_d = regs_irq_enable_q;
-    if (regs_wr_lane0 && (regs_word == OFS_IRQ_ENABLE)) begin
+    if (regs_irq_lane0 && (regs_word == OFS_IRQ_ENABLE)) begin
       regs_irq_enable_d[7:0] = pwdata_i[7:0] & IRQ_IMPL_MASK[7:0];
     end
-    if (regs_wr_lane1 && (regs_word == OFS_IRQ_ENABLE)) begin
+    if (regs_irq_lane1 && (regs_word == OFS_IRQ_ENABLE)) begin
       regs_irq_enable_d[15:8] = pwdata_i[15:8] & IRQ_IMPL_MASK[15:8];
     end
   end
@@ -414,7 +427,7 @@ module hk_regs #(
   assign prdata_o  = ((regs_access && !pwrite_i) ? regs_rdata : 32'd0) | regs_arb_rdata |
       ((rb_done_q && !rb_write_q) ? rb_rdata_q : 32'd0);
   assign pslverr_o = (regs_access && ((!regs_mapped && !regs_arb_mapped) || regs_arb_err)) ||
-      regs_other || (rb_done_q && rb_err_q);
+      regs_irq_refused || regs_other || (rb_done_q && rb_err_q);
   assign irq_o = regs_irq_q;
 
 endmodule

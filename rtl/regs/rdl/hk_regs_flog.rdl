@@ -69,14 +69,14 @@ regfile hk_flog_rf #(longint MGR_ID_W = 8, longint NUM_SUB = 8, longint DEPTH = 
 
   reg {
     name = "FLOG_CLEAR";
-    desc = "Write 1: LOST zeroes FLOG_LOST and OVF; FIRST empties the first-fault registers.";
+    desc = "Write 1: LOST zeroes FLOG_LOST, OVF and FLOG_LOST_MAP0/1; FIRST empties the first-fault registers. Once FW_GLOBAL.SECURE_CFG is set, a write without a secure privileged PPROT is refused.";
     field { sw = w; hw = r; singlepulse; } LOST[0:0] = 0;
     field { sw = w; hw = r; singlepulse; } FIRST[1:1] = 0;
   } FLOG_CLEAR @ 0x08;
 
   reg {
     name = "FLOG_POP";
-    desc = "A write (any value) removes the head record; ignored when the FIFO is empty.";
+    desc = "A write (any value) removes the head record; ignored when the FIFO is empty. Once FW_GLOBAL.SECURE_CFG is set, a write without a secure privileged PPROT is refused.";
     field { sw = w; hw = r; swmod; } POP[31:0] = 0;
   } FLOG_POP @ 0x0C;
 
@@ -99,6 +99,18 @@ regfile hk_flog_rf #(longint MGR_ID_W = 8, longint NUM_SUB = 8, longint DEPTH = 
     field { desc = "firewall regions per subordinate"; } FW_REGIONS[15:8] = FW_REGIONS;
     field { desc = "event sources"; } NUM_EVT[23:16] = NUM_EVT;
   } FLOG_CFG @ 0x44;
+
+  reg {
+    name = "FLOG_LOST_MAP0";
+    desc = "Bit e: an event of source e (0-31) was lost since the last FLOG_CLEAR.LOST.";
+    field { sw = r; hw = w; } LOST[31:0] = 0;
+  } FLOG_LOST_MAP0 @ 0x48;
+
+  reg {
+    name = "FLOG_LOST_MAP1";
+    desc = "Bit e - 32: an event of source e (32 and up) was lost since the last FLOG_CLEAR.LOST.";
+    field { sw = r; hw = w; } LOST[31:0] = 0;
+  } FLOG_LOST_MAP1 @ 0x4C;
 
   reg {
     name = "FW_GLOBAL";

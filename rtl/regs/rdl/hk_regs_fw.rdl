@@ -46,7 +46,7 @@ regfile hk_fw_rf #(longint NUM_FMGR = 9, longint FW_REGIONS = 16, longint ADDR_W
 
   reg {
     name = "FW_CTRL";
-    field { sw = rw; hw = r; desc = "shadow: 1 = an address in no enabled region is allowed"; }
+    field { sw = rw; hw = r; desc = "shadow: 1 = an address in no enabled region is allowed; reset FW_RESET_ALLOW (1 in both shipped configurations)"; }
         DEFAULT_ALLOW[0:0] = 1;
   } FW_CTRL @ 0x000;
 

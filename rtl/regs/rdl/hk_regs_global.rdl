@@ -61,7 +61,7 @@ reg hk_cfg3_r #(longint V_NUM_FMGR = 9, longint V_DBG_IDX = 8) {
 
 reg hk_irq_status_r {
   name = "IRQ_STATUS";
-  desc = "Latched interrupt events (unmasked; bit positions of rtl/include/hk_regs.vh; bit 2 and 9 to 15 are reserved); write 1 to clear.";
+  desc = "Latched interrupt events (unmasked; bit positions of rtl/include/hk_regs.vh; bit 2 and 9 to 15 are reserved); write 1 to clear. Once FW_GLOBAL.SECURE_CFG is set, a write without a secure privileged PPROT is refused.";
   default sw = rw;
   default onwrite = woclr;
   default hw = w;
@@ -93,7 +93,7 @@ reg hk_irq_pending_r {
 
 reg hk_irq_enable_r {
   name = "IRQ_ENABLE";
-  desc = "Interrupt enable per IRQ_STATUS bit.";
+  desc = "Interrupt enable per IRQ_STATUS bit. Once FW_GLOBAL.SECURE_CFG is set, a write without a secure privileged PPROT is refused.";
   default sw = rw;
   default hw = r;
   field {} FAULT[0:0] = 0;
