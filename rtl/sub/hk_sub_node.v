@@ -39,6 +39,11 @@ module hk_sub_node #(
     parameter integer       TRK_TAG_W      = 20,
     parameter integer       ATOMIC_SLOTS   = 2,
     parameter integer       EXCL_NONE      = 0,
+    // Firewall: transactions of one direction one fabric manager can have in flight, W-order
+    // entries (the request crossbar's W_ORDER_DEPTH), the reset table (1 = allow everything,
+    // 0 = deny everything until the first commit)
+    parameter integer       FW_MGR_OUT_MAX = 4,
+    parameter integer       FW_W_DEPTH     = 4,
     parameter integer       FW_RESET_ALLOW = 1
 ) (
     // Clock and reset
@@ -58,6 +63,8 @@ module hk_sub_node #(
     evt_ar_drain_o,
     // Exclusive monitor event
     excl_clr_o,
+    fw_hold_aw_o,
+    fw_hold_ar_o,
     // Fabric side (from the request crossbar, to the response crossbar)
     aw_valid_i,
     aw_ready_o,
@@ -145,6 +152,8 @@ module hk_sub_node #(
   output wire evt_ar_drain_o;  // the AR channel is held for a denial
   // Exclusive monitor event
   output wire [NUM_MGR-1:0] excl_clr_o;  // one cycle: that manager's reservation was lost
+  output wire [NUM_MGR-1:0] fw_hold_aw_o;  // to this subordinate's AW arbiter: grant m nothing
+  output wire [NUM_MGR-1:0] fw_hold_ar_o;  // to this subordinate's AR arbiter: grant m nothing
   // Fabric side
   input wire aw_valid_i;  // AW valid
   output wire aw_ready_o;  // AW taken
@@ -269,20 +278,23 @@ module hk_sub_node #(
   wire [HK_R_W-1:0] sbn_f_r_payload;
 
   // ---------------------------------------------------------------------------------------
-  // Firewall, first in line: no register of its own (the next unit's input registers end its
-  // verdict path), so it adds no cycle.
+  // Firewall, first in line: its AW and AR input registers are the node's only AW/AR
+  // registers above hk_sub_port; the verdict is judged on them. A denial holds only its
+  // manager (fw_hold_*_o to the request crossbar's arbiters of this subordinate).
   // ---------------------------------------------------------------------------------------
   hk_fw #(
-      .FID_W     (FID_W),
-      .MGR_IDX_W (MGR_IDX_W),
-      .RID_W     (RID_W),
-      .NUM_MGR   (NUM_MGR),
-      .MGR_ID_W  (MGR_ID_W),
-      .ADDR_W    (ADDR_W),
-      .DATA_W    (DATA_W),
-      .USER_W    (USER_W),
-      .FW_REGIONS(FW_REGIONS),
-      .OUT_MAX   (OUT_MAX)
+      .FID_W      (FID_W),
+      .MGR_IDX_W  (MGR_IDX_W),
+      .RID_W      (RID_W),
+      .NUM_MGR    (NUM_MGR),
+      .MGR_ID_W   (MGR_ID_W),
+      .ADDR_W     (ADDR_W),
+      .DATA_W     (DATA_W),
+      .USER_W     (USER_W),
+      .FW_REGIONS (FW_REGIONS),
+      .MGR_OUT_MAX(FW_MGR_OUT_MAX),
+      .W_DEPTH    (FW_W_DEPTH),
+      .RESET_ALLOW(FW_RESET_ALLOW)
   ) u_fw (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -334,7 +346,9 @@ module hk_sub_node #(
       .evt_aw_deny_o (evt_aw_deny_o),
       .evt_ar_deny_o (evt_ar_deny_o),
       .evt_aw_drain_o(evt_aw_drain_o),
-      .evt_ar_drain_o(evt_ar_drain_o)
+      .evt_ar_drain_o(evt_ar_drain_o),
+      .hold_aw_o     (fw_hold_aw_o),
+      .hold_ar_o     (fw_hold_ar_o)
   );
 
   // ---------------------------------------------------------------------------------------
