@@ -245,8 +245,9 @@ Ordering rules
 3. Write data follows AW grant order. At each subordinate a W-order FIFO records the manager index
    of every AW the subordinate's arbiter grants; the subordinate's W mux takes beats only from the
    manager at the FIFO's head, and pops it on WLAST. In each manager node a W-route FIFO records the
-   destination of every AW it issued, in issue order; the manager's W beats go to the destination
-   at its head, popped on WLAST.
+   destination and AWLEN of every AW it issued, in issue order; the manager's W beats go to the
+   destination at its head, popped on the counted last beat (beat AWLEN), which is also the WLAST
+   that the node passes on (section "Error behaviour", W beat count).
 4. W-ordering deadlock rule. Two managers whose AWs are granted in opposite orders at two
    subordinates would each wait for the other's data. The crossbar prevents this by rule 1 and by
    writing the W-order entry in the same cycle as the grant: a manager presents its next AW only
@@ -270,12 +271,25 @@ Error behaviour
 
 * Decode error: an AW or AR whose address matches no rule of the address map goes, after the
   remapper (so it is ordered with the ID's other transactions), to the manager's own error
-  responder ``hk_err_sub``, never to a subordinate. A write's W beats are accepted and dropped;
-  its B carries DECERR and comes only after WLAST. A read receives AxLEN+1 R beats of zero data
-  with DECERR and RLAST on the last beat. Each decode error is an event to the fault log, which
-  raises the ``irq`` output.
+  responder ``hk_err_sub``, never to a subordinate. A write's AWLEN+1 W beats are accepted and
+  dropped; its B carries DECERR and comes only after the last of them. A read receives AxLEN+1
+  R beats of zero data with DECERR and RLAST on the last beat; an atomic that returns data gets
+  its R beats too (AtomicLoad, AtomicSwap AWLEN+1, AtomicCompare max(1, (AWLEN+1)/2)). Each
+  decode error is an event to the fault log (CAUSE 0), which raises the ``irq`` output.
+* 4 KB crossing: an AW or AR whose INCR burst crosses a 4 KB boundary (illegal AXI) is answered
+  at its manager node exactly like a decode error and never forwarded; its fault record has
+  CAUSE 3 (protocol fault) and PROTO 1. An address that matches no rule is a decode error
+  first. So every request that reaches a firewall lies in one 4 KB page.
+* W beat count: a manager node never trusts WLAST. Per AW it counts AWLEN+1 W beats and ends
+  the burst on the counted last beat: WLAST towards the crossbar and the error responder is the
+  count's, the W-route and W-order FIFOs pop on it. A manager's WLAST that differs from the
+  count (high before the counted last beat or low on it) is one fault-log event per burst
+  (CAUSE 3, PROTO 2); the counted beats, with the manager's data, reach the burst's
+  destination, the next beat starts the next burst, and the write's response is the
+  destination's, unchanged. One faulty manager therefore cannot hang the W channel of a
+  subordinate that other managers share (the manager port page, "Manager protocol faults").
 * Firewall denial: a request that the subordinate's firewall denies is answered by the firewall
-  with DECERR in the same way (W drained, B after WLAST, AxLEN+1 R beats, the R beats of an
+  with DECERR in the same way (W drained, B after the last beat, AxLEN+1 R beats, the R beats of an
   atomic that returns data) and never reaches the subordinate; its responses follow every older
   transaction at that subordinate (``doc/units/firewall.rst``). Each denial is an event to the
   fault log.
@@ -531,8 +545,13 @@ Decode-error events               ``derr_aw_valid_o, derr_aw_addr_o[ADDR_W],
                                   derr_aw_id_o[MGR_ID_W], derr_aw_prot_o[3],
                                   derr_aw_len_o[8], derr_aw_size_o[3], derr_ar_valid_o,
                                   derr_ar_addr_o, derr_ar_id_o, derr_ar_prot_o, derr_ar_len_o,
-                                  derr_ar_size_o`` (one-cycle pulse when the error responder
-                                  accepts the request)
+                                  derr_ar_size_o``, ``derr_aw_cause_o[2],
+                                  derr_aw_proto_o[3], derr_aw_lock_o, derr_aw_atop_o[6],
+                                  derr_ar_cause_o, derr_ar_proto_o, derr_ar_lock_o`` (one-cycle
+                                  pulse when the error responder accepts the request: a decode
+                                  error or a 4 KB crossing)
+WLAST-fault event                 ``wflt_valid_o, wflt_len_o[8]`` (one-cycle pulse, a register:
+                                  a W burst whose WLAST differs from its AWLEN + 1 count)
 Status                            ``wr_idle_o, rd_idle_o`` (no write / read outstanding)
 ================================  ==========================================================
 
@@ -551,7 +570,9 @@ r_payload_i[R_W]``.
 
 ``hk_addr_dec`` (``rtl/decode``): combinational. Parameters ``ADDR_W, NUM_SUB, SUB_IDX_W,
 NUM_RULES, RULE_BASE, RULE_MASK, RULE_SUB, RULE_REGION``. Ports ``addr_i[ADDR_W]``,
-``sub_o[SUB_IDX_W]``, ``region_o[4]``, ``err_o`` (no rule matched; sub_o and region_o are 0).
+``sub_o[SUB_IDX_W]``, ``region_o[4]``, ``err_o`` (no rule matched; sub_o and region_o are 0);
+``len_i[8]``, ``size_i[3]``, ``burst_i[2]``, ``cross_o`` (an INCR burst that crosses a 4 KB
+boundary).
 
 ``hk_id_remap`` (``rtl/remap``): one direction. Parameters ``MGR_ID_W, RID_W, MAX_OUT,
 SUB_IDX_W, PAYLOAD_W``. Ports: ``clk_i, rst_ni``; request in ``req_valid_i, req_ready_o,
@@ -564,8 +585,9 @@ out_payload_o[PAYLOAD_W]``; response side ``rsp_rid_i[RID_W]``, ``rsp_id_o[MGR_I
 ``hk_err_sub`` (``rtl/decode``): error responder. Parameters ``RID_W, DATA_W``. Ports ``clk_i,
 rst_ni``; ``aw_valid_i, aw_ready_o, aw_rid_i[RID_W]``; ``w_valid_i, w_ready_o, w_last_i``;
 ``b_valid_o, b_ready_i, b_rid_o[RID_W]``; ``ar_valid_i, ar_ready_o, ar_rid_i[RID_W],
-ar_len_i[8]``; ``r_valid_o, r_ready_i, r_rid_o[RID_W], r_last_o``. Responses are DECERR, R data
-zero (the manager node forms the payloads).
+ar_len_i[8]``; ``r_valid_o, r_ready_i, r_rid_o[RID_W], r_last_o``; also ``aw_len_i[8],
+aw_atop_i[6]`` (the R beats of an atomic with read data). ``w_last_i`` is the node's counted
+last beat. Responses are DECERR, R data zero (the manager node forms the payloads).
 
 Request crossbar (``rtl/xbar/hk_xbar_req``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

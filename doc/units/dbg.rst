@@ -35,21 +35,22 @@ Transfer
 --------
 
 Registers (``doc/registers.rst``, "Debug manager registers"): ``DBG_ADDR_LO``/``DBG_ADDR_HI``
-(start address), ``DBG_CFG`` (LEN, SIZE, BURST, WRITE, PROT, QOS, CACHE), ``DBG_CMD`` (START),
-``DBG_STATUS`` and the buffers ``DBG_WBUF`` and ``DBG_RBUF`` (16 beats of ``DATA_W`` bits each).
+(start address), ``DBG_CFG`` (LEN, SIZE, BURST, WRITE, PROT, QOS, CACHE), ``DBG_CMD`` (START,
+ABORT), ``DBG_STATUS``, ``DBG_TIMEOUT`` (LIMIT) and the buffers ``DBG_WBUF`` and ``DBG_RBUF``
+(16 beats of ``DATA_W`` bits each).
 
 A write of ``DBG_CMD.START = 1``:
 
-* while ``BUSY = 1``: is refused. ``REFUSED`` is set, the ``DBG_ERR`` interrupt event pulses, the
-  transfer in progress is not affected.
+* while ``BUSY = 1`` or ``DRAIN = 1`` (section "Time-out"): is refused. ``REFUSED`` is set, the
+  ``DBG_ERR`` interrupt event pulses, the transfer in progress is not affected.
 * with illegal attributes: is refused and nothing is issued. ``BAD_PROG`` is set and ``DBG_ERR``
   pulses. Illegal: ``SIZE > clog2(DATA_W/8)``; ``BURST = 3``; ``BURST = WRAP`` with ``LEN`` not
   1, 3, 7 or 15, or with an address not aligned to ``2**SIZE``; ``BURST = INCR`` whose bytes
   from the address aligned down to ``2**SIZE`` cross a 4 KB boundary.
 * otherwise: ``BUSY`` is 1 from the cycle the write takes effect, and the manager issues one
   transaction with ``AxADDR = {DBG_ADDR_HI, DBG_ADDR_LO}`` (ADDR_W bits), ``AxLEN = LEN``,
-  ``AxSIZE = SIZE``, ``AxBURST = BURST``, ``AxPROT``, ``AxQOS``, ``AxCACHE`` from ``DBG_CFG``,
-  AXI ID 0, ``AxLOCK = 0``, ``AxUSER = 0``, ``AWATOP = 0``.
+  ``AxSIZE = SIZE``, ``AxBURST = BURST``, ``AxPROT`` (section "Security"), ``AxQOS``,
+  ``AxCACHE`` from ``DBG_CFG``, AXI ID 0, ``AxLOCK = 0``, ``AxUSER = 0``, ``AWATOP = 0``.
 
 Write (``WRITE = 1``): AW, then the ``LEN + 1`` W beats (W may be presented in the same cycle as
 AW or later; the node holds W until its AW is granted). Beat ``n`` carries ``WDATA`` = beat
@@ -71,22 +72,92 @@ when ``RESP`` is SLVERR or DECERR; the ``DBG_DONE`` interrupt event pulses, and 
 too when ``RESP_ERR`` was set by this transfer. BREADY and RREADY are always high: the debug
 manager never back-pressures responses. A response with an error never hangs the manager; a
 subordinate that never answers leaves ``BUSY = 1`` (the outstanding-transaction snapshot shows
-the age of the debug manager's transaction).
+the age of the debug manager's transaction) until the time-out, if one is programmed.
+
+Security
+~~~~~~~~
+
+The secure bit of the debug manager's requests follows the requester that started them:
+``AxPROT[1]`` (1 = non-secure) is ``DBG_CFG.PROT[1] OR PPROT[1]`` of the APB write that set
+START, ``AxPROT[0]`` and ``AxPROT[2]`` are ``DBG_CFG.PROT[0]`` and ``DBG_CFG.PROT[2]``. The rule
+forces, it does not refuse: a non-secure START write (PPROT[1] = 1) is decided like any START
+(refusals by BUSY, DRAIN and the attribute check only) and issues a non-secure access whatever
+``DBG_CFG.PROT[1]`` holds; a secure START write issues the programmed bit. ``DBG_CFG`` reads back
+as written; ``DBG_STATUS.NONSEC`` shows the PPROT[1] of the last accepted START (the forced bit
+of the transfer in progress or last done). So a non-secure requester cannot issue a secure
+access through the debug manager, and the firewalls judge the bit the manager really issued. The
+PPROT reaches the block on the register bus (``rb_prot``, the access's PPROT, as the firewall
+registers use it).
+
+Abort
+~~~~~
+
+A write of ``DBG_CMD.ABORT = 1`` (strobe lane 0), decided in cycle 1 of the write like START:
+
+* while ``BUSY = 0``: is ignored (no status change, no error);
+* while ``BUSY = 1``: the transfer is marked aborted. The debug manager issues nothing more and
+  keeps every AXI handshake it owes: an AWVALID or ARVALID that is high stays high until its
+  handshake (the AXI rule), and a write whose AW is valid sends all its LEN + 1 W beats (the
+  manager node counts the W beats of every burst by AWLEN, the manager port page, "Manager
+  protocol faults", so a burst cannot end early). It then waits for the responses in flight
+  (the B, or every R beat to RLAST; BREADY and RREADY stay 1; R beats are still stored) and
+  completes as a transfer does, with these differences: ``ABORTED = 1`` instead of
+  ``DONE = 1``, and the ``DBG_ERR`` interrupt event pulses instead of ``DBG_DONE``; ``RESP``,
+  ``RESP_ERR`` and ``RBEATS`` are updated as at a completion.
+
+The debug manager has one transaction and its address handshake is presented in the cycle of
+the START write's acknowledge, before any ABORT write can be decided, so ABORT ends a transfer
+at its own completion; it cannot shorten one whose subordinate does not answer: the time-out
+does that. A START and an ABORT in one write: the START is decided as above (refused while
+BUSY), the ABORT acts on the transfer that is in progress at the decision (none when the START
+is accepted).
+
+Time-out
+~~~~~~~~
+
+``DBG_TIMEOUT.LIMIT`` (32 bits, reset 0) is a cycle limit for the whole transfer; 0 = no
+time-out. Cycle T is the cycle of ``start_o`` (cycle 2 of the START write). If the transfer's
+completion event (the B handshake once the AW and every W beat have gone, or the R beat with
+RLAST) has not happened in cycles T + 1 to T + LIMIT - 1, the transfer *times out* in cycle
+T + LIMIT (a completion event in cycle T + LIMIT itself wins). LIMIT is sampled at the START:
+DBG_TIMEOUT is held like DBG_CFG while BUSY or DRAIN.
+
+On the time-out: ``BUSY = 0``, ``TIMEOUT = 1`` (W1C), ``ABORTED = 1`` as well if an ABORT was
+written, ``RESP`` and ``RBEATS`` keep their previous values, ``DONE`` is not set; the
+``DBG_ERR`` interrupt event pulses; all two cycles after cycle T + LIMIT, like a completion.
+The transfer is then *abandoned*, safely:
+
+* every AXI handshake owed is still made: an AWVALID or ARVALID still high stays high until
+  taken, the remaining W beats of a write whose AW was valid are sent from DBG_WBUF;
+* the responses that arrive later (its B, its R beats) are accepted (BREADY and RREADY stay 1)
+  and dropped: they change no status bit, are not stored in DBG_RBUF and not counted in RBEATS,
+  and raise no interrupt;
+* ``DBG_STATUS.DRAIN`` is 1 from the cycle BUSY falls until the abandoned transaction's last
+  handshake (the write's B once AW and every W beat have gone; the read's R beat with RLAST,
+  once its AR has gone). While DRAIN = 1 a START is refused (REFUSED, DBG_ERR) and the held
+  registers (DBG_ADDR_LO/HI, DBG_CFG, DBG_TIMEOUT, DBG_WBUF) are refused with ``pslverr`` as
+  while BUSY, so the owed W beats keep their data and a new transfer's responses can never be
+  taken for the abandoned one's. A subordinate that never answers leaves DRAIN = 1 until reset:
+  the manager node counts that transaction as outstanding, and a new ID-0 transfer would be
+  ordered behind it anyway.
 
 Register rules
 --------------
 
-* Byte strobes are honoured on every RW register and buffer word; the W1C bits and ``DBG_CMD`` act
-  on a write with strobe lane 0.
-* While ``BUSY = 1``, writes to ``DBG_ADDR_LO``, ``DBG_ADDR_HI``, ``DBG_CFG`` and ``DBG_WBUF`` are
-  ignored and answered with ``pslverr``: the transfer's attributes and data cannot change under
-  it. ``DBG_STATUS`` (W1C) and ``DBG_CMD`` stay writable; every register stays readable, and
-  ``DBG_RBUF`` reads return the beats received so far.
+* Byte strobes are honoured on every RW register and buffer word; ``DBG_CMD`` acts on a write
+  with strobe lane 0; each W1C bit of ``DBG_STATUS`` is cleared by a 1 written with the strobe
+  of its byte lane (DONE, REFUSED, BAD_PROG, RESP_ERR and ABORTED in lane 0, TIMEOUT in lane
+  1).
+* While ``BUSY = 1`` or ``DRAIN = 1``, writes to ``DBG_ADDR_LO``, ``DBG_ADDR_HI``, ``DBG_CFG``,
+  ``DBG_TIMEOUT`` and ``DBG_WBUF`` are ignored and answered with ``pslverr``: the transfer's
+  attributes and data cannot change under it. ``DBG_STATUS`` (W1C) and ``DBG_CMD`` stay
+  writable; every register stays readable, and ``DBG_RBUF`` reads return the beats received so
+  far.
 * Reset values are 0 except ``DBG_CFG.BURST = 1`` (INCR); ``DBG_WBUF`` and ``DBG_RBUF`` read 0
   until written.
-* No PPROT rule: the firewall checks the debug manager's transactions with the AxPROT programmed
-  in ``DBG_CFG``; access to the registers themselves is an integration decision (the integration
-  guide, "Debug manager").
+* PPROT: the only PPROT rule is the secure bit of the START write (section "Security"); access
+  to the registers themselves is an integration decision (the integration guide, "Debug
+  manager").
 
 Microarchitecture
 -----------------
@@ -199,6 +270,23 @@ Transfer (``hk_dbg_axi``)
   values while a transfer is in progress. ``evt_err_o`` also pulses in cycle 2 of a refused
   START.
 
+Abort, time-out and the secure bit (RTL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``hk_dbg_regs``: the request register also keeps ``rb_prot[1]``; an accepted START loads it
+  into ``dbr_nonsec_q`` (``prot_o[1] = DBG_CFG.PROT[1] | dbr_nonsec_q``, one OR behind two
+  registers). An ABORT write while BUSY sets ``dbr_abort_q``, cleared at the next completion or
+  time-out; at ``done_i`` the status takes ABORTED (instead of DONE) from it. START and the held
+  registers are refused while ``BUSY | drain_i``. DBG_TIMEOUT is a 32-bit register at word
+  index 5 of the control window.
+* ``hk_dbg_axi``: a 32-bit down-counter ``dba_tmo_q`` is loaded with LIMIT at ``start_i`` and
+  counts down by one per cycle while it is not 0; the time-out is ``dba_tmo_q == 1`` with the
+  transfer active, not abandoned and no completion event in that cycle (a compare of a
+  register; the decrement is alone in its cycle). It sets ``dba_drop_q`` (abandoned) and gives
+  ``done_o`` with ``done_tmo_o`` one cycle later. While ``dba_drop_q``: R beats are taken and
+  not stored or counted, and the completion event clears the transfer's state without a
+  ``done_o``; ``drain_o = dba_drop_q``.
+
 Buffers
 ~~~~~~~
 
@@ -230,6 +318,10 @@ The sections above do not decide these; the RTL takes the readings below.
 
 Flop count and timing
 ~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were taken before the abort, the time-out and the secure-bit rule
+were added (they add the 32-bit DBG_TIMEOUT register, the 32-bit down-counter and about 6 status
+and control flops; not re-measured).
 
 Flops of ``hk_dbg_mgr`` (the parts by the RTL's declarations; the total as Yosys counts it after
 ``proc``, ``opt`` and ``techmap`` of the unit alone, which removes a few constant bits):

@@ -29,6 +29,18 @@ An estimate for 16 rules and 40-bit addresses with two-input gates: about 6 leve
 compare, 4 for the NOR and 5 for the AND-OR, well inside the cycle it shares with the remapper
 lookup.
 
+4 KB crossing. The decoder also takes AxLEN, AxSIZE and AxBURST (``len_i``, ``size_i``,
+``burst_i``) and gives ``cross_o``: high when an INCR burst's last byte lies in another 4 KB
+page than its start, ``(addr_i[11:0] | m) + (len_i << size_i) > 4095`` with ``m = 2**size_i -
+1`` (the start aligned down to the size plus the burst's bytes, less one). WRAP and FIXED bursts
+never cross (a WRAP burst covers at most 16 x 128 bytes, aligned to its total size; a FIXED
+burst repeats one address), so ``cross_o`` is 0 for them. The check is a 3-level shift of the
+8-bit AxLEN by AxSIZE (a 15-bit result) and one 16-bit add of it to the 12-bit page offset,
+parallel to the rule compares and about as deep; like them it ends in the remapper's output
+register. The manager node sends a crossing request to the error responder (the manager port
+page, "Manager protocol faults"); ``cross_o`` does not depend on the rules, and ``err_o`` has
+priority in the fault record.
+
 Checks at elaboration (each prints ``ERROR: hk_addr_dec: ...`` and stops): ``ADDR_W`` 12..64;
 ``NUM_SUB`` 1..8; ``SUB_IDX_W = max(1, clog2(NUM_SUB))``; ``NUM_RULES >= 1``; every
 ``RULE_SUB[k] < NUM_SUB``; no ``RULE_BASE[k]`` bit outside ``RULE_MASK[k]``; no two rules
@@ -46,12 +58,18 @@ Decode-error responder: ``hk_err_sub``
 --------------------------------------
 
 Function. An AXI subordinate without memory that answers every request with DECERR. The
-manager node sends it the AWs and ARs that match no rule, after the ID remapper, and the W
-beats of those AWs. The node forms the response payloads: B and R carry DECERR, R data is zero.
+manager node sends it the AWs and ARs that match no rule and those whose burst crosses a 4 KB
+boundary, after the ID remapper, and the W beats of those AWs. The node forms the response
+payloads: B and R carry DECERR, R data is zero.
 
 Writes. Each AW (its remapped ID) enters a 2-entry AW FIFO. W beats are accepted and dropped
-while an AW is held; the WLAST handshake pops the AW and pushes its remapped ID into a 2-entry B
-FIFO, whose head is the B output. B therefore comes only after WLAST.
+while an AW is held; the handshake of the beat with ``w_last_i`` pops the AW and pushes its
+remapped ID into a 2-entry B FIFO, whose head is the B output. ``w_last_i`` is the manager
+node's counted last beat (beat AWLEN of the burst, the manager port page, "Manager protocol
+faults"), not the manager's WLAST, so the responder drains exactly AWLEN + 1 beats, and B comes
+only after that beat. An atomic with read data (AWATOP[5] = 1) also pushes its R burst into the
+atomic-read FIFO at that handshake: AtomicLoad and AtomicSwap AWLEN + 1 beats, AtomicCompare
+max(1, (AWLEN + 1) / 2).
 
 Reads. Each AR (remapped ID and ARLEN) enters a 2-entry AR FIFO. The head read returns ARLEN + 1
 R beats, one per cycle while ``r_ready_i`` is high, counted by an 8-bit beat counter;
@@ -84,9 +102,12 @@ Handshakes. ``aw_ready_o`` and ``ar_ready_o`` are the FIFOs' not-full flags. ``w
 
 Hazards and how they are handled.
 
-* B before WLAST: impossible, the B FIFO is written only on the WLAST handshake.
-* WLAST without room for its B: ``w_ready_o`` is low while the B FIFO is full, so no WLAST is
-  taken that could not be answered.
+* B before the last beat: impossible, the B FIFO is written only on the handshake of the
+  counted last beat.
+* A manager's WLAST that is early, late or missing: cannot hang or shorten the drain, the count
+  ends the burst.
+* A last beat without room for its B: ``w_ready_o`` is low while the B FIFO is full, so no last
+  beat is taken that could not be answered.
 * W beats before their AW: ``w_ready_o`` stays low while no AW is held; the AW input does not
   depend on W, so the AW arrives and the beats move. The manager node routes W beats here only
   after their AW was taken here, in AW order, so the head AW is always the one the beats belong

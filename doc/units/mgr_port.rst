@@ -48,7 +48,13 @@ Ports: the architecture specification's list ("Unit interfaces", "Manager node")
   must be buffered behind a buffered transaction of its ID and there is no space),
   ``wr_stall_full_o`` (write remapper full). A write never stalls for reorder space (the
   write-response table has a tag per outstanding write). The top level leaves them unconnected
-  for the performance monitor.
+  for the performance monitor;
+* on the decode-error events (with ``derr_aw_valid_o`` / ``derr_ar_valid_o``):
+  ``derr_aw_cause_o[2]``, ``derr_aw_proto_o[3]``, ``derr_aw_lock_o``, ``derr_aw_atop_o[6]``,
+  ``derr_ar_cause_o[2]``, ``derr_ar_proto_o[3]``, ``derr_ar_lock_o`` (section "Manager
+  protocol faults");
+* the WLAST-fault event: ``wflt_valid_o`` (one-cycle pulse, a register), ``wflt_len_o[8]``
+  (the AWLEN of the faulty burst).
 
 Pipeline and latency
 --------------------
@@ -79,15 +85,16 @@ Buffered R or B                  2+      after the last beat (B) has been stored
                                          (reads) or output register (B).
 Decode-error AW to the           1       the responder's AW FIFO; W beats are taken from the
 responder's first ``w_ready``            next cycle on.
-Decode-error WLAST to            1       the responder's B FIFO (and, for an atomic with
-``err_b_valid_o``                        data, its R FIFO).
+Decode-error counted last W      1       the responder's B FIFO (and, for an atomic with
+beat to ``err_b_valid_o``                data, its R FIFO).
 Decode-error AR to               1       the responder's AR FIFO; then one beat per cycle.
 ``err_r_valid_o``
 ===============================  ======  ====================================================
 
 A slice in bypass mode removes its cycle. Every stream moves one beat per cycle: the slices are
 full-throughput skid buffers, the remapper takes a request in the cycle its output register is
-emptied, the W-route FIFO shows the next burst's destination in the cycle after WLAST, and the
+emptied, the W-route FIFO shows the next burst's destination in the cycle after the counted last
+beat, and the
 reorder units take one beat in and give one beat out per cycle.
 
 Buffers
@@ -101,8 +108,9 @@ Manager-port slices    2 entries per channel        A skid buffer: ready, valid 
 Remapper output        1 entry per direction        One request presented downstream at a
 register                                            time, in issue order.
 W-route FIFO           ``MAX_OUT_WR`` entries of    An entry lives from the AW's issue to its
-                       ``SUB_IDX_W + 1`` bits       WLAST, inside the write remapper's window of
-                                                    ``MAX_OUT_WR`` writes in flight, so the FIFO
+                       ``SUB_IDX_W + 10`` bits      counted last W beat, inside the write
+                       (AWLEN, AWLEN = 0, decode    remapper's window of
+                       error, subordinate)          ``MAX_OUT_WR`` writes in flight, so the FIFO
                                                     is never full while the remapper holds an AW.
                                                     The room check still gates the AW, so the
                                                     FIFO cannot overflow even if that limit
@@ -134,7 +142,8 @@ Handshakes
 * Remapper ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route push
   is the remapper output handshake itself.
 * ``w_valid_o = W beat valid && head valid && !head error``; the W slice's ready is the ready of
-  the head's destination. The FIFO pops on the WLAST handshake.
+  the head's destination. The FIFO pops on the handshake of the counted last beat (section
+  "Manager protocol faults"), which also carries WLAST downstream.
 * ``b_ready_o`` / ``r_ready_o`` are the reorder units' input-slice ready (a register).
 * Completion: the write remapper's ``cpl_valid_i`` is the B handshake into the manager-port B
   slice, registered (the remapper sees it one cycle later, with its rid in ``cpl_rid_i``); the
@@ -174,14 +183,95 @@ remapped ID and is ordered with the ID's other transactions: the error responder
 destination, and a decode error behind a transaction of its ID at a subordinate (or the other
 way round) is buffered like any reuse of an ID at another destination. The W-route entry of a decode-error AW has the error flag set, and its
 beats go to the responder, which accepts and drops them and pushes the B (DECERR) only on the
-WLAST handshake, so B never precedes WLAST. The responder takes W beats only while it holds an
-AW and its B FIFO has room, so a WLAST is never taken without space for its response.
+handshake of the counted last beat (the node's WLAST, section "Manager protocol faults"), so B
+never precedes the burst's last beat. The responder takes W beats only while it holds an AW and
+its B FIFO has room, so a last beat is never taken without space for its response. A request
+whose burst crosses a 4 KB boundary takes the same path.
 
 Decode-error events. ``derr_aw_valid_o`` / ``derr_ar_valid_o`` pulse for one cycle on the
 handshake of the request into the responder, with the address and the manager ID from the
 remapper's output payload: ``hk_mgr_port`` writes AWID / ARID into the payload's manager-ID
 field (``HK_AX_MID``), which travels with every request and is never driven onto a subordinate
-port. The AW and AR slices therefore hold the ID once, inside the payload.
+port. The AW and AR slices therefore hold the ID once, inside the payload. The same pulse
+carries the record's cause and protocol-fault code (``derr_*_cause_o``, ``derr_*_proto_o``:
+CAUSE 0 / PROTO 0 for an address that matches no rule, CAUSE 3 / PROTO 1 for a 4 KB crossing,
+section "Manager protocol faults"), AxLOCK (``derr_*_lock_o``) and, on AW, AWATOP
+(``derr_aw_atop_o``).
+
+Manager protocol faults
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A manager that breaks the AXI protocol must not hang or expose the other managers. The node
+does not trust two things a manager gives it: WLAST and the 4 KB rule.
+
+W beat count. Every W-route FIFO entry also holds the burst's AWLEN (entry ``{AWLEN, decode
+error, subordinate index}``). The node counts the W beats of the burst at the FIFO's head and
+takes the *counted last* beat (beat number AWLEN, counting from 0) as the end of the burst,
+whatever WLAST the manager gave:
+
+* the W payload towards the request crossbar (``w_payload_o``) and towards the error responder
+  carries WLAST = counted last, so the subordinate's W-order FIFO, the subordinate and the
+  error responder see exactly AWLEN + 1 beats with WLAST on the last;
+* the W-route FIFO pops on the handshake of the counted last beat;
+* the manager's WDATA and WSTRB pass unchanged.
+
+A burst whose WLAST differs from the count is a *WLAST fault*: WLAST high on a beat before the
+counted last, or low on the counted last. The first such beat of a burst raises one event
+(``wflt_valid_o``, a register, one cycle after that beat's handshake, with the burst's AWLEN in
+``wflt_len_o``); later mismatches of the same burst raise none. The burst is not cut short and
+not extended: the beats up to the counted last go to the burst's destination with their data,
+and the next beat the manager sends, whatever it means to the manager, is the first beat of
+its next burst (or waits for the next AW). The W channel therefore always ends a burst after
+AWLEN + 1 beats and never hangs; the data that a faulty manager sends is what reaches the
+subordinate, beat for beat. The write response is not changed: the subordinate answered the
+AWLEN + 1 beats it received, and the B it gives is the B of that write; the fault is reported
+to the fault log, not in BRESP (a SLVERR would claim that the subordinate refused the data,
+which it did not). The same holds for a decode-error write: the error responder drains
+AWLEN + 1 beats and its DECERR B follows the counted last beat.
+
+Counting costs no cycle: the counted-last flag comes from registers (a beat counter, a
+registered "next beat is the last" flag computed from the counter and the head's AWLEN in the
+cycle before, and the head entry's "AWLEN = 0" bit for a burst's first beat), so the path into
+the request crossbar is one flag select behind the FIFO head, next to the subordinate index
+that already takes that path.
+
+4 KB crossing. An AW or AR whose burst crosses a 4 KB boundary (illegal AXI) is not forwarded.
+The test, for INCR only (a WRAP burst is at most 2 KB and aligned to its size, a FIXED burst
+repeats one address: neither can cross): with ``a`` = AxADDR[11:0] and ``m`` = 2**AxSIZE - 1,
+the burst crosses when ``(a | m) + (AxLEN << AxSIZE) > 4095``, that is when the last byte of
+the burst, from the start address aligned down to 2**AxSIZE, lies in another 4 KB page than
+the start. It is computed beside the address decoder (``hk_addr_dec``'s ``cross_o``), in the
+cycle that ends in the remapper's output register: a 3-level shift of AxLEN and one 16-bit add
+(or compare) of page-offset bits, parallel to the decoder's compares. A crossing request takes
+the decode-error path: the remapper sees it as one more request to the error responder
+(``req_err_i`` = no rule matched OR crossing), so it is ordered with its ID's other
+transactions like a decode error, and ``hk_err_sub`` answers it: a write's W beats are drained
+by count and its B (DECERR) follows the counted last beat; a read gets AxLEN + 1 R beats of
+zero data with DECERR; an atomic with read data also gets its R beats (AtomicLoad, AtomicSwap
+AWLEN + 1, AtomicCompare max(1, (AWLEN + 1) / 2)). Its fault record has CAUSE 3 (protocol
+fault) and PROTO 1 (4 KB crossing at the manager port). An address that matches no rule is a
+decode error (CAUSE 0, PROTO 0) whether or not the burst also crosses. The crossing flag travels
+as one bit beside the payload in the remapper's output register (``PAYLOAD_W = AX_W + 1``) and
+is never driven towards the crossbar.
+
+Fault records. The top level builds one record per event (``hk_xbar``):
+
+==================  =========================================================================
+Event               Record fields
+==================  =========================================================================
+Decode error,       ADDR AxADDR, LEN AxLEN, SIZE AxSIZE, PROT AxPROT, MID AxID, MGR the fabric
+4 KB crossing       manager index, CAUSE 0 (decode error) or 3 (4 KB crossing), REGION 0, LOCK
+(``derr_*``)        AxLOCK, ATOP AWATOP (0 for a read), PERM 0, PROTO 0 or 1; WRITE 1 for an
+                    AW, 0 for an AR; SUB 0. TIME: the cycle the error responder takes the
+                    request.
+WLAST fault         ADDR 0, LEN the burst's AWLEN, SIZE 0, PROT 0, MID 0 (the W channel has no
+(``wflt_*``)        ID and the node keeps no address per burst), MGR the fabric manager index,
+                    CAUSE 3, REGION 0, LOCK 0, ATOP 0, PERM 0, PROTO 2; WRITE 1; SUB 0. TIME:
+                    one cycle after the handshake of the first mismatching beat.
+==================  =========================================================================
+
+A WLAST fault and a decode error of the same node can happen in the same cycle: the WLAST
+fault has a fault-log source of its own (the firewall and fault log page, "Event sources").
 
 Interleaved R. The ID restore is a lookup per beat, so R beats of different remapped IDs may
 interleave at beat granularity and each is restored on its own. The reorder buffer keeps the
