@@ -8,6 +8,10 @@
 // Structure: NUM_RULES masked compares in parallel; each match is qualified by a NOR of the
 // lower matches (one-hot first match, no priority chain), and sub_o / region_o are the OR of
 // the one-hot terms. Depth: one wide AND per compare, one NOR, one AND-OR.
+// 4 KB crossing: cross_o is high for an INCR burst whose last byte, from the start address
+// aligned down to 2**size_i, lies in another 4 KB page: (addr[11:0] | (2**size - 1)) +
+// (len << size) > 4095 (a 3-level shift and one 16-bit add, parallel to the compares). WRAP and
+// FIXED bursts never cross. cross_o does not depend on the rules.
 // Latency: zero cycles (combinational); no clock, no handshake.
 // Parameters: ADDR_W 12..64; NUM_SUB 1..8; SUB_IDX_W = max(1, clog2(NUM_SUB)); NUM_RULES >= 1;
 // RULE_BASE, RULE_MASK [NUM_RULES][ADDR_W]; RULE_SUB, RULE_REGION [NUM_RULES][4].
@@ -23,12 +27,16 @@ module hk_addr_dec #(
     parameter         [     NUM_RULES*4-1:0] RULE_SUB    = {(NUM_RULES * 4) {1'b0}},
     parameter         [     NUM_RULES*4-1:0] RULE_REGION = {(NUM_RULES * 4) {1'b0}}
 ) (
-    // Address in
+    // Address and burst in
     addr_i,
+    len_i,
+    size_i,
+    burst_i,
     // Decode result
     sub_o,
     region_o,
-    err_o
+    err_o,
+    cross_o
 );
 
   `include "hk_axi_defs.vh"
@@ -37,12 +45,20 @@ module hk_addr_dec #(
   localparam integer RULE_FIELD_W = 4;
   localparam integer SUB_IDX_W_EXP = (NUM_SUB > 1) ? $clog2(NUM_SUB) : 1;
 
-  // Address in
+  // 4 KB page offset bits and the width of the crossing sum (offset + (len << size)).
+  localparam integer PAGE_W = 12;
+  localparam integer XSUM_W = 16;
+
+  // Address and burst in
   input wire [ADDR_W-1:0] addr_i;  // AxADDR from the manager-port slice
+  input wire [HK_LEN_W-1:0] len_i;  // AxLEN
+  input wire [HK_SIZE_W-1:0] size_i;  // AxSIZE
+  input wire [HK_BURST_W-1:0] burst_i;  // AxBURST
   // Decode result
   output wire [SUB_IDX_W-1:0] sub_o;  // subordinate index of the matching rule
   output wire [HK_REGION_W-1:0] region_o;  // AxREGION of the matching rule
   output wire err_o;  // no rule matches: decode error
+  output wire cross_o;  // an INCR burst that crosses a 4 KB boundary
 
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
@@ -161,6 +177,20 @@ module hk_addr_dec #(
   assign sub_o    = dec_sub;
   assign region_o = dec_region;
   assign err_o    = !(|dec_match);
+
+  // ---------------------------------------------------------------------------------------
+  // 4 KB crossing: the last byte's page offset, (offset | size mask) + (len << size), carries
+  // out of the 12 offset bits. Bits above the offset are not needed.
+  // ---------------------------------------------------------------------------------------
+  wire [PAGE_W-1:0] dec_smask = ~({PAGE_W{1'b1}} << size_i);
+  wire [PAGE_W-1:0] dec_off = addr_i[PAGE_W-1:0] | dec_smask;
+  wire [XSUM_W-1:0] dec_len_sh = {{(XSUM_W - HK_LEN_W) {1'b0}}, len_i} << size_i;
+  // Only the bits above the page offset are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [XSUM_W-1:0] dec_last = {{(XSUM_W - PAGE_W) {1'b0}}, dec_off} + dec_len_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cross_o = (burst_i == HK_BURST_INCR) && (|dec_last[XSUM_W-1:PAGE_W]);
 
 endmodule
 

@@ -1,7 +1,8 @@
 // hk_err_sub: decode-error responder of one manager node (an AXI subordinate without memory).
 // Writes: each AW enters a 2-entry FIFO. W beats of the head AW are accepted and dropped; the
-// WLAST handshake pops the AW and pushes its rid into a 2-entry B FIFO, so B comes only after
-// WLAST; an atomic with read data (AWATOP[5]) also pushes {rid, R beats - 1} into a 2-entry
+// handshake of the beat with w_last_i pops the AW and pushes its rid into a 2-entry B FIFO, so B
+// comes only after the last beat. w_last_i is the manager node's counted last beat (beat AWLEN),
+// not the manager's WLAST, so the drain takes exactly AWLEN+1 beats; an atomic with read data (AWATOP[5]) also pushes {rid, R beats - 1} into a 2-entry
 // atomic-read FIFO (AtomicLoad/AtomicSwap AWLEN+1 beats, AtomicCompare (AWLEN+1)/2, at least 1).
 // Reads: each AR enters a 2-entry FIFO {len, rid}. The R generator serves one burst at a time
 // from the AR FIFO (ID {0, rid}) or the atomic-read FIFO (ID {1, rid}), AR first, and returns
@@ -88,7 +89,7 @@ module hk_err_sub #(
   // W in: beats of the decode-error writes, in AW order
   input wire w_valid_i;  // W beat valid
   output wire w_ready_o;  // W beat taken (and dropped)
-  input wire w_last_i;  // WLAST
+  input wire w_last_i;  // the burst's counted last beat (the manager node's WLAST)
   // B out: towards the response crossbar
   output wire b_valid_o;  // B valid (response DECERR)
   input wire b_ready_i;  // B taken

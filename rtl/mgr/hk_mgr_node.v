@@ -11,7 +11,11 @@
 // issue order (reorder units); W bursts follow AW grant order (W-route FIFO). Atomics with read
 // data: R beats with write-table bit 1 bypass the read reorder buffer and take their ID from
 // the write remapper; their B is released after the last R beat.
-// Outputs: derr_*_o pulse when hk_err_sub takes a request (the fault log's record); stall
+// Protocol faults: an INCR burst that crosses 4 KB goes to hk_err_sub like a decode error; W
+// beats are counted per AW and the counted last beat (beat AWLEN) ends the burst whatever WLAST
+// says (the manager port page, "Manager protocol faults").
+// Outputs: derr_*_o pulse when hk_err_sub takes a request (the fault log's record: decode error
+// or 4 KB crossing); wflt_*_o pulse once per burst whose WLAST differs from the count; stall
 // causes one cycle per stalled cycle; lat_*_o the reorder tags at acceptance and delivery.
 // Snapshot (observation only): obs_{rd,wr}_{valid,id,dest,cnt}_o the remapper tables (entry e
 // at [e*W +: W], dest {decode error, subordinate}), obs_*_total_o their totals, obs_rd_beats_o
@@ -130,12 +134,22 @@ module hk_mgr_node #(
     derr_aw_prot_o,
     derr_aw_len_o,
     derr_aw_size_o,
+    derr_aw_cause_o,
+    derr_aw_proto_o,
+    derr_aw_lock_o,
+    derr_aw_atop_o,
     derr_ar_valid_o,
     derr_ar_addr_o,
     derr_ar_id_o,
     derr_ar_prot_o,
     derr_ar_len_o,
     derr_ar_size_o,
+    derr_ar_cause_o,
+    derr_ar_proto_o,
+    derr_ar_lock_o,
+    // WLAST-fault event
+    wflt_valid_o,
+    wflt_len_o,
     // Status
     wr_idle_o,
     rd_idle_o,
@@ -173,6 +187,10 @@ module hk_mgr_node #(
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
   `include "hk_regs.vh"
+  // hk_fw.vh sizes the firewall's tables by these two; the node uses its fault-record codes only.
+  localparam integer NUM_MGR = 1;
+  localparam integer FW_REGIONS = 1;
+  `include "hk_fw.vh"
 
   localparam [DATA_W-1:0] ERR_R_DATA = {DATA_W{1'b0}};
   // Reorder tag widths of the two directions.
@@ -280,12 +298,22 @@ module hk_mgr_node #(
   output wire [HK_PROT_W-1:0] derr_aw_prot_o;  // AWPROT of that AW
   output wire [HK_LEN_W-1:0] derr_aw_len_o;  // AWLEN of that AW
   output wire [HK_SIZE_W-1:0] derr_aw_size_o;  // AWSIZE of that AW
+  output wire [HK_FLT_CAUSE_W-1:0] derr_aw_cause_o;  // DECERR, or PROTO (4 KB crossing)
+  output wire [HK_FLT_PROTO_W-1:0] derr_aw_proto_o;  // NONE, or MGR_4K
+  output wire [HK_LOCK_W-1:0] derr_aw_lock_o;  // AWLOCK of that AW
+  output wire [HK_ATOP_W-1:0] derr_aw_atop_o;  // AWATOP of that AW
   output wire derr_ar_valid_o;  // one-cycle pulse: the error responder takes an AR
   output wire [ADDR_W-1:0] derr_ar_addr_o;  // ARADDR of that AR
   output wire [MGR_ID_W-1:0] derr_ar_id_o;  // ARID of that AR (manager ID)
   output wire [HK_PROT_W-1:0] derr_ar_prot_o;  // ARPROT of that AR
   output wire [HK_LEN_W-1:0] derr_ar_len_o;  // ARLEN of that AR
   output wire [HK_SIZE_W-1:0] derr_ar_size_o;  // ARSIZE of that AR
+  output wire [HK_FLT_CAUSE_W-1:0] derr_ar_cause_o;  // DECERR, or PROTO (4 KB crossing)
+  output wire [HK_FLT_PROTO_W-1:0] derr_ar_proto_o;  // NONE, or MGR_4K
+  output wire [HK_LOCK_W-1:0] derr_ar_lock_o;  // ARLOCK of that AR
+  // WLAST-fault event
+  output wire wflt_valid_o;  // one cycle: a W burst's WLAST differed from its AWLEN + 1 count
+  output wire [HK_LEN_W-1:0] wflt_len_o;  // that burst's AWLEN
   // Status
   output wire wr_idle_o;  // no write outstanding
   output wire rd_idle_o;  // no read outstanding
@@ -440,12 +468,15 @@ module hk_mgr_node #(
   wire                        mgn_esb_aw_ready;
   wire [           RID_W-1:0] mgn_esb_aw_rid;
   wire [         HK_AX_W-1:0] mgn_esb_aw_payload;
+  wire                        mgn_esb_aw_cross;
   wire                        mgn_esb_w_valid;
   wire                        mgn_esb_w_ready;
+  wire                        mgn_esb_w_last;
   wire                        mgn_esb_ar_valid;
   wire                        mgn_esb_ar_ready;
   wire [           RID_W-1:0] mgn_esb_ar_rid;
   wire [         HK_AX_W-1:0] mgn_esb_ar_payload;
+  wire                        mgn_esb_ar_cross;
   wire [           RID_W-1:0] mgn_atom_rid;  // write rid of the R beat into the R slice
   wire [        MGR_ID_W-1:0] mgn_atom_id;  // its manager ID from the write remapper
   wire                        mgn_atom_done;  // an atomic's last R beat is delivered
@@ -502,11 +533,15 @@ module hk_mgr_node #(
       .esb_aw_ready_i  (mgn_esb_aw_ready),
       .esb_aw_rid_o    (mgn_esb_aw_rid),
       .esb_aw_payload_o(mgn_esb_aw_payload),
+      .esb_aw_cross_o  (mgn_esb_aw_cross),
       .esb_w_valid_o   (mgn_esb_w_valid),
       .esb_w_ready_i   (mgn_esb_w_ready),
+      .esb_w_last_o    (mgn_esb_w_last),
       .atom_rid_i      (mgn_atom_rid),
       .atom_id_o       (mgn_atom_id),
       .atom_done_i     (mgn_atom_done),
+      .wflt_valid_o    (wflt_valid_o),
+      .wflt_len_o      (wflt_len_o),
       .idle_o          (wr_idle_o),
       .stall_full_o    (wr_stall_full_o),
       .lat_alloc_o     (lat_wr_alloc_o),
@@ -560,6 +595,7 @@ module hk_mgr_node #(
       .esb_ar_ready_i  (mgn_esb_ar_ready),
       .esb_ar_rid_o    (mgn_esb_ar_rid),
       .esb_ar_payload_o(mgn_esb_ar_payload),
+      .esb_ar_cross_o  (mgn_esb_ar_cross),
       .atom_rid_o      (mgn_atom_rid),
       .atom_id_i       (mgn_atom_id),
       .atom_done_o     (mgn_atom_done),
@@ -603,8 +639,8 @@ module hk_mgr_node #(
   // Decode-error responder and its events.
   // ---------------------------------------------------------------------------------------
   wire               mgn_esb_r_last;
-  // The responder and the events read the address, length, size, prot, atop and manager-ID
-  // fields only.
+  // The responder and the events read the address, length, size, lock, prot, atop and
+  // manager-ID fields only.
   (* unused *)
   wire [HK_AX_W-1:0] mgn_unused_esb_aw_payload;
   (* unused *)
@@ -626,7 +662,7 @@ module hk_mgr_node #(
       .aw_atop_i (mgn_esb_aw_payload[HK_AX_ATOP_LSB+:HK_ATOP_W]),
       .w_valid_i (mgn_esb_w_valid),
       .w_ready_o (mgn_esb_w_ready),
-      .w_last_i  (mgn_w_payload_s1[HK_W_LAST_LSB]),
+      .w_last_i  (mgn_esb_w_last),
       .b_valid_o (err_b_valid_o),
       .b_ready_i (err_b_ready_i),
       .b_rid_o   (err_b_rid_o),
@@ -657,6 +693,13 @@ module hk_mgr_node #(
   assign derr_ar_prot_o = mgn_esb_ar_payload[HK_AX_PROT_LSB+:HK_PROT_W];
   assign derr_ar_len_o = mgn_esb_ar_payload[HK_AX_LEN_LSB+:HK_LEN_W];
   assign derr_ar_size_o = mgn_esb_ar_payload[HK_AX_SIZE_LSB+:HK_SIZE_W];
+  assign derr_aw_cause_o = mgn_esb_aw_cross ? HK_FLT_CAUSE_PROTO : HK_FLT_CAUSE_DECERR;
+  assign derr_aw_proto_o = mgn_esb_aw_cross ? HK_FLT_PROTO_MGR_4K : HK_FLT_PROTO_NONE;
+  assign derr_aw_lock_o = mgn_esb_aw_payload[HK_AX_LOCK_LSB+:HK_LOCK_W];
+  assign derr_aw_atop_o = mgn_esb_aw_payload[HK_AX_ATOP_LSB+:HK_ATOP_W];
+  assign derr_ar_cause_o = mgn_esb_ar_cross ? HK_FLT_CAUSE_PROTO : HK_FLT_CAUSE_DECERR;
+  assign derr_ar_proto_o = mgn_esb_ar_cross ? HK_FLT_PROTO_MGR_4K : HK_FLT_PROTO_NONE;
+  assign derr_ar_lock_o = mgn_esb_ar_payload[HK_AX_LOCK_LSB+:HK_LOCK_W];
 
 endmodule
 

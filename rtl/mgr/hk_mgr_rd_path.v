@@ -1,6 +1,7 @@
 // hk_mgr_rd_path: read path of one manager node. AR: hk_addr_dec (rule region into the
-// payload), the read hk_id_remap with the reorder buffer's space query, steering of the
-// remapper output to the request crossbar or (decode error) to the error responder. R: the
+// payload, 4 KB crossing), the read hk_id_remap with the reorder buffer's space query, steering
+// of the remapper output to the request crossbar or (decode error, 4 KB crossing) to the error
+// responder. R: the
 // read reorder buffer hk_rob_rd (per-ID order), then the ID restore into the R slice: a beat
 // with write-table bit 0 through the read remapper, an atomic's beat (bit 1) through the write
 // remapper's second lookup port (atom_rid_o / atom_id_i). Read completion on the RLAST
@@ -59,6 +60,7 @@ module hk_mgr_rd_path #(
     esb_ar_ready_i,
     esb_ar_rid_o,
     esb_ar_payload_o,
+    esb_ar_cross_o,
     // Atomic read data: ID lookup in the write remapper and read done
     atom_rid_o,
     atom_id_i,
@@ -90,6 +92,9 @@ module hk_mgr_rd_path #(
   localparam integer NUM_RID = 1 << RID_W;
   localparam integer CNT_W = $clog2(MAX_OUT_RD + 1);  // remapper count width
   localparam integer BEATS_W = $clog2(ROB_RD_BEATS + 1);  // reorder buffer beat count width
+  // Remapper payload: the AX payload and the 4 KB crossing flag above it.
+  localparam integer RMP_CROSS_BIT = HK_AX_W;
+  localparam integer RMP_W = HK_AX_W + 1;
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -120,6 +125,7 @@ module hk_mgr_rd_path #(
   input wire esb_ar_ready_i;  // taken by the responder
   output wire [RID_W-1:0] esb_ar_rid_o;  // remapped ID
   output wire [HK_AX_W-1:0] esb_ar_payload_o;  // AX payload (address, len, manager ID)
+  output wire esb_ar_cross_o;  // the AR's burst crosses 4 KB (else: no rule matched)
   // Atomic read data
   output wire [RID_W-1:0] atom_rid_o;  // write rid of the R beat into the slice
   input wire [MGR_ID_W-1:0] atom_id_i;  // its manager ID (write remapper)
@@ -144,12 +150,16 @@ module hk_mgr_rd_path #(
   output wire [BEATS_W-1:0] obs_beats_o;  // reorder buffer beats allocated
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: address decode, region insert, reorder space query.
+  // Stage 1: address decode, 4 KB crossing, region insert, reorder space query. A crossing
+  // AR goes to the error responder like a decode error, with subordinate 0.
   // ---------------------------------------------------------------------------------------
+  wire [  SUB_IDX_W-1:0] mrp_ar_dsub_s1;
   wire [  SUB_IDX_W-1:0] mrp_ar_sub_s1;
   wire [HK_REGION_W-1:0] mrp_ar_region_s1;
-  wire                   mrp_ar_err_s1;
-  reg  [    HK_AX_W-1:0] mrp_ar_payload_s1;
+  wire                   mrp_ar_derr_s1;  // no rule matched
+  wire                   mrp_ar_cross_s1;  // the burst crosses 4 KB
+  wire                   mrp_ar_err_s1;  // to the error responder
+  reg  [      RMP_W-1:0] mrp_ar_payload_s1;
   wire                   mrp_space_ok;
 
   hk_addr_dec #(
@@ -163,14 +173,23 @@ module hk_mgr_rd_path #(
       .RULE_REGION(RULE_REGION)
   ) u_ar_dec (
       .addr_i  (ar_payload_i[HK_AX_ADDR_LSB+:ADDR_W]),
-      .sub_o   (mrp_ar_sub_s1),
+      .len_i   (ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W]),
+      .size_i  (ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .burst_i (ar_payload_i[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .sub_o   (mrp_ar_dsub_s1),
       .region_o(mrp_ar_region_s1),
-      .err_o   (mrp_ar_err_s1)
+      .err_o   (mrp_ar_derr_s1),
+      .cross_o (mrp_ar_cross_s1)
   );
 
+  assign mrp_ar_err_s1 = mrp_ar_derr_s1 || mrp_ar_cross_s1;
+  assign mrp_ar_sub_s1 = mrp_ar_dsub_s1 & {SUB_IDX_W{!mrp_ar_cross_s1}};
+
   always @(*) begin : p_ar_payload
-    mrp_ar_payload_s1 = ar_payload_i;
+    mrp_ar_payload_s1 = {1'b0, ar_payload_i};
     mrp_ar_payload_s1[HK_AX_REGION_LSB+:HK_REGION_W] = mrp_ar_region_s1;
+    // A crossing AR whose address matches no rule is a decode error (the record's cause).
+    mrp_ar_payload_s1[RMP_CROSS_BIT] = mrp_ar_cross_s1 && !mrp_ar_derr_s1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -181,6 +200,7 @@ module hk_mgr_rd_path #(
   wire [    RID_W-1:0] mrp_ar_rid_s2;
   wire [SUB_IDX_W-1:0] mrp_ar_sub_s2;
   wire                 mrp_ar_err_s2;
+  wire [    RMP_W-1:0] mrp_ar_rmp_s2;  // remapper payload {crossing, AX payload}
   wire [  HK_AX_W-1:0] mrp_ar_payload_s2;
   wire                 mrp_alloc;  // the remapper accepts an AR
   wire                 mrp_alloc_buf;
@@ -205,7 +225,7 @@ module hk_mgr_rd_path #(
       .RID_W    (RID_W),
       .MAX_OUT  (MAX_OUT_RD),
       .SUB_IDX_W(SUB_IDX_W),
-      .PAYLOAD_W(HK_AX_W)
+      .PAYLOAD_W(RMP_W)
   ) u_rd_remap (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -220,7 +240,7 @@ module hk_mgr_rd_path #(
       .out_rid_o         (mrp_ar_rid_s2),
       .out_sub_o         (mrp_ar_sub_s2),
       .out_err_o         (mrp_ar_err_s2),
-      .out_payload_o     (mrp_ar_payload_s2),
+      .out_payload_o     (mrp_ar_rmp_s2),
       .rsp_rid_i         (mrp_r_rid),
       .rsp_id_o          (mrp_r_rd_id),
       .cpl_valid_i       (mrp_r_cpl_q),
@@ -246,14 +266,16 @@ module hk_mgr_rd_path #(
   // ---------------------------------------------------------------------------------------
   // AR steering.
   // ---------------------------------------------------------------------------------------
-  assign ar_valid_o       = mrp_ar_valid_s2 && !mrp_ar_err_s2;
-  assign ar_rid_o         = mrp_ar_rid_s2;
-  assign ar_sub_o         = mrp_ar_sub_s2;
-  assign ar_payload_o     = mrp_ar_payload_s2;
-  assign esb_ar_valid_o   = mrp_ar_valid_s2 && mrp_ar_err_s2;
-  assign esb_ar_rid_o     = mrp_ar_rid_s2;
-  assign esb_ar_payload_o = mrp_ar_payload_s2;
-  assign mrp_ar_ready_s2  = mrp_ar_err_s2 ? esb_ar_ready_i : ar_ready_i;
+  assign mrp_ar_payload_s2 = mrp_ar_rmp_s2[HK_AX_W-1:0];
+  assign esb_ar_cross_o    = mrp_ar_rmp_s2[RMP_CROSS_BIT];
+  assign ar_valid_o        = mrp_ar_valid_s2 && !mrp_ar_err_s2;
+  assign ar_rid_o          = mrp_ar_rid_s2;
+  assign ar_sub_o          = mrp_ar_sub_s2;
+  assign ar_payload_o      = mrp_ar_payload_s2;
+  assign esb_ar_valid_o    = mrp_ar_valid_s2 && mrp_ar_err_s2;
+  assign esb_ar_rid_o      = mrp_ar_rid_s2;
+  assign esb_ar_payload_o  = mrp_ar_payload_s2;
+  assign mrp_ar_ready_s2   = mrp_ar_err_s2 ? esb_ar_ready_i : ar_ready_i;
 
   // ---------------------------------------------------------------------------------------
   // R: reorder buffer, then ID restore into the manager-port slice.

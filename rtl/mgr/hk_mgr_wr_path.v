@@ -1,7 +1,10 @@
 // hk_mgr_wr_path: write path of one manager node. AW: hk_addr_dec (rule region into the
-// payload), the write hk_id_remap, steering of the remapper output to the request crossbar or
-// (decode error) to the error responder. W: the W-route FIFO {decode error, subordinate} that
-// sends each W burst to the destination of its AW. B: the write-response reorder table
+// payload, 4 KB crossing), the write hk_id_remap, steering of the remapper output to the
+// request crossbar or (decode error, 4 KB crossing) to the error responder. W: the W-route FIFO
+// {AWLEN = 0, AWLEN, decode error, subordinate} that sends each W burst to the destination of
+// its AW; the beats are counted and the counted last beat (beat AWLEN) ends the burst whatever
+// WLAST says (WLAST out = counted last); a mismatch pulses wflt_valid_o once per burst, one
+// cycle after the first mismatching beat. B: the write-response reorder table
 // hk_rob_wr (per-ID order, atomics' B held until their read is done), then the ID restore
 // through the write remapper and the write completion on the handshake into the B slice.
 // Second lookup port: the manager ID of an atomic's R beat (write rid atom_rid_i).
@@ -9,8 +12,8 @@
 // cycles (steering) once the burst's AW has left the remapper; B one cycle from b_valid_i to
 // mb_valid_o for a direct B (the reorder table's input slice).
 // Handshakes: valid/ready streams; every output valid is held with its payload until taken.
-// The W-route FIFO is written in the cycle the AW leaves the remapper and popped on the WLAST
-// handshake; W beats move only while its head names their destination.
+// The W-route FIFO is written in the cycle the AW leaves the remapper and popped on the
+// handshake of the counted last beat; W beats move only while its head names their destination.
 // Ordering: one AW at a time leaves the remapper, in manager order, in the cycle of its grant,
 // so the W-route FIFO holds this manager's AWs in grant order (W-ordering deadlock rule).
 // obs_*: register outputs of the remapper and the reorder table (snapshot observation).
@@ -68,12 +71,17 @@ module hk_mgr_wr_path #(
     esb_aw_ready_i,
     esb_aw_rid_o,
     esb_aw_payload_o,
+    esb_aw_cross_o,
     esb_w_valid_o,
     esb_w_ready_i,
+    esb_w_last_o,
     // Atomic read data: ID lookup and read done
     atom_rid_i,
     atom_id_o,
     atom_done_i,
+    // WLAST fault event
+    wflt_valid_o,
+    wflt_len_o,
     // Status
     idle_o,
     stall_full_o,
@@ -94,10 +102,17 @@ module hk_mgr_wr_path #(
   `include "hk_axi_defs.vh"
   `include "hk_fabric.vh"
 
-  // W-route FIFO entry {decode error, subordinate index}.
+  // W-route FIFO entry {AWLEN = 0, AWLEN, decode error, subordinate index}.
   localparam integer WRT_SUB_LSB = 0;
   localparam integer WRT_ERR_BIT = WRT_SUB_LSB + SUB_IDX_W;
-  localparam integer WRT_W = WRT_ERR_BIT + 1;
+  localparam integer WRT_LEN_LSB = WRT_ERR_BIT + 1;
+  localparam integer WRT_LEN0_BIT = WRT_LEN_LSB + HK_LEN_W;
+  localparam integer WRT_W = WRT_LEN0_BIT + 1;
+  // Remapper payload: the AX payload and the 4 KB crossing flag above it.
+  localparam integer RMP_CROSS_BIT = HK_AX_W;
+  localparam integer RMP_W = HK_AX_W + 1;
+  localparam [HK_LEN_W-1:0] LEN_ZERO = {HK_LEN_W{1'b0}};
+  localparam [HK_LEN_W-1:0] LEN_ONE = {{(HK_LEN_W - 1) {1'b0}}, 1'b1};
   localparam integer WRT_CNT_W = $clog2(MAX_OUT_WR + 1);
   localparam integer TAG_W = (MAX_OUT_WR > 1) ? $clog2(MAX_OUT_WR) : 1;
   localparam integer NUM_RID = 1 << RID_W;
@@ -139,12 +154,17 @@ module hk_mgr_wr_path #(
   input wire esb_aw_ready_i;  // taken by the responder
   output wire [RID_W-1:0] esb_aw_rid_o;  // remapped ID
   output wire [HK_AX_W-1:0] esb_aw_payload_o;  // AX payload (address, len, atop, manager ID)
-  output wire esb_w_valid_o;  // W beat of a decode-error write (WLAST in w_payload_o)
+  output wire esb_aw_cross_o;  // the AW's burst crosses 4 KB (else: no rule matched)
+  output wire esb_w_valid_o;  // W beat of a decode-error write
   input wire esb_w_ready_i;  // taken and dropped by the responder
+  output wire esb_w_last_o;  // the beat is the burst's counted last
   // Atomic read data
   input wire [RID_W-1:0] atom_rid_i;  // write rid of an atomic's R beat
   output wire [MGR_ID_W-1:0] atom_id_o;  // its manager ID
   input wire atom_done_i;  // the atomic's last R beat is delivered
+  // WLAST fault event
+  output wire wflt_valid_o;  // one cycle: a burst's WLAST differed from its count
+  output wire [HK_LEN_W-1:0] wflt_len_o;  // that burst's AWLEN
   // Status
   output wire idle_o;  // no write outstanding
   output wire stall_full_o;  // AW held: write remapper full
@@ -162,12 +182,16 @@ module hk_mgr_wr_path #(
   output wire [CNT_W-1:0] obs_held_o;  // B responses held in the reorder table
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: address decode, region insert.
+  // Stage 1: address decode, 4 KB crossing, region insert. A crossing AW goes to the error
+  // responder like a decode error, with subordinate 0 (one error destination per ID).
   // ---------------------------------------------------------------------------------------
+  wire [  SUB_IDX_W-1:0] mwp_aw_dsub_s1;
   wire [  SUB_IDX_W-1:0] mwp_aw_sub_s1;
   wire [HK_REGION_W-1:0] mwp_aw_region_s1;
-  wire                   mwp_aw_err_s1;
-  reg  [    HK_AX_W-1:0] mwp_aw_payload_s1;
+  wire                   mwp_aw_derr_s1;  // no rule matched
+  wire                   mwp_aw_cross_s1;  // the burst crosses 4 KB
+  wire                   mwp_aw_err_s1;  // to the error responder
+  reg  [      RMP_W-1:0] mwp_aw_payload_s1;
 
   hk_addr_dec #(
       .ADDR_W     (ADDR_W),
@@ -180,14 +204,23 @@ module hk_mgr_wr_path #(
       .RULE_REGION(RULE_REGION)
   ) u_aw_dec (
       .addr_i  (aw_payload_i[HK_AX_ADDR_LSB+:ADDR_W]),
-      .sub_o   (mwp_aw_sub_s1),
+      .len_i   (aw_payload_i[HK_AX_LEN_LSB+:HK_LEN_W]),
+      .size_i  (aw_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .burst_i (aw_payload_i[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .sub_o   (mwp_aw_dsub_s1),
       .region_o(mwp_aw_region_s1),
-      .err_o   (mwp_aw_err_s1)
+      .err_o   (mwp_aw_derr_s1),
+      .cross_o (mwp_aw_cross_s1)
   );
 
+  assign mwp_aw_err_s1 = mwp_aw_derr_s1 || mwp_aw_cross_s1;
+  assign mwp_aw_sub_s1 = mwp_aw_dsub_s1 & {SUB_IDX_W{!mwp_aw_cross_s1}};
+
   always @(*) begin : p_aw_payload
-    mwp_aw_payload_s1 = aw_payload_i;
+    mwp_aw_payload_s1 = {1'b0, aw_payload_i};
     mwp_aw_payload_s1[HK_AX_REGION_LSB+:HK_REGION_W] = mwp_aw_region_s1;
+    // A crossing AW whose address matches no rule is a decode error (the record's cause).
+    mwp_aw_payload_s1[RMP_CROSS_BIT] = mwp_aw_cross_s1 && !mwp_aw_derr_s1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -199,6 +232,7 @@ module hk_mgr_wr_path #(
   wire [    RID_W-1:0] mwp_aw_rid_s2;
   wire [SUB_IDX_W-1:0] mwp_aw_sub_s2;
   wire                 mwp_aw_err_s2;
+  wire [    RMP_W-1:0] mwp_aw_rmp_s2;  // remapper payload {crossing, AX payload}
   wire [  HK_AX_W-1:0] mwp_aw_payload_s2;
   wire                 mwp_alloc;  // the remapper accepts an AW
   wire                 mwp_alloc_buf;
@@ -223,7 +257,7 @@ module hk_mgr_wr_path #(
       .RID_W    (RID_W),
       .MAX_OUT  (MAX_OUT_WR),
       .SUB_IDX_W(SUB_IDX_W),
-      .PAYLOAD_W(HK_AX_W)
+      .PAYLOAD_W(RMP_W)
   ) u_wr_remap (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -238,7 +272,7 @@ module hk_mgr_wr_path #(
       .out_rid_o         (mwp_aw_rid_s2),
       .out_sub_o         (mwp_aw_sub_s2),
       .out_err_o         (mwp_aw_err_s2),
-      .out_payload_o     (mwp_aw_payload_s2),
+      .out_payload_o     (mwp_aw_rmp_s2),
       .rsp_rid_i         (mwp_b_rid),
       .rsp_id_o          (mb_id_o),
       .cpl_valid_i       (mwp_b_cpl_q),
@@ -267,6 +301,8 @@ module hk_mgr_wr_path #(
   // crossbar or to the error responder. The room flag changes only by a push, so aw_valid_o
   // cannot drop while it waits for a grant.
   // ---------------------------------------------------------------------------------------
+  assign mwp_aw_payload_s2 = mwp_aw_rmp_s2[HK_AX_W-1:0];
+
   wire             mwp_wrt_room;  // W-route FIFO not full
   wire             mwp_wrt_push;  // an AW leaves the remapper
   wire [WRT_W-1:0] mwp_wrt_in;
@@ -278,11 +314,14 @@ module hk_mgr_wr_path #(
   assign esb_aw_valid_o = mwp_aw_valid_s2 && mwp_aw_err_s2 && mwp_wrt_room;
   assign esb_aw_rid_o = mwp_aw_rid_s2;
   assign esb_aw_payload_o = mwp_aw_payload_s2;
+  assign esb_aw_cross_o = mwp_aw_rmp_s2[RMP_CROSS_BIT];
   assign mwp_aw_ready_s2 = mwp_wrt_room && (mwp_aw_err_s2 ? esb_aw_ready_i : aw_ready_i);
   assign mwp_wrt_push = mwp_aw_valid_s2 && mwp_aw_ready_s2;
 
   assign mwp_wrt_in[WRT_SUB_LSB+:SUB_IDX_W] = mwp_aw_sub_s2;
   assign mwp_wrt_in[WRT_ERR_BIT] = mwp_aw_err_s2;
+  assign mwp_wrt_in[WRT_LEN_LSB+:HK_LEN_W] = mwp_aw_payload_s2[HK_AX_LEN_LSB+:HK_LEN_W];
+  assign mwp_wrt_in[WRT_LEN0_BIT] = (mwp_aw_payload_s2[HK_AX_LEN_LSB+:HK_LEN_W] == LEN_ZERO);
 
   // ---------------------------------------------------------------------------------------
   // W-route FIFO and W steering. Depth MAX_OUT_WR: the write remapper keeps at most MAX_OUT_WR
@@ -292,7 +331,10 @@ module hk_mgr_wr_path #(
   wire                 mwp_wrt_head_valid;
   wire [    WRT_W-1:0] mwp_wrt_head;
   wire                 mwp_wrt_head_err;
-  wire                 mwp_wlast_fire;  // WLAST handshake at the manager-port W slice
+  wire [ HK_LEN_W-1:0] mwp_wrt_head_len;
+  wire                 mwp_wrt_head_len0;
+  wire                 mwp_w_fire;  // W beat handshake at the manager-port W slice
+  wire                 mwp_wlast_fire;  // handshake of the burst's counted last beat
   (* unused *)
   wire [WRT_CNT_W-1:0] mwp_wrt_count_unused;  // fill level, not needed
 
@@ -311,13 +353,93 @@ module hk_mgr_wr_path #(
       .count_o    (mwp_wrt_count_unused)
   );
 
-  assign mwp_wrt_head_err = mwp_wrt_head[WRT_ERR_BIT];
-  assign w_valid_o        = w_valid_i && mwp_wrt_head_valid && !mwp_wrt_head_err;
-  assign w_sub_o          = mwp_wrt_head[WRT_SUB_LSB+:SUB_IDX_W];
-  assign w_payload_o      = w_payload_i;
-  assign esb_w_valid_o    = w_valid_i && mwp_wrt_head_valid && mwp_wrt_head_err;
-  assign w_ready_o        = mwp_wrt_head_valid && (mwp_wrt_head_err ? esb_w_ready_i : w_ready_i);
-  assign mwp_wlast_fire   = w_valid_i && w_ready_o && w_payload_i[HK_W_LAST_LSB];
+  assign mwp_wrt_head_err  = mwp_wrt_head[WRT_ERR_BIT];
+  assign mwp_wrt_head_len  = mwp_wrt_head[WRT_LEN_LSB+:HK_LEN_W];
+  assign mwp_wrt_head_len0 = mwp_wrt_head[WRT_LEN0_BIT];
+
+  // ---------------------------------------------------------------------------------------
+  // W beat count. mwp_wfirst_q: the next beat is the head burst's first; mwp_wcnt_q: beats of
+  // the head burst taken; mwp_clast_q: the next beat (not the first) is the counted last,
+  // computed in the cycle before from the registered count and the head's AWLEN. The counted
+  // last flag on the W path is a select of registered bits (the head entry's AWLEN = 0 bit for
+  // a first beat), so the count adds no logic depth beyond one multiplexer.
+  // ---------------------------------------------------------------------------------------
+  reg                 mwp_wfirst_q;
+  reg  [HK_LEN_W-1:0] mwp_wcnt_q;
+  reg                 mwp_clast_q;
+  reg                 mwp_wbad_q;  // this burst has already raised its WLAST fault
+  reg                 mwp_wfirst_d;
+  reg  [HK_LEN_W-1:0] mwp_wcnt_d;
+  reg                 mwp_clast_d;
+  reg                 mwp_wbad_d;
+  reg                 mwp_wflt_q;
+  reg  [HK_LEN_W-1:0] mwp_wflt_len_q;
+  wire                mwp_clast;  // the beat at the head is the counted last
+  wire                mwp_wmis;  // the beat's WLAST differs from the count
+  wire                mwp_wflt;  // the burst's first mismatch
+
+  assign mwp_clast = mwp_wfirst_q ? mwp_wrt_head_len0 : mwp_clast_q;
+  assign mwp_w_fire = w_valid_i && w_ready_o;
+  assign mwp_wlast_fire = mwp_w_fire && mwp_clast;
+  assign mwp_wmis = (w_payload_i[HK_W_LAST_LSB] != mwp_clast);
+  assign mwp_wflt = mwp_w_fire && mwp_wmis && !mwp_wbad_q;
+
+  always @(*) begin : p_wcount_next
+    mwp_wfirst_d = mwp_wfirst_q;
+    mwp_wcnt_d   = mwp_wcnt_q;
+    mwp_clast_d  = mwp_clast_q;
+    if (mwp_wlast_fire) begin
+      mwp_wfirst_d = 1'b1;
+      mwp_wcnt_d   = LEN_ZERO;
+      mwp_clast_d  = 1'b0;
+    end else if (mwp_w_fire) begin
+      mwp_wfirst_d = 1'b0;
+      mwp_wcnt_d   = mwp_wcnt_q + LEN_ONE;
+      mwp_clast_d  = ((mwp_wcnt_q + LEN_ONE) == mwp_wrt_head_len);
+    end
+  end
+
+  always @(*) begin : p_wbad_next
+    mwp_wbad_d = mwp_wbad_q;
+    if (mwp_wlast_fire) begin
+      mwp_wbad_d = 1'b0;
+    end else if (mwp_wflt) begin
+      mwp_wbad_d = 1'b1;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_wcount_reg
+    if (!rst_ni) begin
+      mwp_wfirst_q <= 1'b1;
+      mwp_wcnt_q   <= LEN_ZERO;
+      mwp_clast_q  <= 1'b0;
+      mwp_wbad_q   <= 1'b0;
+      mwp_wflt_q   <= 1'b0;
+    end else begin
+      mwp_wfirst_q <= mwp_wfirst_d;
+      mwp_wcnt_q   <= mwp_wcnt_d;
+      mwp_clast_q  <= mwp_clast_d;
+      mwp_wbad_q   <= mwp_wbad_d;
+      mwp_wflt_q   <= mwp_wflt;
+    end
+  end
+
+  always @(posedge clk_i) begin : p_wflt_len_reg
+    if (mwp_wflt) begin
+      mwp_wflt_len_q <= mwp_wrt_head_len;
+    end
+  end
+
+  assign wflt_valid_o = mwp_wflt_q;
+  assign wflt_len_o = mwp_wflt_len_q;
+
+  // W steering: the payload's WLAST is replaced by the counted last.
+  assign w_valid_o = w_valid_i && mwp_wrt_head_valid && !mwp_wrt_head_err;
+  assign w_sub_o = mwp_wrt_head[WRT_SUB_LSB+:SUB_IDX_W];
+  assign w_payload_o = {mwp_clast, w_payload_i[HK_W_LAST_LSB-1:0]};
+  assign esb_w_valid_o = w_valid_i && mwp_wrt_head_valid && mwp_wrt_head_err;
+  assign esb_w_last_o = mwp_clast;
+  assign w_ready_o = mwp_wrt_head_valid && (mwp_wrt_head_err ? esb_w_ready_i : w_ready_i);
 
   // ---------------------------------------------------------------------------------------
   // B: reorder table, then ID restore (combinational table lookup by rid) into the

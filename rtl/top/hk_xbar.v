@@ -420,6 +420,19 @@ module hk_xbar (
   wire [2*NFM*HK_PROT_W-1:0] top_derr_prot;
   wire [2*NFM*HK_LEN_W-1:0] top_derr_len;
   wire [2*NFM*HK_SIZE_W-1:0] top_derr_size;
+  // Record fields of the decode-error events (decode error or 4 KB crossing); a read's AWATOP
+  // is 0.
+  wire [2*NFM*HK_FLT_CAUSE_W-1:0] top_derr_cause;
+  wire [2*NFM*HK_FLT_PROTO_W-1:0] top_derr_proto;
+  wire [2*NFM-1:0] top_derr_lock;
+  wire [2*NFM*HK_ATOP_W-1:0] top_derr_atop;
+  // WLAST-fault events of the fabric managers (one per faulty W burst) and the burst's AWLEN.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
+  wire [NFM-1:0] top_wflt_valid;
+  (* maybe_unused *)
+  wire [NFM*HK_LEN_W-1:0] top_wflt_len;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Firewalls, per subordinate s: configuration from hk_fw_regs, commit handshake, status.
   wire [NS*HK_FW_CFG_W-1:0] top_fw_cfg;
   wire [NS-1:0] top_fw_commit_req;
@@ -958,12 +971,22 @@ module hk_xbar (
           .derr_aw_prot_o    (top_derr_prot[(2*gm+1)*HK_PROT_W+:HK_PROT_W]),
           .derr_aw_len_o     (top_derr_len[(2*gm+1)*HK_LEN_W+:HK_LEN_W]),
           .derr_aw_size_o    (top_derr_size[(2*gm+1)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_aw_cause_o   (top_derr_cause[(2*gm+1)*HK_FLT_CAUSE_W+:HK_FLT_CAUSE_W]),
+          .derr_aw_proto_o   (top_derr_proto[(2*gm+1)*HK_FLT_PROTO_W+:HK_FLT_PROTO_W]),
+          .derr_aw_lock_o    (top_derr_lock[2*gm+1]),
+          .derr_aw_atop_o    (top_derr_atop[(2*gm+1)*HK_ATOP_W+:HK_ATOP_W]),
           .derr_ar_valid_o   (top_derr_valid[2*gm]),
           .derr_ar_addr_o    (top_derr_addr[(2*gm)*ADDR_W+:ADDR_W]),
           .derr_ar_id_o      (top_derr_id[(2*gm)*MIW+:MIW]),
           .derr_ar_prot_o    (top_derr_prot[(2*gm)*HK_PROT_W+:HK_PROT_W]),
           .derr_ar_len_o     (top_derr_len[(2*gm)*HK_LEN_W+:HK_LEN_W]),
           .derr_ar_size_o    (top_derr_size[(2*gm)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_ar_cause_o   (top_derr_cause[(2*gm)*HK_FLT_CAUSE_W+:HK_FLT_CAUSE_W]),
+          .derr_ar_proto_o   (top_derr_proto[(2*gm)*HK_FLT_PROTO_W+:HK_FLT_PROTO_W]),
+          .derr_ar_lock_o    (top_derr_lock[2*gm]),
+          // WLAST-fault event towards the fault log
+          .wflt_valid_o      (top_wflt_valid[gm]),
+          .wflt_len_o        (top_wflt_len[gm*HK_LEN_W+:HK_LEN_W]),
           // Status
           .wr_idle_o         (top_wr_idle[gm]),
           .rd_idle_o         (top_rd_idle[gm]),
@@ -1252,12 +1275,22 @@ module hk_xbar (
           .derr_aw_prot_o    (top_derr_prot[(2*DBG+1)*HK_PROT_W+:HK_PROT_W]),
           .derr_aw_len_o     (top_derr_len[(2*DBG+1)*HK_LEN_W+:HK_LEN_W]),
           .derr_aw_size_o    (top_derr_size[(2*DBG+1)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_aw_cause_o   (top_derr_cause[(2*DBG+1)*HK_FLT_CAUSE_W+:HK_FLT_CAUSE_W]),
+          .derr_aw_proto_o   (top_derr_proto[(2*DBG+1)*HK_FLT_PROTO_W+:HK_FLT_PROTO_W]),
+          .derr_aw_lock_o    (top_derr_lock[2*DBG+1]),
+          .derr_aw_atop_o    (top_derr_atop[(2*DBG+1)*HK_ATOP_W+:HK_ATOP_W]),
           .derr_ar_valid_o   (top_derr_valid[2*DBG]),
           .derr_ar_addr_o    (top_derr_addr[(2*DBG)*ADDR_W+:ADDR_W]),
           .derr_ar_id_o      (top_derr_id[(2*DBG)*MIW+:MIW]),
           .derr_ar_prot_o    (top_derr_prot[(2*DBG)*HK_PROT_W+:HK_PROT_W]),
           .derr_ar_len_o     (top_derr_len[(2*DBG)*HK_LEN_W+:HK_LEN_W]),
           .derr_ar_size_o    (top_derr_size[(2*DBG)*HK_SIZE_W+:HK_SIZE_W]),
+          .derr_ar_cause_o   (top_derr_cause[(2*DBG)*HK_FLT_CAUSE_W+:HK_FLT_CAUSE_W]),
+          .derr_ar_proto_o   (top_derr_proto[(2*DBG)*HK_FLT_PROTO_W+:HK_FLT_PROTO_W]),
+          .derr_ar_lock_o    (top_derr_lock[2*DBG]),
+          // WLAST-fault event towards the fault log
+          .wflt_valid_o      (top_wflt_valid[DBG]),
+          .wflt_len_o        (top_wflt_len[DBG*HK_LEN_W+:HK_LEN_W]),
           // Status
           .wr_idle_o         (top_wr_idle[DBG]),
           .rd_idle_o         (top_rd_idle[DBG]),
@@ -2169,20 +2202,21 @@ module hk_xbar (
       .cfg_evt_o   (top_fw_cfg_evt)
   );
 
-  // Fault records of the decode errors (manager nodes, the debug manager's included): cause
-  // DECERR, region 0, the fabric manager index in the manager field.
+  // Fault records of the decode errors and 4 KB crossings (manager nodes, the debug manager's
+  // included): cause and protocol code from the node, region 0, the fabric manager index in
+  // the manager field, AxLOCK and AWATOP (0 for a read).
   genvar ge;
   generate
     for (ge = 0; ge < 2 * NFM; ge = ge + 1) begin : g_derr_rec
       localparam integer MGR = ge / 2;
       assign top_flt_valid[ge] = top_derr_valid[ge];
       assign top_flt_rec[ge*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
-        HK_FLT_PROTO_NONE,
+        top_derr_proto[ge*HK_FLT_PROTO_W+:HK_FLT_PROTO_W],
         HK_FLT_PERM_NONE,
-        {HK_ATOP_W{1'b0}},
-        {HK_LOCK_W{1'b0}},
+        top_derr_atop[ge*HK_ATOP_W+:HK_ATOP_W],
+        top_derr_lock[ge],
         {HK_FLT_IDX_W{1'b0}},
-        HK_FLT_CAUSE_DECERR,
+        top_derr_cause[ge*HK_FLT_CAUSE_W+:HK_FLT_CAUSE_W],
         MGR[HK_FLT_IDX_W-1:0],
         top_derr_id[ge*MIW+:MIW],
         top_derr_prot[ge*HK_PROT_W+:HK_PROT_W],
@@ -2190,6 +2224,10 @@ module hk_xbar (
         top_derr_len[ge*HK_LEN_W+:HK_LEN_W],
         top_derr_addr[ge*ADDR_W+:ADDR_W]
       };
+    end
+    // A read carries no AWATOP.
+    for (ge = 0; ge < NFM; ge = ge + 1) begin : g_derr_ar_atop
+      assign top_derr_atop[(2*ge)*HK_ATOP_W+:HK_ATOP_W] = {HK_ATOP_W{1'b0}};
     end
   endgenerate
 
