@@ -672,7 +672,7 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bm 0xff0000
 #define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bp 16
 #define HK_FLOG_RF__FLOG_CFG__NUM_EVT_bw 8
-#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_reset 0x22
+#define HK_FLOG_RF__FLOG_CFG__NUM_EVT_reset 0x2b
 
 // reg - hk_flog_rf::FW_GLOBAL
 #define HK_FLOG_RF__FW_GLOBAL__LOCK_bm 0x1

@@ -420,15 +420,22 @@ the denials of every firewall. It replaces the register block's decode-error log
 Event sources
 -------------
 
-``NUM_EVT = 2 NUM_MGR + 2 NUM_SUB`` one-cycle event inputs, with ``NUM_MGR`` the fabric managers
-(``NUM_FMGR`` at the top level: 34 events in smartnic-main, 12 in bringup-min), indexed:
+``NUM_EVT = 3 NUM_MGR + 2 NUM_SUB`` one-cycle event inputs, with ``NUM_MGR`` the fabric managers
+(``NUM_FMGR`` at the top level: 43 events in smartnic-main, 15 in bringup-min), indexed:
 
 * ``2m``: decode error of a read of fabric manager m, ``2m + 1``: of a write; the debug manager's
   node is fabric manager ``HK_NUM_MGR`` and has its own pair (the manager node's
   ``derr_ar_*`` / ``derr_aw_*`` ports: pulse when its error responder takes the request, with
   the address, manager ID, AxPROT, AxLEN and AxSIZE);
 * ``2 NUM_MGR + 2s``: firewall denial of a read at subordinate s, ``2 NUM_MGR + 2s + 1``: of a
-  write.
+  write;
+* ``2 NUM_MGR + 2 NUM_SUB + m``: WLAST fault of fabric manager m (the manager node's
+  ``wflt_*`` ports: one pulse per W burst whose WLAST differs from its AWLEN + 1 count, the
+  manager port page, "Manager protocol faults"); logged as a write with subordinate index 0. It
+  has a source of its own because it can coincide with a decode error of the same node. The
+  decode-error pair of a manager node also carries its 4 KB crossings (CAUSE 3, PROTO 1), with
+  AxLOCK and AWATOP in the record. The first two groups keep their indices, so the lowest-index
+  selection still prefers decode errors and denials to WLAST faults.
 
 Record
 ------

@@ -952,7 +952,7 @@ class hk_reg_table;
       e = '{
           16'h0C44,
           "FLOG.FLOG_CFG",
-          32'h000C0404,
+          32'h000F0404,
           32'h00FFFFFF,
           32'h00000000,
           32'h00000000,

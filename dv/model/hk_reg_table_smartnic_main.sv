@@ -3492,7 +3492,7 @@ class hk_reg_table;
       e = '{
           16'h0C44,
           "FLOG.FLOG_CFG",
-          32'h00221010,
+          32'h002B1010,
           32'h00FFFFFF,
           32'h00000000,
           32'h00000000,

@@ -1,8 +1,9 @@
 // hk_fault_log: fault log of decode errors and firewall denials (firewall and fault log page,
 // section "Fault log").
-// Function: NUM_EVT = 2*NUM_MGR + 2*NUM_SUB one-cycle event inputs (2m: decode error of a read
+// Function: NUM_EVT = 3*NUM_MGR + 2*NUM_SUB one-cycle event inputs (2m: decode error of a read
 // of fabric manager m, 2m+1: of a write; 2*NUM_MGR + 2s: firewall denial of a read at
-// subordinate s, +1: of a write), each with a source record (hk_fw.vh). Of one cycle's events
+// subordinate s, +1: of a write; 2*NUM_MGR + 2*NUM_SUB + m: WLAST fault of fabric manager m, a
+// write, subordinate 0), each with a source record (hk_fw.vh). Of one cycle's events
 // the lowest index is written, with its direction, subordinate index and time, into a FIFO of
 // DEPTH records if the FIFO has room or is popped in the same cycle; every other event, and
 // the selected one when it finds no room, is lost and counted in a 32-bit saturating counter
@@ -54,8 +55,9 @@ module hk_fault_log #(
   `include "hk_axi_defs.vh"
   `include "hk_fw.vh"
 
-  localparam integer NUM_EVT = 2 * NUM_MGR + 2 * NUM_SUB;
+  localparam integer NUM_EVT = 3 * NUM_MGR + 2 * NUM_SUB;
   localparam integer NUM_EVT_MGR_I = 2 * NUM_MGR;  // index of the first firewall event
+  localparam integer NUM_EVT_PROTO_I = 2 * NUM_MGR + 2 * NUM_SUB;  // first WLAST-fault event
   localparam [7:0] NUM_EVT_MGR = NUM_EVT_MGR_I[7:0];
   localparam integer GRP = 8;  // events per L1 group
   localparam integer NUM_GRP = (NUM_EVT + GRP - 1) / GRP;
@@ -142,6 +144,11 @@ module hk_fault_log #(
       ent[0+:SRC_W] = evt_rec_i[e*SRC_W+:SRC_W];
       ent[HK_FLT_WRITE_BIT] = e[0];
       ent[HK_FLT_SUB_LSB+:HK_FLT_IDX_W] = sub[HK_FLT_IDX_W:1];
+      // A WLAST fault: a write, no subordinate.
+      if (e >= NUM_EVT_PROTO_I) begin
+        ent[HK_FLT_WRITE_BIT] = 1'b1;
+        ent[HK_FLT_SUB_LSB+:HK_FLT_IDX_W] = {HK_FLT_IDX_W{1'b0}};
+      end
       flg_ent[e*ENT_W+:ENT_W] = ent;
       flg_v[e] = evt_valid_i[e];
     end

@@ -51,7 +51,7 @@ module hk_fault_log_regs #(
   `include "hk_axi_defs.vh"
   `include "hk_fw.vh"
 
-  localparam integer NUM_EVT = 2 * NUM_MGR + 2 * NUM_SUB;
+  localparam integer NUM_EVT = 3 * NUM_MGR + 2 * NUM_SUB;
   localparam integer SRC_W = HK_FLT_SRC_W;
   localparam integer ENT_W = HK_FLT_ENTRY_W;
   localparam [5:0] RANGE_HI = 6'b000011;  // rb_addr[15:10] of 0x0C00-0x0FFF

@@ -60,7 +60,7 @@ addrmap hk_regs #(
   hk_trace_rf #(.NUM_MGR(NUM_MGR), .NUM_SUB(NUM_SUB), .MGR_ID_W(MGR_ID_W),
                 .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
   hk_flog_rf #(.MGR_ID_W(MGR_ID_W), .NUM_SUB(NUM_SUB), .DEPTH(FAULT_LOG_DEPTH),
-               .FW_REGIONS(FW_REGIONS), .NUM_EVT(2 * NUM_FMGR + 2 * NUM_SUB)) FLOG @ 0x0C00;
+               .FW_REGIONS(FW_REGIONS), .NUM_EVT(3 * NUM_FMGR + 2 * NUM_SUB)) FLOG @ 0x0C00;
   hk_fw_rf #(.NUM_FMGR(NUM_FMGR), .FW_REGIONS(FW_REGIONS), .ADDR_W(ADDR_W)) FW[NUM_SUB] @ 0x1000
       += 0x200;
   hk_dbg_rf #(.DATA_W(DATA_W), .ADDR_W(ADDR_W)) DBG @ 0x3400;

@@ -427,12 +427,8 @@ module hk_xbar (
   wire [2*NFM-1:0] top_derr_lock;
   wire [2*NFM*HK_ATOP_W-1:0] top_derr_atop;
   // WLAST-fault events of the fabric managers (one per faulty W burst) and the burst's AWLEN.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* maybe_unused *)
   wire [NFM-1:0] top_wflt_valid;
-  (* maybe_unused *)
   wire [NFM*HK_LEN_W-1:0] top_wflt_len;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Firewalls, per subordinate s: configuration from hk_fw_regs, commit handshake, status.
   wire [NS*HK_FW_CFG_W-1:0] top_fw_cfg;
   wire [NS-1:0] top_fw_commit_req;
@@ -444,10 +440,10 @@ module hk_xbar (
   wire top_fw_lock;
   wire top_fw_secure;
   // Fault events: 2m read / 2m+1 write decode error of fabric manager m (the debug manager's
-  // pair is 2 DBG, 2 DBG + 1); 2NFM+2s read / 2NFM+2s+1 write firewall denial at subordinate s
-  // (hk_fault_log's order).
-  wire [2*NFM+2*NS-1:0] top_flt_valid;
-  wire [(2*NFM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
+  // pair is 2 DBG, 2 DBG + 1); 2NFM+2s read / 2NFM+2s+1 write firewall denial at subordinate s;
+  // 2NFM+2NS+m WLAST fault of fabric manager m (hk_fault_log's order).
+  wire [3*NFM+2*NS-1:0] top_flt_valid;
+  wire [(3*NFM+2*NS)*HK_FLT_SRC_W-1:0] top_flt_rec;
   // Performance events of the firewalls: the drains feed the performance monitor; the denial
   // pulses have no consumer (the fault log takes the denials' records).
   (* maybe_unused *)
@@ -2228,6 +2224,27 @@ module hk_xbar (
     // A read carries no AWATOP.
     for (ge = 0; ge < NFM; ge = ge + 1) begin : g_derr_ar_atop
       assign top_derr_atop[(2*ge)*HK_ATOP_W+:HK_ATOP_W] = {HK_ATOP_W{1'b0}};
+    end
+    // WLAST faults: cause PROTO, code WLAST, the burst's AWLEN; no address, ID or attributes
+    // (the W channel carries none and the node keeps only AWLEN per burst).
+    for (ge = 0; ge < NFM; ge = ge + 1) begin : g_wflt_rec
+      localparam integer EVT = 2 * NFM + 2 * NS + ge;
+      localparam integer MGR = ge;
+      assign top_flt_valid[EVT] = top_wflt_valid[ge];
+      assign top_flt_rec[EVT*HK_FLT_SRC_W+:HK_FLT_SRC_W] = {
+        HK_FLT_PROTO_WLAST,
+        HK_FLT_PERM_NONE,
+        {HK_ATOP_W{1'b0}},
+        {HK_LOCK_W{1'b0}},
+        {HK_FLT_IDX_W{1'b0}},
+        HK_FLT_CAUSE_PROTO,
+        MGR[HK_FLT_IDX_W-1:0],
+        {MIW{1'b0}},
+        {HK_PROT_W{1'b0}},
+        {HK_SIZE_W{1'b0}},
+        top_wflt_len[ge*HK_LEN_W+:HK_LEN_W],
+        {ADDR_W{1'b0}}
+      };
     end
   endgenerate
 

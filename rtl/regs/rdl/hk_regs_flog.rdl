@@ -47,7 +47,7 @@ reg hk_flog_time_r {
 };
 
 regfile hk_flog_rf #(longint MGR_ID_W = 8, longint NUM_SUB = 8, longint DEPTH = 16,
-                     longint FW_REGIONS = 16, longint NUM_EVT = 34) {
+                     longint FW_REGIONS = 16, longint NUM_EVT = 43) {
   name = "FLOG";
   desc = "Fault log of decode errors and firewall denials, and the global firewall words.";
 
