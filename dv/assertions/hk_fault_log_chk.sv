@@ -21,7 +21,7 @@ module hk_fault_log_chk #(
     parameter  integer NUM_SUB = 3,
     parameter  integer DEPTH   = 4,
     parameter  integer LOST_W  = 32,
-    localparam integer NUM_EVT = 2 * NUM_MGR + 2 * NUM_SUB
+    localparam integer NUM_EVT = 3 * NUM_MGR + 2 * NUM_SUB
 ) (
     input logic               clk_i,
     input logic               rst_ni,
