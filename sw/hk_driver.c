@@ -672,7 +672,15 @@ size_t hk_trace_read(const hk_dev_t *dev, hk_trace_entry_t *buf, size_t max,
 
 #define HK_DBG_W1C                                                                         \
     ((uint32_t)(HK_DBG_RF__DBG_STATUS__DONE_bm | HK_DBG_RF__DBG_STATUS__REFUSED_bm |      \
-                HK_DBG_RF__DBG_STATUS__BAD_PROG_bm | HK_DBG_RF__DBG_STATUS__RESP_ERR_bm))
+                HK_DBG_RF__DBG_STATUS__BAD_PROG_bm | HK_DBG_RF__DBG_STATUS__RESP_ERR_bm |     \
+                HK_DBG_RF__DBG_STATUS__ABORTED_bm | HK_DBG_RF__DBG_STATUS__TIMEOUT_bm))
+/* A transfer, or an abandoned one, is still in the fabric: the held registers are refused. */
+#define HK_DBG_HELD ((uint32_t)(HK_DBG_RF__DBG_STATUS__BUSY_bm | HK_DBG_RF__DBG_STATUS__DRAIN_bm))
+/* The end of a transfer or of a START. */
+#define HK_DBG_END                                                                         \
+    ((uint32_t)(HK_DBG_RF__DBG_STATUS__DONE_bm | HK_DBG_RF__DBG_STATUS__REFUSED_bm |      \
+                HK_DBG_RF__DBG_STATUS__BAD_PROG_bm | HK_DBG_RF__DBG_STATUS__ABORTED_bm |     \
+                HK_DBG_RF__DBG_STATUS__TIMEOUT_bm))
 
 static uint32_t hk_log2(uint32_t v)
 {
@@ -705,7 +713,7 @@ static int hk_dbg_xfer(const hk_dev_t *dev, const hk_dbg_xfer_t *x, int write,
         return HK_E_ARG;
     }
     st = hk_rd(dev, HK_DBG_OFS(DBG_STATUS));
-    if ((st & HK_DBG_RF__DBG_STATUS__BUSY_bm) != 0u) {
+    if ((st & HK_DBG_HELD) != 0u) {
         if (res != NULL) {
             res->status = st;
         }
@@ -725,10 +733,7 @@ static int hk_dbg_xfer(const hk_dev_t *dev, const hk_dbg_xfer_t *x, int write,
         }
     }
     hk_wr(dev, HK_DBG_OFS(DBG_CMD), HK_DBG_RF__DBG_CMD__START_bm);
-    rc = hk_poll(dev, HK_DBG_OFS(DBG_STATUS),
-                 HK_DBG_RF__DBG_STATUS__DONE_bm | HK_DBG_RF__DBG_STATUS__REFUSED_bm |
-                     HK_DBG_RF__DBG_STATUS__BAD_PROG_bm,
-                 1, &st);
+    rc = hk_poll(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_END, 1, &st);
     if (res != NULL) {
         res->status = st;
         res->resp = HK_FIELD(st, HK_DBG_RF__DBG_STATUS__RESP);
@@ -744,6 +749,14 @@ static int hk_dbg_xfer(const hk_dev_t *dev, const hk_dbg_xfer_t *x, int write,
     if ((st & HK_DBG_RF__DBG_STATUS__BAD_PROG_bm) != 0u) {
         hk_wr(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_W1C);
         return HK_E_BAD_PROG;
+    }
+    if ((st & HK_DBG_RF__DBG_STATUS__TIMEOUT_bm) != 0u) {
+        hk_wr(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_W1C);
+        return HK_E_XFER_TMO;
+    }
+    if ((st & HK_DBG_RF__DBG_STATUS__ABORTED_bm) != 0u) {
+        hk_wr(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_W1C);
+        return HK_E_ABORTED;
     }
     if (!write) {
         for (w = 0u; w < nwords; w++) {
@@ -767,6 +780,45 @@ int hk_dbg_read(const hk_dev_t *dev, const hk_dbg_xfer_t *x, uint32_t *rdata,
                 hk_dbg_result_t *res)
 {
     return hk_dbg_xfer(dev, x, 0, NULL, rdata, res);
+}
+
+int hk_dbg_set_timeout(const hk_dev_t *dev, uint32_t cycles)
+{
+    if ((hk_rd(dev, HK_DBG_OFS(DBG_STATUS)) & HK_DBG_HELD) != 0u) {
+        return HK_E_BUSY;
+    }
+    hk_wr(dev, HK_DBG_OFS(DBG_TIMEOUT), cycles);
+    return HK_OK;
+}
+
+int hk_dbg_abort(const hk_dev_t *dev, hk_dbg_result_t *res)
+{
+    uint32_t st = hk_rd(dev, HK_DBG_OFS(DBG_STATUS));
+    int rc;
+
+    if (res != NULL) {
+        res->status = st;
+        res->resp = HK_FIELD(st, HK_DBG_RF__DBG_STATUS__RESP);
+        res->rbeats = HK_FIELD(st, HK_DBG_RF__DBG_STATUS__RBEATS);
+    }
+    if ((st & HK_DBG_RF__DBG_STATUS__BUSY_bm) == 0u) {
+        return HK_OK;
+    }
+    hk_wr(dev, HK_DBG_OFS(DBG_CMD), HK_DBG_RF__DBG_CMD__ABORT_bm);
+    rc = hk_poll(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_RF__DBG_STATUS__BUSY_bm, 0, &st);
+    if (res != NULL) {
+        res->status = st;
+        res->resp = HK_FIELD(st, HK_DBG_RF__DBG_STATUS__RESP);
+        res->rbeats = HK_FIELD(st, HK_DBG_RF__DBG_STATUS__RBEATS);
+    }
+    if (rc != HK_OK) {
+        return HK_E_TIMEOUT;
+    }
+    hk_wr(dev, HK_DBG_OFS(DBG_STATUS), HK_DBG_W1C);
+    if ((st & HK_DBG_RF__DBG_STATUS__TIMEOUT_bm) != 0u) {
+        return HK_E_XFER_TMO;
+    }
+    return HK_OK;
 }
 
 /* ---------------------------------------------------------------------------------------- */

@@ -36,6 +36,8 @@ extern "C" {
 #define HK_E_REFUSED (-7)  /* debug manager: START refused while busy (REFUSED) */
 #define HK_E_BAD_PROG (-8) /* debug manager: illegal attributes (BAD_PROG) */
 #define HK_E_RESP (-9)     /* debug manager: the transfer ended with SLVERR or DECERR */
+#define HK_E_XFER_TMO (-10) /* debug manager: the transfer timed out (TIMEOUT), abandoned */
+#define HK_E_ABORTED (-11)  /* debug manager: the transfer was aborted (ABORTED) */
 
 #define HK_POLL_DEFAULT 100000u
 
@@ -295,17 +297,32 @@ typedef struct {
 
 /* Writes (hk_dbg_write: words (len + 1) * data_w / 32 of wdata into DBG_WBUF first) or reads
  * (hk_dbg_read: the beats received into rdata, (len + 1) * data_w / 32 words) one transfer:
- * clears DONE, REFUSED, BAD_PROG and RESP_ERR, programs the address and DBG_CFG, writes START
- * and polls DBG_STATUS until DONE, REFUSED or BAD_PROG, or poll_limit polls. Returns HK_E_ARG
- * (len above 15, size above log2(data_w / 8), burst 3), HK_E_BUSY when BUSY was set before the
- * start (nothing written), HK_E_REFUSED, HK_E_BAD_PROG, HK_E_TIMEOUT (BUSY still 1: the
- * subordinate did not answer; the snapshot shows the transaction's age), HK_E_RESP (SLVERR or
- * DECERR: res->resp says which; read data is copied anyway) or HK_OK. *res, when not NULL,
- * receives DBG_STATUS, RESP and RBEATS. */
+ * clears the W1C status bits, programs the address and DBG_CFG, writes START and polls
+ * DBG_STATUS until DONE, REFUSED, BAD_PROG, ABORTED or TIMEOUT, or poll_limit polls. Returns
+ * HK_E_ARG (len above 15, size above log2(data_w / 8), burst 3), HK_E_BUSY when BUSY or DRAIN
+ * was set before the start (nothing written), HK_E_REFUSED, HK_E_BAD_PROG, HK_E_XFER_TMO (the
+ * hardware time-out of DBG_TIMEOUT abandoned it), HK_E_ABORTED (hk_dbg_abort from elsewhere),
+ * HK_E_TIMEOUT (BUSY still 1 after poll_limit polls: the subordinate did not answer; the
+ * snapshot shows the transaction's age), HK_E_RESP (SLVERR or DECERR: res->resp says which;
+ * read data is copied anyway) or HK_OK. *res, when not NULL, receives DBG_STATUS, RESP and
+ * RBEATS. AxPROT[1] is forced to non-secure by the hardware when the access that writes START
+ * is non-secure (PPROT[1] = 1). */
 int hk_dbg_write(const hk_dev_t *dev, const hk_dbg_xfer_t *x, const uint32_t *wdata,
                  hk_dbg_result_t *res);
 int hk_dbg_read(const hk_dev_t *dev, const hk_dbg_xfer_t *x, uint32_t *rdata,
                 hk_dbg_result_t *res);
+
+/* Sets DBG_TIMEOUT: the cycle limit of every later transfer, 0 = none. Returns HK_E_BUSY when
+ * BUSY or DRAIN is set (the register is held; nothing written), else HK_OK. */
+int hk_dbg_set_timeout(const hk_dev_t *dev, uint32_t cycles);
+
+/* Aborts the transfer in progress: writes ABORT and polls DBG_STATUS until BUSY is 0, or
+ * poll_limit polls. The hardware keeps every AXI handshake and waits for the responses in
+ * flight. Returns HK_OK when no transfer was in progress (nothing written) or when it ended
+ * with ABORTED, HK_E_XFER_TMO when it timed out first, HK_E_TIMEOUT when BUSY stayed 1. *res,
+ * when not NULL, receives DBG_STATUS, RESP and RBEATS as read at the end; the W1C bits are
+ * then cleared. */
+int hk_dbg_abort(const hk_dev_t *dev, hk_dbg_result_t *res);
 
 /* Outstanding-transaction snapshot (snapshot unit page). */
 #define HK_SNAP_MAX_ENTRIES 16u

@@ -1398,6 +1398,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_DBG_RF__DBG_CMD__START_bp 0
 #define HK_DBG_RF__DBG_CMD__START_bw 1
 #define HK_DBG_RF__DBG_CMD__START_reset 0x0
+#define HK_DBG_RF__DBG_CMD__ABORT_bm 0x2
+#define HK_DBG_RF__DBG_CMD__ABORT_bp 1
+#define HK_DBG_RF__DBG_CMD__ABORT_bw 1
+#define HK_DBG_RF__DBG_CMD__ABORT_reset 0x0
 
 // reg - hk_dbg_rf::DBG_STATUS
 #define HK_DBG_RF__DBG_STATUS__BUSY_bm 0x1
@@ -1424,10 +1428,32 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_DBG_RF__DBG_STATUS__RESP_ERR_bp 6
 #define HK_DBG_RF__DBG_STATUS__RESP_ERR_bw 1
 #define HK_DBG_RF__DBG_STATUS__RESP_ERR_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__ABORTED_bm 0x80
+#define HK_DBG_RF__DBG_STATUS__ABORTED_bp 7
+#define HK_DBG_RF__DBG_STATUS__ABORTED_bw 1
+#define HK_DBG_RF__DBG_STATUS__ABORTED_reset 0x0
 #define HK_DBG_RF__DBG_STATUS__RBEATS_bm 0x1f00
 #define HK_DBG_RF__DBG_STATUS__RBEATS_bp 8
 #define HK_DBG_RF__DBG_STATUS__RBEATS_bw 5
 #define HK_DBG_RF__DBG_STATUS__RBEATS_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__TIMEOUT_bm 0x2000
+#define HK_DBG_RF__DBG_STATUS__TIMEOUT_bp 13
+#define HK_DBG_RF__DBG_STATUS__TIMEOUT_bw 1
+#define HK_DBG_RF__DBG_STATUS__TIMEOUT_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__DRAIN_bm 0x4000
+#define HK_DBG_RF__DBG_STATUS__DRAIN_bp 14
+#define HK_DBG_RF__DBG_STATUS__DRAIN_bw 1
+#define HK_DBG_RF__DBG_STATUS__DRAIN_reset 0x0
+#define HK_DBG_RF__DBG_STATUS__NONSEC_bm 0x8000
+#define HK_DBG_RF__DBG_STATUS__NONSEC_bp 15
+#define HK_DBG_RF__DBG_STATUS__NONSEC_bw 1
+#define HK_DBG_RF__DBG_STATUS__NONSEC_reset 0x0
+
+// reg - hk_dbg_rf::DBG_TIMEOUT
+#define HK_DBG_RF__DBG_TIMEOUT__LIMIT_bm 0xffffffff
+#define HK_DBG_RF__DBG_TIMEOUT__LIMIT_bp 0
+#define HK_DBG_RF__DBG_TIMEOUT__LIMIT_bw 32
+#define HK_DBG_RF__DBG_TIMEOUT__LIMIT_reset 0x0
 
 // reg - hk_dbg_rf::DBG_WBUF
 #define HK_DBG_RF__DBG_WBUF__DATA_bm 0xffffffff
@@ -1448,7 +1474,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DBG_CFG;
     uint32_t DBG_CMD;
     uint32_t DBG_STATUS;
-    uint8_t RESERVED_14_3ff[0x3ec];
+    uint32_t DBG_TIMEOUT;
+    uint8_t RESERVED_18_3ff[0x3e8];
     uint32_t DBG_WBUF[128];
     uint8_t RESERVED_600_7ff[0x200];
     uint32_t DBG_RBUF[128];

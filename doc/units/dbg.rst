@@ -132,9 +132,10 @@ The transfer is then *abandoned*, safely:
 * the responses that arrive later (its B, its R beats) are accepted (BREADY and RREADY stay 1)
   and dropped: they change no status bit, are not stored in DBG_RBUF and not counted in RBEATS,
   and raise no interrupt;
-* ``DBG_STATUS.DRAIN`` is 1 from the cycle BUSY falls until the abandoned transaction's last
-  handshake (the write's B once AW and every W beat have gone; the read's R beat with RLAST,
-  once its AR has gone). While DRAIN = 1 a START is refused (REFUSED, DBG_ERR) and the held
+* ``DBG_STATUS.DRAIN`` is 1 from the cycle after the time-out (one cycle before BUSY falls, so
+  BUSY and DRAIN are never both 0 in between) to the cycle after the abandoned transaction's
+  last handshake (the write's B once AW and every W beat have gone; the read's R beat with
+  RLAST, once its AR has gone). While DRAIN = 1 a START is refused (REFUSED, DBG_ERR) and the held
   registers (DBG_ADDR_LO/HI, DBG_CFG, DBG_TIMEOUT, DBG_WBUF) are refused with ``pslverr`` as
   while BUSY, so the owed W beats keep their data and a new transfer's responses can never be
   taken for the abandoned one's. A subordinate that never answers leaves DRAIN = 1 until reset:

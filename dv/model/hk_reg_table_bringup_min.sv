@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 464;
+  localparam int unsigned N = 465;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -3576,19 +3576,29 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h00000001
+          32'h00000003
       };
       360:
       e = '{
           16'h3410,
           "DBG.DBG_STATUS",
           32'h00000000,
-          32'h00001F31,
+          32'h0000DF31,
           32'h00000000,
-          32'h0000004E,
+          32'h000020CE,
           32'h00000000
       };
       361:
+      e = '{
+          16'h3414,
+          "DBG.DBG_TIMEOUT",
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000
+      };
+      362:
       e = '{
           16'h3800,
           "DBG.DBG_WBUF[0]",
@@ -3598,7 +3608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      362:
+      363:
       e = '{
           16'h3804,
           "DBG.DBG_WBUF[1]",
@@ -3608,7 +3618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      363:
+      364:
       e = '{
           16'h3808,
           "DBG.DBG_WBUF[2]",
@@ -3618,7 +3628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      364:
+      365:
       e = '{
           16'h380C,
           "DBG.DBG_WBUF[3]",
@@ -3628,7 +3638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      365:
+      366:
       e = '{
           16'h3810,
           "DBG.DBG_WBUF[4]",
@@ -3638,7 +3648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      366:
+      367:
       e = '{
           16'h3814,
           "DBG.DBG_WBUF[5]",
@@ -3648,7 +3658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      367:
+      368:
       e = '{
           16'h3818,
           "DBG.DBG_WBUF[6]",
@@ -3658,7 +3668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      368:
+      369:
       e = '{
           16'h381C,
           "DBG.DBG_WBUF[7]",
@@ -3668,7 +3678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      369:
+      370:
       e = '{
           16'h3820,
           "DBG.DBG_WBUF[8]",
@@ -3678,7 +3688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      370:
+      371:
       e = '{
           16'h3824,
           "DBG.DBG_WBUF[9]",
@@ -3688,7 +3698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      371:
+      372:
       e = '{
           16'h3828,
           "DBG.DBG_WBUF[10]",
@@ -3698,7 +3708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      372:
+      373:
       e = '{
           16'h382C,
           "DBG.DBG_WBUF[11]",
@@ -3708,7 +3718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      373:
+      374:
       e = '{
           16'h3830,
           "DBG.DBG_WBUF[12]",
@@ -3718,7 +3728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      374:
+      375:
       e = '{
           16'h3834,
           "DBG.DBG_WBUF[13]",
@@ -3728,7 +3738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      375:
+      376:
       e = '{
           16'h3838,
           "DBG.DBG_WBUF[14]",
@@ -3738,7 +3748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      376:
+      377:
       e = '{
           16'h383C,
           "DBG.DBG_WBUF[15]",
@@ -3748,7 +3758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      377:
+      378:
       e = '{
           16'h3840,
           "DBG.DBG_WBUF[16]",
@@ -3758,7 +3768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      378:
+      379:
       e = '{
           16'h3844,
           "DBG.DBG_WBUF[17]",
@@ -3768,7 +3778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      379:
+      380:
       e = '{
           16'h3848,
           "DBG.DBG_WBUF[18]",
@@ -3778,7 +3788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      380:
+      381:
       e = '{
           16'h384C,
           "DBG.DBG_WBUF[19]",
@@ -3788,7 +3798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      381:
+      382:
       e = '{
           16'h3850,
           "DBG.DBG_WBUF[20]",
@@ -3798,7 +3808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      382:
+      383:
       e = '{
           16'h3854,
           "DBG.DBG_WBUF[21]",
@@ -3808,7 +3818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      383:
+      384:
       e = '{
           16'h3858,
           "DBG.DBG_WBUF[22]",
@@ -3818,7 +3828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      384:
+      385:
       e = '{
           16'h385C,
           "DBG.DBG_WBUF[23]",
@@ -3828,7 +3838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      385:
+      386:
       e = '{
           16'h3860,
           "DBG.DBG_WBUF[24]",
@@ -3838,7 +3848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      386:
+      387:
       e = '{
           16'h3864,
           "DBG.DBG_WBUF[25]",
@@ -3848,7 +3858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      387:
+      388:
       e = '{
           16'h3868,
           "DBG.DBG_WBUF[26]",
@@ -3858,7 +3868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      388:
+      389:
       e = '{
           16'h386C,
           "DBG.DBG_WBUF[27]",
@@ -3868,7 +3878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      389:
+      390:
       e = '{
           16'h3870,
           "DBG.DBG_WBUF[28]",
@@ -3878,7 +3888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      390:
+      391:
       e = '{
           16'h3874,
           "DBG.DBG_WBUF[29]",
@@ -3888,7 +3898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      391:
+      392:
       e = '{
           16'h3878,
           "DBG.DBG_WBUF[30]",
@@ -3898,7 +3908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      392:
+      393:
       e = '{
           16'h387C,
           "DBG.DBG_WBUF[31]",
@@ -3908,7 +3918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      393:
+      394:
       e = '{
           16'h3C00,
           "DBG.DBG_RBUF[0]",
@@ -3918,7 +3928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      394:
+      395:
       e = '{
           16'h3C04,
           "DBG.DBG_RBUF[1]",
@@ -3928,7 +3938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      395:
+      396:
       e = '{
           16'h3C08,
           "DBG.DBG_RBUF[2]",
@@ -3938,7 +3948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      396:
+      397:
       e = '{
           16'h3C0C,
           "DBG.DBG_RBUF[3]",
@@ -3948,7 +3958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      397:
+      398:
       e = '{
           16'h3C10,
           "DBG.DBG_RBUF[4]",
@@ -3958,7 +3968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      398:
+      399:
       e = '{
           16'h3C14,
           "DBG.DBG_RBUF[5]",
@@ -3968,7 +3978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      399:
+      400:
       e = '{
           16'h3C18,
           "DBG.DBG_RBUF[6]",
@@ -3978,7 +3988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      400:
+      401:
       e = '{
           16'h3C1C,
           "DBG.DBG_RBUF[7]",
@@ -3988,7 +3998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      401:
+      402:
       e = '{
           16'h3C20,
           "DBG.DBG_RBUF[8]",
@@ -3998,7 +4008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      402:
+      403:
       e = '{
           16'h3C24,
           "DBG.DBG_RBUF[9]",
@@ -4008,7 +4018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      403:
+      404:
       e = '{
           16'h3C28,
           "DBG.DBG_RBUF[10]",
@@ -4018,7 +4028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      404:
+      405:
       e = '{
           16'h3C2C,
           "DBG.DBG_RBUF[11]",
@@ -4028,7 +4038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      405:
+      406:
       e = '{
           16'h3C30,
           "DBG.DBG_RBUF[12]",
@@ -4038,7 +4048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      406:
+      407:
       e = '{
           16'h3C34,
           "DBG.DBG_RBUF[13]",
@@ -4048,7 +4058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      407:
+      408:
       e = '{
           16'h3C38,
           "DBG.DBG_RBUF[14]",
@@ -4058,7 +4068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      408:
+      409:
       e = '{
           16'h3C3C,
           "DBG.DBG_RBUF[15]",
@@ -4068,7 +4078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      409:
+      410:
       e = '{
           16'h3C40,
           "DBG.DBG_RBUF[16]",
@@ -4078,7 +4088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      410:
+      411:
       e = '{
           16'h3C44,
           "DBG.DBG_RBUF[17]",
@@ -4088,7 +4098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      411:
+      412:
       e = '{
           16'h3C48,
           "DBG.DBG_RBUF[18]",
@@ -4098,7 +4108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      412:
+      413:
       e = '{
           16'h3C4C,
           "DBG.DBG_RBUF[19]",
@@ -4108,7 +4118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      413:
+      414:
       e = '{
           16'h3C50,
           "DBG.DBG_RBUF[20]",
@@ -4118,7 +4128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      414:
+      415:
       e = '{
           16'h3C54,
           "DBG.DBG_RBUF[21]",
@@ -4128,7 +4138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      415:
+      416:
       e = '{
           16'h3C58,
           "DBG.DBG_RBUF[22]",
@@ -4138,7 +4148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      416:
+      417:
       e = '{
           16'h3C5C,
           "DBG.DBG_RBUF[23]",
@@ -4148,7 +4158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      417:
+      418:
       e = '{
           16'h3C60,
           "DBG.DBG_RBUF[24]",
@@ -4158,7 +4168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      418:
+      419:
       e = '{
           16'h3C64,
           "DBG.DBG_RBUF[25]",
@@ -4168,7 +4178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      419:
+      420:
       e = '{
           16'h3C68,
           "DBG.DBG_RBUF[26]",
@@ -4178,7 +4188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      420:
+      421:
       e = '{
           16'h3C6C,
           "DBG.DBG_RBUF[27]",
@@ -4188,7 +4198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      421:
+      422:
       e = '{
           16'h3C70,
           "DBG.DBG_RBUF[28]",
@@ -4198,7 +4208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      422:
+      423:
       e = '{
           16'h3C74,
           "DBG.DBG_RBUF[29]",
@@ -4208,7 +4218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      423:
+      424:
       e = '{
           16'h3C78,
           "DBG.DBG_RBUF[30]",
@@ -4218,7 +4228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      424:
+      425:
       e = '{
           16'h3C7C,
           "DBG.DBG_RBUF[31]",
@@ -4228,7 +4238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      425:
+      426:
       e = '{
           16'h4000,
           "SNAP.SNAP_CMD",
@@ -4238,7 +4248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      426:
+      427:
       e = '{
           16'h4004,
           "SNAP.SNAP_STATUS",
@@ -4248,7 +4258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      427:
+      428:
       e = '{
           16'h4008,
           "SNAP.SNAP_TIME",
@@ -4258,7 +4268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      428:
+      429:
       e = '{
           16'h4100,
           "SNAP.MGR[0].SNAP_OUT",
@@ -4268,7 +4278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      429:
+      430:
       e = '{
           16'h4104,
           "SNAP.MGR[0].SNAP_ROB",
@@ -4278,7 +4288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      430:
+      431:
       e = '{
           16'h4108,
           "SNAP.MGR[0].SNAP_AGE_RD",
@@ -4288,7 +4298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      431:
+      432:
       e = '{
           16'h410C,
           "SNAP.MGR[0].SNAP_AGE_WR",
@@ -4298,7 +4308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      432:
+      433:
       e = '{
           16'h4140,
           "SNAP.MGR[0].SNAP_RD_ENTRY[0]",
@@ -4308,7 +4318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      433:
+      434:
       e = '{
           16'h4144,
           "SNAP.MGR[0].SNAP_RD_ENTRY[1]",
@@ -4318,7 +4328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      434:
+      435:
       e = '{
           16'h4148,
           "SNAP.MGR[0].SNAP_RD_ENTRY[2]",
@@ -4328,7 +4338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      435:
+      436:
       e = '{
           16'h414C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[3]",
@@ -4338,7 +4348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      436:
+      437:
       e = '{
           16'h4180,
           "SNAP.MGR[0].SNAP_WR_ENTRY[0]",
@@ -4348,7 +4358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      437:
+      438:
       e = '{
           16'h4184,
           "SNAP.MGR[0].SNAP_WR_ENTRY[1]",
@@ -4358,7 +4368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      438:
+      439:
       e = '{
           16'h4188,
           "SNAP.MGR[0].SNAP_WR_ENTRY[2]",
@@ -4368,7 +4378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      439:
+      440:
       e = '{
           16'h418C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[3]",
@@ -4378,7 +4388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      440:
+      441:
       e = '{
           16'h4200,
           "SNAP.MGR[1].SNAP_OUT",
@@ -4388,7 +4398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      441:
+      442:
       e = '{
           16'h4204,
           "SNAP.MGR[1].SNAP_ROB",
@@ -4398,7 +4408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      442:
+      443:
       e = '{
           16'h4208,
           "SNAP.MGR[1].SNAP_AGE_RD",
@@ -4408,7 +4418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      443:
+      444:
       e = '{
           16'h420C,
           "SNAP.MGR[1].SNAP_AGE_WR",
@@ -4418,7 +4428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      444:
+      445:
       e = '{
           16'h4240,
           "SNAP.MGR[1].SNAP_RD_ENTRY[0]",
@@ -4428,7 +4438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      445:
+      446:
       e = '{
           16'h4244,
           "SNAP.MGR[1].SNAP_RD_ENTRY[1]",
@@ -4438,7 +4448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      446:
+      447:
       e = '{
           16'h4248,
           "SNAP.MGR[1].SNAP_RD_ENTRY[2]",
@@ -4448,7 +4458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      447:
+      448:
       e = '{
           16'h424C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[3]",
@@ -4458,7 +4468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      448:
+      449:
       e = '{
           16'h4280,
           "SNAP.MGR[1].SNAP_WR_ENTRY[0]",
@@ -4468,7 +4478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      449:
+      450:
       e = '{
           16'h4284,
           "SNAP.MGR[1].SNAP_WR_ENTRY[1]",
@@ -4478,7 +4488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      450:
+      451:
       e = '{
           16'h4288,
           "SNAP.MGR[1].SNAP_WR_ENTRY[2]",
@@ -4488,7 +4498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      451:
+      452:
       e = '{
           16'h428C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[3]",
@@ -4498,7 +4508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      452:
+      453:
       e = '{
           16'h4300,
           "SNAP.MGR[2].SNAP_OUT",
@@ -4508,7 +4518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      453:
+      454:
       e = '{
           16'h4304,
           "SNAP.MGR[2].SNAP_ROB",
@@ -4518,7 +4528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      454:
+      455:
       e = '{
           16'h4308,
           "SNAP.MGR[2].SNAP_AGE_RD",
@@ -4528,7 +4538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      455:
+      456:
       e = '{
           16'h430C,
           "SNAP.MGR[2].SNAP_AGE_WR",
@@ -4538,7 +4548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      456:
+      457:
       e = '{
           16'h4340,
           "SNAP.MGR[2].SNAP_RD_ENTRY[0]",
@@ -4548,7 +4558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      457:
+      458:
       e = '{
           16'h4344,
           "SNAP.MGR[2].SNAP_RD_ENTRY[1]",
@@ -4558,7 +4568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      458:
+      459:
       e = '{
           16'h4348,
           "SNAP.MGR[2].SNAP_RD_ENTRY[2]",
@@ -4568,7 +4578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      459:
+      460:
       e = '{
           16'h434C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[3]",
@@ -4578,7 +4588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      460:
+      461:
       e = '{
           16'h4380,
           "SNAP.MGR[2].SNAP_WR_ENTRY[0]",
@@ -4588,7 +4598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      461:
+      462:
       e = '{
           16'h4384,
           "SNAP.MGR[2].SNAP_WR_ENTRY[1]",
@@ -4598,7 +4608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      462:
+      463:
       e = '{
           16'h4388,
           "SNAP.MGR[2].SNAP_WR_ENTRY[2]",
@@ -4608,7 +4618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      463:
+      464:
       e = '{
           16'h438C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[3]",

@@ -15,6 +15,10 @@
 // A B that arrives before the last W handshake (outside the protocol) is kept until it.
 // Responses outside a transfer of their direction are ignored; RIDs and BIDs are not checked
 // (one transaction at a time, ID 0). R beats past the 16th are counted and not stored.
+// Time-out: a down-counter loaded with tmo_limit_i at start_i (0 = none); without a completion
+// event by cycle start + LIMIT the transfer is abandoned in that cycle: done_o with done_tmo_o
+// one cycle later; the owed AW/AR and W handshakes are still made, later B and R are accepted
+// and dropped (not stored), drain_o is high until the abandoned transfer's last handshake.
 // Parameters: ADDR_W 32..64, DATA_W 64..512 (power of two), USER_W >= 1, MGR_ID_W >= 1.
 `default_nettype none
 
@@ -37,8 +41,11 @@ module hk_dbg_axi #(
     qos_i,
     cache_i,
     start_i,
+    tmo_limit_i,
     // Completion
     done_o,
+    done_tmo_o,
+    drain_o,
     done_resp_o,
     done_read_o,
     done_rbeats_o,
@@ -116,8 +123,11 @@ module hk_dbg_axi #(
   input wire [HK_QOS_W-1:0] qos_i;  // AxQOS
   input wire [HK_CACHE_W-1:0] cache_i;  // AxCACHE
   input wire start_i;  // start the transfer (one cycle, attributes checked)
+  input wire [HK_DBG_TMO_W-1:0] tmo_limit_i;  // DBG_TIMEOUT.LIMIT, sampled at start_i
   // Completion
-  output wire done_o;  // the transfer completed (one cycle)
+  output wire done_o;  // the transfer completed or timed out (one cycle)
+  output wire done_tmo_o;  // ... by its time-out (with done_o)
+  output wire drain_o;  // an abandoned transfer still owes handshakes or responses
   output wire [HK_RESP_W-1:0] done_resp_o;  // BRESP, or the first RRESP that is not OKAY
   output wire done_read_o;  // the transfer was a read
   output wire [HK_DBG_RBEATS_W-1:0] done_rbeats_o;  // R beats received (with done_o)
@@ -223,6 +233,9 @@ module hk_dbg_axi #(
   reg dba_done_q;
   reg [HK_RESP_W-1:0] dba_done_resp_q;
   reg dba_done_read_q;
+  reg dba_done_tmo_q;
+  reg [HK_DBG_TMO_W-1:0] dba_tmo_q;  // cycles left before the time-out; 0 = none
+  reg dba_drop_q;  // the transfer in progress was abandoned by its time-out
 
   wire dba_start_wr = start_i && write_i;
   wire dba_start_rd = start_i && !write_i;
@@ -240,6 +253,13 @@ module hk_dbg_axi #(
   wire dba_r_take = dba_rd_act_q && !dba_arvalid_q && m_rvalid_i;
   wire dba_rd_done = dba_r_take && m_rlast_i;
   wire [HK_RESP_W-1:0] dba_rd_resp = (dba_racc_q == HK_RESP_OKAY) ? m_rresp_i : dba_racc_q;
+  // Time-out: the counter's value 1 (a register compare) with the transfer active, not yet
+  // abandoned and not completing in this cycle (a completion in the last cycle wins).
+  localparam [HK_DBG_TMO_W-1:0] TMO_ONE = {{(HK_DBG_TMO_W - 1) {1'b0}}, 1'b1};
+  localparam [HK_DBG_TMO_W-1:0] TMO_ZERO = {HK_DBG_TMO_W{1'b0}};
+  wire dba_act = dba_wr_act_q || dba_rd_act_q;
+  wire dba_cpl = dba_wr_done || dba_rd_done;  // completion event of the transfer
+  wire dba_tmo_fire = (dba_tmo_q == TMO_ONE) && dba_act && !dba_drop_q && !dba_cpl;
 
   // ---------------------------------------------------------------------------------------
   // W beat addresses and strobes (lane address bits only: the beat address modulo DATA_W/8).
@@ -290,6 +310,27 @@ module hk_dbg_axi #(
   reg dba_bseen_d;
   reg [HK_DBG_RBEATS_W-1:0] dba_rcnt_d;
   reg [HK_RESP_W-1:0] dba_racc_d;
+  reg [HK_DBG_TMO_W-1:0] dba_tmo_d;
+  reg dba_drop_d;
+
+  always @(*) begin : p_tmo
+    dba_tmo_d = dba_tmo_q;
+    if (start_i) begin
+      dba_tmo_d = tmo_limit_i;
+    end else if (dba_tmo_q != TMO_ZERO) begin
+      dba_tmo_d = dba_tmo_q - TMO_ONE;
+    end
+  end
+
+  // Abandoned from the time-out to the transfer's last handshake.
+  always @(*) begin : p_drop
+    dba_drop_d = dba_drop_q;
+    if (dba_tmo_fire) begin
+      dba_drop_d = 1'b1;
+    end else if (dba_cpl) begin
+      dba_drop_d = 1'b0;
+    end
+  end
 
   always @(*) begin : p_act
     dba_wr_act_d = dba_wr_act_q;
@@ -357,6 +398,9 @@ module hk_dbg_axi #(
       dba_racc_q      <= HK_RESP_OKAY;
       dba_done_q      <= 1'b0;
       dba_done_read_q <= 1'b0;
+      dba_done_tmo_q  <= 1'b0;
+      dba_tmo_q       <= TMO_ZERO;
+      dba_drop_q      <= 1'b0;
     end else begin
       dba_wr_act_q    <= dba_wr_act_d;
       dba_rd_act_q    <= dba_rd_act_d;
@@ -367,8 +411,11 @@ module hk_dbg_axi #(
       dba_bseen_q     <= dba_bseen_d;
       dba_rcnt_q      <= dba_rcnt_d;
       dba_racc_q      <= dba_racc_d;
-      dba_done_q      <= dba_wr_done || dba_rd_done;
+      dba_done_q      <= (dba_cpl && !dba_drop_q) || dba_tmo_fire;
       dba_done_read_q <= dba_rd_done;
+      dba_done_tmo_q  <= dba_tmo_fire;
+      dba_tmo_q       <= dba_tmo_d;
+      dba_drop_q      <= dba_drop_d;
     end
   end
 
@@ -408,9 +455,11 @@ module hk_dbg_axi #(
   assign done_o        = dba_done_q;
   assign done_resp_o   = dba_done_resp_q;
   assign done_read_o   = dba_done_read_q;
+  assign done_tmo_o    = dba_done_tmo_q;
+  assign drain_o       = dba_drop_q;
   assign done_rbeats_o = dba_rcnt_q;
   assign wb_idx_o      = dba_widx_q;
-  assign rbw_valid_o   = dba_r_take && !dba_rcnt_q[HK_DBG_RBEATS_W-1];
+  assign rbw_valid_o   = dba_r_take && !dba_rcnt_q[HK_DBG_RBEATS_W-1] && !dba_drop_q;
   assign rbw_idx_o     = dba_rcnt_q[HK_DBG_BEAT_IDX_W-1:0];
   assign rbw_data_o    = m_rdata_i;
 

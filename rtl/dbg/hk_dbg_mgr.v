@@ -3,9 +3,11 @@
 // through a manager node of its own (the debug manager page; Hickory-AXI registers, "Debug
 // manager registers").
 // Function: hk_dbg_regs holds the registers, the status and the two buffers and decides START
-// (refused while BUSY or with illegal attributes, from a registered check); hk_dbg_axi issues
-// the transaction (AXI ID 0, AxLOCK, AxUSER and AWATOP 0), generates the W strobes, stores the
-// R beats and reports the completion.
+// (refused while BUSY or DRAIN or with illegal attributes, from a registered check) and ABORT;
+// hk_dbg_axi issues the transaction (AXI ID 0, AxLOCK, AxUSER and AWATOP 0; AxPROT[1] forced
+// non-secure by a non-secure START write), generates the W strobes, stores the R beats,
+// reports the completion, and abandons a transfer at its time-out (DBG_TIMEOUT), dropping its
+// late responses.
 // Latency: rb_ack_o three cycles after rb_req_i. A START write's AW (with W beat 0) or AR is
 // valid in the cycle of its acknowledge; W beat n+1 in the cycle after the handshake of beat
 // n. BUSY falls, DONE rises and evt_done_o pulses two cycles after the B handshake or the R
@@ -99,7 +101,7 @@ module hk_dbg_mgr #(
   input wire [15:0] rb_addr_i;  // byte address
   input wire [31:0] rb_wdata_i;  // write data
   input wire [3:0] rb_strb_i;  // byte strobes
-  input wire [2:0] rb_prot_i;  // PPROT: not checked
+  input wire [2:0] rb_prot_i;  // PPROT: bit 1 of the START write forces AxPROT[1]
   output wire rb_ack_o;  // one-cycle acknowledge
   output wire [31:0] rb_rdata_o;  // read data, 0 outside the acknowledge
   output wire rb_err_o;  // PSLVERR, with the acknowledge
@@ -193,7 +195,10 @@ module hk_dbg_mgr #(
   wire [HK_QOS_W-1:0] dbg_qos;
   wire [HK_CACHE_W-1:0] dbg_cache;
   wire dbg_start;
+  wire [HK_DBG_TMO_W-1:0] dbg_tmo_limit;
   wire dbg_done;
+  wire dbg_done_tmo;
+  wire dbg_drain;
   wire [HK_RESP_W-1:0] dbg_done_resp;
   wire dbg_done_read;
   wire [HK_DBG_RBEATS_W-1:0] dbg_done_rbeats;
@@ -227,7 +232,10 @@ module hk_dbg_mgr #(
       .qos_o        (dbg_qos),
       .cache_o      (dbg_cache),
       .start_o      (dbg_start),
+      .tmo_limit_o  (dbg_tmo_limit),
       .done_i       (dbg_done),
+      .done_tmo_i   (dbg_done_tmo),
+      .drain_i      (dbg_drain),
       .done_resp_i  (dbg_done_resp),
       .done_read_i  (dbg_done_read),
       .done_rbeats_i(dbg_done_rbeats),
@@ -257,7 +265,10 @@ module hk_dbg_mgr #(
       .qos_i        (dbg_qos),
       .cache_i      (dbg_cache),
       .start_i      (dbg_start),
+      .tmo_limit_i  (dbg_tmo_limit),
       .done_o       (dbg_done),
+      .done_tmo_o   (dbg_done_tmo),
+      .drain_o      (dbg_drain),
       .done_resp_o  (dbg_done_resp),
       .done_read_o  (dbg_done_read),
       .done_rbeats_o(dbg_done_rbeats),

@@ -1,12 +1,15 @@
 // hk_dbg_regs: register-bus block of the debug manager (0x3400-0x3FFF) with the transfer
 // registers, the status, the START decision and the two 16-beat data buffers.
-// Function: DBG_ADDR_LO/HI, DBG_CFG, DBG_CMD, DBG_STATUS, DBG_WBUF_w, DBG_RBUF_w (Hickory-AXI
+// Function: DBG_ADDR_LO/HI, DBG_CFG, DBG_CMD, DBG_STATUS, DBG_TIMEOUT, DBG_WBUF_w, DBG_RBUF_w
+// (Hickory-AXI
 // registers, "Debug manager registers"). Latency, cycle 0 being that of rb_req_i: cycle 1
 // performs the registered request (writes take effect at its end) and takes a buffer read
 // through the registered first level of the read tree (a beat of either buffer); cycle 2
 // selects the word of the beat or a control register; rb_ack_o is high in cycle 3. START is
 // decided in cycle 1 against BUSY and the registered attribute check (dbr_chk_bad_q, from the
-// stored DBG_ADDR and DBG_CFG); BUSY is 1 from cycle 2, start_o pulses in cycle 2.
+// stored DBG_ADDR and DBG_CFG) and DRAIN; BUSY is 1 from cycle 2, start_o pulses in cycle 2.
+// ABORT (while BUSY) marks the transfer: its completion sets ABORTED instead of DONE. The
+// secure bit: prot_o[1] = DBG_CFG.PROT[1] | PPROT[1] of the accepted START write.
 // Handshakes: rb_req_i is a one-cycle pulse, one request at a time, the next one no earlier
 // than the cycle after rb_ack_o (the register bus rules), so dbr_chk_bad_q always reflects the
 // last DBG_ADDR or DBG_CFG write. rb_ack_o, rb_rdata_o, rb_err_o are registers, 0 outside the
@@ -45,8 +48,11 @@ module hk_dbg_regs #(
     qos_o,
     cache_o,
     start_o,
+    tmo_limit_o,
     // Completion
     done_i,
+    done_tmo_i,
+    drain_i,
     done_resp_i,
     done_read_i,
     done_rbeats_i,
@@ -84,7 +90,7 @@ module hk_dbg_regs #(
   input wire [15:0] rb_addr_i;  // byte address
   input wire [31:0] rb_wdata_i;  // write data
   input wire [3:0] rb_strb_i;  // byte strobes
-  input wire [2:0] rb_prot_i;  // PPROT: not checked (no PPROT rule)
+  input wire [2:0] rb_prot_i;  // PPROT: bit 1 of a START write forces AxPROT[1]
   output wire rb_ack_o;  // one-cycle acknowledge
   output wire [31:0] rb_rdata_o;  // read data, 0 outside the acknowledge
   output wire rb_err_o;  // PSLVERR, with the acknowledge
@@ -98,8 +104,11 @@ module hk_dbg_regs #(
   output wire [HK_QOS_W-1:0] qos_o;  // DBG_CFG.QOS
   output wire [HK_CACHE_W-1:0] cache_o;  // DBG_CFG.CACHE
   output wire start_o;  // accepted START (one cycle)
+  output wire [HK_DBG_TMO_W-1:0] tmo_limit_o;  // DBG_TIMEOUT.LIMIT
   // Completion
-  input wire done_i;  // the transfer completed (one cycle)
+  input wire done_i;  // the transfer completed or timed out (one cycle)
+  input wire done_tmo_i;  // ... by its time-out
+  input wire drain_i;  // an abandoned transfer still owes handshakes or responses
   input wire [HK_RESP_W-1:0] done_resp_i;  // its response (RESP)
   input wire done_read_i;  // it was a read (RBEATS is loaded)
   input wire [HK_DBG_RBEATS_W-1:0] done_rbeats_i;  // R beats received
@@ -152,9 +161,11 @@ module hk_dbg_regs #(
   // Cycle 0: request register. Only requests in the range are taken.
   // ---------------------------------------------------------------------------------------
   wire dbr_in_range = (rb_addr_i[15:8] >= HK_RB_DBG_FIRST) && (rb_addr_i[15:8] <= HK_RB_DBG_LAST);
-  // PPROT is not checked; the byte address bits [1:0] are 0 by the register bus rules.
+  // PPROT bits 0 and 2 are not checked; the byte address bits [1:0] are 0 by the register bus
+  // rules.
   (* maybe_unused *)
-  wire [4:0] dbr_unused_fields = {rb_prot_i, rb_addr_i[1:0]};
+  wire [3:0] dbr_unused_fields = {rb_prot_i[2], rb_prot_i[0], rb_addr_i[1:0]};
+  reg dbr_pns_q;  // PPROT[1] of the request: non-secure
   reg dbr_req_q;
   reg dbr_write_q;
   reg [HK_DBG_WIN_W-1:0] dbr_win_q;
@@ -177,6 +188,7 @@ module hk_dbg_regs #(
       dbr_idx_q   <= rb_addr_i[9:2];
       dbr_wdata_q <= rb_wdata_i;
       dbr_strb_q  <= rb_strb_i;
+      dbr_pns_q   <= rb_prot_i[HK_DBG_PROT_NS_BIT];
     end
   end
 
@@ -195,24 +207,29 @@ module hk_dbg_regs #(
   wire dbr_o_cfg = dbr_w_ctrl && (dbr_idx_q == HK_DBG_REG_CFG);
   wire dbr_o_cmd = dbr_w_ctrl && (dbr_idx_q == HK_DBG_REG_CMD);
   wire dbr_o_status = dbr_w_ctrl && (dbr_idx_q == HK_DBG_REG_STATUS);
+  wire dbr_o_tmo = dbr_w_ctrl && (dbr_idx_q == HK_DBG_REG_TIMEOUT);
   wire dbr_o_wbuf = dbr_w_wbuf && dbr_idx_ok;
   wire dbr_o_rbuf = dbr_w_rbuf && dbr_idx_ok;
   wire dbr_mapped = dbr_o_addr_lo || dbr_o_addr_hi || dbr_o_cfg || dbr_o_cmd || dbr_o_status ||
-      dbr_o_wbuf || dbr_o_rbuf;
-  // Registers that hold the transfer's attributes and data: refused while BUSY.
-  wire dbr_o_held = dbr_o_addr_lo || dbr_o_addr_hi || dbr_o_cfg || dbr_o_wbuf;
+      dbr_o_tmo || dbr_o_wbuf || dbr_o_rbuf;
+  // Registers that hold the transfer's attributes and data: refused while BUSY or DRAIN.
+  wire dbr_o_held = dbr_o_addr_lo || dbr_o_addr_hi || dbr_o_cfg || dbr_o_tmo || dbr_o_wbuf;
 
   reg dbr_busy_q;
   reg dbr_chk_bad_q;
-  wire dbr_err_busy = dbr_wr && dbr_o_held && dbr_busy_q;
+  wire dbr_hold = dbr_busy_q || drain_i;  // a transfer, or an abandoned one, is in the fabric
+  wire dbr_err_busy = dbr_wr && dbr_o_held && dbr_hold;
   wire dbr_err = dbr_req_q && (!dbr_mapped || dbr_err_busy);
-  wire dbr_wr_held = dbr_wr && !dbr_busy_q;  // a write to a held register takes effect
+  wire dbr_wr_held = dbr_wr && !dbr_hold;  // a write to a held register takes effect
 
-  // START: refused while BUSY (REFUSED) or with illegal attributes (BAD_PROG).
+  // START: refused while BUSY or DRAIN (REFUSED) or with illegal attributes (BAD_PROG). ABORT:
+  // acts while BUSY, ignored otherwise.
   wire dbr_cmd_start = dbr_wr && dbr_o_cmd && dbr_strb_q[0] && dbr_wdata_q[HK_DBG_CMD_START_BIT];
-  wire dbr_refused = dbr_cmd_start && dbr_busy_q;
-  wire dbr_bad_prog = dbr_cmd_start && !dbr_busy_q && dbr_chk_bad_q;
-  wire dbr_start = dbr_cmd_start && !dbr_busy_q && !dbr_chk_bad_q;
+  wire dbr_cmd_abort = dbr_wr && dbr_o_cmd && dbr_strb_q[0] && dbr_wdata_q[HK_DBG_CMD_ABORT_BIT];
+  wire dbr_refused = dbr_cmd_start && dbr_hold;
+  wire dbr_bad_prog = dbr_cmd_start && !dbr_hold && dbr_chk_bad_q;
+  wire dbr_start = dbr_cmd_start && !dbr_hold && !dbr_chk_bad_q;
+  wire dbr_abort = dbr_cmd_abort && dbr_busy_q;
 
   // ---------------------------------------------------------------------------------------
   // Transfer registers: DBG_ADDR_LO, DBG_ADDR_HI, DBG_CFG (byte strobes honoured).
@@ -220,9 +237,11 @@ module hk_dbg_regs #(
   reg [31:0] dbr_addr_lo_q;
   reg [HI_W-1:0] dbr_addr_hi_q;
   reg [31:0] dbr_cfg_q;  // stored bits HK_DBG_CFG_MASK, others 0
+  reg [HK_DBG_TMO_W-1:0] dbr_tmo_q;  // DBG_TIMEOUT.LIMIT
   reg [31:0] dbr_addr_lo_d;
   reg [HI_W-1:0] dbr_addr_hi_d;
   reg [31:0] dbr_cfg_d;
+  reg [HK_DBG_TMO_W-1:0] dbr_tmo_d;
   reg [31:0] dbr_addr_hi_word;  // DBG_ADDR_HI as read
 
   always @(*) begin : p_addr_hi_word
@@ -236,14 +255,17 @@ module hk_dbg_regs #(
   wire [31:0] dbr_wm_addr_hi = strb_merge(dbr_addr_hi_word, dbr_wdata_q, dbr_strb_q);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] dbr_wm_cfg = strb_merge(dbr_cfg_q, dbr_wdata_q, dbr_strb_q) & HK_DBG_CFG_MASK;
+  wire [31:0] dbr_wm_tmo = strb_merge(dbr_tmo_q, dbr_wdata_q, dbr_strb_q);
 
   always @(*) begin : p_xfer_regs
     dbr_addr_lo_d = dbr_addr_lo_q;
     dbr_addr_hi_d = dbr_addr_hi_q;
     dbr_cfg_d     = dbr_cfg_q;
+    dbr_tmo_d     = dbr_tmo_q;
     if (dbr_wr_held && dbr_o_addr_lo) dbr_addr_lo_d = dbr_wm_addr_lo;
     if (dbr_wr_held && dbr_o_addr_hi) dbr_addr_hi_d = dbr_wm_addr_hi[HI_W-1:0];
     if (dbr_wr_held && dbr_o_cfg) dbr_cfg_d = dbr_wm_cfg;
+    if (dbr_wr_held && dbr_o_tmo) dbr_tmo_d = dbr_wm_tmo;
   end
 
   wire [HK_DBG_LEN_W-1:0] dbr_len = dbr_cfg_q[HK_DBG_CFG_LEN_LSB+:HK_DBG_LEN_W];
@@ -280,6 +302,10 @@ module hk_dbg_regs #(
   reg dbr_refused_q;
   reg dbr_bad_prog_q;
   reg dbr_resp_err_q;
+  reg dbr_aborted_q;
+  reg dbr_timeout_q;
+  reg dbr_abort_q;  // an ABORT was written during the transfer in progress
+  reg dbr_nonsec_q;  // the accepted START was a non-secure write
   reg [HK_RESP_W-1:0] dbr_resp_q;
   reg [HK_DBG_RBEATS_W-1:0] dbr_rbeats_q;
   reg dbr_busy_d;
@@ -287,10 +313,19 @@ module hk_dbg_regs #(
   reg dbr_refused_d;
   reg dbr_bad_prog_d;
   reg dbr_resp_err_d;
+  reg dbr_aborted_d;
+  reg dbr_timeout_d;
+  reg dbr_abort_d;
+  reg dbr_nonsec_d;
   reg [HK_RESP_W-1:0] dbr_resp_d;
   reg [HK_DBG_RBEATS_W-1:0] dbr_rbeats_d;
   wire dbr_st_w1c = dbr_wr && dbr_o_status && dbr_strb_q[0];
-  wire dbr_done_err = done_i && done_resp_i[1];  // SLVERR or DECERR
+  wire dbr_st_w1c1 = dbr_wr && dbr_o_status && dbr_strb_q[1];  // TIMEOUT's lane
+  // A completion (not a time-out), and whether it ends an aborted transfer.
+  wire dbr_cpl = done_i && !done_tmo_i;
+  wire dbr_tmo = done_i && done_tmo_i;
+  wire dbr_done_err = dbr_cpl && done_resp_i[1];  // SLVERR or DECERR
+  wire dbr_end_err = dbr_done_err || dbr_tmo || (dbr_cpl && dbr_abort_q);
 
   always @(*) begin : p_busy
     dbr_busy_d = dbr_busy_q;
@@ -306,23 +341,43 @@ module hk_dbg_regs #(
     dbr_refused_d  = dbr_refused_q;
     dbr_bad_prog_d = dbr_bad_prog_q;
     dbr_resp_err_d = dbr_resp_err_q;
+    dbr_aborted_d  = dbr_aborted_q;
+    dbr_timeout_d  = dbr_timeout_q;
     if (dbr_st_w1c) begin
       if (dbr_wdata_q[HK_DBG_ST_DONE_BIT]) dbr_done_d = 1'b0;
       if (dbr_wdata_q[HK_DBG_ST_REFUSED_BIT]) dbr_refused_d = 1'b0;
       if (dbr_wdata_q[HK_DBG_ST_BAD_PROG_BIT]) dbr_bad_prog_d = 1'b0;
       if (dbr_wdata_q[HK_DBG_ST_RESP_ERR_BIT]) dbr_resp_err_d = 1'b0;
+      if (dbr_wdata_q[HK_DBG_ST_ABORTED_BIT]) dbr_aborted_d = 1'b0;
     end
-    if (done_i) dbr_done_d = 1'b1;
+    if (dbr_st_w1c1 && dbr_wdata_q[HK_DBG_ST_TIMEOUT_BIT]) dbr_timeout_d = 1'b0;
+    if (dbr_cpl && !dbr_abort_q) dbr_done_d = 1'b1;
+    if (done_i && dbr_abort_q) dbr_aborted_d = 1'b1;
+    if (dbr_tmo) dbr_timeout_d = 1'b1;
     if (dbr_refused) dbr_refused_d = 1'b1;
     if (dbr_bad_prog) dbr_bad_prog_d = 1'b1;
     if (dbr_done_err) dbr_resp_err_d = 1'b1;
   end
 
+  // ABORT mark of the transfer in progress; the START's PPROT[1] for AxPROT[1].
+  always @(*) begin : p_abort
+    dbr_abort_d  = dbr_abort_q;
+    dbr_nonsec_d = dbr_nonsec_q;
+    if (dbr_start) begin
+      dbr_abort_d  = 1'b0;
+      dbr_nonsec_d = dbr_pns_q;
+    end else if (done_i) begin
+      dbr_abort_d = 1'b0;
+    end else if (dbr_abort) begin
+      dbr_abort_d = 1'b1;
+    end
+  end
+
   always @(*) begin : p_result
     dbr_resp_d   = dbr_resp_q;
     dbr_rbeats_d = dbr_rbeats_q;
-    if (done_i) dbr_resp_d = done_resp_i;
-    if (done_i && done_read_i) dbr_rbeats_d = done_rbeats_i;
+    if (dbr_cpl) dbr_resp_d = done_resp_i;
+    if (dbr_cpl && done_read_i) dbr_rbeats_d = done_rbeats_i;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -337,12 +392,17 @@ module hk_dbg_regs #(
       dbr_addr_lo_q  <= 32'd0;
       dbr_addr_hi_q  <= {HI_W{1'b0}};
       dbr_cfg_q      <= HK_DBG_CFG_RESET;
+      dbr_tmo_q      <= {HK_DBG_TMO_W{1'b0}};
       dbr_chk_bad_q  <= 1'b0;
       dbr_busy_q     <= 1'b0;
       dbr_done_q     <= 1'b0;
       dbr_refused_q  <= 1'b0;
       dbr_bad_prog_q <= 1'b0;
       dbr_resp_err_q <= 1'b0;
+      dbr_aborted_q  <= 1'b0;
+      dbr_timeout_q  <= 1'b0;
+      dbr_abort_q    <= 1'b0;
+      dbr_nonsec_q   <= 1'b0;
       dbr_resp_q     <= HK_RESP_OKAY;
       dbr_rbeats_q   <= {HK_DBG_RBEATS_W{1'b0}};
       dbr_start_q    <= 1'b0;
@@ -352,17 +412,22 @@ module hk_dbg_regs #(
       dbr_addr_lo_q  <= dbr_addr_lo_d;
       dbr_addr_hi_q  <= dbr_addr_hi_d;
       dbr_cfg_q      <= dbr_cfg_d;
+      dbr_tmo_q      <= dbr_tmo_d;
       dbr_chk_bad_q  <= dbr_chk_bad_d;
       dbr_busy_q     <= dbr_busy_d;
       dbr_done_q     <= dbr_done_d;
       dbr_refused_q  <= dbr_refused_d;
       dbr_bad_prog_q <= dbr_bad_prog_d;
       dbr_resp_err_q <= dbr_resp_err_d;
+      dbr_aborted_q  <= dbr_aborted_d;
+      dbr_timeout_q  <= dbr_timeout_d;
+      dbr_abort_q    <= dbr_abort_d;
+      dbr_nonsec_q   <= dbr_nonsec_d;
       dbr_resp_q     <= dbr_resp_d;
       dbr_rbeats_q   <= dbr_rbeats_d;
       dbr_start_q    <= dbr_start;
-      dbr_evt_done_q <= done_i;
-      dbr_evt_err_q  <= dbr_refused || dbr_bad_prog || dbr_done_err;
+      dbr_evt_done_q <= dbr_cpl && !dbr_abort_q;
+      dbr_evt_err_q  <= dbr_refused || dbr_bad_prog || dbr_end_err;
     end
   end
 
@@ -552,6 +617,10 @@ module hk_dbg_regs #(
     dbr_status_word[HK_DBG_ST_RESP_LSB+:HK_RESP_W] = dbr_resp_q;
     dbr_status_word[HK_DBG_ST_RESP_ERR_BIT] = dbr_resp_err_q;
     dbr_status_word[HK_DBG_ST_RBEATS_LSB+:HK_DBG_RBEATS_W] = dbr_rbeats_q;
+    dbr_status_word[HK_DBG_ST_ABORTED_BIT] = dbr_aborted_q;
+    dbr_status_word[HK_DBG_ST_TIMEOUT_BIT] = dbr_timeout_q;
+    dbr_status_word[HK_DBG_ST_DRAIN_BIT] = drain_i;
+    dbr_status_word[HK_DBG_ST_NONSEC_BIT] = dbr_nonsec_q;
   end
 
   // Control registers by word index; DBG_CMD (index 3) reads 0.
@@ -561,6 +630,7 @@ module hk_dbg_regs #(
       HK_DBG_REG_ADDR_HI[2:0]: dbr_reg_word = dbr_addr_hi_word;
       HK_DBG_REG_CFG[2:0]: dbr_reg_word = dbr_cfg_q;
       HK_DBG_REG_STATUS[2:0]: dbr_reg_word = dbr_status_word;
+      HK_DBG_REG_TIMEOUT[2:0]: dbr_reg_word = dbr_tmo_q;
       default: dbr_reg_word = 32'd0;
     endcase
   end
@@ -595,19 +665,22 @@ module hk_dbg_regs #(
     end
   endgenerate
 
-  assign len_o      = dbr_len;
-  assign size_o     = dbr_size;
-  assign burst_o    = dbr_burst;
-  assign write_o    = dbr_cfg_q[HK_DBG_CFG_WRITE_BIT];
-  assign prot_o     = dbr_cfg_q[HK_DBG_CFG_PROT_LSB+:HK_PROT_W];
-  assign qos_o      = dbr_cfg_q[HK_DBG_CFG_QOS_LSB+:HK_QOS_W];
-  assign cache_o    = dbr_cfg_q[HK_DBG_CFG_CACHE_LSB+:HK_CACHE_W];
-  assign start_o    = dbr_start_q;
-  assign rb_ack_o   = dbr_ack_q;
-  assign rb_err_o   = dbr_err_q;
+  assign len_o = dbr_len;
+  assign size_o = dbr_size;
+  assign burst_o = dbr_burst;
+  assign write_o = dbr_cfg_q[HK_DBG_CFG_WRITE_BIT];
+  // AxPROT[1] (non-secure) is forced by a non-secure START write.
+  assign prot_o     = dbr_cfg_q[HK_DBG_CFG_PROT_LSB+:HK_PROT_W] |
+      ({{(HK_PROT_W - 1) {1'b0}}, dbr_nonsec_q} << HK_DBG_PROT_NS_BIT);
+  assign qos_o = dbr_cfg_q[HK_DBG_CFG_QOS_LSB+:HK_QOS_W];
+  assign cache_o = dbr_cfg_q[HK_DBG_CFG_CACHE_LSB+:HK_CACHE_W];
+  assign start_o = dbr_start_q;
+  assign tmo_limit_o = dbr_tmo_q;
+  assign rb_ack_o = dbr_ack_q;
+  assign rb_err_o = dbr_err_q;
   assign rb_rdata_o = dbr_rdata_q;
   assign evt_done_o = dbr_evt_done_q;
-  assign evt_err_o  = dbr_evt_err_q;
+  assign evt_err_o = dbr_evt_err_q;
 
 endmodule
 
