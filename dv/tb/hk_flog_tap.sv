@@ -14,8 +14,9 @@ module hk_flog_tap
     parameter  integer MGR_ID_W = 4,
     localparam integer NUM_EVT  = 2 * NUM_MGR + 2 * NUM_SUB,
     // Source record: address, AxLEN, AxSIZE, AxPROT, manager ID, manager index (4), cause (2),
-    // region (4), least significant first.
-    localparam integer SRC_W    = ADDR_W + 8 + 3 + 3 + MGR_ID_W + 4 + 2 + 4
+    // region (4), AxLOCK (1), AWATOP (6), failed permission (3), protocol fault (3), least
+    // significant first.
+    localparam integer SRC_W    = ADDR_W + 8 + 3 + 3 + MGR_ID_W + 4 + 2 + 4 + 1 + 6 + 3 + 3
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
