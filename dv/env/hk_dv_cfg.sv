@@ -48,6 +48,9 @@ class hk_dv_cfg;
   // that lack them; while it is 0 exclusives and atomics pass to every subordinate unchanged.
   static bit sub_native_excl[MAX_PORTS];
   static bit sub_native_atomic[MAX_PORTS];
+  // 1 where the subordinate does not support exclusives (HK_SUB_EXCL_NONE): no monitor in its
+  // node; an exclusive is passed on as a normal access and gets OKAY (subordinate node page).
+  static bit sub_excl_none[MAX_PORTS];
   static int unsigned excl_monitors;
   static bit fabric_exatom;
   // Firewall and fault log (firewall and fault log page): regions per subordinate, fault-log

@@ -12,8 +12,18 @@
 // - Exclusive state per subordinate: hk_excl_model (the native rules of the subordinate agent,
 //   or the crossbar monitor's slots).
 // - Responses: a fabric exclusive read that armed a monitor gets EXOKAY for OKAY; a fabric
-//   exclusive write gets EXOKAY for OKAY when it passed, OKAY for OKAY or EXOKAY when it failed
-//   (and reaches the subordinate with every strobe 0); errors pass unchanged.
+//   exclusive write that passes is forwarded and gets EXOKAY for OKAY (errors pass unchanged);
+//   one that fails is not forwarded at all: the monitor drains its W beats and answers OKAY
+//   itself (subordinate node page, "Ordering rules of the node"). The scoreboard reports such a
+//   write at its B (excl_unforwarded); a forwarded exclusive write the model fails, or a
+//   failure while the model's monitor still holds, is an error unless the subordinate port
+//   cannot tell (hk_excl_model: replaced monitors, deferred failures).
+// - No exclusive support (HK_SUB_EXCL_NONE[s] = 1): no monitor; an exclusive reaches the
+//   subordinate as a normal access (AxLOCK 0) and gets the subordinate's OKAY, never EXOKAY.
+// - Atomic legality (atomic engine page, "Transactions and legality"): an atomic the engine
+//   does not take is answered by the engine with SLVERR and R beats of zero data and SLVERR
+//   (AtomicLoad, AtomicSwap and the reserved codes AWLEN + 1 of them, AtomicCompare
+//   max(1, (AWLEN + 1) / 2)); nothing reaches the subordinate.
 // - Memory: a native atomic is applied to the memory image as the write of its result,
 //   computed by hk_atomic_model from the image; a failed native exclusive write is not applied.
 // - Atomic engine: its read is the atomic's bytes (ARADDR = AWADDR, INCR, min(IB, fabric bytes)
@@ -48,6 +58,7 @@ class hk_exatom_model;
   bit fabric;
   bit native_excl[MAX_PORTS];
   bit native_atomic[MAX_PORTS];
+  bit excl_none[MAX_PORTS];
   hk_excl_model excl[];
 
   // Fabric atomics routed to a subordinate and not answered at the manager, per {manager,
@@ -72,10 +83,14 @@ class hk_exatom_model;
   longint unsigned n_excl_rd;
   longint unsigned n_excl_wr_ok;
   longint unsigned n_excl_wr_fail;
+  longint unsigned n_excl_wr_unfwd;  // failed and answered by the monitor (not forwarded)
+  longint unsigned n_excl_none;  // exclusives to a subordinate without exclusive support
+  longint unsigned n_atomic_illegal;
   longint unsigned n_atomic;
   longint unsigned n_atomic_checked;
   longint unsigned n_eng_rd;
   longint unsigned n_eng_wr;
+  string errs[$];  // what is wrong with exclusive decisions, for the scoreboard to report
 
   function new(int unsigned num_sub, int unsigned sub_bytes[MAX_PORTS],
                int unsigned mgr_bytes[MAX_PORTS]);
@@ -89,6 +104,7 @@ class hk_exatom_model;
     for (int unsigned s = 0; s < num_sub; s++) begin
       native_excl[s] = hk_dv_cfg::sub_native_excl[s];
       native_atomic[s] = hk_dv_cfg::sub_native_atomic[s];
+      excl_none[s] = hk_dv_cfg::sub_excl_none[s] && !native_excl[s];
       excl[s] = new(s, native_excl[s], hk_dv_cfg::excl_monitors);
     end
   endfunction
@@ -105,7 +121,8 @@ class hk_exatom_model;
     return (m << 8) | s;
   endfunction
 
-  // Fabric ID fields once the write-table bit exists (architecture specification, "Fabric channels"):
+  // Fabric ID fields once the write-table bit exists (architecture specification, "Fabric
+  // channels"):
   // {manager index, write-table bit, rid}.
   function bit fid_wbit(bit [15:0] fid);
     return fid[rid_w];
@@ -122,11 +139,56 @@ class hk_exatom_model;
     r.excl   = t.lock;
     r.atomic = t.is_write && t.atop != 6'd0;
     if (r.to_err) return;
-    r.fab_excl   = r.excl && fabric && !native_excl[r.sub];
+    r.fab_excl   = r.excl && fabric && !native_excl[r.sub] && !excl_none[r.sub];
     r.fab_atomic = r.atomic && fabric && !native_atomic[r.sub];
-    if (r.fab_excl) r.x_lock = 1'b0;
+    if (r.excl && fabric && !native_excl[r.sub]) r.x_lock = 1'b0;
+    if (r.excl && fabric && excl_none[r.sub]) n_excl_none++;
+    if (r.fab_atomic) begin
+      r.a_illegal = !atomic_legal(t, mgr_bytes[r.mgr]);
+      if (r.a_illegal) n_atomic_illegal++;
+    end
     if (r.atomic) n_atomic++;
     if (r.fab_atomic) eng_q[key_ms(r.mgr, r.sub)].push_back(r);
+  endfunction
+
+  // The atomic engine's legality table (atomic engine page, "Transactions and legality") for
+  // atomic t as it reaches the engine. Outbound bytes OB = (AWLEN + 1) * 2^AWSIZE, BB the
+  // fabric's bytes per beat. The shape rules on AWLEN and AWSIZE apply where the manager port
+  // runs at the fabric width (mb = fabric bytes), so that the engine sees t unchanged; behind a
+  // manager port's width converter only the width-independent rules are predicted.
+  function bit atomic_legal(hk_axi_txn t, int unsigned mb);
+    int unsigned ob;
+    int unsigned ib;
+    int unsigned bb;
+    bit shape;
+    ob = (int'(t.len) + 1) << t.size;
+    bb = fab_bytes;
+    shape = (mb == fab_bytes);
+    if (t.atop[5:4] == 2'b11 && t.atop != 6'b110000 && t.atop != 6'b110001) return 1'b0;
+    if (t.atop != 6'b110001) begin  // AtomicStore, AtomicLoad, AtomicSwap
+      if (ob != 1 && ob != 2 && ob != 4 && ob != 8) return 1'b0;
+      if (shape && t.len != 8'd0) return 1'b0;
+      return (t.addr % 64'(ob)) == 0;
+    end
+    ib = ob / 2;
+    if (ob != 2 && ob != 4 && ob != 8 && ob != 16 && ob != 32) return 1'b0;
+    if ((t.addr % 64'(ib)) != 0) return 1'b0;
+    if (!shape) return 1'b1;
+    if (ob <= bb) return t.len == 8'd0;
+    if ((32'd1 << t.size) != bb || int'(t.len) + 1 != ob / bb) return 1'b0;
+    if ((t.addr % 64'(ob)) != 0) return t.burst == 2'b10;
+    return t.burst == 2'b01 || t.burst == 2'b10;
+  endfunction
+
+  // R beats of an atomic that returns data (atomic engine page, "Responses, exactly"):
+  // AtomicLoad, AtomicSwap and the reserved 11xxxx codes AWLEN + 1, AtomicCompare
+  // max(1, (AWLEN + 1) / 2); none for AtomicStore.
+  static function int unsigned r_beats(hk_axi_txn t);
+    int unsigned n;
+    if (!t.atop[5]) return 0;
+    n = int'(t.len) + 1;
+    if (t.atop == 6'b110001) return (n / 2 > 1) ? n / 2 : 1;
+    return n;
   endfunction
 
   // An atomic the firewall denied never reaches the engine: no engine read or write follows.
@@ -171,7 +233,7 @@ class hk_exatom_model;
     end
     if (fabric && !native_excl[s]) flush_clears(s, t.t_req);
     if (r != null && r.fab_excl) begin
-      slot = excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), t);
+      slot = excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), t, r.mreq.t_req);
       r.excl_pass = (slot >= 0);
       r.excl_decided = 1'b1;
       n_excl_rd++;
@@ -185,9 +247,9 @@ class hk_exatom_model;
     pass = 1'b1;
     if (fabric && !native_excl[s]) flush_clears(s, t.t_req);
     if (native_excl[s] && t.lock) pass = excl[s].native_pass(int'(t.id), t, t.t_req);
-    else if (r != null && r.fab_excl)
-      pass = excl[s].fab_pass(hk_excl_model::fab_key(r.mgr, r.id), r.mreq);
-    else return 1'b1;
+    else if (r != null && r.fab_excl) begin
+      pass = fwd_excl_pass(s, r);
+    end else return 1'b1;
     if (r != null) begin
       r.excl_pass = pass;
       r.excl_decided = 1'b1;
@@ -195,6 +257,75 @@ class hk_exatom_model;
     if (pass) n_excl_wr_ok++;
     else n_excl_wr_fail++;
     return pass;
+  endfunction
+
+  // A fabric exclusive write r reached subordinate s: the monitor forwards only a passing one.
+  // 1 when the model passes it or the port order cannot tell (a replacement of its monitor
+  // after its AW at the manager); otherwise 0 with an error in errs (the write is then expected
+  // to change nothing and clear nothing, so that the one fault is reported once).
+  function bit fwd_excl_pass(int unsigned s, hk_model_txn r);
+    int unsigned k;
+    k = hk_excl_model::fab_key(r.mgr, r.id);
+    if (excl[s].fab_pass(k, r.mreq)) return 1'b1;
+    if (excl[s].fab_pass_maybe(k, r.mreq, r.mreq.t_req)) return 1'b1;
+    errs.push_back($sformatf(
+                   {
+                     "%s: exclusive write forwarded to the subordinate although its monitor",
+                     " does not hold (a failing exclusive write is answered by the monitor)"
+                   },
+                   r.where_str()
+                   ));
+    return 1'b0;
+  endfunction
+
+  // A fabric exclusive write r got its B at the manager and no request of it reached the
+  // subordinate: the monitor failed it and answered it. Returns "" or an error.
+  function string excl_unforwarded(hk_model_txn r, hk_axi_txn t);
+    int unsigned k;
+    int unsigned s;
+    s = r.sub;
+    k = hk_excl_model::fab_key(r.mgr, r.id);
+    r.excl_decided = 1'b1;
+    r.excl_pass = 1'b0;
+    n_excl_wr_fail++;
+    n_excl_wr_unfwd++;
+    if (!excl_reaches_monitor(r))
+      return "a write that reaches the exclusive monitor as a normal write was never forwarded";
+    if (t.bresp != OKAY)
+      return $sformatf(
+          "failing exclusive write answered %0d by the monitor, expected OKAY", t.bresp
+      );
+    if (r.mreq.t_beat.size() > 0 && t.t_rsp <= r.mreq.t_beat[$])
+      return $sformatf(
+          "failing exclusive write answered in cycle %0d, not after its WLAST (cycle %0d)",
+          t.t_rsp,
+          r.mreq.t_beat[$]
+      );
+    if (!excl[s].fab_pass(k, r.mreq)) return "";
+    if (excl[s].liveness_maybe(k, r.mreq)) begin
+      excl[s].n_live++;
+      return "";
+    end
+    if (excl[s].doubtful(k)) begin
+      excl[s].n_doubt++;
+      return "";
+    end
+    if (excl[s].armed_at(k) < r.mreq.t_req) excl[s].defer_fail(k, r.mreq, r.where_str());
+    return "";
+  endfunction
+
+  // End of test: exclusive writes failed while their monitor held to the end.
+  function void final_errors(ref string msgs[$]);
+    foreach (excl[s]) begin
+      foreach (excl[s].f_defer[i])
+      msgs.push_back($sformatf(
+                     {
+                       "%s: the exclusive monitor failed the write (OKAY, not forwarded) while",
+                       " its monitor held: no write, replacement or read error cleared it"
+                     },
+                     excl[s].f_defer[i].what
+                     ));
+    end
   endfunction
 
   // A write reached subordinate s with the exclusive decision pass (decide()). Returns the
@@ -206,10 +337,11 @@ class hk_exatom_model;
       if (!pass) return null;
       excl[s].native_write(t, t.t_req);
     end else if (fabric) begin
-      // A failing exclusive write reaches the subordinate with every strobe 0 and clears
-      // nothing. The atomic engine's write passes the monitor as the engine issues it (a
-      // subordinate port's converter may reshape it behind the monitor); any other write here
-      // is on a path without a width converter, so t is the fabric request.
+      // Every write that reaches the subordinate clears the monitors (a failing exclusive write
+      // never does: one that the model fails is reported by decide() and clears nothing). The
+      // atomic engine's write passes the monitor as the engine issues it (a subordinate port's
+      // converter may reshape it behind the monitor); any other write here is on a path without
+      // a width converter, so t is the fabric request.
       if (!pass) return t;
       if (r != null && r.rmw_of != null) begin
         bit [63:0] lo;
@@ -360,7 +492,8 @@ class hk_exatom_model;
     whole = excl_reaches_monitor(r);
     if (!t.is_write) begin
       if (r.fab_excl && first) begin
-        slot = whole ? excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), r.mreq) : -1;
+        slot = whole ? excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), r.mreq, r.mreq.t_req) :
+            -1;
         if (slot >= 0) armed_fid[(s<<16)|int'(t.id)] = hk_excl_model::fab_key(r.mgr, r.id);
         r.excl_pass = (slot >= 0);
         r.excl_decided = 1'b1;
@@ -369,7 +502,8 @@ class hk_exatom_model;
       return;
     end
     if (r.fab_excl && first) begin
-      r.excl_pass = whole && excl[s].fab_pass(hk_excl_model::fab_key(r.mgr, r.id), r.mreq);
+      // Forwarded: it must pass (a failing exclusive write never reaches the subordinate).
+      r.excl_pass = whole && fwd_excl_pass(s, r);
       r.excl_decided = 1'b1;
       if (r.excl_pass) n_excl_wr_ok++;
       else n_excl_wr_fail++;
@@ -545,8 +679,7 @@ class hk_exatom_model;
   function void flush_clears(int unsigned s, longint unsigned c, hk_axi_txn own = null);
     if (!pend_clr.exists(s)) return;
     foreach (pend_clr[s][i]) begin
-      if (pend_clr[s][i].t != own && pend_clr[s][i].done && !pend_clr[s][i].applied &&
-          pend_clr[s][i].t.t_req < c) begin
+      if (pend_clr[s][i].t != own && !pend_clr[s][i].applied && pend_clr[s][i].t.t_req < c) begin
         excl[s].fab_write(pend_clr[s][i].t);
         pend_clr[s][i].applied = 1'b1;
       end
@@ -616,6 +749,7 @@ class hk_exatom_model;
     foreach (eng_q[k][i]) begin
       hk_model_txn c;
       c = eng_q[k][i];
+      if (c.a_illegal) continue;  // the engine answers it without a request below
       if (!t.is_write && c.rmw_rd == null && c.x_addr == t.addr) begin
         a = c;
         break;
@@ -871,6 +1005,7 @@ class hk_exatom_model;
       end
       if (eng_q[k].size() == 0) eng_q.delete(k);
     end
+    if (a.a_illegal) return illegal_rsp(a, t);
     if (a.rmw_rd == null || a.rmw_rd.srsp == null)
       return "the atomic was answered at the manager before the engine's read completed";
     if (a.a_write_due && (a.rmw_wr == null || a.rmw_wr.srsp == null))
@@ -903,6 +1038,49 @@ class hk_exatom_model;
     return "";
   endfunction
 
+  // The engine's answer to an atomic it does not take: B SLVERR, r_beats() R beats of zero
+  // data with SLVERR and RLAST on the last; no request of it below.
+  function string illegal_rsp(hk_model_txn a, hk_axi_txn t);
+    int unsigned nb;
+    bit [511:0] dm;
+    if (a.rmw_rd != null || a.rmw_wr != null)
+      return "an atomic the engine does not take (not legal) reached the subordinate";
+    if (t.bresp != SLVERR)
+      return $sformatf(
+          "%s not legal: B %0d at the manager, expected SLVERR",
+          hk_atomic_model::name(
+              t.atop
+          ),
+          t.bresp
+      );
+    nb = r_beats(t);
+    if (t.rdata.size() != nb)
+      return $sformatf(
+          "%s not legal (AWLEN %0d, AWSIZE %0d): %0d R beats, expected %0d",
+          hk_atomic_model::name(
+              t.atop
+          ),
+          t.len,
+          t.size,
+          t.rdata.size(),
+          nb
+      );
+    dm = (mgr_bytes[a.mgr] >= 64) ? '1 : ((512'd1 << (8 * mgr_bytes[a.mgr])) - 512'd1);
+    foreach (t.rdata[b]) begin
+      if (t.rresp[b] != SLVERR || (t.rdata[b] & dm) != '0)
+        return $sformatf(
+            "%s not legal: R beat %0d resp %0d data 0x%0h, expected SLVERR and zero data",
+            hk_atomic_model::name(
+                t.atop
+            ),
+            b,
+            t.rresp[b],
+            t.rdata[b] & dm
+        );
+    end
+    return "";
+  endfunction
+
   // An atomic's response at the manager: R beats carry the original value on the bytes of
   // AWADDR (lanes of the manager port). Returns "" or an error.
   function string atomic_rsp(hk_model_txn r, hk_axi_txn t);
@@ -918,14 +1096,16 @@ class hk_exatom_model;
         );
       return "";
     end
-    if (t.rdata.size() != t.atomic_r_beats())
+    if (t.rdata.size() != r_beats(t))
       return $sformatf(
           "%s returned %0d R beats, expected %0d",
           hk_atomic_model::name(
               t.atop
           ),
           t.rdata.size(),
-          t.atomic_r_beats()
+          r_beats(
+              t
+          )
       );
     if (!r.a_orig_set) return "";
     n = hk_atomic_model::inbound_bytes(t);

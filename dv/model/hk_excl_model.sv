@@ -8,13 +8,31 @@
 //   whose footprint overlaps it, at its AW handshake;
 // - fabric (the crossbar's exclusive monitor stands in front of the subordinate; its unit
 //   page, "Exclusive monitor"): HK_EXCL_MONITORS monitors keyed by {manager index, manager ID}.
-//   A legal exclusive read arms, at its AR, the valid monitor of its key, else the
-//   lowest-numbered invalid one, else the one at a round-robin replacement pointer (which then
-//   advances by one); an error response on its R beats clears that monitor again. An exclusive
+//   A legal exclusive read arms, at its AR, the monitor whose record holds its key, else the
+//   lowest-numbered unarmed one without a record, else the lowest-numbered unarmed one, else
+//   (replacement) the first at or after a round-robin pointer that was armed at least PROT
+//   cycles ago (the pointer moves past it); a cleared monitor keeps its record. An error
+//   response on its R beats clears that monitor again. An exclusive
 //   write passes only while its key's monitor is valid with the same start address and number
 //   of bytes; a passing exclusive write and every other forwarded write clear each monitor whose
-//   range their footprint overlaps; a failing exclusive write clears nothing (it reaches the
-//   subordinate with every strobe 0).
+//   range their footprint overlaps; a failing exclusive write clears nothing and is not
+//   forwarded (the subordinate node page, "Ordering rules of the node": the monitor drains its
+//   W beats and answers its B with OKAY itself).
+//   Where HK_SUB_EXCL_NONE[s] = 1 there is no monitor (hk_exatom_model passes exclusives on as
+//   normal accesses).
+// Liveness rule (exclusive monitor page, "Liveness rule"): a write that would pass fails while
+// another pair's monitor is armed, overlaps it, was armed less than HOLD cycles ago and has a
+// greater failure level. The level depends on decisions the port does not show in time, so the
+// model accepts a failure that the rule can explain (liveness_maybe) and does not predict one;
+// the bound it gives is checked by the tests that spin (excl_spin_fair, exatom_pairs).
+// A parked exclusive read arms as not armed when a write ordered after its order point (its
+// arrival at the unit) overlapped it; the model sees the port, so an arm with an overlapping
+// write at the port since the read's AR at its manager is marked doubtful (f_maybe).
+// Replaced monitors: the monitor decides at its own order points, above the subordinate port,
+// and the scoreboard sees the subordinate port; an exclusive read that replaces a monitor after
+// an exclusive write of that monitor was decided may reach the port first. A replaced monitor is
+// kept as a shadow (cleared by writes like a monitor, with the cycle of its replacement) so
+// that the decision of such a write is known to be undecidable from the port (fab_pass_maybe).
 // Order. Native: events come in the order the scoreboard receives them from the subordinate
 // port's monitor (reads at their AR handshake, writes at their last W beat, never before their
 // AW), while a write acts at its AW handshake; so the state is kept as intervals in cycles (a
@@ -49,6 +67,38 @@ class hk_excl_model;
   bit [63:0] f_start[];
   bit [63:0] f_end[];
   int unsigned f_ptr;
+  // Shadows of replaced monitors (newest last).
+  typedef struct {
+    int unsigned key;
+    bit [63:0] start;
+    bit [63:0] fin;
+    longint unsigned cycle;
+  } shadow_t;
+  localparam int unsigned SHADOWS = 16;
+  shadow_t f_shadow[$];
+  // Monitor records (kept when a monitor is cleared), arm cycles, doubtful arms.
+  bit f_rec[];
+  longint unsigned f_arm_c[];
+  bit f_maybe[];
+  // Forwarded writes as the port showed them (range, cycle), for doubtful arms.
+  typedef struct {
+    bit [63:0] lo;
+    bit [63:0] hi;
+    longint unsigned c;
+  } wrec_t;
+  wrec_t f_wr_hist[$];
+  localparam int unsigned WR_HIST = 64;
+  // The monitor's parameters PROT and HOLD (exclusive monitor page, "Parameters": 512 cycles in
+  // both configurations), and the cycles by which an arm seen at the port may differ from the
+  // unit's.
+  localparam longint unsigned PROT = 512;
+  localparam longint unsigned HOLD = 512;
+  localparam longint unsigned SLACK = 16;
+  longint unsigned n_live;  // failures accepted under the liveness rule
+  longint unsigned n_doubt;  // failures accepted for a doubtful arm
+  // Cycle of the last arm of each key (a monitor armed after a manager's exclusive write was
+  // accepted at its port cannot be told apart from one armed before).
+  longint unsigned f_armed_at[int unsigned];
 
   longint unsigned n_set;
   longint unsigned n_clear;
@@ -64,6 +114,9 @@ class hk_excl_model;
     f_key = new[this.n_mon];
     f_start = new[this.n_mon];
     f_end = new[this.n_mon];
+    f_rec = new[this.n_mon];
+    f_arm_c = new[this.n_mon];
+    f_maybe = new[this.n_mon];
     reset();
   endfunction
 
@@ -107,8 +160,17 @@ class hk_excl_model;
 
   function void reset();
     ivs.delete();
-    foreach (f_v[i]) f_v[i] = 1'b0;
+    foreach (f_v[i]) begin
+      f_v[i] = 1'b0;
+      f_rec[i] = 1'b0;
+      f_maybe[i] = 1'b0;
+      f_arm_c[i] = 0;
+    end
+    f_wr_hist.delete();
     f_ptr = 0;
+    f_defer.delete();
+    f_shadow.delete();
+    f_armed_at.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -173,19 +235,56 @@ class hk_excl_model;
   // ---------------------------------------------------------------------------------------------
   // A legal exclusive read of key k arms a monitor; returns its index (-1: not legal, nothing
   // armed).
-  function int fab_arm(int unsigned k, hk_axi_txn t);
+  function int fab_arm(int unsigned k, hk_axi_txn t, longint unsigned since = 0);
     int slot;
+    longint unsigned now;
+    bit [63:0] e;
     if (!excl_legal(t)) return -1;
     n_set++;
+    now  = hk_dv_cfg::cycle();
     slot = -1;
-    foreach (f_v[i]) if (slot < 0 && f_v[i] && f_key[i] == k) slot = i;
+    foreach (f_v[i]) if (slot < 0 && f_rec[i] && f_key[i] == k) slot = i;
+    foreach (f_v[i]) if (slot < 0 && !f_v[i] && !f_rec[i]) slot = i;
     foreach (f_v[i]) if (slot < 0 && !f_v[i]) slot = i;
     if (slot < 0) begin
-      slot  = int'(f_ptr);
-      f_ptr = (f_ptr + 1) % n_mon;
+      shadow_t sh;
+      int best;
+      // Replacement: the first protected-no-longer monitor at or after the pointer; the read
+      // was forwarded, so one was (an arm seen at the port is compared with SLACK).
+      best = -1;
+      for (int unsigned j = 0; j < n_mon && slot < 0; j++) begin
+        int unsigned i;
+        i = (f_ptr + j) % n_mon;
+        if (now - f_arm_c[i] + SLACK >= PROT) slot = int'(i);
+        if (best < 0 || f_arm_c[i] < f_arm_c[best]) best = int'(i);
+      end
+      if (slot < 0) slot = best;
+      f_ptr = (int'(slot) + 1) % n_mon;
       n_evict++;
+      sh.key   = f_key[slot];
+      sh.start = f_start[slot];
+      sh.fin   = f_end[slot];
+      sh.cycle = now;
+      f_shadow.push_back(sh);
+      while (f_shadow.size() > SHADOWS) void'(f_shadow.pop_front());
     end
+    // Doubtful: a write overlapping the read reached the port after the read was sent.
+    e = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
+    f_maybe[slot] = 1'b0;
+    foreach (f_wr_hist[i])
+    if (since != 0 && f_wr_hist[i].c >= since && f_wr_hist[i].lo <= e && t.addr <= f_wr_hist[i].hi)
+      f_maybe[slot] = 1'b1;
+    if (f_rec[slot] && f_key[slot] != k) defer_end_key(f_key[slot]);
+    // A replaced monitor and a re-armed one end their keys' deferred failures.
+    if (f_v[slot]) defer_end_key(f_key[slot]);
+    defer_end_key(k);
+    // A re-arm of a key ends the shadow of its replaced monitor.
+    for (int i = int'(f_shadow.size()) - 1; i >= 0; i--)
+    if (f_shadow[i].key == k) f_shadow.delete(i);
+    f_armed_at[k] = hk_dv_cfg::cycle();
     f_v[slot] = 1'b1;
+    f_rec[slot] = 1'b1;
+    f_arm_c[slot] = now;
     f_key[slot] = k;
     f_start[slot] = t.addr;
     f_end[slot] = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
@@ -207,6 +306,7 @@ class hk_excl_model;
   function void fab_read_error(int unsigned k);
     if (debug) $display("HK_EXCL %0d sub %0d read error key 0x%0h", hk_dv_cfg::cycle(), sub, k);
     foreach (f_v[i]) if (f_v[i] && f_key[i] == k) f_v[i] = 1'b0;
+    defer_end_key(k);
   endfunction
 
   // Decision on an exclusive write of key k.
@@ -226,6 +326,82 @@ class hk_excl_model;
     return 1'b0;
   endfunction
 
+  // An exclusive write of key k that the model fails was forwarded to the subordinate: 1 when
+  // the monitor that would have passed it was replaced after cycle since (the write's AW at its
+  // manager port), so that the monitor may have decided it before the replacement.
+  function bit fab_pass_maybe(int unsigned k, hk_axi_txn t, longint unsigned since);
+    bit [63:0] e;
+    if (!excl_legal(t)) return 1'b0;
+    e = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
+    foreach (f_shadow[i]) begin
+      if (f_shadow[i].key == k && f_shadow[i].start == t.addr && f_shadow[i].fin == e &&
+          f_shadow[i].cycle > since)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Exclusive writes that the monitor answered itself (failed, not forwarded) while this model
+  // still had their monitor set: the clear that failed them may be a write forwarded before
+  // their decision that the subordinate port has not shown yet. Each waits for a clear, a
+  // replacement or an error of its monitor; one left at the end is a wrong failure.
+  typedef struct {
+    int unsigned key;
+    bit [63:0] start;
+    bit [63:0] fin;
+    string what;
+  } defer_t;
+  defer_t f_defer[$];
+
+  function void defer_fail(int unsigned k, hk_axi_txn t, string what);
+    defer_t d;
+    d.key   = k;
+    d.start = t.addr;
+    d.fin   = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
+    d.what  = what;
+    f_defer.push_back(d);
+  endfunction
+
+  // The monitor of key k no longer holds: the deferred failures of k are explained.
+  protected function void defer_end_key(int unsigned k);
+    for (int i = int'(f_defer.size()) - 1; i >= 0; i--) if (f_defer[i].key == k) f_defer.delete(i);
+  endfunction
+
+  protected function void defer_end_range(bit [63:0] lo, bit [63:0] hi);
+    for (int i = int'(f_defer.size()) - 1; i >= 0; i--)
+    if (lo <= f_defer[i].fin && f_defer[i].start <= hi) f_defer.delete(i);
+  endfunction
+
+  // The liveness rule may have failed an exclusive write of key k over [t]: another pair's
+  // armed monitor overlaps it and was armed less than HOLD cycles ago (with SLACK).
+  function bit liveness_maybe(int unsigned k, hk_axi_txn t);
+    bit [63:0] e;
+    longint unsigned now;
+    now = hk_dv_cfg::cycle();
+    e   = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
+    foreach (f_v[i])
+    if (f_v[i] && f_key[i] != k && f_start[i] <= e && t.addr <= f_end[i] &&
+        now - f_arm_c[i] < HOLD + SLACK)
+      return 1'b1;
+    // The other pair may have been cleared since (by the write that succeeded over it).
+    foreach (f_v[i])
+    if (f_rec[i] && f_key[i] != k && f_start[i] <= e && t.addr <= f_end[i] &&
+        now - f_arm_c[i] < HOLD + SLACK)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The monitor of key k was armed doubtfully (a parked read may have been marked lost).
+  function bit doubtful(int unsigned k);
+    foreach (f_v[i]) if (f_rec[i] && f_key[i] == k && f_maybe[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Cycle of the last arm of key k (0: never armed).
+  function longint unsigned armed_at(int unsigned k);
+    return f_armed_at.exists(k) ? f_armed_at[k] : 0;
+  endfunction
+
   // A forwarded write (not a failing exclusive one) clears every monitor it overlaps: t is the
   // write as it passes the monitor (the fabric request).
   function void fab_write(hk_axi_txn t);
@@ -238,6 +414,15 @@ class hk_excl_model;
   // The clear of a forwarded write whose footprint (the fabric request's) is [lo, hi]; c is the
   // cycle of the request that reported it (for the debug line).
   function void fab_clear(bit [63:0] lo, bit [63:0] hi, longint unsigned c);
+    wrec_t w;
+    w.lo = lo;
+    w.hi = hi;
+    w.c  = hk_dv_cfg::cycle();
+    f_wr_hist.push_back(w);
+    while (f_wr_hist.size() > WR_HIST) void'(f_wr_hist.pop_front());
+    for (int i = int'(f_shadow.size()) - 1; i >= 0; i--)
+    if (lo <= f_shadow[i].fin && f_shadow[i].start <= hi) f_shadow.delete(i);
+    defer_end_range(lo, hi);
     foreach (f_v[i]) begin
       if (f_v[i] && lo <= f_end[i] && f_start[i] <= hi) begin
         f_v[i] = 1'b0;

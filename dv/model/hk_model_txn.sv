@@ -93,6 +93,7 @@ class hk_model_txn;
   bit [1:0] a_rd_resp[$];  // the engine's read responses
   bit a_cmp_equal;  // AtomicCompare: the original equals the compare value
   bit a_write_due;  // the engine must write (no read error, compare not failed)
+  bit a_illegal;  // fabric atomic the engine does not take: answered SLVERR, nothing below
   hk_model_txn rmw_rd;  // fabric atomic: the engine's read and write at the subordinate
   hk_model_txn rmw_wr;
   hk_model_txn rmw_of;  // an engine request: the atomic it belongs to

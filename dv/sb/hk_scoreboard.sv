@@ -445,6 +445,72 @@ class hk_scoreboard;
     return route_q.exists(k) && route_q[k].size() > 0 && key_match(route_q[k][0], t);
   endfunction
 
+  // A fabric exclusive write still in route queue k: the monitor may fail it and answer it
+  // without forwarding it (subordinate node page, "Ordering rules of the node"), so a later
+  // write of its manager may reach the subordinate first.
+  function bit unfwd_excl(hk_model_txn r);
+    return r.is_write && r.fab_excl && !r.excl_decided;
+  endfunction
+
+  // Before subordinate request t is matched in route queue k: when the head is such an
+  // exclusive write and t is not its, the first request behind the leading exclusive writes
+  // that t belongs to (its header on a path without a converter; its bytes on a converted path,
+  // where t is a piece) moves to the head; the exclusive writes keep their order behind it.
+  function void excl_skip(int unsigned k, hk_axi_txn t, bit piece);
+    bit [63:0] lo;
+    bit [63:0] hi;
+    bit [63:0] tlo;
+    bit [63:0] thi;
+    hk_model_txn r;
+    if (!t.is_write || !route_q.exists(k) || route_q[k].size() < 2) return;
+    hk_excl_model::footprint(t.addr, t.len, t.size, t.burst, tlo, thi);
+    for (int unsigned i = 0; i < route_q[k].size(); i++) begin
+      bit mine;
+      r = route_q[k][i];
+      hk_excl_model::footprint(r.x_addr, r.x_len, r.x_size, r.x_burst, lo, hi);
+      mine = piece ? (lo <= thi && tlo <= hi) : key_match(r, t);
+      if (mine) begin
+        if (i > 0) begin
+          route_q[k].delete(i);
+          route_q[k].push_front(r);
+        end
+        return;
+      end
+      if (!unfwd_excl(r)) return;
+    end
+  endfunction
+
+  // Removes r from its route queue: 1 when it was there.
+  function bit route_remove(hk_model_txn r);
+    int unsigned k;
+    k = key_route(r.mgr, r.sub, r.is_write);
+    if (!route_q.exists(k)) return 1'b0;
+    foreach (route_q[k][i]) begin
+      if (route_q[k][i] == r) begin
+        void'(take_route(k, i));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // 1 when exclusive write r is in its route queue (no request of it reached the subordinate).
+  function bit in_route(hk_model_txn r);
+    int unsigned k;
+    k = key_route(r.mgr, r.sub, r.is_write);
+    if (!route_q.exists(k)) return 1'b0;
+    foreach (route_q[k][i]) if (route_q[k][i] == r) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Errors of the model's exclusive decisions (hk_exatom_model::errs).
+  function void exa_errs();
+    while (model.exa.errs.size() > 0) begin
+      n_chk[CHK_RESP]++;
+      err(CHK_RESP, model.exa.errs.pop_front());
+    end
+  endfunction
+
 
 
   // The manager request a subordinate request belongs to, or null; reports what is wrong.
@@ -597,6 +663,8 @@ class hk_scoreboard;
         if (bad_d < 0) bad_d = int'(b);
         n_bad_d++;
       end
+      // A forwarded exclusive write that the model fails was reported at its request; it is
+      // then expected to change no byte (one report per fault).
       if (b < t.strb.size() && b < q.strb.size() &&
           ((t.strb[b] ^ ((r.fab_excl && r.excl_decided && !r.excl_pass) ? 64'd0 : q.strb[b])) & sm)
           != '0) begin
@@ -676,8 +744,12 @@ class hk_scoreboard;
       if (msg != "") err(CHK_ORDER, $sformatf("subordinate %0d: %s", s, msg));
     end
     prst.sub_seen(s);
+    if (m < model.num_fmgr && !conv.on_path(m, s)) excl_skip(key_route(m, s, t.is_write), t, 1'b0);
+    if (m < model.num_fmgr && conv.on_path(m, s) && !conv.open_q.exists(key_route(m, s, 1'b1)))
+      excl_skip(key_route(m, s, t.is_write), t, 1'b1);
     if (conv.on_path(m, s)) begin
       conv.sub_req(s, t, m);
+      exa_errs();
       return;
     end
     r = match_sub_req(s, t, m);
@@ -720,6 +792,7 @@ class hk_scoreboard;
       model.sub_read(s, r, t, t.t_req);
       model.exa.sub_read(s, r.orphan ? null : r, t);
     end
+    exa_errs();
     sub_q[key_sub(s, t.is_write, t.id)].push_back(r);
   endfunction
 
@@ -793,6 +866,8 @@ class hk_scoreboard;
     if (prst.active && prst.skippable(r) && (t.id & model.mgr_id_mask) == r.id && rsp_is_err(r, t))
       return 1'b1;
     if (!r.to_err && r.fab_atomic) return t.is_write;  // an atomic's ID is unique
+    // A failing exclusive write, answered OKAY by the monitor.
+    if (!r.to_err && unfwd_excl(r) && in_route(r)) return t.is_write && t.bresp == 2'b00;
     if (!r.to_err && conv.on_path(r.mgr, r.sub)) return conv.rsp_matches(r, t);
     if (r.to_err || r.srsp == null) return 1'b0;
     if (t.is_write) return t.bresp == model.expected_bresp(r, r.srsp.bresp);
@@ -1028,6 +1103,13 @@ class hk_scoreboard;
       if (msg != "") err(CHK_RESP, $sformatf("%s: %s", r.where_str(), msg));
       return;
     end
+    // A fabric exclusive write of which nothing reached the subordinate: failed by the monitor.
+    if (unfwd_excl(r) && route_remove(r)) begin
+      n_chk[CHK_RESP]++;
+      msg = model.exa.excl_unforwarded(r, t);
+      if (msg != "") err(CHK_RESP, $sformatf("%s: %s", r.where_str(), msg));
+      return;
+    end
     if (conv.on_path(r.mgr, r.sub)) begin
       conv.check_rsp(r, t);
       return;
@@ -1192,6 +1274,15 @@ class hk_scoreboard;
     int unsigned c;
     final_done = 1'b1;
     drain();
+    begin
+      string xm[$];
+      exa_errs();
+      model.exa.final_errors(xm);
+      foreach (xm[i]) begin
+        n_chk[CHK_RESP]++;
+        err(CHK_RESP, xm[i]);
+      end
+    end
     conv.final_check();
     fwsb.final_check();
     foreach (model.mem[s]) model.mem[s].settle_all(settled);
