@@ -888,6 +888,7 @@ module hk_tb_top;
     for (int k = 0; k < NS; k++) begin
       hk_dv_cfg::sub_native_excl[k]   = HK_SUB_NATIVE_EXCL[k];
       hk_dv_cfg::sub_native_atomic[k] = HK_SUB_NATIVE_ATOMIC[k];
+      hk_dv_cfg::sub_excl_none[k]     = HK_SUB_EXCL_NONE[k];
     end
   endfunction
 
