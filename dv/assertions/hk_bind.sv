@@ -617,6 +617,56 @@ bind hk_axi_cdc hk_axi_cdc_chk #(
     .PORT_SIDE(PORT_SIDE)
 ) u_hk_axi_cdc_chk (.*);
 
+// In-flight tracker of the subordinate node: full flags, capacity, allocation into the lowest
+// free entry, retirement of the oldest entry of an ID, free pulses, query vectors.
+`include "dv/assertions/hk_sub_track_chk.sv"
+
+bind hk_sub_track hk_sub_track_chk #(
+    .FID_W (FID_W),
+    .ADDR_W(ADDR_W),
+    .TRK_RD(TRK_RD),
+    .TRK_WR(TRK_WR),
+    .TAG_W (TAG_W),
+    .NUM_Q (NUM_Q)
+) u_hk_sub_track_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ar_valid_i(ar_hs_i),
+    .ar_ready_i(1'b1),
+    .ar_id_i   (ar_fid_i),
+    .ar_addr_i (ar_addr_i),
+    .ar_len_i  (ar_len_i),
+    .ar_size_i (ar_size_i),
+    .ar_burst_i(ar_burst_i),
+    .aw_valid_i(aw_hs_i),
+    .aw_ready_i(1'b1),
+    .aw_id_i   (aw_fid_i),
+    .aw_addr_i (aw_addr_i),
+    .aw_len_i  (aw_len_i),
+    .aw_size_i (aw_size_i),
+    .aw_burst_i(aw_burst_i),
+    .r_valid_i (r_hs_i),
+    .r_ready_i (1'b1),
+    .r_id_i    (r_id_i),
+    .r_last_i  (r_last_i),
+    .b_valid_i (b_hs_i),
+    .b_ready_i (1'b1),
+    .b_id_i    (b_id_i),
+    .rd_full_o (rd_full_o),
+    .wr_full_o (wr_full_o),
+    .rd_free_o (rd_free_o),
+    .wr_free_o (wr_free_o),
+    .q_addr_i  (q_addr_i),
+    .q_len_i   (q_len_i),
+    .q_size_i  (q_size_i),
+    .q_burst_i (q_burst_i),
+    .q_fid_i   (q_fid_i),
+    .q_rd_ovl_o(q_rd_ovl_o),
+    .q_wr_ovl_o(q_wr_ovl_o),
+    .q_rd_fid_o(q_rd_fid_o),
+    .q_wr_fid_o(q_wr_fid_o)
+);
+
 // Exclusive monitor and atomic engine (subordinate side): streams, lock and atop towards the
 // subordinate, one B per AW, R beat counts, response substitutions, hazard lock.
 `include "dv/assertions/hk_excl_mon_chk.sv"
