@@ -1,22 +1,24 @@
 // Hickory-AXI checker: hk_excl_mon (exclusive monitor), bound to every instance; ports only.
-// Written from the exclusive monitor's unit page ("Observable properties") and the AMBA AXI
-// protocol specification, "Exclusive accesses":
+// Written from the exclusive monitor's unit page ("Function", "Exclusive read", "Exclusive
+// write", "Observable properties") and the AMBA AXI protocol specification, "Exclusive
+// accesses":
 //   - the handshake rules on all ten streams (hk_stream_chk; the unit's outputs are quiet in
 //     reset);
 //   - no request leaves towards the subordinate with AxLOCK = 1 (the exclusive is resolved here);
-//   - every m_ request equals its s_ request apart from the lock bit, in the same order per
-//     channel; every m_ W beat equals its s_ beat, except that the strobes of an exclusive
-//     write may be cleared to 0 (a failing exclusive write), on all its beats or none;
-//   - B and R pass unchanged and in order, except that OKAY may become EXOKAY and EXOKAY OKAY
-//     on an exclusive write's B, and OKAY may become EXOKAY on an exclusive read's R beats;
-//     SLVERR and DECERR are never changed; no other response is changed;
-//   - one B per AW on each side: a B's ID has an AW of that ID without B;
-//   - R beat counts on each side: the beats of a burst are its AR's ARLEN + 1, RLAST on the
-//     last, and an R beat's ID has an outstanding AR or, where the subordinate has native
-//     atomics, an outstanding AtomicLoad, AtomicSwap or AtomicCompare AW of that ID (AMBA AXI
-//     protocol specification, "Atomic transactions": as many R beats as W beats, half as many
-//     for an AtomicCompare of more than one beat); such an atomic is never exclusive;
-//   - at most one exclusive read and one exclusive write in flight below the unit.
+//   - every m_aw equals an s_aw (lock aside), in s_aw order, except that an exclusive write may
+//     be left out (a failing one is not forwarded); a normal write is never left out;
+//   - every m_ar equals the oldest s_ar of its fabric ID not yet forwarded (lock aside): parked
+//     exclusive reads let later reads of other IDs pass;
+//   - every m_w beat equals its s_w beat, in order, with the bursts of the writes left out
+//     dropped whole;
+//   - one B per AW on each side, in per-ID order of the s_aw: a forwarded write's B is the one
+//     from below (an exclusive write's OKAY becomes EXOKAY, every other code unchanged; a normal
+//     write's unchanged); a write that was not forwarded is exclusive and gets OKAY, after its
+//     WLAST was taken on s_w;
+//   - R passes unchanged and in order except that OKAY may become EXOKAY on an exclusive read's
+//     beats; R beat counts with RLAST on each side; an R beat's ID has an outstanding AR or,
+//     where the subordinate has native atomics, an AtomicLoad, AtomicSwap or AtomicCompare AW
+//     (AMBA AXI protocol specification, "Atomic transactions").
 // Model state is reset at a rising edge that samples rst_ni low.
 
 `ifndef HK_EXCL_MON_CHK_SV
@@ -200,30 +202,31 @@ module hk_excl_mon_chk #(
   else $error("%m: AR towards the subordinate with AxLOCK = 1 (ID 0x%0h)", m_ar_id_o);
 
   // ------------------------------------------------------------------------------------------
-  // Transaction tracking: FIFOs in order per channel; per-ID counts.
+  // Transaction tracking. Every s_aw gets a sequence number; its fate (forwarded, left out) is
+  // learned from m_aw, from m_w or from its B, whichever shows it first.
   // ------------------------------------------------------------------------------------------
   typedef logic [FID_W+AX_W-1:0] ax_t;
-  ax_t aw_q[$];  // s_aw accepted, not yet on m_aw
+  localparam logic [1:0] ST_OPEN = 2'd0;
+  localparam logic [1:0] ST_FWD = 2'd1;
+  localparam logic [1:0] ST_DROP = 2'd2;
+  longint unsigned aw_seq;
+  ax_t aw_pay[longint unsigned];  // s_aw payload by sequence number
+  logic [1:0] aw_st[longint unsigned];
+  logic aw_wlast_in[longint unsigned];  // its WLAST was taken on s_w
+  longint unsigned aw_q[$];  // not yet resolved on m_aw, in s_aw order
+  longint unsigned aw_w_q[$];  // W order: the AW of each W burst, in s_aw order
+  longint unsigned s_w_burst;  // index into aw_w_q of the burst s_w is on
+  logic [W_W-1:0] w_q[$];  // s_w beats not yet on m_w or dropped, in order
+  longint unsigned s_wq[int unsigned][$];  // per ID: s_aw sequence numbers without s_b
+  longint unsigned m_bq[int unsigned][$];  // per ID: forwarded writes without B from below
+  logic [1:0] below_b[longint unsigned];  // B from below, by sequence number
   ax_t ar_q[$];
-  logic [W_W-1:0] w_q[$];  // s_w accepted, not yet on m_w
-  logic wlock_q[$];  // lock bit of each AW accepted, in order, until its WLAST on m_w
-  logic [FID_W+1:0] b_q[$];  // {id, resp} of m_b accepted, not yet on s_b
   logic [FID_W+R_W-1:0] r_q[$];
-  logic blk_q[$];  // exclusive flag of the write whose B is in b_q (from the m side)
-  int unsigned s_wr_open[int unsigned];  // AWs without B, per ID, s side
-  int unsigned m_wr_open[int unsigned];
   int unsigned s_rd_beats[int unsigned][$];  // beats owed per outstanding AR, per ID
   int unsigned m_rd_beats[int unsigned][$];
   logic s_rd_excl[int unsigned][$];  // the AR was exclusive (s side)
-  logic m_b_excl[int unsigned][$];  // the AW was exclusive, per ID, below the unit
   int unsigned m_r_got[int unsigned];
   int unsigned s_r_got[int unsigned];
-  int unsigned n_excl_rd_below;
-  int unsigned n_excl_wr_below;
-  logic w_cleared;  // the m_w burst in progress had a beat with its strobes cleared
-  logic w_kept;  // ... and a beat with its (non-zero) strobes kept
-  logic w_first;  // the next m_w beat starts a burst
-  logic m_rd_excl[int unsigned][$];
 
   function automatic int unsigned beats_of(input ax_t p);
     return int'(p[LEN_LSB+:8]) + 1;
@@ -233,15 +236,39 @@ module hk_excl_mon_chk #(
     return p[LOCK_LSB];
   endfunction
 
-  // R beats an AW owes on its own ID: 0 unless AWATOP[5] (AtomicLoad, AtomicSwap,
-  // AtomicCompare); an AtomicCompare of more than one beat returns half its W beats.
+  function automatic ax_t unlocked(input ax_t p);
+    ax_t q;
+    q = p;
+    q[LOCK_LSB] = 1'b0;
+    return q;
+  endfunction
+
+  // R beats an AW owes on its own ID: the R-beat rule (atomic engine page, "Responses,
+  // exactly"): AtomicLoad, AtomicSwap AWLEN + 1, AtomicCompare max(1, (AWLEN + 1) / 2).
   function automatic int unsigned atomic_r_beats_of(input ax_t p);
     logic [5:0] atop;
     atop = p[ATOP_LSB+:6];
     if (!atop[5]) return 0;
-    if (atop == ATOP_COMPARE && p[LEN_LSB+:8] != 8'd0) return beats_of(p) / 2;
+    if (atop == ATOP_COMPARE) return (beats_of(p) / 2 > 1) ? beats_of(p) / 2 : 1;
     return beats_of(p);
   endfunction
+
+  // A write that was left out: it must be exclusive.
+  task automatic drop(input longint unsigned q, input string why);
+    a_drop_only_exclusive :
+    assert (lock_of(aw_pay[q]))
+    else
+      $error(
+          "%m: a normal write (ID 0x%0h) was not forwarded (%s)", aw_pay[q][FID_W+AX_W-1:AX_W], why
+      );
+    aw_st[q] = ST_DROP;
+    foreach (aw_q[i]) begin
+      if (aw_q[i] == q) begin
+        aw_q.delete(i);
+        break;
+      end
+    end
+  endtask
 
   // The models are updated in place (blocking), step by step in channel order.
   /* verilator lint_off BLKSEQ */
@@ -249,36 +276,40 @@ module hk_excl_mon_chk #(
     ax_t exp;
     ax_t got;
     int unsigned id;
-    logic [W_W-1:0] sw;
+    longint unsigned q;
+    logic matched;
     if (!rst_ni) begin
+      aw_seq = 0;
+      aw_pay.delete();
+      aw_st.delete();
+      aw_wlast_in.delete();
       aw_q.delete();
-      ar_q.delete();
+      aw_w_q.delete();
+      s_w_burst = 0;
       w_q.delete();
-      wlock_q.delete();
-      b_q.delete();
+      s_wq.delete();
+      m_bq.delete();
+      below_b.delete();
+      ar_q.delete();
       r_q.delete();
-      s_wr_open.delete();
-      m_wr_open.delete();
       s_rd_beats.delete();
       m_rd_beats.delete();
       s_rd_excl.delete();
-      m_b_excl.delete();
-      m_rd_excl.delete();
       m_r_got.delete();
       s_r_got.delete();
-      n_excl_rd_below = 0;
-      n_excl_wr_below = 0;
-      w_cleared = 1'b0;
-      w_kept = 1'b0;
-      w_first = 1'b1;
     end else begin
       // Requests in.
       if (s_aw_valid_i && s_aw_ready_o) begin
-        aw_q.push_back({s_aw_id_i, s_aw_payload_i});
-        // W bursts follow the AW order; a W beat may leave before its AW does (AXI).
-        wlock_q.push_back(s_aw_payload_i[LOCK_LSB]);
+        q = aw_seq++;
+        aw_pay[q] = {s_aw_id_i, s_aw_payload_i};
+        aw_st[q] = ST_OPEN;
+        aw_wlast_in[q] = 1'b0;
+        aw_q.push_back(q);
+        aw_w_q.push_back(q);
+        // Its W burst may have come first (AXI lets W precede AW).
+        if (s_w_burst >= 64'(aw_w_q.size())) aw_wlast_in[q] = 1'b1;
         id = int'(s_aw_id_i);
-        s_wr_open[id] = s_wr_open.exists(id) ? s_wr_open[id] + 1 : 1;
+        s_wq[id].push_back(q);
         if (atomic_r_beats_of({s_aw_id_i, s_aw_payload_i}) != 0) begin
           s_rd_beats[id].push_back(atomic_r_beats_of({s_aw_id_i, s_aw_payload_i}));
           s_rd_excl[id].push_back(1'b0);
@@ -290,92 +321,102 @@ module hk_excl_mon_chk #(
         s_rd_beats[id].push_back(beats_of({s_ar_id_i, s_ar_payload_i}));
         s_rd_excl[id].push_back(s_ar_payload_i[LOCK_LSB]);
       end
-      if (s_w_valid_i && s_w_ready_o) w_q.push_back(s_w_payload_i);
-      // Requests out: the oldest request of the channel, lock cleared.
+      if (s_w_valid_i && s_w_ready_o) begin
+        w_q.push_back(s_w_payload_i);
+        // W bursts follow the s_aw order; a beat may come before its AW (AXI).
+        if (s_w_payload_i[WLAST_LSB]) begin
+          if (s_w_burst < 64'(aw_w_q.size())) aw_wlast_in[aw_w_q[s_w_burst]] = 1'b1;
+          s_w_burst++;
+        end
+      end
+      // Requests out.
       if (m_aw_valid_o && m_aw_ready_i) begin
         got = {m_aw_id_o, m_aw_payload_o};
-        a_aw_has_source :
-        assert (aw_q.size() > 0)
-        else $error("%m: AW on m_aw with no AW accepted on s_aw");
-        if (aw_q.size() > 0) begin
-          exp = aw_q.pop_front();
-          m_b_excl[int'(m_aw_id_o)].push_back(lock_of(exp));
-          if (lock_of(exp)) n_excl_wr_below++;
-          exp[LOCK_LSB] = 1'b0;
-          a_aw_unchanged :
-          assert (got == exp)
-          else $error("%m: m_aw 0x%0h differs from its s_aw 0x%0h (lock aside)", got, exp);
-          id = int'(m_aw_id_o);
-          m_wr_open[id] = m_wr_open.exists(id) ? m_wr_open[id] + 1 : 1;
-          if (atomic_r_beats_of(exp) != 0) begin
-            m_rd_beats[id].push_back(atomic_r_beats_of(exp));
-            m_rd_excl[id].push_back(1'b0);
+        matched = 1'b0;
+        // The oldest unresolved s_aw, or exclusive writes left out before it.
+        while (aw_q.size() > 0 && !matched) begin
+          q = aw_q[0];
+          if (unlocked(aw_pay[q]) == got) begin
+            matched = 1'b1;
+            void'(aw_q.pop_front());
+            aw_st[q] = ST_FWD;
+            id = int'(m_aw_id_o);
+            m_bq[id].push_back(q);
+            if (atomic_r_beats_of(aw_pay[q]) != 0)
+              m_rd_beats[id].push_back(atomic_r_beats_of(aw_pay[q]));
+          end else begin
+            drop(q, "a later write was forwarded first");
           end
         end
+        a_aw_has_source :
+        assert (matched)
+        else $error("%m: m_aw 0x%0h equals no s_aw waiting in order (lock aside)", got);
       end
       if (m_ar_valid_o && m_ar_ready_i) begin
         got = {m_ar_id_o, m_ar_payload_o};
-        a_ar_has_source :
-        assert (ar_q.size() > 0)
-        else $error("%m: AR on m_ar with no AR accepted on s_ar");
-        if (ar_q.size() > 0) begin
-          exp = ar_q.pop_front();
-          id  = int'(m_ar_id_o);
-          m_rd_beats[id].push_back(beats_of(exp));
-          m_rd_excl[id].push_back(lock_of(exp));
-          if (lock_of(exp)) n_excl_rd_below++;
-          exp[LOCK_LSB] = 1'b0;
-          a_ar_unchanged :
-          assert (got == exp)
-          else $error("%m: m_ar 0x%0h differs from its s_ar 0x%0h (lock aside)", got, exp);
+        matched = 1'b0;
+        foreach (ar_q[i]) begin
+          if (!matched && ar_q[i][FID_W+AX_W-1:AX_W] == m_ar_id_o) begin
+            exp = ar_q[i];
+            ar_q.delete(i);
+            matched = 1'b1;
+            id = int'(m_ar_id_o);
+            m_rd_beats[id].push_back(beats_of(exp));
+            a_ar_unchanged :
+            assert (got == unlocked(exp))
+            else
+              $error(
+                  "%m: m_ar 0x%0h differs from the oldest s_ar of its ID 0x%0h (lock aside)",
+                  got,
+                  exp
+              );
+          end
         end
+        a_ar_has_source :
+        assert (matched)
+        else $error("%m: AR on m_ar with no AR of its ID 0x%0h accepted on s_ar", m_ar_id_o);
       end
       if (m_w_valid_o && m_w_ready_i) begin
-        a_w_has_source :
-        assert (w_q.size() > 0 && wlock_q.size() > 0)
-        else $error("%m: W beat on m_w with no W beat accepted or no AW accepted for it");
-        if (w_q.size() > 0 && wlock_q.size() > 0) begin
-          sw = w_q.pop_front();
-          if (w_first) begin
-            w_cleared = 1'b0;
-            w_kept = 1'b0;
-          end
-          if (m_w_payload_o[STRB_LSB+:DATA_W/8] == '0 && sw[STRB_LSB+:DATA_W/8] != '0) begin
-            a_w_zero_only_exclusive :
-            assert (wlock_q[0])
-            else $error("%m: strobes cleared on a W beat of a write that is not exclusive");
-            a_w_zero_data_unchanged :
-            assert (m_w_payload_o[STRB_LSB-1:0] == sw[STRB_LSB-1:0] &&
-                    m_w_payload_o[WLAST_LSB] == sw[WLAST_LSB])
-            else $error("%m: data or WLAST of a W beat changed");
-            w_cleared = 1'b1;
+        matched = 1'b0;
+        while (!matched && aw_w_q.size() > 0 && w_q.size() > 0) begin
+          q = aw_w_q[0];
+          // A burst of a write left out (or an exclusive one whose first beat is not this one)
+          // is dropped whole.
+          if (aw_st[q] == ST_DROP || (aw_st[q] == ST_OPEN && lock_of(
+                  aw_pay[q]
+              ) && w_q[0] != m_w_payload_o)) begin
+            if (aw_st[q] != ST_DROP) drop(q, "its W beats did not pass");
+            while (w_q.size() > 0 && !w_q[0][WLAST_LSB]) void'(w_q.pop_front());
+            a_w_drop_whole :
+            assert (w_q.size() > 0)
+            else $error("%m: m_w beat while the W beats of a write left out are not all taken");
+            if (w_q.size() > 0) void'(w_q.pop_front());
+            void'(aw_w_q.pop_front());
+            if (s_w_burst > 0) s_w_burst--;
           end else begin
+            matched = 1'b1;
             a_w_unchanged :
-            assert (m_w_payload_o == sw)
-            else $error("%m: m_w beat 0x%0h differs from its s_w beat 0x%0h", m_w_payload_o, sw);
-            if (sw[STRB_LSB+:DATA_W/8] != '0) w_kept = 1'b1;
+            assert (m_w_payload_o == w_q[0])
+            else
+              $error("%m: m_w beat 0x%0h differs from its s_w beat 0x%0h", m_w_payload_o, w_q[0]);
+            if (w_q[0][WLAST_LSB]) begin
+              void'(aw_w_q.pop_front());
+              if (s_w_burst > 0) s_w_burst--;
+            end
+            void'(w_q.pop_front());
           end
-          a_w_not_partly_cleared :
-          assert (!(w_cleared && w_kept))
-          else $error("%m: strobes of an exclusive write cleared on part of its beats only");
-          w_first = m_w_payload_o[WLAST_LSB];
-          if (m_w_payload_o[WLAST_LSB]) void'(wlock_q.pop_front());
         end
+        a_w_has_source :
+        assert (matched)
+        else $error("%m: W beat on m_w with no W beat accepted or no AW accepted for it");
       end
       // Responses in from below.
       if (m_b_valid_i && m_b_ready_o) begin
         id = int'(m_b_id_i);
         a_m_b_has_aw :
-        assert (m_wr_open.exists(id) && m_wr_open[id] > 0)
+        assert (m_bq.exists(id) && m_bq[id].size() > 0)
         else $error("%m: B from below with ID 0x%0h and no AW of that ID without B", m_b_id_i);
-        if (m_wr_open.exists(id) && m_wr_open[id] > 0) begin
-          m_wr_open[id]--;
-          blk_q.push_back(m_b_excl[id].pop_front());
-          if (blk_q[$]) n_excl_wr_below--;
-        end else begin
-          blk_q.push_back(1'b0);
-        end
-        b_q.push_back({m_b_id_i, m_b_resp_i});
+        if (m_bq.exists(id) && m_bq[id].size() > 0) below_b[m_bq[id].pop_front()] = m_b_resp_i;
       end
       if (m_r_valid_i && m_r_ready_o) begin
         id = int'(m_r_id_i);
@@ -397,44 +438,58 @@ module hk_excl_mon_chk #(
             );
           if (m_r_payload_i[RLAST_LSB] || m_r_got[id] == m_rd_beats[id][0]) begin
             void'(m_rd_beats[id].pop_front());
-            if (m_rd_excl[id].pop_front()) n_excl_rd_below--;
             m_r_got[id] = 0;
           end
         end
       end
-      // Responses out, in order, with the permitted substitutions.
+      // Responses out: per ID in s_aw order.
       if (s_b_valid_o && s_b_ready_i) begin
         id = int'(s_b_id_o);
         a_s_b_has_aw :
-        assert (s_wr_open.exists(id) && s_wr_open[id] > 0)
+        assert (s_wq.exists(id) && s_wq[id].size() > 0)
         else $error("%m: B with ID 0x%0h and no AW of that ID without B (one B per AW)", s_b_id_o);
-        if (s_wr_open.exists(id) && s_wr_open[id] > 0) s_wr_open[id]--;
-        a_b_has_source :
-        assert (b_q.size() > 0)
-        else $error("%m: B on s_b with no B from below");
-        if (b_q.size() > 0) begin
-          logic [FID_W+1:0] bb;
-          logic ex;
-          bb = b_q.pop_front();
-          ex = blk_q.pop_front();
-          a_b_id_unchanged :
-          assert (s_b_id_o == bb[FID_W+1:2])
-          else $error("%m: B ID 0x%0h, from below 0x%0h", s_b_id_o, bb[FID_W+1:2]);
-          a_b_resp_rule :
-          assert (s_b_resp_o == bb[1:0] || (ex && !bb[1] && !s_b_resp_o[1]))
-          else
-            $error(
-                "%s",
-                $sformatf(
-                    {
-                      "%m: B resp %0d, from below %0d (exclusive %0d): only OKAY/EXOKAY of an",
-                      " exclusive write may change"
-                    },
+        if (s_wq.exists(id) && s_wq[id].size() > 0) begin
+          q = s_wq[id].pop_front();
+          if (aw_st[q] == ST_FWD) begin
+            a_b_has_source :
+            assert (below_b.exists(q))
+            else $error("%m: B (ID 0x%0h) of a forwarded write before its B from below", s_b_id_o);
+            if (below_b.exists(q)) begin
+              a_b_resp_rule :
+              assert (s_b_resp_o == ((lock_of(
+                  aw_pay[q]
+              ) && below_b[q] == OKAY) ? EXOKAY : below_b[q]))
+              else
+                $error(
+                    "%m: B resp %0d (ID 0x%0h, exclusive %0d), from below %0d",
                     s_b_resp_o,
-                    bb[1:0],
-                    ex
-                )
-            );
+                    s_b_id_o,
+                    lock_of(
+                        aw_pay[q]
+                    ),
+                    below_b[q]
+                );
+              below_b.delete(q);
+            end
+          end else begin
+            // Not forwarded: a failing exclusive write answered by the unit.
+            if (aw_st[q] != ST_DROP) drop(q, "answered without a request below");
+            a_b_local_okay :
+            assert (s_b_resp_o == OKAY)
+            else
+              $error(
+                  "%m: B resp %0d of a failing exclusive write (ID 0x%0h), expected OKAY",
+                  s_b_resp_o,
+                  s_b_id_o
+              );
+            a_b_local_after_wlast :
+            assert (aw_wlast_in[q])
+            else
+              $error(
+                  "%m: B of a failing exclusive write (ID 0x%0h) before its WLAST was taken",
+                  s_b_id_o
+              );
+          end
         end
       end
       if (s_r_valid_o && s_r_ready_i) begin
@@ -476,12 +531,6 @@ module hk_excl_mon_chk #(
           end
         end
       end
-      a_one_excl_read_below :
-      assert (n_excl_rd_below <= 1)
-      else $error("%m: %0d exclusive reads in flight below the unit", n_excl_rd_below);
-      a_one_excl_write_below :
-      assert (n_excl_wr_below <= 1)
-      else $error("%m: %0d exclusive writes in flight below the unit", n_excl_wr_below);
     end
   end
 
