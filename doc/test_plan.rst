@@ -416,17 +416,19 @@ excl_monitor_replace
 
 excl_split_race
   Purpose: the requirements' directed corner case "an exclusive store racing a normal write
-  that a downsizer has split". Stimulus: 40 rounds: manager 0 reads 8 bytes at X exclusively on
-  bringup-min's subordinate 2 (32-bit port behind a downsizer) or smartnic-main's first
-  subordinate without native exclusives; then manager 1 (bringup-min) or manager 6 (the 512-bit
-  port downsized to the fabric, smartnic-main) writes two full beats whose second half covers X
-  (a later piece after the split), and manager 0 sends the exclusive write, in a random order
-  with 0 to 24 cycles between them; a read-back of X follows. Every eighth round the wide write
-  ends just before X. Checks: the outcome (EXOKAY and performed, or OKAY and not performed)
-  against the model, which follows the order at the subordinate port (the monitor forwards an
-  exclusive write only when no write is in flight below it); the non-overlapping rounds must
-  succeed; the read-back against the memory image. Prints how many exclusive writes succeeded
-  and failed. Does not check: which outcome a given delay gives (arbitration).
+  that a downsizer has split", with the write really split. Stimulus: 40 rounds on the first
+  subordinate with the crossbar's exclusive monitor behind a narrower port (bringup-min:
+  subordinate 2, 32 bits against the 64-bit fabric; its port's downsizer splits a burst of more
+  than 256 narrow beats into pieces): manager 0 reads 8 bytes at X exclusively (X in the last
+  quarter of a burst of 512 narrow beats, within one 4 KB page); a second manager at the fabric
+  width writes the burst and manager 0 sends the exclusive write, in a random order with 0 to
+  700 cycles between them; a read-back of X follows. Every eighth round the burst ends one byte
+  before X. Checks: the scoreboard's converter pieces show the burst as two pieces or more at
+  the subordinate; the outcome and the data against the model (a failing exclusive write is
+  answered by the monitor and never reaches the subordinate); the control rounds succeed; the
+  test fails unless both outcomes are seen: a failed exclusive write with a piece of the burst
+  at the subordinate after the exclusive read and before the write's answer, and a successful
+  one with the burst racing it. Does not check: which outcome a given delay gives (arbitration).
 
 atomic_read_overlap
   Purpose: the requirements' directed corner case "an atomic overlapping an in-flight read to
@@ -449,6 +451,59 @@ atomic_error
   SLVERR, R OKAY with the original value, the write performed; memory against the model. Does
   not check: DECERR from the subordinate, illegal atomics (the engine's SLVERR without a
   request), a partial error on one of two read beats.
+
+atomic_overlap_read
+  Purpose: the corner case "an atomic overlapping an in-flight read to the same bytes" with the
+  read older, at a slow subordinate. Stimulus: 32 rounds on a subordinate whose atomics the
+  engine executes, reads answered after 60 to 120 cycles: a pattern written into a 4-beat block;
+  a 4-beat read of the block; once its AR is at the subordinate, an atomic of a random kind and
+  size inside the block (AtomicCompare matching the pattern in even rounds); a read-back.
+  Checks: the read returns the pattern (the pre-atomic data) and the atomic's original value is
+  the pattern, both against what the test wrote; result, lock and memory against the model.
+
+lock_edges
+  Purpose: the first and the last byte of an atomic's lock and of a monitor's range, and one
+  byte outside each. Stimulus: 16 atomic rounds (reads answered after 150 to 200 cycles, so
+  that the lock lasts) with a one-byte write of the other manager to the container's first
+  byte, last byte, the byte before or the byte after, while the engine's read is at the
+  subordinate; 16 monitor rounds: an exclusive read of 2, 4 or 8 bytes, a one-byte write to its
+  first byte, last byte, the byte before or after, the exclusive write. Checks: the writes on
+  the lock's edges are held (the model's hazard-lock check); a write one byte outside completes
+  while the atomic is in flight; the exclusive write fails (OKAY) after a write on the monitor's
+  first or last byte and succeeds (EXOKAY) after one outside.
+
+excl_slverr
+  Purpose: error responses around exclusives at a subordinate with the crossbar's monitor.
+  Stimulus: 24 rounds, in turn: a passing exclusive write answered SLVERR by the subordinate; a
+  failing exclusive write (its monitor cleared by another manager's write) while every write is
+  answered SLVERR; an exclusive read answered SLVERR, then its exclusive write; a plain pair.
+  Checks: B SLVERR (passed unchanged, the write performed), OKAY (answered by the monitor, never
+  at the subordinate), OKAY (the read armed nothing), EXOKAY; memory against the model.
+
+excl_spin_fair
+  Purpose: the exclusive monitor's liveness rule. Stimulus: k = min(managers, monitors) managers
+  spin on one 8-byte word (exclusive read, exclusive write of the value plus one) until each has
+  12 successes; reads answered within 40 cycles (within the monitor's HOLD). Checks: no manager
+  fails more than k times in a row (the monitor page's bound for k spinners); every manager
+  succeeds; the word ends at its start value plus the number of successes.
+
+exatom_pairs
+  Purpose: random exclusives and atomics with more {manager, ID} pairs than monitors. Stimulus:
+  every manager runs two or more exclusive pairs (more pairs than monitors) that increment random
+  words of four (two per 64-byte line), 6 times each, retrying until they succeed, and one
+  process of AtomicStore / AtomicLoad ADD of random amounts on the same words. Checks: some
+  exclusive write succeeds at least every 2,048 cycles (2 x (PROT + HOLD): replacement
+  protection rules out a livelock by replacement) and every pair reaches its count; each word
+  ends at its start value plus the increments and the atomics' operands; every response and
+  the atomics' original values against the model.
+
+atomic_illegal
+  Purpose: atomics the engine does not take. Stimulus: 12 rounds on a subordinate whose atomics
+  the engine executes, from a manager at the fabric width: an AtomicCompare of 16 or 32 bytes in
+  4-byte beats (AWSIZE narrower than the fabric beat), or one of 16 bytes at an address aligned
+  to 8 but not 16 sent as INCR; then a legal AtomicCompare on the same bytes and a read-back.
+  Checks: B SLVERR and max(1, (AWLEN + 1) / 2) R beats of zero data with SLVERR, nothing of the
+  atomic at the subordinate (model); the legal compare succeeds; memory against the model.
 
 Arbitration tests
 ~~~~~~~~~~~~~~~~~
@@ -1168,12 +1223,25 @@ unit pages of the exclusive monitor and the atomic engine:
 
 * exclusives at a subordinate without native exclusives: the crossbar monitor's slots
   (HK_EXCL_MONITORS per subordinate, keyed by {manager, manager ID}; arm at the read's AR at
-  the subordinate port: the key's own valid monitor, else the lowest free one, else round
-  robin; an error on the read's R beats disarms; every forwarded write clears the monitors its
-  footprint overlaps, a failing exclusive write none). Checks: the request reaches the
-  subordinate with AxLOCK = 0; an armed read's OKAY becomes EXOKAY; an exclusive write passes
-  (W unchanged, EXOKAY for OKAY) exactly when the model's slot is valid with its address and
-  size, otherwise it reaches the subordinate with every strobe 0 and gets OKAY (errors pass);
+  the subordinate port: the monitor whose record holds the key, else the lowest unarmed one
+  without a record, else the lowest unarmed one, else the first at or after the replacement
+  pointer armed PROT cycles ago or more; an error on the read's R beats disarms; every
+  forwarded write clears the monitors its footprint overlaps). Checks: the request reaches the
+  subordinate with AxLOCK = 0; an armed read's OKAY becomes EXOKAY; an exclusive write that
+  reaches the subordinate must pass in the model (W unchanged, EXOKAY for OKAY, errors
+  unchanged), unless its monitor was replaced after its AW at the manager (the port cannot
+  order the two); a failing exclusive write never reaches the subordinate and gets OKAY after
+  its WLAST; a failure while the model's monitor holds is accepted when the liveness rule or a
+  parked read's loss can explain it, else it waits for a clear, replacement or read error of
+  that monitor, and one still waiting at the end is an error;
+* exclusives at a subordinate without exclusive support (``HK_SUB_EXCL_NONE``): no monitor;
+  the access reaches the subordinate with AxLOCK = 0, is performed and gets the subordinate's
+  OKAY;
+* atomics the engine does not take (its legality table, shape rules where the manager port is
+  at the fabric width): B SLVERR, ``max(1, (AWLEN + 1) / 2)`` R beats for AtomicCompare and
+  ``AWLEN + 1`` for AtomicLoad, AtomicSwap and the reserved codes, zero data with SLVERR,
+  nothing at the subordinate; the R beat count of every atomic that returns data follows the
+  same rule;
 * exclusives at a subordinate with native exclusives: the subordinate agent's own monitor (one
   per AXI ID at the port, set at the AR, checked at the AW, cleared by any performed write at
   its AW) is predicted independently from the subordinate port; its answer, the memory effect
@@ -1190,13 +1258,15 @@ unit pages of the exclusive monitor and the atomic engine:
   the engine's read and the end of its write (hazard lock);
 * on converted paths the pieces are matched by the converted-path checks; the native monitor
   takes each piece, the crossbar monitor's model each matched piece (clears held until the next
-  decision so that they apply in the subordinate's order), and a failed exclusive write must
-  write no byte.
+  decision so that they apply in the subordinate's order).
 
 Not checked by the model: the engine's drain of older traffic (the checker below does it on
 the unit's ports), an exclusive split by a converter into several pieces beyond "arms and
 passes nothing", the R data of a native atomic on a converted path (its bytes become unknown
-to the memory image), and the atomic engine's behaviour for illegal atomics (never sent).
+to the memory image), the liveness rule's failure levels (a failure it can explain is
+accepted; excl_spin_fair checks its bound), and the order of an exclusive read and a write
+that reach the subordinate port in an order other than the monitor's (the exclusive tests keep
+every READY of their subordinate high, so that the port shows the node's order).
 
 Bound checkers
 --------------

@@ -1,14 +1,24 @@
-// Hickory-AXI test registry of the directed corner tests of the address map and the W order:
+// Hickory-AXI test registry of the directed corner tests of the address map, the W order and
+// the subordinate node's exclusives and atomics:
 // maps a +HK_TEST name to its test class (consulted by hk_test_registry for the names it does
 // not know, after the arbitration tests' registry).
 class hk_test_corner_registry;
   static function string names();
-    return "addr_map w_order_full";
+    return {
+      "addr_map w_order_full atomic_overlap_read lock_edges excl_slverr excl_spin_fair",
+      " exatom_pairs atomic_illegal"
+    };
   endfunction
 
   static function hk_test_base create(string name);
     hk_test_addr_map t_map;
     hk_test_w_order_full t_wfull;
+    hk_test_atomic_overlap_read t_aor;
+    hk_test_lock_edges t_le;
+    hk_test_excl_slverr t_esl;
+    hk_test_excl_spin_fair t_esf;
+    hk_test_exatom_pairs t_eap;
+    hk_test_atomic_illegal t_ail;
     case (name)
       "addr_map": begin
         t_map = new();
@@ -17,6 +27,30 @@ class hk_test_corner_registry;
       "w_order_full": begin
         t_wfull = new();
         return t_wfull;
+      end
+      "atomic_overlap_read": begin
+        t_aor = new();
+        return t_aor;
+      end
+      "lock_edges": begin
+        t_le = new();
+        return t_le;
+      end
+      "excl_slverr": begin
+        t_esl = new();
+        return t_esl;
+      end
+      "excl_spin_fair": begin
+        t_esf = new();
+        return t_esf;
+      end
+      "exatom_pairs": begin
+        t_eap = new();
+        return t_eap;
+      end
+      "atomic_illegal": begin
+        t_ail = new();
+        return t_ail;
       end
       default: return null;
     endcase

@@ -1,41 +1,40 @@
 // Hickory-AXI test excl_split_race: the requirements' directed corner case "an exclusive store
-// racing a normal write that a downsizer has split". bringup-min: manager 0 holds the exclusive
-// on subordinate 2 (the downsized peripheral port, 32 bits against the 64-bit fabric) and
-// manager 1 writes a burst over it, which the subordinate port's downsizer splits into twice the
-// beats. smartnic-main: manager 6 (the 512-bit port, downsized to the 256-bit fabric, so each of
-// its beats becomes two fabric beats) writes over the exclusive that manager 0 holds on the first
-// subordinate without native exclusives. Per round: the exclusive read of 8 bytes at X; then
-// the wide write, whose later half (a later piece after the split) covers X, and the exclusive
-// write, sent in a random order with 0 to 24 cycles between them; then a read-back of X. The
-// crossbar's monitor orders them; the model follows the order at the subordinate port (the
-// monitor forwards an exclusive write only when no write is in flight there), so either outcome
-// is checked exactly: EXOKAY with the exclusive data under the wide write's, or OKAY with the
-// exclusive not performed. A control round whose wide write misses X by one byte must succeed.
-// Needs the exclusive monitor in the top level. Without the width converters in the top level
-// the write is not split (every port at the fabric width); the race is the same.
-class hk_test_excl_split_race extends hk_test_exatom_base;
+// racing a normal write that a downsizer has split". The exclusive is held on a subordinate
+// with the crossbar's exclusive monitor whose port is narrower than the fabric (bringup-min:
+// subordinate 2, 32 bits against the 64-bit fabric), so the subordinate port's downsizer splits
+// the racing write into pieces: a full-width INCR burst of more bytes than 256 narrow beats
+// carry becomes at least two pieces at the subordinate. Per round: manager 0's exclusive read of
+// 8 bytes at X in the burst's last quarter; then manager 1's burst over X and manager 0's
+// exclusive write, sent in a random order with 0 to 700 cycles between them (the burst takes
+// about 512 narrow beats at the port); then a read-back of X. The reference model predicts the
+// outcome and the data exactly (the monitor clears on the burst at its order point; a failing
+// exclusive write is answered by the monitor and never reaches the subordinate). The test
+// reads the scoreboard's converter pieces: the burst must reach the subordinate as two pieces
+// or more, and the test fails unless both outcomes are seen: an exclusive write that failed
+// with a piece of the burst at the subordinate between the exclusive read and the failed
+// write's answer, and one that succeeded although the burst raced it. Every eighth round is a
+// control whose burst ends one byte before X: its exclusive write must succeed.
+class hk_test_excl_split_race extends hk_test_exlive_base;
   int unsigned n_rounds;
   int unsigned n_ok;
   int unsigned n_fail;
+  int unsigned n_fail_between;  // failed, with a piece between the read and the answer
+  int unsigned n_ok_raced;  // succeeded, with the burst in flight when the write was sent
+  int unsigned n_split;
 
   function new();
     super.new("excl_split_race");
     n_rounds   = 40;
-    max_cycles = 300_000;
-  endfunction
-
-  function int target_sub();
-    if (hk_dv_cfg::num_sub == 3) return 2;
-    for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++)
-    if (!hk_dv_cfg::sub_native_excl[s]) return s;
-    return -1;
+    max_cycles = 600_000;
   endfunction
 
   virtual task body();
     int s;
     int unsigned m;
     int unsigned w;
-    int unsigned wb;
+    int unsigned fb;
+    int unsigned total;
+    int unsigned beats;
     int unsigned off;
     bit [63:0] x;
     bit [63:0] start;
@@ -43,44 +42,96 @@ class hk_test_excl_split_race extends hk_test_exatom_base;
     hk_axi_txn nw;
     hk_axi_txn ew;
     hk_axi_txn rb;
+    hk_conv_orig o;
+    longint unsigned t_rd;
+    longint unsigned t_end;
     bit ok;
     bit miss;
+    bit between;
+    bit raced;
     if (!need_fabric_units()) return;
-    s  = target_sub();
-    m  = 0;
-    w  = (hk_dv_cfg::num_mgr > 6) ? 6 : 1;
-    wb = hk_dv_cfg::mgr_bytes(w);
-    env.profile_random(20);
+    s = monitor_sub(1'b1);
+    if (s < 0) begin
+      error("no subordinate with an exclusive monitor behind a downsizing port");
+      return;
+    end
+    // Two managers at the fabric width (a manager's own converter would split the burst above
+    // the monitor instead).
+    m = hk_dv_cfg::num_mgr;
+    w = hk_dv_cfg::num_mgr;
+    for (int unsigned k = 0; k < hk_dv_cfg::num_mgr; k++) begin
+      if (hk_dv_cfg::mgr_bytes(k) != hk_dv_cfg::data_w / 8) continue;
+      if (m == hk_dv_cfg::num_mgr) m = k;
+      else if (w == hk_dv_cfg::num_mgr) w = k;
+    end
+    if (w == hk_dv_cfg::num_mgr) begin
+      error("fewer than two manager ports at the fabric width");
+      return;
+    end
+    fb = hk_dv_cfg::mgr_bytes(w);
+    // More bytes than 256 beats of the narrow port carry, within one 4 KB page.
+    total = 512 * hk_dv_cfg::sub_port_data_w[s] / 8;
+    if (total > PAGE_BYTES) total = PAGE_BYTES;
+    beats = total / fb;
+    if (beats > 256) beats = 256;
+    total = beats * fb;
+    sub_latency(s, 0, 4, 0, 4);
     for (int unsigned r = 0; r < n_rounds; r++) begin
       miss = (r % 8 == 7);
-      x = rand_addr_in_sub(s) & ~64'(2 * wb - 1);
-      off = wb + 8 * ($urandom % (wb / 8));  // in the second beat of the wide write
-      x = x + 64'(off);
+      start = rand_addr_in_sub(s) & ~64'(PAGE_BYTES - 1);
+      off = (total - total / 4) + 8 * ($urandom % (total / 32));
+      x = start + 64'(off);
       rd = excl_read_at(m, x, plain_id(m), 3, 1);
       send_wait(rd);
-      start = x & ~64'(2 * wb - 1);
-      if (miss) start = start - 64'(2 * wb);  // ends just before the exclusive's bytes
-      nw = incr_txn(w, 1'b1, start, 2, plain_id(w));
+      t_rd = first_at_sub(rd);
+      // The control round's burst ends one byte before X.
+      nw   = incr_txn(w, 1'b1, start, miss ? int'((x - start) / 64'(fb)) : beats, plain_id(w));
       fill_wdata(nw, 100);
       ew = excl_write_for(rd);
+      raced = 1'b0;
       if (chance(50)) begin
         env.send(nw);
-        wait_cycles(urange(0, 24));
+        wait_cycles(urange(0, 700));
+        raced = !nw.done;
         env.send(ew);
       end else begin
         env.send(ew);
         wait_cycles(urange(0, 24));
+        raced = 1'b1;
         env.send(nw);
       end
-      env.mgr[w].wait_done(nw, ok, 20000);
+      env.mgr[w].wait_done(nw, ok, 40000);
       if (!ok) error($sformatf("no response: %s", nw.sprint()));
-      env.mgr[m].wait_done(ew, ok, 20000);
+      env.mgr[m].wait_done(ew, ok, 40000);
       if (!ok) error($sformatf("no response: %s", ew.sprint()));
-      if (ew.bresp == hk_axi_txn::RESP_EXOKAY) n_ok++;
-      else n_fail++;
+      // Where the pieces landed.
+      o = conv_rec(nw);
+      if (o == null || o.pieces.size() < 2) begin
+        error($sformatf(
+              "the burst reached the subordinate as %0d piece(s), not split: %s",
+              (o == null) ? 0 : o.pieces.size(),
+              nw.sprint()
+              ));
+      end else begin
+        n_split++;
+      end
+      t_end = first_at_sub(ew);
+      if (t_end == 0) t_end = ew.t_rsp;  // not forwarded: answered by the monitor
+      between = 1'b0;
+      if (o != null && t_rd != 0) begin
+        foreach (o.pieces[i])
+        if (o.pieces[i].req.t_req > t_rd && o.pieces[i].req.t_req < t_end) between = 1'b1;
+      end
+      if (ew.bresp == hk_axi_txn::RESP_EXOKAY) begin
+        n_ok++;
+        if (!miss && raced) n_ok_raced++;
+      end else begin
+        n_fail++;
+        if (!miss && between) n_fail_between++;
+      end
       if (miss && ew.bresp != hk_axi_txn::RESP_EXOKAY)
         error($sformatf(
-              "exclusive write failed (%s) although the wide write missed its bytes: %s",
+              "exclusive write failed (%s) although the burst missed its bytes: %s",
               hk_axi_txn::resp_name(
                   ew.bresp
               ),
@@ -89,10 +140,16 @@ class hk_test_excl_split_race extends hk_test_exatom_base;
       rb = incr_txn(m, 1'b0, x & ~64'(hk_dv_cfg::mgr_bytes(m) - 1), 1, plain_id(m));
       send_wait(rb);
     end
+    if (n_fail_between == 0)
+      error("no round failed with a piece of the split burst between the exclusive read and write");
+    if (n_ok_raced == 0)
+      error("no round succeeded with the split burst racing the exclusive write");
   endtask
 
   virtual function void report();
-    $display("HK_INFO %s: %0d exclusive writes succeeded, %0d failed", name, n_ok, n_fail);
+    $display({"HK_INFO %s: %0d exclusive writes succeeded (%0d with the burst racing), %0d",
+              " failed (%0d with a piece between read and write); %0d bursts split"}, name, n_ok,
+               n_ok_raced, n_fail, n_fail_between, n_split);
     report_exatom();
   endfunction
 endclass
