@@ -13,7 +13,9 @@
 //     that returns data; a burst has ARLEN + 1 beats, an atomic's R AWLEN + 1 beats
 //     (AtomicCompare max(1, (AWLEN + 1) / 2)), RLAST on the last;
 //   - older traffic: when the engine's read leaves, no request forwarded before the atomic was
-//     accepted on s_aw is still in flight below the engine;
+//     accepted on s_aw whose byte range overlaps the atomic's container is still in flight below
+//     the engine (the engine waits for the older overlapping transactions only: the subordinate
+//     node page, "Ordering rules of the node"; its tracker compares 64-byte lines, a superset);
 //   - hazard lock: from the engine's read to the end of its atomic (the write's B, or the read's
 //     last beat when no write follows) no other request whose byte range overlaps the atomic's
 //     container leaves on m_ar or m_aw.
@@ -227,6 +229,8 @@ module hk_atomic_eng_chk #(
   int unsigned s_r_got[int unsigned];
   int unsigned m_r_got[int unsigned];
   longint unsigned m_started[int unsigned][$];  // m_ handshake cycles of transactions in flight
+  logic [63:0] m_lo[int unsigned][$];  // ... and their byte ranges
+  logic [63:0] m_hi[int unsigned][$];
   req_t recent[$];  // m_ requests of the last cycles, for the hazard-lock check
 
   function automatic int unsigned atomic_r_beats(input logic [5:0] atop, input logic [7:0] len);
@@ -307,6 +311,8 @@ module hk_atomic_eng_chk #(
       s_r_got.delete();
       m_r_got.delete();
       m_started.delete();
+      m_lo.delete();
+      m_hi.delete();
       recent.delete();
       cyc = 0;
     end else begin
@@ -338,6 +344,8 @@ module hk_atomic_eng_chk #(
         m_r_owed[id].push_back(int'(m_ar_payload_o[LEN_LSB+:8]) + 1);
         m_started[id].push_back(cyc);
         range_of(m_ar_payload_o, lo, hi);
+        m_lo[id].push_back(lo);
+        m_hi[id].push_back(hi);
         if (atoms.exists(id) && !atoms[id].rd_seen) begin
           // The engine's read.
           a_eng_read_fields :
@@ -360,23 +368,28 @@ module hk_atomic_eng_chk #(
           atoms[id].t_lock  = cyc;
           foreach (m_started[f]) begin
             if (f == id) continue;
-            if (m_started[f].size() == 0) continue;
-            a_eng_read_after_older :
-            assert (m_started[f][0] > atoms[id].t_aw)
-            else
-              $error(
-                  "%s",
-                  $sformatf(
-                      {
-                        "%m: the engine's read for atomic ID 0x%0h left while ID 0x%0h, forwarded",
-                        " in cycle %0d before the atomic was accepted (cycle %0d), was in flight"
-                      },
-                      id,
-                      f,
-                      m_started[f][0],
-                      atoms[id].t_aw
-                  )
-              );
+            foreach (m_started[f][k]) begin
+              a_eng_read_after_older :
+              assert (m_started[f][k] > atoms[id].t_aw || m_hi[f][k] < atoms[id].lo ||
+                      atoms[id].hi < m_lo[f][k])
+              else
+                $error(
+                    "%s",
+                    $sformatf(
+                        {
+                          "%m: the engine's read for atomic ID 0x%0h left while ID 0x%0h on",
+                          " [0x%0h, 0x%0h], forwarded in cycle %0d before the atomic was accepted",
+                          " (cycle %0d), was in flight"
+                        },
+                        id,
+                        f,
+                        m_lo[f][k],
+                        m_hi[f][k],
+                        m_started[f][k],
+                        atoms[id].t_aw
+                    )
+                );
+            end
           end
         end else begin
           q.t  = cyc;
@@ -391,6 +404,8 @@ module hk_atomic_eng_chk #(
         m_wr_open[id] = m_wr_open.exists(id) ? m_wr_open[id] + 1 : 1;
         m_started[id].push_back(cyc);
         range_of(m_aw_payload_o, lo, hi);
+        m_lo[id].push_back(lo);
+        m_hi[id].push_back(hi);
         if (atoms.exists(id)) begin
           a_eng_write_after_read :
           assert (atoms[id].rd_done && !atoms[id].wr_seen)
@@ -431,7 +446,11 @@ module hk_atomic_eng_chk #(
         assert (m_wr_open.exists(id) && m_wr_open[id] > 0)
         else $error("%m: B from below with ID 0x%0h and no AW of that ID without B", m_b_id_i);
         if (m_wr_open.exists(id) && m_wr_open[id] > 0) m_wr_open[id]--;
-        if (m_started.exists(id) && m_started[id].size() > 0) void'(m_started[id].pop_front());
+        if (m_started.exists(id) && m_started[id].size() > 0) begin
+          void'(m_started[id].pop_front());
+          void'(m_lo[id].pop_front());
+          void'(m_hi[id].pop_front());
+        end
         if (atoms.exists(id) && atoms[id].wr_seen && !atoms[id].wr_done) begin
           atoms[id].wr_done = 1'b1;
           lock_end(id, cyc);
@@ -457,7 +476,11 @@ module hk_atomic_eng_chk #(
           if (m_r_payload_i[RLAST_LSB] || m_r_got[id] == m_r_owed[id][0]) begin
             void'(m_r_owed[id].pop_front());
             m_r_got[id] = 0;
-            if (m_started.exists(id) && m_started[id].size() > 0) void'(m_started[id].pop_front());
+            if (m_started.exists(id) && m_started[id].size() > 0) begin
+              void'(m_started[id].pop_front());
+              void'(m_lo[id].pop_front());
+              void'(m_hi[id].pop_front());
+            end
             if (atoms.exists(id) && atoms[id].rd_seen && !atoms[id].rd_done) begin
               atoms[id].rd_done = 1'b1;
               atoms[id].t_end   = cyc;  // the lock ends here unless a write follows
