@@ -469,15 +469,32 @@ module hk_sub_node #(
     end
   endgenerate
 
+  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
+  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
+  // that overlap the port's request and those with its fabric ID.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the atomic engine and the exclusive monitor.
+  (* maybe_unused *)
+  wire [TRK_RD-1:0] sbn_trk_rd_free;
+  (* maybe_unused *)
+  wire [TRK_WR-1:0] sbn_trk_wr_free;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------------------
   // Exclusive monitor: no AW, AR or W register (combinational pass-through); B from its own
   // register after the merge of its B responses; R as wires where another register is on the R
   // path (hk_sub_port's R slice below, or the atomic engine's R output register above, which the
-  // engine has only where that slice is bypassed). The tracker's query results and free vectors
-  // are tied to zero until the tracker is in the node: then the monitor makes no wait on older
-  // writes or reads.
+  // engine has only where that slice is bypassed). The tracker's queries HK_TRK_Q_EXCL_AR and
+  // HK_TRK_Q_EXCL_AW are on the monitor's s_ar and s_aw requests.
   localparam integer EXCL_R_REG = (SLICE[4] || (NATIVE_ATOMIC == 0)) ? 0 : 1;
-  localparam integer EXCL_TRK = 8;
   // ---------------------------------------------------------------------------------------
   generate
     if (NATIVE_EXCL == 0) begin : g_excl
@@ -491,8 +508,8 @@ module hk_sub_node #(
           .USER_W   (USER_W),
           .NUM_MGR  (NUM_MGR),
           .NUM_MON  (EXCL_MONITORS),
-          .TRK_RD   (EXCL_TRK),
-          .TRK_WR   (EXCL_TRK),
+          .TRK_RD   (TRK_RD),
+          .TRK_WR   (TRK_WR),
           .R_REG    (EXCL_R_REG)
       ) u_excl (
           .clk_i          (clk_i),
@@ -535,10 +552,10 @@ module hk_sub_node #(
           .m_r_ready_o    (sbn_e_r_ready),
           .m_r_id_i       (sbn_e_r_id),
           .m_r_payload_i  (sbn_e_r_payload),
-          .trk_ar_wr_ovl_i({EXCL_TRK{1'b0}}),
-          .trk_ar_rd_fid_i({EXCL_TRK{1'b0}}),
-          .trk_aw_wr_fid_i({EXCL_TRK{1'b0}}),
-          .trk_wr_free_i  ({EXCL_TRK{1'b0}}),
+          .trk_ar_wr_ovl_i(sbn_trk_q_wr_ovl[HK_TRK_Q_EXCL_AR*TRK_WR+:TRK_WR]),
+          .trk_ar_rd_fid_i(sbn_trk_q_rd_fid[HK_TRK_Q_EXCL_AR*TRK_RD+:TRK_RD]),
+          .trk_aw_wr_fid_i(sbn_trk_q_wr_fid[HK_TRK_Q_EXCL_AW*TRK_WR+:TRK_WR]),
+          .trk_wr_free_i  (sbn_trk_wr_free),
           .clr_evt_o      (excl_clr_o)
       );
     end else begin : g_no_excl
@@ -582,25 +599,6 @@ module hk_sub_node #(
   assign sbn_e_aw_ready = sbn_p_aw_ready && !sbn_trk_wr_full;
   assign sbn_p_ar_valid = sbn_e_ar_valid && !sbn_trk_rd_full;
   assign sbn_e_ar_ready = sbn_p_ar_ready && !sbn_trk_rd_full;
-
-  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
-  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
-  // that overlap the port's request and those with its fabric ID.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the atomic engine and the exclusive monitor.
-  (* maybe_unused *)
-  wire [TRK_RD-1:0] sbn_trk_rd_free;
-  (* maybe_unused *)
-  wire [TRK_WR-1:0] sbn_trk_wr_free;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Query inputs: the atomic engine's s_aw request (the firewall's m_aw), the monitor's s_ar
   // and s_aw requests (the engine's m_ar and m_aw).
