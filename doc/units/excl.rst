@@ -415,13 +415,14 @@ Implementation figures
 ``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4 MGR_ID_W 8
 NUM_MGR 9 ADDR_W 40 DATA_W 256 USER_W 8 NUM_MON 8 TRK_RD 32 TRK_WR 32" SYN_CFG=smartnic_main``
 (OpenROAD flow on ASAP7, slang front end, ``-noabc``; static timing of the synthesized netlist
-before placement at the slow corner, 2 ns clock), on the first version of this structure, which
-kept bit snapshots for the same-ID responses and 10-bit cycle ages: 14,160 cells, 1,931 um2,
-1,766 flops; worst slack register to register +0.92 ns, input to register +0.54 ns, register
-to output +0.51 ns, input to output +0.14 ns; no failing endpoint. That is over the budget of
-12,000 cells (subordinate node page, "Area budgets per unit"). The counts and age ticks of the
-present version remove about 300 flops; its figure was not measured. Not run: placement,
-routing, the fast corner.
+before placement at the slow corner, 2 ns clock): 13,509 cells, 1,804 um2, 1,511 flops; worst
+slack register to register +0.91 ns, input to register +0.49 ns, register to output +0.53 ns,
+input to output +0.14 ns; no failing endpoint. That is over the budget of 12,000 cells
+(subordinate node page, "Area budgets per unit"). The first version of this structure, with
+bit snapshots for the same-ID responses and 10-bit cycle ages, measured 14,160 cells. The
+largest parts are the four park entries (AX payload and write snapshot), the eight monitors'
+registers and the clear comparators (two ADDR_W magnitude comparators for each monitor and each
+park entry). Not run: placement, routing, the fast corner.
 
 Observable properties
 ---------------------
