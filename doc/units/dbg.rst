@@ -240,8 +240,8 @@ Transfer (``hk_dbg_axi``)
   write's acknowledge (the specification allows up to 3 cycles after it).
 * AXI outputs: AWVALID, ARVALID, WVALID, WLAST, WDATA and WSTRB are registers of
   ``hk_dbg_axi``; AxADDR, AxLEN, AxSIZE, AxBURST, AxPROT, AxQOS and AxCACHE are the attribute
-  registers of ``hk_dbg_regs``; AxID, AxLOCK, AxUSER, AWATOP are constant 0, BREADY and RREADY
-  constant 1.
+  registers of ``hk_dbg_regs`` (AxPROT[1] with the START write's PPROT[1] ORed in, section
+  "Security"); AxID, AxLOCK, AxUSER, AWATOP are constant 0, BREADY and RREADY constant 1.
 * W: the registers ``dba_widx_q`` (index of the next beat to load, 0 when no W is due) and
   ``dba_waddr_q`` (its lane address, ``clog2(DATA_W/8)`` bits) make beat ``n + 1`` ready for the
   handshake of beat ``n``, so beats follow one per cycle while WREADY is high. The beat data comes
