@@ -491,8 +491,25 @@ Hazards
 Implementation figures
 ----------------------
 
-Not yet measured for this structure (the figures of the previous structure, without input
-registers and with one denial per channel, no longer apply).
+Standalone synthesis with the OpenROAD flow on ASAP7 (``make synth-unit SYN_TOP=hk_fw
+SYN_CFG=smartnic_main``, slang front end, ``-noabc``), static timing before placement at the
+slow corner, 2 ns clock, 600 ps input and output delays, parameters of the smartnic-main
+instances: ``FID_W 9 MGR_IDX_W 4 RID_W 4 NUM_MGR 9 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8
+FW_REGIONS 16 W_DEPTH 8 RESET_ALLOW 1``.
+
+Measured on an earlier revision of this structure (with ``OUT_MAX`` 258 counters of 9 bits, a
+third count per manager for the atomics' R beats, and the per-region failure vectors registered
+for the log; the RTL as it stands replaced these three with smaller forms and was not measured
+again): 20,108 cells; worst slack register to register +933 ps, input to register +841 ps,
+register to output +549 ps, input to output +466 ps; no failing endpoint.
+
+Against the budget of 15,000 cells (subordinate node page, "Area budgets per unit") the unit is
+over. Where the cells go, from the widths (not from a per-module report): the active table
+(16 x 81 flops with load enables) and the 2 x 16 x 2 page comparators, as before; the two input
+registers (4 entries of 100 bits with their multiplexers); per fabric manager the two counts,
+the denial state and the merge multiplexers (9 managers); the fault-record registers. Not run:
+placement, routing, the fast corner, the path from the arbiter through the register in the
+whole design.
 
 Fault log
 =========
