@@ -497,11 +497,9 @@ slow corner, 2 ns clock, 600 ps input and output delays, parameters of the smart
 instances: ``FID_W 9 MGR_IDX_W 4 RID_W 4 NUM_MGR 9 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8
 FW_REGIONS 16 W_DEPTH 8 RESET_ALLOW 1``.
 
-Measured on an earlier revision of this structure (with ``OUT_MAX`` 258 counters of 9 bits, a
-third count per manager for the atomics' R beats, and the per-region failure vectors registered
-for the log; the RTL as it stands replaced these three with smaller forms and was not measured
-again): 20,108 cells; worst slack register to register +933 ps, input to register +841 ps,
-register to output +549 ps, input to output +466 ps; no failing endpoint.
+19,067 cells; worst slack register to register +875 ps, input to register +801 ps, register
+to output +509 ps, input to output +434 ps; no failing endpoint. (An earlier revision with 9-bit
+counts, a third count per manager and registered per-region failure vectors had 20,108.)
 
 Against the budget of 15,000 cells (subordinate node page, "Area budgets per unit") the unit is
 over. Where the cells go, from the widths (not from a per-module report): the active table

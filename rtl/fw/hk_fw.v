@@ -588,7 +588,8 @@ module hk_fw #(
         if (wr_inc) begin
           up = wr_out_q + (fw_aw_rdata ? CNT_TWO : CNT_ONE);
         end
-        down = (wr_dec_b && wr_dec_r) ? CNT_TWO : ((wr_dec_b || wr_dec_r) ? CNT_ONE : {CNT_W{1'b0}});
+        down = (wr_dec_b && wr_dec_r) ? CNT_TWO :
+            ((wr_dec_b || wr_dec_r) ? CNT_ONE : {CNT_W{1'b0}});
         wr_out_d = (up >= down) ? (up - down) : {CNT_W{1'b0}};
       end
 
