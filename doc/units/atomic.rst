@@ -195,7 +195,8 @@ user, manager ID) are copied from the atomic's AW; lock is 0 and atop 0.
    arithmetic operations after three cycles. The result replaces ``V`` in the value buffer.
 5. *Write* (skipped after a read error or a failed compare): the slot requests ``m_aw`` with
    the read's address, size, length and burst; then its W beats with the result in the byte
-   lanes of the addressed bytes, WSTRB set on exactly those bytes.
+   lanes of the addressed bytes, WSTRB set on exactly those bytes (the other lanes carry copies
+   of the result).
 6. *Respond*: the write's B, when it arrives with the atomic's ID, goes on to the fabric as
    the atomic's B (EXOKAY turned into OKAY) and its handshake ends the lock and frees the slot.
    Without a write (read error, failed compare, illegal atomic) the slot presents its own B.
@@ -344,20 +345,23 @@ clock:
 =====  ========================================================================================
 Step   Work
 =====  ========================================================================================
-W      each atomic W beat is shifted by its container's lane offset (a byte-lane shifter on the
-       W stream) into its slot's 32-byte container buffer
-R      each R beat of a slot's read is shifted by the address's lane offset (a byte-lane shifter
-       on the R stream) into the slot's 16-byte value buffer
+W      each atomic W beat's container bytes, moved to byte 0 by halving on the container's
+       aligned lane offset (one 2:1 select per offset bit, not a byte shifter), into its slot's
+       32-byte container buffer
+R      each R beat of a slot's read: ``V`` moved to byte 0 the same way, into the slot's 16-byte
+       value buffer
 E1     issue (one slot per cycle, round-robin): the slot's buffers selected; AtomicCompare: the
        compare and swap halves of the container, the 128-bit equality with ``V``, the swap
        value into the slot's result; AtomicSwap: ``D`` into the result; arithmetic: ``V`` and
        ``D`` cut to the inbound bytes, byte-reversed for big-endian, registered
 E2     one 64-bit adder and the unsigned and signed 64-bit compares, in parallel (signed as
-       unsigned with the sign bit of the inbound size inverted)
-E3     the result selected by AWATOP (bitwise operations, max/min by the compare flags, sum),
-       cut to the inbound bytes, byte-reversed back for big-endian, into the slot's result
-Wout   the slot's result shifted into the byte lanes of its write beats, with the strobes (a
-       byte-lane shifter on the engine's W output)
+       unsigned with the sign bit of the inbound size inverted), and the result selected by
+       AWATOP (bitwise operations, max/min by the compare flags, sum), registered
+E3     the result cut to the inbound bytes, byte-reversed back for big-endian, into the slot's
+       result
+Wout   the slot's result repeated over its write beat (the inbound bytes are aligned, so every
+       lane position they can take holds them; the lanes outside WSTRB are not looked at), with
+       the strobes of the addressed bytes
 =====  ========================================================================================
 
 Latency of an atomic with no older overlapping traffic and no contention, derived from the RTL
@@ -375,7 +379,7 @@ Buffers and state, and why
   the snapshot (``TRK_RD + TRK_WR`` bits), the container buffer (32 bytes, the largest outbound
   data), the value buffer (16 bytes, the largest inbound data: ``V``, then the result), resp of
   the first read error. No R beat buffer: the engine's read beats are forwarded as they arrive.
-* The ALU's stage registers: 2 x 64 bits after E1, 3 x 64 bits and two flags after E2.
+* The ALU's stage registers: 2 x 64 bits after E1, 64 bits after E2.
 * AR park buffer: ``PARK`` entries of the AR's ID, payload and range offsets. Two entries let
   one ID's held AR and one other held AR wait while the rest pass; a third held AR waits at
   ``s_ar``.

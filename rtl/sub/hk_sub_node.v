@@ -379,6 +379,25 @@ module hk_sub_node #(
   wire [FID_W-1:0] sbn_e_r_id;
   wire [HK_R_W-1:0] sbn_e_r_payload;
 
+  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
+  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
+  // that overlap the port's request and those with its fabric ID.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the atomic engine and the exclusive monitor.
+  (* maybe_unused *)
+  wire [TRK_RD-1:0] sbn_trk_rd_free;
+  (* maybe_unused *)
+  wire [TRK_WR-1:0] sbn_trk_wr_free;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
+  (* maybe_unused *)
+  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------------------
   // Atomic engine. Its R and B outputs are a grant-held select without an output register
   // where the pass-through responses below it already leave a register: R from hk_sub_port's R
@@ -397,9 +416,9 @@ module hk_sub_node #(
           .ADDR_W   (ADDR_W),
           .DATA_W   (DATA_W),
           .USER_W   (USER_W),
-          .NUM_SLOTS(2),
-          .TRK_RD   (8),
-          .TRK_WR   (8),
+          .NUM_SLOTS(ATOMIC_SLOTS),
+          .TRK_RD   (TRK_RD),
+          .TRK_WR   (TRK_WR),
           .R_REG    (ATOM_R_REG),
           .B_REG    (ATOM_B_REG)
       ) u_atomic (
@@ -443,10 +462,10 @@ module hk_sub_node #(
           .m_r_ready_o   (sbn_a_r_ready),
           .m_r_id_i      (sbn_a_r_id),
           .m_r_payload_i (sbn_a_r_payload),
-          .trk_rd_ovl_i  ({8{1'b0}}),
-          .trk_wr_ovl_i  ({8{1'b0}}),
-          .trk_rd_free_i ({8{1'b0}}),
-          .trk_wr_free_i ({8{1'b0}})
+          .trk_rd_ovl_i  (sbn_trk_q_rd_ovl[HK_TRK_Q_ATOMIC*TRK_RD+:TRK_RD]),
+          .trk_wr_ovl_i  (sbn_trk_q_wr_ovl[HK_TRK_Q_ATOMIC*TRK_WR+:TRK_WR]),
+          .trk_rd_free_i (sbn_trk_rd_free),
+          .trk_wr_free_i (sbn_trk_wr_free)
       );
     end else begin : g_no_atomic
       assign sbn_a_aw_valid = sbn_f_aw_valid;
@@ -578,24 +597,6 @@ module hk_sub_node #(
   assign sbn_p_ar_valid = sbn_e_ar_valid && !sbn_trk_rd_full;
   assign sbn_e_ar_ready = sbn_p_ar_ready && !sbn_trk_rd_full;
 
-  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
-  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
-  // that overlap the port's request and those with its fabric ID.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the atomic engine and the exclusive monitor.
-  (* maybe_unused *)
-  wire [TRK_RD-1:0] sbn_trk_rd_free;
-  (* maybe_unused *)
-  wire [TRK_WR-1:0] sbn_trk_wr_free;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Query inputs: the atomic engine's s_aw request (the firewall's m_aw), the monitor's s_ar
   // and s_aw requests (the engine's m_ar and m_aw).
