@@ -426,8 +426,20 @@ two 64-bit compares from registers into registers). Figures: section "Implementa
 Implementation figures
 ----------------------
 
-Not yet measured for this design (``make synth-unit SYN_TOP=hk_atomic_eng`` at smartnic-main
-parameters; budget 25,000 cells, subordinate node page, "Area budgets per unit").
+``make synth-unit SYN_TOP=hk_atomic_eng SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 MGR_IDX_W 4
+RID_W 4 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8 NUM_SLOTS 4 TRK_RD 32 TRK_WR 32 PARK 2
+WQ_DEPTH 8 R_REG 0 B_REG 0"`` (ASAP7, slow corner, 2 ns clock, 600 ps input and output delays,
+static timing before placement): 23,857 cells, 3,138 um2 (budget 25,000 cells, subordinate node
+page, "Area budgets per unit"); worst slack register to register +921 ps, input to register
++413 ps, register to output +459 ps, input to output -132 ps: 4 failing endpoints, all on the
+pass-through paths from ``s_ar_payload_i`` / ``s_aw_payload_i`` through the range computation and
+the lock compare to ``s_ar_ready_o``, ``m_ar_valid_o`` and ``m_aw_valid_o`` (about 930 ps inside
+the engine, against the 800 ps that the unit constraints leave between two 600 ps delays). In the
+node this path runs from the firewall's register through the engine and the exclusive monitor
+into ``hk_sub_port``'s slice, with a budget of about 1.2 ns of logic; it was not timed in the
+node. Not run: the node, placement, routing, the fast corner. An earlier version of the data
+path (byte shifters for the W and R capture and the W output, the ALU select after E2)
+measured 27,901 cells.
 
 Limitations
 -----------
