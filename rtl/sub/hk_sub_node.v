@@ -401,7 +401,8 @@ module hk_sub_node #(
   // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
   // that overlap the port's request and those with its fabric ID.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the atomic engine and the exclusive monitor.
+  // Not every query port's every vector has a reader (the atomic engine reads only the overlap
+  // vectors of its port), so some bits are unused.
   (* maybe_unused *)
   wire [TRK_RD-1:0] sbn_trk_rd_free;
   (* maybe_unused *)
@@ -508,24 +509,6 @@ module hk_sub_node #(
     end
   endgenerate
 
-  // Tracker outputs for the atomic engine and the exclusive monitor: the entries retiring in
-  // this cycle, and per query port (HK_TRK_Q_*, port q at [q*TRK +: TRK]) the valid entries
-  // that overlap the port's request and those with its fabric ID.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the atomic engine and the exclusive monitor.
-  (* maybe_unused *)
-  wire [TRK_RD-1:0] sbn_trk_rd_free;
-  (* maybe_unused *)
-  wire [TRK_WR-1:0] sbn_trk_wr_free;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_ovl;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
-  (* maybe_unused *)
-  wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------
   // Exclusive monitor: no AW, AR or W register (combinational pass-through); B from its own
