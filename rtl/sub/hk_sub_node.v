@@ -1,8 +1,8 @@
 // hk_sub_node: fabric side of one subordinate port (subordinate node page).
 // Function: on the fabric streams, the firewall hk_fw (denials answered with DECERR, never
 // forwarded), the atomic engine hk_atomic_eng (NATIVE_ATOMIC = 0), the exclusive monitor
-// hk_excl_mon (NATIVE_EXCL = 0; EXCL_NONE, no exclusive support below, is not built yet: it
-// is instantiated as NATIVE_EXCL says), then the tracker
+// hk_excl_mon (NATIVE_EXCL = 0 and EXCL_NONE = 0; with EXCL_NONE = 1 the subordinate has no
+// exclusive support: an exclusive passes with AxLOCK 0 and gets its OKAY), then the tracker
 // point and hk_sub_port (slices, unpacking to AXI). The in-flight tracker hk_sub_track records
 // the requests accepted at the tracker point until their last response, holds AR / AW there
 // while all entries of that direction are in use, and tells the engine and the monitor which
@@ -385,7 +385,9 @@ module hk_sub_node #(
   // slice (the monitor's R is wired behind the engine), B from the monitor's B register or
   // hk_sub_port's B slice. The select adds no cycle and only its own depth to those paths.
   localparam integer ATOM_R_REG = SLICE[4] ? 0 : 1;
-  localparam integer ATOM_B_REG = ((NATIVE_EXCL == 0) || SLICE[2]) ? 0 : 1;
+  // The monitor is built where the subordinate lacks native exclusives and supports them.
+  localparam integer EXCL_MON = ((NATIVE_EXCL == 0) && (EXCL_NONE == 0)) ? 1 : 0;
+  localparam integer ATOM_B_REG = ((EXCL_MON == 1) || SLICE[2]) ? 0 : 1;
   // ---------------------------------------------------------------------------------------
   generate
     if (NATIVE_ATOMIC == 0) begin : g_atomic
@@ -474,9 +476,12 @@ module hk_sub_node #(
   localparam [0:0] EXCL_AR_REG = (NATIVE_ATOMIC == 0) ? 1'b0 : 1'b1;
   localparam [0:0] EXCL_R_REG = (SLICE[4] || (NATIVE_ATOMIC == 0)) ? 1'b0 : 1'b1;
   localparam [4:0] EXCL_SLICE = {EXCL_R_REG, EXCL_AR_REG, 3'b111};
+  // AX payload mask that clears AxLOCK (no exclusive support below, EXCL_NONE = 1).
+  localparam [HK_AX_W-1:0] SBN_AX_LOCK_ONE = {{(HK_AX_W - 1) {1'b0}}, 1'b1};
+  localparam [HK_AX_W-1:0] SBN_AX_NO_LOCK = ~(SBN_AX_LOCK_ONE << HK_AX_LOCK_LSB);
   // ---------------------------------------------------------------------------------------
   generate
-    if (NATIVE_EXCL == 0) begin : g_excl
+    if (EXCL_MON == 1) begin : g_excl
       hk_excl_mon #(
           .FID_W     (FID_W),
           .MGR_IDX_W (MGR_IDX_W),
@@ -531,6 +536,29 @@ module hk_sub_node #(
           .m_r_id_i      (sbn_e_r_id),
           .m_r_payload_i (sbn_e_r_payload)
       );
+    end else if (EXCL_NONE == 1) begin : g_excl_none
+      // No exclusive support below and no monitor: an exclusive is passed on as a normal
+      // access (AxLOCK 0 at the port), so the subordinate answers it with OKAY, never EXOKAY
+      // (AMBA AXI protocol specification, "Exclusive accesses").
+      assign sbn_e_aw_valid = sbn_a_aw_valid;
+      assign sbn_a_aw_ready = sbn_e_aw_ready;
+      assign sbn_e_aw_id = sbn_a_aw_id;
+      assign sbn_e_aw_payload = sbn_a_aw_payload & SBN_AX_NO_LOCK;
+      assign sbn_e_w_valid = sbn_a_w_valid;
+      assign sbn_a_w_ready = sbn_e_w_ready;
+      assign sbn_e_w_payload = sbn_a_w_payload;
+      assign sbn_a_b_valid = sbn_e_b_valid;
+      assign sbn_e_b_ready = sbn_a_b_ready;
+      assign sbn_a_b_id = sbn_e_b_id;
+      assign sbn_a_b_resp = sbn_e_b_resp;
+      assign sbn_e_ar_valid = sbn_a_ar_valid;
+      assign sbn_a_ar_ready = sbn_e_ar_ready;
+      assign sbn_e_ar_id = sbn_a_ar_id;
+      assign sbn_e_ar_payload = sbn_a_ar_payload & SBN_AX_NO_LOCK;
+      assign sbn_a_r_valid = sbn_e_r_valid;
+      assign sbn_e_r_ready = sbn_a_r_ready;
+      assign sbn_a_r_id = sbn_e_r_id;
+      assign sbn_a_r_payload = sbn_e_r_payload;
     end else begin : g_no_excl
       assign sbn_e_aw_valid = sbn_a_aw_valid;
       assign sbn_a_aw_ready = sbn_e_aw_ready;
