@@ -192,13 +192,14 @@ the same time are unordered in AXI).
   compares and an ``FID_W``-bit equality, and last the AND with ``valid`` and not retiring.
   The free vector, with the response crossbar's ready in it, enters only that last AND.
 
-Timing argument: the query path is about 12 gate levels (range about 6, compares about 4, the
-ANDs 2) from the query inputs, which come from the firewall's input register or from the
-engine's output, to the user's snapshot register. The retirement path is the registered
-response ID through about 4 levels of compare, then the handshake AND, to the entries' ``valid``
-and ``qpos`` registers and to the users. The allocation path is the allocation's ID through the
-compares and the count tree (about 10 levels) to the new entry's ``qpos`` register. The
-figures of section "Implementation figures" give the measured worst slack.
+Timing argument: every path through the tracker starts at a register or at a query or
+allocation input and has no loop through the node's handshakes other than the ready inside
+the response handshake, which enters only the last AND of the free vector. The query path
+is the longest (range, fanout to every entry, compare, AND); it ends in the users' snapshot
+registers. The allocation path (ID compares, count tree, decrement) and the retirement path
+(registered response ID, compare, handshake AND) end in the entries' ``qpos`` and ``valid``
+registers. Section "Implementation figures" gives the measured slack of each group; the query
+path measured 0.97 ns at smartnic-main parameters, more than the 0.6 ns estimated above.
 
 Reset: ``valid``, ``qpos`` and the full flags are reset; an entry's ID, tag, lines and wild flag
 are datapath registers written at allocation (enable: the allocation's one-hot select) and read
@@ -278,4 +279,41 @@ Unit                       Budget
 Implementation figures
 ----------------------
 
-Not yet measured.
+``hk_sub_track`` alone, measured with ``make synth-unit SYN_TOP=hk_sub_track`` (ASAP7, WC
+corner, 2.0 ns clock; the unit constraints put 30% of the period on every input and output,
+so a path from a query input to a query output has 0.8 ns; timing before placement):
+
+=====================================  ==================  ==================
+Figure                                 smartnic-main       bringup-min
+=====================================  ==================  ==================
+``SYN_PARAMS``                         ``FID_W 9 ADDR_W    ``FID_W 5 ADDR_W
+                                       40 TRK_RD 32        32 TRK_RD 8
+                                       TRK_WR 32 TAG_W     TRK_WR 8 TAG_W
+                                       12 NUM_Q 3``        20 NUM_Q 3``
+``SYN_CFG``                            smartnic_main       bringup_min
+cells                                  22,512              6,376
+of which flops                         2,562               674
+area (um2)                             3,195               884
+worst slack, register to register      +872 ps             +1,225 ps
+worst slack, input to register         +359 ps             +690 ps
+worst slack, register to output        +885 ps             +836 ps
+worst slack, input to output (query)   -167 ps             +79 ps
+=====================================  ==================  ==================
+
+Budget: 12,000 cells at smartnic-main. **The measured 22,512 cells miss it by 10,512.** The
+query compares dominate: 3 ports, 2 directions and 32 entries make 192 sets of a 12-bit tag
+equality, two 6-bit line compares and a 9-bit ID equality (of the cell list: 5,640 XOR/XNOR
+cells, 1,436 majority cells, most of them in those compares), beside 2,562 flops and 2,202
+buffers of the query inputs' fanout. The budget would need fewer query outputs (the ordering
+rules above read the overlapping entries at the atomic port, the overlapping write entries at
+the exclusive read port and the same-ID write entries at the exclusive write port, 4 of the 12
+vectors), which is a change of this specification, not made here.
+
+Timing: the one failing group at smartnic-main is input to output, 192 query outputs at -167 ps
+against the unit constraint's 0.8 ns: the query range (shift and 16-bit add), the fanout of the
+query's lines to 64 entries, a 6-bit compare and the final AND take 0.97 ns. In the node the
+query inputs leave a register (the firewall's input register, or the engine's output) and the
+outputs end in the users' snapshot registers within the 2.0 ns cycle; the node's own figure
+(``make synth``, not run for this page) decides it. Register-to-register paths (allocation
+count, retirement) have +872 ps.
+
