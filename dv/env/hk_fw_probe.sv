@@ -37,11 +37,13 @@ class hk_fw_probe;
     bit [5:0] atop;
     bit [15:0] mid;
     // K_EVT: one valid source of the cycle (one record per source): its index and record
-    // (hk_fw.vh source record fields; addr, len, size, prot and mid above).
+    // (hk_fw.vh source record fields; addr, len, size, lock, prot, atop and mid above).
     int unsigned e_idx;
     bit [3:0] e_mgr;
     bit [1:0] e_cause;
     bit [3:0] e_region;
+    bit [2:0] e_perm;  // the failed permission (cause 1)
+    bit [2:0] e_proto;  // the protocol fault (cause 3)
     // K_RB_REQ / K_RB_ACK.
     bit [15:0] rb_addr;
     bit [31:0] rb_wdata;

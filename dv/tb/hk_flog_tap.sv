@@ -14,8 +14,9 @@ module hk_flog_tap
     parameter  integer MGR_ID_W = 4,
     localparam integer NUM_EVT  = 2 * NUM_MGR + 2 * NUM_SUB,
     // Source record: address, AxLEN, AxSIZE, AxPROT, manager ID, manager index (4), cause (2),
-    // region (4), least significant first.
-    localparam integer SRC_W    = ADDR_W + 8 + 3 + 3 + MGR_ID_W + 4 + 2 + 4
+    // region (4), AxLOCK (1), AWATOP (6), failed permission (3), protocol fault (3), least
+    // significant first.
+    localparam integer SRC_W    = ADDR_W + 8 + 3 + 3 + MGR_ID_W + 4 + 2 + 4 + 1 + 6 + 3 + 3
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -29,6 +30,10 @@ module hk_flog_tap
   localparam integer MGR_LSB = MID_LSB + MGR_ID_W;
   localparam integer CAUSE_LSB = MGR_LSB + 4;
   localparam integer REGION_LSB = CAUSE_LSB + 2;
+  localparam integer LOCK_LSB = REGION_LSB + 4;
+  localparam integer ATOP_LSB = LOCK_LSB + 1;
+  localparam integer PERM_LSB = ATOP_LSB + 6;
+  localparam integer PROTO_LSB = PERM_LSB + 3;
 
   bit in_reset_q;
 
@@ -66,6 +71,10 @@ module hk_flog_tap
           r.e_mgr = s[MGR_LSB+:4];
           r.e_cause = s[CAUSE_LSB+:2];
           r.e_region = s[REGION_LSB+:4];
+          r.lock = s[LOCK_LSB];
+          r.atop = s[ATOP_LSB+:6];
+          r.e_perm = s[PERM_LSB+:3];
+          r.e_proto = s[PROTO_LSB+:3];
           hk_fw_probe::push(r);
         end
       end
