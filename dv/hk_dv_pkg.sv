@@ -1,6 +1,8 @@
 // Hickory-AXI testbench package: every class of the testbench, in dependency order. The
 // interfaces (hk_axi_if, hk_apb_if) are compiled before it; the testbench top imports it.
 `timescale 1ns / 1ps
+// Checker waivers, shared with the bound checkers.
+`include "dv/assertions/hk_chk_waive_pkg.sv"
 
 package hk_dv_pkg;
   // Configuration as the testbench sees it.

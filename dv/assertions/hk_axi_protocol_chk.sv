@@ -21,6 +21,7 @@
 
 `ifndef HK_AXI_PROTOCOL_CHK_SV
 `define HK_AXI_PROTOCOL_CHK_SV
+`include "dv/assertions/hk_chk_waive_pkg.sv"
 
 module hk_axi_protocol_chk #(
     parameter integer ID_W       = 4,   // AxID, BID, RID width
@@ -28,7 +29,10 @@ module hk_axi_protocol_chk #(
     parameter integer DATA_W     = 64,  // WDATA / RDATA width (8 to 1024, a power of two)
     parameter integer USER_W     = 1,   // AxUSER width
     parameter integer HAS_ATOP   = 1,   // 1: AWATOP is a signal of the port; 0: tied to 0
-    parameter integer HAS_REGION = 1    // 1: AxREGION is a signal of the port; 0: tied to 0
+    parameter integer HAS_REGION = 1,   // 1: AxREGION is a signal of the port; 0: tied to 0
+    // Manager port index of the interface (-1: not a manager port): its bit of
+    // hk_chk_waive_pkg::mgr_proto_waive waives the manager's WLAST and 4 KB faults.
+    parameter integer WAIVE_MGR  = -1
 ) (
     input logic                aclk,
     input logic                aresetn,
@@ -340,10 +344,14 @@ module hk_axi_protocol_chk #(
   assert property (@(posedge aclk) disable iff (in_reset) !arvalid || 32'(arsize) <= SIZE_MAX)
   else $error("%m: ARSIZE %0d is wider than the %0d-bit data bus", arsize, DATA_W);
 
+  // A manager that breaks WLAST or the 4 KB rule on purpose (a protection test).
+  logic waive;
+  assign waive = (WAIVE_MGR >= 0) && hk_chk_waive_pkg::mgr_proto_waive[(WAIVE_MGR>=0)?WAIVE_MGR:0];
+
   // An INCR burst must not cross a 4 KB address boundary.
   a_aw_incr_within_4kb :
   assert property (@(posedge aclk) disable iff (in_reset)
-      !awvalid || awburst != HK_BURST_INCR || !f_incr_crosses_4k(
+      waive || !awvalid || awburst != HK_BURST_INCR || !f_incr_crosses_4k(
       awaddr_64, awlen, awsize
   ))
   else
@@ -355,7 +363,7 @@ module hk_axi_protocol_chk #(
     );
   a_ar_incr_within_4kb :
   assert property (@(posedge aclk) disable iff (in_reset)
-      !arvalid || arburst != HK_BURST_INCR || !f_incr_crosses_4k(
+      waive || !arvalid || arburst != HK_BURST_INCR || !f_incr_crosses_4k(
       araddr_64, arlen, arsize
   ))
   else
@@ -682,7 +690,7 @@ module hk_axi_protocol_chk #(
         wr = wr_q[idx];
         if (wr.aw_seen) begin
           a_wlast_on_last_beat :
-          assert (wlast == (wr.w_beats == {1'b0, wr.len}))
+          assert (waive || wlast == (wr.w_beats == {1'b0, wr.len}))
           else
             $error(
                 "%m: WLAST %b on beat %0d of a write burst with AWLEN %0d",
@@ -709,11 +717,12 @@ module hk_axi_protocol_chk #(
           end
         end else begin
           a_w_burst_at_most_256_beats :
-          assert (wlast || 32'(wr.w_beats) < MAX_BEATS - 1)
+          assert (waive || wlast || 32'(wr.w_beats) < MAX_BEATS - 1)
           else $error("%m: W burst ahead of its AW runs past 256 beats without WLAST");
         end
         wr.w_beats = wr.w_beats + 9'd1;
-        if (wlast) wr.w_done = 1'b1;
+        // A waived manager's burst ends after AWLEN + 1 beats, as the manager node counts it.
+        if ((waive && wr.aw_seen) ? (wr.w_beats == {1'b0, wr.len} + 9'd1) : wlast) wr.w_done = 1'b1;
         wr_q[idx] = wr;
       end
 

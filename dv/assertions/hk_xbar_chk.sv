@@ -305,7 +305,8 @@ module hk_xbar_chk (
         .DATA_W    (DW),
         .USER_W    (UW),
         .HAS_ATOP  (1),
-        .HAS_REGION(0)
+        .HAS_REGION(0),
+        .WAIVE_MGR (m)
     ) u_protocol (
         .aclk    (port_clk),
         .aresetn (port_rst_n),

@@ -456,7 +456,8 @@ class hk_axi_mgr_driver;
     w_started = 1'b1;
     out.wdata = t.data[b];
     out.wstrb = t.strb[b];
-    out.wlast = (b + 1 == t.num_beats());
+    // WLAST on the last beat, unless the transaction injects a WLAST fault.
+    out.wlast = (b + 1 == t.num_beats()) ? !t.wlast_late : (int'(b) == t.wlast_early);
   endfunction
 
   protected function void next_ar();

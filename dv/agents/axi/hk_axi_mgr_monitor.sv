@@ -23,6 +23,9 @@ class hk_axi_mgr_monitor;
   hk_axi_sink rsp_mbx;
   bit post_req = 1'b1;
   bit post_rsp = 1'b1;
+  // Ends a write burst whose AW it has seen after AWLEN + 1 beats instead of at WLAST (a port
+  // whose manager injects WLAST faults on purpose; off by default).
+  bit count_w = 1'b0;
   // Counts of posted items.
   int unsigned n_req;
   int unsigned n_rsp;
@@ -142,6 +145,11 @@ class hk_axi_mgr_monitor;
     last = vif.mon_cb.wlast;
     if (aw_wait.size() > 0) begin
       t = aw_wait[0];
+      // A manager that injects WLAST faults: its bursts end after AWLEN + 1 beats.
+      if (count_w) begin
+        last = t.t_beat.size() + 1 == t.num_beats();
+        if (vif.mon_cb.wlast != last && t.wlast_fault_c == 0) t.wlast_fault_c = cyc;
+      end
     end else begin
       if (!w_open) begin
         t = new();

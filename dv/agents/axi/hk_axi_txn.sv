@@ -49,6 +49,15 @@ class hk_axi_txn;
   // agent flush() dropped the transaction after its address was issued.
   bit done;
   bit aborted;
+  // Fault injection by the manager driver (a test of the crossbar's protection against a
+  // faulty manager; off by default): WLAST high on W beat wlast_early, a beat before the last
+  // (-1: none), and WLAST low on the last beat when wlast_late is set (the manager's WLAST would
+  // come later). The burst still has AWLEN + 1 beats.
+  int wlast_early = -1;
+  bit wlast_late;
+  // As a monitor with count_w observed it: the cycle of the first W beat whose WLAST differs
+  // from its place in the AWLEN + 1 beats (0: none).
+  longint unsigned wlast_fault_c;
   // Serial number of the object, for messages.
   int unsigned uid;
   static int unsigned next_uid;
