@@ -54,6 +54,7 @@ class hk_dv_cfg;
   // FIFO entries; has_fw is 1 when the top level has a firewall in every subordinate node and
   // the fault log in the register block.
   static int unsigned fw_regions;
+  static bit fw_reset_allow;  // the firewall's table at reset allows everything (DEFAULT_ALLOW)
   static int unsigned fault_log_depth;
   static bit has_fw;
 

@@ -9,7 +9,16 @@
 //   states and, for a write, every W beat: WDATA the DBG_WBUF beat, WSTRB the byte lanes of the
 //   beat by the AMBA AXI rules (beat address from hk_burst_addr, lanes computed here);
 // - completion at B or RLAST: BUSY, DONE, RESP, RESP_ERR, RBEATS, DBG_RBUF, the DBG_DONE and
-//   DBG_ERR events into the register model's IRQ_STATUS (bits 7 and 8).
+//   DBG_ERR events into the register model's IRQ_STATUS (bits 7 and 8);
+// - ABORT (unit page, "Abort"): ignored while idle; while BUSY the transfer completes as usual
+//   with ABORTED instead of DONE and DBG_ERR instead of DBG_DONE;
+// - the time-out (unit page, "Time-out"): DBG_TIMEOUT.LIMIT sampled at START; with no
+//   completion by T + LIMIT (T the START's start_o cycle, inside the START access's window)
+//   BUSY falls, TIMEOUT (and ABORTED after an ABORT) is set, RESP and RBEATS keep their values,
+//   DBG_ERR pulses, and DRAIN is 1 until the abandoned transaction's last handshake; its
+//   responses change nothing; START and the held registers are refused while DRAIN;
+// - the secure bit (unit page, "Security"): the transfer's AxPROT[1] is DBG_CFG.PROT[1] OR the
+//   PPROT[1] of the START write; NONSEC shows that PPROT[1].
 // Its inputs: the APB accesses of the range (the scoreboard routes them here, with the cycles
 // c0..c1 of the APB transfer) and the debug manager's transactions as the passive monitor of
 // the dbm_* wires reports them (request with all W beats; response). An event is visible in
@@ -26,6 +35,7 @@ class hk_dbg_model;
   localparam bit [15:0] OFS_CFG = 16'h3408;
   localparam bit [15:0] OFS_CMD = 16'h340C;
   localparam bit [15:0] OFS_STATUS = 16'h3410;
+  localparam bit [15:0] OFS_TIMEOUT = 16'h3414;
   localparam bit [15:0] OFS_WBUF = 16'h3800;
   localparam bit [15:0] OFS_RBUF = 16'h3C00;
   // DBG_CFG fields: [3:0] LEN, [6:4] SIZE, [9:8] BURST, [12] WRITE, [18:16] PROT, [23:20] QOS,
@@ -39,10 +49,15 @@ class hk_dbg_model;
   localparam int unsigned ST_BAD_PROG = 3;
   localparam int unsigned ST_RESP_LSB = 4;
   localparam int unsigned ST_RESP_ERR = 6;
+  localparam int unsigned ST_ABORTED = 7;
   localparam int unsigned ST_RBEATS_LSB = 8;
-  localparam bit [31:0] ST_W1C = 32'h0000_004E;  // DONE, REFUSED, BAD_PROG, RESP_ERR
-  // Bits that a completion changes.
-  localparam bit [31:0] ST_DONE_BITS = 32'h0000_1F73;
+  localparam int unsigned ST_TIMEOUT = 13;
+  localparam int unsigned ST_DRAIN = 14;
+  localparam int unsigned ST_NONSEC = 15;
+  // W1C bits: DONE, REFUSED, BAD_PROG, RESP_ERR, ABORTED in byte lane 0, TIMEOUT in lane 1.
+  localparam bit [31:0] ST_W1C = 32'h0000_20CE;
+  // Bits that a completion or a time-out changes.
+  localparam bit [31:0] ST_DONE_BITS = 32'h0000_7FF3;
   // A completion in cycle t is visible to an access effective from t + DONE_LAT on.
   localparam int unsigned DONE_LAT = 1;
   // AR or AW is presented no more than 3 cycles after the START write's acknowledge (unit page,
@@ -75,6 +90,17 @@ class hk_dbg_model;
   bit resp_err;
   bit [1:0] resp;
   bit [4:0] rbeats;
+  bit aborted;
+  bit timeout_st;
+  bit nonsec;
+  bit [31:0] tmo_limit;  // DBG_TIMEOUT
+  // The transfer in progress: ABORT written, its LIMIT; abandoned after a time-out (drain),
+  // with the cycle of its time-out.
+  bit x_abort;
+  bit [31:0] x_limit;
+  bit drain;
+  longint unsigned t_tmo;
+  longint unsigned t_drain_end;  // last handshake of an abandoned transaction (0: none yet)
   // DBG_STATUS bits the model does not know (a W1C clear in the window of a completion); the
   // next read learns them.
   bit [31:0] st_x;
@@ -112,6 +138,8 @@ class hk_dbg_model;
   int unsigned n_rd;
   int unsigned n_wr;
   int unsigned n_rsp_err;
+  int unsigned n_tmo;
+  int unsigned n_aborted;
 
   function new(hk_reg_model regs);
     this.regs = regs;
@@ -139,6 +167,15 @@ class hk_dbg_model;
     resp_err = 1'b0;
     resp = '0;
     rbeats = '0;
+    aborted = 1'b0;
+    timeout_st = 1'b0;
+    nonsec = 1'b0;
+    tmo_limit = '0;
+    x_abort = 1'b0;
+    x_limit = '0;
+    drain = 1'b0;
+    t_tmo = 0;
+    t_drain_end = 0;
     st_x = '0;
     x_req_seen = 1'b0;
     have_done = 1'b0;
@@ -228,9 +265,29 @@ class hk_dbg_model;
   // BUSY as an access in cycles c0..c1 sees it: 0 idle, 1 busy, 2 either (a completion in the
   // window). A START leaves BUSY at 1 for every later access until a completion is reported.
   function int unsigned busy_in(longint unsigned c0, longint unsigned c1);
+    time_out(c0);
+    if (busy && x_limit != 0 && c1 + 2 >= x_lo + longint'(x_limit)) return 2;  // may time out
     if (busy) return 1;
     if (have_done && t_done + longint'(DONE_LAT) > c0) return 2;
+    if (drain) return 1;  // held like BUSY (START and the held registers refused)
+    if (t_drain_end != 0 && t_drain_end + longint'(DONE_LAT) > c0) return 2;
     return 0;
+  endfunction
+
+  // The time-out of the transfer in progress, once an access at cycle c0 is surely after it:
+  // T (start_o) is inside the START access's window x_lo..x_hi, the time-out in T + LIMIT, its
+  // status two cycles later.
+  function void time_out(longint unsigned c0);
+    if (!busy || x_limit == 0) return;
+    if (c0 < x_hi + longint'(x_limit) + 2) return;
+    busy = 1'b0;
+    timeout_st = 1'b1;
+    if (x_abort) aborted = 1'b1;
+    drain = 1'b1;
+    t_tmo = x_hi + longint'(x_limit);
+    t_drain_end = 0;
+    n_tmo++;
+    regs.ext_pulse(IRQ_ERR, x_lo + longint'(x_limit) + 1, x_hi + longint'(x_limit) + 6);
   endfunction
 
   function bit [31:0] status_word();
@@ -243,6 +300,10 @@ class hk_dbg_model;
     d[ST_RESP_LSB+:2] = resp;
     d[ST_RESP_ERR] = resp_err;
     d[ST_RBEATS_LSB+:5] = rbeats;
+    d[ST_ABORTED] = aborted;
+    d[ST_TIMEOUT] = timeout_st;
+    d[ST_DRAIN] = drain;
+    d[ST_NONSEC] = nonsec;
     return d;
   endfunction
 
@@ -251,6 +312,8 @@ class hk_dbg_model;
     if (which[ST_REFUSED]) refused = d[ST_REFUSED];
     if (which[ST_BAD_PROG]) bad_prog = d[ST_BAD_PROG];
     if (which[ST_RESP_ERR]) resp_err = d[ST_RESP_ERR];
+    if (which[ST_ABORTED]) aborted = d[ST_ABORTED];
+    if (which[ST_TIMEOUT]) timeout_st = d[ST_TIMEOUT];
   endfunction
 
   // Which buffer word an offset names: 0 none, 1 DBG_WBUF, 2 DBG_RBUF; w the word.
@@ -300,6 +363,7 @@ class hk_dbg_model;
         OFS_ADDR_LO: x = addr_lo;
         OFS_ADDR_HI: x = addr_hi & hi_mask();
         OFS_CFG: x = cfg;
+        OFS_TIMEOUT: x = tmo_limit;
         OFS_CMD: x = '0;
         OFS_STATUS: begin
           x = status_word();
@@ -344,7 +408,7 @@ class hk_dbg_model;
   // An APB write in cycles c0..c1 answered with obs_err: applies it and returns "" or what
   // differs.
   function string write(bit [15:0] addr, bit [31:0] d, bit [3:0] strb, bit obs_err,
-                        longint unsigned c0, longint unsigned c1);
+                        longint unsigned c0, longint unsigned c1, bit [2:0] prot = 3'b001);
     bit [15:0] a;
     int unsigned w;
     int unsigned kind;
@@ -361,7 +425,8 @@ class hk_dbg_model;
     n_chk++;
     if (kind == 2) begin
       xe_known = 1'b0;  // a read-only word: the page does not state the answer; no effect
-    end else if (kind == 1 || a == OFS_ADDR_LO || a == OFS_ADDR_HI || a == OFS_CFG) begin
+    end else if (kind == 1 || a == OFS_ADDR_LO || a == OFS_ADDR_HI || a == OFS_CFG ||
+                 a == OFS_TIMEOUT) begin
       // Refused while BUSY (unit page, "Register rules").
       if (bz == 2) begin
         xe_known = 1'b0;
@@ -374,18 +439,20 @@ class hk_dbg_model;
         if (kind == 1) wbuf[w] = strb_merge(wbuf[w], d, strb);
         else if (a == OFS_ADDR_LO) addr_lo = strb_merge(addr_lo, d, strb);
         else if (a == OFS_ADDR_HI) addr_hi = strb_merge(addr_hi, d, strb) & hi_mask();
+        else if (a == OFS_TIMEOUT) tmo_limit = strb_merge(tmo_limit, d, strb);
         else cfg = strb_merge(cfg, d, strb) & CFG_MASK;
       end
     end else if (a == OFS_STATUS) begin
-      if (strb[0]) begin
-        bit [31:0] clr;
-        clr = d & ST_W1C;
-        // A completion in the window may set DONE or RESP_ERR before or after the clear.
-        if (bz == 2) st_x = st_x | (clr & 32'h0000_0042);
-        set_status_word('0, clr);
-      end
+      bit [31:0] clr;
+      // Each W1C bit by the strobe of its byte lane.
+      clr = d & ST_W1C & {{16{1'b0}}, {8{strb[1]}}, {8{strb[0]}}};
+      // A completion or time-out in the window may set its bits before or after the clear.
+      if (bz == 2) st_x = st_x | (clr & 32'h0000_20C2);
+      set_status_word('0, clr);
     end else if (a == OFS_CMD) begin
-      if (strb[0] && d[0]) start(c0, c1, bz);
+      // START first, then ABORT on the transfer in progress at the decision.
+      if (strb[0] && d[0]) start(c0, c1, bz, prot);
+      if (strb[0] && d[1] && busy && !(d[0] && bz == 0)) x_abort = 1'b1;
     end else begin
       xe = 1'b1;
     end
@@ -407,7 +474,8 @@ class hk_dbg_model;
   endfunction
 
   // DBG_CMD.START in cycles c0..c1.
-  function void start(longint unsigned c0, longint unsigned c1, int unsigned bz);
+  function void start(longint unsigned c0, longint unsigned c1, int unsigned bz,
+                      bit [2:0] pprot = 3'b001);
     string why;
     bit [63:0] a;
     if (bz == 2) begin
@@ -443,7 +511,11 @@ class hk_dbg_model;
     x_size  = cfg[6:4];
     x_burst = cfg[9:8];
     x_write = cfg[12];
-    x_prot  = cfg[18:16];
+    // The secure bit follows the requester that started the transfer.
+    x_prot  = cfg[18:16] | {1'b0, pprot[1], 1'b0};
+    nonsec  = pprot[1];
+    x_abort = 1'b0;
+    x_limit = tmo_limit;
     x_qos   = cfg[23:20];
     x_cache = cfg[27:24];
     for (int unsigned b = 0; b < 16; b++) begin
@@ -575,6 +647,13 @@ class hk_dbg_model;
       return;
     end
     n_chk++;
+    time_out(t.t_rsp);
+    if (drain && !busy) begin
+      // The abandoned transaction's response: taken and dropped; DRAIN falls.
+      drain = 1'b0;
+      t_drain_end = t.t_rsp;
+      return;
+    end
     if (!busy || !x_req_seen) begin
       err($sformatf("a response of the debug manager with no transfer in progress: %s", t.sprint()
           ));
@@ -598,10 +677,17 @@ class hk_dbg_model;
       n_rd++;
     end
     busy = 1'b0;
-    done = 1'b1;
     have_done = 1'b1;
     t_done = t.t_rsp;
-    regs.ext_pulse(IRQ_DONE, t_done + 1, t_done + 6);
+    if (x_abort) begin
+      // An aborted transfer completes with ABORTED and DBG_ERR instead of DONE and DBG_DONE.
+      aborted = 1'b1;
+      n_aborted++;
+      regs.ext_pulse(IRQ_ERR, t_done + 1, t_done + 6);
+    end else begin
+      done = 1'b1;
+      regs.ext_pulse(IRQ_DONE, t_done + 1, t_done + 6);
+    end
     if (resp[1]) begin
       resp_err = 1'b1;
       n_rsp_err++;

@@ -12,11 +12,16 @@
 // point falls into that window the status bits that change there are not checked (care mask)
 // and a refused or accepted shadow write is learnt from its PSLVERR.
 //
-// Commit point check: the cycle after the decision cycle, the first cycle at or after
-// FW_REGIONS^2 + 2 cycles after the FW_COMMIT write took effect in which neither checker input
-// has a request waiting; with the write's cycle known to its window [lo, hi], the decision must
-// come at or after lo + R^2 + 2, in a cycle without a waiting request, and no cycle from
-// hi + R^2 + 2 to it may be without one.
+// Commit point check: the cycle after the first cycle with commit_req high, FW_REGIONS^2 + 3
+// cycles after the FW_COMMIT write's access cycle, whatever the traffic (section "Shadow
+// table, commit and configuration check"; the waiting flags no longer delay it).
+// Judgment: a request is judged in the first cycle it is at the output of the firewall's input
+// register and the channel may take it ("Points in time"): at the earliest the cycle after its
+// input handshake, never the commit point. The model judges it with the table in force in the
+// cycle after its handshake, or in the cycle after that when that cycle is the commit point; a
+// request that waits longer in the register (behind another manager's request not taken
+// downstream, or for W-order room) across a commit point is beyond the model and counted in
+// n_late_judged when the two tables differ on it.
 class hk_fw_model;
   localparam int unsigned MAX_SUB = 8;
   localparam bit [15:0] FW_BASE = 16'h1000;
@@ -87,6 +92,8 @@ class hk_fw_model;
     for (int unsigned s = 0; s < MAX_SUB; s++) begin
       shadow[s] = new(n_regions, num_mgr, addr_w);
       active[s] = new(n_regions, num_mgr, addr_w);
+      shadow[s].reset_allow = hk_dv_cfg::fw_reset_allow;
+      active[s].reset_allow = hk_dv_cfg::fw_reset_allow;
       committed[s] = null;
     end
     reset();
@@ -125,11 +132,26 @@ class hk_fw_model;
   // ---------------------------------------------------------------------------------------------
   // A request of manager mgr taken at subordinate s's firewall input: judged by the table in
   // force. Returns 1 = allowed.
-  function bit judge(int unsigned s, bit is_write, int unsigned mgr, bit [63:0] addr,
-                     bit [2:0] prot, bit [5:0] atop, output bit [1:0] cause,
-                     output int unsigned region);
+  // perm and proto: the record's fields of a denial (hk_fw_table::verdict_full).
+  function bit judge(int unsigned s, bit is_write, int unsigned mgr, bit [63:0] addr, bit [7:0] len,
+                     bit [2:0] size, bit [1:0] burst, bit [2:0] prot, bit [5:0] atop,
+                     output bit [1:0] cause, output int unsigned region, output bit [2:0] perm,
+                     output bit [2:0] proto);
     bit ok;
-    ok = active[s].verdict(addr, mgr, prot, is_write, is_write ? atop : 6'd0, cause, region);
+    ok = active[s].verdict_full(
+        addr,
+        len,
+        size,
+        burst,
+        mgr,
+        prot,
+        is_write,
+        is_write ? atop : 6'd0,
+        cause,
+        region,
+        perm,
+        proto
+    );
     n_judged++;
     if (prev[s] != null) begin
       bit [1:0] c2;
@@ -179,67 +201,37 @@ class hk_fw_model;
   bit ff_found[MAX_SUB];
   longint unsigned ff_cycle[MAX_SUB];
 
-  // hk_fw of subordinate s pulsed commit_ack in cycle c (its waiting flags of that cycle are
-  // already applied); the decision was made in cycle dc = c - ACK_LAT, with that cycle's
-  // waiting flags. Returns "" or what is wrong with the commit point.
+  // hk_fw of subordinate s pulsed commit_ack in cycle c. The commit point is the cycle after
+  // the first cycle with commit_req high, the access cycle of the FW_COMMIT write +
+  // FW_REGIONS^2 + 3, whatever the traffic (a commit is never starved); with the write's access
+  // cycle known to its window [lo, hi] the commit point lies in [lo, hi] + R^2 + 3. Returns ""
+  // or what is wrong with the commit point.
   function string commit_ack(int unsigned s, longint unsigned c);
     longint unsigned d;
     longint unsigned lo;
     longint unsigned hi;
-    longint unsigned dc;
-    bit [1:0] w_dc;
     string msg;
     msg = "";
-    d   = 64'(n_regions * n_regions + CHECK_LAT);
+    d   = 64'(n_regions * n_regions) + 64'(CHECK_LAT + ACK_LAT);
     if (!pending[s] || committed[s] == null) begin
       return $sformatf("subordinate %0d: commit point in cycle %0d without a commit", s, c);
     end
     lo = cw_lo[s] + d;
     hi = cw_hi[s] + d;
-    dc = c - 64'(ACK_LAT);
-    w_dc = (wait_chg_c[s] > dc) ? {wait_before[s][1], wait_before[s][0]} :
-        {wait_now[s][1], wait_now[s][0]};
-    if (!ff_found[s] && dc >= hi && w_dc == 2'b00) begin
-      ff_found[s] = 1'b1;
-      ff_cycle[s] = hi;
-    end
-    if (dc < lo) begin
+    if (c < lo || c > hi)
       msg = $sformatf(
           {
-            "subordinate %0d: commit point in cycle %0d, decided before FW_REGIONS^2 + 2 = %0d ",
-            "cycles after the FW_COMMIT write (cycles %0d..%0d)"
+            "subordinate %0d: commit point in cycle %0d, not FW_REGIONS^2 + 3 = %0d cycles ",
+            "after the FW_COMMIT write's access cycle (cycles %0d..%0d: commit point %0d..%0d)"
           },
           s,
           c,
           d,
           cw_lo[s],
-          cw_hi[s]
+          cw_hi[s],
+          lo,
+          hi
       );
-    end else if (w_dc != 2'b00) begin
-      msg = $sformatf(
-          {
-            "subordinate %0d: commit point in cycle %0d, decided with a request waiting ",
-            "(AR %0d, AW %0d)"
-          },
-          s,
-          c,
-          w_dc[0],
-          w_dc[1]
-      );
-    end else if (dc > hi && ff_found[s] && ff_cycle[s] < dc) begin
-      msg = $sformatf(
-          {
-            "subordinate %0d: commit point in cycle %0d, but no request waited in cycle %0d, ",
-            "at or after the latest start %0d (FW_COMMIT write in cycles %0d..%0d)"
-          },
-          s,
-          c,
-          ff_cycle[s],
-          hi,
-          cw_lo[s],
-          cw_hi[s]
-      );
-    end
     prev[s] = active[s];
     active[s] = committed[s];
     committed[s] = null;
@@ -251,22 +243,20 @@ class hk_fw_model;
     return msg;
   endfunction
 
-  // A commit that has waited far longer than its bound (end of test, or a check while idle).
+  // A commit whose commit point is overdue (end of test, or a check while idle): the commit
+  // point follows the FW_COMMIT write by FW_REGIONS^2 + 3 cycles whatever the traffic.
   function string commit_overdue(longint unsigned now);
     for (int unsigned s = 0; s < num_sub; s++) begin
       longint unsigned hi;
       if (!pending[s]) continue;
-      hi = cw_hi[s] + 64'(n_regions * n_regions + CHECK_LAT);
-      if (ff_found[s] && ff_cycle[s] > hi) hi = ff_cycle[s];
-      if (now > hi + 64'(ACK_LAT) && (ff_found[s] || no_wait[s]))
+      hi = cw_hi[s] + 64'(n_regions * n_regions) + 64'(CHECK_LAT + ACK_LAT);
+      if (now > hi + 4)
         return $sformatf(
-            {
-              "subordinate %0d: no commit point by cycle %0d, although no request waited from ",
-              "cycle %0d"
-            },
+            "subordinate %0d: no commit point by cycle %0d, due by cycle %0d (a commit is %s",
             s,
             now,
-            ff_found[s] ? ff_cycle[s] : hi
+            hi,
+            "never starved by traffic)"
         );
     end
     return "";

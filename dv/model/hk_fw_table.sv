@@ -18,6 +18,19 @@ class hk_fw_table;
   localparam bit [1:0] CAUSE_DECERR = 2'd0;
   localparam bit [1:0] CAUSE_REGION = 2'd1;
   localparam bit [1:0] CAUSE_NONE = 2'd2;
+  localparam bit [1:0] CAUSE_PROTO = 2'd3;  // protocol fault, the PROTO field says which
+  // The failed permission of the lowest denying region (record PERM, cause 1): the first of
+  // these checks that fails, in this order.
+  localparam bit [2:0] PERM_NONE = 3'd0;
+  localparam bit [2:0] PERM_MASK = 3'd1;  // the manager's read or write mask bit
+  localparam bit [2:0] PERM_SECURE = 3'd2;  // AxPROT[1] admission
+  localparam bit [2:0] PERM_PRIV = 3'd3;  // AxPROT[0] admission
+  localparam bit [2:0] PERM_INSTR = 3'd4;  // AxPROT[2] admission
+  // Protocol faults (record PROTO, cause 3).
+  localparam bit [2:0] PROTO_NONE = 3'd0;
+  localparam bit [2:0] PROTO_MGR_4K = 3'd1;  // a burst crosses 4 KB, at a manager port
+  localparam bit [2:0] PROTO_WLAST = 3'd2;  // W beats not AWLEN + 1, at a manager port
+  localparam bit [2:0] PROTO_FW_4K = 3'd3;  // a burst crosses 4 KB, at a firewall
 
   int unsigned n_regions;
   int unsigned num_mgr;  // fabric managers (NUM_FMGR): the manager ports and the debug manager
@@ -42,9 +55,13 @@ class hk_fw_table;
     reset();
   endfunction
 
-  // Reset table: every region disabled with every field 0, DEFAULT_ALLOW = 1.
+  // The reset table's default action: the firewall's RESET_ALLOW parameter (the node's
+  // FW_RESET_ALLOW, HK_FW_RESET_ALLOW of the configuration).
+  bit reset_allow = 1'b1;
+
+  // Reset table: every region disabled with every field 0, DEFAULT_ALLOW = RESET_ALLOW.
   function void reset();
-    default_allow = 1'b1;
+    default_allow = reset_allow;
     for (int unsigned r = 0; r < MAX_REGIONS; r++) begin
       en[r] = 1'b0;
       base[r] = '0;
@@ -60,6 +77,7 @@ class hk_fw_table;
   function hk_fw_table copy();
     hk_fw_table t = new(n_regions, num_mgr, addr_w);
     t.default_allow = default_allow;
+    t.reset_allow = reset_allow;
     t.en = en;
     t.base = base;
     t.limit = limit;
@@ -122,8 +140,51 @@ class hk_fw_table;
         (prot[2] ? adm[r][ADM_INSTR] : adm[r][ADM_DATA]);
   endfunction
 
+  // An INCR burst that crosses a 4 KB boundary (section "Regions"): its start aligned down to
+  // AxSIZE plus its bytes passes the end of its page. WRAP and FIXED bursts never cross.
+  static function bit crosses_4k(bit [63:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst);
+    int unsigned ofs;
+    if (burst != 2'b01) return 1'b0;
+    ofs = int'(addr[11:0]) & ~((32'd1 << size) - 1);
+    return ofs + ((int'(len) + 1) << size) > 4096;
+  endfunction
+
+  // The first admission check of region r that fails for AxPROT prot (PERM code), or PERM_NONE.
+  function bit [2:0] prot_fail(int unsigned r, bit [2:0] prot);
+    if (!(prot[1] ? adm[r][ADM_NONSECURE] : adm[r][ADM_SECURE])) return PERM_SECURE;
+    if (!(prot[0] ? adm[r][ADM_PRIV] : adm[r][ADM_UNPRIV])) return PERM_PRIV;
+    if (!(prot[2] ? adm[r][ADM_INSTR] : adm[r][ADM_DATA])) return PERM_INSTR;
+    return PERM_NONE;
+  endfunction
+
+  // Verdict with the 4 KB check and the record's PERM and PROTO fields (section "Verdict"): a
+  // crossing burst is denied with cause 3, PROTO 3 whatever the table; a region denial names
+  // its first failing check (mask, then the AxPROT[1], AxPROT[0], AxPROT[2] admissions).
+  function bit verdict_full(bit [63:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
+                            int unsigned mgr, bit [2:0] prot, bit is_write, bit [5:0] atop,
+                            output bit [1:0] cause, output int unsigned region,
+                            output bit [2:0] perm, output bit [2:0] proto);
+    bit ok;
+    bit need_rd;
+    bit need_wr;
+    perm  = PERM_NONE;
+    proto = PROTO_NONE;
+    if (crosses_4k(addr, len, size, burst)) begin
+      cause  = CAUSE_PROTO;
+      region = 0;
+      proto  = PROTO_FW_4K;
+      return 1'b0;
+    end
+    ok = verdict(addr, mgr, prot, is_write, atop, cause, region);
+    if (ok || cause != CAUSE_REGION) return ok;
+    needs(is_write, atop, need_rd, need_wr);
+    if ((need_rd && !rd_mask[region][mgr]) || (need_wr && !wr_mask[region][mgr])) perm = PERM_MASK;
+    else perm = prot_fail(region, prot);
+    return 1'b0;
+  endfunction
+
   // Verdict of a request of manager mgr at page address addr (of a loaded table): 1 = allowed;
-  // cause and region of a denial.
+  // cause and region of a denial. Without the 4 KB check (verdict_full has it).
   function bit verdict(bit [63:0] addr, int unsigned mgr, bit [2:0] prot, bit is_write,
                        bit [5:0] atop, output bit [1:0] cause, output int unsigned region);
     bit [31:0] p;

@@ -81,6 +81,11 @@ class hk_sb_fw;
   flt_t dobs_q[int unsigned][$];
   // Expected denial events, in cycle order.
   flt_t fexp_q[$];
+  // WLAST faults seen at the manager ports (the first mismatching beat's cycle and the
+  // write), per fabric manager, in order: each must raise one WLAST-fault event.
+  hk_model_txn wexp_q[int unsigned][$];
+  flt_t wobs_q[int unsigned][$];
+  longint unsigned n_wlast_evt;
   // Register-bus access in flight and those completed, not yet matched with their APB access.
   bit rb_open;
   hk_fw_probe::rec_t rb_cur;
@@ -133,9 +138,60 @@ class hk_sb_fw;
 
   // A request that decodes to a subordinate was seen at its manager port: its verdict comes
   // from the firewall-input handshakes of its pieces.
+  // A write whose WLAST differed from its AWLEN + 1 count at the manager port (the monitor's
+  // count_w): manager port page, "Manager protocol faults": one WLAST-fault event.
+  function void wlast_req(hk_model_txn r);
+    if (!r.is_write || r.mreq == null || r.mreq.wlast_fault_c == 0) return;
+    wexp_q[r.mgr].push_back(r);
+    match_wlast(r.mgr);
+  endfunction
+
+  // Pairs the faulty bursts of manager m with its WLAST-fault events, in order. The record:
+  // ADDR 0, LEN AWLEN, SIZE 0, PROT 0, MID 0, CAUSE 3, PROTO 2, LOCK 0, ATOP 0, a write; the
+  // event one cycle after the first mismatching beat's handshake.
+  function void match_wlast(int unsigned m);
+    while (wexp_q.exists(
+        m
+    ) && wexp_q[m].size() > 0 && wobs_q.exists(
+        m
+    ) && wobs_q[m].size() > 0) begin
+      hk_model_txn r;
+      flt_t o;
+      hk_flog_model::rec_t x;
+      string d;
+      r = wexp_q[m].pop_front();
+      o = wobs_q[m].pop_front();
+      x = o.rec;
+      x.addr = 0;
+      x.len = r.mreq.len;
+      x.size = 0;
+      x.prot = 0;
+      x.mid = 0;
+      x.mgr = m;
+      x.cause = hk_fw_table::CAUSE_PROTO;
+      x.region = 0;
+      x.lock = 1'b0;
+      x.atop = 6'd0;
+      x.perm = hk_fw_table::PERM_NONE;
+      x.proto = hk_fw_table::PROTO_WLAST;
+      n_chk++;
+      if (!same_rec(o.rec, x, 1'b1, d))
+        err($sformatf("WLAST-fault event of %s in cycle %0d:%s", r.where_str(), o.c, d));
+      if (o.c < r.mreq.wlast_fault_c + 1 || o.c > r.mreq.wlast_fault_c + 4)
+        err($sformatf(
+            "WLAST-fault event of %s in cycle %0d, not 1 cycle after the beat of cycle %0d",
+            r.where_str(),
+            o.c,
+            r.mreq.wlast_fault_c
+            ));
+      n_wlast_evt++;
+    end
+  endfunction
+
   function void mgr_req(hk_model_txn r);
     int unsigned k;
     if (!on) return;
+    wlast_req(r);
     r.fw_open = 1'b1;
     r.fw_pieces = pieces(r);
     r.fw_judged = 0;
@@ -202,6 +258,7 @@ class hk_sb_fw;
     bit [63:0] a[$];
     int unsigned k;
     if (!on) return;
+    wlast_req(r);
     model.derr_addrs(r.mgr, r.mreq, a);
     k = key_md(r.mgr, r.is_write);
     foreach (a[i]) begin
@@ -289,15 +346,35 @@ class hk_sb_fw;
     int unsigned m;
     int unsigned k;
     bit [5:0] atop;
+    longint unsigned jc;
+    bit [2:0] perm;
+    bit [2:0] proto;
     m = model.fid_mgr(p.fid);
     atop = p.is_write ? p.atop : 6'd0;
-    if (fw.last_ack[p.sub] != 0 && p.c <= fw.last_ack[p.sub] + 16) fw.n_near_commit++;
-    v.c = p.c;
+    // Judgment cycle: the cycle after the input handshake, or the one after that when that
+    // cycle is the commit point (its commit_ack is already applied: the new table judges).
+    jc = (fw.last_ack[p.sub] == p.c + 1) ? p.c + 2 : p.c + 1;
+    if (fw.last_ack[p.sub] != 0 && jc <= fw.last_ack[p.sub] + 16) fw.n_near_commit++;
+    v.c = jc;
     v.req = p;
-    v.allow = fw.judge(p.sub, p.is_write, m, p.addr, p.prot, atop, v.cause, v.region);
+    v.allow = fw.judge(
+        p.sub,
+        p.is_write,
+        m,
+        p.addr,
+        p.len,
+        p.size,
+        p.burst,
+        p.prot,
+        atop,
+        v.cause,
+        v.region,
+        perm,
+        proto
+    );
     if (!v.allow) begin
       flt_t f;
-      f.c = p.c + 2;
+      f.c = jc + 2;
       f.idx = 2 * model.num_fmgr + 2 * p.sub + (p.is_write ? 1 : 0);
       f.rec.addr = p.addr;
       f.rec.len = p.len;
@@ -307,6 +384,10 @@ class hk_sb_fw;
       f.rec.mgr = m;
       f.rec.cause = v.cause;
       f.rec.region = v.region;
+      f.rec.lock = p.lock;
+      f.rec.atop = atop;
+      f.rec.perm = perm;
+      f.rec.proto = proto;
       f.rec.is_write = p.is_write;
       f.rec.sub = p.sub;
       f.rec.time_v = 32'(top_time(f.c));
@@ -338,6 +419,10 @@ class hk_sb_fw;
       d = {d, $sformatf(" region %0d (expected %0d)", a.region, b.region)};
     if (check_ls && (a.len != b.len || a.size != b.size))
       d = {d, $sformatf(" len %0d size %0d (expected %0d, %0d)", a.len, a.size, b.len, b.size)};
+    if (a.lock != b.lock) d = {d, $sformatf(" lock %0d (expected %0d)", a.lock, b.lock)};
+    if (a.atop != b.atop) d = {d, $sformatf(" atop 0x%0h (expected 0x%0h)", a.atop, b.atop)};
+    if (a.perm != b.perm) d = {d, $sformatf(" perm %0d (expected %0d)", a.perm, b.perm)};
+    if (a.proto != b.proto) d = {d, $sformatf(" proto %0d (expected %0d)", a.proto, b.proto)};
     return d == "";
   endfunction
 
@@ -370,8 +455,24 @@ class hk_sb_fw;
       x.prot = e.r.mreq.prot;
       x.mid = e.r.id;
       x.mgr = e.r.mgr;
-      x.cause = hk_fw_table::CAUSE_DECERR;
       x.region = 0;
+      // Manager port page, "Manager protocol faults": a burst that crosses 4 KB at the manager
+      // port (and matches a rule) is answered like a decode error with cause 3, PROTO 1; the
+      // record carries AxLOCK and AWATOP (0 for a read).
+      x.lock = e.r.mreq.lock;
+      x.atop = e.r.mreq.is_write ? e.r.mreq.atop : 6'd0;
+      x.perm = hk_fw_table::PERM_NONE;
+      if (hk_dv_cfg::in_any_rule(
+              e.r.mreq.addr
+          ) && hk_fw_table::crosses_4k(
+              e.r.mreq.addr, e.r.mreq.len, e.r.mreq.size, e.r.mreq.burst
+          )) begin
+        x.cause = hk_fw_table::CAUSE_PROTO;
+        x.proto = hk_fw_table::PROTO_MGR_4K;
+      end else begin
+        x.cause = hk_fw_table::CAUSE_DECERR;
+        x.proto = hk_fw_table::PROTO_NONE;
+      end
       n_chk++;
       if (!same_rec(o.rec, x, e.check_ls, d))
         err($sformatf("decode-error event of %s in cycle %0d:%s", e.r.where_str(), o.c, d));
@@ -390,11 +491,8 @@ class hk_sb_fw;
 
   // The events of one cycle at the log's inputs.
   function void on_events(longint unsigned c, hk_fw_probe::rec_t ev[$]);
-    hk_flog_model::rec_t sel;
-    int unsigned n;
-    int lowest;
-    n = 0;
-    lowest = -1;
+    int unsigned idx[$];
+    hk_flog_model::rec_t recs[$];
     // Denials due in cycles before c that never came.
     while (fexp_q.size() > 0 && fexp_q[0].c < c) begin
       flt_t f;
@@ -420,6 +518,10 @@ class hk_sb_fw;
       o.mgr = 32'(ev[i].e_mgr);
       o.cause = ev[i].e_cause;
       o.region = 32'(ev[i].e_region);
+      o.lock = ev[i].lock;
+      o.atop = ev[i].atop;
+      o.perm = ev[i].e_perm;
+      o.proto = ev[i].e_proto;
       o.is_write = ev[i].e_idx[0];
       o.time_v = 32'(top_time(c));
       if (ev[i].e_idx >= flog.num_evt()) begin
@@ -427,7 +529,18 @@ class hk_sb_fw;
             "fault event of index %0d, beyond the %0d sources", ev[i].e_idx, flog.num_evt()));
         continue;
       end
-      if (ev[i].e_idx < 2 * model.num_fmgr) begin
+      if (ev[i].e_idx >= flog.wlast_src(0)) begin
+        flt_t f;
+        int unsigned m;
+        m = ev[i].e_idx - flog.wlast_src(0);
+        o.sub = 0;
+        o.is_write = 1'b1;
+        f.c = c;
+        f.idx = ev[i].e_idx;
+        f.rec = o;
+        wobs_q[m].push_back(f);
+        match_wlast(m);
+      end else if (ev[i].e_idx < 2 * model.num_fmgr) begin
         int unsigned k;
         flt_t f;
         o.sub = 0;
@@ -470,13 +583,10 @@ class hk_sb_fw;
           n_flt_evt++;
         end
       end
-      if (lowest < 0) begin
-        lowest = int'(ev[i].e_idx);
-        sel = o;
-      end
-      n++;
+      idx.push_back(ev[i].e_idx);
+      recs.push_back(o);
     end
-    if (n > 0) flog.events(c, n, sel);
+    if (idx.size() > 0) flog.events(c, idx, recs);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -548,7 +658,7 @@ class hk_sb_fw;
                  x.x_err, x.err_unknown);
       else fw.read(a, rb_cur.c + 1, rb_cur.c + 2, x.x_data, x.care, x.x_err);
     end else if (rb_cur.is_write) begin
-      x.x_err = flog.write_err(a);
+      x.x_err = flog.write_err(a, rb_cur.rb_prot, fw.secure_cfg);
       if (!x.x_err) flog.reg_write(a, rb_cur.rb_wdata, rb_cur.rb_strb, rb_cur.c);
     end else begin
       void'(flog.read(a, rb_cur.c, x.x_data, x.care, x.x_err));
@@ -654,14 +764,21 @@ class hk_sb_fw;
     hk_fw_probe::rec_t ev[$];
     longint unsigned ev_c;
     if (upto <= done_upto && hk_fw_probe::q.size() == 0) return;
+    // A request is judged at the earliest in the cycle after its input handshake, never at the
+    // commit point: it is taken once the records of that next cycle are (its commit point
+    // first), and sorted after them.
     foreach (hk_fw_probe::q[i]) begin
-      if (hk_fw_probe::q[i].c < upto) take.push_back(hk_fw_probe::q[i]);
+      if (hk_fw_probe::q[i].kind == hk_fw_probe::K_REQ ? hk_fw_probe::q[i].c + 1 < upto :
+          hk_fw_probe::q[i].c < upto)
+        take.push_back(hk_fw_probe::q[i]);
       else keep.push_back(hk_fw_probe::q[i]);
     end
     hk_fw_probe::q = keep;
     if (upto > done_upto) done_upto = upto;
     if (take.size() == 0) return;
-    take.sort() with (item.c * 8 + longint'(item.kind));
+    take.sort() with ((item.kind == hk_fw_probe::K_REQ) ?
+                      ((item.c + 1) * 8 + longint'(hk_fw_probe::K_ACK)) * 2 + 1 :
+                      (item.c * 8 + longint'(item.kind)) * 2);
     ev_c = 0;
     foreach (take[i]) begin
       hk_fw_probe::rec_t p;
@@ -730,6 +847,13 @@ class hk_sb_fw;
     string msg;
     if (!on) return;
     drain(hk_dv_cfg::cycle());
+    foreach (wexp_q[m])
+    foreach (wexp_q[m][i])
+    err($sformatf("no WLAST-fault event for the faulty burst of %s", wexp_q[m][i].where_str()));
+    foreach (wobs_q[m])
+    foreach (wobs_q[m][i])
+    err($sformatf(
+        "WLAST-fault event of manager %0d in cycle %0d without a faulty burst", m, wobs_q[m][i].c));
     foreach (vwait_q[k])
     foreach (vwait_q[k][i]) begin
       if (may_vanish(vwait_q[k][i])) n_vanished++;
@@ -787,6 +911,8 @@ class hk_sb_fw;
     vdone_q.delete();
     dexp_q.delete();
     dobs_q.delete();
+    wexp_q.delete();
+    wobs_q.delete();
   endfunction
 
   function void report();

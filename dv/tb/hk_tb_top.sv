@@ -854,6 +854,7 @@ module hk_tb_top;
     hk_dv_cfg::derr_log_depth = HK_FAULT_LOG_DEPTH;
     hk_dv_cfg::arb_slots = HK_ARB_SLOTS;
     hk_dv_cfg::fw_regions = HK_FW_REGIONS;
+    hk_dv_cfg::fw_reset_allow = HK_FW_RESET_ALLOW != 0;
     hk_dv_cfg::fault_log_depth = HK_FAULT_LOG_DEPTH;
     hk_dv_cfg::mgr_slice = HK_MGR_SLICE;
     hk_dv_cfg::sub_slice = HK_SUB_SLICE;
