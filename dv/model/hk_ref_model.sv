@@ -222,7 +222,10 @@ class hk_ref_model;
     r.mreq = t;
     hit = decode(t.addr, sub, region, rule);
     r.rule = rule;
-    r.to_err = !hit || !firewall_allows(mgr, t, sub, region);
+    // A burst that crosses a 4 KB boundary takes the decode-error path at the manager port
+    // (manager port page, "Manager protocol faults").
+    r.to_err = !hit || hk_fw_table::crosses_4k(t.addr, t.len, t.size, t.burst) ||
+        !firewall_allows(mgr, t, sub, region);
     r.sub = hit ? sub : 0;
     r.region = region;
     r.x_addr = t.addr & addr_mask;

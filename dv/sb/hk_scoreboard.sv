@@ -1330,7 +1330,7 @@ class hk_scoreboard;
     end
     if (hk_dbg_model::in_range(addr)) begin
       n_chk[CHK_REG]++;
-      msg = model.dbg.write(addr, data, strb, slverr, c0, c1);
+      msg = model.dbg.write(addr, data, strb, slverr, c0, c1, prot);
       if (msg != "") err(CHK_REG, msg);
       return;
     end
