@@ -173,5 +173,13 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_drv_dbg.sv"
   `include "dv/tests/hk_test_drv_snap.sv"
   `include "dv/tests/hk_test_drv_registry.sv"
+  // Subordinate-node benchmarks; firewall, fault-log and manager-port protection tests.
+  `include "dv/tests/hk_perf_port_count.sv"
+  `include "dv/tests/hk_perf_node_base.sv"
+  `include "dv/tests/hk_perf_atomics.sv"
+  `include "dv/tests/hk_perf_spinlock.sv"
+  `include "dv/tests/hk_perf_deny_flood.sv"
+  `include "dv/tests/hk_perf_atomic_tput.sv"
+  `include "dv/tests/hk_test_node_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

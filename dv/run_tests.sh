@@ -152,6 +152,12 @@ PERF_LIST=(
   # The first two targets with trace and all counters enabled.
   "perf_one_to_one_mon:1:smartnic_main"
   "perf_all_to_one_mon:1:smartnic_main"
+  # The subordinate node: a local hazard never stalls the port (atomics, spinning exclusives,
+  # a denial flood against the same run without them) and the atomics in flight at once.
+  "perf_atomics:1:smartnic_main"
+  "perf_spinlock:1:smartnic_main"
+  "perf_deny_flood:1:smartnic_main"
+  "perf_atomic_tput:1:smartnic_main"
 )
 RUN_ARGS=()
 if [ "${FULL:-0}" = 1 ]; then

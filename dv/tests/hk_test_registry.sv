@@ -18,7 +18,9 @@ class hk_test_registry;
       " ",
       hk_test_dbg_registry::names(),
       " ",
-      hk_test_drv_registry::names()
+      hk_test_drv_registry::names(),
+      " ",
+      hk_test_node_registry::names()
     };
   endfunction
 
@@ -160,6 +162,7 @@ class hk_test_registry;
         if (t == null) t = hk_test_fw_registry::create(name);
         if (t == null) t = hk_test_dbg_registry::create(name);
         if (t == null) t = hk_test_drv_registry::create(name);
+        if (t == null) t = hk_test_node_registry::create(name);
         return t;
       end
     endcase
