@@ -892,6 +892,60 @@ trace_badprog
   writes; byte strobes on the filter registers; after all of it the trace still records and
   decodes.
 
+Protection tests (firewall hold, fault log, manager port, debug manager)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the firewall and fault log page ("Denial, hold and ordering", "Shadow table,
+commit and configuration check", "Logging rules"), the manager port page ("Manager protocol
+faults") and the debug manager page ("Abort", "Time-out", "Security"); each file's header
+states its stimulus and checks. The reference model checks every response, record and
+register word (``hk_fw_model``, ``hk_flog_model``, ``hk_dbg_model``, ``hk_sb_fw``); the
+directed checks named here are the tests' own. A manager that breaks the protocol on purpose
+(WLAST, 4 KB) is driven by the manager agent's fault injection (``hk_axi_txn.wlast_early`` /
+``wlast_late``, off by default), and its port checker waives that manager's own faults only
+(``hk_chk_waive_pkg``). Status on the tree they were written for: ``dv/known_failures.txt``.
+
+fw_deny_hold
+  A denial holds only its own manager. Subordinate 0 answers reads after 200 cycles; its
+  firewall denies manager 0 one page. Manager 1 streams INCR8 reads and writes there; manager 0
+  sends, with one ID, allowed, denied, allowed (reads, then writes). Checks: the three responses
+  of the ID in issue order, the denied one DECERR; at least 16 beats of manager 1 at its port
+  while manager 0's denial is pending.
+flog_rr
+  Round-robin logging and the lost-event bitmap. Manager 0 floods decode errors (single-beat
+  reads and writes to unmapped addresses, 8 in flight), manager 1 keeps denied requests in
+  flight; the log is drained over APB, FLOG_LOST, FLOG_LOST_MAP0/1 and FLOG_STATUS read in
+  every round. Checks: the model's record-by-record prediction (round-robin pointers with their
+  register delays); at least one decode-error record of manager 0 and one denial record of
+  manager 1.
+fw_commit_starve
+  A commit under continuous traffic. Both managers keep subordinate 0's AW and AR busy while it
+  takes a request in one cycle of five; four commits alternate two tables. Checks: the model's
+  commit point (FW_REGIONS^2 + 3 cycles after the FW_COMMIT write's access cycle); PENDING 0
+  within FW_REGIONS^2 + 3 + 400 cycles of the write, seen by polling.
+mgr_cross4k, fw_cross4k
+  An INCR read and write of manager 0 that cross 4 KB, with manager 1's traffic to the same
+  subordinate. Checks: AxLEN + 1 R beats with DECERR, a DECERR B after the drained W beats;
+  each record CAUSE 3, PROTO 1; manager 1's traffic and a later legal read of manager 0
+  complete. fw_cross4k adds a firewall region over both pages that denies manager 0 (the record
+  stays CAUSE 3, PROTO 1: the manager port rejects the burst before the firewall) and a
+  crossing INCR programmed into the debug manager (refused at START with BAD_PROG). Not
+  covered: the firewall's own PROTO 3 rule, which no fabric manager can reach once the manager
+  ports and the debug manager reject crossings (it needs a firewall unit testbench).
+wlast_fault
+  Manager 0 writes bursts with WLAST on an early beat, without WLAST on the last beat (also a
+  single beat), and both, each followed by a correct write, then reads every address back;
+  manager 1 streams to the same subordinate. Checks: no hang; each write's B is the
+  subordinate's OKAY; the memory holds the beats as sent (the scoreboard's reads); one record
+  per faulty burst, CAUSE 3, PROTO 2, LEN = AWLEN, a write.
+dbg_abort
+  The debug manager's ABORT (ignored while idle; a read in flight completes with ABORTED, not
+  DONE), time-out (DBG_TIMEOUT 100 with the subordinate holding its responses: BUSY falls with
+  TIMEOUT and DRAIN; START refused and DBG_CFG held while DRAIN; DRAIN falls at the abandoned
+  read's last beat; the next transfer completes with DONE), time-out after ABORT (TIMEOUT and
+  ABORTED), and the secure bit (a START written with PPROT[1] = 1 issues AxPROT[1] = 1 and
+  NONSEC reads 1; a secure START issues the programmed bit).
+
 Debug manager and snapshot tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1093,6 +1147,30 @@ perf_uniform_wide (3 seeds)
   7 saturates at one beat per cycle (a 256-bit manager's INCR8 takes 32 cycles there) and bounds
   every other port's rate, which hides the crossbar's own contention; without it every
   destination can move one fabric beat per cycle. Figures as perf_uniform, for reference only.
+
+perf_atomics, perf_spinlock, perf_deny_flood
+  The subordinate node's rule that a local hazard never stalls the port. Traffic: every
+  manager streams full-width INCR8 reads and writes, 32 of each in flight, to its own 64 KB of
+  subordinate 4 (``+HK_PERF_SUB=<s>``), which answers every read 200 cycles after its AR.
+  One simulation runs a baseline phase and a disturbed phase on the same traffic, each 1,000
+  warm-up and 4,000 window cycles. perf_atomics: manager 0 turns one request in ten into a
+  one-beat atomic (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare) to one of 64 lines of
+  its own; in the baseline the same draws send a plain write of the same bytes.
+  perf_spinlock: managers 0 and 1 do not stream; each spins on exclusive read/write pairs of
+  one 8-byte word (the same for both), one pair at a time; in the baseline the same loop runs
+  without AxLOCK. perf_deny_flood: a firewall region denies manager 0 64 KB of subordinate 4;
+  in the disturbed phase manager 0 streams INCR8 reads and writes into it (every one denied),
+  in the baseline it sends nothing. Figure: the other managers' data beats per cycle at their
+  own ports, disturbed over baseline, against 0.95 (the review's "at most 5 %"); each phase's
+  per-manager and subordinate figures for reference.
+perf_atomic_tput
+  Managers 0 to 3 keep 8 one-beat atomics each in flight, every one to a 64-byte line of its
+  own, to subordinate 4 (reads after 200 cycles, no other traffic). The atomics in flight at
+  the subordinate are counted at its port by the testbench: AR handshakes minus B handshakes,
+  the engine's read-modify-write from its read to its write's response. Figure: the count the
+  subordinate holds in at least half of the 4,000 window cycles, against 4; for reference the
+  mean and the maximum of the count, the atomics completed per 1,000 cycles and the atomics
+  accepted at the manager ports and not yet answered (mean).
 
 Not measured by ``make perf``: the first two targets with trace and counters enabled (not
 built); the slot-share target is measured by tdma_share (``make test``).

@@ -180,6 +180,12 @@ package hk_dv_pkg;
   `include "dv/tests/hk_perf_spinlock.sv"
   `include "dv/tests/hk_perf_deny_flood.sv"
   `include "dv/tests/hk_perf_atomic_tput.sv"
+  `include "dv/tests/hk_test_mgr_cross4k.sv"
+  `include "dv/tests/hk_test_wlast_fault.sv"
+  `include "dv/tests/hk_test_fw_deny_hold.sv"
+  `include "dv/tests/hk_test_flog_rr.sv"
+  `include "dv/tests/hk_test_fw_commit_starve.sv"
+  `include "dv/tests/hk_test_dbg_abort.sv"
   `include "dv/tests/hk_test_node_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage

@@ -91,6 +91,15 @@ TEST_LIST=(
   "fw_badinput:1:bringup_min"
   "flog_ovf:1:bringup_min"
   "fw_irq:1:bringup_min"
+  # Protection: a denial holds only its manager, the log's round-robin, a commit under traffic,
+  # 4 KB crossings and faulty WLAST at a manager port, the debug manager's abort and time-out.
+  "fw_deny_hold:1:bringup_min"
+  "flog_rr:1:bringup_min"
+  "fw_commit_starve:1:bringup_min"
+  "mgr_cross4k:1:bringup_min"
+  "fw_cross4k:1:bringup_min"
+  "wlast_fault:1:bringup_min"
+  "dbg_abort:1:bringup_min"
   # Debug manager and outstanding-transaction snapshot.
   "dbg_rw:1,2:bringup_min"
   "dbg_err:1:bringup_min"
@@ -139,6 +148,13 @@ FULL_LIST=(
   "snap_hung:1:smartnic_main"
   "drv_smoke:1:smartnic_main"
   "drv_regs:1:smartnic_main"
+  "fw_deny_hold:1:smartnic_main"
+  "flog_rr:1:smartnic_main"
+  "fw_commit_starve:1:smartnic_main"
+  "mgr_cross4k:1:smartnic_main"
+  "fw_cross4k:1:smartnic_main"
+  "wlast_fault:1:smartnic_main"
+  "dbg_abort:1:smartnic_main"
 )
 
 # Benchmarks (PERF=1): the requirements' performance targets at smartnic-main with every port on
