@@ -1,6 +1,8 @@
 // Hickory-AXI testbench package: every class of the testbench, in dependency order. The
 // interfaces (hk_axi_if, hk_apb_if) are compiled before it; the testbench top imports it.
 `timescale 1ns / 1ps
+// Checker waivers, shared with the bound checkers.
+`include "dv/assertions/hk_chk_waive_pkg.sv"
 
 package hk_dv_pkg;
   // Configuration as the testbench sees it.
@@ -178,5 +180,19 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_drv_dbg.sv"
   `include "dv/tests/hk_test_drv_snap.sv"
   `include "dv/tests/hk_test_drv_registry.sv"
+  // Subordinate-node benchmarks; firewall, fault-log and manager-port protection tests.
+  `include "dv/tests/hk_perf_port_count.sv"
+  `include "dv/tests/hk_perf_node_base.sv"
+  `include "dv/tests/hk_perf_atomics.sv"
+  `include "dv/tests/hk_perf_spinlock.sv"
+  `include "dv/tests/hk_perf_deny_flood.sv"
+  `include "dv/tests/hk_perf_atomic_tput.sv"
+  `include "dv/tests/hk_test_mgr_cross4k.sv"
+  `include "dv/tests/hk_test_wlast_fault.sv"
+  `include "dv/tests/hk_test_fw_deny_hold.sv"
+  `include "dv/tests/hk_test_flog_rr.sv"
+  `include "dv/tests/hk_test_fw_commit_starve.sv"
+  `include "dv/tests/hk_test_dbg_abort.sv"
+  `include "dv/tests/hk_test_node_registry.sv"
   `include "dv/tests/hk_test_registry.sv"
 endpackage
