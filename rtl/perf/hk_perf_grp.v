@@ -11,7 +11,7 @@
 // Threshold select: thr_val_o is the live counter thr_cnt_i (0 for 18, 19 and above 29) of the
 // cycle before, a registered 32:1 select loaded while thr_en_i (hk_perf_thr).
 // Handshakes: none; observation only.
-// Timing: stage 1 is a one-hot AND-OR select over the source registers; stage 2 one compare
+// Timing: stage 1 is a binary mux tree over the source registers; stage 2 one compare
 // level (16-, 20- or ADDR_W-bit) and a few gates; stage 3 one 32-bit add.
 // Parameters: NUM_MGR, NUM_SUB 1..8; ADDR_W 32..63; ID_W, B_W as hk_perf_src.
 `default_nettype none
@@ -68,6 +68,8 @@ module hk_perf_grp #(
   localparam integer NCNT = HK_PERF_C_NUM;
   localparam integer NH = HK_PERF_HIST_NUM;
   localparam integer THR_N = 32;  // select inputs: the 5-bit counter index
+  localparam integer SEL_W = (NSRC > 1) ? $clog2(NSRC) : 1;  // source index bits
+  localparam integer SRC_PAD = 1 << SEL_W;  // sources padded to a power of two
   localparam [3:0] NUM_MGR_U = NUM_MGR[3:0] - 4'd1;  // last manager index
   localparam [3:0] NUM_SUB_U = NUM_SUB[3:0] - 4'd1;
 
@@ -211,7 +213,6 @@ module hk_perf_grp #(
   // ---------------------------------------------------------------------------------------
   // Stage 1: source select and gating.
   // ---------------------------------------------------------------------------------------
-  reg [NSRC-1:0] pgr_sel_oh;
   reg [B_W-1:0] pgr_sel;
   reg [HK_PERF_E_NUM-1:0] pgr_s1_evt_q;  // conditions of the source (reset)
   reg [B_W-1:HK_PERF_E_NUM] pgr_s1_fld_q;  // its fields (datapath)
@@ -225,19 +226,24 @@ module hk_perf_grp #(
   wire [5:0] pgr_src_idx = pgr_sub ? (SUB_SRC_BASE + {2'b00, pgr_port, pgr_dir}) :
       {2'b00, pgr_port, pgr_dir};
 
-  always @(*) begin : p_sel_dec
-    integer k;
-    for (k = 0; k < NSRC; k = k + 1) begin
-      pgr_sel_oh[k] = !pgr_bad_port && (pgr_src_idx == k[5:0]);
-    end
-  end
+  (* unused *)
+  wire [5:0] pgr_unused_src_idx = pgr_src_idx;  // bits above SEL_W: a bad port only
+
+  // Binary mux tree over the sources (SEL_W levels of 2:1 selects by the registered index),
+  // padded with idle sources to a power of two; a bad port selects nothing.
+  wire [SRC_PAD*B_W-1:0] pgr_src_pad = {{((SRC_PAD - NSRC) * B_W) {1'b0}}, src_i};
 
   always @(*) begin : p_sel
+    integer lv;
     integer k;
-    pgr_sel = {B_W{1'b0}};
-    for (k = 0; k < NSRC; k = k + 1) begin
-      pgr_sel = pgr_sel | (src_i[k*B_W+:B_W] & {B_W{pgr_sel_oh[k]}});
+    reg [SRC_PAD*B_W-1:0] tree;
+    tree = pgr_src_pad;
+    for (lv = 0; lv < SEL_W; lv = lv + 1) begin
+      for (k = 0; k < (SRC_PAD >> (lv + 1)); k = k + 1) begin
+        tree[k*B_W+:B_W] = pgr_src_idx[lv] ? tree[(2*k+1)*B_W+:B_W] : tree[(2*k)*B_W+:B_W];
+      end
     end
+    pgr_sel = tree[B_W-1:0] & {B_W{!pgr_bad_port}};
   end
 
   always @(posedge clk_i or negedge rst_ni) begin : p_s1_ctrl
@@ -326,8 +332,12 @@ module hk_perf_grp #(
   wire pgr_id_ok = (pgr_id16 >= pgr_id_lo) && (pgr_id16 <= pgr_id_hi);
   wire pgr_lid_ok = (pgr_lid16 >= pgr_id_lo) && (pgr_lid16 <= pgr_id_hi);
   wire pgr_qos_ok = (pgr_s1_qos >= pgr_flt_qos_q[3:0]) && (pgr_s1_qos <= pgr_flt_qos_q[7:4]);
-  wire [63:0] pgr_s1_addr64 = {{(64 - ADDR_W) {1'b0}}, pgr_s1_addr};
-  wire pgr_addr_ok = (pgr_s1_addr64 >= pgr_base_q) && (pgr_s1_addr64 <= pgr_limit_q);
+  // The 64-bit bounds against the zero-extended address, compared at ADDR_W bits: a base with a
+  // bit set above the address width is above every address, a limit with one is above too.
+  wire pgr_base_above = |pgr_base_q[63:ADDR_W];
+  wire pgr_limit_above = |pgr_limit_q[63:ADDR_W];
+  wire pgr_addr_ok = !pgr_base_above && (pgr_s1_addr >= pgr_base_q[ADDR_W-1:0]) &&
+      (pgr_limit_above || (pgr_s1_addr <= pgr_limit_q[ADDR_W-1:0]));
   reg pgr_txn_match;
   wire pgr_lat_match;
 
