@@ -22,8 +22,14 @@ Module              Function
 ``hk_perf_grp``     One counter group: source select, filter, classification, histogram bin
                     (stages 1 and 2), its counters and snapshot copies (stage 3), its
                     registers.
+``hk_perf_bank``    The RAM-backed counters of one group (section "Counter storage"): per
+                    counter the low 10 bits, the pending carry and the flags, live and
+                    snapshot, in flops.
+``hk_perf_store``   The counter RAM (``hk_ram_2p``) with the upper 22 bits of every RAM-backed
+                    counter, live and snapshot; its round-robin flush, the side reads of the
+                    register block and the threshold trigger's upper bits.
 ``hk_perf_cnt``     One 32-bit event counter with load, clear, wrap or saturate, overflow
-                    pulse and snapshot copy.
+                    pulse and snapshot copy: ``TXN_BEATS`` of each group and ``ELAPSED``.
 ``hk_perf_lstat``   The latency statistics of one group: the 48-bit sum (pipelined), minimum
                     and maximum, with their snapshot copies.
 ``hk_perf_regs``    The register block: ``rb_`` decode, global control and status, command
@@ -430,8 +436,10 @@ Number of groups
 bringup-min has 2 managers and 3 subordinates, 10 sources; 4 groups observe one complete
 transaction path in both directions at once (a manager's read and write source and its
 subordinate's read and write source), which is what its bring-up needs, and software rebinds
-them between measurements. Each group costs about 60 counter and snapshot words of 32 bits and
-a source select over all sources; 4 groups keep the monitor small beside the 2-manager fabric.
+them between measurements. Each group costs a source select over all sources, 26 counters'
+low bits and flags in flops, two words of 32 bits per flop counter (``TXN_BEATS`` and the
+latency statistics, live and snapshot) and 32 words of the counter RAM (section "Counter
+storage"); 4 groups keep the monitor small beside the 2-manager fabric.
 
 Pipeline and timing
 -------------------
@@ -440,13 +448,15 @@ Pipeline and timing
 
    cycle t      observed signals (combinational at hk_xbar)
    stage 0      hk_perf_src: one register per source bundle (shared by all groups)
-   stage 1      hk_perf_grp: source select (one-hot AND-OR over the sources), gated by EN and
-                the counting state -> register
+   stage 1      hk_perf_grp: source select (a binary mux tree over the sources by the
+                registered source index), gated by EN and the counting state -> register
    stage 2      filter compares, threshold compares, cycle class -> one increment bit per
                 counter, the bin one-hot, the latency value -> register
-   stage 3      counters: 32-bit increment (+1, or +AxLEN+1 for TXN_BEATS), load / clear /
-                saturate select; LAT_SUM as a 32-bit lower part whose carry is registered into
-                a 16-bit upper part; min/max compare; snapshot copy
+   stage 3      counters: 10-bit increment of the low bits of a RAM-backed counter (+1),
+                32-bit increment of TXN_BEATS (+AxLEN+1), load / clear / saturate select;
+                LAT_SUM as a 32-bit lower part whose carry is registered into a 16-bit upper
+                part; min/max compare; snapshot copy (the low bits and flags; the upper bits
+                reach the counter RAM by the flush, section "Counter storage")
 
 The commands travel through stages 0 to 2 beside the events, so that each acts on exactly the
 events of cycle T on. Every stage is one level of selects or one compare or one 32-bit
@@ -454,8 +464,8 @@ increment between registers: at 500 MHz on ASAP7 (slow corner) a 32-bit add take
 of the 2 ns cycle. The 48-bit sum is split so that no adder exceeds 32 bits; its snapshot copy
 takes the upper part plus the pending carry, so it is exact at the snapshot boundary. With
 ``SAT`` = 1 a sum that overflowed reads all ones from a sticky flag (cleared by a clear or a load
-of the sum). The source select over 32 sources (smartnic-main) is a 5-level AND-OR tree of
-registered inputs.
+of the sum). The source select over 32 sources (smartnic-main) is a 5-level tree of 2:1
+selects of registered inputs.
 
 Hazards:
 
@@ -465,6 +475,64 @@ Hazards:
 * The overflow flag is set at the end of the cycle of the update that overflowed; the flags of
   all groups are ORed in a register stage before they set ``FREEZE``, which gates stage 1:
   hence the 4 cycles stated above.
+
+Counter storage
+---------------
+
+Of the 30 register slots of a group, 26 are event counters that add at most 1 per cycle:
+``CYC_*``, ``TXNS``, the stall and slot counters, ``LAT_COUNT`` and the ten histogram bins
+(``HK_PERF_RAM_CNT`` in ``hk_perf.vh``). Each of them keeps its value in two parts, so that the
+wide state sits in one RAM behind the RAM wrapper and only narrow state sits in flops:
+
+* in flops (``hk_perf_bank``, per counter): the low 10 bits ``lo``, a pending carry ``cp``, ``z``
+  (the RAM word reads as zero: after a clear or reset), ``f1`` (the upper bits in the RAM are
+  all ones) and the saturation flag; for the snapshot its low 10 bits and the ``cp``, ``z`` and
+  saturation flags at the snapshot, and ``sp`` (its upper bits are not yet in the RAM);
+* in the counter RAM (``hk_perf_store``, one ``hk_ram_2p`` of ``32 x GROUPS`` words of 44 bits,
+  word ``{group, counter index}``): the upper 22 bits of the live value and of the snapshot.
+
+The live value is ``{hi, lo}`` with ``hi`` = all ones when saturated, ``cp`` when ``z``, else the
+RAM's upper bits plus ``cp``; the snapshot alike from its own flags. Every counter update of
+stage 3 (increment, clear, load, saturate, overflow, snapshot) acts on the flops in the same
+cycle as ``hk_perf_cnt`` would: an increment that carries out of ``lo`` sets ``cp``, and it is an
+overflow when the upper bits are all ones (``f1``). So the overflow flags, ``FREEZE_ON_OVF``,
+the interrupt and every read keep the cycle rules of the sections above.
+
+Flush: a pointer walks all words in turn; the read word (F0), its value plus one and its
+compares with all ones (F1) meet the group's flags in F2, which writes back
+``live + cp`` (or ``cp`` when ``z``) and, while ``sp``, the snapshot's upper bits from the same
+old word, then clears ``cp``, ``z`` and ``sp``: one read-modify-write per cycle, pipelined in
+three stages (F1 is one 22-bit increment from the RAM output, F2 selects and an OR of the
+groups' words into the write port).
+
+Why ``cp`` never has to hold two carries: a second carry needs 2**10 = 1,024 increments after
+the first, at most one per cycle. The pointer visits each of the ``32 x GROUPS`` words (512 in
+smartnic-main, 128 in bringup-min) once per round; a register access takes at most one read
+slot of the pointer (below), and the register bus holds one request at a time, at least four
+cycles apart (``hk_regs`` starts the next after the acknowledge), so at least three of four
+cycles read for the flush: a round takes at most 512 x 4 / 3 = 683 cycles, and the commits of
+one word are at most 684 cycles apart (one cycle of hold, below), fewer than 1,024. A load of
+the counter replaces a commit (it writes the word itself). ``TXN_BEATS`` (up to 256 per cycle)
+and the latency sum, minimum and maximum stay in flops (``hk_perf_cnt``, ``hk_perf_lstat``).
+
+Accesses of the register block (each in a cycle without a flush read, with the word written
+in the cycle before forwarded, since the RAM returns the old word then):
+
+* a read of a counter offset (request cycle T) reads its word in T; in T+1 the group forms the
+  snapshot value (the RAM's snapshot bits, or while ``sp`` the live bits with the snapshot's
+  flags) with the snapshot's low bits and registers it as before: the acknowledge stays at T+3;
+* a counter load reads its word in the cycle before its stage-3 cycle; in the stage-3 cycle
+  the unwritten bytes come from the live value and the load writes the new word (live bits,
+  and the snapshot bits if ``sp``); a flush entry of that word in F2 is dropped;
+* in the stage-3 cycle of a command (``SNAPSHOT``, ``CLEAR``) or a load F2 holds (it commits
+  one cycle later, with the flags the command has set), and the pointer does not read in the
+  cycle before;
+* a write to ``PERF_THR_SEL`` in cycle T reads the newly selected word in T; from T+1 the store
+  keeps that word's live bits, updated by every write of it, as the trigger's stage A (the
+  group gives the low bits and flags), so the trigger keeps its lag of 3 cycles.
+
+Reset: ``z`` and ``sp`` are set with the snapshot's ``z``, so live counters and snapshot copies
+read 0 before the RAM has been written (it has no reset); the first round writes every word.
 
 Exports added to other units
 ----------------------------
@@ -500,6 +568,87 @@ register bus (``top_rb_*_perf``; ``rb_prot`` is not connected, the monitor does 
 ``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. The QOS input of a manager source is
 the OR of that manager's regulator outputs ``evt_*_stall_*_o`` of the direction; the FW input
 of a subordinate source is the firewall's ``evt_ar_drain_o`` / ``evt_aw_drain_o``.
+
+Implementation and area
+-----------------------
+
+Measured with the parameter sets of the two configurations' ``hk_perf`` instance (all scalar,
+so no wrapper is needed): bringup-min ``make synth-unit SYN_TOP=hk_perf SYN_CFG=bringup_min
+SYN_PARAMS="NUM_MGR 2 NUM_FMGR 3 NUM_SUB 3 GROUPS 4 ADDR_W 32 MGR_ID_W 4 FID_W 5"``, smartnic-main
+the same with ``SYN_CFG=smartnic_main SYN_PARAMS="NUM_MGR 8 NUM_FMGR 9 NUM_SUB 8 GROUPS 16 ADDR_W
+40 MGR_ID_W 8 FID_W 9"`` (ASAP7, slow corner, 500 MHz, before placement; cells are mapped cells,
+the RAM tiles counted apart):
+
+=====================================  ==================  ===================  ============
+Design                                 Cells (macros)      Worst reg-to-reg     Measured by
+                                                           slack
+=====================================  ==================  ===================  ============
+bringup-min, before (flop counters)    70,920 (0)          +834.5 ps            synth-unit
+bringup-min, after                     not finished        (see the breakdown)
+smartnic-main, before                  not finished        (see the breakdown)
+smartnic-main, after                   not run             (see the breakdown)
+=====================================  ==================  ===================  ============
+
+Breakdown by module (Yosys ``read_slang`` of ``rtl/perf``, then ``synth -top <module> -noabc``
+and ``stat`` per module with that module's parameters; generic cells, flops in brackets; the
+RAM tiles as black boxes, ``fakeregfile_64x64``: 2 in bringup-min, 8 in smartnic-main):
+
+===========================  ===================  ===================  ===================
+Module                       bringup-min before   smartnic-main        after (bringup-min /
+                                                  before               smartnic-main)
+===========================  ===================  ===================  ===================
+``hk_perf_grp``, per group   17,870 (2,600)       22,788 (2,616)       13,482 (1,651) /
+                                                                       15,736 (1,667)
+  with the mux-tree source   17,158               19,412               (included above)
+  select and the ADDR_W
+  compare only
+  of which counters          8,868: 27 x          8,868                ``hk_perf_bank`` 4,863
+                             ``hk_perf_cnt``                           (741), ``TXN_BEATS``
+                             (291 each, 329 for                        329, ``hk_perf_lstat``
+                             TXN_BEATS) and                            973
+                             ``hk_perf_lstat``
+                             (973)
+``hk_perf_store``            (none)               (none)               838 (188) / 2,054
+                                                                       (196)
+``hk_perf_src``              1,017 (681)          5,864 (2,696)        unchanged
+``hk_perf_regs``             1,366 (382)          1,912 (381)          1,387 / 1,933
+``hk_perf_thr``              425 (40)             740 (40)             653 / 1,098
+whole ``hk_perf``            71,791 (11,499)      about 373,000        about 57,800 /
+                                                  (sum of the above)   262,700 (sums)
+===========================  ===================  ===================  ===================
+
+The mux-tree source select and the address compare at ``ADDR_W`` took ``hk_perf_grp`` from
+22,788 to 19,412 cells per group in smartnic-main (17,870 to 17,158 in bringup-min), the
+counter storage from 19,412 to 15,736 per group (flops 2,616 to 1,667; the counters themselves
+from 8,868 to 6,165) plus one ``hk_perf_store``. The budget
+of about 40,000 cells for 16 groups in smartnic-main is not met by the behaviour-preserving
+remedies: the 16 source selects alone (a 32:1 select of the 101-bit bundle per group, about
+3,100 cells each) take more than it, and the stage registers, filters and histogram thresholds
+of a group stay. Of the 15,736 cells per group in smartnic-main, the bank has 4,863 (741
+flops), ``TXN_BEATS`` and the latency statistics 1,302, the histogram thresholds about 2,100,
+and the source select, stage registers, filters and configuration registers the rest.
+
+Not built, because each changes what software sees on the register page:
+
+* ``CYC_IDLE`` derived as ``ELAPSED - CYC_ARB - CYC_XFER``: the identity holds only for a group
+  enabled through the whole window; with ``EN`` changed while counting, a load of ``CYC_ARB``,
+  ``CYC_XFER`` or ``ELAPSED``, a saturated ``CYC_ARB`` or ``CYC_XFER``, and for ``CYC_IDLE``'s own
+  overflow flag and its ``FREEZE_ON_OVF`` cycle, the derived value differs, and an offset that
+  repairs it is itself a counter of the group's counted cycles. In the counter RAM ``CYC_IDLE``
+  costs one bank counter (10 low bits, 4 flags, the snapshot's 10 bits and 4 flags and their
+  increment and selects, about 1/26 of the bank), so deriving it would save little.
+* No snapshot copy (the freeze as the consistent read): saves per group the snapshot copies of
+  ``TXN_BEATS`` and the latency statistics (520 cells in smartnic-main, measured with the
+  snapshot command tied off) and the bank's snapshot state (26 x 14 flops with their selects,
+  not measured apart), and half of each RAM word (the same number of 64-bit tiles).
+* Histogram bins as powers of two: saves the threshold registers, the products and their
+  adders and compares against registered thresholds: 2,100 cells per group in smartnic-main
+  (15,736 to 13,636, measured with constant power-of-two thresholds in place of the computed
+  ones).
+* The threshold trigger as the selected counter's overflow after a software preload: saves
+  ``hk_perf_thr`` (1,098 cells in smartnic-main), the group's stage-A selects and registers
+  (459 cells per group, measured with them tied off) and the store's shadow of the selected
+  word; an overflow select of one bit per group would replace them.
 
 Verification notes
 ------------------

@@ -11,6 +11,10 @@ localparam integer HK_PERF_ID_W = 16;  // filter ID fields
 localparam integer HK_PERF_THR_W = 20;  // histogram thresholds BIN_BASE + 8 x BIN_W
 localparam integer HK_PERF_BINS = 8;  // histogram bins between the underflow and overflow bins
 localparam integer HK_PERF_LAT_FIFO_DEPTH = 2;  // manager-port slice entries (full mode)
+// Counter storage: a RAM-backed counter keeps its low HK_PERF_LO_W bits in flops and its upper
+// HK_PERF_HI_W bits (live and snapshot) in the counter RAM, one word per {group, index} slot.
+localparam integer HK_PERF_LO_W = 10;
+localparam integer HK_PERF_HI_W = 22;
 
 // Register bus decode (byte offsets of the whole map).
 localparam [15:0] HK_PERF_GRP_BASE = 16'h2000;  // group g at + 0x100 x g
@@ -116,6 +120,9 @@ localparam integer HK_PERF_C_NUM = 30;  // register slots of a group
 // Plain one-bit event counters: indices 0 .. HK_PERF_C_EVT_NUM - 1 (TXN_BEATS adds AxLEN + 1).
 localparam integer HK_PERF_C_EVT_NUM = 17;
 localparam integer HK_PERF_HIST_NUM = HK_PERF_BINS + 2;  // histogram counters
+// RAM-backed counters (bit k): every counter but TXN_BEATS (4: up to 256 per cycle) and the
+// latency sum, minimum and maximum (17, 18, 19), which stay in flops.
+localparam [31:0] HK_PERF_RAM_CNT = 32'h3FF1_FFEF;
 
 // Observation bundle of one source (port and direction), stage 0: the condition bits of the
 // unit page's table, least significant first, then the transaction and latency fields.

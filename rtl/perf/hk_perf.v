@@ -4,7 +4,8 @@
 // and a latency histogram with minimum, maximum, sum and count; global start, stop, freeze,
 // snapshot and clear; a counter threshold trigger; registers on the register bus at 0x2000 -
 // 0x30FF. Structure: hk_perf_src (stage 0, one bundle register per source), GROUPS x
-// hk_perf_grp (stages 1 to 3), hk_perf_regs (register block, commands, interrupt), hk_perf_thr.
+// hk_perf_grp (stages 1 to 3), hk_perf_store (counter RAM and its flush), hk_perf_regs
+// (register block, commands, interrupt), hk_perf_thr.
 // Latency: an event of cycle t is in the counters at the end of cycle t+3; register accesses
 // are acknowledged 3 cycles after the request; trig_o pulses 3 cycles after the cycle in which
 // the selected live counter first holds a value >= the threshold (cycle t+7 for an event of t).
@@ -221,6 +222,34 @@ module hk_perf #(
   wire                 prf_thr_grp_en;
   wire [GROUPS*32-1:0] prf_thr_grp_val;
   wire                 prf_thr_trig;
+  wire                 prf_thr_sel_wr;
+  wire [          3:0] prf_thr_sel_grp;
+  wire [          4:0] prf_thr_sel_cnt;
+  wire [GROUPS*10-1:0] prf_thr_grp_lo;
+  wire [   GROUPS-1:0] prf_thr_grp_cp;
+  wire [   GROUPS-1:0] prf_thr_grp_z;
+  wire [   GROUPS-1:0] prf_thr_grp_sat;
+  wire [         21:0] prf_thr_hi;
+  // Counter RAM (hk_perf_store)
+  wire                 prf_op_s2;
+  wire                 prf_ld_s2;
+  wire [          3:0] prf_ld_grp_s2;
+  wire [          4:0] prf_ld_idx_s2;
+  wire                 prf_op_s3;
+  wire                 prf_ld_s3;
+  wire [          3:0] prf_ld_grp_s3;
+  wire [         21:0] prf_side_live;
+  wire [         21:0] prf_side_live_p1;
+  wire [         21:0] prf_side_snap;
+  wire [   GROUPS-1:0] prf_cm;
+  wire [          4:0] prf_cm_idx;
+  wire [         21:0] prf_cm_live;
+  wire [         21:0] prf_cm_live_p1;
+  wire                 prf_cm_ones;
+  wire                 prf_cm_m1;
+  wire [         21:0] prf_cm_snap;
+  wire [   GROUPS-1:0] prf_wr;
+  wire [GROUPS*44-1:0] prf_wr_word;
 
   genvar gg;
   generate
@@ -232,30 +261,46 @@ module hk_perf #(
           .ID_W   (ID_W),
           .B_W    (B_W)
       ) u_grp (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .src_i      (prf_src),
-          .counting_i (prf_counting),
-          .sat_i      (prf_sat),
-          .wr_i       (prf_grp_wr[gg]),
-          .wr_off_i   (prf_wr_off),
-          .wr_data_i  (prf_wr_data),
-          .wr_strb_i  (prf_wr_strb),
-          .rd_sel_i   (prf_grp_rd[gg]),
-          .rd_off_i   (prf_rd_off),
-          .rd_data_o  (prf_grp_rdata[gg*32+:32]),
-          .snap_i     (prf_snap),
-          .clr_i      (prf_clr),
-          .load_i     (prf_grp_load[gg]),
-          .load_idx_i (prf_load_idx),
-          .load_data_i(prf_load_data),
-          .load_strb_i(prf_load_strb),
-          .ovf_any_o  (prf_ovf_any[gg]),
-          .ovf_new_o  (prf_ovf_new[gg]),
-          .ovf_evt_o  (prf_ovf_evt[gg]),
-          .thr_en_i   (prf_thr_grp_en),
-          .thr_cnt_i  (prf_thr_cnt),
-          .thr_val_o  (prf_thr_grp_val[gg*32+:32])
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .src_i         (prf_src),
+          .counting_i    (prf_counting),
+          .sat_i         (prf_sat),
+          .wr_i          (prf_grp_wr[gg]),
+          .wr_off_i      (prf_wr_off),
+          .wr_data_i     (prf_wr_data),
+          .wr_strb_i     (prf_wr_strb),
+          .rd_sel_i      (prf_grp_rd[gg]),
+          .rd_off_i      (prf_rd_off),
+          .rd_data_o     (prf_grp_rdata[gg*32+:32]),
+          .snap_i        (prf_snap),
+          .clr_i         (prf_clr),
+          .load_i        (prf_grp_load[gg]),
+          .load_idx_i    (prf_load_idx),
+          .load_data_i   (prf_load_data),
+          .load_strb_i   (prf_load_strb),
+          .ovf_any_o     (prf_ovf_any[gg]),
+          .ovf_new_o     (prf_ovf_new[gg]),
+          .ovf_evt_o     (prf_ovf_evt[gg]),
+          .side_live_i   (prf_side_live),
+          .side_live_p1_i(prf_side_live_p1),
+          .side_snap_i   (prf_side_snap),
+          .cm_i          (prf_cm[gg]),
+          .cm_idx_i      (prf_cm_idx),
+          .cm_live_i     (prf_cm_live),
+          .cm_live_p1_i  (prf_cm_live_p1),
+          .cm_ones_i     (prf_cm_ones),
+          .cm_m1_i       (prf_cm_m1),
+          .cm_snap_i     (prf_cm_snap),
+          .wr_o          (prf_wr[gg]),
+          .wr_word_o     (prf_wr_word[gg*44+:44]),
+          .thr_en_i      (prf_thr_grp_en),
+          .thr_cnt_i     (prf_thr_cnt),
+          .thr_val_o     (prf_thr_grp_val[gg*32+:32]),
+          .thr_lo_o      (prf_thr_grp_lo[gg*10+:10]),
+          .thr_cp_o      (prf_thr_grp_cp[gg]),
+          .thr_z_o       (prf_thr_grp_z[gg]),
+          .thr_sat_o     (prf_thr_grp_sat[gg])
       );
     end
   endgenerate
@@ -263,42 +308,52 @@ module hk_perf #(
   hk_perf_regs #(
       .GROUPS(GROUPS)
   ) u_regs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .time_i     (time_i),
-      .rb_req_i   (rb_req_i),
-      .rb_write_i (rb_write_i),
-      .rb_addr_i  (rb_addr_i),
-      .rb_wdata_i (rb_wdata_i),
-      .rb_strb_i  (rb_strb_i),
-      .rb_ack_o   (rb_ack_o),
-      .rb_rdata_o (rb_rdata_o),
-      .rb_err_o   (rb_err_o),
-      .grp_wr_o   (prf_grp_wr),
-      .wr_off_o   (prf_wr_off),
-      .wr_data_o  (prf_wr_data),
-      .wr_strb_o  (prf_wr_strb),
-      .grp_rd_o   (prf_grp_rd),
-      .rd_off_o   (prf_rd_off),
-      .grp_rdata_i(prf_grp_rdata),
-      .snap_o     (prf_snap),
-      .clr_o      (prf_clr),
-      .grp_load_o (prf_grp_load),
-      .load_idx_o (prf_load_idx),
-      .load_data_o(prf_load_data),
-      .load_strb_o(prf_load_strb),
-      .counting_o (prf_counting),
-      .sat_o      (prf_sat),
-      .ovf_any_i  (prf_ovf_any),
-      .ovf_new_i  (prf_ovf_new),
-      .ovf_evt_i  (prf_ovf_evt),
-      .irq_o      (irq_o),
-      .thr_en_o   (prf_thr_en),
-      .thr_grp_o  (prf_thr_grp),
-      .thr_cnt_o  (prf_thr_cnt),
-      .thr_val_o  (prf_thr_val),
-      .thr_rearm_o(prf_thr_rearm),
-      .thr_trig_i (prf_thr_trig)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .time_i       (time_i),
+      .rb_req_i     (rb_req_i),
+      .rb_write_i   (rb_write_i),
+      .rb_addr_i    (rb_addr_i),
+      .rb_wdata_i   (rb_wdata_i),
+      .rb_strb_i    (rb_strb_i),
+      .rb_ack_o     (rb_ack_o),
+      .rb_rdata_o   (rb_rdata_o),
+      .rb_err_o     (rb_err_o),
+      .grp_wr_o     (prf_grp_wr),
+      .wr_off_o     (prf_wr_off),
+      .wr_data_o    (prf_wr_data),
+      .wr_strb_o    (prf_wr_strb),
+      .grp_rd_o     (prf_grp_rd),
+      .rd_off_o     (prf_rd_off),
+      .grp_rdata_i  (prf_grp_rdata),
+      .snap_o       (prf_snap),
+      .clr_o        (prf_clr),
+      .grp_load_o   (prf_grp_load),
+      .load_idx_o   (prf_load_idx),
+      .load_data_o  (prf_load_data),
+      .load_strb_o  (prf_load_strb),
+      .op_s2_o      (prf_op_s2),
+      .ld_s2_o      (prf_ld_s2),
+      .ld_grp_s2_o  (prf_ld_grp_s2),
+      .ld_idx_s2_o  (prf_ld_idx_s2),
+      .op_s3_o      (prf_op_s3),
+      .ld_s3_o      (prf_ld_s3),
+      .ld_grp_s3_o  (prf_ld_grp_s3),
+      .counting_o   (prf_counting),
+      .sat_o        (prf_sat),
+      .ovf_any_i    (prf_ovf_any),
+      .ovf_new_i    (prf_ovf_new),
+      .ovf_evt_i    (prf_ovf_evt),
+      .irq_o        (irq_o),
+      .thr_en_o     (prf_thr_en),
+      .thr_grp_o    (prf_thr_grp),
+      .thr_cnt_o    (prf_thr_cnt),
+      .thr_val_o    (prf_thr_val),
+      .thr_rearm_o  (prf_thr_rearm),
+      .thr_sel_wr_o (prf_thr_sel_wr),
+      .thr_sel_grp_o(prf_thr_sel_grp),
+      .thr_sel_cnt_o(prf_thr_sel_cnt),
+      .thr_trig_i   (prf_thr_trig)
   );
 
   hk_perf_thr #(
@@ -313,7 +368,49 @@ module hk_perf #(
       .rearm_i  (prf_thr_rearm),
       .grp_en_o (prf_thr_grp_en),
       .grp_val_i(prf_thr_grp_val),
+      .grp_lo_i (prf_thr_grp_lo),
+      .grp_cp_i (prf_thr_grp_cp),
+      .grp_z_i  (prf_thr_grp_z),
+      .grp_sat_i(prf_thr_grp_sat),
+      .hi_i     (prf_thr_hi),
       .trig_o   (prf_thr_trig)
+  );
+
+  hk_perf_store #(
+      .GROUPS(GROUPS)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rb_req_i      (rb_req_i),
+      .rb_write_i    (rb_write_i),
+      .rb_addr_i     (rb_addr_i),
+      .thr_sel_wr_i  (prf_thr_sel_wr),
+      .thr_sel_grp_i (prf_thr_sel_grp),
+      .thr_sel_cnt_i (prf_thr_sel_cnt),
+      .thr_grp_i     (prf_thr_grp),
+      .thr_cnt_i     (prf_thr_cnt),
+      .thr_en_i      (prf_thr_en),
+      .op_s2_i       (prf_op_s2),
+      .ld_s2_i       (prf_ld_s2),
+      .ld_grp_s2_i   (prf_ld_grp_s2),
+      .ld_idx_s2_i   (prf_ld_idx_s2),
+      .op_s3_i       (prf_op_s3),
+      .ld_s3_i       (prf_ld_s3),
+      .ld_grp_s3_i   (prf_ld_grp_s3),
+      .ld_idx_s3_i   (prf_load_idx),
+      .side_live_o   (prf_side_live),
+      .side_live_p1_o(prf_side_live_p1),
+      .side_snap_o   (prf_side_snap),
+      .cm_o          (prf_cm),
+      .cm_idx_o      (prf_cm_idx),
+      .cm_live_o     (prf_cm_live),
+      .cm_live_p1_o  (prf_cm_live_p1),
+      .cm_ones_o     (prf_cm_ones),
+      .cm_m1_o       (prf_cm_m1),
+      .cm_snap_o     (prf_cm_snap),
+      .wr_i          (prf_wr),
+      .wr_word_i     (prf_wr_word),
+      .thr_hi_o      (prf_thr_hi)
   );
 
   assign trig_o = prf_thr_trig;

@@ -2,17 +2,17 @@
 // Function: stage 1 selects the group's source bundle (GRP_CTRL: port kind, index, direction)
 // and gates its conditions by the counting state and EN; stage 2 classifies the cycle (idle,
 // arbitration, transfer), applies the filter to the transaction and latency events and finds
-// the histogram bin; stage 3 holds the counters (hk_perf_cnt, hk_perf_lstat) with their
-// snapshot copies and the overflow flags. Configuration registers are written in the cycle of
-// the register-bus request; reads return the registered data of the offset given by the
-// register block.
+// the histogram bin; stage 3 holds the counters (hk_perf_bank with the counter RAM of
+// hk_perf_store, hk_perf_cnt for TXN_BEATS, hk_perf_lstat), snapshots and overflow flags.
+// Configuration registers are written in the cycle of the register-bus request; reads return
+// the registered data of the offset given by the register block.
 // Latency: an event of cycle t enters stage 1 in t+1 and the counters at the end of t+3; the
 // commands (snap_i, clr_i, load_i) come aligned with the events of their request cycle.
-// Threshold select: thr_val_o is the live counter thr_cnt_i (0 for 18, 19 and above 29) of the
-// cycle before, a registered 32:1 select loaded while thr_en_i (hk_perf_thr).
+// Threshold select (hk_perf_thr): the live counter thr_cnt_i of the cycle before, registered
+// while thr_en_i: thr_val_o for TXN_BEATS and LAT_SUM_LO, thr_lo_o and flags otherwise.
 // Handshakes: none; observation only.
 // Timing: stage 1 is a binary mux tree over the source registers; stage 2 one compare
-// level (16-, 20- or ADDR_W-bit) and a few gates; stage 3 one 32-bit add.
+// level (16-, 20- or ADDR_W-bit) and a few gates; stage 3 one 10-bit add (32 for TXN_BEATS).
 // Parameters: NUM_MGR, NUM_SUB 1..8; ADDR_W 32..63; ID_W, B_W as hk_perf_src.
 `default_nettype none
 
@@ -23,37 +23,54 @@ module hk_perf_grp #(
     parameter integer ID_W    = 4,
     parameter integer B_W     = 79
 ) (
-    input  wire                               clk_i,        // fabric clock
-    input  wire                               rst_ni,       // asynchronous reset, active low
+    input  wire                               clk_i,           // fabric clock
+    input  wire                               rst_ni,          // asynchronous reset, active low
     // Stage-0 source bundles
-    input  wire [2*(NUM_MGR+NUM_SUB)*B_W-1:0] src_i,        // hk_perf_src
+    input  wire [2*(NUM_MGR+NUM_SUB)*B_W-1:0] src_i,           // hk_perf_src
     // Global control
-    input  wire                               counting_i,   // this cycle's events are counted
-    input  wire                               sat_i,        // counters saturate
+    input  wire                               counting_i,      // this cycle's events are counted
+    input  wire                               sat_i,           // counters saturate
     // Register write, in the request cycle
-    input  wire                               wr_i,         // write to this group
-    input  wire [                        7:0] wr_off_i,     // byte offset in the group
-    input  wire [                       31:0] wr_data_i,    // write data
-    input  wire [                        3:0] wr_strb_i,    // byte strobes
+    input  wire                               wr_i,            // write to this group
+    input  wire [                        7:0] wr_off_i,        // byte offset in the group
+    input  wire [                       31:0] wr_data_i,       // write data
+    input  wire [                        3:0] wr_strb_i,       // byte strobes
     // Register read, one cycle after the request
-    input  wire                               rd_sel_i,     // read of this group
-    input  wire [                        7:0] rd_off_i,     // byte offset in the group
-    output wire [                       31:0] rd_data_o,    // read data (0 if not selected)
+    input  wire                               rd_sel_i,        // read of this group
+    input  wire [                        7:0] rd_off_i,        // byte offset in the group
+    output wire [                       31:0] rd_data_o,       // read data (0 if not selected)
     // Commands at stage 3
-    input  wire                               snap_i,       // snapshot
-    input  wire                               clr_i,        // clear counters and flags
-    input  wire                               load_i,       // load a counter of this group
-    input  wire [                        4:0] load_idx_i,   // its index
-    input  wire [                       31:0] load_data_i,  // load value
-    input  wire [                        3:0] load_strb_i,  // byte strobes
+    input  wire                               snap_i,          // snapshot
+    input  wire                               clr_i,           // clear counters and flags
+    input  wire                               load_i,          // load a counter of this group
+    input  wire [                        4:0] load_idx_i,      // its index
+    input  wire [                       31:0] load_data_i,     // load value
+    input  wire [                        3:0] load_strb_i,     // byte strobes
     // Overflow
-    output wire                               ovf_any_o,    // a flag of the group is set
-    output wire                               ovf_new_o,    // a flag rose (registered pulse)
-    output wire                               ovf_evt_o,    // a counter overflowed (registered)
-    // Threshold trigger: registered select of a live counter
-    input  wire                               thr_en_i,     // load the select register
-    input  wire [                        4:0] thr_cnt_i,    // counter index
-    output wire [                       31:0] thr_val_o     // live counter, one cycle later
+    output wire                               ovf_any_o,       // a flag of the group is set
+    output wire                               ovf_new_o,       // a flag rose (registered pulse)
+    output wire                               ovf_evt_o,       // a counter overflowed (registered)
+    // Counter RAM (hk_perf_store): side word, commit, write
+    input  wire [                       21:0] side_live_i,     // side word: live upper bits
+    input  wire [                       21:0] side_live_p1_i,  // plus one
+    input  wire [                       21:0] side_snap_i,     // snapshot upper bits
+    input  wire                               cm_i,            // commit in this group
+    input  wire [                        4:0] cm_idx_i,        // its counter index
+    input  wire [                       21:0] cm_live_i,       // RAM live bits
+    input  wire [                       21:0] cm_live_p1_i,    // plus one
+    input  wire                               cm_ones_i,       // all ones
+    input  wire                               cm_m1_i,         // all ones minus one
+    input  wire [                       21:0] cm_snap_i,       // RAM snapshot bits
+    output wire                               wr_o,            // RAM write (commit, load)
+    output wire [                       43:0] wr_word_o,       // its word
+    // Threshold trigger: registered select of a live counter (stage A)
+    input  wire                               thr_en_i,        // load the select register
+    input  wire [                        4:0] thr_cnt_i,       // counter index
+    output wire [                       31:0] thr_val_o,       // TXN_BEATS or LAT_SUM_LO value
+    output wire [                        9:0] thr_lo_o,        // RAM-backed counter: low bits
+    output wire                               thr_cp_o,        // its pending carry
+    output wire                               thr_z_o,         // its RAM word reads as zero
+    output wire                               thr_sat_o        // it is saturated
 );
 
   `include "hk_perf.vh"
@@ -67,7 +84,6 @@ module hk_perf_grp #(
   localparam integer B_LID_LSB = B_LAT_LSB + 16;
   localparam integer NCNT = HK_PERF_C_NUM;
   localparam integer NH = HK_PERF_HIST_NUM;
-  localparam integer THR_N = 32;  // select inputs: the 5-bit counter index
   localparam integer SEL_W = (NSRC > 1) ? $clog2(NSRC) : 1;  // source index bits
   localparam integer SRC_PAD = 1 << SEL_W;  // sources padded to a power of two
   localparam [3:0] NUM_MGR_U = NUM_MGR[3:0] - 4'd1;  // last manager index
@@ -423,75 +439,83 @@ module hk_perf_grp #(
   // ---------------------------------------------------------------------------------------
   // Stage 3: counters, snapshot copies, overflow flags.
   // ---------------------------------------------------------------------------------------
-  wire [NCNT*32-1:0] pgr_snap;  // snapshot copy of counter k at k*32
+  // The RAM-backed counters (HK_PERF_RAM_CNT: every counter but TXN_BEATS and the latency
+  // statistics) are in hk_perf_bank; TXN_BEATS (increments up to 256 per cycle) is a
+  // hk_perf_cnt, the sum, minimum and maximum are hk_perf_lstat, all with flop copies.
+  wire [        5:0] pgr_rd_word = rd_off_i[7:2];
+  wire [        5:0] pgr_rd_cnt = pgr_rd_word - 6'd16;  // counter index of offset 0x40 + 4k
+  wire [       31:0] pgr_rd_bank;  // snapshot copy of a RAM-backed counter
+  wire [NCNT*32-1:0] pgr_snap;  // snapshot copy of the flop counters at k*32
   wire [   NCNT-1:0] pgr_ovf;  // counter k overflowed in this update
-  wire [   NCNT-1:0] pgr_load_k;
-  wire [THR_N*32-1:0] pgr_live;  // live counter k at k*32 (0 where no counter)
+  wire [       31:0] pgr_bank_ovf;
+  wire [       31:0] pgr_inc;  // increment bit of counter k
+  wire [       31:0] pgr_beats_live;
+  wire [       31:0] pgr_sum_lo_live;
+  wire [        9:0] pgr_thr_lo;  // threshold stage A of the bank
+  wire               pgr_thr_cp;
+  wire               pgr_thr_z;
+  wire               pgr_thr_sat;
 
-  genvar gk;
-  generate
-    for (gk = 0; gk < NCNT; gk = gk + 1) begin : g_load
-      assign pgr_load_k[gk] = load_i && (load_idx_i == gk);
-    end
-    for (gk = 0; gk < HK_PERF_C_EVT_NUM; gk = gk + 1) begin : g_evt
-      if (gk == HK_PERF_C_TXN_BEATS) begin : g_beats
-        hk_perf_cnt #(
-            .W    (HK_PERF_CNT_W),
-            .INC_W(9)
-        ) u_cnt (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .inc_i      (pgr_beats_q),
-            .clr_i      (clr_i),
-            .load_i     (pgr_load_k[gk]),
-            .load_data_i(load_data_i),
-            .load_strb_i(load_strb_i),
-            .sat_i      (sat_i),
-            .snap_i     (snap_i),
-            .snap_o     (pgr_snap[gk*32+:32]),
-            .cnt_o      (pgr_live[gk*32+:32]),
-            .ovf_o      (pgr_ovf[gk])
-        );
-      end else begin : g_one
-        hk_perf_cnt #(
-            .W    (HK_PERF_CNT_W),
-            .INC_W(1)
-        ) u_cnt (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .inc_i      (pgr_inc_q[gk]),
-            .clr_i      (clr_i),
-            .load_i     (pgr_load_k[gk]),
-            .load_data_i(load_data_i),
-            .load_strb_i(load_strb_i),
-            .sat_i      (sat_i),
-            .snap_i     (snap_i),
-            .snap_o     (pgr_snap[gk*32+:32]),
-            .cnt_o      (pgr_live[gk*32+:32]),
-            .ovf_o      (pgr_ovf[gk])
-        );
-      end
-    end
-    for (gk = 0; gk < NH; gk = gk + 1) begin : g_hist
-      hk_perf_cnt #(
-          .W    (HK_PERF_CNT_W),
-          .INC_W(1)
-      ) u_cnt (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .inc_i      (pgr_bin_q[gk]),
-          .clr_i      (clr_i),
-          .load_i     (pgr_load_k[HK_PERF_C_HIST_UNDER+gk]),
-          .load_data_i(load_data_i),
-          .load_strb_i(load_strb_i),
-          .sat_i      (sat_i),
-          .snap_i     (snap_i),
-          .snap_o     (pgr_snap[(HK_PERF_C_HIST_UNDER+gk)*32+:32]),
-          .cnt_o      (pgr_live[(HK_PERF_C_HIST_UNDER+gk)*32+:32]),
-          .ovf_o      (pgr_ovf[HK_PERF_C_HIST_UNDER+gk])
-      );
-    end
-  endgenerate
+  assign pgr_inc = {
+    2'b00,
+    pgr_bin_q,
+    3'b000,
+    pgr_inc_q[HK_PERF_C_EVT_NUM-1:HK_PERF_C_TXN_BEATS+1],
+    1'b0,
+    pgr_inc_q[HK_PERF_C_TXN_BEATS-1:0]
+  };
+
+  hk_perf_bank u_bank (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .inc_i         (pgr_inc),
+      .sat_i         (sat_i),
+      .clr_i         (clr_i),
+      .snap_i        (snap_i),
+      .load_i        (load_i),
+      .load_idx_i    (load_idx_i),
+      .load_data_i   (load_data_i),
+      .load_strb_i   (load_strb_i),
+      .ovf_o         (pgr_bank_ovf),
+      .side_live_i   (side_live_i),
+      .side_live_p1_i(side_live_p1_i),
+      .side_snap_i   (side_snap_i),
+      .cm_i          (cm_i),
+      .cm_idx_i      (cm_idx_i),
+      .cm_live_i     (cm_live_i),
+      .cm_live_p1_i  (cm_live_p1_i),
+      .cm_ones_i     (cm_ones_i),
+      .cm_m1_i       (cm_m1_i),
+      .cm_snap_i     (cm_snap_i),
+      .wr_o          (wr_o),
+      .wr_word_o     (wr_word_o),
+      .rd_idx_i      (pgr_rd_cnt[4:0]),
+      .rd_val_o      (pgr_rd_bank),
+      .thr_en_i      (thr_en_i),
+      .thr_cnt_i     (thr_cnt_i),
+      .thr_lo_o      (pgr_thr_lo),
+      .thr_cp_o      (pgr_thr_cp),
+      .thr_z_o       (pgr_thr_z),
+      .thr_sat_o     (pgr_thr_sat)
+  );
+
+  hk_perf_cnt #(
+      .W    (HK_PERF_CNT_W),
+      .INC_W(9)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_i      (pgr_beats_q),
+      .clr_i      (clr_i),
+      .load_i     (load_i && (load_idx_i == HK_PERF_C_TXN_BEATS[4:0])),
+      .load_data_i(load_data_i),
+      .load_strb_i(load_strb_i),
+      .sat_i      (sat_i),
+      .snap_i     (snap_i),
+      .snap_o     (pgr_snap[HK_PERF_C_TXN_BEATS*32+:32]),
+      .cnt_o      (pgr_beats_live),
+      .ovf_o      (pgr_ovf[HK_PERF_C_TXN_BEATS])
+  );
 
   wire [15:0] pgr_snap_sum_hi;
 
@@ -501,9 +525,9 @@ module hk_perf_grp #(
       .lat_valid_i(pgr_lat_v_q),
       .lat_i      (pgr_lat_q),
       .clr_i      (clr_i),
-      .load_lo_i  (pgr_load_k[HK_PERF_C_LAT_SUM_LO]),
-      .load_hi_i  (pgr_load_k[HK_PERF_C_LAT_SUM_HI]),
-      .load_mm_i  (pgr_load_k[HK_PERF_C_LAT_MINMAX]),
+      .load_lo_i  (load_i && (load_idx_i == HK_PERF_C_LAT_SUM_LO[4:0])),
+      .load_hi_i  (load_i && (load_idx_i == HK_PERF_C_LAT_SUM_HI[4:0])),
+      .load_mm_i  (load_i && (load_idx_i == HK_PERF_C_LAT_MINMAX[4:0])),
       .load_data_i(load_data_i),
       .load_strb_i(load_strb_i),
       .sat_i      (sat_i),
@@ -511,28 +535,42 @@ module hk_perf_grp #(
       .snap_lo_o  (pgr_snap[HK_PERF_C_LAT_SUM_LO*32+:32]),
       .snap_hi_o  (pgr_snap_sum_hi),
       .snap_mm_o  (pgr_snap[HK_PERF_C_LAT_MINMAX*32+:32]),
-      .live_lo_o  (pgr_live[HK_PERF_C_LAT_SUM_LO*32+:32]),
+      .live_lo_o  (pgr_sum_lo_live),
       .ovf_o      (pgr_ovf[HK_PERF_C_LAT_SUM_LO])
   );
 
   assign pgr_snap[HK_PERF_C_LAT_SUM_HI*32+:32] = {16'd0, pgr_snap_sum_hi};
   assign pgr_ovf[HK_PERF_C_LAT_SUM_HI] = 1'b0;
-  // No live counter at the upper sum, the minimum and maximum and past the last counter.
-  assign pgr_live[HK_PERF_C_LAT_SUM_HI*32+:32] = 32'd0;
-  assign pgr_live[HK_PERF_C_LAT_MINMAX*32+:32] = 32'd0;
-  assign pgr_live[THR_N*32-1:NCNT*32] = {((THR_N - NCNT) * 32) {1'b0}};
+  assign pgr_ovf[HK_PERF_C_LAT_MINMAX] = 1'b0;
 
-  // Threshold select: a 32:1 mux tree (five 2:1 levels), registered; datapath, with enable.
-  reg [31:0] pgr_tsel_q;
+  genvar gk;
+  generate
+    for (gk = 0; gk < NCNT; gk = gk + 1) begin : g_ovf
+      if (HK_PERF_RAM_CNT[gk]) begin : g_bank
+        assign pgr_ovf[gk] = pgr_bank_ovf[gk];
+        assign pgr_snap[gk*32+:32] = 32'd0;  // read from the RAM (pgr_rd_bank)
+      end
+    end
+  endgenerate
+
+  (* unused *)
+  wire [31:0] pgr_unused_bank_ovf = pgr_bank_ovf;  // bits of the flop counters are 0
+
+  // Threshold trigger, stage A: the flop counters' live values (TXN_BEATS, LAT_SUM_LO),
+  // registered; the bank registers the RAM-backed counter's low bits and flags.
+  reg  [31:0] pgr_tsel_q;
 
   always @(posedge clk_i) begin : p_thr_sel
     if (thr_en_i) begin
-      pgr_tsel_q <= pgr_live[{thr_cnt_i, 5'd0}+:32];
+      pgr_tsel_q <= (thr_cnt_i == HK_PERF_C_TXN_BEATS[4:0]) ? pgr_beats_live : pgr_sum_lo_live;
     end
   end
 
   assign thr_val_o = pgr_tsel_q;
-  assign pgr_ovf[HK_PERF_C_LAT_MINMAX] = 1'b0;
+  assign thr_lo_o  = pgr_thr_lo;
+  assign thr_cp_o  = pgr_thr_cp;
+  assign thr_z_o   = pgr_thr_z;
+  assign thr_sat_o = pgr_thr_sat;
 
   // Overflow flags: set by an overflow, cleared by CLEAR (stage 3) or a W1C write (request
   // cycle); a set wins over a clear of the same cycle.
@@ -574,19 +612,17 @@ module hk_perf_grp #(
   // ---------------------------------------------------------------------------------------
   // Read data, registered.
   // ---------------------------------------------------------------------------------------
-  reg  [31:0] pgr_rd_d;
-  reg  [31:0] pgr_rd_q;
-  wire [ 5:0] pgr_rd_word = rd_off_i[7:2];
-  wire [ 5:0] pgr_rd_cnt = pgr_rd_word - 6'd16;  // counter index of offset 0x40 + 4k
+  reg [31:0] pgr_rd_d;
+  reg [31:0] pgr_rd_q;
 
-  reg  [31:0] pgr_rd_cnt_data;  // snapshot copy of the counter at the offset
+  reg [31:0] pgr_rd_cnt_data;  // snapshot copy of the counter at the offset
 
   always @(*) begin : p_rd_cnt
     integer k;
     pgr_rd_cnt_data = 32'd0;
     for (k = 0; k < NCNT; k = k + 1) begin
       if ((rd_off_i >= HK_PERF_CNT_BASE) && (pgr_rd_cnt == k[5:0])) begin
-        pgr_rd_cnt_data = pgr_snap[k*32+:32];
+        pgr_rd_cnt_data = HK_PERF_RAM_CNT[k] ? pgr_rd_bank : pgr_snap[k*32+:32];
       end
     end
   end

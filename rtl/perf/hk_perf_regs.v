@@ -17,48 +17,59 @@
 module hk_perf_regs #(
     parameter integer GROUPS = 4
 ) (
-    input  wire                 clk_i,        // fabric clock
-    input  wire                 rst_ni,       // asynchronous reset, active low
-    input  wire [         31:0] time_i,       // shared time base
+    input  wire                 clk_i,          // fabric clock
+    input  wire                 rst_ni,         // asynchronous reset, active low
+    input  wire [         31:0] time_i,         // shared time base
     // Register bus
-    input  wire                 rb_req_i,     // request pulse
-    input  wire                 rb_write_i,   // write (1) or read (0)
-    input  wire [         15:0] rb_addr_i,    // byte address
-    input  wire [         31:0] rb_wdata_i,   // write data
-    input  wire [          3:0] rb_strb_i,    // write strobes (rb_prot is not checked)
-    output wire                 rb_ack_o,     // acknowledge pulse
-    output wire [         31:0] rb_rdata_o,   // read data with the acknowledge, else 0
-    output wire                 rb_err_o,     // PSLVERR with the acknowledge
+    input  wire                 rb_req_i,       // request pulse
+    input  wire                 rb_write_i,     // write (1) or read (0)
+    input  wire [         15:0] rb_addr_i,      // byte address
+    input  wire [         31:0] rb_wdata_i,     // write data
+    input  wire [          3:0] rb_strb_i,      // write strobes (rb_prot is not checked)
+    output wire                 rb_ack_o,       // acknowledge pulse
+    output wire [         31:0] rb_rdata_o,     // read data with the acknowledge, else 0
+    output wire                 rb_err_o,       // PSLVERR with the acknowledge
     // Groups: register write in the request cycle
-    output wire [   GROUPS-1:0] grp_wr_o,     // write to group g
-    output wire [          7:0] wr_off_o,     // offset in the group
-    output wire [         31:0] wr_data_o,    // data
-    output wire [          3:0] wr_strb_o,    // strobes
+    output wire [   GROUPS-1:0] grp_wr_o,       // write to group g
+    output wire [          7:0] wr_off_o,       // offset in the group
+    output wire [         31:0] wr_data_o,      // data
+    output wire [          3:0] wr_strb_o,      // strobes
     // Groups: register read
-    output wire [   GROUPS-1:0] grp_rd_o,     // read of group g, cycle T+1
-    output wire [          7:0] rd_off_o,     // offset in the group, cycle T+1
-    input  wire [GROUPS*32-1:0] grp_rdata_i,  // group read data, cycle T+2
+    output wire [   GROUPS-1:0] grp_rd_o,       // read of group g, cycle T+1
+    output wire [          7:0] rd_off_o,       // offset in the group, cycle T+1
+    input  wire [GROUPS*32-1:0] grp_rdata_i,    // group read data, cycle T+2
     // Groups: commands at stage 3
-    output wire                 snap_o,       // snapshot
-    output wire                 clr_o,        // clear
-    output wire [   GROUPS-1:0] grp_load_o,   // load a counter of group g
-    output wire [          4:0] load_idx_o,   // its index
-    output wire [         31:0] load_data_o,  // value
-    output wire [          3:0] load_strb_o,  // strobes
+    output wire                 snap_o,         // snapshot
+    output wire                 clr_o,          // clear
+    output wire [   GROUPS-1:0] grp_load_o,     // load a counter of group g
+    output wire [          4:0] load_idx_o,     // its index
+    output wire [         31:0] load_data_o,    // value
+    output wire [          3:0] load_strb_o,    // strobes
+    // Counter RAM (hk_perf_store): commands and group loads at stages 2 and 3
+    output wire                 op_s2_o,        // a command or a load at stage 2
+    output wire                 ld_s2_o,        // a group counter load at stage 2
+    output wire [          3:0] ld_grp_s2_o,    // its group
+    output wire [          4:0] ld_idx_s2_o,    // its counter index
+    output wire                 op_s3_o,        // a command or a load at stage 3
+    output wire                 ld_s3_o,        // a group counter load at stage 3
+    output wire [          3:0] ld_grp_s3_o,    // its group (index: load_idx_o)
     // Global state
-    output wire                 counting_o,   // RUN and not FREEZE
-    output wire                 sat_o,        // counters saturate
-    input  wire [   GROUPS-1:0] ovf_any_i,    // group flags set
-    input  wire [   GROUPS-1:0] ovf_new_i,    // group flag rose (pulse)
-    input  wire [   GROUPS-1:0] ovf_evt_i,    // group counter overflowed (pulse)
-    output wire                 irq_o,        // HK_IRQ_PERF pulse
+    output wire                 counting_o,     // RUN and not FREEZE
+    output wire                 sat_o,          // counters saturate
+    input  wire [   GROUPS-1:0] ovf_any_i,      // group flags set
+    input  wire [   GROUPS-1:0] ovf_new_i,      // group flag rose (pulse)
+    input  wire [   GROUPS-1:0] ovf_evt_i,      // group counter overflowed (pulse)
+    output wire                 irq_o,          // HK_IRQ_PERF pulse
     // Threshold trigger
-    output wire                 thr_en_o,     // PERF_THR_SEL.EN
-    output wire [          3:0] thr_grp_o,    // PERF_THR_SEL.GRP
-    output wire [          4:0] thr_cnt_o,    // PERF_THR_SEL.CNT
-    output wire [         31:0] thr_val_o,    // PERF_THR_VAL
-    output wire                 thr_rearm_o,  // write to PERF_THR_SEL or PERF_THR_VAL (pulse)
-    input  wire                 thr_trig_i    // the trigger pulsed
+    output wire                 thr_en_o,       // PERF_THR_SEL.EN
+    output wire [          3:0] thr_grp_o,      // PERF_THR_SEL.GRP
+    output wire [          4:0] thr_cnt_o,      // PERF_THR_SEL.CNT
+    output wire [         31:0] thr_val_o,      // PERF_THR_VAL
+    output wire                 thr_rearm_o,    // write to PERF_THR_SEL or PERF_THR_VAL (pulse)
+    output wire                 thr_sel_wr_o,   // write to PERF_THR_SEL (request cycle)
+    output wire [          3:0] thr_sel_grp_o,  // its new GRP
+    output wire [          4:0] thr_sel_cnt_o,  // its new CNT
+    input  wire                 thr_trig_i      // the trigger pulsed
 );
 
   `include "hk_perf.vh"
@@ -236,14 +247,17 @@ module hk_perf_regs #(
     end
   end
 
-  assign thr_en_o    = prg_thr_sel_q[HK_PERF_TS_EN];
-  assign thr_grp_o   = prg_thr_sel_q[HK_PERF_TS_GRP_LSB+:HK_PERF_TS_GRP_W];
-  assign thr_cnt_o   = prg_thr_sel_q[HK_PERF_TS_CNT_LSB+:HK_PERF_TS_CNT_W];
-  assign thr_val_o   = prg_thr_val_q;
-  assign thr_rearm_o = prg_thr_sel_wr || prg_thr_val_wr;
+  assign thr_en_o      = prg_thr_sel_q[HK_PERF_TS_EN];
+  assign thr_grp_o     = prg_thr_sel_q[HK_PERF_TS_GRP_LSB+:HK_PERF_TS_GRP_W];
+  assign thr_cnt_o     = prg_thr_sel_q[HK_PERF_TS_CNT_LSB+:HK_PERF_TS_CNT_W];
+  assign thr_val_o     = prg_thr_val_q;
+  assign thr_rearm_o   = prg_thr_sel_wr || prg_thr_val_wr;
+  assign thr_sel_wr_o  = prg_thr_sel_wr;
+  assign thr_sel_grp_o = prg_thr_sel_new[HK_PERF_TS_GRP_LSB+:HK_PERF_TS_GRP_W];
+  assign thr_sel_cnt_o = prg_thr_sel_new[HK_PERF_TS_CNT_LSB+:HK_PERF_TS_CNT_W];
 
-  assign counting_o  = prg_ctrl_q[HK_PERF_CTRL_RUN] && !prg_ctrl_q[HK_PERF_CTRL_FREEZE];
-  assign sat_o       = prg_ctrl_q[HK_PERF_CTRL_SAT];
+  assign counting_o    = prg_ctrl_q[HK_PERF_CTRL_RUN] && !prg_ctrl_q[HK_PERF_CTRL_FREEZE];
+  assign sat_o         = prg_ctrl_q[HK_PERF_CTRL_SAT];
 
   // ---------------------------------------------------------------------------------------
   // Command and load pipeline: three stages, beside the events of cycle T.
@@ -313,6 +327,16 @@ module hk_perf_regs #(
   assign load_idx_o  = prg_ld_idx_s3;
   assign load_data_o = prg_ld_q[2][4+:32];
   assign load_strb_o = prg_ld_q[2][0+:4];
+
+  // Stages 2 and 3 for the counter RAM: its flush holds for a command or a load.
+  wire [4:0] prg_ld_idx_s2 = prg_ld_q[1][36+:5];
+  assign op_s2_o     = prg_ld_v_q[1] || (|prg_cmd_q[1]);
+  assign ld_s2_o     = prg_ld_v_q[1] && (prg_ld_idx_s2 != IDX_ELAPSED);
+  assign ld_grp_s2_o = prg_ld_q[1][LD_W-2-:4];
+  assign ld_idx_s2_o = prg_ld_idx_s2;
+  assign op_s3_o     = prg_ld_v_q[2] || (|prg_cmd_q[2]);
+  assign ld_s3_o     = prg_ld_v_q[2] && !prg_ld_el_s3;
+  assign ld_grp_s3_o = prg_ld_grp_s3;
 
   // ELAPSED: counted cycles, at stage 3 like the group counters.
   wire [31:0] prg_el_snap;

@@ -1,15 +1,16 @@
 // hk_perf_thr: counter threshold trigger of the performance monitor (doc/units/perf.rst,
 // "Counter threshold trigger"): group select, unsigned compare and the upward-crossing pulse.
-// Function: stage A is in the groups (hk_perf_grp: the live counter cnt_i of each group,
-// registered while en_i); stage B registers group grp_i's value; stage C compares it with
-// thr_i (>=) and pulses trig_o where the compare is true and the previous one was false. The
+// Function: stage A is in the groups (hk_perf_grp: the live counter cnt_i of each group, or
+// its low bits and flags, registered while en_i; hk_perf_store: the RAM live bits); stage B
+// registers group grp_i's value; stage C compares it with thr_i (>=) and pulses trig_o where
+// the compare is true and the previous one was false. The
 // selection names a counter only for grp_i < GROUPS and cnt_i 0 .. 29 other than 18 and 19;
 // data selected before a rearm_i (a write to PERF_THR_SEL or PERF_THR_VAL) is not compared and
 // counts as "below", so a counter already at or above thr_i pulses once after the write.
 // Latency: trig_o is a register, high 3 cycles after the cycle in which the selected live
 // counter holds the crossing value (A in the next cycle, B one later, C registers trig_o).
 // Handshakes: none; trig_o is a one-cycle pulse per crossing.
-// Timing: stage B a 16:1 32-bit mux tree; stage C one 32-bit compare and a few gates.
+// Timing: stage B a 16:1 mux tree and a 22-bit increment; stage C one 32-bit compare.
 // Parameters: GROUPS 1..16.
 `default_nettype none
 
@@ -26,7 +27,12 @@ module hk_perf_thr #(
     input  wire                 rearm_i,    // a write to PERF_THR_SEL or PERF_THR_VAL (pulse)
     // Stage A: the groups' registered selects
     output wire                 grp_en_o,   // load the groups' select registers
-    input  wire [GROUPS*32-1:0] grp_val_i,  // group g's selected live counter at g*32
+    input  wire [GROUPS*32-1:0] grp_val_i,  // group g's TXN_BEATS or LAT_SUM_LO at g*32
+    input  wire [GROUPS*10-1:0] grp_lo_i,   // group g's RAM-backed counter: low bits
+    input  wire [   GROUPS-1:0] grp_cp_i,   // its pending carry
+    input  wire [   GROUPS-1:0] grp_z_i,    // its RAM word reads as zero
+    input  wire [   GROUPS-1:0] grp_sat_i,  // it is saturated
+    input  wire [         21:0] hi_i,       // the selected slot's RAM live bits (hk_perf_store)
     // Trigger
     output wire                 trig_o      // upward crossing (one-cycle pulse)
 );
@@ -51,14 +57,22 @@ module hk_perf_thr #(
   wire pth_grp_ok = ({1'b0, grp_i} < GROUPS_U);
   wire pth_sel_ok = en_i && pth_cnt_ok && pth_grp_ok;
 
-  // Group values padded to the 16 groups of the field.
-  wire [NGRP*32-1:0] pth_grp_val;
+  // Group values padded to the 16 groups of the field: {sat, z, cp, lo, value}.
+  localparam integer GV_W = 32 + 10 + 3;
+  wire [GROUPS*GV_W-1:0] pth_grp_all;
+  wire [  NGRP*GV_W-1:0] pth_grp_val;
 
+  genvar gg;
   generate
+    for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_val
+      assign pth_grp_all[gg*GV_W+:GV_W] = {
+        grp_sat_i[gg], grp_z_i[gg], grp_cp_i[gg], grp_lo_i[gg*10+:10], grp_val_i[gg*32+:32]
+      };
+    end
     if (GROUPS < NGRP) begin : g_pad
-      assign pth_grp_val = {{((NGRP - GROUPS) * 32) {1'b0}}, grp_val_i};
+      assign pth_grp_val = {{((NGRP - GROUPS) * GV_W) {1'b0}}, pth_grp_all};
     end else begin : g_full
-      assign pth_grp_val = grp_val_i;
+      assign pth_grp_val = pth_grp_all;
     end
   endgenerate
 
@@ -69,6 +83,7 @@ module hk_perf_thr #(
   reg pth_trig_q;
   // Datapath: stage A's group index, stage B's value.
   reg [3:0] pth_a_grp_q;
+  reg pth_a_ram_q;  // the selected counter is RAM-backed
   reg [31:0] pth_b_val_q;
 
   wire pth_ge = pth_b_v_q && (pth_b_val_q >= thr_i);
@@ -92,13 +107,29 @@ module hk_perf_thr #(
   always @(posedge clk_i) begin : p_a_grp
     if (en_i) begin
       pth_a_grp_q <= grp_i;
+      pth_a_ram_q <= HK_PERF_RAM_CNT[cnt_i];
     end
   end
 
-  // Stage B: a 16:1 mux tree (four 2:1 levels), registered.
+  // Stage B: a 16:1 mux tree (four 2:1 levels); a RAM-backed counter's value from its low
+  // bits, its flags and the RAM live bits (plus its pending carry), registered.
+  wire [GV_W-1:0] pth_b_sel = pth_grp_val[pth_a_grp_q*GV_W+:GV_W];
+  wire [21:0] pth_hi_p1 = hi_i + 22'd1;
+  reg [21:0] pth_b_hi;
+
+  always @(*) begin : p_b_hi
+    if (pth_b_sel[44]) begin
+      pth_b_hi = {22{1'b1}};
+    end else if (pth_b_sel[43]) begin
+      pth_b_hi = {21'd0, pth_b_sel[42]};
+    end else begin
+      pth_b_hi = pth_b_sel[42] ? pth_hi_p1 : hi_i;
+    end
+  end
+
   always @(posedge clk_i) begin : p_b_val
     if (pth_a_v_q) begin
-      pth_b_val_q <= pth_grp_val[{pth_a_grp_q, 5'd0}+:32];
+      pth_b_val_q <= pth_a_ram_q ? {pth_b_hi, pth_b_sel[41:32]} : pth_b_sel[31:0];
     end
   end
 
