@@ -1,5 +1,8 @@
 +incdir+rtl/include
 rtl/common/hk_fifo_sync.v
+rtl/common/hk_ram_2p.v
+rtl/perf/hk_perf_bank.v
+rtl/perf/hk_perf_store.v
 rtl/perf/hk_perf_cnt.v
 rtl/perf/hk_perf_lstat.v
 rtl/perf/hk_perf_thr.v
