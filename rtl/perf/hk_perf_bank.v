@@ -117,10 +117,15 @@ module hk_perf_bank (
     end
   endfunction
 
+  // Bit offsets of the selected counters' low bits (index x LW).
+  wire [8:0] pbk_ld_base = {4'd0, load_idx_i} * 9'd10;
+  wire [8:0] pbk_rd_base = {4'd0, rd_idx_i} * 9'd10;
+  wire [8:0] pbk_thr_base = {4'd0, thr_cnt_i} * 9'd10;
+
   // ---------------------------------------------------------------------------------------
   // Load: the loaded counter's live value (one select), merged with the written bytes.
   // ---------------------------------------------------------------------------------------
-  wire [LW-1:0] pbk_ld_lo = pbk_lo_q[load_idx_i*LW+:LW];
+  wire [LW-1:0] pbk_ld_lo = pbk_lo_q[pbk_ld_base+:LW];
   wire pbk_ld_cp = pbk_cp_q[load_idx_i];
   wire pbk_ld_z = pbk_z_q[load_idx_i];
   wire pbk_ld_sat = pbk_sat_q[load_idx_i];
@@ -284,7 +289,7 @@ module hk_perf_bank (
   wire [HW-1:0] pbk_rd_hi = pbk_sp_q[rd_idx_i] ? pbk_snap_hi(
       pbk_ssat_q[rd_idx_i], pbk_sz_q[rd_idx_i], pbk_scp_q[rd_idx_i], side_live_i, side_live_p1_i
   ) : side_snap_i;
-  assign rd_val_o = {pbk_rd_hi, pbk_slo_q[rd_idx_i*LW+:LW]};
+  assign rd_val_o = {pbk_rd_hi, pbk_slo_q[pbk_rd_base+:LW]};
 
   // ---------------------------------------------------------------------------------------
   // Threshold trigger, stage A: the selected counter's low bits and flags, registered.
@@ -296,7 +301,7 @@ module hk_perf_bank (
 
   always @(posedge clk_i) begin : p_thr
     if (thr_en_i) begin
-      pbk_thr_lo_q  <= pbk_lo_q[thr_cnt_i*LW+:LW];
+      pbk_thr_lo_q  <= pbk_lo_q[pbk_thr_base+:LW];
       pbk_thr_cp_q  <= pbk_cp_q[thr_cnt_i];
       pbk_thr_z_q   <= pbk_z_q[thr_cnt_i];
       pbk_thr_sat_q <= pbk_sat_q[thr_cnt_i];

@@ -113,7 +113,8 @@ module hk_perf_thr #(
 
   // Stage B: a 16:1 mux tree (four 2:1 levels); a RAM-backed counter's value from its low
   // bits, its flags and the RAM live bits (plus its pending carry), registered.
-  wire [GV_W-1:0] pth_b_sel = pth_grp_val[pth_a_grp_q*GV_W+:GV_W];
+  wire [9:0] pth_b_base = {6'd0, pth_a_grp_q} * 10'd45;  // group x GV_W
+  wire [GV_W-1:0] pth_b_sel = pth_grp_val[pth_b_base+:GV_W];
   wire [21:0] pth_hi_p1 = hi_i + 22'd1;
   reg [21:0] pth_b_hi;
 
