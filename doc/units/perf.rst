@@ -584,9 +584,9 @@ Design                                 Cells (macros)      Worst reg-to-reg     
                                                            slack
 =====================================  ==================  ===================  ============
 bringup-min, before (flop counters)    70,920 (0)          +834.5 ps            synth-unit
-bringup-min, after                     not finished        (see the breakdown)
-smartnic-main, before                  not finished        (see the breakdown)
-smartnic-main, after                   not run             (see the breakdown)
+bringup-min, after (counter RAM)       55,706 (2)          +737.2 ps            synth-unit
+smartnic-main, before                  not finished        stopped for time     (breakdown)
+smartnic-main, after                   not run             (breakdown below)    (breakdown)
 =====================================  ==================  ===================  ============
 
 Breakdown by module (Yosys ``read_slang`` of ``rtl/perf``, then ``synth -top <module> -noabc``
