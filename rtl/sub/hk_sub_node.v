@@ -7,10 +7,9 @@
 // the requests accepted at the tracker point until their last response, holds AR / AW there
 // while all entries of that direction are in use, and tells the engine and the monitor which
 // older transactions overlap a request. A unit not needed is wired through.
-// Latency: hk_sub_port's, plus one cycle per channel for each instantiated unit on pass-through
-// traffic, except: the firewall and the tracker add none; the monitor behind the engine none on
-// AR; with hk_sub_port's R and B slices in full mode, neither unit adds a cycle on R, and the
-// engine none on B (unit pages of the atomic engine and the exclusive monitor).
+// Latency: hk_sub_port's, plus on AW and AR one cycle, the firewall's input register (the
+// engine, the monitor and the tracker are wires on AW and AR); W, B and R as the units' pages
+// state (subordinate node page, "Latency budget").
 // Handshakes: valid/ready streams on the fabric side; AXI valid/ready on the subordinate side.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; NATIVE_EXCL, NATIVE_ATOMIC, EXCL_NONE 0 or 1 (not
 // NATIVE_EXCL and EXCL_NONE both); EXCL_MONITORS 1..64; OUT_MAX: transactions of a direction in
