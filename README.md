@@ -44,20 +44,35 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   ports, native atomics per subordinate (architecture specification, "Configurations").
 - Manager node: register slices on all five channels, address decode with AxREGION, ID remapping
   (16 or 4 entries per direction, one rid per {manager ID, destination}), 32 or 4 reads and
-  writes in flight per manager, decode-error responder (W drained, B after WLAST, AxLEN+1 R
-  beats; atomics get their R beats too).
+  writes in flight per manager, decode-error responder (W drained, B after the counted last
+  beat, AxLEN+1 R beats; atomics get their R beats too). The manager's protocol is not
+  trusted: W beats are counted against AWLEN and the counted last beat ends the burst whatever
+  WLAST says (a mismatch is a fault-log record), and an INCR burst that crosses 4 KB is answered
+  by the error responder with DECERR and a record, never forwarded (manager port page).
 - Reorder buffers: a read reorder buffer per manager (one 1R1W RAM of 256 or 32 fabric beats
   behind the RAM wrapper, 20 `fakeregfile_64x64` tiles on ASAP7 in smartnic-main), space
   allocated at AR issue for the whole burst, data that arrives in order past the RAM, one write
   and one read per cycle; a write-response reorder table. A reused ID aimed at another
   subordinate waits only for reorder space.
+- Subordinate node without port-wide stalls (subordinate node page): one in-flight tracker per
+  subordinate (32 reads and 32 writes, 8 and 8 in bringup-min) records every transaction below
+  the node's units with its fabric ID and 64-byte-line range, and the atomic engine and the
+  exclusive monitor wait only for the older transactions that overlap a request; the
+  firewall's only register is the node's one AW/AR register.
 - Atomics: AtomicStore, AtomicLoad (all eight operations, both endiannesses), AtomicSwap and
   AtomicCompare, accounted in the read and write paths (fabric ID write-table bit); executed by
-  the atomic engine (read-modify-write with an address-range hazard lock, one atomic at a time)
-  at subordinates without native atomics, passed through at the one with (smartnic-main S6).
-- Exclusive accesses: an exclusive monitor at every subordinate (8 or 2 monitors), EXOKAY on
-  success, a failing exclusive write not performed, monitors cleared by overlapping writes,
-  including each piece of a split write and the atomic engine's writes.
+  the atomic engine at subordinates without native atomics (4 atomics in flight in
+  smartnic-main, 2 in bringup-min, each with its own address-range lock and tracker snapshot,
+  one pipelined ALU; a read held by a lock is parked so that later reads pass it), passed
+  through at the one with (smartnic-main S6).
+- Exclusive accesses: an exclusive monitor at every subordinate with exclusive support (8 or 2
+  monitors): an exclusive read waits in a park buffer only for the older writes that overlap
+  it, no AW waits for it; EXOKAY on success; a failing exclusive write is not forwarded (W
+  drained, OKAY answered by the monitor in per-ID order); monitors cleared by overlapping
+  writes, including each piece of a split write and the atomic engine's writes; replacement
+  protection and a liveness rule among competing pairs; a monitor-cleared event per manager
+  (``top_excl_evt_o``). smartnic-main S6 (PCIe outbound) has no exclusive support: exclusives
+  there get OKAY.
 - Width converters (upsizer and downsizer, ratios 2 to 16): INCR, WRAP, FIXED, narrow and
   unaligned transfers, packing where modifiable, burst splitting and response merging, several
   transactions in flight, one narrow beat per cycle. Behind the upsizer of a manager port
@@ -100,7 +115,9 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   the fabric width driven from registers at 0x3400-0x3FFF (address, attributes, a 16-beat write
   buffer and read buffer), issued as fabric manager NUM_MGR through a manager node of its own;
   START refused while busy or with illegal attributes, W strobes by the AXI address rules,
-  completion and error interrupts (IRQ_STATUS bits 7 and 8). The firewall masks, the slot
+  completion and error interrupts (IRQ_STATUS bits 7 and 8), ABORT, a programmable time-out,
+  and AxPROT's secure bit forced non-secure when the START write was non-secure (PPROT). The
+  firewall masks, the slot
   tables, the send limits and the fault log name it by its index like any manager. Tests
   `dbg_rw`, `dbg_err` and `drv_dbg`; a passive monitor of its AXI feeds the scoreboard.
 - Outstanding-transaction snapshot (`rtl/regs/hk_snap.v`, `hk_snap_age.v`,
@@ -145,23 +162,22 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   testbench and driver file sets; lint, test and elaboration targets per configuration).
 - Address firewall at every subordinate (`rtl/fw`, `doc/units/firewall.rst`): 16 regions of 4 KB
   pages per subordinate in smartnic-main (4 in bringup-min), each with enable, per-manager read
-  and write masks and AxPROT admission (secure / non-secure, privileged / unprivileged, data /
-  instruction); a default action per subordinate; overlapping regions: the most restrictive
-  wins, reported as a status bit. Exclusives and atomics are checked with the permissions they
-  need (an atomic that returns data needs read and write). One checker per channel behind the
-  arbiter, no added cycle (AR stays at 4). Denied requests never reach the subordinate: W
-  drained, one DECERR B after WLAST, AxLEN+1 DECERR R beats, an atomic's R beats too, in per-ID
-  order (the channel is held until older transactions at that subordinate have responded).
-  Shadow tables committed atomically per subordinate at a cycle without a waiting request, after
-  an overlap and bad-region check (interrupt FW); a set-only lock bit and a set-only rule that
-  restricts configuration writes to secure privileged APB accesses (PSLVERR otherwise). Reset:
-  every region disabled, default allow.
-- Fault log (`rtl/regs/hk_fault_log.v`): one FIFO (16 / 4 records) for the decode errors of
-  every manager node and the denials of every firewall, with address, direction, manager,
-  manager ID, AxPROT, AxLEN, AxSIZE, cause and region, subordinate and a timestamp from the
-  shared time base; a first-fault register; a saturating lost counter and flag that count every
-  event not logged; interrupts FAULT and FAULT_OVF; a four-stage pipeline for 500 MHz. It
-  replaces the register block's decode-error log.
+  and write masks and AxPROT admission; a default action per subordinate; overlapping regions:
+  the most restrictive wins. The verdict is judged on the firewall's input register. A denial
+  holds only its own manager at that subordinate (a hold mask into the arbiter): W drained,
+  DECERR B after the last beat, AxLEN+1 DECERR R beats, an atomic's R beats too, due once that
+  manager's older transactions there have responded and merged into B and R while other
+  managers' traffic flows. A burst crossing 4 KB is denied. Shadow tables committed per
+  subordinate one cycle after the commit request, after an overlap and bad-region check; a
+  set-only lock bit and a secure-configuration rule (also for the fault log's pop and clear and
+  the interrupt registers); the reset table (allow or deny) is a parameter, allow in both
+  configurations.
+- Fault log (`rtl/regs/hk_fault_log.v`): one FIFO (16 / 4 records) for the decode errors, the
+  4 KB crossings and WLAST faults of every manager node and the denials of every firewall,
+  sources served round-robin, with address, direction, manager, manager ID, AxLEN, AxSIZE,
+  AxLOCK, AxPROT, AWATOP, cause, the failed permission, the protocol fault, region, subordinate
+  and a timestamp; a first-fault register; a saturating lost counter, flag and per-source
+  lost-event bitmap; interrupts FAULT and FAULT_OVF.
 - The reset net reaches flop reset pins and reset synchronizers only; `make elab` checks it.
 - Class-based SystemVerilog testbench in Verilator: AXI manager and subordinate agents on each
   port's own clock and width (random backpressure, latency, out-of-order and interleaved
@@ -214,6 +230,11 @@ make lint elab test
 - `make test-full`: the same plus the smartnic-main runs of every other test (the periphery's
   directed tests, the corner cases and the driver tests; `FULL_LIST` in `dv/run_tests.sh`).
 - `make coverage`: the same tests with line, branch and covergroup coverage.
+- `make formal`: SymbiYosys proofs (abc pdr) of the round-robin arbiter (3, 4 and 9
+  requesters), the AxQOS priority mask, the round-robin pick, the synchronous FIFO (depths 3
+  and 4) and the register slice, each with its bound checker read with `-D FORMAL` (the same
+  properties the Verilator tests run as concurrent assertions) and a harness that states the
+  inputs' contract (`dv/formal`); fails unless every proof passes.
 - `make perf` (a benchmark, not part of CI): the requirements' throughput and latency figures
   in smartnic-main, each printed beside its target; fails on a missed target.
 - `make synth`: synthesis and static timing before placement of a whole configuration on
