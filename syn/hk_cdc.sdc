@@ -35,6 +35,27 @@ proc hk_cdc_bound {delay from to} {
   set_false_path -hold -from $from -to $to
 }
 
+# The first stage of the hk_sync instances whose names match pattern: the only flop of a
+# synchronizer whose D pin samples the other domain. The later stages are ordinary paths of the
+# receiving clock and stay timed (their slack is the metastability resolution time).
+proc hk_cdc_sync_first {inst pattern} {
+  return [hk_cdc_cells $inst "${pattern}sync_stage_q?0?*"]
+}
+
+# The asynchronous set and reset pins of the cells whose names match pattern: a reset
+# synchronizer's flops take the other domain's reset there; their D pins stay timed.
+proc hk_cdc_async_pins {inst pattern} {
+  set pins {}
+  foreach pin [get_pins -of_objects [hk_cdc_cells $inst $pattern] -filter "direction == input"] {
+    set n [get_property $pin name]
+    if {$n == "RESETN" || $n == "SETN"} { lappend pins $pin }
+  }
+  if {[llength $pins] == 0} {
+    error "hk_cdc.sdc: no asynchronous set or reset pin on ${inst}*${pattern}"
+  }
+  return $pins
+}
+
 proc hk_cdc_period {clk} {
   return [get_property [get_clocks $clk] period]
 }
@@ -70,16 +91,23 @@ proc hk_cdc_axi {inst s_clk m_clk} {
   }
 
   # Level flags of the reset handshake (port_ok, run, ack) into the first flop of their
-  # hk_sync: single bits whose value may be sampled a cycle late, so no bound is needed.
-  set_false_path -from [get_clocks $s_clk] -to [hk_cdc_cells $inst "*u_rst*_sync*sync_stage_q*"]
-  set_false_path -from [get_clocks $m_clk] -to [hk_cdc_cells $inst "*u_rst*_sync*sync_stage_q*"]
+  # hk_sync: single bits whose value may be sampled a cycle late, so no bound is needed. Only
+  # the first stage: the stage-to-stage paths are timed in the receiving clock.
+  set ok_first [hk_cdc_sync_first $inst "*u_rst*u_port_ok_sync*"]
+  set run_first [hk_cdc_sync_first $inst "*u_rst*u_run_sync*"]
+  set ack_first [hk_cdc_sync_first $inst "*u_rst*u_ack_sync*"]
+  foreach c [list $s_clk $m_clk] {
+    set_false_path -from [get_clocks $c] -to [concat $ok_first $run_first $ack_first]
+  }
 
   # Reset synchronizers fed by the other domain's reset (the fabric reset into the port clock,
   # the port reset into the fabric clock): assertion is asynchronous by design and the release
-  # is made synchronous by the chain itself, so the recovery and removal checks from the other
-  # clock do not apply.
-  set_false_path -from [get_clocks $s_clk] -to [hk_cdc_cells $inst "*u_rst*rst_sync*rsync_stage_q*"]
-  set_false_path -from [get_clocks $m_clk] -to [hk_cdc_cells $inst "*u_rst*rst_sync*rsync_stage_q*"]
+  # is made synchronous by the chain itself, so the recovery and removal checks at their
+  # asynchronous reset pins do not apply. Their D pins (stage to stage) stay timed.
+  set rsync_rst [hk_cdc_async_pins $inst "*u_rst*rst_sync*rsync_stage_q*"]
+  foreach c [list $s_clk $m_clk] {
+    set_false_path -from [get_clocks $c] -to $rsync_rst
+  }
 }
 
 # One hk_apb_cdc instance between the APB clock p_clk and the fabric clock a_clk.
@@ -88,8 +116,9 @@ proc hk_cdc_apb {inst p_clk a_clk} {
   set a_per [hk_cdc_period $a_clk]
 
   # req and ack into the first flop of their hk_sync: level flags of a four-phase handshake.
-  set_false_path -from [get_clocks $p_clk] -to [hk_cdc_cells $inst "*u_req_sync*sync_stage_q*"]
-  set_false_path -from [get_clocks $a_clk] -to [hk_cdc_cells $inst "*u_ack_sync*sync_stage_q*"]
+  # The later stages are timed in the receiving clock.
+  set_false_path -from [get_clocks $p_clk] -to [hk_cdc_sync_first $inst "*u_req_sync*"]
+  set_false_path -from [get_clocks $a_clk] -to [hk_cdc_sync_first $inst "*u_ack_sync*"]
 
   # Request and response registers: held stable while their flag is up and captured on the
   # other side at least two cycles after the flag was synchronized; one period of the

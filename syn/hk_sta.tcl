@@ -1,15 +1,21 @@
 # Hickory-AXI: static timing of the synthesized netlist before placement, at the corner the
 # configuration names (WC for `make synth`), run by OpenROAD through the flow's `run` target.
-# Data pins only are timed (resets are unbuffered until placement, so recovery and removal are
-# left out); register-to-register paths end at flop D pins (this OpenROAD's all_registers
-# -data_pins also returns the asynchronous set and reset pins).
-# Prints the cell count and area, the RAM macros, the worst slack per path group and the worst
-# paths, and writes them to $REPORTS_DIR/hk_sta.txt.
+# Path classes: reg2reg (register to flop D pin), in2reg, reg2out, in2out, and recovery
+# (register to a flop's asynchronous set or reset pin). The worst slack of a class is the
+# minimum over every path group (clock pairs and the clock-crossing max-delay bounds alike),
+# not the first group's. Resets are unbuffered until placement, so the recovery figure is
+# printed for information only and judged by the layout flow. Fails (exit 1, after printing
+# everything) when reg2reg, in2reg or reg2out has no path at all (a broken constraint or an
+# empty netlist), when any setup endpoint has negative slack, or when an input pin reaches an
+# output pin combinationally in the whole design (the port register slices promise that no such
+# path exists; a unit synthesized alone may have one by design).
+# Writes the HK_STA lines to $REPORTS_DIR/hk_sta.txt as well.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 set hk_rpt $::env(REPORTS_DIR)/hk_sta.txt
 set hk_f [open $hk_rpt w]
+set hk_fail {}
 proc hk_log {msg} {
   global hk_f
   puts $msg
@@ -29,30 +35,76 @@ hk_log "HK_STA macros [llength $macros]"
 foreach m $macros { hk_log "HK_STA macro $m" }
 report_design_area
 
-set d_pins [get_pins -of_objects [all_registers] -filter "direction == input && name == D"]
 set q_regs [all_registers]
-set hk_groups [list \
+set d_pins {}
+set rst_pins {}
+foreach pin [get_pins -of_objects $q_regs -filter "direction == input"] {
+  set n [get_property $pin name]
+  if {$n == "D"} { lappend d_pins $pin }
+  if {$n == "RESETN" || $n == "SETN"} { lappend rst_pins $pin }
+}
+set in_pins [all_inputs -no_clocks]
+set hk_classes [list \
   reg2reg [list -from $q_regs -to $d_pins] \
-  in2reg [list -from [all_inputs -no_clocks] -to $d_pins] \
+  in2reg [list -from $in_pins -to $d_pins] \
   reg2out [list -from $q_regs -to [all_outputs]] \
-  in2out [list -from [all_inputs -no_clocks] -to [all_outputs]]]
-foreach {name args} $hk_groups {
-  set paths [find_timing_paths {*}$args -path_delay max -group_path_count 1]
-  if {[llength $paths] == 0} {
+  in2out [list -from $in_pins -to [all_outputs]] \
+  recovery [list -from $q_regs -to $rst_pins]]
+
+# Worst path of a class: the minimum slack over the worst path of every group.
+proc hk_worst {args} {
+  set worst {}
+  foreach path [find_timing_paths {*}$args -path_delay max -group_path_count 1 \
+      -endpoint_path_count 1] {
+    set s [get_property $path slack]
+    if {$worst == {} || $s < [get_property $worst slack]} { set worst $path }
+  }
+  return $worst
+}
+
+set hk_worst_paths {}
+foreach {name args} $hk_classes {
+  if {$name == "recovery" && [llength $rst_pins] == 0} {
+    hk_log "HK_STA worst recovery none"
+    continue
+  }
+  set w [hk_worst {*}$args]
+  if {$w == {}} {
     hk_log "HK_STA worst $name none"
+    if {$name != "in2out" && $name != "recovery"} { lappend hk_fail "$name has no path" }
   } else {
-    hk_log [format "HK_STA worst %s %.1f" $name [get_property [lindex $paths 0] slack]]
+    set s [get_property $w slack]
+    set ep [get_full_name [get_property $w endpoint]]
+    set sp [get_full_name [get_property $w startpoint]]
+    hk_log [format "HK_STA worst %s %.1f from %s to %s" $name $s $sp $ep]
+    lappend hk_worst_paths $name $args
+    if {$name == "in2out" && $::env(DESIGN_NAME) == "hk_xbar"} {
+      lappend hk_fail "an input pin reaches an output pin ($sp to $ep)"
+    }
   }
 }
+
+# Worst slack per path group, for the report.
+foreach path [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1] {
+  set clk "unclocked"
+  catch { set clk [get_property [get_property $path endpoint_clock] name] }
+  hk_log [format "HK_STA group %s %.1f to %s" $clk [get_property $path slack] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
 set n_viol 0
 foreach path [find_timing_paths -to [concat $d_pins [all_outputs]] -path_delay max \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0] {
   incr n_viol
 }
 hk_log "HK_STA failing_endpoints $n_viol"
-foreach {name args} $hk_groups {
+if {$n_viol > 0} { lappend hk_fail "$n_viol setup endpoints with negative slack" }
+
+foreach {name args} $hk_worst_paths {
   puts "---- worst $name paths"
   report_checks {*}$args -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-    -fields {fanout cap slew} -digits 1
+    -sort_by_slack -fields {fanout cap slew} -digits 1
 }
+foreach f $hk_fail { hk_log "HK_STA FAIL $f" }
 close $hk_f
+if {[llength $hk_fail] > 0} { exit 1 }

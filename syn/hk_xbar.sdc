@@ -44,6 +44,10 @@ foreach p $hk_sub_async {
   create_clock -name sub_aclk_[lindex $p 0] -period [lindex $p 1] \
     [get_ports "sub_aclk\[[lindex $p 0]\]"]
 }
+# Clock uncertainty: jitter and the skew that the clock tree will leave, before it exists (a
+# margin of 5% of the fabric period for setup, a fixed 20 ps for hold), on every clock.
+set_clock_uncertainty -setup [expr {$hk_aclk_period * 0.05}] [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 # No clock groups: every path between two clocks must be constrained by syn/hk_cdc.sdc, so a
 # crossing that is not there shows up as a timed (and failing) inter-clock path.
 
