@@ -83,9 +83,10 @@ Limitations
   cycle, against about 4 events per cycle under unfiltered full traffic of 8 managers (the rest
   are counted as lost, with markers).
 - Firewall (firewall page): a denial holds its manager at that subordinate, not the channel;
-  the hold mask also covers a manager whose request sits in the firewall's input register, so
-  one subordinate grants one manager at most every second cycle per channel (single-beat
-  requests of one manager alone run at half rate; bursts of two or more beats lose nothing). A
+  but a request of that manager granted in the denial's judgment cycle waits at the firewall's
+  register output until the denial's response is taken, and the channel's later requests wait
+  with it (a cost after a fault only; no queue is kept, for the W-order reason the page
+  gives). A
   burst that crosses 4 KB is denied whole (CAUSE 3, PROTO 3) rather than judged page by page;
   the manager ports and the debug manager reject such bursts before, so no top-level test can
   reach that rule (a firewall unit testbench is not written). The deny pulses have no reader.

@@ -260,22 +260,22 @@ of m with read data its last R beat.
 Hold. ``hold_aw_o[m]`` / ``hold_ar_o[m]`` (registered, one bit per fabric manager) go to this
 subordinate's AW / AR arbiter in the request crossbar, which starts no grant to a manager whose
 bit is set (a grant already presented is held until taken; arbiter page, "Hold mask"). The bit
-of m is high in cycle t + 1 when, at the end of cycle t,
+of m is high in cycle t + 1 when, at the end of cycle t, a denial of m on that channel is in
+service: a denied read until its RLAST is taken; a denied write until its B is taken and, for
+an atomic with read data, its RLAST.
 
-* a request of m is in the channel's input register (entered, not yet left), or
-* a denial of m on that channel is in service: a denied read until its RLAST is taken; a denied
-  write until its B is taken and, for an atomic with read data, its RLAST.
-
-So a manager has at most one request in a firewall input register, and when it is denied no
-later request of it is in the register or granted: nothing of the held manager queues behind
-the denial, and no queue is needed, while every other manager's requests are judged and
-forwarded at one per cycle per channel. The cost is local to the manager: one subordinate
-grants a manager at most every second cycle per channel (bursts of two or more beats need that
-time on W and R anyway; single-beat requests of one manager alone to one subordinate run at
-half rate). A queue behind the denial would not serve the write channel: the W beats of a
-queued write precede those of younger writes of other managers in the subordinate's W order
-(the request crossbar's W-order FIFO is written at the grant), so younger writes could not be
-forwarded ahead of it without reordering W data.
+A request of m that the arbiter granted in the denial's judgment cycle (before the hold rose)
+reaches the input register while the denial is in service; it waits at the register output,
+unjudged, until the denial's last response has been taken, so it cannot pass the DECERR
+response, and the requests behind it in that channel wait with it. This is the only request of
+m that can be there (the hold keeps the others away), and it waits only after a denial: the
+cost of a fault, bounded by the denial's wait for m's older transactions and its own
+response. Without a denial every manager's requests are judged and forwarded at one per cycle
+per channel, a manager's back-to-back requests included (so the arbiter's slot shares are not
+touched). No queue is kept behind a denial: it would not serve the write channel, because the
+W beats of a queued write precede those of younger writes of other managers in the
+subordinate's W order (the request crossbar's W-order FIFO is written at the grant), so younger
+writes could not be forwarded ahead of it without reordering W data.
 
 Denied responses, due per manager:
 
@@ -316,9 +316,10 @@ bursts' boundaries (the AXI protocol allows R interleaving between IDs; the resp
 routes by ID); the beats of one DECERR burst are contiguous.
 
 Throughput under a flood of denials: a manager that issues only denied requests costs the
-other managers its arbitration share (one request per grant, at most one every second cycle),
-its W beats in the W order at one per cycle like any write's, and one cycle per DECERR B or R
-beat in the merge; it holds no channel.
+other managers its arbitration share (one request per grant), its W beats in the W order at
+one per cycle like any write's, one cycle per DECERR B or R beat in the merge, and, per
+denial, the wait of the one request of it that may have been granted in the judgment cycle
+(until that denial's response is taken; the channel waits with it).
 
 Deadlock freedom: a denial waits only for older transactions of its own manager below the
 firewall, whose W beats are ahead in the W order and whose responses drain into space the
@@ -394,7 +395,7 @@ The AR latency of the architecture specification (4 cycles at the synchronous fa
 ports) holds: the firewall's register replaces the atomic engine's input register (the AR path
 is the manager-port slice, the remapper's output register, the firewall's input register and
 the subordinate-port slice). Throughput: one request per cycle per channel at the subordinate
-(at most one every second cycle from one manager, section "Denial, hold and ordering"), one W,
+(section "Denial, hold and ordering" for the wait after a denial), one W,
 B and R beat per cycle.
 
 Timing: the arbiter's grant (the remapper's output registers through the arbiter's grant

@@ -7,8 +7,8 @@
 // and is answered here with DECERR (hk_fw_resp): a write after its W beats are drained, a read
 // with AxLEN+1 beats, an atomic with data also its R beats, each once its manager's older
 // transactions below have responded (per-manager counts). A denial holds only its manager:
-// hold_*_o[m] (registered) keeps this subordinate's arbiter from granting m while m has a
-// request in the input register or a denial in service, so nothing of m queues behind it.
+// hold_*_o[m] (registered) keeps this subordinate's arbiter from granting m while a denial of
+// m is in service; a request of m granted before the hold rose waits at the register output.
 // Commit: the cycle after commit_req_i rises judges no request, loads cfg_i and pulses
 // commit_ack_o; a request already presented at m_ keeps its verdict.
 // Latency: one cycle on AW and AR (the input register); W, B, R zero; fault events two cycles
@@ -454,15 +454,20 @@ module hk_fw #(
   // Judgment. go: registered conditions only (not the commit point; on AW room in the
   // W-order FIFO). A request presented at m_ and not taken stays presented (presented flag),
   // whatever the table; a denied request leaves the register in its judgment cycle (its
-  // manager has no other denial of this channel in service: the hold admits none).
+  // manager has no other denial of this channel in service: a request waits for that).
   // ---------------------------------------------------------------------------------------
   wire fw_wq_room;
   reg fw_aw_pres_q;
   reg fw_ar_pres_q;
   wire fw_aw_go = !fw_cmt_q && fw_wq_room;
   wire fw_ar_go = !fw_cmt_q;
-  wire fw_aw_judge = fw_aw_v && !fw_aw_pres_q && fw_aw_go;
-  wire fw_ar_judge = fw_ar_v && !fw_ar_pres_q && fw_ar_go;
+  // A request whose manager has a denial of this channel in service waits at the register
+  // output (the hold keeps further requests of that manager away; only one granted in the
+  // denial's judgment cycle can be here): it must not pass the denial's response.
+  wire fw_aw_wait;
+  wire fw_ar_wait;
+  wire fw_aw_judge = fw_aw_v && !fw_aw_pres_q && fw_aw_go && !fw_aw_wait;
+  wire fw_ar_judge = fw_ar_v && !fw_ar_pres_q && fw_ar_go && !fw_ar_wait;
   wire fw_aw_deny = fw_aw_judge && !fw_aw_allow;
   wire fw_ar_deny = fw_ar_judge && !fw_ar_allow;
 
@@ -516,16 +521,12 @@ module hk_fw #(
   wire fw_w_drain_last = fw_wq_pop && fw_wq_drain;
 
   // ---------------------------------------------------------------------------------------
-  // Per fabric manager: in-flight counts below, denial state, register occupancy, holds.
+  // Per fabric manager: in-flight counts below, denial state, holds.
   // ---------------------------------------------------------------------------------------
   wire fw_m_b_hs = m_b_valid_i && m_b_ready_o;
   wire fw_m_r_last_hs = m_r_valid_i && m_r_ready_o && m_r_payload_i[HK_R_LAST_LSB];
   wire [MGR_IDX_W-1:0] fw_b_mgr = m_b_id_i[FID_MGR_LSB+:MGR_IDX_W];
   wire [MGR_IDX_W-1:0] fw_r_mgr = m_r_id_i[FID_MGR_LSB+:MGR_IDX_W];
-  wire [MGR_IDX_W-1:0] fw_s_aw_mgr = s_aw_id_i[FID_MGR_LSB+:MGR_IDX_W];
-  wire [MGR_IDX_W-1:0] fw_s_ar_mgr = s_ar_id_i[FID_MGR_LSB+:MGR_IDX_W];
-  wire fw_s_aw_hs = s_aw_valid_i && s_aw_ready_o;
-  wire fw_s_ar_hs = s_ar_valid_i && s_ar_ready_o;
   // The denied write's R beats: AtomicLoad and AtomicSwap AWLEN+1, AtomicCompare
   // max(1, (AWLEN+1)/2) (AWLEN >> 1 as a length).
   wire [HK_LEN_W-1:0] fw_aw_rlen = (fw_aw_atop == HK_ATOP_COMPARE) ? (fw_aw_len >> 1) : fw_aw_len;
@@ -572,11 +573,6 @@ module hk_fw #(
       reg [HK_LEN_W-1:0] dw_rlen_q;
       reg [RID_W-1:0] dr_rid_q;
       reg [HK_LEN_W-1:0] dr_len_q;
-      // Register occupancy: m has a request in the input register (at most one: the hold).
-      reg aw_in_d;
-      reg aw_in_q;
-      reg ar_in_d;
-      reg ar_in_q;
       reg hold_aw_q;
       reg hold_ar_q;
 
@@ -634,21 +630,6 @@ module hk_fw #(
         end
       end
 
-      always @(*) begin
-        aw_in_d = aw_in_q;
-        if (fw_s_aw_hs && (fw_s_aw_mgr == gm)) begin
-          aw_in_d = 1'b1;
-        end else if (fw_aw_take && is_aw) begin
-          aw_in_d = 1'b0;
-        end
-        ar_in_d = ar_in_q;
-        if (fw_s_ar_hs && (fw_s_ar_mgr == gm)) begin
-          ar_in_d = 1'b1;
-        end else if (fw_ar_take && is_ar) begin
-          ar_in_d = 1'b0;
-        end
-      end
-
       always @(posedge clk_i) begin
         if (fw_aw_deny && is_aw) begin
           dw_rid_q  <= fw_aw_id[0+:RID_W];
@@ -668,8 +649,6 @@ module hk_fw #(
           dw_b_q    <= 1'b0;
           dw_r_q    <= 1'b0;
           dr_q      <= 1'b0;
-          aw_in_q   <= 1'b0;
-          ar_in_q   <= 1'b0;
           hold_aw_q <= 1'b0;
           hold_ar_q <= 1'b0;
         end else begin
@@ -679,10 +658,8 @@ module hk_fw #(
           dw_b_q    <= dw_b_d;
           dw_r_q    <= dw_r_d;
           dr_q      <= dr_d;
-          aw_in_q   <= aw_in_d;
-          ar_in_q   <= ar_in_d;
-          hold_aw_q <= aw_in_d || dw_w_d || dw_b_d || dw_r_d;
-          hold_ar_q <= ar_in_d || dr_d;
+          hold_aw_q <= dw_w_d || dw_b_d || dw_r_d;
+          hold_ar_q <= dr_d;
         end
       end
 
@@ -823,6 +800,8 @@ module hk_fw #(
 
   assign evt_aw_deny_o  = flt_aw_valid_o;
   assign evt_ar_deny_o  = flt_ar_valid_o;
+  assign fw_aw_wait = fw_aw_busy[fw_aw_mgr];
+  assign fw_ar_wait = fw_ar_busy[fw_ar_mgr];
   assign evt_aw_drain_o = |fw_aw_busy;
   assign evt_ar_drain_o = |fw_ar_busy;
 

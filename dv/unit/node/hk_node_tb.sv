@@ -79,6 +79,16 @@ module hk_node_tb;
   wire [          2:0] derr_ar_prot;
   wire [          7:0] derr_ar_len;
   wire [          2:0] derr_ar_size;
+  wire [          1:0] derr_aw_cause;
+  wire [          2:0] derr_aw_proto;
+  wire                 derr_aw_lock;
+  wire [          5:0] derr_aw_atop;
+  wire [          1:0] derr_ar_cause;
+  wire [          2:0] derr_ar_proto;
+  wire                 derr_ar_lock;
+  // WLAST-fault event of the node's W beat count: not checked by this testbench.
+  wire                 wflt_valid;
+  wire [          7:0] wflt_len;
   // Latency unit beside the node (smoke check of hk_perf_lat).
   localparam integer TAG_RD_W = (HK_MAX_OUT_RD > 1) ? $clog2(HK_MAX_OUT_RD) : 1;
   localparam integer TAG_WR_W = (HK_MAX_OUT_WR > 1) ? $clog2(HK_MAX_OUT_WR) : 1;
@@ -215,6 +225,15 @@ module hk_node_tb;
       .derr_ar_prot_o    (derr_ar_prot),
       .derr_ar_len_o     (derr_ar_len),
       .derr_ar_size_o    (derr_ar_size),
+      .derr_aw_cause_o   (derr_aw_cause),
+      .derr_aw_proto_o   (derr_aw_proto),
+      .derr_aw_lock_o    (derr_aw_lock),
+      .derr_aw_atop_o    (derr_aw_atop),
+      .derr_ar_cause_o   (derr_ar_cause),
+      .derr_ar_proto_o   (derr_ar_proto),
+      .derr_ar_lock_o    (derr_ar_lock),
+      .wflt_valid_o      (wflt_valid),
+      .wflt_len_o        (wflt_len),
       .wr_idle_o         (vif.wr_idle),
       .rd_idle_o         (vif.rd_idle),
       .rd_stall_full_o   (vif.rd_stall_full),
