@@ -49,15 +49,22 @@ Targets missed
   upsizer). The converters' registered stages (2 to 4
   cycles per direction) and, on the subordinate side, the atomic engine add up; synchronous
   ports at the fabric width meet both limits (AR 4, R 3).
-- The whole smartnic-main design was not synthesized: ``make synth`` was killed for lack of
-  memory twice on the shared machine (peak 5.5 GB the first time; the second run reached ABC's
-  technology mapping after 73 minutes, with a peak of 6.1 GB for Yosys and 1.5 GB for ABC,
-  while parallel testbench builds filled the machine's 23 GB). Its units
-  were timed alone (``make synth-unit``, table above); the combined paths between units, and the
-  arbiter's request-to-grant path inside the request crossbar (about 860 ps, 57 ps over the
-  unit budget of ``make synth-unit`` on ``hk_sub_arb``), are not timed end to end. ``make pnr`` does
-  not exist yet; bringup-min has 131,157 cells, past the 40,000 at which the layout must go
-  unit by unit.
+- Area and whole-design timing (the area budgets of the subordinate node page and the area
+  review's): ``make synth SYN_CFG=bringup_min`` measured 316,387 cells on the tree before the
+  subordinate-node redesign (budget 80,000, goal 40,000), worst reg2reg +438.4 ps, and fails on
+  an input-to-output path of -42.0 ps (``mgr_awsize`` to ``mgr_awready`` through the QoS
+  regulator's gate, which is not yet precomputed into a register). The whole smartnic-main
+  design was not synthesized in this state (3.3 million generic cells before the redesign; it
+  did not fit the machine then). Units over budget (``make synth-unit``, smartnic-main
+  parameters): the in-flight tracker 22,512 cells against 12,000 (alone, all 12 query vectors
+  are live; the node reads 4), with an input-to-output path of -167 ps alone (register to
+  register inside the node, not timed there); the firewall 19,067 against 15,000; the
+  exclusive monitor 13,509 against 12,000; the atomic engine meets its 25,000 (23,857) but has
+  an input-to-output path of -132 ps alone (its lock compare; not timed inside the node); the
+  performance monitor's 16 groups are estimated at about 262,700 generic cells against 40,000
+  (bringup-min 55,706 mapped cells, from 70,920; the behaviour-changing remedies are not
+  built, doc/units/perf.rst). The reorder buffers, the snapshot, the debug manager, the trace
+  and the converters were not reworked. ``make pnr`` does not exist yet.
 
 Limitations
 -----------

@@ -314,16 +314,18 @@ output delays of 30% of the period:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
-| bringup-min, whole (both corners) | 131,157 | +1204 ps | 0 | `make synth SYN_CFG=bringup_min` |
+| bringup-min, whole, before the subordinate-node redesign (worst over every path group, with clock uncertainty; in2out -42.0 ps from `mgr_awsize` to `mgr_awready` through the QoS gate) | 316,387 | +438.4 ps | 2 | `make synth SYN_CFG=bringup_min` |
 | hk_mgr_node, smartnic-main (20 fakeregfile_64x64) | 36,530 | +529 ps | 0 | `make synth-unit` |
 | hk_axi_downsizer 512 to 256, 32 in flight | 105,804 | +1069 ps | 0 | `make synth-unit` |
 | hk_axi_upsizer 256 to 512, 32 in flight | 34,125 | +1183 ps | 0 | `make synth-unit` |
-| hk_atomic_eng, smartnic-main | 58,464 | +833 ps | 0 | `make synth-unit` |
-| hk_excl_mon, 8 monitors, smartnic-main | 12,800 | +1298 ps | 0 | `make synth-unit` |
+| hk_atomic_eng, smartnic-main, 4 slots (budget 25,000; in to out -132 ps: the lock compare from `s_ar_payload` to `m_ar_valid`) | 23,857 | +921 ps | 4 | `make synth-unit` |
+| hk_excl_mon, 8 monitors, smartnic-main (budget 12,000) | 13,509 | +910 ps | 0 | `make synth-unit` |
+| hk_sub_track, smartnic-main, 32 + 32 entries, 3 query ports (budget 12,000; all 12 query vectors live when alone, 4 are read in the node; in to out -167 ps) | 22,512 | +872 ps | 192 | `make synth-unit` |
 | hk_qos (one manager's regulator), smartnic-main | 6,686 | +681 ps | 0 | `make synth-unit` |
 | hk_trace, smartnic-main (8 fakeram7_128x64, 512 x 128) | 60,613 | +1212 ps | 0 | `make synth-unit` |
 | hk_dbg_mgr, smartnic-main (`ADDR_W` 40, `DATA_W` 256) | 54,621 | +1271 ps | 0 | `make synth-unit` |
-| hk_fw, 16 regions, smartnic-main (in to out +155 ps: 645 ps from the request to `m_ar_valid_o`) | 13,847 | +1119 ps | 0 | `make synth-unit` |
+| hk_fw, 16 regions, smartnic-main, with its input registers (budget 15,000; measured before its hold change) | 19,067 | +875 ps | 0 | `make synth-unit` |
+| hk_perf, bringup-min, 4 groups, counters in a RAM (2 fakeregfile_64x64; 70,920 before) | 55,706 | +737 ps | 0 | `make synth-unit` |
 | hk_snap_age, 32 tags (one per manager node and direction: 18 in smartnic-main) | 12,193 | +943 ps | 0 | `make synth-unit` |
 | hk_snap, smartnic-main (9 fabric managers, 18 hk_snap_age) | 217,216 | +757 ps | 0 | the flow of `make synth-unit` on a wrapper that sets its vector parameters (not in the repository) |
 
@@ -332,197 +334,10 @@ name them); `make synth` of the whole smartnic-main did not complete (see the kn
 
 ## Known issues
 
-Each line is a feature not built, a target missed, a limitation or a check not run, with its
-reason. Failing tests are also listed, with their reasons, in `dv/known_failures.txt`, which
-`make test` reports without failing.
-
-Failing tests (all in `dv/known_failures.txt`): the missed benchmark figure perf_one_to_one_mon
-(below, "Targets missed"), and in `make test-full` only, dbg_rw and snap_live in smartnic-main:
-their length (every subordinate and burst case with background traffic, up to 3,000,000
-cycles) runs past the runner's 900 s time-out at smartnic-main's simulation speed, with 3.5 to
-3.7 GB of memory when stopped (not analysed; both pass in bringup-min, seeds 1 and 2).
-The failures of the last release's merged tree were analysed and fixed, each in the testbench (the design was right by its specification):
-exatom_rand (the hazard-lock rule judged a subordinate-side upsized piece instead of the fabric
-request), port_reset_mgr (the firewall scoreboard did not know the requests a manager-port reset
-answers inside the clock converter), perf_overflow (the model paired one interrupt pulse with
-several flag rises; the freeze phases' counter loads), qos_rate (the premise check's view of the
-fractional refill start), qos_elevate (the register model's QOS bit with the fault log present)
-and trace_stop (the model's stop-when-full fill, the decoder's marker bound).
-
-Features not built yet:
-- Status outputs without a reader: the clock converters' port-down and outstanding counts, the
-  manager nodes' idle flags, the arbiters' slot events (read by the performance monitor through
-  its own exports), the regulators' elevation levels.
-
-Targets missed (the requirements' figures; best figures measured):
-- Slot share of the narrow, write-gated managers M5 and M7 on W with slots longer than they
-  can collect in (`make test-full`, arb_badprog slot256 in smartnic-main: 9.38 % and 8.79 %
-  against 12.5 % +- 2 %; the cause is under "Limitations", write-burst gate). The share of a
-  manager holding 25 % of the slots is met (`make test`, tdma_share: 25.00 %).
-- CI's ten minutes: `.ci/run` 1021 s on 6 cores, 2177 s on 2 cores (see "Measured figures" and
-  the suite-time line under "Checks not run").
-- 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
-  port (`make perf`), also with trace and all counters enabled (perf_one_to_one_mon, the same
-  figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5
-  (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
-  subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
-  them.
-- Latency on synchronous ports with a width converter (`make test`, latency): AR 6 to 8 and
-  the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
-  upsizer). The converters' registered stages (2 to 4
-  cycles per direction) and, on the subordinate side, the atomic engine add up; synchronous
-  ports at the fabric width meet both limits (AR 4, R 3).
-- The whole smartnic-main design was not synthesized: `make synth` was killed for lack of
-  memory twice on the shared machine (peak 5.5 GB the first time; the second run reached ABC's
-  technology mapping after 73 minutes, with a peak of 6.1 GB for Yosys and 1.5 GB for ABC,
-  while parallel testbench builds filled the machine's 23 GB). Its units
-  were timed alone (`make synth-unit`, table above); the combined paths between units, and the
-  arbiter's request-to-grant path inside the request crossbar (about 860 ps, 57 ps over the
-  unit budget of `make synth-unit` on `hk_sub_arb`), are not timed end to end. `make pnr` does
-  not exist yet; bringup-min has 131,157 cells, past the 40,000 at which the layout must go
-  unit by unit.
-
-Limitations:
-- Performance monitor: the filter applies to the transaction counters (TXNS, TXN_BEATS) in all
-  modes and to the latency statistics in the ID mode only (a completion carries no AxQOS or
-  address); subordinate-port groups have no latency statistics (the latency is defined at the
-  manager ports). A latency longer than 2**32 - 1 cycles (8.6 s at 500 MHz) is reported modulo
-  2**32, saturated at 65535. The latency unit requires full manager-port slices on AW, B, AR
-  and R (both configurations have them). Group configuration written while counting applies
-  from an event cycle between T-1 and T+1 of its request (RUN, FREEZE, EN and the commands are
-  exact).
-- Trace: a TRACE_DATA0 read of an entry not yet written is answered after the RAM read like
-  every other TRACE_DATA0 read (four cycles, as its page states), with zeros; it was answered
-  two cycles early, which the trace tests caught at their first run and which is fixed.
-- Trace: its two trigger inputs are the fault log's "fault logged" pulse and the performance
-  monitor's counter threshold trigger (PERF_THR_SEL, PERF_THR_VAL; no product test of the
-  threshold trigger has run yet). The R beats of an atomic give a read-response packet without
-  latency (LAT_VALID = 0).
-  Decode-error request packets carry address and ID only (no length, size or burst); a read's
-  response is the RRESP of its last beat; response packets carry no subordinate or address and
-  are not selected by the subordinate mask or the address window. The ring takes one packet per
-  cycle, against about 4 events per cycle under unfiltered full traffic of 8 managers (the rest
-  are counted as lost, with markers).
-- Firewall: a request is judged on the 4 KB page of its start address; a burst that crosses a
-  4 KB boundary (illegal AXI, not rejected at the manager port) is judged by its first page.
-  After a denial the channel at that subordinate takes no request until the older transactions
-  of its kind there have responded and the denial has been answered (a throughput cost after a
-  fault only). A commit takes effect in a cycle without a request waiting at either checker
-  input, so a subordinate that stops taking requests also holds a commit back. The checker's
-  comparators are in series with the arbiter's grant in one cycle; `make synth-unit` timed the
-  checker alone (645 ps from its input to `m_ar_valid_o`), the path from the remapper's register
-  through the arbiter and the checker into the next unit's register is not timed end to end. The
-  drain events feed the performance monitor; the deny pulses have no reader (the fault log
-  takes the denials' records).
-- Fault log: one record per cycle; of simultaneous events all but the lowest-indexed are
-  counted as lost (FLOG_LOST), not logged.
-- Atomic engine: one atomic at a time; an atomic waits until every older transaction through
-  the engine has completed, not only the overlapping ones; a request held by the hazard lock
-  also holds the later non-overlapping requests of its channel. 58,464 cells per instance in
-  smartnic-main (seven instances), most of them in per-fabric-ID counters.
-- Exclusive monitor: an exclusive read waits until no read or write is in flight below the
-  monitor and holds the AW channel meanwhile; one exclusive read and one exclusive write are
-  tracked at a time. Every subordinate gets the fabric's monitor, also those with a monitor of
-  their own: the remapper gives the read and the write of an exclusive pair different fabric
-  IDs, which a subordinate's own monitor would pair by ID (architecture specification,
-  "Configurations"); accesses that reach a subordinate by another path are not seen.
-- Clock converter: the outstanding tables free an entry only when the oldest entry passes it,
-  so an out-of-order subordinate can hold new requests back with fewer than 32 in flight;
-  requests still in the FIFOs when a port resets are answered with SLVERR even if the
-  subordinate had completed them; WLAST towards the fabric comes from the beat count.
-- Write-burst gate (behind the upsizers of M5 and M7 in smartnic-main): a write's AW reaches
-  the fabric only after its burst's W data is collected (up to 32 cycles for 8 fabric beats
-  from the 64-bit port); a burst of more than 8 fabric beats passes on a full buffer and can
-  still make a subordinate's W channel wait for the rest of its data. Slot shares: a gated
-  manager requests only while it holds a collected burst, and the arbiter gives the beats of
-  its slot that it does not request to the second level, so the requirements' slot-share
-  target (25 % of the slots, 25 % +- 2 % of the beats) is missed on W by a gated manager whose
-  slot is longer than it can collect while the slot lasts: `arb_badprog` slot256 (one 256-beat
-  slot per manager, 12.5 % each) measured M5 9.38 % and M7 8.79 % of the W beats (the test
-  checks them between the supply-limited least share and 12.5 %, see the test plan); with the
-  slots of one or two bursts of `tdma_share` and `tdma_swap` their shares are exact.
-- Width converters: unpacked traffic (non-modifiable, FIXED, exclusive) uses 1/RATIO of the
-  wide bus; the upsizer's packed write register carries earlier data on strobe-low lanes; the
-  downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
-- Reorder buffer: a switch of an ID from direct to buffered reads costs 2 idle R cycles (1 on
-  B); in one same-cycle case a read that could bypass the RAM is stored.
-- QoS regulator: the latency is estimated per window by Little's law (the sum of the
-  outstanding count over the window's cycles against TARGET per completion), so transactions
-  that cross a window boundary are split between windows; a window should be much longer than
-  the target. With the read limit on and the count one below it, an AR takes the last read slot
-  before a waiting atomic with read data. A request dearer than its bucket's depth minus the
-  integer rate loses up to RATE_INT tokens of refill per request (the rate is exact when the
-  depth is at least the largest cost plus the integer rate; the QoS page, "Token buckets").
-- Two-level arbiter: AxQOS priority is off at reset (plain round-robin until software enables
-  it); with it on, a lower-AxQOS manager without a reserved slot can starve (as specified).
-- Native exclusives of a subordinate are never used (see the exclusive monitor line).
-
-Checks not run or not complete:
-- FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
-  `fusesoc core-info` reads `hickory_axi.core`; the targets `lint_bringup_min`,
-  `elab_bringup_min` and `test_bringup_min` (tests smoke and drv_snap, seed 1, one run each)
-  ran and passed; the smartnic-main targets were not run. The core file repeats the file
-  lists of `rtl/hk_rtl.f` and `dv/tb/hk_tb_<cfg>.f`, and no check keeps them in step.
-- The units of this release were tested on their own branches, then together on the merged
-  tree (`make test-full` equivalent, both configurations, and `.ci/run` on a fresh clone); the
-  share tests were rerun after the last arbitration-model fix in smartnic-main only, by their
-  own run, not in a full run of the final tree. No new unit was synthesized with the rest.
-- CI (`make test`) runs the periphery's directed tests, the corner cases and the driver tests
-  in bringup-min only; their smartnic-main runs are in `make test-full` (run for this state
-  before landing, see "Measured figures"). The long periphery tests (reg_map, perf_count,
-  perf_snapshot, perf_overflow, trace_wrap, trace_stop, trace_burst, trace_trigger, fw_rand,
-  fw_default, perf_thr) run in bringup-min only, also in `make test-full`: in smartnic-main they
-  take minutes each, so smartnic-main's own register map (its arrays of 8 subordinates and 16
-  groups) is checked by reg_map only when run by hand (`TESTS=reg_map CONFIGS=smartnic_main`).
-- `make perf` ran on the tree with the monitor, trace, regulators and firewall in, as the
-  table above gives; the periphery's features (TDMA, QoS, firewall) are in their reset state
-  there, except in the _mon runs, which enable every counter group and the trace.
-- Firewall: not covered by a test yet: a denied exclusive read arms no monitor and a denied
-  exclusive write clears none; the drain events; the hold-and-drain ordering cases one by one
-  (only DECERR burst contiguity and per-ID order are checked); FLOG_LOST saturation; FLOG_CLEAR
-  in the cycle of a lost event; a burst crossing a 4 KB boundary. No planted-fault run.
-- QoS regulator: the per-cycle gate check allows one token of slack with fractional rates (the
-  ports do not show when the fraction started); atomics with read data are not exercised;
-  behind a converter only an AxQOS bound is checked.
-- Performance monitor and trace: where the specification's observation point is internal, the
-  testbench counts from the same exported signals that the monitor counts (what is checked
-  independently is the counting, filtering, pipeline timing and snapshots, not the exports);
-  trace markers are checked within a slack of 3 to 12 cycles.
-- `make synth-unit` of hk_perf at smartnic-main parameters was not run (bringup-min
-  parameters: 59,110 cells, +555 ps); the firewall's comparators, the trace's capture enables
-  and the monitor's first stage all load the arbiter's grant path, which is not timed end to
-  end (see the synthesis line under "Targets missed").
-- Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
-  unit runs at the top level); `make coverage` was not rerun for this state, so no coverage
-  figure is quoted.
-- The review's testbench items, as far as they go: the model's count of transactions in
-  flight per manager (checked against the configured limits in every test) spans a
-  transaction's request at the subordinate to its answer there, a lower bound of the
-  remapper's count; writes are reported at their last W beat, so a write's span is short and
-  only tests whose subordinates answer slowly reach the write limit (rand_traffic reaches 4 of
-  4 in bringup-min), and decode errors are not counted. The B codes are drawn per write only
-  in rand_traffic, width_mix and clock_mix (SLVERR on 20 to 40 % of the writes); the directed
-  tests keep OKAY, where a B exchanged between two writes stays invisible. The address map of
-  the reference model gives AxREGION 0 for every rule, as the specification's tables state no
-  region. The W-order FIFO is observed through a bound observer of internal nets
-  (`dv/tb/hk_w_order_obs.sv`). None of these checks has been shown failing on a planted fault
-  yet: the faults (an empty test body, a decoder mask error, a remapper limit one too high, B
-  codes shifted by one response, unweighted lengths, a W-order FIFO full one entry early, a
-  wrong rule in the configuration include) were not run.
-- Suite time: the aim of ten minutes is missed. `.ci/run` took 1021 s on 6 cores and 2177 s
-  on 2 cores (see "Measured figures"), although CI's list now runs the periphery's directed
-  tests in bringup-min only (`make test-full` has the rest). The two Verilator builds take about
-  450 s of it on 6 cores; smartnic-main simulates at 400 to 1,000 fabric cycles per second and
-  bringup-min at 2,000 to 5,000 (the runner's figures), against the review's 10,000 and 50,000.
-  A profile of a bringup-min run (perf) is flat: the scheduler, assertion control and class
-  reference counting, no single hot spot; the testbench's process structure was cut in an
-  earlier release (about 2.5 times fewer instructions per cycle), and no further attempt was
-  made in this one. The random tests were not lengthened.
-- The bound checkers of the clock converter bind to internal net names; some rules of the
-  exclusive monitor's and atomic engine's checkers have never been seen firing.
-- Verilator 5.052 drops a clocking-block output drive that equals a stale value of the block
-  under random initial state; the APB requester therefore drives its outputs without the
-  clocking block (`dv/agents/apb/hk_apb_master.sv`).
+The known-issues list is `doc/known_issues.rst`: every feature not built, target missed,
+limitation and check not run, with its reason. Failing tests are listed, each with the
+signature its failure must show, in `dv/known_failures.txt`, which `make test` reports without
+failing.
 
 ## Repository layout
 
