@@ -356,6 +356,7 @@ bind hk_sub_arb hk_sub_arb_chk #(
     .req_valid_i     (req_valid_i),
     .req_ready_o     (req_ready_o),
     .req_payload_i   (req_payload_i),
+    .hold_i          (hold_i),
     .gnt_valid_o     (gnt_valid_o),
     .gnt_ready_i     (gnt_ready_i),
     .gnt_mgr_o       (gnt_mgr_o),

@@ -20,8 +20,13 @@
 //     cycle with the new table) only while swap_req_i is high, and only after a cycle with TDMA
 //     off, without request and held grant, with the grant that ends the frame's last slot, or
 //     with nothing charged in the frame yet and no grant;
-//   - no starvation with TDMA off and QoS off: a requester waits for at most NUM_MGR - 1 grant
-//     sequences of other managers (arbiter page, "Starvation bound");
+//   - no starvation with TDMA off and QoS off: a requester that is not held waits for at most
+//     NUM_MGR - 1 grant sequences of other managers (arbiter page, "Starvation bound"; the
+//     count restarts while the manager is held);
+//   - hold mask (arbiter page, "Hold mask"): every decision rule above reads the requests that
+//     the arbiter sees, req_valid_i & (~hold_i | the held grant's manager): a held manager is
+//     not granted at a new decision and does not count as the slot owner requesting, while a
+//     grant already presented stays until taken; evt_wait_o counts a held request as waiting;
 //   - events: evt_own_used_o, evt_other_used_o, evt_own_unused_o and evt_wait_o as the page's
 //     "Events" table defines them;
 //   - the requesters' side keeps the handshake rules (held until taken, stable).
@@ -43,6 +48,7 @@ module hk_sub_arb_chk #(
     input logic [          NUM_MGR-1:0] req_valid_i,
     input logic [          NUM_MGR-1:0] req_ready_o,
     input logic [NUM_MGR*PAYLOAD_W-1:0] req_payload_i,
+    input logic [          NUM_MGR-1:0] hold_i,
     input logic                         gnt_valid_o,
     input logic                         gnt_ready_i,
     input logic [        MGR_IDX_W-1:0] gnt_mgr_o,
@@ -91,6 +97,17 @@ module hk_sub_arb_chk #(
   logic gnt_hs;
   assign gnt_hs = gnt_valid_o && gnt_ready_i;
 
+  // The requests that the arbiter sees (arbiter page, "Hold mask"): a held manager's request is
+  // removed, except the one of the grant presented in the cycle before and not taken.
+  logic                 held_q;  // the grant offered now was offered and not taken before
+  logic [MGR_IDX_W-1:0] held_mgr_q;  // its manager
+  logic [  NUM_MGR-1:0] held_oh;
+  logic [  NUM_MGR-1:0] req_eff;
+  always_comb begin
+    for (int m = 0; m < NUM_MGR; m++) held_oh[m] = held_q && 32'(held_mgr_q) == m;
+  end
+  assign req_eff = req_valid_i & (~hold_i | held_oh);
+
   // ------------------------------------------------------------------------------------------
   // Requests: AxLEN + 1 and AxQOS per manager, the highest requesting AxQOS.
   // ------------------------------------------------------------------------------------------
@@ -102,7 +119,7 @@ module hk_sub_arb_chk #(
     for (int m = 0; m < NUM_MGR; m++) begin
       beats[m] = 9'(req_payload_i[m*PAYLOAD_W+LEN_LSB+:8]) + 9'd1;
       qos[m]   = req_payload_i[m*PAYLOAD_W+QOS_LSB+:4];
-      if (req_valid_i[m] && (top_qos == 5'd16 || 5'(qos[m]) > top_qos)) top_qos = 5'(qos[m]);
+      if (req_eff[m] && (top_qos == 5'd16 || 5'(qos[m]) > top_qos)) top_qos = 5'(qos[m]);
     end
   end
 
@@ -117,7 +134,7 @@ module hk_sub_arb_chk #(
     granted_qos     = '0;
     for (int m = 0; m < NUM_MGR; m++) begin
       if (32'(gnt_mgr_o) == m) begin
-        granted_valid   = req_valid_i[m];
+        granted_valid   = req_eff[m];
         granted_payload = req_payload_i[m*PAYLOAD_W+:PAYLOAD_W];
         granted_beats   = beats[m];
         granted_qos     = qos[m];
@@ -200,7 +217,7 @@ module hk_sub_arb_chk #(
   logic own_req;
   always_comb begin
     own_req = 1'b0;
-    for (int m = 0; m < NUM_MGR; m++) if (own_valid && 32'(own_mgr) == m) own_req = req_valid_i[m];
+    for (int m = 0; m < NUM_MGR; m++) if (own_valid && 32'(own_mgr) == m) own_req = req_eff[m];
   end
 
   // This cycle's taken grant ends the current slot, and the frame.
@@ -246,7 +263,6 @@ module hk_sub_arb_chk #(
   // ------------------------------------------------------------------------------------------
   // Decisions: held grants, level of the offer
   // ------------------------------------------------------------------------------------------
-  logic held_q;  // the grant offered now was offered and not taken in the cycle before
   logic lvl1_q;  // level of the held grant
   logic fresh;
   logic lvl1;
@@ -259,12 +275,14 @@ module hk_sub_arb_chk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_hold
     if (!rst_ni) begin
       held_q <= 1'b0;
+      held_mgr_q <= '0;
       lvl1_q <= 1'b0;
       boundary_q <= 1'b0;
     end else begin
       held_q <= gnt_valid_o && !gnt_ready_i;
+      held_mgr_q <= gnt_mgr_o;
       lvl1_q <= lvl1;
-      boundary_q <= cur_frame == '0 || (req_valid_i == '0 && !held_q) || ends_frame ||
+      boundary_q <= cur_frame == '0 || (req_eff == '0 && !held_q) || ends_frame ||
           (cur_pos == '0 && cur_used == '0 && !gnt_hs);
     end
   end
@@ -323,7 +341,7 @@ module hk_sub_arb_chk #(
   function automatic logic other_top(input int i);
     other_top = 1'b0;
     for (int m = 0; m < NUM_MGR; m++) begin
-      if (m != i && req_valid_i[m] && (!qos_en || 5'(qos[m]) == top_qos)) other_top = 1'b1;
+      if (m != i && req_eff[m] && (!qos_en || 5'(qos[m]) == top_qos)) other_top = 1'b1;
     end
   endfunction
 
@@ -331,7 +349,7 @@ module hk_sub_arb_chk #(
   always_comb begin
     seq_mgr_top = 1'b0;
     for (int m = 0; m < NUM_MGR; m++) begin
-      if (32'(seq_mgr_q) == m && req_valid_i[m] && (!qos_en || 5'(qos[m]) == top_qos))
+      if (32'(seq_mgr_q) == m && req_eff[m] && (!qos_en || 5'(qos[m]) == top_qos))
         seq_mgr_top = 1'b1;
     end
   end
@@ -356,7 +374,7 @@ module hk_sub_arb_chk #(
 
     logic [7:0] waited_q;
     always @(posedge clk_i) begin : p_wait
-      if (!rst_ni || !rr_only) waited_q <= 8'd0;
+      if (!rst_ni || !rr_only || hold_i[m]) waited_q <= 8'd0;
       else if (!req_valid_i[m] || (gnt_hs && 32'(gnt_mgr_o) == m)) waited_q <= 8'd0;
       else if (new_seq && waited_q != 8'hFF) waited_q <= waited_q + 8'd1;
     end
@@ -412,8 +430,14 @@ module hk_sub_arb_chk #(
   else $error("%m: gnt_payload_o is not the payload of granted manager %0d", gnt_mgr_o);
 
   a_grant_when_requested :
-  assert property (@(posedge clk_i) disable iff (in_reset) gnt_valid_o == (req_valid_i != '0))
-  else $error("%m: gnt_valid_o %b with requests 0x%0h", gnt_valid_o, req_valid_i);
+  assert property (@(posedge clk_i) disable iff (in_reset) gnt_valid_o == (req_eff != '0))
+  else
+    $error("%m: gnt_valid_o %b with requests 0x%0h, hold 0x%0h", gnt_valid_o, req_valid_i, hold_i);
+
+  a_held_not_granted :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !(fresh && 32'(gnt_mgr_o) < NUM_MGR) || !hold_i[gnt_mgr_o])
+  else $error("%m: new grant to manager %0d, whose hold bit is set", gnt_mgr_o);
 
   a_slot_owner_wins :
   assert property (@(posedge clk_i) disable iff (in_reset)
