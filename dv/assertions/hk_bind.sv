@@ -882,15 +882,17 @@ bind hk_trace hk_trace_chk u_hk_trace_chk (
 `include "dv/assertions/hk_fault_log_chk.sv"
 
 bind hk_fw hk_fw_chk #(
-    .FID_W     (FID_W),
-    .MGR_IDX_W (MGR_IDX_W),
-    .RID_W     (RID_W),
-    .NUM_MGR   (NUM_MGR),
-    .MGR_ID_W  (MGR_ID_W),
-    .ADDR_W    (ADDR_W),
-    .DATA_W    (DATA_W),
-    .USER_W    (USER_W),
-    .FW_REGIONS(FW_REGIONS)
+    .FID_W      (FID_W),
+    .MGR_IDX_W  (MGR_IDX_W),
+    .RID_W      (RID_W),
+    .NUM_MGR    (NUM_MGR),
+    .MGR_ID_W   (MGR_ID_W),
+    .ADDR_W     (ADDR_W),
+    .DATA_W     (DATA_W),
+    .USER_W     (USER_W),
+    .FW_REGIONS (FW_REGIONS),
+    .W_DEPTH    (W_DEPTH),
+    .RESET_ALLOW(RESET_ALLOW)
 ) u_hk_fw_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -936,9 +938,15 @@ bind hk_fw hk_fw_chk #(
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i),
     .flt_aw_valid_o(flt_aw_valid_o),
+    .flt_aw_rec_o  (flt_aw_rec_o),
     .flt_ar_valid_o(flt_ar_valid_o),
+    .flt_ar_rec_o  (flt_ar_rec_o),
     .evt_aw_deny_o (evt_aw_deny_o),
-    .evt_ar_deny_o (evt_ar_deny_o)
+    .evt_ar_deny_o (evt_ar_deny_o),
+    .evt_aw_drain_o(evt_aw_drain_o),
+    .evt_ar_drain_o(evt_ar_drain_o),
+    .hold_aw_o     (hold_aw_o),
+    .hold_ar_o     (hold_ar_o)
 );
 
 bind hk_fault_log hk_fault_log_chk #(

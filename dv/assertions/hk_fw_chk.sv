@@ -1,105 +1,145 @@
 // Hickory-AXI checker: hk_fw (address firewall of one subordinate), bound to every instance;
-// ports only. Written from the firewall and fault log page ("Verdict", "Shadow table, commit
-// and configuration check", "Denial, drain and ordering", "Points in time", "Events"):
-//   - the handshake rules on all ten streams (hk_stream_chk; the unit's outputs are quiet in
-//     reset);
-//   - the checker keeps its own copy of the table in force (the reset table, then cfg_i as
-//     loaded at each commit_ack_o) and its own verdict of the request at each input: m_aw /
-//     m_ar is valid only for an allowed request at s_, with the same ID and payload, and an
-//     allowed request's handshake at s_ is its handshake at m_ (no added cycle); a denied
-//     request never appears at m_;
-//   - W: the beats of an allowed write pass unchanged in the same cycle; the beats of a denied
-//     write never reach m_w, and there are exactly AxLEN + 1 of them (WLAST on the last);
-//   - a denial's responses: a B that does not come from m_b is DECERR with the fabric ID of a
-//     denied write whose W beats are all drained, one per denied write; R beats that do not come
-//     from m_r are DECERR with zero data and the ID of the denied read (or atomic with data) in
-//     service, AxLEN + 1 beats (an atomic: AWLEN + 1, AtomicCompare (AWLEN + 1) / 2, at least 1)
-//     with RLAST on the last;
-//   - events: evt_x_deny_o and flt_x_valid_o pulse exactly two cycles after a denied handshake;
-//     commit_ack_o only while commit_req_i is high, in the cycle after one with commit_req_i high
-//     and no request waiting at either input, and with neither input taking a request.
-// Model state is reset at a rising edge that samples rst_ni low.
+// ports only. Written from the firewall and fault log page ("Regions", "Verdict", "Shadow
+// table, commit and configuration check", "Denial, hold and ordering", "Points in time",
+// "Events"), not from the RTL. The checker keeps its own model: the table in force, the two
+// input registers, the W order, the per-manager in-flight counts and the denials in service.
+//   - handshake rules on all ten streams (hk_stream_chk; the unit's outputs quiet in reset);
+//   - input registers: s_aw / s_ar ready is the register's own (low with two entries, and in
+//     the first cycle after the reset's release: the register slice's ready is a registered
+//     flag, common cells page and the slice's header);
+//     a request is judged at the register's output in the first cycle in which the channel may
+//     take it (not the commit point; on AW, with room in the W-order FIFO), by the table in
+//     force; m_ valid exactly for a request presented before or judged allowed now, with the
+//     register's ID and payload; a denied request leaves the register in its judgment cycle;
+//   - the verdict includes the 4 KB-crossing denial (CAUSE 3, PROTO 3), whatever the table;
+//   - commit point: the cycle after the first cycle with commit_req_i high (commit_ack_o);
+//     the table is loaded at its end; cfg_i is stable while commit_req_i is high;
+//   - hold: hold_aw_o / hold_ar_o bit m is high exactly while, at the end of the cycle before,
+//     a request of m is in that input register or a denial of m on that channel is in service;
+//     a new request of a held manager is never offered at s_;
+//   - W: the beats go in the order of the AWs leaving the register; a pass entry's beats are
+//     wired to m_w, a drain entry's are taken and dropped; no beat before its AW has left; every
+//     burst has AWLEN + 1 beats with WLAST on the last;
+//   - denied responses, per manager, with the other managers' responses flowing: a firewall B
+//     is DECERR with the denied write's fabric ID, after its WLAST was drained and with no
+//     forwarded write of the manager outstanding; firewall R beats are DECERR with zero data,
+//     AxLEN + 1 beats for a read (at the earliest two cycles after its judgment, with no
+//     forwarded read of the manager outstanding) or the atomic's beat count, RLAST on the last,
+//     contiguous, the downstream R not taken meanwhile; downstream B and R pass unchanged;
+//   - events: evt_x_deny_o and flt_x_valid_o two cycles after the judgment cycle, with the
+//     record's fields (address, AxLEN, AxSIZE, AxPROT, manager ID and index, CAUSE, REGION,
+//     AxLOCK, AWATOP, PERM, PROTO); evt_x_drain_o while a denial of the channel is in service.
 
 `ifndef HK_FW_CHK_SV
 `define HK_FW_CHK_SV
 
 module hk_fw_chk #(
-    parameter  integer FID_W      = 4,
-    parameter  integer MGR_IDX_W  = 1,
-    parameter  integer RID_W      = 2,
-    parameter  integer NUM_MGR    = 2,
-    parameter  integer MGR_ID_W   = 4,
-    parameter  integer ADDR_W     = 32,
-    parameter  integer DATA_W     = 64,
-    parameter  integer USER_W     = 2,
-    parameter  integer FW_REGIONS = 4,
-    localparam integer AX_W       = ADDR_W + 35 + USER_W + MGR_ID_W,
-    localparam integer W_W        = DATA_W + DATA_W / 8 + 1,
-    localparam integer R_W        = DATA_W + 3,
-    localparam integer PAGE_W     = ADDR_W - 12,
-    // Loaded table (hk_fw.vh): the default action, then per region the enable, six admission
-    // bits, the read and write masks, the first and last page.
-    localparam integer ENT_W      = 1 + 6 + 2 * NUM_MGR + 2 * PAGE_W,
-    localparam integer CFG_W      = 1 + FW_REGIONS * ENT_W
+    parameter  integer FID_W       = 4,
+    parameter  integer MGR_IDX_W   = 1,
+    parameter  integer RID_W       = 2,
+    parameter  integer NUM_MGR     = 2,
+    parameter  integer MGR_ID_W    = 4,
+    parameter  integer ADDR_W      = 32,
+    parameter  integer DATA_W      = 64,
+    parameter  integer USER_W      = 2,
+    parameter  integer FW_REGIONS  = 4,
+    parameter  integer W_DEPTH     = 4,
+    parameter  integer RESET_ALLOW = 1,
+    localparam integer AX_W        = ADDR_W + 35 + USER_W + MGR_ID_W,
+    localparam integer W_W         = DATA_W + DATA_W / 8 + 1,
+    localparam integer R_W         = DATA_W + 3,
+    localparam integer PAGE_W      = ADDR_W - 12,
+    localparam integer ENT_W       = 1 + 6 + 2 * NUM_MGR + 2 * PAGE_W,
+    localparam integer CFG_W       = 1 + FW_REGIONS * ENT_W,
+    localparam integer FLT_W       = ADDR_W + MGR_ID_W + 37
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [CFG_W-1:0] cfg_i,
-    input logic             commit_req_i,
-    input logic             commit_ack_o,
-    input logic             s_aw_valid_i,
-    input logic             s_aw_ready_o,
-    input logic [FID_W-1:0] s_aw_id_i,
-    input logic [ AX_W-1:0] s_aw_payload_i,
-    input logic             s_w_valid_i,
-    input logic             s_w_ready_o,
-    input logic [  W_W-1:0] s_w_payload_i,
-    input logic             s_b_valid_o,
-    input logic             s_b_ready_i,
-    input logic [FID_W-1:0] s_b_id_o,
-    input logic [      1:0] s_b_resp_o,
-    input logic             s_ar_valid_i,
-    input logic             s_ar_ready_o,
-    input logic [FID_W-1:0] s_ar_id_i,
-    input logic [ AX_W-1:0] s_ar_payload_i,
-    input logic             s_r_valid_o,
-    input logic             s_r_ready_i,
-    input logic [FID_W-1:0] s_r_id_o,
-    input logic [  R_W-1:0] s_r_payload_o,
-    input logic             m_aw_valid_o,
-    input logic             m_aw_ready_i,
-    input logic [FID_W-1:0] m_aw_id_o,
-    input logic [ AX_W-1:0] m_aw_payload_o,
-    input logic             m_w_valid_o,
-    input logic             m_w_ready_i,
-    input logic [  W_W-1:0] m_w_payload_o,
-    input logic             m_b_valid_i,
-    input logic             m_b_ready_o,
-    input logic [FID_W-1:0] m_b_id_i,
-    input logic [      1:0] m_b_resp_i,
-    input logic             m_ar_valid_o,
-    input logic             m_ar_ready_i,
-    input logic [FID_W-1:0] m_ar_id_o,
-    input logic [ AX_W-1:0] m_ar_payload_o,
-    input logic             m_r_valid_i,
-    input logic             m_r_ready_o,
-    input logic [FID_W-1:0] m_r_id_i,
-    input logic [  R_W-1:0] m_r_payload_i,
-    input logic             flt_aw_valid_o,
-    input logic             flt_ar_valid_o,
-    input logic             evt_aw_deny_o,
-    input logic             evt_ar_deny_o
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [  CFG_W-1:0] cfg_i,
+    input logic               commit_req_i,
+    input logic               commit_ack_o,
+    input logic               s_aw_valid_i,
+    input logic               s_aw_ready_o,
+    input logic [  FID_W-1:0] s_aw_id_i,
+    input logic [   AX_W-1:0] s_aw_payload_i,
+    input logic               s_w_valid_i,
+    input logic               s_w_ready_o,
+    input logic [    W_W-1:0] s_w_payload_i,
+    input logic               s_b_valid_o,
+    input logic               s_b_ready_i,
+    input logic [  FID_W-1:0] s_b_id_o,
+    input logic [        1:0] s_b_resp_o,
+    input logic               s_ar_valid_i,
+    input logic               s_ar_ready_o,
+    input logic [  FID_W-1:0] s_ar_id_i,
+    input logic [   AX_W-1:0] s_ar_payload_i,
+    input logic               s_r_valid_o,
+    input logic               s_r_ready_i,
+    input logic [  FID_W-1:0] s_r_id_o,
+    input logic [    R_W-1:0] s_r_payload_o,
+    input logic               m_aw_valid_o,
+    input logic               m_aw_ready_i,
+    input logic [  FID_W-1:0] m_aw_id_o,
+    input logic [   AX_W-1:0] m_aw_payload_o,
+    input logic               m_w_valid_o,
+    input logic               m_w_ready_i,
+    input logic [    W_W-1:0] m_w_payload_o,
+    input logic               m_b_valid_i,
+    input logic               m_b_ready_o,
+    input logic [  FID_W-1:0] m_b_id_i,
+    input logic [        1:0] m_b_resp_i,
+    input logic               m_ar_valid_o,
+    input logic               m_ar_ready_i,
+    input logic [  FID_W-1:0] m_ar_id_o,
+    input logic [   AX_W-1:0] m_ar_payload_o,
+    input logic               m_r_valid_i,
+    input logic               m_r_ready_o,
+    input logic [  FID_W-1:0] m_r_id_i,
+    input logic [    R_W-1:0] m_r_payload_i,
+    input logic               flt_aw_valid_o,
+    input logic [  FLT_W-1:0] flt_aw_rec_o,
+    input logic               flt_ar_valid_o,
+    input logic [  FLT_W-1:0] flt_ar_rec_o,
+    input logic               evt_aw_deny_o,
+    input logic               evt_ar_deny_o,
+    input logic               evt_aw_drain_o,
+    input logic               evt_ar_drain_o,
+    input logic [NUM_MGR-1:0] hold_aw_o,
+    input logic [NUM_MGR-1:0] hold_ar_o
 );
-  localparam integer LEN_LSB = ADDR_W;
-  localparam integer PROT_LSB = ADDR_W + 18;
-  localparam integer ATOP_LSB = ADDR_W + 29;
-  localparam integer WLAST_BIT = DATA_W + DATA_W / 8;
-  localparam integer RRESP_LSB = DATA_W;
-  localparam integer RLAST_BIT = DATA_W + 2;
-  localparam integer FID_MGR_LSB = RID_W + 1;
-  localparam logic [1:0] DECERR = 2'b11;
-  localparam logic [5:0] ATOP_COMPARE = 6'b110001;
-  localparam integer QD = 64;  // writes tracked between their AW and WLAST
+  `include "hk_axi_defs.vh"
+  `include "hk_fabric.vh"
+  `include "hk_fw.vh"
+
+  if (AX_W != HK_AX_W || W_W != HK_W_W || R_W != HK_R_W || CFG_W != HK_FW_CFG_W ||
+      FLT_W != HK_FLT_SRC_W || ENT_W != HK_FW_ENT_W) begin : g_bad_widths
+    initial $fatal(1, "ERROR: hk_fw_chk: port widths differ from hk_fabric.vh / hk_fw.vh");
+  end
+
+  localparam integer FID_TBIT = RID_W;  // write-table bit of the fabric ID
+  localparam integer FID_MGR_LSB = RID_W + 1;  // manager-index field of the fabric ID
+  localparam integer CNT_W = 8;  // model counts
+  localparam integer WQ_N = W_DEPTH + 1;  // model W order (one spare entry: a fault shows)
+  // Verdict word: allow, CAUSE, REGION, PERM, PROTO.
+  localparam integer VD_W = 1 + HK_FLT_CAUSE_W + HK_FLT_IDX_W + HK_FLT_PERM_W + HK_FLT_PROTO_W;
+
+  // The rules apply from the second rising edge that samples the reset asserted.
+  logic reset_seen;
+  initial begin : p_reset_seen
+    reset_seen = 1'b0;
+    @(posedge clk_i iff !rst_ni);
+    @(posedge clk_i);
+    reset_seen = 1'b1;
+  end
+  logic off;
+  assign off = !rst_ni || !reset_seen;
+
+  // One cycle out of reset at least: the input registers' ready flags are set.
+  logic up_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_up
+    if (!rst_ni) up_q <= 1'b0;
+    else up_q <= 1'b1;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Handshake rules.
@@ -201,288 +241,730 @@ module hk_fw_chk #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // The table in force and the checker's own verdict.
+  // The checker's verdict (page, "Regions" and "Verdict").
   // ------------------------------------------------------------------------------------------
-  logic [CFG_W-1:0] tbl_q;
-  always @(posedge clk_i) begin : p_table
-    if (!rst_ni) begin
-      tbl_q <= '0;
-      tbl_q[0] <= 1'b1;  // reset table: every region disabled, default allow
-      for (int r = 0; r < FW_REGIONS; r++) tbl_q[1+r*ENT_W] <= 1'b0;
-    end else if (commit_ack_o) begin
-      tbl_q <= cfg_i;
-    end
-  end
+  function automatic logic [MGR_IDX_W-1:0] mgr_of(logic [FID_W-1:0] id);
+    return id[FID_MGR_LSB+:MGR_IDX_W];
+  endfunction
 
-  function automatic logic allow_of(logic [CFG_W-1:0] t, logic [FID_W-1:0] id, logic [AX_W-1:0] p,
-                                    logic is_write);
+  // 4 KB crossing of an INCR burst; WRAP and FIXED bursts never cross.
+  function automatic logic crosses(logic [AX_W-1:0] p);
+    int unsigned off;
+    int unsigned size;
+    size = int'(p[HK_AX_SIZE_LSB+:HK_SIZE_W]);
+    off  = int'(p[HK_AX_ADDR_LSB+:12]) & ~((32'd1 << size) - 1);
+    return p[HK_AX_BURST_LSB+:HK_BURST_W] == HK_BURST_INCR &&
+        off + ((int'(p[HK_AX_LEN_LSB+:HK_LEN_W]) + 1) << size) > 4096;
+  endfunction
+
+  function automatic logic [VD_W-1:0] verdict(logic [CFG_W-1:0] t, logic [FID_W-1:0] id,
+                                              logic [AX_W-1:0] p, logic is_write);
     logic [PAGE_W-1:0] pg;
     logic [2:0] prot;
     logic need_rd;
     logic need_wr;
     logic any_hit;
     logic any_deny;
+    logic [HK_FLT_IDX_W-1:0] region;
+    logic [HK_FLT_PERM_W-1:0] perm;
     int m;
-    pg = p[ADDR_W-1:12];
-    prot = p[PROT_LSB+:3];
-    need_rd = !is_write || p[ATOP_LSB+5];
+    pg = p[HK_AX_ADDR_LSB+12+:PAGE_W];
+    prot = p[HK_AX_PROT_LSB+:HK_PROT_W];
+    need_rd = !is_write || p[HK_AX_ATOP_LSB+5];
     need_wr = is_write;
-    m = int'(id[FID_W-1:FID_MGR_LSB]);
+    m = int'(mgr_of(id));
     any_hit = 1'b0;
     any_deny = 1'b0;
-    for (int r = 0; r < FW_REGIONS; r++) begin
+    region = '0;
+    perm = HK_FLT_PERM_NONE;
+    for (int r = FW_REGIONS - 1; r >= 0; r--) begin
       logic [ENT_W-1:0] e;
-      logic [5:0] adm;
-      logic [NUM_MGR-1:0] rm;
-      logic [NUM_MGR-1:0] wm;
-      logic [PAGE_W-1:0] base;
-      logic [PAGE_W-1:0] limit;
       logic hit;
-      logic ok;
-      e = t[1+r*ENT_W+:ENT_W];
-      adm = e[6:1];
-      rm = e[7+:NUM_MGR];
-      wm = e[7+NUM_MGR+:NUM_MGR];
-      base = e[7+2*NUM_MGR+:PAGE_W];
-      limit = e[7+2*NUM_MGR+PAGE_W+:PAGE_W];
-      hit = e[0] && base <= pg && pg <= limit;
-      // Admission bits: secure, non-secure, privileged, unprivileged, data, instruction.
-      ok = (prot[1] ? adm[1] : adm[0]) && (prot[0] ? adm[2] : adm[3]) &&
-           (prot[2] ? adm[5] : adm[4]);
-      if (m >= NUM_MGR) ok = 1'b0;
-      else ok = ok && (!need_rd || rm[m]) && (!need_wr || wm[m]);
-      any_hit  = any_hit | hit;
-      any_deny = any_deny | (hit && !ok);
+      logic mask_ok;
+      logic sec_ok;
+      logic priv_ok;
+      logic instr_ok;
+      e = t[HK_FW_CFG_REGION_LSB+r*ENT_W+:ENT_W];
+      hit = e[HK_FW_ENT_EN_BIT] && e[HK_FW_ENT_BASE_LSB+:PAGE_W] <= pg &&
+          pg <= e[HK_FW_ENT_LIMIT_LSB+:PAGE_W];
+      mask_ok = m < NUM_MGR && (!need_rd || e[HK_FW_ENT_RMASK_LSB+m]) &&
+          (!need_wr || e[HK_FW_ENT_WMASK_LSB+m]);
+      sec_ok = prot[HK_PROT_NONSECURE_BIT] ? e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_NONSECURE] :
+          e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_SECURE];
+      priv_ok = prot[HK_PROT_PRIVILEGED_BIT] ? e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_PRIV] :
+          e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_UNPRIV];
+      instr_ok = prot[HK_PROT_INSTRUCTION_BIT] ? e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_INSTR] :
+          e[HK_FW_ENT_ADM_LSB+HK_FW_ADM_DATA];
+      any_hit = any_hit || hit;
+      // Walked from the top, so the lowest denying region is the last one written.
+      if (hit && !(mask_ok && sec_ok && priv_ok && instr_ok)) begin
+        any_deny = 1'b1;
+        region = HK_FLT_IDX_W'(r);
+        perm = !mask_ok ? HK_FLT_PERM_MASK : !sec_ok ? HK_FLT_PERM_SECURE :
+            !priv_ok ? HK_FLT_PERM_PRIV : HK_FLT_PERM_INSTR;
+      end
     end
-    return !any_deny && (any_hit || t[0]);
+    if (crosses(p))
+      return {1'b0, HK_FLT_CAUSE_PROTO, HK_FLT_IDX_W'(0), HK_FLT_PERM_NONE, HK_FLT_PROTO_FW_4K};
+    if (any_deny) return {1'b0, HK_FLT_CAUSE_FW_REGION, region, perm, HK_FLT_PROTO_NONE};
+    if (!any_hit && !t[HK_FW_CFG_DEFAULT_BIT])
+      return {1'b0, HK_FLT_CAUSE_FW_NONE, HK_FLT_IDX_W'(0), HK_FLT_PERM_NONE, HK_FLT_PROTO_NONE};
+    return {1'b1, {(VD_W - 1) {1'b0}}};
   endfunction
 
-  logic aw_allow;
-  logic ar_allow;
-  assign aw_allow = allow_of(tbl_q, s_aw_id_i, s_aw_payload_i, 1'b1);
-  assign ar_allow = allow_of(tbl_q, s_ar_id_i, s_ar_payload_i, 1'b0);
+  // The source record the page gives a denial ("Record" of the fault log).
+  function automatic logic [FLT_W-1:0] record_of(logic [FID_W-1:0] id, logic [AX_W-1:0] p,
+                                                 logic is_write, logic [VD_W-1:0] v);
+    logic [FLT_W-1:0] rec;
+    rec = '0;
+    rec[HK_FLT_ADDR_LSB+:ADDR_W] = p[HK_AX_ADDR_LSB+:ADDR_W];
+    rec[HK_FLT_LEN_LSB+:HK_LEN_W] = p[HK_AX_LEN_LSB+:HK_LEN_W];
+    rec[HK_FLT_SIZE_LSB+:HK_SIZE_W] = p[HK_AX_SIZE_LSB+:HK_SIZE_W];
+    rec[HK_FLT_PROT_LSB+:HK_PROT_W] = p[HK_AX_PROT_LSB+:HK_PROT_W];
+    rec[HK_FLT_MID_LSB+:MGR_ID_W] = p[HK_AX_MID_LSB+:MGR_ID_W];
+    rec[HK_FLT_MGR_LSB+:HK_FLT_IDX_W] = HK_FLT_IDX_W'(mgr_of(id));
+    rec[HK_FLT_CAUSE_LSB+:HK_FLT_CAUSE_W] = v[VD_W-2-:HK_FLT_CAUSE_W];
+    rec[HK_FLT_REGION_LSB+:HK_FLT_IDX_W] = v[HK_FLT_PERM_W+HK_FLT_PROTO_W+:HK_FLT_IDX_W];
+    rec[HK_FLT_LOCK_LSB+:HK_LOCK_W] = p[HK_AX_LOCK_LSB+:HK_LOCK_W];
+    rec[HK_FLT_ATOP_LSB+:HK_ATOP_W] = is_write ? p[HK_AX_ATOP_LSB+:HK_ATOP_W] : '0;
+    rec[HK_FLT_PERM_LSB+:HK_FLT_PERM_W] = v[HK_FLT_PROTO_W+:HK_FLT_PERM_W];
+    rec[HK_FLT_PROTO_LSB+:HK_FLT_PROTO_W] = v[0+:HK_FLT_PROTO_W];
+    return rec;
+  endfunction
 
-  logic aw_hs;
-  logic ar_hs;
-  assign aw_hs = s_aw_valid_i && s_aw_ready_o;
-  assign ar_hs = s_ar_valid_i && s_ar_ready_o;
-
-  a_m_aw_only_allowed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !m_aw_valid_o || (s_aw_valid_i && aw_allow && m_aw_id_o == s_aw_id_i &&
-                        m_aw_payload_o == s_aw_payload_i))
-  else $error("%m: m_aw valid without an allowed request at s_aw (or with other fields)");
-
-  a_m_ar_only_allowed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !m_ar_valid_o || (s_ar_valid_i && ar_allow && m_ar_id_o == s_ar_id_i &&
-                        m_ar_payload_o == s_ar_payload_i))
-  else $error("%m: m_ar valid without an allowed request at s_ar (or with other fields)");
-
-  a_aw_allowed_passes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(aw_hs && aw_allow) || (m_aw_valid_o && m_aw_ready_i))
-  else $error("%m: an allowed AW taken at s_aw was not taken at m_aw in the same cycle");
-
-  a_ar_allowed_passes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(ar_hs && ar_allow) || (m_ar_valid_o && m_ar_ready_i))
-  else $error("%m: an allowed AR taken at s_ar was not taken at m_ar in the same cycle");
-
-  // Two cycles from a denied handshake to its events.
-  logic [1:0] aw_deny_d;
-  logic [1:0] ar_deny_d;
-  always @(posedge clk_i) begin : p_deny_delay
-    if (!rst_ni) begin
-      aw_deny_d <= '0;
-      ar_deny_d <= '0;
-    end else begin
-      aw_deny_d <= {aw_deny_d[0], aw_hs && !aw_allow};
-      ar_deny_d <= {ar_deny_d[0], ar_hs && !ar_allow};
-    end
-  end
-
-  a_aw_deny_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_aw_deny_o == aw_deny_d[1] && flt_aw_valid_o == aw_deny_d[1])
-  else
-    $error(
-        "%m: evt_aw_deny %b / flt_aw_valid %b, a denied AW two cycles ago %b",
-        evt_aw_deny_o,
-        flt_aw_valid_o,
-        aw_deny_d[1]
-    );
-
-  a_ar_deny_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_ar_deny_o == ar_deny_d[1] && flt_ar_valid_o == ar_deny_d[1])
-  else
-    $error(
-        "%m: evt_ar_deny %b / flt_ar_valid %b, a denied AR two cycles ago %b",
-        evt_ar_deny_o,
-        flt_ar_valid_o,
-        ar_deny_d[1]
-    );
-
-  // The previous cycle could decide a commit: requested, no request waiting at either input.
-  logic cmt_free_q;
-  always @(posedge clk_i) begin : p_cmt_free
-    cmt_free_q <= commit_req_i && !(s_aw_valid_i && !s_aw_ready_o) &&
-        !(s_ar_valid_i && !s_ar_ready_o);
-  end
-
-  a_commit_point :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit_ack_o || (commit_req_i && cmt_free_q && !s_aw_ready_o && !s_ar_ready_o))
-  else
-    $error(
-        "%m: commit_ack without a request, after a cycle with a request waiting, or with a ready"
-    );
-
-  // ------------------------------------------------------------------------------------------
-  // W: per write in AW order, allowed (beats pass) or denied (drained, AxLEN + 1 of them).
-  // ------------------------------------------------------------------------------------------
-  logic wq_deny[$];
-  logic [7:0] wq_len[$];
-  logic [FID_W-1:0] wq_id[$];
-  int unsigned w_beat_q;  // beats of the head write taken so far
-  // Denied writes whose W beats are all drained and whose B has not been seen; their IDs.
-  logic [FID_W-1:0] bq_id[$];
-  // Denied reads and atomics with data: ID and the number of R beats owed, in service order.
-  logic [FID_W-1:0] rq_id[$];
-  int unsigned rq_n[$];
-  int unsigned r_beat_q;
-  bit err_w_q;
-
-  function automatic int unsigned atomic_r_beats(logic [AX_W-1:0] p);
+  // R beats of a denied atomic with read data (page, "Denial, hold and ordering"): AtomicLoad
+  // and AtomicSwap AWLEN + 1, AtomicCompare max(1, (AWLEN + 1) / 2); 0 without read data.
+  function automatic logic [8:0] atomic_r_beats(logic [AX_W-1:0] p);
     logic [5:0] atop;
-    int unsigned n;
-    atop = p[ATOP_LSB+:6];
-    n = int'(p[LEN_LSB+:8]) + 1;
-    if (!atop[5]) return 0;
-    if (atop == ATOP_COMPARE) return (n > 1) ? n / 2 : 1;
+    logic [8:0] n;
+    atop = p[HK_AX_ATOP_LSB+:HK_ATOP_W];
+    n = 9'(p[HK_AX_LEN_LSB+:HK_LEN_W]) + 9'd1;
+    if (!atop[5]) return 9'd0;
+    if (atop == HK_ATOP_COMPARE) return (n > 9'd1) ? (n >> 1) : 9'd1;
     return n;
   endfunction
 
-  always @(posedge clk_i) begin : p_w_model
-    bit w_hs;
-    bit m_w_hs;
-    bit b_own;
-    bit r_own;
-    if (!rst_ni) begin
-      wq_deny.delete();
-      wq_len.delete();
-      wq_id.delete();
-      bq_id.delete();
-      rq_id.delete();
-      rq_n.delete();
-      w_beat_q = 0;
-      r_beat_q = 0;
-    end else begin
-      w_hs   = s_w_valid_i && s_w_ready_o;
-      m_w_hs = m_w_valid_o && m_w_ready_i;
-      // W beats belong to the oldest write whose WLAST has not passed.
-      if (w_hs) begin
-        if (wq_deny.size() == 0) begin
-          $error("%m: W beat taken at s_w with no write outstanding");
-        end else if (wq_deny[0]) begin
-          if (m_w_valid_o) $error("%m: a beat of a denied write appears at m_w");
-          if (s_w_payload_i[WLAST_BIT] != (w_beat_q == int'(wq_len[0])))
-            $error(
-                "%m: denied write: WLAST %b on beat %0d of AWLEN + 1 = %0d",
-                s_w_payload_i[WLAST_BIT],
-                w_beat_q,
-                int'(wq_len[0]) + 1
-            );
+  // ------------------------------------------------------------------------------------------
+  // Model state (registers; the next values are formed below).
+  // ------------------------------------------------------------------------------------------
+  logic [CFG_W-1:0] tbl_q;  // table in force
+  logic creq_q;  // commit_req_i one and two cycles ago
+  logic creq2_q;
+  // Input registers: entry 0 is the older (the register's output).
+  logic [1:0] awr_v_q;
+  logic [FID_W-1:0] awr_id_q[2];
+  logic [AX_W-1:0] awr_pl_q[2];
+  logic awr_pres_q;  // entry 0 was presented at m_aw and not taken
+  logic [1:0] arr_v_q;
+  logic [FID_W-1:0] arr_id_q[2];
+  logic [AX_W-1:0] arr_pl_q[2];
+  logic arr_pres_q;
+  // W order: one entry per AW that left the register, until its WLAST.
+  logic wq_drain_q[WQ_N];
+  logic [MGR_IDX_W-1:0] wq_mgr_q[WQ_N];
+  logic [HK_LEN_W-1:0] wq_len_q[WQ_N];
+  logic [$clog2(WQ_N+1)-1:0] wq_cnt_q;
+  logic [8:0] w_beat_q;  // beats of the head burst taken
+  // Per fabric manager: in-flight counts and the denials in service.
+  logic [CNT_W-1:0] wr_out_q[NUM_MGR];
+  logic [CNT_W-1:0] rd_out_q[NUM_MGR];
+  logic dw_v_q[NUM_MGR];  // denied write in service
+  logic [FID_W-1:0] dw_id_q[NUM_MGR];
+  logic dw_wdone_q[NUM_MGR];  // its WLAST was drained
+  logic dw_bdone_q[NUM_MGR];  // its B was taken
+  logic [8:0] dw_rn_q[NUM_MGR];  // R beats it owes (0: none)
+  logic dw_rdone_q[NUM_MGR];  // its RLAST was taken (or it owes none)
+  logic dr_v_q[NUM_MGR];  // denied read in service
+  logic [FID_W-1:0] dr_id_q[NUM_MGR];
+  logic [8:0] dr_n_q[NUM_MGR];
+  logic dr_young_q[NUM_MGR];  // judged in the cycle before
+  // DECERR R burst in progress (a beat taken, its last not yet).
+  logic rb_act_q;
+  logic rb_wr_q;
+  logic [MGR_IDX_W-1:0] rb_mgr_q;
+  logic [8:0] rb_beat_q;
+  // Denial events, one and two cycles after the judgment.
+  logic [1:0] awd_v_q;
+  logic [FLT_W-1:0] awd_rec_q[2];
+  logic [1:0] ard_v_q;
+  logic [FLT_W-1:0] ard_rec_q[2];
+
+  // ------------------------------------------------------------------------------------------
+  // This cycle (from the state above and the inputs).
+  // ------------------------------------------------------------------------------------------
+  logic cp;  // commit point: the cycle after the first cycle with commit_req_i high
+  assign cp = creq_q && !creq2_q;
+
+  logic aw_go;
+  logic ar_go;
+  assign aw_go = !cp && 32'(wq_cnt_q) < W_DEPTH;
+  assign ar_go = !cp;
+
+  logic [VD_W-1:0] aw_vd;
+  logic [VD_W-1:0] ar_vd;
+  assign aw_vd = verdict(tbl_q, awr_id_q[0], awr_pl_q[0], 1'b1);
+  assign ar_vd = verdict(tbl_q, arr_id_q[0], arr_pl_q[0], 1'b0);
+
+  logic exp_m_aw_valid;
+  logic exp_m_ar_valid;
+  logic aw_deny;  // the request at the AW register's output is judged and denied now
+  logic ar_deny;
+  assign exp_m_aw_valid = awr_v_q[0] && (awr_pres_q || (aw_vd[VD_W-1] && aw_go));
+  assign exp_m_ar_valid = arr_v_q[0] && (arr_pres_q || (ar_vd[VD_W-1] && ar_go));
+  assign aw_deny = awr_v_q[0] && !awr_pres_q && aw_go && !aw_vd[VD_W-1];
+  assign ar_deny = arr_v_q[0] && !arr_pres_q && ar_go && !ar_vd[VD_W-1];
+
+  logic aw_in;
+  logic ar_in;
+  logic aw_fwd;
+  logic ar_fwd;
+  assign aw_in  = s_aw_valid_i && s_aw_ready_o;
+  assign ar_in  = s_ar_valid_i && s_ar_ready_o;
+  assign aw_fwd = exp_m_aw_valid && m_aw_ready_i;
+  assign ar_fwd = exp_m_ar_valid && m_ar_ready_i;
+
+  logic [MGR_IDX_W-1:0] aw_mgr;
+  logic [MGR_IDX_W-1:0] ar_mgr;
+  assign aw_mgr = mgr_of(awr_id_q[0]);
+  assign ar_mgr = mgr_of(arr_id_q[0]);
+
+  // W at s_w: the head entry of the W order owns it.
+  logic w_hs;
+  logic w_last;
+  logic w_head;
+  logic w_head_drain;
+  logic [MGR_IDX_W-1:0] w_head_mgr;
+  logic [HK_LEN_W-1:0] w_head_len;
+  assign w_hs = s_w_valid_i && s_w_ready_o;
+  assign w_last = s_w_payload_i[HK_W_LAST_LSB];
+  assign w_head = wq_cnt_q != '0;
+  assign w_head_drain = wq_drain_q[0];
+  assign w_head_mgr = wq_mgr_q[0];
+  assign w_head_len = wq_len_q[0];
+
+  // B: from m_b (passed in its cycle) or the firewall's DECERR B.
+  logic b_hs;
+  logic mb_hs;
+  logic b_fw;
+  logic [MGR_IDX_W-1:0] b_mgr;
+  logic b_fw_ok;
+  assign b_hs  = s_b_valid_o && s_b_ready_i;
+  assign mb_hs = m_b_valid_i && m_b_ready_o;
+  assign b_fw  = b_hs && !mb_hs;
+  assign b_mgr = mgr_of(s_b_id_o);
+  always_comb begin
+    b_fw_ok = 1'b0;
+    for (int m = 0; m < NUM_MGR; m++) begin
+      if (32'(b_mgr) == m) begin
+        b_fw_ok = dw_v_q[m] && dw_id_q[m] == s_b_id_o && dw_wdone_q[m] && !dw_bdone_q[m] &&
+            wr_out_q[m] == '0 && s_b_resp_o == HK_RESP_DECERR;
+      end
+    end
+  end
+
+  // R: from m_r (passed in its cycle) or a DECERR burst of a denied read or atomic.
+  logic r_hs;
+  logic mr_hs;
+  logic r_fw;
+  logic r_src_wr;  // the burst's source: a denied write (atomic) or read
+  logic [MGR_IDX_W-1:0] r_src_mgr;
+  logic [8:0] r_beat;
+  logic [8:0] r_n;
+  logic r_due;  // the source is in service, due (counts zero, WLAST drained / two cycles)
+  logic r_id_ok;
+  logic r_last_exp;
+  assign r_hs = s_r_valid_o && s_r_ready_i;
+  assign mr_hs = m_r_valid_i && m_r_ready_o;
+  assign r_fw = r_hs && !mr_hs;
+  assign r_src_wr = rb_act_q ? rb_wr_q : s_r_id_o[FID_TBIT];
+  assign r_src_mgr = rb_act_q ? rb_mgr_q : mgr_of(s_r_id_o);
+  assign r_beat = rb_act_q ? rb_beat_q : 9'd0;
+  always_comb begin
+    r_due   = 1'b0;
+    r_id_ok = 1'b0;
+    r_n     = 9'd1;
+    for (int m = 0; m < NUM_MGR; m++) begin
+      if (32'(r_src_mgr) == m) begin
+        if (r_src_wr) begin
+          r_n = dw_rn_q[m];
+          r_id_ok = dw_id_q[m] == s_r_id_o;
+          r_due = dw_v_q[m] && dw_rn_q[m] != '0 && !dw_rdone_q[m] && dw_wdone_q[m] &&
+              (rb_act_q || wr_out_q[m] == '0);
         end else begin
-          if (!m_w_hs || m_w_payload_o != s_w_payload_i)
-            $error("%m: a beat of an allowed write was not passed to m_w unchanged in its cycle");
-        end
-        if (wq_deny.size() > 0) begin
-          if (s_w_payload_i[WLAST_BIT] || w_beat_q == int'(wq_len[0])) begin
-            if (wq_deny[0]) bq_id.push_back(wq_id[0]);
-            void'(wq_deny.pop_front());
-            void'(wq_len.pop_front());
-            void'(wq_id.pop_front());
-            w_beat_q = 0;
-          end else w_beat_q++;
-        end
-      end else if (m_w_valid_o && !(s_w_valid_i && wq_deny.size() > 0 && !wq_deny[0])) begin
-        $error("%m: m_w valid without a beat of an allowed write at s_w");
-      end
-      if (aw_hs) begin
-        wq_deny.push_back(!aw_allow);
-        wq_len.push_back(s_aw_payload_i[LEN_LSB+:8]);
-        wq_id.push_back(s_aw_id_i);
-        if (!aw_allow && atomic_r_beats(s_aw_payload_i) > 0) begin
-          rq_id.push_back(s_aw_id_i);
-          rq_n.push_back(atomic_r_beats(s_aw_payload_i));
-        end
-      end
-      if (ar_hs && !ar_allow) begin
-        rq_id.push_back(s_ar_id_i);
-        rq_n.push_back(int'(s_ar_payload_i[LEN_LSB+:8]) + 1);
-      end
-      // B: from m_b (passed in the same cycle) or the firewall's DECERR for a drained write.
-      b_own = s_b_valid_o && s_b_ready_i && !(m_b_valid_i && m_b_ready_o);
-      if (s_b_valid_o && s_b_ready_i && m_b_valid_i && m_b_ready_o &&
-          (s_b_id_o != m_b_id_i || s_b_resp_o != m_b_resp_i))
-        $error("%m: B passed from m_b with another ID or response");
-      if (b_own) begin
-        int found;
-        found = -1;
-        foreach (bq_id[i]) begin
-          if (bq_id[i] == s_b_id_o) begin
-            found = i;
-            break;
-          end
-        end
-        if (found < 0)
-          $error(
-              "%m: a B of ID 0x%0h from the firewall with no drained denied write of that ID",
-              s_b_id_o
-          );
-        else bq_id.delete(found);
-        if (s_b_resp_o != DECERR) $error("%m: the firewall's B is %0d, not DECERR", s_b_resp_o);
-      end
-      // R: from m_r or the firewall's DECERR burst.
-      r_own = s_r_valid_o && s_r_ready_i && !(m_r_valid_i && m_r_ready_o);
-      if (s_r_valid_o && s_r_ready_i && m_r_valid_i && m_r_ready_o &&
-          (s_r_id_o != m_r_id_i || s_r_payload_o != m_r_payload_i))
-        $error("%m: R beat passed from m_r with another ID or payload");
-      if (r_own) begin
-        int found;
-        found = -1;
-        foreach (rq_id[i]) begin
-          if (rq_id[i] == s_r_id_o) begin
-            found = i;
-            break;
-          end
-        end
-        if (found < 0) begin
-          $error("%m: an R beat of ID 0x%0h from the firewall with no denied read of that ID",
-                 s_r_id_o);
-        end else begin
-          if (found != 0 && r_beat_q != 0)
-            $error("%m: the firewall's DECERR burst of ID 0x%0h was interrupted", rq_id[0]);
-          if (s_r_payload_o[RRESP_LSB+:2] != DECERR || s_r_payload_o[DATA_W-1:0] != '0)
-            $error("%m: the firewall's R beat is not DECERR with zero data");
-          if (s_r_payload_o[RLAST_BIT] != (r_beat_q + 1 == rq_n[found]))
-            $error(
-                "%m: the firewall's R beat %0d of %0d has RLAST %b",
-                r_beat_q,
-                rq_n[found],
-                s_r_payload_o[RLAST_BIT]
-            );
-          if (r_beat_q + 1 >= rq_n[found] || s_r_payload_o[RLAST_BIT]) begin
-            rq_id.delete(found);
-            rq_n.delete(found);
-            r_beat_q = 0;
-          end else r_beat_q++;
+          r_n = dr_n_q[m];
+          r_id_ok = dr_id_q[m] == s_r_id_o;
+          r_due = dr_v_q[m] && !dr_young_q[m] && (rb_act_q || rd_out_q[m] == '0);
         end
       end
     end
   end
+  assign r_last_exp = r_beat + 9'd1 == r_n;
+
+  // Expected hold bits: a request of m in the register, or a denial of m in service.
+  logic [NUM_MGR-1:0] exp_hold_aw;
+  logic [NUM_MGR-1:0] exp_hold_ar;
+  logic any_dw;
+  logic any_dr;
+  always_comb begin
+    any_dw = 1'b0;
+    any_dr = 1'b0;
+    for (int m = 0; m < NUM_MGR; m++) begin
+      exp_hold_aw[m] = dw_v_q[m] || (awr_v_q[0] && 32'(mgr_of(awr_id_q[0])) == m) ||
+          (awr_v_q[1] && 32'(mgr_of(awr_id_q[1])) == m);
+      exp_hold_ar[m] = dr_v_q[m] || (arr_v_q[0] && 32'(mgr_of(arr_id_q[0])) == m) ||
+          (arr_v_q[1] && 32'(mgr_of(arr_id_q[1])) == m);
+      any_dw = any_dw || dw_v_q[m];
+      any_dr = any_dr || dr_v_q[m];
+    end
+  end
+
+  // A denied request's manager has no denial of that channel in service (the hold).
+  logic aw_deny_free;
+  logic ar_deny_free;
+  always_comb begin
+    aw_deny_free = 1'b1;
+    ar_deny_free = 1'b1;
+    for (int m = 0; m < NUM_MGR; m++) begin
+      if (32'(aw_mgr) == m && dw_v_q[m]) aw_deny_free = 1'b0;
+      if (32'(ar_mgr) == m && dr_v_q[m]) ar_deny_free = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Model update.
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_model
+    if (!rst_ni) begin
+      tbl_q <= '0;
+      tbl_q[HK_FW_CFG_DEFAULT_BIT] <= RESET_ALLOW != 0;
+      creq_q <= 1'b0;
+      creq2_q <= 1'b0;
+      awr_v_q <= '0;
+      awr_pres_q <= 1'b0;
+      arr_v_q <= '0;
+      arr_pres_q <= 1'b0;
+      wq_cnt_q <= '0;
+      w_beat_q <= '0;
+      rb_act_q <= 1'b0;
+      rb_wr_q <= 1'b0;
+      rb_mgr_q <= '0;
+      rb_beat_q <= '0;
+      awd_v_q <= '0;
+      ard_v_q <= '0;
+      for (int i = 0; i < 2; i++) begin
+        awr_id_q[i]  <= '0;
+        awr_pl_q[i]  <= '0;
+        arr_id_q[i]  <= '0;
+        arr_pl_q[i]  <= '0;
+        awd_rec_q[i] <= '0;
+        ard_rec_q[i] <= '0;
+      end
+      for (int i = 0; i < WQ_N; i++) begin
+        wq_drain_q[i] <= 1'b0;
+        wq_mgr_q[i]   <= '0;
+        wq_len_q[i]   <= '0;
+      end
+      for (int m = 0; m < NUM_MGR; m++) begin
+        wr_out_q[m] <= '0;
+        rd_out_q[m] <= '0;
+        dw_v_q[m] <= 1'b0;
+        dw_id_q[m] <= '0;
+        dw_wdone_q[m] <= 1'b0;
+        dw_bdone_q[m] <= 1'b0;
+        dw_rn_q[m] <= '0;
+        dw_rdone_q[m] <= 1'b0;
+        dr_v_q[m] <= 1'b0;
+        dr_id_q[m] <= '0;
+        dr_n_q[m] <= '0;
+        dr_young_q[m] <= 1'b0;
+      end
+    end else begin
+      // Table in force and commit point.
+      creq_q  <= commit_req_i;
+      creq2_q <= creq_q;
+      if (cp) tbl_q <= cfg_i;
+
+      // AW input register.
+      begin
+        logic [1:0] v;
+        logic [FID_W-1:0] id[2];
+        logic [AX_W-1:0] pl[2];
+        logic pres;
+        v = awr_v_q;
+        id = awr_id_q;
+        pl = awr_pl_q;
+        pres = awr_pres_q && !aw_fwd;
+        if (aw_fwd || aw_deny) begin
+          v = {1'b0, v[1]};
+          id[0] = id[1];
+          pl[0] = pl[1];
+          pres = 1'b0;
+        end else if (exp_m_aw_valid) begin
+          pres = 1'b1;
+        end
+        if (aw_in) begin
+          if (!v[0]) begin
+            v[0]  = 1'b1;
+            id[0] = s_aw_id_i;
+            pl[0] = s_aw_payload_i;
+          end else begin
+            v[1]  = 1'b1;
+            id[1] = s_aw_id_i;
+            pl[1] = s_aw_payload_i;
+          end
+        end
+        awr_v_q <= v;
+        awr_id_q <= id;
+        awr_pl_q <= pl;
+        awr_pres_q <= pres;
+      end
+
+      // AR input register.
+      begin
+        logic [1:0] v;
+        logic [FID_W-1:0] id[2];
+        logic [AX_W-1:0] pl[2];
+        logic pres;
+        v = arr_v_q;
+        id = arr_id_q;
+        pl = arr_pl_q;
+        pres = arr_pres_q && !ar_fwd;
+        if (ar_fwd || ar_deny) begin
+          v = {1'b0, v[1]};
+          id[0] = id[1];
+          pl[0] = pl[1];
+          pres = 1'b0;
+        end else if (exp_m_ar_valid) begin
+          pres = 1'b1;
+        end
+        if (ar_in) begin
+          if (!v[0]) begin
+            v[0]  = 1'b1;
+            id[0] = s_ar_id_i;
+            pl[0] = s_ar_payload_i;
+          end else begin
+            v[1]  = 1'b1;
+            id[1] = s_ar_id_i;
+            pl[1] = s_ar_payload_i;
+          end
+        end
+        arr_v_q <= v;
+        arr_id_q <= id;
+        arr_pl_q <= pl;
+        arr_pres_q <= pres;
+      end
+
+      // W order: pop at the WLAST handshake, push for the AW that leaves the register.
+      begin
+        logic drain[WQ_N];
+        logic [MGR_IDX_W-1:0] mg[WQ_N];
+        logic [HK_LEN_W-1:0] ln[WQ_N];
+        int n;
+        drain = wq_drain_q;
+        mg = wq_mgr_q;
+        ln = wq_len_q;
+        n = int'(wq_cnt_q);
+        if (w_hs && w_head) begin
+          if (w_last) begin
+            for (int i = 0; i < WQ_N - 1; i++) begin
+              drain[i] = drain[i+1];
+              mg[i] = mg[i+1];
+              ln[i] = ln[i+1];
+            end
+            n = n - 1;
+            w_beat_q <= '0;
+          end else begin
+            w_beat_q <= w_beat_q + 9'd1;
+          end
+        end
+        if ((aw_fwd || aw_deny) && n < WQ_N) begin
+          drain[n] = aw_deny;
+          mg[n] = aw_mgr;
+          ln[n] = awr_pl_q[0][HK_AX_LEN_LSB+:HK_LEN_W];
+          n = n + 1;
+        end
+        wq_drain_q <= drain;
+        wq_mgr_q   <= mg;
+        wq_len_q   <= ln;
+        wq_cnt_q   <= ($clog2(WQ_N + 1))'(n);
+      end
+
+      // Per manager: counts and denials.
+      for (int m = 0; m < NUM_MGR; m++) begin
+        logic [CNT_W-1:0] wr;
+        logic [CNT_W-1:0] rd;
+        logic bdone;
+        logic rdone;
+        wr = wr_out_q[m];
+        rd = rd_out_q[m];
+        if (aw_fwd && 32'(aw_mgr) == m)
+          wr = wr + (awr_pl_q[0][HK_AX_ATOP_LSB+5] ? CNT_W'(2) : CNT_W'(1));
+        if (mb_hs && 32'(mgr_of(m_b_id_i)) == m && wr != '0) wr = wr - CNT_W'(1);
+        if (mr_hs && m_r_payload_i[HK_R_LAST_LSB] && 32'(mgr_of(m_r_id_i)) == m) begin
+          if (m_r_id_i[FID_TBIT]) begin
+            if (wr != '0) wr = wr - CNT_W'(1);
+          end else if (rd != '0) begin
+            rd = rd - CNT_W'(1);
+          end
+        end
+        if (ar_fwd && 32'(ar_mgr) == m) rd = rd + CNT_W'(1);
+        wr_out_q[m] <= wr;
+        rd_out_q[m] <= rd;
+
+        // Denied write.
+        bdone = dw_bdone_q[m] || (b_fw && 32'(b_mgr) == m);
+        rdone = dw_rdone_q[m] || (r_fw && r_src_wr && 32'(r_src_mgr) == m && r_last_exp);
+        if (aw_deny && 32'(aw_mgr) == m) begin
+          dw_v_q[m] <= 1'b1;
+          dw_id_q[m] <= awr_id_q[0];
+          dw_wdone_q[m] <= 1'b0;
+          dw_bdone_q[m] <= 1'b0;
+          dw_rn_q[m] <= atomic_r_beats(awr_pl_q[0]);
+          dw_rdone_q[m] <= atomic_r_beats(awr_pl_q[0]) == '0;
+        end else if (dw_v_q[m]) begin
+          if (w_hs && w_head && w_head_drain && w_last && 32'(w_head_mgr) == m)
+            dw_wdone_q[m] <= 1'b1;
+          dw_bdone_q[m] <= bdone;
+          dw_rdone_q[m] <= rdone;
+          if (bdone && rdone) dw_v_q[m] <= 1'b0;
+        end
+
+        // Denied read.
+        dr_young_q[m] <= ar_deny && 32'(ar_mgr) == m;
+        if (ar_deny && 32'(ar_mgr) == m) begin
+          dr_v_q[m]  <= 1'b1;
+          dr_id_q[m] <= arr_id_q[0];
+          dr_n_q[m]  <= 9'(arr_pl_q[0][HK_AX_LEN_LSB+:HK_LEN_W]) + 9'd1;
+        end else if (r_fw && !r_src_wr && 32'(r_src_mgr) == m && r_last_exp) begin
+          dr_v_q[m] <= 1'b0;
+        end
+      end
+
+      // DECERR R burst.
+      if (r_fw) begin
+        rb_act_q  <= !r_last_exp;
+        rb_wr_q   <= r_src_wr;
+        rb_mgr_q  <= r_src_mgr;
+        rb_beat_q <= r_last_exp ? 9'd0 : r_beat + 9'd1;
+      end
+
+      // Denial events.
+      awd_v_q <= {awd_v_q[0], aw_deny};
+      ard_v_q <= {ard_v_q[0], ar_deny};
+      awd_rec_q[1] <= awd_rec_q[0];
+      ard_rec_q[1] <= ard_rec_q[0];
+      awd_rec_q[0] <= record_of(awr_id_q[0], awr_pl_q[0], 1'b1, aw_vd);
+      ard_rec_q[0] <= record_of(arr_id_q[0], arr_pl_q[0], 1'b0, ar_vd);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rules.
+  // ------------------------------------------------------------------------------------------
+  // Input registers and judgment.
+  a_aw_ready_is_register :
+  assert property (@(posedge clk_i) disable iff (off) s_aw_ready_o == (up_q && !awr_v_q[1]))
+  else $error("%m: s_aw_ready %b with %0d requests in the AW register", s_aw_ready_o, awr_v_q);
+
+  a_ar_ready_is_register :
+  assert property (@(posedge clk_i) disable iff (off) s_ar_ready_o == (up_q && !arr_v_q[1]))
+  else $error("%m: s_ar_ready %b with %0d requests in the AR register", s_ar_ready_o, arr_v_q);
+
+  a_m_aw_valid :
+  assert property (@(posedge clk_i) disable iff (off) m_aw_valid_o == exp_m_aw_valid)
+  else
+    $error(
+        "%m: m_aw_valid %b, expected %b (register %b, presented %b, allow %b, commit point %b)",
+        m_aw_valid_o,
+        exp_m_aw_valid,
+        awr_v_q[0],
+        awr_pres_q,
+        aw_vd[VD_W-1],
+        cp
+    );
+
+  a_m_ar_valid :
+  assert property (@(posedge clk_i) disable iff (off) m_ar_valid_o == exp_m_ar_valid)
+  else
+    $error(
+        "%m: m_ar_valid %b, expected %b (register %b, presented %b, allow %b, commit point %b)",
+        m_ar_valid_o,
+        exp_m_ar_valid,
+        arr_v_q[0],
+        arr_pres_q,
+        ar_vd[VD_W-1],
+        cp
+    );
+
+  a_m_aw_fields :
+  assert property (@(posedge clk_i) disable iff (off)
+      !m_aw_valid_o || (m_aw_id_o == awr_id_q[0] && m_aw_payload_o == awr_pl_q[0]))
+  else $error("%m: m_aw carries other fields than the request at the register's output");
+
+  a_m_ar_fields :
+  assert property (@(posedge clk_i) disable iff (off)
+      !m_ar_valid_o || (m_ar_id_o == arr_id_q[0] && m_ar_payload_o == arr_pl_q[0]))
+  else $error("%m: m_ar carries other fields than the request at the register's output");
+
+  a_aw_one_denial_per_manager :
+  assert property (@(posedge clk_i) disable iff (off) !aw_deny || aw_deny_free)
+  else $error("%m: AW of manager %0d denied while its earlier denial is in service", aw_mgr);
+
+  a_ar_one_denial_per_manager :
+  assert property (@(posedge clk_i) disable iff (off) !ar_deny || ar_deny_free)
+  else $error("%m: AR of manager %0d denied while its earlier denial is in service", ar_mgr);
+
+  // Commit point.
+  a_commit_point :
+  assert property (@(posedge clk_i) disable iff (off) commit_ack_o == cp)
+  else $error("%m: commit_ack %b, the page's commit point %b", commit_ack_o, cp);
+
+  a_commit_req_until_ack :
+  assert property (@(posedge clk_i) disable iff (off) !cp || commit_req_i)
+  else $error("%m: commit_req fell before the commit point");
+
+  a_cfg_stable_while_requested :
+  assert property (@(posedge clk_i) disable iff (off) !(commit_req_i && creq_q) || cfg_i == $past(
+      cfg_i
+  ))
+  else $error("%m: cfg_i changed while commit_req is high");
+
+  // Hold.
+  a_hold_aw :
+  assert property (@(posedge clk_i) disable iff (off) hold_aw_o == exp_hold_aw)
+  else $error("%m: hold_aw 0x%0h, expected 0x%0h", hold_aw_o, exp_hold_aw);
+
+  a_hold_ar :
+  assert property (@(posedge clk_i) disable iff (off) hold_ar_o == exp_hold_ar)
+  else $error("%m: hold_ar 0x%0h, expected 0x%0h", hold_ar_o, exp_hold_ar);
+
+  a_aw_no_new_offer_while_held :
+  assert property (@(posedge clk_i) disable iff (off) !(s_aw_valid_i && 32'(mgr_of(
+      s_aw_id_i
+  )) < NUM_MGR && hold_aw_o[mgr_of(
+      s_aw_id_i
+  )]) || $past(
+      s_aw_valid_i && !s_aw_ready_o
+  ))
+  else $error("%m: new AW of held manager %0d offered", mgr_of(s_aw_id_i));
+
+  a_ar_no_new_offer_while_held :
+  assert property (@(posedge clk_i) disable iff (off) !(s_ar_valid_i && 32'(mgr_of(
+      s_ar_id_i
+  )) < NUM_MGR && hold_ar_o[mgr_of(
+      s_ar_id_i
+  )]) || $past(
+      s_ar_valid_i && !s_ar_ready_o
+  ))
+  else $error("%m: new AR of held manager %0d offered", mgr_of(s_ar_id_i));
+
+  // W.
+  a_w_waits_for_aw :
+  assert property (@(posedge clk_i) disable iff (off) w_head || (!s_w_ready_o && !m_w_valid_o))
+  else $error("%m: W moves with no AW left the register");
+
+  a_w_pass_wired :
+  assert property (@(posedge clk_i) disable iff (off)
+      !(w_head && !w_head_drain) || (m_w_valid_o == s_w_valid_i && s_w_ready_o == m_w_ready_i &&
+                                     (!s_w_valid_i || m_w_payload_o == s_w_payload_i)))
+  else $error("%m: W of an allowed write is not wired through to m_w");
+
+  a_w_drain :
+  assert property (@(posedge clk_i) disable iff (off)
+      !(w_head && w_head_drain) || (!m_w_valid_o && (!s_w_valid_i || s_w_ready_o)))
+  else $error("%m: W of a denied write reaches m_w or is not taken");
+
+  a_w_burst_length :
+  assert property (@(posedge clk_i) disable iff (off)
+      !(w_hs && w_head) || w_last == (w_beat_q == 9'(w_head_len)))
+  else $error("%m: WLAST %b on beat %0d of AWLEN + 1 = %0d", w_last, w_beat_q, w_head_len + 1);
+
+  // B and R: downstream responses pass in their cycle; the firewall's are due denials.
+  a_b_pass :
+  assert property (@(posedge clk_i) disable iff (off)
+      !mb_hs || (b_hs && s_b_id_o == m_b_id_i && s_b_resp_o == m_b_resp_i))
+  else $error("%m: a downstream B taken was not passed to s_b unchanged");
+
+  a_b_firewall_due :
+  assert property (@(posedge clk_i) disable iff (off) !b_fw || b_fw_ok)
+  else
+    $error(
+        "%m: firewall B (ID 0x%0h, resp %0d) without a due denied write of manager %0d",
+        s_b_id_o,
+        s_b_resp_o,
+        b_mgr
+    );
+
+  a_r_pass :
+  assert property (@(posedge clk_i) disable iff (off)
+      !mr_hs || (r_hs && s_r_id_o == m_r_id_i && s_r_payload_o == m_r_payload_i))
+  else $error("%m: a downstream R beat taken was not passed to s_r unchanged");
+
+  a_r_firewall_due :
+  assert property (@(posedge clk_i) disable iff (off) !r_fw || (r_due && r_id_ok))
+  else
+    $error(
+        "%m: firewall R beat (ID 0x%0h) without a due denial of manager %0d (write %b)",
+        s_r_id_o,
+        r_src_mgr,
+        r_src_wr
+    );
+
+  a_r_firewall_beat :
+  assert property (@(posedge clk_i) disable iff (off)
+      !r_fw || (s_r_payload_o[HK_R_RESP_LSB+:HK_RESP_W] == HK_RESP_DECERR &&
+                s_r_payload_o[HK_R_DATA_LSB+:DATA_W] == '0 &&
+                s_r_payload_o[HK_R_LAST_LSB] == r_last_exp))
+  else
+    $error(
+        "%m: firewall R beat %0d of %0d: not DECERR with zero data, or RLAST %b",
+        r_beat,
+        r_n,
+        s_r_payload_o[HK_R_LAST_LSB]
+    );
+
+  a_r_burst_contiguous :
+  assert property (@(posedge clk_i) disable iff (off) !rb_act_q || (!mr_hs && (!r_hs || r_fw)))
+  else $error("%m: another R beat taken inside the DECERR burst of manager %0d", rb_mgr_q);
+
+  // Events.
+  a_aw_deny_event :
+  assert property (@(posedge clk_i) disable iff (off)
+      evt_aw_deny_o == awd_v_q[1] && flt_aw_valid_o == awd_v_q[1])
+  else
+    $error(
+        "%m: evt_aw_deny %b / flt_aw_valid %b, an AW denied two cycles ago %b",
+        evt_aw_deny_o,
+        flt_aw_valid_o,
+        awd_v_q[1]
+    );
+
+  a_ar_deny_event :
+  assert property (@(posedge clk_i) disable iff (off)
+      evt_ar_deny_o == ard_v_q[1] && flt_ar_valid_o == ard_v_q[1])
+  else
+    $error(
+        "%m: evt_ar_deny %b / flt_ar_valid %b, an AR denied two cycles ago %b",
+        evt_ar_deny_o,
+        flt_ar_valid_o,
+        ard_v_q[1]
+    );
+
+  a_aw_record :
+  assert property (@(posedge clk_i) disable iff (off) !awd_v_q[1] || flt_aw_rec_o == awd_rec_q[1])
+  else $error("%m: AW fault record 0x%0h, expected 0x%0h", flt_aw_rec_o, awd_rec_q[1]);
+
+  a_ar_record :
+  assert property (@(posedge clk_i) disable iff (off) !ard_v_q[1] || flt_ar_rec_o == ard_rec_q[1])
+  else $error("%m: AR fault record 0x%0h, expected 0x%0h", flt_ar_rec_o, ard_rec_q[1]);
+
+  a_aw_drain_event :
+  assert property (@(posedge clk_i) disable iff (off) evt_aw_drain_o == any_dw)
+  else $error("%m: evt_aw_drain %b, a write denial in service %b", evt_aw_drain_o, any_dw);
+
+  a_ar_drain_event :
+  assert property (@(posedge clk_i) disable iff (off) evt_ar_drain_o == any_dr)
+  else $error("%m: evt_ar_drain %b, a read denial in service %b", evt_ar_drain_o, any_dr);
 endmodule
 
 `endif  // HK_FW_CHK_SV
