@@ -950,19 +950,27 @@ bind hk_fw hk_fw_chk #(
 );
 
 bind hk_fault_log hk_fault_log_chk #(
-    .NUM_MGR(NUM_MGR),
-    .NUM_SUB(NUM_SUB),
-    .DEPTH  (DEPTH)
+    .NUM_MGR   (NUM_MGR),
+    .NUM_SUB   (NUM_SUB),
+    .ADDR_W    (ADDR_W),
+    .MGR_ID_W  (MGR_ID_W),
+    .FW_REGIONS(FW_REGIONS),
+    .DEPTH     (DEPTH)
 ) u_hk_fault_log_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .evt_valid_i  (evt_valid_i),
+    .evt_rec_i    (evt_rec_i),
+    .time_i       (time_i),
     .head_valid_o (head_valid_o),
+    .head_o       (head_o),
     .pop_i        (pop_i),
     .first_valid_o(first_valid_o),
+    .first_o      (first_o),
     .clr_first_i  (clr_first_i),
     .count_o      (count_o),
     .lost_o       (lost_o),
+    .lost_map_o   (lost_map_o),
     .ovf_o        (ovf_o),
     .clr_lost_i   (clr_lost_i),
     .logged_o     (logged_o),
