@@ -356,6 +356,7 @@ bind hk_sub_arb hk_sub_arb_chk #(
     .req_valid_i     (req_valid_i),
     .req_ready_o     (req_ready_o),
     .req_payload_i   (req_payload_i),
+    .hold_i          (hold_i),
     .gnt_valid_o     (gnt_valid_o),
     .gnt_ready_i     (gnt_ready_i),
     .gnt_mgr_o       (gnt_mgr_o),
@@ -881,15 +882,17 @@ bind hk_trace hk_trace_chk u_hk_trace_chk (
 `include "dv/assertions/hk_fault_log_chk.sv"
 
 bind hk_fw hk_fw_chk #(
-    .FID_W     (FID_W),
-    .MGR_IDX_W (MGR_IDX_W),
-    .RID_W     (RID_W),
-    .NUM_MGR   (NUM_MGR),
-    .MGR_ID_W  (MGR_ID_W),
-    .ADDR_W    (ADDR_W),
-    .DATA_W    (DATA_W),
-    .USER_W    (USER_W),
-    .FW_REGIONS(FW_REGIONS)
+    .FID_W      (FID_W),
+    .MGR_IDX_W  (MGR_IDX_W),
+    .RID_W      (RID_W),
+    .NUM_MGR    (NUM_MGR),
+    .MGR_ID_W   (MGR_ID_W),
+    .ADDR_W     (ADDR_W),
+    .DATA_W     (DATA_W),
+    .USER_W     (USER_W),
+    .FW_REGIONS (FW_REGIONS),
+    .W_DEPTH    (W_DEPTH),
+    .RESET_ALLOW(RESET_ALLOW)
 ) u_hk_fw_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -935,25 +938,39 @@ bind hk_fw hk_fw_chk #(
     .m_r_id_i      (m_r_id_i),
     .m_r_payload_i (m_r_payload_i),
     .flt_aw_valid_o(flt_aw_valid_o),
+    .flt_aw_rec_o  (flt_aw_rec_o),
     .flt_ar_valid_o(flt_ar_valid_o),
+    .flt_ar_rec_o  (flt_ar_rec_o),
     .evt_aw_deny_o (evt_aw_deny_o),
-    .evt_ar_deny_o (evt_ar_deny_o)
+    .evt_ar_deny_o (evt_ar_deny_o),
+    .evt_aw_drain_o(evt_aw_drain_o),
+    .evt_ar_drain_o(evt_ar_drain_o),
+    .hold_aw_o     (hold_aw_o),
+    .hold_ar_o     (hold_ar_o)
 );
 
 bind hk_fault_log hk_fault_log_chk #(
-    .NUM_MGR(NUM_MGR),
-    .NUM_SUB(NUM_SUB),
-    .DEPTH  (DEPTH)
+    .NUM_MGR   (NUM_MGR),
+    .NUM_SUB   (NUM_SUB),
+    .ADDR_W    (ADDR_W),
+    .MGR_ID_W  (MGR_ID_W),
+    .FW_REGIONS(FW_REGIONS),
+    .DEPTH     (DEPTH)
 ) u_hk_fault_log_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .evt_valid_i  (evt_valid_i),
+    .evt_rec_i    (evt_rec_i),
+    .time_i       (time_i),
     .head_valid_o (head_valid_o),
+    .head_o       (head_o),
     .pop_i        (pop_i),
     .first_valid_o(first_valid_o),
+    .first_o      (first_o),
     .clr_first_i  (clr_first_i),
     .count_o      (count_o),
     .lost_o       (lost_o),
+    .lost_map_o   (lost_map_o),
     .ovf_o        (ovf_o),
     .clr_lost_i   (clr_lost_i),
     .logged_o     (logged_o),
