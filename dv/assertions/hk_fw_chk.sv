@@ -15,8 +15,8 @@
 //   - commit point: the cycle after the first cycle with commit_req_i high (commit_ack_o);
 //     the table is loaded at its end; cfg_i is stable while commit_req_i is high;
 //   - hold: hold_aw_o / hold_ar_o bit m is high exactly while, at the end of the cycle before,
-//     a request of m is in that input register or a denial of m on that channel is in service;
-//     a new request of a held manager is never offered at s_;
+//     a denial of m on that channel is in service; a request of m at the register's output
+//     waits unjudged meanwhile; a new request of a held manager is never offered at s_;
 //   - W: the beats go in the order of the AWs leaving the register; a pass entry's beats are
 //     wired to m_w, a drain entry's are taken and dropped; no beat before its AW has left; every
 //     burst has AWLEN + 1 beats with WLAST on the last;
@@ -409,10 +409,15 @@ module hk_fw_chk #(
   logic exp_m_ar_valid;
   logic aw_deny;  // the request at the AW register's output is judged and denied now
   logic ar_deny;
-  assign exp_m_aw_valid = awr_v_q[0] && (awr_pres_q || (aw_vd[VD_W-1] && aw_go));
-  assign exp_m_ar_valid = arr_v_q[0] && (arr_pres_q || (ar_vd[VD_W-1] && ar_go));
-  assign aw_deny = awr_v_q[0] && !awr_pres_q && aw_go && !aw_vd[VD_W-1];
-  assign ar_deny = arr_v_q[0] && !arr_pres_q && ar_go && !ar_vd[VD_W-1];
+  // A request whose manager has a denial of that channel in service waits, unjudged, at the
+  // register's output until the denial's response is taken (page, "Denial, hold and
+  // ordering").
+  logic aw_deny_free;
+  logic ar_deny_free;
+  assign exp_m_aw_valid = awr_v_q[0] && (awr_pres_q || (aw_vd[VD_W-1] && aw_go && aw_deny_free));
+  assign exp_m_ar_valid = arr_v_q[0] && (arr_pres_q || (ar_vd[VD_W-1] && ar_go && ar_deny_free));
+  assign aw_deny = awr_v_q[0] && !awr_pres_q && aw_go && aw_deny_free && !aw_vd[VD_W-1];
+  assign ar_deny = arr_v_q[0] && !arr_pres_q && ar_go && ar_deny_free && !ar_vd[VD_W-1];
 
   logic aw_in;
   logic ar_in;
@@ -500,7 +505,7 @@ module hk_fw_chk #(
   end
   assign r_last_exp = r_beat + 9'd1 == r_n;
 
-  // Expected hold bits: a request of m in the register, or a denial of m in service.
+  // Expected hold bits: a denial of m in service.
   logic [NUM_MGR-1:0] exp_hold_aw;
   logic [NUM_MGR-1:0] exp_hold_ar;
   logic any_dw;
@@ -509,18 +514,14 @@ module hk_fw_chk #(
     any_dw = 1'b0;
     any_dr = 1'b0;
     for (int m = 0; m < NUM_MGR; m++) begin
-      exp_hold_aw[m] = dw_v_q[m] || (awr_v_q[0] && 32'(mgr_of(awr_id_q[0])) == m) ||
-          (awr_v_q[1] && 32'(mgr_of(awr_id_q[1])) == m);
-      exp_hold_ar[m] = dr_v_q[m] || (arr_v_q[0] && 32'(mgr_of(arr_id_q[0])) == m) ||
-          (arr_v_q[1] && 32'(mgr_of(arr_id_q[1])) == m);
+      exp_hold_aw[m] = dw_v_q[m];
+      exp_hold_ar[m] = dr_v_q[m];
       any_dw = any_dw || dw_v_q[m];
       any_dr = any_dr || dr_v_q[m];
     end
   end
 
-  // A denied request's manager has no denial of that channel in service (the hold).
-  logic aw_deny_free;
-  logic ar_deny_free;
+  // The register's request's manager has no denial of that channel in service.
   always_comb begin
     aw_deny_free = 1'b1;
     ar_deny_free = 1'b1;
