@@ -27,7 +27,8 @@ Register slice (``hk_reg_slice``)
 buffer.
 
 * Entries: an output entry, which drives ``out_valid_o`` and ``out_data_o`` directly, and a skid
-  entry. ``in_ready_o`` is the registered "skid entry empty" flag, ANDed with ``rst_ni``.
+  entry. ``in_ready_o`` is the registered "skid entry empty" flag: low during reset and in the first
+  cycle after its release (a register, so the reset net reaches flop reset pins only).
 * A beat accepted while the output entry is empty, or is being taken in the same cycle, goes to
   the output entry. A beat accepted while the output entry is stalled (valid and
   ``out_ready_i`` low) goes to the skid entry, and ``in_ready_o`` falls in the next cycle. When
@@ -58,7 +59,8 @@ Synchronous FIFO (``hk_fifo_sync``)
 * Pointers: the write and read pointers advance by one and wrap to 0 by a compare with DEPTH-1,
   so any DEPTH >= 1 works (no modulo, no power-of-two rounding).
 * Flags: ``count_o``, the full flag and the not-empty flag are registers computed from the next
-  count. ``in_ready_o`` is ``!full`` (ANDed with ``rst_ni``), ``out_valid_o`` is ``!empty``;
+  count. ``in_ready_o`` is a registered ``!full`` (low during reset and in the first cycle after its
+  release), ``out_valid_o`` is ``!empty``;
   neither depends combinationally on the other side of the FIFO.
 * Push and pop in the same cycle happen whenever both are possible, that is while
   ``0 < count_o < DEPTH``; the count is then unchanged. An empty FIFO cannot pop (the pushed
