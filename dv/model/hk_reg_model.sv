@@ -786,8 +786,13 @@ class hk_reg_model;
   endfunction
 
   // An APB write in cycles a_lo..a_hi. slverr: the expected pslverr; msg as for read().
+  // prot and secure_cfg: the access's PPROT and FW_GLOBAL.SECURE_CFG as in force in its access
+  // cycle (firewall page, "Lock and PPROT rule": once SECURE_CFG is set, a write of IRQ_STATUS
+  // or IRQ_ENABLE that is not secure privileged, PPROT[1:0] = 2'b01, is refused with PSLVERR
+  // and has no effect).
   function void write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, longint unsigned a_lo,
-                      longint unsigned a_hi, output bit slverr, output string msg);
+                      longint unsigned a_hi, output bit slverr, output string msg,
+                      input bit [2:0] prot = 3'b001, input bit secure_cfg = 1'b0);
     bit [15:0] a;
     msg = advance(a_lo, a_hi);
     irq_advance(a_lo, a_hi);
@@ -796,6 +801,12 @@ class hk_reg_model;
     slverr_unknown = 1'b0;
     if (flog != null && a >= OFS_DERR_LOG_STATUS && a <= OFS_DERR_LOG_POP) begin
       slverr = 1'b1;  // the decode-error log is replaced by the fault log
+      irq_settle(a_hi, '0);
+      return;
+    end
+    if (flog != null && secure_cfg && prot[1:0] != 2'b01 &&
+        (a == OFS_IRQ_STATUS || a == OFS_IRQ_ENABLE)) begin
+      slverr = 1'b1;
       irq_settle(a_hi, '0);
       return;
     end

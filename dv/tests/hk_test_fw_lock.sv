@@ -9,8 +9,9 @@
 // - SECURE_CFG set by a non-secure write (judged by the rule before it); then non-secure or
 //   unprivileged writes of FW_CTRL, a region word, FW_COMMIT, FW_STATUS, a read-only firewall
 //   register and FW_GLOBAL get PSLVERR and have no effect; secure privileged ones are
-//   accepted; the fault log's own registers (FLOG_POP, FLOG_CLEAR) accept any PPROT; reads are
-//   never refused;
+//   accepted; the registers that could hide or discard the firewall's reports (FLOG_POP,
+//   FLOG_CLEAR, IRQ_STATUS, IRQ_ENABLE) get PSLVERR from a non-secure or unprivileged write and
+//   accept a secure privileged one; reads are never refused;
 // - LOCK set while a commit is pending: the commit completes; then FW_CTRL, region words,
 //   FW_COMMIT and FW_GLOBAL get PSLVERR even from a secure privileged access, COMMIT_DONE can
 //   still be cleared, reads work, and the traffic follows the table committed last.
@@ -107,8 +108,19 @@ class hk_test_fw_lock extends hk_test_fw_base;
     w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_STATUS), 32'h2, P_NS, 1'b1, "FW_STATUS non-secure");
     w(hk_fw_prog::fw_addr(s, hk_fw_model::OFS_CFG), 32'h0, P_NS, 1'b1, "FW_CFG non-secure");
     w(hk_fw_model::OFS_GLOBAL, 32'h1, P_NS, 1'b1, "FW_GLOBAL non-secure");
-    w(hk_flog_model::OFS_POP, 32'h0, P_NS, 1'b0, "FLOG_POP non-secure");
-    w(hk_flog_model::OFS_CLEAR, 32'h3, P_NS, 1'b0, "FLOG_CLEAR non-secure");
+    // The report registers (firewall page, "Lock and PPROT rule"): secure privileged only.
+    w(hk_flog_model::OFS_POP, 32'h0, P_NS, 1'b1, "FLOG_POP non-secure");
+    w(hk_flog_model::OFS_POP, 32'h0, P_SU, 1'b1, "FLOG_POP unprivileged");
+    w(hk_flog_model::OFS_CLEAR, 32'h3, P_NS, 1'b1, "FLOG_CLEAR non-secure");
+    w(hk_flog_model::OFS_CLEAR, 32'h3, 3'b011, 1'b1, "FLOG_CLEAR non-secure privileged");
+    w(hk_reg_model::OFS_IRQ_STATUS, 32'hFFFF, P_NS, 1'b1, "IRQ_STATUS non-secure");
+    w(hk_reg_model::OFS_IRQ_ENABLE, 32'h0, P_NS, 1'b1, "IRQ_ENABLE non-secure");
+    w(hk_reg_model::OFS_IRQ_ENABLE, 32'h0, P_SU, 1'b1, "IRQ_ENABLE unprivileged");
+    w(hk_flog_model::OFS_POP, 32'h0, P_SP, 1'b0, "FLOG_POP secure");
+    w(hk_flog_model::OFS_CLEAR, 32'h3, P_SP, 1'b0, "FLOG_CLEAR secure");
+    w(hk_reg_model::OFS_IRQ_STATUS, 32'hFFFF, P_SP, 1'b0, "IRQ_STATUS secure");
+    r(hk_reg_model::OFS_IRQ_ENABLE, P_NS, d);
+    w(hk_reg_model::OFS_IRQ_ENABLE, d, P_SP, 1'b0, "IRQ_ENABLE secure");
     // Secure privileged: accepted. Region 1 admits page 1 to nobody's writes.
     w(hk_fw_prog::region_addr(s, 1, 0), p0 + 1, P_SP, 1'b0, "BASE secure");
     w(hk_fw_prog::region_addr(s, 1, 1), p0 + 1, P_SP, 1'b0, "LIMIT secure");
