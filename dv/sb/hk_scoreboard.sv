@@ -1425,7 +1425,7 @@ class hk_scoreboard;
       if (msg != "") err(CHK_REG, msg);
       return;
     end
-    model.regs.write(addr, data, strb, c0, c1, xe, msg);
+    model.regs.write(addr, data, strb, c0, c1, xe, msg, prot, fwsb.on && fwsb.fw.secure_cfg);
     if (msg != "") err(CHK_REG, msg);
     n_chk[CHK_REG]++;
     // An arbiter swap under traffic can leave PSLVERR open; the answer then settles it.
