@@ -8,11 +8,11 @@
 //   without strobe lane 0 pops nothing (register map, the fault log range's strobe rule);
 // - FLOG_CLEAR.FIRST: FIRST_VALID 0 and the words 0; the next denial is the new first fault;
 // - FLOG_CLEAR.LOST: FLOG_LOST 0 and OVF 0;
-// - denials and decode errors from every manager at once (events in the same cycle: the lowest
-//   index is logged, the others counted lost), the log drained;
+// - denials and decode errors from every manager at once (events in the same cycle: one is
+//   selected round-robin and logged, the others counted lost), the log drained;
 // - the count saturates nowhere near here; FLOG_CFG reads the depth, regions and sources (a
-//   decode-error pair per fabric manager, the debug manager's included, and a pair per
-//   subordinate).
+//   decode-error pair per fabric manager, the debug manager's included, a pair per subordinate
+//   and a WLAST-fault source per fabric manager: 3 NUM_FMGR + 2 NUM_SUB).
 class hk_test_flog_ovf extends hk_test_fw_base;
   int unsigned target;
 
@@ -48,7 +48,7 @@ class hk_test_flog_ovf extends hk_test_fw_base;
     target = 0;
     prog.rd(hk_flog_model::OFS_CFG, d, e);
     if (d[7:0] != depth[7:0] || d[15:8] != hk_dv_cfg::fw_regions[7:0] ||
-        d[23:16] != 8'(2 * hk_dv_cfg::num_fmgr + 2 * hk_dv_cfg::num_sub))
+        d[23:16] != 8'(3 * hk_dv_cfg::num_fmgr + 2 * hk_dv_cfg::num_sub))
       error($sformatf("FLOG_CFG 0x%08h", d));
     load_table(target, empty_table(1'b0));
     for (int unsigned i = 0; i < depth + 3; i++)
