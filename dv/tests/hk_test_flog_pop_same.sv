@@ -3,8 +3,11 @@
 // same cycle, "the same cycle" being the L3 cycle of the event and the access cycle of the
 // pop; "Register-bus timing"). Repeatedly: the log is filled to FAULT_LOG_DEPTH records with
 // denials; then a denied read and a write of FLOG_POP are started with a relative delay that
-// sweeps over the range in which the pop's access cycle and the denial's L3 cycle meet
-// (the APB clock converter adds its own phase). The model, which takes the events and the
+// sweeps both ways (the denial later, or the pop later) over a window wider than the
+// difference of the two paths: the denial's L3 cycle is two cycles after it reaches the log
+// ("Pipeline and timing": L1, L2, then the L3 push), which is two cycles after its judgment,
+// and the pop's access cycle follows the APB access and the clock converter (which adds its
+// own phase), so neither path is known to be the shorter. The model, which takes the events and the
 // register-bus accesses at the cycles they happen, predicts whether each record entered the
 // log or was lost and checks FLOG_STATUS, FLOG_LOST and the head records after each attempt.
 // The test fails when no attempt put the pop into the L3 cycle of a push into the full log.
@@ -13,7 +16,7 @@ class hk_test_flog_pop_same extends hk_test_fw_base;
 
   function new();
     super.new("flog_pop_same");
-    n_tries = (hk_dv_cfg::num_mgr > 2) ? 16 : 48;
+    n_tries = (hk_dv_cfg::num_mgr > 2) ? 40 : 80;
     max_cycles = 600_000;
   endfunction
 
@@ -29,18 +32,25 @@ class hk_test_flog_pop_same extends hk_test_fw_base;
     load_table(0, empty_table(1'b0));
     for (int unsigned i = 0; i < n_tries; i++) begin
       int unsigned dly;
+      int unsigned pdly;
       prog.rd(hk_flog_model::OFS_STATUS, st, e);
       for (int unsigned k = 32'(st[7:0]); k < hk_dv_cfg::fault_log_depth; k++)
       expect_verdict(txn(0, 1'b0, page_addr(0, k), 3'b000), 1'b1, "fill");
       wait_cycles(8);
-      dly = i % 24;
+      // Relative delay -16..+23: the denial starts dly cycles after the pop, or the pop pdly
+      // cycles after the denial.
+      dly  = (i % 40 >= 16) ? i % 40 - 16 : 0;
+      pdly = (i % 40 < 16) ? 16 - i % 40 : 0;
       fork
         begin
           wait_cycles(dly);
           expect_verdict(txn(i % hk_dv_cfg::num_mgr, 1'b0, page_addr(0, 100 + i), 3'b000), 1'b1,
                          "timed denial");
         end
-        prog.wr(hk_flog_model::OFS_POP, 32'h0);
+        begin
+          wait_cycles(pdly);
+          prog.wr(hk_flog_model::OFS_POP, 32'h0);
+        end
       join
       wait_cycles(8);
       prog.rd(hk_flog_model::OFS_STATUS, st, e);
