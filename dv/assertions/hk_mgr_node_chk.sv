@@ -7,9 +7,12 @@
 //     keep the handshake rules and are low in reset;
 //   - AW and AR to the crossbar: the address maps to the subordinate named by aw_sub_o /
 //     ar_sub_o with the region of its rule (an independent decode of the rule table), and the
-//     request is the oldest mapped request accepted at the AXI port, all AXI fields unchanged;
-//   - decode-error events: the address maps nowhere, and they follow the unmapped requests
-//     accepted at the AXI port in order, with their address and manager ID;
+//     request is the oldest mapped request accepted at the AXI port that does not cross a 4 KB
+//     boundary, all AXI fields unchanged;
+//   - decode-error events: a request accepted at the AXI port whose address maps nowhere, or
+//     an INCR burst that crosses a 4 KB boundary (manager port page, "Manager protocol
+//     faults": the error responder answers it, at a mapped address too), is a decode-error
+//     request; the events follow these in order, with their address and manager ID;
 //   - W to the crossbar: a beat is offered only after the AW of its burst left for a
 //     subordinate in an earlier cycle, and goes to the destination of the oldest such AW whose
 //     data is unfinished (the W-route order; decode-error bursts never appear here);
@@ -329,16 +332,21 @@ module hk_mgr_node_chk #(
         ar_addr
     );
 
-  a_derr_aw_unmapped :
-  assert property (@(posedge clk_i) disable iff (in_reset) !derr_aw_valid_o || !f_mapped(
-      derr_aw_addr_o
-  ))
-  else $error("%m: AW decode-error event for mapped address 0x%0h", derr_aw_addr_o);
-  a_derr_ar_unmapped :
-  assert property (@(posedge clk_i) disable iff (in_reset) !derr_ar_valid_o || !f_mapped(
-      derr_ar_addr_o
-  ))
-  else $error("%m: AR decode-error event for mapped address 0x%0h", derr_ar_addr_o);
+  // 4 KB crossing (manager port page, "Manager protocol faults"), INCR only: with a the
+  // page offset and m = 2**AxSIZE - 1, the burst crosses when (a | m) + (AxLEN << AxSIZE)
+  // exceeds 4095.
+  function automatic logic f_cross4k(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                     input logic [2:0] size, input logic [1:0] burst);
+    logic [15:0] a;
+    logic [15:0] m;
+    if (burst != HK_BURST_INCR) return 1'b0;
+    m = (16'd1 << size) - 16'd1;
+    a = {4'd0, addr[11:0]} | m;
+    return (a + ({8'd0, len} << size)) > 16'd4095;
+  endfunction
+
+  // A decode-error event's address is that of a decode-error request, unmapped or a 4 KB-
+  // crossing INCR burst: checked on the order model below, which knows the burst.
 
   // The error responder answers with DECERR and zero read data.
   a_err_b_decerr :
@@ -427,7 +435,10 @@ module hk_mgr_node_chk #(
                 aw_derr_q[0].id == derr_aw_id_o)
         else
           $error(
-              "%m: AW decode-error event (0x%0h, ID 0x%0h) is not the oldest unmapped AW",
+              {
+                "%m: AW decode-error event (0x%0h, ID 0x%0h) is not the oldest unmapped or ",
+                "4 KB-crossing AW"
+              },
               derr_aw_addr_o,
               derr_aw_id_o
           );
@@ -438,7 +449,10 @@ module hk_mgr_node_chk #(
                 ar_derr_q[0].id == derr_ar_id_o)
         else
           $error(
-              "%m: AR decode-error event (0x%0h, ID 0x%0h) is not the oldest unmapped AR",
+              {
+                "%m: AR decode-error event (0x%0h, ID 0x%0h) is not the oldest unmapped or ",
+                "4 KB-crossing AR"
+              },
               derr_ar_addr_o,
               derr_ar_id_o
           );
@@ -499,7 +513,11 @@ module hk_mgr_node_chk #(
         err_r_open--;
       end
       if (axi_awvalid_i && axi_awready_o) begin
-        if (f_mapped(axi_awaddr_i)) begin
+        if (f_mapped(
+                axi_awaddr_i
+            ) && !f_cross4k(
+                axi_awaddr_i, axi_awlen_i, axi_awsize_i, axi_awburst_i
+            )) begin
           aw_mapped_q.push_back(f_pack_ax(
                                 axi_awaddr_i,
                                 axi_awlen_i,
@@ -518,7 +536,11 @@ module hk_mgr_node_chk #(
         end
       end
       if (axi_arvalid_i && axi_arready_o) begin
-        if (f_mapped(axi_araddr_i)) begin
+        if (f_mapped(
+                axi_araddr_i
+            ) && !f_cross4k(
+                axi_araddr_i, axi_arlen_i, axi_arsize_i, axi_arburst_i
+            )) begin
           ar_mapped_q.push_back(f_pack_ax(
                                 axi_araddr_i,
                                 axi_arlen_i,
