@@ -2,17 +2,27 @@
 // page, "Denial, hold and ordering"; subordinate node page, "the node's design rule").
 // Subordinate 0 answers reads 200 cycles after their AR; its firewall denies manager 0 one page
 // (region 0) and allows everything else. Manager 1 streams INCR8 reads and writes to the
-// subordinate throughout. Manager 0 sends, with one ID, an allowed read, a read into the denied
-// page, an allowed read; and, with one ID, an allowed write, a denied write (its W beats
-// drained), an allowed write. Expected, from the page: the denied read's DECERR waits for the
-// older allowed read of its manager (200 cycles) and precedes the younger one (per-ID order:
-// R bursts of the ID in issue order); the same for the writes' B; while manager 0's denial is
-// pending, manager 1's beats keep moving at the subordinate (at least MIN_BEATS R and W beats of
-// manager 1 at its port between the denied read's AR and its DECERR); the reference model
-// checks every response, record and memory effect.
+// subordinate throughout (four of each in flight, so that waiting reads do not stop its
+// writes). Manager 0 sends, with one ID, an allowed read, a read into the denied page, and,
+// HOLD_GAP cycles after the denied read left its port, an allowed read; the same with writes
+// (the denied write's W beats drained). Expected, from the page: the denied read's DECERR waits
+// for the older allowed read of its manager (200 cycles) and precedes the younger one (per-ID
+// order: R bursts of the ID in issue order); the same for the writes' B; while manager 0's
+// denial is pending, manager 1's beats keep moving at the subordinate (at least MIN_BEATS R and
+// W beats of manager 1 at its port between the denied request's address handshake and its
+// response); the reference model checks every response, record and memory effect.
+// The younger request is sent after the hold has risen: the page lets a request of the denied
+// manager granted in the judgment cycle wait at the input register's output until the denial's
+// response is taken, with the channel's later requests of every manager waiting behind it
+// (section "Denial, hold and ordering"), so only a younger request granted after the judgment
+// leaves other managers free to pass.
 class hk_test_fw_deny_hold extends hk_test_fw_base;
   localparam int unsigned R_LAT = 200;
   localparam int unsigned MIN_BEATS = 16;
+  // Cycles from the denied request's handshake at manager 0's port to the younger request:
+  // more than the path from the port through the manager node and the request crossbar to the
+  // firewall's judgment and the registered hold.
+  localparam int unsigned HOLD_GAP = 32;
 
   hk_perf_port_count cnt1;
   bit feeding;
@@ -29,12 +39,13 @@ class hk_test_fw_deny_hold extends hk_test_fw_base;
   endfunction
 
   task feed1();
-    hk_axi_txn   live[$];
+    hk_axi_txn   live[2][$];
     int unsigned i;
     i = 0;
     while (feeding) begin
-      for (int k = live.size() - 1; k >= 0; k--) if (live[k].done) live.delete(k);
-      while (live.size() < 8) begin
+      for (int unsigned w = 0; w < 2; w++)
+      for (int k = live[w].size() - 1; k >= 0; k--) if (live[w][k].done) live[w].delete(k);
+      while (live[i%2].size() < 4) begin
         hk_axi_txn t;
         t = txn(
             1,
@@ -48,9 +59,10 @@ class hk_test_fw_deny_hold extends hk_test_fw_base;
             16'(i % 4)
         );
         env.send(t);
-        live.push_back(t);
+        live[i%2].push_back(t);
         i++;
       end
+      if (live[i%2].size() >= 4) i++;
       wait_cycles(1);
     end
   endtask
@@ -70,9 +82,10 @@ class hk_test_fw_deny_hold extends hk_test_fw_base;
     b = txn(0, is_write, page_addr(0, 2), 3'b000, 8'd7, -1, 16'd5);
     env.send(a);
     env.send(d);
-    env.send(b);
     while (d.t_req == 0 && !d.done) wait_cycles(1);
     b0 = cnt1.r_beats + cnt1.w_beats;
+    wait_cycles(HOLD_GAP);
+    env.send(b);
     env.mgr[0].wait_done(d, ok, drain_cycles);
     if (!ok) error($sformatf("denied %s: no response", what));
     if (cnt1.r_beats + cnt1.w_beats - b0 < 64'(MIN_BEATS))
