@@ -91,9 +91,12 @@ class hk_test_mgr_cross4k extends hk_test_fw_base;
     n_cross = 2;
     if (!hk_fw_table::crosses_4k(rd.addr, rd.len, rd.size, rd.burst))
       error("the test's bursts do not cross 4 KB");
+    // One after the other: the read's and the write's decode-error events of one cycle would
+    // coincide at the fault log, which logs one of them and counts the other lost (firewall and
+    // fault log page, "Logging rules").
     send_raw(rd);
-    send_raw(wr);
     wait_txn(rd, "crossing read");
+    send_raw(wr);
     wait_txn(wr, "crossing write");
     expect_decerr(rd, "crossing read");
     expect_decerr(wr, "crossing write");
