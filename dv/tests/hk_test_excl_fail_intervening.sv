@@ -9,6 +9,7 @@
 // with native exclusives answer by their own monitor (matched on the AXI ID at the port): there
 // the control pair is left to the model. Without the crossbar's monitor in the top level only
 // subordinates with native exclusives are tested (the others would perform the write).
+// Subordinates without exclusive support (HK_SUB_EXCL_NONE) are skipped: no monitor, OKAY.
 class hk_test_excl_fail_intervening extends hk_test_exatom_base;
   int unsigned n_rounds;
 
@@ -105,6 +106,11 @@ class hk_test_excl_fail_intervening extends hk_test_exatom_base;
         $display(
             {"HK_INFO %s: subordinate %0d skipped: no native exclusives and no exclusive monitor",
              " in the top level"}, name, s);
+        continue;
+      end
+      if (hk_dv_cfg::sub_excl_none[s]) begin
+        $display({"HK_INFO %s: subordinate %0d skipped: it does not support exclusives (an",
+                  " exclusive gets OKAY)"}, name, s);
         continue;
       end
       for (int unsigned r = 0; r < n_rounds; r++) round(s, r);
