@@ -7,6 +7,7 @@
 // not performed), the others succeed (EXOKAY). Phase 2: 60 random steps over those keys and
 // blocks (exclusive reads, exclusive writes of each key's last read, normal writes into the
 // blocks), checked by the model's monitor slots. Needs the exclusive monitor in the top level.
+// Subordinates without exclusive support (HK_SUB_EXCL_NONE) are skipped: no monitor, OKAY.
 class hk_test_excl_monitor_replace extends hk_test_exatom_base;
   function new();
     super.new("excl_monitor_replace");
@@ -94,6 +95,8 @@ class hk_test_excl_monitor_replace extends hk_test_exatom_base;
     if (nk > hk_dv_cfg::num_mgr * (atom_id_lo() - 1)) nk = hk_dv_cfg::num_mgr * (atom_id_lo() - 1);
     for (int unsigned s = 0; s < hk_dv_cfg::num_sub; s++) begin
       if (hk_dv_cfg::sub_native_excl[s]) continue;
+      // A subordinate without exclusive support has no monitor: an exclusive gets OKAY.
+      if (hk_dv_cfg::sub_excl_none[s]) continue;
       k = hk_dv_cfg::rule_of_sub(s);
       base = hk_dv_cfg::rule_base[k] + 64'h2000;
       phase1(s, base, nk);
