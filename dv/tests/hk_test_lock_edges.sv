@@ -41,6 +41,7 @@ class hk_test_lock_edges extends hk_test_exlive_base;
     int id;
     int unsigned am;
     int unsigned om;
+    int unsigned blk;
     bit [63:0] base;
     bit [63:0] lo;
     bit [63:0] hi;
@@ -56,7 +57,10 @@ class hk_test_lock_edges extends hk_test_exlive_base;
     bit outside;
     am   = 0;
     om   = (hk_dv_cfg::num_mgr > 1) ? 1 : 0;
-    base = (rand_addr_in_sub(s) & ~64'(255)) + 64'd64;
+    // The 8-beat prefill, the read-back from one bus word below and the atomic stay in one
+    // 4 KB page: a 256-byte block in the page's lower half, 128 bytes in.
+    blk  = $urandom % 8;
+    base = (rand_addr_in_sub(s) & ~64'(4095)) + 64'(256 * blk) + 64'd128;
     pw   = incr_txn(om, 1'b1, base, 8, plain_id(om));
     fill_wdata(pw, 100);
     send_wait(pw);
