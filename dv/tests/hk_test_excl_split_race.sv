@@ -28,6 +28,34 @@ class hk_test_excl_split_race extends hk_test_exlive_base;
     max_cycles = 600_000;
   endfunction
 
+  // The scoreboard's converter record of t, a request that this test sent. The scoreboard
+  // keeps the manager monitor's copy of a request, an object of its own (another uid than the
+  // sent one), so the record is found by port, direction, ID, address, size and length: the
+  // newest such record (the scoreboard numbers requests in their order of arrival).
+  function hk_conv_orig piece_rec(hk_axi_txn t);
+    hk_conv_orig best;
+    best = null;
+    foreach (env.sb.conv.rec_of_uid[u]) begin
+      hk_conv_orig o;
+      hk_axi_txn   q;
+      o = env.sb.conv.rec_of_uid[u];
+      if (o.r == null || o.r.mreq == null) continue;
+      q = o.r.mreq;
+      if (o.r.mgr != t.port || q.is_write != t.is_write || q.id != t.id) continue;
+      if (q.addr != t.addr || q.len != t.len || q.size != t.size) continue;
+      if (best == null || o.r.uid > best.r.uid) best = o;
+    end
+    return best;
+  endfunction
+
+  // Cycle of the first piece of t at the subordinate, or 0.
+  function longint unsigned piece_first(hk_axi_txn t);
+    hk_conv_orig o;
+    o = piece_rec(t);
+    if (o == null || o.pieces.size() == 0) return 0;
+    return o.pieces[0].req.t_req;
+  endfunction
+
   virtual task body();
     int s;
     int unsigned m;
@@ -83,7 +111,7 @@ class hk_test_excl_split_race extends hk_test_exlive_base;
       x = start + 64'(off);
       rd = excl_read_at(m, x, plain_id(m), 3, 1);
       send_wait(rd);
-      t_rd = first_at_sub(rd);
+      t_rd = piece_first(rd);
       // The control round's burst ends one byte before X.
       nw   = incr_txn(w, 1'b1, start, miss ? int'((x - start) / 64'(fb)) : beats, plain_id(w));
       fill_wdata(nw, 100);
@@ -105,7 +133,7 @@ class hk_test_excl_split_race extends hk_test_exlive_base;
       env.mgr[m].wait_done(ew, ok, 40000);
       if (!ok) error($sformatf("no response: %s", ew.sprint()));
       // Where the pieces landed.
-      o = conv_rec(nw);
+      o = piece_rec(nw);
       if (o == null || o.pieces.size() < 2) begin
         error($sformatf(
               "the burst reached the subordinate as %0d piece(s), not split: %s",
@@ -115,7 +143,7 @@ class hk_test_excl_split_race extends hk_test_exlive_base;
       end else begin
         n_split++;
       end
-      t_end = first_at_sub(ew);
+      t_end = piece_first(ew);
       if (t_end == 0) t_end = ew.t_rsp;  // not forwarded: answered by the monitor
       between = 1'b0;
       if (o != null && t_rd != 0) begin
