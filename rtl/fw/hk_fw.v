@@ -798,8 +798,8 @@ module hk_fw #(
       .rec_o  (flt_ar_rec_o)
   );
 
-  assign evt_aw_deny_o  = flt_aw_valid_o;
-  assign evt_ar_deny_o  = flt_ar_valid_o;
+  assign evt_aw_deny_o = flt_aw_valid_o;
+  assign evt_ar_deny_o = flt_ar_valid_o;
   assign fw_aw_wait = fw_aw_busy[fw_aw_mgr];
   assign fw_ar_wait = fw_ar_busy[fw_ar_mgr];
   assign evt_aw_drain_o = |fw_aw_busy;
