@@ -50,10 +50,13 @@ Targets missed
   cycles per direction) and, on the subordinate side, the atomic engine add up; synchronous
   ports at the fabric width meet both limits (AR 4, R 3).
 - Area and whole-design timing (the area budgets of the subordinate node page and the area
-  review's): ``make synth SYN_CFG=bringup_min`` measured 316,387 cells on the tree before the
-  subordinate-node redesign (budget 80,000, goal 40,000), worst reg2reg +438.4 ps, and fails on
-  an input-to-output path of -42.0 ps (``mgr_awsize`` to ``mgr_awready`` through the QoS
-  regulator's gate, which is not yet precomputed into a register). The whole smartnic-main
+  review's): ``make synth SYN_CFG=bringup_min`` measured 315,562 cells in this state (316,387
+  before the subordinate-node redesign; budget 80,000, goal 40,000), worst reg2reg +161.6 ps
+  (the firewall's AW register through the engine and the monitor into the tracker's
+  allocation), and fails on an input-to-output path of -41.6 ps (``mgr_awsize`` to
+  ``mgr_awready`` through the QoS regulator's gate, which is not yet precomputed into a
+  register); the recovery figure before placement (-82 ns on the unbuffered reset net) is left
+  to the layout flow. The whole smartnic-main
   design was not synthesized in this state (3.3 million generic cells before the redesign; it
   did not fit the machine then). Units over budget (``make synth-unit``, smartnic-main
   parameters): the in-flight tracker 22,512 cells against 12,000 (alone, all 12 query vectors

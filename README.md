@@ -314,6 +314,7 @@ output delays of 30% of the period:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
+| bringup-min, whole, this state (worst over every path group with clock uncertainty: reg2reg from the firewall's AW register through the engine and the monitor into the tracker's allocation; in2out -41.6 ps from `mgr_awsize` to `mgr_awready` through the QoS gate; the target fails on it) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, before the subordinate-node redesign (worst over every path group, with clock uncertainty; in2out -42.0 ps from `mgr_awsize` to `mgr_awready` through the QoS gate) | 316,387 | +438.4 ps | 2 | `make synth SYN_CFG=bringup_min` |
 | hk_mgr_node, smartnic-main (20 fakeregfile_64x64) | 36,530 | +529 ps | 0 | `make synth-unit` |
 | hk_axi_downsizer 512 to 256, 32 in flight | 105,804 | +1069 ps | 0 | `make synth-unit` |
