@@ -8,18 +8,26 @@ reason. Failing tests are also listed, with their reasons, in ``dv/known_failure
 Failing tests
 -------------
 
-(all in ``dv/known_failures.txt``): the missed benchmark figure perf_one_to_one_mon
-(below, "Targets missed"), and in ``make test-full`` only, dbg_rw and snap_live in smartnic-main:
-their length (every subordinate and burst case with background traffic, up to 3,000,000
-cycles) runs past the runner's 900 s time-out at smartnic-main's simulation speed, with 3.5 to
-3.7 GB of memory when stopped (not analysed; both pass in bringup-min, seeds 1 and 2).
-The failures of the last release's merged tree were analysed and fixed, each in the testbench (the design was right by its specification):
-exatom_rand (the hazard-lock rule judged a subordinate-side upsized piece instead of the fabric
-request), port_reset_mgr (the firewall scoreboard did not know the requests a manager-port reset
-answers inside the clock converter), perf_overflow (the model paired one interrupt pulse with
-several flag rises; the freeze phases' counter loads), qos_rate (the premise check's view of the
-fractional refill start), qos_elevate (the register model's QOS bit with the fault log present)
-and trace_stop (the model's stop-when-full fill, the decoder's marker bound).
+All in ``dv/known_failures.txt``, each with the signature its failure shows. ``.ci/run``'s test
+list on a fresh clone of this state (8 cores): 97 passed, 18 failed before these lines were
+added; the 18 are exactly the listed runs (their logs checked against the listed signatures
+with the runner's own functions). The list: exatom_rand (bringup-min seeds 1 and 2,
+smartnic-main), atomic_error, exatom_pairs (seeds 1 and 2) and excl_monitor_replace in the
+exclusive and atomic group; fw_rewrite (bringup-min seeds 1 and 2, smartnic-main), fw_rand
+(seeds 1 and 2), fw_reset, flog_rr, fw_lock, wlast_fault in the firewall and fault-log group;
+qos_elevate and dbg_err. Their reasons are on their lines: most are the models and scoreboards
+not yet matching rules that changed today (the firewall's judgment and event timing, the
+legal reorder of parked reads, the debug manager's new registers), two are open findings
+(exatom_pairs: an atomic's read overtakes an older exclusive read parked in the monitor below;
+excl_monitor_replace: the monitor's replacement against the model's). Also listed, from the
+previous state: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
+snap_live in smartnic-main (time-outs, ``make test-full`` only). ``make test-full`` was not run
+on this state: the smartnic-main runs of FULL_LIST were run only on an intermediate merge
+(with the firewall, fault-log and arbiter checkers of the old rules unbound), where the
+exclusive and firewall tests of smartnic-main failed for the reasons above and arb_prio,
+tdma_swap and arb_badprog failed on the firewall's first hold rule (one grant every second
+cycle per manager), which is gone in this state (tdma_share passes in both configurations).
+The benchmarks of ``make perf`` were not run.
 
 Features not built yet
 ----------------------

@@ -246,13 +246,11 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
-fresh clone of main with an empty HOME, on 6 cores (`taskset -c 2-7`, while a 2-core run used
-the other two): "101 passed, 0 failed" (97 top-level runs and 4 unit testbenches), 0 known
-failures, "CI: passed in 1021 s" (build 447 s, the runs 790 s). On 2 cores (`taskset -c 0,1`):
-"101 passed, 0 failed", "CI: passed in 2177 s" (build 1006 s). `make test-full` (CI's list plus the smartnic-main runs of the other
-tests) on the tree before its last fixes, 7 jobs: 129 passed, 3 failed: arb_badprog in smartnic-main
-(fixed afterwards: the share model and the write-burst gate, passing in its own run) and the
-two time-outs listed in `dv/known_failures.txt` (dbg_rw, snap_live in smartnic-main).
+fresh clone of this state with an empty HOME, 8 cores: lint and elab passed; "97 passed, 18
+failed" with the known-failure lines not yet in place (the 18 are the runs that
+`dv/known_failures.txt` now lists, with their signatures); 1461 s in all (the two builds 723
+s). `make test-full` and `make perf` were not run on this state (`doc/known_issues.rst`).
+`make formal`: 8 proved, 0 not proved, about 12 s.
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
