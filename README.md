@@ -250,7 +250,9 @@ fresh clone of this state with an empty HOME, 8 cores: lint and elab passed; "97
 failed" with the known-failure lines not yet in place (the 18 are the runs that
 `dv/known_failures.txt` now lists, with their signatures); 1461 s in all (the two builds 723
 s). `make test-full` and `make perf` were not run on this state (`doc/known_issues.rst`).
-`make formal`: 8 proved, 0 not proved, about 12 s.
+`make formal`: 8 proved, 0 not proved, about 12 s. The latency, benchmark and arbitration
+tables below were measured on the previous state and not rerun on this one (the latency test
+and tdma_share pass on it, with the same limits).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
