@@ -248,7 +248,8 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
 fresh clone of this state with an empty HOME, 8 cores: lint and elab passed; "97 passed, 18
 failed" with the known-failure lines not yet in place (the 18 are the runs that
-`dv/known_failures.txt` now lists, with their signatures); 1461 s in all (the two builds 723
+`dv/known_failures.txt` now lists, with their signatures; rerun with the final list on the same
+builds, all 18 were known failures and the runner exited 0); 1461 s in all (the two builds 723
 s). `make test-full` and `make perf` were not run on this state (`doc/known_issues.rst`).
 `make formal`: 8 proved, 0 not proved, about 12 s. The latency, benchmark and arbitration
 tables below were measured on the previous state and not rerun on this one (the latency test
