@@ -228,3 +228,32 @@ Checks not run or not complete
 - Verilator 5.052 drops a clocking-block output drive that equals a stale value of the block
   under random initial state; the APB requester therefore drives its outputs without the
   clocking block (``dv/agents/apb/hk_apb_master.sv``).
+
+Found in the final review (not mended in this state)
+----------------------------------------------------
+
+- Timing margin across units: the worst register-to-register path of ``make synth
+  SYN_CFG=bringup_min`` (+161.6 ps before placement, slow corner) runs from the firewall's AW
+  register through the atomic engine's and the exclusive monitor's pass-through decisions into
+  the tracker's allocation (its same-ID count); smartnic-main, with 32-entry tracker
+  directions and a 9-bit fabric ID, was not synthesized whole and may not meet 500 MHz on that
+  path.
+- Ordering between the atomic engine and the exclusive monitor: an atomic's read can overtake
+  an older overlapping exclusive read that the monitor holds in its park buffer (the tracker
+  point is below the monitor). The monitor marks that read's reservation lost, so no exclusive
+  write succeeds on stale data, but the atomic engine page's ordering statement ("after every
+  overlapping transaction that passed the engine") does not hold for it; exatom_pairs fails on
+  it.
+- excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):
+  a manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
+  the page's failure level saturates at 7, which may tie 8 competing pairs. Listed in
+  ``dv/known_failures.txt``.
+- hk_atomic_eng.v (about 850 lines of logic) and hk_excl_mon.v are past the coding standard's
+  600 lines and are not split; hk_fw.v and hk_dbg_regs.v are close.
+- The manager node's and the debug manager's changes (W beat count, 4 KB check, abort and
+  time-out) have no ``make synth-unit`` figure; the firewall's figure (19,067 cells) was taken
+  before its hold change.
+- Two tests cover the same corner case: atomic_read_overlap (older) and atomic_overlap_read
+  (new, which checks the read's data against its own pattern); they should be merged into one.
+- ``make test-full`` ran only on an intermediate merge; the smartnic-main runs of FULL_LIST are
+  not measured on this state.
