@@ -250,7 +250,9 @@ fresh clone of this state with an empty HOME, 8 cores: lint and elab passed; "97
 failed" with the known-failure lines not yet in place (the 18 are the runs that
 `dv/known_failures.txt` now lists, with their signatures; rerun with the final list on the same
 builds, all 18 were known failures and the runner exited 0); 1461 s in all (the two builds 723
-s). `make test-full` and `make perf` were not run on this state (`doc/known_issues.rst`).
+s). Then `.ci/run` on a fresh clone of main with the final list (empty HOME, 8 cores): "97
+passed, 0 failed", 18 known failures, "CI: passed in 1328 s". `make test-full` and `make perf`
+were not run on this state (`doc/known_issues.rst`).
 `make formal`: 8 proved, 0 not proved, about 12 s. The latency, benchmark and arbitration
 tables below were measured on the previous state and not rerun on this one (the latency test
 and tdma_share pass on it, with the same limits).
