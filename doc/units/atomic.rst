@@ -60,7 +60,24 @@ Port                        Meaning
 ``trk_wr_ovl_i[TRK_WR]``    the same for the write entries
 ``trk_rd_free_i[TRK_RD]``   one-hot or zero: the read entry that retires in this cycle
 ``trk_wr_free_i[TRK_WR]``   the same for the write entries
+``trk_rd_alloc_i[TRK_RD]``  one-hot or zero: the read entry allocated in this cycle (the AR
+                            handshake at the tracker point)
+``mon_pk_wait_i[MPARK]``    the exclusive monitor's park entries that hold a read not yet
+                            forwarded (registered in the monitor; zero where the node has no
+                            monitor)
+``mon_pk_fwd_i[MPARK]``     one-hot or zero: the park entry whose read is forwarded in this
+                            cycle (its handshake at the tracker point)
+``mon_pk_page_i``,          per park entry: its read's page ``ARADDR[ADDR_W-1:12]``
+``mon_pk_lo_i``,            (``MPARK*(ADDR_W-12)`` bits), first and last byte offsets in the
+``mon_pk_hi_i``,            page (``MPARK*12`` bits each) and whether the range leaves the page
+``mon_pk_wild_i``           (``MPARK`` bits), the range of section "Address-range hazard lock",
+                            registered in the monitor when the read is parked
 ==========================  ==================================================================
+
+The monitor's park ports exist because the tracker point is below the exclusive monitor: a read
+that passed the engine and is parked in the monitor (an exclusive read waiting for its older
+writes, or a read of a parked read's fabric ID) is older than every atomic taken after it but is
+not yet in the tracker (section "Address-range hazard lock", "Older traffic").
 
 Parameters
 ----------
@@ -80,6 +97,8 @@ Parameter          Meaning                                           smartnic-ma
 ``TRK_RD``         the tracker's read entries (``HK_SUB_TRK_RD``)    32              8
 ``TRK_WR``         the tracker's write entries (``HK_SUB_TRK_WR``)   32              8
 ``PARK``           AR park buffer entries                            2               2
+``MPARK``          the exclusive monitor's park entries (its         4               4
+                   ``PARK``)
 ``WQ_DEPTH``       AWs whose W beats are not yet all passed, per     8               8
                    W-order FIFO
 ``R_REG``          1: R output register after the merge; 0: none     0               0
@@ -94,7 +113,7 @@ and output registers"); in both shipped configurations they are 0.
 Checks at elaboration (``ERROR: hk_atomic_eng: ...`` and ``$finish``): ``FID_W = MGR_IDX_W + 1
 + RID_W``; ``MGR_IDX_W``, ``RID_W`` at least 1; ``MGR_ID_W`` 1..32; ``ADDR_W`` 16..64;
 ``DATA_W`` a power of two, 64..1024; ``USER_W`` 1..64; ``NUM_SLOTS`` 1..8; ``TRK_RD``,
-``TRK_WR`` 1..64; ``PARK`` 1..4; ``WQ_DEPTH`` at least 1; ``R_REG``, ``B_REG`` 0 or 1.
+``TRK_WR`` 1..64; ``PARK`` 1..4; ``MPARK`` 1..16; ``WQ_DEPTH`` at least 1; ``R_REG``, ``B_REG`` 0 or 1.
 
 Atomic transactions executed
 ----------------------------
@@ -173,15 +192,20 @@ user, manager ID) are copied from the atomic's AW; lock is 0 and atop 0.
    into a free slot at once, with no lock, no snapshot and no request below.
 2. *Take* (cycle 1 at the earliest): ``s_aw_ready`` high. The slot registers its *snapshot*,
    the tracker's overlap vectors ``trk_rd_ovl_i`` and ``trk_wr_ovl_i`` for the atomic at
-   ``s_aw``. The take waits while an AR that was presented on ``m_ar`` in the reserve cycle and
+   ``s_aw``, and the exclusive monitor's park entries that hold a read not yet forwarded whose
+   range overlaps the atomic's (``mon_pk_wait_i`` and the park ranges). The take waits while an AR that was presented on ``m_ar`` in the reserve cycle and
    not accepted is still unaccepted (it is older than the lock and is not withdrawn; once
    accepted it is in the tracker). Every AW that passed before the atomic has been accepted on
    ``m_aw`` (the atomic is at the head of AW, and the AW path is wires to the tracker point), so
    every older write is in the tracker at the take; the AR taken in the reserve cycle is too,
    and from cycle 1 the lock holds the overlapping ARs. From then on a snapshot bit is cleared
-   when ``trk_rd_free_i`` / ``trk_wr_free_i`` shows that entry retiring. The atomic's W beats
+   when ``trk_rd_free_i`` / ``trk_wr_free_i`` shows that entry retiring; a park bit is cleared
+   when ``mon_pk_fwd_i`` shows that read forwarded, and in the same cycle the read entry that
+   the tracker allocates for it (``trk_rd_alloc_i``) is set in the snapshot, so the atomic then
+   waits for that read's last beat like for any tracked read. The atomic's W beats
    are taken from the W stream (in AW order) into the slot's container buffer.
-3. *Read*: when the snapshot is zero (every older overlapping transaction has completed), the
+3. *Read*: when the snapshot is zero (every older overlapping transaction has completed,
+   including the reads that were parked in the exclusive monitor at the take), the
    slot requests ``m_ar``: ``ARADDR`` = AWADDR, ``ARSIZE = log2(min(IB, BB))``,
    ``ARLEN = IB / BB - 1`` if ``IB > BB`` else 0, ``ARBURST`` INCR. The R beats (1, or 2 for a
    16-byte compare on a 64-bit fabric) are taken as they arrive: their original value ``V``
@@ -259,7 +283,11 @@ The lock makes the atomic indivisible with respect to all traffic that passes th
   channel stalls only while an overlapping write waits, at most for one atomic's read and
   write below the engine.
 * *Older traffic*: the atomic's read waits until its snapshot is zero: every read and write
-  entry of the tracker that overlapped the atomic at the take has retired. Non-overlapping
+  entry of the tracker that overlapped the atomic at the take has retired, and every read that
+  was parked in the exclusive monitor at the take (below the engine, above the tracker point)
+  and overlaps the atomic has been forwarded and has had its last R beat. The park entry's
+  range is compared like a lock (same page and overlapping offsets, or either range leaving its
+  page); at its forward the read's tracker entry replaces the park bit. Non-overlapping
   older traffic is not waited for. The tracker compares 64-byte lines with a folded page tag
   (subordinate node page, "In-flight tracker"), so a snapshot may hold an entry that does not
   overlap the bytes, never miss one that does.
@@ -269,8 +297,8 @@ The lock makes the atomic indivisible with respect to all traffic that passes th
   from the atomic at the head of AW.
 
 Resulting order: the atomic is ordered after every overlapping transaction that passed the
-engine before its reservation, and before every overlapping transaction that arrives after it.
-An exclusive write counts as a normal write here, and the exclusive monitor below sees the
+engine before its reservation (a read still parked in the exclusive monitor below included),
+and before every overlapping transaction that arrives after it. An exclusive write counts as a normal write here, and the exclusive monitor below sees the
 engine's write (it clears the overlapping monitors). Atomics with disjoint containers run
 concurrently; an atomic that overlaps another's lock waits at the head of AW like any write.
 
@@ -376,7 +404,7 @@ Buffers and state, and why
 --------------------------
 
 * Per slot: state, the atomic's ID and AX fields, the lock range (page and two 12-bit offsets),
-  the snapshot (``TRK_RD + TRK_WR`` bits), the container buffer (32 bytes, the largest outbound
+  the snapshot (``TRK_RD + TRK_WR + MPARK`` bits), the container buffer (32 bytes, the largest outbound
   data), the value buffer (16 bytes, the largest inbound data: ``V``, then the result), resp of
   the first read error. No R beat buffer: the engine's read beats are forwarded as they arrive.
 * The ALU's stage registers: 2 x 64 bits after E1, 64 bits after E2.
@@ -405,10 +433,12 @@ rules of the node"):
   nothing from that channel.
 * Valid stability: a request presented on ``m_ar`` or ``m_aw`` keeps the port until taken; the
   engine's own requests come from registers and stay until taken.
-* Reads that passed the engine before the reservation but are still held in the exclusive
-  monitor below (an exclusive read waiting for older writes) are not in the snapshot; they may
-  reach the subordinate during the lock. A read between the atomic's read and write sees the
-  value before the atomic, which is an order that the atomic allows.
+* Reads that passed the engine before the take but are still held in the exclusive monitor
+  below (an exclusive read waiting for older writes, or a read of a parked read's fabric ID) are
+  in the snapshot through the monitor's park ports, so the atomic's read is issued only after
+  their last R beat. Such a read waits only for older writes, older parked reads of its ID, a
+  monitor to arm (at most ``PROT`` cycles) and an exclusive write's decision, none of which
+  waits for the engine, so the wait has no cycle.
 * Reset: slot states, locks, flags, snapshots, park valid bits and FIFO state are reset; data
   buffers have no reset.
 
@@ -460,5 +490,6 @@ that performs each atomic indivisibly between its take and its write, in the ord
 request that overlaps a lock range is on ``m_ar``/``m_aw`` from the cycle after the
 reservation to the end of the lock, except the engine's own and an AR that was being presented
 in the reservation cycle; the engine's read is not issued while an older transaction that
-overlaps the atomic is in flight below the engine. Older transactions that do not overlap the
+overlaps the atomic is in flight below the engine, a read parked in the exclusive monitor
+included (from its handshake at the engine's ``m_ar`` to its last R beat). Older transactions that do not overlap the
 atomic may still be in flight when the engine's read leaves.

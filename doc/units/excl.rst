@@ -57,6 +57,14 @@ Tracker                 ``trk_ar_wr_ovl_i[TRK_WR]``: valid write entries overlap
                         ``trk_aw_wr_fid_i[TRK_WR]``: valid write entries with the fabric ID of the
                         write at ``s_aw`` (query ``HK_TRK_Q_EXCL_AW``); ``trk_wr_free_i[TRK_WR]``:
                         the write entries retiring in this cycle
+Park (to the atomic     ``pk_wait_o[PARK]``: park entries holding a read not yet forwarded
+engine)                 (registers); ``pk_fwd_o[PARK]``: the entry forwarded in this cycle (its
+                        ``m_ar`` handshake); per entry its read's page ``pk_page_o``
+                        (``ADDR_W - 12`` bits), first and last byte offsets in the page
+                        ``pk_lo_o``, ``pk_hi_o`` (12 bits each) and ``pk_wild_o`` (the range
+                        leaves the page), registered when the read is parked (atomic engine
+                        page, "Address-range hazard lock": the engine orders an atomic after
+                        the overlapping reads parked here)
 Event                   ``clr_evt_o[NUM_MGR]``: one-cycle pulse per fabric manager (below)
 ======================  ===========================================================================
 
@@ -358,7 +366,8 @@ Buffers and state, and why
 --------------------------
 
 * Park buffer (``PARK`` entries, flops): valid, forwarded, exclusive, lost, first-cycle flag,
-  fabric ID, AX payload, span, write snapshot (``TRK_WR`` bits), same-ID order bits
+  fabric ID, AX payload, span, the read's range in its page for the atomic engine (two 12-bit
+  offsets and a flag), write snapshot (``TRK_WR`` bits), same-ID order bits
   (``PARK``), the count of same-ID bursts ahead (``clog2(TRK_RD + PARK + 1)`` bits), and the
   monitor it armed. Four entries take four exclusive reads of different pairs waiting
   for their older writes, which covers the expected few spinning managers per subordinate.

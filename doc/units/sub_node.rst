@@ -104,6 +104,8 @@ Port                            Meaning
 ``rd_full_o``, ``wr_full_o``    no free entry of that direction (registered)
 ``rd_free_o[TRK_RD]``,          one-hot or zero: the entry that retires in this cycle (combinational
 ``wr_free_o[TRK_WR]``           from the response handshake and the ID compare)
+``rd_alloc_o[TRK_RD]``          one-hot or zero: the read entry allocated in this cycle (the lowest
+                                free entry, a register, ANDed with the AR handshake)
 ``q_*`` per query port          for the request at the query port's inputs (AxADDR, AxLEN, AxSIZE,
                                 AxBURST, fabric ID): ``q_rd_ovl_o`` / ``q_wr_ovl_o``, the valid
                                 entries that overlap it; ``q_rd_fid_o`` / ``q_wr_fid_o``, the valid
@@ -150,6 +152,7 @@ Port                                            Meaning
 ``b_hs_i``, ``b_id_i``                          B handshake at the tracker point, BID
 ``rd_full_o``, ``wr_full_o``                    no free entry of that direction (registers)
 ``rd_free_o[TRK_RD]``, ``wr_free_o[TRK_WR]``    the entry that retires in this cycle
+``rd_alloc_o[TRK_RD]``                          the read entry allocated in this cycle
 ``q_addr_i[NUM_Q*ADDR_W]``                      per query port: AxADDR
 ``q_len_i[NUM_Q*8]``, ``q_size_i[NUM_Q*3]``     per query port: AxLEN, AxSIZE
 ``q_burst_i[NUM_Q*2]``                          per query port: AxBURST
@@ -212,8 +215,12 @@ Ordering rules of the node
   every request that reaches the engine is younger than every atomic already in a slot. An
   atomic is taken into a free slot only while the engine's ``m_aw`` shows no request
   presented and not accepted, so every older write has passed the tracker point. Its
-  snapshot is the overlapping read and write entries at the take; its read is issued when the
-  snapshot is zero. Its lock (the container's bytes) holds every later request that overlaps
+  snapshot is the overlapping read and write entries at the take, and the reads parked in the
+  exclusive monitor at the take whose range overlaps the atomic: they passed the engine before
+  the atomic and are older, but the tracker point is below the monitor. The monitor shows its
+  parked reads and their ranges (registers) and the one forwarded in each cycle; when a read of
+  the snapshot is forwarded, the tracker's allocation vector gives its entry, which replaces
+  the park bit. Its read is issued when the snapshot is zero. Its lock (the container's bytes) holds every later request that overlaps
   it, from the take until the write's B: a held read is parked in the engine so that later
   reads pass; a held write is kept at the head of AW (its W data cannot be passed by another
   burst's without a buffer; the unit page states the rule it builds). A request with the same
