@@ -25,9 +25,16 @@ Modules:
 ====================  ======================================================================
 Module                Job
 ====================  ======================================================================
-``hk_atomic_eng``     the unit: slot allocation, AW/AR/W pass-through with the lock and park
-                      decisions, the W-order FIFOs, arbitration of the slots' AR, AW, W and
-                      responses, the R and B merges
+``hk_atomic_eng``     the unit: the decode of the request at ``s_aw``, slot reservation and
+                      take, the AW pass-through with the lock decision, arbitration of the
+                      slots' AW and of the ALU, the overlap of the monitor's parked reads
+``hk_atomic_arp``     the AR path: pass or park at ``s_ar``, the choice of ``m_ar`` among the
+                      held request, the slots' reads, the park and ``s_ar``; the wait of the
+                      take for an AR presented at the reservation
+``hk_atomic_wp``      the W path: the two W-order FIFOs, the routing of W bursts to a slot, to
+                      ``m_w``, and of a slot's result beats
+``hk_atomic_rb``      the R and B paths: the slots' read beats and write responses taken from
+                      below, the slots' own responses, the merges (``hk_atomic_rsp``)
 ``hk_atomic_slot``    one atomic in progress: its state, lock range, tracker snapshot, fields,
                       container buffer, original-value and result buffer
 ``hk_atomic_dp``      the shared data path: the W and R lane shifts into a slot's buffers, the
@@ -448,8 +455,9 @@ Timing
 The pass-through AR and AW valid paths run from the firewall's register through the range
 computation (a shift and a 16-bit add), ``NUM_SLOTS`` range compares and the park-ID compares,
 the port selection, then through the exclusive monitor into ``hk_sub_port``'s slice; the
-budget for this chain is about 1.2 ns of logic. The tracker's overlap vectors end in the slots'
-snapshot registers. The R and B paths from ``hk_sub_port``'s slices run through
+budget for this chain is about 1.2 ns of logic. The tracker's overlap vectors and the compare of
+the atomic's container with the monitor's park ranges (registers; a page equality and two 12-bit
+compares per entry) end in the slots' snapshot registers. The R and B paths from ``hk_sub_port``'s slices run through
 ``NUM_SLOTS`` ID compares and the select. The ALU's heaviest stage is E2 (one 64-bit add and
 two 64-bit compares from registers into registers). Figures: section "Implementation figures".
 

@@ -4,7 +4,8 @@ Exclusive monitor (hk_excl_mon)
 Function
 --------
 
-``hk_excl_mon`` (``rtl/excl``: ``hk_excl_mon``, ``hk_excl_clr``, ``hk_excl_wrec``) gives
+``hk_excl_mon`` (``rtl/excl``: ``hk_excl_mon``, ``hk_excl_mons``, ``hk_excl_clr``,
+``hk_excl_wrec``) gives
 exclusive-access support to a subordinate that has no exclusive monitor of its own
 (``HK_SUB_NATIVE_EXCL[s] = 0``) and that supports exclusives (``HK_SUB_EXCL_NONE[s] = 0``;
 where it is 1 the node has no monitor, subordinate node page). It sits in the subordinate node
@@ -13,6 +14,21 @@ the subordinate has native atomics) and the tracker point above ``hk_sub_port`` 
 node page, "Function"). It sees every write to the subordinate, including each piece of a write
 that a width converter on a manager port has split and the atomic engine's read-modify-write
 writes.
+
+Modules:
+
+==================  ==========================================================================
+Module              Job
+==================  ==========================================================================
+``hk_excl_mon``     the unit: AR park or pass, the park's forward and next state, the R beats'
+                    EXOKAY, the exclusive write's decision register and act, the W drop, the
+                    park state shown to the atomic engine
+``hk_excl_mons``    the monitors: availability per park entry, the exclusive write's check
+                    (pair, start, span, liveness rule), arming and replacement, ages, levels,
+                    the monitors' events
+``hk_excl_clr``     the clear pipeline of forwarded writes (below)
+``hk_excl_wrec``    the exclusive-write records and the B merge (below)
+==================  ==========================================================================
 
 It follows the AMBA AXI protocol specification, "Exclusive accesses":
 

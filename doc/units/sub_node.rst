@@ -86,13 +86,17 @@ equal tags and ``first_a <= last_b`` and ``first_b <= last_a``, or either wild. 
 is the 64-byte line: requests to different bytes of one line compare as overlapping.
 
 Allocation: at the request handshake at the tracker point, into the lowest free entry of the
-direction (priority encoder); ``qpos`` = the number of valid entries of that direction with the
-same fabric ID, minus one if one of them retires in the same cycle. At most one read and one
-write are allocated per cycle.
+direction (priority encoder). The entry is *pending* in the next cycle, in which its ``qpos``
+is computed from registers: the number of the other valid entries of that direction with its
+fabric ID, minus one if one of them retires in that cycle. At most one read and one write are
+allocated per cycle, so at most one entry per direction is pending.
 
 Retirement: a B handshake from ``hk_sub_port`` retires the write entry with the B's ID and
 ``qpos = 0``; an R handshake with RLAST retires the read entry with the R's ID and
 ``qpos = 0``; every other valid entry of that ID and direction decrements its ``qpos``. A
+pending entry is retired by a response of its ID when no other valid entry has that ID (a
+response in the cycle right after the request, possible only with bypassed slices), and is
+never decremented (its ``qpos`` is computed net of that cycle's retirement). A
 response whose ID has no valid entry (a fault below) retires nothing. The atomic engine's own
 read and write pass the tracker point like any request and are tracked like them.
 
@@ -175,10 +179,14 @@ atomic engine takes only while its ``m_aw`` shows no request; a read and a write
 the same time are unordered in AXI).
 
 * Allocation: the lowest free entry is the lowest set bit of the inverted valid vector
-  (``x & (~x + 1)``), computed from registers only. ``qpos`` is the population count, a
-  balanced adder tree of ``clog2(TRK)`` levels, of the valid entries whose ID equals the
-  allocation's, less one when the entry that retires in the same cycle is one of them (an AND
-  of the one-hot free vector with those compares, then a decrement selected by it).
+  (``x & (~x + 1)``), computed from registers only; the handshake enables the entry's
+  registers, the pending flag and a register of the allocation's ID. In the next cycle the
+  pending entry's ``qpos`` is the population count, a balanced adder tree of ``clog2(TRK)``
+  levels, of the valid, not pending entries whose ID equals that registered ID, less one when
+  the entry that retires in the same cycle is one of them (an AND of the one-hot free vector
+  with those compares, then a decrement selected by it). The count works from registers only,
+  so the request path from the units above (the firewall's register through the engine's and
+  the monitor's decisions) ends in the entries' enables, not in the count.
 * Full flags: ``full`` is registered from the next valid vector (every entry valid after this
   cycle's allocation and retirement). An entry that retires in a cycle is free for an
   allocation from the next cycle; a node with all entries in use therefore accepts a request
@@ -199,14 +207,25 @@ Timing argument: every path through the tracker starts at a register or at a que
 allocation input and has no loop through the node's handshakes other than the ready inside
 the response handshake, which enters only the last AND of the free vector. The query path
 is the longest (range, fanout to every entry, compare, AND); it ends in the users' snapshot
-registers. The allocation path (ID compares, count tree, decrement) and the retirement path
-(registered response ID, compare, handshake AND) end in the entries' ``qpos`` and ``valid``
-registers. Section "Implementation figures" gives the measured slack of each group; the query
+registers. The pending entry's count (registered ID, compares, count tree, decrement) and the
+retirement path (registered response ID, compare, handshake AND) end in the entries' ``qpos``
+and ``valid`` registers. Section "Implementation figures" gives the measured slack of each group; the query
 path measured 0.97 ns at smartnic-main parameters, more than the 0.6 ns estimated above.
 
-Reset: ``valid``, ``qpos`` and the full flags are reset; an entry's ID, tag, lines and wild flag
-are datapath registers written at allocation (enable: the allocation's one-hot select) and read
-only while the entry is valid.
+Reset: ``valid``, ``qpos``, the pending flags and the full flags are reset; an entry's ID, tag,
+lines and wild flag are datapath registers written at allocation (enable: the allocation's
+one-hot select) and read only while the entry is valid; the pending ID register only while an
+entry is pending.
+
+Query outputs read by the node: at the atomic port the overlapping read and write entries, at
+the exclusive read port the overlapping write entries and the read entries of its fabric ID, at
+the exclusive write port the write entries of its fabric ID; 5 of the 12 vectors
+(``hk_sub.vh``: ``HK_TRK_Q_RD_OVL``, ``HK_TRK_Q_WR_OVL``, ``HK_TRK_Q_RD_FID``,
+``HK_TRK_Q_WR_FID``). The node leaves the other 7 unconnected and synthesis removes their
+comparators. The tracker's parameters ``Q_RD_OVL``, ``Q_WR_OVL``, ``Q_RD_FID``, ``Q_WR_FID``
+(bit q for query port q; default: all built) tie the vectors not built to zero, so that the
+unit synthesized alone with the node's masks has the node's comparators; the tracker's checker
+sees the full unit with the defaults.
 
 Ordering rules of the node
 --------------------------
