@@ -2,8 +2,10 @@
 // Function: up to NUM_SLOTS atomics in progress (hk_atomic_slot), each with its own lock on its
 // container, its snapshot of the older overlapping transactions in the node's in-flight
 // tracker, and its operand and result buffers; one shared pipelined ALU (hk_atomic_dp). An
-// atomic is reserved into a free slot at s_aw (lock on), taken one cycle later (snapshot),
-// read when its snapshot is zero, computed, written; its R beats (Load, Swap, Compare) and the
+// atomic is reserved into a free slot at s_aw (lock on), taken one cycle later (snapshot: the
+// overlapping tracker entries and the overlapping reads parked in the exclusive monitor below,
+// each followed into its tracker entry at its forward), read when its snapshot is zero,
+// computed, written; its R beats (Load, Swap, Compare) and the
 // write's B are forwarded from below; an illegal atomic gets SLVERR without any request below.
 // Pass-through AW, AR, W: wires from s_ to m_, valid gated by the lock: an AR that overlaps a
 // lock (or has the ID of a parked AR) is parked (hk_atomic_park) so that later ARs pass; an AW
@@ -14,8 +16,8 @@
 // see the unit page, "Pipeline".
 // Handshakes: valid/ready streams; a request presented on m_ar or m_aw is held until taken.
 // Parameters: FID_W = MGR_IDX_W + 1 + RID_W; MGR_ID_W 1..32; ADDR_W 16..64; DATA_W a power of
-// two 64..1024; USER_W 1..64; NUM_SLOTS 1..8; TRK_RD, TRK_WR 1..64; PARK 1..4; WQ_DEPTH >= 1;
-// R_REG, B_REG 0 or 1.
+// two 64..1024; USER_W 1..64; NUM_SLOTS 1..8; TRK_RD, TRK_WR 1..64; PARK 1..4; MPARK (the
+// exclusive monitor's park entries) 1..16; WQ_DEPTH >= 1; R_REG, B_REG 0 or 1.
 `default_nettype none
 
 module hk_atomic_eng #(
@@ -30,6 +32,7 @@ module hk_atomic_eng #(
     parameter integer TRK_RD    = 8,
     parameter integer TRK_WR    = 8,
     parameter integer PARK      = 2,
+    parameter integer MPARK     = 4,
     parameter integer WQ_DEPTH  = 8,
     parameter integer R_REG     = 1,
     parameter integer B_REG     = 1
@@ -89,7 +92,15 @@ module hk_atomic_eng #(
     trk_rd_ovl_i,
     trk_wr_ovl_i,
     trk_rd_free_i,
-    trk_wr_free_i
+    trk_wr_free_i,
+    trk_rd_alloc_i,
+    // Exclusive monitor's park (reads that passed the engine, not yet at the tracker point)
+    mon_pk_wait_i,
+    mon_pk_fwd_i,
+    mon_pk_page_i,
+    mon_pk_lo_i,
+    mon_pk_hi_i,
+    mon_pk_wild_i
 );
 
   `include "hk_axi_defs.vh"
@@ -167,8 +178,14 @@ module hk_atomic_eng #(
   input wire [TRK_WR-1:0] trk_wr_ovl_i;  // write entries overlapping the request at s_aw
   input wire [TRK_RD-1:0] trk_rd_free_i;  // read entry retiring (one-hot or zero)
   input wire [TRK_WR-1:0] trk_wr_free_i;  // write entry retiring (one-hot or zero)
-
-
+  input wire [TRK_RD-1:0] trk_rd_alloc_i;  // read entry allocated (one-hot or zero)
+  // Exclusive monitor's park
+  input wire [MPARK-1:0] mon_pk_wait_i;  // entries holding a read not yet forwarded
+  input wire [MPARK-1:0] mon_pk_fwd_i;  // entry forwarded in this cycle (one-hot or zero)
+  input wire [MPARK*(ADDR_W-12)-1:0] mon_pk_page_i;  // per entry: its read's 4 KiB page
+  input wire [MPARK*12-1:0] mon_pk_lo_i;  // per entry: first byte offset in the page
+  input wire [MPARK*12-1:0] mon_pk_hi_i;  // per entry: last byte offset in the page
+  input wire [MPARK-1:0] mon_pk_wild_i;  // per entry: the read's range leaves its page
   // ---------------------------------------------------------------------------------------
   // Parameter checks.
   // ---------------------------------------------------------------------------------------
@@ -213,6 +230,12 @@ module hk_atomic_eng #(
     if ((TRK_RD < 1) || (TRK_RD > 64) || (TRK_WR < 1) || (TRK_WR > 64)) begin : g_err_trk
       initial begin
         $display("ERROR: hk_atomic_eng: TRK_RD %0d, TRK_WR %0d must be 1..64", TRK_RD, TRK_WR);
+        $finish;
+      end
+    end
+    if ((MPARK < 1) || (MPARK > 16)) begin : g_err_mpark
+      initial begin
+        $display("ERROR: hk_atomic_eng: MPARK = %0d must be 1..16", MPARK);
         $finish;
       end
     end
@@ -356,8 +379,20 @@ module hk_atomic_eng #(
       .lk_hi_o  (ae_t_lk_hi)
   );
 
-  wire                          ae_aw_hit = (ae_aw_hitv != {NUM_SLOTS{1'b0}});
+  wire             ae_aw_hit = (ae_aw_hitv != {NUM_SLOTS{1'b0}});
 
+  // The exclusive monitor's parked reads that overlap the atomic's container (the lock range):
+  // older than the atomic, not yet in the tracker; taken into the snapshot at the take.
+  reg  [MPARK-1:0] ae_mpk_ovl;
+
+  always @(*) begin : p_mpk_ovl
+    integer p;
+    for (p = 0; p < MPARK; p = p + 1) begin
+      ae_mpk_ovl[p] = mon_pk_wait_i[p] && (mon_pk_wild_i[p] ||
+          ((mon_pk_page_i[p*PG_W+:PG_W] == ae_aw_addr[ADDR_W-1:12]) &&
+           (mon_pk_lo_i[p*12+:12] <= ae_t_lk_hi) && (ae_t_lk_lo <= mon_pk_hi_i[p*12+:12])));
+    end
+  end
   // ---------------------------------------------------------------------------------------
   // W-order FIFOs: input side {slot, atomic} per s_aw handshake, output side {slot, engine}
   // per m_aw handshake.
@@ -1016,6 +1051,7 @@ module hk_atomic_eng #(
           .MGR_ID_W(MGR_ID_W),
           .TRK_RD  (TRK_RD),
           .TRK_WR  (TRK_WR),
+          .MPARK   (MPARK),
           .NCH     (NCH),
           .VCH     (VCH),
           .AX_W    (HK_AX_W)
@@ -1037,6 +1073,9 @@ module hk_atomic_eng #(
           .trk_wr_ovl_i  (trk_wr_ovl_i),
           .trk_rd_free_i (trk_rd_free_i),
           .trk_wr_free_i (trk_wr_free_i),
+          .trk_rd_alloc_i(trk_rd_alloc_i),
+          .mpk_ovl_i     (ae_mpk_ovl),
+          .mpk_fwd_i     (mon_pk_fwd_i),
           .wcap_i        (sl_wcap[s]),
           .wcap_last_i   (ae_s_w_last),
           .wcap_data_i   (ae_wcap_data),

@@ -1,8 +1,9 @@
 // hk_atomic_slot: one atomic in progress in the atomic engine.
 // Function: the atomic's state, fields and buffers from its reservation to its B. A legal
 // atomic is reserved (alloc_i: fields and lock range loaded, lock on from the next cycle), then
-// taken (take_i: the tracker's overlap vectors registered as its snapshot, bits cleared as
-// entries retire); it requests the engine's AR when the snapshot is zero, takes its R beats
+// taken (take_i: the tracker's overlap vectors and the overlapping reads parked in the
+// exclusive monitor registered as its snapshot; a tracker bit is cleared as its entry retires,
+// a park bit at its read's forward, which sets the read's new tracker entry); it requests the engine's AR when the snapshot is zero, takes its R beats
 // into the value buffer (V), requests the shared ALU when V and all W beats (container buffer)
 // are in, requests the engine's AW with the result, sends its W beats and ends with the
 // write's B, which the engine forwards. A read error or a failed compare ends it without a
@@ -24,6 +25,7 @@ module hk_atomic_slot #(
     parameter integer MGR_ID_W = 4,
     parameter integer TRK_RD   = 8,
     parameter integer TRK_WR   = 8,
+    parameter integer MPARK    = 4,
     parameter integer NCH      = 4,
     parameter integer VCH      = 2,
     parameter integer AX_W     = 64
@@ -48,6 +50,10 @@ module hk_atomic_slot #(
     input  wire [ TRK_WR-1:0] trk_wr_ovl_i,    // overlapping write entries (at the take)
     input  wire [ TRK_RD-1:0] trk_rd_free_i,   // read entry retiring
     input  wire [ TRK_WR-1:0] trk_wr_free_i,   // write entry retiring
+    input  wire [ TRK_RD-1:0] trk_rd_alloc_i,  // read entry allocated
+    // Exclusive monitor's park
+    input  wire [  MPARK-1:0] mpk_ovl_i,       // parked reads overlapping it (at the take)
+    input  wire [  MPARK-1:0] mpk_fwd_i,       // parked read forwarded (one-hot or zero)
     // W beats of the atomic
     input  wire               wcap_i,          // a W beat of this atomic is taken
     input  wire               wcap_last_i,     // it is the last
@@ -219,8 +225,11 @@ module hk_atomic_slot #(
   reg [TRK_RD-1:0] sl_snap_rd_q;
   reg [TRK_WR-1:0] sl_snap_wr_d;
   reg [TRK_WR-1:0] sl_snap_wr_q;
+  reg [MPARK-1:0] sl_snap_pk_d;
+  reg [MPARK-1:0] sl_snap_pk_q;
 
-  wire sl_snap_zero = (sl_snap_rd_q == {TRK_RD{1'b0}}) && (sl_snap_wr_q == {TRK_WR{1'b0}});
+  wire sl_snap_zero = (sl_snap_rd_q == {TRK_RD{1'b0}}) && (sl_snap_wr_q == {TRK_WR{1'b0}}) &&
+       (sl_snap_pk_q == {MPARK{1'b0}});
   wire sl_rd_end = (sl_st_q == ST_RDATA) && rcap_i && rcap_last_i;
   wire sl_rd_err = sl_rerr_q || rcap_resp_i[1];
   wire sl_cmp_fail = (sl_st_q == ST_CALC) && alu_issue_i && sl_cmp_q && !alu_match_i;
@@ -269,7 +278,12 @@ module hk_atomic_slot #(
     end
   end
 
-  // The snapshot: the overlapping tracker entries at the take, each cleared as it retires.
+  // The snapshot: the overlapping tracker entries and monitor park entries at the take, each
+  // tracker bit cleared as its entry retires; a park bit moves to the tracker entry that its
+  // read is allocated at its forward.
+  wire [MPARK-1:0] sl_pk_base = take_i ? mpk_ovl_i : sl_snap_pk_q;
+  wire sl_pk_moves = |(sl_pk_base & mpk_fwd_i);
+
   always @(*) begin
     if (take_i) begin
       sl_snap_rd_d = trk_rd_ovl_i & ~trk_rd_free_i;
@@ -278,6 +292,10 @@ module hk_atomic_slot #(
       sl_snap_rd_d = sl_snap_rd_q & ~trk_rd_free_i;
       sl_snap_wr_d = sl_snap_wr_q & ~trk_wr_free_i;
     end
+    if (sl_pk_moves) begin
+      sl_snap_rd_d = sl_snap_rd_d | trk_rd_alloc_i;
+    end
+    sl_snap_pk_d = sl_pk_base & ~mpk_fwd_i;
   end
 
   // The slot's own B: SLVERR for an illegal atomic, else the first read error, else OKAY.
@@ -322,6 +340,7 @@ module hk_atomic_slot #(
       sl_rbeat_q   <= 1'b0;
       sl_snap_rd_q <= {TRK_RD{1'b0}};
       sl_snap_wr_q <= {TRK_WR{1'b0}};
+      sl_snap_pk_q <= {MPARK{1'b0}};
     end else begin
       sl_st_q      <= sl_st_d;
       sl_lock_q    <= sl_lock_d;
@@ -332,6 +351,7 @@ module hk_atomic_slot #(
       sl_rbeat_q   <= sl_rbeat_d;
       sl_snap_rd_q <= sl_snap_rd_d;
       sl_snap_wr_q <= sl_snap_wr_d;
+      sl_snap_pk_q <= sl_snap_pk_d;
     end
   end
 

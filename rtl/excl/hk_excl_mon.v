@@ -9,6 +9,9 @@
 // monitors and parked exclusive reads it overlaps (hk_excl_clr). Replacement spares monitors
 // armed less than PROT cycles ago; the liveness rule lets the pair with more failures win for
 // HOLD cycles after its arm. clr_evt_o: a manager's reservation lost to another manager.
+// pk_*_o: the parked reads not yet forwarded, their ranges in their pages (registered at the
+// park), and the entry forwarded in each cycle, for the atomic engine above (its atomics wait
+// for the older overlapping reads parked here).
 // Latency: AW, AR, W combinational; B one cycle (register after the merge); R wires (R_REG 0)
 // or one cycle; a write's clear applies two cycles after its forward.
 // Handshakes: valid/ready streams; m_aw and m_ar requests stay presented until taken.
@@ -93,6 +96,13 @@ module hk_excl_mon #(
     trk_ar_rd_fid_i,
     trk_aw_wr_fid_i,
     trk_wr_free_i,
+    // Park, for the atomic engine
+    pk_wait_o,
+    pk_fwd_o,
+    pk_page_o,
+    pk_lo_o,
+    pk_hi_o,
+    pk_wild_o,
     // Events
     clr_evt_o
 );
@@ -190,6 +200,13 @@ module hk_excl_mon #(
   input wire [TRK_RD_C-1:0] trk_ar_rd_fid_i;  // read entries with the s_ar read's fabric ID
   input wire [TRK_WR_C-1:0] trk_aw_wr_fid_i;  // write entries with the s_aw write's fabric ID
   input wire [TRK_WR_C-1:0] trk_wr_free_i;  // write entries retiring in this cycle
+  // Park, for the atomic engine
+  output wire [PARK_C-1:0] pk_wait_o;  // entries holding a read not yet forwarded (registers)
+  output wire [PARK_C-1:0] pk_fwd_o;  // entry forwarded in this cycle (one-hot or zero)
+  output wire [PARK_C*(ADDR_W-12)-1:0] pk_page_o;  // per entry: its read's 4 KiB page
+  output wire [PARK_C*12-1:0] pk_lo_o;  // per entry: first byte offset of its range
+  output wire [PARK_C*12-1:0] pk_hi_o;  // per entry: last byte offset of its range
+  output wire [PARK_C-1:0] pk_wild_o;  // per entry: its range leaves its page
   // Events
   output wire [NUM_MGR_C-1:0] clr_evt_o;  // one cycle: that manager's reservation was lost
 
@@ -373,6 +390,9 @@ module hk_excl_mon #(
   reg [PARK_C*PARK_C-1:0] xm_pk_dep_q;  // older parked entries of its ID
   reg [PARK_C*PARK_C-1:0] xm_pk_dep_d;
   reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_q;  // bursts of its ID that return before its own
+  reg [PARK_C*12-1:0] xm_pk_lo_q;  // range in the page, for the atomic engine
+  reg [PARK_C*12-1:0] xm_pk_hi_q;
+  reg [PARK_C-1:0] xm_pk_wild_q;
   reg [PARK_C*AHEAD_W-1:0] xm_pk_ahead_d;
   reg [PARK_C-1:0] xm_pk_rr_q;  // forward pointer: entries at or above it
   reg [PARK_C-1:0] xm_pk_rr_d;
@@ -877,11 +897,30 @@ module hk_excl_mon #(
     end
   end
 
+  // The s_ar read's range in its page (the atomic engine's lock geometry), kept with a park
+  // entry for the atomic engine.
+  wire [11:0] xm_ar_rng_lo;
+  wire [11:0] xm_ar_rng_hi;
+  wire xm_ar_rng_wild;
+
+  hk_atomic_rng u_ar_rng (
+      .addr_lo_i(s_ar_payload_i[HK_AX_ADDR_LSB+:12]),
+      .len_i    (xm_ar_len),
+      .size_i   (s_ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W]),
+      .burst_i  (s_ar_payload_i[HK_AX_BURST_LSB+:HK_BURST_W]),
+      .start_o  (xm_ar_rng_lo),
+      .end_o    (xm_ar_rng_hi),
+      .wild_o   (xm_ar_rng_wild)
+  );
+
   genvar g;
   generate
     for (g = 0; g < PARK_C; g = g + 1) begin : g_pk
       always @(posedge clk_i) begin
         if (xm_pk_ins[g]) begin
+          xm_pk_lo_q[g*12+:12]             <= xm_ar_rng_lo;
+          xm_pk_hi_q[g*12+:12]             <= xm_ar_rng_hi;
+          xm_pk_wild_q[g]                  <= xm_ar_rng_wild;
           xm_pk_fid_q[g*FID_W+:FID_W]      <= s_ar_id_i;
           xm_pk_ax_q[g*HK_AX_W+:HK_AX_W]   <= s_ar_payload_i;
           xm_pk_span_q[g*MSPAN_W+:MSPAN_W] <= xm_ar_span_unused[MSPAN_W-1:0];
@@ -890,6 +929,19 @@ module hk_excl_mon #(
           xm_pk_mon_q[g*MON_IDX_W+:MON_IDX_W] <= xm_arm_idx;
         end
       end
+    end
+  endgenerate
+
+  // Park state for the atomic engine.
+  assign pk_wait_o = xm_pk_v_q & ~xm_pk_fwd_q;
+  assign pk_fwd_o  = xm_pk_leave;
+  assign pk_lo_o   = xm_pk_lo_q;
+  assign pk_hi_o   = xm_pk_hi_q;
+  assign pk_wild_o = xm_pk_wild_q;
+  generate
+    for (g = 0; g < PARK_C; g = g + 1) begin : g_pk_page
+      assign pk_page_o[g*(ADDR_W-12)+:ADDR_W-12] =
+          xm_pk_ax_q[g*HK_AX_W+HK_AX_ADDR_LSB+12+:ADDR_W-12];
     end
   endgenerate
 

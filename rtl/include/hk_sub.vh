@@ -18,3 +18,14 @@ localparam integer HK_TRK_Q_ATOMIC = 0;  // hk_atomic_eng: the atomic at its s_a
 localparam integer HK_TRK_Q_EXCL_AR = 1;  // hk_excl_mon: the read at its s_ar input
 localparam integer HK_TRK_Q_EXCL_AW = 2;  // hk_excl_mon: the write at its s_aw input
 localparam integer HK_TRK_NUM_Q = 3;
+// Park entries of the exclusive monitor; the atomic engine sees them (its MPARK).
+localparam integer HK_EXCL_PARK = 4;
+// Query outputs that the node reads (bit q for query port q): the tracker's Q_* parameters for
+// a figure of the unit alone with the node's comparators (the node leaves the other vectors
+// unconnected, so synthesis removes them there):
+// the atomic's overlapping read and write entries, the exclusive read's overlapping write
+// entries and read entries of its fabric ID, the exclusive write's write entries of its ID.
+localparam [31:0] HK_TRK_Q_RD_OVL = 32'd1 << HK_TRK_Q_ATOMIC;
+localparam [31:0] HK_TRK_Q_WR_OVL = (32'd1 << HK_TRK_Q_ATOMIC) | (32'd1 << HK_TRK_Q_EXCL_AR);
+localparam [31:0] HK_TRK_Q_RD_FID = 32'd1 << HK_TRK_Q_EXCL_AR;
+localparam [31:0] HK_TRK_Q_WR_FID = 32'd1 << HK_TRK_Q_EXCL_AW;

@@ -414,8 +414,26 @@ module hk_sub_node #(
   wire [HK_TRK_NUM_Q*TRK_RD-1:0] sbn_trk_q_rd_fid;
   (* maybe_unused *)
   wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
+  (* maybe_unused *)
+  wire [TRK_RD-1:0] sbn_trk_rd_alloc;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The exclusive monitor's parked reads, for the atomic engine (zero without a monitor;
+  // unread where the subordinate has native atomics).
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK-1:0] sbn_mpk_wait;
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK-1:0] sbn_mpk_fwd;
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK*(ADDR_W-12)-1:0] sbn_mpk_page;
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK*12-1:0] sbn_mpk_lo;
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK*12-1:0] sbn_mpk_hi;
+  (* maybe_unused *)
+  wire [HK_EXCL_PARK-1:0] sbn_mpk_wild;
+  /* verilator lint_on UNUSEDSIGNAL */
   // ---------------------------------------------------------------------------------------
   // Atomic engine. Its R and B outputs are a grant-held select without an output register
   // where the pass-through responses below it already leave a register: R from hk_sub_port's R
@@ -439,6 +457,7 @@ module hk_sub_node #(
           .NUM_SLOTS(ATOMIC_SLOTS),
           .TRK_RD   (TRK_RD),
           .TRK_WR   (TRK_WR),
+          .MPARK    (HK_EXCL_PARK),
           .R_REG    (ATOM_R_REG),
           .B_REG    (ATOM_B_REG)
       ) u_atomic (
@@ -485,7 +504,14 @@ module hk_sub_node #(
           .trk_rd_ovl_i  (sbn_trk_q_rd_ovl[HK_TRK_Q_ATOMIC*TRK_RD+:TRK_RD]),
           .trk_wr_ovl_i  (sbn_trk_q_wr_ovl[HK_TRK_Q_ATOMIC*TRK_WR+:TRK_WR]),
           .trk_rd_free_i (sbn_trk_rd_free),
-          .trk_wr_free_i (sbn_trk_wr_free)
+          .trk_wr_free_i (sbn_trk_wr_free),
+          .trk_rd_alloc_i(sbn_trk_rd_alloc),
+          .mon_pk_wait_i (sbn_mpk_wait),
+          .mon_pk_fwd_i  (sbn_mpk_fwd),
+          .mon_pk_page_i (sbn_mpk_page),
+          .mon_pk_lo_i   (sbn_mpk_lo),
+          .mon_pk_hi_i   (sbn_mpk_hi),
+          .mon_pk_wild_i (sbn_mpk_wild)
       );
     end else begin : g_no_atomic
       assign sbn_a_aw_valid = sbn_f_aw_valid;
@@ -536,6 +562,7 @@ module hk_sub_node #(
           .NUM_MON  (EXCL_MONITORS),
           .TRK_RD   (TRK_RD),
           .TRK_WR   (TRK_WR),
+          .PARK     (HK_EXCL_PARK),
           .R_REG    (EXCL_R_REG)
       ) u_excl (
           .clk_i          (clk_i),
@@ -582,6 +609,12 @@ module hk_sub_node #(
           .trk_ar_rd_fid_i(sbn_trk_q_rd_fid[HK_TRK_Q_EXCL_AR*TRK_RD+:TRK_RD]),
           .trk_aw_wr_fid_i(sbn_trk_q_wr_fid[HK_TRK_Q_EXCL_AW*TRK_WR+:TRK_WR]),
           .trk_wr_free_i  (sbn_trk_wr_free),
+          .pk_wait_o      (sbn_mpk_wait),
+          .pk_fwd_o       (sbn_mpk_fwd),
+          .pk_page_o      (sbn_mpk_page),
+          .pk_lo_o        (sbn_mpk_lo),
+          .pk_hi_o        (sbn_mpk_hi),
+          .pk_wild_o      (sbn_mpk_wild),
           .clr_evt_o      (excl_clr_o)
       );
     end else if (EXCL_NONE == 1) begin : g_excl_none
@@ -608,6 +641,12 @@ module hk_sub_node #(
       assign sbn_a_r_id = sbn_e_r_id;
       assign sbn_a_r_payload = sbn_e_r_payload;
       assign excl_clr_o = {NUM_MGR{1'b0}};
+      assign sbn_mpk_wait = {HK_EXCL_PARK{1'b0}};
+      assign sbn_mpk_fwd = {HK_EXCL_PARK{1'b0}};
+      assign sbn_mpk_page = {(HK_EXCL_PARK * (ADDR_W - 12)) {1'b0}};
+      assign sbn_mpk_lo = {(HK_EXCL_PARK * 12) {1'b0}};
+      assign sbn_mpk_hi = {(HK_EXCL_PARK * 12) {1'b0}};
+      assign sbn_mpk_wild = {HK_EXCL_PARK{1'b0}};
     end else begin : g_no_excl
       assign sbn_e_aw_valid = sbn_a_aw_valid;
       assign sbn_a_aw_ready = sbn_e_aw_ready;
@@ -629,6 +668,12 @@ module hk_sub_node #(
       assign sbn_a_r_id = sbn_e_r_id;
       assign sbn_a_r_payload = sbn_e_r_payload;
       assign excl_clr_o = {NUM_MGR{1'b0}};
+      assign sbn_mpk_wait = {HK_EXCL_PARK{1'b0}};
+      assign sbn_mpk_fwd = {HK_EXCL_PARK{1'b0}};
+      assign sbn_mpk_page = {(HK_EXCL_PARK * (ADDR_W - 12)) {1'b0}};
+      assign sbn_mpk_lo = {(HK_EXCL_PARK * 12) {1'b0}};
+      assign sbn_mpk_hi = {(HK_EXCL_PARK * 12) {1'b0}};
+      assign sbn_mpk_wild = {HK_EXCL_PARK{1'b0}};
     end
   endgenerate
 
@@ -716,6 +761,7 @@ module hk_sub_node #(
       .wr_full_o (sbn_trk_wr_full),
       .rd_free_o (sbn_trk_rd_free),
       .wr_free_o (sbn_trk_wr_free),
+      .rd_alloc_o(sbn_trk_rd_alloc),
       .q_addr_i  (sbn_trk_q_addr),
       .q_len_i   (sbn_trk_q_len),
       .q_size_i  (sbn_trk_q_size),

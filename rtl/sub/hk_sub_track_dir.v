@@ -1,25 +1,28 @@
 // hk_sub_track_dir: the entries of one direction (reads or writes) of the in-flight tracker.
 // Function: a CAM of TRK flop entries {valid, fid, qpos, tag, first, last, wild}. A request
-// accepted at the tracker point (alloc_i) takes the lowest free entry; its qpos is the number
-// of valid entries with its fabric ID, less one if one of them retires in the same cycle. A
-// last response (done_i) retires the valid entry with its ID and qpos 0 (free_o, one-hot or
-// zero) and decrements qpos of the other valid entries of that ID; an ID without an entry
-// retires nothing. Per query port, q_ovl_o marks the valid entries whose range overlaps the
-// query's (equal tags and intersecting line ranges, or either range wild) and q_fid_o the valid
-// entries with the query's fabric ID; neither marks an entry that retires in that cycle.
-// Latency: an entry is valid from the cycle after its allocation; full_o is a register (no
-// free entry after this cycle's allocation and retirement). free_o and the query outputs are
-// combinational: free_o from done_i and an FID_W-bit compare per entry on the registered
-// entries, the query outputs from their inputs through one compare per entry and field.
-// Handshakes: none (the node gates its request channel with full_o).
+// accepted at the tracker point (alloc_i) takes the lowest free entry (alloc_o); in the next
+// cycle, from registers, its qpos becomes the number of other valid entries with its fabric
+// ID, less one if one of them retires in that cycle. A last response (done_i) retires the
+// valid entry with its ID and qpos 0, or the entry still waiting for its qpos when no other
+// entry has that ID (free_o, one-hot or zero), and decrements qpos of the other entries of
+// that ID. Per query port, q_ovl_o marks the valid entries whose range overlaps the query's
+// (equal tags and intersecting line ranges, or either range wild) and q_fid_o the valid
+// entries with the query's fabric ID, neither an entry that retires in that cycle; Q_OVL and
+// Q_FID (bit q per port) say which outputs are built (the others are zero).
+// Latency: an entry is valid from the cycle after its allocation; full_o is a register. free_o,
+// alloc_o and the query outputs are combinational (see the subordinate node page, "Tracker
+// implementation"). Handshakes: none (the node gates its request channel with full_o).
 // Parameters: FID_W 1..32, TRK 2..32, TAG_W 1..52, NUM_Q >= 1 (checked by hk_sub_track).
 `default_nettype none
 
 module hk_sub_track_dir #(
     parameter integer FID_W = 4,
-    parameter integer TRK   = 8,
+    parameter integer TRK = 8,
     parameter integer TAG_W = 20,
-    parameter integer NUM_Q = 3
+    parameter integer NUM_Q = 3,
+    // Query outputs built, bit q for port q
+    parameter [31:0] Q_OVL = 32'hffff_ffff,
+    parameter [31:0] Q_FID = 32'hffff_ffff
 ) (
     // Clock and reset
     input  wire                   clk_i,          // fabric clock
@@ -37,6 +40,7 @@ module hk_sub_track_dir #(
     // State
     output wire                   full_o,         // no free entry (registered)
     output wire [        TRK-1:0] free_o,         // the entry that retires in this cycle
+    output wire [        TRK-1:0] alloc_o,        // the entry allocated in this cycle
     // Query ports, port q at [q*width +: width]
     input  wire [NUM_Q*TAG_W-1:0] q_tag_i,        // the query's page tag
     input  wire [    NUM_Q*6-1:0] q_first_i,      // its first line in the page
@@ -71,7 +75,10 @@ module hk_sub_track_dir #(
   reg  [       TRK-1:0] trk_wild_q;
   reg                   trk_full_q;
   wire                  trk_full_d;
-
+  // The entry allocated in the previous cycle, whose qpos is computed in this one (one-hot or
+  // zero), and its fabric ID.
+  reg  [       TRK-1:0] trk_pend_q;
+  reg  [     FID_W-1:0] trk_pfid_q;
   // ---------------------------------------------------------------------------------------
   // Allocation: the lowest free entry (lowest set bit of the free mask, from registers only).
   // ---------------------------------------------------------------------------------------
@@ -80,33 +87,38 @@ module hk_sub_track_dir #(
   wire [       TRK-1:0] trk_alloc_en = alloc_i ? trk_alloc_sel : {TRK{1'b0}};
 
   // ---------------------------------------------------------------------------------------
-  // Retirement: the valid entry with the response's ID and qpos 0; the other entries of that
-  // ID move up. The compare runs on registered entries and the registered response ID.
+  // Retirement: the valid entry with the response's ID and qpos 0 (the pending entry when no
+  // other entry has that ID); the other entries of that ID move up. The compare runs on
+  // registered entries and the registered response ID.
   // ---------------------------------------------------------------------------------------
   reg  [       TRK-1:0] trk_done_match;
   reg  [       TRK-1:0] trk_head;
   wire [       TRK-1:0] trk_free;
   wire [       TRK-1:0] trk_dec;
-
+  wire                  trk_pend_head;
   always @(*) begin : p_done_match
     integer e;
     for (e = 0; e < TRK; e = e + 1) begin
       trk_done_match[e] = trk_valid_q[e] && (trk_fid_q[e*FID_W+:FID_W] == done_id_i);
-      trk_head[e]       = (trk_qpos_q[e*QPOS_W+:QPOS_W] == {QPOS_W{1'b0}});
+      trk_head[e] = trk_pend_q[e] ? trk_pend_head :
+          (trk_qpos_q[e*QPOS_W+:QPOS_W] == {QPOS_W{1'b0}});
     end
   end
 
+  assign trk_pend_head = !(|(trk_done_match & ~trk_pend_q));
   assign trk_free = done_i ? (trk_done_match & trk_head) : {TRK{1'b0}};
-  assign trk_dec  = done_i ? (trk_done_match & ~trk_head) : {TRK{1'b0}};
+  assign trk_dec = done_i ? (trk_done_match & ~trk_head & ~trk_pend_q) : {TRK{1'b0}};
 
   // ---------------------------------------------------------------------------------------
-  // qpos of the allocation: the valid entries with its ID, less the one retiring with it.
+  // qpos of the pending entry (allocated in the previous cycle): the other valid entries with
+  // its ID, less the one retiring in this cycle. Registers only: no request handshake is on
+  // this path.
   // ---------------------------------------------------------------------------------------
   reg  [   TRK-1:0] trk_alloc_same;
   wire [ TRK_P-1:0] trk_cnt_in;
   reg  [ CNT_W-1:0] trk_cnt;
   wire              trk_alloc_ret;
-  // The allocated entry is free, so at most TRK - 1 entries share its ID: the count's top bit
+  // The pending entry is not counted, so at most TRK - 1 entries share its ID: the count's top bit
   // (set only by a count of TRK) is zero whenever the result is used.
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *)
@@ -117,7 +129,8 @@ module hk_sub_track_dir #(
   always @(*) begin : p_alloc_same
     integer e;
     for (e = 0; e < TRK; e = e + 1) begin
-      trk_alloc_same[e] = trk_valid_q[e] && (trk_fid_q[e*FID_W+:FID_W] == alloc_fid_i);
+      trk_alloc_same[e] = trk_valid_q[e] && !trk_pend_q[e] &&
+          (trk_fid_q[e*FID_W+:FID_W] == trk_pfid_q);
     end
   end
 
@@ -158,7 +171,7 @@ module hk_sub_track_dir #(
     integer e;
     for (e = 0; e < TRK; e = e + 1) begin
       trk_valid_d[e] = (trk_valid_q[e] && !trk_free[e]) || trk_alloc_en[e];
-      if (trk_alloc_en[e]) begin
+      if (trk_pend_q[e]) begin
         trk_qpos_d[e*QPOS_W+:QPOS_W] = trk_alloc_qpos;
       end else if (trk_dec[e]) begin
         trk_qpos_d[e*QPOS_W+:QPOS_W] = trk_qpos_q[e*QPOS_W+:QPOS_W] - QPOS_ONE;
@@ -178,10 +191,19 @@ module hk_sub_track_dir #(
       trk_valid_q <= {TRK{1'b0}};
       trk_qpos_q  <= {(TRK * QPOS_W) {1'b0}};
       trk_full_q  <= 1'b0;
+      trk_pend_q  <= {TRK{1'b0}};
     end else begin
       trk_valid_q <= trk_valid_d;
       trk_qpos_q  <= trk_qpos_d;
       trk_full_q  <= trk_full_d;
+      trk_pend_q  <= trk_alloc_en;
+    end
+  end
+
+  // The pending entry's ID (datapath, read only while trk_pend_q is not zero).
+  always @(posedge clk_i) begin
+    if (alloc_i) begin
+      trk_pfid_q <= alloc_fid_i;
     end
   end
 
@@ -218,8 +240,10 @@ module hk_sub_track_dir #(
         ovl_tag = (trk_tag_q[e*TAG_W+:TAG_W] == q_tag_i[q*TAG_W+:TAG_W]);
         ovl_line = (trk_first_q[e*LINE_W+:LINE_W] <= q_last_i[q*LINE_W+:LINE_W]) &&
             (q_first_i[q*LINE_W+:LINE_W] <= trk_last_q[e*LINE_W+:LINE_W]);
-        trk_q_ovl[q*TRK+e] = trk_live[e] && (trk_wild_q[e] || q_wild_i[q] || (ovl_tag && ovl_line));
-        trk_q_fid[q*TRK+e] = trk_live[e] && (trk_fid_q[e*FID_W+:FID_W] == q_fid_i[q*FID_W+:FID_W]);
+        trk_q_ovl[q*TRK+e] = Q_OVL[q] && trk_live[e] &&
+            (trk_wild_q[e] || q_wild_i[q] || (ovl_tag && ovl_line));
+        trk_q_fid[q*TRK+e] = Q_FID[q] && trk_live[e] &&
+            (trk_fid_q[e*FID_W+:FID_W] == q_fid_i[q*FID_W+:FID_W]);
       end
     end
   end
@@ -229,6 +253,7 @@ module hk_sub_track_dir #(
   // ---------------------------------------------------------------------------------------
   assign full_o  = trk_full_q;
   assign free_o  = trk_free;
+  assign alloc_o = trk_alloc_en;
   assign q_ovl_o = trk_q_ovl;
   assign q_fid_o = trk_q_fid;
 
