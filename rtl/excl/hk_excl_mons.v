@@ -1,0 +1,387 @@
+// hk_excl_mons: the monitors of the exclusive monitor (hk_excl_mon).
+// Function: NUM_MON monitors {valid, rec, pair, start, span, age, lvl} and the replacement
+// pointer. Gives, per park entry (its pair on pk_*_i), whether a monitor can be armed for it;
+// for the exclusive write at the unit's s_aw (aw_*_i), the monitors holding its pair and
+// whether it passes (armed with its start and span, and no young armed monitor of another
+// pair that overlaps it has a greater lvl). Next state: the clears of hk_excl_clr and of an
+// exclusive read's error beat, the lvl update of an exclusive write that acts (its registered
+// decision), the arm of a forwarded exclusive read (its pair's record, else a free monitor,
+// else the unprotected one at or after the replacement pointer; arm_idx_o), ages on a
+// 32-cycle prescaler. mon_evt_o: an armed monitor lost to another manager (clear, replacement).
+// Latency: the outputs are combinational from the registers and inputs; the state changes at
+// the clock edge. Handshakes: none.
+// Parameters: as hk_excl_mon (checked there).
+`default_nettype none
+
+module hk_excl_mons #(
+    parameter integer MGR_IDX_W = 1,
+    parameter integer MGR_ID_W  = 4,
+    parameter integer ADDR_W    = 32,
+    parameter integer NUM_MGR   = 2,
+    parameter integer NUM_MON   = 2,
+    parameter integer PARK      = 4,
+    parameter integer PROT      = 512,
+    parameter integer HOLD      = 512
+) (
+    // Clock and reset
+    clk_i,
+    rst_ni,
+    // Park entries' pairs
+    pk_mgr_i,
+    pk_mid_i,
+    pk_mon_ok_o,
+    // The exclusive write at s_aw
+    aw_legal_i,
+    aw_mgr_i,
+    aw_mid_i,
+    aw_addr_i,
+    aw_span_i,
+    xw_pair_o,
+    xw_pass_o,
+    // An exclusive write acts on its registered decision
+    xw_act_i,
+    xd_pass_i,
+    xd_pair_i,
+    // Arm at the forward of a parked exclusive read
+    arm_i,
+    arm_sel_i,
+    arm_lost_i,
+    arm_mgr_i,
+    arm_mid_i,
+    arm_start_i,
+    arm_span_i,
+    arm_idx_o,
+    // Clears
+    clr_mon_i,
+    clr_mgr_i,
+    err_clr_i,
+    err_mon_i,
+    // Monitor ranges for the clear pipeline, events
+    mon_start_o,
+    mon_span_o,
+    mon_evt_o
+);
+
+  // Derived widths (as hk_excl_mon).
+  localparam integer NUM_MON_C = (NUM_MON > 1) ? NUM_MON : 1;
+  localparam integer PARK_C = (PARK > 1) ? PARK : 1;
+  localparam integer NUM_MGR_C = (NUM_MGR > 1) ? NUM_MGR : 1;
+  localparam integer MON_IDX_W = (NUM_MON_C > 1) ? $clog2(NUM_MON_C) : 1;
+  // Ages count ticks of 2^TICK_W cycles; PROT_T and HOLD_T ticks after an arm are at least PROT
+  // and HOLD cycles, and less than 64 cycles more.
+  localparam integer TICK_W = 5;
+  localparam integer PROT_T = (PROT + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
+  localparam integer HOLD_T = (HOLD + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
+  localparam integer AGE_MAX = (PROT_T > HOLD_T) ? PROT_T : HOLD_T;
+  localparam integer AGE_W = $clog2(AGE_MAX + 1);
+  localparam integer LVL_W = 3;
+  localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
+  localparam [AGE_W-1:0] AGE_TOP = AGE_MAX[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_PROT = PROT_T[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_HOLD = HOLD_T[AGE_W-1:0];
+  localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
+  localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
+  localparam [LVL_W-1:0] LVL_TOP = {LVL_W{1'b1}};
+  localparam [LVL_W-1:0] LVL_ONE = {{(LVL_W - 1) {1'b0}}, 1'b1};
+
+  // Clock and reset
+  input wire clk_i;  // fabric clock
+  input wire rst_ni;  // asynchronous reset, active low
+  // Park entries' pairs
+  input wire [PARK_C*MGR_IDX_W-1:0] pk_mgr_i;  // entry e: manager index
+  input wire [PARK_C*MGR_ID_W-1:0] pk_mid_i;  // entry e: manager ID
+  output reg [PARK_C-1:0] pk_mon_ok_o;  // a monitor can be armed for entry e
+  // The exclusive write at s_aw
+  input wire aw_legal_i;  // it is a legal exclusive
+  input wire [MGR_IDX_W-1:0] aw_mgr_i;  // its manager index
+  input wire [MGR_ID_W-1:0] aw_mid_i;  // its manager ID
+  input wire [ADDR_W-1:0] aw_addr_i;  // its AWADDR
+  input wire [MSPAN_W-1:0] aw_span_i;  // its bytes - 1
+  output wire [NUM_MON_C-1:0] xw_pair_o;  // monitors holding its pair
+  output wire xw_pass_o;  // it passes (decision input)
+  // Act
+  input wire xw_act_i;  // the decided exclusive write passes or fails now
+  input wire xd_pass_i;  // its decision: pass
+  input wire [NUM_MON_C-1:0] xd_pair_i;  // its decision: the monitor of its pair
+  // Arm
+  input wire arm_i;  // a parked exclusive read is forwarded: arm a monitor
+  input wire [PARK_C-1:0] arm_sel_i;  // its park entry (one-hot)
+  input wire arm_lost_i;  // it was overlapped by a younger write: arm as not armed
+  input wire [MGR_IDX_W-1:0] arm_mgr_i;  // its manager index
+  input wire [MGR_ID_W-1:0] arm_mid_i;  // its manager ID
+  input wire [ADDR_W-1:0] arm_start_i;  // its ARADDR
+  input wire [MSPAN_W-1:0] arm_span_i;  // its bytes - 1
+  output reg [MON_IDX_W-1:0] arm_idx_o;  // the monitor it arms
+  // Clears
+  input wire [NUM_MON_C-1:0] clr_mon_i;  // monitors overlapped by a forwarded write (c2)
+  input wire [MGR_IDX_W-1:0] clr_mgr_i;  // that write's manager index
+  input wire err_clr_i;  // an exclusive read's error beat clears its monitor
+  input wire [MON_IDX_W-1:0] err_mon_i;  // that monitor
+  // Ranges, events
+  output wire [NUM_MON_C*ADDR_W-1:0] mon_start_o;  // monitor i: first byte
+  output wire [NUM_MON_C*MSPAN_W-1:0] mon_span_o;  // monitor i: bytes - 1
+  output reg [NUM_MGR_C-1:0] mon_evt_o;  // manager k's armed monitor lost to another manager
+
+  genvar g;
+
+  reg [NUM_MON_C-1:0] xm_mon_valid_q;
+  reg [NUM_MON_C-1:0] xm_mon_valid_d;
+  reg [NUM_MON_C-1:0] xm_mon_rec_q;
+  reg [NUM_MON_C-1:0] xm_mon_rec_d;
+  reg [NUM_MON_C*MGR_IDX_W-1:0] xm_mon_mgr_q;
+  reg [NUM_MON_C*MGR_ID_W-1:0] xm_mon_mid_q;
+  reg [NUM_MON_C*ADDR_W-1:0] xm_mon_start_q;
+  reg [NUM_MON_C*MSPAN_W-1:0] xm_mon_span_q;
+  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_q;
+  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_d;
+  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_q;
+  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_d;
+  reg [NUM_MON_C-1:0] xm_mon_rr_q;  // replacement pointer: monitors at or above it
+  reg [NUM_MON_C-1:0] xm_mon_rr_d;
+
+
+  // ---------------------------------------------------------------------------------------
+  // Monitor availability: pair records per park entry, free monitors, replaceable monitors.
+  // ---------------------------------------------------------------------------------------
+  reg [PARK_C*NUM_MON_C-1:0] xm_pk_rec_hit;  // entry e's pair recorded in monitor m
+  reg [NUM_MON_C-1:0] xm_mon_unprot;  // armed at least PROT cycles ago
+  reg [NUM_MON_C-1:0] xm_free0_1h;  // lowest monitor not armed and without a record
+  reg [NUM_MON_C-1:0] xm_free_1h;  // lowest monitor not armed
+
+  always @(*) begin : p_rec_hit
+    integer e;
+    integer m;
+    reg [MGR_IDX_W-1:0] pmgr;
+    reg [MGR_ID_W-1:0] pmid;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      pmgr = pk_mgr_i[e*MGR_IDX_W+:MGR_IDX_W];
+      pmid = pk_mid_i[e*MGR_ID_W+:MGR_ID_W];
+      for (m = 0; m < NUM_MON_C; m = m + 1) begin
+        xm_pk_rec_hit[e*NUM_MON_C+m] = xm_mon_rec_q[m] &&
+            (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == pmgr) &&
+            (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == pmid);
+      end
+    end
+  end
+
+  always @(*) begin : p_free
+    integer m;
+    integer j;
+    reg lower0;
+    reg lower;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      lower0 = 1'b0;
+      lower  = 1'b0;
+      for (j = 0; j < m; j = j + 1) begin
+        lower0 = lower0 || (!xm_mon_valid_q[j] && !xm_mon_rec_q[j]);
+        lower  = lower || !xm_mon_valid_q[j];
+      end
+      xm_free0_1h[m] = !xm_mon_valid_q[m] && !xm_mon_rec_q[m] && !lower0;
+      xm_free_1h[m] = !xm_mon_valid_q[m] && !lower;
+      xm_mon_unprot[m] = xm_mon_valid_q[m] && (xm_mon_age_q[m*AGE_W+:AGE_W] >= AGE_PROT);
+    end
+  end
+
+  always @(*) begin : p_mon_ok
+    integer e;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      pk_mon_ok_o[e] = (|xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C]) || !(&xm_mon_valid_q) ||
+          (|xm_mon_unprot);
+    end
+  end
+
+  wire [NUM_MON_C-1:0] xm_victim_1h;
+  wire [NUM_MON_C-1:0] xm_victim_above;
+
+  hk_rr_pick #(
+      .N(NUM_MON_C)
+  ) u_victim_pick (
+      .req_i  (xm_mon_unprot),
+      .mask_i (xm_mon_rr_q),
+      .gnt_o  (xm_victim_1h),
+      .above_o(xm_victim_above)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Exclusive write decision (from the s_aw inputs and the monitor registers).
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_MON_C-1:0] xm_xw_pair;  // monitor holding the write's pair
+  reg [NUM_MON_C-1:0] xm_xw_match;  // ... armed with its start and span
+  reg [NUM_MON_C-1:0] xm_xw_ahead;  // another pair's young armed monitor with a higher lvl
+  reg [LVL_W-1:0] xm_xw_lvl;  // lvl of the write's pair
+
+  always @(*) begin : p_xw_pair
+    integer m;
+    xm_xw_lvl = {LVL_W{1'b0}};
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      xm_xw_pair[m] = xm_mon_rec_q[m] && (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == aw_mgr_i) &&
+          (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == aw_mid_i);
+      xm_xw_match[m] = xm_xw_pair[m] && xm_mon_valid_q[m] &&
+          (xm_mon_start_q[m*ADDR_W+:ADDR_W] == aw_addr_i) &&
+          (xm_mon_span_q[m*MSPAN_W+:MSPAN_W] == aw_span_i);
+      if (xm_xw_pair[m]) begin
+        xm_xw_lvl = xm_xw_lvl | xm_mon_lvl_q[m*LVL_W+:LVL_W];
+      end
+    end
+  end
+
+  // Both ranges are aligned blocks of at most 128 bytes (the write is legal when this counts):
+  // they overlap when they agree above the larger block's offset bits.
+  always @(*) begin : p_xw_ahead
+    integer m;
+    reg [ADDR_W-1:0] keep;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      keep = ~{{(ADDR_W - MSPAN_W) {1'b0}}, (aw_span_i | xm_mon_span_q[m*MSPAN_W+:MSPAN_W])};
+      xm_xw_ahead[m] = xm_mon_valid_q[m] && !xm_xw_pair[m] &&
+          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) &&
+          (xm_mon_lvl_q[m*LVL_W+:LVL_W] > xm_xw_lvl) &&
+          (((aw_addr_i ^ xm_mon_start_q[m*ADDR_W+:ADDR_W]) & keep) == {ADDR_W{1'b0}});
+    end
+  end
+
+  assign xw_pass_o = aw_legal_i && (|xm_xw_match) && !(|xm_xw_ahead);
+  assign xw_pair_o = xm_xw_pair;
+
+  // ---------------------------------------------------------------------------------------
+  // Arming at the forward of an exclusive park entry (arm_sel_i): its pair's record, else a free
+  // monitor (one without a record first), else the replacement pick.
+  // ---------------------------------------------------------------------------------------
+  reg [NUM_MON_C-1:0] xm_arm_hit;
+  reg [NUM_MON_C-1:0] xm_arm_1h;
+  wire xm_arm_replace = !(|xm_arm_hit) && (&xm_mon_valid_q);
+
+  always @(*) begin : p_arm
+    integer e;
+    integer m;
+    xm_arm_hit = {NUM_MON_C{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      if (arm_sel_i[e]) begin
+        xm_arm_hit = xm_arm_hit | xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C];
+      end
+    end
+    if (|xm_arm_hit) begin
+      xm_arm_1h = xm_arm_hit;
+    end else if (|xm_free0_1h) begin
+      xm_arm_1h = xm_free0_1h;
+    end else if (!(&xm_mon_valid_q)) begin
+      xm_arm_1h = xm_free_1h;
+    end else begin
+      xm_arm_1h = xm_victim_1h;
+    end
+    arm_idx_o = {MON_IDX_W{1'b0}};
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      if (xm_arm_1h[m]) begin
+        arm_idx_o = arm_idx_o | m[MON_IDX_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Monitor next state: clears (c2 write, error beat), arm, age, lvl, replacement pointer.
+  // ---------------------------------------------------------------------------------------
+  // Age tick: a free-running prescaler.
+  reg [TICK_W-1:0] xm_tick_cnt_q;
+  wire xm_tick = (xm_tick_cnt_q == {TICK_W{1'b1}});
+
+  always @(*) begin : p_mon_next
+    integer m;
+    reg [AGE_W-1:0] age;
+    reg [LVL_W-1:0] lvl;
+    xm_mon_valid_d = xm_mon_valid_q & ~clr_mon_i;
+    xm_mon_rec_d   = xm_mon_rec_q;
+    xm_mon_age_d   = xm_mon_age_q;
+    xm_mon_lvl_d   = xm_mon_lvl_q;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      if (err_clr_i && (err_mon_i == m[MON_IDX_W-1:0])) begin
+        xm_mon_valid_d[m] = 1'b0;
+      end
+      age = xm_mon_age_q[m*AGE_W+:AGE_W];
+      if (xm_tick && (age != AGE_TOP)) begin
+        xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
+      end
+      lvl = xm_mon_lvl_q[m*LVL_W+:LVL_W];
+      if (xw_act_i && xd_pair_i[m]) begin
+        if (xd_pass_i) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
+        end else if (lvl != LVL_TOP) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = lvl + LVL_ONE;
+        end
+      end
+      // The arm overrides the clears of this cycle: a clear of an older write must not touch
+      // the new monitor, and a younger one is in arm_lost_i through the park compare.
+      if (arm_i && xm_arm_1h[m]) begin
+        xm_mon_valid_d[m] = !arm_lost_i;
+        xm_mon_rec_d[m] = 1'b1;
+        xm_mon_age_d[m*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+        if (!xm_arm_hit[m]) begin
+          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    xm_mon_rr_d = xm_mon_rr_q;
+    if (arm_i && xm_arm_replace) begin
+      xm_mon_rr_d = xm_victim_above;
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_MON_C; g = g + 1) begin : g_mon
+      always @(posedge clk_i) begin
+        if (arm_i && xm_arm_1h[g]) begin
+          xm_mon_mgr_q[g*MGR_IDX_W+:MGR_IDX_W] <= arm_mgr_i;
+          xm_mon_mid_q[g*MGR_ID_W+:MGR_ID_W]   <= arm_mid_i;
+          xm_mon_start_q[g*ADDR_W+:ADDR_W]     <= arm_start_i;
+          xm_mon_span_q[g*MSPAN_W+:MSPAN_W]    <= arm_span_i;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Events: an armed monitor of manager k cleared by a write of another manager, or replaced
+  // by an exclusive read of another manager (combinational; the unit registers them).
+  // ---------------------------------------------------------------------------------------
+  always @(*) begin : p_evt
+    integer k;
+    integer m;
+    reg [MGR_IDX_W-1:0] own;
+    mon_evt_o = {NUM_MGR_C{1'b0}};
+    for (k = 0; k < NUM_MGR_C; k = k + 1) begin
+      for (m = 0; m < NUM_MON_C; m = m + 1) begin
+        own = xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W];
+        if ((own == k[MGR_IDX_W-1:0]) && xm_mon_valid_q[m] &&
+            ((clr_mon_i[m] && (clr_mgr_i != own)) ||
+             (arm_i && xm_arm_replace && xm_arm_1h[m] && (arm_mgr_i != own)))) begin
+          mon_evt_o[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mon_start_o = xm_mon_start_q;
+  assign mon_span_o  = xm_mon_span_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xm_mon_valid_q <= {NUM_MON_C{1'b0}};
+      xm_mon_rec_q   <= {NUM_MON_C{1'b0}};
+      xm_mon_age_q   <= {(NUM_MON_C * AGE_W) {1'b0}};
+      xm_mon_lvl_q   <= {(NUM_MON_C * LVL_W) {1'b0}};
+      xm_mon_rr_q    <= {NUM_MON_C{1'b1}};
+      xm_tick_cnt_q  <= {TICK_W{1'b0}};
+    end else begin
+      xm_mon_valid_q <= xm_mon_valid_d;
+      xm_mon_rec_q   <= xm_mon_rec_d;
+      xm_mon_age_q   <= xm_mon_age_d;
+      xm_mon_lvl_q   <= xm_mon_lvl_d;
+      xm_mon_rr_q    <= xm_mon_rr_d;
+      xm_tick_cnt_q  <= xm_tick_cnt_q + TICK_ONE;
+    end
+  end
+
+endmodule
+
+`default_nettype wire
