@@ -71,6 +71,7 @@ filesets:
       - rtl/cdc/hk_axi_cdc_rst.v
       - rtl/cdc/hk_axi_cdc.v
       - rtl/cdc/hk_apb_cdc.v
+      - rtl/excl/hk_excl_mons.v
       - rtl/excl/hk_excl_mon.v
       - rtl/atomic/hk_atomic_rng.v
       - rtl/atomic/hk_atomic_park.v
@@ -79,6 +80,9 @@ filesets:
       - rtl/atomic/hk_atomic_dec.v
       - rtl/atomic/hk_atomic_ovl.v
       - rtl/atomic/hk_atomic_rsp.v
+      - rtl/atomic/hk_atomic_arp.v
+      - rtl/atomic/hk_atomic_rb.v
+      - rtl/atomic/hk_atomic_wp.v
       - rtl/atomic/hk_atomic_eng.v
       - rtl/fw/hk_fw_check.v
       - rtl/fw/hk_fw_rec.v
