@@ -117,10 +117,6 @@ module hk_atomic_eng #(
   localparam integer B_SLC_W = HK_B_W + FID_W;
   localparam integer R_SLC_W = HK_R_W + FID_W;
 
-  // Sources of m_ar.
-  localparam [1:0] ARS_PT = 2'd0;  // the AR at s_ar
-  localparam [1:0] ARS_PARK = 2'd1;  // a parked AR
-  localparam [1:0] ARS_ENG = 2'd2;  // a slot's read
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -302,11 +298,11 @@ module hk_atomic_eng #(
   wire [      NUM_SLOTS*2-1:0] sl_bgen_resp;
   reg  [        NUM_SLOTS-1:0] sl_alloc;
   reg  [        NUM_SLOTS-1:0] sl_take;
-  reg  [        NUM_SLOTS-1:0] sl_wcap;
-  reg  [        NUM_SLOTS-1:0] sl_rcap;
+  wire [        NUM_SLOTS-1:0] sl_wcap;
+  wire [        NUM_SLOTS-1:0] sl_rcap;
   reg  [        NUM_SLOTS-1:0] sl_alu_wb;
-  reg  [        NUM_SLOTS-1:0] sl_wout_last;
-  reg  [        NUM_SLOTS-1:0] sl_b_fwd;
+  wire [        NUM_SLOTS-1:0] sl_wout_last;
+  wire [        NUM_SLOTS-1:0] sl_b_fwd;
   wire [        NUM_SLOTS-1:0] sl_ar_ack;
   wire [        NUM_SLOTS-1:0] sl_aw_ack;
   wire [        NUM_SLOTS-1:0] sl_alu_issue;
@@ -394,55 +390,27 @@ module hk_atomic_eng #(
     end
   end
   // ---------------------------------------------------------------------------------------
-  // W-order FIFOs: input side {slot, atomic} per s_aw handshake, output side {slot, engine}
-  // per m_aw handshake.
+  // W-order FIFO pushes (AW section) and the W path's fields for the data path.
   // ---------------------------------------------------------------------------------------
-  wire                          ae_wqi_in_valid;
-  wire [              WQ_W-1:0] ae_wqi_in_data;
-  wire                          ae_wqi_in_ready;
-  wire                          ae_wqi_valid;
-  wire [              WQ_W-1:0] ae_wqi_data;
-  wire                          ae_wqi_pop;
-  wire                          ae_wqo_in_valid;
-  wire [              WQ_W-1:0] ae_wqo_in_data;
-  wire                          ae_wqo_in_ready;
-  wire                          ae_wqo_valid;
-  wire [              WQ_W-1:0] ae_wqo_data;
-  wire                          ae_wqo_pop;
-  (* unused *)
-  wire [$clog2(WQ_DEPTH+1)-1:0] ae_wqi_count_unused;
-  (* unused *)
-  wire [$clog2(WQ_DEPTH+1)-1:0] ae_wqo_count_unused;
-
-  hk_fifo_sync #(
-      .W    (WQ_W),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ae_wqi_in_valid),
-      .in_ready_o (ae_wqi_in_ready),
-      .in_data_i  (ae_wqi_in_data),
-      .out_valid_o(ae_wqi_valid),
-      .out_ready_i(ae_wqi_pop),
-      .out_data_o (ae_wqi_data),
-      .count_o    (ae_wqi_count_unused)
-  );
-
-  hk_fifo_sync #(
-      .W    (WQ_W),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ae_wqo_in_valid),
-      .in_ready_o (ae_wqo_in_ready),
-      .in_data_i  (ae_wqo_in_data),
-      .out_valid_o(ae_wqo_valid),
-      .out_ready_i(ae_wqo_pop),
-      .out_data_o (ae_wqo_data),
-      .count_o    (ae_wqo_count_unused)
-  );
+  wire                    ae_wqi_in_valid;
+  wire    [     WQ_W-1:0] ae_wqi_in_data;
+  wire                    ae_wqi_in_ready;
+  wire                    ae_wqo_in_valid;
+  wire    [     WQ_W-1:0] ae_wqo_in_data;
+  wire                    ae_wqo_in_ready;
+  wire    [     LO_W-1:0] ae_w_addr_lo;
+  wire    [          2:0] ae_w_osz;
+  wire    [          1:0] ae_wcap_idx;
+  wire    [        127:0] ae_o_res;
+  wire    [     LO_W-1:0] ae_o_addr_lo;
+  wire    [          2:0] ae_o_isz;
+  wire                    ae_o_nb2;
+  wire                    ae_wout_idx;
+  wire    [   DATA_W-1:0] ae_eng_w_data;
+  wire    [       BB-1:0] ae_eng_w_strb;
+  wire    [        255:0] ae_wcap_data;
+  wire    [      NCH-1:0] ae_wcap_chunk;
+  wire                    ae_s_w_last = s_w_payload_i[HK_W_LAST_LSB];
 
   // ---------------------------------------------------------------------------------------
   // AW: reserve a legal atomic into the lowest free slot (lock on from the next cycle), take it
@@ -453,8 +421,7 @@ module hk_atomic_eng #(
   reg     [NUM_SLOTS-1:0] ae_free_low;  // lowest free slot
   reg                     ae_aw_pend_d;  // a pass-through AW was presented and not taken
   reg                     ae_aw_pend_q;
-  reg                     ae_ar_old_d;  // an AR presented at the reservation is not yet taken
-  reg                     ae_ar_old_q;
+  wire                    ae_ar_old;  // an AR presented at the reservation is not yet taken
   wire    [NUM_SLOTS-1:0] ae_aw_gnt;
   wire    [   SLOT_W-1:0] ae_aw_gnt_idx;
   wire                    ae_aw_gnt_valid;
@@ -475,7 +442,7 @@ module hk_atomic_eng #(
   wire ae_alloc = s_aw_valid_i && ae_aw_atomic && !ae_aw_hit && !ae_rsv_any && !ae_aw_pend_q &&
        (sl_free != {NUM_SLOTS{1'b0}}) && ae_wqi_in_ready;
   wire ae_take_ill = ae_alloc && !ae_t_legal;
-  wire ae_take_leg = s_aw_valid_i && ae_rsv_any && !ae_ar_old_q;
+  wire ae_take_leg = s_aw_valid_i && ae_rsv_any && !ae_ar_old;
   wire [NUM_SLOTS-1:0] ae_take_slot = ae_take_ill ? ae_free_low : sl_rsv;
 
   always @(*) begin
@@ -537,402 +504,140 @@ module hk_atomic_eng #(
   // AR: a slot's read first, then a parked AR that may leave, then the AR at s_ar unless it
   // must be parked (it overlaps a lock or has a parked AR's ID); a presented AR keeps m_ar.
   // ---------------------------------------------------------------------------------------
-  wire [   ADDR_W-1:0] ae_ar_addr = s_ar_payload_i[HK_AX_ADDR_LSB+:ADDR_W];
-  wire [         11:0] ae_ar_start;
-  wire [         11:0] ae_ar_end;
-  wire                 ae_ar_wild;
-  wire [NUM_SLOTS-1:0] ae_ar_hitv;
-  wire                 ae_pk_id_hit;
-  wire                 ae_pk_in_ready;
-  wire                 ae_pk_out_valid;
-  wire [    FID_W-1:0] ae_pk_out_id;
-  wire [  HK_AX_W-1:0] ae_pk_out_ax;
-  wire [NUM_SLOTS-1:0] ae_ar_gnt;
-  (* unused *)
-  wire [   SLOT_W-1:0] ae_ar_gnt_idx_unused;
-  wire                 ae_ar_gnt_valid;
-  reg                  ae_ar_pend_d;  // the AR presented on m_ar was not taken
-  reg                  ae_ar_pend_q;
-  reg  [          1:0] ae_ar_src_d;
-  reg  [          1:0] ae_ar_src_q;
-  reg  [          1:0] ae_ar_src;
-
-  hk_atomic_rng u_ar_rng (
-      .addr_lo_i(ae_ar_addr[11:0]),
-      .len_i    (s_ar_payload_i[HK_AX_LEN_LSB+:HK_LEN_W]),
-      .size_i   (s_ar_payload_i[HK_AX_SIZE_LSB+:HK_SIZE_W]),
-      .burst_i  (s_ar_payload_i[HK_AX_BURST_LSB+:HK_BURST_W]),
-      .start_o  (ae_ar_start),
-      .end_o    (ae_ar_end),
-      .wild_o   (ae_ar_wild)
+  hk_atomic_arp #(
+      .FID_W    (FID_W),
+      .ADDR_W   (ADDR_W),
+      .DATA_W   (DATA_W),
+      .USER_W   (USER_W),
+      .MGR_ID_W (MGR_ID_W),
+      .NUM_SLOTS(NUM_SLOTS),
+      .PARK     (PARK)
+  ) u_arp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s_ar_valid_i  (s_ar_valid_i),
+      .s_ar_ready_o  (s_ar_ready_o),
+      .s_ar_id_i     (s_ar_id_i),
+      .s_ar_payload_i(s_ar_payload_i),
+      .m_ar_valid_o  (m_ar_valid_o),
+      .m_ar_ready_i  (m_ar_ready_i),
+      .m_ar_id_o     (m_ar_id_o),
+      .m_ar_payload_o(m_ar_payload_o),
+      .lock_on_i     (sl_lock_on),
+      .lock_page_i   (sl_lock_page),
+      .lock_lo_i     (sl_lock_lo),
+      .lock_hi_i     (sl_lock_hi),
+      .slot_fid_i    (sl_fid),
+      .slot_ax_i     (sl_eng_ax),
+      .slot_req_i    (sl_ar_req),
+      .slot_ack_o    (sl_ar_ack),
+      .rsv_i         (ae_alloc && ae_t_legal),
+      .old_o         (ae_ar_old)
   );
-
-  hk_atomic_ovl #(
-      .ADDR_W(ADDR_W),
-      .N     (NUM_SLOTS)
-  ) u_ar_ovl (
-      .page_i     (ae_ar_addr[ADDR_W-1:12]),
-      .start_i    (ae_ar_start),
-      .end_i      (ae_ar_end),
-      .wild_i     (ae_ar_wild),
-      .lock_on_i  (sl_lock_on),
-      .lock_page_i(sl_lock_page),
-      .lock_lo_i  (sl_lock_lo),
-      .lock_hi_i  (sl_lock_hi),
-      .hit_o      (ae_ar_hitv)
-  );
-
-  wire ae_ar_park_need = (ae_ar_hitv != {NUM_SLOTS{1'b0}}) || ae_pk_id_hit;
-  wire ae_ar_pt_pend = ae_ar_pend_q && (ae_ar_src_q == ARS_PT);
-  wire ae_pk_go = s_ar_valid_i && ae_ar_park_need && !ae_ar_pt_pend;
-  wire ae_pk_hs = ae_pk_go && ae_pk_in_ready;
-
-  always @(*) begin
-    if (ae_ar_pend_q) begin
-      ae_ar_src = ae_ar_src_q;
-    end else if (ae_ar_gnt_valid) begin
-      ae_ar_src = ARS_ENG;
-    end else if (ae_pk_out_valid) begin
-      ae_ar_src = ARS_PARK;
-    end else begin
-      ae_ar_src = ARS_PT;
-    end
-  end
-
-  reg [FID_W-1:0] ae_eng_ar_id;
-  reg [HK_AX_W-1:0] ae_eng_ar_ax;
-
-  integer gr;
-  always @(*) begin
-    ae_eng_ar_id = {FID_W{1'b0}};
-    ae_eng_ar_ax = {HK_AX_W{1'b0}};
-    for (gr = 0; gr < NUM_SLOTS; gr = gr + 1) begin
-      if (ae_ar_gnt[gr]) begin
-        ae_eng_ar_id = ae_eng_ar_id | sl_fid[gr*FID_W+:FID_W];
-        ae_eng_ar_ax = ae_eng_ar_ax | sl_eng_ax[gr*HK_AX_W+:HK_AX_W];
-      end
-    end
-  end
-
-  wire ae_pt_ar_valid = (ae_ar_src == ARS_PT) && s_ar_valid_i && (ae_ar_pend_q || !ae_ar_park_need);
-  wire ae_eng_ar_valid = (ae_ar_src == ARS_ENG) && ae_ar_gnt_valid;
-  wire ae_pk_ar_valid = (ae_ar_src == ARS_PARK) && ae_pk_out_valid;
-  wire ae_m_ar_hs = m_ar_valid_o && m_ar_ready_i;
-  wire ae_eng_ar_hs = ae_eng_ar_valid && m_ar_ready_i;
-
-  hk_rr_arb #(
-      .N    (NUM_SLOTS),
-      .IDX_W(SLOT_W)
-  ) u_ar_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (sl_ar_req),
-      .gnt_o      (ae_ar_gnt),
-      .gnt_idx_o  (ae_ar_gnt_idx_unused),
-      .gnt_valid_o(ae_ar_gnt_valid),
-      .ack_i      (ae_eng_ar_hs)
-  );
-
-  hk_atomic_park #(
-      .FID_W (FID_W),
-      .ADDR_W(ADDR_W),
-      .AX_W  (HK_AX_W),
-      .N_LOCK(NUM_SLOTS),
-      .PARK  (PARK)
-  ) u_park (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_id_i    (s_ar_id_i),
-      .id_hit_o   (ae_pk_id_hit),
-      .in_valid_i (ae_pk_go),
-      .in_ready_o (ae_pk_in_ready),
-      .in_ax_i    (s_ar_payload_i),
-      .in_start_i (ae_ar_start),
-      .in_end_i   (ae_ar_end),
-      .in_wild_i  (ae_ar_wild),
-      .lock_on_i  (sl_lock_on),
-      .lock_page_i(sl_lock_page),
-      .lock_lo_i  (sl_lock_lo),
-      .lock_hi_i  (sl_lock_hi),
-      .out_valid_o(ae_pk_out_valid),
-      .out_pres_i (ae_ar_src == ARS_PARK),
-      .out_ready_i(m_ar_ready_i),
-      .out_id_o   (ae_pk_out_id),
-      .out_ax_o   (ae_pk_out_ax)
-  );
-
-  assign sl_ar_ack = ae_eng_ar_hs ? ae_ar_gnt : {NUM_SLOTS{1'b0}};
-  assign m_ar_valid_o = ae_pt_ar_valid || ae_eng_ar_valid || ae_pk_ar_valid;
-  assign m_ar_id_o = (ae_ar_src == ARS_ENG) ? ae_eng_ar_id :
-                     (ae_ar_src == ARS_PARK) ? ae_pk_out_id : s_ar_id_i;
-  assign m_ar_payload_o = (ae_ar_src == ARS_ENG) ? ae_eng_ar_ax :
-                          (ae_ar_src == ARS_PARK) ? ae_pk_out_ax : s_ar_payload_i;
-  assign s_ar_ready_o = (ae_pt_ar_valid && m_ar_ready_i) || ae_pk_hs;
-
-  always @(*) begin
-    ae_ar_pend_d = m_ar_valid_o && !m_ar_ready_i;
-    ae_ar_src_d  = ae_ar_src;
-  end
-
-  // An AR presented and not taken in the reservation cycle is older than the lock and is not
-  // withdrawn: the take waits until it has been taken (and so allocated in the tracker). A
-  // slot's own read overlaps no other lock and is not waited for.
-  always @(*) begin
-    ae_ar_old_d = ae_ar_old_q;
-    if (ae_alloc && ae_t_legal) begin
-      ae_ar_old_d = m_ar_valid_o && !m_ar_ready_i && (ae_ar_src != ARS_ENG);
-    end else if (ae_m_ar_hs) begin
-      ae_ar_old_d = 1'b0;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // W: atomic bursts into their slot; pass-through bursts when both W-order heads say so; a
   // slot's beats when the output head names it.
   // ---------------------------------------------------------------------------------------
-  wire                 ae_wqi_atomic = ae_wqi_data[0];
-  wire    [SLOT_W-1:0] ae_wqi_slot = ae_wqi_data[1+:SLOT_W];
-  wire                 ae_wqo_eng = ae_wqo_data[0];
-  wire    [SLOT_W-1:0] ae_wqo_slot = ae_wqo_data[1+:SLOT_W];
-  wire                 ae_w_cap = ae_wqi_valid && ae_wqi_atomic;
-  wire                 ae_pt_w_go = ae_wqi_valid && !ae_wqi_atomic && ae_wqo_valid && !ae_wqo_eng;
-  wire                 ae_eng_w_go = ae_wqo_valid && ae_wqo_eng;
-  wire                 ae_s_w_last = s_w_payload_i[HK_W_LAST_LSB];
-  wire                 ae_w_cap_hs = s_w_valid_i && ae_w_cap;
-  reg     [       1:0] ae_wcap_idx_d;  // beat index of the atomic W burst being taken
-  reg     [       1:0] ae_wcap_idx_q;
-  reg                  ae_wout_idx_d;  // beat index of the slot's W burst leaving
-  reg                  ae_wout_idx_q;
-  wire    [DATA_W-1:0] ae_eng_w_data;
-  wire    [    BB-1:0] ae_eng_w_strb;
-  wire    [     255:0] ae_wcap_data;
-  wire    [   NCH-1:0] ae_wcap_chunk;
-  reg     [  LO_W-1:0] ae_w_addr_lo;
-  reg     [       2:0] ae_w_osz;
-  reg     [     127:0] ae_o_res;
-  reg     [  LO_W-1:0] ae_o_addr_lo;
-  reg     [       2:0] ae_o_isz;
-  reg                  ae_o_nb2;
-
-  integer              wf;
-  always @(*) begin
-    ae_w_addr_lo = {LO_W{1'b0}};
-    ae_w_osz     = 3'd0;
-    ae_o_res     = 128'd0;
-    ae_o_addr_lo = {LO_W{1'b0}};
-    ae_o_isz     = 3'd0;
-    ae_o_nb2     = 1'b0;
-    for (wf = 0; wf < NUM_SLOTS; wf = wf + 1) begin
-      if (ae_wqi_slot == wf[SLOT_W-1:0]) begin
-        ae_w_addr_lo = sl_addr_lo[wf*12+:LO_W];
-        ae_w_osz     = sl_osz[wf*3+:3];
-      end
-      if (ae_wqo_slot == wf[SLOT_W-1:0]) begin
-        ae_o_res     = sl_vbuf[wf*128+:128];
-        ae_o_addr_lo = sl_addr_lo[wf*12+:LO_W];
-        ae_o_isz     = sl_isz[wf*3+:3];
-        ae_o_nb2     = sl_nb2[wf];
-      end
-    end
-  end
-
-  wire ae_eng_w_last = !ae_o_nb2 || ae_wout_idx_q;
-  wire [HK_W_W-1:0] ae_eng_w = {ae_eng_w_last, ae_eng_w_strb, ae_eng_w_data};
-
-  assign s_w_ready_o = ae_w_cap || (ae_pt_w_go && m_w_ready_i);
-  assign m_w_valid_o = ae_eng_w_go || (ae_pt_w_go && s_w_valid_i);
-  assign m_w_payload_o = ae_eng_w_go ? ae_eng_w : s_w_payload_i;
-  assign ae_wqi_pop = s_w_valid_i && s_w_ready_o && ae_s_w_last;
-  assign ae_wqo_pop = m_w_valid_o && m_w_ready_i && m_w_payload_o[HK_W_LAST_LSB];
-
-  integer wc;
-  always @(*) begin
-    for (wc = 0; wc < NUM_SLOTS; wc = wc + 1) begin
-      sl_wcap[wc] = ae_w_cap_hs && (ae_wqi_slot == wc[SLOT_W-1:0]);
-      sl_wout_last[wc] = ae_eng_w_go && m_w_ready_i && ae_eng_w_last &&
-          (ae_wqo_slot == wc[SLOT_W-1:0]);
-    end
-  end
-
-  always @(*) begin
-    ae_wcap_idx_d = ae_wcap_idx_q;
-    if (ae_w_cap_hs) begin
-      ae_wcap_idx_d = ae_s_w_last ? 2'd0 : ae_wcap_idx_q + 2'd1;
-    end
-  end
-
-  always @(*) begin
-    ae_wout_idx_d = ae_wout_idx_q;
-    if (ae_eng_w_go && m_w_ready_i) begin
-      ae_wout_idx_d = !ae_eng_w_last;
-    end
-  end
+  hk_atomic_wp #(
+      .ADDR_W   (ADDR_W),
+      .DATA_W   (DATA_W),
+      .USER_W   (USER_W),
+      .MGR_ID_W (MGR_ID_W),
+      .NUM_SLOTS(NUM_SLOTS),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_wp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wqi_push_i      (ae_wqi_in_valid),
+      .wqi_data_i      (ae_wqi_in_data),
+      .wqi_ready_o     (ae_wqi_in_ready),
+      .wqo_push_i      (ae_wqo_in_valid),
+      .wqo_data_i      (ae_wqo_in_data),
+      .wqo_ready_o     (ae_wqo_in_ready),
+      .s_w_valid_i     (s_w_valid_i),
+      .s_w_ready_o     (s_w_ready_o),
+      .s_w_payload_i   (s_w_payload_i),
+      .m_w_valid_o     (m_w_valid_o),
+      .m_w_ready_i     (m_w_ready_i),
+      .m_w_payload_o   (m_w_payload_o),
+      .slot_addr_lo_i  (sl_addr_lo),
+      .slot_osz_i      (sl_osz),
+      .slot_isz_i      (sl_isz),
+      .slot_nb2_i      (sl_nb2),
+      .slot_vbuf_i     (sl_vbuf),
+      .slot_wcap_o     (sl_wcap),
+      .slot_wout_last_o(sl_wout_last),
+      .w_addr_lo_o     (ae_w_addr_lo),
+      .w_osz_o         (ae_w_osz),
+      .w_idx_o         (ae_wcap_idx),
+      .o_res_o         (ae_o_res),
+      .o_addr_lo_o     (ae_o_addr_lo),
+      .o_isz_o         (ae_o_isz),
+      .o_nb2_o         (ae_o_nb2),
+      .o_idx_o         (ae_wout_idx),
+      .eng_w_data_i    (ae_eng_w_data),
+      .eng_w_strb_i    (ae_eng_w_strb)
+  );
 
   // ---------------------------------------------------------------------------------------
-  // R: a beat from below with a reading slot's ID is that slot's; it is forwarded (Load,
-  // Swap, Compare; EXOKAY as OKAY) or consumed (Store). An illegal atomic's beats come from
-  // its slot, one slot's burst at a time.
+  // R and B: the slots' reads' beats and writes' B from below, the slots' own responses, the
+  // merges with the pass-through responses.
   // ---------------------------------------------------------------------------------------
-  reg     [NUM_SLOTS-1:0] ae_r_match;
-  reg     [     LO_W-1:0] ae_r_addr_lo;
-  reg     [          2:0] ae_r_isz;
-  reg                     ae_r_idx;
-
-  integer                 rm;
-  always @(*) begin
-    ae_r_addr_lo = {LO_W{1'b0}};
-    ae_r_isz     = 3'd0;
-    ae_r_idx     = 1'b0;
-    for (rm = 0; rm < NUM_SLOTS; rm = rm + 1) begin
-      ae_r_match[rm] = sl_rd_wait[rm] && (m_r_id_i == sl_fid[rm*FID_W+:FID_W]);
-      if (ae_r_match[rm]) begin
-        ae_r_addr_lo = ae_r_addr_lo | sl_addr_lo[rm*12+:LO_W];
-        ae_r_isz     = ae_r_isz | sl_isz[rm*3+:3];
-        ae_r_idx     = ae_r_idx | sl_rbeat[rm];
-      end
-    end
-  end
-
-  wire ae_r_eng = (ae_r_match != {NUM_SLOTS{1'b0}});
-  wire ae_r_fwd = ((ae_r_match & sl_ret) != {NUM_SLOTS{1'b0}});
-  wire ae_r_consume = ae_r_eng && !ae_r_fwd;
+  wire [     LO_W-1:0] ae_r_addr_lo;
+  wire [          2:0] ae_r_isz;
+  wire                 ae_r_idx;
+  wire [        127:0] ae_rcap_data;
+  wire [      VCH-1:0] ae_rcap_chunk;
   wire [HK_RESP_W-1:0] ae_r_resp = m_r_payload_i[HK_R_RESP_LSB+:HK_RESP_W];
-  reg [HK_R_W-1:0] ae_r_pt;
-  wire [127:0] ae_rcap_data;
-  wire [VCH-1:0] ae_rcap_chunk;
-  wire [NUM_SLOTS-1:0] ae_rg_gnt;
-  (* unused *)
-  wire [SLOT_W-1:0] ae_rg_gnt_idx_unused;
-  wire ae_rg_gnt_valid;
-  wire ae_r_eng_ready;
-  wire ae_r_pt_ready;
-  reg [FID_W-1:0] ae_rg_id;
-  reg ae_rg_last;
 
-  always @(*) begin
-    ae_r_pt = m_r_payload_i;
-    if (ae_r_eng) begin
-      ae_r_pt[HK_R_RESP_LSB] = ae_r_resp[0] && ae_r_resp[1];
-    end
-  end
-
-  integer rg;
-  always @(*) begin
-    ae_rg_id   = {FID_W{1'b0}};
-    ae_rg_last = 1'b0;
-    for (rg = 0; rg < NUM_SLOTS; rg = rg + 1) begin
-      if (ae_rg_gnt[rg]) begin
-        ae_rg_id   = ae_rg_id | sl_fid[rg*FID_W+:FID_W];
-        ae_rg_last = ae_rg_last | sl_rgen_last[rg];
-      end
-    end
-  end
-
-  wire ae_rg_hs = ae_rg_gnt_valid && ae_r_eng_ready;
-  wire [HK_R_W-1:0] ae_rg_beat = {ae_rg_last, HK_RESP_SLVERR, {DATA_W{1'b0}}};
-
-  hk_rr_arb #(
-      .N    (NUM_SLOTS),
-      .IDX_W(SLOT_W)
-  ) u_rg_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (sl_rgen_valid),
-      .gnt_o      (ae_rg_gnt),
-      .gnt_idx_o  (ae_rg_gnt_idx_unused),
-      .gnt_valid_o(ae_rg_gnt_valid),
-      .ack_i      (ae_rg_hs && ae_rg_last)
+  hk_atomic_rb #(
+      .FID_W    (FID_W),
+      .ADDR_W   (ADDR_W),
+      .DATA_W   (DATA_W),
+      .USER_W   (USER_W),
+      .MGR_ID_W (MGR_ID_W),
+      .NUM_SLOTS(NUM_SLOTS),
+      .R_REG    (R_REG),
+      .B_REG    (B_REG)
+  ) u_rb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_b_valid_o      (s_b_valid_o),
+      .s_b_ready_i      (s_b_ready_i),
+      .s_b_id_o         (s_b_id_o),
+      .s_b_resp_o       (s_b_resp_o),
+      .s_r_valid_o      (s_r_valid_o),
+      .s_r_ready_i      (s_r_ready_i),
+      .s_r_id_o         (s_r_id_o),
+      .s_r_payload_o    (s_r_payload_o),
+      .m_b_valid_i      (m_b_valid_i),
+      .m_b_ready_o      (m_b_ready_o),
+      .m_b_id_i         (m_b_id_i),
+      .m_b_resp_i       (m_b_resp_i),
+      .m_r_valid_i      (m_r_valid_i),
+      .m_r_ready_o      (m_r_ready_o),
+      .m_r_id_i         (m_r_id_i),
+      .m_r_payload_i    (m_r_payload_i),
+      .slot_fid_i       (sl_fid),
+      .slot_addr_lo_i   (sl_addr_lo),
+      .slot_isz_i       (sl_isz),
+      .slot_rd_wait_i   (sl_rd_wait),
+      .slot_rbeat_i     (sl_rbeat),
+      .slot_ret_i       (sl_ret),
+      .slot_rcap_o      (sl_rcap),
+      .slot_rgen_valid_i(sl_rgen_valid),
+      .slot_rgen_last_i (sl_rgen_last),
+      .slot_rgen_ack_o  (sl_rgen_ack),
+      .slot_b_wait_i    (sl_b_wait),
+      .slot_b_fwd_o     (sl_b_fwd),
+      .slot_bgen_valid_i(sl_bgen_valid),
+      .slot_bgen_resp_i (sl_bgen_resp),
+      .slot_bgen_ack_o  (sl_bgen_ack),
+      .r_addr_lo_o      (ae_r_addr_lo),
+      .r_isz_o          (ae_r_isz),
+      .r_idx_o          (ae_r_idx)
   );
-
-  hk_atomic_rsp #(
-      .W  (R_SLC_W),
-      .REG(R_REG)
-  ) u_r_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .eng_valid_i(ae_rg_gnt_valid),
-      .eng_ready_o(ae_r_eng_ready),
-      .eng_data_i ({ae_rg_id, ae_rg_beat}),
-      .pt_valid_i (m_r_valid_i && !ae_r_consume),
-      .pt_ready_o (ae_r_pt_ready),
-      .pt_data_i  ({m_r_id_i, ae_r_pt}),
-      .out_valid_o(s_r_valid_o),
-      .out_ready_i(s_r_ready_i),
-      .out_data_o ({s_r_id_o, s_r_payload_o})
-  );
-
-  assign m_r_ready_o = ae_r_consume || ae_r_pt_ready;
-  assign sl_rgen_ack = ae_rg_hs ? ae_rg_gnt : {NUM_SLOTS{1'b0}};
-
-  always @(*) begin
-    sl_rcap = (m_r_valid_i && m_r_ready_o) ? ae_r_match : {NUM_SLOTS{1'b0}};
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // B: the B from below with a writing slot's ID is the atomic's B (EXOKAY as OKAY); a slot
-  // without a write presents its own.
-  // ---------------------------------------------------------------------------------------
-  reg [NUM_SLOTS-1:0] ae_b_match;
-  wire [NUM_SLOTS-1:0] ae_bg_gnt;
-  (* unused *)
-  wire [SLOT_W-1:0] ae_bg_gnt_idx_unused;
-  wire ae_bg_gnt_valid;
-  wire ae_b_eng_ready;
-  reg [FID_W-1:0] ae_bg_id;
-  reg [HK_RESP_W-1:0] ae_bg_resp;
-
-  integer bm;
-  always @(*) begin
-    ae_bg_id   = {FID_W{1'b0}};
-    ae_bg_resp = HK_RESP_OKAY;
-    for (bm = 0; bm < NUM_SLOTS; bm = bm + 1) begin
-      ae_b_match[bm] = sl_b_wait[bm] && (m_b_id_i == sl_fid[bm*FID_W+:FID_W]);
-      if (ae_bg_gnt[bm]) begin
-        ae_bg_id   = ae_bg_id | sl_fid[bm*FID_W+:FID_W];
-        ae_bg_resp = ae_bg_resp | sl_bgen_resp[bm*2+:2];
-      end
-    end
-  end
-
-  wire ae_b_eng = (ae_b_match != {NUM_SLOTS{1'b0}});
-  wire [HK_RESP_W-1:0] ae_b_pt = {m_b_resp_i[1], m_b_resp_i[0] && (m_b_resp_i[1] || !ae_b_eng)};
-  wire ae_bg_hs = ae_bg_gnt_valid && ae_b_eng_ready;
-
-  hk_rr_arb #(
-      .N    (NUM_SLOTS),
-      .IDX_W(SLOT_W)
-  ) u_bg_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (sl_bgen_valid),
-      .gnt_o      (ae_bg_gnt),
-      .gnt_idx_o  (ae_bg_gnt_idx_unused),
-      .gnt_valid_o(ae_bg_gnt_valid),
-      .ack_i      (ae_bg_hs)
-  );
-
-  hk_atomic_rsp #(
-      .W  (B_SLC_W),
-      .REG(B_REG)
-  ) u_b_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .eng_valid_i(ae_bg_gnt_valid),
-      .eng_ready_o(ae_b_eng_ready),
-      .eng_data_i ({ae_bg_id, ae_bg_resp}),
-      .pt_valid_i (m_b_valid_i),
-      .pt_ready_o (m_b_ready_o),
-      .pt_data_i  ({m_b_id_i, ae_b_pt}),
-      .out_valid_o(s_b_valid_o),
-      .out_ready_i(s_b_ready_i),
-      .out_data_o ({s_b_id_o, s_b_resp_o})
-  );
-
-  assign sl_bgen_ack = ae_bg_hs ? ae_bg_gnt : {NUM_SLOTS{1'b0}};
-
-  always @(*) begin
-    sl_b_fwd = (m_b_valid_i && m_b_ready_o) ? ae_b_match : {NUM_SLOTS{1'b0}};
-  end
 
   // ---------------------------------------------------------------------------------------
   // The shared ALU: one slot enters per cycle (round-robin).
@@ -1006,7 +711,7 @@ module hk_atomic_eng #(
       .w_data_i    (s_w_payload_i[HK_W_DATA_LSB+:DATA_W]),
       .w_addr_lo_i (ae_w_addr_lo),
       .w_osz_i     (ae_w_osz),
-      .w_idx_i     (ae_wcap_idx_q),
+      .w_idx_i     (ae_wcap_idx),
       .wcap_data_o (ae_wcap_data),
       .wcap_chunk_o(ae_wcap_chunk),
       .r_data_i    (m_r_payload_i[HK_R_DATA_LSB+:DATA_W]),
@@ -1032,7 +737,7 @@ module hk_atomic_eng #(
       .o_addr_lo_i (ae_o_addr_lo),
       .o_isz_i     (ae_o_isz),
       .o_nb2_i     (ae_o_nb2),
-      .o_idx_i     (ae_wout_idx_q),
+      .o_idx_i     (ae_wout_idx),
       .o_data_o    (ae_eng_w_data),
       .o_strb_o    (ae_eng_w_strb)
   );
@@ -1131,19 +836,9 @@ module hk_atomic_eng #(
   // ---------------------------------------------------------------------------------------
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ae_aw_pend_q  <= 1'b0;
-      ae_ar_pend_q  <= 1'b0;
-      ae_ar_src_q   <= ARS_PT;
-      ae_ar_old_q   <= 1'b0;
-      ae_wcap_idx_q <= 2'd0;
-      ae_wout_idx_q <= 1'b0;
+      ae_aw_pend_q <= 1'b0;
     end else begin
-      ae_aw_pend_q  <= ae_aw_pend_d;
-      ae_ar_pend_q  <= ae_ar_pend_d;
-      ae_ar_src_q   <= ae_ar_src_d;
-      ae_ar_old_q   <= ae_ar_old_d;
-      ae_wcap_idx_q <= ae_wcap_idx_d;
-      ae_wout_idx_q <= ae_wout_idx_d;
+      ae_aw_pend_q <= ae_aw_pend_d;
     end
   end
 

@@ -121,27 +121,12 @@ module hk_excl_mon #(
   localparam integer XW_IDX_W = (XW_MAX_C > 1) ? $clog2(XW_MAX_C) : 1;
   localparam integer AHEAD_W = $clog2(TRK_RD_C + PARK_C + 1);
   localparam integer XW_CNT_W = $clog2(TRK_WR_C + 1);
-  // Ages count ticks of 2^TICK_W cycles; PROT_T and HOLD_T ticks after an arm are at least PROT
-  // and HOLD cycles, and less than 64 cycles more.
-  localparam integer TICK_W = 5;
-  localparam integer PROT_T = (PROT + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
-  localparam integer HOLD_T = (HOLD + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
-  localparam integer AGE_MAX = (PROT_T > HOLD_T) ? PROT_T : HOLD_T;
-  localparam integer AGE_W = $clog2(AGE_MAX + 1);
-  localparam integer LVL_W = 3;
   localparam integer SPAN_W = 15;  // bytes - 1 of a burst: 256 beats of up to 128 bytes
   localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
   localparam integer FID_MGR_LSB = RID_W + 1;  // manager index field of the fabric ID
   localparam integer WQ_W = 1 + XW_IDX_W;  // W-order entry: {record, drop}
   localparam integer R_SLC_W = HK_R_W + FID_W;
   localparam integer R_MODE = (R_REG != 0) ? HK_SLICE_FULL : HK_SLICE_BYPASS;
-  localparam [AGE_W-1:0] AGE_TOP = AGE_MAX[AGE_W-1:0];
-  localparam [AGE_W-1:0] AGE_PROT = PROT_T[AGE_W-1:0];
-  localparam [AGE_W-1:0] AGE_HOLD = HOLD_T[AGE_W-1:0];
-  localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
-  localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
-  localparam [LVL_W-1:0] LVL_TOP = {LVL_W{1'b1}};
-  localparam [LVL_W-1:0] LVL_ONE = {{(LVL_W - 1) {1'b0}}, 1'b1};
   localparam [AHEAD_W-1:0] AHEAD_ONE = {{(AHEAD_W - 1) {1'b0}}, 1'b1};
 
   // Clock and reset
@@ -356,20 +341,21 @@ module hk_excl_mon #(
   // ---------------------------------------------------------------------------------------
   // Monitor registers (flattened, monitor i at [i*W +: W]) and park registers (entry e).
   // ---------------------------------------------------------------------------------------
-  reg [NUM_MON_C-1:0] xm_mon_valid_q;
-  reg [NUM_MON_C-1:0] xm_mon_valid_d;
-  reg [NUM_MON_C-1:0] xm_mon_rec_q;
-  reg [NUM_MON_C-1:0] xm_mon_rec_d;
-  reg [NUM_MON_C*MGR_IDX_W-1:0] xm_mon_mgr_q;
-  reg [NUM_MON_C*MGR_ID_W-1:0] xm_mon_mid_q;
-  reg [NUM_MON_C*ADDR_W-1:0] xm_mon_start_q;
-  reg [NUM_MON_C*MSPAN_W-1:0] xm_mon_span_q;
-  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_q;
-  reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_d;
-  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_q;
-  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_d;
-  reg [NUM_MON_C-1:0] xm_mon_rr_q;  // replacement pointer: monitors at or above it
-  reg [NUM_MON_C-1:0] xm_mon_rr_d;
+  // Monitor outputs (hk_excl_mons) and the park entries' pairs.
+  wire [NUM_MON_C*ADDR_W-1:0] xm_mon_start;
+  wire [NUM_MON_C*MSPAN_W-1:0] xm_mon_span;
+  wire [PARK_C-1:0] xm_pk_mon_ok;  // a monitor can be armed for entry e
+  wire [NUM_MON_C-1:0] xm_xw_pair;  // monitors holding the s_aw write's pair
+  wire xm_xw_pass_now;  // the s_aw exclusive write would pass
+  wire [MON_IDX_W-1:0] xm_arm_idx;  // monitor armed by the forwarded entry
+  wire [NUM_MGR_C-1:0] xm_mon_evt;  // monitor events (combinational)
+  reg [PARK_C*MGR_IDX_W-1:0] xm_pk_mgr;
+  reg [PARK_C*MGR_ID_W-1:0] xm_pk_mid;
+
+
+  wire xm_arm;  // a parked exclusive read is forwarded: it arms a monitor
+  reg xm_arm_lost;  // ... and was overlapped by a younger write
+  reg [MSPAN_W-1:0] xm_arm_span;  // ... its bytes - 1
 
   reg [PARK_C-1:0] xm_pk_v_q;  // entry in use
   reg [PARK_C-1:0] xm_pk_v_d;
@@ -431,8 +417,8 @@ module hk_excl_mon #(
       .aw_size_i   (xm_aw_size),
       .aw_burst_i  (xm_aw_burst),
       .aw_mgr_i    (xm_aw_mgr),
-      .mon_start_i (xm_mon_start_q),
-      .mon_span_i  (xm_mon_span_q),
+      .mon_start_i (xm_mon_start),
+      .mon_span_i  (xm_mon_span),
       .park_start_i(xm_pk_start),
       .park_span_i (xm_pk_span_q),
       .busy_o      (xm_clr_busy),
@@ -444,108 +430,6 @@ module hk_excl_mon #(
   // A clear marks a parked, not yet forwarded exclusive read lost, except in its first cycle.
   wire [PARK_C-1:0] xm_clr_park = xm_clr_park_raw & xm_pk_v_q & xm_pk_x_q & ~xm_pk_fwd_q &
       ~xm_pk_fresh_q;
-
-  // ---------------------------------------------------------------------------------------
-  // Monitor availability: pair records per park entry, free monitors, replaceable monitors.
-  // ---------------------------------------------------------------------------------------
-  reg [PARK_C*NUM_MON_C-1:0] xm_pk_rec_hit;  // entry e's pair recorded in monitor m
-  reg [PARK_C-1:0] xm_pk_mon_ok;  // a monitor can be armed for entry e
-  reg [NUM_MON_C-1:0] xm_mon_unprot;  // armed at least PROT cycles ago
-  reg [NUM_MON_C-1:0] xm_free0_1h;  // lowest monitor not armed and without a record
-  reg [NUM_MON_C-1:0] xm_free_1h;  // lowest monitor not armed
-
-  always @(*) begin : p_rec_hit
-    integer e;
-    integer m;
-    reg [MGR_IDX_W-1:0] pmgr;
-    reg [MGR_ID_W-1:0] pmid;
-    for (e = 0; e < PARK_C; e = e + 1) begin
-      pmgr = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
-      pmid = xm_pk_ax_q[e*HK_AX_W+HK_AX_MID_LSB+:MGR_ID_W];
-      for (m = 0; m < NUM_MON_C; m = m + 1) begin
-        xm_pk_rec_hit[e*NUM_MON_C+m] = xm_mon_rec_q[m] &&
-            (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == pmgr) &&
-            (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == pmid);
-      end
-    end
-  end
-
-  always @(*) begin : p_free
-    integer m;
-    integer j;
-    reg lower0;
-    reg lower;
-    for (m = 0; m < NUM_MON_C; m = m + 1) begin
-      lower0 = 1'b0;
-      lower  = 1'b0;
-      for (j = 0; j < m; j = j + 1) begin
-        lower0 = lower0 || (!xm_mon_valid_q[j] && !xm_mon_rec_q[j]);
-        lower  = lower || !xm_mon_valid_q[j];
-      end
-      xm_free0_1h[m] = !xm_mon_valid_q[m] && !xm_mon_rec_q[m] && !lower0;
-      xm_free_1h[m] = !xm_mon_valid_q[m] && !lower;
-      xm_mon_unprot[m] = xm_mon_valid_q[m] && (xm_mon_age_q[m*AGE_W+:AGE_W] >= AGE_PROT);
-    end
-  end
-
-  always @(*) begin : p_mon_ok
-    integer e;
-    for (e = 0; e < PARK_C; e = e + 1) begin
-      xm_pk_mon_ok[e] = (|xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C]) || !(&xm_mon_valid_q) ||
-          (|xm_mon_unprot);
-    end
-  end
-
-  wire [NUM_MON_C-1:0] xm_victim_1h;
-  wire [NUM_MON_C-1:0] xm_victim_above;
-
-  hk_rr_pick #(
-      .N(NUM_MON_C)
-  ) u_victim_pick (
-      .req_i  (xm_mon_unprot),
-      .mask_i (xm_mon_rr_q),
-      .gnt_o  (xm_victim_1h),
-      .above_o(xm_victim_above)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Exclusive write decision (from the s_aw inputs and the monitor registers).
-  // ---------------------------------------------------------------------------------------
-  reg [NUM_MON_C-1:0] xm_xw_pair;  // monitor holding the write's pair
-  reg [NUM_MON_C-1:0] xm_xw_match;  // ... armed with its start and span
-  reg [NUM_MON_C-1:0] xm_xw_ahead;  // another pair's young armed monitor with a higher lvl
-  reg [LVL_W-1:0] xm_xw_lvl;  // lvl of the write's pair
-
-  always @(*) begin : p_xw_pair
-    integer m;
-    xm_xw_lvl = {LVL_W{1'b0}};
-    for (m = 0; m < NUM_MON_C; m = m + 1) begin
-      xm_xw_pair[m] = xm_mon_rec_q[m] && (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == xm_aw_mgr) &&
-          (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == xm_aw_mid);
-      xm_xw_match[m] = xm_xw_pair[m] && xm_mon_valid_q[m] &&
-          (xm_mon_start_q[m*ADDR_W+:ADDR_W] == xm_aw_addr) &&
-          (xm_mon_span_q[m*MSPAN_W+:MSPAN_W] == xm_aw_span);
-      if (xm_xw_pair[m]) begin
-        xm_xw_lvl = xm_xw_lvl | xm_mon_lvl_q[m*LVL_W+:LVL_W];
-      end
-    end
-  end
-
-  // Both ranges are aligned blocks of at most 128 bytes (the write is legal when this counts):
-  // they overlap when they agree above the larger block's offset bits.
-  always @(*) begin : p_xw_ahead
-    integer m;
-    reg [ADDR_W-1:0] keep;
-    for (m = 0; m < NUM_MON_C; m = m + 1) begin
-      keep = ~{{(ADDR_W - MSPAN_W) {1'b0}}, (xm_aw_span | xm_mon_span_q[m*MSPAN_W+:MSPAN_W])};
-      xm_xw_ahead[m] = xm_mon_valid_q[m] && !xm_xw_pair[m] &&
-          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) &&
-          (xm_mon_lvl_q[m*LVL_W+:LVL_W] > xm_xw_lvl) &&
-          (((xm_aw_addr ^ xm_mon_start_q[m*ADDR_W+:ADDR_W]) & keep) == {ADDR_W{1'b0}});
-    end
-  end
-
-  wire xm_xw_pass_now = xm_aw_legal && (|xm_xw_match) && !(|xm_xw_ahead);
 
   // ---------------------------------------------------------------------------------------
   // AW: normal writes pass combinationally; an exclusive write is decided (registered), then
@@ -764,52 +648,6 @@ module hk_excl_mon #(
   assign xm_pk_x_pres   = xm_pk_pres_q && (|(xm_pk_pres_1h_q & xm_pk_x_q));
 
   // ---------------------------------------------------------------------------------------
-  // Arming at the forward of an exclusive park entry: its pair's record, else a free monitor
-  // (one without a record first), else the replacement pick.
-  // ---------------------------------------------------------------------------------------
-  wire xm_arm = xm_pk_fwd_hs && (|(xm_pk_sel_1h & xm_pk_x_q));
-  reg [NUM_MON_C-1:0] xm_arm_hit;
-  reg [NUM_MON_C-1:0] xm_arm_1h;
-  reg xm_arm_lost;  // the entry was overlapped by a younger write
-  reg [MGR_IDX_W-1:0] xm_arm_mgr;
-  reg [MGR_ID_W-1:0] xm_arm_mid;
-  reg [MSPAN_W-1:0] xm_arm_span;
-  reg [MON_IDX_W-1:0] xm_arm_idx;
-  wire xm_arm_replace = !(|xm_arm_hit) && (&xm_mon_valid_q);
-
-  always @(*) begin : p_arm
-    integer e;
-    integer m;
-    xm_arm_hit  = {NUM_MON_C{1'b0}};
-    xm_arm_lost = 1'b0;
-    xm_arm_span = {MSPAN_W{1'b0}};
-    for (e = 0; e < PARK_C; e = e + 1) begin
-      if (xm_pk_sel_1h[e]) begin
-        xm_arm_hit  = xm_arm_hit | xm_pk_rec_hit[e*NUM_MON_C+:NUM_MON_C];
-        xm_arm_lost = xm_arm_lost | xm_pk_lost_q[e] | xm_clr_park[e];
-        xm_arm_span = xm_arm_span | xm_pk_span_q[e*MSPAN_W+:MSPAN_W];
-      end
-    end
-    xm_arm_mgr = xm_pk_sel_fid[FID_MGR_LSB+:MGR_IDX_W];
-    xm_arm_mid = xm_pk_sel_ax[HK_AX_MID_LSB+:MGR_ID_W];
-    if (|xm_arm_hit) begin
-      xm_arm_1h = xm_arm_hit;
-    end else if (|xm_free0_1h) begin
-      xm_arm_1h = xm_free0_1h;
-    end else if (!(&xm_mon_valid_q)) begin
-      xm_arm_1h = xm_free_1h;
-    end else begin
-      xm_arm_1h = xm_victim_1h;
-    end
-    xm_arm_idx = {MON_IDX_W{1'b0}};
-    for (m = 0; m < NUM_MON_C; m = m + 1) begin
-      if (xm_arm_1h[m]) begin
-        xm_arm_idx = xm_arm_idx | m[MON_IDX_W-1:0];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
   // R: the beats of a forwarded exclusive entry (first burst of its ID after the older ones)
   // get EXOKAY for OKAY; an error beat clears its monitor; its RLAST frees the entry.
   // ---------------------------------------------------------------------------------------
@@ -861,6 +699,74 @@ module hk_excl_mon #(
 
   assign s_r_payload_o = xm_r_slc_out[0+:HK_R_W];
   assign s_r_id_o      = xm_r_slc_out[HK_R_W+:FID_W];
+
+  // ---------------------------------------------------------------------------------------
+  // Monitors: availability per park entry, the exclusive write's check, arming, next state.
+  // ---------------------------------------------------------------------------------------
+  always @(*) begin : p_pk_pair
+    integer e;
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      xm_pk_mgr[e*MGR_IDX_W+:MGR_IDX_W] = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
+      xm_pk_mid[e*MGR_ID_W+:MGR_ID_W]   = xm_pk_ax_q[e*HK_AX_W+HK_AX_MID_LSB+:MGR_ID_W];
+    end
+  end
+
+  hk_excl_mons #(
+      .MGR_IDX_W(MGR_IDX_W),
+      .MGR_ID_W (MGR_ID_W),
+      .ADDR_W   (ADDR_W),
+      .NUM_MGR  (NUM_MGR_C),
+      .NUM_MON  (NUM_MON_C),
+      .PARK     (PARK_C),
+      .PROT     (PROT),
+      .HOLD     (HOLD)
+  ) u_mons (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pk_mgr_i   (xm_pk_mgr),
+      .pk_mid_i   (xm_pk_mid),
+      .pk_mon_ok_o(xm_pk_mon_ok),
+      .aw_legal_i (xm_aw_legal),
+      .aw_mgr_i   (xm_aw_mgr),
+      .aw_mid_i   (xm_aw_mid),
+      .aw_addr_i  (xm_aw_addr),
+      .aw_span_i  (xm_aw_span),
+      .xw_pair_o  (xm_xw_pair),
+      .xw_pass_o  (xm_xw_pass_now),
+      .xw_act_i   (xm_xw_act),
+      .xd_pass_i  (xm_xd_pass_q),
+      .xd_pair_i  (xm_xd_pair_q),
+      .arm_i      (xm_arm),
+      .arm_sel_i  (xm_pk_sel_1h),
+      .arm_lost_i (xm_arm_lost),
+      .arm_mgr_i  (xm_pk_sel_fid[FID_MGR_LSB+:MGR_IDX_W]),
+      .arm_mid_i  (xm_pk_sel_ax[HK_AX_MID_LSB+:MGR_ID_W]),
+      .arm_start_i(xm_pk_sel_ax[HK_AX_ADDR_LSB+:ADDR_W]),
+      .arm_span_i (xm_arm_span),
+      .arm_idx_o  (xm_arm_idx),
+      .clr_mon_i  (xm_clr_mon),
+      .clr_mgr_i  (xm_clr_mgr),
+      .err_clr_i  (xm_r_err_clr),
+      .err_mon_i  (xm_r_mon),
+      .mon_start_o(xm_mon_start),
+      .mon_span_o (xm_mon_span),
+      .mon_evt_o  (xm_mon_evt)
+  );
+
+  // The forwarded exclusive entry's span and whether a younger write overlapped it.
+  assign xm_arm = xm_pk_fwd_hs && (|(xm_pk_sel_1h & xm_pk_x_q));
+
+  always @(*) begin : p_arm_sel
+    integer e;
+    xm_arm_lost = 1'b0;
+    xm_arm_span = {MSPAN_W{1'b0}};
+    for (e = 0; e < PARK_C; e = e + 1) begin
+      if (xm_pk_sel_1h[e]) begin
+        xm_arm_lost = xm_arm_lost | xm_pk_lost_q[e] | xm_clr_park[e];
+        xm_arm_span = xm_arm_span | xm_pk_span_q[e*MSPAN_W+:MSPAN_W];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Park next state.
@@ -954,70 +860,6 @@ module hk_excl_mon #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Monitor next state: clears (c2 write, error beat), arm, age, lvl, replacement pointer.
-  // ---------------------------------------------------------------------------------------
-  // Age tick: a free-running prescaler.
-  reg [TICK_W-1:0] xm_tick_cnt_q;
-  wire xm_tick = (xm_tick_cnt_q == {TICK_W{1'b1}});
-
-  always @(*) begin : p_mon_next
-    integer m;
-    reg [AGE_W-1:0] age;
-    reg [LVL_W-1:0] lvl;
-    xm_mon_valid_d = xm_mon_valid_q & ~xm_clr_mon;
-    xm_mon_rec_d   = xm_mon_rec_q;
-    xm_mon_age_d   = xm_mon_age_q;
-    xm_mon_lvl_d   = xm_mon_lvl_q;
-    for (m = 0; m < NUM_MON_C; m = m + 1) begin
-      if (xm_r_err_clr && (xm_r_mon == m[MON_IDX_W-1:0])) begin
-        xm_mon_valid_d[m] = 1'b0;
-      end
-      age = xm_mon_age_q[m*AGE_W+:AGE_W];
-      if (xm_tick && (age != AGE_TOP)) begin
-        xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
-      end
-      lvl = xm_mon_lvl_q[m*LVL_W+:LVL_W];
-      if (xm_xw_act && xm_xd_pair_q[m]) begin
-        if (xm_xd_pass_q) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
-        end else if (lvl != LVL_TOP) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = lvl + LVL_ONE;
-        end
-      end
-      // The arm overrides the clears of this cycle: a clear of an older write must not touch
-      // the new monitor, and a younger one is in xm_arm_lost through the park compare.
-      if (xm_arm && xm_arm_1h[m]) begin
-        xm_mon_valid_d[m] = !xm_arm_lost;
-        xm_mon_rec_d[m] = 1'b1;
-        xm_mon_age_d[m*AGE_W+:AGE_W] = {AGE_W{1'b0}};
-        if (!xm_arm_hit[m]) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
-        end
-      end
-    end
-  end
-
-  always @(*) begin
-    xm_mon_rr_d = xm_mon_rr_q;
-    if (xm_arm && xm_arm_replace) begin
-      xm_mon_rr_d = xm_victim_above;
-    end
-  end
-
-  generate
-    for (g = 0; g < NUM_MON_C; g = g + 1) begin : g_mon
-      always @(posedge clk_i) begin
-        if (xm_arm && xm_arm_1h[g]) begin
-          xm_mon_mgr_q[g*MGR_IDX_W+:MGR_IDX_W] <= xm_arm_mgr;
-          xm_mon_mid_q[g*MGR_ID_W+:MGR_ID_W]   <= xm_arm_mid;
-          xm_mon_start_q[g*ADDR_W+:ADDR_W]     <= xm_pk_sel_ax[HK_AX_ADDR_LSB+:ADDR_W];
-          xm_mon_span_q[g*MSPAN_W+:MSPAN_W]    <= xm_arm_span;
-        end
-      end
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------------------
   // Events: a reservation lost to another manager (clear of an armed monitor or a parked
   // exclusive read, replacement of an armed monitor).
   // ---------------------------------------------------------------------------------------
@@ -1026,19 +868,10 @@ module hk_excl_mon #(
 
   always @(*) begin : p_evt
     integer k;
-    integer m;
     integer e;
     reg [MGR_IDX_W-1:0] own;
-    xm_evt_d = {NUM_MGR_C{1'b0}};
+    xm_evt_d = xm_mon_evt;
     for (k = 0; k < NUM_MGR_C; k = k + 1) begin
-      for (m = 0; m < NUM_MON_C; m = m + 1) begin
-        own = xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W];
-        if ((own == k[MGR_IDX_W-1:0]) && xm_mon_valid_q[m] &&
-            ((xm_clr_mon[m] && (xm_clr_mgr != own)) ||
-             (xm_arm && xm_arm_replace && xm_arm_1h[m] && (xm_arm_mgr != own)))) begin
-          xm_evt_d[k] = 1'b1;
-        end
-      end
       for (e = 0; e < PARK_C; e = e + 1) begin
         own = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
         if ((own == k[MGR_IDX_W-1:0]) && xm_clr_park[e] && !xm_pk_lost_q[e] &&
@@ -1056,12 +889,6 @@ module hk_excl_mon #(
   // ---------------------------------------------------------------------------------------
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xm_mon_valid_q  <= {NUM_MON_C{1'b0}};
-      xm_mon_rec_q    <= {NUM_MON_C{1'b0}};
-      xm_mon_age_q    <= {(NUM_MON_C * AGE_W) {1'b0}};
-      xm_mon_lvl_q    <= {(NUM_MON_C * LVL_W) {1'b0}};
-      xm_mon_rr_q     <= {NUM_MON_C{1'b1}};
-      xm_tick_cnt_q   <= {TICK_W{1'b0}};
       xm_pk_v_q       <= {PARK_C{1'b0}};
       xm_pk_fwd_q     <= {PARK_C{1'b0}};
       xm_pk_x_q       <= {PARK_C{1'b0}};
@@ -1078,12 +905,6 @@ module hk_excl_mon #(
       xm_xw_acted_q   <= 1'b0;
       xm_evt_q        <= {NUM_MGR_C{1'b0}};
     end else begin
-      xm_mon_valid_q  <= xm_mon_valid_d;
-      xm_mon_rec_q    <= xm_mon_rec_d;
-      xm_mon_age_q    <= xm_mon_age_d;
-      xm_mon_lvl_q    <= xm_mon_lvl_d;
-      xm_mon_rr_q     <= xm_mon_rr_d;
-      xm_tick_cnt_q   <= xm_tick_cnt_q + TICK_ONE;
       xm_pk_v_q       <= xm_pk_v_d;
       xm_pk_fwd_q     <= xm_pk_fwd_d;
       xm_pk_x_q       <= xm_pk_x_d;
