@@ -475,9 +475,22 @@ the lock compare to ``s_ar_ready_o``, ``m_ar_valid_o`` and ``m_aw_valid_o`` (abo
 the engine, against the 800 ps that the unit constraints leave between two 600 ps delays). In the
 node this path runs from the firewall's register through the engine and the exclusive monitor
 into ``hk_sub_port``'s slice, with a budget of about 1.2 ns of logic; it was not timed in the
-node. Not run: the node, placement, routing, the fast corner. An earlier version of the data
+node. Not run: placement, routing, the fast corner. An earlier version of the data
 path (byte shifters for the W and R capture and the W output, the ALU select after E2)
 measured 27,901 cells.
+
+These figures are of the engine before the monitor's park ports (``MPARK`` park bits per slot and
+the park compare) and before the split into ``hk_atomic_arp``, ``hk_atomic_wp`` and
+``hk_atomic_rb``; the engine of this state was not synthesized alone (the run was queued behind
+other builds and did not start before the end of the session). Inside the node (subordinate node
+page, "Implementation figures", smartnic-main) the paths through the engine meet 500 MHz: the
+firewall's register through the engine and the monitor into the tracker +66.6 ps, the slots'
+snapshots +204.5 ps, the engine's read through the monitor's park decision +55.5 ps (the node's
+worst), the R path +633.2 ps.
+
+Size after the split (non-blank, non-comment lines, port lists and parameter checks included):
+``hk_atomic_eng`` 721, ``hk_atomic_arp`` 207, ``hk_atomic_wp`` 203, ``hk_atomic_rb`` 228 (the
+engine was 947 before).
 
 Limitations
 -----------

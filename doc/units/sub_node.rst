@@ -302,8 +302,77 @@ Unit                       Budget
 ``hk_sub_node`` (whole)    70,000
 =========================  =========
 
+Bringup-min: the three ``hk_sub_node`` together at most 30,000 cells (each node's figure is
+stated in section "Implementation figures").
 Implementation figures
 ----------------------
+
+Whole node, smartnic-main parameters (a DDR-channel node: atomic engine with 4 slots, exclusive
+monitor with 8 monitors, 16 firewall regions, 32 + 32 tracker entries, full slices), measured
+with ``make synth-unit SYN_TOP=hk_sub_node SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 MGR_IDX_W 4
+NUM_MGR 9 RID_W 4 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8 SLICE 31 NATIVE_EXCL 0 NATIVE_ATOMIC 0
+EXCL_MONITORS 8 FW_REGIONS 16 OUT_MAX 258 TRK_RD 32 TRK_WR 32 TRK_TAG_W 12 ATOMIC_SLOTS 4
+EXCL_NONE 0 FW_MGR_OUT_MAX 32 FW_W_DEPTH 8 FW_RESET_ALLOW 1"`` (ASAP7, WC corner, 2.0 ns clock,
+600 ps input and output delays and 100 ps uncertainty of the unit constraints, static timing
+before placement). The run was made on the sources of this state with the node passing the
+tracker's query masks (``HK_TRK_Q_*``) explicitly, which synthesis makes equal to leaving the
+unread vectors unconnected. Paths inside the node by class and by the units they cross: the
+``HK_STA`` lines of the target and, for the named paths, ``report_checks`` on the same netlist.
+
+==========================================================  =========================================
+Figure                                                      smartnic-main
+==========================================================  =========================================
+cells                                                       77,382 (budget 70,000: over by 7,382)
+area (um2)                                                  10,789
+flops                                                       11,207
+worst slack, register to register                           +55.5 ps: the engine's read request
+                                                            (a slot's AR register) through the
+                                                            engine's ``m_ar`` choice, the monitor's
+                                                            park decision and the tracker's same-ID
+                                                            read query into a park entry's count
+worst slack, input to register                              +144.7 ps: ``r_ready_i`` through the R
+                                                            handshake into a park entry's count
+worst slack, register to output                             +488.6 ps (``b_id_o``, the firewall's
+                                                            B merge)
+input to output                                             none
+request path into the tracker's write entries               +66.6 ps (the firewall's AW register
+                                                            through the engine and the monitor into
+                                                            the write full flag)
+request path into the tracker's read entries                +103.5 ps (the engine's read into the
+                                                            read full flag)
+request path into the atomic slots' snapshots               +204.5 ps
+request path into ``hk_sub_port``'s AR slice                +318.1 ps
+R path, ``hk_sub_port``'s R slice to ``r_payload_o``        +633.2 ps (666.8 ps of logic: the
+                                                            monitor's and the engine's ID compares
+                                                            and selects, the firewall's merge)
+``axi_rvalid_i`` into ``hk_sub_port``'s R slice             +1,020.2 ps
+==========================================================  =========================================
+
+The R path meets 500 MHz with the R register where it is (``hk_sub_port``'s R slice): 666.8 ps of
+logic from the slice register through the monitor, the engine and the firewall to the node's
+output, leaving the response crossbar's 9:1 select and the reorder buffer's input slice the
+600 ps of the unit constraints plus 633 ps of slack; no register is moved. The node has no path
+from an input to an output. The same-ID count of a new tracker entry is no longer on the request
+path (section "Tracker implementation"): before this change the worst path of the bringup-min
+node ran from the firewall's register into the count (+207.9 ps, below).
+
+Bringup-min: the node was measured before the changes of this state only (``make synth-unit
+SYN_TOP=hk_sub_node SYN_CFG=bringup_min SYN_PARAMS="FID_W 5 MGR_IDX_W 2 NUM_MGR 3 RID_W 2
+MGR_ID_W 4 ADDR_W 32 DATA_W 64 USER_W 2 SLICE 31 NATIVE_EXCL 0 NATIVE_ATOMIC 0 EXCL_MONITORS 2
+FW_REGIONS 4 OUT_MAX 10 TRK_RD 8 TRK_WR 8 TRK_TAG_W 20 ATOMIC_SLOTS 2 EXCL_NONE 0 FW_MGR_OUT_MAX
+4 FW_W_DEPTH 4 FW_RESET_ALLOW 1"``): 30,687 cells per node, the three nodes of bringup-min
+(identical parameters: every subordinate gets the engine and the monitor, the fabric width is 64
+bits at each) 92,061 cells against the budget of 30,000 for the three; worst slack register to
+register +207.9 ps (into the tracker's count), input to register +484.2 ps, register to output
++687.4 ps, R path +801.6 ps, no input-to-output path. The state of this page was not measured in
+bringup-min (the run was queued behind other builds and did not start before the end of the
+session); the changes add the monitor's park ranges and the slots' park bits and remove nothing
+of size, so the figure stays about 31,000 per node.
+
+Previous figures of the tracker alone (before the count change, all 12 query vectors built; the
+unit alone with the node's masks, ``SYN_PARAMS`` plus ``Q_RD_OVL 1 Q_WR_OVL 3 Q_RD_FID 2 Q_WR_FID
+4``, was not measured in this state):
+
 
 ``hk_sub_track`` alone, measured with ``make synth-unit SYN_TOP=hk_sub_track`` (ASAP7, WC
 corner, 2.0 ns clock; the unit constraints put 30% of the period on every input and output,
@@ -330,10 +399,8 @@ Budget: 12,000 cells at smartnic-main. **The measured 22,512 cells miss it by 10
 query compares dominate: 3 ports, 2 directions and 32 entries make 192 sets of a 12-bit tag
 equality, two 6-bit line compares and a 9-bit ID equality (of the cell list: 5,640 XOR/XNOR
 cells, 1,436 majority cells, most of them in those compares), beside 2,562 flops and 2,202
-buffers of the query inputs' fanout. The budget would need fewer query outputs (the ordering
-rules above read the overlapping entries at the atomic port, the overlapping write entries at
-the exclusive read port and the same-ID write entries at the exclusive write port, 4 of the 12
-vectors), which is a change of this specification, not made here.
+buffers of the query inputs' fanout. The node reads 5 of the 12 vectors; the unit alone
+with the node's masks (section "Tracker implementation") was not measured in this state.
 
 Timing: the one failing group at smartnic-main is input to output, 192 query outputs at -167 ps
 against the unit constraint's 0.8 ns: the query range (shift and 16-bit add), the fanout of the
