@@ -232,24 +232,27 @@ Checks not run or not complete
 Found in the final review (not mended in this state)
 ----------------------------------------------------
 
-- Timing margin across units: the worst register-to-register path of ``make synth
-  SYN_CFG=bringup_min`` (+161.6 ps before placement, slow corner) runs from the firewall's AW
-  register through the atomic engine's and the exclusive monitor's pass-through decisions into
-  the tracker's allocation (its same-ID count); smartnic-main, with 32-entry tracker
-  directions and a 9-bit fabric ID, was not synthesized whole and may not meet 500 MHz on that
-  path.
-- Ordering between the atomic engine and the exclusive monitor: an atomic's read can overtake
-  an older overlapping exclusive read that the monitor holds in its park buffer (the tracker
-  point is below the monitor). The monitor marks that read's reservation lost, so no exclusive
-  write succeeds on stale data, but the atomic engine page's ordering statement ("after every
-  overlapping transaction that passed the engine") does not hold for it; exatom_pairs fails on
-  it.
+- Timing margin across units: ``make synth-unit SYN_TOP=hk_sub_node`` at smartnic-main
+  parameters (subordinate node page, "Implementation figures") meets 500 MHz before placement on
+  every path class, but with little margin: +55.5 ps from the atomic engine's read through the
+  exclusive monitor's park decision into a park entry's same-ID count, +66.6 ps from the
+  firewall's AW register through the engine and the monitor into the tracker's full flag. The
+  node is 77,382 cells against its budget of 70,000. The bringup-min node (30,687 cells, three
+  against a budget of 30,000 for the three) was not measured in this state.
+- Ordering between the atomic engine and the exclusive monitor: an atomic now waits for the
+  overlapping reads parked in the monitor (atomic engine page, "Address-range hazard lock").
+  exatom_pairs (bringup-min) now fails first on the scoreboard's ordering matcher (reads of other
+  IDs passing a parked read, as in exatom_rand); with the run continued past it, seed 1 still
+  shows one a_eng_read_after_older, between the engine's reads of two atomics of different
+  managers on one container (not a parked read; not analysed). Seen on a build of the ordering
+  change before the engine's and the monitor's split, with BUILD=0 reruns.
 - excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):
   a manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
   the page's failure level saturates at 7, which may tie 8 competing pairs. Listed in
   ``dv/known_failures.txt``.
-- hk_atomic_eng.v (about 850 lines of logic) and hk_excl_mon.v are past the coding standard's
-  600 lines and are not split; hk_fw.v and hk_dbg_regs.v are close.
+- hk_atomic_eng.v and hk_excl_mon.v are split by function (721 and 754 non-blank, non-comment
+  lines with their port lists and parameter checks, from 947 and 908); the split state was not
+  simulated. hk_fw.v and hk_dbg_regs.v are close to the limit.
 - The manager node's and the debug manager's changes (W beat count, 4 KB check, abort and
   time-out) have no ``make synth-unit`` figure; the firewall's figure (19,067 cells) was taken
   before its hold change.
