@@ -8,13 +8,15 @@
 // Handshakes: none; both ports are served in the cycle they are presented.
 // Technology: behavioural flop array by default. With HK_TECH_ASAP7 defined, an array of more
 // than 4,096 bits is built from ASAP7 fakeregfile_64x64 tiles (hk_ram_2p_asap7); smaller
-// arrays stay as flops.
-// Parameters: DEPTH >= 2, W >= 1.
+// arrays stay as flops unless MACRO = 1, which maps any size to the tiles (a store that the
+// requirements name a RAM whatever its size).
+// Parameters: DEPTH >= 2, W >= 1, MACRO 0 (by size) or 1 (always the macro).
 `default_nettype none
 
 module hk_ram_2p #(
     parameter integer DEPTH = 64,
-    parameter integer W     = 64
+    parameter integer W     = 64,
+    parameter integer MACRO = 0    // 1: the technology's macro whatever the size
 ) (
     // Clock
     input  wire                     clk_i,    // clock of both ports
@@ -30,7 +32,7 @@ module hk_ram_2p #(
 
 `ifdef HK_TECH_ASAP7
   localparam integer FLOP_MAX_BITS = 4096;  // the flow maps no larger array to flops
-  localparam integer USE_MACRO = (DEPTH * W > FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = ((MACRO == 1) || (DEPTH * W > FLOP_MAX_BITS)) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif
@@ -40,6 +42,12 @@ module hk_ram_2p #(
     if (DEPTH < 2) begin : g_err_depth
       initial begin
         $display("ERROR: hk_ram_2p: DEPTH = %0d must be at least 2", DEPTH);
+        $finish;
+      end
+    end
+    if ((MACRO != 0) && (MACRO != 1)) begin : g_err_macro
+      initial begin
+        $display("ERROR: hk_ram_2p: MACRO = %0d must be 0 or 1", MACRO);
         $finish;
       end
     end
