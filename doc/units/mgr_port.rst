@@ -121,8 +121,9 @@ Error responder FIFOs  2 AW, 2 B, 2 AR, 2 atomic    Error traffic has no through
                                                     following request to a subordinate is not
                                                     held behind it.
 Read reorder buffer    ``ROB_RD_BEATS`` beats (RAM  The requirements' 32 outstanding INCR8 reads
-                       of ``DATA_W + 2`` bits),     (256 beats; 32 in bringup-min); tags: one per
-                       ``MAX_OUT_RD`` tags          read in flight (``doc/units/rob.rst``).
+                       of ``DATA_W`` bits, RRESP    (256 beats; 32 in bringup-min); tags: one per
+                       in a 2-bit side array),      read in flight (``doc/units/rob.rst``).
+                       ``MAX_OUT_RD`` tags
 Write-response table   ``MAX_OUT_WR`` tags in       One per write in flight, so a write never
                        flops                        waits for reorder space.
 Reorder input slices   2 entries on R and on B      Registered ready towards the response

@@ -141,8 +141,9 @@ writes behind a slow one left in three consecutive cycles, one idle cycle after 
 Buffer space
 ~~~~~~~~~~~~
 
-The RAM holds ``DEPTH`` beats of ``DATA_W + 2`` bits (data and RRESP; RLAST is rebuilt from
-the length). Space is a ring in allocation order:
+The data RAM holds ``DEPTH`` beats of exactly ``DATA_W`` bits; the beats' RRESP sit in a side
+array of ``DEPTH`` x 2 bits at the same addresses, and RLAST is rebuilt from the length (section
+"RAM and its macros"). Space is a ring in allocation order:
 
 * Allocation (a buffered read accepted by the remapper): base = ring tail, tail += AxLEN+1
   (modulo ``DEPTH``, a power of two), free count -= AxLEN+1, and an allocation slot is written
@@ -166,14 +167,32 @@ its 4 outstanding reads of 8 beats.
 RAM and its macros
 ~~~~~~~~~~~~~~~~~~
 
-One ``hk_ram_2p`` (one write and one read port, registered read) per manager:
-smartnic-main 256 x 258 bits (66,048 bits), bringup-min 32 x 66 bits (2,112 bits). Under
-``HK_TECH_ASAP7`` the wrapper maps an array over 4,096 bits to ``fakeregfile_64x64`` tiles
-(1R1W): smartnic-main 4 rows x 5 columns = 20 tiles per manager; bringup-min stays in flops.
-The register-file macro writes and reads in the same cycle, so the one-port, no-mask fakeram
-macros are not needed and the buffer sustains one write and one read per cycle: a read never
-targets a word written in the same cycle (a beat is read only after the cycle that counted it
-received), so the 2-port wrapper's old-word rule on a same-address collision never applies.
+Two ``hk_ram_2p`` (one write and one read port, registered read) per manager, written and read
+with the same enables and addresses, so that the two output registers always hold the same beat:
+
+* Data RAM, ``DEPTH`` x ``DATA_W``: smartnic-main 256 x 256 bits (65,536 bits), bringup-min
+  32 x 64 bits (2,048 bits). It is instantiated with ``MACRO = 1``: under ``HK_TECH_ASAP7`` the
+  wrapper maps it to ``fakeregfile_64x64`` tiles (1R1W) whatever its size, so the reorder buffer
+  is a small RAM in every configuration (the requirements, bringup-min: "Its reorder buffers and
+  trace buffer are small RAMs"). smartnic-main: 4 rows x 4 columns = 16 tiles per manager (the
+  word is the fabric width, no fifth column for two side bits); bringup-min: one tile, of which
+  32 of the 64 words are used. Without a technology define (simulation, lint) it is the
+  wrapper's flop array.
+* RRESP side array, ``DEPTH`` x 2 (512 bits in smartnic-main, 64 in bringup-min), ``MACRO = 0``:
+  below the wrapper's 4,096-bit threshold, so it stays in flops. A 2-bit-wide column of tiles
+  would waste 62 of every 64 bits.
+
+The read cycle of the RAM is hidden, not added: the RAM's output register is the read register
+(``hk_ram_2p`` holds ``rdata_o`` until the next read), direct beats bypass the RAM (stage 1 to
+the output arbiter), and the scheduler issues the next read in the cycle the read register is
+taken, so stored beats leave one per cycle. The first R beat of a direct read therefore still
+reaches the manager-port slice one cycle after it leaves the subordinate-port slice (section
+"Pipeline"). The register-file macro writes and reads in the same cycle, so the one-port, no-mask
+fakeram macros are not needed and the buffer sustains one write and one read per cycle: a read
+never targets a word written in the same cycle (a beat is read only after the cycle that counted
+it received), so the 2-port wrapper's old-word rule on a same-address collision never applies.
+The macro's clock-to-output (218 ps in its Liberty view) replaces the flop array's clock-to-Q
+at the start of the read-out path into the output arbiter.
 
 Order table (hk_rob_ord)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -357,7 +376,7 @@ Storage
 * ``hk_rob_ord``: per tag 1 + 1 + RID_W + 1 + 2 TAG_W bits, per rid 1 + 2 TAG_W bits.
 * ``hk_rob_rd``: order table, per tag base, write pointer (log2 DEPTH each), length (8),
   received, slot index (TAG_W); the slot ring (MAX_OUT x 9 bits, done flags, pointers); the
-  free count; read-out registers; the RAM (above).
+  free count; read-out registers; the data RAM and the RRESP side array (above).
 * ``hk_rob_wr``: order table, per tag received, BRESP, atomic, read done; output register.
 
 Parameters are checked at elaboration (``ERROR: hk_rob_rd: DEPTH ...`` for a DEPTH that is not a

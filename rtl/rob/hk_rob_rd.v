@@ -1,9 +1,10 @@
 // hk_rob_rd: read reorder buffer of one manager node. Returns R data in per-ID order: each
 // read's beats contiguously, the reads of one manager ID in issue order, different IDs
 // interleaved by beat. Order per ID comes from hk_rob_ord (tags, per-rid arrival queues,
-// predecessor links); buffered reads land in one hk_ram_2p of DEPTH beats, allocated for the
-// whole burst when the remapper accepts the read (space_ok_o tells it whether AxLEN+1 beats and
-// a slot are free), and freed in allocation order.
+// predecessor links); buffered reads land in one hk_ram_2p of DEPTH x DATA_W (a RAM macro
+// under a technology mapping) with RRESP in a DEPTH x 2 side array, allocated for the whole
+// burst when the remapper accepts the read (space_ok_o: AxLEN+1 beats and a slot are free),
+// and freed in allocation order.
 // Stage 1 (after an input register slice): a beat of a direct read, or of a buffered read
 // whose predecessor is delivered by its first beat (it converts), or an atomic's beat (write-
 // table bit 1), requests the output; any other beat is written to the RAM and taken at once.
@@ -66,11 +67,12 @@ module hk_rob_rd #(
   localparam integer SIZE_W = FREE_W;
   localparam integer CMP_W = (FREE_W > HK_LEN_W) ? FREE_W : HK_LEN_W;
   localparam integer SCNT_W = $clog2(MAX_OUT + 1);
-  // R payload packing (hk_fabric.vh): data, resp, last (most significant). The RAM keeps data
-  // and resp; last is rebuilt from the length.
+  // R payload packing (hk_fabric.vh): data, resp, last (most significant). The data RAM word is
+  // the fabric data width exactly; resp sits in a side array of the same depth (flops, below
+  // the RAM wrapper's threshold); last is rebuilt from the length.
   localparam integer R_W = DATA_W + HK_RESP_W + 1;
   localparam integer R_LAST_BIT = R_W - 1;
-  localparam integer RAM_W = DATA_W + HK_RESP_W;
+  localparam integer R_RESP_LSB = DATA_W;
   localparam integer S1_W = RID_W + 1 + R_W;
   localparam [ADR_W-1:0] ADR_ONE = {{(ADR_W - 1) {1'b0}}, 1'b1};
   localparam [HK_LEN_W-1:0] LEN_ZERO = {HK_LEN_W{1'b0}};
@@ -222,7 +224,8 @@ module hk_rob_rd #(
   reg                         rdb_rd_last_q;
   reg  [           TAG_W-1:0] rdb_rd_tag_q;
   reg  [           RID_W-1:0] rdb_rd_rid_q;
-  wire [           RAM_W-1:0] rdb_rd_data;
+  wire [          DATA_W-1:0] rdb_rd_data;  // read register: data RAM output
+  wire [       HK_RESP_W-1:0] rdb_rd_resp;  // read register: side array output
   wire                        rdb_rd_fire;  // read register taken by the output
   wire                        rdb_rd_issue;  // RAM read this cycle
   wire                        rdb_cur_done;  // the last beat of the current read is read
@@ -504,17 +507,36 @@ module hk_rob_rd #(
     end
   end
 
+  // Data RAM: always a RAM macro under a technology mapping, whatever its size (the
+  // requirements make the reorder buffers RAMs in every configuration).
   hk_ram_2p #(
       .DEPTH(DEPTH),
-      .W    (RAM_W)
+      .W    (DATA_W),
+      .MACRO(1)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (rdb_s1_valid && rdb_s1_stored),
       .waddr_i(rdb_h_wptr),
-      .wdata_i(rdb_s1_payload[0+:RAM_W]),
+      .wdata_i(rdb_s1_payload[0+:DATA_W]),
       .re_i   (rdb_rd_issue),
       .raddr_i(rdb_cur_ptr_q),
       .rdata_o(rdb_rd_data)
+  );
+
+  // RRESP side array: the same addresses and enables, so its output register holds the
+  // response of the beat in the data RAM's output register. 2 x DEPTH bits stay in flops.
+  hk_ram_2p #(
+      .DEPTH(DEPTH),
+      .W    (HK_RESP_W),
+      .MACRO(0)
+  ) u_resp_ram (
+      .clk_i  (clk_i),
+      .we_i   (rdb_s1_valid && rdb_s1_stored),
+      .waddr_i(rdb_h_wptr),
+      .wdata_i(rdb_s1_payload[R_RESP_LSB+:HK_RESP_W]),
+      .re_i   (rdb_rd_issue),
+      .raddr_i(rdb_cur_ptr_q),
+      .rdata_o(rdb_rd_resp)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -536,7 +558,8 @@ module hk_rob_rd #(
   );
 
   assign out_valid_o = rdb_arb_gnt_valid;
-  assign out_payload_o = rdb_arb_gnt[1] ? {rdb_rd_last_q, rdb_rd_data} : rdb_s1_payload;
+  assign out_payload_o = rdb_arb_gnt[1] ? {rdb_rd_last_q, rdb_rd_resp, rdb_rd_data} :
+      rdb_s1_payload;
   assign out_rid_o = rdb_arb_gnt[1] ? {1'b0, rdb_rd_rid_q} : {rdb_s1_tbl, rdb_s1_rid};
 
   // Delivery: the last beat of a read leaves (at most one source per cycle).
