@@ -43,6 +43,7 @@ filesets:
       - rtl/decode/hk_addr_dec.v
       - rtl/decode/hk_err_sub.v
       - rtl/remap/hk_id_remap.v
+      - rtl/remap/hk_remap_skid.v
       - rtl/rob/hk_rob_ord.v
       - rtl/rob/hk_rob_rd.v
       - rtl/rob/hk_rob_wr.v

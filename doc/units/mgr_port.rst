@@ -17,14 +17,15 @@ its index ``MGR_IDX``. It is a thin top over four blocks:
   ID beside the payload in the slice word. ``SLICE`` sets the mode per channel, bit order
   ``{R, AR, B, W, AW}``: 1 = full (two-entry skid buffer), 0 = bypass (wires).
 * ``hk_mgr_wr_path`` (``rtl/mgr``): the AW ``hk_addr_dec`` (its region into the payload), the
-  write ``hk_id_remap`` (``PAYLOAD_W = AX_W``, ``req_space_i`` tied high), the steering of the
-  remapper output to the request crossbar or to the error responder, the W-route FIFO
+  write ``hk_id_remap`` (``PAYLOAD_W = AX_W``, ``req_space_i`` tied high) and its skid entry
+  ``hk_remap_skid`` (section "Remapper output skid buffer"), the steering of the skid buffer's
+  output to the request crossbar or to the error responder, the W-route FIFO
   (``hk_fifo_sync``, ``MAX_OUT_WR`` entries of ``{decode error, subordinate index}``) with the W
   steering, and the write-response reorder table ``hk_rob_wr`` between ``b_*_i`` and the
   manager-port B slice, followed by the B ID restore (write remapper lookup) and the write
   completion.
-* ``hk_mgr_rd_path`` (``rtl/mgr``): the AR ``hk_addr_dec``, the read ``hk_id_remap``, the AR
-  steering, and the read reorder buffer ``hk_rob_rd`` between ``r_*_i`` and the manager-port R
+* ``hk_mgr_rd_path`` (``rtl/mgr``): the AR ``hk_addr_dec``, the read ``hk_id_remap`` and its
+  ``hk_remap_skid``, the AR steering, and the read reorder buffer ``hk_rob_rd`` between ``r_*_i`` and the manager-port R
   slice, followed by the R ID restore: a beat with write-table bit 0 takes its manager ID from
   the read remapper, a beat with bit 1 (an atomic's R) from the write remapper's second lookup
   port; the read completion and the atomic read-done event to the write path.
@@ -66,9 +67,10 @@ the manager port.
 Path                             Cycles  Stages in this unit
 ===============================  ======  ====================================================
 AW/AR: port to ``aw_valid_o`` /  2       1: manager-port slice; 2: decode and remap lookup
-``ar_valid_o``                           into the remapper output register. The crossbar's
-                                         grant into the subordinate-port slice is the third
-                                         cycle of the architecture's 3-cycle path.
+``ar_valid_o``                           into the remapper output register (its skid entry
+                                         passes it through while empty: no cycle). The
+                                         crossbar's grant into the subordinate-port slice is
+                                         the third cycle of the architecture's 3-cycle path.
 W: port to ``w_valid_o``         1       manager-port slice, then combinational steering. A
                                          beat also waits for the W-route entry of its burst,
                                          visible in the cycle after the AW's grant.
@@ -92,8 +94,9 @@ Decode-error AR to               1       the responder's AR FIFO; then one beat 
 ===============================  ======  ====================================================
 
 A slice in bypass mode removes its cycle. Every stream moves one beat per cycle: the slices are
-full-throughput skid buffers, the remapper takes a request in the cycle its output register is
-emptied, the W-route FIFO shows the next burst's destination in the cycle after the counted last
+full-throughput skid buffers, the remapper output is a two-entry skid buffer that takes a
+request in every cycle while its skid entry is empty (section "Remapper output skid buffer"), the
+W-route FIFO shows the next burst's destination in the cycle after the counted last
 beat, and the
 reorder units take one beat in and give one beat out per cycle.
 
@@ -105,8 +108,10 @@ Buffer                 Size                         Why
 =====================  ===========================  =============================================
 Manager-port slices    2 entries per channel        A skid buffer: ready, valid and data leave
                                                     registers and one beat per cycle still moves.
-Remapper output        1 entry per direction        One request presented downstream at a
-register                                            time, in issue order.
+Remapper output        2 entries per direction:     One request presented downstream at a
+skid buffer            the remapper's output        time, in issue order; the second entry makes
+                       register and the skid entry  the remapper's ready a register (section
+                       (``hk_remap_skid``)          "Remapper output skid buffer").
 W-route FIFO           ``MAX_OUT_WR`` entries of    An entry lives from the AW's issue to its
                        ``SUB_IDX_W + 10`` bits      counted last W beat, inside the write
                        (AWLEN, AWLEN = 0, decode    remapper's window of
@@ -135,13 +140,15 @@ Handshakes
 ----------
 
 * All inside streams are valid/ready pairs with the AXI rules: every output valid of the node
-  comes from registers (remapper output register, W slice, FIFO flags) and is held with its
-  payload until taken.
+  comes from registers (remapper output register or skid entry, W slice, FIFO flags) and is
+  held with its payload until taken.
 * ``aw_valid_o = out_valid && !out_err && room`` and the responder's AW valid is the same with
-  ``out_err``. ``room`` (W-route FIFO not full) changes only by a push, and a push only happens
-  with the waiting AW's own handshake, so neither valid can drop while it waits.
-* Remapper ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route push
-  is the remapper output handshake itself.
+  ``out_err``, where ``out_*`` is the skid buffer's output. ``room`` (W-route FIFO not full)
+  changes only by a push, and a push only happens with the waiting AW's own handshake, so
+  neither valid can drop while it waits.
+* Skid buffer ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route
+  push is the skid buffer's output handshake itself. The remapper's ``out_ready_i`` is the skid
+  entry's empty flag, a register.
 * ``w_valid_o = W beat valid && head valid && !head error``; the W slice's ready is the ready of
   the head's destination. The FIFO pops on the handshake of the counted last beat (section
   "Manager protocol faults"), which also carries WLAST downstream.
@@ -154,6 +161,34 @@ Handshakes
   cycle (a request may be decided buffered and then convert in the reorder buffer). The R handshake of the last beat with write-table bit 1 is the atomic
   read-done event to ``hk_rob_wr``.
 
+Remapper output skid buffer
+---------------------------
+
+Each remapper's output register is the first entry of a two-entry skid buffer; the second entry
+is ``hk_remap_skid`` (``rtl/remap``), between the remapper and the steering:
+
+* While the skid entry is empty, the remapper's output register passes straight through to the
+  steering (a 2:1 multiplexer selected by the skid flag, no register), so the AW or AR reaches
+  ``aw_valid_o`` / ``ar_valid_o`` in the same cycle as before: the AR is still at the
+  subordinate within 4 cycles of its acceptance at the manager port (the latency test).
+* A request that the crossbar (or the responder) does not take in its cycle moves into the skid
+  entry; the remapper may accept its next request into its output register behind it. While
+  the skid entry is full the steering sees the skid entry and the remapper's output register
+  holds (the remapper's ``out_ready_i`` is low).
+* The remapper's ``out_ready_i`` is ``!skid full``, a register. So the crossbar's grant reaches
+  the skid flag, the skid buffer's output select and the W-route push only; it no longer reaches
+  the remapper's counters and table enables, the reorder units' allocation or the manager-port
+  slices' enables combinationally (the remapper page, section "Timing").
+* Throughput: one request per cycle while the grant is high (the remapper's output register is
+  refilled every cycle while the skid entry is empty); after a stall the skid entry drains first,
+  then the output register, and the remapper refills as in any skid buffer.
+* Order: the skid entry is always older than the remapper's output register and the steering
+  shows the older one; requests reach the crossbar in acceptance order, one at a time.
+* A request is counted in flight by the remapper from its acceptance, whether it waits in the
+  output register or in the skid entry; at most ``MAX_OUT_RD`` / ``MAX_OUT_WR`` are in flight in
+  all, so the W-route FIFO (``MAX_OUT_WR`` entries, pushed at the skid buffer's output
+  handshake) still cannot be full while an AW waits.
+
 Hazards and how they are handled
 --------------------------------
 
@@ -161,18 +196,18 @@ W-ordering deadlock rule. Two managers whose AWs are granted in opposite orders 
 two subordinates would each wait for the other's data. The rule holds only if each manager's
 W-route FIFO lists its AWs in grant order. Two properties of this unit give that order:
 
-* The remapper presents one AW at a time from a single output register, in the order the
-  manager issued them. The next AW is presented only after the previous one
-  was taken.
-* The W-route entry is written in the cycle the AW leaves the remapper, and the AW leaves in
+* The skid buffer presents one AW at a time (its older entry), in the order the manager issued
+  them. The next AW is presented only after the previous one was taken.
+* The W-route entry is written in the cycle the AW leaves the skid buffer, and the AW leaves in
   the cycle the crossbar grants it (``aw_ready_i`` is the grant being taken). The subordinate's
   W-order FIFO is written in that same cycle.
 
 So the W-route FIFO order is this manager's grant order, and the oldest granted AW with
 unfinished data is at the head of both its W-route FIFO and its subordinate's W-order FIFO: its
-beats can always move. Writing the entry later (for example from a queue behind the remapper),
-or letting a second AW pass the remapper before the first is granted, would break that
-argument; the RTL does neither.
+beats can always move. Writing the entry later than the grant (for example at the remapper's
+acceptance, or from a queue behind the steering), or letting a second AW pass the first before
+the first is granted, would break that argument; the RTL does neither (the skid buffer holds a
+second AW behind the first, never beside it).
 
 W before AW. The manager may present W beats before their AW. They wait in the W slice
 (``w_valid_o`` stays low while the W-route FIFO is empty) and the AW path does not depend on W,

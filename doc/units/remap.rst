@@ -326,6 +326,11 @@ inputs pass few gates:
 * ``out_ready_i`` passes one OR (``!out_valid_o || out_ready_i``) and one AND to reach
   ``req_ready_o``, and the per-entry increment enables to the counter registers. The output
   register's data enable leaves the stall terms out, so the wide payload load does not hang on
-  the stall logic.
+  the stall logic. In the manager node ``out_ready_i`` is a register: the empty flag of the
+  output's skid entry ``hk_remap_skid`` (the manager-port page, section "Remapper output skid
+  buffer"), which together with this unit's output register forms a two-entry skid buffer.
+  The crossbar's grant therefore ends at the skid entry and does not reach this unit's table,
+  the reorder allocation or the manager-port slice enables in its cycle; the skid entry adds no
+  cycle (it passes the output register through while empty).
 * The counters' +1 and -1 values are computed from the registers in parallel; the late enables
   only select among them.

@@ -6,7 +6,8 @@
 // with write-table bit 0 through the read remapper, an atomic's beat (bit 1) through the write
 // remapper's second lookup port (atom_rid_o / atom_id_i). Read completion on the RLAST
 // handshake into the slice; atom_done_o on an atomic's RLAST handshake.
-// Latency: AR one cycle from ar_valid_i to ar_valid_o (remapper output register); R one cycle
+// Latency: AR one cycle from ar_valid_i to ar_valid_o (remapper output register, whose skid
+// entry hk_remap_skid adds no cycle and makes the remapper's ready a register); R one cycle
 // from r_valid_i to mr_valid_o for a direct beat (the reorder buffer's input slice).
 // Handshakes: valid/ready streams; every output valid is held with its payload until taken.
 // A read's buffer space and tag are allocated in the cycle the remapper accepts it, before it
@@ -193,8 +194,16 @@ module hk_mgr_rd_path #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Read remapper. Stage 2 is its output register.
+  // Read remapper. Stage 2 is its output register with the skid entry behind it (a two-entry
+  // skid buffer): the remapper's ready comes from the skid flag, a register, so the grant
+  // does not reach the table, the reorder allocation or the slice enables.
   // ---------------------------------------------------------------------------------------
+  wire                 mrp_ar_valid_rmp;  // remapper output register
+  wire                 mrp_ar_ready_rmp;  // ... taken by the skid entry (a register)
+  wire [    RID_W-1:0] mrp_ar_rid_rmp;
+  wire [SUB_IDX_W-1:0] mrp_ar_sub_rmp;
+  wire                 mrp_ar_err_rmp;
+  wire [    RMP_W-1:0] mrp_ar_rmp_rmp;
   wire                 mrp_ar_valid_s2;
   wire                 mrp_ar_ready_s2;
   wire [    RID_W-1:0] mrp_ar_rid_s2;
@@ -235,12 +244,12 @@ module hk_mgr_rd_path #(
       .req_sub_i         (mrp_ar_sub_s1),
       .req_err_i         (mrp_ar_err_s1),
       .req_payload_i     (mrp_ar_payload_s1),
-      .out_valid_o       (mrp_ar_valid_s2),
-      .out_ready_i       (mrp_ar_ready_s2),
-      .out_rid_o         (mrp_ar_rid_s2),
-      .out_sub_o         (mrp_ar_sub_s2),
-      .out_err_o         (mrp_ar_err_s2),
-      .out_payload_o     (mrp_ar_rmp_s2),
+      .out_valid_o       (mrp_ar_valid_rmp),
+      .out_ready_i       (mrp_ar_ready_rmp),
+      .out_rid_o         (mrp_ar_rid_rmp),
+      .out_sub_o         (mrp_ar_sub_rmp),
+      .out_err_o         (mrp_ar_err_rmp),
+      .out_payload_o     (mrp_ar_rmp_rmp),
       .rsp_rid_i         (mrp_r_rid),
       .rsp_id_o          (mrp_r_rd_id),
       .cpl_valid_i       (mrp_r_cpl_q),
@@ -263,8 +272,21 @@ module hk_mgr_rd_path #(
       .obs_total_o       (obs_total_o)
   );
 
+  hk_remap_skid #(
+      .W(RID_W + SUB_IDX_W + 1 + RMP_W)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mrp_ar_valid_rmp),
+      .in_ready_o (mrp_ar_ready_rmp),
+      .in_data_i  ({mrp_ar_rid_rmp, mrp_ar_sub_rmp, mrp_ar_err_rmp, mrp_ar_rmp_rmp}),
+      .out_valid_o(mrp_ar_valid_s2),
+      .out_ready_i(mrp_ar_ready_s2),
+      .out_data_o ({mrp_ar_rid_s2, mrp_ar_sub_s2, mrp_ar_err_s2, mrp_ar_rmp_s2})
+  );
+
   // ---------------------------------------------------------------------------------------
-  // AR steering.
+  // AR steering (from the skid buffer's output).
   // ---------------------------------------------------------------------------------------
   assign mrp_ar_payload_s2 = mrp_ar_rmp_s2[HK_AX_W-1:0];
   assign esb_ar_cross_o    = mrp_ar_rmp_s2[RMP_CROSS_BIT];

@@ -8,14 +8,14 @@
 // hk_rob_wr (per-ID order, atomics' B held until their read is done), then the ID restore
 // through the write remapper and the write completion on the handshake into the B slice.
 // Second lookup port: the manager ID of an atomic's R beat (write rid atom_rid_i).
-// Latency: AW one cycle from aw_valid_i to aw_valid_o (remapper output register); W zero
-// cycles (steering) once the burst's AW has left the remapper; B one cycle from b_valid_i to
-// mb_valid_o for a direct B (the reorder table's input slice).
+// Latency: AW one cycle from aw_valid_i to aw_valid_o (remapper output register; its skid
+// entry hk_remap_skid adds none); W zero cycles once the burst's AW has left; B one cycle from
+// b_valid_i to mb_valid_o for a direct B (the reorder table's input slice).
 // Handshakes: valid/ready streams; every output valid is held with its payload until taken.
-// The W-route FIFO is written in the cycle the AW leaves the remapper and popped on the
+// The W-route FIFO is written in the cycle an AW leaves the skid buffer and popped on the
 // handshake of the counted last beat; W beats move only while its head names their destination.
-// Ordering: one AW at a time leaves the remapper, in manager order, in the cycle of its grant,
-// so the W-route FIFO holds this manager's AWs in grant order (W-ordering deadlock rule).
+// Ordering: one AW at a time leaves the skid buffer, in manager order, in the cycle of its
+// grant, so the W-route FIFO holds this manager's AWs in grant order (W-ordering rule).
 // obs_*: register outputs of the remapper and the reorder table (snapshot observation).
 // Parameters: as hk_mgr_node (architecture specification, "Manager node").
 `default_nettype none
@@ -224,9 +224,17 @@ module hk_mgr_wr_path #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Write remapper. Stage 2 is its output register. A write never waits for reorder space:
-  // the reorder table has a tag per write in flight.
+  // Write remapper. Stage 2 is its output register with the skid entry behind it (a two-entry
+  // skid buffer): the remapper's ready comes from the skid flag, a register, so the grant
+  // does not reach the table, the reorder allocation or the slice enables. A write never
+  // waits for reorder space: the reorder table has a tag per write in flight.
   // ---------------------------------------------------------------------------------------
+  wire                 mwp_aw_valid_rmp;  // remapper output register
+  wire                 mwp_aw_ready_rmp;  // ... taken by the skid entry (a register)
+  wire [    RID_W-1:0] mwp_aw_rid_rmp;
+  wire [SUB_IDX_W-1:0] mwp_aw_sub_rmp;
+  wire                 mwp_aw_err_rmp;
+  wire [    RMP_W-1:0] mwp_aw_rmp_rmp;
   wire                 mwp_aw_valid_s2;
   wire                 mwp_aw_ready_s2;
   wire [    RID_W-1:0] mwp_aw_rid_s2;
@@ -267,12 +275,12 @@ module hk_mgr_wr_path #(
       .req_sub_i         (mwp_aw_sub_s1),
       .req_err_i         (mwp_aw_err_s1),
       .req_payload_i     (mwp_aw_payload_s1),
-      .out_valid_o       (mwp_aw_valid_s2),
-      .out_ready_i       (mwp_aw_ready_s2),
-      .out_rid_o         (mwp_aw_rid_s2),
-      .out_sub_o         (mwp_aw_sub_s2),
-      .out_err_o         (mwp_aw_err_s2),
-      .out_payload_o     (mwp_aw_rmp_s2),
+      .out_valid_o       (mwp_aw_valid_rmp),
+      .out_ready_i       (mwp_aw_ready_rmp),
+      .out_rid_o         (mwp_aw_rid_rmp),
+      .out_sub_o         (mwp_aw_sub_rmp),
+      .out_err_o         (mwp_aw_err_rmp),
+      .out_payload_o     (mwp_aw_rmp_rmp),
       .rsp_rid_i         (mwp_b_rid),
       .rsp_id_o          (mb_id_o),
       .cpl_valid_i       (mwp_b_cpl_q),
@@ -295,8 +303,22 @@ module hk_mgr_wr_path #(
       .obs_total_o       (obs_total_o)
   );
 
+  hk_remap_skid #(
+      .W(RID_W + SUB_IDX_W + 1 + RMP_W)
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mwp_aw_valid_rmp),
+      .in_ready_o (mwp_aw_ready_rmp),
+      .in_data_i  ({mwp_aw_rid_rmp, mwp_aw_sub_rmp, mwp_aw_err_rmp, mwp_aw_rmp_rmp}),
+      .out_valid_o(mwp_aw_valid_s2),
+      .out_ready_i(mwp_aw_ready_s2),
+      .out_data_o ({mwp_aw_rid_s2, mwp_aw_sub_s2, mwp_aw_err_s2, mwp_aw_rmp_s2})
+  );
+
   // ---------------------------------------------------------------------------------------
-  // AW steering and the W-route FIFO push. An AW leaves the remapper only while the W-route
+  // AW steering and the W-route FIFO push, from the skid buffer's output (its head is the
+  // oldest AW the remapper has accepted and not yet sent). An AW leaves only while the W-route
   // FIFO has room, and its entry is written in that same cycle, whether the AW goes to the
   // crossbar or to the error responder. The room flag changes only by a push, so aw_valid_o
   // cannot drop while it waits for a grant.
