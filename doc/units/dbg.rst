@@ -356,3 +356,47 @@ register to register +1.27 ns (DBG_CFG.SIZE through the 4 KB check to ``dbr_chk_
 to register +1.00 ns (RVALID to the DBG_RBUF beat enables), register to output +1.11 ns, no
 input-to-output path; no failing endpoint. Not run: placement, routing (the buffering of the
 tree selects' fan-out is therefore not in these figures), the fast corner, bringup-min.
+
+Area
+~~~~
+
+Budget (``make synth-unit``, ASAP7, slow corner, 500 MHz, bringup-min parameters, cells without
+RAM macros): ``hk_dbg_mgr`` together with its manager node at most **6,000 cells**.
+
+Measured (bringup-min: ``make synth-unit SYN_TOP=hk_dbg_mgr SYN_CFG=bringup_min SYN_PARAMS="ADDR_W
+32 DATA_W 64 USER_W 2 MGR_ID_W 4"``; the node as on the manager-port page, section "Area"), in the
+state before the manager node's reorder and skid buffer changes:
+
+==================================  ===========  ==========================================
+Part                                Cells        Note
+==================================  ===========  ==========================================
+``hk_dbg_mgr``                      15,747       2,065 um2; the RTL of this page is unchanged
+its ``hk_mgr_node``                 19,219       two reads and two writes in flight, a
+                                                 32-beat read reorder buffer in flops
+**sum**                             **34,966**   budget 6,000: **not met**
+==================================  ===========  ==========================================
+
+``hk_dbg_mgr`` alone: reg2reg +1228.0 ps (DBG_CFG through the 4 KB check to ``dbr_chk_bad_q``),
+in2reg +944.3 ps, reg2out +1052.0 ps, no failing endpoint. Its cells are mostly the two buffers
+(2 x 16 x 64 flops in bringup-min, with their enables, the 32-entry read tree and the 16-entry W
+beat tree, section "Flop count and timing"). The node's figure after the reorder buffer moved to
+a RAM macro was not measured for the debug manager's sizes.
+
+Not done:
+
+* The node sized for one transaction (one read and one write in flight, one remapper entry, no
+  read reorder buffer: a single read of one ID returns in order). A synthesis of that sizing
+  gave 5,958 cells for the node, but its bringup-min tests were not run, so it is not part of
+  this state.
+* One data buffer behind the RAM wrapper instead of the two flop buffers. The register
+  view (sections "Transfer" and "Register rules") keeps DBG_WBUF and DBG_RBUF apart: a write
+  transfer sends what software wrote into DBG_WBUF whatever reads happened since, and DBG_RBUF
+  keeps the beats above a read's LEN. One buffer consistent with that view is one store of 32
+  beats (the DBG_WBUF half and the DBG_RBUF half) behind ``hk_ram_2p``: in bringup-min 32 x 64 =
+  2,048 bits, below the wrapper's 4,096-bit threshold, so it stays in flops unless instantiated
+  with ``MACRO = 1``; in smartnic-main 32 x 256 bits, four tiles. It needs a read-modify-write for
+  byte-strobed word writes (the wrapper has no write mask), the W beats read one cycle ahead of
+  their handshake (the RAM's registered read), and an arbiter on the read port between the W beats
+  and register reads during a write transfer (a register read then acknowledged a cycle later).
+  A single 16-beat buffer shared by both directions would change the register view and is not an
+  option.

@@ -323,6 +323,61 @@ table, ``NUM_SUB`` and ``SUB_IDX_W``; the remappers check ``RID_W``, ``MAX_OUT_R
 power of two, 32..1024) and ``USER_W`` 1..64. An illegal value prints ``ERROR: <module>: ...``
 and stops elaboration.
 
+Area
+----
+
+Budget (``make synth-unit``, ASAP7, slow corner, 500 MHz, the configuration's parameters; cells
+without the RAM macros): the node of a manager port at most **8,000 cells in bringup-min** and
+at most **20,000 cells in smartnic-main** (node M0); the debug manager's node together with
+``hk_dbg_mgr`` at most 6,000 cells in bringup-min (the debug manager page, section "Area").
+
+Measured with ``make synth-unit SYN_TOP=hk_mgr_node SYN_CFG=<config> SYN_PARAMS="MGR_IDX 0
+NUM_SUB .. SUB_IDX_W .. ADDR_W .. DATA_W .. USER_W .. MGR_ID_W .. RID_W .. MAX_OUT_RD ..
+MAX_OUT_WR .. ROB_RD_BEATS .."`` with the values of ``hk_cfg_<config>.vh`` (the debug manager's
+node: ``MGR_IDX 2``, ``MAX_OUT_RD 2``, ``MAX_OUT_WR 2``, ``ROB_RD_BEATS 32``, the sizes that
+``hk_xbar`` gives it). The rule table (``NUM_RULES``, ``RULE_BASE``, ``RULE_MASK``, ``RULE_SUB``,
+``RULE_REGION``) does not pass through the flow's parameter list (the apostrophe of a sized
+literal breaks its quoting), so for these runs the configuration's rule table was written as the
+parameter defaults of ``hk_mgr_node`` in a copy of the sources; nothing else differed. *Before*
+is the state before the reorder buffer and skid buffer changes of this page, *after* this state
+(measured on sources that also carried a node-size option for the debug manager's node, which
+leaves a manager port's node as it is; that option is not part of this state). Cells are the
+flow's instance count minus the macros; the area includes the macros.
+
+==========================================  =======  ======  ==========  =========  =========
+Node                                        Cells    Macros  Area (um2)  reg2reg    in2reg
+==========================================  =======  ======  ==========  =========  =========
+bringup-min, manager port, before           20,336   0       2,820       +878.3 ps  +804.5 ps
+bringup-min, manager port, after            9,163    1       1,565       +815.8 ps  +969.8 ps
+bringup-min, debug manager, before          19,219   0       2,652       +827.2 ps  +791.0 ps
+smartnic-main, manager port M0, before      41,472   20      10,540      +460.5 ps  +758.8 ps
+smartnic-main, manager port M0, after       not run
+==========================================  =======  ======  ==========  =========  =========
+
+No failing endpoint in any run. The macros are ``fakeregfile_64x64`` tiles of the read reorder
+buffer's data RAM (bringup-min: its 32 x 64 store in one tile, which before stayed in flops;
+smartnic-main: 20 before; 4 rows x 4 columns = 16 by the wrapper's mapping after, not measured).
+The worst input-to-register path moved: before, the grant
+(``aw_ready_i`` / ``ar_ready_i``) ran into the reorder order tables' flags through the remapper's
+accept; after, it ends at the W-route FIFO's push and the skid entries (section "Remapper output
+skid buffer").
+
+Against the budget: bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main:
+the after run did not finish in time; before, at 41,472 cells, the node was over its 20,000
+budget by 21,472, and the change removes 4 of the 20 tiles and adds the skid entries and the
+RRESP side array, so the budget is not met by this state either. The debug manager's node is unchanged (19,219 cells; sizing it for one transaction is not done, the
+debug manager page, section "Area").
+
+Where the remaining cells of the bringup-min node are, by module (a Yosys generic-gate count of
+the after state, ``synth -noabc`` then ``abc -g`` with the hierarchy kept, run by hand, not a make
+target, for proportions only; its total, 5,790 gates, is not comparable with the flow's cells):
+the reorder units 38% (``hk_rob_rd`` 851, two ``hk_rob_ord`` 1,210, ``hk_rob_wr`` 168), the five
+manager-port slices 17% (963) and the reorder input slices 4% (252), the two remappers 16% (911),
+the two skid entries 6% (326), the error responder with its FIFOs 5% (274), the RRESP side array
+4% (250), the two decoders 4% (227), the W-route FIFO 3% (181). Not done: a redesign that would
+bring the node under 8,000 cells (candidates: fewer full slices where the timing allows, the
+order tables' per-tag fields in a register file).
+
 Atomics
 -------
 

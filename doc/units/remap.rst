@@ -250,7 +250,9 @@ Buffer sizes and why
 * Storage: ``NUM_RID x (1 + MGR_ID_W + SUB_IDX_W + 1 + CNT_W + 2)`` table flops plus ``CNT_W``
   for the total and ``1 + RID_W + SUB_IDX_W + 1 + PAYLOAD_W`` in the output register: 336 + 6 +
   100 flops in smartnic-main, 52 + 3 + 79 in bringup-min. No RAM: every entry is compared in
-  every cycle.
+  every cycle. The node's skid entry behind the output register (``hk_remap_skid``) adds the
+  same ``1 + RID_W + SUB_IDX_W + 1 + PAYLOAD_W`` flops and a 2:1 multiplexer of that width per
+  direction; its area is in the node's figures (the manager-port page, section "Area").
 * Keying entries by ``{manager ID, destination}``: each rid's transactions go to one destination
   with one AXI ID there, so the responses of one rid come back in issue order and the reorder
   buffer only has to order whole rid streams against each other (``doc/units/rob.rst``). The

@@ -378,6 +378,9 @@ Storage
   received, slot index (TAG_W); the slot ring (MAX_OUT x 9 bits, done flags, pointers); the
   free count; read-out registers; the data RAM and the RRESP side array (above).
 * ``hk_rob_wr``: order table, per tag received, BRESP, atomic, read done; output register.
+* Area: the units are measured inside the node (``make synth-unit SYN_TOP=hk_mgr_node``, the
+  manager-port page, section "Area", before and after the RAM change); the data RAM counts as
+  ``fakeregfile_64x64`` macros there (one in bringup-min, 16 in smartnic-main), not as cells.
 
 Parameters are checked at elaboration (``ERROR: hk_rob_rd: DEPTH ...`` for a DEPTH that is not a
 power of two or below 2; MAX_OUT and RID_W at least 1).
