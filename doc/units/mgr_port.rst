@@ -351,21 +351,25 @@ bringup-min, manager port, before           20,336   0       2,820       +878.3 
 bringup-min, manager port, after            9,163    1       1,565       +815.8 ps  +969.8 ps
 bringup-min, debug manager, before          19,219   0       2,652       +827.2 ps  +791.0 ps
 smartnic-main, manager port M0, before      41,472   20      10,540      +460.5 ps  +758.8 ps
-smartnic-main, manager port M0, after       not run
+smartnic-main, manager port M0, after       44,795   16      10,063      +194.3 ps  +831.7 ps
 ==========================================  =======  ======  ==========  =========  =========
 
 No failing endpoint in any run. The macros are ``fakeregfile_64x64`` tiles of the read reorder
 buffer's data RAM (bringup-min: its 32 x 64 store in one tile, which before stayed in flops;
-smartnic-main: 20 before; 4 rows x 4 columns = 16 by the wrapper's mapping after, not measured).
+smartnic-main: 20 before, 4 rows x 4 columns = 16 after).
 The worst input-to-register path moved: before, the grant
 (``aw_ready_i`` / ``ar_ready_i``) ran into the reorder order tables' flags through the remapper's
 accept; after, it ends at the W-route FIFO's push and the skid entries (section "Remapper output
 skid buffer").
 
-Against the budget: bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main:
-the after run did not finish in time; before, at 41,472 cells, the node was over its 20,000
-budget by 21,472, and the change removes 4 of the 20 tiles and adds the skid entries and the
-RRESP side array, so the budget is not met by this state either. The debug manager's node is unchanged (19,219 cells; sizing it for one transaction is not done, the
+Against the budget: bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main
+44,795 cells, over the 20,000 budget by 24,795 and 3,323 cells more than before: the four tiles
+saved (916 um2 of macro area; the node's area fell from 10,540 to 10,063 um2) are not cells,
+while the RRESP side array (512 flops with its write decode and two 256:1 read selects) and the
+two skid entries are. The smartnic-main worst register-to-register slack fell from +460.5 ps to
++194.3 ps on the same path (the reorder buffer's input slice through stage 1 into a write
+pointer; not analysed further: the stored-beat enable now also drives the side array's 512
+flop enables). The debug manager's node is unchanged (19,219 cells; sizing it for one transaction is not done, the
 debug manager page, section "Area").
 
 Where the remaining cells of the bringup-min node are, by module (a Yosys generic-gate count of
