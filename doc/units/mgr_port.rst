@@ -17,14 +17,15 @@ its index ``MGR_IDX``. It is a thin top over four blocks:
   ID beside the payload in the slice word. ``SLICE`` sets the mode per channel, bit order
   ``{R, AR, B, W, AW}``: 1 = full (two-entry skid buffer), 0 = bypass (wires).
 * ``hk_mgr_wr_path`` (``rtl/mgr``): the AW ``hk_addr_dec`` (its region into the payload), the
-  write ``hk_id_remap`` (``PAYLOAD_W = AX_W``, ``req_space_i`` tied high), the steering of the
-  remapper output to the request crossbar or to the error responder, the W-route FIFO
+  write ``hk_id_remap`` (``PAYLOAD_W = AX_W``, ``req_space_i`` tied high) and its skid entry
+  ``hk_remap_skid`` (section "Remapper output skid buffer"), the steering of the skid buffer's
+  output to the request crossbar or to the error responder, the W-route FIFO
   (``hk_fifo_sync``, ``MAX_OUT_WR`` entries of ``{decode error, subordinate index}``) with the W
   steering, and the write-response reorder table ``hk_rob_wr`` between ``b_*_i`` and the
   manager-port B slice, followed by the B ID restore (write remapper lookup) and the write
   completion.
-* ``hk_mgr_rd_path`` (``rtl/mgr``): the AR ``hk_addr_dec``, the read ``hk_id_remap``, the AR
-  steering, and the read reorder buffer ``hk_rob_rd`` between ``r_*_i`` and the manager-port R
+* ``hk_mgr_rd_path`` (``rtl/mgr``): the AR ``hk_addr_dec``, the read ``hk_id_remap`` and its
+  ``hk_remap_skid``, the AR steering, and the read reorder buffer ``hk_rob_rd`` between ``r_*_i`` and the manager-port R
   slice, followed by the R ID restore: a beat with write-table bit 0 takes its manager ID from
   the read remapper, a beat with bit 1 (an atomic's R) from the write remapper's second lookup
   port; the read completion and the atomic read-done event to the write path.
@@ -66,9 +67,10 @@ the manager port.
 Path                             Cycles  Stages in this unit
 ===============================  ======  ====================================================
 AW/AR: port to ``aw_valid_o`` /  2       1: manager-port slice; 2: decode and remap lookup
-``ar_valid_o``                           into the remapper output register. The crossbar's
-                                         grant into the subordinate-port slice is the third
-                                         cycle of the architecture's 3-cycle path.
+``ar_valid_o``                           into the remapper output register (its skid entry
+                                         passes it through while empty: no cycle). The
+                                         crossbar's grant into the subordinate-port slice is
+                                         the third cycle of the architecture's 3-cycle path.
 W: port to ``w_valid_o``         1       manager-port slice, then combinational steering. A
                                          beat also waits for the W-route entry of its burst,
                                          visible in the cycle after the AW's grant.
@@ -92,8 +94,9 @@ Decode-error AR to               1       the responder's AR FIFO; then one beat 
 ===============================  ======  ====================================================
 
 A slice in bypass mode removes its cycle. Every stream moves one beat per cycle: the slices are
-full-throughput skid buffers, the remapper takes a request in the cycle its output register is
-emptied, the W-route FIFO shows the next burst's destination in the cycle after the counted last
+full-throughput skid buffers, the remapper output is a two-entry skid buffer that takes a
+request in every cycle while its skid entry is empty (section "Remapper output skid buffer"), the
+W-route FIFO shows the next burst's destination in the cycle after the counted last
 beat, and the
 reorder units take one beat in and give one beat out per cycle.
 
@@ -105,8 +108,10 @@ Buffer                 Size                         Why
 =====================  ===========================  =============================================
 Manager-port slices    2 entries per channel        A skid buffer: ready, valid and data leave
                                                     registers and one beat per cycle still moves.
-Remapper output        1 entry per direction        One request presented downstream at a
-register                                            time, in issue order.
+Remapper output        2 entries per direction:     One request presented downstream at a
+skid buffer            the remapper's output        time, in issue order; the second entry makes
+                       register and the skid entry  the remapper's ready a register (section
+                       (``hk_remap_skid``)          "Remapper output skid buffer").
 W-route FIFO           ``MAX_OUT_WR`` entries of    An entry lives from the AW's issue to its
                        ``SUB_IDX_W + 10`` bits      counted last W beat, inside the write
                        (AWLEN, AWLEN = 0, decode    remapper's window of
@@ -121,8 +126,9 @@ Error responder FIFOs  2 AW, 2 B, 2 AR, 2 atomic    Error traffic has no through
                                                     following request to a subordinate is not
                                                     held behind it.
 Read reorder buffer    ``ROB_RD_BEATS`` beats (RAM  The requirements' 32 outstanding INCR8 reads
-                       of ``DATA_W + 2`` bits),     (256 beats; 32 in bringup-min); tags: one per
-                       ``MAX_OUT_RD`` tags          read in flight (``doc/units/rob.rst``).
+                       of ``DATA_W`` bits, RRESP    (256 beats; 32 in bringup-min); tags: one per
+                       in a 2-bit side array),      read in flight (``doc/units/rob.rst``).
+                       ``MAX_OUT_RD`` tags
 Write-response table   ``MAX_OUT_WR`` tags in       One per write in flight, so a write never
                        flops                        waits for reorder space.
 Reorder input slices   2 entries on R and on B      Registered ready towards the response
@@ -134,13 +140,15 @@ Handshakes
 ----------
 
 * All inside streams are valid/ready pairs with the AXI rules: every output valid of the node
-  comes from registers (remapper output register, W slice, FIFO flags) and is held with its
-  payload until taken.
+  comes from registers (remapper output register or skid entry, W slice, FIFO flags) and is
+  held with its payload until taken.
 * ``aw_valid_o = out_valid && !out_err && room`` and the responder's AW valid is the same with
-  ``out_err``. ``room`` (W-route FIFO not full) changes only by a push, and a push only happens
-  with the waiting AW's own handshake, so neither valid can drop while it waits.
-* Remapper ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route push
-  is the remapper output handshake itself.
+  ``out_err``, where ``out_*`` is the skid buffer's output. ``room`` (W-route FIFO not full)
+  changes only by a push, and a push only happens with the waiting AW's own handshake, so
+  neither valid can drop while it waits.
+* Skid buffer ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route
+  push is the skid buffer's output handshake itself. The remapper's ``out_ready_i`` is the skid
+  entry's empty flag, a register.
 * ``w_valid_o = W beat valid && head valid && !head error``; the W slice's ready is the ready of
   the head's destination. The FIFO pops on the handshake of the counted last beat (section
   "Manager protocol faults"), which also carries WLAST downstream.
@@ -153,6 +161,34 @@ Handshakes
   cycle (a request may be decided buffered and then convert in the reorder buffer). The R handshake of the last beat with write-table bit 1 is the atomic
   read-done event to ``hk_rob_wr``.
 
+Remapper output skid buffer
+---------------------------
+
+Each remapper's output register is the first entry of a two-entry skid buffer; the second entry
+is ``hk_remap_skid`` (``rtl/remap``), between the remapper and the steering:
+
+* While the skid entry is empty, the remapper's output register passes straight through to the
+  steering (a 2:1 multiplexer selected by the skid flag, no register), so the AW or AR reaches
+  ``aw_valid_o`` / ``ar_valid_o`` in the same cycle as before: the AR is still at the
+  subordinate within 4 cycles of its acceptance at the manager port (the latency test).
+* A request that the crossbar (or the responder) does not take in its cycle moves into the skid
+  entry; the remapper may accept its next request into its output register behind it. While
+  the skid entry is full the steering sees the skid entry and the remapper's output register
+  holds (the remapper's ``out_ready_i`` is low).
+* The remapper's ``out_ready_i`` is ``!skid full``, a register. So the crossbar's grant reaches
+  the skid flag, the skid buffer's output select and the W-route push only; it no longer reaches
+  the remapper's counters and table enables, the reorder units' allocation or the manager-port
+  slices' enables combinationally (the remapper page, section "Timing").
+* Throughput: one request per cycle while the grant is high (the remapper's output register is
+  refilled every cycle while the skid entry is empty); after a stall the skid entry drains first,
+  then the output register, and the remapper refills as in any skid buffer.
+* Order: the skid entry is always older than the remapper's output register and the steering
+  shows the older one; requests reach the crossbar in acceptance order, one at a time.
+* A request is counted in flight by the remapper from its acceptance, whether it waits in the
+  output register or in the skid entry; at most ``MAX_OUT_RD`` / ``MAX_OUT_WR`` are in flight in
+  all, so the W-route FIFO (``MAX_OUT_WR`` entries, pushed at the skid buffer's output
+  handshake) still cannot be full while an AW waits.
+
 Hazards and how they are handled
 --------------------------------
 
@@ -160,18 +196,18 @@ W-ordering deadlock rule. Two managers whose AWs are granted in opposite orders 
 two subordinates would each wait for the other's data. The rule holds only if each manager's
 W-route FIFO lists its AWs in grant order. Two properties of this unit give that order:
 
-* The remapper presents one AW at a time from a single output register, in the order the
-  manager issued them. The next AW is presented only after the previous one
-  was taken.
-* The W-route entry is written in the cycle the AW leaves the remapper, and the AW leaves in
+* The skid buffer presents one AW at a time (its older entry), in the order the manager issued
+  them. The next AW is presented only after the previous one was taken.
+* The W-route entry is written in the cycle the AW leaves the skid buffer, and the AW leaves in
   the cycle the crossbar grants it (``aw_ready_i`` is the grant being taken). The subordinate's
   W-order FIFO is written in that same cycle.
 
 So the W-route FIFO order is this manager's grant order, and the oldest granted AW with
 unfinished data is at the head of both its W-route FIFO and its subordinate's W-order FIFO: its
-beats can always move. Writing the entry later (for example from a queue behind the remapper),
-or letting a second AW pass the remapper before the first is granted, would break that
-argument; the RTL does neither.
+beats can always move. Writing the entry later than the grant (for example at the remapper's
+acceptance, or from a queue behind the steering), or letting a second AW pass the first before
+the first is granted, would break that argument; the RTL does neither (the skid buffer holds a
+second AW behind the first, never beside it).
 
 W before AW. The manager may present W beats before their AW. They wait in the W slice
 (``w_valid_o`` stays low while the W-route FIFO is empty) and the AW path does not depend on W,
@@ -286,6 +322,65 @@ table, ``NUM_SUB`` and ``SUB_IDX_W``; the remappers check ``RID_W``, ``MAX_OUT_R
 ``MAX_OUT_WR``; ``hk_rob_rd`` checks ``ROB_RD_BEATS``; ``hk_mgr_port`` checks ``MGR_ID_W`` 1..32, ``ADDR_W`` 12..64, ``DATA_W`` (a
 power of two, 32..1024) and ``USER_W`` 1..64. An illegal value prints ``ERROR: <module>: ...``
 and stops elaboration.
+
+Area
+----
+
+Budget (``make synth-unit``, ASAP7, slow corner, 500 MHz, the configuration's parameters; cells
+without the RAM macros): the node of a manager port at most **8,000 cells in bringup-min** and
+at most **20,000 cells in smartnic-main** (node M0); the debug manager's node together with
+``hk_dbg_mgr`` at most 6,000 cells in bringup-min (the debug manager page, section "Area").
+
+Measured with ``make synth-unit SYN_TOP=hk_mgr_node SYN_CFG=<config> SYN_PARAMS="MGR_IDX 0
+NUM_SUB .. SUB_IDX_W .. ADDR_W .. DATA_W .. USER_W .. MGR_ID_W .. RID_W .. MAX_OUT_RD ..
+MAX_OUT_WR .. ROB_RD_BEATS .."`` with the values of ``hk_cfg_<config>.vh`` (the debug manager's
+node: ``MGR_IDX 2``, ``MAX_OUT_RD 2``, ``MAX_OUT_WR 2``, ``ROB_RD_BEATS 32``, the sizes that
+``hk_xbar`` gives it). The rule table (``NUM_RULES``, ``RULE_BASE``, ``RULE_MASK``, ``RULE_SUB``,
+``RULE_REGION``) does not pass through the flow's parameter list (the apostrophe of a sized
+literal breaks its quoting), so for these runs the configuration's rule table was written as the
+parameter defaults of ``hk_mgr_node`` in a copy of the sources; nothing else differed. *Before*
+is the state before the reorder buffer and skid buffer changes of this page, *after* this state
+(measured on sources that also carried a node-size option for the debug manager's node, which
+leaves a manager port's node as it is; that option is not part of this state). Cells are the
+flow's instance count minus the macros; the area includes the macros.
+
+==========================================  =======  ======  ==========  =========  =========
+Node                                        Cells    Macros  Area (um2)  reg2reg    in2reg
+==========================================  =======  ======  ==========  =========  =========
+bringup-min, manager port, before           20,336   0       2,820       +878.3 ps  +804.5 ps
+bringup-min, manager port, after            9,163    1       1,565       +815.8 ps  +969.8 ps
+bringup-min, debug manager, before          19,219   0       2,652       +827.2 ps  +791.0 ps
+smartnic-main, manager port M0, before      41,472   20      10,540      +460.5 ps  +758.8 ps
+smartnic-main, manager port M0, after       44,795   16      10,063      +194.3 ps  +831.7 ps
+==========================================  =======  ======  ==========  =========  =========
+
+No failing endpoint in any run. The macros are ``fakeregfile_64x64`` tiles of the read reorder
+buffer's data RAM (bringup-min: its 32 x 64 store in one tile, which before stayed in flops;
+smartnic-main: 20 before, 4 rows x 4 columns = 16 after).
+The worst input-to-register path moved: before, the grant
+(``aw_ready_i`` / ``ar_ready_i``) ran into the reorder order tables' flags through the remapper's
+accept; after, it ends at the W-route FIFO's push and the skid entries (section "Remapper output
+skid buffer").
+
+Against the budget: bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main
+44,795 cells, over the 20,000 budget by 24,795 and 3,323 cells more than before: the four tiles
+saved (916 um2 of macro area; the node's area fell from 10,540 to 10,063 um2) are not cells,
+while the RRESP side array (512 flops with its write decode and two 256:1 read selects) and the
+two skid entries are. The smartnic-main worst register-to-register slack fell from +460.5 ps to
++194.3 ps on the same path (the reorder buffer's input slice through stage 1 into a write
+pointer; not analysed further: the stored-beat enable now also drives the side array's 512
+flop enables). The debug manager's node is unchanged (19,219 cells; sizing it for one transaction is not done, the
+debug manager page, section "Area").
+
+Where the remaining cells of the bringup-min node are, by module (a Yosys generic-gate count of
+the after state, ``synth -noabc`` then ``abc -g`` with the hierarchy kept, run by hand, not a make
+target, for proportions only; its total, 5,790 gates, is not comparable with the flow's cells):
+the reorder units 38% (``hk_rob_rd`` 851, two ``hk_rob_ord`` 1,210, ``hk_rob_wr`` 168), the five
+manager-port slices 17% (963) and the reorder input slices 4% (252), the two remappers 16% (911),
+the two skid entries 6% (326), the error responder with its FIFOs 5% (274), the RRESP side array
+4% (250), the two decoders 4% (227), the W-route FIFO 3% (181). Not done: a redesign that would
+bring the node under 8,000 cells (candidates: fewer full slices where the timing allows, the
+order tables' per-tag fields in a register file).
 
 Atomics
 -------

@@ -250,7 +250,9 @@ Buffer sizes and why
 * Storage: ``NUM_RID x (1 + MGR_ID_W + SUB_IDX_W + 1 + CNT_W + 2)`` table flops plus ``CNT_W``
   for the total and ``1 + RID_W + SUB_IDX_W + 1 + PAYLOAD_W`` in the output register: 336 + 6 +
   100 flops in smartnic-main, 52 + 3 + 79 in bringup-min. No RAM: every entry is compared in
-  every cycle.
+  every cycle. The node's skid entry behind the output register (``hk_remap_skid``) adds the
+  same ``1 + RID_W + SUB_IDX_W + 1 + PAYLOAD_W`` flops and a 2:1 multiplexer of that width per
+  direction; its area is in the node's figures (the manager-port page, section "Area").
 * Keying entries by ``{manager ID, destination}``: each rid's transactions go to one destination
   with one AXI ID there, so the responses of one rid come back in issue order and the reorder
   buffer only has to order whole rid streams against each other (``doc/units/rob.rst``). The
@@ -326,6 +328,11 @@ inputs pass few gates:
 * ``out_ready_i`` passes one OR (``!out_valid_o || out_ready_i``) and one AND to reach
   ``req_ready_o``, and the per-entry increment enables to the counter registers. The output
   register's data enable leaves the stall terms out, so the wide payload load does not hang on
-  the stall logic.
+  the stall logic. In the manager node ``out_ready_i`` is a register: the empty flag of the
+  output's skid entry ``hk_remap_skid`` (the manager-port page, section "Remapper output skid
+  buffer"), which together with this unit's output register forms a two-entry skid buffer.
+  The crossbar's grant therefore ends at the skid entry and does not reach this unit's table,
+  the reorder allocation or the manager-port slice enables in its cycle; the skid entry adds no
+  cycle (it passes the output register through while empty).
 * The counters' +1 and -1 values are computed from the registers in parallel; the late enables
   only select among them.
