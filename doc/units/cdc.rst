@@ -329,11 +329,15 @@ matches no cell is an error.
   two or more cycles after the flag was synchronized): one period of the capturing clock.
 * Every bounded path also gets ``set_false_path -hold``: the hold relation of two asynchronous
   clocks means nothing; the synchronizer or handshake guarantees a stable value at use.
-* Handshake flags (``port_ok``, ``run``, ``ack``; APB ``req``, ``ack``): ``set_false_path`` from
-  the other clock into their ``hk_sync`` (single bits that may be seen a cycle late).
+* Handshake flags (``port_ok``, ``run``, ``ack``; APB ``req``, ``ack``, ``rdy``):
+  ``set_false_path`` from the other clock into the first flop of their ``hk_sync`` (single bits
+  that may be seen a cycle late). The APB converter's ``pc_ok`` and "fabric up" flags are
+  launched in the receiving clock (by a flop that the other side's reset clears through a
+  reset synchronizer) and need no exception.
 * Reset synchronizers fed by the other domain's reset (the fabric reset into the port clock,
-  the port reset into the fabric clock): ``set_false_path`` from the other clock; assertion is
-  asynchronous by design and the chain makes the release synchronous.
+  the port reset into the fabric clock; in the APB converter ``presetn`` and the fabric reset
+  into both clocks): ``set_false_path`` from both clocks to their asynchronous reset pins;
+  assertion is asynchronous by design and the chain makes the release synchronous.
 
 Checked with OpenROAD's OpenSTA (``$FLOW_HOME``, ASAP7 slow corner, ideal clocks) on netlists
 of the stock synthesis step: ``hk_axi_cdc`` at a subordinate port (64-bit, ID 4, MAX_OUT 8; and
@@ -370,12 +374,71 @@ Parameters: none besides the fixed APB widths (12-bit address, 32-bit data).
   + 1 pclk (PREADY register). Measured with a zero-wait-state register block: PREADY is high in
   the 6th or 7th access-phase cycle. The return to idle takes 2-3 aclk + 2-3 pclk more and
   overlaps the next transfer's setup phase.
-* After ``presetn`` the ``pclk`` side waits 3 cycles (its ack synchronizer filled with the real
-  ack) and starts a transfer only while ack is low, so an ack left from a transfer interrupted
-  by the ``pclk`` reset is never taken for a new one.
-* Resets: ``presetn`` clears the ``pclk`` side, the fabric reset the ``aclk`` side. A reset of the
-  ``pclk`` side alone during a transfer leaves the ``aclk`` side to finish its access and drop
-  ``ack`` when ``req`` is low; the 4-phase handshake needs no common reset.
+
+Resets. ``presetn`` resets the ``pclk`` side, the fabric reset the ``aclk`` side; either may be
+asserted alone at any time, also in the middle of a transfer. Each side also takes the other
+side's reset through a reset synchronizer of its own clock (``hk_reset_sync`` or
+``hk_reset_sync_dual``: asserted at once, released after 2 edges of the receiving clock), whose
+output resets one flag; the flag enters an ``hk_sync`` as data, so no reset net reaches logic.
+
+* ``rdy`` (``aclk`` -> ``pclk``): the ``aclk`` side is idle (no access, no ``ack``) and sees the
+  ``pclk`` side out of reset. It is cleared at once by either reset (``hk_reset_sync_dual`` of
+  the fabric reset and ``presetn`` on ``aclk``) and raised again only after the "``pclk`` side
+  up" flag (reset by the same synchronizer) has crossed back through its ``hk_sync``
+  (``pc_ok``). The ``pclk`` side starts a transfer only while its synchronized ``rdy`` is high,
+  its synchronized ``ack`` is low and it sees the fabric up.
+* ``pc_ok`` on the ``aclk`` side: low at least from the 3rd ``aclk`` edge after ``presetn`` is
+  asserted until the 5th edge after it is released. An access during which ``pc_ok`` was seen
+  low (a request raised before the ``pclk`` reset, taken from the ``req`` synchronizer before or
+  just after the reset) is finished on the register bus (APB requires it) and not acknowledged;
+  an ``ack`` that is high when ``pc_ok`` falls is dropped.
+* ``req`` is set at a start and cleared at the end of the transfer, and reset by ``presetn``
+  and by the fabric reset (``hk_reset_sync_dual`` on ``pclk``): a fabric reset clears it at
+  once and it stays low until the next start, so the ``aclk`` side, whose ``req`` synchronizer
+  restarts from 0, never sees a request that was raised before its own reset.
+* "fabric up" flag on the ``pclk`` side (reset by the fabric reset through ``hk_reset_sync`` on
+  ``pclk``, synchronized by ``hk_sync``): while the ``pclk`` side waits for ``ack`` and sees the
+  fabric down, it ends the transfer with PSLVERR and PRDATA 0 (PREADY for one cycle as usual).
+
+Argument, ``presetn`` alone (time T): the ``req`` flop clears at T, and the ``aclk`` side's
+``req`` synchronizer shows 0 to its logic from the 4th ``aclk`` edge after T; ``pc_ok`` is seen
+low by the 4th edge too, and stays low at least until the 5th edge after the release. So every
+access that the ``aclk`` side starts on the old request starts by the 3rd edge and is either
+finished before ``pc_ok`` is seen low (its ``ack`` is then dropped by the 4th edge) or marked and
+not acknowledged. ``rdy`` fell at T and rises only when ``pc_ok`` is high again and the side is
+idle, after all of this; the ``pclk`` side, whose own ``rdy`` synchronizer restarts from 0,
+therefore starts its first transfer after its reset only after every old ``ack`` has fallen,
+and the only ``ack`` it can see is that of its own new transfer. This holds for any ratio of
+the two clocks (it counts edges of each side, no time). An APB transfer cut by ``presetn`` is
+gone on the pins (the requester was reset with it); its access ran once or not at all.
+
+Argument, fabric reset alone (time T): the ``aclk`` side (state, ``ack``, ``rdy``) and the
+register block are reset at T, and ``req`` clears at T, so after its release the ``aclk`` side
+sees ``req`` low until the ``pclk`` side starts a new transfer, which needs ``rdy``: an access is
+never run again. The ``pclk`` side sees the fabric down from at most 3 ``pclk`` edges after T
+for at least 5 edges after the release; a transfer that was waiting for its ``ack`` ends then
+with PSLVERR (its access ran once, completed or cut by the reset of the register block, or not
+at all), unless the ``ack`` of a completed access had already crossed, in which case it ends
+normally with that access's response. A transfer started in the 3 ``pclk`` cycles after T on
+a stale ``rdy`` ends the same way.
+
+Traffic that shows the two races (for directed tests at the top level, both configurations):
+
+* ``presetn`` during a slow access: hold the register block's PREADY low for 40 ``aclk``
+  cycles on an access (a register whose read takes wait states, or a testbench hook on
+  ``hk_regs``' PREADY), pulse ``presetn`` for 2 ``pclk`` cycles while it is in its access
+  phase, then issue a new read of a different register with a known value. Expected: the new
+  read returns its own register's value (before the fix it returned the first access's data
+  and the new access never reached ``hk_regs``: count the accesses at ``hk_regs``, which must
+  be 2 with the new one's address last). Repeat with the pulse at each of the first 8
+  ``pclk`` cycles after the first access phase, and with a write to a W1C bit as the second
+  access (it must take effect exactly once).
+* Fabric reset during an APB access: start a read of a read-to-clear register (or count
+  accesses at ``hk_regs``) and pulse ``aresetn`` for 2 ``aclk`` cycles 0 to 12 ``aclk`` cycles
+  after the first access phase, while ``presetn`` stays high. Expected: the transfer ends
+  (PREADY) with either the register's value or PSLVERR, and ``hk_regs`` sees the access at most
+  once (before the fix the access ran a second time after the reset). The next transfer after
+  the fabric reset completes normally.
 
 Lint waivers
 ------------

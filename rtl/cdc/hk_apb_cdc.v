@@ -1,17 +1,19 @@
 // hk_apb_cdc: APB4 clock converter between an APB4 subordinate interface on pclk (towards the
 // pins) and an APB4 requester on aclk (towards the register block).
-// Function: at the first access phase of a transfer the pclk side captures the request into
-// registers and raises req. The aclk side, on the synchronized req, captures the request,
-// runs a setup phase and access phases until m_pready_i, captures PRDATA and PSLVERR and raises
-// ack. The pclk side, on the synchronized ack, captures the response and drives PREADY high
-// for one cycle, then lowers req; the aclk side lowers ack when req has fallen. Four-phase
-// handshake, every flag through hk_sync, so neither side needs the other's reset.
+// Function: at the first access phase of a transfer the pclk side captures the request and
+// raises req; the aclk side, on the synchronized req, runs a setup and access phases until
+// m_pready_i, captures PRDATA and PSLVERR and raises ack; the pclk side, on the synchronized
+// ack, drives PREADY for one cycle and lowers req; the aclk side lowers ack when req is low
+// (four-phase handshake, every flag through hk_sync). Reset races: each side takes the other
+// side's reset through a reset synchronizer. The aclk side offers rdy (idle, pclk side seen out
+// of reset); the pclk side starts only on rdy, so an access begun before a presetn pulse is
+// finished without ack. A fabric reset clears req and ends the waiting transfer with PSLVERR,
+// so an access is never run twice.
 // Latency (125 / 500 MHz): PREADY rises 4 to 5 pclk cycles after the first access phase; the
 // return to idle (2 to 3 aclk plus 2 to 3 pclk cycles) overlaps the next setup phase.
 // Handshakes: APB4 on both sides; s_pready_o is a register. Request and response registers
 // are held stable while their flag is up (quasi-static crossing, bounded by set_max_delay).
-// Resets: presetn_i on pclk, aresetn_i on aclk, each released synchronously to its clock. After
-// presetn_i the pclk side waits until its ack synchronizer shows the real ack.
+// Resets: presetn_i on pclk, aresetn_i on aclk, each released synchronously to its clock.
 `default_nettype none
 
 module hk_apb_cdc (
@@ -54,6 +56,8 @@ module hk_apb_cdc (
   localparam integer RQ_PROT_LSB = 53;
   // Response word fields.
   localparam integer RS_SLVERR_BIT = 32;
+  // Response of a transfer cut by a fabric reset: PSLVERR, PRDATA 0.
+  localparam [RSP_W-1:0] RSP_RESET_ERR = {1'b1, 32'd0};
   // pclk side states.
   localparam [1:0] PC_IDLE = 2'd0;
   localparam [1:0] PC_REQ = 2'd1;
@@ -64,31 +68,74 @@ module hk_apb_cdc (
   localparam [1:0] AC_SETUP = 2'd1;
   localparam [1:0] AC_ACCESS = 2'd2;
   localparam [1:0] AC_WAIT = 2'd3;
-  // Cycles after presetn_i until the ack synchronizer holds the real ack.
-  localparam [1:0] PC_FILL = 2'd3;
 
   // ---------------------------------------------------------------------------------------
   // pclk side
   reg  [      1:0] pc_state_d;
   reg  [      1:0] pc_state_q;
-  reg  [      1:0] pc_fill_d;
-  reg  [      1:0] pc_fill_q;
+  reg              pc_req_d;
   reg              pc_req_q;
+  reg              pc_fab_up_q;
   reg  [REQ_W-1:0] pc_req_data_q;
   reg  [RSP_W-1:0] pc_rsp_data_q;
+  wire             pc_any_rst_n;
+  wire             pc_fab_rst_n;
   wire             pc_ack;
+  wire             pc_rdy;
+  wire             pc_fab_ok;
   wire             pc_start;
-  wire             pc_filled;
+  wire             pc_acked;
+  wire             pc_cut;
   // aclk side
   reg  [      1:0] ac_state_d;
   reg  [      1:0] ac_state_q;
   reg              ac_ack_q;
+  reg              ac_lost_d;
+  reg              ac_lost_q;
+  reg              ac_rdy_q;
+  reg              ac_pc_up_q;
   reg  [REQ_W-1:0] ac_req_data_q;
   reg  [RSP_W-1:0] ac_rsp_data_q;
+  wire             ac_any_rst_n;
   wire             ac_req;
+  wire             ac_pc_ok;
   wire             ac_start;
   wire             ac_done;
+  wire             ac_give_ack;
 
+  // ---------------------------------------------------------------------------------------
+  // Reset crossings. pc_any_rst_n: presetn or the fabric reset, on pclk (clears req, so the
+  // aclk side never sees a request raised before its own reset). pc_fab_rst_n: the fabric
+  // reset on pclk (clears the "fabric up" flag). ac_any_rst_n: the fabric reset or presetn, on
+  // aclk (clears rdy and the "pclk side up" flag). Each flag enters an hk_sync as data.
+  hk_reset_sync_dual #(
+      .STAGES(STAGES)
+  ) u_pc_any_rst_sync (
+      .clk_i   (pclk_i),
+      .rst_a_ni(presetn_i),
+      .rst_b_ni(aresetn_i),
+      .rst_no  (pc_any_rst_n)
+  );
+
+  hk_reset_sync #(
+      .STAGES(STAGES)
+  ) u_pc_fab_rst_sync (
+      .clk_i (pclk_i),
+      .rst_ni(aresetn_i),
+      .rst_no(pc_fab_rst_n)
+  );
+
+  hk_reset_sync_dual #(
+      .STAGES(STAGES)
+  ) u_ac_any_rst_sync (
+      .clk_i   (aclk_i),
+      .rst_a_ni(aresetn_i),
+      .rst_b_ni(presetn_i),
+      .rst_no  (ac_any_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // pclk side
   hk_sync #(
       .W     (1),
       .STAGES(STAGES)
@@ -99,12 +146,33 @@ module hk_apb_cdc (
       .q_o   (pc_ack)
   );
 
-  assign pc_filled = (pc_fill_q == PC_FILL);
-  assign pc_start  = (pc_state_q == PC_IDLE) && pc_filled && !pc_ack && s_psel_i && s_penable_i;
+  hk_sync #(
+      .W     (1),
+      .STAGES(STAGES)
+  ) u_rdy_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (ac_rdy_q),
+      .q_o   (pc_rdy)
+  );
 
-  always @(*) begin
-    pc_fill_d = pc_filled ? pc_fill_q : pc_fill_q + 2'd1;
-  end
+  hk_sync #(
+      .W     (1),
+      .STAGES(STAGES)
+  ) u_fab_ok_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (pc_fab_up_q),
+      .q_o   (pc_fab_ok)
+  );
+
+  // A transfer starts only on rdy: the aclk side is idle and has seen this side out of reset.
+  assign pc_start = (pc_state_q == PC_IDLE) && pc_rdy && pc_fab_ok && !pc_ack && s_psel_i &&
+      s_penable_i;
+  // The waiting transfer ends with the aclk side's response, or with PSLVERR when the fabric
+  // reset has cut it (the access ran at most once).
+  assign pc_acked = (pc_state_q == PC_REQ) && pc_ack;
+  assign pc_cut = (pc_state_q == PC_REQ) && !pc_ack && !pc_fab_ok;
 
   always @(*) begin
     pc_state_d = pc_state_q;
@@ -115,7 +183,7 @@ module hk_apb_cdc (
         end
       end
       PC_REQ: begin
-        if (pc_ack) begin
+        if (pc_acked || pc_cut) begin
           pc_state_d = PC_DONE;
         end
       end
@@ -133,12 +201,36 @@ module hk_apb_cdc (
   always @(posedge pclk_i or negedge presetn_i) begin
     if (!presetn_i) begin
       pc_state_q <= PC_IDLE;
-      pc_fill_q  <= 2'd0;
-      pc_req_q   <= 1'b0;
     end else begin
       pc_state_q <= pc_state_d;
-      pc_fill_q  <= pc_fill_d;
-      pc_req_q   <= (pc_state_d == PC_REQ);
+    end
+  end
+
+  // req rises only at a start and falls at the end of the transfer, so once a reset has
+  // cleared it, it stays low until the next start (never re-raised for a transfer that was
+  // waiting across the reset).
+  always @(*) begin
+    pc_req_d = pc_req_q;
+    if (pc_start) begin
+      pc_req_d = 1'b1;
+    end else if (pc_acked || pc_cut) begin
+      pc_req_d = 1'b0;
+    end
+  end
+
+  always @(posedge pclk_i or negedge pc_any_rst_n) begin
+    if (!pc_any_rst_n) begin
+      pc_req_q <= 1'b0;
+    end else begin
+      pc_req_q <= pc_req_d;
+    end
+  end
+
+  always @(posedge pclk_i or negedge pc_fab_rst_n) begin
+    if (!pc_fab_rst_n) begin
+      pc_fab_up_q <= 1'b0;
+    end else begin
+      pc_fab_up_q <= 1'b1;
     end
   end
 
@@ -150,8 +242,10 @@ module hk_apb_cdc (
   end
 
   always @(posedge pclk_i) begin
-    if ((pc_state_q == PC_REQ) && pc_ack) begin
+    if (pc_acked) begin
       pc_rsp_data_q <= ac_rsp_data_q;
+    end else if (pc_cut) begin
+      pc_rsp_data_q <= RSP_RESET_ERR;
     end
   end
 
@@ -171,8 +265,21 @@ module hk_apb_cdc (
       .q_o   (ac_req)
   );
 
-  assign ac_start = (ac_state_q == AC_IDLE) && ac_req && !ac_ack_q;
-  assign ac_done  = (ac_state_q == AC_ACCESS) && m_pready_i;
+  hk_sync #(
+      .W     (1),
+      .STAGES(STAGES)
+  ) u_pc_ok_sync (
+      .clk_i (aclk_i),
+      .rst_ni(aresetn_i),
+      .d_i   (ac_pc_up_q),
+      .q_o   (ac_pc_ok)
+  );
+
+  assign ac_start = (ac_state_q == AC_IDLE) && ac_req && ac_pc_ok && !ac_ack_q;
+  assign ac_done = (ac_state_q == AC_ACCESS) && m_pready_i;
+  // An access during which the pclk side was seen in reset (a request raised before presetn)
+  // is finished on the register bus but not acknowledged.
+  assign ac_give_ack = ac_done && ac_pc_ok && !ac_lost_q;
 
   always @(*) begin
     ac_state_d = ac_state_q;
@@ -186,25 +293,51 @@ module hk_apb_cdc (
         ac_state_d = AC_ACCESS;
       end
       AC_ACCESS: begin
-        if (m_pready_i) begin
+        if (ac_give_ack) begin
           ac_state_d = AC_WAIT;
+        end else if (ac_done) begin
+          ac_state_d = AC_IDLE;
         end
       end
       default: begin
-        if (!ac_req) begin
+        if (!ac_req || !ac_pc_ok) begin
           ac_state_d = AC_IDLE;
         end
       end
     endcase
   end
 
+  always @(*) begin
+    ac_lost_d = ac_lost_q;
+    if (ac_state_q == AC_IDLE) begin
+      ac_lost_d = 1'b0;
+    end else if (!ac_pc_ok) begin
+      ac_lost_d = 1'b1;
+    end
+  end
+
   always @(posedge aclk_i or negedge aresetn_i) begin
     if (!aresetn_i) begin
       ac_state_q <= AC_IDLE;
       ac_ack_q   <= 1'b0;
+      ac_lost_q  <= 1'b0;
     end else begin
       ac_state_q <= ac_state_d;
       ac_ack_q   <= (ac_state_d == AC_WAIT);
+      ac_lost_q  <= ac_lost_d;
+    end
+  end
+
+  // rdy: idle with the pclk side up. Cleared at once by either reset, raised only after the
+  // "pclk side up" flag has crossed again, so the pclk side never starts a transfer while an
+  // access or an ack of a request from before its reset is still in this side's pipeline.
+  always @(posedge aclk_i or negedge ac_any_rst_n) begin
+    if (!ac_any_rst_n) begin
+      ac_rdy_q   <= 1'b0;
+      ac_pc_up_q <= 1'b0;
+    end else begin
+      ac_rdy_q   <= ac_pc_ok && (ac_state_d == AC_IDLE);
+      ac_pc_up_q <= 1'b1;
     end
   end
 
