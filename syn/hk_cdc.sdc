@@ -119,6 +119,16 @@ proc hk_cdc_apb {inst p_clk a_clk} {
   # The later stages are timed in the receiving clock.
   set_false_path -from [get_clocks $p_clk] -to [hk_cdc_sync_first $inst "*u_req_sync*"]
   set_false_path -from [get_clocks $a_clk] -to [hk_cdc_sync_first $inst "*u_ack_sync*"]
+  # rdy (aclk side idle with the pclk side up) into its hk_sync on pclk: a level flag too.
+  set_false_path -from [get_clocks $a_clk] -to [hk_cdc_sync_first $inst "*u_rdy_sync*"]
+
+  # Reset synchronizers fed by the other domain's reset (presetn and the fabric reset into
+  # pclk, the fabric reset and presetn into aclk): assertion is asynchronous by design, the
+  # chain makes the release synchronous; their D pins stay timed.
+  set rsync_rst [hk_cdc_async_pins $inst "*_rst_sync*rsync_stage_q*"]
+  foreach c [list $p_clk $a_clk] {
+    set_false_path -from [get_clocks $c] -to $rsync_rst
+  }
 
   # Request and response registers: held stable while their flag is up and captured on the
   # other side at least two cycles after the flag was synchronized; one period of the
