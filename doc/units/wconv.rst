@@ -85,7 +85,12 @@ narrow beats then share one wide beat:
 * Write data: the narrow beats are written into a wide beat register at the byte lanes of their
   addresses (lane ``(address mod WB) / NB``), byte by byte where WSTRB is set, and the wide
   beat's WSTRB is the OR of the placed strobes. A wide beat is sent when the next narrow
-  address falls into another wide beat, or on WLAST. Bytes without a strobe carry no meaning.
+  address falls into another wide beat, or on WLAST. A byte whose strobe is low is zero: the
+  wide beat register is not cleared between wide beats or transactions, so the merge takes a
+  byte of the register only where a strobe of the current wide beat has set it (without this,
+  an earlier transaction's bytes, on a subordinate port another manager's, would reach the
+  subordinate on strobe-low lanes). The same holds for an unpacked beat (its other lanes are
+  zero) and for the lanes of a narrow beat whose own strobes are low.
 * Read data: each wide R beat yields the narrow beats whose addresses it holds, in burst order,
   each with the wide beat's RRESP; RLAST is set on the narrow beat number AxLEN + 1 of the
   upstream burst (counted per transaction in its read slot). The downstream RLAST of a packed
@@ -103,6 +108,15 @@ section "Burst address": INCR steps by ``2^AxSIZE`` from the aligned start, WRAP
 container, FIXED repeats the start address. Exclusive accesses, FIXED bursts and single-beat
 transactions are unpacked even when Modifiable; so is a WRAP larger than WB with
 a start address not aligned to WB.
+
+Traffic that shows the zero lanes (for a test): through an upsizer (smartnic-main S0-S3,
+256 -> 512, or M7, 64 -> 256), a full-strobe write burst (every byte 0xA5, for example INCR4 at
+the narrow size from a wide-aligned address) followed by a write of one narrow beat to the
+other half of the same wide-aligned block, WSTRB with only its low byte set. At the
+subordinate, the second write's wide W beat must carry WDATA 0 on every byte whose WSTRB bit is
+low (without the masking it carries 0xA5 from the first write on the lanes the second write
+does not strobe). The same with the two writes from two managers to one subordinate port shows
+the cross-manager case; an unpacked (Non-modifiable) single beat shows it for unpacked writes.
 
 Exclusive accesses (upsizer). An exclusive is unpacked, so it reaches the subordinate with
 AxLOCK, its address, size and length, and the subordinate's exclusive monitor sees the same
@@ -226,9 +240,12 @@ Upsizer AW, AR             2       input slice; conversion (length add) into the
 Upsizer W                  2       input slice; placement into the wide beat and, when the
                                    beat is complete, into the output slice. A packed wide beat
                                    leaves 2 cycles after its last narrow beat. The W command
-                                   is written when the AW enters its output slice, so the
-                                   first W beat of a transaction leaves at the earliest one
-                                   cycle after its AW (3 cycles after AW and W arrive together).
+                                   is written when the AW enters its output slice; when the W
+                                   command FIFO is empty and the walker takes a new command in
+                                   that cycle, the command goes straight into the walker's
+                                   register (bypass), so the first W beat leaves 3 cycles after
+                                   AW and W arrive together, and a burst whose AW arrives one
+                                   cycle before its first W beat starts without an idle cycle.
 Upsizer B                  1       one slice
 Upsizer R                  3       input slice; slot lookup register; unpack into the output
                                    slice (one narrow beat per cycle)
@@ -244,6 +261,20 @@ Downsizer R                3       input slice; slot lookup register; assembly i
                                    slice (a wide beat leaves 3 cycles after its last narrow
                                    beat)
 =========================  ======  ==========================================================
+
+W command bypass, why: without it the command of a burst reached the walker one cycle after
+the burst's first W beat whenever the AW came only one cycle ahead of its data (a manager
+that issues each AW one cycle before its W, the shape a new user tries first), and the W
+input stalled for one cycle per such burst: 0.941 of the path's 32 bytes per cycle from M0 to
+S0 in smartnic-main (one idle WREADY cycle in 17 at M0, right after every second AW at S0).
+Traffic that shows it (for a test or the benchmark): a manager that presents each INCR8 AW
+together with the last W beat of the previous burst (so the AW handshake is one cycle before
+the burst's first W beat), 8 writes in flight, full-width beats, a zero-wait subordinate that
+is always ready, through a 256 -> 512 upsizer (M0 -> S0 in smartnic-main, every port on the
+fabric clock); W must carry one narrow beat per cycle (WREADY never low at the manager in the
+steady state). Measured on a debug bench of ``hk_sub_conv`` alone (256 -> 512, with and
+without the clock converter, not part of the repository's tests): 889 W beats in 1,000 cycles
+before the bypass, 1,000 after.
 
 Throughput: every stream moves one beat per cycle on its narrow side. The upsizer takes one
 narrow W beat per cycle (a 256 -> 512 upsizer accepts one fabric beat per cycle) and sends one

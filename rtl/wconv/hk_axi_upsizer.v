@@ -503,9 +503,18 @@ module hk_axi_upsizer #(
   assign ups_wc_in[WC_PACKED_LSB]            = ups_aw_packed;
   assign ups_wc_in[WC_CROSS_LSB]             = ups_aw_cross;
 
-  wire                         ups_wc_valid;
-  wire [             WC_W-1:0] ups_wc;
-  wire                         ups_wc_pop;
+  wire            ups_wc_valid;
+  wire [WC_W-1:0] ups_wc;
+  wire            ups_wc_pop;
+  wire            ups_wc_push;
+  wire            ups_wc_byp;
+  wire [WC_W-1:0] ups_wk_src;
+
+  // A W command is written when its AW enters the output slice. When the FIFO is empty and
+  // the walker takes a new command in that cycle, the command goes straight into the walker's
+  // register instead (bypass): a W burst that follows its AW by one cycle then starts without
+  // waiting a cycle for the FIFO, so AW-then-W traffic keeps one narrow beat per cycle.
+  assign ups_wc_push = ups_aw_fire;
   (* unused *)
   wire [$clog2(MAX_OUT+1)-1:0] ups_wc_count_unused;  // fill level, not needed
 
@@ -515,7 +524,7 @@ module hk_axi_upsizer #(
   ) u_wcmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ups_aw_valid_s1 && ups_aw_out_ready && ups_aw_ok),
+      .in_valid_i (ups_wc_push && !ups_wc_byp),
       .in_ready_o (ups_wc_ready),
       .in_data_i  (ups_wc_in),
       .out_valid_o(ups_wc_valid),
@@ -574,8 +583,11 @@ module hk_axi_upsizer #(
   // the walker is idle or takes the last beat of the previous transaction; the address
   // register is loaded with the command's start address at the same time. So the FIFO's read
   // multiplexer drives registers only, and back-to-back transactions have no idle cycle.
-  assign ups_wk_load = ups_wc_valid && (!ups_wk_valid_q || (ups_w_fire && ups_w_last_s1));
-  assign ups_wc_pop = ups_wk_load;
+  assign ups_wk_load = (ups_wc_valid || ups_wc_push) &&
+      (!ups_wk_valid_q || (ups_w_fire && ups_w_last_s1));
+  assign ups_wc_pop = ups_wk_load && ups_wc_valid;
+  assign ups_wc_byp = ups_wk_load && !ups_wc_valid;
+  assign ups_wk_src = ups_wc_valid ? ups_wc : ups_wc_in;
 
   assign ups_w_addr_nxt = wlk_next(
       ups_w_addr_q,
@@ -586,6 +598,9 @@ module hk_axi_upsizer #(
   assign ups_w_lane = ups_w_addr_q[NB_LOG+:LANE_W];
 
   // Strobes on the lane of the beat's address; data merged byte by byte where they are set.
+  // A byte that no beat of this wide beat has strobed is zero: the accumulator is masked by its
+  // own strobes, so the bytes of an earlier wide beat (another transaction's, perhaps another
+  // manager's) never reach the subordinate on a strobe-low lane.
   always @(*) begin : p_w_place
     integer l;
     integer b;
@@ -594,7 +609,7 @@ module hk_axi_upsizer #(
     end
     for (b = 0; b < WB; b = b + 1) begin
       ups_w_merge_data[b*8+:8] = ups_w_place_strb[b] ? ups_w_data_s1[(b%NB)*8+:8] :
-          ups_w_acc_data_q[b*8+:8];
+          (ups_w_acc_data_q[b*8+:8] & {8{ups_w_acc_strb_q[b]}});
     end
   end
 
@@ -620,7 +635,7 @@ module hk_axi_upsizer #(
   always @(*) begin
     ups_w_addr_d = ups_w_addr_q;
     if (ups_wk_load) begin
-      ups_w_addr_d = ups_wc[WC_ADDR_LSB+:NA_W];
+      ups_w_addr_d = ups_wk_src[WC_ADDR_LSB+:NA_W];
     end else if (ups_w_fire) begin
       ups_w_addr_d = ups_w_addr_nxt;
     end
@@ -645,7 +660,7 @@ module hk_axi_upsizer #(
 
   always @(posedge clk_i) begin
     if (ups_wk_load) begin
-      ups_wk_q <= ups_wc;
+      ups_wk_q <= ups_wk_src;
     end
   end
 
