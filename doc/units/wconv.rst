@@ -229,9 +229,10 @@ Ordering and IDs
 Pipeline and latency
 --------------------
 
-Every channel enters through an ``hk_reg_slice`` (full mode) and leaves through another (the
-upsizer's B through one slice), so every output of both modules (valid, ready, data) comes from
-a register. Cycles from the input handshake to the output valid, without backpressure:
+Every channel enters through an ``hk_reg_slice`` and leaves through another (the upsizer's B
+through one slice). With every slice full (the default of ``S_SLICE`` and ``M_SLICE``), every
+output of both modules (valid, ready, data) comes from a register. Cycles from the input
+handshake to the output valid, without backpressure, with every slice full:
 
 =========================  ======  ==========================================================
 Path                       Cycles  Stages
@@ -275,6 +276,53 @@ fabric clock); W must carry one narrow beat per cycle (WREADY never low at the m
 steady state). Measured on a debug bench of ``hk_sub_conv`` alone (256 -> 512, with and
 without the clock converter, not part of the repository's tests): 889 W beats in 1,000 cycles
 before the bypass, 1,000 after.
+
+Merged slices (``S_SLICE``, ``M_SLICE``). Each module takes two 5-bit masks in the order
+{R, AR, B, W, AW} of the configuration's slice masks: ``S_SLICE`` for the slices on its upstream
+side (AW, W and AR input, B and R output), ``M_SLICE`` for those on its downstream side (AW, W
+and AR output, R input, and the downsizer's B input); 1 = full, 0 = bypass (wires). AW, W and B
+must stay full (an elaboration check): the AW input slice keeps the atomic's read-slot
+priority on registers, so no AR ready follows an AW pin. The configurations set them per port
+(``HK_MGR_CONV_SLICE`` and ``HK_SUB_CONV_SLICE``, {M_SLICE, S_SLICE} per port) so that a
+converter's stages merge with the port slices of the node it joins, instead of adding their
+own:
+
+* Manager port (M5, M6, M7 in smartnic-main): the node's full port slices register the
+  fabric side. The converter bypasses its AR input and AR output slices and its R input slice
+  (``S_SLICE`` = ``5'b10111``, ``M_SLICE`` = ``5'b00111``). The upsizer's AR conversion (one
+  add of at most 16 bits and a shift, ``hk_wconv_up_conv``) and its read-slot allocation then
+  lie between the AR pins and the node's AR slice, so AR adds no cycle; the downsizer's AR adds
+  its decode and piece-generator registers (2). ARREADY at the pins is the node slice's ready
+  (a register) ANDed with registered slot and priority flags. R: the slot lookup register and
+  the R output slice (2 cycles); the lookup compares the ID from the node's R slice register.
+* Subordinate port (smartnic-main S0-S3 upsizers, S7 and bringup-min S2 downsizers): the
+  node's full port slices register the fabric side. The converter bypasses its AR input and R
+  output slices (``S_SLICE`` = ``5'b00111``) and its R input slice (``M_SLICE`` =
+  ``5'b01111``; the slot lookup compares the ID at the port's R pins, or at the clock
+  converter's R FIFO output, into the lookup register). The upsizer keeps its AR output slice
+  (its conversion is combinational), so AR adds 1 cycle; the downsizer also bypasses its AR
+  output slice (``M_SLICE`` = ``5'b00111``): its piece generator is a register, so the AR pins
+  come from registers through the piece-length subtraction (at most 12 bits), and AR adds 2
+  cycles (decode, generator). R adds 1 cycle (the lookup register) in both.
+
+Cycles added to a path by the converter with these settings (the path without a converter
+has AR 4 and R 3 in ``make test``, latency):
+
+=========================  ======  ======  ================================================
+Placement                  AR      R       Stages left
+=========================  ======  ======  ================================================
+Manager port, upsizer      0       2       R: lookup register, R output slice
+Manager port, downsizer    2       2       AR: decode, piece generator; R: lookup, output
+Subordinate port, upsizer  1       1       AR: output slice; R: lookup register
+Subordinate port,          2       1       AR: decode, piece generator; R: lookup register
+downsizer
+=========================  ======  ======  ================================================
+
+R stays above the requirements' 3 cycles behind every converter: the unpack (upsizer) or
+assembly (downsizer) state is per transaction and found by an ID lookup, which needs its
+register; moving it into the reorder buffer's tag, so that lane selection happens in the
+reorder buffer's output stage, is not done (see the known-issues list). Measured figures are
+in "Verification status" below.
 
 Throughput: every stream moves one beat per cycle on its narrow side. The upsizer takes one
 narrow W beat per cycle (a 256 -> 512 upsizer accepts one fabric beat per cycle) and sends one

@@ -76,6 +76,36 @@ localparam integer HK_WGATE_DEPTH = 8;
 localparam [4:0] HK_MGR_SLICE = 5'b11111;
 localparam [4:0] HK_SUB_SLICE = 5'b11111;
 
+// Slice masks of the width converters, per port, 10 bits per port (port 0 in the least
+// significant bits): {M_SLICE, S_SLICE}, each {R, AR, B, W, AW}, 1 = full, 0 = bypass (width
+// conversion page, "Pipeline and latency"). The converter's slices merge with the port
+// slices: on a manager port the node's full slices are the port register, so the converter's
+// AR (both sides) and its R input are bypassed (AR request conversion in front of the node's
+// AR slice); on a subordinate port the node's slices face the converter's upstream side, so
+// its AR input and R output are bypassed, and its R input from the port too (the slot lookup
+// register is the R stage); behind a downsizer, whose piece generator is a register, its AR
+// output slice is bypassed as well. Ports without a width converter ignore their bits.
+localparam [10*HK_NUM_MGR-1:0] HK_MGR_CONV_SLICE = {
+  10'b00111_10111,  // manager 7
+  10'b00111_10111,  // manager 6
+  10'b00111_10111,  // manager 5
+  10'b11111_11111,  // manager 4
+  10'b11111_11111,  // manager 3
+  10'b11111_11111,  // manager 2
+  10'b11111_11111,  // manager 1
+  10'b11111_11111   // manager 0
+};
+localparam [10*HK_NUM_SUB-1:0] HK_SUB_CONV_SLICE = {
+  10'b00111_00111,  // subordinate 7
+  10'b11111_11111,  // subordinate 6
+  10'b11111_11111,  // subordinate 5
+  10'b11111_11111,  // subordinate 4
+  10'b01111_00111,  // subordinate 3
+  10'b01111_00111,  // subordinate 2
+  10'b01111_00111,  // subordinate 1
+  10'b01111_00111   // subordinate 0
+};
+
 // Address map: rule k matches when (addr & MASK_k) == BASE_k. Rule 0 in the least significant
 // bits. Addresses that match no rule receive DECERR.
 localparam integer HK_NUM_RULES = 8;

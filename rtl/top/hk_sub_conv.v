@@ -10,18 +10,20 @@
 // Resets: port_rst_ni and fab_rst_ni are released synchronously to their own clocks (the
 // caller's hk_reset_sync outputs); port_rst_ni may be asserted alone (hk_axi_cdc's
 // one-sided reset). A synchronous port uses fab_rst_ni only.
-// Parameters: ID_W 1..32; PORT_DATA_W and FAB_DATA_W 32..512, powers of two; ASYNC 0 or 1.
+// Parameters: ID_W 1..32; PORT_DATA_W and FAB_DATA_W 32..512, powers of two; ASYNC 0 or 1;
+// CONV_SLICE: the width converter's {M_SLICE, S_SLICE} (checked by the converter).
 `default_nettype none
 
 module hk_sub_conv #(
-    parameter integer ID_W        = 4,
-    parameter integer ADDR_W      = 32,
-    parameter integer USER_W      = 1,
-    parameter integer PORT_DATA_W = 64,
-    parameter integer FAB_DATA_W  = 64,
-    parameter integer ASYNC       = 0,
-    parameter integer MAX_OUT     = 8,
-    parameter integer CDC_DEPTH   = 8
+    parameter integer       ID_W        = 4,
+    parameter integer       ADDR_W      = 32,
+    parameter integer       USER_W      = 1,
+    parameter integer       PORT_DATA_W = 64,
+    parameter integer       FAB_DATA_W  = 64,
+    parameter integer       ASYNC       = 0,
+    parameter integer       MAX_OUT     = 8,
+    parameter integer       CDC_DEPTH   = 8,
+    parameter         [9:0] CONV_SLICE  = 10'b11111_11111
 ) (
     // Clocks and resets
     port_clk_i,
@@ -305,7 +307,9 @@ module hk_sub_conv #(
           .USER_W  (USER_W),
           .S_DATA_W(FAB_DATA_W),
           .M_DATA_W(PORT_DATA_W),
-          .MAX_OUT (MAX_OUT)
+          .MAX_OUT (MAX_OUT),
+          .S_SLICE (CONV_SLICE[4:0]),
+          .M_SLICE (CONV_SLICE[9:5])
       ) u_wconv (
           .clk_i       (fab_clk_i),
           .rst_ni      (fab_rst_ni),
@@ -401,7 +405,9 @@ module hk_sub_conv #(
           .USER_W  (USER_W),
           .S_DATA_W(FAB_DATA_W),
           .M_DATA_W(PORT_DATA_W),
-          .MAX_OUT (MAX_OUT)
+          .MAX_OUT (MAX_OUT),
+          .S_SLICE (CONV_SLICE[4:0]),
+          .M_SLICE (CONV_SLICE[9:5])
       ) u_wconv (
           .clk_i       (fab_clk_i),
           .rst_ni      (fab_rst_ni),

@@ -738,7 +738,8 @@ module hk_xbar (
           .ASYNC      (ASYNC),
           .MAX_OUT    (HK_PORT_MAX_OUT),
           .CDC_DEPTH  (HK_CDC_DEPTH),
-          .WGATE_DEPTH(HK_WGATE_DEPTH)
+          .WGATE_DEPTH(HK_WGATE_DEPTH),
+          .CONV_SLICE (HK_MGR_CONV_SLICE[gm*10+:10])
       ) u_mgr_conv (
           .port_clk_i   (mgc_port_clk),
           .port_rst_ni  (mgc_port_rst_n),
@@ -1663,7 +1664,8 @@ module hk_xbar (
           .FAB_DATA_W (DATA_W),
           .ASYNC      (ASYNC),
           .MAX_OUT    (HK_PORT_MAX_OUT),
-          .CDC_DEPTH  (HK_CDC_DEPTH)
+          .CDC_DEPTH  (HK_CDC_DEPTH),
+          .CONV_SLICE (HK_SUB_CONV_SLICE[gs*10+:10])
       ) u_sub_conv (
           .port_clk_i   (sbc_port_clk),
           .port_rst_ni  (sbc_port_rst_n),

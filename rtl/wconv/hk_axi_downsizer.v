@@ -15,12 +15,14 @@
 `default_nettype none
 
 module hk_axi_downsizer #(
-    parameter integer ID_W     = 4,
-    parameter integer ADDR_W   = 32,
-    parameter integer USER_W   = 1,
-    parameter integer S_DATA_W = 64,
-    parameter integer M_DATA_W = 32,
-    parameter integer MAX_OUT  = 8
+    parameter integer       ID_W     = 4,
+    parameter integer       ADDR_W   = 32,
+    parameter integer       USER_W   = 1,
+    parameter integer       S_DATA_W = 64,
+    parameter integer       M_DATA_W = 32,
+    parameter integer       MAX_OUT  = 8,
+    parameter         [4:0] S_SLICE  = 5'b11111,
+    parameter         [4:0] M_SLICE  = 5'b11111
 ) (
     // Clock and reset
     clk_i,
@@ -122,6 +124,20 @@ module hk_axi_downsizer #(
 );
 
   `include "hk_axi_defs.vh"
+
+  // Register-slice modes, bit order {R, AR, B, W, AW} of the configuration's slice masks:
+  // S_SLICE for the upstream side's slices, M_SLICE for the downstream side's (1 = full,
+  // 0 = bypass). AW, W and B stay full (checked below).
+  localparam integer AW_S_MODE = S_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_S_MODE = S_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_S_MODE = S_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_S_MODE = S_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_S_MODE = S_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AW_M_MODE = M_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_M_MODE = M_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_M_MODE = M_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_M_MODE = M_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_M_MODE = M_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
 
   // Bus geometry.
   localparam integer WB = S_DATA_W / 8;  // wide (upstream) bus bytes
@@ -317,6 +333,14 @@ module hk_axi_downsizer #(
         $finish;
       end
     end
+    if ((S_SLICE[2:0] != 3'b111) || (M_SLICE[2:0] != 3'b111)) begin : g_err_slice
+      initial begin
+        $display(
+            "ERROR: hk_axi_downsizer: S_SLICE = %b, M_SLICE = %b: AW, W and B slices must be full",
+            S_SLICE, M_SLICE);
+        $finish;
+      end
+    end
     if ((MAX_OUT < 2) || (MAX_OUT > 64)) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_axi_downsizer: MAX_OUT = %0d must be 2..64", MAX_OUT);
@@ -436,7 +460,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_S_MODE)
   ) u_aw_in_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -515,7 +539,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_M_MODE)
   ) u_aw_out_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -631,7 +655,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (SW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_S_MODE)
   ) u_w_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -760,7 +784,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (MW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_M_MODE)
   ) u_w_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -800,7 +824,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_M_MODE)
   ) u_b_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -886,7 +910,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_S_MODE)
   ) u_b_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -936,7 +960,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_S_MODE)
   ) u_ar_in_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -1002,7 +1026,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_M_MODE)
   ) u_ar_out_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -1103,7 +1127,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (MR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_M_MODE)
   ) u_r_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -1256,7 +1280,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (SR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_S_MODE)
   ) u_r_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -15,12 +15,14 @@
 `default_nettype none
 
 module hk_axi_upsizer #(
-    parameter integer ID_W     = 4,
-    parameter integer ADDR_W   = 32,
-    parameter integer USER_W   = 1,
-    parameter integer S_DATA_W = 64,
-    parameter integer M_DATA_W = 256,
-    parameter integer MAX_OUT  = 8
+    parameter integer       ID_W     = 4,
+    parameter integer       ADDR_W   = 32,
+    parameter integer       USER_W   = 1,
+    parameter integer       S_DATA_W = 64,
+    parameter integer       M_DATA_W = 256,
+    parameter integer       MAX_OUT  = 8,
+    parameter         [4:0] S_SLICE  = 5'b11111,
+    parameter         [4:0] M_SLICE  = 5'b11111
 ) (
     // Clock and reset
     clk_i,
@@ -122,6 +124,20 @@ module hk_axi_upsizer #(
 );
 
   `include "hk_axi_defs.vh"
+
+  // Register-slice modes, bit order {R, AR, B, W, AW} of the configuration's slice masks:
+  // S_SLICE for the upstream side's slices, M_SLICE for the downstream side's (1 = full,
+  // 0 = bypass; the upsizer's single B slice is S_SLICE's). AW, W and B stay full (checked
+  // below).
+  localparam integer AW_S_MODE = S_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_S_MODE = S_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_S_MODE = S_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_S_MODE = S_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_S_MODE = S_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AW_M_MODE = M_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_M_MODE = M_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_M_MODE = M_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_M_MODE = M_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
 
   // Bus geometry.
   localparam integer NB = S_DATA_W / 8;  // narrow bus bytes
@@ -313,6 +329,14 @@ module hk_axi_upsizer #(
         $finish;
       end
     end
+    if ((S_SLICE[2:0] != 3'b111) || (M_SLICE[2:0] != 3'b111)) begin : g_err_slice
+      initial begin
+        $display(
+            "ERROR: hk_axi_upsizer: S_SLICE = %b, M_SLICE = %b: AW, W and B slices must be full",
+            S_SLICE, M_SLICE);
+        $finish;
+      end
+    end
     if ((MAX_OUT < 2) || (MAX_OUT > 64)) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_axi_upsizer: MAX_OUT = %0d must be 2..64", MAX_OUT);
@@ -405,7 +429,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_S_MODE)
   ) u_aw_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -470,7 +494,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_M_MODE)
   ) u_aw_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -563,7 +587,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (SW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_S_MODE)
   ) u_w_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -680,7 +704,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (MW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_M_MODE)
   ) u_w_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -703,7 +727,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_S_MODE)
   ) u_b_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -777,7 +801,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_S_MODE)
   ) u_ar_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -853,7 +877,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_M_MODE)
   ) u_ar_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -967,7 +991,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (MR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_M_MODE)
   ) u_r_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -1085,7 +1109,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (SR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_S_MODE)
   ) u_r_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
