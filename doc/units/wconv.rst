@@ -425,19 +425,35 @@ burst stalls the subordinate's W channel for the cycles the upsizer still needs 
 (the hotspot benchmark: 9 idle W cycles per 8-beat burst of the 64-bit manager, 3 per burst of
 the 128-bit one).
 
-* W: the upsizer's W beats (fabric width) enter a FIFO of ``DEPTH`` beats (``hk_fifo_sync``,
-  ``HK_WGATE_DEPTH`` = 8: one INCR8 at the fabric width) and leave it in order; they may leave
-  before their AW, as AXI allows and as the manager node accepts (its W slice waits for the
-  route).
+* W: the upsizer's W beats (fabric width) enter a FIFO of ``DEPTH`` beats (``hk_fifo_sync``)
+  and leave it in order; they may leave before their AW, as AXI allows and as the manager node
+  accepts (its W slice waits for the route). ``DEPTH`` is per port (``HK_MGR_WGATE_DEPTH``, 16
+  bits per manager port): 16 in both configurations, two of the longest gated bursts (INCR8 at
+  the fabric width), so that the next burst collects while the previous one, collected, waits
+  for its grant at a busy subordinate. ``HK_WGATE_DEPTH`` (16) is the gated ports' value that
+  the testbench's arbitration share model reads.
 * AW: the oldest AW waits until the last W beat of its burst has entered the FIFO. The upsizer
   sends W in AW order, so a counter of WLAST beats entered less AWs passed (signed) decides it:
-  the AW passes while the counter is positive. It also passes while the FIFO is full (a burst
-  longer than ``DEPTH`` beats, or W held downstream), so the gate never waits for space that
-  only the AW's own grant can free; such a burst behaves as without the gate. A presented AW
+  the AW passes while the counter is positive. An AW whose burst has not been collected passes
+  only when that burst alone is longer than the FIFO (AWLEN + 1 > ``DEPTH``, from the AW's own
+  AWLEN, an input of the gate) and the FIFO is full; such a burst behaves as without the gate.
+  A FIFO full of earlier bursts' beats (W held at a busy subordinate, which is exactly the case
+  under contention) no longer releases an AW whose burst fits: that AW would otherwise be
+  granted with its data still to come and hold the subordinate's W channel. A presented AW
   stays presented until taken (a registered hold flag).
 * Deadlock: the W FIFO fills from the upsizer, whose W path depends on its AW having entered
-  its AW output slice, not on the AW's handshake at the gate (section "Pipeline and latency"),
-  so an AW waiting at the gate always gets its burst's W beats or a full FIFO.
+  its AW output slice, not on the AW's handshake at the gate (section "Pipeline and latency").
+  For a burst that fits the FIFO, the beats ahead of it in the FIFO belong to AWs already
+  passed, whose W the subordinates take without waiting for this AW, so the FIFO drains and
+  the burst is collected. A longer burst passes once the FIFO is full. So an AW waiting at the
+  gate always gets its burst's W beats or a full FIFO with its own beats.
+* Traffic that shows the release rule (for a test): from M7 (64-bit) in smartnic-main, two
+  INCR8 fabric-width writes (INCR32 at 64 bits each, or INCR8 of 256-bit data through the
+  upsizer) to a subordinate whose W channel another manager holds busy, so that the first
+  burst's beats fill the FIFO; the second AW must not reach the subordinate before its own
+  WLAST has entered the gate (before the change it was released as soon as the FIFO was full).
+  A burst longer than 16 fabric beats (INCR32 at 256 bits, from M5 as INCR64 at 128 bits) must
+  still pass once the FIFO is full.
 * Cost: W one cycle (the FIFO). AW: a burst's AW leaves in the cycle after its WLAST entered
   the FIFO, instead of before its first W beat, so it waits for the collection of the burst
   (one narrow beat per cycle: 8 cycles for an INCR8 of narrow beats, 32 for 8 fabric beats from
@@ -445,15 +461,23 @@ the 128-bit one).
   and a busy subordinate spends no W cycle waiting for it. Reads are not affected. Measured
   (``make test``, test latency, smartnic-main, single writes of 1, 4 and 8 beats from M5, M6
   and M7, M6 without a gate): AW at the subordinate 9 to 13 cycles after the manager port's
-  handshake (7 to 9 without the gate), first W beat 10 to 14 (8 to 11). Storage: ``DEPTH`` x
-  (FAB_DATA_W x 9 / 8 + 1) flops, 2,312 per gated port in smartnic-main.
+  handshake (7 to 9 without the gate), first W beat 10 to 14 (8 to 11); measured before the
+  release rule and the merged converter slices, not rerun since (see "Verification status").
+  Storage: ``DEPTH`` x (FAB_DATA_W x 9 / 8 + 1) flops, 4,624 per gated port in smartnic-main
+  at ``DEPTH`` 16 (2,312 at 8).
+* Not done: cut-through (releasing the AW once the remaining narrow beats would arrive before
+  the subordinate needs them, from the beats still missing, the port's ratio and the shortest
+  AW-to-W path). The testbench's gate checker (the rule "an AW is first presented only when
+  its burst is collected or the FIFO is full") would have to change with it, and that checker
+  is written by the verification side from this page; the gate's AW latency therefore still
+  includes the collection of the burst.
 * Measured effect (``make test``, arb_hotspot, smartnic-main, all 8 managers on S4): W 1.000
   beats per cycle with TDMA and AxQOS priority on and with plain round-robin (0.910 and 0.843
   without the gate), R 0.942 unchanged; the target figures of ``make perf`` unchanged, its
   uniform-traffic reference figures R / W 0.267 / 0.250 (0.282 / 0.249 without the gate).
 
 Parameters ``AW_W`` >= 1, ``W_W`` >= 2 (WLAST in bit 0), ``DEPTH`` >= 2, ``MAX_OUT`` >= 1, each
-checked at elaboration.
+checked at elaboration. Ports: besides the AW payload, ``s_awlen_i`` carries the AW's AWLEN.
 
 Parameters
 ----------

@@ -69,8 +69,13 @@ localparam integer HK_FW_RESET_ALLOW = 1;
 localparam integer HK_PORT_MAX_OUT = 32;
 localparam integer HK_CDC_DEPTH = 8;
 // Write-burst gate behind the upsizer of a manager port narrower than the fabric: fabric W
-// beats held so that an AW leaves only with its burst's data (one INCR8 at the fabric width).
-localparam integer HK_WGATE_DEPTH = 8;
+// beats held so that an AW leaves only with its burst's data, per manager port, 16 bits per
+// port (port 0 in the least significant bits). Two of the longest gated bursts (INCR8 at the
+// fabric width), so that the next burst collects while the previous one waits for its grant.
+// Ports without an upsizer have no gate and ignore their value. HK_WGATE_DEPTH is the value
+// of the gated ports, which the testbench's arbitration share model reads.
+localparam integer HK_WGATE_DEPTH = 16;
+localparam [16*HK_NUM_MGR-1:0] HK_MGR_WGATE_DEPTH = {HK_NUM_MGR{16'd16}};
 
 // Register-slice mode per channel, {R, AR, B, W, AW}, 1 = full (skid buffer), 0 = bypass.
 localparam [4:0] HK_MGR_SLICE = 5'b11111;

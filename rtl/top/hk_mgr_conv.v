@@ -605,6 +605,7 @@ module hk_mgr_conv #(
             upg_awaddr,
             upg_awid
           }),
+          .s_awlen_i(upg_awlen),
           .s_wvalid_i(upg_wvalid),
           .s_wready_o(upg_wready),
           .s_w_i({upg_wdata, upg_wstrb, upg_wlast}),

@@ -645,6 +645,7 @@ module hk_xbar (
     for (gm = 0; gm < NM; gm = gm + 1) begin : g_mgr
       localparam [31:0] DLSB = mgr_data_lsb(gm);
       localparam integer PW = {16'd0, HK_MGR_PORT_DATA_W[16*gm+:16]};  // port data width
+      localparam integer WGD = {16'd0, HK_MGR_WGATE_DEPTH[16*gm+:16]};  // write-burst gate depth
       localparam integer ASYNC = HK_MGR_PORT_ASYNC[gm] ? 1 : 0;
       // AXI at the fabric width between the port conversion and the node. The manager port
       // has no AxREGION: the conversion passes a zero region that the node does not read.
@@ -738,7 +739,7 @@ module hk_xbar (
           .ASYNC      (ASYNC),
           .MAX_OUT    (HK_PORT_MAX_OUT),
           .CDC_DEPTH  (HK_CDC_DEPTH),
-          .WGATE_DEPTH(HK_WGATE_DEPTH),
+          .WGATE_DEPTH(WGD),
           .CONV_SLICE (HK_MGR_CONV_SLICE[gm*10+:10])
       ) u_mgr_conv (
           .port_clk_i   (mgc_port_clk),

@@ -1,9 +1,10 @@
 // hk_axi_wgate: write-burst gate behind the upsizer of a manager port narrower than the fabric.
 // Function: the W beats of the upsizer enter a FIFO of DEPTH fabric beats (hk_fifo_sync) and
 // leave it in order towards the manager node, also ahead of their AW (AXI allows W before AW).
-// An AW is passed on only when the last W beat of its burst has entered the FIFO, or while the
-// FIFO is full (a burst longer than DEPTH beats, or W held downstream), so that a subordinate
-// that grants the AW finds the burst's W data ready instead of waiting for the narrow manager.
+// An AW is passed on only when the last W beat of its burst has entered the FIFO, or, for a
+// burst that alone is longer than the FIFO (AWLEN + 1 > DEPTH), once the FIFO is full, so that
+// a subordinate that grants the AW finds the burst's W data ready instead of waiting for the
+// narrow manager. A FIFO full of other bursts' beats (W held downstream) releases nothing.
 // The upsizer's W follows its AW order, so the k-th WLAST that enters belongs to the k-th AW.
 // Latency: AW 0 cycles when its burst is already collected, else the cycle after its WLAST
 // entered (the narrow beats' collection time); W 1 cycle (the FIFO).
@@ -27,6 +28,7 @@ module hk_axi_wgate #(
     input  wire            s_awvalid_i,  // AWVALID
     output wire            s_awready_o,  // AWREADY
     input  wire [AW_W-1:0] s_aw_i,       // AW payload
+    input  wire [     7:0] s_awlen_i,    // AWLEN of the same AW (also in the payload)
     // W from the upsizer
     input  wire            s_wvalid_i,   // WVALID
     output wire            s_wready_o,   // WREADY
@@ -48,6 +50,9 @@ module hk_axi_wgate #(
   localparam [BW-1:0] BW_ZERO = {BW{1'b0}};
   localparam [BW-1:0] BW_ONE = {{(BW - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_FULL = DEPTH[CNT_W-1:0];
+  // Bursts of more beats than the FIFO holds: AWLEN at least DEPTH.
+  localparam integer LEN_CMP_W = (CNT_W > 8) ? CNT_W : 8;
+  localparam [LEN_CMP_W-1:0] LEN_LONG = DEPTH[LEN_CMP_W-1:0];
 
   // Parameter checks.
   generate
@@ -83,6 +88,7 @@ module hk_axi_wgate #(
   reg              wg_hold_q;
   wire [CNT_W-1:0] wg_count;
   wire             wg_full;
+  wire             wg_long;
   wire             wg_collected;
   wire             wg_open;
   wire             wg_aw_hs;
@@ -110,11 +116,17 @@ module hk_axi_wgate #(
   assign wg_wlast_in = s_wvalid_i && wg_w_in_ready && s_w_i[0];
 
   // ---------------------------------------------------------------------------------------
-  // AW gate. Every term of wg_open is a register (the FIFO count is one), so the AW valid does
-  // not depend on a ready; wg_hold_q keeps an AW presented while the FIFO leaves full.
+  // AW gate. Every term of wg_open is a register or the presented AW's length (the FIFO count
+  // is a register), so the AW valid does not depend on a ready; wg_hold_q keeps an AW
+  // presented while the FIFO leaves full. An uncollected AW passes only when its own burst is
+  // longer than the FIFO and the FIFO is full: with a burst that fits, a FIFO full of earlier
+  // bursts' beats (W held at a busy subordinate) drains through the AWs already passed, and
+  // the burst is then collected, so waiting cannot deadlock; releasing it would only let its
+  // grant hold the subordinate's W channel while the narrow manager supplies the rest.
   assign wg_full = (wg_count == CNT_FULL);
+  assign wg_long = ({{(LEN_CMP_W - 8) {1'b0}}, s_awlen_i} >= LEN_LONG);
   assign wg_collected = !wg_bursts_q[BW-1] && (wg_bursts_q != BW_ZERO);
-  assign wg_open = wg_collected || wg_full || wg_hold_q;
+  assign wg_open = wg_collected || (wg_full && wg_long) || wg_hold_q;
   assign m_awvalid_o = s_awvalid_i && wg_open;
   assign s_awready_o = m_awready_i && wg_open;
   assign m_aw_o = s_aw_i;
