@@ -373,12 +373,20 @@ Downsizer piece FIFO         ``MAX_OUT`` entries         One entry (length, last
 Downsizer write slot table   ``MAX_OUT`` slots           One per write in flight: pieces still
                                                          to answer and the merged BRESP.
 Downsizer read slot table    ``MAX_OUT`` slots, each     One per read (or atomic with read data)
-                             with a wide beat register   in flight.
-                             and a lane-valid mask       Narrow beats of different
-                                                         IDs interleave, so each transaction
-                                                         assembles its wide beat in its own
-                                                         register.
+                             with a lane-valid mask;     in flight.
+                             the collected lanes in      Narrow beats of different
+                             RATIO RAMs (``hk_ram_2p``,  IDs interleave, so each transaction
+                             ``MAX_OUT`` words of        assembles its wide beat in its own
+                             M_DATA_W bits each)         slot.
 ===========================  ==========================  ========================================
+
+Area of the downsizer at manager port 6 of smartnic-main (``make synth-unit
+SYN_TOP=hk_axi_downsizer SYN_PARAMS="ID_W 8 ADDR_W 40 USER_W 8 S_DATA_W 512 M_DATA_W 256
+MAX_OUT 32"``, ASAP7, slow corner, every slice full): 105,804 cells and no RAM with the wide
+beat register per slot in flops (32 x 512 bits); 43,193 cells and 8 RAM tiles (two lane RAMs
+of 32 x 256 bits, each 4 ``fakeregfile_64x64`` tiles) with the lanes in RAM. Worst
+register-to-register slack at 500 MHz +968.5 ps before, +843.3 ps after (the slot one-hot to
+the forwarding flag's address compare); no failing endpoint in either.
 
 Handshakes and hazards
 ----------------------
@@ -409,6 +417,24 @@ Handshakes and hazards
   freed slot.
 * A B or R whose ID has no open transaction (a protocol error of the subordinate) is taken and
   dropped.
+* Downsizer R lanes in RAM: the lanes that a slot has collected for its current wide beat are
+  kept in RATIO two-port RAMs (``hk_ram_2p``, one per narrow lane, ``MAX_OUT`` words of
+  M_DATA_W bits), not in flops; the lane-valid mask stays in flops. A narrow beat that does not
+  end its wide beat writes its lane at its slot's word; the beat that ends it is sent with the
+  lanes read from the RAMs and is not written. The lanes of a beat are read at the edge at
+  which the beat enters the lookup register (address: the slot that the lookup gives), so
+  they are there with it in the assembly stage, and the read register holds them while the
+  beat waits. Hazard: the beat leaving the lookup register may write its slot at the same
+  edge at which the next beat of the same slot reads it; the RAM then returns the old word
+  (``hk_ram_2p``: a read and a write of one address at one edge give the old word), so the
+  written lane and its data are kept in a forwarding register for that edge and replace the
+  RAM's lane. No other write can reach a slot between its read and its use (a slot's beats
+  pass the lookup register one at a time). A lane that is stale or unwritten is masked to
+  zero by the lane-valid flags. Traffic that exercises the forwarding (for a test): INCR reads
+  of wide beats through a downsizer with the subordinate returning the narrow beats of one ID
+  back to back (always valid), with ready always high upstream; every wide beat's data must
+  be the concatenation of its narrow beats. Interleaving two IDs beat by beat exercises the
+  RAM without forwarding.
 * Reset: control state (slice valids, FIFO pointers, slot valid, head, tail and counters) is
   reset; data, address and ID registers have enables and no reset.
 

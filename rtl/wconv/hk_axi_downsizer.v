@@ -408,6 +408,20 @@ module hk_axi_downsizer #(
     end
   endfunction
 
+  // Index of the set bit of a one-hot (or zero) slot vector: an OR of the set bits' indices.
+  function [SLOT_IDX_W-1:0] oh_index;
+    input [MAX_OUT-1:0] oh;
+    integer i;
+    begin
+      oh_index = {SLOT_IDX_W{1'b0}};
+      for (i = 0; i < MAX_OUT; i = i + 1) begin
+        if (oh[i]) begin
+          oh_index = oh_index | i[SLOT_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   function [1:0] rank_max;
     input [1:0] a;
     input [1:0] b;
@@ -1092,7 +1106,16 @@ module hk_axi_downsizer #(
   reg  [           MAX_OUT-1:0] dns_rs_one_q;
   reg  [  MAX_OUT*HK_LEN_W-1:0] dns_rs_pcs_q;
   reg  [         MAX_OUT*2-1:0] dns_rs_rank_q;
-  reg  [  MAX_OUT*S_DATA_W-1:0] dns_rs_data_q;
+  // Collected lanes of each slot's wide beat: one RAM per lane (hk_ram_2p, MAX_OUT words of
+  // M_DATA_W bits), read with the lookup, written by the beat in the lookup register.
+  wire [          S_DATA_W-1:0] dns_rs_lane_rdata;
+  wire                          dns_rs_rd;
+  wire [        SLOT_IDX_W-1:0] dns_rs_raddr;
+  wire [        SLOT_IDX_W-1:0] dns_rs_waddr;
+  wire                          dns_rs_wr;
+  reg                           dns_rs_fwd_q;
+  reg  [            LANE_W-1:0] dns_rs_fwd_lane_q;
+  reg  [          M_DATA_W-1:0] dns_rs_fwd_data_q;
   // State of the slot of the beat in the lookup register.
   reg  [              NA_W-1:0] dns_rk_addr;
   reg  [              NA_W-1:0] dns_rk_start;
@@ -1189,7 +1212,6 @@ module hk_axi_downsizer #(
     dns_rk_one   = 1'b0;
     dns_rk_pcs   = {HK_LEN_W{1'b0}};
     dns_rk_rank  = 2'd0;
-    dns_rk_data  = {S_DATA_W{1'b0}};
     dns_rk_lvld  = {RATIO{1'b0}};
     for (i = 0; i < MAX_OUT; i = i + 1) begin
       if (dns_r_lk_oh_q[i]) begin
@@ -1201,7 +1223,6 @@ module hk_axi_downsizer #(
         dns_rk_one   = dns_rk_one | dns_rs_one_q[i];
         dns_rk_pcs   = dns_rk_pcs | dns_rs_pcs_q[i*HK_LEN_W+:HK_LEN_W];
         dns_rk_rank  = dns_rk_rank | dns_rs_rank_q[i*2+:2];
-        dns_rk_data  = dns_rk_data | dns_rs_data_q[i*S_DATA_W+:S_DATA_W];
         dns_rk_lvld  = dns_rk_lvld | dns_rs_lvld_q[i*RATIO+:RATIO];
       end
     end
@@ -1209,6 +1230,62 @@ module hk_axi_downsizer #(
 
   assign dns_rk_addr_nxt = wlk_next(dns_rk_addr, dns_rk_size, dns_rk_burst, dns_rk_mask);
   assign dns_rk_lane = dns_rk_addr[NB_LOG+:LANE_W];
+
+  // Slot lane RAMs. A narrow beat that does not end its wide beat writes its lane of its slot
+  // (the lanes of a wide beat that is sent are not kept). The next beat's lanes are read in
+  // the cycle it enters the lookup register, by the slot that the lookup gives, so they are
+  // ready with it. Hazard: when the beat leaving the lookup register writes the slot that the
+  // entering beat reads at the same edge, the RAM returns the old word; the written lane is
+  // then taken from a forwarding register (only that beat can write the slot meanwhile: a
+  // slot's beats pass the lookup register one at a time). The lane-valid flags are flops, so
+  // an unwritten or stale lane is masked to zero.
+  assign dns_rs_rd = dns_r_ready_s1 && dns_r_valid_s1;
+  assign dns_rs_raddr = oh_index(dns_rs_lkp_oh);
+  assign dns_rs_wr = dns_rk_fire && !dns_rk_send;
+  assign dns_rs_waddr = oh_index(dns_r_lk_oh_q);
+
+  generate
+    for (g = 0; g < RATIO; g = g + 1) begin : g_rlane
+      hk_ram_2p #(
+          .DEPTH(MAX_OUT),
+          .W    (M_DATA_W)
+      ) u_lane_ram (
+          .clk_i  (clk_i),
+          .we_i   (dns_rs_wr && (dns_rk_lane == g[LANE_W-1:0])),
+          .waddr_i(dns_rs_waddr),
+          .wdata_i(dns_r_lk_data),
+          .re_i   (dns_rs_rd),
+          .raddr_i(dns_rs_raddr),
+          .rdata_o(dns_rs_lane_rdata[g*M_DATA_W+:M_DATA_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dns_rs_fwd_q <= 1'b0;
+    end else if (dns_rs_rd) begin
+      dns_rs_fwd_q <= dns_rs_wr && (dns_rs_waddr == dns_rs_raddr);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (dns_rs_rd && dns_rs_wr) begin
+      dns_rs_fwd_lane_q <= dns_rk_lane;
+      dns_rs_fwd_data_q <= dns_r_lk_data;
+    end
+  end
+
+  always @(*) begin : p_rk_data
+    integer l;
+    for (l = 0; l < RATIO; l = l + 1) begin
+      if (dns_rs_fwd_q && (dns_rs_fwd_lane_q == l[LANE_W-1:0])) begin
+        dns_rk_data[l*M_DATA_W+:M_DATA_W] = dns_rs_fwd_data_q;
+      end else begin
+        dns_rk_data[l*M_DATA_W+:M_DATA_W] = dns_rs_lane_rdata[l*M_DATA_W+:M_DATA_W];
+      end
+    end
+  end
 
   // The wide beat: the lanes collected so far, with this narrow beat on its own lane. Lanes
   // that no narrow beat of this wide beat wrote are zero, so that no data of an earlier
@@ -1266,11 +1343,6 @@ module hk_axi_downsizer #(
             dns_rs_pcs_q[g*HK_LEN_W+:HK_LEN_W] <= dns_rk_pcs - 8'd1;
           end
           dns_rs_rank_q[g*2+:2] <= dns_rk_send ? RANK_BEST : dns_rk_rank_new;
-        end
-      end
-      always @(posedge clk_i) begin
-        if (dns_rk_fire && dns_r_lk_oh_q[g]) begin
-          dns_rs_data_q[g*S_DATA_W+:S_DATA_W] <= dns_rk_wdata;
         end
       end
     end
