@@ -448,6 +448,13 @@ None beyond the file-level ones of ``lint/verilator_waivers.vlt``.
 Verification status
 -------------------
 
+APB converter with the reset race fixes: the regs test passed in both configurations
+(``dv/run_tests.sh``, bringup-min and smartnic-main, seed 1), and port_reset_mgr in
+smartnic-main; the directed tests of the two races described above are not written yet (the
+verification side writes them from this page), and the SDC fragment with the new exceptions
+was not run through OpenSTA on a netlist.
+
+
 Run on debug testbenches that are not part of the repository's tests: random AXI traffic
 with random ready and valid on both sides, 64-bit data, 4 IDs for reads and writes and 4 more
 for AtomicLoad writes (one AW in five, which return AWLEN + 1 R beats), bursts of 1 to 8 beats,

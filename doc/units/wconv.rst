@@ -512,6 +512,42 @@ Checked at elaboration (``ERROR: <module>: ...`` and ``$finish``): ``ID_W`` 1..3
 12..64, ``USER_W`` 1..64, ``S_DATA_W`` and ``M_DATA_W`` powers of two in 32..1024, a ratio of 2
 to 16 in the module's direction, ``MAX_OUT`` 2..64.
 
+Verification status
+-------------------
+
+Run on this state (``dv/run_tests.sh``; the integrator's converter tests from this page are
+not written yet):
+
+* ``dv/unit/wconv/run.sh`` (every converter instance of the unit testbench, every slice full,
+  the checkers bound): 8 runs passed, the steady-state rates 1.000 beats per cycle on every
+  narrow side, with the downsizer's lanes in RAM.
+* bringup-min, with the per-port slice masks, the gate's release rule, the lanes in RAM and the
+  downsizer's AR output slice bypassed at S2: smoke, regs, latency, throughput, width_mix,
+  clock_mix, clock_mix_alt, port_reset_sub (seeds 1 to 3), rand_traffic (seeds 1 to 3),
+  tdma_share and arb_badprog, 16 runs passed. Latency (test latency), width converter at S2:
+  AR 6 and first R beat 5 (8 and 7 before); the R figure includes the collection of a wide
+  beat from its two narrow beats.
+* smartnic-main, with the per-port slice masks of the first attempt (the downsizer's AR output
+  slice of S7 still full), the zero lanes and the W command bypass, before the gate's release
+  rule and the lanes in RAM: smoke, latency, regs, width_mix, clock_mix, clock_mix_alt and
+  port_reset_mgr passed. Latency: width converter at the manager port AR 4 to 6 (mean 4.67;
+  4 through the upsizers, 6 through the downsizer of M6), first R beat at most 6; width
+  converter at S7 AR 7 and R 7 (8 and 9 before; the R figure includes the collection of a wide
+  beat from its four narrow beats). ``make perf``'s perf_one_to_one (``PERF=1``): M0 -> S0
+  W and R 1.000 of the path's 32 bytes per cycle; its managers do not issue the AW one cycle
+  before the W data, so it does not show the bypass's effect (the benchmark lacks that traffic
+  shape); the S0-S3 and S5 target lines fail as listed in the known issues (0.500 beats of the
+  subordinate's width at the narrowest bus).
+* The W command bypass: a debug bench of ``hk_sub_conv`` alone (256 -> 512, with and without
+  the clock converter; AW presented with the previous burst's last W beat, INCR8, 8 in flight,
+  zero-wait subordinate), not part of the repository's tests: 889 W beats in 1,000 cycles
+  before, 1,000 after.
+
+Not run: the gate's release rule and the lanes in RAM at smartnic-main (their top-level run
+was queued at the end of this work), the traffic shapes written above for the zero lanes and
+the gate, and ``make synth`` of a whole configuration with the merged slices (only the
+downsizer alone was synthesized).
+
 Not handled
 -----------
 
