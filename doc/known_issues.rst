@@ -52,11 +52,20 @@ Targets missed
   (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
   them.
-- Latency on synchronous ports with a width converter (``make test``, latency): AR 6 to 8 and
-  the first R beat 6 to 9 cycles (limits 4 and 3; best figures AR 6, R 6 through a manager-side
-  upsizer). The converters' registered stages (2 to 4
-  cycles per direction) and, on the subordinate side, the atomic engine add up; synchronous
-  ports at the fabric width meet both limits (AR 4, R 3).
+- Latency on synchronous ports with a width converter (``make test``, latency, smartnic-main;
+  limits AR 4, first R beat 3): with the converters' slices merged into the port slices (width
+  conversion page, "Pipeline and latency"), after two attempts, the best figures per path
+  class are: width converter at the manager port AR 4 to 6 (4 through the upsizers of M5 and
+  M7, 6 through the downsizer of M6), first R beat 6 (before: AR 6 to 8, R 6 to 7); width
+  converter at the subordinate port (the downsizer of S7) AR 7 and R 7 with the first attempt
+  (before: 8 and 9); the second attempt (the downsizer's AR output slice bypassed) gave AR 6
+  and R 5 at the downsizer of bringup-min's S2 (before: 8 and 7) and was not yet measured at
+  S7. What is left: the R lookup register of every converter (the unpack
+  or assembly state is found by the R beat's ID; moving it into the reorder buffer's tag is not
+  done), the R output slice of a manager-port converter, the downsizer's decode and piece
+  generator registers on AR, and on R the collection of a wide beat from its narrow beats
+  behind a downsizer (RATIO - 1 cycles, 3 at S7). Synchronous ports at the fabric width meet
+  both limits (AR 4, R 3).
 - Area and whole-design timing (the area budgets of the subordinate node page and the area
   review's): ``make synth SYN_CFG=bringup_min`` measured 315,562 cells in this state (316,387
   before the subordinate-node redesign; budget 80,000, goal 40,000), worst reg2reg +161.6 ps
@@ -136,8 +145,12 @@ Limitations
   subordinate had completed them; WLAST towards the fabric comes from the beat count.
 - Write-burst gate (behind the upsizers of M5 and M7 in smartnic-main): a write's AW reaches
   the fabric only after its burst's W data is collected (up to 32 cycles for 8 fabric beats
-  from the 64-bit port); a burst of more than 8 fabric beats passes on a full buffer and can
-  still make a subordinate's W channel wait for the rest of its data. Slot shares: a gated
+  from the 64-bit port): the cut-through release is not built (its rule changes the gate
+  checker's, see the width conversion page); a burst of more than 16 fabric beats (the gate's
+  depth) passes on a full buffer and can still make a subordinate's W channel wait for the
+  rest of its data. The read-side gate (an AR of a narrow manager behind an upsizer issued
+  only against buffer space for its whole burst) is not built: a narrow manager that takes its
+  R beats slowly still holds the subordinate's R channel at 1/RATIO of its rate. Slot shares: a gated
   manager requests only while it holds a collected burst, and the arbiter gives the beats of
   its slot that it does not request to the second level, so the requirements' slot-share
   target (25 % of the slots, 25 % +- 2 % of the beats) is missed on W by a gated manager whose
@@ -146,8 +159,8 @@ Limitations
   checks them between the supply-limited least share and 12.5 %, see the test plan); with the
   slots of one or two bursts of ``tdma_share`` and ``tdma_swap`` their shares are exact.
 - Width converters: unpacked traffic (non-modifiable, FIXED, exclusive) uses 1/RATIO of the
-  wide bus; the upsizer's packed write register carries earlier data on strobe-low lanes; the
-  downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
+  wide bus; WRAP line fills whose container is wider than the wide beat and whose start is not
+  wide-aligned are sent unpacked (half bus for a 128-bit CPU's critical-word-first fills).
 - Reorder buffer: a switch of an ID from direct to buffered reads costs 2 idle R cycles (1 on
   B); in one same-cycle case a read that could bypass the RAM is stored.
 - QoS regulator: the latency is estimated per window by Little's law (the sum of the
