@@ -293,7 +293,11 @@ own:
   add of at most 16 bits and a shift, ``hk_wconv_up_conv``) and its read-slot allocation then
   lie between the AR pins and the node's AR slice, so AR adds no cycle; the downsizer's AR adds
   its decode and piece-generator registers (2). ARREADY at the pins is the node slice's ready
-  (a register) ANDed with registered slot and priority flags. R: the slot lookup register and
+  (a register) ANDed with registered slot and priority flags, and with the QoS regulator's AR
+  gate, which sits between the converter and the node: its byte bucket compares the converted
+  ARLEN and ARSIZE, so behind an upsizer a path runs from the ARLEN and ARSIZE pins to the
+  ARREADY pin, as it does at every port without a converter, until the regulator registers
+  its decision (the regulator's own finding). R: the slot lookup register and
   the R output slice (2 cycles); the lookup compares the ID from the node's R slice register.
 * Subordinate port (smartnic-main S0-S3 upsizers, S7 and bringup-min S2 downsizers): the
   node's full port slices register the fabric side. The converter bypasses its AR input and R
