@@ -547,10 +547,13 @@ not written yet):
   zero-wait subordinate), not part of the repository's tests: 889 W beats in 1,000 cycles
   before, 1,000 after.
 
-Not run: the gate's release rule and the lanes in RAM at smartnic-main (their top-level run
-was queued at the end of this work), the traffic shapes written above for the zero lanes and
-the gate, and ``make synth`` of a whole configuration with the merged slices (only the
-downsizer alone was synthesized).
+Not run: the gate's release rule (and its depth of 16), the lanes in RAM and the second
+latency attempt at smartnic-main (the top-level build of that state did not finish in the time
+available and was stopped; the gate's rule was checked only on a debug bench of
+``hk_axi_wgate`` alone, not part of the repository's tests: a burst that fits waits while the
+FIFO is full of earlier bursts, a longer one passes at full), the traffic shapes written above
+for the zero lanes and the gate, and ``make synth`` of a whole configuration with the merged
+slices (only the downsizer alone was synthesized).
 
 Not handled
 -----------
