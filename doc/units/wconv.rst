@@ -85,7 +85,12 @@ narrow beats then share one wide beat:
 * Write data: the narrow beats are written into a wide beat register at the byte lanes of their
   addresses (lane ``(address mod WB) / NB``), byte by byte where WSTRB is set, and the wide
   beat's WSTRB is the OR of the placed strobes. A wide beat is sent when the next narrow
-  address falls into another wide beat, or on WLAST. Bytes without a strobe carry no meaning.
+  address falls into another wide beat, or on WLAST. A byte whose strobe is low is zero: the
+  wide beat register is not cleared between wide beats or transactions, so the merge takes a
+  byte of the register only where a strobe of the current wide beat has set it (without this,
+  an earlier transaction's bytes, on a subordinate port another manager's, would reach the
+  subordinate on strobe-low lanes). The same holds for an unpacked beat (its other lanes are
+  zero) and for the lanes of a narrow beat whose own strobes are low.
 * Read data: each wide R beat yields the narrow beats whose addresses it holds, in burst order,
   each with the wide beat's RRESP; RLAST is set on the narrow beat number AxLEN + 1 of the
   upstream burst (counted per transaction in its read slot). The downstream RLAST of a packed
@@ -103,6 +108,15 @@ section "Burst address": INCR steps by ``2^AxSIZE`` from the aligned start, WRAP
 container, FIXED repeats the start address. Exclusive accesses, FIXED bursts and single-beat
 transactions are unpacked even when Modifiable; so is a WRAP larger than WB with
 a start address not aligned to WB.
+
+Traffic that shows the zero lanes (for a test): through an upsizer (smartnic-main S0-S3,
+256 -> 512, or M7, 64 -> 256), a full-strobe write burst (every byte 0xA5, for example INCR4 at
+the narrow size from a wide-aligned address) followed by a write of one narrow beat to the
+other half of the same wide-aligned block, WSTRB with only its low byte set. At the
+subordinate, the second write's wide W beat must carry WDATA 0 on every byte whose WSTRB bit is
+low (without the masking it carries 0xA5 from the first write on the lanes the second write
+does not strobe). The same with the two writes from two managers to one subordinate port shows
+the cross-manager case; an unpacked (Non-modifiable) single beat shows it for unpacked writes.
 
 Exclusive accesses (upsizer). An exclusive is unpacked, so it reaches the subordinate with
 AxLOCK, its address, size and length, and the subordinate's exclusive monitor sees the same
@@ -215,9 +229,10 @@ Ordering and IDs
 Pipeline and latency
 --------------------
 
-Every channel enters through an ``hk_reg_slice`` (full mode) and leaves through another (the
-upsizer's B through one slice), so every output of both modules (valid, ready, data) comes from
-a register. Cycles from the input handshake to the output valid, without backpressure:
+Every channel enters through an ``hk_reg_slice`` and leaves through another (the upsizer's B
+through one slice). With every slice full (the default of ``S_SLICE`` and ``M_SLICE``), every
+output of both modules (valid, ready, data) comes from a register. Cycles from the input
+handshake to the output valid, without backpressure, with every slice full:
 
 =========================  ======  ==========================================================
 Path                       Cycles  Stages
@@ -226,9 +241,12 @@ Upsizer AW, AR             2       input slice; conversion (length add) into the
 Upsizer W                  2       input slice; placement into the wide beat and, when the
                                    beat is complete, into the output slice. A packed wide beat
                                    leaves 2 cycles after its last narrow beat. The W command
-                                   is written when the AW enters its output slice, so the
-                                   first W beat of a transaction leaves at the earliest one
-                                   cycle after its AW (3 cycles after AW and W arrive together).
+                                   is written when the AW enters its output slice; when the W
+                                   command FIFO is empty and the walker takes a new command in
+                                   that cycle, the command goes straight into the walker's
+                                   register (bypass), so the first W beat leaves 3 cycles after
+                                   AW and W arrive together, and a burst whose AW arrives one
+                                   cycle before its first W beat starts without an idle cycle.
 Upsizer B                  1       one slice
 Upsizer R                  3       input slice; slot lookup register; unpack into the output
                                    slice (one narrow beat per cycle)
@@ -244,6 +262,71 @@ Downsizer R                3       input slice; slot lookup register; assembly i
                                    slice (a wide beat leaves 3 cycles after its last narrow
                                    beat)
 =========================  ======  ==========================================================
+
+W command bypass, why: without it the command of a burst reached the walker one cycle after
+the burst's first W beat whenever the AW came only one cycle ahead of its data (a manager
+that issues each AW one cycle before its W, the shape a new user tries first), and the W
+input stalled for one cycle per such burst: 0.941 of the path's 32 bytes per cycle from M0 to
+S0 in smartnic-main (one idle WREADY cycle in 17 at M0, right after every second AW at S0).
+Traffic that shows it (for a test or the benchmark): a manager that presents each INCR8 AW
+together with the last W beat of the previous burst (so the AW handshake is one cycle before
+the burst's first W beat), 8 writes in flight, full-width beats, a zero-wait subordinate that
+is always ready, through a 256 -> 512 upsizer (M0 -> S0 in smartnic-main, every port on the
+fabric clock); W must carry one narrow beat per cycle (WREADY never low at the manager in the
+steady state). Measured on a debug bench of ``hk_sub_conv`` alone (256 -> 512, with and
+without the clock converter, not part of the repository's tests): 889 W beats in 1,000 cycles
+before the bypass, 1,000 after.
+
+Merged slices (``S_SLICE``, ``M_SLICE``). Each module takes two 5-bit masks in the order
+{R, AR, B, W, AW} of the configuration's slice masks: ``S_SLICE`` for the slices on its upstream
+side (AW, W and AR input, B and R output), ``M_SLICE`` for those on its downstream side (AW, W
+and AR output, R input, and the downsizer's B input); 1 = full, 0 = bypass (wires). AW, W and B
+must stay full (an elaboration check): the AW input slice keeps the atomic's read-slot
+priority on registers, so no AR ready follows an AW pin. The configurations set them per port
+(``HK_MGR_CONV_SLICE`` and ``HK_SUB_CONV_SLICE``, {M_SLICE, S_SLICE} per port) so that a
+converter's stages merge with the port slices of the node it joins, instead of adding their
+own:
+
+* Manager port (M5, M6, M7 in smartnic-main): the node's full port slices register the
+  fabric side. The converter bypasses its AR input and AR output slices and its R input slice
+  (``S_SLICE`` = ``5'b10111``, ``M_SLICE`` = ``5'b00111``). The upsizer's AR conversion (one
+  add of at most 16 bits and a shift, ``hk_wconv_up_conv``) and its read-slot allocation then
+  lie between the AR pins and the node's AR slice, so AR adds no cycle; the downsizer's AR adds
+  its decode and piece-generator registers (2). ARREADY at the pins is the node slice's ready
+  (a register) ANDed with registered slot and priority flags, and with the QoS regulator's AR
+  gate, which sits between the converter and the node: its byte bucket compares the converted
+  ARLEN and ARSIZE, so behind an upsizer a path runs from the ARLEN and ARSIZE pins to the
+  ARREADY pin, as it does at every port without a converter, until the regulator registers
+  its decision (the regulator's own finding). R: the slot lookup register and
+  the R output slice (2 cycles); the lookup compares the ID from the node's R slice register.
+* Subordinate port (smartnic-main S0-S3 upsizers, S7 and bringup-min S2 downsizers): the
+  node's full port slices register the fabric side. The converter bypasses its AR input and R
+  output slices (``S_SLICE`` = ``5'b00111``) and its R input slice (``M_SLICE`` =
+  ``5'b01111``; the slot lookup compares the ID at the port's R pins, or at the clock
+  converter's R FIFO output, into the lookup register). The upsizer keeps its AR output slice
+  (its conversion is combinational), so AR adds 1 cycle; the downsizer also bypasses its AR
+  output slice (``M_SLICE`` = ``5'b00111``): its piece generator is a register, so the AR pins
+  come from registers through the piece-length subtraction (at most 12 bits), and AR adds 2
+  cycles (decode, generator). R adds 1 cycle (the lookup register) in both.
+
+Cycles added to a path by the converter with these settings (the path without a converter
+has AR 4 and R 3 in ``make test``, latency):
+
+=========================  ======  ======  ================================================
+Placement                  AR      R       Stages left
+=========================  ======  ======  ================================================
+Manager port, upsizer      0       2       R: lookup register, R output slice
+Manager port, downsizer    2       2       AR: decode, piece generator; R: lookup, output
+Subordinate port, upsizer  1       1       AR: output slice; R: lookup register
+Subordinate port,          2       1       AR: decode, piece generator; R: lookup register
+downsizer
+=========================  ======  ======  ================================================
+
+R stays above the requirements' 3 cycles behind every converter: the unpack (upsizer) or
+assembly (downsizer) state is per transaction and found by an ID lookup, which needs its
+register; moving it into the reorder buffer's tag, so that lane selection happens in the
+reorder buffer's output stage, is not done (see the known-issues list). Measured figures are
+in "Verification status" below.
 
 Throughput: every stream moves one beat per cycle on its narrow side. The upsizer takes one
 narrow W beat per cycle (a 256 -> 512 upsizer accepts one fabric beat per cycle) and sends one
@@ -294,12 +377,20 @@ Downsizer piece FIFO         ``MAX_OUT`` entries         One entry (length, last
 Downsizer write slot table   ``MAX_OUT`` slots           One per write in flight: pieces still
                                                          to answer and the merged BRESP.
 Downsizer read slot table    ``MAX_OUT`` slots, each     One per read (or atomic with read data)
-                             with a wide beat register   in flight.
-                             and a lane-valid mask       Narrow beats of different
-                                                         IDs interleave, so each transaction
-                                                         assembles its wide beat in its own
-                                                         register.
+                             with a lane-valid mask;     in flight.
+                             the collected lanes in      Narrow beats of different
+                             RATIO RAMs (``hk_ram_2p``,  IDs interleave, so each transaction
+                             ``MAX_OUT`` words of        assembles its wide beat in its own
+                             M_DATA_W bits each)         slot.
 ===========================  ==========================  ========================================
+
+Area of the downsizer at manager port 6 of smartnic-main (``make synth-unit
+SYN_TOP=hk_axi_downsizer SYN_PARAMS="ID_W 8 ADDR_W 40 USER_W 8 S_DATA_W 512 M_DATA_W 256
+MAX_OUT 32"``, ASAP7, slow corner, every slice full): 105,804 cells and no RAM with the wide
+beat register per slot in flops (32 x 512 bits); 43,193 cells and 8 RAM tiles (two lane RAMs
+of 32 x 256 bits, each 4 ``fakeregfile_64x64`` tiles) with the lanes in RAM. Worst
+register-to-register slack at 500 MHz +968.5 ps before, +843.3 ps after (the slot one-hot to
+the forwarding flag's address compare); no failing endpoint in either.
 
 Handshakes and hazards
 ----------------------
@@ -330,6 +421,24 @@ Handshakes and hazards
   freed slot.
 * A B or R whose ID has no open transaction (a protocol error of the subordinate) is taken and
   dropped.
+* Downsizer R lanes in RAM: the lanes that a slot has collected for its current wide beat are
+  kept in RATIO two-port RAMs (``hk_ram_2p``, one per narrow lane, ``MAX_OUT`` words of
+  M_DATA_W bits), not in flops; the lane-valid mask stays in flops. A narrow beat that does not
+  end its wide beat writes its lane at its slot's word; the beat that ends it is sent with the
+  lanes read from the RAMs and is not written. The lanes of a beat are read at the edge at
+  which the beat enters the lookup register (address: the slot that the lookup gives), so
+  they are there with it in the assembly stage, and the read register holds them while the
+  beat waits. Hazard: the beat leaving the lookup register may write its slot at the same
+  edge at which the next beat of the same slot reads it; the RAM then returns the old word
+  (``hk_ram_2p``: a read and a write of one address at one edge give the old word), so the
+  written lane and its data are kept in a forwarding register for that edge and replace the
+  RAM's lane. No other write can reach a slot between its read and its use (a slot's beats
+  pass the lookup register one at a time). A lane that is stale or unwritten is masked to
+  zero by the lane-valid flags. Traffic that exercises the forwarding (for a test): INCR reads
+  of wide beats through a downsizer with the subordinate returning the narrow beats of one ID
+  back to back (always valid), with ready always high upstream; every wide beat's data must
+  be the concatenation of its narrow beats. Interleaving two IDs beat by beat exercises the
+  RAM without forwarding.
 * Reset: control state (slice valids, FIFO pointers, slot valid, head, tail and counters) is
   reset; data, address and ID registers have enables and no reset.
 
@@ -346,19 +455,35 @@ burst stalls the subordinate's W channel for the cycles the upsizer still needs 
 (the hotspot benchmark: 9 idle W cycles per 8-beat burst of the 64-bit manager, 3 per burst of
 the 128-bit one).
 
-* W: the upsizer's W beats (fabric width) enter a FIFO of ``DEPTH`` beats (``hk_fifo_sync``,
-  ``HK_WGATE_DEPTH`` = 8: one INCR8 at the fabric width) and leave it in order; they may leave
-  before their AW, as AXI allows and as the manager node accepts (its W slice waits for the
-  route).
+* W: the upsizer's W beats (fabric width) enter a FIFO of ``DEPTH`` beats (``hk_fifo_sync``)
+  and leave it in order; they may leave before their AW, as AXI allows and as the manager node
+  accepts (its W slice waits for the route). ``DEPTH`` is per port (``HK_MGR_WGATE_DEPTH``, 16
+  bits per manager port): 16 in both configurations, two of the longest gated bursts (INCR8 at
+  the fabric width), so that the next burst collects while the previous one, collected, waits
+  for its grant at a busy subordinate. ``HK_WGATE_DEPTH`` (16) is the gated ports' value that
+  the testbench's arbitration share model reads.
 * AW: the oldest AW waits until the last W beat of its burst has entered the FIFO. The upsizer
   sends W in AW order, so a counter of WLAST beats entered less AWs passed (signed) decides it:
-  the AW passes while the counter is positive. It also passes while the FIFO is full (a burst
-  longer than ``DEPTH`` beats, or W held downstream), so the gate never waits for space that
-  only the AW's own grant can free; such a burst behaves as without the gate. A presented AW
+  the AW passes while the counter is positive. An AW whose burst has not been collected passes
+  only when that burst alone is longer than the FIFO (AWLEN + 1 > ``DEPTH``, from the AW's own
+  AWLEN, an input of the gate) and the FIFO is full; such a burst behaves as without the gate.
+  A FIFO full of earlier bursts' beats (W held at a busy subordinate, which is exactly the case
+  under contention) no longer releases an AW whose burst fits: that AW would otherwise be
+  granted with its data still to come and hold the subordinate's W channel. A presented AW
   stays presented until taken (a registered hold flag).
 * Deadlock: the W FIFO fills from the upsizer, whose W path depends on its AW having entered
-  its AW output slice, not on the AW's handshake at the gate (section "Pipeline and latency"),
-  so an AW waiting at the gate always gets its burst's W beats or a full FIFO.
+  its AW output slice, not on the AW's handshake at the gate (section "Pipeline and latency").
+  For a burst that fits the FIFO, the beats ahead of it in the FIFO belong to AWs already
+  passed, whose W the subordinates take without waiting for this AW, so the FIFO drains and
+  the burst is collected. A longer burst passes once the FIFO is full. So an AW waiting at the
+  gate always gets its burst's W beats or a full FIFO with its own beats.
+* Traffic that shows the release rule (for a test): from M7 (64-bit) in smartnic-main, two
+  INCR8 fabric-width writes (INCR32 at 64 bits each, or INCR8 of 256-bit data through the
+  upsizer) to a subordinate whose W channel another manager holds busy, so that the first
+  burst's beats fill the FIFO; the second AW must not reach the subordinate before its own
+  WLAST has entered the gate (before the change it was released as soon as the FIFO was full).
+  A burst longer than 16 fabric beats (INCR32 at 256 bits, from M5 as INCR64 at 128 bits) must
+  still pass once the FIFO is full.
 * Cost: W one cycle (the FIFO). AW: a burst's AW leaves in the cycle after its WLAST entered
   the FIFO, instead of before its first W beat, so it waits for the collection of the burst
   (one narrow beat per cycle: 8 cycles for an INCR8 of narrow beats, 32 for 8 fabric beats from
@@ -366,15 +491,23 @@ the 128-bit one).
   and a busy subordinate spends no W cycle waiting for it. Reads are not affected. Measured
   (``make test``, test latency, smartnic-main, single writes of 1, 4 and 8 beats from M5, M6
   and M7, M6 without a gate): AW at the subordinate 9 to 13 cycles after the manager port's
-  handshake (7 to 9 without the gate), first W beat 10 to 14 (8 to 11). Storage: ``DEPTH`` x
-  (FAB_DATA_W x 9 / 8 + 1) flops, 2,312 per gated port in smartnic-main.
+  handshake (7 to 9 without the gate), first W beat 10 to 14 (8 to 11); measured before the
+  release rule and the merged converter slices, not rerun since (see "Verification status").
+  Storage: ``DEPTH`` x (FAB_DATA_W x 9 / 8 + 1) flops, 4,624 per gated port in smartnic-main
+  at ``DEPTH`` 16 (2,312 at 8).
+* Not done: cut-through (releasing the AW once the remaining narrow beats would arrive before
+  the subordinate needs them, from the beats still missing, the port's ratio and the shortest
+  AW-to-W path). The testbench's gate checker (the rule "an AW is first presented only when
+  its burst is collected or the FIFO is full") would have to change with it, and that checker
+  is written by the verification side from this page; the gate's AW latency therefore still
+  includes the collection of the burst.
 * Measured effect (``make test``, arb_hotspot, smartnic-main, all 8 managers on S4): W 1.000
   beats per cycle with TDMA and AxQOS priority on and with plain round-robin (0.910 and 0.843
   without the gate), R 0.942 unchanged; the target figures of ``make perf`` unchanged, its
   uniform-traffic reference figures R / W 0.267 / 0.250 (0.282 / 0.249 without the gate).
 
 Parameters ``AW_W`` >= 1, ``W_W`` >= 2 (WLAST in bit 0), ``DEPTH`` >= 2, ``MAX_OUT`` >= 1, each
-checked at elaboration.
+checked at elaboration. Ports: besides the AW payload, ``s_awlen_i`` carries the AW's AWLEN.
 
 Parameters
 ----------
@@ -382,6 +515,45 @@ Parameters
 Checked at elaboration (``ERROR: <module>: ...`` and ``$finish``): ``ID_W`` 1..32, ``ADDR_W``
 12..64, ``USER_W`` 1..64, ``S_DATA_W`` and ``M_DATA_W`` powers of two in 32..1024, a ratio of 2
 to 16 in the module's direction, ``MAX_OUT`` 2..64.
+
+Verification status
+-------------------
+
+Run on this state (``dv/run_tests.sh``; the integrator's converter tests from this page are
+not written yet):
+
+* ``dv/unit/wconv/run.sh`` (every converter instance of the unit testbench, every slice full,
+  the checkers bound): 8 runs passed, the steady-state rates 1.000 beats per cycle on every
+  narrow side, with the downsizer's lanes in RAM.
+* bringup-min, with the per-port slice masks, the gate's release rule, the lanes in RAM and the
+  downsizer's AR output slice bypassed at S2: smoke, regs, latency, throughput, width_mix,
+  clock_mix, clock_mix_alt, port_reset_sub (seeds 1 to 3), rand_traffic (seeds 1 to 3),
+  tdma_share and arb_badprog, 16 runs passed. Latency (test latency), width converter at S2:
+  AR 6 and first R beat 5 (8 and 7 before); the R figure includes the collection of a wide
+  beat from its two narrow beats.
+* smartnic-main, with the per-port slice masks of the first attempt (the downsizer's AR output
+  slice of S7 still full), the zero lanes and the W command bypass, before the gate's release
+  rule and the lanes in RAM: smoke, latency, regs, width_mix, clock_mix, clock_mix_alt and
+  port_reset_mgr passed. Latency: width converter at the manager port AR 4 to 6 (mean 4.67;
+  4 through the upsizers, 6 through the downsizer of M6), first R beat at most 6; width
+  converter at S7 AR 7 and R 7 (8 and 9 before; the R figure includes the collection of a wide
+  beat from its four narrow beats). ``make perf``'s perf_one_to_one (``PERF=1``): M0 -> S0
+  W and R 1.000 of the path's 32 bytes per cycle; its managers do not issue the AW one cycle
+  before the W data, so it does not show the bypass's effect (the benchmark lacks that traffic
+  shape); the S0-S3 and S5 target lines fail as listed in the known issues (0.500 beats of the
+  subordinate's width at the narrowest bus).
+* The W command bypass: a debug bench of ``hk_sub_conv`` alone (256 -> 512, with and without
+  the clock converter; AW presented with the previous burst's last W beat, INCR8, 8 in flight,
+  zero-wait subordinate), not part of the repository's tests: 889 W beats in 1,000 cycles
+  before, 1,000 after.
+
+Not run: the gate's release rule (and its depth of 16), the lanes in RAM and the second
+latency attempt at smartnic-main (the top-level build of that state did not finish in the time
+available and was stopped; the gate's rule was checked only on a debug bench of
+``hk_axi_wgate`` alone, not part of the repository's tests: a burst that fits waits while the
+FIFO is full of earlier bursts, a longer one passes at full), the traffic shapes written above
+for the zero lanes and the gate, and ``make synth`` of a whole configuration with the merged
+slices (only the downsizer alone was synthesized).
 
 Not handled
 -----------

@@ -15,12 +15,14 @@
 `default_nettype none
 
 module hk_axi_downsizer #(
-    parameter integer ID_W     = 4,
-    parameter integer ADDR_W   = 32,
-    parameter integer USER_W   = 1,
-    parameter integer S_DATA_W = 64,
-    parameter integer M_DATA_W = 32,
-    parameter integer MAX_OUT  = 8
+    parameter integer       ID_W     = 4,
+    parameter integer       ADDR_W   = 32,
+    parameter integer       USER_W   = 1,
+    parameter integer       S_DATA_W = 64,
+    parameter integer       M_DATA_W = 32,
+    parameter integer       MAX_OUT  = 8,
+    parameter         [4:0] S_SLICE  = 5'b11111,
+    parameter         [4:0] M_SLICE  = 5'b11111
 ) (
     // Clock and reset
     clk_i,
@@ -122,6 +124,20 @@ module hk_axi_downsizer #(
 );
 
   `include "hk_axi_defs.vh"
+
+  // Register-slice modes, bit order {R, AR, B, W, AW} of the configuration's slice masks:
+  // S_SLICE for the upstream side's slices, M_SLICE for the downstream side's (1 = full,
+  // 0 = bypass). AW, W and B stay full (checked below).
+  localparam integer AW_S_MODE = S_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_S_MODE = S_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_S_MODE = S_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_S_MODE = S_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_S_MODE = S_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AW_M_MODE = M_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_M_MODE = M_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_M_MODE = M_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_M_MODE = M_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_M_MODE = M_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
 
   // Bus geometry.
   localparam integer WB = S_DATA_W / 8;  // wide (upstream) bus bytes
@@ -317,6 +333,14 @@ module hk_axi_downsizer #(
         $finish;
       end
     end
+    if ((S_SLICE[2:0] != 3'b111) || (M_SLICE[2:0] != 3'b111)) begin : g_err_slice
+      initial begin
+        $display(
+            "ERROR: hk_axi_downsizer: S_SLICE = %b, M_SLICE = %b: AW, W and B slices must be full",
+            S_SLICE, M_SLICE);
+        $finish;
+      end
+    end
     if ((MAX_OUT < 2) || (MAX_OUT > 64)) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_axi_downsizer: MAX_OUT = %0d must be 2..64", MAX_OUT);
@@ -384,6 +408,20 @@ module hk_axi_downsizer #(
     end
   endfunction
 
+  // Index of the set bit of a one-hot (or zero) slot vector: an OR of the set bits' indices.
+  function [SLOT_IDX_W-1:0] oh_index;
+    input [MAX_OUT-1:0] oh;
+    integer i;
+    begin
+      oh_index = {SLOT_IDX_W{1'b0}};
+      for (i = 0; i < MAX_OUT; i = i + 1) begin
+        if (oh[i]) begin
+          oh_index = oh_index | i[SLOT_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   function [1:0] rank_max;
     input [1:0] a;
     input [1:0] b;
@@ -436,7 +474,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_S_MODE)
   ) u_aw_in_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -515,7 +553,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_M_MODE)
   ) u_aw_out_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -631,7 +669,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (SW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_S_MODE)
   ) u_w_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -760,7 +798,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (MW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_M_MODE)
   ) u_w_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -800,7 +838,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_M_MODE)
   ) u_b_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -886,7 +924,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_S_MODE)
   ) u_b_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -936,7 +974,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_S_MODE)
   ) u_ar_in_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -1002,7 +1040,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_M_MODE)
   ) u_ar_out_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -1068,7 +1106,16 @@ module hk_axi_downsizer #(
   reg  [           MAX_OUT-1:0] dns_rs_one_q;
   reg  [  MAX_OUT*HK_LEN_W-1:0] dns_rs_pcs_q;
   reg  [         MAX_OUT*2-1:0] dns_rs_rank_q;
-  reg  [  MAX_OUT*S_DATA_W-1:0] dns_rs_data_q;
+  // Collected lanes of each slot's wide beat: one RAM per lane (hk_ram_2p, MAX_OUT words of
+  // M_DATA_W bits), read with the lookup, written by the beat in the lookup register.
+  wire [          S_DATA_W-1:0] dns_rs_lane_rdata;
+  wire                          dns_rs_rd;
+  wire [        SLOT_IDX_W-1:0] dns_rs_raddr;
+  wire [        SLOT_IDX_W-1:0] dns_rs_waddr;
+  wire                          dns_rs_wr;
+  reg                           dns_rs_fwd_q;
+  reg  [            LANE_W-1:0] dns_rs_fwd_lane_q;
+  reg  [          M_DATA_W-1:0] dns_rs_fwd_data_q;
   // State of the slot of the beat in the lookup register.
   reg  [              NA_W-1:0] dns_rk_addr;
   reg  [              NA_W-1:0] dns_rk_start;
@@ -1103,7 +1150,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (MR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_M_MODE)
   ) u_r_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -1165,7 +1212,6 @@ module hk_axi_downsizer #(
     dns_rk_one   = 1'b0;
     dns_rk_pcs   = {HK_LEN_W{1'b0}};
     dns_rk_rank  = 2'd0;
-    dns_rk_data  = {S_DATA_W{1'b0}};
     dns_rk_lvld  = {RATIO{1'b0}};
     for (i = 0; i < MAX_OUT; i = i + 1) begin
       if (dns_r_lk_oh_q[i]) begin
@@ -1177,7 +1223,6 @@ module hk_axi_downsizer #(
         dns_rk_one   = dns_rk_one | dns_rs_one_q[i];
         dns_rk_pcs   = dns_rk_pcs | dns_rs_pcs_q[i*HK_LEN_W+:HK_LEN_W];
         dns_rk_rank  = dns_rk_rank | dns_rs_rank_q[i*2+:2];
-        dns_rk_data  = dns_rk_data | dns_rs_data_q[i*S_DATA_W+:S_DATA_W];
         dns_rk_lvld  = dns_rk_lvld | dns_rs_lvld_q[i*RATIO+:RATIO];
       end
     end
@@ -1185,6 +1230,62 @@ module hk_axi_downsizer #(
 
   assign dns_rk_addr_nxt = wlk_next(dns_rk_addr, dns_rk_size, dns_rk_burst, dns_rk_mask);
   assign dns_rk_lane = dns_rk_addr[NB_LOG+:LANE_W];
+
+  // Slot lane RAMs. A narrow beat that does not end its wide beat writes its lane of its slot
+  // (the lanes of a wide beat that is sent are not kept). The next beat's lanes are read in
+  // the cycle it enters the lookup register, by the slot that the lookup gives, so they are
+  // ready with it. Hazard: when the beat leaving the lookup register writes the slot that the
+  // entering beat reads at the same edge, the RAM returns the old word; the written lane is
+  // then taken from a forwarding register (only that beat can write the slot meanwhile: a
+  // slot's beats pass the lookup register one at a time). The lane-valid flags are flops, so
+  // an unwritten or stale lane is masked to zero.
+  assign dns_rs_rd = dns_r_ready_s1 && dns_r_valid_s1;
+  assign dns_rs_raddr = oh_index(dns_rs_lkp_oh);
+  assign dns_rs_wr = dns_rk_fire && !dns_rk_send;
+  assign dns_rs_waddr = oh_index(dns_r_lk_oh_q);
+
+  generate
+    for (g = 0; g < RATIO; g = g + 1) begin : g_rlane
+      hk_ram_2p #(
+          .DEPTH(MAX_OUT),
+          .W    (M_DATA_W)
+      ) u_lane_ram (
+          .clk_i  (clk_i),
+          .we_i   (dns_rs_wr && (dns_rk_lane == g[LANE_W-1:0])),
+          .waddr_i(dns_rs_waddr),
+          .wdata_i(dns_r_lk_data),
+          .re_i   (dns_rs_rd),
+          .raddr_i(dns_rs_raddr),
+          .rdata_o(dns_rs_lane_rdata[g*M_DATA_W+:M_DATA_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dns_rs_fwd_q <= 1'b0;
+    end else if (dns_rs_rd) begin
+      dns_rs_fwd_q <= dns_rs_wr && (dns_rs_waddr == dns_rs_raddr);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (dns_rs_rd && dns_rs_wr) begin
+      dns_rs_fwd_lane_q <= dns_rk_lane;
+      dns_rs_fwd_data_q <= dns_r_lk_data;
+    end
+  end
+
+  always @(*) begin : p_rk_data
+    integer l;
+    for (l = 0; l < RATIO; l = l + 1) begin
+      if (dns_rs_fwd_q && (dns_rs_fwd_lane_q == l[LANE_W-1:0])) begin
+        dns_rk_data[l*M_DATA_W+:M_DATA_W] = dns_rs_fwd_data_q;
+      end else begin
+        dns_rk_data[l*M_DATA_W+:M_DATA_W] = dns_rs_lane_rdata[l*M_DATA_W+:M_DATA_W];
+      end
+    end
+  end
 
   // The wide beat: the lanes collected so far, with this narrow beat on its own lane. Lanes
   // that no narrow beat of this wide beat wrote are zero, so that no data of an earlier
@@ -1244,11 +1345,6 @@ module hk_axi_downsizer #(
           dns_rs_rank_q[g*2+:2] <= dns_rk_send ? RANK_BEST : dns_rk_rank_new;
         end
       end
-      always @(posedge clk_i) begin
-        if (dns_rk_fire && dns_r_lk_oh_q[g]) begin
-          dns_rs_data_q[g*S_DATA_W+:S_DATA_W] <= dns_rk_wdata;
-        end
-      end
     end
   endgenerate
 
@@ -1256,7 +1352,7 @@ module hk_axi_downsizer #(
 
   hk_reg_slice #(
       .W   (SR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_S_MODE)
   ) u_r_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

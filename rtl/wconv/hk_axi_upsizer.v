@@ -15,12 +15,14 @@
 `default_nettype none
 
 module hk_axi_upsizer #(
-    parameter integer ID_W     = 4,
-    parameter integer ADDR_W   = 32,
-    parameter integer USER_W   = 1,
-    parameter integer S_DATA_W = 64,
-    parameter integer M_DATA_W = 256,
-    parameter integer MAX_OUT  = 8
+    parameter integer       ID_W     = 4,
+    parameter integer       ADDR_W   = 32,
+    parameter integer       USER_W   = 1,
+    parameter integer       S_DATA_W = 64,
+    parameter integer       M_DATA_W = 256,
+    parameter integer       MAX_OUT  = 8,
+    parameter         [4:0] S_SLICE  = 5'b11111,
+    parameter         [4:0] M_SLICE  = 5'b11111
 ) (
     // Clock and reset
     clk_i,
@@ -122,6 +124,20 @@ module hk_axi_upsizer #(
 );
 
   `include "hk_axi_defs.vh"
+
+  // Register-slice modes, bit order {R, AR, B, W, AW} of the configuration's slice masks:
+  // S_SLICE for the upstream side's slices, M_SLICE for the downstream side's (1 = full,
+  // 0 = bypass; the upsizer's single B slice is S_SLICE's). AW, W and B stay full (checked
+  // below).
+  localparam integer AW_S_MODE = S_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_S_MODE = S_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer B_S_MODE = S_SLICE[2] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_S_MODE = S_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_S_MODE = S_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AW_M_MODE = M_SLICE[0] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer W_M_MODE = M_SLICE[1] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer AR_M_MODE = M_SLICE[3] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
+  localparam integer R_M_MODE = M_SLICE[4] ? HK_SLICE_FULL : HK_SLICE_BYPASS;
 
   // Bus geometry.
   localparam integer NB = S_DATA_W / 8;  // narrow bus bytes
@@ -313,6 +329,14 @@ module hk_axi_upsizer #(
         $finish;
       end
     end
+    if ((S_SLICE[2:0] != 3'b111) || (M_SLICE[2:0] != 3'b111)) begin : g_err_slice
+      initial begin
+        $display(
+            "ERROR: hk_axi_upsizer: S_SLICE = %b, M_SLICE = %b: AW, W and B slices must be full",
+            S_SLICE, M_SLICE);
+        $finish;
+      end
+    end
     if ((MAX_OUT < 2) || (MAX_OUT > 64)) begin : g_err_max_out
       initial begin
         $display("ERROR: hk_axi_upsizer: MAX_OUT = %0d must be 2..64", MAX_OUT);
@@ -405,7 +429,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_S_MODE)
   ) u_aw_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -470,7 +494,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AW_M_MODE)
   ) u_aw_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -503,9 +527,18 @@ module hk_axi_upsizer #(
   assign ups_wc_in[WC_PACKED_LSB]            = ups_aw_packed;
   assign ups_wc_in[WC_CROSS_LSB]             = ups_aw_cross;
 
-  wire                         ups_wc_valid;
-  wire [             WC_W-1:0] ups_wc;
-  wire                         ups_wc_pop;
+  wire            ups_wc_valid;
+  wire [WC_W-1:0] ups_wc;
+  wire            ups_wc_pop;
+  wire            ups_wc_push;
+  wire            ups_wc_byp;
+  wire [WC_W-1:0] ups_wk_src;
+
+  // A W command is written when its AW enters the output slice. When the FIFO is empty and
+  // the walker takes a new command in that cycle, the command goes straight into the walker's
+  // register instead (bypass): a W burst that follows its AW by one cycle then starts without
+  // waiting a cycle for the FIFO, so AW-then-W traffic keeps one narrow beat per cycle.
+  assign ups_wc_push = ups_aw_fire;
   (* unused *)
   wire [$clog2(MAX_OUT+1)-1:0] ups_wc_count_unused;  // fill level, not needed
 
@@ -515,7 +548,7 @@ module hk_axi_upsizer #(
   ) u_wcmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ups_aw_valid_s1 && ups_aw_out_ready && ups_aw_ok),
+      .in_valid_i (ups_wc_push && !ups_wc_byp),
       .in_ready_o (ups_wc_ready),
       .in_data_i  (ups_wc_in),
       .out_valid_o(ups_wc_valid),
@@ -554,7 +587,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (SW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_S_MODE)
   ) u_w_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -574,8 +607,11 @@ module hk_axi_upsizer #(
   // the walker is idle or takes the last beat of the previous transaction; the address
   // register is loaded with the command's start address at the same time. So the FIFO's read
   // multiplexer drives registers only, and back-to-back transactions have no idle cycle.
-  assign ups_wk_load = ups_wc_valid && (!ups_wk_valid_q || (ups_w_fire && ups_w_last_s1));
-  assign ups_wc_pop = ups_wk_load;
+  assign ups_wk_load = (ups_wc_valid || ups_wc_push) &&
+      (!ups_wk_valid_q || (ups_w_fire && ups_w_last_s1));
+  assign ups_wc_pop = ups_wk_load && ups_wc_valid;
+  assign ups_wc_byp = ups_wk_load && !ups_wc_valid;
+  assign ups_wk_src = ups_wc_valid ? ups_wc : ups_wc_in;
 
   assign ups_w_addr_nxt = wlk_next(
       ups_w_addr_q,
@@ -586,6 +622,9 @@ module hk_axi_upsizer #(
   assign ups_w_lane = ups_w_addr_q[NB_LOG+:LANE_W];
 
   // Strobes on the lane of the beat's address; data merged byte by byte where they are set.
+  // A byte that no beat of this wide beat has strobed is zero: the accumulator is masked by its
+  // own strobes, so the bytes of an earlier wide beat (another transaction's, perhaps another
+  // manager's) never reach the subordinate on a strobe-low lane.
   always @(*) begin : p_w_place
     integer l;
     integer b;
@@ -594,7 +633,7 @@ module hk_axi_upsizer #(
     end
     for (b = 0; b < WB; b = b + 1) begin
       ups_w_merge_data[b*8+:8] = ups_w_place_strb[b] ? ups_w_data_s1[(b%NB)*8+:8] :
-          ups_w_acc_data_q[b*8+:8];
+          (ups_w_acc_data_q[b*8+:8] & {8{ups_w_acc_strb_q[b]}});
     end
   end
 
@@ -620,7 +659,7 @@ module hk_axi_upsizer #(
   always @(*) begin
     ups_w_addr_d = ups_w_addr_q;
     if (ups_wk_load) begin
-      ups_w_addr_d = ups_wc[WC_ADDR_LSB+:NA_W];
+      ups_w_addr_d = ups_wk_src[WC_ADDR_LSB+:NA_W];
     end else if (ups_w_fire) begin
       ups_w_addr_d = ups_w_addr_nxt;
     end
@@ -645,7 +684,7 @@ module hk_axi_upsizer #(
 
   always @(posedge clk_i) begin
     if (ups_wk_load) begin
-      ups_wk_q <= ups_wc;
+      ups_wk_q <= ups_wk_src;
     end
   end
 
@@ -665,7 +704,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (MW_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(W_M_MODE)
   ) u_w_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -688,7 +727,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (B_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(B_S_MODE)
   ) u_b_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -762,7 +801,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_S_MODE)
   ) u_ar_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -838,7 +877,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (AR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(AR_M_MODE)
   ) u_ar_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -952,7 +991,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (MR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_M_MODE)
   ) u_r_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -1070,7 +1109,7 @@ module hk_axi_upsizer #(
 
   hk_reg_slice #(
       .W   (SR_W),
-      .MODE(HK_SLICE_FULL)
+      .MODE(R_S_MODE)
   ) u_r_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
