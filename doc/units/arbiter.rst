@@ -1,26 +1,37 @@
-Arbiter (``hk_sub_arb``)
-========================
+Arbiter (``hk_arb_slot``, ``hk_sub_arb``)
+==========================================
 
-``rtl/arb/hk_sub_arb.v`` arbitrates one address channel (AW or AR) of one subordinate port among
-the ``NUM_MGR`` managers it serves: the fabric managers (architecture specification, "Fabric
-managers"), that is the manager ports and the debug manager, so the top level sets ``NUM_MGR``
-to ``NUM_FMGR = HK_NUM_MGR + 1`` and manager index ``HK_NUM_MGR`` is the debug manager. The
-request crossbar (``doc/units/xbar.rst``) has two per subordinate
-port. The scheme is the two-level arbitration of Lahtinen, "Design and Analysis of
-Interconnection Architectures for On-Chip Digital Systems", section 6.3 "Arbitration of HIBI"
-(its table 6.3 lists the parameters: time frame length, timeslots, priority, send limit),
-adapted to AXI address channels:
+The two-level arbiter of a subordinate port decides which fabric manager's AW and which
+fabric manager's AR the port takes next. It serves the fabric managers (architecture
+specification, "Fabric managers"), that is the manager ports and the debug manager: the top
+level sets ``NUM_MGR`` to ``NUM_FMGR = HK_NUM_MGR + 1`` and manager index ``HK_NUM_MGR`` is the
+debug manager. The request crossbar (``doc/units/xbar.rst``) has, per subordinate port, one
+frame (``hk_arb_slot``) and two channel arbiters (``hk_sub_arb``, one for AW, one for AR) that
+both read that frame.
 
-1. First level, time-division multiple access (TDMA): a repeating frame of programmable slots;
-   each slot is reserved for one manager or unreserved. The owner of the current slot wins
-   while it requests.
-2. Second level, for unreserved slots and for reserved slots whose owner does not request:
-   the highest AxQOS wins, round-robin among equal AxQOS, and a send limit caps the beats one
-   manager takes per grant sequence.
+The scheme is the two-level arbitration of Lahtinen, "Design and Analysis of Interconnection
+Architectures for On-Chip Digital Systems", section 6.3 "Arbitration of HIBI" (its table 6.3
+lists the parameters: time frame length, timeslots, priority, send limit), adapted to AXI
+address channels:
+
+1. First level, time-division multiple access (TDMA): a repeating time frame counted in fabric
+   clock cycles, divided into slots; each slot is reserved for one manager or unreserved. Every
+   cycle of the frame belongs to exactly one slot. In a cycle of a reserved slot, the slot's
+   owner wins the grant when it requests, on AW and on AR.
+2. Second level, for the cycles of unreserved slots, for cycles in which the slot owner does
+   not request, and for every cycle while TDMA is off: the highest AxQOS wins, round-robin
+   among equal AxQOS, and a send limit caps the beats one manager takes per grant sequence.
+
+As in the reference document, the frame length and the slots are measured in clock cycles and
+the frame runs whether or not anybody transfers; a reserved slot that its owner does not use
+falls to competition ("competition is also started when a wrapper does not want to use its
+reserved timeslot"). The reference document gives each timeslot a start and an end cycle; here
+all slots of a frame have one programmed length and the table names each slot's owner, which
+keeps the register map small and expresses a share in steps of one slot.
 
 The slot table, the frame and the send limits are programmed through the register block
 (``doc/registers.rst``, "Arbiter registers"); the frame and the slot table through shadow
-registers that swap into the arbiter at a frame boundary.
+registers that swap into the frame at a frame boundary, for AW and AR together.
 
 Files and modules
 -----------------
@@ -28,12 +39,14 @@ Files and modules
 ==================  ===========================================================================
 Module              Function
 ==================  ===========================================================================
-``hk_sub_arb``      One channel: candidate selection of the two levels, grant hold, payload mux,
-                    events, the round-robin pointer. Instantiates the three below and
-                    the common cell ``hk_rr_pick`` (round-robin pick).
-``hk_arb_slot``     Active slot table and frame position of one channel: the owner of the
-                    current slot (a register), the beat charge of the slot, the swap from the
-                    shadow registers.
+``hk_arb_slot``     The frame of one subordinate port, shared by its AW and AR arbiters: active
+                    frame length, slot length and slot table, the cycle counter of the current
+                    slot, the frame position, the owner of the current slot (a register), the
+                    shadow swap and its acknowledge.
+``hk_sub_arb``      One channel (AW or AR): candidate selection of the two levels, grant hold,
+                    payload mux, the round-robin pointer, the registered event outputs.
+                    Instantiates the two below and the common cell ``hk_rr_pick``
+                    (round-robin pick).
 ``hk_arb_prio``     AxQOS priority: the mask of requesters at the highest requesting AxQOS,
                     by a parallel pairwise compare.
 ``hk_arb_limit``    Send limit: the grant-sequence owner, its beat count and whether its
@@ -47,9 +60,30 @@ Ports
 -----
 
 Parameters: ``NUM_MGR`` (1 to 9 fabric managers), ``MGR_IDX_W`` (max(1, clog2(NUM_MGR))),
+``ARB_SLOTS`` (slots of the frame table: 8 to 64, a multiple of 8); for ``hk_sub_arb`` also
 ``PAYLOAD_W``, ``LEN_LSB`` and ``QOS_LSB`` (positions of the 8-bit AxLEN and the 4-bit AxQOS
-fields in each request payload), ``ARB_SLOTS`` (slots of the frame table: 8 to 64, a multiple of
-8).
+fields in each request payload) and ``ARB_CFG_W``. All are checked at elaboration.
+
+``hk_arb_slot`` (one per subordinate port):
+
+=============================  =================================================================
+Port group                     Ports
+=============================  =================================================================
+Clock, reset                   ``clk_i``, ``rst_ni``
+Shadow programming             ``frame_i[7]``, ``slot_len_i[8]``, ``table_i[ARB_SLOTS][4]`` (the
+                               configuration bus fields, read only in the cycle of a swap)
+Swap                           ``swap_req_i`` (a swap is requested: the OR of the register
+                               block's AW and AR requests of this port), ``swap_ack_o``
+                               (one-cycle pulse, a register: the active copy was loaded in the
+                               previous cycle; the request crossbar returns it as the
+                               acknowledge of both channels)
+Current slot                   ``owner_oh_o[NUM_MGR]`` (owner of the current slot, one-hot, zero
+                               for an unreserved slot or with TDMA off; a register)
+Events                         ``evt_owner_o[NUM_MGR]``, ``evt_reserved_o`` (the previous cycle's
+                               owner and "slot reserved", registers; see "Events")
+=============================  =================================================================
+
+``hk_sub_arb`` (one per channel):
 
 =============================  =================================================================
 Port group                     Ports
@@ -60,18 +94,16 @@ Requests, one per manager      ``req_valid_i[NUM_MGR]``, ``req_ready_o[NUM_MGR]`
                                "Hold mask")
 Grant, to the subordinate      ``gnt_valid_o``, ``gnt_ready_i``, ``gnt_mgr_o[MGR_IDX_W]``,
 port                           ``gnt_payload_o[PAYLOAD_W]``
-Configuration, from the        ``cfg_i[ARB_CFG_W]`` (the subordinate's configuration bus, shared by
-register block                 its AW and AR arbiters), ``swap_req_i`` (a swap is requested for
-                               this channel)
-Status, to the register        ``swap_ack_o`` (one-cycle pulse, a register: this channel's active
-block                          table was loaded from the shadow registers in the previous cycle)
-Events, to the performance     ``evt_own_used_o``, ``evt_own_unused_o``, ``evt_other_used_o``,
-monitor                        ``evt_wait_o[NUM_MGR]`` (one-cycle pulses, see "Events")
+Configuration                  ``cfg_i[ARB_CFG_W]`` (the subordinate's configuration bus: this
+                               unit reads ``QOS_EN`` and ``SEND_LIMIT``); ``slot_owner_i[NUM_MGR]``
+                               (``owner_oh_o`` of the port's ``hk_arb_slot``)
+Events, to the performance     ``evt_req_o[NUM_MGR]``, ``evt_take_o[NUM_MGR]``, ``evt_lvl1_o``
+monitor                        (registers, the previous cycle's values; see "Events")
 =============================  =================================================================
 
-The request and grant ports are unchanged from the round-robin arbiter they replace; the request
-crossbar passes each subordinate's configuration bus, swap requests and acknowledges and the
-events through (``arb_*`` ports of ``hk_xbar_req``, ``doc/units/xbar.rst``).
+The request and grant ports are those of a plain round-robin arbiter. The request crossbar
+passes each subordinate's configuration bus, swap request and acknowledge and the events
+through (``arb_*`` ports of ``hk_xbar_req``, ``doc/units/xbar.rst``).
 
 Configuration bus (``hk_arb.vh``), per subordinate, driven by registers of ``hk_regs``:
 
@@ -82,82 +114,159 @@ Field                  Bits                        Meaning
                                                    requests have equal priority
 ``FRAME_LEN``          7                           shadow frame length in slots, 0 to
                                                    ``ARB_SLOTS``; 0 disables TDMA
-``SLOT_LEN``           8                           shadow slot length in beats, minus 1
-``SEND_LIMIT``         ``NUM_MGR`` x 12            send limit of each manager in beats
+``SLOT_LEN``           8                           shadow slot length in fabric clock cycles,
+                                                   minus 1 (1 to 256 cycles)
+``SEND_LIMIT``         ``NUM_MGR`` x 12            send limit of each manager in data beats
 ``SLOT``               ``ARB_SLOTS`` x 4           shadow slot table, the register's slot values:
                                                    0 = unreserved, m + 1 = reserved for manager
                                                    m; a value above ``NUM_MGR`` names no manager
 =====================  ==========================  =============================================
 
 ``QOS_EN`` and ``SEND_LIMIT`` act directly (they change between grants only, see "Hazards").
-``FRAME_LEN``, ``SLOT_LEN`` and ``SLOT`` are the shadow copy; the arbiter reads them only in the
+``FRAME_LEN``, ``SLOT_LEN`` and ``SLOT`` are the shadow copy; the frame reads them only in the
 cycle of a swap.
 
 Frame and slots (first level)
 -----------------------------
 
-AW and AR have one frame each. Both channels of a subordinate are programmed by the same
-registers (one shadow table per subordinate), and each channel keeps its own active copy and its
-own frame position, charged with its own beats: the AW frame with W beats (AxLEN+1 of every
-granted AW), the AR frame with R beats (AxLEN+1 of every granted AR). So the share that a slot
-gives holds for writes and for reads separately, and therefore for the port's beats in total,
-also when one direction is idle; a frame never waits for the other direction's traffic.
+Notation: L = ``SLOT_LEN + 1`` cycles per slot, S = active ``FRAME_LEN`` slots per frame, the
+frame F = S x L fabric clock cycles (at most 64 x 256 = 16,384).
 
-Slot time is charged in data beats, at the grant:
+* The frame is a counter of fabric clock cycles. While TDMA is on (active ``FRAME_LEN`` > 0)
+  it advances in every cycle, whatever the traffic, the handshakes or the hold masks do: cycle
+  c of the frame (0 to F - 1) belongs to slot ``c / L``, counted by a down-counter of the
+  slot's remaining cycles and a slot position, so no divide is formed. After cycle L - 1 of
+  slot S - 1 the frame wraps to cycle 0 of slot 0.
+* The owner of the current slot is a register (``slot_owner_q``, one-hot, zero for an
+  unreserved slot or with TDMA off). In the last cycle of a slot, the owner of the next slot is
+  read from the active table at the registered next position (an AND-OR mux on a register
+  index) and loaded, so the register holds the owner of every cycle's slot in that cycle. No
+  grant, request or handshake enters the frame's state.
+* One frame serves both address channels of the port: in every cycle the AW arbiter and the AR
+  arbiter see the same slot owner. The owner wins on AW when it requests on AW, and on AR when
+  it requests on AR; a slot owner that only reads leaves the AW cycles of its slot to the second
+  level, and the other way round.
+* A grant is decided by the slot of the cycle in which it is first offered: a fresh grant in a
+  cycle of a reserved slot whose owner requests goes to the owner (first level); otherwise the
+  second level decides it. A grant that is offered and not taken is offered again, unchanged and
+  at the same level, until the port takes it (section "Handshakes"), also when its slot ends
+  meanwhile. The slot's end never withdraws or splits a grant.
+* A burst is never split, and the frame does not wait for data. A burst granted in the last
+  cycles of a slot moves its beats afterwards, during the following slots, behind the beats the
+  port has already queued; those beats count for the slot that granted the burst. The next
+  slot is not shortened, and its owner is not delayed by more than the port's own admission
+  (below): on a saturated port the beats in flight at a slot edge are those of earlier grants,
+  and the grants that the next slot decides are its own.
 
-* Each slot lasts ``SLOT_LEN + 1`` beats (1 to 256). A grant taken in a slot, by its owner or by
-  the second level, charges AxLEN+1 beats to that slot. The slot ends with the grant that brings
-  its charge to ``SLOT_LEN + 1`` or beyond; the next arbitration (the next cycle) belongs to the
-  next slot, and the frame wraps from slot ``FRAME_LEN - 1`` to slot 0.
-* A grant is never split. A burst longer than the slot's remaining beats is granted whole and
-  charged whole to the slot, which ends with it. The overrun is not carried into the next slot:
-  every slot starts with its full length.
-* A slot that nobody uses does not advance: with no grant, no beats are charged. Time in a frame
-  is the count of beats granted, not of cycles, so a manager's slot is never lost to a cycle in
-  which the subordinate was not ready.
-* The owner of the current slot is a register (``slot_owner_q``, one-hot, zero for an unreserved
-  slot or with TDMA off). The owner of the following slot is read from the active table at the
-  registered position ``slot_pos_next_q`` (a mux on a register index, parallel to arbitration)
-  and loaded in the cycle whose grant ends the slot. Counting uses "beats remaining minus 1"
-  (``slot_rem_q``) and compares it with each request's AxLEN in parallel; no divide, modulo or
-  search.
+Share under saturation. A manager's share is its fraction of the data beats of the grants
+decided in a window of whole frames, per channel (R beats of the AR grants, W beats of the AW
+grants), and therefore also of the port's beats in total. Conditions:
 
-Share under saturation. Every manager requests the port in every cycle, every burst has B beats
-and the slot length L is a multiple of B. Then in a reserved slot the owner requests at every
-arbitration, wins every grant of the slot, and the slot ends with its (L/B)-th grant exactly:
-each visit of a slot carries L beats, all to its owner. A manager holding a fraction f of the
-frame's slots, all slots reserved, therefore receives exactly the fraction f of the channel's
-beats over whole frames; with unreserved slots it receives f plus its second-level share of the
-rest. Over a window of W beats the last, incomplete frame moves the share by at most
-``FRAME_LEN x L / W``; a window of 50 frames keeps the deviation within 2% (25% of the slots:
-25% +- 2% of the beats). Bursts of different lengths, the longest B_max <= L: a visit carries
-between L and L + B_max - 1 beats, so the share lies between f x L / (L + B_max - 1) and
-f x (L + B_max - 1) / L; program L as a multiple of the burst length in use for exact shares.
+(a) the port admits requests at its data rate: it takes a new AR (AW) when the data of an
+    earlier one completes, as a subordinate port with a bounded request queue does, so that on
+    a saturated port one request of B beats is taken every B cycles on each channel (the
+    W-order FIFO paces AW in the same way);
+(b) every manager has a request at the port whenever the arbiter decides (its outstanding
+    limits cover its share of the port's queue); the ID remapper's output register presents the
+    manager's next request in the cycle after the previous one is taken
+    (``doc/units/remap.rst``);
+(c) every burst has B beats.
 
-The owner requests "in every cycle" under saturation because the ID remapper's output register
-presents the manager's next request in the cycle after the previous one is taken
-(``doc/units/remap.rst``). A cycle in which the owner has no request (its outstanding limit is
-reached, or its next request goes elsewhere) falls to the second level, as in the reference
-document ("competition is also started when a wrapper does not want to use its reserved
-timeslot"); the grant given then is charged to the slot.
+Then the arbiter decides one fresh grant in the cycle after each handshake, that is once every
+B cycles at a fixed phase, and the grant then waits, held, for the next admission. A slot of L
+cycles decides exactly L / B grants when L is a multiple of B, and between floor(L / B) and
+ceil(L / B) otherwise. With every slot reserved, a manager holding k of the frame's S slots
+(the fraction f = k / S of the frame) is granted k x L / B of the F / B grants of every frame:
+exactly the fraction f of the grants and, with (c), of the beats. With unreserved slots it
+receives f plus its second-level share of the unreserved cycles. Requirement: a manager holding
+25% of the frame in slots receives 25% +- 2% of the beats; with L a multiple of B the share
+over whole frames is exact, and the target is met with the margin left for the window's ends.
+
+* Window. Counting the beats of the grants decided in n whole frames gives the share exactly.
+  Counting the beats that the port transfers in n x F cycles instead moves the share by at most
+  the bursts in flight at the two ends of the window (the port's request queue Q and the held
+  grant, per channel), by at most 2 x (Q + 1) x B / (n x F). For the requirement's case in
+  smartnic-main (one INCR8 per slot visit at least, L = 32 cycles, S = 28 slots, F = 896 cycles,
+  Q = 2) and n = 50 frames that is 0.11 percentage points.
+* Slot length not a multiple of B: each visit of a slot decides floor(L / B) or ceil(L / B)
+  grants, so the share of a manager with fraction f lies within f x (1 - B / L) and
+  f x (1 + B / L). Program L as a multiple of the burst length in use; for 25% +- 2% with a
+  slot length that is not a multiple, L must be at least 12.5 x B cycles.
+* Bursts of different lengths, the longest B_max: the grants decided in a slot visit carry
+  between L - B_max + 1 and L + B_max - 1 beats (the port moves one beat per cycle; at each edge
+  at most one burst is decided on the other side), so the share lies within
+  f x (L - B_max + 1) / L and f x (L + B_max - 1) / L.
+* A manager that cannot supply the beats of its slots (its outstanding limit is reached, a
+  narrow manager behind the write-burst gate, a downsizer's pace) leaves cycles of its slots
+  to the second level; its share is then the share its supply allows, not f. That is outside
+  condition (b), not a property of the frame.
+* In bringup-min (4 outstanding transactions per manager) condition (b) needs the owner's
+  transactions in flight during its slot (the port's queue, the held grant and the responses
+  on their way back) to stay below 4; a slot of more than two bursts can exceed that there.
+
+Slot owner's worst-case wait. For manager m, let G_m be the longest run of consecutive frame
+cycles, counted cyclically across the frame wrap, that are not in a slot of m (for a manager
+with one slot, G_m = F - L), and let H be the most cycles in which the port sees one grant offered,
+the cycle in which it takes it included (H = 1 for a port that takes every request in the cycle
+it is offered). While TDMA is on and m's request is not held by ``hold_i``, a request of m that
+appears in cycle t is taken by cycle t + G_m + 3 x (H - 1), for any H <= L:
+
+* H = 1 (bound t + G_m): no grant is ever held; m's slot starts within G_m cycles, and in each
+  of its cycles the owner's request wins, whatever the other managers request and whatever
+  AxQOS they send.
+* H > 1: a grant of another manager, offered before cycle t, may still be offered for up to
+  H - 2 cycles after t. If m's slot ends meanwhile, m's next slot starts within G_m + H - 1
+  cycles of t. At the start of that slot a grant decided in the cycles before may be offered
+  for up to H - 2 more cycles; m's grant is decided in the cycle after it is taken, still
+  inside m's slot (H <= L), and is taken within H - 1 further cycles.
+
+With H > L a held grant can use a whole slot; the bound is then the port's, not the frame's.
+The second level gives a manager no such bound in cycles (its bound is in grant sequences, below).
+
+The swap (shadow tables)
+------------------------
+
+* Software writes the shadow frame length, slot length and slot table (``doc/registers.rst``)
+  and then writes ARB_COMMIT. The register block then raises the swap request of both channels
+  and marks the swap pending (ARB_STATUS.PENDING).
+* The port's frame (``hk_arb_slot``, one for AW and AR) loads its active frame length, slot
+  length and table from the shadow in one cycle, at its next frame boundary, and pulses
+  ``swap_ack_o`` in the next cycle; the request crossbar returns that pulse as the acknowledge
+  of both channels, so AW and AR change tables at the same frame boundary, in the same cycle.
+  The frame swaps once per request: a lock flag keeps it from swapping again until the request
+  has fallen.
+* A frame boundary is the last cycle of the frame (cycle L - 1 of slot S - 1): the next cycle is
+  cycle 0 of slot 0 of the new table. While TDMA is off (active ``FRAME_LEN`` = 0) there is no
+  frame and every cycle is a boundary. A swap never restarts a frame in its middle: neither
+  traffic nor its absence moves the boundary, and no grant is decided by a mix of two tables.
+* The wait is bounded by the frame alone: a swap takes effect at most F cycles (at most 16,384)
+  after the request, independent of traffic, and in the next cycle with TDMA off.
+* When both channels have acknowledged (in the same cycle), PENDING clears, ARB_STATUS.SWAP_DONE
+  is set and, if enabled, the interrupt is raised.
+* Traffic is not drained: the swap changes the frame's registers only. A grant waiting for its
+  handshake keeps its place and level (candidate case 1), bursts already granted continue, and
+  the W-order FIFO is untouched.
+* While a swap is pending, the shadow registers and ARB_COMMIT are locked: a write to them is
+  ignored and answered with PSLVERR. A commit while a swap is pending therefore has no effect;
+  software waits for PENDING = 0 (or SWAP_DONE) before it writes the shadow again.
 
 Priority, round-robin and send limit (second level)
 ---------------------------------------------------
 
 The second level arbitrates when the current slot is unreserved, TDMA is off, or the slot owner
-does not request.
+does not request on this channel.
 
 * Priority: with ``QOS_EN`` = 1 the candidates are the requesters whose AxQOS equals the highest
   AxQOS among the requesters (16 levels, 15 highest). The AxQOS is the request payload's field
-  (from the manager's AxQOS; the QoS regulator's elevation would act on the same field). With
+  (the manager's AxQOS, or the QoS regulator's elevated value, ``doc/units/qos.rst``). With
   ``QOS_EN`` = 0 every requester is a candidate. Reference: table 6.3 has one fixed priority per
   agent; AxQOS gives the priority per transaction.
 * Round-robin: ``hk_rr_pick`` picks one candidate from the arbiter's own pointer
   (``sarb_rr_mask_q``, a thermometer mask), which moves past the manager of every second-level
   grant taken. ``hk_rr_arb`` is not used: its contract forbids a request that disappears before
   its grant, and the candidate set here shrinks between grants by design. First-level
-  (slot-owner) grants bypass the pick and leave the
-  pointer where it was, so reserved slots cannot shift the round-robin order of the others.
+  (slot-owner) grants bypass the pick and leave the pointer where it was, so reserved slots
+  cannot shift the round-robin order of the others.
 * Send limit: the manager of the last second-level grant owns a *grant sequence*. While it keeps
   requesting, stays among the highest-AxQOS requesters and its sequence has taken fewer beats
   than its ``SEND_LIMIT``, it alone is the candidate, so it wins consecutive grants (for example
@@ -174,12 +283,12 @@ does not request.
 
 Starvation bound. Among requesters of the highest requesting AxQOS, a requester is granted after
 at most ``NUM_MGR - 1`` grant sequences of other managers, each of at most ``SEND_LIMIT - 1 +
-256`` beats (``NUM_MGR - 1`` grants with ``SEND_LIMIT`` <= 1), plus the slot-owner grants of the
-reserved slots that pass meanwhile. A requester below the highest requesting AxQOS has no bound
-from the second level (strict priority, as AxQOS asks); a manager that needs a bound under
-higher-priority load is given a reserved slot: it then waits at most one frame,
-``FRAME_LEN x (SLOT_LEN + 1 + 255)`` beats of other grants, for its slot. With the reset values
-(TDMA off, ``QOS_EN`` = 0) the bound is ``NUM_MGR - 1`` grants, as for the round-robin arbiter.
+256`` beats (``NUM_MGR - 1`` grants with ``SEND_LIMIT`` <= 1), plus the slot-owner grants decided
+meanwhile. A requester below the highest requesting AxQOS has no bound from the second level
+(strict priority, as AxQOS asks); a manager that needs a bound under higher-priority load is
+given a reserved slot, and then has the bound in cycles of "Slot owner's worst-case wait". With
+the reset values (TDMA off, ``QOS_EN`` = 0) the bound is ``NUM_MGR - 1`` grants, as for the
+round-robin arbiter.
 
 Candidate selection
 -------------------
@@ -209,67 +318,39 @@ already presented and not taken (``sarb_hold_q`` with ``sarb_hold_oh_q``): that 
 offered until its handshake (AXI stability), and a hold that rises under it takes effect after
 the handshake. The arbiter sees ``req_valid_i & (~hold_i | (sarb_hold_oh_q & {N{sarb_hold_q}}))``:
 the mask comes from registers, so it adds one AND on each request of the request-to-grant path.
-A held manager's request counts as waiting in ``evt_wait_o`` (it is not taken); a slot owner
-that is held does not request, so its slot falls to the second level as for an idle owner. The
-starvation bound (section "Priority, round-robin and send limit") applies to a manager while
-it is not held. Its pointer and sequence state are unchanged by the hold.
-
-Shadow tables and the swap
---------------------------
-
-* Software writes the shadow frame length, slot length and slot table (``doc/registers.rst``)
-  and then writes ARB_COMMIT. The register block then raises ``swap_req_i`` of both channels
-  and marks the swap pending (ARB_STATUS.PENDING).
-* Each channel loads its active frame length, slot length and table from the shadow in one cycle
-  at its next frame boundary, restarts at slot 0 with the full slot length, and pulses
-  ``swap_ack_o`` in the next cycle. It swaps once per request: a lock flag keeps it from
-  swapping again until ``swap_req_i`` has fallen. A frame boundary is:
-
-  - the cycle of the grant that ends the frame's last slot (the swap then takes effect for the
-    next arbitration, so no grant straddles two tables);
-  - any cycle while TDMA is off (active ``FRAME_LEN`` = 0): there is no frame to finish;
-  - any cycle in which the channel has no request and no grant waiting: no traffic, nothing to
-    keep atomic, so a channel without traffic never delays a swap.
-
-* The register block keeps the request of a channel up until that channel's acknowledge. When
-  both channels have swapped, PENDING clears, ARB_STATUS.SWAP_DONE is set and, if enabled, the
-  interrupt is raised. Between the two swaps, the channel that swapped runs the new table and
-  the other the old one; each channel's swap is atomic.
-* Traffic is not drained: the swap changes the owner register and the slot counters only. A
-  grant waiting for its handshake keeps its place (candidate case 1), bursts already granted
-  continue, and the W-order FIFO is untouched.
-* While a swap is pending, the shadow registers and ARB_COMMIT are locked: a write to them is
-  ignored and answered with PSLVERR. A commit while a swap is pending therefore has no effect;
-  software waits for PENDING = 0 (or SWAP_DONE) before it writes the shadow again.
-* The time a swap waits is bounded: a frame lasts at most ``FRAME_LEN`` slots of at most
-  ``SLOT_LEN + 256`` beats each while traffic moves, and an idle channel swaps at once.
+A held slot owner does not request, so the cycles of its slot fall to the second level as for
+an idle owner; the frame does not stop. The bounds of "Slot owner's worst-case wait" and
+"Starvation bound" apply to a manager while it is not held. Its pointer and sequence state are
+unchanged by the hold. ``evt_req_o`` reports ``req_valid_i``, the request before the mask.
 
 Bad programming
 ---------------
 
 Nothing hangs and every value has a defined meaning:
 
-* ``FRAME_LEN`` = 0: TDMA off, every slot unreserved, the second level arbitrates every grant.
-  This is the reset value; it is not an error.
+* ``FRAME_LEN`` = 0: TDMA off, no frame, the second level arbitrates every grant. This is the
+  reset value; it is not an error.
 * ``FRAME_LEN`` > ``ARB_SLOTS``: the swap loads ``FRAME_LEN`` = 0 (TDMA off) and ARB_STATUS.
   BAD_FRAME is set at the commit.
 * A slot within the frame whose value is above ``NUM_MGR`` (value m + 1 reserves a slot for
   manager m, so such a value names no manager): that slot is loaded as unreserved (the second
-  level uses it) and ARB_STATUS.BAD_SLOT is set at the commit. Slots at or beyond
+  level uses its cycles) and ARB_STATUS.BAD_SLOT is set at the commit. Slots at or beyond
   ``FRAME_LEN`` are not used and not checked. The loaded entry is {valid, value - 1}: a 4-bit
   compare and decrement per slot, evaluated only in the swap cycle.
-* ``SLOT_LEN``: every value is legal (1 to 256 beats); ``SEND_LIMIT``: every value is legal.
+* ``SLOT_LEN``: every value is legal (1 to 256 cycles); a slot shorter than the port's
+  admission period B decides at most one grant per visit (and some visits none), which the
+  share bounds above describe. ``SEND_LIMIT``: every value is legal.
 * A frame with no slot reserved for a manager gives it second-level grants only.
 
 Reset values
 ------------
 
-TDMA off (``FRAME_LEN`` = 0, also in the active copies), ``SLOT_LEN`` = 7 (8 beats, one INCR8),
-``QOS_EN`` = 0, every ``SEND_LIMIT`` = 0, slot table all unreserved. A block that is never
-programmed therefore arbitrates every channel as the plain round-robin arbiter with grant hold:
-one grant per manager in turn, whatever AxQOS the managers send, so that no manager is starved
-by strict priority before software has chosen to enable it. Writing ARB_CTRL.QOS_EN = 1 turns the
-AxQOS priority on.
+TDMA off (``FRAME_LEN`` = 0, also in the active copy), ``SLOT_LEN`` = 7 (8 cycles), ``QOS_EN`` =
+0, every ``SEND_LIMIT`` = 0, slot table all unreserved. A block that is never programmed
+therefore arbitrates every channel as the plain round-robin arbiter with grant hold: one grant
+per manager in turn, whatever AxQOS the managers send, so that no manager is starved by strict
+priority before software has chosen to enable it. Writing ARB_CTRL.QOS_EN = 1 turns the AxQOS
+priority on.
 
 Handshakes and grant stability
 ------------------------------
@@ -289,91 +370,88 @@ Latency and throughput
 ----------------------
 
 Zero cycles: combinational from ``req_*`` to ``gnt_*`` and from ``gnt_ready_i`` to
-``req_ready_o``, as before. AR and AW stay at 3 cycles from the manager port to the subordinate
-port (architecture, "Transaction path and latency"); the requirements allow 4 for AR. One grant
-per cycle per channel; the slot and sequence registers update in the cycle of the handshake, so a
-new grant can follow in every cycle with the right owner and candidates.
+``req_ready_o``. AR and AW stay at 3 cycles from the manager port to the subordinate port
+(architecture, "Transaction path and latency"); the requirements allow 4 for AR. One grant per
+cycle per channel; the hold, pointer and sequence registers update in the cycle of the
+handshake, so a new grant can follow in every cycle with the right candidates. The frame adds
+no latency: its owner register is valid in every cycle.
+
+Events
+------
+
+The event outputs are registers inside the arbiter: each output in cycle t + 1 is the value of
+cycle t. The performance monitor and any other observer therefore load only flop outputs, and
+nothing outside the arbiter hangs on the request-to-grant path. The counters count each event
+one cycle after the arbitration it describes; all arbiter events are delayed alike, so their
+combinations below stay those of one cycle.
+
+==================  ============================================================================
+Output              Value of the previous cycle
+==================  ============================================================================
+evt_req_o[m]        manager m requests this channel (``req_valid_i[m]``, before the hold mask)
+evt_take_o[m]       manager m's request is taken (``req_ready_o[m]``; one-hot or zero)
+evt_lvl1_o          the grant offered was a first-level (slot-owner) grant
+evt_owner_o[m]      manager m owns the current slot (``hk_arb_slot``; the same for AW and AR)
+evt_reserved_o      the current slot is reserved
+==================  ============================================================================
+
+The monitor forms from them, all of one cycle: slot-owner grants taken (take and lvl1),
+reserved cycles whose owner does not request (reserved, and no request of the owner),
+second-level grants taken in reserved slots (take, not lvl1, reserved) and waiting
+manager-cycles (request and not take).
+
+Cycle accounting: the reference document's section 8.2 "Performance of HIBI" counts clock
+cycles, reserved clock cycles and clock cycles transmitting data (bus efficiency, its equation
+8.1; throughput, equation 8.2). On an address channel a cycle with a request pending is
+*reserved*; it is *transferring* when a grant is taken. Because the frame is counted in the
+same fabric cycles, a frame of F cycles is exactly F cycles of the counters' accounting: the
+cycles of a manager's slots, its own-used, own-unused and other-used cycles add up over whole
+frames.
 
 Buffers and state
 -----------------
 
-No payload buffer. Per channel (``NUM_MGR`` = N, ``ARB_SLOTS`` = S):
+No payload buffer. With ``NUM_MGR`` = N and ``ARB_SLOTS`` = S:
 
-* ``hk_arb_slot``: active table S x (1 + MGR_IDX_W) bits (datapath, loaded only at a swap, no
-  reset; it is read only while the active frame length, which is reset, is non-zero), active
-  frame length 7 bits, slot length 8, position and next position 2 x 6, remaining beats 8, the
-  owner one-hot N (all reset).
-* ``hk_arb_limit``: sequence valid 1, owner one-hot N, beat count 13 (reset).
-* ``hk_sub_arb``: hold flag, level and one-hot N + 2, round-robin pointer N (reset).
+* ``hk_arb_slot``, per subordinate port: active table S x (1 + MGR_IDX_W) bits (datapath,
+  loaded only at a swap, no reset; it is read only while the active frame length, which is
+  reset, is non-zero), active frame length 7 bits, last position 6, slot length 8, next position
+  6, last-slot flag 1, remaining cycles 8, the owner one-hot N, the event copies N + 1, the swap
+  lock and acknowledge 2 (all reset).
+* ``hk_sub_arb``, per channel: hold flag, level and one-hot N + 2, round-robin pointer N,
+  events 2N + 1 (reset); ``hk_arb_limit``: sequence valid 1, owner one-hot N, beat count 13
+  (reset).
 
-smartnic-main (S = 64, N = 9 fabric managers, MGR_IDX_W = 4): 320 table bits per channel, 16
-channels: 5,120 flops of active tables, plus the 2,048 shadow bits in the register block.
-bringup-min (S = 16, N = 3, MGR_IDX_W = 2): 48 table bits per channel, 6 channels. (Figures
-computed from the widths, not read from a synthesis report.)
+smartnic-main (S = 64, N = 9 fabric managers, MGR_IDX_W = 4): 320 table bits per port, 8 ports:
+2,560 flops of active tables (one table per port, not per channel), plus the 2,048 shadow bits
+in the register block. bringup-min (S = 16, N = 3, MGR_IDX_W = 2): 48 table bits per port, 3
+ports. (Figures computed from the widths; the synthesized cells are in "Timing and area".)
 
 Table size: smartnic-main has 64 slots, a share step of 1/64 (1.6%) for 8 managers. bringup-min
 has 16 slots: with 2 managers a step of 6.25% expresses every split to within the 2% target's
 granularity that matters for it (25% is 4 slots, 50% is 8), at a quarter of the flops; the
 register map keeps the same layout with 2 slot words instead of 8.
 
-Events
-------
+Timing and area
+---------------
 
-One-cycle pulses per channel, for the performance monitor's slot-use and arbitration-wait
-counters (left unconnected at the top until the monitor is built):
-
-==================  ============================================================================
-Event               Cycle in which
-==================  ============================================================================
-evt_own_used        a grant to the current reserved slot's owner is taken (first level)
-evt_own_unused      the current slot is reserved and its owner does not request
-evt_other_used      a grant to another manager is taken in a reserved slot (second level)
-evt_wait[m]         manager m requests this channel and its request is not taken
-==================  ============================================================================
-
-Cycle accounting: the reference document's section 8.2 "Performance of HIBI" counts clock
-cycles, reserved clock cycles and clock cycles transmitting data (bus efficiency, its equation
-8.1; throughput, equation 8.2). On an address channel a cycle with a request pending is
-*reserved*; it is *transferring* when a grant is taken. Per channel: requested cycles with a
-handshake = sum over m of taken grants; waiting manager-cycles = sum of ``evt_wait``; reserved
-slot cycles split into own-used handshakes, other-used handshakes and own-unused cycles. The data
-beats themselves (W and R) are counted by the performance monitor at the subordinate port.
-
-Timing
-------
-
-Requests come from the ID remappers' output registers. The added logic on the request-to-grant
-path:
+Requests come from the ID remappers' output registers. The logic on the request-to-grant path:
 
 * AxQOS priority: 8 x 8 pairwise 4-bit compares ``qos[m] >= qos[n]`` in parallel, then for each
-  m an AND over n of ``!req[n] || ge[m][n]``: about 5 gate levels, a tree, not a chain over the
-  16 levels or 8 managers.
-* Owner: ``req & slot_owner_q`` and an OR: the owner is a register.
+  m an AND over n of ``!req[n] || ge[m][n]``: about 5 gate levels, a tree.
+* Owner: ``req & slot_owner_i`` and an OR: the owner is a register of the frame, which depends
+  on no grant, request or handshake, so the former path from the grant through the slot charge
+  into the owner register no longer exists.
 * ``hk_rr_pick`` (two parallel priority encoders) on the highest-AxQOS requesters runs in
   parallel with the case decision (held grant, slot owner, continuing sequence: each one-hot,
-  without a pick); a 3-way one-hot select follows, then the AND-OR payload mux as before.
-  ``gnt_valid_o`` is the OR of the requests (every case grants a requester whenever one
-  requests), off the candidate path.
-* After the grant: the slot-end compare, the remaining-beats difference and the sequence sums
-  are formed per manager in parallel from registers and request payloads; the grant only selects
-  them through one-hot AND-OR muxes into the registers.
+  without a pick); a 3-way one-hot select follows, then the AND-OR payload mux.
+  ``gnt_valid_o`` is the OR of the requests, off the candidate path.
+* After the grant: the sequence sums are formed per manager in parallel from registers and
+  request payloads; the grant only selects them into the registers; the event registers take
+  the grant and ready bits as D inputs only.
 
-Estimate (Yosys, ``synth -flatten`` and ``abc`` to two-input gates and 2:1 muxes, unit delay,
-no placement, ``hk_sub_arb`` alone with the smartnic-main parameters): 27 gate levels from a
-request payload's AxQOS bits to the one-hot grant, 38 on the longest path, which ends in the
-slot owner register (grant, slot-end select, next-owner select). The round-robin loop of
-``hk_rr_arb`` alone is 17 levels (``doc/units/common.rst``). In the crossbar the request valid
-also passes the subordinate-index compare, and the payload goes to the subordinate-port slice.
-``make synth-unit SYN_TOP=hk_sub_arb`` with the smartnic-main parameters (ASAP7, slow corner,
-before placement, 500 MHz, 600 ps input and 600 ps output delay on every port, the unit SDC's
-30% shares): 3,801 cells; worst slack register to register +1,054 ps, input to register
-+465 ps, register to output +682 ps, input to output -57 ps. The failing group is the
-combinational request-to-grant path, about 860 ps, against the 800 ps that the unit SDC leaves
-between its input and output delays; in the crossbar that path has the cycle between the
-remapper's output register and the subordinate-port slice, less the subordinate-index compare
-and the ready OR, which the top-level synthesis has to confirm. If it fails there, the pairwise
-AxQOS compares (which depend on the remapper's output registers only) are the first candidates
-for a register stage, at the cost of the AR latency's spare cycle.
+``make synth-unit`` figures for ``hk_sub_arb`` and ``hk_arb_slot`` at the smartnic-main
+parameters are in the section "Measured" at the end of this page.
 
 Hazards
 -------
@@ -381,11 +459,18 @@ Hazards
 * Grant stability: see "Handshakes". No state change removes a held grant.
 * Configuration changes (``QOS_EN``, ``SEND_LIMIT``) take effect at the next arbitration; a
   sequence running under a limit that is lowered ends at its next grant.
-* Swap: atomic per channel, at a frame boundary or an idle cycle; shadow locked while pending.
+* Swap: once per commit, for AW and AR in the same cycle, at the frame's last cycle or while
+  TDMA is off; shadow locked while pending.
 * W order: the arbiter decides only which AW is granted when. The W-order FIFO of
-  ``hk_xbar_req`` is written in the cycle of each AW handshake, as before, so W data follows AW
-  grant order and the W-ordering deadlock rule of the architecture holds for any grant order:
-  its argument uses only that grant order is the W-order FIFO order and that each manager
-  presents one AW at a time.
+  ``hk_xbar_req`` is written in the cycle of each AW handshake, so W data follows AW grant
+  order and the W-ordering deadlock rule of the architecture holds for any grant order: its
+  argument uses only that grant order is the W-order FIFO order and that each manager presents
+  one AW at a time.
 * One-hot select: the grant is one-hot or zero in every case, so the payload mux never mixes two
   payloads.
+
+Measured
+--------
+
+Not yet measured on this version of the arbiter: the cell counts and slack of ``make
+synth-unit`` and the share figures of the tests are added here when they have been run.
