@@ -1,19 +1,19 @@
-// hk_arb_slot: TDMA slot table and frame position of one arbiter channel (first level).
-// Function: holds the active copy of the frame length, slot length and slot table, and the
-// owner of the current slot as a one-hot register (zero: unreserved slot or TDMA off). Every
-// grant taken charges its AxLEN+1 beats to the current slot; the grant that uses up the slot's
-// beats ends it, and the owner of the next slot (read from the table at a registered position)
-// is loaded for the next arbitration. The frame wraps after its last slot. An overrun of the
-// last burst is not carried into the next slot.
-// Swap: while swap_req_i is high, the active copy is loaded from the shadow inputs at the next
-// frame boundary (the grant ending the last slot, any cycle with TDMA off, or a cycle without
-// requests and without a waiting grant); the frame restarts at slot 0. Loaded values are
-// sanitized: a frame length above ARB_SLOTS loads as 0 (TDMA off), a slot value above NUM_MGR
-// (value m + 1 reserves the slot for fabric manager m) loads as unreserved. swap_ack_o pulses
-// in the cycle after the swap; no second swap happens until swap_req_i has fallen.
-// Latency: the owner register changes in the cycle after the grant that ends a slot.
-// Timing: the slot-end compare and the remaining-beats difference are formed per manager from
-// registers and request payloads in parallel; the one-hot grant only selects them.
+// hk_arb_slot: TDMA frame of one subordinate port, shared by its AW and AR arbiters.
+// Function: holds the active frame length, slot length and slot table, counts fabric clock
+// cycles through the frame (every cycle belongs to one slot; SLOT_LEN + 1 cycles per slot, the
+// frame wraps after its last slot) and presents the owner of the current slot as a one-hot
+// register (zero: unreserved slot or TDMA off). No grant, request or handshake enters the
+// frame: it advances in every cycle while TDMA is on.
+// Swap: while swap_req_i is high, the active copy is loaded from the shadow inputs in the
+// frame's last cycle (any cycle with TDMA off), so the next cycle is slot 0 of the new table;
+// a frame is never restarted in its middle. Loaded values are sanitized: a frame length above
+// ARB_SLOTS loads as 0 (TDMA off), a slot value above NUM_MGR (value m + 1 reserves the slot for
+// fabric manager m) loads as unreserved. swap_ack_o pulses in the cycle after the swap; no
+// second swap happens until swap_req_i has fallen.
+// Latency: owner_oh_o is a register holding the owner of the current cycle's slot; the events
+// evt_owner_o / evt_reserved_o are the previous cycle's owner and "reserved" (registers).
+// Timing: the next owner is an AND-OR mux of the table at a registered position, loaded in a
+// slot's last cycle; all inputs are registers or configuration.
 // Parameters: NUM_MGR 1..9 fabric managers, MGR_IDX_W = max(1, clog2(NUM_MGR)), ARB_SLOTS
 // 8..64 (multiple of 8).
 `default_nettype none
@@ -24,23 +24,19 @@ module hk_arb_slot #(
     parameter integer ARB_SLOTS = 16
 ) (
     // Clock and reset
-    input  wire                   clk_i,        // fabric clock
-    input  wire                   rst_ni,       // asynchronous reset, active low
+    input  wire                   clk_i,          // fabric clock
+    input  wire                   rst_ni,         // asynchronous reset, active low
     // Shadow programming, read only in the cycle of a swap
-    input  wire [            6:0] frame_i,      // shadow frame length in slots
-    input  wire [            7:0] slot_len_i,   // shadow slot length in beats minus 1
-    input  wire [ARB_SLOTS*4-1:0] table_i,      // shadow slot table, 0 or owner + 1
-    input  wire                   swap_req_i,   // load the shadow at the next boundary
-    output wire                   swap_ack_o,   // the shadow was loaded last cycle
-    // Arbitration of the channel
-    input  wire [    NUM_MGR-1:0] req_valid_i,  // requests
-    input  wire [  NUM_MGR*8-1:0] req_len_i,    // AxLEN of each request
-    input  wire                   hold_i,       // a grant waits for its handshake
-    input  wire                   gnt_take_i,   // a grant is taken this cycle
-    input  wire [    NUM_MGR-1:0] gnt_oh_i,     // the granted manager, one-hot
-    // Current slot
-    output wire [    NUM_MGR-1:0] owner_oh_o,   // owner of the current slot, one-hot
-    output wire                   reserved_o    // the current slot is reserved
+    input  wire [            6:0] frame_i,        // shadow frame length in slots
+    input  wire [            7:0] slot_len_i,     // shadow slot length in cycles minus 1
+    input  wire [ARB_SLOTS*4-1:0] table_i,        // shadow slot table, 0 or owner + 1
+    input  wire                   swap_req_i,     // load the shadow at the next boundary
+    output wire                   swap_ack_o,     // the shadow was loaded last cycle
+    // Current slot, to the AW and AR arbiters
+    output wire [    NUM_MGR-1:0] owner_oh_o,     // owner of the current slot, one-hot
+    // Events for the performance monitor: the previous cycle's values
+    output wire [    NUM_MGR-1:0] evt_owner_o,    // owner of the slot, one-hot
+    output wire                   evt_reserved_o  // the slot was reserved
 );
 
   `include "hk_arb.vh"
@@ -76,39 +72,38 @@ module hk_arb_slot #(
 
   // Active copy: the table is datapath (loaded only at a swap, read only while the reset frame
   // length is non-zero); everything else is reset.
-  reg  [             ARB_SLOTS*EW-1:0] slot_tbl_q;
-  reg  [             ARB_SLOTS*EW-1:0] slot_tbl_shadow;  // sanitized shadow table
-  reg  [           HK_ARB_FRAME_W-1:0] slot_frame_d;
-  reg  [           HK_ARB_FRAME_W-1:0] slot_frame_q;
-  reg  [             HK_ARB_POS_W-1:0] slot_frame_m1_d;  // frame length minus 1: the last position
-  reg  [             HK_ARB_POS_W-1:0] slot_frame_m1_q;
-  reg  [        HK_ARB_SLOT_LEN_W-1:0] slot_len_d;
-  reg  [        HK_ARB_SLOT_LEN_W-1:0] slot_len_q;
+  reg  [     ARB_SLOTS*EW-1:0] slot_tbl_q;
+  reg  [     ARB_SLOTS*EW-1:0] slot_tbl_shadow;  // sanitized shadow table
+  reg  [   HK_ARB_FRAME_W-1:0] slot_frame_d;
+  reg  [   HK_ARB_FRAME_W-1:0] slot_frame_q;
+  reg  [     HK_ARB_POS_W-1:0] slot_frame_m1_d;  // frame length minus 1: the last position
+  reg  [     HK_ARB_POS_W-1:0] slot_frame_m1_q;
+  reg  [HK_ARB_SLOT_LEN_W-1:0] slot_len_d;
+  reg  [HK_ARB_SLOT_LEN_W-1:0] slot_len_q;
   // Frame position: the current slot's position is not kept, only the following one's.
-  reg  [             HK_ARB_POS_W-1:0] slot_pos_next_d;  // position of the following slot
-  reg  [             HK_ARB_POS_W-1:0] slot_pos_next_q;
-  reg                                  slot_last_d;  // the current slot is the frame's last
-  reg                                  slot_last_q;
-  reg  [        HK_ARB_SLOT_LEN_W-1:0] slot_rem_d;  // beats remaining in the slot, minus 1
-  reg  [        HK_ARB_SLOT_LEN_W-1:0] slot_rem_q;
-  reg  [                  NUM_MGR-1:0] slot_owner_d;
-  reg  [                  NUM_MGR-1:0] slot_owner_q;
+  reg  [     HK_ARB_POS_W-1:0] slot_pos_next_d;  // position of the following slot
+  reg  [     HK_ARB_POS_W-1:0] slot_pos_next_q;
+  reg                          slot_last_d;  // the current slot is the frame's last
+  reg                          slot_last_q;
+  reg  [HK_ARB_SLOT_LEN_W-1:0] slot_cyc_d;  // cycles remaining in the slot, minus 1
+  reg  [HK_ARB_SLOT_LEN_W-1:0] slot_cyc_q;
+  reg  [          NUM_MGR-1:0] slot_owner_d;
+  reg  [          NUM_MGR-1:0] slot_owner_q;
+  // Event copies: the previous cycle's owner.
+  reg  [          NUM_MGR-1:0] slot_evt_owner_q;
+  reg                          slot_evt_reserved_q;
   // Swap handshake.
-  reg                                  slot_swap_lock_d;  // swapped; wait for swap_req_i to fall
-  reg                                  slot_swap_lock_q;
-  reg                                  slot_swap_ack_q;
+  reg                          slot_swap_lock_d;  // swapped; wait for swap_req_i to fall
+  reg                          slot_swap_lock_q;
+  reg                          slot_swap_ack_q;
 
-  reg  [           HK_ARB_FRAME_W-1:0] slot_frame_shadow;  // sanitized shadow frame length
-  reg  [                  NUM_MGR-1:0] slot_owner_next;  // owner of the slot at slot_pos_next_q
-  reg  [                  NUM_MGR-1:0] slot_owner_first;  // owner of shadow slot 0
-  reg  [                  NUM_MGR-1:0] slot_end_m;  // manager m's burst would end the slot
-  reg  [NUM_MGR*HK_ARB_SLOT_LEN_W-1:0] slot_rem_m;  // remaining beats after m's burst
-  reg  [        HK_ARB_SLOT_LEN_W-1:0] slot_rem_gnt;
-  wire                                 slot_tdma_on;
-  wire                                 slot_end;
-  wire                                 slot_idle;
-  wire                                 slot_bound;
-  wire                                 slot_swap;
+  reg  [   HK_ARB_FRAME_W-1:0] slot_frame_shadow;  // sanitized shadow frame length
+  reg  [          NUM_MGR-1:0] slot_owner_next;  // owner of the slot at slot_pos_next_q
+  reg  [          NUM_MGR-1:0] slot_owner_first;  // owner of shadow slot 0
+  wire                         slot_tdma_on;
+  wire                         slot_end;  // last cycle of the current slot
+  wire                         slot_bound;  // last cycle of the frame, or TDMA off
+  wire                         slot_swap;
 
   assign slot_tdma_on = (slot_frame_q != {HK_ARB_FRAME_W{1'b0}});
 
@@ -147,33 +142,9 @@ module hk_arb_slot #(
     end
   end
 
-  // Per-manager slot charge, in parallel: the burst of m ends the slot when its AxLEN + 1
-  // beats reach the remaining beats (AxLEN >= remaining - 1); otherwise the slot keeps
-  // remaining - (AxLEN + 1) beats.
-  always @(*) begin : p_charge
-    integer m;
-    reg [HK_ARB_SLOT_LEN_W-1:0] len;
-    for (m = 0; m < NUM_MGR; m = m + 1) begin
-      len = req_len_i[m*8+:8];
-      slot_end_m[m] = (len >= slot_rem_q);
-      slot_rem_m[m*HK_ARB_SLOT_LEN_W+:HK_ARB_SLOT_LEN_W] = slot_rem_q - len - 8'd1;
-    end
-  end
-
-  always @(*) begin : p_rem_mux
-    integer m;
-    slot_rem_gnt = {HK_ARB_SLOT_LEN_W{1'b0}};
-    for (m = 0; m < NUM_MGR; m = m + 1) begin
-      slot_rem_gnt = slot_rem_gnt |
-          (slot_rem_m[m*HK_ARB_SLOT_LEN_W+:HK_ARB_SLOT_LEN_W] &
-           {HK_ARB_SLOT_LEN_W{gnt_oh_i[m]}});
-    end
-  end
-
-  assign slot_end   = slot_tdma_on && gnt_take_i && (|(gnt_oh_i & slot_end_m));
-  assign slot_idle  = !(|req_valid_i) && !hold_i;
-  // Frame boundary: the grant that ends the last slot, TDMA off, or no traffic at all.
-  assign slot_bound = !slot_tdma_on || (slot_end && slot_last_q) || slot_idle;
+  // Slot and frame ends: the cycle counter alone decides them.
+  assign slot_end   = slot_tdma_on && (slot_cyc_q == {HK_ARB_SLOT_LEN_W{1'b0}});
+  assign slot_bound = !slot_tdma_on || (slot_end && slot_last_q);
   assign slot_swap  = swap_req_i && !slot_swap_lock_q && slot_bound;
 
   // Active copy: loaded from the sanitized shadow at a swap.
@@ -188,25 +159,25 @@ module hk_arb_slot #(
     end
   end
 
-  // Frame position, remaining beats and owner: restart at a swap, step at a slot end, count
-  // down on any other grant.
+  // Frame position, cycle counter and owner: restart at slot 0 after a swap, step at a slot's
+  // last cycle, count down in every other cycle with TDMA on.
   always @(*) begin : p_position_next
     slot_pos_next_d = slot_pos_next_q;
     slot_last_d     = slot_last_q;
-    slot_rem_d      = slot_rem_q;
+    slot_cyc_d      = slot_cyc_q;
     slot_owner_d    = slot_owner_q;
     if (slot_swap) begin
       slot_pos_next_d = (slot_frame_shadow > 7'd1) ? 6'd1 : 6'd0;
       slot_last_d     = (slot_frame_shadow == 7'd1);
-      slot_rem_d      = slot_len_i;
+      slot_cyc_d      = slot_len_i;
       slot_owner_d    = slot_owner_first;
     end else if (slot_end) begin
       slot_pos_next_d = (slot_pos_next_q == slot_frame_m1_q) ? 6'd0 : slot_pos_next_q + 6'd1;
       slot_last_d     = (slot_pos_next_q == slot_frame_m1_q);
-      slot_rem_d      = slot_len_q;
+      slot_cyc_d      = slot_len_q;
       slot_owner_d    = slot_owner_next;
-    end else if (slot_tdma_on && gnt_take_i) begin
-      slot_rem_d = slot_rem_gnt;
+    end else if (slot_tdma_on) begin
+      slot_cyc_d = slot_cyc_q - 8'd1;
     end
   end
 
@@ -221,25 +192,29 @@ module hk_arb_slot #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_frame_q     <= HK_ARB_FRAME_RESET;
-      slot_frame_m1_q  <= {HK_ARB_POS_W{1'b0}};
-      slot_len_q       <= HK_ARB_SLOT_LEN_RESET;
-      slot_pos_next_q  <= {HK_ARB_POS_W{1'b0}};
-      slot_last_q      <= 1'b1;
-      slot_rem_q       <= HK_ARB_SLOT_LEN_RESET;
-      slot_owner_q     <= {NUM_MGR{1'b0}};
-      slot_swap_lock_q <= 1'b0;
-      slot_swap_ack_q  <= 1'b0;
+      slot_frame_q        <= HK_ARB_FRAME_RESET;
+      slot_frame_m1_q     <= {HK_ARB_POS_W{1'b0}};
+      slot_len_q          <= HK_ARB_SLOT_LEN_RESET;
+      slot_pos_next_q     <= {HK_ARB_POS_W{1'b0}};
+      slot_last_q         <= 1'b1;
+      slot_cyc_q          <= HK_ARB_SLOT_LEN_RESET;
+      slot_owner_q        <= {NUM_MGR{1'b0}};
+      slot_evt_owner_q    <= {NUM_MGR{1'b0}};
+      slot_evt_reserved_q <= 1'b0;
+      slot_swap_lock_q    <= 1'b0;
+      slot_swap_ack_q     <= 1'b0;
     end else begin
-      slot_frame_q     <= slot_frame_d;
-      slot_frame_m1_q  <= slot_frame_m1_d;
-      slot_len_q       <= slot_len_d;
-      slot_pos_next_q  <= slot_pos_next_d;
-      slot_last_q      <= slot_last_d;
-      slot_rem_q       <= slot_rem_d;
-      slot_owner_q     <= slot_owner_d;
-      slot_swap_lock_q <= slot_swap_lock_d;
-      slot_swap_ack_q  <= slot_swap;
+      slot_frame_q        <= slot_frame_d;
+      slot_frame_m1_q     <= slot_frame_m1_d;
+      slot_len_q          <= slot_len_d;
+      slot_pos_next_q     <= slot_pos_next_d;
+      slot_last_q         <= slot_last_d;
+      slot_cyc_q          <= slot_cyc_d;
+      slot_owner_q        <= slot_owner_d;
+      slot_evt_owner_q    <= slot_owner_q;
+      slot_evt_reserved_q <= |slot_owner_q;
+      slot_swap_lock_q    <= slot_swap_lock_d;
+      slot_swap_ack_q     <= slot_swap;
     end
   end
 
@@ -250,9 +225,10 @@ module hk_arb_slot #(
     end
   end
 
-  assign owner_oh_o = slot_owner_q;
-  assign reserved_o = |slot_owner_q;
-  assign swap_ack_o = slot_swap_ack_q;
+  assign owner_oh_o     = slot_owner_q;
+  assign evt_owner_o    = slot_evt_owner_q;
+  assign evt_reserved_o = slot_evt_reserved_q;
+  assign swap_ack_o     = slot_swap_ack_q;
 
 endmodule
 

@@ -1,20 +1,21 @@
 // hk_sub_arb: two-level AW or AR arbiter of one subordinate port over NUM_MGR managers.
 // Function: candidates in order: (1) a grant offered and not taken is offered again; (2) the
-// owner of the current TDMA slot (hk_arb_slot) wins while it requests; (3) the grant-sequence
-// owner under its send limit (hk_arb_limit) continues while it is among the highest AxQOS
-// requesters; (4) the highest-AxQOS requesters (hk_arb_prio) go to a round-robin pick
-// (hk_rr_pick) whose pointer moves on second-level grants only. Every grant taken charges
-// AxLEN+1 beats to the current slot.
+// owner of the current TDMA slot (slot_owner_i, a register of the port's hk_arb_slot) wins
+// while it requests; (3) the grant-sequence owner under its send limit (hk_arb_limit)
+// continues while it is among the highest AxQOS requesters; (4) the highest-AxQOS requesters
+// (hk_arb_prio) go to a round-robin pick (hk_rr_pick) whose pointer moves on second-level
+// grants only.
 // Latency: zero cycles, combinational from req_* to gnt_*; the subordinate-port slice is the
-// register. The slot, sequence and hold registers update in the cycle of the handshake.
+// register. The hold, pointer and sequence registers update in the cycle of the handshake.
+// The event outputs are registers: the previous cycle's requests, takes and grant level.
 // Handshakes: req_valid_i[m]/req_ready_o[m] and gnt_valid_o/gnt_ready_i are AXI valid/ready;
 // req_ready_o[m] = grant[m] && gnt_ready_i. A grant not taken is held, whatever the slot,
-// swap, AxQOS, limits or hold mask do meanwhile, so gnt_* stay stable until the handshake.
+// AxQOS, limits or hold mask do meanwhile, so gnt_* stay stable until the handshake.
 // Requesters must not withdraw a request (AXI). Hold mask: no grant starts to a manager whose
 // hold_i bit is set (registered at its source; one AND on each request).
 // Timing: requests come from registers; AxQOS priority is a parallel pairwise compare; the slot
 // owner and sequence owner are registers; the grant is one-hot and selects the payload and the
-// per-manager slot and sequence updates through AND-OR muxes.
+// sequence update through AND-OR muxes; only flops load the grant for the events.
 // Parameters: NUM_MGR 1..9; MGR_IDX_W = max(1, clog2(NUM_MGR)); PAYLOAD_W >= 1; LEN_LSB and
 // QOS_LSB place the 8-bit AxLEN and 4-bit AxQOS in the payload; ARB_SLOTS 8..64, multiple of 8.
 `default_nettype none
@@ -30,34 +31,25 @@ module hk_sub_arb #(
     parameter integer ARB_CFG_W = 1 + 7 + 8 + NUM_MGR * 12 + ARB_SLOTS * 4
 ) (
     // Clock and reset
-    input  wire                         clk_i,             // fabric clock
-    input  wire                         rst_ni,            // asynchronous reset, active low
+    input  wire                         clk_i,          // fabric clock
+    input  wire                         rst_ni,         // asynchronous reset, active low
     // Requests, one per manager
-    input  wire [          NUM_MGR-1:0] req_valid_i,       // manager m requests this channel
-    output wire [          NUM_MGR-1:0] req_ready_o,       // manager m's request is taken
-    input  wire [NUM_MGR*PAYLOAD_W-1:0] req_payload_i,     // payload of manager m's request
-    input  wire [          NUM_MGR-1:0] hold_i,            // start no grant to manager m
+    input  wire [          NUM_MGR-1:0] req_valid_i,    // manager m requests this channel
+    output wire [          NUM_MGR-1:0] req_ready_o,    // manager m's request is taken
+    input  wire [NUM_MGR*PAYLOAD_W-1:0] req_payload_i,  // payload of manager m's request
+    input  wire [          NUM_MGR-1:0] hold_i,         // start no grant to manager m
     // Granted request towards the subordinate port
-    output wire                         gnt_valid_o,       // a request is granted
-    input  wire                         gnt_ready_i,       // the granted request is taken
-    output wire [        MGR_IDX_W-1:0] gnt_mgr_o,         // index of the granted manager
-    output wire [        PAYLOAD_W-1:0] gnt_payload_o,     // payload of the granted request
-    // Configuration from the register block
-    input  wire [        ARB_CFG_W-1:0] cfg_i,             // subordinate's configuration bus
-    input  wire                         swap_req_i,        // swap the shadow in at a boundary
-    // Status to the register block
-    output wire                         swap_ack_o,        // the shadow was swapped in
-    // Events for the performance monitor, one-cycle pulses
-    output wire                         evt_own_used_o,    // grant to the slot owner taken
-    output wire                         evt_own_unused_o,  // reserved slot, owner not requesting
-    output wire                         evt_other_used_o,  // reserved slot, grant to another
-    output wire [          NUM_MGR-1:0] evt_wait_o,        // m requests and is not taken
-    // Arbitration state for the performance monitor (observation only)
-    output wire [          NUM_MGR-1:0] evt_req_o,         // request vector (req_valid_i)
-    output wire [          NUM_MGR-1:0] evt_take_o,        // request taken, one-hot or zero
-    output wire                         evt_lvl1_o,        // this cycle's grant is first-level
-    output wire [          NUM_MGR-1:0] evt_owner_o,       // current slot's owner, one-hot
-    output wire                         evt_reserved_o     // the current slot is reserved
+    output wire                         gnt_valid_o,    // a request is granted
+    input  wire                         gnt_ready_i,    // the granted request is taken
+    output wire [        MGR_IDX_W-1:0] gnt_mgr_o,      // index of the granted manager
+    output wire [        PAYLOAD_W-1:0] gnt_payload_o,  // payload of the granted request
+    // Configuration from the register block and the port's frame
+    input  wire [        ARB_CFG_W-1:0] cfg_i,          // subordinate's configuration bus
+    input  wire [          NUM_MGR-1:0] slot_owner_i,   // owner of the current slot, one-hot
+    // Events for the performance monitor: the previous cycle's values (registers)
+    output wire [          NUM_MGR-1:0] evt_req_o,      // request vector (req_valid_i)
+    output wire [          NUM_MGR-1:0] evt_take_o,     // request taken, one-hot or zero
+    output wire                         evt_lvl1_o      // the grant was first-level
 );
 
   `include "hk_arb.vh"
@@ -122,7 +114,6 @@ module hk_sub_arb #(
   end
 
   wire [  NUM_MGR-1:0] sarb_owner;  // owner of the current slot, one-hot or zero
-  wire                 sarb_reserved;  // the current slot is reserved
   wire [  NUM_MGR-1:0] sarb_top;  // requesters at the highest AxQOS
   wire [  NUM_MGR-1:0] sarb_seq;  // grant-sequence owner that may continue
   wire [  NUM_MGR-1:0] sarb_owner_req;  // the slot owner's request
@@ -142,28 +133,21 @@ module hk_sub_arb #(
   wire                 sarb_take;  // grant handshake
   reg  [MGR_IDX_W-1:0] sarb_gnt_idx;
   reg  [PAYLOAD_W-1:0] sarb_payload;
+  // Event registers.
+  reg  [  NUM_MGR-1:0] sarb_evt_req_q;
+  reg  [  NUM_MGR-1:0] sarb_evt_take_q;
+  reg                  sarb_evt_lvl1_q;
 
-  // First level: TDMA slot table.
-  hk_arb_slot #(
-      .NUM_MGR  (NUM_MGR),
-      .MGR_IDX_W(MGR_IDX_W),
-      .ARB_SLOTS(ARB_SLOTS)
-  ) u_slot (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .frame_i    (cfg_i[HK_ARB_CFG_FRAME_LSB+:HK_ARB_FRAME_W]),
-      .slot_len_i (cfg_i[HK_ARB_CFG_SLOT_LEN_LSB+:HK_ARB_SLOT_LEN_W]),
-      .table_i    (cfg_i[HK_ARB_CFG_TABLE_LSB+:ARB_SLOTS*HK_ARB_ENTRY_W]),
-      .swap_req_i (swap_req_i),
-      .swap_ack_o (swap_ack_o),
-      .req_valid_i(sarb_req),
-      .req_len_i  (sarb_len),
-      .hold_i     (sarb_hold_q),
-      .gnt_take_i (sarb_take),
-      .gnt_oh_i   (sarb_gnt),
-      .owner_oh_o (sarb_owner),
-      .reserved_o (sarb_reserved)
-  );
+  // First level: the owner of the current slot is a register of the port's frame.
+  assign sarb_owner = slot_owner_i;
+
+  // The frame's fields of the configuration bus are read by hk_arb_slot, not here.
+  (* unused *)
+  wire [HK_ARB_FRAME_W+HK_ARB_SLOT_LEN_W-1:0] sarb_unused_cfg_frame =
+      cfg_i[HK_ARB_CFG_FRAME_LSB+:HK_ARB_FRAME_W+HK_ARB_SLOT_LEN_W];
+  (* unused *)
+  wire [ARB_SLOTS*HK_ARB_ENTRY_W-1:0] sarb_unused_cfg_table =
+      cfg_i[HK_ARB_CFG_TABLE_LSB+:ARB_SLOTS*HK_ARB_ENTRY_W];
 
   // Second level: AxQOS priority and send limit.
   hk_arb_prio #(
@@ -287,21 +271,27 @@ module hk_sub_arb #(
     end
   end
 
-  assign req_ready_o      = sarb_gnt & {NUM_MGR{gnt_ready_i}};
-  assign gnt_valid_o      = sarb_gnt_valid;
-  assign gnt_mgr_o        = sarb_gnt_idx;
-  assign gnt_payload_o    = sarb_payload;
+  assign req_ready_o   = sarb_gnt & {NUM_MGR{gnt_ready_i}};
+  assign gnt_valid_o   = sarb_gnt_valid;
+  assign gnt_mgr_o     = sarb_gnt_idx;
+  assign gnt_payload_o = sarb_payload;
 
-  // Events.
-  assign evt_own_used_o   = sarb_take && sarb_lvl1;
-  assign evt_own_unused_o = sarb_reserved && !(|sarb_owner_req);
-  assign evt_other_used_o = sarb_take && !sarb_lvl1 && sarb_reserved;
-  assign evt_wait_o       = req_valid_i & ~req_ready_o;
-  assign evt_req_o        = req_valid_i;
-  assign evt_take_o       = req_ready_o;
-  assign evt_lvl1_o       = sarb_lvl1;
-  assign evt_owner_o      = sarb_owner;
-  assign evt_reserved_o   = sarb_reserved;
+  // Events: registered, so that no observer loads the request-to-grant path.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sarb_evt_req_q  <= {NUM_MGR{1'b0}};
+      sarb_evt_take_q <= {NUM_MGR{1'b0}};
+      sarb_evt_lvl1_q <= 1'b0;
+    end else begin
+      sarb_evt_req_q  <= req_valid_i;
+      sarb_evt_take_q <= req_ready_o;
+      sarb_evt_lvl1_q <= sarb_lvl1;
+    end
+  end
+
+  assign evt_req_o  = sarb_evt_req_q;
+  assign evt_take_o = sarb_evt_take_q;
+  assign evt_lvl1_o = sarb_evt_lvl1_q;
 
 endmodule
 

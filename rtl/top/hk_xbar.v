@@ -492,19 +492,11 @@ module hk_xbar (
 
   // Arbiter programming (register block to request crossbar) and arbiter events (bit 2s: AW
   // of subordinate s, 2s+1: AR). The performance monitor forms its slot and wait conditions
-  // from the request, take, first-level and owner vectors; the four summary events below are
-  // not read by it (the names and the attribute mark them unused).
+  // from the request, take, first-level and owner vectors; they are registers inside the
+  // arbiters and frames, one cycle after the arbitration they describe.
   wire [NS*HK_ARB_CFG_W-1:0] top_arb_cfg;
   wire [2*NS-1:0] top_arb_swap_req;
   wire [2*NS-1:0] top_arb_swap_ack;
-  (* maybe_unused *)
-  wire [2*NS-1:0] top_unused_arb_evt_own_used;
-  (* maybe_unused *)
-  wire [2*NS-1:0] top_unused_arb_evt_own_unused;
-  (* maybe_unused *)
-  wire [2*NS-1:0] top_unused_arb_evt_other_used;
-  (* maybe_unused *)
-  wire [2*NS*NFM-1:0] top_unused_arb_evt_wait;
   // Arbitration state and W-order wait for the performance monitor, per fabric manager.
   wire [2*NS*NFM-1:0] top_arb_evt_req;
   wire [2*NS*NFM-1:0] top_arb_evt_take;
@@ -1385,53 +1377,49 @@ module hk_xbar (
       .ARB_SLOTS    (HK_ARB_SLOTS),
       .ARB_CFG_W    (HK_ARB_CFG_W)
   ) u_xbar_req (
-      .clk_i               (aclk),
-      .rst_ni              (top_fabric_rst_n),
+      .clk_i             (aclk),
+      .rst_ni            (top_fabric_rst_n),
       // From the manager nodes
-      .mgr_aw_valid_i      (top_aw_valid),
-      .mgr_aw_ready_o      (top_aw_ready),
-      .mgr_aw_rid_i        (top_aw_rid),
-      .mgr_aw_sub_i        (top_aw_sub),
-      .mgr_aw_payload_i    (top_aw_payload),
-      .mgr_w_valid_i       (top_w_valid),
-      .mgr_w_ready_o       (top_w_ready),
-      .mgr_w_sub_i         (top_w_sub),
-      .mgr_w_payload_i     (top_w_payload),
-      .mgr_ar_valid_i      (top_ar_valid),
-      .mgr_ar_ready_o      (top_ar_ready),
-      .mgr_ar_rid_i        (top_ar_rid),
-      .mgr_ar_sub_i        (top_ar_sub),
-      .mgr_ar_payload_i    (top_ar_payload),
+      .mgr_aw_valid_i    (top_aw_valid),
+      .mgr_aw_ready_o    (top_aw_ready),
+      .mgr_aw_rid_i      (top_aw_rid),
+      .mgr_aw_sub_i      (top_aw_sub),
+      .mgr_aw_payload_i  (top_aw_payload),
+      .mgr_w_valid_i     (top_w_valid),
+      .mgr_w_ready_o     (top_w_ready),
+      .mgr_w_sub_i       (top_w_sub),
+      .mgr_w_payload_i   (top_w_payload),
+      .mgr_ar_valid_i    (top_ar_valid),
+      .mgr_ar_ready_o    (top_ar_ready),
+      .mgr_ar_rid_i      (top_ar_rid),
+      .mgr_ar_sub_i      (top_ar_sub),
+      .mgr_ar_payload_i  (top_ar_payload),
       // To the subordinate ports
-      .sub_aw_valid_o      (top_sub_aw_valid),
-      .sub_aw_ready_i      (top_sub_aw_ready),
-      .sub_aw_id_o         (top_sub_aw_id),
-      .sub_aw_payload_o    (top_sub_aw_payload),
-      .sub_w_valid_o       (top_sub_w_valid),
-      .sub_w_ready_i       (top_sub_w_ready),
-      .sub_w_payload_o     (top_sub_w_payload),
-      .sub_ar_valid_o      (top_sub_ar_valid),
-      .sub_ar_ready_i      (top_sub_ar_ready),
-      .sub_ar_id_o         (top_sub_ar_id),
-      .sub_ar_payload_o    (top_sub_ar_payload),
+      .sub_aw_valid_o    (top_sub_aw_valid),
+      .sub_aw_ready_i    (top_sub_aw_ready),
+      .sub_aw_id_o       (top_sub_aw_id),
+      .sub_aw_payload_o  (top_sub_aw_payload),
+      .sub_w_valid_o     (top_sub_w_valid),
+      .sub_w_ready_i     (top_sub_w_ready),
+      .sub_w_payload_o   (top_sub_w_payload),
+      .sub_ar_valid_o    (top_sub_ar_valid),
+      .sub_ar_ready_i    (top_sub_ar_ready),
+      .sub_ar_id_o       (top_sub_ar_id),
+      .sub_ar_payload_o  (top_sub_ar_payload),
       // Hold masks from the firewalls
-      .aw_hold_i           (top_fw_hold_aw),
-      .ar_hold_i           (top_fw_hold_ar),
+      .aw_hold_i         (top_fw_hold_aw),
+      .ar_hold_i         (top_fw_hold_ar),
       // Arbiter programming from the register block
-      .arb_cfg_i           (top_arb_cfg),
-      .arb_swap_req_i      (top_arb_swap_req),
-      .arb_swap_ack_o      (top_arb_swap_ack),
-      // Arbiter events and state for the performance monitor
-      .arb_evt_own_used_o  (top_unused_arb_evt_own_used),
-      .arb_evt_own_unused_o(top_unused_arb_evt_own_unused),
-      .arb_evt_other_used_o(top_unused_arb_evt_other_used),
-      .arb_evt_wait_o      (top_unused_arb_evt_wait),
-      .arb_evt_req_o       (top_arb_evt_req),
-      .arb_evt_take_o      (top_arb_evt_take),
-      .arb_evt_lvl1_o      (top_arb_evt_lvl1),
-      .arb_evt_owner_o     (top_arb_evt_owner),
-      .arb_evt_reserved_o  (top_arb_evt_reserved),
-      .w_order_wait_o      (top_w_order_wait)
+      .arb_cfg_i         (top_arb_cfg),
+      .arb_swap_req_i    (top_arb_swap_req),
+      .arb_swap_ack_o    (top_arb_swap_ack),
+      // Arbiter events for the performance monitor (registers)
+      .arb_evt_req_o     (top_arb_evt_req),
+      .arb_evt_take_o    (top_arb_evt_take),
+      .arb_evt_lvl1_o    (top_arb_evt_lvl1),
+      .arb_evt_owner_o   (top_arb_evt_owner),
+      .arb_evt_reserved_o(top_arb_evt_reserved),
+      .w_order_wait_o    (top_w_order_wait)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 // the managers whose request names s, the W-order FIFO and the W mux.
 // AW/AR: manager m requests s when mgr_*_valid_i[m] and mgr_*_sub_i[m] == s; the fabric ID is
 // {m, write-table bit, rid}, the bit 1 on AW and 0 on AR; mgr_*_ready_o[m] is the OR over s.
-// Arbiters: two-level (TDMA, AxQOS, round-robin, send limit); arb_* configure and observe them.
+// Arbiters: per s one TDMA frame (hk_arb_slot) read by both of its two-level arbiters (TDMA,
+// AxQOS, round-robin, send limit); arb_* configure and observe them (events are registers).
 // W order: the W-order FIFO of s (hk_fifo_sync, W_ORDER_DEPTH entries of a manager index) is
 // written in the cycle of the AW handshake at s; the AW grant is offered (sub_aw_valid_o) and
 // taken only while that FIFO has room; a full FIFO stalls new AW grants at s, never W data.
@@ -38,57 +39,53 @@ module hk_xbar_req #(
     parameter integer ARB_CFG_W     = 1 + 7 + 8 + NUM_MGR * 12 + ARB_SLOTS * 4
 ) (
     // Clock and reset
-    input  wire                         clk_i,                 // fabric clock
-    input  wire                         rst_ni,                // asynchronous reset, active low
+    input  wire                         clk_i,               // fabric clock
+    input  wire                         rst_ni,              // asynchronous reset, active low
     // AW from the manager nodes
-    input  wire [          NUM_MGR-1:0] mgr_aw_valid_i,        // AW request valid
-    output wire [          NUM_MGR-1:0] mgr_aw_ready_o,        // AW request taken
-    input  wire [    NUM_MGR*RID_W-1:0] mgr_aw_rid_i,          // remapped ID
-    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_aw_sub_i,          // destination subordinate
-    input  wire [     NUM_MGR*AX_W-1:0] mgr_aw_payload_i,      // AX payload
+    input  wire [          NUM_MGR-1:0] mgr_aw_valid_i,      // AW request valid
+    output wire [          NUM_MGR-1:0] mgr_aw_ready_o,      // AW request taken
+    input  wire [    NUM_MGR*RID_W-1:0] mgr_aw_rid_i,        // remapped ID
+    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_aw_sub_i,        // destination subordinate
+    input  wire [     NUM_MGR*AX_W-1:0] mgr_aw_payload_i,    // AX payload
     // W from the manager nodes
-    input  wire [          NUM_MGR-1:0] mgr_w_valid_i,         // W beat valid
-    output wire [          NUM_MGR-1:0] mgr_w_ready_o,         // W beat taken
-    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_w_sub_i,           // destination of the W beat
-    input  wire [      NUM_MGR*W_W-1:0] mgr_w_payload_i,       // W payload
+    input  wire [          NUM_MGR-1:0] mgr_w_valid_i,       // W beat valid
+    output wire [          NUM_MGR-1:0] mgr_w_ready_o,       // W beat taken
+    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_w_sub_i,         // destination of the W beat
+    input  wire [      NUM_MGR*W_W-1:0] mgr_w_payload_i,     // W payload
     // AR from the manager nodes
-    input  wire [          NUM_MGR-1:0] mgr_ar_valid_i,        // AR request valid
-    output wire [          NUM_MGR-1:0] mgr_ar_ready_o,        // AR request taken
-    input  wire [    NUM_MGR*RID_W-1:0] mgr_ar_rid_i,          // remapped ID
-    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_ar_sub_i,          // destination subordinate
-    input  wire [     NUM_MGR*AX_W-1:0] mgr_ar_payload_i,      // AX payload
+    input  wire [          NUM_MGR-1:0] mgr_ar_valid_i,      // AR request valid
+    output wire [          NUM_MGR-1:0] mgr_ar_ready_o,      // AR request taken
+    input  wire [    NUM_MGR*RID_W-1:0] mgr_ar_rid_i,        // remapped ID
+    input  wire [NUM_MGR*SUB_IDX_W-1:0] mgr_ar_sub_i,        // destination subordinate
+    input  wire [     NUM_MGR*AX_W-1:0] mgr_ar_payload_i,    // AX payload
     // AW to the subordinate ports
-    output wire [          NUM_SUB-1:0] sub_aw_valid_o,        // granted AW valid
-    input  wire [          NUM_SUB-1:0] sub_aw_ready_i,        // subordinate port takes the AW
-    output wire [    NUM_SUB*FID_W-1:0] sub_aw_id_o,           // fabric ID {manager, 1, rid}
-    output wire [     NUM_SUB*AX_W-1:0] sub_aw_payload_o,      // AX payload
+    output wire [          NUM_SUB-1:0] sub_aw_valid_o,      // granted AW valid
+    input  wire [          NUM_SUB-1:0] sub_aw_ready_i,      // subordinate port takes the AW
+    output wire [    NUM_SUB*FID_W-1:0] sub_aw_id_o,         // fabric ID {manager, 1, rid}
+    output wire [     NUM_SUB*AX_W-1:0] sub_aw_payload_o,    // AX payload
     // W to the subordinate ports
-    output wire [          NUM_SUB-1:0] sub_w_valid_o,         // W beat valid
-    input  wire [          NUM_SUB-1:0] sub_w_ready_i,         // subordinate port takes the beat
-    output wire [      NUM_SUB*W_W-1:0] sub_w_payload_o,       // W payload
+    output wire [          NUM_SUB-1:0] sub_w_valid_o,       // W beat valid
+    input  wire [          NUM_SUB-1:0] sub_w_ready_i,       // subordinate port takes the beat
+    output wire [      NUM_SUB*W_W-1:0] sub_w_payload_o,     // W payload
     // AR to the subordinate ports
-    output wire [          NUM_SUB-1:0] sub_ar_valid_o,        // granted AR valid
-    input  wire [          NUM_SUB-1:0] sub_ar_ready_i,        // subordinate port takes the AR
-    output wire [    NUM_SUB*FID_W-1:0] sub_ar_id_o,           // fabric ID {manager, 0, rid}
-    output wire [     NUM_SUB*AX_W-1:0] sub_ar_payload_o,      // AX payload
+    output wire [          NUM_SUB-1:0] sub_ar_valid_o,      // granted AR valid
+    input  wire [          NUM_SUB-1:0] sub_ar_ready_i,      // subordinate port takes the AR
+    output wire [    NUM_SUB*FID_W-1:0] sub_ar_id_o,         // fabric ID {manager, 0, rid}
+    output wire [     NUM_SUB*AX_W-1:0] sub_ar_payload_o,    // AX payload
     // Hold masks from the subordinates' firewalls, bit s*NUM_MGR+m: grant m nothing at s
-    input  wire [  NUM_SUB*NUM_MGR-1:0] aw_hold_i,             // on AW
-    input  wire [  NUM_SUB*NUM_MGR-1:0] ar_hold_i,             // on AR
+    input  wire [  NUM_SUB*NUM_MGR-1:0] aw_hold_i,           // on AW
+    input  wire [  NUM_SUB*NUM_MGR-1:0] ar_hold_i,           // on AR
     // Arbiter configuration, per subordinate, from the register block
-    input  wire [NUM_SUB*ARB_CFG_W-1:0] arb_cfg_i,             // configuration bus of s
-    input  wire [        2*NUM_SUB-1:0] arb_swap_req_i,        // bit 2s: AW of s, 2s+1: AR of s
-    output wire [        2*NUM_SUB-1:0] arb_swap_ack_o,        // swap done, same bit order
-    // Arbiter events for the performance monitor, bit 2s: AW of s, 2s+1: AR of s
-    output wire [        2*NUM_SUB-1:0] arb_evt_own_used_o,    // grant to the slot owner taken
-    output wire [        2*NUM_SUB-1:0] arb_evt_own_unused_o,  // reserved slot, owner idle
-    output wire [        2*NUM_SUB-1:0] arb_evt_other_used_o,  // reserved slot, other manager
-    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_wait_o,        // bit (2s+c)*NUM_MGR+m: m waits
-    // Arbitration state for the performance monitor, same bit order (observation only)
-    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_req_o,         // m requests the channel
-    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_take_o,        // m's request is taken
-    output wire [        2*NUM_SUB-1:0] arb_evt_lvl1_o,        // the grant is first-level
-    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_owner_o,       // m owns the current slot
-    output wire [        2*NUM_SUB-1:0] arb_evt_reserved_o,    // the current slot is reserved
+    input  wire [NUM_SUB*ARB_CFG_W-1:0] arb_cfg_i,           // configuration bus of s
+    input  wire [        2*NUM_SUB-1:0] arb_swap_req_i,      // bit 2s: AW of s, 2s+1: AR of s
+    output wire [        2*NUM_SUB-1:0] arb_swap_ack_o,      // swap done, same bit order
+    // Arbitration events for the performance monitor, registers (the previous cycle's
+    // values), bit 2s: AW of s, 2s+1: AR of s
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_req_o,       // bit (2s+c)*NUM_MGR+m: m requests
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_take_o,      // m's request is taken
+    output wire [        2*NUM_SUB-1:0] arb_evt_lvl1_o,      // the grant is first-level
+    output wire [2*NUM_SUB*NUM_MGR-1:0] arb_evt_owner_o,     // m owns the slot (s's frame)
+    output wire [        2*NUM_SUB-1:0] arb_evt_reserved_o,  // the slot is reserved
     // W-order wait, bit s*NUM_MGR+m: m's W beat for s waits behind another manager's burst
     output wire [  NUM_SUB*NUM_MGR-1:0] w_order_wait_o
 );
@@ -250,7 +247,39 @@ module hk_xbar_req #(
 
   generate
     for (s = 0; s < NUM_SUB; s = s + 1) begin : g_sub
-      reg [W_W-1:0] xrq_w_payload;
+      reg  [    W_W-1:0] xrq_w_payload;
+
+      wire [NUM_MGR-1:0] xrq_slot_owner;  // owner of s's current slot, one-hot
+      wire               xrq_swap_ack;
+      wire [NUM_MGR-1:0] xrq_evt_owner;
+      wire               xrq_evt_reserved;
+
+      // The TDMA frame of s, shared by its AW and AR arbiters: one slot owner in every cycle,
+      // one swap for both channels (the register block requests it on both; either request
+      // starts it, and the acknowledge answers both in the same cycle).
+      hk_arb_slot #(
+          .NUM_MGR  (NUM_MGR),
+          .MGR_IDX_W(MGR_IDX_W),
+          .ARB_SLOTS(ARB_SLOTS)
+      ) u_frame (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .frame_i       (arb_cfg_i[s*ARB_CFG_W+HK_ARB_CFG_FRAME_LSB+:HK_ARB_FRAME_W]),
+          .slot_len_i    (arb_cfg_i[s*ARB_CFG_W+HK_ARB_CFG_SLOT_LEN_LSB+:HK_ARB_SLOT_LEN_W]),
+          .table_i       (arb_cfg_i[s*ARB_CFG_W+HK_ARB_CFG_TABLE_LSB+:ARB_SLOTS*HK_ARB_ENTRY_W]),
+          .swap_req_i    (arb_swap_req_i[2*s] || arb_swap_req_i[2*s+1]),
+          .swap_ack_o    (xrq_swap_ack),
+          .owner_oh_o    (xrq_slot_owner),
+          .evt_owner_o   (xrq_evt_owner),
+          .evt_reserved_o(xrq_evt_reserved)
+      );
+
+      assign arb_swap_ack_o[2*s]                       = xrq_swap_ack;
+      assign arb_swap_ack_o[2*s+1]                     = xrq_swap_ack;
+      assign arb_evt_owner_o[2*s*NUM_MGR+:NUM_MGR]     = xrq_evt_owner;
+      assign arb_evt_owner_o[(2*s+1)*NUM_MGR+:NUM_MGR] = xrq_evt_owner;
+      assign arb_evt_reserved_o[2*s]                   = xrq_evt_reserved;
+      assign arb_evt_reserved_o[2*s+1]                 = xrq_evt_reserved;
 
       // AW arbiter. The grant is taken only when the subordinate port is ready and the
       // W-order FIFO has room, and the handshake writes the FIFO in the same cycle, so the
@@ -264,28 +293,21 @@ module hk_xbar_req #(
           .ARB_SLOTS(ARB_SLOTS),
           .ARB_CFG_W(ARB_CFG_W)
       ) u_aw_arb (
-          .clk_i           (clk_i),
-          .rst_ni          (rst_ni),
-          .req_valid_i     (xrq_aw_req[s*NUM_MGR+:NUM_MGR]),
-          .req_ready_o     (xrq_aw_arb_ready[s*NUM_MGR+:NUM_MGR]),
-          .req_payload_i   (xrq_aw_arb_payload),
-          .hold_i          (aw_hold_i[s*NUM_MGR+:NUM_MGR]),
-          .gnt_valid_o     (xrq_aw_gnt_valid[s]),
-          .gnt_ready_i     (xrq_aw_gnt_ready[s]),
-          .gnt_mgr_o       (xrq_aw_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
-          .gnt_payload_o   (xrq_aw_gnt_payload[s*ARB_W+:ARB_W]),
-          .cfg_i           (arb_cfg_i[s*ARB_CFG_W+:ARB_CFG_W]),
-          .swap_req_i      (arb_swap_req_i[2*s]),
-          .swap_ack_o      (arb_swap_ack_o[2*s]),
-          .evt_own_used_o  (arb_evt_own_used_o[2*s]),
-          .evt_own_unused_o(arb_evt_own_unused_o[2*s]),
-          .evt_other_used_o(arb_evt_other_used_o[2*s]),
-          .evt_wait_o      (arb_evt_wait_o[2*s*NUM_MGR+:NUM_MGR]),
-          .evt_req_o       (arb_evt_req_o[2*s*NUM_MGR+:NUM_MGR]),
-          .evt_take_o      (arb_evt_take_o[2*s*NUM_MGR+:NUM_MGR]),
-          .evt_lvl1_o      (arb_evt_lvl1_o[2*s]),
-          .evt_owner_o     (arb_evt_owner_o[2*s*NUM_MGR+:NUM_MGR]),
-          .evt_reserved_o  (arb_evt_reserved_o[2*s])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .req_valid_i  (xrq_aw_req[s*NUM_MGR+:NUM_MGR]),
+          .req_ready_o  (xrq_aw_arb_ready[s*NUM_MGR+:NUM_MGR]),
+          .req_payload_i(xrq_aw_arb_payload),
+          .hold_i       (aw_hold_i[s*NUM_MGR+:NUM_MGR]),
+          .gnt_valid_o  (xrq_aw_gnt_valid[s]),
+          .gnt_ready_i  (xrq_aw_gnt_ready[s]),
+          .gnt_mgr_o    (xrq_aw_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
+          .gnt_payload_o(xrq_aw_gnt_payload[s*ARB_W+:ARB_W]),
+          .cfg_i        (arb_cfg_i[s*ARB_CFG_W+:ARB_CFG_W]),
+          .slot_owner_i (xrq_slot_owner),
+          .evt_req_o    (arb_evt_req_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_take_o   (arb_evt_take_o[2*s*NUM_MGR+:NUM_MGR]),
+          .evt_lvl1_o   (arb_evt_lvl1_o[2*s])
       );
 
       assign xrq_aw_gnt_ready[s] = sub_aw_ready_i[s] && xrq_w_order_room[s];
@@ -352,28 +374,21 @@ module hk_xbar_req #(
           .ARB_SLOTS(ARB_SLOTS),
           .ARB_CFG_W(ARB_CFG_W)
       ) u_ar_arb (
-          .clk_i           (clk_i),
-          .rst_ni          (rst_ni),
-          .req_valid_i     (xrq_ar_req[s*NUM_MGR+:NUM_MGR]),
-          .req_ready_o     (xrq_ar_arb_ready[s*NUM_MGR+:NUM_MGR]),
-          .req_payload_i   (xrq_ar_arb_payload),
-          .hold_i          (ar_hold_i[s*NUM_MGR+:NUM_MGR]),
-          .gnt_valid_o     (sub_ar_valid_o[s]),
-          .gnt_ready_i     (sub_ar_ready_i[s]),
-          .gnt_mgr_o       (xrq_ar_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
-          .gnt_payload_o   (xrq_ar_gnt_payload[s*ARB_W+:ARB_W]),
-          .cfg_i           (arb_cfg_i[s*ARB_CFG_W+:ARB_CFG_W]),
-          .swap_req_i      (arb_swap_req_i[2*s+1]),
-          .swap_ack_o      (arb_swap_ack_o[2*s+1]),
-          .evt_own_used_o  (arb_evt_own_used_o[2*s+1]),
-          .evt_own_unused_o(arb_evt_own_unused_o[2*s+1]),
-          .evt_other_used_o(arb_evt_other_used_o[2*s+1]),
-          .evt_wait_o      (arb_evt_wait_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
-          .evt_req_o       (arb_evt_req_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
-          .evt_take_o      (arb_evt_take_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
-          .evt_lvl1_o      (arb_evt_lvl1_o[2*s+1]),
-          .evt_owner_o     (arb_evt_owner_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
-          .evt_reserved_o  (arb_evt_reserved_o[2*s+1])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .req_valid_i  (xrq_ar_req[s*NUM_MGR+:NUM_MGR]),
+          .req_ready_o  (xrq_ar_arb_ready[s*NUM_MGR+:NUM_MGR]),
+          .req_payload_i(xrq_ar_arb_payload),
+          .hold_i       (ar_hold_i[s*NUM_MGR+:NUM_MGR]),
+          .gnt_valid_o  (sub_ar_valid_o[s]),
+          .gnt_ready_i  (sub_ar_ready_i[s]),
+          .gnt_mgr_o    (xrq_ar_gnt_mgr[s*MGR_IDX_W+:MGR_IDX_W]),
+          .gnt_payload_o(xrq_ar_gnt_payload[s*ARB_W+:ARB_W]),
+          .cfg_i        (arb_cfg_i[s*ARB_CFG_W+:ARB_CFG_W]),
+          .slot_owner_i (xrq_slot_owner),
+          .evt_req_o    (arb_evt_req_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_take_o   (arb_evt_take_o[(2*s+1)*NUM_MGR+:NUM_MGR]),
+          .evt_lvl1_o   (arb_evt_lvl1_o[2*s+1])
       );
 
       assign sub_ar_id_o[s*FID_W+:FID_W] = {
