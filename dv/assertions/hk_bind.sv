@@ -351,23 +351,18 @@ bind hk_sub_arb hk_sub_arb_chk #(
     .ARB_SLOTS(ARB_SLOTS),
     .ARB_CFG_W(ARB_CFG_W)
 ) u_hk_sub_arb_chk (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .req_valid_i     (req_valid_i),
-    .req_ready_o     (req_ready_o),
-    .req_payload_i   (req_payload_i),
-    .hold_i          (hold_i),
-    .gnt_valid_o     (gnt_valid_o),
-    .gnt_ready_i     (gnt_ready_i),
-    .gnt_mgr_o       (gnt_mgr_o),
-    .gnt_payload_o   (gnt_payload_o),
-    .cfg_i           (cfg_i),
-    .swap_req_i      (swap_req_i),
-    .swap_ack_o      (swap_ack_o),
-    .evt_own_used_o  (evt_own_used_o),
-    .evt_own_unused_o(evt_own_unused_o),
-    .evt_other_used_o(evt_other_used_o),
-    .evt_wait_o      (evt_wait_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid_i  (req_valid_i),
+    .req_ready_o  (req_ready_o),
+    .req_payload_i(req_payload_i),
+    .hold_i       (hold_i),
+    .gnt_valid_o  (gnt_valid_o),
+    .gnt_ready_i  (gnt_ready_i),
+    .gnt_mgr_o    (gnt_mgr_o),
+    .gnt_payload_o(gnt_payload_o),
+    .cfg_i        (cfg_i),
+    .slot_owner_i (slot_owner_i)
 );
 
 // The arbiter's combinational parts, on the arbiter's clock: the round-robin pick and the

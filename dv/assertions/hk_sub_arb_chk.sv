@@ -1,8 +1,7 @@
 // Hickory-AXI checker: hk_sub_arb (two-level arbiter of one address channel of one subordinate
-// port), bound to every instance; ports only. The checker keeps its own copy of the active
-// slot table, the slot position and the grant sequence, written from the arbiter page (not from
-// the RTL): it loads the table from the configuration bus at each swap acknowledge with the
-// page's load rules, and charges every taken grant's AxLEN + 1 beats.
+// port), bound to every instance; ports only. The owner of the current slot is the arbiter's
+// input slot_owner_i (a register of the port's frame, hk_arb_slot); the frame itself, its swap
+// and the registered event outputs are not checked here.
 //
 // Rules (arbiter page; architecture specification, "Request crossbar"):
 //   - req_ready_o is one-hot or zero, and only the granted manager's, in the cycle of the
@@ -16,19 +15,13 @@
 //     requests at the highest AxQOS; a sequence that has reached its send limit is not
 //     continued while another candidate requests; a sequence never carries more than
 //     max(SEND_LIMIT, 1) - 1 + 256 beats;
-//   - the active table changes only at a frame boundary after a commit: swap_ack_o (the first
-//     cycle with the new table) only while swap_req_i is high, and only after a cycle with TDMA
-//     off, without request and held grant, with the grant that ends the frame's last slot, or
-//     with nothing charged in the frame yet and no grant;
-//   - no starvation with TDMA off and QoS off: a requester that is not held waits for at most
-//     NUM_MGR - 1 grant sequences of other managers (arbiter page, "Starvation bound"; the
-//     count restarts while the manager is held);
+//   - no starvation with QoS off in cycles without a reserved slot: a requester that is not
+//     held waits for at most NUM_MGR - 1 grant sequences of other managers (arbiter page,
+//     "Starvation bound"; the count restarts while the manager is held or a slot is reserved);
 //   - hold mask (arbiter page, "Hold mask"): every decision rule above reads the requests that
 //     the arbiter sees, req_valid_i & (~hold_i | the held grant's manager): a held manager is
 //     not granted at a new decision and does not count as the slot owner requesting, while a
-//     grant already presented stays until taken; evt_wait_o counts a held request as waiting;
-//   - events: evt_own_used_o, evt_other_used_o, evt_own_unused_o and evt_wait_o as the page's
-//     "Events" table defines them;
+//     grant already presented stays until taken;
 //   - the requesters' side keeps the handshake rules (held until taken, stable).
 
 `ifndef HK_SUB_ARB_CHK_SV
@@ -54,12 +47,7 @@ module hk_sub_arb_chk #(
     input logic [        MGR_IDX_W-1:0] gnt_mgr_o,
     input logic [        PAYLOAD_W-1:0] gnt_payload_o,
     input logic [        ARB_CFG_W-1:0] cfg_i,
-    input logic                         swap_req_i,
-    input logic                         swap_ack_o,
-    input logic                         evt_own_used_o,
-    input logic                         evt_own_unused_o,
-    input logic                         evt_other_used_o,
-    input logic [          NUM_MGR-1:0] evt_wait_o
+    input logic [          NUM_MGR-1:0] slot_owner_i
 );
 
   `include "hk_arb.vh"
@@ -153,64 +141,17 @@ module hk_sub_arb_chk #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // The checker's own active table, slot position and charge
+  // Owner of the current slot: the port's frame (hk_arb_slot) presents it as slot_owner_i.
   // ------------------------------------------------------------------------------------------
-  // The active table is registered; swap_ack_o marks the first cycle in which the table
-  // loaded from the shadow is in use (its decisions and its charges), so the current values
-  // (cur_*) are the shadow's in that cycle. The frame boundary that allowed the swap is the
-  // cycle before (boundary_q).
-  logic [6:0] act_frame_q;
-  logic [8:0] act_slot_beats_q;  // 1 .. 256
-  logic       act_rsv_q                                                             [ARB_SLOTS];
-  logic [3:0] act_mgr_q                                                             [ARB_SLOTS];
-  logic [6:0] pos_q;
-  logic [9:0] used_q;  // beats charged to the current slot (a burst may overrun it)
-
-  // The shadow as the swap loads it: a frame longer than the table gives TDMA off; slot value
-  // 0 is unreserved, m + 1 reserves the slot for fabric manager m, a value above NUM_MGR (no
-  // such manager) is loaded as unreserved (Hickory-AXI registers, "Arbiter registers").
-  logic [6:0] ld_frame;
-  logic [8:0] ld_slot_beats;
-  logic       ld_rsv                                                                [ARB_SLOTS];
-  logic [3:0] ld_mgr                                                                [ARB_SLOTS];
-  always_comb begin
-    ld_frame = (32'(cfg_i[HK_ARB_CFG_FRAME_LSB+:7]) > ARB_SLOTS) ? 7'd0 :
-        cfg_i[HK_ARB_CFG_FRAME_LSB+:7];
-    ld_slot_beats = 9'(cfg_i[HK_ARB_CFG_SLOT_LEN_LSB+:8]) + 9'd1;
-    for (int k = 0; k < ARB_SLOTS; k++) begin
-      ld_rsv[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4] != 4'd0 &&
-          32'(cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4]) <= NUM_MGR;
-      ld_mgr[k] = cfg_i[HK_ARB_CFG_TABLE_LSB+k*4+:4] - 4'd1;
-    end
-  end
-
-  logic [6:0] cur_frame;
-  logic [8:0] cur_slot_beats;
-  logic       cur_rsv        [ARB_SLOTS];
-  logic [3:0] cur_mgr        [ARB_SLOTS];
-  logic [6:0] cur_pos;
-  logic [9:0] cur_used;
-  always_comb begin
-    cur_frame = swap_ack_o ? ld_frame : act_frame_q;
-    cur_slot_beats = swap_ack_o ? ld_slot_beats : act_slot_beats_q;
-    for (int k = 0; k < ARB_SLOTS; k++) begin
-      cur_rsv[k] = swap_ack_o ? ld_rsv[k] : act_rsv_q[k];
-      cur_mgr[k] = swap_ack_o ? ld_mgr[k] : act_mgr_q[k];
-    end
-    cur_pos  = swap_ack_o ? 7'd0 : pos_q;
-    cur_used = swap_ack_o ? 10'd0 : used_q;
-  end
-
-  // Owner of the current slot.
   logic       own_valid;
   logic [3:0] own_mgr;
   always_comb begin
     own_valid = 1'b0;
     own_mgr   = '0;
-    for (int k = 0; k < ARB_SLOTS; k++) begin
-      if (32'(cur_pos) == k && cur_frame != '0 && cur_rsv[k]) begin
+    for (int m = 0; m < NUM_MGR; m++) begin
+      if (slot_owner_i[m]) begin
         own_valid = 1'b1;
-        own_mgr   = cur_mgr[k];
+        own_mgr   = 4'(m);
       end
     end
   end
@@ -218,46 +159,6 @@ module hk_sub_arb_chk #(
   always_comb begin
     own_req = 1'b0;
     for (int m = 0; m < NUM_MGR; m++) if (own_valid && 32'(own_mgr) == m) own_req = req_eff[m];
-  end
-
-  // This cycle's taken grant ends the current slot, and the frame.
-  logic ends_slot;
-  logic ends_frame;
-  assign ends_slot  = gnt_hs && cur_frame != '0 && (10'(cur_used) + 10'(granted_beats)) >=
-      10'(cur_slot_beats);
-  assign ends_frame = ends_slot && (cur_pos + 7'd1 >= cur_frame);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_table
-    if (!rst_ni) begin
-      act_frame_q <= '0;
-      act_slot_beats_q <= 9'd8;
-      pos_q <= '0;
-      used_q <= '0;
-      for (int k = 0; k < ARB_SLOTS; k++) begin
-        act_rsv_q[k] <= 1'b0;
-        act_mgr_q[k] <= '0;
-      end
-    end else begin
-      act_frame_q <= cur_frame;
-      act_slot_beats_q <= cur_slot_beats;
-      for (int k = 0; k < ARB_SLOTS; k++) begin
-        act_rsv_q[k] <= cur_rsv[k];
-        act_mgr_q[k] <= cur_mgr[k];
-      end
-      if (ends_frame) begin
-        pos_q  <= '0;
-        used_q <= '0;
-      end else if (ends_slot) begin
-        pos_q  <= cur_pos + 7'd1;
-        used_q <= '0;
-      end else if (gnt_hs && cur_frame != '0) begin
-        pos_q  <= cur_pos;
-        used_q <= cur_used + 10'(granted_beats);
-      end else begin
-        pos_q  <= cur_pos;
-        used_q <= cur_used;
-      end
-    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -269,21 +170,15 @@ module hk_sub_arb_chk #(
   assign fresh = gnt_valid_o && !held_q;
   assign lvl1  = held_q ? lvl1_q : (own_req && 32'(gnt_mgr_o) == 32'(own_mgr));
 
-  // A swap may take effect after this cycle: TDMA off, no request and no held grant, the grant
-  // that ends the frame, or nothing charged yet in the frame and no grant now.
-  logic boundary_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_hold
     if (!rst_ni) begin
       held_q <= 1'b0;
       held_mgr_q <= '0;
       lvl1_q <= 1'b0;
-      boundary_q <= 1'b0;
     end else begin
       held_q <= gnt_valid_o && !gnt_ready_i;
       held_mgr_q <= gnt_mgr_o;
       lvl1_q <= lvl1;
-      boundary_q <= cur_frame == '0 || (req_eff == '0 && !held_q) || ends_frame ||
-          (cur_pos == '0 && cur_used == '0 && !gnt_hs);
     end
   end
 
@@ -354,9 +249,10 @@ module hk_sub_arb_chk #(
     end
   end
 
-  // Starvation with TDMA off and QoS off: sequences started by others while m waits.
+  // Starvation with QoS off in cycles without a reserved slot: sequences started by others
+  // while m waits (the count restarts in a reserved slot's cycle).
   logic rr_only;
-  assign rr_only = cur_frame == '0 && !qos_en;
+  assign rr_only = !own_valid && !qos_en;
   logic new_seq;
   assign new_seq = gnt_hs && !lvl1 && !cont;
 
@@ -383,10 +279,6 @@ module hk_sub_arb_chk #(
     assert property (@(posedge clk_i) disable iff (in_reset) 32'(waited_q) <= NUM_MGR - 1)
     else $error("%m: manager %0d waited for %0d grant sequences of others", m, waited_q);
 
-    a_evt_wait :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-        evt_wait_o[m] == (req_valid_i[m] && !req_ready_o[m]))
-    else $error("%m: evt_wait_o[%0d] %b", m, evt_wait_o[m]);
   end
 
   hk_stream_chk #(
@@ -444,7 +336,7 @@ module hk_sub_arb_chk #(
       !(fresh && own_req) || 32'(gnt_mgr_o) == 32'(own_mgr))
   else
     $error(
-        "%m: slot %0d belongs to requesting manager %0d, grant to %0d", cur_pos, own_mgr, gnt_mgr_o
+        "%m: the current slot belongs to requesting manager %0d, grant to %0d", own_mgr, gnt_mgr_o
     );
 
   a_qos_top :
@@ -482,34 +374,6 @@ module hk_sub_arb_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset)
       32'(seq_beats_q) <= ((32'(seq_limit_q) > 1) ? 32'(seq_limit_q) : 1) - 1 + 256)
   else $error("%m: grant sequence of manager %0d carries %0d beats", seq_mgr_q, seq_beats_q);
-
-  a_swap_only_requested :
-  assert property (@(posedge clk_i) disable iff (in_reset) !swap_ack_o || swap_req_i)
-  else $error("%m: swap_ack_o without swap_req_i");
-
-  a_swap_at_frame_boundary :
-  assert property (@(posedge clk_i) disable iff (in_reset) !swap_ack_o || boundary_q)
-  else
-    $error(
-        "%m: swap after slot %0d of %0d, %0d beats charged, not at a frame boundary",
-        pos_q,
-        act_frame_q,
-        used_q
-    );
-
-  a_evt_own_used :
-  assert property (@(posedge clk_i) disable iff (in_reset) evt_own_used_o == (gnt_hs && lvl1))
-  else $error("%m: evt_own_used_o %b", evt_own_used_o);
-
-  a_evt_other_used :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      evt_other_used_o == (gnt_hs && !lvl1 && own_valid))
-  else $error("%m: evt_other_used_o %b", evt_other_used_o);
-
-  a_evt_own_unused :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      evt_own_unused_o == (own_valid && !own_req))
-  else $error("%m: evt_own_unused_o %b", evt_own_unused_o);
 
 endmodule
 
