@@ -19,8 +19,12 @@ It
 * never touches W: W beats pass from the port conversion to the node by wire (W follows AW in
   order anyway, and an AW that is held keeps its W beats waiting in the node's W slice).
 
-The regulator adds no cycle on any channel: AWVALID/ARVALID and AWREADY/ARREADY are gated
-combinationally by flags that come from registers, and AxQOS is a 4-bit select. Every other AW
+The regulator adds no register stage on any channel: AWVALID/ARVALID and AWREADY/ARREADY are
+gated by flags that come from registers only (no path runs from a request's AxLEN, AxSIZE or
+AWATOP, or from the other channel's valid, to a valid or ready output), and AxQOS is a 4-bit
+select. A request that only a request-dependent term lets go (a byte bucket that holds its
+cost but is not full, an atomic's read slot, section "Gate and admission") is presented from
+its second cycle at the gate on. Every other AW
 and AR field goes from the port conversion to the node by wire in ``hk_xbar``; the regulator
 only sees the fields it needs (AxLEN, AxSIZE, AxQOS, AWATOP).
 
@@ -84,7 +88,7 @@ B observed                  ``b_valid_i``, ``b_ready_i`` (the B handshake betwee
 R observed                  ``r_valid_i``, ``r_ready_i``, ``r_last_i``
 Configuration, status       ``cfg_i[QOS_CFG_W]`` (from ``hk_qos_regs``), ``status_o[QOS_ST_W]``
 Interrupt event             ``irq_o``: one-cycle pulse in the first cycle of an elevation (read or
-                            write)
+                            write); ``hk_qos_regs`` passes it on only when armed ("Interrupt")
 Events, to the performance  ``evt_rd_stall_bytes_o``, ``evt_rd_stall_txns_o``,
 monitor                     ``evt_rd_stall_out_o``, ``evt_wr_stall_bytes_o``,
                             ``evt_wr_stall_txns_o``, ``evt_wr_stall_out_o``,
@@ -102,8 +106,9 @@ Ports of hk_qos_regs
 ``rb_wdata_i[32]``, ``rb_strb_i[4]``, ``rb_prot_i[3]``; register bus out: ``rb_ack_o``,
 ``rb_rdata_o[32]``, ``rb_err_o``; ``cfg_o[NUM_MGR][QOS_CFG_W]``, ``status_i[NUM_MGR][QOS_ST_W]``.
 The top level wires ``rb_ack_o``, ``rb_rdata_o`` and ``rb_err_o`` to ``top_rb_ack_qos``,
-``top_rb_rdata_qos`` and ``top_rb_err_qos``, and the OR of the regulators' ``irq_o`` to the
-register block's interrupt event ``HK_IRQ_QOS`` (bit 4 of IRQ_STATUS).
+``top_rb_rdata_qos`` and ``top_rb_err_qos``, the regulators' ``irq_o`` to ``irq_i[NUM_MGR]``,
+and ``irq_o`` (the OR of the armed starts, section "Interrupt") to the register block's
+interrupt event ``HK_IRQ_QOS`` (bit 4 of IRQ_STATUS).
 
 Cycle numbering
 ---------------
@@ -148,9 +153,24 @@ A bucket is *active* when its enable bit is 1 and its RATE is not 0. An inactive
 not limit (its cover is 1) and loads ``L = D``, ``F = 0``, ``K = 0`` in every cycle, so a
 bucket that becomes active starts full.
 
-Cover (the bucket's permission, combinational from ``L`` of the current cycle):
+Cover (the bucket's permission in cycle n, from registers only):
 
-``cover = !active || (L >= cost) || (L >= D)``
+``cover = !active || (L >= D) || (L >= 2^15) || (wait && H)`` for a byte bucket, and ``cover =
+!active || (L >= D) || (L >= 1)`` for a transaction bucket,
+
+where ``wait`` (``x_wait_q``) says that the request at the gate in cycle n was at the gate in
+cycle n - 1 and was not admitted there (by the AXI rule it is the same request, unchanged), and
+``H`` (``bkt_holds_q``) is the register computed in cycle n - 1: ``L(n) >= cost`` of the request
+then at the gate, with ``L(n)`` the level that cycle n - 1 computes without a debit (the clamp
+selects ``D`` or ``L + K``; a request is at the gate in n only if it was not admitted in
+n - 1). So ``wait && H`` is exactly ``L >= cost`` for a request that waits, and a new request
+(the first cycle of its valid, or the cycle after an admission on the channel) is covered in
+its first cycle only when the bucket is full or holds at least 2^15 bytes (more than the
+largest cost, 256 << 7). A byte bucket that holds a new request's cost without being full
+covers it from the request's second cycle on: a new request waits one cycle more than with a
+combinational compare, and a byte bucket below full admits at most one request every two
+cycles on its channel. A full bucket (the state of an idle or rarely used bucket) and a
+transaction bucket add no cycle.
 
 ``L >= cost`` means the bucket holds the request's tokens. ``L >= D`` means the bucket is full:
 a request that costs more than the depth (or any request when ``D = 0``) goes when the bucket is
@@ -177,8 +197,9 @@ held request, see "Handshakes", which was presented when ``L >= 0``; the level c
 fallen since, except by a clamp to ``D >= 0``).
 
 Exact prediction: a model that replays the update above per cycle, from the admissions at this
-interface and the register values, predicts ``L`` (and therefore every gate decision of the
-bucket) exactly; the only inputs are the admission cycles and costs.
+interface and the register values, predicts ``L`` exactly, and with the request's first cycle
+at the gate (``wait``) every gate decision of the bucket; the only inputs are the admission
+cycles and costs and the cycles in which the input valid rises.
 
 Admitted rate. Refill is lost only to the clamp, when ``L + K - debit > D``. While a request of
 cost ``C <= D - RATE_INT`` waits, ``L <= C - 1``, so ``L + K <= C + RATE_INT <= D``: nothing is
@@ -221,31 +242,38 @@ Limits ``LR`` (QOS_OUT_LIMIT[7:0]) and ``LW`` ([23:16]) with enable bits RD_OUT_
 WR_OUT_EN. An enabled limit of 0 acts as 1 (QOS_STATUS.RD_OUT_LIMIT0 / WR_OUT_LIMIT0 say so):
 a limit never stops a channel for good. With the limit disabled the count still runs.
 
-* AR gate term: ``!RD_OUT_EN || (OR < LR && !(aw_held_atomic_q && OR == LR - 1))``.
-* AW gate term: ``(!WR_OUT_EN || OW < LW)``, and for an AW with AWATOP[5] = 1 also
-  ``(!RD_OUT_EN || (OR < LR && !(s_arvalid_i && OR == LR - 1)))``: an atomic with read data
-  needs a read slot as well, and an AR waiting at the input in the same cycle (presented or
-  not) takes the last read slot first. The term uses the AR's input valid, not its gate, so
-  that no combinational path runs through both gates. ``aw_held_atomic_q`` (an atomic with
-  read data is held presented) keeps the last slot for the held atomic. So ``OR <= LR`` and
-  ``OW <= LW`` at all times while the limits are not lowered.
+The terms use registers only (``aw_wait_q``: the AW at the gate waited there in the previous
+cycle; ``aw_claim_q``: and it is an atomic with read data, AWATOP[5] = 1, both registered from
+the input in that cycle):
+
+* AR gate term: ``!RD_OUT_EN || (OR < LR && !(aw_claim_q && OR == LR - 1))``: an atomic with
+  read data that waits at the gate has the last read slot before an AR.
+* AW gate term: ``(!WR_OUT_EN || OW < LW) && (!RD_OUT_EN || OR < LR - 1 || (aw_wait_q &&
+  (!aw_claim_q || OR < LR)))``: an AW whose AWATOP the gate does not know yet (its first cycle
+  at the gate) goes at once only while two read slots are free (one for it if it is an atomic
+  with read data, one for an AR admitted in the same cycle); from its second cycle on, an AW
+  without read data needs no read slot and an atomic with read data needs one.
+
+So ``OR <= LR`` and ``OW <= LW`` at all times while the limits are not lowered. With the read
+limit on and at most one read slot free, a new AW (also one without read data) waits one cycle
+at the gate.
 
 Lowering a limit below the count holds every new request of that direction until the count
 has fallen below the new limit; a request already presented (held) is still admitted, so the
 count can exceed a freshly lowered limit by at most the one held request per channel. Nothing
 is lost: requests wait at the input with their valid high.
 
-Known consequence: with the read limit on and the count one below it, a waiting AR takes the
-last slot before a waiting atomic with read data, also while the AR itself still waits for its
-buckets (it gets them: buckets refill); reads that keep an AR waiting at every such moment can
-hold an atomic with read data back.
+Known consequence: with the read limit on and the count one below it, a waiting atomic with read
+data takes the last slot before an AR, also while the atomic itself still waits for its write
+buckets (it gets them: buckets refill); the AR waits until then.
 
 Gate and admission
 ------------------
 
 In every cycle, per channel (x = ar or aw):
 
-``x_gate = cover(bytes bucket) && cover(transactions bucket) && out term``
+``x_gate = cover(bytes bucket) && cover(transactions bucket) && out term``, from registers
+only (sections "Token buckets" and "Outstanding limits").
 
 A request is presented downstream (``m_xvalid_o``) when ``s_xvalid_i`` is high and either
 ``x_gate`` is 1 or it was presented in an earlier cycle and not yet taken (``x_held_q``). It is
@@ -300,20 +328,42 @@ Moving average (signed, ``HK_QOS_AVG_W`` = 34 bits, reset 0), with ``a = AVG_SHI
 2^a windows. The window *misses* the target when ``AVG_n > 0``: the weighted mean latency of the
 recent completions exceeds TARGET_d (within the boundary terms above).
 
-Elevation state per direction: ``ELEV`` (1 bit) and ``LEVEL`` (4 bits), both reset 0. With
-``MIN = ELEV_MIN_d`` and ``MAX' = max(ELEV_MIN_d, ELEV_MAX_d)`` (an ELEV_MAX below ELEV_MIN acts
-as ELEV_MIN), after each window:
+Elevation state per direction: ``ELEV`` (1 bit), ``LEVEL`` (4 bits) and ``MET`` (3 bits, the
+consecutive met windows while elevated), all reset 0. With ``MIN = ELEV_MIN_d`` and ``MAX' =
+max(ELEV_MIN_d, ELEV_MAX_d)`` (an ELEV_MAX below ELEV_MIN acts as ELEV_MIN), ``N =
+HK_QOS_RELEASE_WINDOWS`` = 4 (``hk_qos.vh``) and the step of a missed window
 
-* miss and not ELEV: ELEV = 1, LEVEL = MIN (the elevation *starts*: ``irq_o`` pulses, and
-  QOS_STATUS.RD_ELEV_START or WR_ELEV_START is set);
-* miss and ELEV: LEVEL = min(LEVEL + 1, MAX');
-* met and ELEV: LEVEL = LEVEL - 1 if LEVEL > MIN, else ELEV = 0 and LEVEL = 0 (*release*);
-* met and not ELEV: nothing.
+``STEP = 1 + [4 x AVG_n > T_n] + [4 x AVG_n > 2 x T_n] + [4 x AVG_n > 3 x T_n]`` (1 to 4),
+
+that is ``ceil(4 x AVG_n / T_n)`` capped at 4, proportional to how far the average misses the
+target in quarters of the window's target sum ``T_n`` (``T_n`` = 0, no completion in the
+window: STEP = 4); compares only, no divide. After each window:
+
+* miss and not ELEV: ELEV = 1, LEVEL = min(MIN + STEP - 1, MAX'), MET = 0 (the elevation
+  *starts*: the start pulse, QOS_STATUS.RD_ELEV_START or WR_ELEV_START is set, and the QOS
+  interrupt fires if that status bit was clear, see "Interrupt");
+* miss and ELEV: LEVEL = min(LEVEL + STEP, MAX'), MET = 0;
+* met and ELEV, MET < N - 1: MET = MET + 1, LEVEL unchanged (hysteresis);
+* met and ELEV, MET = N - 1 (the N-th consecutive met window): MET = 0, and LEVEL = LEVEL - 1
+  if LEVEL > MIN, else ELEV = 0 and LEVEL = 0 (*release*);
+* met and not ELEV: MET = 0.
+
+So a level, once raised, is held for at least N met windows, and a release from LEVEL takes at
+least N x (LEVEL - MIN + 1) consecutive met windows: an average that hovers at the target
+(windows alternating between miss and met) holds or raises the level instead of starting and
+releasing the elevation every other window.
+
+Interrupt. The regulator's start pulse (``irq_o`` of ``hk_qos``, one per elevation start) sets
+the direction's QOS_STATUS start bit. ``hk_qos_regs`` raises the QOS interrupt event only for a
+start whose status bit was clear in that cycle: the first elevation after reset or after
+software cleared the bit (write 1, W1C) is signalled; later starts while the bit is still set
+are not. Software re-arms the interrupt by clearing the bit.
 
 Timing: window n ends in cycle e. ``S_n``, ``T_n`` are registered at the end of cycle e;
 ``S_n - T_n`` at the end of e + 1, ``X_n`` at the end of e + 2, ``AVG_n`` at the end of e + 3,
-the elevation state at the end of e + 4. The new ELEV and LEVEL act on requests from cycle e + 5
-on; ``irq_o`` is high in cycle e + 5 and ``evt_*_elevated_o`` rises in cycle e + 5. The
+the elevation state at the end of e + 4 (``3 x T_n`` for the step thresholds is registered at
+the end of e + 1). The new ELEV and LEVEL act on requests from cycle e + 5 on; ``irq_o`` is high
+in cycle e + 5 and ``evt_*_elevated_o`` rises in cycle e + 5. The
 pipeline finishes within the shortest window (16 cycles).
 
 LAT_EN_d = 0 (reset): S, T, AVG, ELEV, LEVEL are held at 0 and no pipeline step runs. Setting
@@ -349,6 +399,9 @@ evt_wr_elevated_o         the write elevation state ELEV is 1
 
 A request that the node does not take (``m_axready_i`` low) while the gate is open raises no
 regulator event: it is the node's stall (``rd_stall_*_o`` / ``wr_stall_full_o``).
+The covers and terms are those of the gate (section "Gate and admission"): the first cycle of a
+new request that a byte bucket holds but that is not full counts as a byte-bucket stall, and
+the first cycle of a new AW while at most one read slot is free as an outstanding stall.
 
 Handshakes
 ----------
@@ -364,20 +417,23 @@ Handshakes
   ``x_qos_q``.
 * Towards the port conversion: ``s_axready_o = m_axready_i && (x_gate || x_held_q)``, so it
   can be high without a valid (as at reset, where it equals ``m_axready_i``), and a handshake at
-  the input is always a handshake at the output in the same cycle. Ready depends on the payload
-  (AxLEN, AxSIZE, AWATOP) through the gate, as AXI allows.
+  the input is always a handshake at the output in the same cycle. Ready does not depend on the
+  payload (AxLEN, AxSIZE, AWATOP) or on the other channel's valid in the same cycle: those
+  reach the gate through registers only.
 * B, R and W: not touched.
 
 Timing
 ------
 
-The gate path: per byte bucket ``L >= cost`` is ``(L >> AxSIZE) > AxLEN`` for ``L >= 0`` (exact,
-because the cost is a multiple of 2^AxSIZE): an 8-way shift select of the level register and an
-8-bit compare, plus a compare of two registers (``L >= D``) and the sign bit; the transaction
-bucket is ``L >= 1`` or ``L >= D`` on registers. The outstanding terms compare the count
-registers with the limit registers (``LR - 1`` is a register of the configuration). The gate
-then ANDs the terms with the valid and the held flag: no adder lies between a request and its
-gate.
+The gate path: every term is a register or a compare of registers (``L >= D``, ``L >= 2^15``,
+``L >= 1``, the counts against the limits; ``LR - 1`` is a register of the configuration). The
+request-dependent compare, per byte bucket ``L >= cost`` as ``(L >> AxSIZE) > AxLEN`` for ``L >=
+0`` (exact, because the cost is a multiple of 2^AxSIZE: an 8-way shift select and an 8-bit
+compare), is made one cycle ahead on the next level without a debit (``D`` or ``L + K``, two
+compares selected by the clamp flag) and registered (``bkt_holds_q``). The gate then ANDs the
+terms with the valid and the held flag, so the only paths from the request interface to
+``s_axready_o`` / ``m_axvalid_o`` are the valid and ready themselves; the former path from
+AxSIZE through the byte bucket's compare to the ready is gone.
 
 The update path of a bucket: ``Q = L + K - D`` is a three-operand sum of registers; the clamp
 without a debit is ``Q >= 0`` (its sign), with a debit it is ``Q >= cost``, which is ``(Q >>
@@ -390,21 +446,24 @@ register block registers the derived values (bucket active, effective limit and 
 one, effective ELEV_MAX, window mask) when a register is written, so the regulator uses them
 straight from flops.
 
-Synthesis (``make synth-unit SYN_TOP=hk_qos SYN_PARAMS="DATA_W 256 QOS_CFG_W 269 QOS_ST_W
-160"``, the smartnic-main instance; ASAP7, slow corner, before placement, 500 MHz, 600 ps input
-and output delays on every port): 6,686 cells; worst slack register to register +681 ps (the
-write byte bucket's level update), input to register +221 ps (a depth bit of the configuration
-bus into the level, which the register block drives from flops in the crossbar), register to
-output +775 ps, input to output +177 ps (AxSIZE through the read byte bucket's cover into
-``m_arvalid_o``); no failing endpoint. ``hk_qos_regs`` was not synthesized alone.
+Synthesis before the registered gate (``make synth-unit SYN_TOP=hk_qos SYN_PARAMS="DATA_W 256
+QOS_CFG_W 269 QOS_ST_W 160"``, the smartnic-main instance; ASAP7, slow corner, before
+placement, 500 MHz, 600 ps input and output delays on every port): 6,686 cells; worst slack
+register to register +681 ps (the write byte bucket's level update), input to register +221 ps,
+register to output +775 ps, input to output +177 ps (AxSIZE through the read byte bucket's
+cover into ``m_arvalid_o``, the path that the registered gate removes). The figures of this
+version are in "Measured" below when they have been run. ``hk_qos_regs`` was not synthesized
+alone.
 
 Buffers and state
 -----------------
 
 Per manager: 4 buckets (levels 22 + 10 + 22 + 10 bits, fractions 4 x 16, refills 4 x 9), 2
 counters of 8 bits, the window counter (16), per direction the sums (24 + 32), four pipeline
-registers (34 bits each, one of them the average), the elevation state (5) and the registered
-completion (1), and per channel the held flag and the held AxQOS (5). About 500 flops, no RAM,
+registers (34 bits each, one of them the average), the step threshold 3 x T (34), the elevation
+state (5), the met-window count (3) and the registered completion (1), per channel the held
+flag and the held AxQOS (5) and the waiting flag (1, with the atomic claim on AW), and per byte
+bucket the precomputed cover (1). About 500 flops, no RAM,
 no buffer of requests: a request waits in the port conversion's output register.
 
 Bad programming
@@ -452,3 +511,9 @@ against a model of "Latency, moving average and AxQOS elevation" fed by the same
 AxQOS at the subordinate ports; the bad-programming cases above; the reset state (all existing
 tests unchanged). QOS_STATUS, QOS_OUT_COUNT, the level and average registers expose the state for
 the tests.
+
+Measured
+--------
+
+Not yet run on the registered gate and the hysteresis: ``make synth-unit`` of ``hk_qos`` and the
+regulator tests; their figures are added here when they have been run.
