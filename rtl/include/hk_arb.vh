@@ -26,3 +26,7 @@ localparam integer HK_ARB_CFG_W = HK_ARB_CFG_TABLE_LSB + ARB_SLOTS * HK_ARB_ENTR
 // Reset values of the programming registers.
 localparam [HK_ARB_FRAME_W-1:0] HK_ARB_FRAME_RESET = 7'd0;  // TDMA off
 localparam [HK_ARB_SLOT_LEN_W-1:0] HK_ARB_SLOT_LEN_RESET = 8'd7;  // 8 beats
+
+// Response crossbar R burst hold (crossbar page, "R arbitration policy"): the most beats one
+// source keeps a manager's R channel in one hold; 0 selects per-beat round robin.
+localparam integer HK_XBAR_R_HOLD_BEATS = 0;

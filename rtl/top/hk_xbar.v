@@ -1425,12 +1425,14 @@ module hk_xbar (
   // ---------------------------------------------------------------------------------------
   // Response crossbar: B/R arbitration per manager, with each manager's error responder
   hk_xbar_resp #(
-      .NUM_MGR  (NFM),
-      .NUM_SUB  (NS),
-      .MGR_IDX_W(HK_MGR_IDX_W),
-      .RID_W    (RIW),
-      .FID_W    (FIW),
-      .R_W      (HK_R_W)
+      .NUM_MGR     (NFM),
+      .NUM_SUB     (NS),
+      .MGR_IDX_W   (HK_MGR_IDX_W),
+      .RID_W       (RIW),
+      .FID_W       (FIW),
+      .R_W         (HK_R_W),
+      .R_LAST_BIT  (HK_R_LAST_LSB),
+      .R_HOLD_BEATS(HK_XBAR_R_HOLD_BEATS)
   ) u_xbar_resp (
       .clk_i          (aclk),
       .rst_ni         (top_fabric_rst_n),

@@ -21,12 +21,16 @@
 `default_nettype none
 
 module hk_xbar_resp #(
-    parameter integer NUM_MGR   = 2,
-    parameter integer NUM_SUB   = 3,
-    parameter integer MGR_IDX_W = 1,
-    parameter integer RID_W     = 2,
-    parameter integer FID_W     = 3,
-    parameter integer R_W       = 1
+    parameter integer NUM_MGR      = 2,
+    parameter integer NUM_SUB      = 3,
+    parameter integer MGR_IDX_W    = 1,
+    parameter integer RID_W        = 2,
+    parameter integer FID_W        = 3,
+    parameter integer R_W          = 1,
+    // R burst hold: position of the last bit in the R payload, and the most beats one source
+    // keeps the R channel of a manager in one hold (0: per-beat round robin)
+    parameter integer R_LAST_BIT   = 0,
+    parameter integer R_HOLD_BEATS = 0
 ) (
     // Clock and reset
     input  wire                         clk_i,            // fabric clock
@@ -83,6 +87,11 @@ module hk_xbar_resp #(
   localparam integer RSEL_DATA_LSB = 0;
   localparam integer RSEL_RID_LSB = RSEL_DATA_LSB + R_W;
   localparam integer RSEL_W = RSEL_RID_LSB + RRID_W;
+  // R burst hold: beats of one hold, 1 .. R_HOLD_BEATS.
+  localparam integer HOLD_W = (R_HOLD_BEATS > 1) ? $clog2(R_HOLD_BEATS + 1) : 1;
+  localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam integer HOLD_LAST_INT = (R_HOLD_BEATS > 0) ? R_HOLD_BEATS - 1 : 0;
+  localparam [HOLD_W-1:0] HOLD_LAST = HOLD_LAST_INT[HOLD_W-1:0];
 
   // Parameter checks.
   generate
@@ -121,6 +130,18 @@ module hk_xbar_resp #(
     if (R_W < 1) begin : g_err_r_w
       initial begin
         $display("ERROR: hk_xbar_resp: R_W = %0d must be at least 1", R_W);
+        $finish;
+      end
+    end
+    if ((R_LAST_BIT < 0) || (R_LAST_BIT >= R_W)) begin : g_err_r_last_bit
+      initial begin
+        $display("ERROR: hk_xbar_resp: R_LAST_BIT = %0d must be below R_W = %0d", R_LAST_BIT, R_W);
+        $finish;
+      end
+    end
+    if ((R_HOLD_BEATS == 1) || (R_HOLD_BEATS < 0) || (R_HOLD_BEATS > 256)) begin : g_err_hold
+      initial begin
+        $display("ERROR: hk_xbar_resp: R_HOLD_BEATS = %0d must be 0 or 2..256", R_HOLD_BEATS);
         $finish;
       end
     end
@@ -215,15 +236,62 @@ module hk_xbar_resp #(
           .ack_i      (xrs_b_ack)
       );
 
-      // R arbiter: one arbitration per beat; the priority moves past the source of every
-      // accepted beat.
+      // R burst hold: after an accepted beat without the last bit, the source keeps the R
+      // channel while it has a beat ready, for at most R_HOLD_BEATS beats of the burst; the
+      // hold ends at once when the source pauses (no valid), at its last beat or at the cap.
+      // Only the held source is shown to the round-robin arbiter while it requests, so a grant
+      // the arbiter holds (manager not ready) is always for a source it still sees.
+      wire [NUM_SRC-1:0] xrs_r_req_arb;  // requests shown to the R arbiter
+      if (R_HOLD_BEATS > 0) begin : g_r_hold
+        reg  [NUM_SRC-1:0] xrs_hold_oh_d;  // held source, one-hot (zero: no hold)
+        reg  [NUM_SRC-1:0] xrs_hold_oh_q;
+        reg  [ HOLD_W-1:0] xrs_hold_cnt_d;  // beats accepted in the hold so far
+        reg  [ HOLD_W-1:0] xrs_hold_cnt_q;
+        wire               xrs_hold_on;  // the held source has a beat ready
+        wire               xrs_r_last;  // the accepted beat is its burst's last
+
+        assign xrs_hold_on = |(xrs_hold_oh_q & xrs_r_req);
+        assign xrs_r_req_arb = xrs_hold_on ? xrs_hold_oh_q : xrs_r_req;
+        assign xrs_r_last = xrs_rsel[RSEL_DATA_LSB+R_LAST_BIT];
+
+        always @(*) begin : p_hold_next
+          xrs_hold_oh_d  = xrs_hold_on ? xrs_hold_oh_q : {NUM_SRC{1'b0}};
+          xrs_hold_cnt_d = xrs_hold_cnt_q;
+          if (xrs_r_ack) begin
+            if (xrs_r_last || (xrs_hold_on && (xrs_hold_cnt_q == HOLD_LAST))) begin
+              xrs_hold_oh_d = {NUM_SRC{1'b0}};
+            end else if (xrs_hold_on) begin
+              xrs_hold_cnt_d = xrs_hold_cnt_q + HOLD_ONE;
+            end else begin
+              // A beat of a new hold: its first beat is counted.
+              xrs_hold_oh_d  = xrs_r_gnt[m*NUM_SRC+:NUM_SRC];
+              xrs_hold_cnt_d = HOLD_ONE;
+            end
+          end
+        end
+
+        always @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            xrs_hold_oh_q  <= {NUM_SRC{1'b0}};
+            xrs_hold_cnt_q <= {HOLD_W{1'b0}};
+          end else begin
+            xrs_hold_oh_q  <= xrs_hold_oh_d;
+            xrs_hold_cnt_q <= xrs_hold_cnt_d;
+          end
+        end
+      end else begin : g_r_per_beat
+        assign xrs_r_req_arb = xrs_r_req;
+      end
+
+      // R arbiter: the priority moves past the source of every accepted beat; with the burst
+      // hold it sees only the held source while that source requests.
       hk_rr_arb #(
           .N    (NUM_SRC),
           .IDX_W(SRC_IDX_W)
       ) u_r_arb (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .req_i      (xrs_r_req),
+          .req_i      (xrs_r_req_arb),
           .gnt_o      (xrs_r_gnt[m*NUM_SRC+:NUM_SRC]),
           .gnt_idx_o  (xrs_unused_r_gnt_idx[m*SRC_IDX_W+:SRC_IDX_W]),
           .gnt_valid_o(xrs_r_gnt_valid),
