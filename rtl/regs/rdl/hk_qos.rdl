@@ -36,9 +36,11 @@ regfile hk_qos_rf {
 
   reg {
     name = "QOS_STATUS";
-    field { sw = rw; onwrite = woclr; hw = w; desc = "a read elevation started"; }
+    field { sw = rw; onwrite = woclr; hw = w;
+            desc = "a read elevation started; clearing it re-arms the QOS interrupt"; }
         RD_ELEV_START[0:0] = 0;
-    field { sw = rw; onwrite = woclr; hw = w; desc = "a write elevation started"; }
+    field { sw = rw; onwrite = woclr; hw = w;
+            desc = "a write elevation started; clearing it re-arms the QOS interrupt"; }
         WR_ELEV_START[1:1] = 0;
     default sw = r;
     default hw = w;

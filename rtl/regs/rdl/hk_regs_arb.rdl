@@ -18,7 +18,7 @@ regfile hk_arb_rf #(longint NUM_FMGR = 9, longint ARB_SLOTS = 64) {
 
   reg {
     name = "ARB_SLOT_LEN";
-    desc = "Shadow: slot length in data beats minus 1.";
+    desc = "Shadow: slot length in fabric clock cycles minus 1.";
     field { sw = rw; hw = r; } SLOT_LEN[7:0] = 7;
   } ARB_SLOT_LEN @ 0x08;
 
