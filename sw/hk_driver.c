@@ -322,12 +322,12 @@ int hk_fw_lock(const hk_dev_t *dev, int secure_cfg)
 /* ---------------------------------------------------------------------------------------- */
 
 int hk_arb_program(const hk_dev_t *dev, uint32_t sub, uint32_t slots, uint32_t frame_len,
-                   uint32_t slot_beats, const int *slot_owner)
+                   uint32_t slot_cycles, const int *slot_owner)
 {
     uint32_t k;
 
     if (sub >= dev->cfg.num_sub || slots == 0u || slots > HK_MAX_SLOTS || (slots % 8u) != 0u ||
-        frame_len > slots || slot_beats < 1u || slot_beats > 256u) {
+        frame_len > slots || slot_cycles < 1u || slot_cycles > 256u) {
         return HK_E_ARG;
     }
     for (k = 0u; k < frame_len; k++) {
@@ -339,7 +339,7 @@ int hk_arb_program(const hk_dev_t *dev, uint32_t sub, uint32_t slots, uint32_t f
         return HK_E_BUSY;
     }
     hk_wr(dev, HK_ARB_OFS(sub, ARB_FRAME_LEN), frame_len);
-    hk_wr(dev, HK_ARB_OFS(sub, ARB_SLOT_LEN), slot_beats - 1u);
+    hk_wr(dev, HK_ARB_OFS(sub, ARB_SLOT_LEN), slot_cycles - 1u);
     for (k = 0u; k < slots / 8u; k++) {
         uint32_t word = 0u;
         uint32_t j;

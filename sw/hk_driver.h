@@ -162,14 +162,15 @@ int hk_fw_lock(const hk_dev_t *dev, int secure_cfg);
 /* Arbiter of subordinate port sub. slot_owner[k] for k < frame_len is the fabric manager that
  * owns slot k (0 .. num_fmgr-1; num_mgr is the debug manager) or -1 for an unreserved slot;
  * encoded as ARB_SLOT value owner + 1 (0 = unreserved). slots is the configuration's ARB_SLOTS
- * (64 in smartnic-main, 16 in bringup-min; no register reports it), slot_beats the slot length
- * in data beats (1 to 256). Writes the shadow frame length, slot length and every slot word and
- * commits them; the swap happens at each channel's next frame boundary. Returns HK_E_ARG (an
+ * (64 in smartnic-main, 16 in bringup-min; no register reports it), slot_cycles the slot length
+ * in fabric clock cycles (1 to 256). Writes the shadow frame length, slot length and every slot
+ * word and commits them; the swap happens at the port's next frame boundary, for AW and AR
+ * together. Returns HK_E_ARG (an
  * argument out of range: sub, slots not a multiple of 8 or above 64, frame_len above slots, an
  * owner below -1 or at or above num_fmgr), HK_E_BUSY while a previous swap is pending (nothing written),
  * HK_OK otherwise. */
 int hk_arb_program(const hk_dev_t *dev, uint32_t sub, uint32_t slots, uint32_t frame_len,
-                   uint32_t slot_beats, const int *slot_owner);
+                   uint32_t slot_cycles, const int *slot_owner);
 
 /* Returns 1 once the last commit of subordinate sub has swapped in (and clears SWAP_DONE),
  * 0 while it is pending. */
