@@ -134,8 +134,8 @@ Arbiter registers
 
 Each subordinate port s has a block at 0x400 + 0x80 x s that programs the two-level arbiter of
 its AW and AR channels (``doc/units/arbiter.rst``). Offsets below are relative to the block.
-"Shadow" registers are copied into both channels' arbiters by a commit, at each channel's next
-frame boundary; the others act at the next arbitration.
+"Shadow" registers are copied into the port's frame, which both channels read, by a commit, at
+the frame's next boundary; the others act at the next arbitration.
 
 ========  ==================  ======  =========================================================
 Offset    Name                Access  Fields
@@ -145,8 +145,8 @@ Offset    Name                Access  Fields
                                       reset 0
 +0x04     ARB_FRAME_LEN       RW      shadow, [6:0] frame length in slots, 0 to ARB_SLOTS; 0 =
                                       TDMA off; reset 0
-+0x08     ARB_SLOT_LEN        RW      shadow, [7:0] slot length in data beats minus 1 (1 to
-                                      256 beats); reset 7 (8 beats)
++0x08     ARB_SLOT_LEN        RW      shadow, [7:0] slot length in fabric clock cycles minus 1
+                                      (1 to 256 cycles); reset 7 (8 cycles)
 +0x0C     ARB_COMMIT          WO      a write with bit 0 = 1 requests the swap of the shadow
                                       registers into the active tables; reads 0
 +0x10     ARB_STATUS          mixed   [0] SWAP_DONE (W1C): both channels have swapped; [1]
@@ -178,7 +178,8 @@ Rules:
   commit while a swap is pending has no effect. ARB_CTRL, ARB_SEND_LIMIT_k, ARB_STATUS and
   ARB_IRQ_EN stay writable.
 * BAD_FRAME and BAD_SLOT are evaluated on the shadow values at the commit (they cannot change
-  until the swap); SWAP_DONE is set in the cycle the second channel swaps.
+  until the swap); SWAP_DONE is set in the cycle both channels acknowledge the swap (the
+  port's one frame acknowledges both in the same cycle).
 * A set and a W1C clear of the same bit in the same cycle: the bit stays set.
 * ``irq`` is also high while any block has ``ARB_STATUS & ARB_IRQ_EN`` not zero (ARB_IRQ_EN
   is the enable; IRQ_STATUS and IRQ_ENABLE do not include the arbiter blocks); it falls when
@@ -187,8 +188,9 @@ Rules:
 
 Programming sequence: wait for PENDING = 0; write ARB_FRAME_LEN, ARB_SLOT_LEN and the slot
 words; write 1 to ARB_COMMIT; wait for SWAP_DONE (poll or interrupt); write 1 to clear it. The
-swap happens at a frame boundary of each channel (or at once on a channel without traffic or
-with TDMA off) and never drains traffic.
+swap happens in the last cycle of the port's frame, for AW and AR together (at once with TDMA
+off), at most one frame (ARB_FRAME_LEN x (ARB_SLOT_LEN + 1) cycles) after the commit, and never
+drains traffic.
 
 Fault log and firewall global registers
 ---------------------------------------
