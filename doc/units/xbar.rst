@@ -21,7 +21,8 @@ Function
 
 For each subordinate s there are:
 
-* Two ``hk_sub_arb`` (``doc/units/arbiter.rst``), one for AW and one for AR. Manager m requests
+* One ``hk_arb_slot``, the TDMA frame of s, and two ``hk_sub_arb`` (``doc/units/arbiter.rst``),
+  one for AW and one for AR, which both read the frame's slot owner. Manager m requests
   s when ``mgr_aw_valid_i[m] && mgr_aw_sub_i[m] == s`` (AR alike). An index of ``NUM_SUB`` or
   more matches no subordinate and is never granted; the address decoder never produces one.
   The arbitrated payload is ``{rid, AX payload}``. The subordinate port receives the AX payload
@@ -41,15 +42,19 @@ For each subordinate s there are:
   ``hk_fabric.vh`` packs it) is set.
 
 Arbiter configuration and events. ``hk_xbar_req`` passes the register block's arbiter
-programming to its arbiters and their status back, without logic of its own:
+programming to its frames and arbiters and their status back:
 
-* ``arb_cfg_i[NUM_SUB][ARB_CFG_W]``: subordinate s's configuration bus (``hk_arb.vh``), to both
-  of its arbiters;
+* ``arb_cfg_i[NUM_SUB][ARB_CFG_W]``: subordinate s's configuration bus (``hk_arb.vh``), to its
+  frame (frame length, slot length, slot table) and both of its arbiters (QOS_EN, send limits);
 * ``arb_swap_req_i[2*NUM_SUB]`` and ``arb_swap_ack_o[2*NUM_SUB]``: swap request and
-  acknowledge, bit 2s for s's AW arbiter and 2s+1 for its AR arbiter;
-* events, same bit order: ``arb_evt_own_used_o[2*NUM_SUB]``, ``arb_evt_own_unused_o``,
-  ``arb_evt_other_used_o`` and ``arb_evt_wait_o[2*NUM_SUB][NUM_MGR]`` (``doc/units/arbiter.rst``,
-  "Events").
+  acknowledge, bit 2s for s's AW channel and 2s+1 for its AR channel. The frame of s swaps once
+  for both (its request is the OR of the two bits) and its acknowledge drives both bits in the
+  same cycle;
+* events, registers (one cycle after the arbitration they describe), bit order (2s + c) with
+  c = 0 for AW and 1 for AR: ``arb_evt_req_o``, ``arb_evt_take_o`` (``NUM_MGR`` bits each),
+  ``arb_evt_lvl1_o`` from the arbiters, ``arb_evt_owner_o`` (``NUM_MGR`` bits) and
+  ``arb_evt_reserved_o`` from the frame, the same for both channels of s
+  (``doc/units/arbiter.rst``, "Events").
 
 Parameters added for the arbiters: ``ARB_SLOTS``, and ``AX_LEN_LSB`` / ``AX_QOS_LSB``, the
 positions of AxLEN and AxQOS in the AX payload (``HK_AX_LEN_LSB`` and ``HK_AX_QOS_LSB`` of
@@ -146,7 +151,8 @@ Timing
 
 All selects are one-hot with AND-OR muxes, without priority chains. The per-(manager,
 subordinate) index compares run in parallel. The AW and AR arbiters of all subordinates are
-independent. The W-order FIFO flags (``in_ready_o`` = not full, ``out_valid_o`` = not empty)
+independent; the two of one subordinate read one slot-owner register of its frame, which no
+grant feeds. The W-order FIFO flags (``in_ready_o`` = not full, ``out_valid_o`` = not empty)
 come from registers. The longest path runs from the remapper's output register through the
 index compare, the round-robin grant and the ready OR, back to the remapper. The W mux select
 has a fanout of ``W_W`` bits per manager and subordinate and is buffered in synthesis.
