@@ -23,6 +23,13 @@ localparam integer HK_QOS_WIN_LOG2_MIN = 4;
 localparam integer HK_QOS_WIN_LOG2_MAX = 16;
 localparam integer HK_QOS_WIN_LOG2_RESET = 10;
 localparam integer HK_QOS_SHIFT_W = 3;  // QOS_LAT_CFG.AVG_SHIFT
+// Largest byte cost of a request, 256 << 7 = 2^15: a level at or above it covers any request.
+localparam integer HK_QOS_COST_MAX_LOG2 = 15;
+// Elevation hysteresis: consecutive met windows before the level steps down (or the elevation
+// is released), the counter's width, and the largest level step of one missed window.
+localparam integer HK_QOS_RELEASE_WINDOWS = 4;
+localparam integer HK_QOS_MET_W = 3;
+localparam integer HK_QOS_STEP_MAX = 4;
 
 // Configuration bus of one manager, least significant field first: the read direction's
 // fields, then the write direction's (same layout at HK_QOS_CFG_WR_LSB), then the shared ones.

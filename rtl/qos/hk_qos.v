@@ -3,8 +3,10 @@
 // bucket per direction and by the outstanding-count limits, presents an AxQOS that an override
 // replaces and a latency-driven elevation raises, and observes the B and R handshakes.
 // Latency: none. m_axvalid_o / s_axready_o are the input valid / ready ANDed with the gate, a
-// function of registers and of the request's AxLEN, AxSIZE (and AWATOP): no adder between the
-// request and the gate. W, B and R are not touched.
+// function of registers only: the request-dependent terms (a byte bucket holds the request's
+// cost, an atomic's read slot) are precomputed into registers for a request that waits at the
+// gate, so no path runs from AxLEN, AxSIZE, AWATOP or the other channel's valid to a ready or
+// valid output. A request that only these terms let go waits one cycle. W, B, R untouched.
 // Handshakes: AXI valid/ready. A request presented and not taken is held presented
 // (ax_held_q) with its AxQOS (ax_qos_q) until its handshake, whatever the gate does.
 // Counts: reads = ARs + AWs with AWATOP[5] (their R beats end with RLAST) - RLAST handshakes;
@@ -179,17 +181,27 @@ module hk_qos #(
   assign qos_aw_rdata = s_awatop_i[HK_QOS_ATOP_RDATA_BIT];
 
   // ---------------------------------------------------------------------------------------
-  // Outstanding terms. The last read slot (count = limit - 1) goes to a waiting AR before an
-  // atomic with read data, and to a held atomic before a new AR, so that the read count never
-  // passes the limit when both channels are admitted in one cycle. The atomic's term uses the
-  // AR's input valid, not its gate, so that no path runs through both gates.
+  // Waiting requests: a request at the input that is not admitted in a cycle is still there,
+  // unchanged (AXI), in the next; the gate's request-dependent terms are computed for it in
+  // that cycle into registers.
+  reg qos_ar_wait_q;  // the AR at the input waited there in the previous cycle
+  reg qos_aw_wait_q;  // the AW at the input waited there in the previous cycle
+  reg qos_aw_claim_q;  // ... and is an atomic with read data: it has the last read slot
+
+  // ---------------------------------------------------------------------------------------
+  // Outstanding terms, from registers. The last read slot (count = limit - 1) goes to an atomic
+  // with read data that waits at the gate (qos_aw_claim_q) before an AR; a new AW, whose AWATOP
+  // is not yet known to the gate, goes at once only while two read slots are free, and
+  // otherwise from its second cycle on with its own term. So the read count never passes the
+  // limit when both channels are admitted in one cycle.
   wire qos_rd_below = (qos_rd_cnt_q < qos_rd_lim);
   wire qos_rd_one_left = (qos_rd_cnt_q == qos_rd_lim_m1);
+  wire qos_rd_two_left = (qos_rd_cnt_q < qos_rd_lim_m1);
   wire qos_wr_below = (qos_wr_cnt_q < qos_wr_lim);
-  wire qos_ar_out_ok = !qos_rd_out_en ||
-      (qos_rd_below && !(qos_aw_held_q && qos_aw_rdata && qos_rd_one_left));
-  wire qos_aw_rd_ok;  // the read slot of an atomic with read data
-  wire qos_aw_out_ok = (!qos_wr_out_en || qos_wr_below) && (!qos_aw_rdata || qos_aw_rd_ok);
+  wire qos_ar_out_ok = !qos_rd_out_en || (qos_rd_below && !(qos_aw_claim_q && qos_rd_one_left));
+  wire qos_aw_rd_ok = !qos_rd_out_en || qos_rd_two_left ||
+      (qos_aw_wait_q && (!qos_aw_claim_q || qos_rd_below));
+  wire qos_aw_out_ok = (!qos_wr_out_en || qos_wr_below) && qos_aw_rd_ok;
 
   // Gates, presentation and handshakes.
   wire qos_ar_gate = qos_rb_cover && qos_rt_cover && qos_ar_out_ok;
@@ -201,9 +213,8 @@ module hk_qos #(
   assign s_arready_o = m_arready_i && qos_ar_pass;
   assign m_awvalid_o = s_awvalid_i && qos_aw_pass;
   assign s_awready_o = m_awready_i && qos_aw_pass;
-  assign qos_ar_hs = m_arvalid_o && m_arready_i;
-  assign qos_aw_hs = m_awvalid_o && m_awready_i;
-  assign qos_aw_rd_ok = !qos_rd_out_en || (qos_rd_below && !(s_arvalid_i && qos_rd_one_left));
+  assign qos_ar_hs   = m_arvalid_o && m_arready_i;
+  assign qos_aw_hs   = m_awvalid_o && m_awready_i;
 
   // ---------------------------------------------------------------------------------------
   // AxQOS: the override replaces the manager's value; the elevation raises it to its level.
@@ -271,17 +282,23 @@ module hk_qos #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      qos_rd_cnt_q  <= OUT_ZERO;
-      qos_wr_cnt_q  <= OUT_ZERO;
-      qos_ar_held_q <= 1'b0;
-      qos_aw_held_q <= 1'b0;
-      qos_wc_q      <= {HK_QOS_WC_W{1'b0}};
+      qos_rd_cnt_q   <= OUT_ZERO;
+      qos_wr_cnt_q   <= OUT_ZERO;
+      qos_ar_held_q  <= 1'b0;
+      qos_aw_held_q  <= 1'b0;
+      qos_ar_wait_q  <= 1'b0;
+      qos_aw_wait_q  <= 1'b0;
+      qos_aw_claim_q <= 1'b0;
+      qos_wc_q       <= {HK_QOS_WC_W{1'b0}};
     end else begin
-      qos_rd_cnt_q  <= qos_rd_cnt_d;
-      qos_wr_cnt_q  <= qos_wr_cnt_d;
-      qos_ar_held_q <= m_arvalid_o && !m_arready_i;
-      qos_aw_held_q <= m_awvalid_o && !m_awready_i;
-      qos_wc_q      <= qos_wc_q + WC_ONE;
+      qos_rd_cnt_q   <= qos_rd_cnt_d;
+      qos_wr_cnt_q   <= qos_wr_cnt_d;
+      qos_ar_held_q  <= m_arvalid_o && !m_arready_i;
+      qos_aw_held_q  <= m_awvalid_o && !m_awready_i;
+      qos_ar_wait_q  <= s_arvalid_i && !qos_ar_hs;
+      qos_aw_wait_q  <= s_awvalid_i && !qos_aw_hs;
+      qos_aw_claim_q <= s_awvalid_i && !qos_aw_hs && qos_aw_rdata;
+      qos_wc_q       <= qos_wc_q + WC_ONE;
     end
   end
 
@@ -299,6 +316,7 @@ module hk_qos #(
       .depth_i (cfg_i[RD+HK_QOS_D_BYTES_DEPTH+:HK_QOS_BYTES_DEPTH_W]),
       .len_i   (s_arlen_i),
       .size_i  (s_arsize_i),
+      .wait_i  (qos_ar_wait_q),
       .cover_o (qos_rb_cover),
       .adm_i   (qos_ar_hs),
       .level_o (qos_rb_level)
@@ -316,6 +334,7 @@ module hk_qos #(
       .depth_i (cfg_i[RD+HK_QOS_D_TXNS_DEPTH+:HK_QOS_TXNS_DEPTH_W]),
       .len_i   (s_arlen_i),
       .size_i  (s_arsize_i),
+      .wait_i  (qos_ar_wait_q),
       .cover_o (qos_rt_cover),
       .adm_i   (qos_ar_hs),
       .level_o (qos_rt_level)
@@ -333,6 +352,7 @@ module hk_qos #(
       .depth_i (cfg_i[WR+HK_QOS_D_BYTES_DEPTH+:HK_QOS_BYTES_DEPTH_W]),
       .len_i   (s_awlen_i),
       .size_i  (s_awsize_i),
+      .wait_i  (qos_aw_wait_q),
       .cover_o (qos_wb_cover),
       .adm_i   (qos_aw_hs),
       .level_o (qos_wb_level)
@@ -350,6 +370,7 @@ module hk_qos #(
       .depth_i (cfg_i[WR+HK_QOS_D_TXNS_DEPTH+:HK_QOS_TXNS_DEPTH_W]),
       .len_i   (s_awlen_i),
       .size_i  (s_awsize_i),
+      .wait_i  (qos_aw_wait_q),
       .cover_o (qos_wt_cover),
       .adm_i   (qos_aw_hs),
       .level_o (qos_wt_level)

@@ -3,10 +3,14 @@
 // of an active bucket: {c, F} <= F + RATE_FRAC; K <= RATE_INT + c; L <= min(L + K - debit, D),
 // debit = the request's cost in an admission cycle. An inactive bucket loads L = D, F = K = 0.
 // Cost: BYTES = 1: (len + 1) << size bytes; BYTES = 0: one transaction.
-// cover_o = !active || L >= cost || L >= D: combinational from the level register and the
-// request's len/size (a shift select and an 8-bit compare), no adder.
-// Latency: an admission in cycle n is in the level from cycle n + 1 on.
-// Handshakes: none; adm_i is the channel's admission (its handshake at the regulator).
+// cover_o = !active || L >= D || L >= cost, from registers only: "L >= cost" is precomputed for
+// the request at the gate into a register (bkt_holds_q), valid in the next cycle if that
+// request waits there (wait_i); a byte bucket also covers any request when L >= 2^15 (the
+// largest cost). So no path runs from len/size to cover_o.
+// Latency: an admission in cycle n is in the level from cycle n + 1 on; a request that the
+// bucket holds but that is not full is covered from its second cycle at the gate on.
+// Handshakes: none; adm_i is the channel's admission (its handshake at the regulator), wait_i
+// says that the request at the gate was there in the previous cycle and was not admitted.
 // Parameters: DEPTH_W >= 1; LVL_W = DEPTH_W + 2, and at least 17 for a byte bucket (a cost of
 // 256 << 7 must fit below the sign).
 `default_nettype none
@@ -26,6 +30,7 @@ module hk_qos_bucket #(
     // Request at the gate
     len_i,
     size_i,
+    wait_i,
     cover_o,
     adm_i,
     // Status
@@ -41,6 +46,7 @@ module hk_qos_bucket #(
   input wire [DEPTH_W-1:0] depth_i;  // bucket depth D
   input wire [7:0] len_i;  // AxLEN (byte bucket only)
   input wire [2:0] size_i;  // AxSIZE (byte bucket only)
+  input wire wait_i;  // the request at the gate waited there in the previous cycle
   output wire cover_o;  // the bucket lets the request go
   input wire adm_i;  // the channel admits the request this cycle
   output wire [LVL_W-1:0] level_o;  // level L, signed
@@ -117,9 +123,40 @@ module hk_qos_bucket #(
     end
   endgenerate
 
-  // Gate: from the level register and the request fields.
+  // Gate: from registers only. A byte bucket's "L >= cost" for the request at the gate is the
+  // register computed in the cycle before (valid when that request waited, wait_i); a level of
+  // at least 2^15 covers any cost (at most 256 << 7). A transaction costs 1: L >= 1.
   assign bkt_full = !bkt_lvl_q[LVL_W-1] && (bkt_lvl_q >= bkt_depth);
-  assign bkt_holds = covers_cost(bkt_lvl_q, len_i, size_i);
+  generate
+    if (BYTES != 0) begin : g_holds_bytes
+      reg bkt_holds_d;  // next cycle's L >= cost of the request now at the gate
+      reg bkt_holds_q;
+
+      // Next cycle's level without an admission (the request waits only if it is not admitted
+      // now) is min(L + K, D) (D while inactive), and min(a, D) >= cost is a >= cost and
+      // D >= cost: two compares in parallel, without the clamp's three-operand sum.
+      always @(*) begin : p_holds_next
+        bkt_holds_d = covers_cost(bkt_depth, len_i, size_i) &&
+            (!active_i || covers_cost(bkt_sum, len_i, size_i));
+      end
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bkt_holds_q <= 1'b0;
+        end else begin
+          bkt_holds_q <= bkt_holds_d;
+        end
+      end
+
+      assign bkt_holds = (wait_i && bkt_holds_q) ||
+          (!bkt_lvl_q[LVL_W-1] && (|bkt_lvl_q[MAG_W-1:HK_QOS_COST_MAX_LOG2]));
+    end else begin : g_holds_txns
+      // A transaction bucket's cover needs no precompute.
+      (* maybe_unused *)
+      wire bkt_unused_wait = wait_i;
+      assign bkt_holds = covers_cost(bkt_lvl_q, 8'd0, 3'd0);
+    end
+  endgenerate
   assign cover_o = !active_i || bkt_holds || bkt_full;
 
   // Update: the three sums in parallel; Q and its clamp flags from registers and the request.
