@@ -2,9 +2,10 @@
 // regulator page, "Latency, moving average and AxQOS elevation").
 // Function: per window, S = sum of the outstanding count over its cycles and T = TARGET added
 // once per completion (Little's law: S is the sum of the latencies); at the window's end
-// AVG <= AVG + (((S - T) - AVG) >>> AVG_SHIFT); AVG > 0 is a miss. A miss starts the elevation
-// at ELEV_MIN or raises its level by one up to the effective ELEV_MAX; a met window lowers the
-// level by one and releases the elevation below ELEV_MIN.
+// AVG <= AVG + (((S - T) - AVG) >>> AVG_SHIFT); AVG > 0 is a miss. A miss raises the level by a
+// step proportional to the miss, ceil(4 x AVG / T) capped at 4 (T of the last window), from
+// ELEV_MIN - 1 when the elevation starts, up to the effective ELEV_MAX; HK_QOS_RELEASE_WINDOWS
+// consecutive met windows lower the level by one, or release the elevation at ELEV_MIN.
 // Latency: the window ends in cycle e (win_end_i); S and T are registered at the end of e, S - T
 // at the end of e + 1, X at e + 2, AVG at e + 3, the elevation state at e + 4; elev_o, level_o
 // and the start_o pulse change in cycle e + 5. A completion counts in T one cycle after its
@@ -68,16 +69,27 @@ module hk_qos_lat (
   reg  [HK_QOS_LEVEL_W-1:0] lat_level_q;
   reg                       lat_start_d;
   reg                       lat_start_q;
+  reg  [  HK_QOS_MET_W-1:0] lat_met_d;  // consecutive met windows while elevated
+  reg  [  HK_QOS_MET_W-1:0] lat_met_q;
   // Datapath registers of the window pipeline (loaded when their step runs).
   reg  [  HK_QOS_OCC_W-1:0] lat_snap_occ_s1;
   reg  [ HK_QOS_TSUM_W-1:0] lat_snap_tsum_s1;
   reg  [  HK_QOS_AVG_W-1:0] lat_diff_s2;
   reg  [  HK_QOS_AVG_W-1:0] lat_x_s3;
+  reg  [  HK_QOS_AVG_W-1:0] lat_t3_s2;  // 3 x T of the window, for the step thresholds
 
   wire [  HK_QOS_OCC_W-1:0] lat_occ_sum;
   wire [ HK_QOS_TSUM_W-1:0] lat_tsum_sum;
   wire [  HK_QOS_AVG_W-1:0] lat_x_shifted;
   wire                      lat_miss;
+  wire [  HK_QOS_AVG_W+1:0] lat_avg_x4;  // 4 x AVG (AVG > 0 where it is used)
+  wire [  HK_QOS_AVG_W+1:0] lat_t1;  // T, 2 x T and 3 x T of the window, widened
+  wire [  HK_QOS_AVG_W+1:0] lat_t2;
+  wire [  HK_QOS_AVG_W+1:0] lat_t3;
+  wire [               2:0] lat_step;  // level step of a missed window, 1 .. 4
+  wire [  HK_QOS_LEVEL_W:0] lat_level_up;  // level plus step, before the clamp
+  wire [  HK_QOS_LEVEL_W:0] lat_level_first;  // ELEV_MIN + step - 1, before the clamp
+  wire                      lat_met_last;  // this met window completes the run
 
   // Sums of the current cycle: this cycle's count and the previous cycle's completion.
   assign lat_occ_sum = lat_occ_q + {{(HK_QOS_OCC_W - HK_QOS_OUT_W) {1'b0}}, count_i};
@@ -113,20 +125,39 @@ module hk_qos_lat (
   // Elevation state, once per window from the new average.
   assign lat_miss = !lat_avg_q[HK_QOS_AVG_W-1] && (|lat_avg_q);
 
+  // Step proportional to the miss: 1 + [4 AVG > T] + [4 AVG > 2 T] + [4 AVG > 3 T], with T the
+  // window's target sum; compares only (no divide). With T = 0 any miss takes the largest step.
+  assign lat_avg_x4 = {lat_avg_q, 2'b00};
+  assign lat_t1 = {{(HK_QOS_AVG_W + 2 - HK_QOS_TSUM_W) {1'b0}}, lat_snap_tsum_s1};
+  assign lat_t2 = {lat_t1[HK_QOS_AVG_W:0], 1'b0};
+  assign lat_t3 = {2'b00, lat_t3_s2};
+  assign lat_step = 3'd1 + {2'b00, (lat_avg_x4 > lat_t1)} + {2'b00, (lat_avg_x4 > lat_t2)} +
+      {2'b00, (lat_avg_x4 > lat_t3)};
+  assign lat_level_up = {1'b0, lat_level_q} + {2'b00, lat_step};
+  assign lat_level_first = {1'b0, elev_min_i} + {2'b00, lat_step} - 5'd1;
+  assign lat_met_last = (lat_met_q == HK_QOS_RELEASE_WINDOWS[HK_QOS_MET_W-1:0] - 3'd1);
+
   always @(*) begin : p_elev_next
     lat_elev_d  = lat_elev_q;
     lat_level_d = lat_level_q;
+    lat_met_d   = lat_met_q;
     lat_start_d = 1'b0;
     if (!en_i) begin
       lat_elev_d  = 1'b0;
       lat_level_d = {HK_QOS_LEVEL_W{1'b0}};
+      lat_met_d   = {HK_QOS_MET_W{1'b0}};
     end else if (lat_vld_q[3]) begin
+      lat_met_d = {HK_QOS_MET_W{1'b0}};
       if (lat_miss && !lat_elev_q) begin
-        lat_elev_d  = 1'b1;
-        lat_level_d = elev_min_i;
+        lat_elev_d = 1'b1;
+        lat_level_d = (lat_level_first > {1'b0, elev_max_i}) ? elev_max_i :
+            lat_level_first[HK_QOS_LEVEL_W-1:0];
         lat_start_d = 1'b1;
       end else if (lat_miss) begin
-        lat_level_d = (lat_level_q >= elev_max_i) ? elev_max_i : lat_level_q + LEVEL_ONE;
+        lat_level_d = (lat_level_up > {1'b0, elev_max_i}) ? elev_max_i :
+            lat_level_up[HK_QOS_LEVEL_W-1:0];
+      end else if (lat_elev_q && !lat_met_last) begin
+        lat_met_d = lat_met_q + 3'd1;
       end else if (lat_elev_q && (lat_level_q > elev_min_i)) begin
         lat_level_d = lat_level_q - LEVEL_ONE;
       end else if (lat_elev_q) begin
@@ -146,6 +177,7 @@ module hk_qos_lat (
       lat_elev_q  <= 1'b0;
       lat_level_q <= {HK_QOS_LEVEL_W{1'b0}};
       lat_start_q <= 1'b0;
+      lat_met_q   <= {HK_QOS_MET_W{1'b0}};
     end else begin
       lat_cpl_q   <= cpl_i && en_i;
       lat_occ_q   <= lat_occ_d;
@@ -155,6 +187,7 @@ module hk_qos_lat (
       lat_elev_q  <= lat_elev_d;
       lat_level_q <= lat_level_d;
       lat_start_q <= lat_start_d;
+      lat_met_q   <= lat_met_d;
     end
   end
 
@@ -176,6 +209,14 @@ module hk_qos_lat (
   always @(posedge clk_i) begin
     if (lat_vld_q[1]) begin
       lat_x_s3 <= lat_diff_s2 - lat_avg_q;
+    end
+  end
+
+  // 3 x T for the step thresholds, next to the difference step.
+  always @(posedge clk_i) begin
+    if (lat_vld_q[0]) begin
+      lat_t3_s2 <= {{(HK_QOS_AVG_W - HK_QOS_TSUM_W) {1'b0}}, lat_snap_tsum_s1} +
+          {{(HK_QOS_AVG_W - HK_QOS_TSUM_W - 1) {1'b0}}, lat_snap_tsum_s1, 1'b0};
     end
   end
 

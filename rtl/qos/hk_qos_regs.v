@@ -9,7 +9,8 @@
 // Latency: rb_ack_o two cycles after rb_req_i, from a register; rb_rdata_o is 0 outside the
 // acknowledge cycle (blocks combine by OR).
 // Handshakes: register bus (rb_req_i one-cycle pulse with its fields; one access at a time, as
-// the APB bridge issues them). irq_o: OR of the regulators' one-cycle elevation-start pulses.
+// the APB bridge issues them). irq_o: OR of the regulators' one-cycle elevation-start pulses
+// that are armed (their QOS_STATUS start bit was clear: software re-arms by clearing it).
 // Parameters: NUM_MGR 1..8; QOS_CFG_W, QOS_ST_W as hk_qos.
 `default_nettype none
 
@@ -98,6 +99,8 @@ module hk_qos_regs #(
     end
   end
 
+  wire [NUM_MGR-1:0] rqs_mgr_irq;  // armed elevation start of manager m
+
   genvar m;
   generate
     for (m = 0; m < NUM_MGR; m = m + 1) begin : g_mgr
@@ -118,7 +121,8 @@ module hk_qos_regs #(
           .rdata_o (rqs_mgr_rdata[m*32+:32]),
           .mapped_o(rqs_mgr_mapped[m]),
           .cfg_o   (cfg_o[m*QOS_CFG_W+:QOS_CFG_W]),
-          .status_i(status_i[m*QOS_ST_W+:QOS_ST_W])
+          .status_i(status_i[m*QOS_ST_W+:QOS_ST_W]),
+          .irq_o   (rqs_mgr_irq[m])
       );
     end
   endgenerate
@@ -164,7 +168,8 @@ module hk_qos_regs #(
   assign rb_ack_o   = rqs_ack_q;
   assign rb_rdata_o = rqs_ack_q ? rqs_rdata_s2 : 32'd0;
   assign rb_err_o   = rqs_err_q;
-  assign irq_o      = |irq_i;
+  // irq_i is the regulators' start pulse; the manager blocks keep the ones that are armed.
+  assign irq_o      = |(irq_i & rqs_mgr_irq);
 
 endmodule
 

@@ -8,7 +8,8 @@
 // uses them from the next cycle on, straight from flops.
 // Latency: rdata_o is combinational from word_i (the caller registers it).
 // Handshakes: sel_i is one access cycle decoded by hk_qos_regs; the start pulses of status_i
-// set QOS_STATUS bits 0 and 1 (a set wins over a W1C clear in the same cycle).
+// set QOS_STATUS bits 0 and 1 (a set wins over a W1C clear in the same cycle). irq_o pulses for
+// a start whose status bit is clear: software re-arms the interrupt by clearing the bit.
 // Parameters: QOS_CFG_W and QOS_ST_W must equal HK_QOS_CFG_W and HK_QOS_ST_W.
 `default_nettype none
 
@@ -29,7 +30,8 @@ module hk_qos_regs_mgr #(
     mapped_o,
     // Regulator configuration and status
     cfg_o,
-    status_i
+    status_i,
+    irq_o
 );
 
   `include "hk_qos.vh"
@@ -45,6 +47,7 @@ module hk_qos_regs_mgr #(
   output wire mapped_o;  // the offset is a register of the block
   output wire [QOS_CFG_W-1:0] cfg_o;  // configuration bus of the regulator
   input wire [QOS_ST_W-1:0] status_i;  // status bus of the regulator
+  output wire irq_o;  // an elevation started while its status bit was clear (re-armed)
 
   // Parameter checks.
   generate
@@ -157,6 +160,9 @@ module hk_qos_regs_mgr #(
     set = {status_i[HK_QOS_ST_WR_START], status_i[HK_QOS_ST_RD_START]};
     rqm_start_d = (rqm_start_q & ~clear) | set;
   end
+
+  // Interrupt: only the first start after software cleared the direction's status bit.
+  assign irq_o = |({status_i[HK_QOS_ST_WR_START], status_i[HK_QOS_ST_RD_START]} & ~rqm_start_q);
 
   // Configuration bus from the next register values: one direction's fields.
   function automatic [HK_QOS_DIR_W-1:0] dir_cfg;
