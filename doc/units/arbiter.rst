@@ -164,8 +164,9 @@ grants), and therefore also of the port's beats in total. Conditions:
 
 (a) the port admits requests at its data rate: it takes a new AR (AW) when the data of an
     earlier one completes, as a subordinate port with a bounded request queue does, so that on
-    a saturated port one request of B beats is taken every B cycles on each channel (the
-    W-order FIFO paces AW in the same way);
+    a saturated port one request is taken every P cycles on each channel, the admission period
+    (the W-order FIFO paces AW in the same way); P = B for bursts of B beats on a port that
+    moves one beat per cycle without a gap between bursts, more with gaps or a narrower port;
 (b) every manager has a request at the port whenever the arbiter decides (its outstanding
     limits cover its share of the port's queue); the ID remapper's output register presents the
     manager's next request in the cycle after the previous one is taken
@@ -173,13 +174,13 @@ grants), and therefore also of the port's beats in total. Conditions:
 (c) every burst has B beats.
 
 Then the arbiter decides one fresh grant in the cycle after each handshake, that is once every
-B cycles at a fixed phase, and the grant then waits, held, for the next admission. A slot of L
-cycles decides exactly L / B grants when L is a multiple of B, and between floor(L / B) and
-ceil(L / B) otherwise. With every slot reserved, a manager holding k of the frame's S slots
-(the fraction f = k / S of the frame) is granted k x L / B of the F / B grants of every frame:
+P cycles at a fixed phase, and the grant then waits, held, for the next admission. A slot of L
+cycles decides exactly L / P grants when L is a multiple of P, and between floor(L / P) and
+ceil(L / P) otherwise. With every slot reserved, a manager holding k of the frame's S slots
+(the fraction f = k / S of the frame) is granted k x L / P of the F / P grants of every frame:
 exactly the fraction f of the grants and, with (c), of the beats. With unreserved slots it
 receives f plus its second-level share of the unreserved cycles. Requirement: a manager holding
-25% of the frame in slots receives 25% +- 2% of the beats; with L a multiple of B the share
+25% of the frame in slots receives 25% +- 2% of the beats; with L a multiple of P the share
 over whole frames is exact, and the target is met with the margin left for the window's ends.
 
 * Window. Counting the beats of the grants decided in n whole frames gives the share exactly.
@@ -188,10 +189,12 @@ over whole frames is exact, and the target is met with the margin left for the w
   grant, per channel), by at most 2 x (Q + 1) x B / (n x F). For the requirement's case in
   smartnic-main (one INCR8 per slot visit at least, L = 32 cycles, S = 28 slots, F = 896 cycles,
   Q = 2) and n = 50 frames that is 0.11 percentage points.
-* Slot length not a multiple of B: each visit of a slot decides floor(L / B) or ceil(L / B)
-  grants, so the share of a manager with fraction f lies within f x (1 - B / L) and
-  f x (1 + B / L). Program L as a multiple of the burst length in use; for 25% +- 2% with a
-  slot length that is not a multiple, L must be at least 12.5 x B cycles.
+* Slot length not a multiple of P (also when P is not known exactly, or varies): each visit of
+  a slot decides floor(L / P) or ceil(L / P) grants, so the share of a manager with fraction f
+  lies within f x (1 - P / L) and f x (1 + P / L). Program L as a multiple of the admission
+  period where it is known (the burst length on a port without gaps); otherwise, for 25% +- 2%,
+  L must be at least 12.5 x P cycles (100 cycles for INCR8 at one beat per cycle). A slot of
+  one burst (L = P) gives the requirement's share only with exact pacing.
 * Bursts of different lengths, the longest B_max: the grants decided in a slot visit carry
   between L - B_max + 1 and L + B_max - 1 beats (the port moves one beat per cycle; at each edge
   at most one burst is decided on the other side), so the share lies within
@@ -472,5 +475,36 @@ Hazards
 Measured
 --------
 
-Not yet measured on this version of the arbiter: the cell counts and slack of ``make
-synth-unit`` and the share figures of the tests are added here when they have been run.
+``make synth-unit`` at the smartnic-main parameters (ASAP7, slow corner, before placement,
+500 MHz, the unit SDC's 600 ps input and 600 ps output delay on every port):
+
+* ``SYN_TOP=hk_sub_arb SYN_PARAMS="NUM_MGR 9 MGR_IDX_W 4 PAYLOAD_W 95 LEN_LSB 40 QOS_LSB 61
+  ARB_SLOTS 64 ARB_CFG_W 380"``: 2,530 cells, 295.4 um2, 61 flops; worst slack register to
+  register +862.7 ps, input to register +377.5 ps, register to output +359.9 ps, input to output
+  -125.3 ps (104 failing endpoints, all of them on the combinational request-to-grant path from
+  a request payload to ``gnt_payload_o``: about 825 ps of logic against the 700 ps that the unit
+  SDC leaves between its input and output delays and the clock uncertainty). In the crossbar
+  that path runs from the remapper's output register to the subordinate-port slice in one
+  cycle, without the unit SDC's external delays, less the subordinate-index compare and the
+  ready OR; the whole-design timing has to confirm it.
+* ``SYN_TOP=hk_arb_slot SYN_PARAMS="NUM_MGR 9 MGR_IDX_W 4 ARB_SLOTS 64"``: 2,287 cells, 320.3
+  um2, 377 flops (320 of them the active table); worst slack register to register +1,282.4 ps,
+  input to register +919.9 ps, register to output +1,185.3 ps, no input-to-output path; no
+  failing endpoint.
+
+Per subordinate port of smartnic-main this is 2 x 2,530 + 2,287 = 7,347 cells for the frame and
+both channel arbiters, against 2 x 3,801 = 7,602 for the two arbiters with a frame each before.
+The event outputs are flops (the 61 above include them), so the performance monitor's capture
+adds no load to the request-to-grant path.
+
+Tests (``CONFIGS=bringup_min UNITS=none TESTS="smoke tdma_share tdma_swap arb_prio arb_badprog
+arb_hotspot ..." dv/run_tests.sh``, this version): smoke, tdma_share, tdma_swap, arb_prio,
+arb_badprog, arb_hotspot, latency, throughput and rand_traffic (seeds 1 to 3) pass. The share
+test and its reference model still describe the beat-charged frame, and in bringup-min the test
+prints its shares without checking them (its tables have runs of grants that 4 outstanding
+transactions cannot saturate). Its printed figures, slots of one burst (L = 8 cycles, the
+test's tables): W shares equal the model's in every table (for example 33.33% for 1 of 3
+slots); R shares do not (50.67% against the model's 33.33% for 1 of 3 slots, 43.33% for a
+manager without a slot against 33.33%), which is the case above of a slot of one burst without
+exact pacing. Not run on this version: tdma_share in smartnic-main, the slot owner's
+worst-case wait and the same-boundary swap of AW and AR (no test yet).
