@@ -216,6 +216,23 @@ R is arbitrated per beat, round robin, as above. Fairness bound, per beat: once 
 a beat for manager m, at most ``NUM_SUB`` beats of the other sources (one less than the
 ``NUM_SUB + 1`` requesters) are accepted before its own (``hk_rr_arb_chk``, no starvation).
 
+Both policies are built in; the parameter ``R_HOLD_BEATS`` of ``hk_xbar_resp``
+(``HK_XBAR_R_HOLD_BEATS`` of ``hk_arb.vh`` at the top level) selects one. 0 (the shipped value)
+is the per-beat round robin above. A value of 2 to 256 is the burst hold: after an accepted beat
+without RLAST, the R arbiter of manager m shows only that source to its round-robin core while
+the source has a beat ready, so the burst continues without interleaving; the hold ends at
+once when the source has no beat ready (no idle cycle is added: the other sources are shown in
+that cycle), at its RLAST, or after ``R_HOLD_BEATS`` beats of one hold (the fairness bound: a
+waiting source is served after at most ``NUM_SUB`` holds of at most ``R_HOLD_BEATS`` beats
+each). Interleaving by ID stays: a paused burst lets other sources' beats through. Cost: a
+one-hot hold register of ``NUM_SUB + 1`` bits and a beat counter per manager, and one AND-OR
+select in front of the round-robin core on the R path.
+
+The capped burst hold of this version has not been measured: the two smartnic-main benchmark
+builds (perf_uniform, 5 seeds, one build per policy) did not finish in the time available and
+were stopped. The shipped value stays 0, the per-beat round robin, on the earlier measurement
+below of an uncapped burst hold.
+
 The alternative, a burst hold (the R arbiter stays on a source from an accepted beat to its
 RLAST while that source has a beat ready, and switches at once when it pauses or ends its
 burst, with a per-burst fairness bound), was built and measured against it. Its aim: every
