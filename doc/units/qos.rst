@@ -515,5 +515,18 @@ the tests.
 Measured
 --------
 
-Not yet run on the registered gate and the hysteresis: ``make synth-unit`` of ``hk_qos`` and the
-regulator tests; their figures are added here when they have been run.
+``make synth-unit SYN_TOP=hk_qos SYN_PARAMS="DATA_W 256 QOS_CFG_W 269 QOS_ST_W 160"`` (ASAP7,
+slow corner, before placement, 500 MHz, 600 ps input and output delays), on the registered gate
+and hysteresis with the precomputed cover still formed through the clamp flag: 8,228 cells;
+worst slack register to register +385.7 ps, input to register -68.5 ps (one failing endpoint:
+a depth bit of the configuration bus through the three-operand clamp sum into the precomputed
+cover register), register to output +690.9 ps, input to output +181.5 ps, from a configuration
+bit (in the crossbar a flop of ``hk_qos_regs_mgr``) to ``m_awvalid_o``; no path from AxLEN,
+AxSIZE or AWATOP to an output. The cover is now formed as ``D >= cost`` and ``L + K >= cost``
+in parallel (the same value: ``min(L + K, D) >= cost``), which takes the clamp sum off that
+path; that version was not synthesized again.
+
+Tests (``CONFIGS=bringup_min``, the registered gate and the hysteresis): qos_rate,
+qos_outstanding and qos_badprog pass; qos_elevate and qos_override fail on the AxQOS at the
+subordinate port (8 where the reference model expects 5 to 7): the model still raises the level
+by one per missed window, where this page's step is proportional to the miss.
