@@ -21,7 +21,8 @@ Function
 
 For each subordinate s there are:
 
-* Two ``hk_sub_arb`` (``doc/units/arbiter.rst``), one for AW and one for AR. Manager m requests
+* One ``hk_arb_slot``, the TDMA frame of s, and two ``hk_sub_arb`` (``doc/units/arbiter.rst``),
+  one for AW and one for AR, which both read the frame's slot owner. Manager m requests
   s when ``mgr_aw_valid_i[m] && mgr_aw_sub_i[m] == s`` (AR alike). An index of ``NUM_SUB`` or
   more matches no subordinate and is never granted; the address decoder never produces one.
   The arbitrated payload is ``{rid, AX payload}``. The subordinate port receives the AX payload
@@ -41,15 +42,19 @@ For each subordinate s there are:
   ``hk_fabric.vh`` packs it) is set.
 
 Arbiter configuration and events. ``hk_xbar_req`` passes the register block's arbiter
-programming to its arbiters and their status back, without logic of its own:
+programming to its frames and arbiters and their status back:
 
-* ``arb_cfg_i[NUM_SUB][ARB_CFG_W]``: subordinate s's configuration bus (``hk_arb.vh``), to both
-  of its arbiters;
+* ``arb_cfg_i[NUM_SUB][ARB_CFG_W]``: subordinate s's configuration bus (``hk_arb.vh``), to its
+  frame (frame length, slot length, slot table) and both of its arbiters (QOS_EN, send limits);
 * ``arb_swap_req_i[2*NUM_SUB]`` and ``arb_swap_ack_o[2*NUM_SUB]``: swap request and
-  acknowledge, bit 2s for s's AW arbiter and 2s+1 for its AR arbiter;
-* events, same bit order: ``arb_evt_own_used_o[2*NUM_SUB]``, ``arb_evt_own_unused_o``,
-  ``arb_evt_other_used_o`` and ``arb_evt_wait_o[2*NUM_SUB][NUM_MGR]`` (``doc/units/arbiter.rst``,
-  "Events").
+  acknowledge, bit 2s for s's AW channel and 2s+1 for its AR channel. The frame of s swaps once
+  for both (its request is the OR of the two bits) and its acknowledge drives both bits in the
+  same cycle;
+* events, registers (one cycle after the arbitration they describe), bit order (2s + c) with
+  c = 0 for AW and 1 for AR: ``arb_evt_req_o``, ``arb_evt_take_o`` (``NUM_MGR`` bits each),
+  ``arb_evt_lvl1_o`` from the arbiters, ``arb_evt_owner_o`` (``NUM_MGR`` bits) and
+  ``arb_evt_reserved_o`` from the frame, the same for both channels of s
+  (``doc/units/arbiter.rst``, "Events").
 
 Parameters added for the arbiters: ``ARB_SLOTS``, and ``AX_LEN_LSB`` / ``AX_QOS_LSB``, the
 positions of AxLEN and AxQOS in the AX payload (``HK_AX_LEN_LSB`` and ``HK_AX_QOS_LSB`` of
@@ -146,7 +151,8 @@ Timing
 
 All selects are one-hot with AND-OR muxes, without priority chains. The per-(manager,
 subordinate) index compares run in parallel. The AW and AR arbiters of all subordinates are
-independent. The W-order FIFO flags (``in_ready_o`` = not full, ``out_valid_o`` = not empty)
+independent; the two of one subordinate read one slot-owner register of its frame, which no
+grant feeds. The W-order FIFO flags (``in_ready_o`` = not full, ``out_valid_o`` = not empty)
 come from registers. The longest path runs from the remapper's output register through the
 index compare, the round-robin grant and the ready OR, back to the remapper. The W mux select
 has a fanout of ``W_W`` bits per manager and subordinate and is buffered in synthesis.
@@ -209,6 +215,23 @@ R arbitration policy
 R is arbitrated per beat, round robin, as above. Fairness bound, per beat: once a source offers
 a beat for manager m, at most ``NUM_SUB`` beats of the other sources (one less than the
 ``NUM_SUB + 1`` requesters) are accepted before its own (``hk_rr_arb_chk``, no starvation).
+
+Both policies are built in; the parameter ``R_HOLD_BEATS`` of ``hk_xbar_resp``
+(``HK_XBAR_R_HOLD_BEATS`` of ``hk_arb.vh`` at the top level) selects one. 0 (the shipped value)
+is the per-beat round robin above. A value of 2 to 256 is the burst hold: after an accepted beat
+without RLAST, the R arbiter of manager m shows only that source to its round-robin core while
+the source has a beat ready, so the burst continues without interleaving; the hold ends at
+once when the source has no beat ready (no idle cycle is added: the other sources are shown in
+that cycle), at its RLAST, or after ``R_HOLD_BEATS`` beats of one hold (the fairness bound: a
+waiting source is served after at most ``NUM_SUB`` holds of at most ``R_HOLD_BEATS`` beats
+each). Interleaving by ID stays: a paused burst lets other sources' beats through. Cost: a
+one-hot hold register of ``NUM_SUB + 1`` bits and a beat counter per manager, and one AND-OR
+select in front of the round-robin core on the R path.
+
+The capped burst hold of this version has not been measured: the two smartnic-main benchmark
+builds (perf_uniform, 5 seeds, one build per policy) did not finish in the time available and
+were stopped. The shipped value stays 0, the per-beat round robin, on the earlier measurement
+below of an uncapped burst hold.
 
 The alternative, a burst hold (the R arbiter stays on a source from an accepted beat to its
 RLAST while that source has a beat ready, and switches at once when it pauses or ends its
