@@ -9,6 +9,10 @@ the cycles from each request to its completion; the monitor's histograms and the
 use it. Both only observe: no signal of the monitor or of the latency unit reaches a ready,
 a valid or a payload of the fabric, so nothing in the counter path can stall traffic.
 
+Register reads return the live counters; the global ``FREEZE`` stops every group at one cycle
+boundary and so gives the consistent read (section "Control"). The wide part of every event
+counter sits in one two-port RAM behind the RAM wrapper (section "Counter storage").
+
 Files and modules
 -----------------
 
@@ -16,37 +20,38 @@ Files and modules
 Module              Function
 ==================  ===========================================================================
 ``hk_perf``         The monitor: the shared observation registers (stage 0), ``HK_PERF_GROUPS``
-                    groups, the global control and the register block on the ``rb_`` bus.
-``hk_perf_src``     Stage 0: forms and registers one observation bundle per port and direction
-                    from the observed signals (section "Observation points").
-``hk_perf_grp``     One counter group: source select, filter, classification, histogram bin
-                    (stages 1 and 2), its counters and snapshot copies (stage 3), its
-                    registers.
-``hk_perf_bank``    The RAM-backed counters of one group (section "Counter storage"): per
-                    counter the low 10 bits, the pending carry and the flags, live and
-                    snapshot, in flops.
-``hk_perf_store``   The counter RAM (``hk_ram_2p``) with the upper 22 bits of every RAM-backed
-                    counter, live and snapshot; its round-robin flush, the side reads of the
-                    register block and the threshold trigger's upper bits.
-``hk_perf_cnt``     One 32-bit event counter with load, clear, wrap or saturate, overflow
-                    pulse and snapshot copy: ``TXN_BEATS`` of each group and ``ELAPSED``.
+                    groups, the counter RAM, the global control and the register block on the
+                    ``rb_`` bus; the threshold trigger's overflow select.
+``hk_perf_src``     Stage 0: forms the condition bits of every source once (section
+                    "Observation points") and registers them.
+``hk_perf_grp``     One counter group: its source select, filter, classification and histogram
+                    bin (stages 1 and 2), its configuration registers, ``TXN_BEATS`` and the
+                    latency statistics; instantiates ``hk_perf_bank``.
+``hk_perf_bank``    The low bits and flags of the RAM-backed counters of one group (section
+                    "Counter storage"): increment, overflow, saturation, clear and load.
+``hk_perf_store``   The counter RAM (``hk_ram_2p``), its flush pointer and commit stage, and
+                    the counter reads and loads of the register block.
 ``hk_perf_lstat``   The latency statistics of one group: the 48-bit sum (pipelined), minimum
-                    and maximum, with their snapshot copies.
-``hk_perf_regs``    The register block: ``rb_`` decode, global control and status, command
-                    pipeline, read-data collection, the interrupt pulse.
+                    and maximum.
+``hk_perf_regs``    The register block: ``rb_`` decode, global control and status, ``ELAPSED``,
+                    command pipeline, read-data collection, the interrupt pulse, the trigger's
+                    status.
 ``hk_perf_lat``     Per-transaction latency of one manager (section "Transaction latency"), two
                     ``hk_perf_lat_dir`` (read, write).
 ==================  ===========================================================================
 
 Shared definitions: ``rtl/include/hk_perf.vh`` (register offsets, field positions, counter
-indices, bundle layout, widths, reset values).
+indices and their RAM slots, condition-bit layout, widths, reset values).
 
 Reference: the cycle accounting follows Lahtinen, "Design and Analysis of Interconnection
 Architectures for On-Chip Digital Systems", section 8.2 "Performance of HIBI", which measures a
 bus by its clock cycles, its reserved clock cycles and its clock cycles transmitting data
 (bus efficiency and throughput, equations 8.1 and 8.2); the TDMA slot terms follow its section
 6.3 "Arbitration of HIBI" (time frame, reserved timeslots, competition for the cycles that a
-slot owner does not use).
+slot owner does not use). The overflow-after-preload threshold follows the event counters of
+the Arm Architecture Reference Manual for A-profile architecture, "The Performance Monitors
+Extension": software writes a counter with ``2**32 - N`` and is signalled by its overflow after
+N events.
 
 Observation points
 ------------------
@@ -97,7 +102,7 @@ ADDR_V    ``mgc_arvalid && !mgc_arready`` /           ``top_sub_ar_valid && !rea
           AW alike
 DATA_V    ``mgc_rvalid && !mgc_rready`` /             ``top_sub_r_valid && !ready`` / W alike
           ``mgc_wvalid && !mgc_wready``
-LOST      OR over s of (``req[s][m]`` and           OR over m of ``take[s][m]``, and some
+LOST      OR over s of (``req[s][m]`` and             OR over m of ``take[s][m]``, and some
           ``take[s][k]`` for some k != m)             other manager has ``req[s][k]`` without
                                                       ``take[s][k]``
 WORDER    write: OR over s of ``wow[s][m]``;          write: OR over m of ``wow[s][m]``; read: 0
@@ -115,7 +120,7 @@ OWN_USED  OR over s of (``take[s][m]`` and            ``lvl1[s]`` and a grant ta
           ``lvl1[s]``)                                (``evt_own_used_o``)
 OWN_UNU   OR over s of (``owner[s][m]`` and not       the slot is reserved and its owner does
           ``req[s][m]``)                              not request (``evt_own_unused_o``)
-OTHER     OR over s of (``owner[s][m]``,            a grant taken at s that is not a
+OTHER     OR over s of (``owner[s][m]``,              a grant taken at s that is not a
           ``take[s][k]`` for some k != m, not         first-level grant while the slot is
           ``lvl1[s]``)                                reserved (``evt_other_used_o``)
 TXN       AR / AW handshake at ``mgc``, with AxID,    AR / AW handshake on ``top_sub_ar`` /
@@ -132,6 +137,17 @@ read source, AW arbiters for the write source). A manager requests one subordina
 direction at a time, so LOST and OWN_USED of a manager source come from one arbiter; OWN_UNU
 and OTHER can hold at several subordinates at once and count the cycle once.
 
+Arbiter terms arrive one cycle late: the arbiters register their event outputs (arbiter
+specification, "Events"), so ``req[s][m]``, ``take[s][m]``, ``lvl1[s]``, ``owner[s][m]`` and
+"slot reserved" that reach the monitor in cycle t describe the arbitration of cycle t-1. The
+monitor counts every condition in the cycle it arrives at stage 0 and never realigns them:
+REQ of a subordinate source, LOST, OWN_USED, OWN_UNU and OTHER of every source therefore
+describe the cycle before the BEAT, ADDR_V and DATA_V of the same counted cycle. Every class
+and counter below is defined on the bits as they arrive, so the identities of the next section
+hold exactly on any counting window; a window shifts the arbiter terms by one cycle against
+the data beats (a request taken in the last cycle before ``FREEZE`` is counted in the next
+window).
+
 The QoS regulator's and the firewall's event outputs are connected at the top level (section
 "Integration").
 
@@ -147,18 +163,33 @@ Class          Cycle condition
 =============  ================================================================================
 transfer       BEAT: a data beat moves (the reference's clock cycles transmitting data)
 arbitration    not BEAT, and REQ: a request of the source is at an arbiter, waiting for its grant
-               or taken in this cycle (the reference's reserved cycles without data: the channel
-               is contended for, but no data moves)
+               or taken (the reference's reserved cycles without data: the channel is contended
+               for, but no data moves)
 idle           neither: no data beat and no request at an arbiter
 =============  ================================================================================
 
-Hence ``CYC_IDLE + CYC_ARB + CYC_XFER`` equals the counted cycles (``ELAPSED``) for every group
-that was enabled through the whole counting window, and ``CYC_XFER`` equals the data beats of
-the source (one data channel per direction, at most one beat per cycle). Bus efficiency in the
-reference's sense is ``CYC_XFER / (CYC_XFER + CYC_ARB)``, throughput ``CYC_XFER / ELAPSED``
-beats per cycle. A read waiting for its subordinate's data, with no request at an arbiter, is
-idle time of the channel, as in the reference (the bus is not reserved while a functional unit
-works).
+``CYC_ARB`` and ``CYC_XFER`` are counters. ``CYC_IDLE`` is not: it has no state of its own and
+a read returns
+
+``CYC_IDLE = (ELAPSED - CYC_ARB - CYC_XFER) mod 2**32``
+
+from the values of the three in the same cycle (the read's sampling cycle, section
+"Registers"). It equals the group's idle cycles when, since ``ELAPSED``, ``CYC_ARB`` and
+``CYC_XFER`` were last cleared together (``PERF_CMD.CLEAR`` or reset):
+
+* the group's ``GRP_CTRL.EN`` was 1 in every counted cycle (a cycle counted by ``ELAPSED``
+  while the group is disabled reads as idle);
+* none of the three was loaded (a load shifts ``CYC_IDLE`` by the difference);
+* none of the three saturated (``PERF_CTRL.SAT`` = 1; a saturated term enters the formula at
+  all ones).
+
+Outside these conditions ``CYC_IDLE`` is the formula above, nothing else. ``CYC_IDLE`` cannot
+overflow (``GRP_OVF`` bit 0 reads 0), a write to its offset is ignored without error, and the
+threshold trigger cannot select it. ``CYC_XFER`` equals the data beats of the source (one data
+channel per direction, at most one beat per cycle). Bus efficiency in the reference's sense is
+``CYC_XFER / (CYC_XFER + CYC_ARB)``, throughput ``CYC_XFER / ELAPSED`` beats per cycle. A read
+waiting for its subordinate's data, with no request at an arbiter, is idle time of the channel,
+as in the reference (the bus is not reserved while a functional unit works).
 
 Stall causes
 ------------
@@ -188,7 +219,7 @@ STALL_FW          firewall drain (FW), subordinate ports only: the firewall hold
 TDMA slot use
 -------------
 
-Slots are those of the two-level arbiter (``doc/units/arbiter.rst``): each subordinate's AW and
+Slots are those of the two-level arbiter (arbiter specification, "Frame and slots (first level)"): each subordinate's AW and
 AR channel runs its own frame. Per cycle:
 
 =================  ==============================================================================
@@ -206,6 +237,37 @@ SLOT_OTHER_USED    m: a grant to another manager is taken in a slot reserved for
 With TDMA off (frame length 0, the reset state) no slot is reserved and the three counters stay
 at 0.
 
+Source binding
+--------------
+
+A group observes one source, chosen by ``GRP_CTRL.SUB`` (0 manager port, 1 subordinate port),
+``GRP_CTRL.PORT`` and ``GRP_CTRL.DIR`` (0 read, 1 write). Which ports a group can observe is
+set by the parameter ``BIND`` of ``hk_perf`` (``PERF_INFO.BIND``): group g can observe port p
+(of either kind) when ``p mod BIND = g mod BIND``.
+
+* bringup-min: ``BIND`` = 1: every group can observe every one of the 10 sources.
+* smartnic-main: ``BIND`` = 8: group g observes manager port ``g mod 8`` or subordinate port
+  ``g mod 8``, either direction (4 sources); groups g and g + 8 share these 4 sources, so any
+  two of them (for example both directions of one manager port, or a manager port's reads and
+  its subordinate's reads at the same index) are observed at once, and every one of the 32
+  sources is observable.
+
+A binding outside this rule, or to a port that does not exist, is a bad binding (section "Bad
+programming"). Why the rule: the group's source select carries the transaction and latency
+fields (AxID, AxQOS, AxADDR, AxLEN, latency, completion ID: 86 bits in smartnic-main) beside
+the 15 condition bits, and a select over all 32 sources costs about 31 two-input selects per
+bit and group, more than the whole budget of the 16 groups; over 4 sources it costs 3.
+
+Source-select structure: the condition bits of every source are formed once, in
+``hk_perf_src`` (the OR over the arbiters and the channel handshakes of the table above), and
+registered there (stage 0, ``15 x NSRC`` flops). Each group has two selects over its candidate
+sources, both a balanced tree of two-input selects on the registered binding (``SUB``,
+``PORT``, ``DIR``): the condition bits from the stage-0 registers (in cycle t + 1 for the
+events of cycle t), and the transaction and latency fields straight from the observed signals
+(in cycle t), which the group compares with its filter and registers (stage 1) beside its
+selected condition bits. The fields are not registered per source: they matter only with their
+TXN or LAT bit, and the group's stage-1 register holds them for one cycle.
+
 Filter
 ------
 
@@ -219,14 +281,19 @@ Mode   Name                  A transaction matches when
                              (``HK_MGR_ID_W`` bits), the fabric ID ``{manager index, write-table
                              bit, rid}`` at a subordinate port (``HK_FID_W`` bits: 9 in
                              smartnic-main, 5 in bringup-min, with the manager index of the
-                             fabric managers, the debug manager's included); zero-extended
-                             to 16 bits
+                             fabric managers, the debug manager's included), zero-extended to
+                             ``ID_W`` = max(``HK_MGR_ID_W``, ``HK_FID_W``) bits
 2      AxQOS range           ``QOS_LO <= AxQOS <= QOS_HI``. At a manager port the AxQOS at
                              ``mgc`` (the manager's value, before any elevation by the regulator);
                              at a subordinate port the payload's AxQOS
-3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT`` (64-bit bounds, both
-                             inclusive; AxADDR of ``HK_ADDR_W`` bits zero-extended)
+3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT``: bounds of ``HK_ADDR_W``
+                             bits (40 in smartnic-main, 32 in bringup-min), both inclusive,
+                             byte-exact
 =====  ====================  ==================================================================
+
+``ID_LO`` and ``ID_HI`` hold ``ID_W`` bits (9 in smartnic-main, 5 in bringup-min), the address
+bounds ``HK_ADDR_W`` bits: the register bits above them read 0 and ignore writes, so a bound
+written above the field's range keeps only its low bits.
 
 What the filter applies to:
 
@@ -238,7 +305,7 @@ What the filter applies to:
   completion carries no AxQOS or address, and keeping them per transaction would cost
   ``4 + HK_ADDR_W`` bits per outstanding transaction and manager.
 * Every other counter (cycle classes, stalls, slot use) describes the channel as a whole and is
-  never filtered: ``CYC_IDLE + CYC_ARB + CYC_XFER`` stays equal to the counted cycles.
+  never filtered.
 
 Transaction latency
 -------------------
@@ -264,7 +331,7 @@ independent of the handshake. A consumer registers both.
 
 Method (exact, no sampling): the unit keeps the issue time (``top_time`` of the handshake cycle)
 of every transaction in flight, indexed by the reorder unit's tag of that transaction
-(``doc/units/rob.rst``, "Order table"), which is allocated when the remapper accepts the request
+(reorder buffer specification, "Order table"), which is allocated when the remapper accepts the request
 and freed when its last response is delivered into the manager-port slice:
 
 1. An AR handshake at ``mgc`` pushes its time into the read issue FIFO (``hk_fifo_sync``, 2
@@ -299,50 +366,68 @@ Latency histogram and statistics
 --------------------------------
 
 For every latency event of its source that passes the filter, a group of a manager port
-updates: ``LAT_COUNT += 1``, ``LAT_SUM += cycles`` (48 bits), ``LAT_MIN = min(LAT_MIN,
-cycles)``, ``LAT_MAX = max(LAT_MAX, cycles)`` and one of 10 histogram counters. With ``HIST_CFG``
-fields ``BIN_W`` (bin width in cycles) and ``BIN_BASE`` (lower bound of bin 0), thresholds
-``T_k = BIN_BASE + k x BIN_W`` for k = 0 .. 8 (exact, 20 bits):
+updates: ``LAT_COUNT += 1``, ``LAT_SUM += L`` (48 bits), ``LAT_MIN = min(LAT_MIN, L)``,
+``LAT_MAX = max(LAT_MAX, L)`` and exactly one of the 10 histogram counters ``HIST_0`` to
+``HIST_9``, where L is the event's latency (16 bits, saturated at 65535).
 
-==============  ======================================
+The bins are powers of two. ``HIST_CFG.SHIFT`` (S, 4 bits, 0 to 15; reset 0) sets the lower
+edge of bin 1 to ``2**S`` cycles:
+
+==============  ==================================================
 Counter         Latency L counts here when
-==============  ======================================
-HIST_UNDER      L < T_0
-HIST_k, k=0..7  T_k <= L < T_(k+1)
-HIST_OVER       L >= T_8
-==============  ======================================
+==============  ==================================================
+HIST_0          ``L < 2**S``
+HIST_j, 1..8    ``2**(S+j-1) <= L < 2**(S+j)``
+HIST_9          ``L >= 2**(S+8)``
+==============  ==================================================
 
-The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear ``LAT_MIN`` is
-0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events: their latency
-registers keep their clear values. The thresholds are products of a register with the constants
-0 to 8, computed from ``HIST_CFG`` in two register stages of one adder each: ``k x BIN_W`` (a
-shift, or one add or subtract of two shifted copies: 3 = 2 + 1, 5 = 4 + 1, 6 = 4 + 2, 7 = 8 - 1),
-then ``BIN_BASE + k x BIN_W``; no divide. A ``HIST_CFG`` write whose ``rb_req`` is in cycle T
-applies to the latency events of cycles T+1 on.
+Bins whose lower edge is above 65535 never count (for S > 8, ``HIST_9`` and the bins j with
+``S + j - 1 > 15``). Hardware: with p = the position of L's leading one plus 1 (p = 0 for
+L = 0, 1 to 16 otherwise: one leading-one detect of 16 bits), the bin is 0 when ``p <= S``,
+else ``min(p - S, 9)``: a 5-bit subtract and compare, no product and no threshold register.
+Examples with S = 2: latencies 0 to 3 count in ``HIST_0``, 4 to 7 in ``HIST_1``, 512 to 1023
+in ``HIST_8``, 1024 and more in ``HIST_9``.
+
+``LAT_COUNT`` equals the sum of the ten histogram counters while none of them was loaded or
+saturated. The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear
+``LAT_MIN`` is 0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events:
+their latency registers keep their clear values. A ``HIST_CFG`` write whose ``rb_req`` is in
+cycle T applies to the latency events of cycles T+1 on (the bin is computed in stage 1 from the
+registered field).
 
 Counters, width and overflow
 ----------------------------
 
 Every counter is 32 bits, ``LAT_SUM`` 48 bits (two registers), ``LAT_MIN`` and ``LAT_MAX`` 16
-bits. ``PERF_CTRL.SAT`` selects the overflow behaviour of all counters: 0 = wrap (modulo 2**32,
-or 2**48 for the sum), 1 = saturate (the counter stays at all ones). In both modes the counter's
-bit in ``GRP_OVF`` (``PERF_STATUS.ELAPSED_OVF`` for ``ELAPSED``) is set by an increment that
-passes all ones (sticky, write 1 to clear), and ``HK_IRQ_PERF`` gets a one-cycle pulse in a
-cycle after any overflow flag of the monitor went from 0 to 1 (``irq_o`` of ``hk_perf``, a
-register). ``PERF_CTRL.FREEZE_ON_OVF`` = 1 makes an overflow also set ``PERF_CTRL.FREEZE`` and
-``PERF_STATUS.OVF_FROZEN``: counting then stops four cycles after the overflowing event (for
-an overflow by an event of cycle t, the events of cycles t to t+3 are counted, those of t+4 and
-later are not), so that all groups stop at one cycle and the set stays consistent.
+bits. An *update* is the change of one counter in one cycle: the events of the cycle (at most
+1 for a RAM-backed counter and ``ELAPSED``, AxLEN + 1 for ``TXN_BEATS``, L for ``LAT_SUM``),
+added to its value V (after a load or a clear of the same cycle, to the loaded or cleared
+value). ``PERF_CTRL.SAT`` selects for all counters:
 
-One event per overflow: with ``SAT`` = 1 a counter that an increment took past all ones is
-*saturated* (a sticky flag per counter, as for the sum) until a clear or a load of that counter;
-its further increments change nothing and are no overflow. So a ``GRP_OVF`` bit cleared by
-software stays 0 while its counter stays saturated, no further ``HK_IRQ_PERF`` pulse comes from
-it, and after ``FREEZE_ON_OVF`` software can clear ``FREEZE`` and count on with the saturated
-counter at all ones. ``SAT`` = 0 does not end a saturation.
+* ``SAT`` = 0, wrap: the counter becomes ``(V + n) mod 2**32`` (``2**48`` for the sum). The
+  update is an *overflow* when ``V + n`` exceeds all ones (it carries out).
+* ``SAT`` = 1, saturate: the counter becomes ``min(V + n, all ones)``. The update is an
+  overflow when V is below all ones and ``V + n`` reaches or exceeds all ones: the update that
+  takes the counter to all ones. A counter at all ones keeps its value and has no further
+  overflow, until a clear or a load takes it below all ones.
 
-Control: start, stop, freeze, snapshot, clear
-----------------------------------------------
+So each saturation gives exactly one overflow, without a sticky flag: a ``GRP_OVF`` bit cleared
+by software stays 0 while its counter stays at all ones, and after ``FREEZE_ON_OVF`` software
+can clear ``FREEZE`` and count on with the saturated counter. ``SAT`` applies to the update of
+its cycle only: a counter that reached all ones in wrap mode and then sees ``SAT`` = 1 stays at
+all ones without an overflow; one at all ones that sees ``SAT`` = 0 wraps at its next event and
+that is an overflow.
+
+Every overflow sets the counter's bit in ``GRP_OVF`` (``PERF_STATUS.ELAPSED_OVF`` for
+``ELAPSED``; sticky, write 1 to clear; a set wins over a clear of the same cycle), and
+``HK_IRQ_PERF`` gets a one-cycle pulse in a cycle after any overflow flag of the monitor went
+from 0 to 1 (``irq_o`` of ``hk_perf``, a register). ``PERF_CTRL.FREEZE_ON_OVF`` = 1 makes an
+overflow also set ``PERF_CTRL.FREEZE`` and ``PERF_STATUS.OVF_FROZEN``: for an overflow by an
+event of cycle t, the events of cycles t to t+3 are counted, those of t+4 and later are not,
+so that all groups stop at one cycle and the set stays consistent.
+
+Control: start, stop, freeze, clear
+-----------------------------------
 
 Counting state: a cycle is *counted* when ``PERF_CTRL.RUN`` = 1 and ``PERF_CTRL.FREEZE`` = 0 for
 it. A group counts the events of counted cycles while its ``GRP_CTRL.EN`` = 1. ``ELAPSED``
@@ -350,96 +435,194 @@ counts the counted cycles. ``RUN`` is start (1) and stop (0); ``FREEZE`` suspend
 without changing ``RUN`` (for example while a debugger halts software, or after an overflow).
 
 Timing (exact): for a register write whose ``rb_req`` pulse is in cycle T, the new value of
-``RUN``, ``FREEZE`` or ``GRP_CTRL.EN`` applies to the events of cycles T, T+1, ...; the commands
-of ``PERF_CMD`` and the counter loads act at the boundary between cycles T-1 and T:
+``RUN``, ``FREEZE`` or ``GRP_CTRL.EN`` applies to the events of cycles T, T+1, ...; the clear and
+the counter loads act at the boundary between cycles T-1 and T:
 
-* ``SNAPSHOT``: every group's snapshot copies, ``ELAPSED`` and ``SNAP_TIME`` take the values that
-  include the events of the counted cycles up to T-1 and none of cycle T or later, all at the
-  same boundary. ``SNAP_TIME`` is ``top_time`` of cycle T. Software then reads the copies at
-  leisure; the live counters go on counting.
-* ``CLEAR``: every live counter restarts at 0 (``LAT_MIN`` at 0xFFFF, ``LAT_MAX`` at 0) and
-  counts the events of cycle T on; the overflow flags and ``OVF_FROZEN`` are cleared. A write
-  with both bits takes the snapshot before the clear.
-* Counter load: a write to a counter's offset loads the live counter with the written bytes
-  (byte strobes honoured); the counter counts the events of cycle T on top of the loaded value.
-  This serves overflow tests and software that accumulates over several windows.
+* ``PERF_CMD.CLEAR``: every counter restarts at 0 (``LAT_MIN`` at 0xFFFF, ``LAT_MAX`` at 0),
+  ``ELAPSED`` included, and counts the events of cycle T on; the overflow flags and
+  ``OVF_FROZEN`` are cleared.
+* Counter load: a write with all four byte strobes to a counter's offset (``ELAPSED``, or a
+  group counter other than ``CYC_IDLE``) loads the counter with the written value; the counter
+  counts the events of cycle T on top of the loaded value (one update, section "Counters,
+  width and overflow"). A write to a counter offset with any strobe low is ignored without
+  error. This serves overflow tests, the threshold trigger and software that accumulates over
+  several windows.
 
-Group configuration (``GRP_CTRL`` other than EN, filter registers, ``HIST_CFG``) written while no
-cycle is counted (``RUN`` = 0 or ``FREEZE`` = 1) applies to every event counted after it; written
-while counting, it applies from an event cycle between T-1 and T+1. Software programs groups
-while stopped.
+There is no snapshot copy. ``PERF_CMD`` bit 0 (formerly ``SNAPSHOT``) is reserved: a write of 1
+has no effect; the offset of ``SNAP_TIME`` (0x3018) names no register (``rb_err``, read data 0);
+``ELAPSED`` reads the live counter like every other counter. Reads of counter offsets return the
+live counters at the read's sampling cycle (section "Registers"). The consistent read of all
+groups is: write ``PERF_CTRL`` with ``FREEZE`` = 1 (in cycle T), read the counters, write
+``FREEZE`` = 0 (in cycle T'): every counter then holds exactly the events of the counted cycles
+before T, and counting resumes with the events of T'. The pipeline drains before the first read
+after the freeze can sample (the next request is at least 7 cycles after T, section
+"Registers"). Reading while counting returns each counter at its own read's sampling cycle.
 
-Reads of counter offsets return the snapshot copies, never the live counters, so that one
-snapshot gives a consistent set of all groups. The live counters and the snapshot copies are
-reset to the clear values (0; ``LAT_MINMAX`` 0x0000_FFFF; ``SNAP_TIME`` 0), so before the first
-``SNAPSHOT`` the copies read as a snapshot taken at reset. In the register description the
-counter registers are read-only (what a read returns does not change by a write); the load
-that a write performs acts on the live counter and shows only in the next snapshot.
+Group configuration (``GRP_CTRL`` other than EN, filter registers, ``HIST_CFG``) written in
+cycle T applies to the events of cycles T+2 and later and to none before T+1 (the binding and
+the filter of the events of T+1 may be mixed). Software programs groups while no cycle is
+counted (``RUN`` = 0 or ``FREEZE`` = 1), then every counted event sees the new configuration.
+
+Reset: every counter, ``ELAPSED`` and every flag resets to its clear value; the counter RAM has
+no reset and is never read before it is written (section "Counter storage").
 
 Counter threshold trigger
 -------------------------
 
-One comparator watches one live counter and gives the trace its second trigger input
-(``doc/units/trace.rst``, "Start, stop and triggers"). Registers in the global block
-(``doc/registers.rst``, "Performance monitor registers"): ``PERF_THR_SEL`` (0x3020: ``GRP``
-[3:0], ``CNT`` [12:8], ``EN`` [31]), ``PERF_THR_VAL`` (0x3024: the threshold ``T``),
-``PERF_THR_STATUS`` (0x3028: ``HIT``, W1C). Reset: all 0.
+The trigger gives the trace its second trigger input (trace specification, "Start, stop and
+triggers") when a chosen counter overflows; the threshold is set by preloading that counter.
+Registers in the global block (register map, "Performance monitor registers"):
+``PERF_THR_SEL`` (0x3020: ``GRP`` [3:0], ``CNT`` [12:8], ``EN`` [31]; other bits read 0) and
+``PERF_THR_STATUS`` (0x3028: ``HIT`` [0], W1C). Reset: all 0. ``PERF_THR_VAL`` (0x3024) no
+longer exists: its offset names no register.
 
-* ``CNT`` selects the live counter of group ``GRP`` whose register is at group offset
-  ``0x40 + 4 CNT`` (``CYC_IDLE`` is 0, ``HIST_OVER`` 29). ``CNT`` 18 (``LAT_SUM_HI``) and 19
-  (``LAT_MINMAX``), ``CNT`` above 29 and ``GRP`` at or above the configuration's group count name
-  no counter: the trigger never pulses; the fields are stored as written.
-* With ``EN = 1`` the trigger pulses for one cycle when the selected live counter's value
-  crosses upward: it is ``>= T`` and was ``< T`` at the previous comparison. A write to
-  ``PERF_THR_SEL`` or ``PERF_THR_VAL`` re-arms it (the previous comparison counts as "below"), so
-  a counter that is already ``>= T`` pulses once at the first comparison after the write; a
-  counter cleared or loaded below ``T`` re-arms it too. The comparison is unsigned on the 32-bit
-  value; it runs whether or not the monitor is counting.
-* The pulse follows the counter's value with a fixed lag of 3 cycles (a registered select over
-  the counters of each group, a registered select over the groups, then the compare into the
-  pulse register): it is high in cycle t+3 when the selected live counter first holds a value
-  ``>= T`` in cycle t, so cycle e+7 for an event of cycle e (stated in ``hk_perf``'s header). It
-  sets ``HIT`` and drives the trace's ``trig_perf`` input. It raises no interrupt of its own.
-  After a write to ``PERF_THR_SEL`` or ``PERF_THR_VAL`` in cycle T, the first comparison is of
-  the value the new selection shows in cycle T+1 (pulse at the earliest in cycle T+4); the
-  values in the pipeline at the write are not compared. A set of ``HIT`` wins over a W1C of the
-  same cycle; ``PERF_CMD.CLEAR`` does not clear it.
+* ``CNT`` selects the counter of group ``GRP`` whose register is at group offset
+  ``0x40 + 4 CNT`` and whose overflow sets ``GRP_OVF`` bit ``CNT``. ``CNT`` 0 (``CYC_IDLE``,
+  derived), 18 (``LAT_SUM_HI``: the sum's overflow is ``CNT`` 17), 19 (``LAT_MINMAX``), ``CNT``
+  above 29 and ``GRP`` at or above the configuration's group count name no overflow: the trigger
+  never pulses; the fields are stored as written.
+* With ``EN`` = 1 the trigger pulses for one cycle for every overflow of the selected counter
+  (section "Counters, width and overflow"): high in cycle t+4 for an overflow by an event of
+  cycle t (the overflow is formed in the counter update of cycle t+2, registered in the group
+  in t+3, selected by ``GRP`` and ``CNT`` into the pulse register). It sets ``HIT`` and drives
+  the trace's ``trig_perf`` input; it raises no interrupt of its own (the overflow's
+  ``HK_IRQ_PERF`` pulse is the counter's, as for every overflow). A set of ``HIT`` wins over a
+  W1C of the same cycle; ``PERF_CMD.CLEAR`` does not clear it. A write to ``PERF_THR_SEL`` in
+  cycle T applies to the overflows registered in cycle T+2 on.
+* Usage, for a trigger after N events of a counter (1 <= N <= ``2**32 - 1``): with ``SAT`` =
+  0, load the counter with ``2**32 - N``: the Nth event wraps it to 0 and is the overflow; with
+  ``SAT`` = 1 load ``2**32 - 1 - N``: the Nth event takes it to all ones. ``TXN_BEATS`` and
+  ``LAT_SUM`` overflow at the update that passes (or, saturating, reaches) the bound, so N counts
+  beats or cycles there.
+
+What it replaces: a threshold register and a 32-bit compare against a selected live counter,
+which needed a 30:1 select of 32-bit values in every group and a 16:1 select over the groups;
+the overflow select is one bit per counter.
 
 Bad programming
 ---------------
 
-* Bin width 0: every threshold equals ``BIN_BASE``; a latency below it counts in ``HIST_UNDER``,
-  every other one in ``HIST_OVER``. ``GRP_STATUS.BAD_BIN`` reads 1 while ``BIN_W`` = 0. The
-  other statistics are unaffected.
 * A group bound to a port that does not exist (manager index >= ``HK_NUM_MGR`` or subordinate
-  index >= ``HK_NUM_SUB``; the field has 3 bits): the group observes no source. All its
-  conditions are 0, so it counts every counted cycle as idle and nothing else (the sum identity
-  holds). ``GRP_STATUS.BAD_PORT`` reads 1 while so bound.
+  index >= ``HK_NUM_SUB``; the field has 3 bits), or to a port p with ``p mod BIND`` different
+  from ``g mod BIND`` (section "Source binding"): the group observes no source. All its
+  conditions are 0, so it counts nothing but its derived ``CYC_IDLE``, which follows
+  ``ELAPSED``. ``GRP_STATUS.BAD_PORT`` reads 1 while so bound.
+* Any ``HIST_CFG.SHIFT`` is valid (section "Latency histogram and statistics");
+  ``GRP_STATUS`` bit 1 (formerly ``BAD_BIN``) reads 0.
 * Filter ranges with LO > HI, or BASE > LIMIT, match nothing (not an error).
-* Offsets in the monitor's range that name no register, and every offset of a group at or above
-  ``HK_PERF_GROUPS``, answer with ``rb_err`` = 1 (PSLVERR) and read data 0; a write to a
-  read-only register is ignored without error. ``rb_prot`` is not checked: every PPROT is
-  accepted.
+* Offsets in the monitor's range that name no register (among them 0x3018 and 0x3024), and
+  every offset of a group at or above ``HK_PERF_GROUPS``, answer with ``rb_err`` = 1 (PSLVERR)
+  and read data 0; a write to a read-only register, to ``CYC_IDLE``, or to a counter with a
+  strobe low is ignored without error. ``rb_prot`` is not checked: every PPROT is accepted.
 
 Registers
 ---------
 
-The map is in ``doc/registers.rst``, section "Performance monitor registers". The block decodes
-0x2000 - 0x30FF: group g at 0x2000 + 0x100 x g, the global block at 0x3000. Every access is
-acknowledged (``rb_ack``) in cycle T+3 for a request in cycle T; writes act as "Timing" states,
-before the acknowledge.
+The block decodes 0x2000 - 0x30FF: group g at 0x2000 + 0x100 x g, the global block at 0x3000
+(register map, "Performance monitor registers", which this section states in full for the
+monitor). Every access whose ``rb_req`` is in cycle T is acknowledged (``rb_ack``) in cycle T+4
+with its read data; writes act as section "Control" states, before the acknowledge. A read
+*samples* in cycle T+2: every register it returns (counters, ``ELAPSED``, ``CYC_IDLE``'s three
+terms, flags, configuration) is the value held in cycle T+2, which for a counter includes the
+events of the counted cycles up to T-1 and none of cycle T or later. Reserved bits read 0 and
+ignore writes. Byte strobes are honoured on RW configuration registers; counter loads need all
+four (section "Control").
+
+Global block (offsets from 0x3000):
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
++0x00     PERF_CTRL           RW      [0] RUN; [1] FREEZE (also set by hardware on an overflow
+                                      when FREEZE_ON_OVF = 1); [2] SAT: 1 = saturate, 0 =
+                                      wrap; [3] FREEZE_ON_OVF; reset 0
++0x04     PERF_CMD            WO      [1] CLEAR: clear all counters and overflow flags, on a
+                                      write with strobe lane 0; [0] reserved (no effect);
+                                      reads 0
++0x08     PERF_STATUS         mixed   [0] COUNTING (RO): RUN = 1 and FREEZE = 0; [1]
+                                      OVF_FROZEN (W1C): FREEZE was set by an overflow; [2]
+                                      ELAPSED_OVF (W1C): ELAPSED overflowed; reset 0
++0x0C     PERF_OVF            RO      bit g: GRP_OVF of group g is not zero
++0x10     PERF_INFO           RO      [7:0] HK_PERF_GROUPS; [15:8] histogram bins between
+                                      HIST_0 and HIST_9 (8); [23:16] counter width (32);
+                                      [31:24] BIND (section "Source binding")
++0x14     ELAPSED             RW      read: counted cycles (live); write with all strobes:
+                                      loads it
++0x20     PERF_THR_SEL        RW      [3:0] GRP, [12:8] CNT, [31] EN; reset 0
++0x28     PERF_THR_STATUS     W1C     [0] HIT: the threshold trigger pulsed; reset 0
+========  ==================  ======  =========================================================
+
+0x3018 (formerly ``SNAP_TIME``) and 0x3024 (formerly ``PERF_THR_VAL``) name no register.
+
+Group block (offsets from 0x2000 + 0x100 x g):
+
+========  ==================  ======  =========================================================
+Offset    Name                Access  Fields
+========  ==================  ======  =========================================================
++0x00     GRP_CTRL            RW      [0] EN; [1] DIR: 0 = read, 1 = write; [2] SUB: 0 =
+                                      manager port, 1 = subordinate port; [6:4] PORT; [9:8]
+                                      FLT_MODE: 0 none, 1 ID range, 2 AxQOS range, 3 address
+                                      window; reset 0
++0x04     GRP_STATUS          RO      [0] BAD_PORT (section "Bad programming")
++0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed, for k = 1 to
+                                      17 and 20 to 29 (17: LAT_SUM); bits 0, 18, 19, 30, 31
+                                      read 0; reset 0
++0x10     FLT_ID              RW      [ID_W-1:0] ID_LO, [16+ID_W-1:16] ID_HI; reset ID_LO = 0,
+                                      ID_HI = all ones (0x01FF_0000 in smartnic-main,
+                                      0x001F_0000 in bringup-min)
++0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
++0x18     FLT_ADDR_BASE_LO    RW      base [31:0]; reset 0
++0x1C     FLT_ADDR_BASE_HI    RW      base [HK_ADDR_W-1:32] in bits [HK_ADDR_W-33:0]
+                                      (smartnic-main [7:0]; bringup-min: no bits, reads 0);
+                                      reset 0
++0x20     FLT_ADDR_LIMIT_LO   RW      limit [31:0], inclusive; reset 0xFFFF_FFFF
++0x24     FLT_ADDR_LIMIT_HI   RW      limit [HK_ADDR_W-1:32] as for the base; reset all ones
+                                      (0x0000_00FF in smartnic-main)
++0x28     HIST_CFG            RW      [3:0] SHIFT; reset 0
++0x40+4k  counter k           RW      read: the live counter; write with all strobes: loads
+                                      it; k = 0 (CYC_IDLE) is RO, derived
+========  ==================  ======  =========================================================
+
+Counters of a group (k, offset 0x40 + 4k):
+
+=====  ================  ==========================================================================
+k      Name              Counts (sections "Cycle accounting", "Stall causes", "TDMA slot use")
+=====  ================  ==========================================================================
+0      CYC_IDLE          derived: ELAPSED - CYC_ARB - CYC_XFER (section "Cycle accounting")
+1      CYC_ARB           counted cycles without a data beat with a request at an arbiter
+2      CYC_XFER          counted cycles with a data beat (= the data beats, fabric width)
+3      TXNS              address handshakes that pass the filter
+4      TXN_BEATS         AxLEN + 1 of those handshakes
+5      STALL_ADDR        address channel valid without ready at the observation point
+6      STALL_DATA        data channel valid without ready at the observation point
+7      STALL_ARB         lost arbitration
+8      STALL_WORDER      W-order wait (write)
+9      STALL_REMAP       ID-remapper stall (manager ports)
+10     STALL_ROB         reorder-space stall (manager reads)
+11     STALL_QOS         regulator stall (manager ports)
+12     STALL_FW          firewall drain (subordinate ports)
+13     SLOT_OWN_USED     own slot used
+14     SLOT_OWN_UNUSED   own slot unused
+15     SLOT_OTHER_USED   slot used by another manager
+16     LAT_COUNT         latency events that pass the filter (manager ports)
+17     LAT_SUM_LO        sum of their latencies [31:0]
+18     LAT_SUM_HI        [15:0]: sum [47:32]; a load of it loads bits [47:32]
+19     LAT_MINMAX        [15:0] minimum, [31:16] maximum latency (0xFFFF and 0 after a clear);
+                         a load sets both
+20-29  HIST_0 - HIST_9   latencies in bin k - 20 (section "Latency histogram and statistics")
+=====  ================  ==========================================================================
 
 Number of groups
 ----------------
 
 ``HK_PERF_GROUPS`` is 16 in smartnic-main (the requirements' figure) and 4 in bringup-min.
-bringup-min has 2 managers and 3 subordinates, 10 sources; 4 groups observe one complete
-transaction path in both directions at once (a manager's read and write source and its
-subordinate's read and write source), which is what its bring-up needs, and software rebinds
-them between measurements. Each group costs a source select over all sources, 26 counters'
-low bits and flags in flops, two words of 32 bits per flop counter (``TXN_BEATS`` and the
-latency statistics, live and snapshot) and 32 words of the counter RAM (section "Counter
-storage"); 4 groups keep the monitor small beside the 2-manager fabric.
+bringup-min has 2 managers and 3 subordinates, 10 sources, and ``BIND`` = 1; its 4 groups
+observe one complete transaction path in both directions at once (a manager's read and write
+source and its subordinate's read and write source), which is what its bring-up needs, and
+software rebinds them between measurements. In smartnic-main each group reaches 4 sources and
+each source 2 groups (section "Source binding"). Each group costs its two selects, its filter,
+25 counters' low bits and flags in flops, ``TXN_BEATS`` and the latency statistics in flops, and
+7 words of the counter RAM (section "Counter storage").
 
 Pipeline and timing
 -------------------
@@ -447,97 +630,95 @@ Pipeline and timing
 ::
 
    cycle t      observed signals (combinational at hk_xbar)
-   stage 0      hk_perf_src: one register per source bundle (shared by all groups)
-   stage 1      hk_perf_grp: source select (a binary mux tree over the sources by the
-                registered source index), gated by EN and the counting state -> register
-   stage 2      filter compares, threshold compares, cycle class -> one increment bit per
-                counter, the bin one-hot, the latency value -> register
-   stage 3      counters: 10-bit increment of the low bits of a RAM-backed counter (+1),
-                32-bit increment of TXN_BEATS (+AxLEN+1), load / clear / saturate select;
-                LAT_SUM as a 32-bit lower part whose carry is registered into a 16-bit upper
-                part; min/max compare; snapshot copy (the low bits and flags; the upper bits
-                reach the counter RAM by the flush, section "Counter storage")
+                hk_perf_src: condition bits of every source -> stage-0 register
+                hk_perf_grp: field select over the candidate sources, filter compares
+                (ID range, AxQOS range, two HK_ADDR_W-bit address compares) -> stage-1
+                field register (match, AxLEN, latency, latency-ID match)
+   cycle t+1    condition-bit select (from stage 0), EN and counting gate, cycle class,
+                leading-one detect of the latency and the bin -> stage-2 event register
+                (one increment bit per counter, the bin one-hot, AxLEN + 1, L)
+   cycle t+2    counter update: bank low bits (+1, overflow and saturation), TXN_BEATS
+                (+AxLEN+1, 32 bits), LAT_SUM low 32 bits, minimum and maximum, ELAPSED;
+                clear and load; the overflows are formed
+   cycle t+3    the new values are held; the overflow flags and events are registered
+   cycle t+4    trigger pulse; the OR of all overflows registered (FREEZE_ON_OVF sets
+                FREEZE at the end of t+4, so the events of t+4 on are not counted)
 
-The commands travel through stages 0 to 2 beside the events, so that each acts on exactly the
-events of cycle T on. Every stage is one level of selects or one compare or one 32-bit
-increment between registers: at 500 MHz on ASAP7 (slow corner) a 32-bit add takes about 1.1 ns
-of the 2 ns cycle. The 48-bit sum is split so that no adder exceeds 32 bits; its snapshot copy
-takes the upper part plus the pending carry, so it is exact at the snapshot boundary. With
-``SAT`` = 1 a sum that overflowed reads all ones from a sticky flag (cleared by a clear or a load
-of the sum). The source select over 32 sources (smartnic-main) is a 5-level tree of 2:1
-selects of registered inputs.
-
-Hazards:
-
-* The latency event enters stage 0 in the cycle of its handshake, so the latency statistics and
-  the cycle counters see the same cycle numbering.
-* A counter load and the events of the same cycle T add (load value plus the events of T).
-* The overflow flag is set at the end of the cycle of the update that overflowed; the flags of
-  all groups are ORed in a register stage before they set ``FREEZE``, which gates stage 1:
-  hence the 4 cycles stated above.
+Every stage is one level of selects, one compare or one adder between registers: at 500 MHz
+on ASAP7 (slow corner) a 32-bit add takes about 1.1 ns of the 2 ns cycle. Cycle t holds the
+longest monitor-side logic after an observed signal: a select over at most 4 (smartnic-main)
+or 10 (bringup-min) sources and a 40-bit (32-bit) magnitude compare; the condition bits,
+whose handshake terms come late in the cycle, reach only a flop of stage 0. The 48-bit sum is
+split so that no adder exceeds 32 bits: the low 32 bits add in t+2, their carry is registered
+and added into the upper 16 bits in the next cycle; a read adds the pending carry, so the sum
+is exact at every sampling cycle. ``RUN``, ``FREEZE`` and ``EN`` act on the counting gate of
+stage 1 from a register loaded in the request cycle T (the register bus's request is a
+register of ``hk_regs``); the clear and the loads reach the counter update in cycle T+2, with
+the events of cycle T.
 
 Counter storage
 ---------------
 
-Of the 30 register slots of a group, 26 are event counters that add at most 1 per cycle:
-``CYC_*``, ``TXNS``, the stall and slot counters, ``LAT_COUNT`` and the ten histogram bins
-(``HK_PERF_RAM_CNT`` in ``hk_perf.vh``). Each of them keeps its value in two parts, so that the
-wide state sits in one RAM behind the RAM wrapper and only narrow state sits in flops:
+Of the 30 register slots of a group, 25 are counters that add at most 1 per cycle: ``CYC_ARB``,
+``CYC_XFER``, ``TXNS``, the eight stall and three slot counters, ``LAT_COUNT`` and the ten
+histogram bins. Each keeps its value ``V = {H, lo}`` in two parts, so that the wide state sits
+in one RAM behind the RAM wrapper and only narrow state sits in flops:
 
-* in flops (``hk_perf_bank``, per counter): the low 10 bits ``lo``, a pending carry ``cp``, ``z``
-  (the RAM word reads as zero: after a clear or reset), ``f1`` (the upper bits in the RAM are
-  all ones) and the saturation flag; for the snapshot its low 10 bits and the ``cp``, ``z`` and
-  saturation flags at the snapshot, and ``sp`` (its upper bits are not yet in the RAM);
-* in the counter RAM (``hk_perf_store``, one ``hk_ram_2p`` of ``32 x GROUPS`` words of 44 bits,
-  word ``{group, counter index}``): the upper 22 bits of the live value and of the snapshot.
+* in flops (``hk_perf_bank``, per counter): the low ``LO_W`` bits ``lo``, a pending carry ``cp``
+  and ``f1`` (the counter's upper bits in the RAM are all ones); per RAM word ``z`` (the word
+  reads as zero: after a clear or reset);
+* in the counter RAM (``hk_perf_store``, one ``hk_ram_2p``): the upper ``HI_W = 32 - LO_W``
+  bits. A word holds 4 counters of one group (RAM slot j in word ``j / 4``, lane ``j mod 4``;
+  slots in the order of the table above, so ``CYC_ARB`` and ``CYC_XFER`` share word 0), 7
+  words per group at address ``8 g + w``. The depth is ``8 x GROUPS`` rounded up to the
+  tile's 64 words (so that the array maps to the tiles), the width ``4 x HI_W``.
 
-The live value is ``{hi, lo}`` with ``hi`` = all ones when saturated, ``cp`` when ``z``, else the
-RAM's upper bits plus ``cp``; the snapshot alike from its own flags. Every counter update of
-stage 3 (increment, clear, load, saturate, overflow, snapshot) acts on the flops in the same
-cycle as ``hk_perf_cnt`` would: an increment that carries out of ``lo`` sets ``cp``, and it is an
-overflow when the upper bits are all ones (``f1``). So the overflow flags, ``FREEZE_ON_OVF``,
-the interrupt and every read keep the cycle rules of the sections above.
+``H`` is ``(z ? 0 : RAM upper bits) + cp``. ``LO_W`` is 8 in smartnic-main (word 96 bits, 128
+words: 4 tiles of ``fakeregfile_64x64``) and 6 in bringup-min (104 bits, 64 words: 2 tiles),
+the smallest width with ``2**LO_W - 2`` above the longest time between two commits of one
+word (below).
 
-Flush: a pointer walks all words in turn; the read word (F0), its value plus one and its
-compares with all ones (F1) meet the group's flags in F2, which writes back
-``live + cp`` (or ``cp`` when ``z``) and, while ``sp``, the snapshot's upper bits from the same
-old word, then clears ``cp``, ``z`` and ``sp``: one read-modify-write per cycle, pipelined in
-three stages (F1 is one 22-bit increment from the RAM output, F2 selects and an OR of the
-groups' words into the write port).
+Flush: a pointer walks the ``7 x GROUPS`` words in turn and reads one per cycle; in the next
+cycle (the commit cycle) the store writes the word back with each counter's upper bits
+``(z ? 0 : old) + cp``, and the group clears ``cp`` and ``z`` of that word and sets ``f1``
+from the written bits: one read-modify-write per cycle, one 24- or 26-bit increment per lane
+between the RAM's output register and its write port.
 
-Why ``cp`` never has to hold two carries: a second carry needs 2**10 = 1,024 increments after
-the first, at most one per cycle. The pointer visits each of the ``32 x GROUPS`` words (512 in
-smartnic-main, 128 in bringup-min) once per round; a register access takes at most one read
-slot of the pointer (below), and the register bus holds one request at a time, at least four
-cycles apart (``hk_regs`` starts the next after the acknowledge), so at least three of four
-cycles read for the flush: a round takes at most 512 x 4 / 3 = 683 cycles, and the commits of
-one word are at most 684 cycles apart (one cycle of hold, below), fewer than 1,024. A load of
-the counter replaces a commit (it writes the word itself). ``TXN_BEATS`` (up to 256 per cycle)
-and the latency sum, minimum and maximum stay in flops (``hk_perf_cnt``, ``hk_perf_lstat``).
+Increment (stage t+2 of "Pipeline and timing"): ``lo + 1``; its carry sets ``cp``. Because
+``lo`` reaches all ones (or all ones minus 1) only ``2**LO_W - 2`` increments or more after
+its last carry, the word has been committed by then (below), ``cp`` is 0 and ``f1`` alone says
+whether ``H`` is all ones. Hence, with an increment: ``SAT`` = 0: ``lo`` all ones and ``f1``:
+an overflow (the counter wraps to 0 through ``cp``); ``SAT`` = 1: ``lo`` = all ones minus 1 and
+``f1``: an overflow (the counter reaches all ones); ``lo`` all ones and ``f1``: the increment
+is dropped. Overflows are therefore exact in the cycle of the update, with no wide compare.
 
-Accesses of the register block (each in a cycle without a flush read, with the word written
-in the cycle before forwarded, since the RAM returns the old word then):
+Register accesses to a counter (request in cycle T, section "Registers"): the store reads the
+counter's word in cycle T+1 in place of the pointer, and cycle T+2 is that word's commit
+cycle. A read returns ``{H, lo}`` of cycle T+2 (the commit's written upper bits and the group's
+``lo``). A load writes, in that commit, the loaded counter's upper bits from the written value
+(the word's other lanes commit as above) and sets its ``lo`` to the written low bits plus the
+events of cycle T, ``f1`` from the written upper bits, ``cp`` from the carry of that sum. A
+word is never read in the cycle of its own commit (the RAM would return the old word): the
+pointer does not read in cycle T (the cycle before the access's read), in T+1, nor when its
+word is the one read in the cycle before. ``PERF_CMD.CLEAR`` sets every ``z`` and clears every
+``lo``, ``cp`` and ``f1`` in its update cycle T+2; a commit of that cycle writes, but its word
+stays marked zero.
 
-* a read of a counter offset (request cycle T) reads its word in T; in T+1 the group forms the
-  snapshot value (the RAM's snapshot bits, or while ``sp`` the live bits with the snapshot's
-  flags) with the snapshot's low bits and registers it as before: the acknowledge stays at T+3;
-* a counter load reads its word in the cycle before its stage-3 cycle; in the stage-3 cycle
-  the unwritten bytes come from the live value and the load writes the new word (live bits,
-  and the snapshot bits if ``sp``); a flush entry of that word in F2 is dropped;
-* in the stage-3 cycle of a command (``SNAPSHOT``, ``CLEAR``) or a load F2 holds (it commits
-  one cycle later, with the flags the command has set), and the pointer does not read in the
-  cycle before;
-* a write to ``PERF_THR_SEL`` in cycle T reads the newly selected word in T; from T+1 the store
-  keeps that word's live bits, updated by every write of it, as the trigger's stage A (the
-  group gives the low bits and flags), so the trigger keeps its lag of 3 cycles.
+Why ``cp`` never holds two carries: the pointer reads in every cycle but at most 3 per
+register access, and the register bus holds one request at a time, the next at least 7 cycles
+after the previous (``hk_regs`` starts it two cycles after the acknowledge at T+4). A round of
+``7 x GROUPS`` words then takes at most ``7 x GROUPS x 7 / 4 + 3`` cycles: 199 in
+smartnic-main, 52 in bringup-min, below ``2**LO_W - 2`` = 254 and 62. ``TXN_BEATS`` (up to 256
+per cycle), the latency sum, minimum and maximum and ``ELAPSED`` stay in flops.
 
-Reset: ``z`` and ``sp`` are set with the snapshot's ``z``, so live counters and snapshot copies
-read 0 before the RAM has been written (it has no reset); the first round writes every word.
+Reset: every ``z`` resets to 1 and ``lo``, ``cp``, ``f1`` to 0, so all counters read 0 before
+the RAM has been written (it has no reset); the first round writes every word.
 
 Exports added to other units
 ----------------------------
 
-Output ports only, without a change of behaviour:
+Output ports only, without a change of behaviour (the arbiter's ``evt_*`` outputs are registers,
+one cycle after the arbitration they describe, section "Observation points"):
 
 * ``hk_sub_arb``: ``evt_req_o[NUM_MGR]`` (the request vector), ``evt_take_o[NUM_MGR]`` (the
   request taken this cycle, one-hot or zero: ``req_ready_o``), ``evt_lvl1_o`` (the grant is a
@@ -554,7 +735,8 @@ Output ports only, without a change of behaviour:
   over all ``NUM_FMGR`` bits, so the debug manager's arbitration is seen at the subordinate
   ports only.
 * ``hk_rob_rd`` / ``hk_rob_wr``: the allocated tag ``alloc_tag_o`` and the delivered tag
-  ``dlv_valid_o``, ``dlv_tag_o`` (and a ``TAG_W`` parameter, checked); through ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` to
+  ``dlv_valid_o``, ``dlv_tag_o`` (and a ``TAG_W`` parameter, checked); through
+  ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` to
   ``hk_mgr_node``: ``lat_rd_alloc_o``, ``lat_rd_alloc_tag_o``, ``lat_r_last_o``,
   ``lat_r_read_o``, ``lat_r_tag_o``, ``lat_wr_alloc_o``, ``lat_wr_alloc_tag_o``,
   ``lat_b_dlv_o``, ``lat_b_tag_o``.
@@ -565,98 +747,49 @@ Integration
 ``hk_xbar`` instantiates one ``hk_perf_lat`` per manager and one ``hk_perf``, both on ``aclk``
 with the fabric reset and the shared time base ``top_time``, and connects the monitor to the
 register bus (``top_rb_*_perf``; ``rb_prot`` is not connected, the monitor does not check it) and
-``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. The QOS input of a manager source is
-the OR of that manager's regulator outputs ``evt_*_stall_*_o`` of the direction; the FW input
-of a subordinate source is the firewall's ``evt_ar_drain_o`` / ``evt_aw_drain_o``.
+``irq_o`` to ``irq_evt_i[HK_IRQ_PERF]`` of ``hk_regs``. It sets ``BIND`` to 8 when the
+configuration has more than 16 sources (smartnic-main) and to 1 otherwise (bringup-min). The
+QOS input of a manager source is the OR of that manager's regulator outputs
+``evt_*_stall_*_o`` of the direction; the FW input of a subordinate source is the firewall's
+``evt_ar_drain_o`` / ``evt_aw_drain_o``. ``hk_perf`` no longer takes ``time_i`` (there is no
+snapshot time).
 
 Implementation and area
 -----------------------
 
-Measured with the parameter sets of the two configurations' ``hk_perf`` instance (all scalar,
-so no wrapper is needed): bringup-min ``make synth-unit SYN_TOP=hk_perf SYN_CFG=bringup_min
-SYN_PARAMS="NUM_MGR 2 NUM_FMGR 3 NUM_SUB 3 GROUPS 4 ADDR_W 32 MGR_ID_W 4 FID_W 5"``, smartnic-main
-the same with ``SYN_CFG=smartnic_main SYN_PARAMS="NUM_MGR 8 NUM_FMGR 9 NUM_SUB 8 GROUPS 16 ADDR_W
-40 MGR_ID_W 8 FID_W 9"`` (ASAP7, slow corner, 500 MHz, before placement; cells are mapped cells,
-the RAM tiles counted apart):
+Budget (integration review): at most about 40,000 cells for 16 groups in smartnic-main and
+10,000 for bringup-min's 4 groups, RAM tiles apart. Measured with the parameter sets of the two
+configurations' ``hk_perf`` instance: bringup-min ``make synth-unit SYN_TOP=hk_perf
+SYN_CFG=bringup_min SYN_PARAMS="NUM_MGR 2 NUM_FMGR 3 NUM_SUB 3 GROUPS 4 BIND 1 ADDR_W 32
+MGR_ID_W 4 FID_W 5"``, smartnic-main the same with ``SYN_CFG=smartnic_main SYN_PARAMS="NUM_MGR 8
+NUM_FMGR 9 NUM_SUB 8 GROUPS 16 BIND 8 ADDR_W 40 MGR_ID_W 8 FID_W 9"`` (ASAP7, slow corner, 500
+MHz, before placement; cells are mapped cells, the RAM tiles counted apart):
 
 =====================================  ==================  ===================  ============
 Design                                 Cells (macros)      Worst reg-to-reg     Measured by
                                                            slack
 =====================================  ==================  ===================  ============
-bringup-min, before (flop counters)    70,920 (0)          +834.5 ps            synth-unit
-bringup-min, after (counter RAM)       55,706 (2)          +737.2 ps            synth-unit
-smartnic-main, before                  not finished        stopped for time     (breakdown)
-smartnic-main, after                   not run             (breakdown below)    (breakdown)
+bringup-min, flop counters, snapshot   70,920 (0)          +834.5 ps            synth-unit
+bringup-min, counter RAM, snapshot     55,706 (2)          +737.2 ps            synth-unit
+bringup-min, this design               not yet run         not yet run          synth-unit
+smartnic-main, this design             not yet run         not yet run          synth-unit
 =====================================  ==================  ===================  ============
 
-Breakdown by module (Yosys ``read_slang`` of ``rtl/perf``, then ``synth -top <module> -noabc``
-and ``stat`` per module with that module's parameters; generic cells, flops in brackets; the
-RAM tiles as black boxes, ``fakeregfile_64x64``: 2 in bringup-min, 8 in smartnic-main):
-
-===========================  ===================  ===================  ===================
-Module                       bringup-min before   smartnic-main        after (bringup-min /
-                                                  before               smartnic-main)
-===========================  ===================  ===================  ===================
-``hk_perf_grp``, per group   17,870 (2,600)       22,788 (2,616)       13,482 (1,651) /
-                                                                       15,736 (1,667)
-  with the mux-tree source   17,158               19,412               (included above)
-  select and the ADDR_W
-  compare only
-  of which counters          8,868: 27 x          8,868                ``hk_perf_bank`` 4,863
-                             ``hk_perf_cnt``                           (741), ``TXN_BEATS``
-                             (291 each, 329 for                        329, ``hk_perf_lstat``
-                             TXN_BEATS) and                            973
-                             ``hk_perf_lstat``
-                             (973)
-``hk_perf_store``            (none)               (none)               838 (188) / 2,054
-                                                                       (196)
-``hk_perf_src``              1,017 (681)          5,864 (2,696)        unchanged
-``hk_perf_regs``             1,366 (382)          1,912 (381)          1,387 / 1,933
-``hk_perf_thr``              425 (40)             740 (40)             653 / 1,098
-whole ``hk_perf``            71,791 (11,499)      about 373,000        about 57,800 /
-                                                  (sum of the above)   262,700 (sums)
-===========================  ===================  ===================  ===================
-
-The mux-tree source select and the address compare at ``ADDR_W`` took ``hk_perf_grp`` from
-22,788 to 19,412 cells per group in smartnic-main (17,870 to 17,158 in bringup-min), the
-counter storage from 19,412 to 15,736 per group (flops 2,616 to 1,667; the counters themselves
-from 8,868 to 6,165) plus one ``hk_perf_store``. The budget
-of about 40,000 cells for 16 groups in smartnic-main is not met by the behaviour-preserving
-remedies: the 16 source selects alone (a 32:1 select of the 101-bit bundle per group, about
-3,100 cells each) take more than it, and the stage registers, filters and histogram thresholds
-of a group stay. Of the 15,736 cells per group in smartnic-main, the bank has 4,863 (741
-flops), ``TXN_BEATS`` and the latency statistics 1,302, the histogram thresholds about 2,100,
-and the source select, stage registers, filters and configuration registers the rest.
-
-Not built, because each changes what software sees on the register page:
-
-* ``CYC_IDLE`` derived as ``ELAPSED - CYC_ARB - CYC_XFER``: the identity holds only for a group
-  enabled through the whole window; with ``EN`` changed while counting, a load of ``CYC_ARB``,
-  ``CYC_XFER`` or ``ELAPSED``, a saturated ``CYC_ARB`` or ``CYC_XFER``, and for ``CYC_IDLE``'s own
-  overflow flag and its ``FREEZE_ON_OVF`` cycle, the derived value differs, and an offset that
-  repairs it is itself a counter of the group's counted cycles. In the counter RAM ``CYC_IDLE``
-  costs one bank counter (10 low bits, 4 flags, the snapshot's 10 bits and 4 flags and their
-  increment and selects, about 1/26 of the bank), so deriving it would save little.
-* No snapshot copy (the freeze as the consistent read): saves per group the snapshot copies of
-  ``TXN_BEATS`` and the latency statistics (520 cells in smartnic-main, measured with the
-  snapshot command tied off) and the bank's snapshot state (26 x 14 flops with their selects,
-  not measured apart), and half of each RAM word (the same number of 64-bit tiles).
-* Histogram bins as powers of two: saves the threshold registers, the products and their
-  adders and compares against registered thresholds: 2,100 cells per group in smartnic-main
-  (15,736 to 13,636, measured with constant power-of-two thresholds in place of the computed
-  ones).
-* The threshold trigger as the selected counter's overflow after a software preload: saves
-  ``hk_perf_thr`` (1,098 cells in smartnic-main), the group's stage-A selects and registers
-  (459 cells per group, measured with them tied off) and the store's shadow of the selected
-  word; an overflow select of one bit per group would replace them.
+What the design removed against the previous one, each by a register-visible change stated
+above: the snapshot copies of every counter and of ``ELAPSED`` and ``SNAP_TIME`` (section
+"Control"); the ``CYC_IDLE`` counter (section "Cycle accounting"); the histogram's threshold
+registers, products and compares (section "Latency histogram and statistics"); the threshold
+comparator with its 30:1 and 16:1 selects of 32-bit values (section "Counter threshold
+trigger"); the 32:1 select of a 101-bit bundle per group and the 101-bit registers per source
+(section "Source binding"); the 64-bit address bounds (section "Filter").
 
 Verification notes
 ------------------
 
 The top-level tests reconcile every counter against the testbench's own count of the
 conditions above, from the named signals and the scoreboard, over a counting window that the
-testbench delimits by the cycles T of its own ``rb_req`` pulses. The unit's own smoke checks are
-not the unit's verification: ``dv/unit/perf`` drives ``hk_perf`` alone (bringup-min sizes, three
-seeds) with random per-cycle conditions and compares every counter of four groups with its own
-count of the tables above; the manager-node unit testbench (``dv/unit/node``) runs
-``hk_perf_lat`` beside the node and compares every latency with a per-ID model of its own.
+testbench delimits by the cycles T of its own ``rb_req`` pulses. ``dv/unit/perf`` drives
+``hk_perf`` alone with random per-cycle conditions and compares the counters with its own count
+of the tables above; the manager-node unit testbench (``dv/unit/node``) runs ``hk_perf_lat``
+beside the node and compares every latency with a per-ID model of its own. Which of these ran
+on this design is stated in the known-issues list.
