@@ -101,10 +101,10 @@ filesets:
       - rtl/perf/hk_perf_grp.v
       - rtl/perf/hk_perf_src.v
       - rtl/perf/hk_perf_lstat.v
-      - rtl/perf/hk_perf_thr.v
+      - rtl/perf/hk_perf_sel.v
       - rtl/perf/hk_perf_bank.v
       - rtl/perf/hk_perf_store.v
-      - rtl/perf/hk_perf_cnt.v
+      - rtl/perf/hk_perf_acc.v
       - rtl/trace/hk_trace_src_req.v
       - rtl/trace/hk_trace_src_rsp.v
       - rtl/trace/hk_trace_mgr.v

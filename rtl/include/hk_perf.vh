@@ -4,17 +4,20 @@
 // Widths.
 localparam integer HK_PERF_CNT_W = 32;  // event counters
 localparam integer HK_PERF_SUM_W = 48;  // latency sum
-localparam integer HK_PERF_SUM_HALF_W = 24;  // latency sum: the two pipelined halves
 localparam integer HK_PERF_LAT_W = 16;  // latency in cycles, saturating
 localparam integer HK_PERF_TIME_W = 32;  // shared time base
-localparam integer HK_PERF_ID_W = 16;  // filter ID fields
-localparam integer HK_PERF_THR_W = 20;  // histogram thresholds BIN_BASE + 8 x BIN_W
-localparam integer HK_PERF_BINS = 8;  // histogram bins between the underflow and overflow bins
+localparam integer HK_PERF_ID_W = 16;  // filter ID register fields (ID_W bits held)
+localparam integer HK_PERF_BINS = 8;  // histogram bins between HIST_0 and HIST_9
+localparam integer HK_PERF_SHIFT_W = 4;  // HIST_CFG.SHIFT
 localparam integer HK_PERF_LAT_FIFO_DEPTH = 2;  // manager-port slice entries (full mode)
-// Counter storage: a RAM-backed counter keeps its low HK_PERF_LO_W bits in flops and its upper
-// HK_PERF_HI_W bits (live and snapshot) in the counter RAM, one word per {group, index} slot.
-localparam integer HK_PERF_LO_W = 10;
-localparam integer HK_PERF_HI_W = 22;
+// Counter storage: a RAM-backed counter keeps its low LO_W bits in flops and its upper
+// 32 - LO_W bits in the counter RAM; a RAM word holds HK_PERF_LANES counters of one group,
+// HK_PERF_WORDS words per group at address {group, word} (HK_PERF_WORD_AW bits of word).
+localparam integer HK_PERF_RAM_N = 25;  // RAM-backed counters of a group
+localparam integer HK_PERF_LANES = 4;
+localparam integer HK_PERF_WORDS = 7;
+localparam integer HK_PERF_WORD_AW = 3;
+localparam integer HK_PERF_RAM_MIN_DEPTH = 64;  // the tile's depth
 
 // Register bus decode (byte offsets of the whole map).
 localparam [15:0] HK_PERF_GRP_BASE = 16'h2000;  // group g at + 0x100 x g
@@ -29,9 +32,7 @@ localparam [7:0] HK_PERF_STATUS = 8'h08;
 localparam [7:0] HK_PERF_OVF = 8'h0C;
 localparam [7:0] HK_PERF_INFO = 8'h10;
 localparam [7:0] HK_PERF_ELAPSED = 8'h14;
-localparam [7:0] HK_PERF_SNAP_TIME = 8'h18;
 localparam [7:0] HK_PERF_THR_SEL = 8'h20;
-localparam [7:0] HK_PERF_THR_VAL = 8'h24;
 localparam [7:0] HK_PERF_THR_STATUS = 8'h28;
 // PERF_CTRL fields.
 localparam integer HK_PERF_CTRL_RUN = 0;
@@ -39,8 +40,7 @@ localparam integer HK_PERF_CTRL_FREEZE = 1;
 localparam integer HK_PERF_CTRL_SAT = 2;
 localparam integer HK_PERF_CTRL_FREEZE_ON_OVF = 3;
 localparam integer HK_PERF_CTRL_W = 4;
-// PERF_CMD fields.
-localparam integer HK_PERF_CMD_SNAPSHOT = 0;
+// PERF_CMD fields (bit 0 is reserved).
 localparam integer HK_PERF_CMD_CLEAR = 1;
 // PERF_STATUS fields.
 localparam integer HK_PERF_STATUS_COUNTING = 0;
@@ -87,11 +87,11 @@ localparam [1:0] HK_PERF_FLT_QOS_RANGE = 2'd2;
 localparam [1:0] HK_PERF_FLT_ADDR = 2'd3;
 // GRP_STATUS fields.
 localparam integer HK_PERF_GS_BAD_PORT = 0;
-localparam integer HK_PERF_GS_BAD_BIN = 1;
-// Reset values.
-localparam [31:0] HK_PERF_FLT_ID_RESET = 32'hFFFF_0000;
+// FLT_ID fields: ID_LO at bit 0, ID_HI at bit 16 (ID_W bits each held).
+localparam integer HK_PERF_FI_HI_LSB = 16;
+// Reset values (FLT_ID: ID_LO 0, ID_HI all ones; the address limit all ones).
 localparam [31:0] HK_PERF_FLT_QOS_RESET = 32'h0000_0F00;
-localparam [31:0] HK_PERF_HIST_CFG_RESET = 32'h0000_0008;
+localparam [HK_PERF_SHIFT_W-1:0] HK_PERF_SHIFT_RESET = 4'd0;
 
 // Counter indices (register offset HK_PERF_CNT_BASE + 4k; bit k of GRP_OVF).
 localparam integer HK_PERF_C_IDLE = 0;
@@ -114,15 +114,17 @@ localparam integer HK_PERF_C_LAT_COUNT = 16;
 localparam integer HK_PERF_C_LAT_SUM_LO = 17;
 localparam integer HK_PERF_C_LAT_SUM_HI = 18;
 localparam integer HK_PERF_C_LAT_MINMAX = 19;
-localparam integer HK_PERF_C_HIST_UNDER = 20;  // then HIST_0 .. HIST_7, HIST_OVER
-localparam integer HK_PERF_C_HIST_OVER = 29;
+localparam integer HK_PERF_C_HIST_0 = 20;  // then HIST_1 .. HIST_9
+localparam integer HK_PERF_C_HIST_9 = 29;
 localparam integer HK_PERF_C_NUM = 30;  // register slots of a group
-// Plain one-bit event counters: indices 0 .. HK_PERF_C_EVT_NUM - 1 (TXN_BEATS adds AxLEN + 1).
-localparam integer HK_PERF_C_EVT_NUM = 17;
 localparam integer HK_PERF_HIST_NUM = HK_PERF_BINS + 2;  // histogram counters
-// RAM-backed counters (bit k): every counter but TXN_BEATS (4: up to 256 per cycle) and the
-// latency sum, minimum and maximum (17, 18, 19), which stay in flops.
-localparam [31:0] HK_PERF_RAM_CNT = 32'h3FF1_FFEF;
+// Counters with an overflow (GRP_OVF bit k): all but CYC_IDLE (derived), LAT_SUM_HI and
+// LAT_MINMAX.
+localparam [31:0] HK_PERF_OVF_MASK = 32'h3FF3_FFFE;
+// RAM slots: slot j holds counter k = j + 1 (j 0..2: CYC_ARB, CYC_XFER, TXNS), j + 2 (j 3..14:
+// the stalls, slot use, LAT_COUNT), j + 5 (j 15..24: the histogram).
+localparam integer HK_PERF_J_STALL = 3;
+localparam integer HK_PERF_J_HIST = 15;
 
 // Observation bundle of one source (port and direction), stage 0: the condition bits of the
 // unit page's table, least significant first, then the transaction and latency fields.

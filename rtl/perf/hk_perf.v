@@ -1,18 +1,19 @@
 // hk_perf: performance monitor (doc/units/perf.rst). HK_PERF_GROUPS counter groups, each bound
-// at run time to one port and direction, counting data beats, the cycle accounting of idle,
-// arbitration and transfer time, stall cycles by cause, TDMA slot use, filtered transactions
-// and a latency histogram with minimum, maximum, sum and count; global start, stop, freeze,
-// snapshot and clear; a counter threshold trigger; registers on the register bus at 0x2000 -
-// 0x30FF. Structure: hk_perf_src (stage 0, one bundle register per source), GROUPS x
-// hk_perf_grp (stages 1 to 3), hk_perf_store (counter RAM and its flush), hk_perf_regs
-// (register block, commands, interrupt), hk_perf_thr.
-// Latency: an event of cycle t is in the counters at the end of cycle t+3; register accesses
-// are acknowledged 3 cycles after the request; trig_o pulses 3 cycles after the cycle in which
-// the selected live counter first holds a value >= the threshold (cycle t+7 for an event of t).
+// at run time to one port and direction (group g reaches the ports p with p mod BIND = g mod
+// BIND), counting data beats, the cycle accounting of arbitration and transfer time (idle time
+// derived), stall cycles by cause, TDMA slot use, filtered transactions and a power-of-two
+// latency histogram with minimum, maximum, sum and count; global start, stop, freeze and clear;
+// live counter reads; the threshold trigger as the selected counter's overflow; registers on
+// the register bus at 0x2000 - 0x30FF. Structure: hk_perf_src (stage 0: the condition bits of
+// every source), GROUPS x hk_perf_grp (selects, filter, classification, counters' low bits),
+// hk_perf_store (the counter RAM with the counters' upper bits, its flush), hk_perf_regs.
+// Latency: an event of cycle t is counted in the update of cycle t+2 (read back from t+3);
+// register accesses are acknowledged 4 cycles after the request and sample in T+2; trig_o
+// pulses in cycle t+4 for an overflow by an event of cycle t.
 // Handshakes: register bus (rb_req_i pulse, rb_ack_o pulse); observation only towards the
 // fabric: no output of this unit reaches a valid, ready or payload of the fabric.
 // Parameters: NUM_MGR (manager ports), NUM_SUB 1..8; NUM_FMGR = NUM_MGR + 1 (fabric managers, the
-// arbiter vectors); GROUPS 1..16; ADDR_W 32..63; MGR_ID_W, FID_W 1..16.
+// arbiter vectors); GROUPS 1..16; BIND 1, 2, 4, 8; ADDR_W 32..63; MGR_ID_W, FID_W 1..16.
 `default_nettype none
 
 module hk_perf #(
@@ -20,13 +21,13 @@ module hk_perf #(
     parameter integer NUM_FMGR = NUM_MGR + 1,
     parameter integer NUM_SUB  = 3,
     parameter integer GROUPS   = 4,
+    parameter integer BIND     = 1,
     parameter integer ADDR_W   = 32,
     parameter integer MGR_ID_W = 4,
     parameter integer FID_W    = 4
 ) (
     input  wire                          clk_i,               // fabric clock
     input  wire                          rst_ni,              // asynchronous reset, active low
-    input  wire [                  31:0] time_i,              // shared time base
     // Register bus
     input  wire                          rb_req_i,            // request pulse
     input  wire                          rb_write_i,          // write
@@ -101,8 +102,16 @@ module hk_perf #(
   `include "hk_perf.vh"
 
   localparam integer ID_W = (MGR_ID_W > FID_W) ? MGR_ID_W : FID_W;
-  localparam integer B_W = HK_PERF_E_NUM + ID_W + 4 + ADDR_W + 8 + 16 + ID_W;
+  localparam integer E_W = HK_PERF_E_NUM;
+  localparam integer B_W = E_W + ID_W + 4 + ADDR_W + 8 + 16 + ID_W;
+  localparam integer F_W = B_W - E_W + 2;
   localparam integer NSRC = 2 * (NUM_MGR + NUM_SUB);
+  // Low bits of a RAM-backed counter: 2**LO_W - 2 above the longest time between two commits
+  // of one word (doc: "Counter storage"): the pointer loses at most 3 of every 7 cycles to
+  // register accesses.
+  localparam integer NWORDS = HK_PERF_WORDS * GROUPS;
+  localparam integer ROUND_MAX = (NWORDS * 7 + 3) / 4 + 3;
+  localparam integer LO_W = $clog2(ROUND_MAX + 3);
 
   generate
     if ((NUM_MGR < 1) || (NUM_MGR > 8) || (NUM_SUB < 1) || (NUM_SUB > 8)) begin : g_err_ports
@@ -117,15 +126,17 @@ module hk_perf #(
         $finish;
       end
     end
-    if ((GROUPS < 1) || (GROUPS > 16)) begin : g_err_groups
+    if ((GROUPS < 1) || (GROUPS > 16) || (GROUPS < BIND)) begin : g_err_groups
       initial begin
-        $display("ERROR: hk_perf: GROUPS = %0d must be 1..16", GROUPS);
+        $display("ERROR: hk_perf: GROUPS = %0d must be 1..16 and at least BIND = %0d", GROUPS,
+                 BIND);
         $finish;
       end
     end
   endgenerate
 
-  wire [NSRC*B_W-1:0] prf_src;
+  wire [NSRC*E_W-1:0] prf_evt;
+  wire [NSRC*F_W-1:0] prf_fld;
 
   hk_perf_src #(
       .NUM_MGR (NUM_MGR),
@@ -135,6 +146,7 @@ module hk_perf #(
       .MGR_ID_W(MGR_ID_W),
       .FID_W   (FID_W),
       .ID_W    (ID_W),
+      .E_W     (E_W),
       .B_W     (B_W)
   ) u_src (
       .clk_i             (clk_i),
@@ -193,63 +205,48 @@ module hk_perf #(
       .arb_owner_i       (arb_owner_i),
       .arb_reserved_i    (arb_reserved_i),
       .w_order_wait_i    (w_order_wait_i),
-      .src_o             (prf_src)
+      .evt_o             (prf_evt),
+      .fld_o             (prf_fld)
   );
 
-  wire [   GROUPS-1:0] prf_grp_wr;
-  wire [          7:0] prf_wr_off;
-  wire [         31:0] prf_wr_data;
-  wire [          3:0] prf_wr_strb;
-  wire [   GROUPS-1:0] prf_grp_rd;
-  wire [          7:0] prf_rd_off;
-  wire [GROUPS*32-1:0] prf_grp_rdata;
-  wire                 prf_snap;
-  wire                 prf_clr;
-  wire [   GROUPS-1:0] prf_grp_load;
-  wire [          4:0] prf_load_idx;
-  wire [         31:0] prf_load_data;
-  wire [          3:0] prf_load_strb;
-  wire                 prf_counting;
-  wire                 prf_sat;
-  wire [   GROUPS-1:0] prf_ovf_any;
-  wire [   GROUPS-1:0] prf_ovf_new;
-  wire [   GROUPS-1:0] prf_ovf_evt;
-  wire                 prf_thr_en;
-  wire [          3:0] prf_thr_grp;
-  wire [          4:0] prf_thr_cnt;
-  wire [         31:0] prf_thr_val;
-  wire                 prf_thr_rearm;
-  wire                 prf_thr_grp_en;
-  wire [GROUPS*32-1:0] prf_thr_grp_val;
-  wire                 prf_thr_trig;
-  wire                 prf_thr_sel_wr;
-  wire [          3:0] prf_thr_sel_grp;
-  wire [          4:0] prf_thr_sel_cnt;
-  wire [GROUPS*10-1:0] prf_thr_grp_lo;
-  wire [   GROUPS-1:0] prf_thr_grp_cp;
-  wire [   GROUPS-1:0] prf_thr_grp_z;
-  wire [   GROUPS-1:0] prf_thr_grp_sat;
-  wire [         21:0] prf_thr_hi;
+  wire [       GROUPS-1:0] prf_grp_wr;
+  wire [              7:0] prf_wr_off;
+  wire [             31:0] prf_wr_data;
+  wire [              3:0] prf_wr_strb;
+  wire [       GROUPS-1:0] prf_grp_rd;
+  wire [              7:0] prf_rd_off;
+  wire [    GROUPS*32-1:0] prf_grp_rdata;
+  wire                     prf_clr;
+  wire [       GROUPS-1:0] prf_grp_load;
+  wire [              4:0] prf_load_k;
+  wire [             31:0] prf_load_data;
+  wire                     prf_counting;
+  wire                     prf_sat;
+  wire [       GROUPS-1:0] prf_ovf_any;
+  wire [       GROUPS-1:0] prf_ovf_new;
+  wire [       GROUPS-1:0] prf_ovf_evt;
+  wire [       GROUPS-1:0] prf_thr_sel;
+  wire [              4:0] prf_thr_cnt;
+  wire [       GROUPS-1:0] prf_thr_hit;
   // Counter RAM (hk_perf_store)
-  wire                 prf_op_s2;
-  wire                 prf_ld_s2;
-  wire [          3:0] prf_ld_grp_s2;
-  wire [          4:0] prf_ld_idx_s2;
-  wire                 prf_op_s3;
-  wire                 prf_ld_s3;
-  wire [          3:0] prf_ld_grp_s3;
-  wire [         21:0] prf_side_live;
-  wire [         21:0] prf_side_live_p1;
-  wire [         21:0] prf_side_snap;
-  wire [   GROUPS-1:0] prf_cm;
-  wire [          4:0] prf_cm_idx;
-  wire [         21:0] prf_cm_live;
-  wire [         21:0] prf_cm_live_p1;
-  wire                 prf_cm_ones;
-  wire                 prf_cm_m1;
-  wire [         21:0] prf_cm_snap;
-  wire [   GROUPS-1:0] prf_wr;
-  wire [GROUPS*44-1:0] prf_wr_word;
+  wire                     prf_steal_next;
+  wire                     prf_steal;
+  wire [              3:0] prf_steal_g;
+  wire [              2:0] prf_steal_w;
+  wire                     prf_st_load;
+  wire [              1:0] prf_st_lane;
+  wire [      32-LO_W-1:0] prf_st_hi;
+  wire                     prf_cm_v;
+  wire [              3:0] prf_cm_g;
+  wire [              2:0] prf_cm_w;
+  wire [              3:0] prf_cm_f1;
+  wire [         4*32-1:0] prf_cm_val;
+  wire [     GROUPS*4-1:0] prf_grp_cp;
+  wire [       GROUPS-1:0] prf_grp_z;
+  wire [GROUPS*4*LO_W-1:0] prf_grp_lo;
+  reg  [              3:0] prf_cm_cp;
+  reg                      prf_cm_z;
+  reg  [       4*LO_W-1:0] prf_cm_lo;
 
   genvar gg;
   generate
@@ -257,163 +254,130 @@ module hk_perf #(
       hk_perf_grp #(
           .NUM_MGR(NUM_MGR),
           .NUM_SUB(NUM_SUB),
+          .GRP    (gg),
+          .BIND   (BIND),
           .ADDR_W (ADDR_W),
           .ID_W   (ID_W),
-          .B_W    (B_W)
+          .E_W    (E_W),
+          .F_W    (F_W),
+          .LO_W   (LO_W)
       ) u_grp (
-          .clk_i         (clk_i),
-          .rst_ni        (rst_ni),
-          .src_i         (prf_src),
-          .counting_i    (prf_counting),
-          .sat_i         (prf_sat),
-          .wr_i          (prf_grp_wr[gg]),
-          .wr_off_i      (prf_wr_off),
-          .wr_data_i     (prf_wr_data),
-          .wr_strb_i     (prf_wr_strb),
-          .rd_sel_i      (prf_grp_rd[gg]),
-          .rd_off_i      (prf_rd_off),
-          .rd_data_o     (prf_grp_rdata[gg*32+:32]),
-          .snap_i        (prf_snap),
-          .clr_i         (prf_clr),
-          .load_i        (prf_grp_load[gg]),
-          .load_idx_i    (prf_load_idx),
-          .load_data_i   (prf_load_data),
-          .load_strb_i   (prf_load_strb),
-          .ovf_any_o     (prf_ovf_any[gg]),
-          .ovf_new_o     (prf_ovf_new[gg]),
-          .ovf_evt_o     (prf_ovf_evt[gg]),
-          .side_live_i   (prf_side_live),
-          .side_live_p1_i(prf_side_live_p1),
-          .side_snap_i   (prf_side_snap),
-          .cm_i          (prf_cm[gg]),
-          .cm_idx_i      (prf_cm_idx),
-          .cm_live_i     (prf_cm_live),
-          .cm_live_p1_i  (prf_cm_live_p1),
-          .cm_ones_i     (prf_cm_ones),
-          .cm_m1_i       (prf_cm_m1),
-          .cm_snap_i     (prf_cm_snap),
-          .wr_o          (prf_wr[gg]),
-          .wr_word_o     (prf_wr_word[gg*44+:44]),
-          .thr_en_i      (prf_thr_grp_en),
-          .thr_cnt_i     (prf_thr_cnt),
-          .thr_val_o     (prf_thr_grp_val[gg*32+:32]),
-          .thr_lo_o      (prf_thr_grp_lo[gg*10+:10]),
-          .thr_cp_o      (prf_thr_grp_cp[gg]),
-          .thr_z_o       (prf_thr_grp_z[gg]),
-          .thr_sat_o     (prf_thr_grp_sat[gg])
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .evt_i      (prf_evt),
+          .fld_i      (prf_fld),
+          .counting_i (prf_counting),
+          .sat_i      (prf_sat),
+          .wr_i       (prf_grp_wr[gg]),
+          .wr_off_i   (prf_wr_off),
+          .wr_data_i  (prf_wr_data),
+          .wr_strb_i  (prf_wr_strb),
+          .rd_sel_i   (prf_grp_rd[gg]),
+          .rd_off_i   (prf_rd_off),
+          .rd_data_o  (prf_grp_rdata[gg*32+:32]),
+          .clr_i      (prf_clr),
+          .load_i     (prf_grp_load[gg]),
+          .load_k_i   (prf_load_k),
+          .load_data_i(prf_load_data),
+          .cm_v_i     (prf_cm_v),
+          .cm_g_i     (prf_cm_g),
+          .cm_w_i     (prf_cm_w),
+          .cm_f1_i    (prf_cm_f1),
+          .cm_cp_o    (prf_grp_cp[gg*4+:4]),
+          .cm_z_o     (prf_grp_z[gg]),
+          .cm_lo_o    (prf_grp_lo[gg*4*LO_W+:4*LO_W]),
+          .ovf_any_o  (prf_ovf_any[gg]),
+          .ovf_new_o  (prf_ovf_new[gg]),
+          .ovf_evt_o  (prf_ovf_evt[gg]),
+          .thr_sel_i  (prf_thr_sel[gg]),
+          .thr_cnt_i  (prf_thr_cnt),
+          .thr_hit_o  (prf_thr_hit[gg])
       );
     end
   endgenerate
 
-  hk_perf_regs #(
-      .GROUPS(GROUPS)
-  ) u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .time_i       (time_i),
-      .rb_req_i     (rb_req_i),
-      .rb_write_i   (rb_write_i),
-      .rb_addr_i    (rb_addr_i),
-      .rb_wdata_i   (rb_wdata_i),
-      .rb_strb_i    (rb_strb_i),
-      .rb_ack_o     (rb_ack_o),
-      .rb_rdata_o   (rb_rdata_o),
-      .rb_err_o     (rb_err_o),
-      .grp_wr_o     (prf_grp_wr),
-      .wr_off_o     (prf_wr_off),
-      .wr_data_o    (prf_wr_data),
-      .wr_strb_o    (prf_wr_strb),
-      .grp_rd_o     (prf_grp_rd),
-      .rd_off_o     (prf_rd_off),
-      .grp_rdata_i  (prf_grp_rdata),
-      .snap_o       (prf_snap),
-      .clr_o        (prf_clr),
-      .grp_load_o   (prf_grp_load),
-      .load_idx_o   (prf_load_idx),
-      .load_data_o  (prf_load_data),
-      .load_strb_o  (prf_load_strb),
-      .op_s2_o      (prf_op_s2),
-      .ld_s2_o      (prf_ld_s2),
-      .ld_grp_s2_o  (prf_ld_grp_s2),
-      .ld_idx_s2_o  (prf_ld_idx_s2),
-      .op_s3_o      (prf_op_s3),
-      .ld_s3_o      (prf_ld_s3),
-      .ld_grp_s3_o  (prf_ld_grp_s3),
-      .counting_o   (prf_counting),
-      .sat_o        (prf_sat),
-      .ovf_any_i    (prf_ovf_any),
-      .ovf_new_i    (prf_ovf_new),
-      .ovf_evt_i    (prf_ovf_evt),
-      .irq_o        (irq_o),
-      .thr_en_o     (prf_thr_en),
-      .thr_grp_o    (prf_thr_grp),
-      .thr_cnt_o    (prf_thr_cnt),
-      .thr_val_o    (prf_thr_val),
-      .thr_rearm_o  (prf_thr_rearm),
-      .thr_sel_wr_o (prf_thr_sel_wr),
-      .thr_sel_grp_o(prf_thr_sel_grp),
-      .thr_sel_cnt_o(prf_thr_sel_cnt),
-      .thr_trig_i   (prf_thr_trig)
-  );
-
-  hk_perf_thr #(
-      .GROUPS(GROUPS)
-  ) u_thr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .en_i     (prf_thr_en),
-      .grp_i    (prf_thr_grp),
-      .cnt_i    (prf_thr_cnt),
-      .thr_i    (prf_thr_val),
-      .rearm_i  (prf_thr_rearm),
-      .grp_en_o (prf_thr_grp_en),
-      .grp_val_i(prf_thr_grp_val),
-      .grp_lo_i (prf_thr_grp_lo),
-      .grp_cp_i (prf_thr_grp_cp),
-      .grp_z_i  (prf_thr_grp_z),
-      .grp_sat_i(prf_thr_grp_sat),
-      .hi_i     (prf_thr_hi),
-      .trig_o   (prf_thr_trig)
-  );
+  // The committed word's state: only the committed group drives its outputs (they are gated
+  // there), so an OR over the groups selects it.
+  always @(*) begin : p_cm_or
+    integer g;
+    prf_cm_cp = 4'd0;
+    prf_cm_z  = 1'b0;
+    prf_cm_lo = {(4 * LO_W) {1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      prf_cm_cp = prf_cm_cp | prf_grp_cp[g*4+:4];
+      prf_cm_z  = prf_cm_z | prf_grp_z[g];
+      prf_cm_lo = prf_cm_lo | prf_grp_lo[g*4*LO_W+:4*LO_W];
+    end
+  end
 
   hk_perf_store #(
-      .GROUPS(GROUPS)
+      .GROUPS(GROUPS),
+      .LO_W  (LO_W)
   ) u_store (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rb_req_i      (rb_req_i),
-      .rb_write_i    (rb_write_i),
-      .rb_addr_i     (rb_addr_i),
-      .thr_sel_wr_i  (prf_thr_sel_wr),
-      .thr_sel_grp_i (prf_thr_sel_grp),
-      .thr_sel_cnt_i (prf_thr_sel_cnt),
-      .thr_grp_i     (prf_thr_grp),
-      .thr_cnt_i     (prf_thr_cnt),
-      .thr_en_i      (prf_thr_en),
-      .op_s2_i       (prf_op_s2),
-      .ld_s2_i       (prf_ld_s2),
-      .ld_grp_s2_i   (prf_ld_grp_s2),
-      .ld_idx_s2_i   (prf_ld_idx_s2),
-      .op_s3_i       (prf_op_s3),
-      .ld_s3_i       (prf_ld_s3),
-      .ld_grp_s3_i   (prf_ld_grp_s3),
-      .ld_idx_s3_i   (prf_load_idx),
-      .side_live_o   (prf_side_live),
-      .side_live_p1_o(prf_side_live_p1),
-      .side_snap_o   (prf_side_snap),
-      .cm_o          (prf_cm),
-      .cm_idx_o      (prf_cm_idx),
-      .cm_live_o     (prf_cm_live),
-      .cm_live_p1_o  (prf_cm_live_p1),
-      .cm_ones_o     (prf_cm_ones),
-      .cm_m1_o       (prf_cm_m1),
-      .cm_snap_o     (prf_cm_snap),
-      .wr_i          (prf_wr),
-      .wr_word_i     (prf_wr_word),
-      .thr_hi_o      (prf_thr_hi)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .steal_next_i(prf_steal_next),
+      .steal_i     (prf_steal),
+      .steal_g_i   (prf_steal_g),
+      .steal_w_i   (prf_steal_w),
+      .load_i      (prf_st_load),
+      .load_lane_i (prf_st_lane),
+      .load_hi_i   (prf_st_hi),
+      .cm_v_o      (prf_cm_v),
+      .cm_g_o      (prf_cm_g),
+      .cm_w_o      (prf_cm_w),
+      .cm_cp_i     (prf_cm_cp),
+      .cm_z_i      (prf_cm_z),
+      .cm_lo_i     (prf_cm_lo),
+      .cm_f1_o     (prf_cm_f1),
+      .cm_val_o    (prf_cm_val)
   );
 
-  assign trig_o = prf_thr_trig;
+  hk_perf_regs #(
+      .GROUPS(GROUPS),
+      .BIND  (BIND),
+      .LO_W  (LO_W)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rb_req_i    (rb_req_i),
+      .rb_write_i  (rb_write_i),
+      .rb_addr_i   (rb_addr_i),
+      .rb_wdata_i  (rb_wdata_i),
+      .rb_strb_i   (rb_strb_i),
+      .rb_ack_o    (rb_ack_o),
+      .rb_rdata_o  (rb_rdata_o),
+      .rb_err_o    (rb_err_o),
+      .grp_wr_o    (prf_grp_wr),
+      .wr_off_o    (prf_wr_off),
+      .wr_data_o   (prf_wr_data),
+      .wr_strb_o   (prf_wr_strb),
+      .grp_rd_o    (prf_grp_rd),
+      .rd_off_o    (prf_rd_off),
+      .grp_rdata_i (prf_grp_rdata),
+      .clr_o       (prf_clr),
+      .grp_load_o  (prf_grp_load),
+      .load_k_o    (prf_load_k),
+      .load_data_o (prf_load_data),
+      .steal_next_o(prf_steal_next),
+      .steal_o     (prf_steal),
+      .steal_g_o   (prf_steal_g),
+      .steal_w_o   (prf_steal_w),
+      .st_load_o   (prf_st_load),
+      .st_lane_o   (prf_st_lane),
+      .st_hi_o     (prf_st_hi),
+      .cm_val_i    (prf_cm_val),
+      .counting_o  (prf_counting),
+      .sat_o       (prf_sat),
+      .ovf_any_i   (prf_ovf_any),
+      .ovf_new_i   (prf_ovf_new),
+      .ovf_evt_i   (prf_ovf_evt),
+      .irq_o       (irq_o),
+      .thr_sel_o   (prf_thr_sel),
+      .thr_cnt_o   (prf_thr_cnt),
+      .thr_hit_i   (prf_thr_hit),
+      .trig_o      (trig_o)
+  );
 
 endmodule
 

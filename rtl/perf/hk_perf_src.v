@@ -1,12 +1,15 @@
-// hk_perf_src: stage 0 of the performance monitor. Forms one observation bundle per source
-// (port and direction) from the observed signals and registers it; every counter group selects
-// its source from these registers (doc/units/perf.rst, "Observation points").
+// hk_perf_src: stage 0 of the performance monitor. Forms the condition bits of every source
+// (port and direction) once from the observed signals and registers them (evt_o); the
+// transaction and latency fields of every source leave unregistered (fld_o), for the groups'
+// field selects and filters (doc/units/perf.rst, "Observation points", "Source binding").
 // Sources: index 2p + d for manager port p, 2 (NUM_MGR + s) + d for subordinate port s; d = 0
-// read, 1 write. Bundle (hk_perf.vh, HK_PERF_E_*): the condition bits, then the request fields
-// {len, addr, qos, id} of a TXN, then {latency id, latency cycles} of a LAT event.
-// Latency: one cycle (the bundle register). Handshakes: none; observation only.
+// read, 1 write. Conditions: hk_perf.vh, HK_PERF_E_*. fld_o per source, from bit 0: the TXN
+// and LAT handshakes of this cycle, {id, qos, addr, len} of a TXN, then {latency cycles,
+// latency id} of a LAT event (ID_W-bit IDs).
+// Latency: evt_o one cycle (the condition register); fld_o combinational.
+// Handshakes: none; observation only.
 // Timing: per source an OR over at most NUM_SUB or NUM_FMGR terms of arbiter bits, from
-// registers and handshakes of the fabric, into the bundle register.
+// registers and handshakes of the fabric, into the condition register; the fields are wires.
 // Parameters: NUM_MGR (manager ports), NUM_SUB 1..8; NUM_FMGR = NUM_MGR + 1 (fabric managers:
 // the arbiter vectors; the debug manager is the last); ADDR_W; MGR_ID_W, FID_W <= ID_W <= 16.
 `default_nettype none
@@ -19,70 +22,72 @@ module hk_perf_src #(
     parameter integer MGR_ID_W = 4,
     parameter integer FID_W    = 4,
     parameter integer ID_W     = 4,
-    parameter integer B_W      = 15 + 2 * 4 + 4 + 32 + 8 + 16  // bundle width (checked)
+    parameter integer E_W      = 15,                           // condition bits (checked)
+    parameter integer B_W      = 15 + 2 * 4 + 4 + 32 + 8 + 16  // conditions and fields (checked)
 ) (
-    input  wire                               clk_i,               // fabric clock
-    input  wire                               rst_ni,              // asynchronous reset, active low
+    input wire clk_i,  // fabric clock
+    input wire rst_ni,  // asynchronous reset, active low
     // Manager ports: fabric-side AXI (mgc), per manager m
-    input  wire [                NUM_MGR-1:0] m_ar_valid_i,        // ARVALID
-    input  wire [                NUM_MGR-1:0] m_ar_ready_i,        // ARREADY
-    input  wire [       NUM_MGR*MGR_ID_W-1:0] m_ar_id_i,           // ARID
-    input  wire [              NUM_MGR*4-1:0] m_ar_qos_i,          // ARQOS
-    input  wire [         NUM_MGR*ADDR_W-1:0] m_ar_addr_i,         // ARADDR
-    input  wire [              NUM_MGR*8-1:0] m_ar_len_i,          // ARLEN
-    input  wire [                NUM_MGR-1:0] m_r_valid_i,         // RVALID
-    input  wire [                NUM_MGR-1:0] m_r_ready_i,         // RREADY
-    input  wire [       NUM_MGR*MGR_ID_W-1:0] m_r_id_i,            // RID
-    input  wire [                NUM_MGR-1:0] m_aw_valid_i,        // AWVALID
-    input  wire [                NUM_MGR-1:0] m_aw_ready_i,        // AWREADY
-    input  wire [       NUM_MGR*MGR_ID_W-1:0] m_aw_id_i,           // AWID
-    input  wire [              NUM_MGR*4-1:0] m_aw_qos_i,          // AWQOS
-    input  wire [         NUM_MGR*ADDR_W-1:0] m_aw_addr_i,         // AWADDR
-    input  wire [              NUM_MGR*8-1:0] m_aw_len_i,          // AWLEN
-    input  wire [                NUM_MGR-1:0] m_w_valid_i,         // WVALID
-    input  wire [                NUM_MGR-1:0] m_w_ready_i,         // WREADY
-    input  wire [       NUM_MGR*MGR_ID_W-1:0] m_b_id_i,            // BID
+    input wire [NUM_MGR-1:0] m_ar_valid_i,  // ARVALID
+    input wire [NUM_MGR-1:0] m_ar_ready_i,  // ARREADY
+    input wire [NUM_MGR*MGR_ID_W-1:0] m_ar_id_i,  // ARID
+    input wire [NUM_MGR*4-1:0] m_ar_qos_i,  // ARQOS
+    input wire [NUM_MGR*ADDR_W-1:0] m_ar_addr_i,  // ARADDR
+    input wire [NUM_MGR*8-1:0] m_ar_len_i,  // ARLEN
+    input wire [NUM_MGR-1:0] m_r_valid_i,  // RVALID
+    input wire [NUM_MGR-1:0] m_r_ready_i,  // RREADY
+    input wire [NUM_MGR*MGR_ID_W-1:0] m_r_id_i,  // RID
+    input wire [NUM_MGR-1:0] m_aw_valid_i,  // AWVALID
+    input wire [NUM_MGR-1:0] m_aw_ready_i,  // AWREADY
+    input wire [NUM_MGR*MGR_ID_W-1:0] m_aw_id_i,  // AWID
+    input wire [NUM_MGR*4-1:0] m_aw_qos_i,  // AWQOS
+    input wire [NUM_MGR*ADDR_W-1:0] m_aw_addr_i,  // AWADDR
+    input wire [NUM_MGR*8-1:0] m_aw_len_i,  // AWLEN
+    input wire [NUM_MGR-1:0] m_w_valid_i,  // WVALID
+    input wire [NUM_MGR-1:0] m_w_ready_i,  // WREADY
+    input wire [NUM_MGR*MGR_ID_W-1:0] m_b_id_i,  // BID
     // Manager nodes, regulators and latency units, per manager m
-    input  wire [                NUM_MGR-1:0] m_ar_req_i,          // AR at the request crossbar
-    input  wire [                NUM_MGR-1:0] m_aw_req_i,          // AW at the request crossbar
-    input  wire [                NUM_MGR-1:0] m_rd_stall_full_i,   // read remapper full
-    input  wire [                NUM_MGR-1:0] m_rd_stall_dest_i,   // AR needs reorder space
-    input  wire [                NUM_MGR-1:0] m_rd_stall_space_i,  // AR needs reorder space
-    input  wire [                NUM_MGR-1:0] m_wr_stall_full_i,   // write remapper full
-    input  wire [                NUM_MGR-1:0] m_rd_qos_stall_i,    // regulator holds the AR
-    input  wire [                NUM_MGR-1:0] m_wr_qos_stall_i,    // regulator holds the AW
-    input  wire [                NUM_MGR-1:0] m_lat_rd_valid_i,    // read completes
-    input  wire [             NUM_MGR*16-1:0] m_lat_rd_cycles_i,   // its latency
-    input  wire [                NUM_MGR-1:0] m_lat_wr_valid_i,    // write completes
-    input  wire [             NUM_MGR*16-1:0] m_lat_wr_cycles_i,   // its latency
+    input wire [NUM_MGR-1:0] m_ar_req_i,  // AR at the request crossbar
+    input wire [NUM_MGR-1:0] m_aw_req_i,  // AW at the request crossbar
+    input wire [NUM_MGR-1:0] m_rd_stall_full_i,  // read remapper full
+    input wire [NUM_MGR-1:0] m_rd_stall_dest_i,  // AR needs reorder space
+    input wire [NUM_MGR-1:0] m_rd_stall_space_i,  // AR needs reorder space
+    input wire [NUM_MGR-1:0] m_wr_stall_full_i,  // write remapper full
+    input wire [NUM_MGR-1:0] m_rd_qos_stall_i,  // regulator holds the AR
+    input wire [NUM_MGR-1:0] m_wr_qos_stall_i,  // regulator holds the AW
+    input wire [NUM_MGR-1:0] m_lat_rd_valid_i,  // read completes
+    input wire [NUM_MGR*16-1:0] m_lat_rd_cycles_i,  // its latency
+    input wire [NUM_MGR-1:0] m_lat_wr_valid_i,  // write completes
+    input wire [NUM_MGR*16-1:0] m_lat_wr_cycles_i,  // its latency
     // Subordinate ports: the subordinate nodes' fabric-side streams, per subordinate s
-    input  wire [                NUM_SUB-1:0] s_ar_valid_i,        // AR valid
-    input  wire [                NUM_SUB-1:0] s_ar_ready_i,        // AR ready
-    input  wire [          NUM_SUB*FID_W-1:0] s_ar_id_i,           // fabric ID
-    input  wire [              NUM_SUB*4-1:0] s_ar_qos_i,          // AxQOS
-    input  wire [         NUM_SUB*ADDR_W-1:0] s_ar_addr_i,         // AxADDR
-    input  wire [              NUM_SUB*8-1:0] s_ar_len_i,          // AxLEN
-    input  wire [                NUM_SUB-1:0] s_r_valid_i,         // R valid
-    input  wire [                NUM_SUB-1:0] s_r_ready_i,         // R ready
-    input  wire [                NUM_SUB-1:0] s_aw_valid_i,        // AW valid
-    input  wire [                NUM_SUB-1:0] s_aw_ready_i,        // AW ready
-    input  wire [          NUM_SUB*FID_W-1:0] s_aw_id_i,           // fabric ID
-    input  wire [              NUM_SUB*4-1:0] s_aw_qos_i,          // AxQOS
-    input  wire [         NUM_SUB*ADDR_W-1:0] s_aw_addr_i,         // AxADDR
-    input  wire [              NUM_SUB*8-1:0] s_aw_len_i,          // AxLEN
-    input  wire [                NUM_SUB-1:0] s_w_valid_i,         // W valid
-    input  wire [                NUM_SUB-1:0] s_w_ready_i,         // W ready
-    input  wire [                NUM_SUB-1:0] s_ar_drain_i,        // firewall holds AR
-    input  wire [                NUM_SUB-1:0] s_aw_drain_i,        // firewall holds AW
+    input wire [NUM_SUB-1:0] s_ar_valid_i,  // AR valid
+    input wire [NUM_SUB-1:0] s_ar_ready_i,  // AR ready
+    input wire [NUM_SUB*FID_W-1:0] s_ar_id_i,  // fabric ID
+    input wire [NUM_SUB*4-1:0] s_ar_qos_i,  // AxQOS
+    input wire [NUM_SUB*ADDR_W-1:0] s_ar_addr_i,  // AxADDR
+    input wire [NUM_SUB*8-1:0] s_ar_len_i,  // AxLEN
+    input wire [NUM_SUB-1:0] s_r_valid_i,  // R valid
+    input wire [NUM_SUB-1:0] s_r_ready_i,  // R ready
+    input wire [NUM_SUB-1:0] s_aw_valid_i,  // AW valid
+    input wire [NUM_SUB-1:0] s_aw_ready_i,  // AW ready
+    input wire [NUM_SUB*FID_W-1:0] s_aw_id_i,  // fabric ID
+    input wire [NUM_SUB*4-1:0] s_aw_qos_i,  // AxQOS
+    input wire [NUM_SUB*ADDR_W-1:0] s_aw_addr_i,  // AxADDR
+    input wire [NUM_SUB*8-1:0] s_aw_len_i,  // AxLEN
+    input wire [NUM_SUB-1:0] s_w_valid_i,  // W valid
+    input wire [NUM_SUB-1:0] s_w_ready_i,  // W ready
+    input wire [NUM_SUB-1:0] s_ar_drain_i,  // firewall holds AR
+    input wire [NUM_SUB-1:0] s_aw_drain_i,  // firewall holds AW
     // Arbiters, index c = 2s (AW of s) or 2s + 1 (AR of s); [c][m] at c*NUM_FMGR+m
-    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_req_i,           // m requests channel c
-    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_take_i,          // m's request is taken
-    input  wire [              2*NUM_SUB-1:0] arb_lvl1_i,          // first-level grant
-    input  wire [     2*NUM_SUB*NUM_FMGR-1:0] arb_owner_i,         // m owns the current slot
-    input  wire [              2*NUM_SUB-1:0] arb_reserved_i,      // the current slot is reserved
-    input  wire [       NUM_SUB*NUM_FMGR-1:0] w_order_wait_i,      // [s][m]: m's W waits at s
-    // Bundles
-    output wire [2*(NUM_MGR+NUM_SUB)*B_W-1:0] src_o                // stage-0 registers per source
+    input wire [2*NUM_SUB*NUM_FMGR-1:0] arb_req_i,  // m requests channel c
+    input wire [2*NUM_SUB*NUM_FMGR-1:0] arb_take_i,  // m's request is taken
+    input wire [2*NUM_SUB-1:0] arb_lvl1_i,  // first-level grant
+    input wire [2*NUM_SUB*NUM_FMGR-1:0] arb_owner_i,  // m owns the current slot
+    input wire [2*NUM_SUB-1:0] arb_reserved_i,  // the current slot is reserved
+    input wire [NUM_SUB*NUM_FMGR-1:0] w_order_wait_i,  // [s][m]: m's W waits at s
+    // Per source
+    output wire [2*(NUM_MGR+NUM_SUB)*E_W-1:0] evt_o,  // condition registers
+    output wire [2*(NUM_MGR+NUM_SUB)*(B_W-E_W+2)-1:0] fld_o  // handshakes, fields
 );
 
   `include "hk_perf.vh"
@@ -99,6 +104,12 @@ module hk_perf_src #(
   localparam integer CH_AR = 1;
 
   generate
+    if (E_W != HK_PERF_E_NUM) begin : g_err_e_w
+      initial begin
+        $display("ERROR: hk_perf_src: E_W = %0d must be %0d", E_W, HK_PERF_E_NUM);
+        $finish;
+      end
+    end
     if (B_W != B_W_EXP) begin : g_err_b_w
       initial begin
         $display("ERROR: hk_perf_src: B_W = %0d must be %0d", B_W, B_W_EXP);
@@ -255,12 +266,11 @@ module hk_perf_src #(
     end
   end
 
-  // Bundle registers: the condition bits are reset (control: they feed counters); the fields
-  // are datapath, loaded with their TXN or LAT bit (read only with it).
+  // Condition registers: reset (control: they feed counters). The fields are not registered
+  // here: the groups register what they select.
   localparam integer E_N = HK_PERF_E_NUM;
   localparam integer F_N = B_W - E_N;
   reg [NSRC*E_N-1:0] psr_evt_q;
-  reg [NSRC*F_N-1:0] psr_fld_q;
 
   always @(posedge clk_i or negedge rst_ni) begin : p_evt_regs
     integer k;
@@ -273,22 +283,15 @@ module hk_perf_src #(
     end
   end
 
-  always @(posedge clk_i) begin : p_field_regs
-    integer k;
-    for (k = 0; k < NSRC; k = k + 1) begin
-      if (psr_src_d[k*B_W+HK_PERF_E_TXN] || psr_src_d[k*B_W+HK_PERF_E_LAT]) begin
-        psr_fld_q[k*F_N+:F_N] <= psr_src_d[k*B_W+E_N+:F_N];
-      end
-    end
-  end
-
   genvar gk;
   generate
     for (gk = 0; gk < NSRC; gk = gk + 1) begin : g_out
-      assign src_o[gk*B_W+:B_W] = {psr_fld_q[gk*F_N+:F_N], psr_evt_q[gk*E_N+:E_N]};
+      assign evt_o[gk*E_N+:E_N] = psr_evt_q[gk*E_N+:E_N];
+      assign fld_o[gk*(F_N+2)+:F_N+2] = {
+        psr_src_d[gk*B_W+E_N+:F_N], psr_src_d[gk*B_W+HK_PERF_E_LAT], psr_src_d[gk*B_W+HK_PERF_E_TXN]
+      };
     end
   endgenerate
-
 
 endmodule
 

@@ -1,76 +1,60 @@
 // hk_perf_store: the counter RAM of the performance monitor (doc/units/perf.rst, "Counter
-// storage"): one hk_ram_2p word per counter slot {group, counter index} holding the upper
-// HK_PERF_HI_W bits of the live value and of the snapshot copy, the round-robin flush that adds
-// each counter's pending carry (and writes a pending snapshot) in turn, the side reads of the
-// register block, and the live upper bits of the threshold trigger's counter.
-// Function: flush pipeline F0 (read slot ptr), F1 (word, word + 1 and its compares into the F2
-// register), F2 (commit: hk_perf_bank returns the new word, written here). A side read takes
-// the read port instead of F0: a register read of a counter (request cycle T), a write to
-// PERF_THR_SEL (T), a counter load (the cycle before its stage-3 cycle S). In the stage-3 cycle
-// of a command or a load F2 holds (no commit; F0 does not read in the cycle before), the load
-// writes its word, and an F2 entry of the loaded slot is dropped (the load replaces it). Read
-// data is forwarded from the write of the cycle before (the RAM returns the old word then).
-// Latency: side data in the cycle after the side read; thr_hi_o is the selected counter's RAM
-// live bits of this cycle, registered (stage A of the trigger).
-// Handshakes: none. Timing: F1 one HK_PERF_HI_W-bit increment and compares from the RAM
-// output; F2 the groups' selects and an OR of their words into the RAM's write port.
-// Parameters: GROUPS 1..16.
+// storage"): one hk_ram_2p of words of HK_PERF_LANES x HI_W bits, the upper bits of the
+// RAM-backed counters, word w of group g at address 8 g + w; its flush pointer, the commit
+// stage, and the counter reads and loads of the register block.
+// Function: a pointer walks the HK_PERF_WORDS x GROUPS words and reads one per cycle; in the
+// next cycle (commit, cm_v_o with cm_g_o, cm_w_o) the word is written back with each lane's
+// upper bits (z ? 0 : old) + cp, from the committed group's cp and z (cm_cp_i, cm_z_i, ORed
+// over the groups, which gate them), and cm_f1_o tells the group which lanes are now all
+// ones. A register access to a counter reads its word in place of the pointer (steal_i, the
+// cycle after the request) and its commit cycle returns the word's four values
+// (cm_val_o: {upper bits, the group's lo}); a load replaces one lane's upper bits in that
+// commit. A word is never read in the cycle of its own commit: the pointer does not read in
+// the request cycle (steal_next_i), in the steal cycle, nor when its word was read in the
+// cycle before.
+// Latency: read in cycle c, commit and values in c+1. Handshakes: none.
+// Timing: the commit is one HI_W-bit increment per lane from the RAM's output register (the
+// group's cp and z from registers) into the RAM's write port and the groups' f1 registers.
+// Parameters: GROUPS 1..16; LO_W 4..16.
 `default_nettype none
 
 module hk_perf_store #(
-    parameter integer GROUPS = 4
+    parameter integer GROUPS = 4,
+    parameter integer LO_W   = 8
 ) (
-    input  wire                 clk_i,           // fabric clock
-    input  wire                 rst_ni,          // asynchronous reset, active low
-    // Register-bus request (cycle T)
-    input  wire                 rb_req_i,        // request pulse
-    input  wire                 rb_write_i,      // write
-    input  wire [         15:0] rb_addr_i,       // byte address
-    input  wire                 thr_sel_wr_i,    // write to PERF_THR_SEL
-    input  wire [          3:0] thr_sel_grp_i,   // its new GRP
-    input  wire [          4:0] thr_sel_cnt_i,   // its new CNT
-    // Threshold selection (PERF_THR_SEL, registered)
-    input  wire [          3:0] thr_grp_i,       // GRP
-    input  wire [          4:0] thr_cnt_i,       // CNT
-    input  wire                 thr_en_i,        // EN
-    // Commands and loads: stage 2 (the cycle before stage 3) and stage 3
-    input  wire                 op_s2_i,         // a command or a load at stage 2
-    input  wire                 ld_s2_i,         // a group counter load at stage 2
-    input  wire [          3:0] ld_grp_s2_i,     // its group
-    input  wire [          4:0] ld_idx_s2_i,     // its counter index
-    input  wire                 op_s3_i,         // a command or a load at stage 3
-    input  wire                 ld_s3_i,         // a group counter load at stage 3
-    input  wire [          3:0] ld_grp_s3_i,     // its group
-    input  wire [          4:0] ld_idx_s3_i,     // its counter index
-    // Side word to the groups (the cycle after a side read)
-    output wire [         21:0] side_live_o,     // live upper bits
-    output wire [         21:0] side_live_p1_o,  // plus one
-    output wire [         21:0] side_snap_o,     // snapshot upper bits
-    // Commit (F2) to the groups
-    output wire [   GROUPS-1:0] cm_o,            // commit in group g
-    output wire [          4:0] cm_idx_o,        // counter index
-    output wire [         21:0] cm_live_o,       // RAM live bits
-    output wire [         21:0] cm_live_p1_o,    // plus one
-    output wire                 cm_ones_o,       // live bits all ones
-    output wire                 cm_m1_o,         // live bits all ones minus one
-    output wire [         21:0] cm_snap_o,       // RAM snapshot bits
-    // RAM writes from the groups (commit or load)
-    input  wire [   GROUPS-1:0] wr_i,            // group g writes
-    input  wire [GROUPS*44-1:0] wr_word_i,       // its word (0 without wr)
-    // Threshold trigger, stage A
-    output wire [         21:0] thr_hi_o         // the selected counter's RAM live bits
+    input  wire               clk_i,         // fabric clock
+    input  wire               rst_ni,        // asynchronous reset, active low
+    // Register accesses to counters (hk_perf_regs)
+    input  wire               steal_next_i,  // a counter access is requested now
+    input  wire               steal_i,       // read its word now
+    input  wire [        3:0] steal_g_i,     // its group
+    input  wire [        2:0] steal_w_i,     // its word
+    input  wire               load_i,        // load a lane in this cycle's commit
+    input  wire [        1:0] load_lane_i,   // the lane
+    input  wire [32-LO_W-1:0] load_hi_i,     // its upper bits
+    // Commit, to and from the groups
+    output wire               cm_v_o,        // a word is committed in this cycle
+    output wire [        3:0] cm_g_o,        // its group
+    output wire [        2:0] cm_w_o,        // its word
+    input  wire [        3:0] cm_cp_i,       // OR of the groups: cp per lane
+    input  wire               cm_z_i,        // OR of the groups: z of the word
+    input  wire [ 4*LO_W-1:0] cm_lo_i,       // OR of the groups: lo per lane
+    output wire [        3:0] cm_f1_o,       // per lane: written bits all ones
+    output wire [   4*32-1:0] cm_val_o       // per lane: the counter's value
 );
 
   `include "hk_perf.vh"
 
-  localparam integer HW = HK_PERF_HI_W;
-  localparam integer WW = 2 * HK_PERF_HI_W;  // RAM word: {live, snapshot} upper bits
-  localparam integer GW = (GROUPS > 1) ? $clog2(GROUPS) : 1;  // group bits of a slot
-  localparam integer AW = GW + 5;  // slot address: {group, counter index}
-  localparam integer DEPTH = 32 << GW;
-  localparam [HW-1:0] HI_ONES = {HW{1'b1}};
-  localparam [4:0] GROUPS_U = GROUPS[4:0];
-  localparam [5:0] CNT_WORD_END = 6'd16 + HK_PERF_C_NUM[5:0];
+  localparam integer HI_W = 32 - LO_W;
+  localparam integer W = HK_PERF_LANES * HI_W;
+  localparam integer DEPTH_G = GROUPS * (1 << HK_PERF_WORD_AW);
+  localparam integer DEPTH = (DEPTH_G > HK_PERF_RAM_MIN_DEPTH) ? DEPTH_G : HK_PERF_RAM_MIN_DEPTH;
+  localparam integer AW = $clog2(DEPTH);
+  localparam [HI_W-1:0] HI_ONES = {HI_W{1'b1}};
+  localparam [31:0] LAST_G_W = GROUPS - 1;
+  localparam [31:0] LAST_W_W = HK_PERF_WORDS - 1;
+  localparam [3:0] LAST_G = LAST_G_W[3:0];
+  localparam [2:0] LAST_W = LAST_W_W[2:0];
 
   generate
     if ((GROUPS < 1) || (GROUPS > 16)) begin : g_err_groups
@@ -79,193 +63,104 @@ module hk_perf_store #(
         $finish;
       end
     end
+    if ((LO_W < 4) || (LO_W > 16) || (HK_PERF_LANES != 4)) begin : g_err_lo_w
+      initial begin
+        $display("ERROR: hk_perf_store: LO_W = %0d must be 4..16 (4 lanes)", LO_W);
+        $finish;
+      end
+    end
   endgenerate
 
+
   // ---------------------------------------------------------------------------------------
-  // Side reads.
+  // Flush pointer and read port.
   // ---------------------------------------------------------------------------------------
-  wire [3:0] pst_rb_grp = rb_addr_i[11:8];
-  wire [7:0] pst_rb_off = rb_addr_i[7:0];
-  wire [5:0] pst_rb_word = pst_rb_off[7:2] - 6'd16;
-  wire pst_rb_cnt = rb_req_i && !rb_write_i && (rb_addr_i[15:12] == HK_PERF_GRP_BASE[15:12]) &&
-      ({1'b0, pst_rb_grp} < GROUPS_U) && (pst_rb_off >= HK_PERF_CNT_BASE) &&
-      (pst_rb_off[7:2] < CNT_WORD_END);
-  wire pst_thr_rd = thr_sel_wr_i && ({1'b0, thr_sel_grp_i} < GROUPS_U);
-  wire pst_ld_rd = ld_s2_i && ({1'b0, ld_grp_s2_i} < GROUPS_U);
-  wire pst_side = pst_rb_cnt || pst_thr_rd || pst_ld_rd;
-  reg [AW-1:0] pst_side_addr;
+  reg [3:0] pst_ptr_g_q;
+  reg [2:0] pst_ptr_w_q;
+  reg pst_f1_v_q;  // commit stage: a word was read in the cycle before
+  reg [3:0] pst_f1_g_q;
+  reg [2:0] pst_f1_w_q;
+  wire pst_ptr_same = pst_f1_v_q && (pst_f1_g_q == pst_ptr_g_q) && (pst_f1_w_q == pst_ptr_w_q);
+  wire pst_ptr_re = !steal_i && !steal_next_i && !pst_ptr_same;
+  wire pst_re = pst_ptr_re || steal_i;
+  wire [3:0] pst_rd_g = steal_i ? steal_g_i : pst_ptr_g_q;
+  wire [2:0] pst_rd_w = steal_i ? steal_w_i : pst_ptr_w_q;
+  // Word addresses 8 g + w (AW >= 6; the group's bits above GROUPS - 1 are 0).
+  wire [10:0] pst_raddr_full = {4'd0, pst_rd_g, pst_rd_w};
+  wire [10:0] pst_waddr_full = {4'd0, pst_f1_g_q, pst_f1_w_q};
   (* unused *)
-  wire pst_unused_rb_word = pst_rb_word[5];  // counter indices below 32
-
-  always @(*) begin : p_side_addr
-    if (pst_ld_rd) begin
-      pst_side_addr = {ld_grp_s2_i[GW-1:0], ld_idx_s2_i};
-    end else if (pst_thr_rd) begin
-      pst_side_addr = {thr_sel_grp_i[GW-1:0], thr_sel_cnt_i};
-    end else begin
-      pst_side_addr = {pst_rb_grp[GW-1:0], pst_rb_word[4:0]};
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Flush pointer and F0.
-  // ---------------------------------------------------------------------------------------
-  reg [AW-1:0] pst_ptr_q;
-  wire pst_f0 = !pst_side && !op_s2_i;
+  wire pst_unused_addr = ^{pst_raddr_full[10:AW], pst_waddr_full[10:AW]};
 
   always @(posedge clk_i or negedge rst_ni) begin : p_ptr
     if (!rst_ni) begin
-      pst_ptr_q <= {AW{1'b0}};
-    end else if (pst_f0) begin
-      pst_ptr_q <= (pst_ptr_q == DEPTH[AW-1:0] - 1'b1) ? {AW{1'b0}} : pst_ptr_q + 1'b1;
+      pst_ptr_g_q <= 4'd0;
+      pst_ptr_w_q <= 3'd0;
+      pst_f1_v_q  <= 1'b0;
+      pst_f1_g_q  <= 4'd0;
+      pst_f1_w_q  <= 3'd0;
+    end else begin
+      if (pst_ptr_re) begin
+        if (pst_ptr_w_q == LAST_W) begin
+          pst_ptr_w_q <= 3'd0;
+          pst_ptr_g_q <= (pst_ptr_g_q == LAST_G) ? 4'd0 : (pst_ptr_g_q + 4'd1);
+        end else begin
+          pst_ptr_w_q <= pst_ptr_w_q + 3'd1;
+        end
+      end
+      pst_f1_v_q <= pst_re;
+      if (pst_re) begin
+        pst_f1_g_q <= pst_rd_g;
+        pst_f1_w_q <= pst_rd_w;
+      end
     end
   end
 
-  // The RAM.
-  wire          pst_we;
-  wire [AW-1:0] pst_waddr;
-  wire [WW-1:0] pst_wdata;
-  wire [AW-1:0] pst_raddr = pst_side ? pst_side_addr : pst_ptr_q;
-  wire [WW-1:0] pst_rdata;
+  // ---------------------------------------------------------------------------------------
+  // Commit: upper bits plus the pending carry (0 plus it for a word marked zero), or the load.
+  // ---------------------------------------------------------------------------------------
+  wire [W-1:0] pst_rdata;
+  reg  [W-1:0] pst_wdata;
+  reg  [  3:0] pst_f1;
+
+  always @(*) begin : p_commit
+    integer i;
+    reg [HI_W-1:0] old;
+    reg [HI_W-1:0] nxt;
+    for (i = 0; i < HK_PERF_LANES; i = i + 1) begin
+      old = cm_z_i ? {HI_W{1'b0}} : pst_rdata[i*HI_W+:HI_W];
+      nxt = old + {{(HI_W - 1) {1'b0}}, cm_cp_i[i]};
+      if (load_i && (load_lane_i == i[1:0])) begin
+        nxt = load_hi_i;
+      end
+      pst_wdata[i*HI_W+:HI_W] = nxt;
+      pst_f1[i] = (nxt == HI_ONES);
+    end
+  end
 
   hk_ram_2p #(
       .DEPTH(DEPTH),
-      .W    (WW)
+      .W    (W)
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (pst_we),
-      .waddr_i(pst_waddr),
+      .we_i   (pst_f1_v_q),
+      .waddr_i(pst_waddr_full[AW-1:0]),
       .wdata_i(pst_wdata),
-      .re_i   (pst_side || pst_f0),
-      .raddr_i(pst_raddr),
+      .re_i   (pst_re),
+      .raddr_i(pst_raddr_full[AW-1:0]),
       .rdata_o(pst_rdata)
   );
 
-  // Read address of the cycle before, and the write of the cycle before (forwarded).
-  reg          pst_f1_v_q;
-  reg          pst_sd_thr_q;
-  reg [AW-1:0] pst_ra_q;
-  reg          pst_lw_v_q;
-  reg [AW-1:0] pst_lw_addr_q;
-  reg [WW-1:0] pst_lw_word_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin : p_rd_ctrl
-    if (!rst_ni) begin
-      pst_f1_v_q   <= 1'b0;
-      pst_sd_thr_q <= 1'b0;
-      pst_lw_v_q   <= 1'b0;
-    end else begin
-      pst_f1_v_q   <= pst_f0;
-      pst_sd_thr_q <= pst_thr_rd;
-      pst_lw_v_q   <= pst_we;
-    end
-  end
-
-  always @(posedge clk_i) begin : p_rd_addr
-    if (pst_side || pst_f0) begin
-      pst_ra_q <= pst_raddr;
-    end
-    if (pst_we) begin
-      pst_lw_addr_q <= pst_waddr;
-      pst_lw_word_q <= pst_wdata;
-    end
-  end
-
-  wire [WW-1:0] pst_word = (pst_lw_v_q && (pst_lw_addr_q == pst_ra_q)) ? pst_lw_word_q : pst_rdata;
-  wire [HW-1:0] pst_live = pst_word[WW-1:HW];
-  wire [HW-1:0] pst_live_p1 = pst_live + 1'b1;
-
-  assign side_live_o    = pst_live;
-  assign side_live_p1_o = pst_live_p1;
-  assign side_snap_o    = pst_word[HW-1:0];
-
-  // ---------------------------------------------------------------------------------------
-  // F1 -> F2 register, F2 commit.
-  // ---------------------------------------------------------------------------------------
-  reg           pst_f2_v_q;
-  reg  [AW-1:0] pst_f2_addr_q;
-  reg  [HW-1:0] pst_f2_live_q;
-  reg  [HW-1:0] pst_f2_live_p1_q;
-  reg           pst_f2_ones_q;
-  reg           pst_f2_m1_q;
-  reg  [HW-1:0] pst_f2_snap_q;
-  wire [AW-1:0] pst_ld_addr_s3 = {ld_grp_s3_i[GW-1:0], ld_idx_s3_i};
-  wire          pst_f2_drop = ld_s3_i && (pst_ld_addr_s3 == pst_f2_addr_q);
-  wire          pst_cm = pst_f2_v_q && !op_s3_i;
-
-  always @(posedge clk_i or negedge rst_ni) begin : p_f2_ctrl
-    if (!rst_ni) begin
-      pst_f2_v_q <= 1'b0;
-    end else if (!op_s3_i) begin
-      pst_f2_v_q <= pst_f1_v_q;
-    end else if (pst_f2_drop) begin
-      pst_f2_v_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin : p_f2_data
-    if (!op_s3_i && pst_f1_v_q) begin
-      pst_f2_addr_q    <= pst_ra_q;
-      pst_f2_live_q    <= pst_live;
-      pst_f2_live_p1_q <= pst_live_p1;
-      pst_f2_ones_q    <= (pst_live == HI_ONES);
-      pst_f2_m1_q      <= (pst_live == HI_ONES - 1'b1);
-      pst_f2_snap_q    <= pst_word[HW-1:0];
-    end
-  end
-
-  genvar gg;
+  genvar gi;
   generate
-    for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_cm
-      assign cm_o[gg] = pst_cm && (pst_f2_addr_q[AW-1:5] == gg);
+    for (gi = 0; gi < HK_PERF_LANES; gi = gi + 1) begin : g_val
+      assign cm_val_o[gi*32+:32] = {pst_wdata[gi*HI_W+:HI_W], cm_lo_i[gi*LO_W+:LO_W]};
     end
   endgenerate
-  assign cm_idx_o     = pst_f2_addr_q[4:0];
-  assign cm_live_o    = pst_f2_live_q;
-  assign cm_live_p1_o = pst_f2_live_p1_q;
-  assign cm_ones_o    = pst_f2_ones_q;
-  assign cm_m1_o      = pst_f2_m1_q;
-  assign cm_snap_o    = pst_f2_snap_q;
 
-  // Write port: the groups' words (one group writes at a time), at the load's slot in its
-  // stage-3 cycle, else at the committed slot.
-  reg [WW-1:0] pst_wor;
-
-  always @(*) begin : p_wor
-    integer g;
-    pst_wor = {WW{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      pst_wor = pst_wor | wr_word_i[g*WW+:WW];
-    end
-  end
-
-  assign pst_we    = |wr_i;
-  assign pst_waddr = op_s3_i ? pst_ld_addr_s3 : pst_f2_addr_q;
-  assign pst_wdata = pst_wor;
-
-  // ---------------------------------------------------------------------------------------
-  // Threshold trigger: the selected slot's RAM live bits, from the side read after a
-  // PERF_THR_SEL write, then from every write to that slot.
-  // ---------------------------------------------------------------------------------------
-  reg  [HW-1:0] pst_thr_hi_q;
-  reg  [HW-1:0] pst_thr_a_q;
-  wire [AW-1:0] pst_thr_addr = {thr_grp_i[GW-1:0], thr_cnt_i};
-  wire [HW-1:0] pst_thr_cur = pst_sd_thr_q ? pst_live : pst_thr_hi_q;
-
-  // Datapath, loaded while the trigger is enabled (a write that sets EN reads the word).
-  always @(posedge clk_i) begin : p_thr
-    if (thr_en_i) begin
-      pst_thr_hi_q <= (pst_we && (pst_waddr == pst_thr_addr)) ? pst_wdata[WW-1:HW] : pst_thr_cur;
-      pst_thr_a_q  <= pst_thr_cur;
-    end
-  end
-
-  assign thr_hi_o = pst_thr_a_q;
-
-  // Group fields above GW bits name no group: the side reads check them, the others never
-  // see such a group.
-  (* unused *)
-  wire [11:0] pst_unused_grp = {thr_grp_i, ld_grp_s2_i, ld_grp_s3_i};
+  assign cm_v_o  = pst_f1_v_q;
+  assign cm_g_o  = pst_f1_g_q;
+  assign cm_w_o  = pst_f1_w_q;
+  assign cm_f1_o = pst_f1;
 
 endmodule
 

@@ -1991,18 +1991,22 @@ module hk_xbar (
     end
   endgenerate
 
+  // Monitor source binding (performance monitor page, "Source binding"): with more than 16
+  // sources (smartnic-main) group g reaches the ports of index g mod 8, else every port.
+  localparam integer PERF_BIND = (2 * (NM + NS) > 16) ? 8 : 1;
+
   hk_perf #(
       .NUM_MGR (NM),
       .NUM_FMGR(NFM),
       .NUM_SUB (NS),
       .GROUPS  (HK_PERF_GROUPS),
+      .BIND    (PERF_BIND),
       .ADDR_W  (ADDR_W),
       .MGR_ID_W(MIW),
       .FID_W   (FIW)
   ) u_perf (
       .clk_i             (aclk),
       .rst_ni            (top_fabric_rst_n),
-      .time_i            (top_time),
       // Register bus
       .rb_req_i          (top_rb_req),
       .rb_write_i        (top_rb_write),
