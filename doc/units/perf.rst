@@ -286,14 +286,16 @@ Mode   Name                  A transaction matches when
 2      AxQOS range           ``QOS_LO <= AxQOS <= QOS_HI``. At a manager port the AxQOS at
                              ``mgc`` (the manager's value, before any elevation by the regulator);
                              at a subordinate port the payload's AxQOS
-3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT``: bounds of ``HK_ADDR_W``
-                             bits (40 in smartnic-main, 32 in bringup-min), both inclusive,
-                             byte-exact
+3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT``: bounds of ``BND_W`` =
+                             max(``HK_ADDR_W``, 33) bits (40 in smartnic-main, 33 in
+                             bringup-min), both inclusive, byte-exact, AxADDR zero-extended
 =====  ====================  ==================================================================
 
 ``ID_LO`` and ``ID_HI`` hold ``ID_W`` bits (9 in smartnic-main, 5 in bringup-min), the address
-bounds ``HK_ADDR_W`` bits: the register bits above them read 0 and ignore writes, so a bound
-written above the field's range keeps only its low bits.
+bounds ``BND_W`` bits: the register bits above them read 0 and ignore writes, so a bound
+written above the field's range keeps only its low bits. With ``HK_ADDR_W`` = 32 the _HI
+registers hold one bit, so that a base at or above 2**32 matches nothing and the reset limit
+(all ones, ``0x1_FFFF_FFFF``) covers every address.
 
 What the filter applies to:
 
@@ -392,8 +394,8 @@ in ``HIST_8``, 1024 and more in ``HIST_9``.
 saturated. The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear
 ``LAT_MIN`` is 0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events:
 their latency registers keep their clear values. A ``HIST_CFG`` write whose ``rb_req`` is in
-cycle T applies to the latency events of cycles T+1 on (the bin is computed in stage 1 from the
-registered field).
+cycle T applies to the latency events of cycles T on (the bin is computed in stage 2, in T+1
+for the events of T, from the register written at the end of T).
 
 Counters, width and overflow
 ----------------------------
@@ -459,9 +461,11 @@ after the freeze can sample (the next request is at least 7 cycles after T, sect
 "Registers"). Reading while counting returns each counter at its own read's sampling cycle.
 
 Group configuration (``GRP_CTRL`` other than EN, filter registers, ``HIST_CFG``) written in
-cycle T applies to the events of cycles T+2 and later and to none before T+1 (the binding and
-the filter of the events of T+1 may be mixed). Software programs groups while no cycle is
-counted (``RUN`` = 0 or ``FREEZE`` = 1), then every counted event sees the new configuration.
+cycle T applies to the events of cycles T+1 and later; the events of cycle T may see it in part
+(their condition bits are selected in T+1 by the new binding, their fields were selected and
+filtered in T by the old one; ``HIST_CFG`` applies to the latency events of T already).
+Software programs groups while no cycle is counted (``RUN`` = 0 or ``FREEZE`` = 1), then every
+counted event sees the new configuration.
 
 Reset: every counter, ``ELAPSED`` and every flag resets to its clear value; the counter RAM has
 no reset and is never read before it is written (section "Counter storage").
@@ -572,12 +576,12 @@ Offset    Name                Access  Fields
                                       0x001F_0000 in bringup-min)
 +0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
 +0x18     FLT_ADDR_BASE_LO    RW      base [31:0]; reset 0
-+0x1C     FLT_ADDR_BASE_HI    RW      base [HK_ADDR_W-1:32] in bits [HK_ADDR_W-33:0]
-                                      (smartnic-main [7:0]; bringup-min: no bits, reads 0);
-                                      reset 0
++0x1C     FLT_ADDR_BASE_HI    RW      base [BND_W-1:32] in bits [BND_W-33:0]
+                                      (smartnic-main [7:0], bringup-min [0:0]); reset 0
 +0x20     FLT_ADDR_LIMIT_LO   RW      limit [31:0], inclusive; reset 0xFFFF_FFFF
-+0x24     FLT_ADDR_LIMIT_HI   RW      limit [HK_ADDR_W-1:32] as for the base; reset all ones
-                                      (0x0000_00FF in smartnic-main)
++0x24     FLT_ADDR_LIMIT_HI   RW      limit [BND_W-1:32] as for the base; reset all ones
+                                      (0x0000_00FF in smartnic-main, 0x0000_0001 in
+                                      bringup-min)
 +0x28     HIST_CFG            RW      [3:0] SHIFT; reset 0
 +0x40+4k  counter k           RW      read: the live counter; write with all strobes: loads
                                       it; k = 0 (CYC_IDLE) is RO, derived
@@ -632,7 +636,7 @@ Pipeline and timing
    cycle t      observed signals (combinational at hk_xbar)
                 hk_perf_src: condition bits of every source -> stage-0 register
                 hk_perf_grp: field select over the candidate sources, filter compares
-                (ID range, AxQOS range, two HK_ADDR_W-bit address compares) -> stage-1
+                (ID range, AxQOS range, two BND_W-bit address compares) -> stage-1
                 field register (match, AxLEN, latency, latency-ID match)
    cycle t+1    condition-bit select (from stage 0), EN and counting gate, cycle class,
                 leading-one detect of the latency and the bin -> stage-2 event register

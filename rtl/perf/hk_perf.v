@@ -219,6 +219,7 @@ module hk_perf #(
   wire                     prf_clr;
   wire [       GROUPS-1:0] prf_grp_load;
   wire [              4:0] prf_load_k;
+  wire [             24:0] prf_load_j_oh;
   wire [             31:0] prf_load_data;
   wire                     prf_counting;
   wire                     prf_sat;
@@ -278,6 +279,7 @@ module hk_perf #(
           .clr_i      (prf_clr),
           .load_i     (prf_grp_load[gg]),
           .load_k_i   (prf_load_k),
+          .load_j_oh_i(prf_load_j_oh),
           .load_data_i(prf_load_data),
           .cm_v_i     (prf_cm_v),
           .cm_g_i     (prf_cm_g),
@@ -358,6 +360,7 @@ module hk_perf #(
       .clr_o       (prf_clr),
       .grp_load_o  (prf_grp_load),
       .load_k_o    (prf_load_k),
+      .load_j_oh_o (prf_load_j_oh),
       .load_data_o (prf_load_data),
       .steal_next_o(prf_steal_next),
       .steal_o     (prf_steal),

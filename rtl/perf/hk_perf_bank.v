@@ -9,7 +9,7 @@
 // through cp); saturate: lo = all ones minus 1 with f1 overflows (the counter reaches all
 // ones), lo = all ones with f1 drops the increment. A commit of word cm_w_i (cm_i) clears cp
 // and z of its counters and sets f1 from the written bits (cm_f1_i); clr_i sets every z and
-// clears lo, cp, f1; load_i sets counter load_j_i to {load_ones_i ? ones : -, load_lo_i} plus
+// clears lo, cp, f1; load_i[j] sets counter j to {load_ones_i ? ones : -, load_lo_i} plus
 // the increment of the cycle (its upper bits are written by the same cycle's commit).
 // Outputs for the commit of word cm_w_i: cp and z of its counters, their lo (read data).
 // Latency: updates visible in the next cycle; ovf_o is combinational with the update.
@@ -28,8 +28,7 @@ module hk_perf_bank #(
     input  wire              sat_i,        // 1: saturate, 0: wrap
     // Clear and load, in the update cycle of the request cycle's events
     input  wire              clr_i,        // clear every counter
-    input  wire              load_i,       // load counter load_j_i
-    input  wire [       4:0] load_j_i,     // its RAM slot
+    input  wire [ RAM_N-1:0] load_i,       // per RAM slot: load this counter
     input  wire [  LO_W-1:0] load_lo_i,    // its low bits
     input  wire              load_ones_i,  // its upper bits are all ones
     // Commit of one word (hk_perf_store)
@@ -75,6 +74,7 @@ module hk_perf_bank #(
   reg [           NJ-1:0] pbk_ovf;
   reg [HK_PERF_WORDS-1:0] pbk_z_q;
   reg [HK_PERF_WORDS-1:0] pbk_z_d;
+  reg [HK_PERF_WORDS-1:0] pbk_cm_oh;  // the committed word, one-hot
 
   // Counter updates: base (load, clear or the registers), then the increment.
   always @(*) begin : p_cnt_next
@@ -86,8 +86,8 @@ module hk_perf_bank #(
     reg is_load;
     reg [LO_W:0] sum;
     for (j = 0; j < NJ; j = j + 1) begin
-      is_load = load_i && (load_j_i == j[4:0]);
-      in_word = cm_i && (cm_w_i == j[4:2]);  // word j / 4 (4 lanes, checked)
+      is_load = load_i[j];
+      in_word = pbk_cm_oh[j/HK_PERF_LANES];
       base_lo = pbk_lo_q[j*LO_W+:LO_W];
       base_f1 = pbk_f1_q[j];
       base_cp = pbk_cp_q[j] && !in_word;
@@ -126,7 +126,7 @@ module hk_perf_bank #(
   always @(*) begin : p_z_next
     integer w;
     for (w = 0; w < HK_PERF_WORDS; w = w + 1) begin
-      pbk_z_d[w] = pbk_z_q[w] && !(cm_i && (cm_w_i == w[2:0]));
+      pbk_z_d[w] = pbk_z_q[w] && !pbk_cm_oh[w];
     end
     if (clr_i) begin
       pbk_z_d = {HK_PERF_WORDS{1'b1}};
@@ -155,17 +155,23 @@ module hk_perf_bank #(
   reg  [         3:0] pbk_cm_cp;
   reg                 pbk_cm_z;
 
+  // One-hot word decode and an AND-OR of the words (no priority chain).
+  always @(*) begin : p_cm_oh
+    integer w;
+    for (w = 0; w < HK_PERF_WORDS; w = w + 1) begin
+      pbk_cm_oh[w] = cm_i && (cm_w_i == w[2:0]);
+    end
+  end
+
   always @(*) begin : p_cm_sel
     integer w;
     pbk_cm_lo = {(4 * LO_W) {1'b0}};
     pbk_cm_cp = 4'd0;
     pbk_cm_z  = 1'b0;
     for (w = 0; w < HK_PERF_WORDS; w = w + 1) begin
-      if (cm_i && (cm_w_i == w[2:0])) begin
-        pbk_cm_lo = pbk_lo_pad[w*4*LO_W+:4*LO_W];
-        pbk_cm_cp = pbk_cp_pad[w*4+:4];
-        pbk_cm_z  = pbk_z_q[w];
-      end
+      pbk_cm_lo = pbk_cm_lo | (pbk_lo_pad[w*4*LO_W+:4*LO_W] & {(4 * LO_W) {pbk_cm_oh[w]}});
+      pbk_cm_cp = pbk_cm_cp | (pbk_cp_pad[w*4+:4] & {4{pbk_cm_oh[w]}});
+      pbk_cm_z  = pbk_cm_z | (pbk_z_q[w] && pbk_cm_oh[w]);
     end
   end
 

@@ -48,6 +48,7 @@ module hk_perf_grp #(
     input  wire                               clr_i,        // clear counters and flags
     input  wire                               load_i,       // load a counter of this group
     input  wire [                        4:0] load_k_i,     // its index k
+    input  wire [                       24:0] load_j_oh_i,  // its RAM slot, one-hot
     input  wire [                       31:0] load_data_i,  // load value
     // Counter RAM commit (hk_perf_store)
     input  wire                               cm_v_i,       // a word is committed
@@ -68,6 +69,8 @@ module hk_perf_grp #(
 
   `include "hk_perf.vh"
 
+  // Window bounds: ADDR_W bits, 33 for ADDR_W = 32 (the _HI registers hold at least one bit).
+  localparam integer BND_W = (ADDR_W > 32) ? ADDR_W : 33;
   localparam [31:0] NUM_MGR_W = NUM_MGR;
   localparam [31:0] NUM_SUB_W = NUM_SUB;
   localparam [31:0] RES_W = GRP % BIND;  // the port residue of this group
@@ -124,16 +127,16 @@ module hk_perf_grp #(
   reg [ID_W-1:0] pgr_id_hi_q;
   reg [3:0] pgr_qos_lo_q;
   reg [3:0] pgr_qos_hi_q;
-  reg [ADDR_W-1:0] pgr_base_q;
-  reg [ADDR_W-1:0] pgr_limit_q;
+  reg [BND_W-1:0] pgr_base_q;
+  reg [BND_W-1:0] pgr_limit_q;
   reg [HK_PERF_SHIFT_W-1:0] pgr_shift_q;
 
   wire [31:0] pgr_ctrl_word = {{(32 - HK_PERF_GC_W) {1'b0}}, pgr_ctrl_q};
   wire [        31:0] pgr_id_word = ({{(32 - ID_W) {1'b0}}, pgr_id_hi_q} << HK_PERF_FI_HI_LSB) |
       {{(32 - ID_W) {1'b0}}, pgr_id_lo_q};
   wire [31:0] pgr_qos_word = {20'd0, pgr_qos_hi_q, 4'd0, pgr_qos_lo_q};
-  wire [63:0] pgr_base_word = {{(64 - ADDR_W) {1'b0}}, pgr_base_q};
-  wire [63:0] pgr_limit_word = {{(64 - ADDR_W) {1'b0}}, pgr_limit_q};
+  wire [63:0] pgr_base_word = {{(64 - BND_W) {1'b0}}, pgr_base_q};
+  wire [63:0] pgr_limit_word = {{(64 - BND_W) {1'b0}}, pgr_limit_q};
   wire [31:0] pgr_hist_word = {{(32 - HK_PERF_SHIFT_W) {1'b0}}, pgr_shift_q};
 
   wire [31:0] pgr_ctrl_new = merge32(pgr_ctrl_word, wr_data_i, wr_strb_i);
@@ -168,8 +171,8 @@ module hk_perf_grp #(
       pgr_id_hi_q  <= {ID_W{1'b1}};
       pgr_qos_lo_q <= HK_PERF_FLT_QOS_RESET[3:0];
       pgr_qos_hi_q <= HK_PERF_FLT_QOS_RESET[11:8];
-      pgr_base_q   <= {ADDR_W{1'b0}};
-      pgr_limit_q  <= {ADDR_W{1'b1}};
+      pgr_base_q   <= {BND_W{1'b0}};
+      pgr_limit_q  <= {BND_W{1'b1}};
       pgr_shift_q  <= HK_PERF_SHIFT_RESET;
     end else begin
       if (pgr_wr_ctrl) begin
@@ -184,10 +187,10 @@ module hk_perf_grp #(
         pgr_qos_hi_q <= pgr_qos_new[11:8];
       end
       if (pgr_wr_blo || pgr_wr_bhi) begin
-        pgr_base_q <= pgr_base_new[ADDR_W-1:0];
+        pgr_base_q <= pgr_base_new[BND_W-1:0];
       end
       if (pgr_wr_llo || pgr_wr_lhi) begin
-        pgr_limit_q <= pgr_limit_new[ADDR_W-1:0];
+        pgr_limit_q <= pgr_limit_new[BND_W-1:0];
       end
       if (pgr_wr_hist) begin
         pgr_shift_q <= pgr_hist_new[HK_PERF_SHIFT_W-1:0];
@@ -218,6 +221,7 @@ module hk_perf_grp #(
       .GRP    (GRP),
       .BIND   (BIND),
       .ADDR_W (ADDR_W),
+      .BND_W  (BND_W),
       .ID_W   (ID_W),
       .E_W    (E_W),
       .F_W    (F_W)
@@ -248,24 +252,6 @@ module hk_perf_grp #(
   // ---------------------------------------------------------------------------------------
   // Update stage: the counters.
   // ---------------------------------------------------------------------------------------
-  // RAM slot of a counter index k (hk_perf.vh): k - 1, k - 2 or k - 5; ram_k: k has a slot.
-  reg [4:0] pgr_load_j;
-  reg       pgr_load_ram;
-
-  always @(*) begin : p_load_slot
-    pgr_load_ram = 1'b1;
-    if ((load_k_i >= 5'd1) && (load_k_i <= 5'd3)) begin
-      pgr_load_j = load_k_i - 5'd1;
-    end else if ((load_k_i >= 5'd5) && (load_k_i <= 5'd16)) begin
-      pgr_load_j = load_k_i - 5'd2;
-    end else if ((load_k_i >= 5'd20) && (load_k_i <= 5'd29)) begin
-      pgr_load_j = load_k_i - 5'd5;
-    end else begin
-      pgr_load_j   = 5'd0;
-      pgr_load_ram = 1'b0;
-    end
-  end
-
   wire        pgr_cm = cm_v_i && (cm_g_i == GRP_U);
   wire [24:0] pgr_bank_ovf;
   wire [31:0] pgr_beats_cnt;
@@ -284,8 +270,7 @@ module hk_perf_grp #(
       .inc_i      (pgr_inc),
       .sat_i      (sat_i),
       .clr_i      (clr_i),
-      .load_i     (load_i && pgr_load_ram),
-      .load_j_i   (pgr_load_j),
+      .load_i     (load_j_oh_i & {25{load_i}}),
       .load_lo_i  (load_data_i[LO_W-1:0]),
       .load_ones_i(&load_data_i[31:LO_W]),
       .cm_i       (pgr_cm),

@@ -45,6 +45,7 @@ module hk_perf_regs #(
     output wire                 clr_o,         // clear
     output wire [   GROUPS-1:0] grp_load_o,    // load a counter of group g
     output wire [          4:0] load_k_o,      // its index k
+    output wire [         24:0] load_j_oh_o,   // its RAM slot, one-hot
     output wire [         31:0] load_data_o,   // value
     // Counter RAM (hk_perf_store)
     output wire                 steal_next_o,  // a counter access is requested (T)
@@ -392,10 +393,22 @@ module hk_perf_regs #(
       assign grp_rd_o[gg]   = prg_b_v_q && !prg_b_wr_q && prg_b_in_grp && (prg_b_grp == gg);
     end
   endgenerate
-  assign rd_off_o    = prg_b_off;
-  assign clr_o       = prg_b_clr_q;
-  assign prg_clr_b   = prg_b_clr_q;
-  assign load_k_o    = prg_b_k;
+  assign rd_off_o  = prg_b_off;
+  assign clr_o     = prg_b_clr_q;
+  assign prg_clr_b = prg_b_clr_q;
+  assign load_k_o  = prg_b_k;
+
+  // The RAM slot of the loaded counter, decoded once for all groups.
+  reg [24:0] prg_b_j_oh;
+
+  always @(*) begin : p_j_oh
+    integer j;
+    for (j = 0; j < 25; j = j + 1) begin
+      prg_b_j_oh[j] = prg_b_ram && (prg_b_j == j[4:0]);
+    end
+  end
+
+  assign load_j_oh_o = prg_b_j_oh;
   assign load_data_o = prg_b_wdata_q;
   assign st_load_o   = prg_b_ld_q && prg_b_ram;
   assign st_lane_o   = prg_b_j[1:0];

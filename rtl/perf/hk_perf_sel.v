@@ -25,6 +25,7 @@ module hk_perf_sel #(
     parameter integer GRP     = 0,
     parameter integer BIND    = 1,
     parameter integer ADDR_W  = 32,
+    parameter integer BND_W   = 33,                          // window bounds: max(ADDR_W, 33)
     parameter integer ID_W    = 5,
     parameter integer E_W     = 15,
     parameter integer F_W     = 2 + 5 + 4 + 32 + 8 + 16 + 5
@@ -44,8 +45,8 @@ module hk_perf_sel #(
     input  wire [                   ID_W-1:0] id_hi_i,   // FLT_ID.ID_HI
     input  wire [                        3:0] qos_lo_i,  // FLT_QOS.QOS_LO
     input  wire [                        3:0] qos_hi_i,  // FLT_QOS.QOS_HI
-    input  wire [                 ADDR_W-1:0] base_i,    // window base
-    input  wire [                 ADDR_W-1:0] limit_i,   // window limit
+    input  wire [                  BND_W-1:0] base_i,    // window base
+    input  wire [                  BND_W-1:0] limit_i,   // window limit
     input  wire [                        3:0] shift_i,   // HIST_CFG.SHIFT
     input  wire                               count_i,   // counting and EN (for cycle t+1)
     // Stage 2
@@ -142,25 +143,28 @@ module hk_perf_sel #(
   (* unused *)
   wire [5:0] psl_unused_c = psl_cand_c;  // bits above SEL_W: a bad binding only
 
-  // Binary select trees by the registered binding.
+  // One-hot selects by the registered binding (a 2:1 select costs two cells on ASAP7, an
+  // AND-OR of one-hot terms about one per three inputs): the one-hot candidate vector is a
+  // decode of the configuration, zero for a bad binding.
+  reg [NPAD-1:0] psl_oh;
   reg [E_W-1:0] psl_sel_evt;
   reg [F_W-1:0] psl_sel_fld;
 
-  always @(*) begin : p_sel
-    integer lv;
-    integer k;
-    reg [NPAD*E_W-1:0] te;
-    reg [NPAD*F_W-1:0] tf;
-    te = psl_cand_evt;
-    tf = psl_cand_fld;
-    for (lv = 0; lv < SEL_W; lv = lv + 1) begin
-      for (k = 0; k < (NPAD >> (lv + 1)); k = k + 1) begin
-        te[k*E_W+:E_W] = psl_c[lv] ? te[(2*k+1)*E_W+:E_W] : te[(2*k)*E_W+:E_W];
-        tf[k*F_W+:F_W] = psl_c[lv] ? tf[(2*k+1)*F_W+:F_W] : tf[(2*k)*F_W+:F_W];
-      end
+  always @(*) begin : p_oh
+    integer c;
+    for (c = 0; c < NPAD; c = c + 1) begin
+      psl_oh[c] = !bad_i && (psl_c == c[SEL_W-1:0]);
     end
-    psl_sel_evt = te[E_W-1:0] & {E_W{!bad_i}};
-    psl_sel_fld = tf[F_W-1:0] & {F_W{!bad_i}};
+  end
+
+  always @(*) begin : p_sel
+    integer c;
+    psl_sel_evt = {E_W{1'b0}};
+    psl_sel_fld = {F_W{1'b0}};
+    for (c = 0; c < NCAND; c = c + 1) begin
+      psl_sel_evt = psl_sel_evt | (psl_cand_evt[c*E_W+:E_W] & {E_W{psl_oh[c]}});
+      psl_sel_fld = psl_sel_fld | (psl_cand_fld[c*F_W+:F_W] & {F_W{psl_oh[c]}});
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -170,13 +174,14 @@ module hk_perf_sel #(
   wire [3:0] psl_qos = psl_sel_fld[F_QOS+:4];
   wire [ADDR_W-1:0] psl_addr = psl_sel_fld[F_ADDR+:ADDR_W];
   wire [ID_W-1:0] psl_lid = psl_sel_fld[F_LID+:ID_W];
+  wire [BND_W-1:0] psl_addr_ext = {{(BND_W - ADDR_W) {1'b0}}, psl_addr};
   reg psl_match;
 
   always @(*) begin : p_match
     case (mode_i)
       HK_PERF_FLT_ID_RANGE: psl_match = (psl_id >= id_lo_i) && (psl_id <= id_hi_i);
       HK_PERF_FLT_QOS_RANGE: psl_match = (psl_qos >= qos_lo_i) && (psl_qos <= qos_hi_i);
-      HK_PERF_FLT_ADDR: psl_match = (psl_addr >= base_i) && (psl_addr <= limit_i);
+      HK_PERF_FLT_ADDR: psl_match = (psl_addr_ext >= base_i) && (psl_addr_ext <= limit_i);
       default: psl_match = 1'b1;
     endcase
   end
