@@ -550,14 +550,48 @@ void hk_perf_stop(const hk_dev_t *dev)
     hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl & ~(uint32_t)HK_PERF_GLB_RF__PERF_CTRL__RUN_bm);
 }
 
-void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time)
+void hk_perf_freeze(const hk_dev_t *dev, uint32_t *elapsed)
 {
-    hk_wr(dev, HK_PERF_OFS(PERF_CMD), HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bm);
+    uint32_t ctrl = hk_rd(dev, HK_PERF_OFS(PERF_CTRL));
+
+    hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl | HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bm);
     if (elapsed != NULL) {
         *elapsed = hk_rd(dev, HK_PERF_OFS(ELAPSED));
     }
+}
+
+void hk_perf_resume(const hk_dev_t *dev)
+{
+    uint32_t ctrl = hk_rd(dev, HK_PERF_OFS(PERF_CTRL));
+
+    hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl & ~(uint32_t)HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bm);
+}
+
+int hk_perf_trigger_after(const hk_dev_t *dev, uint32_t g, uint32_t k, uint32_t n)
+{
+    uint32_t sat;
+    uint32_t preload;
+
+    if (g >= dev->cfg.perf_groups || n == 0u || k == HK_PERF_C_IDLE || k == HK_PERF_C_SUM_HI ||
+        k == HK_PERF_C_MINMAX || k >= HK_PERF_CNT_N) {
+        return HK_E_ARG;
+    }
+    sat = hk_rd(dev, HK_PERF_OFS(PERF_CTRL)) & HK_PERF_GLB_RF__PERF_CTRL__SAT_bm;
+    /* Wrap: the nth event carries past all ones; saturate: it reaches all ones. */
+    preload = (sat != 0u) ? (0xFFFFFFFFu - n) : (0u - n);
+    hk_wr(dev, HK_GRP_OFS(g, CYC_IDLE) + 4u * k, preload);
+    hk_wr(dev, HK_PERF_OFS(PERF_THR_STATUS), HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bm);
+    hk_wr(dev, HK_PERF_OFS(PERF_THR_SEL), HK_PUT(g, HK_PERF_GLB_RF__PERF_THR_SEL__GRP) |
+                                              HK_PUT(k, HK_PERF_GLB_RF__PERF_THR_SEL__CNT) |
+                                              HK_PERF_GLB_RF__PERF_THR_SEL__EN_bm);
+    return HK_OK;
+}
+
+void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time)
+{
+    hk_perf_freeze(dev, elapsed);
     if (time != NULL) {
-        *time = hk_rd(dev, HK_PERF_OFS(SNAP_TIME));
+        *time = 0u;
     }
 }
 

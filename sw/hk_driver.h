@@ -208,12 +208,16 @@ void hk_qos_set_latency(const hk_dev_t *dev, uint32_t mgr, uint32_t dir, uint32_
  * mgr and clears them. */
 uint32_t hk_qos_take_elev_start(const hk_dev_t *dev, uint32_t mgr);
 
-/* Performance monitor. Counter index k of a group (the registers chapter's counter table). */
+/* Performance monitor. Counter index k of a group (the registers chapter's counter table).
+ * Reads return the live counters; FREEZE gives one consistent set (hk_perf_freeze). */
 #define HK_PERF_CNT_N 30u
 #define HK_PERF_FLT_NONE 0u
 #define HK_PERF_FLT_ID 1u
 #define HK_PERF_FLT_QOS 2u
 #define HK_PERF_FLT_ADDR 3u
+#define HK_PERF_C_IDLE 0u      /* derived: ELAPSED - CYC_ARB - CYC_XFER */
+#define HK_PERF_C_SUM_HI 18u   /* LAT_SUM_HI: no overflow of its own */
+#define HK_PERF_C_MINMAX 19u   /* LAT_MINMAX: no overflow */
 
 /* Binds group g to a port (sub_side 0: manager port, 1: subordinate port), a direction
  * (write 1, read 0) and a filter mode, and enables it (enable 0 disables it). Write it while the
@@ -221,16 +225,27 @@ uint32_t hk_qos_take_elev_start(const hk_dev_t *dev, uint32_t mgr);
 int hk_perf_bind(const hk_dev_t *dev, uint32_t g, int sub_side, uint32_t port, int write,
                  uint32_t flt_mode, int enable);
 
-/* Stops counting, clears every live counter and overflow flag when clear is not 0, and starts
+/* Stops counting, clears every counter and overflow flag when clear is not 0, and starts
  * counting. */
 void hk_perf_start(const hk_dev_t *dev, int clear);
 void hk_perf_stop(const hk_dev_t *dev);
 
-/* Copies every group, ELAPSED and the time base into the readable copies (PERF_CMD.SNAPSHOT);
- * *elapsed and *time receive ELAPSED and SNAP_TIME of that copy when not NULL. */
+/* Suspends counting (PERF_CTRL.FREEZE, RUN unchanged), so that the counters read afterwards are
+ * one consistent set; *elapsed receives ELAPSED when not NULL. hk_perf_resume clears FREEZE. */
+void hk_perf_freeze(const hk_dev_t *dev, uint32_t *elapsed);
+void hk_perf_resume(const hk_dev_t *dev);
+
+/* Kept for one step while its callers move to hk_perf_freeze: the same, with *time = 0 (there
+ * is no snapshot copy and no snapshot time). */
 void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time);
 
-/* The snapshot copy of group g. */
+/* Arms the threshold trigger on counter k of group g after n more events (1 <= n): preloads the
+ * counter with 2^32 - n (wrap mode) or 2^32 - 1 - n (saturating mode) and selects its overflow.
+ * Call it while the monitor is stopped or frozen. Returns HK_E_ARG for g out of range, n = 0 or
+ * a counter without an overflow (CYC_IDLE, LAT_SUM_HI, LAT_MINMAX, k >= 30). */
+int hk_perf_trigger_after(const hk_dev_t *dev, uint32_t g, uint32_t k, uint32_t n);
+
+/* The live counters of group g (read under FREEZE for a consistent set). */
 typedef struct {
     uint32_t cnt[HK_PERF_CNT_N]; /* counter k at 0x40 + 4k */
     uint32_t ovf;                /* GRP_OVF */
