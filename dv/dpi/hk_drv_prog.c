@@ -202,9 +202,9 @@ static int step_collect(void)
     size_t i;
     int rc = HK_OK;
 
-    /* Counters: stop, one snapshot, every group. */
+    /* Counters: stop, freeze (the consistent read; there is no snapshot time), every group. */
     hk_perf_stop(&dev);
-    hk_perf_snapshot(&dev, &elapsed, &snap_time);
+    hk_perf_freeze(&dev, &elapsed);
     hk_host_result(elapsed);
     hk_host_result(snap_time);
     for (g = 0u; g < dev.cfg.perf_groups; g++) {
