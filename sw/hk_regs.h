@@ -890,15 +890,11 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_bp 0
 #define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_bw 1
 #define HK_PERF_GRP_RF__GRP_STATUS__BAD_PORT_reset 0x0
-#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bm 0x2
-#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bp 1
-#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_bw 1
-#define HK_PERF_GRP_RF__GRP_STATUS__BAD_BIN_reset 0x0
 
 // reg - hk_perf_grp_rf::GRP_OVF
-#define HK_PERF_GRP_RF__GRP_OVF__CNT_bm 0x1ffff
-#define HK_PERF_GRP_RF__GRP_OVF__CNT_bp 0
-#define HK_PERF_GRP_RF__GRP_OVF__CNT_bw 17
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bm 0x1fffe
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bp 1
+#define HK_PERF_GRP_RF__GRP_OVF__CNT_bw 16
 #define HK_PERF_GRP_RF__GRP_OVF__CNT_reset 0x0
 #define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_bm 0x20000
 #define HK_PERF_GRP_RF__GRP_OVF__LAT_SUM_bp 17
@@ -910,14 +906,14 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GRP_RF__GRP_OVF__HIST_reset 0x0
 
 // reg - hk_perf_grp_rf::FLT_ID
-#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bm 0xffff
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bm 0x1ff
 #define HK_PERF_GRP_RF__FLT_ID__ID_LO_bp 0
-#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bw 16
+#define HK_PERF_GRP_RF__FLT_ID__ID_LO_bw 9
 #define HK_PERF_GRP_RF__FLT_ID__ID_LO_reset 0x0
-#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bm 0xffff0000
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bm 0x1ff0000
 #define HK_PERF_GRP_RF__FLT_ID__ID_HI_bp 16
-#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bw 16
-#define HK_PERF_GRP_RF__FLT_ID__ID_HI_reset 0xffff
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_bw 9
+#define HK_PERF_GRP_RF__FLT_ID__ID_HI_reset 0x1ff
 
 // reg - hk_perf_grp_rf::FLT_QOS
 #define HK_PERF_GRP_RF__FLT_QOS__QOS_LO_bm 0xf
@@ -936,9 +932,9 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GRP_RF__FLT_ADDR_BASE_LO__BASE_reset 0x0
 
 // reg - hk_perf_grp_rf::FLT_ADDR_BASE_HI
-#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bm 0xff
 #define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bp 0
-#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bw 32
+#define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_bw 8
 #define HK_PERF_GRP_RF__FLT_ADDR_BASE_HI__BASE_reset 0x0
 
 // reg - hk_perf_grp_rf::FLT_ADDR_LIMIT_LO
@@ -948,20 +944,22 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_LO__LIMIT_reset 0xffffffff
 
 // reg - hk_perf_grp_rf::FLT_ADDR_LIMIT_HI
-#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bm 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bm 0xff
 #define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bp 0
-#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bw 32
-#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_reset 0xffffffff
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_bw 8
+#define HK_PERF_GRP_RF__FLT_ADDR_LIMIT_HI__LIMIT_reset 0xff
 
 // reg - hk_perf_grp_rf::HIST_CFG
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bm 0xffff
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bp 0
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_bw 16
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_W_reset 0x8
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bm 0xffff0000
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bp 16
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_bw 16
-#define HK_PERF_GRP_RF__HIST_CFG__BIN_BASE_reset 0x0
+#define HK_PERF_GRP_RF__HIST_CFG__SHIFT_bm 0xf
+#define HK_PERF_GRP_RF__HIST_CFG__SHIFT_bp 0
+#define HK_PERF_GRP_RF__HIST_CFG__SHIFT_bw 4
+#define HK_PERF_GRP_RF__HIST_CFG__SHIFT_reset 0x0
+
+// reg - hk_perf_grp_rf::CYC_IDLE
+#define HK_PERF_GRP_RF__CYC_IDLE__COUNT_bm 0xffffffff
+#define HK_PERF_GRP_RF__CYC_IDLE__COUNT_bp 0
+#define HK_PERF_GRP_RF__CYC_IDLE__COUNT_bw 32
+#define HK_PERF_GRP_RF__CYC_IDLE__COUNT_reset 0x0
 
 // reg - hk_perf_cnt_r
 #define HK_PERF_CNT_R__COUNT_bm 0xffffffff
@@ -1019,9 +1017,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t LAT_SUM_LO;
     uint32_t LAT_SUM_HI;
     uint32_t LAT_MINMAX;
-    uint32_t HIST_UNDER;
-    uint32_t HIST[8];
-    uint32_t HIST_OVER;
+    uint32_t HIST[10];
     uint8_t RESERVED_b8_ff[0x48];
 } hk_perf_grp_rf__stride100_t;
 
@@ -1044,10 +1040,6 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GLB_RF__PERF_CTRL__FREEZE_ON_OVF_reset 0x0
 
 // reg - hk_perf_glb_rf::PERF_CMD
-#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bm 0x1
-#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bp 0
-#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bw 1
-#define HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_reset 0x0
 #define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bm 0x2
 #define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bp 1
 #define HK_PERF_GLB_RF__PERF_CMD__CLEAR_bw 1
@@ -1086,12 +1078,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GLB_RF__PERF_INFO__CNT_W_bp 16
 #define HK_PERF_GLB_RF__PERF_INFO__CNT_W_bw 8
 #define HK_PERF_GLB_RF__PERF_INFO__CNT_W_reset 0x20
-
-// reg - hk_perf_glb_rf::SNAP_TIME
-#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bm 0xffffffff
-#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bp 0
-#define HK_PERF_GLB_RF__SNAP_TIME__TIME_bw 32
-#define HK_PERF_GLB_RF__SNAP_TIME__TIME_reset 0x0
+#define HK_PERF_GLB_RF__PERF_INFO__BIND_bm 0xff000000
+#define HK_PERF_GLB_RF__PERF_INFO__BIND_bp 24
+#define HK_PERF_GLB_RF__PERF_INFO__BIND_bw 8
+#define HK_PERF_GLB_RF__PERF_INFO__BIND_reset 0x8
 
 // reg - hk_perf_glb_rf::PERF_THR_SEL
 #define HK_PERF_GLB_RF__PERF_THR_SEL__GRP_bm 0xf
@@ -1107,12 +1097,6 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_PERF_GLB_RF__PERF_THR_SEL__EN_bw 1
 #define HK_PERF_GLB_RF__PERF_THR_SEL__EN_reset 0x0
 
-// reg - hk_perf_glb_rf::PERF_THR_VAL
-#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bm 0xffffffff
-#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bp 0
-#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_bw 32
-#define HK_PERF_GLB_RF__PERF_THR_VAL__VALUE_reset 0x0
-
 // reg - hk_perf_glb_rf::PERF_THR_STATUS
 #define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bm 0x1
 #define HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bp 0
@@ -1127,10 +1111,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PERF_OVF;
     uint32_t PERF_INFO;
     uint32_t ELAPSED;
-    uint32_t SNAP_TIME;
-    uint8_t RESERVED_1c_1f[0x4];
+    uint8_t RESERVED_18_1f[0x8];
     uint32_t PERF_THR_SEL;
-    uint32_t PERF_THR_VAL;
+    uint8_t RESERVED_24_27[0x4];
     uint32_t PERF_THR_STATUS;
 } hk_perf_glb_rf_t;
 

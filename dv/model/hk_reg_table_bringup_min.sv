@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 467;
+  localparam int unsigned N = 465;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -1673,7 +1673,7 @@ class hk_reg_table;
           16'h2004,
           "PERF_GRP[0].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -1685,16 +1685,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       171:
       e = '{
           16'h2010,
           "PERF_GRP[0].FLT_ID",
-          32'hFFFF0000,
+          32'h001F0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h001F001F,
           32'h00000000,
           32'h00000000
       };
@@ -1724,7 +1724,7 @@ class hk_reg_table;
           "PERF_GRP[0].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -1742,9 +1742,9 @@ class hk_reg_table;
       e = '{
           16'h2024,
           "PERF_GRP[0].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -1752,9 +1752,9 @@ class hk_reg_table;
       e = '{
           16'h2028,
           "PERF_GRP[0].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -1773,8 +1773,8 @@ class hk_reg_table;
           16'h2044,
           "PERF_GRP[0].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1783,8 +1783,8 @@ class hk_reg_table;
           16'h2048,
           "PERF_GRP[0].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1793,8 +1793,8 @@ class hk_reg_table;
           16'h204C,
           "PERF_GRP[0].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1803,8 +1803,8 @@ class hk_reg_table;
           16'h2050,
           "PERF_GRP[0].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1813,8 +1813,8 @@ class hk_reg_table;
           16'h2054,
           "PERF_GRP[0].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1823,8 +1823,8 @@ class hk_reg_table;
           16'h2058,
           "PERF_GRP[0].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1833,8 +1833,8 @@ class hk_reg_table;
           16'h205C,
           "PERF_GRP[0].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1843,8 +1843,8 @@ class hk_reg_table;
           16'h2060,
           "PERF_GRP[0].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1853,8 +1853,8 @@ class hk_reg_table;
           16'h2064,
           "PERF_GRP[0].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1863,8 +1863,8 @@ class hk_reg_table;
           16'h2068,
           "PERF_GRP[0].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1873,8 +1873,8 @@ class hk_reg_table;
           16'h206C,
           "PERF_GRP[0].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1883,8 +1883,8 @@ class hk_reg_table;
           16'h2070,
           "PERF_GRP[0].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1893,8 +1893,8 @@ class hk_reg_table;
           16'h2074,
           "PERF_GRP[0].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1903,8 +1903,8 @@ class hk_reg_table;
           16'h2078,
           "PERF_GRP[0].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1913,8 +1913,8 @@ class hk_reg_table;
           16'h207C,
           "PERF_GRP[0].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1923,8 +1923,8 @@ class hk_reg_table;
           16'h2080,
           "PERF_GRP[0].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1933,8 +1933,8 @@ class hk_reg_table;
           16'h2084,
           "PERF_GRP[0].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1943,8 +1943,8 @@ class hk_reg_table;
           16'h2088,
           "PERF_GRP[0].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -1953,108 +1953,108 @@ class hk_reg_table;
           16'h208C,
           "PERF_GRP[0].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       198:
       e = '{
           16'h2090,
-          "PERF_GRP[0].HIST_UNDER",
+          "PERF_GRP[0].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       199:
       e = '{
           16'h2094,
-          "PERF_GRP[0].HIST[0]",
+          "PERF_GRP[0].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       200:
       e = '{
           16'h2098,
-          "PERF_GRP[0].HIST[1]",
+          "PERF_GRP[0].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       201:
       e = '{
           16'h209C,
-          "PERF_GRP[0].HIST[2]",
+          "PERF_GRP[0].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       202:
       e = '{
           16'h20A0,
-          "PERF_GRP[0].HIST[3]",
+          "PERF_GRP[0].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       203:
       e = '{
           16'h20A4,
-          "PERF_GRP[0].HIST[4]",
+          "PERF_GRP[0].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       204:
       e = '{
           16'h20A8,
-          "PERF_GRP[0].HIST[5]",
+          "PERF_GRP[0].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       205:
       e = '{
           16'h20AC,
-          "PERF_GRP[0].HIST[6]",
+          "PERF_GRP[0].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       206:
       e = '{
           16'h20B0,
-          "PERF_GRP[0].HIST[7]",
+          "PERF_GRP[0].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       207:
       e = '{
           16'h20B4,
-          "PERF_GRP[0].HIST_OVER",
+          "PERF_GRP[0].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -2073,7 +2073,7 @@ class hk_reg_table;
           16'h2104,
           "PERF_GRP[1].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -2085,16 +2085,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       211:
       e = '{
           16'h2110,
           "PERF_GRP[1].FLT_ID",
-          32'hFFFF0000,
+          32'h001F0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h001F001F,
           32'h00000000,
           32'h00000000
       };
@@ -2124,7 +2124,7 @@ class hk_reg_table;
           "PERF_GRP[1].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2142,9 +2142,9 @@ class hk_reg_table;
       e = '{
           16'h2124,
           "PERF_GRP[1].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2152,9 +2152,9 @@ class hk_reg_table;
       e = '{
           16'h2128,
           "PERF_GRP[1].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -2173,8 +2173,8 @@ class hk_reg_table;
           16'h2144,
           "PERF_GRP[1].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2183,8 +2183,8 @@ class hk_reg_table;
           16'h2148,
           "PERF_GRP[1].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2193,8 +2193,8 @@ class hk_reg_table;
           16'h214C,
           "PERF_GRP[1].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2203,8 +2203,8 @@ class hk_reg_table;
           16'h2150,
           "PERF_GRP[1].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2213,8 +2213,8 @@ class hk_reg_table;
           16'h2154,
           "PERF_GRP[1].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2223,8 +2223,8 @@ class hk_reg_table;
           16'h2158,
           "PERF_GRP[1].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2233,8 +2233,8 @@ class hk_reg_table;
           16'h215C,
           "PERF_GRP[1].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2243,8 +2243,8 @@ class hk_reg_table;
           16'h2160,
           "PERF_GRP[1].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2253,8 +2253,8 @@ class hk_reg_table;
           16'h2164,
           "PERF_GRP[1].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2263,8 +2263,8 @@ class hk_reg_table;
           16'h2168,
           "PERF_GRP[1].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2273,8 +2273,8 @@ class hk_reg_table;
           16'h216C,
           "PERF_GRP[1].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2283,8 +2283,8 @@ class hk_reg_table;
           16'h2170,
           "PERF_GRP[1].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2293,8 +2293,8 @@ class hk_reg_table;
           16'h2174,
           "PERF_GRP[1].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2303,8 +2303,8 @@ class hk_reg_table;
           16'h2178,
           "PERF_GRP[1].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2313,8 +2313,8 @@ class hk_reg_table;
           16'h217C,
           "PERF_GRP[1].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2323,8 +2323,8 @@ class hk_reg_table;
           16'h2180,
           "PERF_GRP[1].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2333,8 +2333,8 @@ class hk_reg_table;
           16'h2184,
           "PERF_GRP[1].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2343,8 +2343,8 @@ class hk_reg_table;
           16'h2188,
           "PERF_GRP[1].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2353,108 +2353,108 @@ class hk_reg_table;
           16'h218C,
           "PERF_GRP[1].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       238:
       e = '{
           16'h2190,
-          "PERF_GRP[1].HIST_UNDER",
+          "PERF_GRP[1].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       239:
       e = '{
           16'h2194,
-          "PERF_GRP[1].HIST[0]",
+          "PERF_GRP[1].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       240:
       e = '{
           16'h2198,
-          "PERF_GRP[1].HIST[1]",
+          "PERF_GRP[1].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       241:
       e = '{
           16'h219C,
-          "PERF_GRP[1].HIST[2]",
+          "PERF_GRP[1].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       242:
       e = '{
           16'h21A0,
-          "PERF_GRP[1].HIST[3]",
+          "PERF_GRP[1].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       243:
       e = '{
           16'h21A4,
-          "PERF_GRP[1].HIST[4]",
+          "PERF_GRP[1].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       244:
       e = '{
           16'h21A8,
-          "PERF_GRP[1].HIST[5]",
+          "PERF_GRP[1].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       245:
       e = '{
           16'h21AC,
-          "PERF_GRP[1].HIST[6]",
+          "PERF_GRP[1].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       246:
       e = '{
           16'h21B0,
-          "PERF_GRP[1].HIST[7]",
+          "PERF_GRP[1].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       247:
       e = '{
           16'h21B4,
-          "PERF_GRP[1].HIST_OVER",
+          "PERF_GRP[1].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -2473,7 +2473,7 @@ class hk_reg_table;
           16'h2204,
           "PERF_GRP[2].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -2485,16 +2485,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       251:
       e = '{
           16'h2210,
           "PERF_GRP[2].FLT_ID",
-          32'hFFFF0000,
+          32'h001F0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h001F001F,
           32'h00000000,
           32'h00000000
       };
@@ -2524,7 +2524,7 @@ class hk_reg_table;
           "PERF_GRP[2].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2542,9 +2542,9 @@ class hk_reg_table;
       e = '{
           16'h2224,
           "PERF_GRP[2].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2552,9 +2552,9 @@ class hk_reg_table;
       e = '{
           16'h2228,
           "PERF_GRP[2].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -2573,8 +2573,8 @@ class hk_reg_table;
           16'h2244,
           "PERF_GRP[2].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2583,8 +2583,8 @@ class hk_reg_table;
           16'h2248,
           "PERF_GRP[2].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2593,8 +2593,8 @@ class hk_reg_table;
           16'h224C,
           "PERF_GRP[2].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2603,8 +2603,8 @@ class hk_reg_table;
           16'h2250,
           "PERF_GRP[2].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2613,8 +2613,8 @@ class hk_reg_table;
           16'h2254,
           "PERF_GRP[2].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2623,8 +2623,8 @@ class hk_reg_table;
           16'h2258,
           "PERF_GRP[2].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2633,8 +2633,8 @@ class hk_reg_table;
           16'h225C,
           "PERF_GRP[2].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2643,8 +2643,8 @@ class hk_reg_table;
           16'h2260,
           "PERF_GRP[2].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2653,8 +2653,8 @@ class hk_reg_table;
           16'h2264,
           "PERF_GRP[2].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2663,8 +2663,8 @@ class hk_reg_table;
           16'h2268,
           "PERF_GRP[2].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2673,8 +2673,8 @@ class hk_reg_table;
           16'h226C,
           "PERF_GRP[2].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2683,8 +2683,8 @@ class hk_reg_table;
           16'h2270,
           "PERF_GRP[2].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2693,8 +2693,8 @@ class hk_reg_table;
           16'h2274,
           "PERF_GRP[2].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2703,8 +2703,8 @@ class hk_reg_table;
           16'h2278,
           "PERF_GRP[2].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2713,8 +2713,8 @@ class hk_reg_table;
           16'h227C,
           "PERF_GRP[2].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2723,8 +2723,8 @@ class hk_reg_table;
           16'h2280,
           "PERF_GRP[2].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2733,8 +2733,8 @@ class hk_reg_table;
           16'h2284,
           "PERF_GRP[2].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2743,8 +2743,8 @@ class hk_reg_table;
           16'h2288,
           "PERF_GRP[2].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2753,108 +2753,108 @@ class hk_reg_table;
           16'h228C,
           "PERF_GRP[2].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       278:
       e = '{
           16'h2290,
-          "PERF_GRP[2].HIST_UNDER",
+          "PERF_GRP[2].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       279:
       e = '{
           16'h2294,
-          "PERF_GRP[2].HIST[0]",
+          "PERF_GRP[2].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       280:
       e = '{
           16'h2298,
-          "PERF_GRP[2].HIST[1]",
+          "PERF_GRP[2].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       281:
       e = '{
           16'h229C,
-          "PERF_GRP[2].HIST[2]",
+          "PERF_GRP[2].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       282:
       e = '{
           16'h22A0,
-          "PERF_GRP[2].HIST[3]",
+          "PERF_GRP[2].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       283:
       e = '{
           16'h22A4,
-          "PERF_GRP[2].HIST[4]",
+          "PERF_GRP[2].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       284:
       e = '{
           16'h22A8,
-          "PERF_GRP[2].HIST[5]",
+          "PERF_GRP[2].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       285:
       e = '{
           16'h22AC,
-          "PERF_GRP[2].HIST[6]",
+          "PERF_GRP[2].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       286:
       e = '{
           16'h22B0,
-          "PERF_GRP[2].HIST[7]",
+          "PERF_GRP[2].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       287:
       e = '{
           16'h22B4,
-          "PERF_GRP[2].HIST_OVER",
+          "PERF_GRP[2].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -2873,7 +2873,7 @@ class hk_reg_table;
           16'h2304,
           "PERF_GRP[3].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -2885,16 +2885,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       291:
       e = '{
           16'h2310,
           "PERF_GRP[3].FLT_ID",
-          32'hFFFF0000,
+          32'h001F0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h001F001F,
           32'h00000000,
           32'h00000000
       };
@@ -2924,7 +2924,7 @@ class hk_reg_table;
           "PERF_GRP[3].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2942,9 +2942,9 @@ class hk_reg_table;
       e = '{
           16'h2324,
           "PERF_GRP[3].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000001,
           32'h00000000,
           32'h00000000
       };
@@ -2952,9 +2952,9 @@ class hk_reg_table;
       e = '{
           16'h2328,
           "PERF_GRP[3].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -2973,8 +2973,8 @@ class hk_reg_table;
           16'h2344,
           "PERF_GRP[3].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2983,8 +2983,8 @@ class hk_reg_table;
           16'h2348,
           "PERF_GRP[3].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -2993,8 +2993,8 @@ class hk_reg_table;
           16'h234C,
           "PERF_GRP[3].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3003,8 +3003,8 @@ class hk_reg_table;
           16'h2350,
           "PERF_GRP[3].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3013,8 +3013,8 @@ class hk_reg_table;
           16'h2354,
           "PERF_GRP[3].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3023,8 +3023,8 @@ class hk_reg_table;
           16'h2358,
           "PERF_GRP[3].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3033,8 +3033,8 @@ class hk_reg_table;
           16'h235C,
           "PERF_GRP[3].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3043,8 +3043,8 @@ class hk_reg_table;
           16'h2360,
           "PERF_GRP[3].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3053,8 +3053,8 @@ class hk_reg_table;
           16'h2364,
           "PERF_GRP[3].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3063,8 +3063,8 @@ class hk_reg_table;
           16'h2368,
           "PERF_GRP[3].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3073,8 +3073,8 @@ class hk_reg_table;
           16'h236C,
           "PERF_GRP[3].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3083,8 +3083,8 @@ class hk_reg_table;
           16'h2370,
           "PERF_GRP[3].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3093,8 +3093,8 @@ class hk_reg_table;
           16'h2374,
           "PERF_GRP[3].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3103,8 +3103,8 @@ class hk_reg_table;
           16'h2378,
           "PERF_GRP[3].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3113,8 +3113,8 @@ class hk_reg_table;
           16'h237C,
           "PERF_GRP[3].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3123,8 +3123,8 @@ class hk_reg_table;
           16'h2380,
           "PERF_GRP[3].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3133,8 +3133,8 @@ class hk_reg_table;
           16'h2384,
           "PERF_GRP[3].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3143,8 +3143,8 @@ class hk_reg_table;
           16'h2388,
           "PERF_GRP[3].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -3153,108 +3153,108 @@ class hk_reg_table;
           16'h238C,
           "PERF_GRP[3].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       318:
       e = '{
           16'h2390,
-          "PERF_GRP[3].HIST_UNDER",
+          "PERF_GRP[3].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       319:
       e = '{
           16'h2394,
-          "PERF_GRP[3].HIST[0]",
+          "PERF_GRP[3].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       320:
       e = '{
           16'h2398,
-          "PERF_GRP[3].HIST[1]",
+          "PERF_GRP[3].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       321:
       e = '{
           16'h239C,
-          "PERF_GRP[3].HIST[2]",
+          "PERF_GRP[3].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       322:
       e = '{
           16'h23A0,
-          "PERF_GRP[3].HIST[3]",
+          "PERF_GRP[3].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       323:
       e = '{
           16'h23A4,
-          "PERF_GRP[3].HIST[4]",
+          "PERF_GRP[3].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       324:
       e = '{
           16'h23A8,
-          "PERF_GRP[3].HIST[5]",
+          "PERF_GRP[3].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       325:
       e = '{
           16'h23AC,
-          "PERF_GRP[3].HIST[6]",
+          "PERF_GRP[3].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       326:
       e = '{
           16'h23B0,
-          "PERF_GRP[3].HIST[7]",
+          "PERF_GRP[3].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       327:
       e = '{
           16'h23B4,
-          "PERF_GRP[3].HIST_OVER",
+          "PERF_GRP[3].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -3276,7 +3276,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h00000003
+          32'h00000002
       };
       330:
       e = '{
@@ -3302,8 +3302,8 @@ class hk_reg_table;
       e = '{
           16'h3010,
           "PERF.PERF_INFO",
-          32'h00200804,
-          32'h00FFFFFF,
+          32'h01200804,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -3313,22 +3313,12 @@ class hk_reg_table;
           16'h3014,
           "PERF.ELAPSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       334:
-      e = '{
-          16'h3018,
-          "PERF.SNAP_TIME",
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      335:
       e = '{
           16'h3020,
           "PERF.PERF_THR_SEL",
@@ -3338,17 +3328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      336:
-      e = '{
-          16'h3024,
-          "PERF.PERF_THR_VAL",
-          32'h00000000,
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000
-      };
-      337:
+      335:
       e = '{
           16'h3028,
           "PERF.PERF_THR_STATUS",
@@ -3358,7 +3338,7 @@ class hk_reg_table;
           32'h00000001,
           32'h00000000
       };
-      338:
+      336:
       e = '{
           16'h3100,
           "TRACE.TRACE_CTRL",
@@ -3368,7 +3348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      339:
+      337:
       e = '{
           16'h3104,
           "TRACE.TRACE_CMD",
@@ -3378,7 +3358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000007
       };
-      340:
+      338:
       e = '{
           16'h3108,
           "TRACE.TRACE_STATUS",
@@ -3388,7 +3368,7 @@ class hk_reg_table;
           32'h00000700,
           32'h00000000
       };
-      341:
+      339:
       e = '{
           16'h310C,
           "TRACE.TRACE_WR_PTR",
@@ -3398,7 +3378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      342:
+      340:
       e = '{
           16'h3110,
           "TRACE.TRACE_RD_PTR",
@@ -3408,7 +3388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      343:
+      341:
       e = '{
           16'h3114,
           "TRACE.TRACE_LOST",
@@ -3418,7 +3398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      344:
+      342:
       e = '{
           16'h3118,
           "TRACE.TRACE_INFO",
@@ -3428,7 +3408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      345:
+      343:
       e = '{
           16'h3120,
           "TRACE.TRACE_TRIG",
@@ -3438,7 +3418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      346:
+      344:
       e = '{
           16'h3140,
           "TRACE.FILT_CTRL",
@@ -3448,7 +3428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      347:
+      345:
       e = '{
           16'h3144,
           "TRACE.FILT_MGR",
@@ -3458,7 +3438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      348:
+      346:
       e = '{
           16'h3148,
           "TRACE.FILT_SUB",
@@ -3468,7 +3448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      349:
+      347:
       e = '{
           16'h314C,
           "TRACE.FILT_ID",
@@ -3478,7 +3458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      350:
+      348:
       e = '{
           16'h3150,
           "TRACE.FILT_ADDR_LO",
@@ -3488,7 +3468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      351:
+      349:
       e = '{
           16'h3154,
           "TRACE.FILT_ADDR_LO_HI",
@@ -3498,7 +3478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      352:
+      350:
       e = '{
           16'h3158,
           "TRACE.FILT_ADDR_HI",
@@ -3508,7 +3488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      353:
+      351:
       e = '{
           16'h315C,
           "TRACE.FILT_ADDR_HI_HI",
@@ -3518,7 +3498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      354:
+      352:
       e = '{
           16'h3180,
           "TRACE.TRACE_DATA0",
@@ -3528,7 +3508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      355:
+      353:
       e = '{
           16'h3184,
           "TRACE.TRACE_DATA1",
@@ -3538,7 +3518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      356:
+      354:
       e = '{
           16'h3188,
           "TRACE.TRACE_DATA2",
@@ -3548,7 +3528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      357:
+      355:
       e = '{
           16'h318C,
           "TRACE.TRACE_DATA3",
@@ -3558,7 +3538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      358:
+      356:
       e = '{
           16'h3400,
           "DBG.DBG_ADDR_LO",
@@ -3568,7 +3548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      359:
+      357:
       e = '{
           16'h3404,
           "DBG.DBG_ADDR_HI",
@@ -3578,7 +3558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      360:
+      358:
       e = '{
           16'h3408,
           "DBG.DBG_CFG",
@@ -3588,7 +3568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      361:
+      359:
       e = '{
           16'h340C,
           "DBG.DBG_CMD",
@@ -3598,7 +3578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000003
       };
-      362:
+      360:
       e = '{
           16'h3410,
           "DBG.DBG_STATUS",
@@ -3608,7 +3588,7 @@ class hk_reg_table;
           32'h000020CE,
           32'h00000000
       };
-      363:
+      361:
       e = '{
           16'h3414,
           "DBG.DBG_TIMEOUT",
@@ -3618,7 +3598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      364:
+      362:
       e = '{
           16'h3800,
           "DBG.DBG_WBUF[0]",
@@ -3628,7 +3608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      365:
+      363:
       e = '{
           16'h3804,
           "DBG.DBG_WBUF[1]",
@@ -3638,7 +3618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      366:
+      364:
       e = '{
           16'h3808,
           "DBG.DBG_WBUF[2]",
@@ -3648,7 +3628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      367:
+      365:
       e = '{
           16'h380C,
           "DBG.DBG_WBUF[3]",
@@ -3658,7 +3638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      368:
+      366:
       e = '{
           16'h3810,
           "DBG.DBG_WBUF[4]",
@@ -3668,7 +3648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      369:
+      367:
       e = '{
           16'h3814,
           "DBG.DBG_WBUF[5]",
@@ -3678,7 +3658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      370:
+      368:
       e = '{
           16'h3818,
           "DBG.DBG_WBUF[6]",
@@ -3688,7 +3668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      371:
+      369:
       e = '{
           16'h381C,
           "DBG.DBG_WBUF[7]",
@@ -3698,7 +3678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      372:
+      370:
       e = '{
           16'h3820,
           "DBG.DBG_WBUF[8]",
@@ -3708,7 +3688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      373:
+      371:
       e = '{
           16'h3824,
           "DBG.DBG_WBUF[9]",
@@ -3718,7 +3698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      374:
+      372:
       e = '{
           16'h3828,
           "DBG.DBG_WBUF[10]",
@@ -3728,7 +3708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      375:
+      373:
       e = '{
           16'h382C,
           "DBG.DBG_WBUF[11]",
@@ -3738,7 +3718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      376:
+      374:
       e = '{
           16'h3830,
           "DBG.DBG_WBUF[12]",
@@ -3748,7 +3728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      377:
+      375:
       e = '{
           16'h3834,
           "DBG.DBG_WBUF[13]",
@@ -3758,7 +3738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      378:
+      376:
       e = '{
           16'h3838,
           "DBG.DBG_WBUF[14]",
@@ -3768,7 +3748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      379:
+      377:
       e = '{
           16'h383C,
           "DBG.DBG_WBUF[15]",
@@ -3778,7 +3758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      380:
+      378:
       e = '{
           16'h3840,
           "DBG.DBG_WBUF[16]",
@@ -3788,7 +3768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      381:
+      379:
       e = '{
           16'h3844,
           "DBG.DBG_WBUF[17]",
@@ -3798,7 +3778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      382:
+      380:
       e = '{
           16'h3848,
           "DBG.DBG_WBUF[18]",
@@ -3808,7 +3788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      383:
+      381:
       e = '{
           16'h384C,
           "DBG.DBG_WBUF[19]",
@@ -3818,7 +3798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      384:
+      382:
       e = '{
           16'h3850,
           "DBG.DBG_WBUF[20]",
@@ -3828,7 +3808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      385:
+      383:
       e = '{
           16'h3854,
           "DBG.DBG_WBUF[21]",
@@ -3838,7 +3818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      386:
+      384:
       e = '{
           16'h3858,
           "DBG.DBG_WBUF[22]",
@@ -3848,7 +3828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      387:
+      385:
       e = '{
           16'h385C,
           "DBG.DBG_WBUF[23]",
@@ -3858,7 +3838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      388:
+      386:
       e = '{
           16'h3860,
           "DBG.DBG_WBUF[24]",
@@ -3868,7 +3848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      389:
+      387:
       e = '{
           16'h3864,
           "DBG.DBG_WBUF[25]",
@@ -3878,7 +3858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      390:
+      388:
       e = '{
           16'h3868,
           "DBG.DBG_WBUF[26]",
@@ -3888,7 +3868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      391:
+      389:
       e = '{
           16'h386C,
           "DBG.DBG_WBUF[27]",
@@ -3898,7 +3878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      392:
+      390:
       e = '{
           16'h3870,
           "DBG.DBG_WBUF[28]",
@@ -3908,7 +3888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      393:
+      391:
       e = '{
           16'h3874,
           "DBG.DBG_WBUF[29]",
@@ -3918,7 +3898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      394:
+      392:
       e = '{
           16'h3878,
           "DBG.DBG_WBUF[30]",
@@ -3928,7 +3908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      395:
+      393:
       e = '{
           16'h387C,
           "DBG.DBG_WBUF[31]",
@@ -3938,7 +3918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      396:
+      394:
       e = '{
           16'h3C00,
           "DBG.DBG_RBUF[0]",
@@ -3948,7 +3928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      397:
+      395:
       e = '{
           16'h3C04,
           "DBG.DBG_RBUF[1]",
@@ -3958,7 +3938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      398:
+      396:
       e = '{
           16'h3C08,
           "DBG.DBG_RBUF[2]",
@@ -3968,7 +3948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      399:
+      397:
       e = '{
           16'h3C0C,
           "DBG.DBG_RBUF[3]",
@@ -3978,7 +3958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      400:
+      398:
       e = '{
           16'h3C10,
           "DBG.DBG_RBUF[4]",
@@ -3988,7 +3968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      401:
+      399:
       e = '{
           16'h3C14,
           "DBG.DBG_RBUF[5]",
@@ -3998,7 +3978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      402:
+      400:
       e = '{
           16'h3C18,
           "DBG.DBG_RBUF[6]",
@@ -4008,7 +3988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      403:
+      401:
       e = '{
           16'h3C1C,
           "DBG.DBG_RBUF[7]",
@@ -4018,7 +3998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      404:
+      402:
       e = '{
           16'h3C20,
           "DBG.DBG_RBUF[8]",
@@ -4028,7 +4008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      405:
+      403:
       e = '{
           16'h3C24,
           "DBG.DBG_RBUF[9]",
@@ -4038,7 +4018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      406:
+      404:
       e = '{
           16'h3C28,
           "DBG.DBG_RBUF[10]",
@@ -4048,7 +4028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      407:
+      405:
       e = '{
           16'h3C2C,
           "DBG.DBG_RBUF[11]",
@@ -4058,7 +4038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      408:
+      406:
       e = '{
           16'h3C30,
           "DBG.DBG_RBUF[12]",
@@ -4068,7 +4048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      409:
+      407:
       e = '{
           16'h3C34,
           "DBG.DBG_RBUF[13]",
@@ -4078,7 +4058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      410:
+      408:
       e = '{
           16'h3C38,
           "DBG.DBG_RBUF[14]",
@@ -4088,7 +4068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      411:
+      409:
       e = '{
           16'h3C3C,
           "DBG.DBG_RBUF[15]",
@@ -4098,7 +4078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      412:
+      410:
       e = '{
           16'h3C40,
           "DBG.DBG_RBUF[16]",
@@ -4108,7 +4088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      413:
+      411:
       e = '{
           16'h3C44,
           "DBG.DBG_RBUF[17]",
@@ -4118,7 +4098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      414:
+      412:
       e = '{
           16'h3C48,
           "DBG.DBG_RBUF[18]",
@@ -4128,7 +4108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      415:
+      413:
       e = '{
           16'h3C4C,
           "DBG.DBG_RBUF[19]",
@@ -4138,7 +4118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      416:
+      414:
       e = '{
           16'h3C50,
           "DBG.DBG_RBUF[20]",
@@ -4148,7 +4128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      417:
+      415:
       e = '{
           16'h3C54,
           "DBG.DBG_RBUF[21]",
@@ -4158,7 +4138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      418:
+      416:
       e = '{
           16'h3C58,
           "DBG.DBG_RBUF[22]",
@@ -4168,7 +4148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      419:
+      417:
       e = '{
           16'h3C5C,
           "DBG.DBG_RBUF[23]",
@@ -4178,7 +4158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      420:
+      418:
       e = '{
           16'h3C60,
           "DBG.DBG_RBUF[24]",
@@ -4188,7 +4168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      421:
+      419:
       e = '{
           16'h3C64,
           "DBG.DBG_RBUF[25]",
@@ -4198,7 +4178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      422:
+      420:
       e = '{
           16'h3C68,
           "DBG.DBG_RBUF[26]",
@@ -4208,7 +4188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      423:
+      421:
       e = '{
           16'h3C6C,
           "DBG.DBG_RBUF[27]",
@@ -4218,7 +4198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      424:
+      422:
       e = '{
           16'h3C70,
           "DBG.DBG_RBUF[28]",
@@ -4228,7 +4208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      425:
+      423:
       e = '{
           16'h3C74,
           "DBG.DBG_RBUF[29]",
@@ -4238,7 +4218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      426:
+      424:
       e = '{
           16'h3C78,
           "DBG.DBG_RBUF[30]",
@@ -4248,7 +4228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      427:
+      425:
       e = '{
           16'h3C7C,
           "DBG.DBG_RBUF[31]",
@@ -4258,7 +4238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      428:
+      426:
       e = '{
           16'h4000,
           "SNAP.SNAP_CMD",
@@ -4268,7 +4248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      429:
+      427:
       e = '{
           16'h4004,
           "SNAP.SNAP_STATUS",
@@ -4278,7 +4258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      430:
+      428:
       e = '{
           16'h4008,
           "SNAP.SNAP_TIME",
@@ -4288,7 +4268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      431:
+      429:
       e = '{
           16'h4100,
           "SNAP.MGR[0].SNAP_OUT",
@@ -4298,7 +4278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      432:
+      430:
       e = '{
           16'h4104,
           "SNAP.MGR[0].SNAP_ROB",
@@ -4308,7 +4288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      433:
+      431:
       e = '{
           16'h4108,
           "SNAP.MGR[0].SNAP_AGE_RD",
@@ -4318,7 +4298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      434:
+      432:
       e = '{
           16'h410C,
           "SNAP.MGR[0].SNAP_AGE_WR",
@@ -4328,7 +4308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      435:
+      433:
       e = '{
           16'h4140,
           "SNAP.MGR[0].SNAP_RD_ENTRY[0]",
@@ -4338,7 +4318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      436:
+      434:
       e = '{
           16'h4144,
           "SNAP.MGR[0].SNAP_RD_ENTRY[1]",
@@ -4348,7 +4328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      437:
+      435:
       e = '{
           16'h4148,
           "SNAP.MGR[0].SNAP_RD_ENTRY[2]",
@@ -4358,7 +4338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      438:
+      436:
       e = '{
           16'h414C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[3]",
@@ -4368,7 +4348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      439:
+      437:
       e = '{
           16'h4180,
           "SNAP.MGR[0].SNAP_WR_ENTRY[0]",
@@ -4378,7 +4358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      440:
+      438:
       e = '{
           16'h4184,
           "SNAP.MGR[0].SNAP_WR_ENTRY[1]",
@@ -4388,7 +4368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      441:
+      439:
       e = '{
           16'h4188,
           "SNAP.MGR[0].SNAP_WR_ENTRY[2]",
@@ -4398,7 +4378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      442:
+      440:
       e = '{
           16'h418C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[3]",
@@ -4408,7 +4388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      443:
+      441:
       e = '{
           16'h4200,
           "SNAP.MGR[1].SNAP_OUT",
@@ -4418,7 +4398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      444:
+      442:
       e = '{
           16'h4204,
           "SNAP.MGR[1].SNAP_ROB",
@@ -4428,7 +4408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      445:
+      443:
       e = '{
           16'h4208,
           "SNAP.MGR[1].SNAP_AGE_RD",
@@ -4438,7 +4418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      446:
+      444:
       e = '{
           16'h420C,
           "SNAP.MGR[1].SNAP_AGE_WR",
@@ -4448,7 +4428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      447:
+      445:
       e = '{
           16'h4240,
           "SNAP.MGR[1].SNAP_RD_ENTRY[0]",
@@ -4458,7 +4438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      448:
+      446:
       e = '{
           16'h4244,
           "SNAP.MGR[1].SNAP_RD_ENTRY[1]",
@@ -4468,7 +4448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      449:
+      447:
       e = '{
           16'h4248,
           "SNAP.MGR[1].SNAP_RD_ENTRY[2]",
@@ -4478,7 +4458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      450:
+      448:
       e = '{
           16'h424C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[3]",
@@ -4488,7 +4468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      451:
+      449:
       e = '{
           16'h4280,
           "SNAP.MGR[1].SNAP_WR_ENTRY[0]",
@@ -4498,7 +4478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      452:
+      450:
       e = '{
           16'h4284,
           "SNAP.MGR[1].SNAP_WR_ENTRY[1]",
@@ -4508,7 +4488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      453:
+      451:
       e = '{
           16'h4288,
           "SNAP.MGR[1].SNAP_WR_ENTRY[2]",
@@ -4518,7 +4498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      454:
+      452:
       e = '{
           16'h428C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[3]",
@@ -4528,7 +4508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      455:
+      453:
       e = '{
           16'h4300,
           "SNAP.MGR[2].SNAP_OUT",
@@ -4538,7 +4518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      456:
+      454:
       e = '{
           16'h4304,
           "SNAP.MGR[2].SNAP_ROB",
@@ -4548,7 +4528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      457:
+      455:
       e = '{
           16'h4308,
           "SNAP.MGR[2].SNAP_AGE_RD",
@@ -4558,7 +4538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      458:
+      456:
       e = '{
           16'h430C,
           "SNAP.MGR[2].SNAP_AGE_WR",
@@ -4568,7 +4548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      459:
+      457:
       e = '{
           16'h4340,
           "SNAP.MGR[2].SNAP_RD_ENTRY[0]",
@@ -4578,7 +4558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      460:
+      458:
       e = '{
           16'h4344,
           "SNAP.MGR[2].SNAP_RD_ENTRY[1]",
@@ -4588,7 +4568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      461:
+      459:
       e = '{
           16'h4348,
           "SNAP.MGR[2].SNAP_RD_ENTRY[2]",
@@ -4598,7 +4578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      462:
+      460:
       e = '{
           16'h434C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[3]",
@@ -4608,7 +4588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      463:
+      461:
       e = '{
           16'h4380,
           "SNAP.MGR[2].SNAP_WR_ENTRY[0]",
@@ -4618,7 +4598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      464:
+      462:
       e = '{
           16'h4384,
           "SNAP.MGR[2].SNAP_WR_ENTRY[1]",
@@ -4628,7 +4608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      465:
+      463:
       e = '{
           16'h4388,
           "SNAP.MGR[2].SNAP_WR_ENTRY[2]",
@@ -4638,7 +4618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      466:
+      464:
       e = '{
           16'h438C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[3]",

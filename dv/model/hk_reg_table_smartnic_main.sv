@@ -13,7 +13,7 @@ class hk_reg_table;
     bit [31:0] w1c_mask;
     bit [31:0] wo_mask;
   } entry_t;
-  localparam int unsigned N = 2175;
+  localparam int unsigned N = 2173;
 
   static function entry_t entry(int unsigned i);
     entry_t e;
@@ -9153,7 +9153,7 @@ class hk_reg_table;
           16'h2004,
           "PERF_GRP[0].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -9165,16 +9165,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       919:
       e = '{
           16'h2010,
           "PERF_GRP[0].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -9204,7 +9204,7 @@ class hk_reg_table;
           "PERF_GRP[0].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -9222,9 +9222,9 @@ class hk_reg_table;
       e = '{
           16'h2024,
           "PERF_GRP[0].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -9232,9 +9232,9 @@ class hk_reg_table;
       e = '{
           16'h2028,
           "PERF_GRP[0].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -9253,8 +9253,8 @@ class hk_reg_table;
           16'h2044,
           "PERF_GRP[0].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9263,8 +9263,8 @@ class hk_reg_table;
           16'h2048,
           "PERF_GRP[0].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9273,8 +9273,8 @@ class hk_reg_table;
           16'h204C,
           "PERF_GRP[0].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9283,8 +9283,8 @@ class hk_reg_table;
           16'h2050,
           "PERF_GRP[0].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9293,8 +9293,8 @@ class hk_reg_table;
           16'h2054,
           "PERF_GRP[0].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9303,8 +9303,8 @@ class hk_reg_table;
           16'h2058,
           "PERF_GRP[0].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9313,8 +9313,8 @@ class hk_reg_table;
           16'h205C,
           "PERF_GRP[0].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9323,8 +9323,8 @@ class hk_reg_table;
           16'h2060,
           "PERF_GRP[0].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9333,8 +9333,8 @@ class hk_reg_table;
           16'h2064,
           "PERF_GRP[0].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9343,8 +9343,8 @@ class hk_reg_table;
           16'h2068,
           "PERF_GRP[0].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9353,8 +9353,8 @@ class hk_reg_table;
           16'h206C,
           "PERF_GRP[0].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9363,8 +9363,8 @@ class hk_reg_table;
           16'h2070,
           "PERF_GRP[0].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9373,8 +9373,8 @@ class hk_reg_table;
           16'h2074,
           "PERF_GRP[0].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9383,8 +9383,8 @@ class hk_reg_table;
           16'h2078,
           "PERF_GRP[0].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9393,8 +9393,8 @@ class hk_reg_table;
           16'h207C,
           "PERF_GRP[0].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9403,8 +9403,8 @@ class hk_reg_table;
           16'h2080,
           "PERF_GRP[0].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9413,8 +9413,8 @@ class hk_reg_table;
           16'h2084,
           "PERF_GRP[0].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9423,8 +9423,8 @@ class hk_reg_table;
           16'h2088,
           "PERF_GRP[0].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9433,108 +9433,108 @@ class hk_reg_table;
           16'h208C,
           "PERF_GRP[0].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       946:
       e = '{
           16'h2090,
-          "PERF_GRP[0].HIST_UNDER",
+          "PERF_GRP[0].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       947:
       e = '{
           16'h2094,
-          "PERF_GRP[0].HIST[0]",
+          "PERF_GRP[0].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       948:
       e = '{
           16'h2098,
-          "PERF_GRP[0].HIST[1]",
+          "PERF_GRP[0].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       949:
       e = '{
           16'h209C,
-          "PERF_GRP[0].HIST[2]",
+          "PERF_GRP[0].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       950:
       e = '{
           16'h20A0,
-          "PERF_GRP[0].HIST[3]",
+          "PERF_GRP[0].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       951:
       e = '{
           16'h20A4,
-          "PERF_GRP[0].HIST[4]",
+          "PERF_GRP[0].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       952:
       e = '{
           16'h20A8,
-          "PERF_GRP[0].HIST[5]",
+          "PERF_GRP[0].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       953:
       e = '{
           16'h20AC,
-          "PERF_GRP[0].HIST[6]",
+          "PERF_GRP[0].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       954:
       e = '{
           16'h20B0,
-          "PERF_GRP[0].HIST[7]",
+          "PERF_GRP[0].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       955:
       e = '{
           16'h20B4,
-          "PERF_GRP[0].HIST_OVER",
+          "PERF_GRP[0].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -9553,7 +9553,7 @@ class hk_reg_table;
           16'h2104,
           "PERF_GRP[1].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -9565,16 +9565,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       959:
       e = '{
           16'h2110,
           "PERF_GRP[1].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -9604,7 +9604,7 @@ class hk_reg_table;
           "PERF_GRP[1].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -9622,9 +9622,9 @@ class hk_reg_table;
       e = '{
           16'h2124,
           "PERF_GRP[1].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -9632,9 +9632,9 @@ class hk_reg_table;
       e = '{
           16'h2128,
           "PERF_GRP[1].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -9653,8 +9653,8 @@ class hk_reg_table;
           16'h2144,
           "PERF_GRP[1].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9663,8 +9663,8 @@ class hk_reg_table;
           16'h2148,
           "PERF_GRP[1].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9673,8 +9673,8 @@ class hk_reg_table;
           16'h214C,
           "PERF_GRP[1].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9683,8 +9683,8 @@ class hk_reg_table;
           16'h2150,
           "PERF_GRP[1].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9693,8 +9693,8 @@ class hk_reg_table;
           16'h2154,
           "PERF_GRP[1].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9703,8 +9703,8 @@ class hk_reg_table;
           16'h2158,
           "PERF_GRP[1].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9713,8 +9713,8 @@ class hk_reg_table;
           16'h215C,
           "PERF_GRP[1].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9723,8 +9723,8 @@ class hk_reg_table;
           16'h2160,
           "PERF_GRP[1].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9733,8 +9733,8 @@ class hk_reg_table;
           16'h2164,
           "PERF_GRP[1].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9743,8 +9743,8 @@ class hk_reg_table;
           16'h2168,
           "PERF_GRP[1].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9753,8 +9753,8 @@ class hk_reg_table;
           16'h216C,
           "PERF_GRP[1].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9763,8 +9763,8 @@ class hk_reg_table;
           16'h2170,
           "PERF_GRP[1].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9773,8 +9773,8 @@ class hk_reg_table;
           16'h2174,
           "PERF_GRP[1].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9783,8 +9783,8 @@ class hk_reg_table;
           16'h2178,
           "PERF_GRP[1].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9793,8 +9793,8 @@ class hk_reg_table;
           16'h217C,
           "PERF_GRP[1].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9803,8 +9803,8 @@ class hk_reg_table;
           16'h2180,
           "PERF_GRP[1].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9813,8 +9813,8 @@ class hk_reg_table;
           16'h2184,
           "PERF_GRP[1].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9823,8 +9823,8 @@ class hk_reg_table;
           16'h2188,
           "PERF_GRP[1].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -9833,108 +9833,108 @@ class hk_reg_table;
           16'h218C,
           "PERF_GRP[1].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       986:
       e = '{
           16'h2190,
-          "PERF_GRP[1].HIST_UNDER",
+          "PERF_GRP[1].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       987:
       e = '{
           16'h2194,
-          "PERF_GRP[1].HIST[0]",
+          "PERF_GRP[1].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       988:
       e = '{
           16'h2198,
-          "PERF_GRP[1].HIST[1]",
+          "PERF_GRP[1].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       989:
       e = '{
           16'h219C,
-          "PERF_GRP[1].HIST[2]",
+          "PERF_GRP[1].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       990:
       e = '{
           16'h21A0,
-          "PERF_GRP[1].HIST[3]",
+          "PERF_GRP[1].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       991:
       e = '{
           16'h21A4,
-          "PERF_GRP[1].HIST[4]",
+          "PERF_GRP[1].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       992:
       e = '{
           16'h21A8,
-          "PERF_GRP[1].HIST[5]",
+          "PERF_GRP[1].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       993:
       e = '{
           16'h21AC,
-          "PERF_GRP[1].HIST[6]",
+          "PERF_GRP[1].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       994:
       e = '{
           16'h21B0,
-          "PERF_GRP[1].HIST[7]",
+          "PERF_GRP[1].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       995:
       e = '{
           16'h21B4,
-          "PERF_GRP[1].HIST_OVER",
+          "PERF_GRP[1].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -9953,7 +9953,7 @@ class hk_reg_table;
           16'h2204,
           "PERF_GRP[2].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -9965,16 +9965,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       999:
       e = '{
           16'h2210,
           "PERF_GRP[2].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -10004,7 +10004,7 @@ class hk_reg_table;
           "PERF_GRP[2].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10022,9 +10022,9 @@ class hk_reg_table;
       e = '{
           16'h2224,
           "PERF_GRP[2].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10032,9 +10032,9 @@ class hk_reg_table;
       e = '{
           16'h2228,
           "PERF_GRP[2].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -10053,8 +10053,8 @@ class hk_reg_table;
           16'h2244,
           "PERF_GRP[2].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10063,8 +10063,8 @@ class hk_reg_table;
           16'h2248,
           "PERF_GRP[2].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10073,8 +10073,8 @@ class hk_reg_table;
           16'h224C,
           "PERF_GRP[2].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10083,8 +10083,8 @@ class hk_reg_table;
           16'h2250,
           "PERF_GRP[2].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10093,8 +10093,8 @@ class hk_reg_table;
           16'h2254,
           "PERF_GRP[2].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10103,8 +10103,8 @@ class hk_reg_table;
           16'h2258,
           "PERF_GRP[2].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10113,8 +10113,8 @@ class hk_reg_table;
           16'h225C,
           "PERF_GRP[2].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10123,8 +10123,8 @@ class hk_reg_table;
           16'h2260,
           "PERF_GRP[2].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10133,8 +10133,8 @@ class hk_reg_table;
           16'h2264,
           "PERF_GRP[2].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10143,8 +10143,8 @@ class hk_reg_table;
           16'h2268,
           "PERF_GRP[2].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10153,8 +10153,8 @@ class hk_reg_table;
           16'h226C,
           "PERF_GRP[2].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10163,8 +10163,8 @@ class hk_reg_table;
           16'h2270,
           "PERF_GRP[2].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10173,8 +10173,8 @@ class hk_reg_table;
           16'h2274,
           "PERF_GRP[2].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10183,8 +10183,8 @@ class hk_reg_table;
           16'h2278,
           "PERF_GRP[2].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10193,8 +10193,8 @@ class hk_reg_table;
           16'h227C,
           "PERF_GRP[2].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10203,8 +10203,8 @@ class hk_reg_table;
           16'h2280,
           "PERF_GRP[2].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10213,8 +10213,8 @@ class hk_reg_table;
           16'h2284,
           "PERF_GRP[2].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10223,8 +10223,8 @@ class hk_reg_table;
           16'h2288,
           "PERF_GRP[2].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10233,108 +10233,108 @@ class hk_reg_table;
           16'h228C,
           "PERF_GRP[2].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1026:
       e = '{
           16'h2290,
-          "PERF_GRP[2].HIST_UNDER",
+          "PERF_GRP[2].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1027:
       e = '{
           16'h2294,
-          "PERF_GRP[2].HIST[0]",
+          "PERF_GRP[2].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1028:
       e = '{
           16'h2298,
-          "PERF_GRP[2].HIST[1]",
+          "PERF_GRP[2].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1029:
       e = '{
           16'h229C,
-          "PERF_GRP[2].HIST[2]",
+          "PERF_GRP[2].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1030:
       e = '{
           16'h22A0,
-          "PERF_GRP[2].HIST[3]",
+          "PERF_GRP[2].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1031:
       e = '{
           16'h22A4,
-          "PERF_GRP[2].HIST[4]",
+          "PERF_GRP[2].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1032:
       e = '{
           16'h22A8,
-          "PERF_GRP[2].HIST[5]",
+          "PERF_GRP[2].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1033:
       e = '{
           16'h22AC,
-          "PERF_GRP[2].HIST[6]",
+          "PERF_GRP[2].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1034:
       e = '{
           16'h22B0,
-          "PERF_GRP[2].HIST[7]",
+          "PERF_GRP[2].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1035:
       e = '{
           16'h22B4,
-          "PERF_GRP[2].HIST_OVER",
+          "PERF_GRP[2].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -10353,7 +10353,7 @@ class hk_reg_table;
           16'h2304,
           "PERF_GRP[3].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -10365,16 +10365,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1039:
       e = '{
           16'h2310,
           "PERF_GRP[3].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -10404,7 +10404,7 @@ class hk_reg_table;
           "PERF_GRP[3].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10422,9 +10422,9 @@ class hk_reg_table;
       e = '{
           16'h2324,
           "PERF_GRP[3].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10432,9 +10432,9 @@ class hk_reg_table;
       e = '{
           16'h2328,
           "PERF_GRP[3].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -10453,8 +10453,8 @@ class hk_reg_table;
           16'h2344,
           "PERF_GRP[3].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10463,8 +10463,8 @@ class hk_reg_table;
           16'h2348,
           "PERF_GRP[3].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10473,8 +10473,8 @@ class hk_reg_table;
           16'h234C,
           "PERF_GRP[3].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10483,8 +10483,8 @@ class hk_reg_table;
           16'h2350,
           "PERF_GRP[3].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10493,8 +10493,8 @@ class hk_reg_table;
           16'h2354,
           "PERF_GRP[3].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10503,8 +10503,8 @@ class hk_reg_table;
           16'h2358,
           "PERF_GRP[3].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10513,8 +10513,8 @@ class hk_reg_table;
           16'h235C,
           "PERF_GRP[3].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10523,8 +10523,8 @@ class hk_reg_table;
           16'h2360,
           "PERF_GRP[3].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10533,8 +10533,8 @@ class hk_reg_table;
           16'h2364,
           "PERF_GRP[3].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10543,8 +10543,8 @@ class hk_reg_table;
           16'h2368,
           "PERF_GRP[3].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10553,8 +10553,8 @@ class hk_reg_table;
           16'h236C,
           "PERF_GRP[3].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10563,8 +10563,8 @@ class hk_reg_table;
           16'h2370,
           "PERF_GRP[3].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10573,8 +10573,8 @@ class hk_reg_table;
           16'h2374,
           "PERF_GRP[3].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10583,8 +10583,8 @@ class hk_reg_table;
           16'h2378,
           "PERF_GRP[3].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10593,8 +10593,8 @@ class hk_reg_table;
           16'h237C,
           "PERF_GRP[3].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10603,8 +10603,8 @@ class hk_reg_table;
           16'h2380,
           "PERF_GRP[3].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10613,8 +10613,8 @@ class hk_reg_table;
           16'h2384,
           "PERF_GRP[3].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10623,8 +10623,8 @@ class hk_reg_table;
           16'h2388,
           "PERF_GRP[3].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10633,108 +10633,108 @@ class hk_reg_table;
           16'h238C,
           "PERF_GRP[3].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1066:
       e = '{
           16'h2390,
-          "PERF_GRP[3].HIST_UNDER",
+          "PERF_GRP[3].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1067:
       e = '{
           16'h2394,
-          "PERF_GRP[3].HIST[0]",
+          "PERF_GRP[3].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1068:
       e = '{
           16'h2398,
-          "PERF_GRP[3].HIST[1]",
+          "PERF_GRP[3].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1069:
       e = '{
           16'h239C,
-          "PERF_GRP[3].HIST[2]",
+          "PERF_GRP[3].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1070:
       e = '{
           16'h23A0,
-          "PERF_GRP[3].HIST[3]",
+          "PERF_GRP[3].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1071:
       e = '{
           16'h23A4,
-          "PERF_GRP[3].HIST[4]",
+          "PERF_GRP[3].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1072:
       e = '{
           16'h23A8,
-          "PERF_GRP[3].HIST[5]",
+          "PERF_GRP[3].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1073:
       e = '{
           16'h23AC,
-          "PERF_GRP[3].HIST[6]",
+          "PERF_GRP[3].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1074:
       e = '{
           16'h23B0,
-          "PERF_GRP[3].HIST[7]",
+          "PERF_GRP[3].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1075:
       e = '{
           16'h23B4,
-          "PERF_GRP[3].HIST_OVER",
+          "PERF_GRP[3].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -10753,7 +10753,7 @@ class hk_reg_table;
           16'h2404,
           "PERF_GRP[4].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -10765,16 +10765,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1079:
       e = '{
           16'h2410,
           "PERF_GRP[4].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -10804,7 +10804,7 @@ class hk_reg_table;
           "PERF_GRP[4].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10822,9 +10822,9 @@ class hk_reg_table;
       e = '{
           16'h2424,
           "PERF_GRP[4].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -10832,9 +10832,9 @@ class hk_reg_table;
       e = '{
           16'h2428,
           "PERF_GRP[4].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -10853,8 +10853,8 @@ class hk_reg_table;
           16'h2444,
           "PERF_GRP[4].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10863,8 +10863,8 @@ class hk_reg_table;
           16'h2448,
           "PERF_GRP[4].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10873,8 +10873,8 @@ class hk_reg_table;
           16'h244C,
           "PERF_GRP[4].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10883,8 +10883,8 @@ class hk_reg_table;
           16'h2450,
           "PERF_GRP[4].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10893,8 +10893,8 @@ class hk_reg_table;
           16'h2454,
           "PERF_GRP[4].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10903,8 +10903,8 @@ class hk_reg_table;
           16'h2458,
           "PERF_GRP[4].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10913,8 +10913,8 @@ class hk_reg_table;
           16'h245C,
           "PERF_GRP[4].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10923,8 +10923,8 @@ class hk_reg_table;
           16'h2460,
           "PERF_GRP[4].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10933,8 +10933,8 @@ class hk_reg_table;
           16'h2464,
           "PERF_GRP[4].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10943,8 +10943,8 @@ class hk_reg_table;
           16'h2468,
           "PERF_GRP[4].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10953,8 +10953,8 @@ class hk_reg_table;
           16'h246C,
           "PERF_GRP[4].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10963,8 +10963,8 @@ class hk_reg_table;
           16'h2470,
           "PERF_GRP[4].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10973,8 +10973,8 @@ class hk_reg_table;
           16'h2474,
           "PERF_GRP[4].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10983,8 +10983,8 @@ class hk_reg_table;
           16'h2478,
           "PERF_GRP[4].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -10993,8 +10993,8 @@ class hk_reg_table;
           16'h247C,
           "PERF_GRP[4].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11003,8 +11003,8 @@ class hk_reg_table;
           16'h2480,
           "PERF_GRP[4].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11013,8 +11013,8 @@ class hk_reg_table;
           16'h2484,
           "PERF_GRP[4].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11023,8 +11023,8 @@ class hk_reg_table;
           16'h2488,
           "PERF_GRP[4].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11033,108 +11033,108 @@ class hk_reg_table;
           16'h248C,
           "PERF_GRP[4].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1106:
       e = '{
           16'h2490,
-          "PERF_GRP[4].HIST_UNDER",
+          "PERF_GRP[4].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1107:
       e = '{
           16'h2494,
-          "PERF_GRP[4].HIST[0]",
+          "PERF_GRP[4].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1108:
       e = '{
           16'h2498,
-          "PERF_GRP[4].HIST[1]",
+          "PERF_GRP[4].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1109:
       e = '{
           16'h249C,
-          "PERF_GRP[4].HIST[2]",
+          "PERF_GRP[4].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1110:
       e = '{
           16'h24A0,
-          "PERF_GRP[4].HIST[3]",
+          "PERF_GRP[4].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1111:
       e = '{
           16'h24A4,
-          "PERF_GRP[4].HIST[4]",
+          "PERF_GRP[4].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1112:
       e = '{
           16'h24A8,
-          "PERF_GRP[4].HIST[5]",
+          "PERF_GRP[4].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1113:
       e = '{
           16'h24AC,
-          "PERF_GRP[4].HIST[6]",
+          "PERF_GRP[4].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1114:
       e = '{
           16'h24B0,
-          "PERF_GRP[4].HIST[7]",
+          "PERF_GRP[4].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1115:
       e = '{
           16'h24B4,
-          "PERF_GRP[4].HIST_OVER",
+          "PERF_GRP[4].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -11153,7 +11153,7 @@ class hk_reg_table;
           16'h2504,
           "PERF_GRP[5].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -11165,16 +11165,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1119:
       e = '{
           16'h2510,
           "PERF_GRP[5].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -11204,7 +11204,7 @@ class hk_reg_table;
           "PERF_GRP[5].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -11222,9 +11222,9 @@ class hk_reg_table;
       e = '{
           16'h2524,
           "PERF_GRP[5].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -11232,9 +11232,9 @@ class hk_reg_table;
       e = '{
           16'h2528,
           "PERF_GRP[5].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -11253,8 +11253,8 @@ class hk_reg_table;
           16'h2544,
           "PERF_GRP[5].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11263,8 +11263,8 @@ class hk_reg_table;
           16'h2548,
           "PERF_GRP[5].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11273,8 +11273,8 @@ class hk_reg_table;
           16'h254C,
           "PERF_GRP[5].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11283,8 +11283,8 @@ class hk_reg_table;
           16'h2550,
           "PERF_GRP[5].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11293,8 +11293,8 @@ class hk_reg_table;
           16'h2554,
           "PERF_GRP[5].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11303,8 +11303,8 @@ class hk_reg_table;
           16'h2558,
           "PERF_GRP[5].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11313,8 +11313,8 @@ class hk_reg_table;
           16'h255C,
           "PERF_GRP[5].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11323,8 +11323,8 @@ class hk_reg_table;
           16'h2560,
           "PERF_GRP[5].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11333,8 +11333,8 @@ class hk_reg_table;
           16'h2564,
           "PERF_GRP[5].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11343,8 +11343,8 @@ class hk_reg_table;
           16'h2568,
           "PERF_GRP[5].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11353,8 +11353,8 @@ class hk_reg_table;
           16'h256C,
           "PERF_GRP[5].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11363,8 +11363,8 @@ class hk_reg_table;
           16'h2570,
           "PERF_GRP[5].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11373,8 +11373,8 @@ class hk_reg_table;
           16'h2574,
           "PERF_GRP[5].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11383,8 +11383,8 @@ class hk_reg_table;
           16'h2578,
           "PERF_GRP[5].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11393,8 +11393,8 @@ class hk_reg_table;
           16'h257C,
           "PERF_GRP[5].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11403,8 +11403,8 @@ class hk_reg_table;
           16'h2580,
           "PERF_GRP[5].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11413,8 +11413,8 @@ class hk_reg_table;
           16'h2584,
           "PERF_GRP[5].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11423,8 +11423,8 @@ class hk_reg_table;
           16'h2588,
           "PERF_GRP[5].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11433,108 +11433,108 @@ class hk_reg_table;
           16'h258C,
           "PERF_GRP[5].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1146:
       e = '{
           16'h2590,
-          "PERF_GRP[5].HIST_UNDER",
+          "PERF_GRP[5].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1147:
       e = '{
           16'h2594,
-          "PERF_GRP[5].HIST[0]",
+          "PERF_GRP[5].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1148:
       e = '{
           16'h2598,
-          "PERF_GRP[5].HIST[1]",
+          "PERF_GRP[5].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1149:
       e = '{
           16'h259C,
-          "PERF_GRP[5].HIST[2]",
+          "PERF_GRP[5].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1150:
       e = '{
           16'h25A0,
-          "PERF_GRP[5].HIST[3]",
+          "PERF_GRP[5].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1151:
       e = '{
           16'h25A4,
-          "PERF_GRP[5].HIST[4]",
+          "PERF_GRP[5].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1152:
       e = '{
           16'h25A8,
-          "PERF_GRP[5].HIST[5]",
+          "PERF_GRP[5].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1153:
       e = '{
           16'h25AC,
-          "PERF_GRP[5].HIST[6]",
+          "PERF_GRP[5].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1154:
       e = '{
           16'h25B0,
-          "PERF_GRP[5].HIST[7]",
+          "PERF_GRP[5].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1155:
       e = '{
           16'h25B4,
-          "PERF_GRP[5].HIST_OVER",
+          "PERF_GRP[5].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -11553,7 +11553,7 @@ class hk_reg_table;
           16'h2604,
           "PERF_GRP[6].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -11565,16 +11565,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1159:
       e = '{
           16'h2610,
           "PERF_GRP[6].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -11604,7 +11604,7 @@ class hk_reg_table;
           "PERF_GRP[6].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -11622,9 +11622,9 @@ class hk_reg_table;
       e = '{
           16'h2624,
           "PERF_GRP[6].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -11632,9 +11632,9 @@ class hk_reg_table;
       e = '{
           16'h2628,
           "PERF_GRP[6].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -11653,8 +11653,8 @@ class hk_reg_table;
           16'h2644,
           "PERF_GRP[6].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11663,8 +11663,8 @@ class hk_reg_table;
           16'h2648,
           "PERF_GRP[6].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11673,8 +11673,8 @@ class hk_reg_table;
           16'h264C,
           "PERF_GRP[6].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11683,8 +11683,8 @@ class hk_reg_table;
           16'h2650,
           "PERF_GRP[6].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11693,8 +11693,8 @@ class hk_reg_table;
           16'h2654,
           "PERF_GRP[6].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11703,8 +11703,8 @@ class hk_reg_table;
           16'h2658,
           "PERF_GRP[6].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11713,8 +11713,8 @@ class hk_reg_table;
           16'h265C,
           "PERF_GRP[6].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11723,8 +11723,8 @@ class hk_reg_table;
           16'h2660,
           "PERF_GRP[6].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11733,8 +11733,8 @@ class hk_reg_table;
           16'h2664,
           "PERF_GRP[6].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11743,8 +11743,8 @@ class hk_reg_table;
           16'h2668,
           "PERF_GRP[6].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11753,8 +11753,8 @@ class hk_reg_table;
           16'h266C,
           "PERF_GRP[6].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11763,8 +11763,8 @@ class hk_reg_table;
           16'h2670,
           "PERF_GRP[6].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11773,8 +11773,8 @@ class hk_reg_table;
           16'h2674,
           "PERF_GRP[6].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11783,8 +11783,8 @@ class hk_reg_table;
           16'h2678,
           "PERF_GRP[6].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11793,8 +11793,8 @@ class hk_reg_table;
           16'h267C,
           "PERF_GRP[6].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11803,8 +11803,8 @@ class hk_reg_table;
           16'h2680,
           "PERF_GRP[6].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11813,8 +11813,8 @@ class hk_reg_table;
           16'h2684,
           "PERF_GRP[6].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11823,8 +11823,8 @@ class hk_reg_table;
           16'h2688,
           "PERF_GRP[6].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -11833,108 +11833,108 @@ class hk_reg_table;
           16'h268C,
           "PERF_GRP[6].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1186:
       e = '{
           16'h2690,
-          "PERF_GRP[6].HIST_UNDER",
+          "PERF_GRP[6].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1187:
       e = '{
           16'h2694,
-          "PERF_GRP[6].HIST[0]",
+          "PERF_GRP[6].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1188:
       e = '{
           16'h2698,
-          "PERF_GRP[6].HIST[1]",
+          "PERF_GRP[6].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1189:
       e = '{
           16'h269C,
-          "PERF_GRP[6].HIST[2]",
+          "PERF_GRP[6].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1190:
       e = '{
           16'h26A0,
-          "PERF_GRP[6].HIST[3]",
+          "PERF_GRP[6].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1191:
       e = '{
           16'h26A4,
-          "PERF_GRP[6].HIST[4]",
+          "PERF_GRP[6].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1192:
       e = '{
           16'h26A8,
-          "PERF_GRP[6].HIST[5]",
+          "PERF_GRP[6].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1193:
       e = '{
           16'h26AC,
-          "PERF_GRP[6].HIST[6]",
+          "PERF_GRP[6].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1194:
       e = '{
           16'h26B0,
-          "PERF_GRP[6].HIST[7]",
+          "PERF_GRP[6].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1195:
       e = '{
           16'h26B4,
-          "PERF_GRP[6].HIST_OVER",
+          "PERF_GRP[6].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -11953,7 +11953,7 @@ class hk_reg_table;
           16'h2704,
           "PERF_GRP[7].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -11965,16 +11965,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1199:
       e = '{
           16'h2710,
           "PERF_GRP[7].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -12004,7 +12004,7 @@ class hk_reg_table;
           "PERF_GRP[7].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12022,9 +12022,9 @@ class hk_reg_table;
       e = '{
           16'h2724,
           "PERF_GRP[7].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12032,9 +12032,9 @@ class hk_reg_table;
       e = '{
           16'h2728,
           "PERF_GRP[7].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -12053,8 +12053,8 @@ class hk_reg_table;
           16'h2744,
           "PERF_GRP[7].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12063,8 +12063,8 @@ class hk_reg_table;
           16'h2748,
           "PERF_GRP[7].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12073,8 +12073,8 @@ class hk_reg_table;
           16'h274C,
           "PERF_GRP[7].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12083,8 +12083,8 @@ class hk_reg_table;
           16'h2750,
           "PERF_GRP[7].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12093,8 +12093,8 @@ class hk_reg_table;
           16'h2754,
           "PERF_GRP[7].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12103,8 +12103,8 @@ class hk_reg_table;
           16'h2758,
           "PERF_GRP[7].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12113,8 +12113,8 @@ class hk_reg_table;
           16'h275C,
           "PERF_GRP[7].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12123,8 +12123,8 @@ class hk_reg_table;
           16'h2760,
           "PERF_GRP[7].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12133,8 +12133,8 @@ class hk_reg_table;
           16'h2764,
           "PERF_GRP[7].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12143,8 +12143,8 @@ class hk_reg_table;
           16'h2768,
           "PERF_GRP[7].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12153,8 +12153,8 @@ class hk_reg_table;
           16'h276C,
           "PERF_GRP[7].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12163,8 +12163,8 @@ class hk_reg_table;
           16'h2770,
           "PERF_GRP[7].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12173,8 +12173,8 @@ class hk_reg_table;
           16'h2774,
           "PERF_GRP[7].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12183,8 +12183,8 @@ class hk_reg_table;
           16'h2778,
           "PERF_GRP[7].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12193,8 +12193,8 @@ class hk_reg_table;
           16'h277C,
           "PERF_GRP[7].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12203,8 +12203,8 @@ class hk_reg_table;
           16'h2780,
           "PERF_GRP[7].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12213,8 +12213,8 @@ class hk_reg_table;
           16'h2784,
           "PERF_GRP[7].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12223,8 +12223,8 @@ class hk_reg_table;
           16'h2788,
           "PERF_GRP[7].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12233,108 +12233,108 @@ class hk_reg_table;
           16'h278C,
           "PERF_GRP[7].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1226:
       e = '{
           16'h2790,
-          "PERF_GRP[7].HIST_UNDER",
+          "PERF_GRP[7].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1227:
       e = '{
           16'h2794,
-          "PERF_GRP[7].HIST[0]",
+          "PERF_GRP[7].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1228:
       e = '{
           16'h2798,
-          "PERF_GRP[7].HIST[1]",
+          "PERF_GRP[7].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1229:
       e = '{
           16'h279C,
-          "PERF_GRP[7].HIST[2]",
+          "PERF_GRP[7].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1230:
       e = '{
           16'h27A0,
-          "PERF_GRP[7].HIST[3]",
+          "PERF_GRP[7].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1231:
       e = '{
           16'h27A4,
-          "PERF_GRP[7].HIST[4]",
+          "PERF_GRP[7].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1232:
       e = '{
           16'h27A8,
-          "PERF_GRP[7].HIST[5]",
+          "PERF_GRP[7].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1233:
       e = '{
           16'h27AC,
-          "PERF_GRP[7].HIST[6]",
+          "PERF_GRP[7].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1234:
       e = '{
           16'h27B0,
-          "PERF_GRP[7].HIST[7]",
+          "PERF_GRP[7].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1235:
       e = '{
           16'h27B4,
-          "PERF_GRP[7].HIST_OVER",
+          "PERF_GRP[7].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -12353,7 +12353,7 @@ class hk_reg_table;
           16'h2804,
           "PERF_GRP[8].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -12365,16 +12365,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1239:
       e = '{
           16'h2810,
           "PERF_GRP[8].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -12404,7 +12404,7 @@ class hk_reg_table;
           "PERF_GRP[8].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12422,9 +12422,9 @@ class hk_reg_table;
       e = '{
           16'h2824,
           "PERF_GRP[8].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12432,9 +12432,9 @@ class hk_reg_table;
       e = '{
           16'h2828,
           "PERF_GRP[8].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -12453,8 +12453,8 @@ class hk_reg_table;
           16'h2844,
           "PERF_GRP[8].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12463,8 +12463,8 @@ class hk_reg_table;
           16'h2848,
           "PERF_GRP[8].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12473,8 +12473,8 @@ class hk_reg_table;
           16'h284C,
           "PERF_GRP[8].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12483,8 +12483,8 @@ class hk_reg_table;
           16'h2850,
           "PERF_GRP[8].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12493,8 +12493,8 @@ class hk_reg_table;
           16'h2854,
           "PERF_GRP[8].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12503,8 +12503,8 @@ class hk_reg_table;
           16'h2858,
           "PERF_GRP[8].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12513,8 +12513,8 @@ class hk_reg_table;
           16'h285C,
           "PERF_GRP[8].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12523,8 +12523,8 @@ class hk_reg_table;
           16'h2860,
           "PERF_GRP[8].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12533,8 +12533,8 @@ class hk_reg_table;
           16'h2864,
           "PERF_GRP[8].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12543,8 +12543,8 @@ class hk_reg_table;
           16'h2868,
           "PERF_GRP[8].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12553,8 +12553,8 @@ class hk_reg_table;
           16'h286C,
           "PERF_GRP[8].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12563,8 +12563,8 @@ class hk_reg_table;
           16'h2870,
           "PERF_GRP[8].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12573,8 +12573,8 @@ class hk_reg_table;
           16'h2874,
           "PERF_GRP[8].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12583,8 +12583,8 @@ class hk_reg_table;
           16'h2878,
           "PERF_GRP[8].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12593,8 +12593,8 @@ class hk_reg_table;
           16'h287C,
           "PERF_GRP[8].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12603,8 +12603,8 @@ class hk_reg_table;
           16'h2880,
           "PERF_GRP[8].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12613,8 +12613,8 @@ class hk_reg_table;
           16'h2884,
           "PERF_GRP[8].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12623,8 +12623,8 @@ class hk_reg_table;
           16'h2888,
           "PERF_GRP[8].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12633,108 +12633,108 @@ class hk_reg_table;
           16'h288C,
           "PERF_GRP[8].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1266:
       e = '{
           16'h2890,
-          "PERF_GRP[8].HIST_UNDER",
+          "PERF_GRP[8].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1267:
       e = '{
           16'h2894,
-          "PERF_GRP[8].HIST[0]",
+          "PERF_GRP[8].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1268:
       e = '{
           16'h2898,
-          "PERF_GRP[8].HIST[1]",
+          "PERF_GRP[8].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1269:
       e = '{
           16'h289C,
-          "PERF_GRP[8].HIST[2]",
+          "PERF_GRP[8].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1270:
       e = '{
           16'h28A0,
-          "PERF_GRP[8].HIST[3]",
+          "PERF_GRP[8].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1271:
       e = '{
           16'h28A4,
-          "PERF_GRP[8].HIST[4]",
+          "PERF_GRP[8].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1272:
       e = '{
           16'h28A8,
-          "PERF_GRP[8].HIST[5]",
+          "PERF_GRP[8].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1273:
       e = '{
           16'h28AC,
-          "PERF_GRP[8].HIST[6]",
+          "PERF_GRP[8].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1274:
       e = '{
           16'h28B0,
-          "PERF_GRP[8].HIST[7]",
+          "PERF_GRP[8].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1275:
       e = '{
           16'h28B4,
-          "PERF_GRP[8].HIST_OVER",
+          "PERF_GRP[8].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -12753,7 +12753,7 @@ class hk_reg_table;
           16'h2904,
           "PERF_GRP[9].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -12765,16 +12765,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1279:
       e = '{
           16'h2910,
           "PERF_GRP[9].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -12804,7 +12804,7 @@ class hk_reg_table;
           "PERF_GRP[9].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12822,9 +12822,9 @@ class hk_reg_table;
       e = '{
           16'h2924,
           "PERF_GRP[9].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -12832,9 +12832,9 @@ class hk_reg_table;
       e = '{
           16'h2928,
           "PERF_GRP[9].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -12853,8 +12853,8 @@ class hk_reg_table;
           16'h2944,
           "PERF_GRP[9].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12863,8 +12863,8 @@ class hk_reg_table;
           16'h2948,
           "PERF_GRP[9].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12873,8 +12873,8 @@ class hk_reg_table;
           16'h294C,
           "PERF_GRP[9].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12883,8 +12883,8 @@ class hk_reg_table;
           16'h2950,
           "PERF_GRP[9].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12893,8 +12893,8 @@ class hk_reg_table;
           16'h2954,
           "PERF_GRP[9].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12903,8 +12903,8 @@ class hk_reg_table;
           16'h2958,
           "PERF_GRP[9].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12913,8 +12913,8 @@ class hk_reg_table;
           16'h295C,
           "PERF_GRP[9].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12923,8 +12923,8 @@ class hk_reg_table;
           16'h2960,
           "PERF_GRP[9].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12933,8 +12933,8 @@ class hk_reg_table;
           16'h2964,
           "PERF_GRP[9].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12943,8 +12943,8 @@ class hk_reg_table;
           16'h2968,
           "PERF_GRP[9].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12953,8 +12953,8 @@ class hk_reg_table;
           16'h296C,
           "PERF_GRP[9].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12963,8 +12963,8 @@ class hk_reg_table;
           16'h2970,
           "PERF_GRP[9].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12973,8 +12973,8 @@ class hk_reg_table;
           16'h2974,
           "PERF_GRP[9].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12983,8 +12983,8 @@ class hk_reg_table;
           16'h2978,
           "PERF_GRP[9].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -12993,8 +12993,8 @@ class hk_reg_table;
           16'h297C,
           "PERF_GRP[9].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13003,8 +13003,8 @@ class hk_reg_table;
           16'h2980,
           "PERF_GRP[9].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13013,8 +13013,8 @@ class hk_reg_table;
           16'h2984,
           "PERF_GRP[9].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13023,8 +13023,8 @@ class hk_reg_table;
           16'h2988,
           "PERF_GRP[9].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13033,108 +13033,108 @@ class hk_reg_table;
           16'h298C,
           "PERF_GRP[9].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1306:
       e = '{
           16'h2990,
-          "PERF_GRP[9].HIST_UNDER",
+          "PERF_GRP[9].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1307:
       e = '{
           16'h2994,
-          "PERF_GRP[9].HIST[0]",
+          "PERF_GRP[9].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1308:
       e = '{
           16'h2998,
-          "PERF_GRP[9].HIST[1]",
+          "PERF_GRP[9].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1309:
       e = '{
           16'h299C,
-          "PERF_GRP[9].HIST[2]",
+          "PERF_GRP[9].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1310:
       e = '{
           16'h29A0,
-          "PERF_GRP[9].HIST[3]",
+          "PERF_GRP[9].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1311:
       e = '{
           16'h29A4,
-          "PERF_GRP[9].HIST[4]",
+          "PERF_GRP[9].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1312:
       e = '{
           16'h29A8,
-          "PERF_GRP[9].HIST[5]",
+          "PERF_GRP[9].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1313:
       e = '{
           16'h29AC,
-          "PERF_GRP[9].HIST[6]",
+          "PERF_GRP[9].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1314:
       e = '{
           16'h29B0,
-          "PERF_GRP[9].HIST[7]",
+          "PERF_GRP[9].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1315:
       e = '{
           16'h29B4,
-          "PERF_GRP[9].HIST_OVER",
+          "PERF_GRP[9].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -13153,7 +13153,7 @@ class hk_reg_table;
           16'h2A04,
           "PERF_GRP[10].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -13165,16 +13165,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1319:
       e = '{
           16'h2A10,
           "PERF_GRP[10].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -13204,7 +13204,7 @@ class hk_reg_table;
           "PERF_GRP[10].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -13222,9 +13222,9 @@ class hk_reg_table;
       e = '{
           16'h2A24,
           "PERF_GRP[10].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -13232,9 +13232,9 @@ class hk_reg_table;
       e = '{
           16'h2A28,
           "PERF_GRP[10].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -13253,8 +13253,8 @@ class hk_reg_table;
           16'h2A44,
           "PERF_GRP[10].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13263,8 +13263,8 @@ class hk_reg_table;
           16'h2A48,
           "PERF_GRP[10].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13273,8 +13273,8 @@ class hk_reg_table;
           16'h2A4C,
           "PERF_GRP[10].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13283,8 +13283,8 @@ class hk_reg_table;
           16'h2A50,
           "PERF_GRP[10].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13293,8 +13293,8 @@ class hk_reg_table;
           16'h2A54,
           "PERF_GRP[10].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13303,8 +13303,8 @@ class hk_reg_table;
           16'h2A58,
           "PERF_GRP[10].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13313,8 +13313,8 @@ class hk_reg_table;
           16'h2A5C,
           "PERF_GRP[10].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13323,8 +13323,8 @@ class hk_reg_table;
           16'h2A60,
           "PERF_GRP[10].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13333,8 +13333,8 @@ class hk_reg_table;
           16'h2A64,
           "PERF_GRP[10].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13343,8 +13343,8 @@ class hk_reg_table;
           16'h2A68,
           "PERF_GRP[10].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13353,8 +13353,8 @@ class hk_reg_table;
           16'h2A6C,
           "PERF_GRP[10].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13363,8 +13363,8 @@ class hk_reg_table;
           16'h2A70,
           "PERF_GRP[10].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13373,8 +13373,8 @@ class hk_reg_table;
           16'h2A74,
           "PERF_GRP[10].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13383,8 +13383,8 @@ class hk_reg_table;
           16'h2A78,
           "PERF_GRP[10].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13393,8 +13393,8 @@ class hk_reg_table;
           16'h2A7C,
           "PERF_GRP[10].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13403,8 +13403,8 @@ class hk_reg_table;
           16'h2A80,
           "PERF_GRP[10].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13413,8 +13413,8 @@ class hk_reg_table;
           16'h2A84,
           "PERF_GRP[10].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13423,8 +13423,8 @@ class hk_reg_table;
           16'h2A88,
           "PERF_GRP[10].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13433,108 +13433,108 @@ class hk_reg_table;
           16'h2A8C,
           "PERF_GRP[10].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1346:
       e = '{
           16'h2A90,
-          "PERF_GRP[10].HIST_UNDER",
+          "PERF_GRP[10].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1347:
       e = '{
           16'h2A94,
-          "PERF_GRP[10].HIST[0]",
+          "PERF_GRP[10].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1348:
       e = '{
           16'h2A98,
-          "PERF_GRP[10].HIST[1]",
+          "PERF_GRP[10].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1349:
       e = '{
           16'h2A9C,
-          "PERF_GRP[10].HIST[2]",
+          "PERF_GRP[10].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1350:
       e = '{
           16'h2AA0,
-          "PERF_GRP[10].HIST[3]",
+          "PERF_GRP[10].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1351:
       e = '{
           16'h2AA4,
-          "PERF_GRP[10].HIST[4]",
+          "PERF_GRP[10].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1352:
       e = '{
           16'h2AA8,
-          "PERF_GRP[10].HIST[5]",
+          "PERF_GRP[10].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1353:
       e = '{
           16'h2AAC,
-          "PERF_GRP[10].HIST[6]",
+          "PERF_GRP[10].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1354:
       e = '{
           16'h2AB0,
-          "PERF_GRP[10].HIST[7]",
+          "PERF_GRP[10].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1355:
       e = '{
           16'h2AB4,
-          "PERF_GRP[10].HIST_OVER",
+          "PERF_GRP[10].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -13553,7 +13553,7 @@ class hk_reg_table;
           16'h2B04,
           "PERF_GRP[11].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -13565,16 +13565,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1359:
       e = '{
           16'h2B10,
           "PERF_GRP[11].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -13604,7 +13604,7 @@ class hk_reg_table;
           "PERF_GRP[11].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -13622,9 +13622,9 @@ class hk_reg_table;
       e = '{
           16'h2B24,
           "PERF_GRP[11].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -13632,9 +13632,9 @@ class hk_reg_table;
       e = '{
           16'h2B28,
           "PERF_GRP[11].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -13653,8 +13653,8 @@ class hk_reg_table;
           16'h2B44,
           "PERF_GRP[11].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13663,8 +13663,8 @@ class hk_reg_table;
           16'h2B48,
           "PERF_GRP[11].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13673,8 +13673,8 @@ class hk_reg_table;
           16'h2B4C,
           "PERF_GRP[11].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13683,8 +13683,8 @@ class hk_reg_table;
           16'h2B50,
           "PERF_GRP[11].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13693,8 +13693,8 @@ class hk_reg_table;
           16'h2B54,
           "PERF_GRP[11].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13703,8 +13703,8 @@ class hk_reg_table;
           16'h2B58,
           "PERF_GRP[11].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13713,8 +13713,8 @@ class hk_reg_table;
           16'h2B5C,
           "PERF_GRP[11].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13723,8 +13723,8 @@ class hk_reg_table;
           16'h2B60,
           "PERF_GRP[11].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13733,8 +13733,8 @@ class hk_reg_table;
           16'h2B64,
           "PERF_GRP[11].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13743,8 +13743,8 @@ class hk_reg_table;
           16'h2B68,
           "PERF_GRP[11].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13753,8 +13753,8 @@ class hk_reg_table;
           16'h2B6C,
           "PERF_GRP[11].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13763,8 +13763,8 @@ class hk_reg_table;
           16'h2B70,
           "PERF_GRP[11].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13773,8 +13773,8 @@ class hk_reg_table;
           16'h2B74,
           "PERF_GRP[11].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13783,8 +13783,8 @@ class hk_reg_table;
           16'h2B78,
           "PERF_GRP[11].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13793,8 +13793,8 @@ class hk_reg_table;
           16'h2B7C,
           "PERF_GRP[11].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13803,8 +13803,8 @@ class hk_reg_table;
           16'h2B80,
           "PERF_GRP[11].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13813,8 +13813,8 @@ class hk_reg_table;
           16'h2B84,
           "PERF_GRP[11].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13823,8 +13823,8 @@ class hk_reg_table;
           16'h2B88,
           "PERF_GRP[11].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -13833,108 +13833,108 @@ class hk_reg_table;
           16'h2B8C,
           "PERF_GRP[11].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1386:
       e = '{
           16'h2B90,
-          "PERF_GRP[11].HIST_UNDER",
+          "PERF_GRP[11].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1387:
       e = '{
           16'h2B94,
-          "PERF_GRP[11].HIST[0]",
+          "PERF_GRP[11].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1388:
       e = '{
           16'h2B98,
-          "PERF_GRP[11].HIST[1]",
+          "PERF_GRP[11].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1389:
       e = '{
           16'h2B9C,
-          "PERF_GRP[11].HIST[2]",
+          "PERF_GRP[11].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1390:
       e = '{
           16'h2BA0,
-          "PERF_GRP[11].HIST[3]",
+          "PERF_GRP[11].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1391:
       e = '{
           16'h2BA4,
-          "PERF_GRP[11].HIST[4]",
+          "PERF_GRP[11].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1392:
       e = '{
           16'h2BA8,
-          "PERF_GRP[11].HIST[5]",
+          "PERF_GRP[11].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1393:
       e = '{
           16'h2BAC,
-          "PERF_GRP[11].HIST[6]",
+          "PERF_GRP[11].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1394:
       e = '{
           16'h2BB0,
-          "PERF_GRP[11].HIST[7]",
+          "PERF_GRP[11].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1395:
       e = '{
           16'h2BB4,
-          "PERF_GRP[11].HIST_OVER",
+          "PERF_GRP[11].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -13953,7 +13953,7 @@ class hk_reg_table;
           16'h2C04,
           "PERF_GRP[12].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -13965,16 +13965,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1399:
       e = '{
           16'h2C10,
           "PERF_GRP[12].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -14004,7 +14004,7 @@ class hk_reg_table;
           "PERF_GRP[12].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14022,9 +14022,9 @@ class hk_reg_table;
       e = '{
           16'h2C24,
           "PERF_GRP[12].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14032,9 +14032,9 @@ class hk_reg_table;
       e = '{
           16'h2C28,
           "PERF_GRP[12].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -14053,8 +14053,8 @@ class hk_reg_table;
           16'h2C44,
           "PERF_GRP[12].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14063,8 +14063,8 @@ class hk_reg_table;
           16'h2C48,
           "PERF_GRP[12].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14073,8 +14073,8 @@ class hk_reg_table;
           16'h2C4C,
           "PERF_GRP[12].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14083,8 +14083,8 @@ class hk_reg_table;
           16'h2C50,
           "PERF_GRP[12].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14093,8 +14093,8 @@ class hk_reg_table;
           16'h2C54,
           "PERF_GRP[12].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14103,8 +14103,8 @@ class hk_reg_table;
           16'h2C58,
           "PERF_GRP[12].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14113,8 +14113,8 @@ class hk_reg_table;
           16'h2C5C,
           "PERF_GRP[12].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14123,8 +14123,8 @@ class hk_reg_table;
           16'h2C60,
           "PERF_GRP[12].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14133,8 +14133,8 @@ class hk_reg_table;
           16'h2C64,
           "PERF_GRP[12].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14143,8 +14143,8 @@ class hk_reg_table;
           16'h2C68,
           "PERF_GRP[12].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14153,8 +14153,8 @@ class hk_reg_table;
           16'h2C6C,
           "PERF_GRP[12].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14163,8 +14163,8 @@ class hk_reg_table;
           16'h2C70,
           "PERF_GRP[12].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14173,8 +14173,8 @@ class hk_reg_table;
           16'h2C74,
           "PERF_GRP[12].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14183,8 +14183,8 @@ class hk_reg_table;
           16'h2C78,
           "PERF_GRP[12].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14193,8 +14193,8 @@ class hk_reg_table;
           16'h2C7C,
           "PERF_GRP[12].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14203,8 +14203,8 @@ class hk_reg_table;
           16'h2C80,
           "PERF_GRP[12].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14213,8 +14213,8 @@ class hk_reg_table;
           16'h2C84,
           "PERF_GRP[12].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14223,8 +14223,8 @@ class hk_reg_table;
           16'h2C88,
           "PERF_GRP[12].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14233,108 +14233,108 @@ class hk_reg_table;
           16'h2C8C,
           "PERF_GRP[12].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1426:
       e = '{
           16'h2C90,
-          "PERF_GRP[12].HIST_UNDER",
+          "PERF_GRP[12].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1427:
       e = '{
           16'h2C94,
-          "PERF_GRP[12].HIST[0]",
+          "PERF_GRP[12].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1428:
       e = '{
           16'h2C98,
-          "PERF_GRP[12].HIST[1]",
+          "PERF_GRP[12].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1429:
       e = '{
           16'h2C9C,
-          "PERF_GRP[12].HIST[2]",
+          "PERF_GRP[12].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1430:
       e = '{
           16'h2CA0,
-          "PERF_GRP[12].HIST[3]",
+          "PERF_GRP[12].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1431:
       e = '{
           16'h2CA4,
-          "PERF_GRP[12].HIST[4]",
+          "PERF_GRP[12].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1432:
       e = '{
           16'h2CA8,
-          "PERF_GRP[12].HIST[5]",
+          "PERF_GRP[12].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1433:
       e = '{
           16'h2CAC,
-          "PERF_GRP[12].HIST[6]",
+          "PERF_GRP[12].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1434:
       e = '{
           16'h2CB0,
-          "PERF_GRP[12].HIST[7]",
+          "PERF_GRP[12].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1435:
       e = '{
           16'h2CB4,
-          "PERF_GRP[12].HIST_OVER",
+          "PERF_GRP[12].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -14353,7 +14353,7 @@ class hk_reg_table;
           16'h2D04,
           "PERF_GRP[13].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -14365,16 +14365,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1439:
       e = '{
           16'h2D10,
           "PERF_GRP[13].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -14404,7 +14404,7 @@ class hk_reg_table;
           "PERF_GRP[13].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14422,9 +14422,9 @@ class hk_reg_table;
       e = '{
           16'h2D24,
           "PERF_GRP[13].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14432,9 +14432,9 @@ class hk_reg_table;
       e = '{
           16'h2D28,
           "PERF_GRP[13].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -14453,8 +14453,8 @@ class hk_reg_table;
           16'h2D44,
           "PERF_GRP[13].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14463,8 +14463,8 @@ class hk_reg_table;
           16'h2D48,
           "PERF_GRP[13].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14473,8 +14473,8 @@ class hk_reg_table;
           16'h2D4C,
           "PERF_GRP[13].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14483,8 +14483,8 @@ class hk_reg_table;
           16'h2D50,
           "PERF_GRP[13].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14493,8 +14493,8 @@ class hk_reg_table;
           16'h2D54,
           "PERF_GRP[13].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14503,8 +14503,8 @@ class hk_reg_table;
           16'h2D58,
           "PERF_GRP[13].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14513,8 +14513,8 @@ class hk_reg_table;
           16'h2D5C,
           "PERF_GRP[13].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14523,8 +14523,8 @@ class hk_reg_table;
           16'h2D60,
           "PERF_GRP[13].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14533,8 +14533,8 @@ class hk_reg_table;
           16'h2D64,
           "PERF_GRP[13].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14543,8 +14543,8 @@ class hk_reg_table;
           16'h2D68,
           "PERF_GRP[13].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14553,8 +14553,8 @@ class hk_reg_table;
           16'h2D6C,
           "PERF_GRP[13].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14563,8 +14563,8 @@ class hk_reg_table;
           16'h2D70,
           "PERF_GRP[13].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14573,8 +14573,8 @@ class hk_reg_table;
           16'h2D74,
           "PERF_GRP[13].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14583,8 +14583,8 @@ class hk_reg_table;
           16'h2D78,
           "PERF_GRP[13].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14593,8 +14593,8 @@ class hk_reg_table;
           16'h2D7C,
           "PERF_GRP[13].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14603,8 +14603,8 @@ class hk_reg_table;
           16'h2D80,
           "PERF_GRP[13].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14613,8 +14613,8 @@ class hk_reg_table;
           16'h2D84,
           "PERF_GRP[13].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14623,8 +14623,8 @@ class hk_reg_table;
           16'h2D88,
           "PERF_GRP[13].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14633,108 +14633,108 @@ class hk_reg_table;
           16'h2D8C,
           "PERF_GRP[13].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1466:
       e = '{
           16'h2D90,
-          "PERF_GRP[13].HIST_UNDER",
+          "PERF_GRP[13].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1467:
       e = '{
           16'h2D94,
-          "PERF_GRP[13].HIST[0]",
+          "PERF_GRP[13].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1468:
       e = '{
           16'h2D98,
-          "PERF_GRP[13].HIST[1]",
+          "PERF_GRP[13].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1469:
       e = '{
           16'h2D9C,
-          "PERF_GRP[13].HIST[2]",
+          "PERF_GRP[13].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1470:
       e = '{
           16'h2DA0,
-          "PERF_GRP[13].HIST[3]",
+          "PERF_GRP[13].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1471:
       e = '{
           16'h2DA4,
-          "PERF_GRP[13].HIST[4]",
+          "PERF_GRP[13].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1472:
       e = '{
           16'h2DA8,
-          "PERF_GRP[13].HIST[5]",
+          "PERF_GRP[13].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1473:
       e = '{
           16'h2DAC,
-          "PERF_GRP[13].HIST[6]",
+          "PERF_GRP[13].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1474:
       e = '{
           16'h2DB0,
-          "PERF_GRP[13].HIST[7]",
+          "PERF_GRP[13].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1475:
       e = '{
           16'h2DB4,
-          "PERF_GRP[13].HIST_OVER",
+          "PERF_GRP[13].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -14753,7 +14753,7 @@ class hk_reg_table;
           16'h2E04,
           "PERF_GRP[14].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -14765,16 +14765,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1479:
       e = '{
           16'h2E10,
           "PERF_GRP[14].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -14804,7 +14804,7 @@ class hk_reg_table;
           "PERF_GRP[14].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14822,9 +14822,9 @@ class hk_reg_table;
       e = '{
           16'h2E24,
           "PERF_GRP[14].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -14832,9 +14832,9 @@ class hk_reg_table;
       e = '{
           16'h2E28,
           "PERF_GRP[14].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -14853,8 +14853,8 @@ class hk_reg_table;
           16'h2E44,
           "PERF_GRP[14].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14863,8 +14863,8 @@ class hk_reg_table;
           16'h2E48,
           "PERF_GRP[14].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14873,8 +14873,8 @@ class hk_reg_table;
           16'h2E4C,
           "PERF_GRP[14].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14883,8 +14883,8 @@ class hk_reg_table;
           16'h2E50,
           "PERF_GRP[14].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14893,8 +14893,8 @@ class hk_reg_table;
           16'h2E54,
           "PERF_GRP[14].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14903,8 +14903,8 @@ class hk_reg_table;
           16'h2E58,
           "PERF_GRP[14].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14913,8 +14913,8 @@ class hk_reg_table;
           16'h2E5C,
           "PERF_GRP[14].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14923,8 +14923,8 @@ class hk_reg_table;
           16'h2E60,
           "PERF_GRP[14].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14933,8 +14933,8 @@ class hk_reg_table;
           16'h2E64,
           "PERF_GRP[14].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14943,8 +14943,8 @@ class hk_reg_table;
           16'h2E68,
           "PERF_GRP[14].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14953,8 +14953,8 @@ class hk_reg_table;
           16'h2E6C,
           "PERF_GRP[14].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14963,8 +14963,8 @@ class hk_reg_table;
           16'h2E70,
           "PERF_GRP[14].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14973,8 +14973,8 @@ class hk_reg_table;
           16'h2E74,
           "PERF_GRP[14].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14983,8 +14983,8 @@ class hk_reg_table;
           16'h2E78,
           "PERF_GRP[14].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -14993,8 +14993,8 @@ class hk_reg_table;
           16'h2E7C,
           "PERF_GRP[14].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15003,8 +15003,8 @@ class hk_reg_table;
           16'h2E80,
           "PERF_GRP[14].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15013,8 +15013,8 @@ class hk_reg_table;
           16'h2E84,
           "PERF_GRP[14].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15023,8 +15023,8 @@ class hk_reg_table;
           16'h2E88,
           "PERF_GRP[14].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15033,108 +15033,108 @@ class hk_reg_table;
           16'h2E8C,
           "PERF_GRP[14].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1506:
       e = '{
           16'h2E90,
-          "PERF_GRP[14].HIST_UNDER",
+          "PERF_GRP[14].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1507:
       e = '{
           16'h2E94,
-          "PERF_GRP[14].HIST[0]",
+          "PERF_GRP[14].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1508:
       e = '{
           16'h2E98,
-          "PERF_GRP[14].HIST[1]",
+          "PERF_GRP[14].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1509:
       e = '{
           16'h2E9C,
-          "PERF_GRP[14].HIST[2]",
+          "PERF_GRP[14].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1510:
       e = '{
           16'h2EA0,
-          "PERF_GRP[14].HIST[3]",
+          "PERF_GRP[14].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1511:
       e = '{
           16'h2EA4,
-          "PERF_GRP[14].HIST[4]",
+          "PERF_GRP[14].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1512:
       e = '{
           16'h2EA8,
-          "PERF_GRP[14].HIST[5]",
+          "PERF_GRP[14].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1513:
       e = '{
           16'h2EAC,
-          "PERF_GRP[14].HIST[6]",
+          "PERF_GRP[14].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1514:
       e = '{
           16'h2EB0,
-          "PERF_GRP[14].HIST[7]",
+          "PERF_GRP[14].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1515:
       e = '{
           16'h2EB4,
-          "PERF_GRP[14].HIST_OVER",
+          "PERF_GRP[14].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -15153,7 +15153,7 @@ class hk_reg_table;
           16'h2F04,
           "PERF_GRP[15].GRP_STATUS",
           32'h00000000,
-          32'h00000003,
+          32'h00000001,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -15165,16 +15165,16 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h3FF3FFFF,
+          32'h3FF3FFFE,
           32'h00000000
       };
       1519:
       e = '{
           16'h2F10,
           "PERF_GRP[15].FLT_ID",
-          32'hFFFF0000,
+          32'h01FF0000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h01FF01FF,
           32'h00000000,
           32'h00000000
       };
@@ -15204,7 +15204,7 @@ class hk_reg_table;
           "PERF_GRP[15].FLT_ADDR_BASE_HI",
           32'h00000000,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -15222,9 +15222,9 @@ class hk_reg_table;
       e = '{
           16'h2F24,
           "PERF_GRP[15].FLT_ADDR_LIMIT_HI",
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h000000FF,
           32'h00000000,
           32'h00000000
       };
@@ -15232,9 +15232,9 @@ class hk_reg_table;
       e = '{
           16'h2F28,
           "PERF_GRP[15].HIST_CFG",
-          32'h00000008,
           32'h00000000,
-          32'hFFFFFFFF,
+          32'h00000000,
+          32'h0000000F,
           32'h00000000,
           32'h00000000
       };
@@ -15253,8 +15253,8 @@ class hk_reg_table;
           16'h2F44,
           "PERF_GRP[15].CYC_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15263,8 +15263,8 @@ class hk_reg_table;
           16'h2F48,
           "PERF_GRP[15].CYC_XFER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15273,8 +15273,8 @@ class hk_reg_table;
           16'h2F4C,
           "PERF_GRP[15].TXNS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15283,8 +15283,8 @@ class hk_reg_table;
           16'h2F50,
           "PERF_GRP[15].TXN_BEATS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15293,8 +15293,8 @@ class hk_reg_table;
           16'h2F54,
           "PERF_GRP[15].STALL_ADDR",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15303,8 +15303,8 @@ class hk_reg_table;
           16'h2F58,
           "PERF_GRP[15].STALL_DATA",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15313,8 +15313,8 @@ class hk_reg_table;
           16'h2F5C,
           "PERF_GRP[15].STALL_ARB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15323,8 +15323,8 @@ class hk_reg_table;
           16'h2F60,
           "PERF_GRP[15].STALL_WORDER",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15333,8 +15333,8 @@ class hk_reg_table;
           16'h2F64,
           "PERF_GRP[15].STALL_REMAP",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15343,8 +15343,8 @@ class hk_reg_table;
           16'h2F68,
           "PERF_GRP[15].STALL_ROB",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15353,8 +15353,8 @@ class hk_reg_table;
           16'h2F6C,
           "PERF_GRP[15].STALL_QOS",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15363,8 +15363,8 @@ class hk_reg_table;
           16'h2F70,
           "PERF_GRP[15].STALL_FW",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15373,8 +15373,8 @@ class hk_reg_table;
           16'h2F74,
           "PERF_GRP[15].SLOT_OWN_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15383,8 +15383,8 @@ class hk_reg_table;
           16'h2F78,
           "PERF_GRP[15].SLOT_OWN_UNUSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15393,8 +15393,8 @@ class hk_reg_table;
           16'h2F7C,
           "PERF_GRP[15].SLOT_OTHER_USED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15403,8 +15403,8 @@ class hk_reg_table;
           16'h2F80,
           "PERF_GRP[15].LAT_COUNT",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15413,8 +15413,8 @@ class hk_reg_table;
           16'h2F84,
           "PERF_GRP[15].LAT_SUM_LO",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15423,8 +15423,8 @@ class hk_reg_table;
           16'h2F88,
           "PERF_GRP[15].LAT_SUM_HI",
           32'h00000000,
-          32'h0000FFFF,
           32'h00000000,
+          32'h0000FFFF,
           32'h00000000,
           32'h00000000
       };
@@ -15433,108 +15433,108 @@ class hk_reg_table;
           16'h2F8C,
           "PERF_GRP[15].LAT_MINMAX",
           32'h0000FFFF,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1546:
       e = '{
           16'h2F90,
-          "PERF_GRP[15].HIST_UNDER",
+          "PERF_GRP[15].HIST[0]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1547:
       e = '{
           16'h2F94,
-          "PERF_GRP[15].HIST[0]",
+          "PERF_GRP[15].HIST[1]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1548:
       e = '{
           16'h2F98,
-          "PERF_GRP[15].HIST[1]",
+          "PERF_GRP[15].HIST[2]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1549:
       e = '{
           16'h2F9C,
-          "PERF_GRP[15].HIST[2]",
+          "PERF_GRP[15].HIST[3]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1550:
       e = '{
           16'h2FA0,
-          "PERF_GRP[15].HIST[3]",
+          "PERF_GRP[15].HIST[4]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1551:
       e = '{
           16'h2FA4,
-          "PERF_GRP[15].HIST[4]",
+          "PERF_GRP[15].HIST[5]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1552:
       e = '{
           16'h2FA8,
-          "PERF_GRP[15].HIST[5]",
+          "PERF_GRP[15].HIST[6]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1553:
       e = '{
           16'h2FAC,
-          "PERF_GRP[15].HIST[6]",
+          "PERF_GRP[15].HIST[7]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1554:
       e = '{
           16'h2FB0,
-          "PERF_GRP[15].HIST[7]",
+          "PERF_GRP[15].HIST[8]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
       1555:
       e = '{
           16'h2FB4,
-          "PERF_GRP[15].HIST_OVER",
+          "PERF_GRP[15].HIST[9]",
+          32'h00000000,
           32'h00000000,
           32'hFFFFFFFF,
-          32'h00000000,
           32'h00000000,
           32'h00000000
       };
@@ -15556,7 +15556,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000,
           32'h00000000,
-          32'h00000003
+          32'h00000002
       };
       1558:
       e = '{
@@ -15582,8 +15582,8 @@ class hk_reg_table;
       e = '{
           16'h3010,
           "PERF.PERF_INFO",
-          32'h00200810,
-          32'h00FFFFFF,
+          32'h08200810,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000,
           32'h00000000
@@ -15593,22 +15593,12 @@ class hk_reg_table;
           16'h3014,
           "PERF.ELAPSED",
           32'h00000000,
-          32'hFFFFFFFF,
           32'h00000000,
+          32'hFFFFFFFF,
           32'h00000000,
           32'h00000000
       };
       1562:
-      e = '{
-          16'h3018,
-          "PERF.SNAP_TIME",
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000,
-          32'h00000000
-      };
-      1563:
       e = '{
           16'h3020,
           "PERF.PERF_THR_SEL",
@@ -15618,17 +15608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1564:
-      e = '{
-          16'h3024,
-          "PERF.PERF_THR_VAL",
-          32'h00000000,
-          32'h00000000,
-          32'hFFFFFFFF,
-          32'h00000000,
-          32'h00000000
-      };
-      1565:
+      1563:
       e = '{
           16'h3028,
           "PERF.PERF_THR_STATUS",
@@ -15638,7 +15618,7 @@ class hk_reg_table;
           32'h00000001,
           32'h00000000
       };
-      1566:
+      1564:
       e = '{
           16'h3100,
           "TRACE.TRACE_CTRL",
@@ -15648,7 +15628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1567:
+      1565:
       e = '{
           16'h3104,
           "TRACE.TRACE_CMD",
@@ -15658,7 +15638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000007
       };
-      1568:
+      1566:
       e = '{
           16'h3108,
           "TRACE.TRACE_STATUS",
@@ -15668,7 +15648,7 @@ class hk_reg_table;
           32'h00000700,
           32'h00000000
       };
-      1569:
+      1567:
       e = '{
           16'h310C,
           "TRACE.TRACE_WR_PTR",
@@ -15678,7 +15658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1570:
+      1568:
       e = '{
           16'h3110,
           "TRACE.TRACE_RD_PTR",
@@ -15688,7 +15668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1571:
+      1569:
       e = '{
           16'h3114,
           "TRACE.TRACE_LOST",
@@ -15698,7 +15678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1572:
+      1570:
       e = '{
           16'h3118,
           "TRACE.TRACE_INFO",
@@ -15708,7 +15688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1573:
+      1571:
       e = '{
           16'h3120,
           "TRACE.TRACE_TRIG",
@@ -15718,7 +15698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1574:
+      1572:
       e = '{
           16'h3140,
           "TRACE.FILT_CTRL",
@@ -15728,7 +15708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1575:
+      1573:
       e = '{
           16'h3144,
           "TRACE.FILT_MGR",
@@ -15738,7 +15718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1576:
+      1574:
       e = '{
           16'h3148,
           "TRACE.FILT_SUB",
@@ -15748,7 +15728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1577:
+      1575:
       e = '{
           16'h314C,
           "TRACE.FILT_ID",
@@ -15758,7 +15738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1578:
+      1576:
       e = '{
           16'h3150,
           "TRACE.FILT_ADDR_LO",
@@ -15768,7 +15748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1579:
+      1577:
       e = '{
           16'h3154,
           "TRACE.FILT_ADDR_LO_HI",
@@ -15778,7 +15758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1580:
+      1578:
       e = '{
           16'h3158,
           "TRACE.FILT_ADDR_HI",
@@ -15788,7 +15768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1581:
+      1579:
       e = '{
           16'h315C,
           "TRACE.FILT_ADDR_HI_HI",
@@ -15798,7 +15778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1582:
+      1580:
       e = '{
           16'h3180,
           "TRACE.TRACE_DATA0",
@@ -15808,7 +15788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1583:
+      1581:
       e = '{
           16'h3184,
           "TRACE.TRACE_DATA1",
@@ -15818,7 +15798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1584:
+      1582:
       e = '{
           16'h3188,
           "TRACE.TRACE_DATA2",
@@ -15828,7 +15808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1585:
+      1583:
       e = '{
           16'h318C,
           "TRACE.TRACE_DATA3",
@@ -15838,7 +15818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1586:
+      1584:
       e = '{
           16'h3400,
           "DBG.DBG_ADDR_LO",
@@ -15848,7 +15828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1587:
+      1585:
       e = '{
           16'h3404,
           "DBG.DBG_ADDR_HI",
@@ -15858,7 +15838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1588:
+      1586:
       e = '{
           16'h3408,
           "DBG.DBG_CFG",
@@ -15868,7 +15848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1589:
+      1587:
       e = '{
           16'h340C,
           "DBG.DBG_CMD",
@@ -15878,7 +15858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000003
       };
-      1590:
+      1588:
       e = '{
           16'h3410,
           "DBG.DBG_STATUS",
@@ -15888,7 +15868,7 @@ class hk_reg_table;
           32'h000020CE,
           32'h00000000
       };
-      1591:
+      1589:
       e = '{
           16'h3414,
           "DBG.DBG_TIMEOUT",
@@ -15898,7 +15878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1592:
+      1590:
       e = '{
           16'h3800,
           "DBG.DBG_WBUF[0]",
@@ -15908,7 +15888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1593:
+      1591:
       e = '{
           16'h3804,
           "DBG.DBG_WBUF[1]",
@@ -15918,7 +15898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1594:
+      1592:
       e = '{
           16'h3808,
           "DBG.DBG_WBUF[2]",
@@ -15928,7 +15908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1595:
+      1593:
       e = '{
           16'h380C,
           "DBG.DBG_WBUF[3]",
@@ -15938,7 +15918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1596:
+      1594:
       e = '{
           16'h3810,
           "DBG.DBG_WBUF[4]",
@@ -15948,7 +15928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1597:
+      1595:
       e = '{
           16'h3814,
           "DBG.DBG_WBUF[5]",
@@ -15958,7 +15938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1598:
+      1596:
       e = '{
           16'h3818,
           "DBG.DBG_WBUF[6]",
@@ -15968,7 +15948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1599:
+      1597:
       e = '{
           16'h381C,
           "DBG.DBG_WBUF[7]",
@@ -15978,7 +15958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1600:
+      1598:
       e = '{
           16'h3820,
           "DBG.DBG_WBUF[8]",
@@ -15988,7 +15968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1601:
+      1599:
       e = '{
           16'h3824,
           "DBG.DBG_WBUF[9]",
@@ -15998,7 +15978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1602:
+      1600:
       e = '{
           16'h3828,
           "DBG.DBG_WBUF[10]",
@@ -16008,7 +15988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1603:
+      1601:
       e = '{
           16'h382C,
           "DBG.DBG_WBUF[11]",
@@ -16018,7 +15998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1604:
+      1602:
       e = '{
           16'h3830,
           "DBG.DBG_WBUF[12]",
@@ -16028,7 +16008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1605:
+      1603:
       e = '{
           16'h3834,
           "DBG.DBG_WBUF[13]",
@@ -16038,7 +16018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1606:
+      1604:
       e = '{
           16'h3838,
           "DBG.DBG_WBUF[14]",
@@ -16048,7 +16028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1607:
+      1605:
       e = '{
           16'h383C,
           "DBG.DBG_WBUF[15]",
@@ -16058,7 +16038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1608:
+      1606:
       e = '{
           16'h3840,
           "DBG.DBG_WBUF[16]",
@@ -16068,7 +16048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1609:
+      1607:
       e = '{
           16'h3844,
           "DBG.DBG_WBUF[17]",
@@ -16078,7 +16058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1610:
+      1608:
       e = '{
           16'h3848,
           "DBG.DBG_WBUF[18]",
@@ -16088,7 +16068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1611:
+      1609:
       e = '{
           16'h384C,
           "DBG.DBG_WBUF[19]",
@@ -16098,7 +16078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1612:
+      1610:
       e = '{
           16'h3850,
           "DBG.DBG_WBUF[20]",
@@ -16108,7 +16088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1613:
+      1611:
       e = '{
           16'h3854,
           "DBG.DBG_WBUF[21]",
@@ -16118,7 +16098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1614:
+      1612:
       e = '{
           16'h3858,
           "DBG.DBG_WBUF[22]",
@@ -16128,7 +16108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1615:
+      1613:
       e = '{
           16'h385C,
           "DBG.DBG_WBUF[23]",
@@ -16138,7 +16118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1616:
+      1614:
       e = '{
           16'h3860,
           "DBG.DBG_WBUF[24]",
@@ -16148,7 +16128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1617:
+      1615:
       e = '{
           16'h3864,
           "DBG.DBG_WBUF[25]",
@@ -16158,7 +16138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1618:
+      1616:
       e = '{
           16'h3868,
           "DBG.DBG_WBUF[26]",
@@ -16168,7 +16148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1619:
+      1617:
       e = '{
           16'h386C,
           "DBG.DBG_WBUF[27]",
@@ -16178,7 +16158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1620:
+      1618:
       e = '{
           16'h3870,
           "DBG.DBG_WBUF[28]",
@@ -16188,7 +16168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1621:
+      1619:
       e = '{
           16'h3874,
           "DBG.DBG_WBUF[29]",
@@ -16198,7 +16178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1622:
+      1620:
       e = '{
           16'h3878,
           "DBG.DBG_WBUF[30]",
@@ -16208,7 +16188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1623:
+      1621:
       e = '{
           16'h387C,
           "DBG.DBG_WBUF[31]",
@@ -16218,7 +16198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1624:
+      1622:
       e = '{
           16'h3880,
           "DBG.DBG_WBUF[32]",
@@ -16228,7 +16208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1625:
+      1623:
       e = '{
           16'h3884,
           "DBG.DBG_WBUF[33]",
@@ -16238,7 +16218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1626:
+      1624:
       e = '{
           16'h3888,
           "DBG.DBG_WBUF[34]",
@@ -16248,7 +16228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1627:
+      1625:
       e = '{
           16'h388C,
           "DBG.DBG_WBUF[35]",
@@ -16258,7 +16238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1628:
+      1626:
       e = '{
           16'h3890,
           "DBG.DBG_WBUF[36]",
@@ -16268,7 +16248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1629:
+      1627:
       e = '{
           16'h3894,
           "DBG.DBG_WBUF[37]",
@@ -16278,7 +16258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1630:
+      1628:
       e = '{
           16'h3898,
           "DBG.DBG_WBUF[38]",
@@ -16288,7 +16268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1631:
+      1629:
       e = '{
           16'h389C,
           "DBG.DBG_WBUF[39]",
@@ -16298,7 +16278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1632:
+      1630:
       e = '{
           16'h38A0,
           "DBG.DBG_WBUF[40]",
@@ -16308,7 +16288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1633:
+      1631:
       e = '{
           16'h38A4,
           "DBG.DBG_WBUF[41]",
@@ -16318,7 +16298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1634:
+      1632:
       e = '{
           16'h38A8,
           "DBG.DBG_WBUF[42]",
@@ -16328,7 +16308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1635:
+      1633:
       e = '{
           16'h38AC,
           "DBG.DBG_WBUF[43]",
@@ -16338,7 +16318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1636:
+      1634:
       e = '{
           16'h38B0,
           "DBG.DBG_WBUF[44]",
@@ -16348,7 +16328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1637:
+      1635:
       e = '{
           16'h38B4,
           "DBG.DBG_WBUF[45]",
@@ -16358,7 +16338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1638:
+      1636:
       e = '{
           16'h38B8,
           "DBG.DBG_WBUF[46]",
@@ -16368,7 +16348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1639:
+      1637:
       e = '{
           16'h38BC,
           "DBG.DBG_WBUF[47]",
@@ -16378,7 +16358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1640:
+      1638:
       e = '{
           16'h38C0,
           "DBG.DBG_WBUF[48]",
@@ -16388,7 +16368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1641:
+      1639:
       e = '{
           16'h38C4,
           "DBG.DBG_WBUF[49]",
@@ -16398,7 +16378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1642:
+      1640:
       e = '{
           16'h38C8,
           "DBG.DBG_WBUF[50]",
@@ -16408,7 +16388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1643:
+      1641:
       e = '{
           16'h38CC,
           "DBG.DBG_WBUF[51]",
@@ -16418,7 +16398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1644:
+      1642:
       e = '{
           16'h38D0,
           "DBG.DBG_WBUF[52]",
@@ -16428,7 +16408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1645:
+      1643:
       e = '{
           16'h38D4,
           "DBG.DBG_WBUF[53]",
@@ -16438,7 +16418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1646:
+      1644:
       e = '{
           16'h38D8,
           "DBG.DBG_WBUF[54]",
@@ -16448,7 +16428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1647:
+      1645:
       e = '{
           16'h38DC,
           "DBG.DBG_WBUF[55]",
@@ -16458,7 +16438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1648:
+      1646:
       e = '{
           16'h38E0,
           "DBG.DBG_WBUF[56]",
@@ -16468,7 +16448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1649:
+      1647:
       e = '{
           16'h38E4,
           "DBG.DBG_WBUF[57]",
@@ -16478,7 +16458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1650:
+      1648:
       e = '{
           16'h38E8,
           "DBG.DBG_WBUF[58]",
@@ -16488,7 +16468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1651:
+      1649:
       e = '{
           16'h38EC,
           "DBG.DBG_WBUF[59]",
@@ -16498,7 +16478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1652:
+      1650:
       e = '{
           16'h38F0,
           "DBG.DBG_WBUF[60]",
@@ -16508,7 +16488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1653:
+      1651:
       e = '{
           16'h38F4,
           "DBG.DBG_WBUF[61]",
@@ -16518,7 +16498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1654:
+      1652:
       e = '{
           16'h38F8,
           "DBG.DBG_WBUF[62]",
@@ -16528,7 +16508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1655:
+      1653:
       e = '{
           16'h38FC,
           "DBG.DBG_WBUF[63]",
@@ -16538,7 +16518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1656:
+      1654:
       e = '{
           16'h3900,
           "DBG.DBG_WBUF[64]",
@@ -16548,7 +16528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1657:
+      1655:
       e = '{
           16'h3904,
           "DBG.DBG_WBUF[65]",
@@ -16558,7 +16538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1658:
+      1656:
       e = '{
           16'h3908,
           "DBG.DBG_WBUF[66]",
@@ -16568,7 +16548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1659:
+      1657:
       e = '{
           16'h390C,
           "DBG.DBG_WBUF[67]",
@@ -16578,7 +16558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1660:
+      1658:
       e = '{
           16'h3910,
           "DBG.DBG_WBUF[68]",
@@ -16588,7 +16568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1661:
+      1659:
       e = '{
           16'h3914,
           "DBG.DBG_WBUF[69]",
@@ -16598,7 +16578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1662:
+      1660:
       e = '{
           16'h3918,
           "DBG.DBG_WBUF[70]",
@@ -16608,7 +16588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1663:
+      1661:
       e = '{
           16'h391C,
           "DBG.DBG_WBUF[71]",
@@ -16618,7 +16598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1664:
+      1662:
       e = '{
           16'h3920,
           "DBG.DBG_WBUF[72]",
@@ -16628,7 +16608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1665:
+      1663:
       e = '{
           16'h3924,
           "DBG.DBG_WBUF[73]",
@@ -16638,7 +16618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1666:
+      1664:
       e = '{
           16'h3928,
           "DBG.DBG_WBUF[74]",
@@ -16648,7 +16628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1667:
+      1665:
       e = '{
           16'h392C,
           "DBG.DBG_WBUF[75]",
@@ -16658,7 +16638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1668:
+      1666:
       e = '{
           16'h3930,
           "DBG.DBG_WBUF[76]",
@@ -16668,7 +16648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1669:
+      1667:
       e = '{
           16'h3934,
           "DBG.DBG_WBUF[77]",
@@ -16678,7 +16658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1670:
+      1668:
       e = '{
           16'h3938,
           "DBG.DBG_WBUF[78]",
@@ -16688,7 +16668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1671:
+      1669:
       e = '{
           16'h393C,
           "DBG.DBG_WBUF[79]",
@@ -16698,7 +16678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1672:
+      1670:
       e = '{
           16'h3940,
           "DBG.DBG_WBUF[80]",
@@ -16708,7 +16688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1673:
+      1671:
       e = '{
           16'h3944,
           "DBG.DBG_WBUF[81]",
@@ -16718,7 +16698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1674:
+      1672:
       e = '{
           16'h3948,
           "DBG.DBG_WBUF[82]",
@@ -16728,7 +16708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1675:
+      1673:
       e = '{
           16'h394C,
           "DBG.DBG_WBUF[83]",
@@ -16738,7 +16718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1676:
+      1674:
       e = '{
           16'h3950,
           "DBG.DBG_WBUF[84]",
@@ -16748,7 +16728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1677:
+      1675:
       e = '{
           16'h3954,
           "DBG.DBG_WBUF[85]",
@@ -16758,7 +16738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1678:
+      1676:
       e = '{
           16'h3958,
           "DBG.DBG_WBUF[86]",
@@ -16768,7 +16748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1679:
+      1677:
       e = '{
           16'h395C,
           "DBG.DBG_WBUF[87]",
@@ -16778,7 +16758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1680:
+      1678:
       e = '{
           16'h3960,
           "DBG.DBG_WBUF[88]",
@@ -16788,7 +16768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1681:
+      1679:
       e = '{
           16'h3964,
           "DBG.DBG_WBUF[89]",
@@ -16798,7 +16778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1682:
+      1680:
       e = '{
           16'h3968,
           "DBG.DBG_WBUF[90]",
@@ -16808,7 +16788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1683:
+      1681:
       e = '{
           16'h396C,
           "DBG.DBG_WBUF[91]",
@@ -16818,7 +16798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1684:
+      1682:
       e = '{
           16'h3970,
           "DBG.DBG_WBUF[92]",
@@ -16828,7 +16808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1685:
+      1683:
       e = '{
           16'h3974,
           "DBG.DBG_WBUF[93]",
@@ -16838,7 +16818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1686:
+      1684:
       e = '{
           16'h3978,
           "DBG.DBG_WBUF[94]",
@@ -16848,7 +16828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1687:
+      1685:
       e = '{
           16'h397C,
           "DBG.DBG_WBUF[95]",
@@ -16858,7 +16838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1688:
+      1686:
       e = '{
           16'h3980,
           "DBG.DBG_WBUF[96]",
@@ -16868,7 +16848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1689:
+      1687:
       e = '{
           16'h3984,
           "DBG.DBG_WBUF[97]",
@@ -16878,7 +16858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1690:
+      1688:
       e = '{
           16'h3988,
           "DBG.DBG_WBUF[98]",
@@ -16888,7 +16868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1691:
+      1689:
       e = '{
           16'h398C,
           "DBG.DBG_WBUF[99]",
@@ -16898,7 +16878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1692:
+      1690:
       e = '{
           16'h3990,
           "DBG.DBG_WBUF[100]",
@@ -16908,7 +16888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1693:
+      1691:
       e = '{
           16'h3994,
           "DBG.DBG_WBUF[101]",
@@ -16918,7 +16898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1694:
+      1692:
       e = '{
           16'h3998,
           "DBG.DBG_WBUF[102]",
@@ -16928,7 +16908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1695:
+      1693:
       e = '{
           16'h399C,
           "DBG.DBG_WBUF[103]",
@@ -16938,7 +16918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1696:
+      1694:
       e = '{
           16'h39A0,
           "DBG.DBG_WBUF[104]",
@@ -16948,7 +16928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1697:
+      1695:
       e = '{
           16'h39A4,
           "DBG.DBG_WBUF[105]",
@@ -16958,7 +16938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1698:
+      1696:
       e = '{
           16'h39A8,
           "DBG.DBG_WBUF[106]",
@@ -16968,7 +16948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1699:
+      1697:
       e = '{
           16'h39AC,
           "DBG.DBG_WBUF[107]",
@@ -16978,7 +16958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1700:
+      1698:
       e = '{
           16'h39B0,
           "DBG.DBG_WBUF[108]",
@@ -16988,7 +16968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1701:
+      1699:
       e = '{
           16'h39B4,
           "DBG.DBG_WBUF[109]",
@@ -16998,7 +16978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1702:
+      1700:
       e = '{
           16'h39B8,
           "DBG.DBG_WBUF[110]",
@@ -17008,7 +16988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1703:
+      1701:
       e = '{
           16'h39BC,
           "DBG.DBG_WBUF[111]",
@@ -17018,7 +16998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1704:
+      1702:
       e = '{
           16'h39C0,
           "DBG.DBG_WBUF[112]",
@@ -17028,7 +17008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1705:
+      1703:
       e = '{
           16'h39C4,
           "DBG.DBG_WBUF[113]",
@@ -17038,7 +17018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1706:
+      1704:
       e = '{
           16'h39C8,
           "DBG.DBG_WBUF[114]",
@@ -17048,7 +17028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1707:
+      1705:
       e = '{
           16'h39CC,
           "DBG.DBG_WBUF[115]",
@@ -17058,7 +17038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1708:
+      1706:
       e = '{
           16'h39D0,
           "DBG.DBG_WBUF[116]",
@@ -17068,7 +17048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1709:
+      1707:
       e = '{
           16'h39D4,
           "DBG.DBG_WBUF[117]",
@@ -17078,7 +17058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1710:
+      1708:
       e = '{
           16'h39D8,
           "DBG.DBG_WBUF[118]",
@@ -17088,7 +17068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1711:
+      1709:
       e = '{
           16'h39DC,
           "DBG.DBG_WBUF[119]",
@@ -17098,7 +17078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1712:
+      1710:
       e = '{
           16'h39E0,
           "DBG.DBG_WBUF[120]",
@@ -17108,7 +17088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1713:
+      1711:
       e = '{
           16'h39E4,
           "DBG.DBG_WBUF[121]",
@@ -17118,7 +17098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1714:
+      1712:
       e = '{
           16'h39E8,
           "DBG.DBG_WBUF[122]",
@@ -17128,7 +17108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1715:
+      1713:
       e = '{
           16'h39EC,
           "DBG.DBG_WBUF[123]",
@@ -17138,7 +17118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1716:
+      1714:
       e = '{
           16'h39F0,
           "DBG.DBG_WBUF[124]",
@@ -17148,7 +17128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1717:
+      1715:
       e = '{
           16'h39F4,
           "DBG.DBG_WBUF[125]",
@@ -17158,7 +17138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1718:
+      1716:
       e = '{
           16'h39F8,
           "DBG.DBG_WBUF[126]",
@@ -17168,7 +17148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1719:
+      1717:
       e = '{
           16'h39FC,
           "DBG.DBG_WBUF[127]",
@@ -17178,7 +17158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1720:
+      1718:
       e = '{
           16'h3C00,
           "DBG.DBG_RBUF[0]",
@@ -17188,7 +17168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1721:
+      1719:
       e = '{
           16'h3C04,
           "DBG.DBG_RBUF[1]",
@@ -17198,7 +17178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1722:
+      1720:
       e = '{
           16'h3C08,
           "DBG.DBG_RBUF[2]",
@@ -17208,7 +17188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1723:
+      1721:
       e = '{
           16'h3C0C,
           "DBG.DBG_RBUF[3]",
@@ -17218,7 +17198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1724:
+      1722:
       e = '{
           16'h3C10,
           "DBG.DBG_RBUF[4]",
@@ -17228,7 +17208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1725:
+      1723:
       e = '{
           16'h3C14,
           "DBG.DBG_RBUF[5]",
@@ -17238,7 +17218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1726:
+      1724:
       e = '{
           16'h3C18,
           "DBG.DBG_RBUF[6]",
@@ -17248,7 +17228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1727:
+      1725:
       e = '{
           16'h3C1C,
           "DBG.DBG_RBUF[7]",
@@ -17258,7 +17238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1728:
+      1726:
       e = '{
           16'h3C20,
           "DBG.DBG_RBUF[8]",
@@ -17268,7 +17248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1729:
+      1727:
       e = '{
           16'h3C24,
           "DBG.DBG_RBUF[9]",
@@ -17278,7 +17258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1730:
+      1728:
       e = '{
           16'h3C28,
           "DBG.DBG_RBUF[10]",
@@ -17288,7 +17268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1731:
+      1729:
       e = '{
           16'h3C2C,
           "DBG.DBG_RBUF[11]",
@@ -17298,7 +17278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1732:
+      1730:
       e = '{
           16'h3C30,
           "DBG.DBG_RBUF[12]",
@@ -17308,7 +17288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1733:
+      1731:
       e = '{
           16'h3C34,
           "DBG.DBG_RBUF[13]",
@@ -17318,7 +17298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1734:
+      1732:
       e = '{
           16'h3C38,
           "DBG.DBG_RBUF[14]",
@@ -17328,7 +17308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1735:
+      1733:
       e = '{
           16'h3C3C,
           "DBG.DBG_RBUF[15]",
@@ -17338,7 +17318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1736:
+      1734:
       e = '{
           16'h3C40,
           "DBG.DBG_RBUF[16]",
@@ -17348,7 +17328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1737:
+      1735:
       e = '{
           16'h3C44,
           "DBG.DBG_RBUF[17]",
@@ -17358,7 +17338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1738:
+      1736:
       e = '{
           16'h3C48,
           "DBG.DBG_RBUF[18]",
@@ -17368,7 +17348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1739:
+      1737:
       e = '{
           16'h3C4C,
           "DBG.DBG_RBUF[19]",
@@ -17378,7 +17358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1740:
+      1738:
       e = '{
           16'h3C50,
           "DBG.DBG_RBUF[20]",
@@ -17388,7 +17368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1741:
+      1739:
       e = '{
           16'h3C54,
           "DBG.DBG_RBUF[21]",
@@ -17398,7 +17378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1742:
+      1740:
       e = '{
           16'h3C58,
           "DBG.DBG_RBUF[22]",
@@ -17408,7 +17388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1743:
+      1741:
       e = '{
           16'h3C5C,
           "DBG.DBG_RBUF[23]",
@@ -17418,7 +17398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1744:
+      1742:
       e = '{
           16'h3C60,
           "DBG.DBG_RBUF[24]",
@@ -17428,7 +17408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1745:
+      1743:
       e = '{
           16'h3C64,
           "DBG.DBG_RBUF[25]",
@@ -17438,7 +17418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1746:
+      1744:
       e = '{
           16'h3C68,
           "DBG.DBG_RBUF[26]",
@@ -17448,7 +17428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1747:
+      1745:
       e = '{
           16'h3C6C,
           "DBG.DBG_RBUF[27]",
@@ -17458,7 +17438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1748:
+      1746:
       e = '{
           16'h3C70,
           "DBG.DBG_RBUF[28]",
@@ -17468,7 +17448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1749:
+      1747:
       e = '{
           16'h3C74,
           "DBG.DBG_RBUF[29]",
@@ -17478,7 +17458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1750:
+      1748:
       e = '{
           16'h3C78,
           "DBG.DBG_RBUF[30]",
@@ -17488,7 +17468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1751:
+      1749:
       e = '{
           16'h3C7C,
           "DBG.DBG_RBUF[31]",
@@ -17498,7 +17478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1752:
+      1750:
       e = '{
           16'h3C80,
           "DBG.DBG_RBUF[32]",
@@ -17508,7 +17488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1753:
+      1751:
       e = '{
           16'h3C84,
           "DBG.DBG_RBUF[33]",
@@ -17518,7 +17498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1754:
+      1752:
       e = '{
           16'h3C88,
           "DBG.DBG_RBUF[34]",
@@ -17528,7 +17508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1755:
+      1753:
       e = '{
           16'h3C8C,
           "DBG.DBG_RBUF[35]",
@@ -17538,7 +17518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1756:
+      1754:
       e = '{
           16'h3C90,
           "DBG.DBG_RBUF[36]",
@@ -17548,7 +17528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1757:
+      1755:
       e = '{
           16'h3C94,
           "DBG.DBG_RBUF[37]",
@@ -17558,7 +17538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1758:
+      1756:
       e = '{
           16'h3C98,
           "DBG.DBG_RBUF[38]",
@@ -17568,7 +17548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1759:
+      1757:
       e = '{
           16'h3C9C,
           "DBG.DBG_RBUF[39]",
@@ -17578,7 +17558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1760:
+      1758:
       e = '{
           16'h3CA0,
           "DBG.DBG_RBUF[40]",
@@ -17588,7 +17568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1761:
+      1759:
       e = '{
           16'h3CA4,
           "DBG.DBG_RBUF[41]",
@@ -17598,7 +17578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1762:
+      1760:
       e = '{
           16'h3CA8,
           "DBG.DBG_RBUF[42]",
@@ -17608,7 +17588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1763:
+      1761:
       e = '{
           16'h3CAC,
           "DBG.DBG_RBUF[43]",
@@ -17618,7 +17598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1764:
+      1762:
       e = '{
           16'h3CB0,
           "DBG.DBG_RBUF[44]",
@@ -17628,7 +17608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1765:
+      1763:
       e = '{
           16'h3CB4,
           "DBG.DBG_RBUF[45]",
@@ -17638,7 +17618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1766:
+      1764:
       e = '{
           16'h3CB8,
           "DBG.DBG_RBUF[46]",
@@ -17648,7 +17628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1767:
+      1765:
       e = '{
           16'h3CBC,
           "DBG.DBG_RBUF[47]",
@@ -17658,7 +17638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1768:
+      1766:
       e = '{
           16'h3CC0,
           "DBG.DBG_RBUF[48]",
@@ -17668,7 +17648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1769:
+      1767:
       e = '{
           16'h3CC4,
           "DBG.DBG_RBUF[49]",
@@ -17678,7 +17658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1770:
+      1768:
       e = '{
           16'h3CC8,
           "DBG.DBG_RBUF[50]",
@@ -17688,7 +17668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1771:
+      1769:
       e = '{
           16'h3CCC,
           "DBG.DBG_RBUF[51]",
@@ -17698,7 +17678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1772:
+      1770:
       e = '{
           16'h3CD0,
           "DBG.DBG_RBUF[52]",
@@ -17708,7 +17688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1773:
+      1771:
       e = '{
           16'h3CD4,
           "DBG.DBG_RBUF[53]",
@@ -17718,7 +17698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1774:
+      1772:
       e = '{
           16'h3CD8,
           "DBG.DBG_RBUF[54]",
@@ -17728,7 +17708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1775:
+      1773:
       e = '{
           16'h3CDC,
           "DBG.DBG_RBUF[55]",
@@ -17738,7 +17718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1776:
+      1774:
       e = '{
           16'h3CE0,
           "DBG.DBG_RBUF[56]",
@@ -17748,7 +17728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1777:
+      1775:
       e = '{
           16'h3CE4,
           "DBG.DBG_RBUF[57]",
@@ -17758,7 +17738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1778:
+      1776:
       e = '{
           16'h3CE8,
           "DBG.DBG_RBUF[58]",
@@ -17768,7 +17748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1779:
+      1777:
       e = '{
           16'h3CEC,
           "DBG.DBG_RBUF[59]",
@@ -17778,7 +17758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1780:
+      1778:
       e = '{
           16'h3CF0,
           "DBG.DBG_RBUF[60]",
@@ -17788,7 +17768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1781:
+      1779:
       e = '{
           16'h3CF4,
           "DBG.DBG_RBUF[61]",
@@ -17798,7 +17778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1782:
+      1780:
       e = '{
           16'h3CF8,
           "DBG.DBG_RBUF[62]",
@@ -17808,7 +17788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1783:
+      1781:
       e = '{
           16'h3CFC,
           "DBG.DBG_RBUF[63]",
@@ -17818,7 +17798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1784:
+      1782:
       e = '{
           16'h3D00,
           "DBG.DBG_RBUF[64]",
@@ -17828,7 +17808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1785:
+      1783:
       e = '{
           16'h3D04,
           "DBG.DBG_RBUF[65]",
@@ -17838,7 +17818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1786:
+      1784:
       e = '{
           16'h3D08,
           "DBG.DBG_RBUF[66]",
@@ -17848,7 +17828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1787:
+      1785:
       e = '{
           16'h3D0C,
           "DBG.DBG_RBUF[67]",
@@ -17858,7 +17838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1788:
+      1786:
       e = '{
           16'h3D10,
           "DBG.DBG_RBUF[68]",
@@ -17868,7 +17848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1789:
+      1787:
       e = '{
           16'h3D14,
           "DBG.DBG_RBUF[69]",
@@ -17878,7 +17858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1790:
+      1788:
       e = '{
           16'h3D18,
           "DBG.DBG_RBUF[70]",
@@ -17888,7 +17868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1791:
+      1789:
       e = '{
           16'h3D1C,
           "DBG.DBG_RBUF[71]",
@@ -17898,7 +17878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1792:
+      1790:
       e = '{
           16'h3D20,
           "DBG.DBG_RBUF[72]",
@@ -17908,7 +17888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1793:
+      1791:
       e = '{
           16'h3D24,
           "DBG.DBG_RBUF[73]",
@@ -17918,7 +17898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1794:
+      1792:
       e = '{
           16'h3D28,
           "DBG.DBG_RBUF[74]",
@@ -17928,7 +17908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1795:
+      1793:
       e = '{
           16'h3D2C,
           "DBG.DBG_RBUF[75]",
@@ -17938,7 +17918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1796:
+      1794:
       e = '{
           16'h3D30,
           "DBG.DBG_RBUF[76]",
@@ -17948,7 +17928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1797:
+      1795:
       e = '{
           16'h3D34,
           "DBG.DBG_RBUF[77]",
@@ -17958,7 +17938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1798:
+      1796:
       e = '{
           16'h3D38,
           "DBG.DBG_RBUF[78]",
@@ -17968,7 +17948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1799:
+      1797:
       e = '{
           16'h3D3C,
           "DBG.DBG_RBUF[79]",
@@ -17978,7 +17958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1800:
+      1798:
       e = '{
           16'h3D40,
           "DBG.DBG_RBUF[80]",
@@ -17988,7 +17968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1801:
+      1799:
       e = '{
           16'h3D44,
           "DBG.DBG_RBUF[81]",
@@ -17998,7 +17978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1802:
+      1800:
       e = '{
           16'h3D48,
           "DBG.DBG_RBUF[82]",
@@ -18008,7 +17988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1803:
+      1801:
       e = '{
           16'h3D4C,
           "DBG.DBG_RBUF[83]",
@@ -18018,7 +17998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1804:
+      1802:
       e = '{
           16'h3D50,
           "DBG.DBG_RBUF[84]",
@@ -18028,7 +18008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1805:
+      1803:
       e = '{
           16'h3D54,
           "DBG.DBG_RBUF[85]",
@@ -18038,7 +18018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1806:
+      1804:
       e = '{
           16'h3D58,
           "DBG.DBG_RBUF[86]",
@@ -18048,7 +18028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1807:
+      1805:
       e = '{
           16'h3D5C,
           "DBG.DBG_RBUF[87]",
@@ -18058,7 +18038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1808:
+      1806:
       e = '{
           16'h3D60,
           "DBG.DBG_RBUF[88]",
@@ -18068,7 +18048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1809:
+      1807:
       e = '{
           16'h3D64,
           "DBG.DBG_RBUF[89]",
@@ -18078,7 +18058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1810:
+      1808:
       e = '{
           16'h3D68,
           "DBG.DBG_RBUF[90]",
@@ -18088,7 +18068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1811:
+      1809:
       e = '{
           16'h3D6C,
           "DBG.DBG_RBUF[91]",
@@ -18098,7 +18078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1812:
+      1810:
       e = '{
           16'h3D70,
           "DBG.DBG_RBUF[92]",
@@ -18108,7 +18088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1813:
+      1811:
       e = '{
           16'h3D74,
           "DBG.DBG_RBUF[93]",
@@ -18118,7 +18098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1814:
+      1812:
       e = '{
           16'h3D78,
           "DBG.DBG_RBUF[94]",
@@ -18128,7 +18108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1815:
+      1813:
       e = '{
           16'h3D7C,
           "DBG.DBG_RBUF[95]",
@@ -18138,7 +18118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1816:
+      1814:
       e = '{
           16'h3D80,
           "DBG.DBG_RBUF[96]",
@@ -18148,7 +18128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1817:
+      1815:
       e = '{
           16'h3D84,
           "DBG.DBG_RBUF[97]",
@@ -18158,7 +18138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1818:
+      1816:
       e = '{
           16'h3D88,
           "DBG.DBG_RBUF[98]",
@@ -18168,7 +18148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1819:
+      1817:
       e = '{
           16'h3D8C,
           "DBG.DBG_RBUF[99]",
@@ -18178,7 +18158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1820:
+      1818:
       e = '{
           16'h3D90,
           "DBG.DBG_RBUF[100]",
@@ -18188,7 +18168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1821:
+      1819:
       e = '{
           16'h3D94,
           "DBG.DBG_RBUF[101]",
@@ -18198,7 +18178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1822:
+      1820:
       e = '{
           16'h3D98,
           "DBG.DBG_RBUF[102]",
@@ -18208,7 +18188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1823:
+      1821:
       e = '{
           16'h3D9C,
           "DBG.DBG_RBUF[103]",
@@ -18218,7 +18198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1824:
+      1822:
       e = '{
           16'h3DA0,
           "DBG.DBG_RBUF[104]",
@@ -18228,7 +18208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1825:
+      1823:
       e = '{
           16'h3DA4,
           "DBG.DBG_RBUF[105]",
@@ -18238,7 +18218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1826:
+      1824:
       e = '{
           16'h3DA8,
           "DBG.DBG_RBUF[106]",
@@ -18248,7 +18228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1827:
+      1825:
       e = '{
           16'h3DAC,
           "DBG.DBG_RBUF[107]",
@@ -18258,7 +18238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1828:
+      1826:
       e = '{
           16'h3DB0,
           "DBG.DBG_RBUF[108]",
@@ -18268,7 +18248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1829:
+      1827:
       e = '{
           16'h3DB4,
           "DBG.DBG_RBUF[109]",
@@ -18278,7 +18258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1830:
+      1828:
       e = '{
           16'h3DB8,
           "DBG.DBG_RBUF[110]",
@@ -18288,7 +18268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1831:
+      1829:
       e = '{
           16'h3DBC,
           "DBG.DBG_RBUF[111]",
@@ -18298,7 +18278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1832:
+      1830:
       e = '{
           16'h3DC0,
           "DBG.DBG_RBUF[112]",
@@ -18308,7 +18288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1833:
+      1831:
       e = '{
           16'h3DC4,
           "DBG.DBG_RBUF[113]",
@@ -18318,7 +18298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1834:
+      1832:
       e = '{
           16'h3DC8,
           "DBG.DBG_RBUF[114]",
@@ -18328,7 +18308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1835:
+      1833:
       e = '{
           16'h3DCC,
           "DBG.DBG_RBUF[115]",
@@ -18338,7 +18318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1836:
+      1834:
       e = '{
           16'h3DD0,
           "DBG.DBG_RBUF[116]",
@@ -18348,7 +18328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1837:
+      1835:
       e = '{
           16'h3DD4,
           "DBG.DBG_RBUF[117]",
@@ -18358,7 +18338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1838:
+      1836:
       e = '{
           16'h3DD8,
           "DBG.DBG_RBUF[118]",
@@ -18368,7 +18348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1839:
+      1837:
       e = '{
           16'h3DDC,
           "DBG.DBG_RBUF[119]",
@@ -18378,7 +18358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1840:
+      1838:
       e = '{
           16'h3DE0,
           "DBG.DBG_RBUF[120]",
@@ -18388,7 +18368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1841:
+      1839:
       e = '{
           16'h3DE4,
           "DBG.DBG_RBUF[121]",
@@ -18398,7 +18378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1842:
+      1840:
       e = '{
           16'h3DE8,
           "DBG.DBG_RBUF[122]",
@@ -18408,7 +18388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1843:
+      1841:
       e = '{
           16'h3DEC,
           "DBG.DBG_RBUF[123]",
@@ -18418,7 +18398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1844:
+      1842:
       e = '{
           16'h3DF0,
           "DBG.DBG_RBUF[124]",
@@ -18428,7 +18408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1845:
+      1843:
       e = '{
           16'h3DF4,
           "DBG.DBG_RBUF[125]",
@@ -18438,7 +18418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1846:
+      1844:
       e = '{
           16'h3DF8,
           "DBG.DBG_RBUF[126]",
@@ -18448,7 +18428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1847:
+      1845:
       e = '{
           16'h3DFC,
           "DBG.DBG_RBUF[127]",
@@ -18458,7 +18438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1848:
+      1846:
       e = '{
           16'h4000,
           "SNAP.SNAP_CMD",
@@ -18468,7 +18448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000001
       };
-      1849:
+      1847:
       e = '{
           16'h4004,
           "SNAP.SNAP_STATUS",
@@ -18478,7 +18458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1850:
+      1848:
       e = '{
           16'h4008,
           "SNAP.SNAP_TIME",
@@ -18488,7 +18468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1851:
+      1849:
       e = '{
           16'h4100,
           "SNAP.MGR[0].SNAP_OUT",
@@ -18498,7 +18478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1852:
+      1850:
       e = '{
           16'h4104,
           "SNAP.MGR[0].SNAP_ROB",
@@ -18508,7 +18488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1853:
+      1851:
       e = '{
           16'h4108,
           "SNAP.MGR[0].SNAP_AGE_RD",
@@ -18518,7 +18498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1854:
+      1852:
       e = '{
           16'h410C,
           "SNAP.MGR[0].SNAP_AGE_WR",
@@ -18528,7 +18508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1855:
+      1853:
       e = '{
           16'h4140,
           "SNAP.MGR[0].SNAP_RD_ENTRY[0]",
@@ -18538,7 +18518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1856:
+      1854:
       e = '{
           16'h4144,
           "SNAP.MGR[0].SNAP_RD_ENTRY[1]",
@@ -18548,7 +18528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1857:
+      1855:
       e = '{
           16'h4148,
           "SNAP.MGR[0].SNAP_RD_ENTRY[2]",
@@ -18558,7 +18538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1858:
+      1856:
       e = '{
           16'h414C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[3]",
@@ -18568,7 +18548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1859:
+      1857:
       e = '{
           16'h4150,
           "SNAP.MGR[0].SNAP_RD_ENTRY[4]",
@@ -18578,7 +18558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1860:
+      1858:
       e = '{
           16'h4154,
           "SNAP.MGR[0].SNAP_RD_ENTRY[5]",
@@ -18588,7 +18568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1861:
+      1859:
       e = '{
           16'h4158,
           "SNAP.MGR[0].SNAP_RD_ENTRY[6]",
@@ -18598,7 +18578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1862:
+      1860:
       e = '{
           16'h415C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[7]",
@@ -18608,7 +18588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1863:
+      1861:
       e = '{
           16'h4160,
           "SNAP.MGR[0].SNAP_RD_ENTRY[8]",
@@ -18618,7 +18598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1864:
+      1862:
       e = '{
           16'h4164,
           "SNAP.MGR[0].SNAP_RD_ENTRY[9]",
@@ -18628,7 +18608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1865:
+      1863:
       e = '{
           16'h4168,
           "SNAP.MGR[0].SNAP_RD_ENTRY[10]",
@@ -18638,7 +18618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1866:
+      1864:
       e = '{
           16'h416C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[11]",
@@ -18648,7 +18628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1867:
+      1865:
       e = '{
           16'h4170,
           "SNAP.MGR[0].SNAP_RD_ENTRY[12]",
@@ -18658,7 +18638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1868:
+      1866:
       e = '{
           16'h4174,
           "SNAP.MGR[0].SNAP_RD_ENTRY[13]",
@@ -18668,7 +18648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1869:
+      1867:
       e = '{
           16'h4178,
           "SNAP.MGR[0].SNAP_RD_ENTRY[14]",
@@ -18678,7 +18658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1870:
+      1868:
       e = '{
           16'h417C,
           "SNAP.MGR[0].SNAP_RD_ENTRY[15]",
@@ -18688,7 +18668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1871:
+      1869:
       e = '{
           16'h4180,
           "SNAP.MGR[0].SNAP_WR_ENTRY[0]",
@@ -18698,7 +18678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1872:
+      1870:
       e = '{
           16'h4184,
           "SNAP.MGR[0].SNAP_WR_ENTRY[1]",
@@ -18708,7 +18688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1873:
+      1871:
       e = '{
           16'h4188,
           "SNAP.MGR[0].SNAP_WR_ENTRY[2]",
@@ -18718,7 +18698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1874:
+      1872:
       e = '{
           16'h418C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[3]",
@@ -18728,7 +18708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1875:
+      1873:
       e = '{
           16'h4190,
           "SNAP.MGR[0].SNAP_WR_ENTRY[4]",
@@ -18738,7 +18718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1876:
+      1874:
       e = '{
           16'h4194,
           "SNAP.MGR[0].SNAP_WR_ENTRY[5]",
@@ -18748,7 +18728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1877:
+      1875:
       e = '{
           16'h4198,
           "SNAP.MGR[0].SNAP_WR_ENTRY[6]",
@@ -18758,7 +18738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1878:
+      1876:
       e = '{
           16'h419C,
           "SNAP.MGR[0].SNAP_WR_ENTRY[7]",
@@ -18768,7 +18748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1879:
+      1877:
       e = '{
           16'h41A0,
           "SNAP.MGR[0].SNAP_WR_ENTRY[8]",
@@ -18778,7 +18758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1880:
+      1878:
       e = '{
           16'h41A4,
           "SNAP.MGR[0].SNAP_WR_ENTRY[9]",
@@ -18788,7 +18768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1881:
+      1879:
       e = '{
           16'h41A8,
           "SNAP.MGR[0].SNAP_WR_ENTRY[10]",
@@ -18798,7 +18778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1882:
+      1880:
       e = '{
           16'h41AC,
           "SNAP.MGR[0].SNAP_WR_ENTRY[11]",
@@ -18808,7 +18788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1883:
+      1881:
       e = '{
           16'h41B0,
           "SNAP.MGR[0].SNAP_WR_ENTRY[12]",
@@ -18818,7 +18798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1884:
+      1882:
       e = '{
           16'h41B4,
           "SNAP.MGR[0].SNAP_WR_ENTRY[13]",
@@ -18828,7 +18808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1885:
+      1883:
       e = '{
           16'h41B8,
           "SNAP.MGR[0].SNAP_WR_ENTRY[14]",
@@ -18838,7 +18818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1886:
+      1884:
       e = '{
           16'h41BC,
           "SNAP.MGR[0].SNAP_WR_ENTRY[15]",
@@ -18848,7 +18828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1887:
+      1885:
       e = '{
           16'h4200,
           "SNAP.MGR[1].SNAP_OUT",
@@ -18858,7 +18838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1888:
+      1886:
       e = '{
           16'h4204,
           "SNAP.MGR[1].SNAP_ROB",
@@ -18868,7 +18848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1889:
+      1887:
       e = '{
           16'h4208,
           "SNAP.MGR[1].SNAP_AGE_RD",
@@ -18878,7 +18858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1890:
+      1888:
       e = '{
           16'h420C,
           "SNAP.MGR[1].SNAP_AGE_WR",
@@ -18888,7 +18868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1891:
+      1889:
       e = '{
           16'h4240,
           "SNAP.MGR[1].SNAP_RD_ENTRY[0]",
@@ -18898,7 +18878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1892:
+      1890:
       e = '{
           16'h4244,
           "SNAP.MGR[1].SNAP_RD_ENTRY[1]",
@@ -18908,7 +18888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1893:
+      1891:
       e = '{
           16'h4248,
           "SNAP.MGR[1].SNAP_RD_ENTRY[2]",
@@ -18918,7 +18898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1894:
+      1892:
       e = '{
           16'h424C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[3]",
@@ -18928,7 +18908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1895:
+      1893:
       e = '{
           16'h4250,
           "SNAP.MGR[1].SNAP_RD_ENTRY[4]",
@@ -18938,7 +18918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1896:
+      1894:
       e = '{
           16'h4254,
           "SNAP.MGR[1].SNAP_RD_ENTRY[5]",
@@ -18948,7 +18928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1897:
+      1895:
       e = '{
           16'h4258,
           "SNAP.MGR[1].SNAP_RD_ENTRY[6]",
@@ -18958,7 +18938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1898:
+      1896:
       e = '{
           16'h425C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[7]",
@@ -18968,7 +18948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1899:
+      1897:
       e = '{
           16'h4260,
           "SNAP.MGR[1].SNAP_RD_ENTRY[8]",
@@ -18978,7 +18958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1900:
+      1898:
       e = '{
           16'h4264,
           "SNAP.MGR[1].SNAP_RD_ENTRY[9]",
@@ -18988,7 +18968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1901:
+      1899:
       e = '{
           16'h4268,
           "SNAP.MGR[1].SNAP_RD_ENTRY[10]",
@@ -18998,7 +18978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1902:
+      1900:
       e = '{
           16'h426C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[11]",
@@ -19008,7 +18988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1903:
+      1901:
       e = '{
           16'h4270,
           "SNAP.MGR[1].SNAP_RD_ENTRY[12]",
@@ -19018,7 +18998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1904:
+      1902:
       e = '{
           16'h4274,
           "SNAP.MGR[1].SNAP_RD_ENTRY[13]",
@@ -19028,7 +19008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1905:
+      1903:
       e = '{
           16'h4278,
           "SNAP.MGR[1].SNAP_RD_ENTRY[14]",
@@ -19038,7 +19018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1906:
+      1904:
       e = '{
           16'h427C,
           "SNAP.MGR[1].SNAP_RD_ENTRY[15]",
@@ -19048,7 +19028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1907:
+      1905:
       e = '{
           16'h4280,
           "SNAP.MGR[1].SNAP_WR_ENTRY[0]",
@@ -19058,7 +19038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1908:
+      1906:
       e = '{
           16'h4284,
           "SNAP.MGR[1].SNAP_WR_ENTRY[1]",
@@ -19068,7 +19048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1909:
+      1907:
       e = '{
           16'h4288,
           "SNAP.MGR[1].SNAP_WR_ENTRY[2]",
@@ -19078,7 +19058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1910:
+      1908:
       e = '{
           16'h428C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[3]",
@@ -19088,7 +19068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1911:
+      1909:
       e = '{
           16'h4290,
           "SNAP.MGR[1].SNAP_WR_ENTRY[4]",
@@ -19098,7 +19078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1912:
+      1910:
       e = '{
           16'h4294,
           "SNAP.MGR[1].SNAP_WR_ENTRY[5]",
@@ -19108,7 +19088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1913:
+      1911:
       e = '{
           16'h4298,
           "SNAP.MGR[1].SNAP_WR_ENTRY[6]",
@@ -19118,7 +19098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1914:
+      1912:
       e = '{
           16'h429C,
           "SNAP.MGR[1].SNAP_WR_ENTRY[7]",
@@ -19128,7 +19108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1915:
+      1913:
       e = '{
           16'h42A0,
           "SNAP.MGR[1].SNAP_WR_ENTRY[8]",
@@ -19138,7 +19118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1916:
+      1914:
       e = '{
           16'h42A4,
           "SNAP.MGR[1].SNAP_WR_ENTRY[9]",
@@ -19148,7 +19128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1917:
+      1915:
       e = '{
           16'h42A8,
           "SNAP.MGR[1].SNAP_WR_ENTRY[10]",
@@ -19158,7 +19138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1918:
+      1916:
       e = '{
           16'h42AC,
           "SNAP.MGR[1].SNAP_WR_ENTRY[11]",
@@ -19168,7 +19148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1919:
+      1917:
       e = '{
           16'h42B0,
           "SNAP.MGR[1].SNAP_WR_ENTRY[12]",
@@ -19178,7 +19158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1920:
+      1918:
       e = '{
           16'h42B4,
           "SNAP.MGR[1].SNAP_WR_ENTRY[13]",
@@ -19188,7 +19168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1921:
+      1919:
       e = '{
           16'h42B8,
           "SNAP.MGR[1].SNAP_WR_ENTRY[14]",
@@ -19198,7 +19178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1922:
+      1920:
       e = '{
           16'h42BC,
           "SNAP.MGR[1].SNAP_WR_ENTRY[15]",
@@ -19208,7 +19188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1923:
+      1921:
       e = '{
           16'h4300,
           "SNAP.MGR[2].SNAP_OUT",
@@ -19218,7 +19198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1924:
+      1922:
       e = '{
           16'h4304,
           "SNAP.MGR[2].SNAP_ROB",
@@ -19228,7 +19208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1925:
+      1923:
       e = '{
           16'h4308,
           "SNAP.MGR[2].SNAP_AGE_RD",
@@ -19238,7 +19218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1926:
+      1924:
       e = '{
           16'h430C,
           "SNAP.MGR[2].SNAP_AGE_WR",
@@ -19248,7 +19228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1927:
+      1925:
       e = '{
           16'h4340,
           "SNAP.MGR[2].SNAP_RD_ENTRY[0]",
@@ -19258,7 +19238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1928:
+      1926:
       e = '{
           16'h4344,
           "SNAP.MGR[2].SNAP_RD_ENTRY[1]",
@@ -19268,7 +19248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1929:
+      1927:
       e = '{
           16'h4348,
           "SNAP.MGR[2].SNAP_RD_ENTRY[2]",
@@ -19278,7 +19258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1930:
+      1928:
       e = '{
           16'h434C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[3]",
@@ -19288,7 +19268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1931:
+      1929:
       e = '{
           16'h4350,
           "SNAP.MGR[2].SNAP_RD_ENTRY[4]",
@@ -19298,7 +19278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1932:
+      1930:
       e = '{
           16'h4354,
           "SNAP.MGR[2].SNAP_RD_ENTRY[5]",
@@ -19308,7 +19288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1933:
+      1931:
       e = '{
           16'h4358,
           "SNAP.MGR[2].SNAP_RD_ENTRY[6]",
@@ -19318,7 +19298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1934:
+      1932:
       e = '{
           16'h435C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[7]",
@@ -19328,7 +19308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1935:
+      1933:
       e = '{
           16'h4360,
           "SNAP.MGR[2].SNAP_RD_ENTRY[8]",
@@ -19338,7 +19318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1936:
+      1934:
       e = '{
           16'h4364,
           "SNAP.MGR[2].SNAP_RD_ENTRY[9]",
@@ -19348,7 +19328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1937:
+      1935:
       e = '{
           16'h4368,
           "SNAP.MGR[2].SNAP_RD_ENTRY[10]",
@@ -19358,7 +19338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1938:
+      1936:
       e = '{
           16'h436C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[11]",
@@ -19368,7 +19348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1939:
+      1937:
       e = '{
           16'h4370,
           "SNAP.MGR[2].SNAP_RD_ENTRY[12]",
@@ -19378,7 +19358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1940:
+      1938:
       e = '{
           16'h4374,
           "SNAP.MGR[2].SNAP_RD_ENTRY[13]",
@@ -19388,7 +19368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1941:
+      1939:
       e = '{
           16'h4378,
           "SNAP.MGR[2].SNAP_RD_ENTRY[14]",
@@ -19398,7 +19378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1942:
+      1940:
       e = '{
           16'h437C,
           "SNAP.MGR[2].SNAP_RD_ENTRY[15]",
@@ -19408,7 +19388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1943:
+      1941:
       e = '{
           16'h4380,
           "SNAP.MGR[2].SNAP_WR_ENTRY[0]",
@@ -19418,7 +19398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1944:
+      1942:
       e = '{
           16'h4384,
           "SNAP.MGR[2].SNAP_WR_ENTRY[1]",
@@ -19428,7 +19408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1945:
+      1943:
       e = '{
           16'h4388,
           "SNAP.MGR[2].SNAP_WR_ENTRY[2]",
@@ -19438,7 +19418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1946:
+      1944:
       e = '{
           16'h438C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[3]",
@@ -19448,7 +19428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1947:
+      1945:
       e = '{
           16'h4390,
           "SNAP.MGR[2].SNAP_WR_ENTRY[4]",
@@ -19458,7 +19438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1948:
+      1946:
       e = '{
           16'h4394,
           "SNAP.MGR[2].SNAP_WR_ENTRY[5]",
@@ -19468,7 +19448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1949:
+      1947:
       e = '{
           16'h4398,
           "SNAP.MGR[2].SNAP_WR_ENTRY[6]",
@@ -19478,7 +19458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1950:
+      1948:
       e = '{
           16'h439C,
           "SNAP.MGR[2].SNAP_WR_ENTRY[7]",
@@ -19488,7 +19468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1951:
+      1949:
       e = '{
           16'h43A0,
           "SNAP.MGR[2].SNAP_WR_ENTRY[8]",
@@ -19498,7 +19478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1952:
+      1950:
       e = '{
           16'h43A4,
           "SNAP.MGR[2].SNAP_WR_ENTRY[9]",
@@ -19508,7 +19488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1953:
+      1951:
       e = '{
           16'h43A8,
           "SNAP.MGR[2].SNAP_WR_ENTRY[10]",
@@ -19518,7 +19498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1954:
+      1952:
       e = '{
           16'h43AC,
           "SNAP.MGR[2].SNAP_WR_ENTRY[11]",
@@ -19528,7 +19508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1955:
+      1953:
       e = '{
           16'h43B0,
           "SNAP.MGR[2].SNAP_WR_ENTRY[12]",
@@ -19538,7 +19518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1956:
+      1954:
       e = '{
           16'h43B4,
           "SNAP.MGR[2].SNAP_WR_ENTRY[13]",
@@ -19548,7 +19528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1957:
+      1955:
       e = '{
           16'h43B8,
           "SNAP.MGR[2].SNAP_WR_ENTRY[14]",
@@ -19558,7 +19538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1958:
+      1956:
       e = '{
           16'h43BC,
           "SNAP.MGR[2].SNAP_WR_ENTRY[15]",
@@ -19568,7 +19548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1959:
+      1957:
       e = '{
           16'h4400,
           "SNAP.MGR[3].SNAP_OUT",
@@ -19578,7 +19558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1960:
+      1958:
       e = '{
           16'h4404,
           "SNAP.MGR[3].SNAP_ROB",
@@ -19588,7 +19568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1961:
+      1959:
       e = '{
           16'h4408,
           "SNAP.MGR[3].SNAP_AGE_RD",
@@ -19598,7 +19578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1962:
+      1960:
       e = '{
           16'h440C,
           "SNAP.MGR[3].SNAP_AGE_WR",
@@ -19608,7 +19588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1963:
+      1961:
       e = '{
           16'h4440,
           "SNAP.MGR[3].SNAP_RD_ENTRY[0]",
@@ -19618,7 +19598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1964:
+      1962:
       e = '{
           16'h4444,
           "SNAP.MGR[3].SNAP_RD_ENTRY[1]",
@@ -19628,7 +19608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1965:
+      1963:
       e = '{
           16'h4448,
           "SNAP.MGR[3].SNAP_RD_ENTRY[2]",
@@ -19638,7 +19618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1966:
+      1964:
       e = '{
           16'h444C,
           "SNAP.MGR[3].SNAP_RD_ENTRY[3]",
@@ -19648,7 +19628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1967:
+      1965:
       e = '{
           16'h4450,
           "SNAP.MGR[3].SNAP_RD_ENTRY[4]",
@@ -19658,7 +19638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1968:
+      1966:
       e = '{
           16'h4454,
           "SNAP.MGR[3].SNAP_RD_ENTRY[5]",
@@ -19668,7 +19648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1969:
+      1967:
       e = '{
           16'h4458,
           "SNAP.MGR[3].SNAP_RD_ENTRY[6]",
@@ -19678,7 +19658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1970:
+      1968:
       e = '{
           16'h445C,
           "SNAP.MGR[3].SNAP_RD_ENTRY[7]",
@@ -19688,7 +19668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1971:
+      1969:
       e = '{
           16'h4460,
           "SNAP.MGR[3].SNAP_RD_ENTRY[8]",
@@ -19698,7 +19678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1972:
+      1970:
       e = '{
           16'h4464,
           "SNAP.MGR[3].SNAP_RD_ENTRY[9]",
@@ -19708,7 +19688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1973:
+      1971:
       e = '{
           16'h4468,
           "SNAP.MGR[3].SNAP_RD_ENTRY[10]",
@@ -19718,7 +19698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1974:
+      1972:
       e = '{
           16'h446C,
           "SNAP.MGR[3].SNAP_RD_ENTRY[11]",
@@ -19728,7 +19708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1975:
+      1973:
       e = '{
           16'h4470,
           "SNAP.MGR[3].SNAP_RD_ENTRY[12]",
@@ -19738,7 +19718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1976:
+      1974:
       e = '{
           16'h4474,
           "SNAP.MGR[3].SNAP_RD_ENTRY[13]",
@@ -19748,7 +19728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1977:
+      1975:
       e = '{
           16'h4478,
           "SNAP.MGR[3].SNAP_RD_ENTRY[14]",
@@ -19758,7 +19738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1978:
+      1976:
       e = '{
           16'h447C,
           "SNAP.MGR[3].SNAP_RD_ENTRY[15]",
@@ -19768,7 +19748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1979:
+      1977:
       e = '{
           16'h4480,
           "SNAP.MGR[3].SNAP_WR_ENTRY[0]",
@@ -19778,7 +19758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1980:
+      1978:
       e = '{
           16'h4484,
           "SNAP.MGR[3].SNAP_WR_ENTRY[1]",
@@ -19788,7 +19768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1981:
+      1979:
       e = '{
           16'h4488,
           "SNAP.MGR[3].SNAP_WR_ENTRY[2]",
@@ -19798,7 +19778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1982:
+      1980:
       e = '{
           16'h448C,
           "SNAP.MGR[3].SNAP_WR_ENTRY[3]",
@@ -19808,7 +19788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1983:
+      1981:
       e = '{
           16'h4490,
           "SNAP.MGR[3].SNAP_WR_ENTRY[4]",
@@ -19818,7 +19798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1984:
+      1982:
       e = '{
           16'h4494,
           "SNAP.MGR[3].SNAP_WR_ENTRY[5]",
@@ -19828,7 +19808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1985:
+      1983:
       e = '{
           16'h4498,
           "SNAP.MGR[3].SNAP_WR_ENTRY[6]",
@@ -19838,7 +19818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1986:
+      1984:
       e = '{
           16'h449C,
           "SNAP.MGR[3].SNAP_WR_ENTRY[7]",
@@ -19848,7 +19828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1987:
+      1985:
       e = '{
           16'h44A0,
           "SNAP.MGR[3].SNAP_WR_ENTRY[8]",
@@ -19858,7 +19838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1988:
+      1986:
       e = '{
           16'h44A4,
           "SNAP.MGR[3].SNAP_WR_ENTRY[9]",
@@ -19868,7 +19848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1989:
+      1987:
       e = '{
           16'h44A8,
           "SNAP.MGR[3].SNAP_WR_ENTRY[10]",
@@ -19878,7 +19858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1990:
+      1988:
       e = '{
           16'h44AC,
           "SNAP.MGR[3].SNAP_WR_ENTRY[11]",
@@ -19888,7 +19868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1991:
+      1989:
       e = '{
           16'h44B0,
           "SNAP.MGR[3].SNAP_WR_ENTRY[12]",
@@ -19898,7 +19878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1992:
+      1990:
       e = '{
           16'h44B4,
           "SNAP.MGR[3].SNAP_WR_ENTRY[13]",
@@ -19908,7 +19888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1993:
+      1991:
       e = '{
           16'h44B8,
           "SNAP.MGR[3].SNAP_WR_ENTRY[14]",
@@ -19918,7 +19898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1994:
+      1992:
       e = '{
           16'h44BC,
           "SNAP.MGR[3].SNAP_WR_ENTRY[15]",
@@ -19928,7 +19908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1995:
+      1993:
       e = '{
           16'h4500,
           "SNAP.MGR[4].SNAP_OUT",
@@ -19938,7 +19918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1996:
+      1994:
       e = '{
           16'h4504,
           "SNAP.MGR[4].SNAP_ROB",
@@ -19948,7 +19928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1997:
+      1995:
       e = '{
           16'h4508,
           "SNAP.MGR[4].SNAP_AGE_RD",
@@ -19958,7 +19938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1998:
+      1996:
       e = '{
           16'h450C,
           "SNAP.MGR[4].SNAP_AGE_WR",
@@ -19968,7 +19948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      1999:
+      1997:
       e = '{
           16'h4540,
           "SNAP.MGR[4].SNAP_RD_ENTRY[0]",
@@ -19978,7 +19958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2000:
+      1998:
       e = '{
           16'h4544,
           "SNAP.MGR[4].SNAP_RD_ENTRY[1]",
@@ -19988,7 +19968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2001:
+      1999:
       e = '{
           16'h4548,
           "SNAP.MGR[4].SNAP_RD_ENTRY[2]",
@@ -19998,7 +19978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2002:
+      2000:
       e = '{
           16'h454C,
           "SNAP.MGR[4].SNAP_RD_ENTRY[3]",
@@ -20008,7 +19988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2003:
+      2001:
       e = '{
           16'h4550,
           "SNAP.MGR[4].SNAP_RD_ENTRY[4]",
@@ -20018,7 +19998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2004:
+      2002:
       e = '{
           16'h4554,
           "SNAP.MGR[4].SNAP_RD_ENTRY[5]",
@@ -20028,7 +20008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2005:
+      2003:
       e = '{
           16'h4558,
           "SNAP.MGR[4].SNAP_RD_ENTRY[6]",
@@ -20038,7 +20018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2006:
+      2004:
       e = '{
           16'h455C,
           "SNAP.MGR[4].SNAP_RD_ENTRY[7]",
@@ -20048,7 +20028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2007:
+      2005:
       e = '{
           16'h4560,
           "SNAP.MGR[4].SNAP_RD_ENTRY[8]",
@@ -20058,7 +20038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2008:
+      2006:
       e = '{
           16'h4564,
           "SNAP.MGR[4].SNAP_RD_ENTRY[9]",
@@ -20068,7 +20048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2009:
+      2007:
       e = '{
           16'h4568,
           "SNAP.MGR[4].SNAP_RD_ENTRY[10]",
@@ -20078,7 +20058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2010:
+      2008:
       e = '{
           16'h456C,
           "SNAP.MGR[4].SNAP_RD_ENTRY[11]",
@@ -20088,7 +20068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2011:
+      2009:
       e = '{
           16'h4570,
           "SNAP.MGR[4].SNAP_RD_ENTRY[12]",
@@ -20098,7 +20078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2012:
+      2010:
       e = '{
           16'h4574,
           "SNAP.MGR[4].SNAP_RD_ENTRY[13]",
@@ -20108,7 +20088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2013:
+      2011:
       e = '{
           16'h4578,
           "SNAP.MGR[4].SNAP_RD_ENTRY[14]",
@@ -20118,7 +20098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2014:
+      2012:
       e = '{
           16'h457C,
           "SNAP.MGR[4].SNAP_RD_ENTRY[15]",
@@ -20128,7 +20108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2015:
+      2013:
       e = '{
           16'h4580,
           "SNAP.MGR[4].SNAP_WR_ENTRY[0]",
@@ -20138,7 +20118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2016:
+      2014:
       e = '{
           16'h4584,
           "SNAP.MGR[4].SNAP_WR_ENTRY[1]",
@@ -20148,7 +20128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2017:
+      2015:
       e = '{
           16'h4588,
           "SNAP.MGR[4].SNAP_WR_ENTRY[2]",
@@ -20158,7 +20138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2018:
+      2016:
       e = '{
           16'h458C,
           "SNAP.MGR[4].SNAP_WR_ENTRY[3]",
@@ -20168,7 +20148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2019:
+      2017:
       e = '{
           16'h4590,
           "SNAP.MGR[4].SNAP_WR_ENTRY[4]",
@@ -20178,7 +20158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2020:
+      2018:
       e = '{
           16'h4594,
           "SNAP.MGR[4].SNAP_WR_ENTRY[5]",
@@ -20188,7 +20168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2021:
+      2019:
       e = '{
           16'h4598,
           "SNAP.MGR[4].SNAP_WR_ENTRY[6]",
@@ -20198,7 +20178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2022:
+      2020:
       e = '{
           16'h459C,
           "SNAP.MGR[4].SNAP_WR_ENTRY[7]",
@@ -20208,7 +20188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2023:
+      2021:
       e = '{
           16'h45A0,
           "SNAP.MGR[4].SNAP_WR_ENTRY[8]",
@@ -20218,7 +20198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2024:
+      2022:
       e = '{
           16'h45A4,
           "SNAP.MGR[4].SNAP_WR_ENTRY[9]",
@@ -20228,7 +20208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2025:
+      2023:
       e = '{
           16'h45A8,
           "SNAP.MGR[4].SNAP_WR_ENTRY[10]",
@@ -20238,7 +20218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2026:
+      2024:
       e = '{
           16'h45AC,
           "SNAP.MGR[4].SNAP_WR_ENTRY[11]",
@@ -20248,7 +20228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2027:
+      2025:
       e = '{
           16'h45B0,
           "SNAP.MGR[4].SNAP_WR_ENTRY[12]",
@@ -20258,7 +20238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2028:
+      2026:
       e = '{
           16'h45B4,
           "SNAP.MGR[4].SNAP_WR_ENTRY[13]",
@@ -20268,7 +20248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2029:
+      2027:
       e = '{
           16'h45B8,
           "SNAP.MGR[4].SNAP_WR_ENTRY[14]",
@@ -20278,7 +20258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2030:
+      2028:
       e = '{
           16'h45BC,
           "SNAP.MGR[4].SNAP_WR_ENTRY[15]",
@@ -20288,7 +20268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2031:
+      2029:
       e = '{
           16'h4600,
           "SNAP.MGR[5].SNAP_OUT",
@@ -20298,7 +20278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2032:
+      2030:
       e = '{
           16'h4604,
           "SNAP.MGR[5].SNAP_ROB",
@@ -20308,7 +20288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2033:
+      2031:
       e = '{
           16'h4608,
           "SNAP.MGR[5].SNAP_AGE_RD",
@@ -20318,7 +20298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2034:
+      2032:
       e = '{
           16'h460C,
           "SNAP.MGR[5].SNAP_AGE_WR",
@@ -20328,7 +20308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2035:
+      2033:
       e = '{
           16'h4640,
           "SNAP.MGR[5].SNAP_RD_ENTRY[0]",
@@ -20338,7 +20318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2036:
+      2034:
       e = '{
           16'h4644,
           "SNAP.MGR[5].SNAP_RD_ENTRY[1]",
@@ -20348,7 +20328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2037:
+      2035:
       e = '{
           16'h4648,
           "SNAP.MGR[5].SNAP_RD_ENTRY[2]",
@@ -20358,7 +20338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2038:
+      2036:
       e = '{
           16'h464C,
           "SNAP.MGR[5].SNAP_RD_ENTRY[3]",
@@ -20368,7 +20348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2039:
+      2037:
       e = '{
           16'h4650,
           "SNAP.MGR[5].SNAP_RD_ENTRY[4]",
@@ -20378,7 +20358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2040:
+      2038:
       e = '{
           16'h4654,
           "SNAP.MGR[5].SNAP_RD_ENTRY[5]",
@@ -20388,7 +20368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2041:
+      2039:
       e = '{
           16'h4658,
           "SNAP.MGR[5].SNAP_RD_ENTRY[6]",
@@ -20398,7 +20378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2042:
+      2040:
       e = '{
           16'h465C,
           "SNAP.MGR[5].SNAP_RD_ENTRY[7]",
@@ -20408,7 +20388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2043:
+      2041:
       e = '{
           16'h4660,
           "SNAP.MGR[5].SNAP_RD_ENTRY[8]",
@@ -20418,7 +20398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2044:
+      2042:
       e = '{
           16'h4664,
           "SNAP.MGR[5].SNAP_RD_ENTRY[9]",
@@ -20428,7 +20408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2045:
+      2043:
       e = '{
           16'h4668,
           "SNAP.MGR[5].SNAP_RD_ENTRY[10]",
@@ -20438,7 +20418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2046:
+      2044:
       e = '{
           16'h466C,
           "SNAP.MGR[5].SNAP_RD_ENTRY[11]",
@@ -20448,7 +20428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2047:
+      2045:
       e = '{
           16'h4670,
           "SNAP.MGR[5].SNAP_RD_ENTRY[12]",
@@ -20458,7 +20438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2048:
+      2046:
       e = '{
           16'h4674,
           "SNAP.MGR[5].SNAP_RD_ENTRY[13]",
@@ -20468,7 +20448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2049:
+      2047:
       e = '{
           16'h4678,
           "SNAP.MGR[5].SNAP_RD_ENTRY[14]",
@@ -20478,7 +20458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2050:
+      2048:
       e = '{
           16'h467C,
           "SNAP.MGR[5].SNAP_RD_ENTRY[15]",
@@ -20488,7 +20468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2051:
+      2049:
       e = '{
           16'h4680,
           "SNAP.MGR[5].SNAP_WR_ENTRY[0]",
@@ -20498,7 +20478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2052:
+      2050:
       e = '{
           16'h4684,
           "SNAP.MGR[5].SNAP_WR_ENTRY[1]",
@@ -20508,7 +20488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2053:
+      2051:
       e = '{
           16'h4688,
           "SNAP.MGR[5].SNAP_WR_ENTRY[2]",
@@ -20518,7 +20498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2054:
+      2052:
       e = '{
           16'h468C,
           "SNAP.MGR[5].SNAP_WR_ENTRY[3]",
@@ -20528,7 +20508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2055:
+      2053:
       e = '{
           16'h4690,
           "SNAP.MGR[5].SNAP_WR_ENTRY[4]",
@@ -20538,7 +20518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2056:
+      2054:
       e = '{
           16'h4694,
           "SNAP.MGR[5].SNAP_WR_ENTRY[5]",
@@ -20548,7 +20528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2057:
+      2055:
       e = '{
           16'h4698,
           "SNAP.MGR[5].SNAP_WR_ENTRY[6]",
@@ -20558,7 +20538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2058:
+      2056:
       e = '{
           16'h469C,
           "SNAP.MGR[5].SNAP_WR_ENTRY[7]",
@@ -20568,7 +20548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2059:
+      2057:
       e = '{
           16'h46A0,
           "SNAP.MGR[5].SNAP_WR_ENTRY[8]",
@@ -20578,7 +20558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2060:
+      2058:
       e = '{
           16'h46A4,
           "SNAP.MGR[5].SNAP_WR_ENTRY[9]",
@@ -20588,7 +20568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2061:
+      2059:
       e = '{
           16'h46A8,
           "SNAP.MGR[5].SNAP_WR_ENTRY[10]",
@@ -20598,7 +20578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2062:
+      2060:
       e = '{
           16'h46AC,
           "SNAP.MGR[5].SNAP_WR_ENTRY[11]",
@@ -20608,7 +20588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2063:
+      2061:
       e = '{
           16'h46B0,
           "SNAP.MGR[5].SNAP_WR_ENTRY[12]",
@@ -20618,7 +20598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2064:
+      2062:
       e = '{
           16'h46B4,
           "SNAP.MGR[5].SNAP_WR_ENTRY[13]",
@@ -20628,7 +20608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2065:
+      2063:
       e = '{
           16'h46B8,
           "SNAP.MGR[5].SNAP_WR_ENTRY[14]",
@@ -20638,7 +20618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2066:
+      2064:
       e = '{
           16'h46BC,
           "SNAP.MGR[5].SNAP_WR_ENTRY[15]",
@@ -20648,7 +20628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2067:
+      2065:
       e = '{
           16'h4700,
           "SNAP.MGR[6].SNAP_OUT",
@@ -20658,7 +20638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2068:
+      2066:
       e = '{
           16'h4704,
           "SNAP.MGR[6].SNAP_ROB",
@@ -20668,7 +20648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2069:
+      2067:
       e = '{
           16'h4708,
           "SNAP.MGR[6].SNAP_AGE_RD",
@@ -20678,7 +20658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2070:
+      2068:
       e = '{
           16'h470C,
           "SNAP.MGR[6].SNAP_AGE_WR",
@@ -20688,7 +20668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2071:
+      2069:
       e = '{
           16'h4740,
           "SNAP.MGR[6].SNAP_RD_ENTRY[0]",
@@ -20698,7 +20678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2072:
+      2070:
       e = '{
           16'h4744,
           "SNAP.MGR[6].SNAP_RD_ENTRY[1]",
@@ -20708,7 +20688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2073:
+      2071:
       e = '{
           16'h4748,
           "SNAP.MGR[6].SNAP_RD_ENTRY[2]",
@@ -20718,7 +20698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2074:
+      2072:
       e = '{
           16'h474C,
           "SNAP.MGR[6].SNAP_RD_ENTRY[3]",
@@ -20728,7 +20708,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2075:
+      2073:
       e = '{
           16'h4750,
           "SNAP.MGR[6].SNAP_RD_ENTRY[4]",
@@ -20738,7 +20718,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2076:
+      2074:
       e = '{
           16'h4754,
           "SNAP.MGR[6].SNAP_RD_ENTRY[5]",
@@ -20748,7 +20728,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2077:
+      2075:
       e = '{
           16'h4758,
           "SNAP.MGR[6].SNAP_RD_ENTRY[6]",
@@ -20758,7 +20738,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2078:
+      2076:
       e = '{
           16'h475C,
           "SNAP.MGR[6].SNAP_RD_ENTRY[7]",
@@ -20768,7 +20748,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2079:
+      2077:
       e = '{
           16'h4760,
           "SNAP.MGR[6].SNAP_RD_ENTRY[8]",
@@ -20778,7 +20758,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2080:
+      2078:
       e = '{
           16'h4764,
           "SNAP.MGR[6].SNAP_RD_ENTRY[9]",
@@ -20788,7 +20768,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2081:
+      2079:
       e = '{
           16'h4768,
           "SNAP.MGR[6].SNAP_RD_ENTRY[10]",
@@ -20798,7 +20778,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2082:
+      2080:
       e = '{
           16'h476C,
           "SNAP.MGR[6].SNAP_RD_ENTRY[11]",
@@ -20808,7 +20788,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2083:
+      2081:
       e = '{
           16'h4770,
           "SNAP.MGR[6].SNAP_RD_ENTRY[12]",
@@ -20818,7 +20798,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2084:
+      2082:
       e = '{
           16'h4774,
           "SNAP.MGR[6].SNAP_RD_ENTRY[13]",
@@ -20828,7 +20808,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2085:
+      2083:
       e = '{
           16'h4778,
           "SNAP.MGR[6].SNAP_RD_ENTRY[14]",
@@ -20838,7 +20818,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2086:
+      2084:
       e = '{
           16'h477C,
           "SNAP.MGR[6].SNAP_RD_ENTRY[15]",
@@ -20848,7 +20828,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2087:
+      2085:
       e = '{
           16'h4780,
           "SNAP.MGR[6].SNAP_WR_ENTRY[0]",
@@ -20858,7 +20838,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2088:
+      2086:
       e = '{
           16'h4784,
           "SNAP.MGR[6].SNAP_WR_ENTRY[1]",
@@ -20868,7 +20848,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2089:
+      2087:
       e = '{
           16'h4788,
           "SNAP.MGR[6].SNAP_WR_ENTRY[2]",
@@ -20878,7 +20858,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2090:
+      2088:
       e = '{
           16'h478C,
           "SNAP.MGR[6].SNAP_WR_ENTRY[3]",
@@ -20888,7 +20868,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2091:
+      2089:
       e = '{
           16'h4790,
           "SNAP.MGR[6].SNAP_WR_ENTRY[4]",
@@ -20898,7 +20878,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2092:
+      2090:
       e = '{
           16'h4794,
           "SNAP.MGR[6].SNAP_WR_ENTRY[5]",
@@ -20908,7 +20888,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2093:
+      2091:
       e = '{
           16'h4798,
           "SNAP.MGR[6].SNAP_WR_ENTRY[6]",
@@ -20918,7 +20898,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2094:
+      2092:
       e = '{
           16'h479C,
           "SNAP.MGR[6].SNAP_WR_ENTRY[7]",
@@ -20928,7 +20908,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2095:
+      2093:
       e = '{
           16'h47A0,
           "SNAP.MGR[6].SNAP_WR_ENTRY[8]",
@@ -20938,7 +20918,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2096:
+      2094:
       e = '{
           16'h47A4,
           "SNAP.MGR[6].SNAP_WR_ENTRY[9]",
@@ -20948,7 +20928,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2097:
+      2095:
       e = '{
           16'h47A8,
           "SNAP.MGR[6].SNAP_WR_ENTRY[10]",
@@ -20958,7 +20938,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2098:
+      2096:
       e = '{
           16'h47AC,
           "SNAP.MGR[6].SNAP_WR_ENTRY[11]",
@@ -20968,7 +20948,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2099:
+      2097:
       e = '{
           16'h47B0,
           "SNAP.MGR[6].SNAP_WR_ENTRY[12]",
@@ -20978,7 +20958,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2100:
+      2098:
       e = '{
           16'h47B4,
           "SNAP.MGR[6].SNAP_WR_ENTRY[13]",
@@ -20988,7 +20968,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2101:
+      2099:
       e = '{
           16'h47B8,
           "SNAP.MGR[6].SNAP_WR_ENTRY[14]",
@@ -20998,7 +20978,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2102:
+      2100:
       e = '{
           16'h47BC,
           "SNAP.MGR[6].SNAP_WR_ENTRY[15]",
@@ -21008,7 +20988,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2103:
+      2101:
       e = '{
           16'h4800,
           "SNAP.MGR[7].SNAP_OUT",
@@ -21018,7 +20998,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2104:
+      2102:
       e = '{
           16'h4804,
           "SNAP.MGR[7].SNAP_ROB",
@@ -21028,7 +21008,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2105:
+      2103:
       e = '{
           16'h4808,
           "SNAP.MGR[7].SNAP_AGE_RD",
@@ -21038,7 +21018,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2106:
+      2104:
       e = '{
           16'h480C,
           "SNAP.MGR[7].SNAP_AGE_WR",
@@ -21048,7 +21028,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2107:
+      2105:
       e = '{
           16'h4840,
           "SNAP.MGR[7].SNAP_RD_ENTRY[0]",
@@ -21058,7 +21038,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2108:
+      2106:
       e = '{
           16'h4844,
           "SNAP.MGR[7].SNAP_RD_ENTRY[1]",
@@ -21068,7 +21048,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2109:
+      2107:
       e = '{
           16'h4848,
           "SNAP.MGR[7].SNAP_RD_ENTRY[2]",
@@ -21078,7 +21058,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2110:
+      2108:
       e = '{
           16'h484C,
           "SNAP.MGR[7].SNAP_RD_ENTRY[3]",
@@ -21088,7 +21068,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2111:
+      2109:
       e = '{
           16'h4850,
           "SNAP.MGR[7].SNAP_RD_ENTRY[4]",
@@ -21098,7 +21078,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2112:
+      2110:
       e = '{
           16'h4854,
           "SNAP.MGR[7].SNAP_RD_ENTRY[5]",
@@ -21108,7 +21088,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2113:
+      2111:
       e = '{
           16'h4858,
           "SNAP.MGR[7].SNAP_RD_ENTRY[6]",
@@ -21118,7 +21098,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2114:
+      2112:
       e = '{
           16'h485C,
           "SNAP.MGR[7].SNAP_RD_ENTRY[7]",
@@ -21128,7 +21108,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2115:
+      2113:
       e = '{
           16'h4860,
           "SNAP.MGR[7].SNAP_RD_ENTRY[8]",
@@ -21138,7 +21118,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2116:
+      2114:
       e = '{
           16'h4864,
           "SNAP.MGR[7].SNAP_RD_ENTRY[9]",
@@ -21148,7 +21128,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2117:
+      2115:
       e = '{
           16'h4868,
           "SNAP.MGR[7].SNAP_RD_ENTRY[10]",
@@ -21158,7 +21138,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2118:
+      2116:
       e = '{
           16'h486C,
           "SNAP.MGR[7].SNAP_RD_ENTRY[11]",
@@ -21168,7 +21148,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2119:
+      2117:
       e = '{
           16'h4870,
           "SNAP.MGR[7].SNAP_RD_ENTRY[12]",
@@ -21178,7 +21158,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2120:
+      2118:
       e = '{
           16'h4874,
           "SNAP.MGR[7].SNAP_RD_ENTRY[13]",
@@ -21188,7 +21168,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2121:
+      2119:
       e = '{
           16'h4878,
           "SNAP.MGR[7].SNAP_RD_ENTRY[14]",
@@ -21198,7 +21178,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2122:
+      2120:
       e = '{
           16'h487C,
           "SNAP.MGR[7].SNAP_RD_ENTRY[15]",
@@ -21208,7 +21188,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2123:
+      2121:
       e = '{
           16'h4880,
           "SNAP.MGR[7].SNAP_WR_ENTRY[0]",
@@ -21218,7 +21198,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2124:
+      2122:
       e = '{
           16'h4884,
           "SNAP.MGR[7].SNAP_WR_ENTRY[1]",
@@ -21228,7 +21208,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2125:
+      2123:
       e = '{
           16'h4888,
           "SNAP.MGR[7].SNAP_WR_ENTRY[2]",
@@ -21238,7 +21218,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2126:
+      2124:
       e = '{
           16'h488C,
           "SNAP.MGR[7].SNAP_WR_ENTRY[3]",
@@ -21248,7 +21228,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2127:
+      2125:
       e = '{
           16'h4890,
           "SNAP.MGR[7].SNAP_WR_ENTRY[4]",
@@ -21258,7 +21238,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2128:
+      2126:
       e = '{
           16'h4894,
           "SNAP.MGR[7].SNAP_WR_ENTRY[5]",
@@ -21268,7 +21248,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2129:
+      2127:
       e = '{
           16'h4898,
           "SNAP.MGR[7].SNAP_WR_ENTRY[6]",
@@ -21278,7 +21258,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2130:
+      2128:
       e = '{
           16'h489C,
           "SNAP.MGR[7].SNAP_WR_ENTRY[7]",
@@ -21288,7 +21268,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2131:
+      2129:
       e = '{
           16'h48A0,
           "SNAP.MGR[7].SNAP_WR_ENTRY[8]",
@@ -21298,7 +21278,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2132:
+      2130:
       e = '{
           16'h48A4,
           "SNAP.MGR[7].SNAP_WR_ENTRY[9]",
@@ -21308,7 +21288,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2133:
+      2131:
       e = '{
           16'h48A8,
           "SNAP.MGR[7].SNAP_WR_ENTRY[10]",
@@ -21318,7 +21298,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2134:
+      2132:
       e = '{
           16'h48AC,
           "SNAP.MGR[7].SNAP_WR_ENTRY[11]",
@@ -21328,7 +21308,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2135:
+      2133:
       e = '{
           16'h48B0,
           "SNAP.MGR[7].SNAP_WR_ENTRY[12]",
@@ -21338,7 +21318,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2136:
+      2134:
       e = '{
           16'h48B4,
           "SNAP.MGR[7].SNAP_WR_ENTRY[13]",
@@ -21348,7 +21328,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2137:
+      2135:
       e = '{
           16'h48B8,
           "SNAP.MGR[7].SNAP_WR_ENTRY[14]",
@@ -21358,7 +21338,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2138:
+      2136:
       e = '{
           16'h48BC,
           "SNAP.MGR[7].SNAP_WR_ENTRY[15]",
@@ -21368,7 +21348,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2139:
+      2137:
       e = '{
           16'h4900,
           "SNAP.MGR[8].SNAP_OUT",
@@ -21378,7 +21358,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2140:
+      2138:
       e = '{
           16'h4904,
           "SNAP.MGR[8].SNAP_ROB",
@@ -21388,7 +21368,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2141:
+      2139:
       e = '{
           16'h4908,
           "SNAP.MGR[8].SNAP_AGE_RD",
@@ -21398,7 +21378,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2142:
+      2140:
       e = '{
           16'h490C,
           "SNAP.MGR[8].SNAP_AGE_WR",
@@ -21408,7 +21388,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2143:
+      2141:
       e = '{
           16'h4940,
           "SNAP.MGR[8].SNAP_RD_ENTRY[0]",
@@ -21418,7 +21398,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2144:
+      2142:
       e = '{
           16'h4944,
           "SNAP.MGR[8].SNAP_RD_ENTRY[1]",
@@ -21428,7 +21408,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2145:
+      2143:
       e = '{
           16'h4948,
           "SNAP.MGR[8].SNAP_RD_ENTRY[2]",
@@ -21438,7 +21418,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2146:
+      2144:
       e = '{
           16'h494C,
           "SNAP.MGR[8].SNAP_RD_ENTRY[3]",
@@ -21448,7 +21428,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2147:
+      2145:
       e = '{
           16'h4950,
           "SNAP.MGR[8].SNAP_RD_ENTRY[4]",
@@ -21458,7 +21438,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2148:
+      2146:
       e = '{
           16'h4954,
           "SNAP.MGR[8].SNAP_RD_ENTRY[5]",
@@ -21468,7 +21448,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2149:
+      2147:
       e = '{
           16'h4958,
           "SNAP.MGR[8].SNAP_RD_ENTRY[6]",
@@ -21478,7 +21458,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2150:
+      2148:
       e = '{
           16'h495C,
           "SNAP.MGR[8].SNAP_RD_ENTRY[7]",
@@ -21488,7 +21468,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2151:
+      2149:
       e = '{
           16'h4960,
           "SNAP.MGR[8].SNAP_RD_ENTRY[8]",
@@ -21498,7 +21478,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2152:
+      2150:
       e = '{
           16'h4964,
           "SNAP.MGR[8].SNAP_RD_ENTRY[9]",
@@ -21508,7 +21488,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2153:
+      2151:
       e = '{
           16'h4968,
           "SNAP.MGR[8].SNAP_RD_ENTRY[10]",
@@ -21518,7 +21498,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2154:
+      2152:
       e = '{
           16'h496C,
           "SNAP.MGR[8].SNAP_RD_ENTRY[11]",
@@ -21528,7 +21508,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2155:
+      2153:
       e = '{
           16'h4970,
           "SNAP.MGR[8].SNAP_RD_ENTRY[12]",
@@ -21538,7 +21518,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2156:
+      2154:
       e = '{
           16'h4974,
           "SNAP.MGR[8].SNAP_RD_ENTRY[13]",
@@ -21548,7 +21528,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2157:
+      2155:
       e = '{
           16'h4978,
           "SNAP.MGR[8].SNAP_RD_ENTRY[14]",
@@ -21558,7 +21538,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2158:
+      2156:
       e = '{
           16'h497C,
           "SNAP.MGR[8].SNAP_RD_ENTRY[15]",
@@ -21568,7 +21548,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2159:
+      2157:
       e = '{
           16'h4980,
           "SNAP.MGR[8].SNAP_WR_ENTRY[0]",
@@ -21578,7 +21558,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2160:
+      2158:
       e = '{
           16'h4984,
           "SNAP.MGR[8].SNAP_WR_ENTRY[1]",
@@ -21588,7 +21568,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2161:
+      2159:
       e = '{
           16'h4988,
           "SNAP.MGR[8].SNAP_WR_ENTRY[2]",
@@ -21598,7 +21578,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2162:
+      2160:
       e = '{
           16'h498C,
           "SNAP.MGR[8].SNAP_WR_ENTRY[3]",
@@ -21608,7 +21588,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2163:
+      2161:
       e = '{
           16'h4990,
           "SNAP.MGR[8].SNAP_WR_ENTRY[4]",
@@ -21618,7 +21598,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2164:
+      2162:
       e = '{
           16'h4994,
           "SNAP.MGR[8].SNAP_WR_ENTRY[5]",
@@ -21628,7 +21608,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2165:
+      2163:
       e = '{
           16'h4998,
           "SNAP.MGR[8].SNAP_WR_ENTRY[6]",
@@ -21638,7 +21618,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2166:
+      2164:
       e = '{
           16'h499C,
           "SNAP.MGR[8].SNAP_WR_ENTRY[7]",
@@ -21648,7 +21628,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2167:
+      2165:
       e = '{
           16'h49A0,
           "SNAP.MGR[8].SNAP_WR_ENTRY[8]",
@@ -21658,7 +21638,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2168:
+      2166:
       e = '{
           16'h49A4,
           "SNAP.MGR[8].SNAP_WR_ENTRY[9]",
@@ -21668,7 +21648,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2169:
+      2167:
       e = '{
           16'h49A8,
           "SNAP.MGR[8].SNAP_WR_ENTRY[10]",
@@ -21678,7 +21658,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2170:
+      2168:
       e = '{
           16'h49AC,
           "SNAP.MGR[8].SNAP_WR_ENTRY[11]",
@@ -21688,7 +21668,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2171:
+      2169:
       e = '{
           16'h49B0,
           "SNAP.MGR[8].SNAP_WR_ENTRY[12]",
@@ -21698,7 +21678,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2172:
+      2170:
       e = '{
           16'h49B4,
           "SNAP.MGR[8].SNAP_WR_ENTRY[13]",
@@ -21708,7 +21688,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2173:
+      2171:
       e = '{
           16'h49B8,
           "SNAP.MGR[8].SNAP_WR_ENTRY[14]",
@@ -21718,7 +21698,7 @@ class hk_reg_table;
           32'h00000000,
           32'h00000000
       };
-      2174:
+      2172:
       e = '{
           16'h49BC,
           "SNAP.MGR[8].SNAP_WR_ENTRY[15]",

@@ -55,8 +55,10 @@ addrmap hk_regs #(
   hk_arb_rf #(.NUM_FMGR(NUM_FMGR), .ARB_SLOTS(ARB_SLOTS)) ARB[NUM_SUB] @ 0x400 += 0x80;
 
   hk_qos_rf QOS[NUM_MGR] @ 0x800 += 0x80;
-  hk_perf_grp_rf PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
-  hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS)) PERF @ 0x3000;
+  hk_perf_grp_rf #(.ID_W((MGR_ID_W > FID_W) ? MGR_ID_W : FID_W),
+                   .BND_W((ADDR_W > 32) ? ADDR_W : 33)) PERF_GRP[PERF_GROUPS] @ 0x2000 += 0x100;
+  hk_perf_glb_rf #(.PERF_GROUPS(PERF_GROUPS),
+                   .PERF_BIND((2 * (NUM_MGR + NUM_SUB) > 16) ? 8 : 1)) PERF @ 0x3000;
   hk_trace_rf #(.NUM_MGR(NUM_MGR), .NUM_SUB(NUM_SUB), .MGR_ID_W(MGR_ID_W),
                 .ENTRIES(TRACE_ENTRIES), .PTR_W(TRACE_PTR_W)) TRACE @ 0x3100;
   hk_flog_rf #(.MGR_ID_W(MGR_ID_W), .NUM_SUB(NUM_SUB), .DEPTH(FAULT_LOG_DEPTH),

@@ -1,14 +1,15 @@
 // Hickory-AXI register description: the performance monitor (Hickory-AXI registers,
 // "Performance monitor registers"; the performance monitor's unit page). Part of hk_regs.rdl.
-// Counter registers read the snapshot copies; a write loads the live counter and shows only in
-// the next snapshot, so they are read-only here (a write never changes what a read returns).
+// Counter registers read the live counters; a write with all four byte strobes loads the
+// counter (other strobes: ignored), so they are read-write here. CYC_IDLE is derived
+// (ELAPSED - CYC_ARB - CYC_XFER) and read-only.
 
 reg hk_perf_cnt_r {
-  desc = "Snapshot copy of a 32-bit counter; a write loads the live counter.";
-  field { sw = r; hw = w; } COUNT[31:0] = 0;
+  desc = "Live 32-bit counter; a write with all byte strobes loads it.";
+  field { sw = rw; hw = rw; } COUNT[31:0] = 0;
 };
 
-regfile hk_perf_grp_rf {
+regfile hk_perf_grp_rf #(longint ID_W = 9, longint BND_W = 40) {
   name = "PERF_GRP";
   desc = "Performance counter group: binding, filter, histogram and counters.";
 
@@ -17,32 +18,32 @@ regfile hk_perf_grp_rf {
     field { sw = rw; hw = r; desc = "the group counts"; } EN[0:0] = 0;
     field { sw = rw; hw = r; desc = "0 read, 1 write"; } DIR[1:1] = 0;
     field { sw = rw; hw = r; desc = "0 manager port, 1 subordinate port"; } SUB[2:2] = 0;
-    field { sw = rw; hw = r; desc = "port index"; } PORT[6:4] = 0;
+    field { sw = rw; hw = r; desc = "port index (PORT mod BIND must be the group's index mod BIND)"; }
+        PORT[6:4] = 0;
     field { sw = rw; hw = r; desc = "filter: 0 none, 1 ID range, 2 AxQOS range, 3 address window"; }
         FLT_MODE[9:8] = 0;
   } GRP_CTRL @ 0x00;
 
   reg {
     name = "GRP_STATUS";
-    field { sw = r; hw = w; desc = "PORT names no port of kind SUB"; } BAD_PORT[0:0] = 0;
-    field { sw = r; hw = w; desc = "HIST_CFG.BIN_W = 0"; } BAD_BIN[1:1] = 0;
+    field { sw = r; hw = w; desc = "the binding names no source of this group"; } BAD_PORT[0:0] = 0;
   } GRP_STATUS @ 0x04;
 
   reg {
     name = "GRP_OVF";
-    desc = "Overflow flags: bit k for counter k (offset 0x40 + 4k), bit 17 for LAT_SUM.";
+    desc = "Overflow flags: bit k for counter k (offset 0x40 + 4k), bit 17 for LAT_SUM; bit 0 (CYC_IDLE, derived) reads 0.";
     default sw = rw;
     default onwrite = woclr;
     default hw = w;
-    field {} CNT[16:0] = 0;
+    field {} CNT[16:1] = 0;
     field {} LAT_SUM[17:17] = 0;
     field {} HIST[29:20] = 0;
   } GRP_OVF @ 0x08;
 
   reg {
     name = "FLT_ID";
-    field { sw = rw; hw = r; } ID_LO[15:0] = 0;
-    field { sw = rw; hw = r; } ID_HI[31:16] = 16'hFFFF;
+    field { sw = rw; hw = r; } ID_LO[ID_W-1:0] = 0;
+    field { sw = rw; hw = r; } ID_HI[16+ID_W-1:16] = (1 << ID_W) - 1;
   } FLT_ID @ 0x10;
 
   reg {
@@ -58,7 +59,8 @@ regfile hk_perf_grp_rf {
 
   reg {
     name = "FLT_ADDR_BASE_HI";
-    field { sw = rw; hw = r; } BASE[31:0] = 0;
+    desc = "Window base bits [BND_W-1:32]; BND_W = max(ADDR_W, 33).";
+    field { sw = rw; hw = r; } BASE[BND_W-33:0] = 0;
   } FLT_ADDR_BASE_HI @ 0x1C;
 
   reg {
@@ -68,16 +70,21 @@ regfile hk_perf_grp_rf {
 
   reg {
     name = "FLT_ADDR_LIMIT_HI";
-    field { sw = rw; hw = r; } LIMIT[31:0] = 32'hFFFF_FFFF;
+    desc = "Window limit bits [BND_W-1:32], inclusive.";
+    field { sw = rw; hw = r; } LIMIT[BND_W-33:0] = (1 << (BND_W - 32)) - 1;
   } FLT_ADDR_LIMIT_HI @ 0x24;
 
   reg {
     name = "HIST_CFG";
-    field { sw = rw; hw = r; desc = "bin width in cycles"; } BIN_W[15:0] = 8;
-    field { sw = rw; hw = r; desc = "lower bound of bin 0"; } BIN_BASE[31:16] = 0;
+    field { sw = rw; hw = r; desc = "bin 1 starts at 2**SHIFT cycles; bin j at 2**(SHIFT+j-1)"; }
+        SHIFT[3:0] = 0;
   } HIST_CFG @ 0x28;
 
-  hk_perf_cnt_r CYC_IDLE @ 0x40;
+  reg {
+    name = "CYC_IDLE";
+    desc = "Derived: ELAPSED - CYC_ARB - CYC_XFER (modulo 2**32); writes are ignored.";
+    field { sw = r; hw = w; } COUNT[31:0] = 0;
+  } CYC_IDLE @ 0x40;
   hk_perf_cnt_r CYC_ARB @ 0x44;
   hk_perf_cnt_r CYC_XFER @ 0x48;
   hk_perf_cnt_r TXNS @ 0x4C;
@@ -98,23 +105,21 @@ regfile hk_perf_grp_rf {
 
   reg {
     name = "LAT_SUM_HI";
-    desc = "Snapshot copy of the latency sum [47:32]; a write loads the live sum.";
-    field { sw = r; hw = w; } SUM[15:0] = 0;
+    desc = "The latency sum [47:32]; a write with all byte strobes loads it.";
+    field { sw = rw; hw = rw; } SUM[15:0] = 0;
   } LAT_SUM_HI @ 0x88;
 
   reg {
     name = "LAT_MINMAX";
-    desc = "Snapshot copies of the minimum and maximum latency; a write loads the live values.";
-    field { sw = r; hw = w; } MIN[15:0] = 16'hFFFF;
-    field { sw = r; hw = w; } MAX[31:16] = 0;
+    desc = "Minimum and maximum latency; a write with all byte strobes loads both.";
+    field { sw = rw; hw = rw; } MIN[15:0] = 16'hFFFF;
+    field { sw = rw; hw = rw; } MAX[31:16] = 0;
   } LAT_MINMAX @ 0x8C;
 
-  hk_perf_cnt_r HIST_UNDER @ 0x90;
-  hk_perf_cnt_r HIST[8] @ 0x94 += 4;
-  hk_perf_cnt_r HIST_OVER @ 0xB4;
+  hk_perf_cnt_r HIST[10] @ 0x90 += 4;
 };
 
-regfile hk_perf_glb_rf #(longint PERF_GROUPS = 16) {
+regfile hk_perf_glb_rf #(longint PERF_GROUPS = 16, longint PERF_BIND = 8) {
   name = "PERF";
   desc = "Performance monitor: global control and status.";
 
@@ -132,10 +137,8 @@ regfile hk_perf_glb_rf #(longint PERF_GROUPS = 16) {
 
   reg {
     name = "PERF_CMD";
-    desc = "Commands; reads 0.";
-    field { sw = w; hw = r; singlepulse; desc = "copy all groups into the snapshot copies"; }
-        SNAPSHOT[0:0] = 0;
-    field { sw = w; hw = r; singlepulse; desc = "clear the live counters and the flags"; }
+    desc = "Commands; reads 0; bit 0 is reserved (no effect).";
+    field { sw = w; hw = r; singlepulse; desc = "clear the counters and the flags"; }
         CLEAR[1:1] = 0;
   } PERF_CMD @ 0x04;
 
@@ -156,34 +159,23 @@ regfile hk_perf_glb_rf #(longint PERF_GROUPS = 16) {
   reg {
     name = "PERF_INFO";
     field { sw = r; hw = na; desc = "counter groups"; } GROUPS[7:0] = PERF_GROUPS;
-    field { sw = r; hw = na; desc = "histogram bins between the underflow and overflow bins"; }
-        BINS[15:8] = 8;
+    field { sw = r; hw = na; desc = "histogram bins between HIST_0 and HIST_9"; } BINS[15:8] = 8;
     field { sw = r; hw = na; desc = "counter width"; } CNT_W[23:16] = 32;
+    field { sw = r; hw = na; desc = "source binding: group g reaches the ports p with p mod BIND = g mod BIND"; }
+        BIND[31:24] = PERF_BIND;
   } PERF_INFO @ 0x10;
 
   hk_perf_cnt_r ELAPSED @ 0x14;
 
   reg {
-    name = "SNAP_TIME";
-    desc = "Time base in the cycle of the last snapshot request.";
-    field { sw = r; hw = w; } TIME[31:0] = 0;
-  } SNAP_TIME @ 0x18;
-
-  reg {
     name = "PERF_THR_SEL";
-    desc = "Counter threshold trigger: the live counter watched (performance monitor page, \"Counter threshold trigger\").";
+    desc = "Counter threshold trigger: the counter whose overflow pulses it (performance monitor page, \"Counter threshold trigger\").";
     default sw = rw;
     default hw = r;
     field { desc = "group"; } GRP[3:0] = 0;
-    field { desc = "counter: the group's counter register at offset 0x40 + 4 CNT"; } CNT[12:8] = 0;
+    field { desc = "counter: the group's counter at offset 0x40 + 4 CNT (GRP_OVF bit CNT)"; } CNT[12:8] = 0;
     field { desc = "1 = the trigger is armed"; } EN[31:31] = 0;
   } PERF_THR_SEL @ 0x20;
-
-  reg {
-    name = "PERF_THR_VAL";
-    desc = "Counter threshold trigger: the threshold.";
-    field { sw = rw; hw = r; } VALUE[31:0] = 0;
-  } PERF_THR_VAL @ 0x24;
 
   reg {
     name = "PERF_THR_STATUS";
