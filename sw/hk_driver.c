@@ -140,6 +140,10 @@ int hk_init(hk_dev_t *dev, uint32_t *version)
     cfg->fw_regions = HK_FIELD(flog, HK_FLOG_RF__FLOG_CFG__FW_REGIONS);
     cfg->fault_log_depth = HK_FIELD(flog, HK_FLOG_RF__FLOG_CFG__DEPTH);
     cfg->perf_groups = HK_FIELD(perf, HK_PERF_GLB_RF__PERF_INFO__GROUPS);
+    cfg->perf_bind = HK_FIELD(perf, HK_PERF_GLB_RF__PERF_INFO__BIND);
+    if (cfg->perf_bind == 0u) {
+        cfg->perf_bind = 1u;
+    }
     cfg->trace_entries = HK_FIELD(trace, HK_TRACE_RF__TRACE_INFO__ENTRIES);
     if (cfg->trace_entries == 0u) {
         cfg->trace_entries = 65536u;
@@ -522,7 +526,8 @@ int hk_perf_bind(const hk_dev_t *dev, uint32_t g, int sub_side, uint32_t port, i
     uint32_t ctrl;
 
     if (g >= dev->cfg.perf_groups || port >= (sub_side ? dev->cfg.num_sub : dev->cfg.num_mgr) ||
-        flt_mode > HK_PERF_FLT_ADDR) {
+        flt_mode > HK_PERF_FLT_ADDR || dev->cfg.perf_bind == 0u ||
+        (port % dev->cfg.perf_bind) != (g % dev->cfg.perf_bind)) {
         return HK_E_ARG;
     }
     ctrl = (enable ? HK_PERF_GRP_RF__GRP_CTRL__EN_bm : 0u) |
@@ -587,12 +592,14 @@ int hk_perf_trigger_after(const hk_dev_t *dev, uint32_t g, uint32_t k, uint32_t 
     return HK_OK;
 }
 
-void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time)
+int hk_perf_set_hist_shift(const hk_dev_t *dev, uint32_t g, uint32_t shift)
 {
-    hk_perf_freeze(dev, elapsed);
-    if (time != NULL) {
-        *time = 0u;
+    if (g >= dev->cfg.perf_groups ||
+        shift > HK_FIELD(0xFFFFFFFFu, HK_PERF_GRP_RF__HIST_CFG__SHIFT)) {
+        return HK_E_ARG;
     }
+    hk_wr(dev, HK_GRP_OFS(g, HIST_CFG), HK_PUT(shift, HK_PERF_GRP_RF__HIST_CFG__SHIFT));
+    return HK_OK;
 }
 
 int hk_perf_read_group(const hk_dev_t *dev, uint32_t g, hk_perf_group_t *out)

@@ -64,6 +64,7 @@ typedef struct {
     uint32_t fw_regions;      /* firewall regions per subordinate (FLOG_CFG) */
     uint32_t fault_log_depth; /* fault-log records (FLOG_CFG) */
     uint32_t perf_groups;     /* performance counter groups (PERF_INFO) */
+    uint32_t perf_bind;       /* group g reaches the ports p, p mod perf_bind = g mod it */
     uint32_t trace_entries;   /* trace ring entries (TRACE_INFO) */
 } hk_config_t;
 
@@ -221,7 +222,8 @@ uint32_t hk_qos_take_elev_start(const hk_dev_t *dev, uint32_t mgr);
 
 /* Binds group g to a port (sub_side 0: manager port, 1: subordinate port), a direction
  * (write 1, read 0) and a filter mode, and enables it (enable 0 disables it). Write it while the
- * monitor is stopped. Returns HK_E_ARG when g or port is out of range. */
+ * monitor is stopped. Returns HK_E_ARG when g or port is out of range or the group cannot reach
+ * the port (port mod perf_bind differs from g mod perf_bind). */
 int hk_perf_bind(const hk_dev_t *dev, uint32_t g, int sub_side, uint32_t port, int write,
                  uint32_t flt_mode, int enable);
 
@@ -235,9 +237,9 @@ void hk_perf_stop(const hk_dev_t *dev);
 void hk_perf_freeze(const hk_dev_t *dev, uint32_t *elapsed);
 void hk_perf_resume(const hk_dev_t *dev);
 
-/* Kept for one step while its callers move to hk_perf_freeze: the same, with *time = 0 (there
- * is no snapshot copy and no snapshot time). */
-void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time);
+/* Histogram of group g: bin 0 below 2^shift cycles, bin j (1..8) from 2^(shift+j-1), bin 9 from
+ * 2^(shift+8). Returns HK_E_ARG for g out of range or shift > 15. */
+int hk_perf_set_hist_shift(const hk_dev_t *dev, uint32_t g, uint32_t shift);
 
 /* Arms the threshold trigger on counter k of group g after n more events (1 <= n): preloads the
  * counter with 2^32 - n (wrap mode) or 2^32 - 1 - n (saturating mode) and selects its overflow.
