@@ -393,68 +393,70 @@ IRQ_ENABLE bit 4.
 Performance monitor registers
 -----------------------------
 
-The performance monitor (``doc/units/perf.rst``) decodes 0x2000 - 0x30FF on the register bus:
-counter group g (g = 0 .. ``HK_PERF_GROUPS`` - 1) at 0x2000 + 0x100 x g, the global block at
-0x3000. Every access is acknowledged three cycles after its request. Offsets in this range that
-name no register, and the blocks of groups at or above ``HK_PERF_GROUPS`` (16 in smartnic-main,
-4 in bringup-min), return ``pslverr`` and read 0; writes to read-only registers are ignored
-without error; byte strobes are honoured on RW registers and counter loads; ``pprot`` is not
-checked. Timing of writes: a write acts on the events of the cycle of its register-bus request
-and later (the unit page, "Control").
+The performance monitor (performance monitor specification, "Registers") decodes 0x2000 -
+0x30FF on the register bus: counter group g (g = 0 .. ``HK_PERF_GROUPS`` - 1) at 0x2000 + 0x100
+x g, the global block at 0x3000. Every access is acknowledged four cycles after its request and
+samples its value two cycles after it. Offsets in this range that name no register, and the
+blocks of groups at or above ``HK_PERF_GROUPS`` (16 in smartnic-main, 4 in bringup-min), return
+``pslverr`` and read 0; writes to read-only registers are ignored without error; byte strobes
+are honoured on RW configuration registers, and a counter load needs all four; ``pprot`` is not
+checked. Reads return the live counters; ``PERF_CTRL.FREEZE`` gives a consistent set. Timing of
+writes: a write acts on the events of the cycle of its register-bus request and later (the unit
+page, "Control").
 
 Global block (offsets from 0x3000):
 
 ========  ==================  ======  =========================================================
 Offset    Name                Access  Fields
 ========  ==================  ======  =========================================================
-+0x00     PERF_CTRL           RW      [0] RUN: 1 = counting started, 0 = stopped; [1] FREEZE:
-                                      1 = counting suspended (also set by hardware on an
-                                      overflow when FREEZE_ON_OVF = 1); [2] SAT: 1 = counters
-                                      saturate, 0 = counters wrap; [3] FREEZE_ON_OVF; reset 0
-+0x04     PERF_CMD            WO      [0] SNAPSHOT: copy all groups, ELAPSED and the time base
-                                      into the readable copies; [1] CLEAR: clear all live
-                                      counters and overflow flags; both act on a write with
-                                      strobe lane 0 (snapshot first when both); reads 0
++0x00     PERF_CTRL           RW      [0] RUN; [1] FREEZE (also set by hardware on an overflow
+                                      when FREEZE_ON_OVF = 1); [2] SAT: 1 = saturate, 0 =
+                                      wrap; [3] FREEZE_ON_OVF; reset 0
++0x04     PERF_CMD            WO      [1] CLEAR: clear all counters and overflow flags, on a
+                                      write with strobe lane 0; [0] reserved (no effect);
+                                      reads 0
 +0x08     PERF_STATUS         mixed   [0] COUNTING (RO): RUN = 1 and FREEZE = 0; [1]
                                       OVF_FROZEN (W1C): FREEZE was set by an overflow; [2]
                                       ELAPSED_OVF (W1C): ELAPSED overflowed; reset 0
 +0x0C     PERF_OVF            RO      bit g: GRP_OVF of group g is not zero
-+0x10     PERF_INFO           RO      [7:0] HK_PERF_GROUPS, [15:8] histogram bins between the
-                                      underflow and overflow bins (8), [23:16] counter width
-                                      (32)
-+0x14     ELAPSED             RO/W    read: counted cycles, snapshot copy; write: loads the
-                                      live counter
-+0x18     SNAP_TIME           RO      time base (``top_time``) in the cycle of the last
-                                      snapshot request
-+0x20     PERF_THR_SEL        RW      counter threshold trigger: [3:0] GRP, [12:8] CNT (the
-                                      group's counter at offset 0x40 + 4 CNT), [31] EN; reset 0
-+0x24     PERF_THR_VAL        RW      [31:0] the threshold; reset 0
++0x10     PERF_INFO           RO      [7:0] HK_PERF_GROUPS; [15:8] histogram bins between
+                                      HIST_0 and HIST_9 (8); [23:16] counter width (32);
+                                      [31:24] BIND (unit page, "Source binding")
++0x14     ELAPSED             RW      read: counted cycles (live); write with all strobes:
+                                      loads it
++0x20     PERF_THR_SEL        RW      [3:0] GRP, [12:8] CNT, [31] EN; reset 0
 +0x28     PERF_THR_STATUS     W1C     [0] HIT: the threshold trigger pulsed; reset 0
 ========  ==================  ======  =========================================================
+
+0x3018 (formerly ``SNAP_TIME``) and 0x3024 (formerly ``PERF_THR_VAL``) name no register.
 
 Group block (offsets from 0x2000 + 0x100 x g):
 
 ========  ==================  ======  =========================================================
 Offset    Name                Access  Fields
 ========  ==================  ======  =========================================================
-+0x00     GRP_CTRL            RW      [0] EN: the group counts; [1] DIR: 0 = read, 1 = write;
-                                      [2] SUB: 0 = manager port, 1 = subordinate port; [6:4]
-                                      PORT: port index; [9:8] FLT_MODE: 0 none, 1 ID range, 2
-                                      AxQOS range, 3 address window; reset 0; other bits 0
-+0x04     GRP_STATUS          RO      [0] BAD_PORT: PORT names no port of kind SUB; [1]
-                                      BAD_BIN: HIST_CFG.BIN_W = 0
-+0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed; bit 17 for
-                                      LAT_SUM; bits 18, 19 and 30, 31 read 0; reset 0
-+0x10     FLT_ID              RW      [15:0] ID_LO, [31:16] ID_HI; reset 0xFFFF_0000
++0x00     GRP_CTRL            RW      [0] EN; [1] DIR: 0 = read, 1 = write; [2] SUB: 0 =
+                                      manager port, 1 = subordinate port; [6:4] PORT; [9:8]
+                                      FLT_MODE: 0 none, 1 ID range, 2 AxQOS range, 3 address
+                                      window; reset 0
++0x04     GRP_STATUS          RO      [0] BAD_PORT (unit page, "Bad programming")
++0x08     GRP_OVF             W1C     bit k: counter k (table below) overflowed, for k = 1 to
+                                      17 and 20 to 29 (17: LAT_SUM); bits 0, 18, 19, 30, 31
+                                      read 0; reset 0
++0x10     FLT_ID              RW      [ID_W-1:0] ID_LO, [16+ID_W-1:16] ID_HI; reset ID_LO = 0,
+                                      ID_HI = all ones (0x01FF_0000 in smartnic-main,
+                                      0x001F_0000 in bringup-min)
 +0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
-+0x18     FLT_ADDR_BASE_LO    RW      window base [31:0]; reset 0
-+0x1C     FLT_ADDR_BASE_HI    RW      window base [63:32]; reset 0 (the bounds are 64 bits,
-                                      the address is compared zero-extended)
-+0x20     FLT_ADDR_LIMIT_LO   RW      window limit [31:0], inclusive; reset 0xFFFF_FFFF
-+0x24     FLT_ADDR_LIMIT_HI   RW      window limit [63:32]; reset 0xFFFF_FFFF
-+0x28     HIST_CFG            RW      [15:0] BIN_W: bin width in cycles; [31:16] BIN_BASE:
-                                      lower bound of bin 0; reset BIN_W = 8, BIN_BASE = 0
-+0x40+4k  counter k           RO/W    read: snapshot copy; write: loads the live counter
++0x18     FLT_ADDR_BASE_LO    RW      base [31:0]; reset 0
++0x1C     FLT_ADDR_BASE_HI    RW      base [BND_W-1:32] in bits [BND_W-33:0]
+                                      (smartnic-main [7:0], bringup-min [0:0]); reset 0
++0x20     FLT_ADDR_LIMIT_LO   RW      limit [31:0], inclusive; reset 0xFFFF_FFFF
++0x24     FLT_ADDR_LIMIT_HI   RW      limit [BND_W-1:32] as for the base; reset all ones
+                                      (0x0000_00FF in smartnic-main, 0x0000_0001 in
+                                      bringup-min)
++0x28     HIST_CFG            RW      [3:0] SHIFT; reset 0
++0x40+4k  counter k           RW      read: the live counter; write with all strobes: loads
+                                      it; k = 0 (CYC_IDLE) is RO, derived
 ========  ==================  ======  =========================================================
 
 Counters of a group (k, offset 0x40 + 4k):
@@ -462,7 +464,7 @@ Counters of a group (k, offset 0x40 + 4k):
 =====  ================  ==========================================================================
 k      Name              Counts (unit page: "Cycle accounting", "Stall causes", "TDMA slot use")
 =====  ================  ==========================================================================
-0      CYC_IDLE          counted cycles without a data beat and without a request at an arbiter
+0      CYC_IDLE          derived: ELAPSED - CYC_ARB - CYC_XFER (unit page, "Cycle accounting")
 1      CYC_ARB           counted cycles without a data beat with a request at an arbiter
 2      CYC_XFER          counted cycles with a data beat (= the data beats, fabric width)
 3      TXNS              address handshakes that pass the filter
@@ -480,11 +482,10 @@ k      Name              Counts (unit page: "Cycle accounting", "Stall causes", 
 15     SLOT_OTHER_USED   slot used by another manager
 16     LAT_COUNT         latency events that pass the filter (manager ports)
 17     LAT_SUM_LO        sum of their latencies [31:0]
-18     LAT_SUM_HI        [15:0]: sum [47:32]
-19     LAT_MINMAX        [15:0] minimum, [31:16] maximum latency (0xFFFF and 0 after a clear)
-20     HIST_UNDER        latencies below BIN_BASE
-21-28  HIST_0 - HIST_7   latencies in bin k - 21
-29     HIST_OVER         latencies at or above BIN_BASE + 8 x BIN_W
+18     LAT_SUM_HI        [15:0]: sum [47:32]; a load of it loads bits [47:32]
+19     LAT_MINMAX        [15:0] minimum, [31:16] maximum latency (0xFFFF and 0 after a clear);
+                         a load sets both
+20-29  HIST_0 - HIST_9   latencies in bin k - 20 (unit page, "Latency histogram and statistics")
 =====  ================  ==========================================================================
 
 Trace registers
