@@ -85,6 +85,7 @@ module hk_perf_bank #(
     reg in_word;
     reg is_load;
     reg [LO_W:0] sum;
+    reg inc;
     for (j = 0; j < NJ; j = j + 1) begin
       is_load = load_i[j];
       in_word = pbk_cm_oh[j/HK_PERF_LANES];
@@ -101,20 +102,13 @@ module hk_perf_bank #(
         base_f1 = load_ones_i;
         base_cp = 1'b0;
       end
-      sum = {1'b0, base_lo} + {{LO_W{1'b0}}, inc_i[j]};
+      // Saturating, at all ones (f1 and lo all ones): the increment is dropped.
+      inc = inc_i[j] && !(sat_i && base_f1 && (base_lo == LO_ONES));
+      sum = {1'b0, base_lo} + {{LO_W{1'b0}}, inc};
       pbk_lo_d[j*LO_W+:LO_W] = sum[LO_W-1:0];
       pbk_cp_d[j] = base_cp || sum[LO_W];
-      pbk_ovf[j] = inc_i[j] && base_f1 && (base_lo == LO_ONES);
-      if (sat_i && base_f1 && (base_lo == LO_ONES)) begin
-        // At all ones: the increment is dropped.
-        pbk_lo_d[j*LO_W+:LO_W] = LO_ONES;
-        pbk_cp_d[j] = base_cp;
-        pbk_ovf[j] = 1'b0;
-      end
-      if (sat_i && base_f1 && (base_lo == LO_ONES_M1)) begin
-        // The increment takes the counter to all ones.
-        pbk_ovf[j] = inc_i[j];
-      end
+      // Overflow: wrapping past all ones, or (saturating) reaching all ones.
+      pbk_ovf[j] = inc && base_f1 && (base_lo == (sat_i ? LO_ONES_M1 : LO_ONES));
       // f1 follows the commit's written bits unless a clear or a load sets it.
       pbk_f1_d[j] = base_f1;
       if (in_word && !clr_i && !is_load) begin
