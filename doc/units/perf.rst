@@ -24,9 +24,13 @@ Module              Function
                     ``rb_`` bus; the threshold trigger's overflow select.
 ``hk_perf_src``     Stage 0: forms the condition bits of every source once (section
                     "Observation points") and registers them.
-``hk_perf_grp``     One counter group: its source select, filter, classification and histogram
-                    bin (stages 1 and 2), its configuration registers, ``TXN_BEATS`` and the
-                    latency statistics; instantiates ``hk_perf_bank``.
+``hk_perf_grp``     One counter group: its configuration registers, overflow flags and read
+                    data; instantiates ``hk_perf_sel``, ``hk_perf_bank``, ``hk_perf_acc``
+                    (``TXN_BEATS``) and ``hk_perf_lstat``.
+``hk_perf_sel``     The group's source selects, filter, classification and histogram bin
+                    (stages 1 and 2, section "Source binding").
+``hk_perf_acc``     A 32-bit flop counter with load, clear, wrap or saturate and overflow:
+                    ``TXN_BEATS`` of each group and ``ELAPSED``.
 ``hk_perf_bank``    The low bits and flags of the RAM-backed counters of one group (section
                     "Counter storage"): increment, overflow, saturation, clear and load.
 ``hk_perf_store``   The counter RAM (``hk_ram_2p``), its flush pointer and commit stage, and
@@ -775,9 +779,50 @@ Design                                 Cells (macros)      Worst reg-to-reg     
 =====================================  ==================  ===================  ============
 bringup-min, flop counters, snapshot   70,920 (0)          +834.5 ps            synth-unit
 bringup-min, counter RAM, snapshot     55,706 (2)          +737.2 ps            synth-unit
-bringup-min, this design               not yet run         not yet run          synth-unit
-smartnic-main, this design             not yet run         not yet run          synth-unit
+bringup-min, this design, first state  26,058 (2)          +758.7 ps            synth-unit
+smartnic-main, previous design         about 262,700       not run              (breakdown)
+smartnic-main, this design             88,699 (4)          +563.9 ps            synth-unit
 =====================================  ==================  ===================  ============
+
+bringup-min was measured on the first state of this design (binary select trees, before the
+one-hot selects that the next state added: about 3,500 cells fewer by the breakdown below);
+smartnic-main was measured on the state before the bank's saturation gate (the
+commit that gates a saturated counter's increment), which makes each group smaller. Both runs
+have no failing endpoint; the worst register-to-register path is the commit (the store's
+registered word index into the groups' f1 flags), the worst input path a field select and
+address compare into the stage-1 match register (+496.5 ps in smartnic-main). smartnic-main
+has 10,224 flops and 12,499 um2, of which 917 um2 are the 4 ``fakeregfile_64x64`` tiles.
+
+**The budget is not met**: smartnic-main is at 88,699 cells against about 40,000, bringup-min
+at 26,058 (first state) against 10,000. Breakdown by module (not a make target: Yosys ``read_slang`` of
+``rtl/perf``, ``synth -top <module> -flatten``, ``dfflibmap`` and ``abc`` on the ASAP7 slow
+libraries with every cell size allowed, which maps about 15 % fewer cells than the flow; the
+modules' parameters as in the configurations; flops in brackets):
+
+=====================  ==================  ==================
+Module                 bringup-min         smartnic-main
+=====================  ==================  ==================
+``hk_perf_grp``, each  3,877 (522)         4,108 (594)
+  ``hk_perf_sel``      992 (76)            811 (76)
+  ``hk_perf_bank``     1,381 (207)         1,728 (257)
+  ``hk_perf_lstat``    689 (81)            689 (81)
+  ``hk_perf_acc``      277 (32)            277 (32)
+  configuration,       about 540           about 600
+  flags, read data
+``hk_perf_regs``       1,874 (329)         2,127 (328)
+``hk_perf_src``        422 (150)           2,111 (480)
+=====================  ==================  ==================
+
+Per group, the 25 RAM-backed counters keep ``LO_W + 2`` flops each and an ``LO_W``-bit
+increment with its clear, load and overflow logic (the bank, the largest part); the flop
+counters (``TXN_BEATS``, the 48-bit sum, minimum and maximum) and the configuration registers
+(about 150 flops in smartnic-main, 80 of them the address bounds) follow. What would still
+shrink it, each a further register-visible change not made here: fewer counters per group (for
+example an event select per counter over the group's 25 events, in the way of the Arm PMU's
+event type registers, with 8 counters per group: about a third of the bank), ``LAT_COUNT`` left
+to software as the sum of the histogram, address windows shared by the groups instead of one
+pair of bounds per group, and 8 counters per RAM word (``LO_W`` 7 in smartnic-main, 4 tiles
+wide).
 
 What the design removed against the previous one, each by a register-visible change stated
 above: the snapshot copies of every counter and of ``ELAPSED`` and ``SNAP_TIME`` (section
@@ -785,7 +830,9 @@ above: the snapshot copies of every counter and of ``ELAPSED`` and ``SNAP_TIME``
 registers, products and compares (section "Latency histogram and statistics"); the threshold
 comparator with its 30:1 and 16:1 selects of 32-bit values (section "Counter threshold
 trigger"); the 32:1 select of a 101-bit bundle per group and the 101-bit registers per source
-(section "Source binding"); the 64-bit address bounds (section "Filter").
+(section "Source binding"); the 64-bit address bounds (section "Filter"). The selects are
+AND-ORs of a one-hot decode, not trees of two-input selects: ASAP7 has no two-input select
+cell, and a tree costs about two cells per level and bit.
 
 Verification notes
 ------------------
