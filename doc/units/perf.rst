@@ -779,22 +779,23 @@ Design                                 Cells (macros)      Worst reg-to-reg     
 =====================================  ==================  ===================  ============
 bringup-min, flop counters, snapshot   70,920 (0)          +834.5 ps            synth-unit
 bringup-min, counter RAM, snapshot     55,706 (2)          +737.2 ps            synth-unit
-bringup-min, this design, first state  26,058 (2)          +758.7 ps            synth-unit
-smartnic-main, previous design         about 262,700       not run              (breakdown)
+bringup-min, this design               22,400 (2)          +714.5 ps            synth-unit
+smartnic-main, previous design         about 262,700       not run              (breakdown,
+                                       (generic cells)                          summed)
 smartnic-main, this design             88,699 (4)          +563.9 ps            synth-unit
 =====================================  ==================  ===================  ============
 
-bringup-min was measured on the first state of this design (binary select trees, before the
-one-hot selects that the next state added: about 3,500 cells fewer by the breakdown below);
-smartnic-main was measured on the state before the bank's saturation gate (the
-commit that gates a saturated counter's increment), which makes each group smaller. Both runs
+bringup-min was measured on this state; smartnic-main on the state before the bank's
+saturation gate (the change that gates a saturated counter's increment instead of selecting its
+low bits), which makes each group about 140 cells smaller by the breakdown below. Both runs
 have no failing endpoint; the worst register-to-register path is the commit (the store's
 registered word index into the groups' f1 flags), the worst input path a field select and
 address compare into the stage-1 match register (+496.5 ps in smartnic-main). smartnic-main
-has 10,224 flops and 12,499 um2, of which 917 um2 are the 4 ``fakeregfile_64x64`` tiles.
+has 10,224 flops and 12,499 um2, of which 917 um2 are the 4 ``fakeregfile_64x64`` tiles;
+bringup-min 2,547 flops and 3,399 um2, of which 459 um2 are its 2 tiles.
 
 **The budget is not met**: smartnic-main is at 88,699 cells against about 40,000, bringup-min
-at 26,058 (first state) against 10,000. Breakdown by module (not a make target: Yosys ``read_slang`` of
+at 22,400 against 10,000. Breakdown by module (not a make target: Yosys ``read_slang`` of
 ``rtl/perf``, ``synth -top <module> -flatten``, ``dfflibmap`` and ``abc`` on the ASAP7 slow
 libraries with every cell size allowed, which maps about 15 % fewer cells than the flow; the
 modules' parameters as in the configurations; flops in brackets):
