@@ -77,17 +77,17 @@ module hk_perf_store #(
   // ---------------------------------------------------------------------------------------
   reg [3:0] pst_ptr_g_q;
   reg [2:0] pst_ptr_w_q;
-  reg pst_f1_v_q;  // commit stage: a word was read in the cycle before
-  reg [3:0] pst_f1_g_q;
-  reg [2:0] pst_f1_w_q;
-  wire pst_ptr_same = pst_f1_v_q && (pst_f1_g_q == pst_ptr_g_q) && (pst_f1_w_q == pst_ptr_w_q);
+  reg pst_cm_v_q;  // commit stage: a word was read in the cycle before
+  reg [3:0] pst_cm_g_q;
+  reg [2:0] pst_cm_w_q;
+  wire pst_ptr_same = pst_cm_v_q && (pst_cm_g_q == pst_ptr_g_q) && (pst_cm_w_q == pst_ptr_w_q);
   wire pst_ptr_re = !steal_i && !steal_next_i && !pst_ptr_same;
   wire pst_re = pst_ptr_re || steal_i;
   wire [3:0] pst_rd_g = steal_i ? steal_g_i : pst_ptr_g_q;
   wire [2:0] pst_rd_w = steal_i ? steal_w_i : pst_ptr_w_q;
   // Word addresses 8 g + w (AW >= 6; the group's bits above GROUPS - 1 are 0).
   wire [10:0] pst_raddr_full = {4'd0, pst_rd_g, pst_rd_w};
-  wire [10:0] pst_waddr_full = {4'd0, pst_f1_g_q, pst_f1_w_q};
+  wire [10:0] pst_waddr_full = {4'd0, pst_cm_g_q, pst_cm_w_q};
   (* unused *)
   wire pst_unused_addr = ^{pst_raddr_full[10:AW], pst_waddr_full[10:AW]};
 
@@ -95,9 +95,9 @@ module hk_perf_store #(
     if (!rst_ni) begin
       pst_ptr_g_q <= 4'd0;
       pst_ptr_w_q <= 3'd0;
-      pst_f1_v_q  <= 1'b0;
-      pst_f1_g_q  <= 4'd0;
-      pst_f1_w_q  <= 3'd0;
+      pst_cm_v_q  <= 1'b0;
+      pst_cm_g_q  <= 4'd0;
+      pst_cm_w_q  <= 3'd0;
     end else begin
       if (pst_ptr_re) begin
         if (pst_ptr_w_q == LAST_W) begin
@@ -107,10 +107,10 @@ module hk_perf_store #(
           pst_ptr_w_q <= pst_ptr_w_q + 3'd1;
         end
       end
-      pst_f1_v_q <= pst_re;
+      pst_cm_v_q <= pst_re;
       if (pst_re) begin
-        pst_f1_g_q <= pst_rd_g;
-        pst_f1_w_q <= pst_rd_w;
+        pst_cm_g_q <= pst_rd_g;
+        pst_cm_w_q <= pst_rd_w;
       end
     end
   end
@@ -142,7 +142,7 @@ module hk_perf_store #(
       .W    (W)
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (pst_f1_v_q),
+      .we_i   (pst_cm_v_q),
       .waddr_i(pst_waddr_full[AW-1:0]),
       .wdata_i(pst_wdata),
       .re_i   (pst_re),
@@ -157,9 +157,9 @@ module hk_perf_store #(
     end
   endgenerate
 
-  assign cm_v_o  = pst_f1_v_q;
-  assign cm_g_o  = pst_f1_g_q;
-  assign cm_w_o  = pst_f1_w_q;
+  assign cm_v_o  = pst_cm_v_q;
+  assign cm_g_o  = pst_cm_g_q;
+  assign cm_w_o  = pst_cm_w_q;
   assign cm_f1_o = pst_f1;
 
 endmodule
