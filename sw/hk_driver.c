@@ -140,6 +140,10 @@ int hk_init(hk_dev_t *dev, uint32_t *version)
     cfg->fw_regions = HK_FIELD(flog, HK_FLOG_RF__FLOG_CFG__FW_REGIONS);
     cfg->fault_log_depth = HK_FIELD(flog, HK_FLOG_RF__FLOG_CFG__DEPTH);
     cfg->perf_groups = HK_FIELD(perf, HK_PERF_GLB_RF__PERF_INFO__GROUPS);
+    cfg->perf_bind = HK_FIELD(perf, HK_PERF_GLB_RF__PERF_INFO__BIND);
+    if (cfg->perf_bind == 0u) {
+        cfg->perf_bind = 1u;
+    }
     cfg->trace_entries = HK_FIELD(trace, HK_TRACE_RF__TRACE_INFO__ENTRIES);
     if (cfg->trace_entries == 0u) {
         cfg->trace_entries = 65536u;
@@ -522,7 +526,8 @@ int hk_perf_bind(const hk_dev_t *dev, uint32_t g, int sub_side, uint32_t port, i
     uint32_t ctrl;
 
     if (g >= dev->cfg.perf_groups || port >= (sub_side ? dev->cfg.num_sub : dev->cfg.num_mgr) ||
-        flt_mode > HK_PERF_FLT_ADDR) {
+        flt_mode > HK_PERF_FLT_ADDR || dev->cfg.perf_bind == 0u ||
+        (port % dev->cfg.perf_bind) != (g % dev->cfg.perf_bind)) {
         return HK_E_ARG;
     }
     ctrl = (enable ? HK_PERF_GRP_RF__GRP_CTRL__EN_bm : 0u) |
@@ -550,15 +555,51 @@ void hk_perf_stop(const hk_dev_t *dev)
     hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl & ~(uint32_t)HK_PERF_GLB_RF__PERF_CTRL__RUN_bm);
 }
 
-void hk_perf_snapshot(const hk_dev_t *dev, uint32_t *elapsed, uint32_t *time)
+void hk_perf_freeze(const hk_dev_t *dev, uint32_t *elapsed)
 {
-    hk_wr(dev, HK_PERF_OFS(PERF_CMD), HK_PERF_GLB_RF__PERF_CMD__SNAPSHOT_bm);
+    uint32_t ctrl = hk_rd(dev, HK_PERF_OFS(PERF_CTRL));
+
+    hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl | HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bm);
     if (elapsed != NULL) {
         *elapsed = hk_rd(dev, HK_PERF_OFS(ELAPSED));
     }
-    if (time != NULL) {
-        *time = hk_rd(dev, HK_PERF_OFS(SNAP_TIME));
+}
+
+void hk_perf_resume(const hk_dev_t *dev)
+{
+    uint32_t ctrl = hk_rd(dev, HK_PERF_OFS(PERF_CTRL));
+
+    hk_wr(dev, HK_PERF_OFS(PERF_CTRL), ctrl & ~(uint32_t)HK_PERF_GLB_RF__PERF_CTRL__FREEZE_bm);
+}
+
+int hk_perf_trigger_after(const hk_dev_t *dev, uint32_t g, uint32_t k, uint32_t n)
+{
+    uint32_t sat;
+    uint32_t preload;
+
+    if (g >= dev->cfg.perf_groups || n == 0u || k == HK_PERF_C_IDLE || k == HK_PERF_C_SUM_HI ||
+        k == HK_PERF_C_MINMAX || k >= HK_PERF_CNT_N) {
+        return HK_E_ARG;
     }
+    sat = hk_rd(dev, HK_PERF_OFS(PERF_CTRL)) & HK_PERF_GLB_RF__PERF_CTRL__SAT_bm;
+    /* Wrap: the nth event carries past all ones; saturate: it reaches all ones. */
+    preload = (sat != 0u) ? (0xFFFFFFFFu - n) : (0u - n);
+    hk_wr(dev, HK_GRP_OFS(g, CYC_IDLE) + 4u * k, preload);
+    hk_wr(dev, HK_PERF_OFS(PERF_THR_STATUS), HK_PERF_GLB_RF__PERF_THR_STATUS__HIT_bm);
+    hk_wr(dev, HK_PERF_OFS(PERF_THR_SEL), HK_PUT(g, HK_PERF_GLB_RF__PERF_THR_SEL__GRP) |
+                                              HK_PUT(k, HK_PERF_GLB_RF__PERF_THR_SEL__CNT) |
+                                              HK_PERF_GLB_RF__PERF_THR_SEL__EN_bm);
+    return HK_OK;
+}
+
+int hk_perf_set_hist_shift(const hk_dev_t *dev, uint32_t g, uint32_t shift)
+{
+    if (g >= dev->cfg.perf_groups ||
+        shift > HK_FIELD(0xFFFFFFFFu, HK_PERF_GRP_RF__HIST_CFG__SHIFT)) {
+        return HK_E_ARG;
+    }
+    hk_wr(dev, HK_GRP_OFS(g, HIST_CFG), HK_PUT(shift, HK_PERF_GRP_RF__HIST_CFG__SHIFT));
+    return HK_OK;
 }
 
 int hk_perf_read_group(const hk_dev_t *dev, uint32_t g, hk_perf_group_t *out)
