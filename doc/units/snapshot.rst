@@ -1,184 +1,210 @@
 Outstanding-transaction snapshot
 ================================
 
-``rtl/regs``: ``hk_snap`` (capture and register-bus block) and ``hk_snap_age`` (the age of the
-oldest outstanding transaction, one per fabric manager and direction).
+``rtl/regs``: ``hk_snap`` (register-bus block, capture, live table read, age scan control and
+the read pipeline) and ``hk_snap_age`` (one per fabric manager and direction: the per-tag
+in-flight flags, the acceptance-time store and the scan for the oldest transaction).
 
 Purpose
 -------
 
-Software reads a frozen copy of every fabric manager's outstanding-transaction state while
-traffic goes on: the ID-remapper tables, the reorder occupancy and the age of the oldest
+Software reads every fabric manager's outstanding-transaction state while traffic goes on:
+the ID-remapper tables, the in-flight totals, the reorder occupancy and the age of the oldest
 outstanding read and write. A subordinate that never answers shows as an age that grows from
 capture to capture, without a debugger.
 
-Captured state
---------------
+What a read returns
+-------------------
 
-A write of ``SNAP_CMD.CAPTURE = 1`` (strobe lane 0) captures, in one fabric cycle ``C`` (the cycle
-in which the write takes effect, no later than its acknowledge), for every fabric manager ``m``
-(the manager ports and the debug manager, ``NUM_FMGR`` in all):
+Two kinds of state, told apart here and on every register below:
 
-* **ID-remapper tables**, read and write, every entry ``e`` of ``2**RID_W``: ``VALID`` (the entry
-  is in use), ``MID`` (the manager ID it holds), ``DEST`` and ``DEST_ERR`` (its destination: a
-  subordinate index, or the decode-error responder), ``COUNT`` (its transactions in flight). The
-  values are those the remapper's table registers hold in cycle ``C``. For an entry with
-  ``VALID = 0`` only ``VALID`` and ``COUNT`` (0) are defined: ``MID``, ``DEST`` and ``DEST_ERR``
-  are the entry's last allocation (undefined if it was never allocated since reset).
-* **Totals**: ``SNAP_OUT.RD`` and ``.WR``, the remappers' in-flight totals in cycle ``C`` (the sum
-  of the valid entries' counts).
-* **Reorder occupancy**: ``SNAP_ROB.RD_BEATS``, fabric beats of the read reorder buffer allocated
-  in cycle ``C`` (space is reclaimed in allocation order, so a delivered read's beats count until
-  every older allocation is reclaimed); ``SNAP_ROB.WR_HELD``, B responses held in the
-  write-response reorder table (stored responses and its output register; a B in its input
+* **Captured** (consistent with each other, frozen until the next capture): ``SNAP_TIME``,
+  ``SNAP_OUT``, ``SNAP_ROB``, ``SNAP_AGE_RD`` and ``SNAP_AGE_WR`` of every manager. They all
+  describe one cycle ``C``, the capture cycle.
+* **Live**: the remapper table entries ``SNAP_RD_ENTRY_e`` and ``SNAP_WR_ENTRY_e``. A read
+  returns the entry as it is at the time of the read (below); entries read one after the other
+  are of different cycles and need not agree with each other or with the captured totals.
+
+Capture
+-------
+
+A write of ``SNAP_CMD.CAPTURE = 1`` (strobe lane 0) whose register-bus request is in cycle
+``r`` captures in cycle ``C = r + 1``, for every fabric manager ``m`` (the manager ports and
+the debug manager, ``NUM_FMGR`` in all):
+
+* **Totals**: ``SNAP_OUT.RD`` and ``.WR``, the remappers' in-flight totals (total-count
+  registers) in cycle ``C``.
+* **Reorder occupancy**: ``SNAP_ROB.RD_BEATS``, fabric beats of the read reorder buffer
+  allocated in cycle ``C`` (space is reclaimed in allocation order, so a delivered read's beats
+  count until every older allocation is reclaimed); ``SNAP_ROB.WR_HELD``, B responses held in
+  the write-response reorder table (stored responses and its output register; a B in its input
   slice is not counted).
-* **Ages**: ``SNAP_AGE_RD`` and ``SNAP_AGE_WR``: ``C - A``, where ``A`` is the cycle in which the
-  remapper accepted the oldest transaction of that manager and direction that is still in
-  flight (accepted and not yet completed by the remapper's completion); 0 when none is in
-  flight; saturating at ``2**32 - 1``. The age unit may observe the set of transactions in
-  flight up to ``L`` cycles late (``L`` at most 4, stated in ``hk_snap_age``'s header): the age
-  is exact whenever no transaction of that manager and direction was accepted or completed in
-  cycles ``C - L`` to ``C``; otherwise it is the age in ``C`` of the oldest transaction in
-  flight in one of those cycles, or 0 if none was in flight in one of them.
-* ``SNAP_TIME``: the time base (``hk_timestamp``) in cycle ``C``. ``SNAP_STATUS.VALID`` is 1 from
-  the first capture on.
+* ``SNAP_TIME``: the time base (``hk_timestamp``) in cycle ``C``. ``SNAP_STATUS.VALID`` is 1
+  from cycle ``C + 1`` of the first capture on.
+* **Ages**: ``SNAP_AGE_RD`` and ``SNAP_AGE_WR``, found by the scan below:
+  ``C - A``, where ``A`` is the acceptance cycle of the oldest transaction of that manager and
+  direction among those that are in flight in cycle ``C`` and still in flight in cycle
+  ``C + t``, ``t`` the transaction's reorder tag (0 to ``MAX_OUT - 1``); 0 when there is
+  none; saturating at ``2**32 - 1``. The age is therefore exactly that of the oldest
+  transaction in flight in ``C`` unless a transaction in flight in ``C`` completes in cycles
+  ``C + 1`` to ``C + MAX_OUT - 1``; a transaction that completes before the scan reaches its
+  tag is left out (it is no longer outstanding). Acceptance times are kept with 48 bits
+  (below): ages up to ``2**48 - 1`` cycles saturate correctly; an age of ``2**48`` cycles or
+  more (about 6.5 days at 500 MHz) is taken modulo ``2**48`` before the saturation.
 
 Acceptance and completion are the remapper's: a transaction is in flight from the cycle of its
-acceptance (the remapper's request handshake) up to, not including, the cycle of its completion
-(the last R beat or the B delivered to the manager port's side of the node). The remapper's
-table retires the transaction (``COUNT``, total, ``VALID``) one cycle after the completion, so a
-capture in that cycle shows it in the table and not in the age. An atomic with read data is a write; its R beats do not
-make it a read.
+acceptance (the remapper's request handshake, the cycle in which the reorder unit allocates its
+tag) up to, not including, the cycle of its completion (the last R beat or the B delivered to
+the manager port's side of the node, the cycle in which the reorder unit frees the tag).
+Decode errors are accepted and completed the same way. An atomic with read data is a write; its
+R beats do not make it a read. The remapper's table retires a transaction (``COUNT``, total,
+``VALID``) one cycle after its completion, so a capture in that cycle counts it in
+``SNAP_OUT`` while the age already treats it as completed.
 
-Reading the copy
-----------------
+A capture never stalls traffic. A capture while a scan runs abandons that scan and starts over
+with the new cycle ``C``.
 
-The copy stays until the next capture; reads never disturb traffic. Offsets
-(``doc/registers.rst``, "Snapshot registers"): ``SNAP_CMD`` 0x4000, ``SNAP_STATUS`` 0x4004,
-``SNAP_TIME`` 0x4008, and per fabric manager ``m`` a block at ``0x4100 + 0x100 x m``:
+The age scan and SNAP_STATUS.SCAN
+---------------------------------
+
+The ages are not ready in cycle ``C``: each manager and direction reads its acceptance-time
+store one tag per cycle after the capture. ``SNAP_STATUS.SCAN`` is 1 in cycles ``C + 1`` to
+``C + NMAX + 2`` and 0 from ``C + NMAX + 3`` on, ``NMAX`` the largest ``MAX_OUT`` of the
+fabric managers (34 cycles in smartnic-main, ``NMAX`` = 32; 6 in bringup-min, ``NMAX`` = 4).
+A read of ``SNAP_AGE_RD`` or ``SNAP_AGE_WR`` whose SCAN (as the read samples it, below) is 1
+returns 0; reads never wait. Software writes CAPTURE, reads ``SNAP_STATUS`` until SCAN = 0,
+then reads the ages (the driver's ``hk_snap_capture`` does so). With the APB at 125 MHz and
+the fabric at 500 MHz, one APB transfer through the clock converter takes at least 6 APB cycles
+(24 fabric cycles), so the first ``SNAP_STATUS`` read after the CAPTURE write finds SCAN = 0 in
+bringup-min, and the second one at the latest in smartnic-main.
+
+Reading
+-------
+
+Offsets (Hickory-AXI registers, "Snapshot registers"): ``SNAP_CMD`` 0x4000, ``SNAP_STATUS``
+0x4004, ``SNAP_TIME`` 0x4008, and per fabric manager ``m`` a block at ``0x4100 + 0x100 x m``:
 ``SNAP_OUT`` +0x00, ``SNAP_ROB`` +0x04, ``SNAP_AGE_RD`` +0x08, ``SNAP_AGE_WR`` +0x0C,
-``SNAP_RD_ENTRY_e`` +0x40 + 4e, ``SNAP_WR_ENTRY_e`` +0x80 + 4e. Every other offset of 0x4000 to
-0x7FFF returns ``pslverr``. Reset values are 0. Fields narrower than their register
-(``MID`` of ``MGR_ID_W`` bits, ``DEST`` of ``SUB_IDX_W`` bits) read 0 above their width.
+``SNAP_RD_ENTRY_e`` +0x40 + 4e, ``SNAP_WR_ENTRY_e`` +0x80 + 4e (``e`` 0 to ``2**RID_W - 1``).
+Every other offset of 0x4000 to 0x7FFF, including the blocks of managers ``m >= NUM_FMGR``,
+returns ``pslverr``. Reset values are 0. Fields narrower than their register (``MID`` of
+``MGR_ID_W`` bits, ``DEST`` of ``SUB_IDX_W`` bits, ``COUNT`` and the totals of the remapper's
+count width) read 0 above their width.
+
+Timing of a read whose register-bus request is in cycle ``r`` (acknowledged in ``r + 4``):
+
+* ``SNAP_RD_ENTRY_e`` / ``SNAP_WR_ENTRY_e``: the remapper's table registers of entry ``e`` as
+  they are in cycle ``r + 1`` (the state after the table's updates of cycle ``r``): ``VALID``,
+  ``COUNT``, ``MID``, ``DEST``, ``DEST_ERR``. An entry with ``VALID = 0`` reads 0 (its count
+  is 0; its ID and destination registers, which keep the last allocation, are not shown).
+* ``SNAP_STATUS``: ``VALID`` and ``SCAN`` of cycle ``r + 1``.
+* ``SNAP_AGE_RD`` / ``SNAP_AGE_WR``: the age of the last capture if ``SCAN`` is 0 in cycle
+  ``r + 1``, else 0.
+* ``SNAP_TIME``, ``SNAP_OUT``, ``SNAP_ROB``: the copies of the last capture (a capture cannot
+  overlap a read: the bus has one request at a time).
+* Before the first capture every captured register reads 0 (the copies have no reset; the read
+  path gives 0 while ``VALID = 0``). The live entries read their tables from reset on.
+* ``SNAP_CMD`` reads 0. A write to a read-only register is ignored without an error, as
+  elsewhere in the map; ``rb_prot_i`` is not checked. ``rb_rdata_o`` and ``rb_err_o`` are 0
+  outside the acknowledge cycle.
 
 Microarchitecture
 -----------------
 
-``hk_snap`` is one block on the fabric clock beside ``hk_regs``. It holds the register-bus
-decoder, the copy registers, one ``hk_snap_age`` per fabric manager and direction and the
-registered read multiplexer. ``hk_xbar`` wires every manager node's observation outputs into
-it (index ``m``, the debug manager last) and gives it the time base ``hk_timestamp``.
+``hk_snap`` is one block on the fabric clock beside ``hk_regs``. ``hk_xbar`` wires every manager
+node's observation outputs into it (index ``m``, the debug manager last) and gives it the time
+base ``hk_timestamp``.
 
 Observation outputs of the manager nodes (``hk_mgr_node`` header). They are wires from
-registers that already exist, passed up through ``hk_mgr_rd_path`` / ``hk_mgr_wr_path`` from
-``hk_id_remap``, ``hk_rob_rd`` and ``hk_rob_wr``. They add no logic to a request or response
-path and no load that a path's timing depends on:
+registers that already exist, passed up from ``hk_id_remap``, ``hk_rob_rd`` and ``hk_rob_wr``.
+They add no logic to a request or response path:
 
 * ``obs_{rd,wr}_valid_o``, ``_id_o``, ``_dest_o`` (``{decode error, subordinate index}``),
-  ``_cnt_o``: the remapper's table registers of every entry, entry ``e`` at ``[e*W +: W]``.
-  An entry's manager ID and destination registers have no reset and are written only at
-  allocation: for an entry with VALID = 0 they hold the values of its last allocation (never
-  written after reset). ``obs_{rd,wr}_total_o``: the remapper's total-count register.
-* ``obs_rd_beats_o``: ``ROB_RD_BEATS`` minus the read reorder buffer's free-count register,
-  that is the beats allocated to buffered reads and not yet reclaimed (the buffer frees space
-  in allocation order, one allocation per cycle, after a read is delivered or converts to
-  direct).
-* ``obs_wr_held_o``: B responses held by the write-response reorder table, the number of set
-  received flags (stored responses waiting for their predecessors or for an atomic's read
-  data) plus the output register (a stored response picked for delivery and not yet taken).
-  A B in the table's input slice is not counted.
-* The counts are zero-extended to the register fields (8 bits, RD_BEATS 16), so every node
-  has the same output widths. The RD_BEATS subtraction from a constant and the WR_HELD adder
-  tree are formed from registers and drive only the snapshot.
-* Events: the latency outputs ``lat_*_o`` that the nodes already have. Acceptance is the
-  remapper's request handshake, the cycle in which the reorder unit allocates the
-  transaction's tag (``lat_rd_alloc_o`` / ``lat_wr_alloc_o`` with the tag); completion is
-  the RLAST handshake of a read into the manager-port R slice (``lat_r_last_o`` with
-  ``lat_r_read_o`` = 1: an atomic's R beats complete nothing) or the B handshake into the B
-  slice (``lat_b_dlv_o``), the cycle in which the reorder unit frees the tag
-  (``lat_r_tag_o`` / ``lat_b_tag_o``). Decode errors are accepted and completed the same way.
-  The remapper itself retires the transaction one cycle after that handshake, so a table
-  COUNT can include a transaction that the age unit already treats as completed.
+  ``_cnt_o``: the remapper's table registers of every entry, entry ``e`` at ``[e*W +: W]``;
+  ``obs_{rd,wr}_total_o``: its total-count register.
+* ``obs_rd_beats_o``: the beats allocated to buffered reads and not yet reclaimed;
+  ``obs_wr_held_o``: B responses held by the write-response reorder table.
+* Events: the latency outputs ``lat_*_o`` that the nodes already have: acceptance is
+  ``lat_rd_alloc_o`` / ``lat_wr_alloc_o`` with the tag; completion ``lat_r_last_o`` with
+  ``lat_r_read_o`` = 1 (an atomic's R beats complete nothing) or ``lat_b_dlv_o``, with
+  ``lat_r_tag_o`` / ``lat_b_tag_o``.
 
-Capture. A register-bus request in cycle ``r`` is decoded into registers in ``r``; a write
-of SNAP_CMD with CAPTURE = 1 and strobe lane 0 sets one capture strobe per manager (to keep
-the enable fanout per manager), and the copy registers of every table field, total, reorder
-count and SNAP_TIME load in the next cycle: ``C = r + 1``. The age units' outputs are
-registers that give in cycle ``c + 1`` the age of cycle ``c``; the age copies load one cycle
-later, in ``C + 1``, with the ages of cycle ``C``. SNAP_STATUS.VALID is set with the first
-capture. The copy registers are datapath registers (a flop per captured bit, loaded only by
-a capture, no reset); the read path returns 0 for every register while VALID is 0, which
-gives the reset values. A capture adds nothing to the nodes and never stalls traffic.
+Register-bus pipeline (one request at a time, every access acknowledged in ``r + 4``):
 
-Age of the oldest transaction (``hk_snap_age``). Per reorder tag (``MAX_OUT`` tags of the
-node and direction): an in-flight flag, set by the acceptance and cleared by the completion
-of the tag; the acceptance time ``A`` (``time_i`` of the acceptance cycle, loaded with the
-tag's decoded acceptance as enable); a wrap count, the wraps of the time base since
-acceptance, counted when ``time_i`` is 2**32-1 and saturating at 2. The oldest transaction is
-the one with the largest key ``{in flight, wraps, ~A}``: a transaction accepted before the
-last wrap is older than every one accepted after it, and within one epoch the smaller ``A``
-is older. A tree of 4-input maximum stages finds it: each node compares inputs 0 and 1 and
-inputs 2 and 3 (35-bit compares, a tie to the lower input), then the two winners, and loads
-the winner into a register, so two compares and two 2:1 selects lie between registers; wrap
-counts in the tree registers count on like the tags'. ``LEVELS = max(1, ceil(log4(MAX_OUT)))`` stages:
-smartnic-main (32 tags) 32, 8, 2, 1 in three stages. The last stage forms ``time_i - A``
-modulo 2**32 (one 33-bit addition of ``time_i``, ``~A`` and a carry-in): wraps = 0 gives the
-age; wraps = 1 gives it when ``time_i < A`` and 2**32-1 otherwise (the age is 2**32 or more);
-wraps = 2 gives 2**32-1; nothing in flight gives 0. No search over the tags: the tree is the
-whole selection.
+* Stage A (registers loaded at the end of ``r``, valid in ``r + 1``): the decoded request, a
+  one-hot word select over the manager block (OUT, ROB, AGE_RD, AGE_WR, the read entries, the
+  write entries), a one-hot manager select (page 0x41 + m), the capture strobe (one per
+  manager, to keep the enable fanout per manager).
+* Stage B (end of ``r + 1``): per manager an AND-OR select of its words by the word select into
+  a 32-bit register. The entry words are formed from the live observation inputs of cycle
+  ``r + 1``; OUT and ROB from the copy registers. In parallel one AND-OR select over the
+  ``2 x NUM_FMGR`` age units of the addressed unit's result (48-bit minimum acceptance time and
+  its found flag) into a register, and the global word (SNAP_STATUS of cycle ``r + 1``,
+  SNAP_TIME) into a register. The ages are gated to "none found" while SCAN = 1.
+* Stage C (end of ``r + 2``): AND-OR select over the managers by the manager select; the age
+  ``Tc - A_min`` (48-bit subtraction, ``Tc`` the capture's 48-bit time) with its saturation
+  flag (any of bits 47:32 set); an entry word with VALID = 0 is cleared.
+* Stage D (end of ``r + 3``): the read data register with the acknowledge: global, age
+  (``2**32 - 1`` when saturated, 0 when none found) or manager word; ``pslverr`` for an
+  offset that is no register.
 
-Lag: the tag registers and the ``LEVELS`` tree stages put the in-flight set that the age of
-cycle ``c`` uses at the set after the events of cycle ``c - L``, ``L = LEVELS + 1``: L = 2
-for up to 4 tags (bringup-min, the debug manager), 3 for up to 16, 4 for up to 64
-(smartnic-main). The age is exact when no transaction of the manager and direction was
-accepted or completed in cycles ``C - L + 1`` to ``C``, and otherwise the age in cycle ``C``
-of the oldest transaction in flight after cycle ``C - L``, or 0 if none was, within the
-page's definition with ``L`` at most 4.
+Copy registers: per manager the two totals, RD_BEATS and WR_HELD (datapath registers loaded
+only by a capture, no reset), and SNAP_TIME with the 48-bit capture time. No table is copied:
+the entries are read live through stage B's multiplexer.
 
-Read path. Stage A (the cycle after the request): the decoded request, a one-hot word select
-over the manager block's registers (OUT, ROB, AGE_RD, AGE_WR, the read entries, the write
-entries) and a one-hot manager select from the page (0x41 + m). Stage B: per manager an
-AND-OR select of its copy words by the word select, into a register; the global word
-(SNAP_CMD 0, SNAP_STATUS, SNAP_TIME) into a register. Stage C: an AND-OR select over the
-managers by the manager select into the read-data register with the acknowledge. Every
-access is acknowledged three cycles after ``rb_req_i``. An offset of 0x4000-0x7FFF that is
-no register, including the blocks of managers ``m >= NUM_FMGR``, is acknowledged with
-``rb_err_o``; a write to a read-only register is ignored without an error, as elsewhere in
-the map; ``rb_prot_i`` is not checked. ``rb_rdata_o`` and ``rb_err_o`` are 0 outside the
-acknowledge cycle.
+Time. ``hk_snap`` extends the 32-bit time base with a 16-bit epoch counter (counting the time
+base's wraps, reset to 0) to a 48-bit time ``T``. It registers ``T`` once (``T`` of the previous
+cycle, shared by all age units), and loads ``Tc`` = ``T`` of cycle ``C`` at a capture.
 
-Sizes (register bits; synthesis removes the copies of count bits that are constant zero):
-per manager 2 x 2**RID_W entries of {VALID, MID, DEST, DEST_ERR, COUNT}, two totals, RD_BEATS,
-WR_HELD and two ages, 776 bits in smartnic-main (16 entries, 8-bit IDs, 8 subordinates); per
-age unit 35 bits per tag and per tree node plus the 33-bit age register, 1,538 bits for 32
-tags. smartnic-main (9 fabric managers): about 7,000 copy bits and 18 age units of 32 tags
-(the debug manager's two of 2 tags).
+Age unit (``hk_snap_age``, one per fabric manager and direction, ``MAX_OUT`` tags of that
+node and direction):
 
-Timing (500 MHz on ASAP7): the tag registers are enabled by the node's acceptance and
-completion handshakes through a tag decode, as the reorder units' own tag registers are; a
-tree stage is two 35-bit compares and two 2:1 selects; the age stage one 33-bit addition and
-a 2:1 select; the read stages are AND-OR selects of at most 36 words and at most 63 managers
-between registers.
+* Event registers: the node's acceptance and completion events (valid and tag) are registered
+  on entry, so the store and the flags are loaded from registers only, one cycle after the
+  node's handshake.
+* In-flight flags: one flop per tag (control, reset), set by the registered acceptance and
+  cleared by the registered completion of the tag. A tag is never accepted and completed in
+  one cycle (it is accepted only while free).
+* Acceptance-time store: ``MAX_OUT`` words of 48 bits in ``hk_ram_2p`` (the RAM wrapper of
+  ``rtl/common``, one write port and one read port). The registered acceptance writes the
+  shared ``T`` of the acceptance cycle at the tag's address. The per-transaction latency unit
+  of the performance monitor keeps its own acceptance times (``rtl/perf``); the store is not
+  shared with it.
+* Scan: the capture strobe (registered, cycle ``C + 1``) loads a scan mask with the set of
+  tags in flight in cycle ``C`` (the flags' next state in ``C + 1``, which is the set after the
+  events of cycle ``C``) and clears the unit's result. Each later completion clears its
+  tag's mask bit. One scan index, shared by all age units (``hk_snap`` drives it), reads tag
+  ``t`` of every store in cycle ``C + 2 + t`` (``t`` 0 to ``NMAX - 1``; a unit with fewer
+  tags stops at its ``MAX_OUT``), with the mask bit of tag ``t`` in that cycle. In cycle
+  ``C + 3 + t`` the word read and its mask bit enter one 48-bit compare against the unit's
+  running minimum, which loads the smaller (and sets its found flag). After the last tag the
+  minimum is the acceptance time of the oldest transaction counted by the rule of
+  "Capture".
+* Why the word read is the transaction's own acceptance time: a mask bit that is still 1 in
+  the read's cycle means the tag has not completed since ``C``, so it has not been free and
+  has not been written since its acceptance (which was at most in ``C``, written at the latest
+  in ``C + 1``); a write in the read's own cycle returns the old word (``hk_ram_2p``).
+* No loop searches the RAM: the scan is one read and one compare per cycle, ``NMAX`` cycles
+  long, started only by a capture.
 
-Synthesis (``make synth-unit``, ASAP7, slow corner, 2 ns clock, 30% of the period as input
-and output delay, before placement): ``hk_snap_age`` with 32 tags 12,193 cells, worst slack
-register to register 943 ps, input to register 596 ps; ``hk_snap`` with the smartnic-main
-parameters (9 fabric managers, the debug manager's 2 tags per direction) 217,216 cells, worst
-slack register to register 757 ps, input to register 291 ps, no failing endpoint. The 16 age
-units of 32 tags are about 195,000 of those cells (per tag a 35-bit register with its load
-enable and its share of the compare tree): the exact ages dominate the snapshot's area. Not
-run: placement and routing, and the whole crossbar's synthesis with
-the snapshot.
+Store mapping: with ``HK_TECH_ASAP7`` the wrapper maps a store of 16 tags or more onto one
+``fakeregfile_64x64`` tile (the smartnic-main stores of 32 x 48 bits); smaller stores (4 x 48
+bits in bringup-min, 2 x 48 bits for the debug manager) stay as flops inside the wrapper, where
+a tile would be larger than the flops it replaces.
 
-Verification. The testbench and the checkers of the snapshot are written from this page by
-someone other than the designer; they do not exist yet. The designer's own checks, not part
-of the suite, in Verilator: ``hk_snap`` alone (3 fabric managers, 4 entries) with random node outputs,
-every offset of the globals, the three manager blocks and one page beyond read before any
-capture, after a SNAP_CMD write without strobe lane 0 and after each of five captures, with a
-read and a write accepted and completed on two managers between captures: values, PSLVERR and
-the three-cycle acknowledge as stated here, no mismatch; and
-``hk_snap_age`` alone against a cycle model (random acceptances and completions
-by lowest free tag, a 64-bit virtual time with jumps that stop short of a wrap and step
-through it, quiet phases): MAX_OUT 1, 4, 13, 32 and 64, 200,000 cycles each, no mismatch
-with the exact age where no event fell in the lag window and with the window rule elsewhere,
-including saturated ages and ages beyond 2**31.
+Sizes (register bits): per manager 2 totals, RD_BEATS and WR_HELD, at most 40 copy bits; per
+age unit ``2 x MAX_OUT`` flag and mask bits, the event registers, 49 result bits and the 48-bit
+store; globally the 48-bit time register, the 48-bit capture time, the epoch counter, the scan
+index and the read pipeline.
+
+Timing (500 MHz on ASAP7): every path runs between registers; the widest steps are the stage-B
+AND-OR of up to 36 words per manager (the entry inputs are observation registers of the nodes),
+the scan's 48-bit compare from the store's read data into the minimum, and stage C's 48-bit
+subtraction.
+
+Area budget (make synth-unit, cells without RAM macros): smartnic-main at most about 15,000
+cells; bringup-min is stated beside it.
+
+Synthesis: not yet run on this design (the figures follow with the RTL).
+
+Verification. The testbench and checkers of the snapshot are written from this page by someone
+other than the designer. Not run on this design yet.

@@ -38,12 +38,14 @@ Module              Function
 ==================  ===========================================================================
 ``hk_trace``        Unit top: one ``hk_trace_mgr`` per manager, the round-robin merge over the
                     managers, ``hk_trace_ring``, ``hk_trace_regs``.
-``hk_trace_mgr``    One manager's four event sources: capture register, filter, one source
-                    queue (``hk_fifo_sync``) per source, round-robin pick (``hk_rr_arb``) and the
-                    packet format into the manager's output slice (``hk_reg_slice``).
-``hk_trace_ring``   Ring writer: marker insertion, write pointer, wrap and stop-when-full, the
-                    one-port trace RAM (``hk_ram_1p``), the lost-packet counter, the software
-                    read port of the RAM.
+``hk_trace_mgr``    One manager's four event sources (``hk_trace_src_req``,
+                    ``hk_trace_src_rsp``: filter in the capture cycle, capture register, one
+                    source queue ``hk_fifo_sync`` per source), round-robin pick (``hk_rr_arb``)
+                    of a compact record into the manager's output slice (``hk_reg_slice``).
+``hk_trace_ring``   Ring writer: the packet format (record to 128-bit entry, full TIME), marker
+                    insertion, write pointer, wrap and stop-when-full, the one-port trace RAM
+                    (``hk_ram_1p``), the lost-packet counter, the software read port of the
+                    RAM.
 ``hk_trace_regs``   Register block on the register bus; control state (ACTIVE, triggers),
                     status, filter and trigger configuration, the read window; the interrupt
                     pulse.
@@ -157,9 +159,12 @@ observation cycle and all of the following hold:
   records error responses only.
 
 At reset the filter admits every event (FILT_CTRL = 0x0F, all masks set, ID_MASK = 0, window
-off). The filter registers should be changed while the trace is stopped; a change while it is
-active acts within 3 cycles of the acknowledge, and events observed in those cycles may be
-filtered by the old or the new setting.
+off). The filter is applied in the event's observation cycle with the filter registers' values
+of that cycle (for a response: of the cycle LAT_DELAY cycles after its handshake, where it
+meets its latency pulse). A write to a filter register takes effect at the edge that starts its
+acknowledge cycle, so it acts on the events observed from the acknowledge cycle on (responses:
+whose handshake is LAT_DELAY cycles before or later). The filter registers should still be
+changed while the trace is stopped, so that one trace holds one selection.
 
 Every admitted event is either written to the ring as a packet or counted in TRACE_LOST; no
 other outcome exists. This is the unit's invariant for checking: over any run, packets written
@@ -205,26 +210,47 @@ Queues, merge and loss
 ::
 
    per manager m:
-    WR_REQ --> capture --> filter --> queue (SRC_DEPTH) --\
-    RD_REQ --> capture --> filter --> queue (SRC_DEPTH) ---+--> rr pick --> format --> slice --\
-    WR_RSP --> delay LAT_DELAY, + latency --> capture ... --+                                   |
-    RD_RSP --> delay LAT_DELAY, + latency --> capture ... --/                                   |
-   managers 0 .. NUM_MGR-1 ------------------------------------------> rr pick --> slice ------+
-      --> ring writer (marker, pointer, full) --> RAM request register --> trace RAM (1 port)
+    WR_REQ --> filter + capture --> queue (SRC_DEPTH) --\
+    RD_REQ --> filter + capture --> queue (SRC_DEPTH) ---+--> rr pick --> slice (record) --\
+    WR_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --+                 |
+    RD_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --/                 |
+   managers 0 .. NUM_MGR-1 -----------------------------> rr pick --> slice (record + MGR) -+
+      --> ring writer (format, TIME, marker, pointer, full) --> RAM request register
+      --> trace RAM (1 port)
 
-* Capture (stage 1): the events and fields are registered as they are observed, with ACTIVE of
-  the observation cycle; only the capture registers load the fabric's nets.
-* Filter (stage 2): the filter result and the packet's fields are registered.
-* Source queue: one ``hk_fifo_sync`` of SRC_DEPTH packets per source. An admitted event that
+* Filter and capture (stage 1): in the observation cycle the filter decides on the observed
+  fields and ACTIVE of that cycle, and only an admitted event loads the capture register, with
+  its fields and the low ``HK_TRC_TLO_W`` (10) bits of ``top_time`` of that cycle (TLO). The
+  capture registers are the only load of the unit on the event's handshake qualifier; the
+  filter's compares load the observed fields (register outputs of the remapper and of the
+  node's response path).
+* Source queue: one ``hk_fifo_sync`` of SRC_DEPTH records per source. An admitted event that
   finds its queue full is dropped and counted (one per source per cycle at most).
+* Record: the queues, the manager slices and the writer's input slice carry a compact record
+  instead of the 128-bit packet: the source (WR_REQ, RD_REQ, WR_RSP, RD_RSP), TLO, the ID and
+  one payload field that holds, for a request, DERR, SUB, LEN, SIZE, BURST and ADDR, for a
+  response RESP, LAT_VALID and LATENCY; the merge over the managers adds MGR. Bit positions
+  are in ``rtl/include/hk_trace.vh``; the record is internal, software sees only the packet.
 * Per manager, a round-robin arbiter (``hk_rr_arb``, 4 requesters, in the source order WR_REQ,
-  RD_REQ, WR_RSP, RD_RSP) moves one queued packet per cycle into the manager's output slice
-  (``hk_reg_slice``, 2 entries); then a round-robin arbiter over the managers moves one packet
-  per cycle into the ring writer's input slice (2 entries). Every stage moves one packet per
+  RD_REQ, WR_RSP, RD_RSP) moves one queued record per cycle into the manager's output slice
+  (``hk_reg_slice``, 2 entries); then a round-robin arbiter over the managers moves one record
+  per cycle into the ring writer's input slice (2 entries). Every stage moves one record per
   cycle without a bubble.
 * The ring writer writes at most one entry per cycle. A software read of the RAM takes
-  precedence over a write (the writer's packet waits one cycle in its slice); a marker takes
-  precedence over the waiting packet (see below).
+  precedence over a write (the writer's record waits one cycle in its slice); a marker takes
+  precedence over the waiting record (see below).
+* Packet format at the writer: the record is expanded into the 128-bit packet of "Packet
+  format" in the cycle the writer takes it, into the RAM request register. TIME is formed from
+  TLO and ``top_time`` of that cycle (``Tw``): TIME[9:0] = TLO, TIME[31:10] = Tw[31:10] minus 1
+  when TLO > Tw[9:0], else Tw[31:10]. This is the observation cycle's ``top_time`` exactly when
+  the record reaches the writer fewer than 1,024 cycles after its observation. It always does:
+  a record waits behind at most SRC_DEPTH - 1 records of its source queue; the manager's
+  round-robin serves each waiting source at least once in every 4 records it moves and the
+  merge each waiting manager at least once in every NUM_MGR records; the writer takes a
+  waiting record in every cycle except those of a software RAM read (at most one in 4 cycles,
+  the bus has one request at a time and TRACE_DATA0 takes 4) and of a marker (at most one per
+  8 records while records wait). With the largest parameters (SRC_DEPTH 8, NUM_MGR 8,
+  LAT_DELAY 3) that is at most (8 x 4 + 4) x 8 records, written within about 600 cycles.
 
 Loss therefore happens only at a source queue (its packets arrive faster than the merge takes
 them, for instance when all sources of all managers are busy: 4 x NUM_MGR sources share one
@@ -341,16 +367,19 @@ acknowledge cycle.
 Timing and throughput
 ---------------------
 
-Pipelined for the 500 MHz fabric clock: the taps load the fabric nets with the capture
-registers only; the filter's widest logic is a 40-bit magnitude compare per request source
-between registers; each merge level is one round-robin arbiter and a multiplexer between
-registers; the RAM's address, data and enables come from the RAM request register; the lost
-count is a registered population count followed by a saturating 32-bit add. Throughput: one
-entry per cycle into the ring (less one per software window read and one per marker).
+Pipelined for the 500 MHz fabric clock: the filter's widest logic is a 40-bit magnitude
+compare per request source from the observed address (a register output of the remapper) and
+the window registers, ANDed with the handshake qualifier into the capture register's valid;
+the handshake qualifier itself drives only the capture registers' valid and load enable. Each
+merge level is one round-robin arbiter and a multiplexer between registers; the writer's
+format is wiring, a 10-bit compare and a 22-bit decrement into the RAM request register; the
+RAM's address, data and enables come from the RAM request register; the lost count is a
+registered population count followed by a saturating 32-bit add. Throughput: one entry per
+cycle into the ring (less one per software window read and one per marker).
 
-Latency: for an event that does not wait, WR_PTR advances 5 cycles after its observation
-cycle (capture, filter, source queue, manager slice, writer slice) and the RAM is written at
-the end of the next cycle (RAM request register); a response takes LAT_DELAY cycles more.
+Latency: for an event that does not wait, WR_PTR advances 4 cycles after its observation
+cycle (capture, source queue, manager slice, writer slice) and the RAM is written at the end
+of the next cycle (RAM request register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---
@@ -361,6 +390,17 @@ the ASAP7 one-port macros of least area: 8 tiles of ``fakeram7_128x64`` for 512 
 per cycle and software reads are rare; a read takes the port for one cycle and the writer's
 input slice holds the packet meanwhile. No write mask is needed: an entry is always written
 whole.
+
+Area
+----
+
+Budget (make synth-unit, cells without the ring RAM's macros): bringup-min at most 8,000
+cells; smartnic-main is stated beside it. What keeps it small: one register stage per source
+before its queue (the filter decides in the capture cycle), 10 bits of time instead of 32 in
+every capture register, queue entry and slice, and a record of the fields a source has instead
+of the 128-bit packet in every queue and slice (the packet is formed once, at the writer).
+
+Synthesis: not yet run on this design (the figures follow with the RTL).
 
 Known limits
 ------------
