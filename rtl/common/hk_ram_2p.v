@@ -7,14 +7,17 @@
 // Latency: rdata_o is valid in the cycle after a read and holds it until the next read.
 // Handshakes: none; both ports are served in the cycle they are presented.
 // Technology: behavioural flop array by default. With HK_TECH_ASAP7 defined, an array of more
-// than 4,096 bits is built from ASAP7 fakeregfile_64x64 tiles (hk_ram_2p_asap7); smaller
-// arrays stay as flops.
-// Parameters: DEPTH >= 2, W >= 1.
+// than FLOP_MAX_BITS bits is built from ASAP7 fakeregfile_64x64 tiles (hk_ram_2p_asap7);
+// smaller arrays stay as flops. FLOP_MAX_BITS is 4,096 (the flow's limit for a flop array)
+// unless a user with a small array that a tile holds more cheaply than flops lowers it.
+// Parameters: DEPTH >= 2, W >= 1, FLOP_MAX_BITS 0..4096.
 `default_nettype none
 
 module hk_ram_2p #(
-    parameter integer DEPTH = 64,
-    parameter integer W     = 64
+    parameter integer DEPTH         = 64,
+    parameter integer W             = 64,
+    // Arrays of more bits become macro tiles under HK_TECH_ASAP7 (0..4096)
+    parameter integer FLOP_MAX_BITS = 4096
 ) (
     // Clock
     input  wire                     clk_i,    // clock of both ports
@@ -29,7 +32,6 @@ module hk_ram_2p #(
 );
 
 `ifdef HK_TECH_ASAP7
-  localparam integer FLOP_MAX_BITS = 4096;  // the flow maps no larger array to flops
   localparam integer USE_MACRO = (DEPTH * W > FLOP_MAX_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
@@ -46,6 +48,13 @@ module hk_ram_2p #(
     if (W < 1) begin : g_err_w
       initial begin
         $display("ERROR: hk_ram_2p: W = %0d must be at least 1", W);
+        $finish;
+      end
+    end
+    if ((FLOP_MAX_BITS < 0) || (FLOP_MAX_BITS > 4096)) begin : g_err_flop_max
+      initial begin
+        $display("ERROR: hk_ram_2p: FLOP_MAX_BITS = %0d must be 0..4096 (the flow's limit)",
+                 FLOP_MAX_BITS);
         $finish;
       end
     end
