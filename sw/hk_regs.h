@@ -1506,6 +1506,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define HK_SNAP_RF__SNAP_STATUS__VALID_bp 0
 #define HK_SNAP_RF__SNAP_STATUS__VALID_bw 1
 #define HK_SNAP_RF__SNAP_STATUS__VALID_reset 0x0
+#define HK_SNAP_RF__SNAP_STATUS__SCAN_bm 0x2
+#define HK_SNAP_RF__SNAP_STATUS__SCAN_bp 1
+#define HK_SNAP_RF__SNAP_STATUS__SCAN_bw 1
+#define HK_SNAP_RF__SNAP_STATUS__SCAN_reset 0x0
 
 // reg - hk_snap_rf::SNAP_TIME
 #define HK_SNAP_RF__SNAP_TIME__TIME_bm 0xffffffff

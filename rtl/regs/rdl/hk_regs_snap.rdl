@@ -3,10 +3,11 @@
 
 regfile hk_snap_mgr_rf #(longint RID_ENTRIES = 16) {
   name = "SNAP_MGR";
-  desc = "Copy of one fabric manager's outstanding-transaction state at the capture cycle.";
+  desc = "One fabric manager's outstanding-transaction state: totals, reorder occupancy and ages captured by SNAP_CMD.CAPTURE; remapper table entries read live.";
 
   reg {
     name = "SNAP_OUT";
+    desc = "Captured: the remappers' in-flight totals in the capture cycle.";
     default sw = r;
     default hw = w;
     field { desc = "reads in flight (the read remapper's total)"; } RD[7:0] = 0;
@@ -15,6 +16,7 @@ regfile hk_snap_mgr_rf #(longint RID_ENTRIES = 16) {
 
   reg {
     name = "SNAP_ROB";
+    desc = "Captured: the reorder occupancy in the capture cycle.";
     default sw = r;
     default hw = w;
     field { desc = "read reorder buffer: fabric beats allocated"; } RD_BEATS[15:0] = 0;
@@ -23,19 +25,19 @@ regfile hk_snap_mgr_rf #(longint RID_ENTRIES = 16) {
 
   reg {
     name = "SNAP_AGE_RD";
-    desc = "Cycles since the oldest outstanding read was accepted by the remapper; 0 when none; saturates.";
+    desc = "Captured: cycles from the acceptance of the oldest read in flight in the capture cycle to that cycle; 0 when none or while SNAP_STATUS.SCAN = 1; saturates.";
     field { sw = r; hw = w; } AGE[31:0] = 0;
   } SNAP_AGE_RD @ 0x08;
 
   reg {
     name = "SNAP_AGE_WR";
-    desc = "Cycles since the oldest outstanding write was accepted by the remapper; 0 when none; saturates.";
+    desc = "Captured: cycles from the acceptance of the oldest write in flight in the capture cycle to that cycle; 0 when none or while SNAP_STATUS.SCAN = 1; saturates.";
     field { sw = r; hw = w; } AGE[31:0] = 0;
   } SNAP_AGE_WR @ 0x0C;
 
   reg hk_snap_entry_r {
     name = "SNAP_ENTRY";
-    desc = "One ID-remapper table entry.";
+    desc = "Live: one ID-remapper table entry in the cycle after the request; 0 when not in use.";
     default sw = r;
     default hw = w;
     field { desc = "transactions in flight on the entry"; } COUNT[7:0] = 0;
@@ -54,13 +56,14 @@ regfile hk_snap_rf #(longint NUM_FMGR = 9, longint RID_ENTRIES = 16) {
 
   reg {
     name = "SNAP_CMD";
-    desc = "A write with bit 0 = 1 captures every manager's state in one cycle; reads 0.";
+    desc = "A write with bit 0 = 1 captures every manager's totals, reorder occupancy and time in one cycle and starts the age scan; reads 0.";
     field { sw = w; hw = r; singlepulse; } CAPTURE[0:0] = 0;
   } SNAP_CMD @ 0x000;
 
   reg {
     name = "SNAP_STATUS";
     field { sw = r; hw = w; desc = "a capture has been taken since reset"; } VALID[0:0] = 0;
+    field { sw = r; hw = w; desc = "the age scan of the last capture runs: SNAP_AGE_RD and SNAP_AGE_WR read 0"; } SCAN[1:1] = 0;
   } SNAP_STATUS @ 0x004;
 
   reg {
