@@ -828,13 +828,22 @@ int hk_dbg_abort(const hk_dev_t *dev, hk_dbg_result_t *res)
 int hk_snap_capture(const hk_dev_t *dev, uint32_t *time)
 {
     uint32_t st;
+    uint32_t n = 0u;
 
     hk_wr(dev, HK_SNAP_OFS(SNAP_CMD), HK_SNAP_RF__SNAP_CMD__CAPTURE_bm);
-    st = hk_rd(dev, HK_SNAP_OFS(SNAP_STATUS));
+    /* The ages are ready when the scan after the capture has ended (SCAN = 0). */
+    do {
+        st = hk_rd(dev, HK_SNAP_OFS(SNAP_STATUS));
+        n++;
+    } while (((st & HK_SNAP_RF__SNAP_STATUS__SCAN_bm) != 0u) && (n < dev->poll_limit));
     if (time != NULL) {
         *time = hk_rd(dev, HK_SNAP_OFS(SNAP_TIME));
     }
-    return ((st & HK_SNAP_RF__SNAP_STATUS__VALID_bm) != 0u) ? HK_OK : HK_E_TIMEOUT;
+    if (((st & HK_SNAP_RF__SNAP_STATUS__VALID_bm) == 0u) ||
+        ((st & HK_SNAP_RF__SNAP_STATUS__SCAN_bm) != 0u)) {
+        return HK_E_TIMEOUT;
+    }
+    return HK_OK;
 }
 
 int hk_snap_read(const hk_dev_t *dev, uint32_t fmgr, hk_snap_mgr_t *out)

@@ -331,14 +331,15 @@ typedef struct {
     uint32_t out_wr;  /* SNAP_OUT.WR */
     uint32_t rob_rd_beats; /* SNAP_ROB.RD_BEATS */
     uint32_t rob_wr_held;  /* SNAP_ROB.WR_HELD */
-    uint32_t age_rd;  /* cycles since the oldest read in flight was accepted (0: none) */
+    uint32_t age_rd;  /* age of the oldest read in flight in the capture cycle (0: none) */
     uint32_t age_wr;
-    uint32_t rd_entry[HK_SNAP_MAX_ENTRIES]; /* raw entry words (HK_SNAP_MGR_RF__HK_SNAP_ENTRY_R) */
+    uint32_t rd_entry[HK_SNAP_MAX_ENTRIES]; /* raw entry words, read live (0: not in use) */
     uint32_t wr_entry[HK_SNAP_MAX_ENTRIES];
 } hk_snap_mgr_t;
 
-/* Captures the copy (SNAP_CMD.CAPTURE) and returns SNAP_TIME in *time when not NULL. Returns
- * HK_OK when SNAP_STATUS.VALID reads 1, HK_E_TIMEOUT otherwise. */
+/* Captures (SNAP_CMD.CAPTURE), polls SNAP_STATUS until the age scan has ended (SCAN = 0) and
+ * returns SNAP_TIME in *time when not NULL. Returns HK_OK when SNAP_STATUS then reads VALID = 1
+ * and SCAN = 0, HK_E_TIMEOUT otherwise (SCAN still 1 after poll_limit polls). */
 int hk_snap_capture(const hk_dev_t *dev, uint32_t *time);
 
 /* Reads fabric manager fmgr's part of the copy (rid_entries entries per direction). HK_E_ARG

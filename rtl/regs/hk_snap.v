@@ -1,21 +1,21 @@
 // hk_snap: outstanding-transaction snapshot, the register-bus block at 0x4000-0x7FFF
 // (Hickory-AXI registers, "Snapshot registers"; the snapshot page).
-// Function: a write of SNAP_CMD with CAPTURE = 1 (strobe lane 0) copies, in one cycle C, every
-// fabric manager m's remapper tables, totals and reorder occupancy (the nodes' obs_* outputs)
-// and the time base into copy registers (one register per bit, datapath with enables), and in
-// cycle C+1 the ages of cycle C from one hk_snap_age per manager and direction (its age output
-// lags one cycle). SNAP_STATUS.VALID is set by the first capture; until then every register
-// reads 0 (the copies have no reset; the read path gates them with VALID).
-// Latency: request in cycle r: cycle r+1 decodes it (registered), a capture takes effect in
-// C = r+1; r+2 per-manager word select (registered), r+3 the manager select (registered) with
-// rb_ack_o: every access is acknowledged three cycles after rb_req_i, the ages of a capture
-// are loaded by then.
+// Function: a write of SNAP_CMD with CAPTURE = 1 (strobe lane 0) captures in one cycle C every
+// fabric manager's remapper totals and reorder occupancy (the nodes' obs_* outputs) and the
+// time base into copy registers, and starts the age scan: one hk_snap_age per manager and
+// direction finds the oldest transaction in flight in C by reading its acceptance-time store
+// one tag per cycle (shared index, cycles C+2 .. C+NMAX+1). SNAP_STATUS.SCAN is 1 in cycles
+// C+1 .. C+NMAX+2; ages read 0 meanwhile. The remapper table entries are not copied: a read
+// returns the entry's table registers of the cycle after the request (live).
+// Latency: request in cycle r; stage A (decode, capture strobe C = r+1), stage B (per-manager
+// word and age-unit selects, live entries of cycle r+1), stage C (manager select, 48-bit age
+// subtraction), stage D (read data with rb_ack_o): every access is acknowledged in r+4.
 // Handshakes: rb_req_i is a one-cycle pulse with its fields, stable until the acknowledge; one
 // request at a time. rb_ack_o, rb_rdata_o, rb_err_o are registers, zero outside the
 // acknowledge cycle. rb_err_o: an offset of the range that is no register. Writes to read-only
 // registers are ignored; PPROT is not checked. The block never stalls traffic.
 // Inputs per fabric manager m (debug manager last) at [m*W +: W]; entry e of m at
-// [(m*2**RID_W+e)*W +: W]. Ages: see hk_snap_age (lag L at most 4).
+// [(m*2**RID_W+e)*W +: W].
 // Parameters: NUM_FMGR 1..63, MGR_ID_W 1..8, SUB_IDX_W 1..4, RID_W 1..4, TAG_*_W 1..6; the
 // per-manager tag counts MAX_OUT_*_M[8m +: 8] 1..64 and at most 2**TAG_*_W.
 `default_nettype none
@@ -88,16 +88,49 @@ module hk_snap #(
   localparam [5:0] WORD_AGE_WR = 6'd3;
   localparam [5:0] WORD_RD_ENTRY = 6'd16;  // SNAP_RD_ENTRY_e at 0x40 + 4e
   localparam [5:0] WORD_WR_ENTRY = 6'd32;  // SNAP_WR_ENTRY_e at 0x80 + 4e
-  // The per-manager word select is one-hot over the manager's registers: OUT, ROB, AGE_RD,
-  // AGE_WR, then the read entries, then the write entries.
-  localparam integer SEL_RD = 4;
-  localparam integer SEL_WR = 4 + NE;
-  localparam integer NSEL = 4 + 2 * NE;
+  // The per-manager word select is one-hot over the manager's words: OUT, ROB, then the read
+  // entries, then the write entries (the ages take their own path).
+  localparam integer SEL_RD = 2;
+  localparam integer SEL_WR = 2 + NE;
+  localparam integer NSEL = 2 + 2 * NE;
   // Entry register fields.
   localparam integer ENT_MID_LSB = 8;
   localparam integer ENT_DEST_LSB = 16;
   localparam integer ENT_DERR_BIT = 20;
   localparam integer ENT_VALID_BIT = 31;
+  // SNAP_STATUS bits.
+  localparam integer ST_VALID_BIT = 0;
+  localparam integer ST_SCAN_BIT = 1;
+  // Times: the 32-bit time base and its epoch (wrap count) make the TIME_W-bit acceptance and
+  // capture times (snapshot page, "Time").
+  localparam integer EPOCH_W = 16;
+  localparam integer TIME_W = 32 + EPOCH_W;
+  localparam [31:0] TIME32_MAX = 32'hFFFF_FFFF;
+  localparam [EPOCH_W-1:0] EPOCH_ONE = {{(EPOCH_W - 1) {1'b0}}, 1'b1};
+  // Scan: the largest tag count of the age units, the index width and its last value.
+  function integer max_tags;
+    input [NUM_FMGR*8-1:0] rd_m;
+    input [NUM_FMGR*8-1:0] wr_m;
+    integer k;
+    reg [31:0] n;
+    begin
+      n = 32'd1;
+      for (k = 0; k < NUM_FMGR; k = k + 1) begin
+        if ({24'd0, rd_m[8*k+:8]} > n) begin
+          n = {24'd0, rd_m[8*k+:8]};
+        end
+        if ({24'd0, wr_m[8*k+:8]} > n) begin
+          n = {24'd0, wr_m[8*k+:8]};
+        end
+      end
+      max_tags = $signed(n);
+    end
+  endfunction
+  localparam integer NMAX = max_tags(MAX_OUT_RD_M, MAX_OUT_WR_M);
+  localparam integer IDX_W = (NMAX > 1) ? $clog2(NMAX) : 1;
+  localparam integer NMAX_M1 = NMAX - 1;
+  localparam [IDX_W-1:0] IDX_LAST = NMAX_M1[IDX_W-1:0];
+  localparam [IDX_W-1:0] IDX_ONE = {{(IDX_W - 1) {1'b0}}, 1'b1};
   localparam [31:0] NF_U = NF;  // unsigned copies for the address compares
   localparam [31:0] NE_U = NE;
 
@@ -198,6 +231,28 @@ module hk_snap #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
+  // Time: the 32-bit time base extended by an epoch count of its wraps to TIME_W bits; the
+  // value of the previous cycle (written with a registered acceptance) and of the capture.
+  // ---------------------------------------------------------------------------------------
+  reg  [EPOCH_W-1:0] snp_epoch_q;
+  reg  [ TIME_W-1:0] snp_time_d1_q;
+  reg  [ TIME_W-1:0] snp_tc_q;  // time of the capture cycle C
+  wire [ TIME_W-1:0] snp_time = {snp_epoch_q, time_i};
+  wire               snp_wrap = (time_i == TIME32_MAX);
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_epoch_reg
+    if (!rst_ni) begin
+      snp_epoch_q <= {EPOCH_W{1'b0}};
+    end else if (snp_wrap) begin
+      snp_epoch_q <= snp_epoch_q + EPOCH_ONE;
+    end
+  end
+
+  always @(posedge clk_i) begin : p_time_d1_reg
+    snp_time_d1_q <= snp_time;
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Stage A: the request decoded into registers. The block owns pages 0x40-0x7F: page 0x40
   // the global registers, page 0x41 + m fabric manager m.
   // ---------------------------------------------------------------------------------------
@@ -213,7 +268,11 @@ module hk_snap #(
   wire snp_mgr_ok = snp_mgr_page && ((snp_word <= WORD_AGE_WR) || snp_ent_rd || snp_ent_wr);
   wire            snp_cap = snp_req && rb_write_i && snp_glob_page && (snp_word == WORD_CMD) &&
       rb_strb_i[0] && rb_wdata_i[0];
-  wire [NSEL-1:0] snp_sel;  // one-hot register of the manager block
+  // Captured registers (they read 0 before the first capture): SNAP_TIME, SNAP_OUT, SNAP_ROB.
+  wire            snp_cpy = (snp_glob_page && (snp_word == WORD_TIME)) ||
+      (!snp_glob_page && ((snp_word == WORD_OUT) || (snp_word == WORD_ROB)));
+  wire snp_age = !snp_glob_page && ((snp_word == WORD_AGE_RD) || (snp_word == WORD_AGE_WR));
+  wire [NSEL-1:0] snp_sel;  // one-hot register of the manager block (ages excluded)
   wire [NF-1:0] snp_mgr_hit;  // one-hot manager
   // The other write-data bits, strobe lanes, PPROT and the byte offset are not read here.
   (* unused *)
@@ -223,8 +282,6 @@ module hk_snap #(
 
   assign snp_sel[0] = (snp_word == WORD_OUT);
   assign snp_sel[1] = (snp_word == WORD_ROB);
-  assign snp_sel[2] = (snp_word == WORD_AGE_RD);
-  assign snp_sel[3] = (snp_word == WORD_AGE_WR);
   generate
     for (ge = 0; ge < NE; ge = ge + 1) begin : g_sel_entry
       localparam [5:0] RD_WORD = WORD_RD_ENTRY + ge;
@@ -242,44 +299,88 @@ module hk_snap #(
   reg            snp_write_a_q;
   reg            snp_ok_a_q;
   reg            snp_glob_a_q;
+  reg            snp_cpy_a_q;
+  reg            snp_age_a_q;
+  reg            snp_ent_a_q;
   reg [     1:0] snp_glob_word_a_q;
   reg [NSEL-1:0] snp_sel_a_q;
   reg [  NF-1:0] snp_mgr_a_q;
-  // Capture strobes, one per manager (the copy enables' fanout), and one cycle later for the
-  // ages.
+  reg [2*NF-1:0] snp_unit_a_q;  // one-hot age unit: read unit of m at 2m, write unit at 2m+1
+  // Capture strobe in C, one per manager (the copy enables' fanout), and its successor in C+1
+  // (the age units' start).
   reg [  NF-1:0] snp_cap_q;
-  reg [  NF-1:0] snp_cap_age_q;
+  reg [  NF-1:0] snp_start_q;
   reg            snp_valid_q;  // SNAP_STATUS.VALID
 
   always @(posedge clk_i or negedge rst_ni) begin : p_a_ctrl_regs
     if (!rst_ni) begin
-      snp_req_a_q   <= 1'b0;
-      snp_cap_q     <= {NF{1'b0}};
-      snp_cap_age_q <= {NF{1'b0}};
-      snp_valid_q   <= 1'b0;
+      snp_req_a_q <= 1'b0;
+      snp_cap_q   <= {NF{1'b0}};
+      snp_start_q <= {NF{1'b0}};
+      snp_valid_q <= 1'b0;
     end else begin
-      snp_req_a_q   <= snp_req;
-      snp_cap_q     <= {NF{snp_cap}};
-      snp_cap_age_q <= snp_cap_q;
-      snp_valid_q   <= snp_valid_q || snp_cap_q[0];
+      snp_req_a_q <= snp_req;
+      snp_cap_q   <= {NF{snp_cap}};
+      snp_start_q <= snp_cap_q;
+      snp_valid_q <= snp_valid_q || snp_cap_q[0];
     end
   end
 
   always @(posedge clk_i) begin : p_a_data_regs
+    integer m;
     if (snp_req) begin
       snp_write_a_q     <= rb_write_i;
       snp_ok_a_q        <= snp_glob_ok || snp_mgr_ok;
       snp_glob_a_q      <= snp_glob_page;
+      snp_cpy_a_q       <= snp_cpy;
+      snp_age_a_q       <= snp_age;
+      snp_ent_a_q       <= !snp_glob_page && (snp_ent_rd || snp_ent_wr);
       snp_glob_word_a_q <= snp_word[1:0];
       snp_sel_a_q       <= snp_sel;
       snp_mgr_a_q       <= snp_mgr_hit;
+      for (m = 0; m < NF; m = m + 1) begin
+        snp_unit_a_q[2*m]   <= snp_mgr_hit[m] && (snp_word == WORD_AGE_RD);
+        snp_unit_a_q[2*m+1] <= snp_mgr_hit[m] && (snp_word == WORD_AGE_WR);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Per fabric manager: copy registers, ages, stage B word select.
+  // Scan control, shared by every age unit: the index runs over 0 .. NMAX-1 in cycles C+2 ..
+  // C+NMAX+1 (started by the capture strobe's successor; a new capture abandons a running
+  // scan). SCAN covers the start cycle, the reads and the last compare.
   // ---------------------------------------------------------------------------------------
-  wire [NF*32-1:0] snp_mgr_word_b;  // stage B register of each manager
+  reg              snp_run_q;
+  reg  [IDX_W-1:0] snp_idx_q;
+  reg              snp_run_d1_q;
+  wire             snp_idx_last = (snp_idx_q == IDX_LAST);
+  wire             snp_scan = snp_start_q[0] || snp_run_q || snp_run_d1_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_scan_regs
+    if (!rst_ni) begin
+      snp_run_q    <= 1'b0;
+      snp_idx_q    <= {IDX_W{1'b0}};
+      snp_run_d1_q <= 1'b0;
+    end else begin
+      snp_run_d1_q <= snp_run_q && !snp_cap_q[0];
+      if (snp_cap_q[0]) begin
+        snp_run_q <= 1'b0;
+      end else if (snp_start_q[0]) begin
+        snp_run_q <= 1'b1;
+        snp_idx_q <= {IDX_W{1'b0}};
+      end else if (snp_run_q) begin
+        snp_run_q <= !snp_idx_last;
+        snp_idx_q <= snp_idx_q + IDX_ONE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Per fabric manager: copy registers, age units, stage B word select.
+  // ---------------------------------------------------------------------------------------
+  wire [      NF*32-1:0] snp_mgr_word_b;  // stage B register of each manager
+  wire [       2*NF-1:0] snp_unit_found;  // age unit results, unit u = 2m (read), 2m+1 (write)
+  wire [2*NF*TIME_W-1:0] snp_unit_min;
 
   generate
     for (gm = 0; gm < NF; gm = gm + 1) begin : g_mgr
@@ -288,9 +389,6 @@ module hk_snap #(
       localparam integer TW_RD = (MO_RD > 1) ? $clog2(MO_RD) : 1;
       localparam integer TW_WR = (MO_WR > 1) ? $clog2(MO_WR) : 1;
 
-      // Ages (register outputs: the age of the previous cycle).
-      wire [31:0] snp_age_rd;
-      wire [31:0] snp_age_wr;
       wire [TW_RD-1:0] snp_rd_acc_tag = rd_acc_tag_i[gm*TAG_RD_W+:TW_RD];
       wire [TW_RD-1:0] snp_rd_cpl_tag = rd_cpl_tag_i[gm*TAG_RD_W+:TW_RD];
       wire [TW_WR-1:0] snp_wr_acc_tag = wr_acc_tag_i[gm*TAG_WR_W+:TW_WR];
@@ -316,73 +414,60 @@ module hk_snap #(
 
       hk_snap_age #(
           .MAX_OUT(MO_RD),
-          .TAG_W  (TW_RD)
+          .TAG_W  (TW_RD),
+          .IDX_W  (IDX_W),
+          .TIME_W (TIME_W)
       ) u_age_rd (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .time_i     (time_i),
-          .acc_valid_i(rd_acc_i[gm]),
-          .acc_tag_i  (snp_rd_acc_tag),
-          .cpl_valid_i(rd_cpl_i[gm]),
-          .cpl_tag_i  (snp_rd_cpl_tag),
-          .age_o      (snp_age_rd)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .time_d1_i   (snp_time_d1_q),
+          .acc_valid_i (rd_acc_i[gm]),
+          .acc_tag_i   (snp_rd_acc_tag),
+          .cpl_valid_i (rd_cpl_i[gm]),
+          .cpl_tag_i   (snp_rd_cpl_tag),
+          .start_i     (snp_start_q[gm]),
+          .scan_valid_i(snp_run_q),
+          .scan_idx_i  (snp_idx_q),
+          .found_o     (snp_unit_found[2*gm]),
+          .min_o       (snp_unit_min[2*gm*TIME_W+:TIME_W])
       );
 
       hk_snap_age #(
           .MAX_OUT(MO_WR),
-          .TAG_W  (TW_WR)
+          .TAG_W  (TW_WR),
+          .IDX_W  (IDX_W),
+          .TIME_W (TIME_W)
       ) u_age_wr (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .time_i     (time_i),
-          .acc_valid_i(wr_acc_i[gm]),
-          .acc_tag_i  (snp_wr_acc_tag),
-          .cpl_valid_i(wr_cpl_i[gm]),
-          .cpl_tag_i  (snp_wr_cpl_tag),
-          .age_o      (snp_age_wr)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .time_d1_i   (snp_time_d1_q),
+          .acc_valid_i (wr_acc_i[gm]),
+          .acc_tag_i   (snp_wr_acc_tag),
+          .cpl_valid_i (wr_cpl_i[gm]),
+          .cpl_tag_i   (snp_wr_cpl_tag),
+          .start_i     (snp_start_q[gm]),
+          .scan_valid_i(snp_run_q),
+          .scan_idx_i  (snp_idx_q),
+          .found_o     (snp_unit_found[2*gm+1]),
+          .min_o       (snp_unit_min[(2*gm+1)*TIME_W+:TIME_W])
       );
 
-      // Copy registers: loaded in the capture cycle (ages one cycle later); no reset.
-      reg [         NE-1:0] snp_rd_valid_q;
-      reg [NE*MGR_ID_W-1:0] snp_rd_id_q;
-      reg [  NE*DEST_W-1:0] snp_rd_dest_q;
-      reg [     NE*SCW-1:0] snp_rd_cnt_q;
-      reg [        SCW-1:0] snp_rd_total_q;
-      reg [        SBW-1:0] snp_rd_beats_q;
-      reg [         NE-1:0] snp_wr_valid_q;
-      reg [NE*MGR_ID_W-1:0] snp_wr_id_q;
-      reg [  NE*DEST_W-1:0] snp_wr_dest_q;
-      reg [     NE*SCW-1:0] snp_wr_cnt_q;
-      reg [        SCW-1:0] snp_wr_total_q;
-      reg [        SCW-1:0] snp_wr_held_q;
-      reg [           31:0] snp_age_rd_q;
-      reg [           31:0] snp_age_wr_q;
+      // Copy registers: loaded in the capture cycle; no reset.
+      reg [SCW-1:0] snp_rd_total_q;
+      reg [SBW-1:0] snp_rd_beats_q;
+      reg [SCW-1:0] snp_wr_total_q;
+      reg [SCW-1:0] snp_wr_held_q;
 
       always @(posedge clk_i) begin : p_copy_regs
         if (snp_cap_q[gm]) begin
-          snp_rd_valid_q <= rd_valid_i[gm*NE+:NE];
-          snp_rd_id_q    <= rd_id_i[gm*NE*MGR_ID_W+:NE*MGR_ID_W];
-          snp_rd_dest_q  <= rd_dest_i[gm*NE*DEST_W+:NE*DEST_W];
-          snp_rd_cnt_q   <= rd_cnt_i[gm*NE*SCW+:NE*SCW];
           snp_rd_total_q <= rd_total_i[gm*SCW+:SCW];
           snp_rd_beats_q <= rd_beats_i[gm*SBW+:SBW];
-          snp_wr_valid_q <= wr_valid_i[gm*NE+:NE];
-          snp_wr_id_q    <= wr_id_i[gm*NE*MGR_ID_W+:NE*MGR_ID_W];
-          snp_wr_dest_q  <= wr_dest_i[gm*NE*DEST_W+:NE*DEST_W];
-          snp_wr_cnt_q   <= wr_cnt_i[gm*NE*SCW+:NE*SCW];
           snp_wr_total_q <= wr_total_i[gm*SCW+:SCW];
           snp_wr_held_q  <= wr_held_i[gm*SCW+:SCW];
         end
       end
 
-      always @(posedge clk_i) begin : p_copy_age_regs
-        if (snp_cap_age_q[gm]) begin
-          snp_age_rd_q <= snp_age_rd;
-          snp_age_wr_q <= snp_age_wr;
-        end
-      end
-
-      // The manager's register words, in select order.
+      // The manager's register words, in select order: the copies and the live entries.
       reg [NSEL*32-1:0] snp_words;
 
       always @(*) begin : p_words
@@ -392,19 +477,17 @@ module hk_snap #(
         snp_words[0*32+16+:SCW] = snp_wr_total_q;
         snp_words[1*32+:SBW] = snp_rd_beats_q;
         snp_words[1*32+16+:SCW] = snp_wr_held_q;
-        snp_words[2*32+:32] = snp_age_rd_q;
-        snp_words[3*32+:32] = snp_age_wr_q;
         for (e = 0; e < NE; e = e + 1) begin
-          snp_words[(SEL_RD+e)*32+:SCW] = snp_rd_cnt_q[e*SCW+:SCW];
-          snp_words[(SEL_RD+e)*32+ENT_MID_LSB+:MGR_ID_W] = snp_rd_id_q[e*MGR_ID_W+:MGR_ID_W];
-          snp_words[(SEL_RD+e)*32+ENT_DEST_LSB+:SUB_IDX_W] = snp_rd_dest_q[e*DEST_W+:SUB_IDX_W];
-          snp_words[(SEL_RD+e)*32+ENT_DERR_BIT] = snp_rd_dest_q[e*DEST_W+SUB_IDX_W];
-          snp_words[(SEL_RD+e)*32+ENT_VALID_BIT] = snp_rd_valid_q[e];
-          snp_words[(SEL_WR+e)*32+:SCW] = snp_wr_cnt_q[e*SCW+:SCW];
-          snp_words[(SEL_WR+e)*32+ENT_MID_LSB+:MGR_ID_W] = snp_wr_id_q[e*MGR_ID_W+:MGR_ID_W];
-          snp_words[(SEL_WR+e)*32+ENT_DEST_LSB+:SUB_IDX_W] = snp_wr_dest_q[e*DEST_W+:SUB_IDX_W];
-          snp_words[(SEL_WR+e)*32+ENT_DERR_BIT] = snp_wr_dest_q[e*DEST_W+SUB_IDX_W];
-          snp_words[(SEL_WR+e)*32+ENT_VALID_BIT] = snp_wr_valid_q[e];
+          snp_words[(SEL_RD+e)*32+:SCW] = rd_cnt_i[(gm*NE+e)*SCW+:SCW];
+          snp_words[(SEL_RD+e)*32+ENT_MID_LSB+:MGR_ID_W] = rd_id_i[(gm*NE+e)*MGR_ID_W+:MGR_ID_W];
+          snp_words[(SEL_RD+e)*32+ENT_DEST_LSB+:SUB_IDX_W] = rd_dest_i[(gm*NE+e)*DEST_W+:SUB_IDX_W];
+          snp_words[(SEL_RD+e)*32+ENT_DERR_BIT] = rd_dest_i[(gm*NE+e)*DEST_W+SUB_IDX_W];
+          snp_words[(SEL_RD+e)*32+ENT_VALID_BIT] = rd_valid_i[gm*NE+e];
+          snp_words[(SEL_WR+e)*32+:SCW] = wr_cnt_i[(gm*NE+e)*SCW+:SCW];
+          snp_words[(SEL_WR+e)*32+ENT_MID_LSB+:MGR_ID_W] = wr_id_i[(gm*NE+e)*MGR_ID_W+:MGR_ID_W];
+          snp_words[(SEL_WR+e)*32+ENT_DEST_LSB+:SUB_IDX_W] = wr_dest_i[(gm*NE+e)*DEST_W+:SUB_IDX_W];
+          snp_words[(SEL_WR+e)*32+ENT_DERR_BIT] = wr_dest_i[(gm*NE+e)*DEST_W+SUB_IDX_W];
+          snp_words[(SEL_WR+e)*32+ENT_VALID_BIT] = wr_valid_i[gm*NE+e];
         end
       end
 
@@ -430,32 +513,54 @@ module hk_snap #(
     end
   endgenerate
 
-  // Global registers: SNAP_TIME's copy; SNAP_CMD reads 0, SNAP_STATUS is VALID.
-  reg [31:0] snp_time_q;
-
+  // Global registers: SNAP_TIME's copy (the low 32 bits of the capture time) and the capture
+  // time for the ages.
   always @(posedge clk_i) begin : p_copy_time_reg
     if (snp_cap_q[0]) begin
-      snp_time_q <= time_i;
+      snp_tc_q <= snp_time;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage B: the global word and the request's flags.
+  // Stage B: the global word, the addressed age unit's result, the request's flags.
   // ---------------------------------------------------------------------------------------
-  reg          snp_req_b_q;
-  reg          snp_write_b_q;
-  reg          snp_ok_b_q;
-  reg          snp_glob_b_q;
-  reg [  31:0] snp_glob_word_b_q;
-  reg [NF-1:0] snp_mgr_b_q;
-  reg [  31:0] snp_glob_word;
+  reg              snp_req_b_q;
+  reg              snp_write_b_q;
+  reg              snp_ok_b_q;
+  reg              snp_glob_b_q;
+  reg              snp_cpy_b_q;
+  reg              snp_age_b_q;
+  reg              snp_ent_b_q;
+  reg [      31:0] snp_glob_word_b_q;
+  reg [    NF-1:0] snp_mgr_b_q;
+  reg              snp_found_b_q;
+  reg [TIME_W-1:0] snp_min_b_q;
+  reg [      31:0] snp_glob_word;
+  reg              snp_unit_found_sel;
+  reg [TIME_W-1:0] snp_unit_min_sel;
 
   always @(*) begin : p_glob_word
     case (snp_glob_word_a_q)
-      WORD_STATUS[1:0]: snp_glob_word = {31'd0, snp_valid_q};
-      WORD_TIME[1:0]:   snp_glob_word = snp_time_q;
-      default:          snp_glob_word = 32'd0;  // SNAP_CMD reads 0
+      WORD_STATUS[1:0]: begin
+        snp_glob_word = 32'd0;
+        snp_glob_word[ST_VALID_BIT] = snp_valid_q;
+        snp_glob_word[ST_SCAN_BIT] = snp_scan;
+      end
+      WORD_TIME[1:0]: snp_glob_word = snp_tc_q[31:0];
+      default:        snp_glob_word = 32'd0;  // SNAP_CMD reads 0
     endcase
+  end
+
+  // AND-OR select of the addressed age unit; no result while the scan runs.
+  always @(*) begin : p_unit_sel
+    integer u;
+    snp_unit_found_sel = 1'b0;
+    snp_unit_min_sel   = {TIME_W{1'b0}};
+    for (u = 0; u < 2 * NF; u = u + 1) begin
+      snp_unit_found_sel = snp_unit_found_sel | (snp_unit_found[u] && snp_unit_a_q[u]);
+      snp_unit_min_sel = snp_unit_min_sel |
+          (snp_unit_min[u*TIME_W+:TIME_W] & {TIME_W{snp_unit_a_q[u]}});
+    end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin : p_b_ctrl_regs
@@ -471,21 +576,30 @@ module hk_snap #(
       snp_write_b_q     <= snp_write_a_q;
       snp_ok_b_q        <= snp_ok_a_q;
       snp_glob_b_q      <= snp_glob_a_q;
+      snp_cpy_b_q       <= snp_cpy_a_q;
+      snp_age_b_q       <= snp_age_a_q;
+      snp_ent_b_q       <= snp_ent_a_q;
       snp_glob_word_b_q <= snp_glob_word;
       snp_mgr_b_q       <= snp_mgr_a_q;
+      snp_found_b_q     <= snp_unit_found_sel && !snp_scan;
+      snp_min_b_q       <= snp_unit_min_sel;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage C: manager select (AND-OR by the one-hot manager), acknowledge. Before the first
-  // capture every register reads 0 (the reset values).
+  // Stage C: manager select (AND-OR by the one-hot manager), an entry not in use cleared; the
+  // age Tc - A_min and its saturation.
   // ---------------------------------------------------------------------------------------
-  reg  [31:0] snp_mgr_sel;
-  wire [31:0] snp_data;
-  wire        snp_rd_data = snp_req_b_q && snp_ok_b_q && !snp_write_b_q && snp_valid_q;
-  reg         snp_ack_q;
-  reg         snp_err_q;
-  reg  [31:0] snp_rdata_q;
+  reg  [      31:0] snp_mgr_sel;
+  wire [TIME_W-1:0] snp_age_diff = snp_tc_q - snp_min_b_q;
+  reg               snp_req_c_q;
+  reg               snp_write_c_q;
+  reg               snp_ok_c_q;
+  reg               snp_cpy_c_q;
+  reg               snp_age_c_q;
+  reg               snp_found_c_q;
+  reg               snp_sat_c_q;
+  reg  [      31:0] snp_word_c_q;
 
   always @(*) begin : p_mgr_sel
     integer m;
@@ -495,17 +609,51 @@ module hk_snap #(
     end
   end
 
-  assign snp_data = snp_glob_b_q ? snp_glob_word_b_q : snp_mgr_sel;
+  wire snp_ent_free = snp_ent_b_q && !snp_mgr_sel[ENT_VALID_BIT];
+  wire [31:0] snp_word_c_d = snp_glob_b_q ? snp_glob_word_b_q :
+      (snp_age_b_q ? snp_age_diff[31:0] : (snp_ent_free ? 32'd0 : snp_mgr_sel));
 
-  always @(posedge clk_i or negedge rst_ni) begin : p_c_regs
+  always @(posedge clk_i or negedge rst_ni) begin : p_c_ctrl_regs
+    if (!rst_ni) begin
+      snp_req_c_q <= 1'b0;
+    end else begin
+      snp_req_c_q <= snp_req_b_q;
+    end
+  end
+
+  always @(posedge clk_i) begin : p_c_data_regs
+    if (snp_req_b_q) begin
+      snp_write_c_q <= snp_write_b_q;
+      snp_ok_c_q    <= snp_ok_b_q;
+      snp_cpy_c_q   <= snp_cpy_b_q;
+      snp_age_c_q   <= snp_age_b_q;
+      snp_found_c_q <= snp_found_b_q;
+      snp_sat_c_q   <= |snp_age_diff[TIME_W-1:32];
+      snp_word_c_q  <= snp_word_c_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage D: read data and acknowledge. Before the first capture the captured registers read
+  // 0 (the reset values); an age reads 0 when none was found, 2**32-1 when saturated.
+  // ---------------------------------------------------------------------------------------
+  reg snp_ack_q;
+  reg snp_err_q;
+  reg [31:0] snp_rdata_q;
+  wire snp_rd_ok = snp_req_c_q && snp_ok_c_q && !snp_write_c_q;
+  wire snp_zero = (snp_cpy_c_q && !snp_valid_q) || (snp_age_c_q && !snp_found_c_q);
+  wire [31:0] snp_rdata_d = (!snp_rd_ok || snp_zero) ? 32'd0 :
+      ((snp_age_c_q && snp_sat_c_q) ? 32'hFFFF_FFFF : snp_word_c_q);
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_d_regs
     if (!rst_ni) begin
       snp_ack_q   <= 1'b0;
       snp_err_q   <= 1'b0;
       snp_rdata_q <= 32'd0;
     end else begin
-      snp_ack_q   <= snp_req_b_q;
-      snp_err_q   <= snp_req_b_q && !snp_ok_b_q;
-      snp_rdata_q <= snp_rd_data ? snp_data : 32'd0;
+      snp_ack_q   <= snp_req_c_q;
+      snp_err_q   <= snp_req_c_q && !snp_ok_c_q;
+      snp_rdata_q <= snp_rdata_d;
     end
   end
 
