@@ -27,6 +27,28 @@ localparam integer HK_TRC_SIZE_LSB = 104;
 localparam integer HK_TRC_LAT_W = 16;
 localparam integer HK_TRC_LAT_LSB = 112;
 
+// Record: the compact form of an admitted event in the source queues and the merge slices
+// (trace unit page, "Queues, merge and loss"); the ring writer forms the packet from it. Bit
+// positions at the widest parameters (ADDR 40, ID 8, SUB 3 bits); narrower fields leave
+// constant-zero bits. Requests use ADDR .. DERR, responses LAT, RESP and LATV in the same bits.
+localparam integer HK_TRC_TLO_W = 10;  // low bits of the observation time (TLO)
+localparam integer HK_TRC_REC_ADDR_LSB = 0;  // requests: AxADDR, 40 bits
+localparam integer HK_TRC_REC_LAT_LSB = 0;  // responses: LATENCY, 16 bits
+localparam integer HK_TRC_REC_RESP_LSB = 16;  // responses: BRESP / RRESP
+localparam integer HK_TRC_REC_LATV_BIT = 18;  // responses: LAT_VALID
+localparam integer HK_TRC_REC_LEN_LSB = 40;  // requests: AxLEN
+localparam integer HK_TRC_REC_SIZE_LSB = 48;  // requests: AxSIZE
+localparam integer HK_TRC_REC_BURST_LSB = 51;  // requests: AxBURST
+localparam integer HK_TRC_REC_SUB_LSB = 53;  // requests: subordinate index, 3 bits
+localparam integer HK_TRC_REC_DERR_BIT = 56;  // requests: decode error
+localparam integer HK_TRC_REC_ID_LSB = 57;  // manager ID, 8 bits
+localparam integer HK_TRC_REC_TLO_LSB = 65;  // TLO
+localparam integer HK_TRC_REC_SRC_LSB = 75;  // source (HK_TRC_SRC_*), 2 bits
+localparam integer HK_TRC_REC_SRC_W = 2;
+localparam integer HK_TRC_REC_W = 77;  // record of one manager
+localparam integer HK_TRC_REC_MGR_LSB = 77;  // manager index, added by the merge
+localparam integer HK_TRC_RECM_W = 80;  // record with the manager index
+
 // Packet types (TYPE field).
 localparam [HK_TRC_TYPE_W-1:0] HK_TRC_TYPE_WR_REQ = 3'd1;
 localparam [HK_TRC_TYPE_W-1:0] HK_TRC_TYPE_RD_REQ = 3'd2;

@@ -1,10 +1,11 @@
 // hk_trace: filtered transaction trace into a ring in the trace RAM (trace unit page).
-// Function: per manager an hk_trace_mgr (request, decode-error and response events: capture,
-// filter, source queues, round-robin pick and packet format); a round-robin merge over the
-// managers (hk_rr_arb) into the ring writer's input slice; hk_trace_ring (marker packets,
-// write pointer, wrap and stop modes, the one-port trace RAM, lost-packet counters);
-// hk_trace_regs (register block on the register bus, ACTIVE, triggers, interrupt pulse).
-// Latency: an event that does not wait is in the RAM 7 cycles after its observation cycle
+// Function: per manager an hk_trace_mgr (request, decode-error and response events: filter in
+// the capture cycle, source queues, round-robin pick of compact records); a round-robin merge
+// over the managers (hk_rr_arb), which adds the manager index, into the ring writer's input
+// slice; hk_trace_ring (packet format with the full TIME, marker packets, write pointer, wrap
+// and stop modes, the one-port trace RAM, lost-packet counters); hk_trace_regs (register
+// block on the register bus, ACTIVE, triggers, interrupt pulse).
+// Latency: an event that does not wait is in the RAM 6 cycles after its observation cycle
 // (LAT_DELAY more for a response). Throughput: one ring entry per cycle.
 // Handshakes: observation inputs are one-cycle handshake qualifiers; the unit has no ready
 // towards the fabric and never stalls it. Register bus: rb_req_i pulse, rb_ack_o two cycles
@@ -220,7 +221,7 @@ module hk_trace #(
   // ---------------------------------------------------------------------------------------
   wire [             NM-1:0] trc_mgr_valid;
   wire [             NM-1:0] trc_mgr_ready;
-  wire [NM*HK_TRC_PKT_W-1:0] trc_mgr_pkt;
+  wire [NM*HK_TRC_REC_W-1:0] trc_mgr_rec;
   wire [          NDROP-1:0] trc_drop;
   wire [             NM-1:0] trc_mgr_busy;
 
@@ -228,7 +229,6 @@ module hk_trace #(
   generate
     for (gm = 0; gm < NM; gm = gm + 1) begin : g_mgr
       hk_trace_mgr #(
-          .MGR_IDX  (gm),
           .NUM_SUB  (NUM_SUB),
           .SUB_IDX_W(SUB_IDX_W),
           .ADDR_W   (ADDR_W),
@@ -238,7 +238,7 @@ module hk_trace #(
       ) u_mgr (
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
-          .time_i         (time_i),
+          .time_lo_i      (time_i[HK_TRC_TLO_W-1:0]),
           .active_i       (trc_active),
           .cfg_fctrl_i    (trc_fctrl),
           .cfg_mgr_en_i   (trc_mgr_mask[gm]),
@@ -278,9 +278,9 @@ module hk_trace #(
           .lat_wr_cycles_i(lat_wr_cycles_i[gm*LAT_W+:LAT_W]),
           .lat_rd_valid_i (lat_rd_valid_i[gm]),
           .lat_rd_cycles_i(lat_rd_cycles_i[gm*LAT_W+:LAT_W]),
-          .pkt_valid_o    (trc_mgr_valid[gm]),
-          .pkt_ready_i    (trc_mgr_ready[gm]),
-          .pkt_data_o     (trc_mgr_pkt[gm*HK_TRC_PKT_W+:HK_TRC_PKT_W]),
+          .rec_valid_o    (trc_mgr_valid[gm]),
+          .rec_ready_i    (trc_mgr_ready[gm]),
+          .rec_o          (trc_mgr_rec[gm*HK_TRC_REC_W+:HK_TRC_REC_W]),
           .drop_o         (trc_drop[gm*HK_TRC_SRCS+:HK_TRC_SRCS]),
           .busy_o         (trc_mgr_busy[gm])
       );
@@ -288,17 +288,18 @@ module hk_trace #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Merge over the managers into the ring writer's input slice.
+  // Merge over the managers into the ring writer's input slice; the merge adds the manager
+  // index to the record.
   // ---------------------------------------------------------------------------------------
-  wire [          NM-1:0] trc_gnt;
+  wire [           NM-1:0] trc_gnt;
   (* unused *)
-  wire [      MIDX_W-1:0] trc_gnt_idx_unused;  // the one-hot grant selects the packet
-  wire                    trc_gnt_valid;
-  wire                    trc_wr_slice_ready;
-  reg  [HK_TRC_PKT_W-1:0] trc_sel;
-  wire                    trc_ring_valid;
-  wire                    trc_ring_ready;
-  wire [HK_TRC_PKT_W-1:0] trc_ring_pkt;
+  wire [       MIDX_W-1:0] trc_gnt_idx_unused;  // the one-hot grant selects the record
+  wire                     trc_gnt_valid;
+  wire                     trc_wr_slice_ready;
+  reg  [HK_TRC_RECM_W-1:0] trc_sel;
+  wire                     trc_ring_valid;
+  wire                     trc_ring_ready;
+  wire [HK_TRC_RECM_W-1:0] trc_ring_rec;
 
   hk_rr_arb #(
       .N    (NM),
@@ -318,14 +319,18 @@ module hk_trace #(
   // AND-OR multiplexer on the one-hot grant.
   always @(*) begin : p_merge_sel
     integer m;
-    trc_sel = {HK_TRC_PKT_W{1'b0}};
+    reg [HK_TRC_RECM_W-1:0] rec;
+    trc_sel = {HK_TRC_RECM_W{1'b0}};
     for (m = 0; m < NM; m = m + 1) begin
-      trc_sel = trc_sel | (trc_mgr_pkt[m*HK_TRC_PKT_W+:HK_TRC_PKT_W] & {HK_TRC_PKT_W{trc_gnt[m]}});
+      rec = {HK_TRC_RECM_W{1'b0}};
+      rec[0+:HK_TRC_REC_W] = trc_mgr_rec[m*HK_TRC_REC_W+:HK_TRC_REC_W];
+      rec[HK_TRC_REC_MGR_LSB+:HK_TRC_MGR_W] = m[HK_TRC_MGR_W-1:0];
+      trc_sel = trc_sel | (rec & {HK_TRC_RECM_W{trc_gnt[m]}});
     end
   end
 
   hk_reg_slice #(
-      .W   (HK_TRC_PKT_W),
+      .W   (HK_TRC_RECM_W),
       .MODE(HK_SLICE_FULL)
   ) u_ring_slice (
       .clk_i      (clk_i),
@@ -335,7 +340,7 @@ module hk_trace #(
       .in_data_i  (trc_sel),
       .out_valid_o(trc_ring_valid),
       .out_ready_i(trc_ring_ready),
-      .out_data_o (trc_ring_pkt)
+      .out_data_o (trc_ring_rec)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -363,7 +368,7 @@ module hk_trace #(
       .clear_i    (trc_clear),
       .in_valid_i (trc_ring_valid),
       .in_ready_o (trc_ring_ready),
-      .in_data_i  (trc_ring_pkt),
+      .in_data_i  (trc_ring_rec),
       .drop_i     (trc_drop),
       .rd_req_i   (trc_rd_req),
       .rd_addr_i  (trc_rd_addr),

@@ -1,8 +1,11 @@
 // hk_trace_ring: ring writer of the trace, with the trace RAM and the lost-packet counters.
 // Function: writes one entry per cycle into the one-port RAM (hk_ram_1p, ENTRIES x 128) at the
 // write pointer: a software read (rd_req_i) has the port first, then a marker packet (TYPE
-// LOST, with the drops since the previous marker) when drops are pending and either no packet
-// waits or HK_TRC_MARK_GAP packets were written since the last marker, then the input packet.
+// LOST, with the drops since the previous marker) when drops are pending and either no record
+// waits or HK_TRC_MARK_GAP packets were written since the last marker, then the packet formed
+// from the input record (hk_trace.vh) in the cycle it is taken: TIME from the record's TLO and
+// time_i of that cycle (the observation time when the record waited under 2**HK_TRC_TLO_W
+// cycles, which the trace unit page shows it always does).
 // The write into entry ENTRIES-1 sets WRAPPED; in stop mode it fills the ring (fill_o), and a
 // full ring discards its input packets as drops. Drops (drop_i, one bit per source, and the
 // discards) are counted by a pipelined population count into the saturating 32-bit counters
@@ -69,7 +72,7 @@ module hk_trace_ring #(
   // Packets from the merge
   input wire in_valid_i;  // a packet waits
   output wire in_ready_o;  // the packet is written or discarded this cycle
-  input wire [HK_TRC_PKT_W-1:0] in_data_i;  // ring entry
+  input wire [HK_TRC_RECM_W-1:0] in_data_i;  // record with the manager index
   // Drops of the source queues
   input wire [NDROP-1:0] drop_i;  // one-cycle pulses
   // Software read port
@@ -105,12 +108,42 @@ module hk_trace_ring #(
 
   // Marker packet.
   reg [HK_TRC_PKT_W-1:0] trg_marker;
+  reg [HK_TRC_PKT_W-1:0] trg_packet;
 
   always @(*) begin : p_marker
     trg_marker = {HK_TRC_PKT_W{1'b0}};
     trg_marker[HK_TRC_TIME_LSB+:HK_TRC_TIME_W] = time_i;
     trg_marker[HK_TRC_TYPE_LSB+:HK_TRC_TYPE_W] = HK_TRC_TYPE_LOST;
     trg_marker[HK_TRC_COUNT_LSB+:HK_TRC_COUNT_W] = trg_pend_q;
+  end
+
+  // Packet of the input record (trace unit page, "Packet format"). TIME: the record's TLO as
+  // the low bits, the high bits of time_i less one when TLO is ahead of time_i's low bits.
+  wire [HK_TRC_TLO_W-1:0] trg_tlo = in_data_i[HK_TRC_REC_TLO_LSB+:HK_TRC_TLO_W];
+  wire [HK_TRC_REC_SRC_W-1:0] trg_src = in_data_i[HK_TRC_REC_SRC_LSB+:HK_TRC_REC_SRC_W];
+  wire trg_rsp = trg_src[1];  // WR_RSP or RD_RSP
+  wire trg_borrow = (trg_tlo > time_i[HK_TRC_TLO_W-1:0]);
+  wire [31-HK_TRC_TLO_W:0] trg_time_hi = time_i[31:HK_TRC_TLO_W] - {{(31 - HK_TRC_TLO_W) {1'b0}},
+      trg_borrow};
+
+  always @(*) begin : p_packet
+    trg_packet = {HK_TRC_PKT_W{1'b0}};
+    trg_packet[HK_TRC_TIME_LSB+:HK_TRC_TIME_W] = {trg_time_hi, trg_tlo};
+    trg_packet[HK_TRC_TYPE_LSB+:HK_TRC_TYPE_W] = {1'b0, trg_src} + 3'd1;
+    trg_packet[HK_TRC_MGR_LSB+:HK_TRC_MGR_W] = in_data_i[HK_TRC_REC_MGR_LSB+:HK_TRC_MGR_W];
+    trg_packet[HK_TRC_ID_LSB+:HK_TRC_ID_W] = in_data_i[HK_TRC_REC_ID_LSB+:HK_TRC_ID_W];
+    if (trg_rsp) begin
+      trg_packet[HK_TRC_LATV_BIT] = in_data_i[HK_TRC_REC_LATV_BIT];
+      trg_packet[HK_TRC_RESP_LSB+:2] = in_data_i[HK_TRC_REC_RESP_LSB+:2];
+      trg_packet[HK_TRC_LAT_LSB+:HK_TRC_LAT_W] = in_data_i[HK_TRC_REC_LAT_LSB+:HK_TRC_LAT_W];
+    end else begin
+      trg_packet[HK_TRC_DERR_BIT] = in_data_i[HK_TRC_REC_DERR_BIT];
+      trg_packet[HK_TRC_SUB_LSB+:HK_TRC_SUB_W] = in_data_i[HK_TRC_REC_SUB_LSB+:HK_TRC_SUB_W];
+      trg_packet[HK_TRC_BURST_LSB+:2] = in_data_i[HK_TRC_REC_BURST_LSB+:2];
+      trg_packet[HK_TRC_LEN_LSB+:8] = in_data_i[HK_TRC_REC_LEN_LSB+:8];
+      trg_packet[HK_TRC_ADDR_LSB+:HK_TRC_ADDR_W] = in_data_i[HK_TRC_REC_ADDR_LSB+:HK_TRC_ADDR_W];
+      trg_packet[HK_TRC_SIZE_LSB+:3] = in_data_i[HK_TRC_REC_SIZE_LSB+:3];
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -160,7 +193,7 @@ module hk_trace_ring #(
 
   always @(posedge clk_i) begin
     if (trg_wr_go) begin
-      trg_ram_wdata_q <= trg_mark_go ? trg_marker : in_data_i;
+      trg_ram_wdata_q <= trg_mark_go ? trg_marker : trg_packet;
     end
   end
 

@@ -1,19 +1,23 @@
 // hk_trace_src_rsp: one response event source of the trace (the B or the RLAST handshake of
 // one manager at its node's fabric-side AXI).
-// Function: delays the response event (with ACTIVE, ID, response and the time of its cycle)
-// by LAT_DELAY cycles, captures it with the latency unit's pulse of that cycle (LAT_VALID,
-// LATENCY; 0 without a pulse), applies the trace filter (class, direction, manager, ID match,
-// errors only) and pushes the admitted event into a source queue of DEPTH entries. An
-// admitted event that finds the queue full is dropped and reported on drop_o.
-// Latency: LAT_DELAY delay registers, capture register (stage 1), filter register (stage 2),
-// queue: the head is valid LAT_DELAY + 3 cycles after the event at the earliest.
+// Function: delays the response event (with ACTIVE, ID, response and the low HK_TRC_TLO_W bits
+// of the time of its cycle) by LAT_DELAY cycles; there the trace filter (class, direction,
+// manager, ID match, errors only) decides on it, and an admitted event is loaded into the
+// capture register with the latency unit's pulse of that cycle (LAT_VALID, LATENCY; 0 without
+// a pulse). From there it enters a source queue of DEPTH entries; an admitted event that finds
+// the queue full is dropped and reported on drop_o. The queue head is given as a record.
+// Latency: LAT_DELAY delay registers, capture register (stage 1), queue: the head is valid
+// LAT_DELAY + 2 cycles after the event at the earliest.
 // Handshakes: the event and latency inputs are one-cycle qualifiers (no ready); the queue head
 // is a valid/ready stream (q_valid_o, q_ready_i).
-// drop_o: one-cycle pulse. busy_o: an admitted event is in the delay line, a stage or the queue.
-// Parameters: MGR_ID_W 1..8, DEPTH >= 1, LAT_DELAY 0..3 (checked by hk_trace).
+// drop_o: one-cycle pulse. busy_o: an admitted event is in the delay line, stage 1 or the
+// queue.
+// Parameters: SRC (HK_TRC_SRC_WR_RSP or _RD_RSP), MGR_ID_W 1..8, DEPTH >= 1, LAT_DELAY 0..3
+// (checked by hk_trace).
 `default_nettype none
 
 module hk_trace_src_rsp #(
+    parameter integer SRC       = 2,
     parameter integer MGR_ID_W  = 4,
     parameter integer DEPTH     = 2,
     parameter integer LAT_DELAY = 0
@@ -22,7 +26,7 @@ module hk_trace_src_rsp #(
     clk_i,
     rst_ni,
     // Time base and trace state
-    time_i,
+    time_lo_i,
     active_i,
     // Filter configuration
     cfg_cls_en_i,
@@ -41,24 +45,21 @@ module hk_trace_src_rsp #(
     // Source queue head
     q_valid_o,
     q_ready_i,
-    q_time_o,
-    q_id_o,
-    q_resp_o,
-    q_lat_valid_o,
-    q_lat_o,
+    q_rec_o,
     // Status
     drop_o,
     busy_o
 );
 
   `include "hk_axi_defs.vh"
+  `include "hk_trace.vh"
 
   localparam integer LAT_W = 16;
-  // Delay-line entry (time, ID, response), least significant field first.
+  // Delay-line entry (TLO, ID, response), least significant field first.
   localparam integer D_RESP_LSB = 0;
   localparam integer D_ID_LSB = D_RESP_LSB + HK_RESP_W;
-  localparam integer D_TIME_LSB = D_ID_LSB + MGR_ID_W;
-  localparam integer D_W = D_TIME_LSB + 32;
+  localparam integer D_TLO_LSB = D_ID_LSB + MGR_ID_W;
+  localparam integer D_W = D_TLO_LSB + HK_TRC_TLO_W;
   // Queue entry: the delay-line entry and the latency.
   localparam integer E_LAT_LSB = D_W;
   localparam integer E_LATV_BIT = E_LAT_LSB + LAT_W;
@@ -66,12 +67,13 @@ module hk_trace_src_rsp #(
   localparam integer CNT_W = $clog2(DEPTH + 1);
   // Error responses: SLVERR and DECERR have RESP[1] set.
   localparam integer RESP_ERR_BIT = 1;
+  localparam [HK_TRC_REC_SRC_W-1:0] SRC_FIELD = SRC[HK_TRC_REC_SRC_W-1:0];
 
   // Clock and reset
   input wire clk_i;  // fabric clock
   input wire rst_ni;  // asynchronous reset, active low
   // Time base and trace state
-  input wire [31:0] time_i;  // top_time
+  input wire [HK_TRC_TLO_W-1:0] time_lo_i;  // top_time, low bits (TLO)
   input wire active_i;  // the trace admits events in this cycle
   // Filter configuration
   input wire cfg_cls_en_i;  // FILT_CTRL.RSP_EN
@@ -88,13 +90,9 @@ module hk_trace_src_rsp #(
   input wire lat_valid_i;  // latency pulse
   input wire [LAT_W-1:0] lat_cycles_i;  // latency in fabric cycles (saturating)
   // Source queue head
-  output wire q_valid_o;  // a packet is queued
+  output wire q_valid_o;  // a record is queued
   input wire q_ready_i;  // the head is taken
-  output wire [31:0] q_time_o;  // TIME (of the handshake)
-  output wire [MGR_ID_W-1:0] q_id_o;  // manager ID
-  output wire [HK_RESP_W-1:0] q_resp_o;  // RESP
-  output wire q_lat_valid_o;  // LAT_VALID
-  output wire [LAT_W-1:0] q_lat_o;  // LATENCY (0 without LAT_VALID)
+  output reg [HK_TRC_REC_W-1:0] q_rec_o;  // the head as a record
   // Status
   output wire drop_o;  // an admitted event found the queue full
   output wire busy_o;  // an admitted event is in this source
@@ -104,14 +102,14 @@ module hk_trace_src_rsp #(
   // live handshake; stage k is registered k times.
   // ---------------------------------------------------------------------------------------
   localparam integer DLY_N = (LAT_DELAY > 0) ? LAT_DELAY : 1;
-  wire [LAT_DELAY:0] tsp_dly_valid;
+  wire [          LAT_DELAY:0] tsp_dly_valid;
   wire [(LAT_DELAY+1)*D_W-1:0] tsp_dly_entry;
-  wire tsp_dly_busy;
+  wire                         tsp_dly_busy;
 
   assign tsp_dly_valid[0] = rsp_valid_i && active_i;
   assign tsp_dly_entry[D_RESP_LSB+:HK_RESP_W] = rsp_resp_i;
   assign tsp_dly_entry[D_ID_LSB+:MGR_ID_W] = rsp_id_i;
-  assign tsp_dly_entry[D_TIME_LSB+:32] = time_i;
+  assign tsp_dly_entry[D_TLO_LSB+:HK_TRC_TLO_W] = time_lo_i;
 
   genvar gk;
   generate
@@ -141,67 +139,48 @@ module hk_trace_src_rsp #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: capture with the latency pulse of the same cycle.
+  // Filter at the end of the delay line, then stage 1: capture of an admitted event with the
+  // latency pulse of the same cycle.
   // ---------------------------------------------------------------------------------------
   wire tsp_evt = tsp_dly_valid[LAT_DELAY];
+  wire [D_W-1:0] tsp_dly_out = tsp_dly_entry[LAT_DELAY*D_W+:D_W];
+  wire [MGR_ID_W-1:0] tsp_id = tsp_dly_out[D_ID_LSB+:MGR_ID_W];
+  wire tsp_err = tsp_dly_out[D_RESP_LSB+RESP_ERR_BIT];
+  wire tsp_id_ok = ((tsp_id ^ cfg_id_match_i) & cfg_id_mask_i) == {MGR_ID_W{1'b0}};
+  wire               tsp_pass = cfg_cls_en_i && cfg_dir_en_i && cfg_mgr_en_i && tsp_id_ok &&
+      (!cfg_err_only_i || tsp_err);
   reg tsp_valid_s1_q;
   reg [E_W-1:0] tsp_entry_s1_d;
   reg [E_W-1:0] tsp_entry_s1_q;
 
   always @(*) begin : p_capture
     tsp_entry_s1_d = {E_W{1'b0}};
-    tsp_entry_s1_d[0+:D_W] = tsp_dly_entry[LAT_DELAY*D_W+:D_W];
+    tsp_entry_s1_d[0+:D_W] = tsp_dly_out;
     tsp_entry_s1_d[E_LATV_BIT] = lat_valid_i;
     if (lat_valid_i) begin
       tsp_entry_s1_d[E_LAT_LSB+:LAT_W] = lat_cycles_i;
     end
   end
 
-  always @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni) begin : p_s1_ctrl_reg
     if (!rst_ni) begin
       tsp_valid_s1_q <= 1'b0;
     end else begin
-      tsp_valid_s1_q <= tsp_evt;
+      tsp_valid_s1_q <= tsp_evt && tsp_pass;
     end
   end
 
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) begin : p_s1_data_reg
     if (tsp_evt) begin
       tsp_entry_s1_q <= tsp_entry_s1_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 2: filter.
-  // ---------------------------------------------------------------------------------------
-  wire [MGR_ID_W-1:0] tsp_id_s1 = tsp_entry_s1_q[D_ID_LSB+:MGR_ID_W];
-  wire tsp_err_s1 = tsp_entry_s1_q[D_RESP_LSB+RESP_ERR_BIT];
-  wire tsp_id_ok_s1 = ((tsp_id_s1 ^ cfg_id_match_i) & cfg_id_mask_i) == {MGR_ID_W{1'b0}};
-  wire tsp_pass_s1 = cfg_cls_en_i && cfg_dir_en_i && cfg_mgr_en_i && tsp_id_ok_s1 &&
-      (!cfg_err_only_i || tsp_err_s1);
-
-  reg tsp_valid_s2_q;
-  reg [E_W-1:0] tsp_entry_s2_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tsp_valid_s2_q <= 1'b0;
-    end else begin
-      tsp_valid_s2_q <= tsp_valid_s1_q && tsp_pass_s1;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (tsp_valid_s1_q) begin
-      tsp_entry_s2_q <= tsp_entry_s1_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
   // Source queue. The push never waits: an event that finds the queue full is dropped.
   // ---------------------------------------------------------------------------------------
-  wire tsp_q_in_ready;
-  wire [E_W-1:0] tsp_q_entry;
+  wire             tsp_q_in_ready;
+  wire [  E_W-1:0] tsp_q_entry;
   (* unused *)
   wire [CNT_W-1:0] tsp_q_count_unused;  // fill level, not needed
 
@@ -211,23 +190,28 @@ module hk_trace_src_rsp #(
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tsp_valid_s2_q),
+      .in_valid_i (tsp_valid_s1_q),
       .in_ready_o (tsp_q_in_ready),
-      .in_data_i  (tsp_entry_s2_q),
+      .in_data_i  (tsp_entry_s1_q),
       .out_valid_o(q_valid_o),
       .out_ready_i(q_ready_i),
       .out_data_o (tsp_q_entry),
       .count_o    (tsp_q_count_unused)
   );
 
-  assign drop_o = tsp_valid_s2_q && !tsp_q_in_ready;
-  assign busy_o = tsp_dly_busy || tsp_valid_s1_q || tsp_valid_s2_q || q_valid_o;
+  assign drop_o = tsp_valid_s1_q && !tsp_q_in_ready;
+  assign busy_o = tsp_dly_busy || tsp_valid_s1_q || q_valid_o;
 
-  assign q_time_o = tsp_q_entry[D_TIME_LSB+:32];
-  assign q_id_o = tsp_q_entry[D_ID_LSB+:MGR_ID_W];
-  assign q_resp_o = tsp_q_entry[D_RESP_LSB+:HK_RESP_W];
-  assign q_lat_valid_o = tsp_q_entry[E_LATV_BIT];
-  assign q_lat_o = tsp_q_entry[E_LAT_LSB+:LAT_W];
+  // The head as a record (fields a response does not have are 0).
+  always @(*) begin : p_rec
+    q_rec_o = {HK_TRC_REC_W{1'b0}};
+    q_rec_o[HK_TRC_REC_SRC_LSB+:HK_TRC_REC_SRC_W] = SRC_FIELD;
+    q_rec_o[HK_TRC_REC_TLO_LSB+:HK_TRC_TLO_W] = tsp_q_entry[D_TLO_LSB+:HK_TRC_TLO_W];
+    q_rec_o[HK_TRC_REC_ID_LSB+:MGR_ID_W] = tsp_q_entry[D_ID_LSB+:MGR_ID_W];
+    q_rec_o[HK_TRC_REC_RESP_LSB+:HK_RESP_W] = tsp_q_entry[D_RESP_LSB+:HK_RESP_W];
+    q_rec_o[HK_TRC_REC_LATV_BIT] = tsp_q_entry[E_LATV_BIT];
+    q_rec_o[HK_TRC_REC_LAT_LSB+:LAT_W] = tsp_q_entry[E_LAT_LSB+:LAT_W];
+  end
 
 endmodule
 
