@@ -85,7 +85,8 @@ latency unit (``doc/units/perf.rst``) and the trace (``doc/units/trace.rst``) ob
 manager ports' fabric-side AXI, the request crossbar's inputs and arbiters and the subordinate
 nodes' fabric-side streams, and never stall traffic. The debug AXI manager
 (``doc/units/dbg.rst``) is one more fabric manager with a manager node of its own; the
-outstanding-transaction snapshot (``doc/units/snapshot.rst``) copies every manager node's tables.
+outstanding-transaction snapshot (``doc/units/snapshot.rst``) reads every manager node's
+remapper tables live and captures its totals, reorder occupancy and oldest-transaction ages.
 
 Fabric managers
 ~~~~~~~~~~~~~~~

@@ -584,20 +584,25 @@ Snapshot registers
 
 Range 0x4000-0x7FFF, served by the snapshot's register-bus block (``hk_snap``;
 ``doc/units/snapshot.rst``). Other offsets of the range return ``pslverr``; every register is RO
-except SNAP_CMD, and every reset value is 0.
+except SNAP_CMD, and every reset value is 0. SNAP_TIME, SNAP_OUT, SNAP_ROB and the ages are
+captured by CAPTURE (the ages once SCAN is 0 again); the entry registers are read live, the
+table of the cycle after the request, and an entry not in use reads 0.
 
 =================  ==================  ======  ================================================
 Offset             Name                Access  Fields
 =================  ==================  ======  ================================================
 0x4000             SNAP_CMD            WO      [0] CAPTURE; reads 0
-0x4004             SNAP_STATUS         RO      [0] VALID: a capture has been taken
+0x4004             SNAP_STATUS         RO      [0] VALID: a capture has been taken,
+                                               [1] SCAN: the age scan runs (ages read 0)
 0x4008             SNAP_TIME           RO      [31:0] time base in the capture cycle
 0x4100+0x100m      SNAP_OUT_m          RO      [7:0] RD, [23:16] WR: transactions in flight
 +0x04              SNAP_ROB_m          RO      [15:0] RD_BEATS, [23:16] WR_HELD
 +0x08              SNAP_AGE_RD_m       RO      [31:0] age of the oldest read in flight
-+0x0C              SNAP_AGE_WR_m       RO      [31:0] age of the oldest write in flight
-+0x40+4e           SNAP_RD_ENTRY_m_e   RO      read remapper entry e: [7:0] COUNT, [15:8] MID,
-                                               [19:16] DEST, [20] DEST_ERR, [31] VALID
+                                               in the capture cycle
++0x0C              SNAP_AGE_WR_m       RO      [31:0] the same for writes
++0x40+4e           SNAP_RD_ENTRY_m_e   RO      read remapper entry e (live): [7:0] COUNT,
+                                               [15:8] MID, [19:16] DEST, [20] DEST_ERR,
+                                               [31] VALID
 +0x80+4e           SNAP_WR_ENTRY_m_e   RO      write remapper entry e, the same fields
 =================  ==================  ======  ================================================
 
