@@ -41,7 +41,7 @@ Module              Function
 ``hk_trace_mgr``    One manager's four event sources (``hk_trace_src_req``,
                     ``hk_trace_src_rsp``: filter in the capture cycle, capture register, one
                     source queue ``hk_fifo_sync`` per source), round-robin pick (``hk_rr_arb``)
-                    of a compact record into the manager's output slice (``hk_reg_slice``).
+                    that offers one queued record to the merge over the managers.
 ``hk_trace_ring``   Ring writer: the packet format (record to 128-bit entry, full TIME), marker
                     insertion, write pointer, wrap and stop-when-full, the one-port trace RAM
                     (``hk_ram_1p``), the lost-packet counter, the software read port of the
@@ -211,10 +211,10 @@ Queues, merge and loss
 
    per manager m:
     WR_REQ --> filter + capture --> queue (SRC_DEPTH) --\
-    RD_REQ --> filter + capture --> queue (SRC_DEPTH) ---+--> rr pick --> slice (record) --\
-    WR_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --+                 |
-    RD_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --/                 |
-   managers 0 .. NUM_MGR-1 -----------------------------> rr pick --> slice (record + MGR) -+
+    RD_REQ --> filter + capture --> queue (SRC_DEPTH) ---+--> rr pick (record) --\
+    WR_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --+       |
+    RD_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --/       |
+   managers 0 .. NUM_MGR-1 ------------------> rr pick --> slice (record + MGR) -+
       --> ring writer (format, TIME, marker, pointer, full) --> RAM request register
       --> trace RAM (1 port)
 
@@ -226,16 +226,19 @@ Queues, merge and loss
   node's response path).
 * Source queue: one ``hk_fifo_sync`` of SRC_DEPTH records per source. An admitted event that
   finds its queue full is dropped and counted (one per source per cycle at most).
-* Record: the queues, the manager slices and the writer's input slice carry a compact record
+* Record: the queues and the writer's input slice carry a compact record
   instead of the 128-bit packet: the source (WR_REQ, RD_REQ, WR_RSP, RD_RSP), TLO, the ID and
   one payload field that holds, for a request, DERR, SUB, LEN, SIZE, BURST and ADDR, for a
   response RESP, LAT_VALID and LATENCY; the merge over the managers adds MGR. Bit positions
   are in ``rtl/include/hk_trace.vh``; the record is internal, software sees only the packet.
 * Per manager, a round-robin arbiter (``hk_rr_arb``, 4 requesters, in the source order WR_REQ,
-  RD_REQ, WR_RSP, RD_RSP) moves one queued record per cycle into the manager's output slice
-  (``hk_reg_slice``, 2 entries); then a round-robin arbiter over the managers moves one record
-  per cycle into the ring writer's input slice (2 entries). Every stage moves one record per
-  cycle without a bubble.
+  RD_REQ, WR_RSP, RD_RSP) offers one queued record; a round-robin arbiter over the managers
+  takes one of the offered records per cycle into the ring writer's input slice
+  (``hk_reg_slice``, 2 entries), and the taken record leaves its source queue in that cycle.
+  The queue heads are registers and both arbiters hold an untaken grant, so the offered record
+  is stable; the path from the queue heads through the two AND-OR multiplexers into the slice
+  has no register between (a manager has no output slice of its own). The merge moves one
+  record per cycle without a bubble.
 * The ring writer writes at most one entry per cycle. A software read of the RAM takes
   precedence over a write (the writer's record waits one cycle in its slice); a marker takes
   precedence over the waiting record (see below).
@@ -244,13 +247,14 @@ Queues, merge and loss
   TLO and ``top_time`` of that cycle (``Tw``): TIME[9:0] = TLO, TIME[31:10] = Tw[31:10] minus 1
   when TLO > Tw[9:0], else Tw[31:10]. This is the observation cycle's ``top_time`` exactly when
   the record reaches the writer fewer than 1,024 cycles after its observation. It always does:
-  a record waits behind at most SRC_DEPTH - 1 records of its source queue; the manager's
-  round-robin serves each waiting source at least once in every 4 records it moves and the
-  merge each waiting manager at least once in every NUM_MGR records; the writer takes a
-  waiting record in every cycle except those of a software RAM read (at most one in 4 cycles,
-  the bus has one request at a time and TRACE_DATA0 takes 4) and of a marker (at most one per
-  8 records while records wait). With the largest parameters (SRC_DEPTH 8, NUM_MGR 8,
-  LAT_DELAY 3) that is at most (8 x 4 + 4) x 8 records, written within about 600 cycles.
+  a record waits behind at most SRC_DEPTH records of its source (capture register and queue);
+  the manager's round-robin offers each waiting source at least once in every 4 records taken
+  from the manager, and the merge takes from each waiting manager at least once in every
+  NUM_MGR records; the writer takes a waiting record in every cycle except those of a software
+  RAM read (at most one in 4 cycles: the bus has one request at a time and TRACE_DATA0 takes 4)
+  and of a marker (at most one per 8 records while records wait). With the largest parameters
+  (SRC_DEPTH 8, NUM_MGR 8, LAT_DELAY 3) that is at most (9 x 4) x 8 + 2 records ahead, written
+  within about 600 cycles.
 
 Loss therefore happens only at a source queue (its packets arrive faster than the merge takes
 them, for instance when all sources of all managers are busy: 4 x NUM_MGR sources share one
@@ -377,9 +381,9 @@ RAM's address, data and enables come from the RAM request register; the lost cou
 registered population count followed by a saturating 32-bit add. Throughput: one entry per
 cycle into the ring (less one per software window read and one per marker).
 
-Latency: for an event that does not wait, WR_PTR advances 4 cycles after its observation
-cycle (capture, source queue, manager slice, writer slice) and the RAM is written at the end
-of the next cycle (RAM request register); a response takes LAT_DELAY cycles more.
+Latency: for an event that does not wait, WR_PTR advances 3 cycles after its observation
+cycle (capture, source queue, writer slice) and the RAM is written at the end of the next cycle
+(RAM request register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---
@@ -397,8 +401,9 @@ Area
 Budget (make synth-unit, cells without the ring RAM's macros): bringup-min at most 8,000
 cells; smartnic-main is stated beside it. What keeps it small: one register stage per source
 before its queue (the filter decides in the capture cycle), 10 bits of time instead of 32 in
-every capture register, queue entry and slice, and a record of the fields a source has instead
-of the 128-bit packet in every queue and slice (the packet is formed once, at the writer).
+every capture register, queue entry and slice, a record of the fields a source has instead of
+the 128-bit packet in every queue and slice (the packet is formed once, at the writer), and no
+output slice per manager (the merge takes from the queue heads).
 
 Synthesis: not yet run on this design (the figures follow with the RTL).
 

@@ -5,7 +5,7 @@
 // slice; hk_trace_ring (packet format with the full TIME, marker packets, write pointer, wrap
 // and stop modes, the one-port trace RAM, lost-packet counters); hk_trace_regs (register
 // block on the register bus, ACTIVE, triggers, interrupt pulse).
-// Latency: an event that does not wait is in the RAM 6 cycles after its observation cycle
+// Latency: an event that does not wait is in the RAM 5 cycles after its observation cycle
 // (LAT_DELAY more for a response). Throughput: one ring entry per cycle.
 // Handshakes: observation inputs are one-cycle handshake qualifiers; the unit has no ready
 // towards the fabric and never stalls it. Register bus: rb_req_i pulse, rb_ack_o two cycles

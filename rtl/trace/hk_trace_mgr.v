@@ -2,12 +2,14 @@
 // Function: two request sources (hk_trace_src_req: AW, AR) and two response sources
 // (hk_trace_src_rsp: B, RLAST), each with the filter in its capture cycle, a capture register
 // and a source queue; a round-robin arbiter (hk_rr_arb, order WR_REQ, RD_REQ, WR_RSP, RD_RSP)
-// moves one queued record per cycle (hk_trace.vh; the packet is formed at the ring writer)
-// into the manager's output slice (hk_reg_slice, full).
-// Latency: the source's stages (2 cycles, responses LAT_DELAY more) to the queue head, one
-// cycle through the output slice. Throughput: one record per cycle.
-// Handshakes: event inputs are one-cycle qualifiers; the output is a valid/ready stream from
-// the slice's registers. drop_o: one bit per source, one-cycle pulses.
+// offers one queued record (hk_trace.vh; the packet is formed at the ring writer) to the merge
+// over the managers.
+// Latency: the source's stages (2 cycles, responses LAT_DELAY more) to the queue head; the
+// record output is combinational from the queue heads (an AND-OR on the grant). Throughput:
+// one record per cycle.
+// Handshakes: event inputs are one-cycle qualifiers; the output is a valid/ready stream whose
+// valid and data hold until taken (the arbiter's grant hold on registered queue heads);
+// rec_ready_i pops the granted queue. drop_o: one bit per source, one-cycle pulses.
 // Parameters: NUM_SUB 1..8, SUB_IDX_W 1..3, ADDR_W 1..40, MGR_ID_W 1..8, SRC_DEPTH >= 1,
 // LAT_DELAY 0..3 (checked by hk_trace).
 `default_nettype none
@@ -138,7 +140,7 @@ module hk_trace_mgr #(
   output wire [HK_TRC_REC_W-1:0] rec_o;  // the record (manager index added by the merge)
   // Status
   output wire [HK_TRC_SRCS-1:0] drop_o;  // per source: an admitted event was dropped
-  output wire busy_o;  // an admitted event is in this manager's sources or slice
+  output wire busy_o;  // an admitted event is in this manager's sources
 
   // ---------------------------------------------------------------------------------------
   // Sources
@@ -283,14 +285,13 @@ module hk_trace_mgr #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Round-robin pick into the output slice. The queue heads are stable until popped, so the
-  // arbiter's grant hold keeps the slice input stable.
+  // Round-robin pick towards the merge. The queue heads are stable until popped, so the
+  // arbiter's grant hold keeps the offered record stable until it is taken.
   // ---------------------------------------------------------------------------------------
   wire [ HK_TRC_SRCS-1:0] tmg_gnt;
   (* unused *)
   wire [             1:0] tmg_gnt_idx_unused;  // the one-hot grant selects the record
   wire                    tmg_gnt_valid;
-  wire                    tmg_slice_ready;
   reg  [HK_TRC_REC_W-1:0] tmg_sel;
 
   hk_rr_arb #(
@@ -303,10 +304,10 @@ module hk_trace_mgr #(
       .gnt_o      (tmg_gnt),
       .gnt_idx_o  (tmg_gnt_idx_unused),
       .gnt_valid_o(tmg_gnt_valid),
-      .ack_i      (tmg_gnt_valid && tmg_slice_ready)
+      .ack_i      (tmg_gnt_valid && rec_ready_i)
   );
 
-  assign tmg_q_ready = tmg_gnt & {HK_TRC_SRCS{tmg_slice_ready}};
+  assign tmg_q_ready = tmg_gnt & {HK_TRC_SRCS{rec_ready_i}};
 
   // AND-OR multiplexer on the one-hot grant.
   always @(*) begin : p_sel
@@ -317,21 +318,9 @@ module hk_trace_mgr #(
     end
   end
 
-  hk_reg_slice #(
-      .W   (HK_TRC_REC_W),
-      .MODE(HK_SLICE_FULL)
-  ) u_out_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (tmg_gnt_valid),
-      .in_ready_o (tmg_slice_ready),
-      .in_data_i  (tmg_sel),
-      .out_valid_o(rec_valid_o),
-      .out_ready_i(rec_ready_i),
-      .out_data_o (rec_o)
-  );
-
-  assign busy_o = (|tmg_busy) || rec_valid_o;
+  assign rec_valid_o = tmg_gnt_valid;
+  assign rec_o       = tmg_sel;
+  assign busy_o      = |tmg_busy;
 
 endmodule
 
