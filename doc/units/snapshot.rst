@@ -48,9 +48,8 @@ the debug manager, ``NUM_FMGR`` in all):
   none; saturating at ``2**32 - 1``. The age is therefore exactly that of the oldest
   transaction in flight in ``C`` unless a transaction in flight in ``C`` completes in cycles
   ``C + 1`` to ``C + MAX_OUT - 1``; a transaction that completes before the scan reaches its
-  tag is left out (it is no longer outstanding). Acceptance times are kept with 48 bits
-  (below): ages up to ``2**48 - 1`` cycles saturate correctly; an age of ``2**48`` cycles or
-  more (about 6.5 days at 500 MHz) is taken modulo ``2**48`` before the saturation.
+  tag is left out (it is no longer outstanding). Acceptance times are kept with 64 bits
+  (below), which do not wrap in the life of a device, so every age saturates correctly.
 
 Acceptance and completion are the remapper's: a transaction is in flight from the cycle of its
 acceptance (the remapper's request handshake, the cycle in which the reorder unit allocates its
@@ -137,22 +136,24 @@ Register-bus pipeline (one request at a time, every access acknowledged in ``r +
 * Stage B (end of ``r + 1``): per manager an AND-OR select of its words by the word select into
   a 32-bit register. The entry words are formed from the live observation inputs of cycle
   ``r + 1``; OUT and ROB from the copy registers. In parallel one AND-OR select over the
-  ``2 x NUM_FMGR`` age units of the addressed unit's result (48-bit minimum acceptance time and
+  ``2 x NUM_FMGR`` age units of the addressed unit's result (64-bit minimum acceptance time and
   its found flag) into a register, and the global word (SNAP_STATUS of cycle ``r + 1``,
   SNAP_TIME) into a register. The ages are gated to "none found" while SCAN = 1.
 * Stage C (end of ``r + 2``): AND-OR select over the managers by the manager select; the age
-  ``Tc - A_min`` (48-bit subtraction, ``Tc`` the capture's 48-bit time) with its saturation
-  flag (any of bits 47:32 set); an entry word with VALID = 0 is cleared.
+  ``Tc - A_min`` (64-bit subtraction, ``Tc`` the capture's 64-bit time) with its saturation
+  flag (any of bits 63:32 set); a borrow (``A_min > Tc``: the unit found only transactions
+  accepted after the capture) makes it "none found"; an entry word with VALID = 0 is cleared.
 * Stage D (end of ``r + 3``): the read data register with the acknowledge: global, age
   (``2**32 - 1`` when saturated, 0 when none found) or manager word; ``pslverr`` for an
   offset that is no register.
 
 Copy registers: per manager the two totals, RD_BEATS and WR_HELD (datapath registers loaded
-only by a capture, no reset), and SNAP_TIME with the 48-bit capture time. No table is copied:
+only by a capture, no reset), and SNAP_TIME with the 64-bit capture time. No table is copied:
 the entries are read live through stage B's multiplexer.
 
-Time. ``hk_snap`` extends the 32-bit time base with a 16-bit epoch counter (counting the time
-base's wraps, reset to 0) to a 48-bit time ``T``. It registers ``T`` once (``T`` of the previous
+Time. ``hk_snap`` extends the 32-bit time base with a 32-bit epoch counter (counting the time
+base's wraps, reset to 0) to a 64-bit time ``T``, which does not wrap (2**64 cycles are over
+1,000 years at 500 MHz). It registers ``T`` once (``T`` of the previous
 cycle, shared by all age units), and loads ``Tc`` = ``T`` of cycle ``C`` at a capture.
 
 Age unit (``hk_snap_age``, one per fabric manager and direction, ``MAX_OUT`` tags of that
@@ -164,41 +165,42 @@ node and direction):
 * In-flight flags: one flop per tag (control, reset), set by the registered acceptance and
   cleared by the registered completion of the tag. A tag is never accepted and completed in
   one cycle (it is accepted only while free).
-* Acceptance-time store: ``MAX_OUT`` words of 48 bits in ``hk_ram_2p`` (the RAM wrapper of
+* Acceptance-time store: ``MAX_OUT`` words of 64 bits in ``hk_ram_2p`` (the RAM wrapper of
   ``rtl/common``, one write port and one read port). The registered acceptance writes the
   shared ``T`` of the acceptance cycle at the tag's address. The per-transaction latency unit
   of the performance monitor keeps its own acceptance times (``rtl/perf``); the store is not
   shared with it.
-* Scan: the capture strobe (registered, cycle ``C + 1``) loads a scan mask with the set of
-  tags in flight in cycle ``C`` (the flags' next state in ``C + 1``, which is the set after the
-  events of cycle ``C``) and clears the unit's result. Each later completion clears its
-  tag's mask bit. One scan index, shared by all age units (``hk_snap`` drives it), reads tag
-  ``t`` of every store in cycle ``C + 2 + t`` (``t`` 0 to ``NMAX - 1``; a unit with fewer
-  tags stops at its ``MAX_OUT``), with the mask bit of tag ``t`` in that cycle. In cycle
-  ``C + 3 + t`` the word read and its mask bit enter one 48-bit compare against the unit's
-  running minimum, which loads the smaller (and sets its found flag). After the last tag the
-  minimum is the acceptance time of the oldest transaction counted by the rule of
-  "Capture".
-* Why the word read is the transaction's own acceptance time: a mask bit that is still 1 in
-  the read's cycle means the tag has not completed since ``C``, so it has not been free and
-  has not been written since its acceptance (which was at most in ``C``, written at the latest
-  in ``C + 1``); a write in the read's own cycle returns the old word (``hk_ram_2p``).
+* Scan: the capture strobe (registered, cycle ``C + 1``) clears the unit's result. One scan
+  index, shared by all age units (``hk_snap`` drives it), reads tag ``t`` of every store in
+  cycle ``C + 2 + t`` (``t`` 0 to ``NMAX - 1``; a unit with fewer tags stops at its
+  ``MAX_OUT``), with the tag's in-flight flag of that cycle, which shows the tag in flight in
+  cycle ``C + t`` (the events are registered on entry). In cycle ``C + 3 + t`` the word read,
+  when its flag was set, enters one 64-bit compare against the unit's running minimum, which
+  loads the smaller (and sets its found flag).
+* Why this gives the rule of "Capture": a flag set in the read's cycle means the tag's
+  current transaction was accepted, and its time written, at the latest in the cycle before
+  (a write in the read's own cycle would return the old word, ``hk_ram_2p``, but such a tag's
+  flag is not yet set), so the word read is that transaction's acceptance time ``A``. The
+  transactions read are those in flight in ``C + t``; of them, the ones in flight in ``C``
+  are those with ``A <= Tc``, and every one accepted after ``C`` has a larger ``A``. So the
+  minimum is the oldest counted transaction when there is one, and above ``Tc`` when there is
+  none, which the read path's subtraction turns into "none found".
 * No loop searches the RAM: the scan is one read and one compare per cycle, ``NMAX`` cycles
   long, started only by a capture.
 
 Store mapping: with ``HK_TECH_ASAP7`` the wrapper maps a store of 16 tags or more onto one
-``fakeregfile_64x64`` tile (the smartnic-main stores of 32 x 48 bits); smaller stores (4 x 48
-bits in bringup-min, 2 x 48 bits for the debug manager) stay as flops inside the wrapper, where
-a tile would be larger than the flops it replaces.
+``fakeregfile_64x64`` tile (the smartnic-main stores of 32 x 64 bits, half a tile each);
+smaller stores (4 x 64 bits in bringup-min, 2 x 64 bits for the debug manager) stay as flops
+inside the wrapper, where a tile would be larger than the flops it replaces.
 
 Sizes (register bits): per manager 2 totals, RD_BEATS and WR_HELD, at most 40 copy bits; per
-age unit ``2 x MAX_OUT`` flag and mask bits, the event registers, 49 result bits and the 48-bit
-store; globally the 48-bit time register, the 48-bit capture time, the epoch counter, the scan
+age unit ``MAX_OUT`` in-flight flags, the event registers, 65 result bits and the 64-bit
+store; globally the 64-bit time register, the 64-bit capture time, the epoch counter, the scan
 index and the read pipeline.
 
 Timing (500 MHz on ASAP7): every path runs between registers; the widest steps are the stage-B
 AND-OR of up to 36 words per manager (the entry inputs are observation registers of the nodes),
-the scan's 48-bit compare from the store's read data into the minimum, and stage C's 48-bit
+the scan's 64-bit compare from the store's read data into the minimum, and stage C's 64-bit
 subtraction.
 
 Area budget (make synth-unit, cells without RAM macros): smartnic-main at most about 15,000

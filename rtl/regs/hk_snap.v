@@ -8,7 +8,7 @@
 // C+1 .. C+NMAX+2; ages read 0 meanwhile. The remapper table entries are not copied: a read
 // returns the entry's table registers of the cycle after the request (live).
 // Latency: request in cycle r; stage A (decode, capture strobe C = r+1), stage B (per-manager
-// word and age-unit selects, live entries of cycle r+1), stage C (manager select, 48-bit age
+// word and age-unit selects, live entries of cycle r+1), stage C (manager select, 64-bit age
 // subtraction), stage D (read data with rb_ack_o): every access is acknowledged in r+4.
 // Handshakes: rb_req_i is a one-cycle pulse with its fields, stable until the acknowledge; one
 // request at a time. rb_ack_o, rb_rdata_o, rb_err_o are registers, zero outside the
@@ -101,9 +101,9 @@ module hk_snap #(
   // SNAP_STATUS bits.
   localparam integer ST_VALID_BIT = 0;
   localparam integer ST_SCAN_BIT = 1;
-  // Times: the 32-bit time base and its epoch (wrap count) make the TIME_W-bit acceptance and
-  // capture times (snapshot page, "Time").
-  localparam integer EPOCH_W = 16;
+  // Times: the 32-bit time base and its epoch (wrap count) make the 64-bit acceptance and
+  // capture times (snapshot page, "Time"), which do not wrap in the life of a device.
+  localparam integer EPOCH_W = 32;
   localparam integer TIME_W = 32 + EPOCH_W;
   localparam [31:0] TIME32_MAX = 32'hFFFF_FFFF;
   localparam [EPOCH_W-1:0] EPOCH_ONE = {{(EPOCH_W - 1) {1'b0}}, 1'b1};
@@ -590,16 +590,17 @@ module hk_snap #(
   // Stage C: manager select (AND-OR by the one-hot manager), an entry not in use cleared; the
   // age Tc - A_min and its saturation.
   // ---------------------------------------------------------------------------------------
-  reg  [      31:0] snp_mgr_sel;
-  wire [TIME_W-1:0] snp_age_diff = snp_tc_q - snp_min_b_q;
-  reg               snp_req_c_q;
-  reg               snp_write_c_q;
-  reg               snp_ok_c_q;
-  reg               snp_cpy_c_q;
-  reg               snp_age_c_q;
-  reg               snp_found_c_q;
-  reg               snp_sat_c_q;
-  reg  [      31:0] snp_word_c_q;
+  reg  [    31:0] snp_mgr_sel;
+  // A minimum above the capture time is a transaction accepted after the capture: none.
+  wire [TIME_W:0] snp_age_diff = {1'b0, snp_tc_q} - {1'b0, snp_min_b_q};
+  reg             snp_req_c_q;
+  reg             snp_write_c_q;
+  reg             snp_ok_c_q;
+  reg             snp_cpy_c_q;
+  reg             snp_age_c_q;
+  reg             snp_found_c_q;
+  reg             snp_sat_c_q;
+  reg  [    31:0] snp_word_c_q;
 
   always @(*) begin : p_mgr_sel
     integer m;
@@ -627,7 +628,7 @@ module hk_snap #(
       snp_ok_c_q    <= snp_ok_b_q;
       snp_cpy_c_q   <= snp_cpy_b_q;
       snp_age_c_q   <= snp_age_b_q;
-      snp_found_c_q <= snp_found_b_q;
+      snp_found_c_q <= snp_found_b_q && !snp_age_diff[TIME_W];
       snp_sat_c_q   <= |snp_age_diff[TIME_W-1:32];
       snp_word_c_q  <= snp_word_c_d;
     end

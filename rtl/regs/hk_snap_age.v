@@ -1,11 +1,13 @@
 // hk_snap_age: oldest outstanding transaction of one manager node and direction, for the
 // outstanding-transaction snapshot (snapshot page, "Microarchitecture", age unit).
 // Function: registered acceptance and completion events (reorder tags) set and clear one
-// in-flight flag per tag; an acceptance writes time_d1_i (the 48-bit time of its cycle) into
-// the tag's word of a hk_ram_2p store. start_i (the cycle after the capture cycle C) loads the
-// scan mask with the tags in flight in C and clears the result; completions clear mask bits.
-// The shared scan (scan_valid_i, scan_idx_i = t) reads tag t with its mask bit; one cycle
-// later a 48-bit compare keeps the smaller acceptance time in min_o, with found_o.
+// in-flight flag per tag; an acceptance writes time_d1_i (the TIME_W-bit time of its cycle)
+// into the tag's word of a hk_ram_2p store. start_i (the cycle after the capture cycle C)
+// clears the result. The shared scan (scan_valid_i, scan_idx_i = t) reads tag t with its
+// in-flight flag; one cycle later a TIME_W-bit compare keeps the smallest acceptance time of
+// the tags read in flight in min_o, with found_o. A tag accepted after C enters min_o only
+// when no tag read was accepted by C (its time is larger); hk_snap tells the two apart by
+// comparing min_o with the capture time.
 // Latency: events of cycle X are registered in X + 1 (flags, store write). Tag t is read in
 // C + 2 + t and compared in C + 3 + t; the result of the last tag is in min_o from the cycle
 // after its compare.
@@ -18,25 +20,25 @@ module hk_snap_age #(
     parameter integer MAX_OUT = 4,  // tags of the node and direction
     parameter integer TAG_W   = 2,  // max(1, clog2(MAX_OUT)) (checked)
     parameter integer IDX_W   = 2,  // scan index width (the largest tag count of the block)
-    parameter integer TIME_W  = 48  // stored acceptance time
+    parameter integer TIME_W  = 64  // stored acceptance time
 ) (
     // Clock and reset
     input  wire              clk_i,         // fabric clock
     input  wire              rst_ni,        // asynchronous reset, active low
     // Time of the previous cycle (the acceptance cycle of a registered event)
-    input  wire [TIME_W-1:0] time_d1_i,     // 48-bit time, registered
+    input  wire [TIME_W-1:0] time_d1_i,     // time of the previous cycle, registered
     // Transaction events of the node (reorder tags)
     input  wire              acc_valid_i,   // the remapper accepts a transaction
     input  wire [ TAG_W-1:0] acc_tag_i,     // the tag it takes
     input  wire              cpl_valid_i,   // a transaction completes
     input  wire [ TAG_W-1:0] cpl_tag_i,     // its tag
     // Scan control (from hk_snap)
-    input  wire              start_i,       // cycle C + 1: load the mask, clear the result
+    input  wire              start_i,       // cycle C + 1: clear the result
     input  wire              scan_valid_i,  // read tag scan_idx_i this cycle
     input  wire [ IDX_W-1:0] scan_idx_i,    // tag to read
     // Result
-    output wire              found_o,       // a counted transaction was found
-    output wire [TIME_W-1:0] min_o          // its acceptance time (the smallest counted)
+    output wire              found_o,       // a tag was read in flight
+    output wire [TIME_W-1:0] min_o          // the smallest acceptance time of those
 );
 
   localparam integer TAG_W_EXP = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
@@ -104,14 +106,12 @@ module hk_snap_age #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // In-flight flags and scan mask (control, reset).
+  // In-flight flags (control, reset).
   // ---------------------------------------------------------------------------------------
   wire [MAX_OUT-1:0] agu_acc_oh;
   wire [MAX_OUT-1:0] agu_cpl_oh;
   reg  [MAX_OUT-1:0] agu_act_q;
   reg  [MAX_OUT-1:0] agu_act_d;
-  reg  [MAX_OUT-1:0] agu_mask_q;
-  reg  [MAX_OUT-1:0] agu_mask_d;
 
   genvar gt;
   generate
@@ -122,41 +122,35 @@ module hk_snap_age #(
     end
   endgenerate
 
-  // The flags' next state is the set in flight after the registered events: in cycle C + 1 it
-  // is the set in flight in the capture cycle C.
+  // A flag in cycle Y shows the tag in flight in cycle Y - 2 (events registered on entry).
   always @(*) begin : p_act_next
     agu_act_d = (agu_act_q & ~agu_cpl_oh) | agu_acc_oh;
   end
 
-  always @(*) begin : p_mask_next
-    agu_mask_d = start_i ? agu_act_d : (agu_mask_q & ~agu_cpl_oh);
-  end
-
   always @(posedge clk_i or negedge rst_ni) begin : p_flag_regs
     if (!rst_ni) begin
-      agu_act_q  <= {MAX_OUT{1'b0}};
-      agu_mask_q <= {MAX_OUT{1'b0}};
+      agu_act_q <= {MAX_OUT{1'b0}};
     end else begin
-      agu_act_q  <= agu_act_d;
-      agu_mask_q <= agu_mask_d;
+      agu_act_q <= agu_act_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Acceptance-time store: written by the registered acceptance with the time of its cycle,
-  // read by the scan.
+  // read by the scan. A tag whose flag is set in the read's cycle was written at the latest in
+  // the cycle before, so the word read is its transaction's acceptance time.
   // ---------------------------------------------------------------------------------------
   wire              agu_rd_in_range = scan_valid_i && ({1'b0, scan_idx_i} < IDX_TAGS);
   wire [ TAG_W-1:0] agu_rd_tag = scan_idx_i[TAG_W-1:0];
   wire [TIME_W-1:0] agu_rd_time;
-  reg               agu_rd_mask;
+  reg               agu_rd_act;
 
-  // Mask bit of the tag read (AND-OR over the tags).
-  always @(*) begin : p_rd_mask
+  // In-flight flag of the tag read (AND-OR over the tags).
+  always @(*) begin : p_rd_act
     integer t;
-    agu_rd_mask = 1'b0;
+    agu_rd_act = 1'b0;
     for (t = 0; t < MAX_OUT; t = t + 1) begin
-      agu_rd_mask = agu_rd_mask | (agu_mask_q[t] && (agu_rd_tag == t[TAG_W-1:0]));
+      agu_rd_act = agu_rd_act | (agu_act_q[t] && (agu_rd_tag == t[TAG_W-1:0]));
     end
   end
 
@@ -175,7 +169,7 @@ module hk_snap_age #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Compare stage: the word read in the previous cycle, counted when its mask bit was set;
+  // Compare stage: the word read in the previous cycle, counted when its flag was set;
   // the running minimum (datapath with enable) and its found flag (control).
   // ---------------------------------------------------------------------------------------
   reg               agu_cmp_q;
@@ -188,7 +182,7 @@ module hk_snap_age #(
       agu_cmp_q   <= 1'b0;
       agu_found_q <= 1'b0;
     end else begin
-      agu_cmp_q   <= agu_rd_in_range && agu_rd_mask && !start_i;
+      agu_cmp_q   <= agu_rd_in_range && agu_rd_act && !start_i;
       agu_found_q <= !start_i && (agu_found_q || agu_cmp_q);
     end
   end
