@@ -39,7 +39,7 @@ Module              Function
 ``hk_trace``        Unit top: one ``hk_trace_mgr`` per manager, the round-robin merge over the
                     managers, ``hk_trace_ring``, ``hk_trace_regs``.
 ``hk_trace_mgr``    One manager's four event sources (``hk_trace_src_req``,
-                    ``hk_trace_src_rsp``: filter in the capture cycle, capture register, one
+                    ``hk_trace_src_rsp``: the filter in the observation cycle, one
                     source queue ``hk_fifo_sync`` per source), round-robin pick (``hk_rr_arb``)
                     that offers one queued record to the merge over the managers.
 ``hk_trace_ring``   Ring writer: the packet format (record to 128-bit entry, full TIME), marker
@@ -210,22 +210,24 @@ Queues, merge and loss
 ::
 
    per manager m:
-    WR_REQ --> filter + capture --> queue (SRC_DEPTH) --\
-    RD_REQ --> filter + capture --> queue (SRC_DEPTH) ---+--> rr pick (record) --\
-    WR_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --+       |
-    RD_RSP --> delay LAT_DELAY --> filter + latency + capture --> queue --/       |
+    WR_REQ --> filter --> queue (SRC_DEPTH) --------------\
+    RD_REQ --> filter --> queue (SRC_DEPTH) ---------------+--> rr pick (record) --\
+    WR_RSP --> delay LAT_DELAY --> filter + latency --> queue --+                   |
+    RD_RSP --> delay LAT_DELAY --> filter + latency --> queue --/                   |
    managers 0 .. NUM_MGR-1 ------------------> rr pick --> slice (record + MGR) -+
       --> ring writer (format, TIME, marker, pointer, full) --> RAM request register
       --> trace RAM (1 port)
 
-* Filter and capture (stage 1): in the observation cycle the filter decides on the observed
-  fields and ACTIVE of that cycle, and only an admitted event loads the capture register, with
-  its fields and the low ``HK_TRC_TLO_W`` (10) bits of ``top_time`` of that cycle (TLO). The
-  capture registers are the only load of the unit on the event's handshake qualifier; the
-  filter's compares load the observed fields (register outputs of the remapper and of the
-  node's response path).
-* Source queue: one ``hk_fifo_sync`` of SRC_DEPTH records per source. An admitted event that
-  finds its queue full is dropped and counted (one per source per cycle at most).
+* Filter and capture: in the observation cycle the filter decides on the observed fields and
+  ACTIVE of that cycle, and an admitted event is written into its source queue in that cycle,
+  with its fields and the low ``HK_TRC_TLO_W`` (10) bits of ``top_time`` of that cycle (TLO):
+  the queue's entries are the capture registers. The event's handshake qualifier drives only
+  the queue's push; the filter's compares load the observed fields (register outputs of the
+  remapper and of the node's response path).
+* Source queue: one ``hk_fifo_sync`` of SRC_DEPTH records per source (first word fall-through,
+  a pushed record is at the head in the next cycle; a push and a pop in one cycle when it holds
+  1 to SRC_DEPTH - 1 records). An admitted event that finds its queue full is dropped and
+  counted (one per source per cycle at most).
 * Record: the queues and the writer's input slice carry a compact record
   instead of the 128-bit packet: the source (WR_REQ, RD_REQ, WR_RSP, RD_RSP), TLO, the ID and
   one payload field that holds, for a request, DERR, SUB, LEN, SIZE, BURST and ADDR, for a
@@ -247,13 +249,13 @@ Queues, merge and loss
   TLO and ``top_time`` of that cycle (``Tw``): TIME[9:0] = TLO, TIME[31:10] = Tw[31:10] minus 1
   when TLO > Tw[9:0], else Tw[31:10]. This is the observation cycle's ``top_time`` exactly when
   the record reaches the writer fewer than 1,024 cycles after its observation. It always does:
-  a record waits behind at most SRC_DEPTH records of its source (capture register and queue);
+  a record waits behind at most SRC_DEPTH - 1 records of its source queue;
   the manager's round-robin offers each waiting source at least once in every 4 records taken
   from the manager, and the merge takes from each waiting manager at least once in every
   NUM_MGR records; the writer takes a waiting record in every cycle except those of a software
   RAM read (at most one in 4 cycles: the bus has one request at a time and TRACE_DATA0 takes 4)
   and of a marker (at most one per 8 records while records wait). With the largest parameters
-  (SRC_DEPTH 8, NUM_MGR 8, LAT_DELAY 3) that is at most (9 x 4) x 8 + 2 records ahead, written
+  (SRC_DEPTH 8, NUM_MGR 8, LAT_DELAY 3) that is at most (8 x 4) x 8 + 2 records ahead, written
   within about 600 cycles.
 
 Loss therefore happens only at a source queue (its packets arrive faster than the merge takes
@@ -300,7 +302,7 @@ BUSY (STATUS): admitted packets are in the unit's queues or pipeline and not yet
 dropped. After a stop, the queued packets are still written (wrap mode, or stop mode while
 the ring has room); software waits for ACTIVE = 0 and BUSY = 0 before it reads WR_PTR and the
 ring. BUSY is the OR of the pipeline's valids of the previous cycle and of ACTIVE of the
-previous cycle: an event admitted in the last active cycle t is in a capture register in t + 1,
+previous cycle: an event admitted in the last active cycle t is in its source queue in t + 1,
 which the registered OR shows only from t + 2, so BUSY reads 1 in the cycle after ACTIVE falls
 whether or not such an event came. The refusals below use the same BUSY.
 
@@ -373,17 +375,17 @@ Timing and throughput
 
 Pipelined for the 500 MHz fabric clock: the filter's widest logic is a 40-bit magnitude
 compare per request source from the observed address (a register output of the remapper) and
-the window registers, ANDed with the handshake qualifier into the capture register's valid;
-the handshake qualifier itself drives only the capture registers' valid and load enable. Each
+the window registers, ANDed with the handshake qualifier into the source queue's push; the
+handshake qualifier itself drives only that push (the queue's write enables and pointer). Each
 merge level is one round-robin arbiter and a multiplexer between registers; the writer's
 format is wiring, a 10-bit compare and a 22-bit decrement into the RAM request register; the
 RAM's address, data and enables come from the RAM request register; the lost count is a
 registered population count followed by a saturating 32-bit add. Throughput: one entry per
 cycle into the ring (less one per software window read and one per marker).
 
-Latency: for an event that does not wait, WR_PTR advances 3 cycles after its observation
-cycle (capture, source queue, writer slice) and the RAM is written at the end of the next cycle
-(RAM request register); a response takes LAT_DELAY cycles more.
+Latency: for an event that does not wait, WR_PTR advances 2 cycles after its observation
+cycle (source queue, writer slice) and the RAM is written at the end of the next cycle (RAM
+request register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---
@@ -399,11 +401,11 @@ Area
 ----
 
 Budget (make synth-unit, cells without the ring RAM's macros): bringup-min at most 8,000
-cells; smartnic-main is stated beside it. What keeps it small: one register stage per source
-before its queue (the filter decides in the capture cycle), 10 bits of time instead of 32 in
-every capture register, queue entry and slice, a record of the fields a source has instead of
-the 128-bit packet in every queue and slice (the packet is formed once, at the writer), and no
-output slice per manager (the merge takes from the queue heads).
+cells; smartnic-main is stated beside it. What keeps it small: no register stage before the
+source queue (the filter decides in the observation cycle and the queue captures), 10 bits of
+time instead of 32 in every queue entry and slice, a record of the fields a source has instead
+of the 128-bit packet in every queue and slice (the packet is formed once, at the writer), and
+no output slice per manager (the merge takes from the queue heads).
 
 Synthesis: not yet run on this design (the figures follow with the RTL).
 

@@ -2,16 +2,15 @@
 // Function: in the observation cycle of a request issued to the request crossbar (req_valid_i)
 // or taken by the decode-error responder (derr_valid_i; the two never coincide, both leave the
 // one remapper output) applies the trace filter (ACTIVE, class, direction, manager, ID match,
-// subordinate mask or DERR bit, address window) to the observed fields and loads an admitted
-// event, with the low HK_TRC_TLO_W bits of the time, into the capture register; from there it
-// enters a source queue of DEPTH entries. An admitted event that finds the queue full is
+// subordinate mask or DERR bit, address window) to the observed fields and writes an admitted
+// event, with the low HK_TRC_TLO_W bits of the time, into the source queue of DEPTH entries
+// (its entries are the capture registers). An admitted event that finds the queue full is
 // dropped and reported on drop_o. The queue head is given as a record (hk_trace.vh).
-// Latency: capture register (stage 1), queue (visible one cycle after the push): the queue
-// head is valid two cycles after the event at the earliest.
+// Latency: the queue head is valid in the cycle after the event at the earliest.
 // Handshakes: the event inputs are one-cycle qualifiers (no ready: the source never stalls
-// the fabric); they drive only the capture register's valid and load enable. The queue head
-// is a valid/ready stream (q_valid_o, q_ready_i). drop_o: one-cycle pulse, from the capture
-// register and the queue's registered ready. busy_o: an admitted event is in stage 1 or the
+// the fabric); with the filter result they drive only the queue's push. The queue head is a
+// valid/ready stream (q_valid_o, q_ready_i). drop_o: one-cycle pulse in the observation
+// cycle, from the push and the queue's registered ready. busy_o: an admitted event is in the
 // queue.
 // Parameters: SRC (HK_TRC_SRC_WR_REQ or _RD_REQ), NUM_SUB 1..8, SUB_IDX_W 1..3, ADDR_W 1..40,
 // MGR_ID_W 1..8, DEPTH >= 1 (checked by hk_trace).
@@ -151,38 +150,22 @@ module hk_trace_src_req #(
       tsq_sub_ok && tsq_addr_ok;
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: capture of an admitted event. The valid is control state; the fields load with
-  // an event (admitted or not: the valid decides).
+  // Queue entry of the event, from the observed fields.
   // ---------------------------------------------------------------------------------------
-  reg tsq_valid_s1_q;
-  reg [E_W-1:0] tsq_entry_s1_d;
-  reg [E_W-1:0] tsq_entry_s1_q;
+  wire tsq_push = tsq_evt && tsq_pass;
+  reg [E_W-1:0] tsq_entry;
 
-  always @(*) begin : p_capture
-    tsq_entry_s1_d = {E_W{1'b0}};
-    tsq_entry_s1_d[E_TLO_LSB+:HK_TRC_TLO_W] = time_lo_i;
-    tsq_entry_s1_d[E_DERR_BIT] = derr_valid_i;
-    tsq_entry_s1_d[E_ADDR_LSB+:ADDR_W] = tsq_addr;
-    tsq_entry_s1_d[E_ID_LSB+:MGR_ID_W] = tsq_id;
+  always @(*) begin : p_entry
+    tsq_entry = {E_W{1'b0}};
+    tsq_entry[E_TLO_LSB+:HK_TRC_TLO_W] = time_lo_i;
+    tsq_entry[E_DERR_BIT] = derr_valid_i;
+    tsq_entry[E_ADDR_LSB+:ADDR_W] = tsq_addr;
+    tsq_entry[E_ID_LSB+:MGR_ID_W] = tsq_id;
     if (!derr_valid_i) begin
-      tsq_entry_s1_d[E_SUB_LSB+:SUB_IDX_W] = req_sub_i;
-      tsq_entry_s1_d[E_LEN_LSB+:HK_LEN_W] = req_len_i;
-      tsq_entry_s1_d[E_SIZE_LSB+:HK_SIZE_W] = req_size_i;
-      tsq_entry_s1_d[E_BURST_LSB+:HK_BURST_W] = req_burst_i;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin : p_s1_ctrl_reg
-    if (!rst_ni) begin
-      tsq_valid_s1_q <= 1'b0;
-    end else begin
-      tsq_valid_s1_q <= tsq_evt && tsq_pass;
-    end
-  end
-
-  always @(posedge clk_i) begin : p_s1_data_reg
-    if (tsq_evt) begin
-      tsq_entry_s1_q <= tsq_entry_s1_d;
+      tsq_entry[E_SUB_LSB+:SUB_IDX_W] = req_sub_i;
+      tsq_entry[E_LEN_LSB+:HK_LEN_W] = req_len_i;
+      tsq_entry[E_SIZE_LSB+:HK_SIZE_W] = req_size_i;
+      tsq_entry[E_BURST_LSB+:HK_BURST_W] = req_burst_i;
     end
   end
 
@@ -200,17 +183,17 @@ module hk_trace_src_req #(
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tsq_valid_s1_q),
+      .in_valid_i (tsq_push),
       .in_ready_o (tsq_q_in_ready),
-      .in_data_i  (tsq_entry_s1_q),
+      .in_data_i  (tsq_entry),
       .out_valid_o(q_valid_o),
       .out_ready_i(q_ready_i),
       .out_data_o (tsq_q_entry),
       .count_o    (tsq_q_count_unused)
   );
 
-  assign drop_o = tsq_valid_s1_q && !tsq_q_in_ready;
-  assign busy_o = tsq_valid_s1_q || q_valid_o;
+  assign drop_o = tsq_push && !tsq_q_in_ready;
+  assign busy_o = q_valid_o;
 
   // The head as a record (fields a request does not have are 0).
   always @(*) begin : p_rec

@@ -2,15 +2,15 @@
 // one manager at its node's fabric-side AXI).
 // Function: delays the response event (with ACTIVE, ID, response and the low HK_TRC_TLO_W bits
 // of the time of its cycle) by LAT_DELAY cycles; there the trace filter (class, direction,
-// manager, ID match, errors only) decides on it, and an admitted event is loaded into the
-// capture register with the latency unit's pulse of that cycle (LAT_VALID, LATENCY; 0 without
-// a pulse). From there it enters a source queue of DEPTH entries; an admitted event that finds
-// the queue full is dropped and reported on drop_o. The queue head is given as a record.
-// Latency: LAT_DELAY delay registers, capture register (stage 1), queue: the head is valid
-// LAT_DELAY + 2 cycles after the event at the earliest.
+// manager, ID match, errors only) decides on it, and an admitted event is written with the
+// latency unit's pulse of that cycle (LAT_VALID, LATENCY; 0 without a pulse) into the source
+// queue of DEPTH entries; an admitted event that finds the queue full is dropped and reported
+// on drop_o. The queue head is given as a record.
+// Latency: LAT_DELAY delay registers, queue: the head is valid LAT_DELAY + 1 cycles after the
+// event at the earliest.
 // Handshakes: the event and latency inputs are one-cycle qualifiers (no ready); the queue head
 // is a valid/ready stream (q_valid_o, q_ready_i).
-// drop_o: one-cycle pulse. busy_o: an admitted event is in the delay line, stage 1 or the
+// drop_o: one-cycle pulse. busy_o: an event is in the delay line or an admitted one in the
 // queue.
 // Parameters: SRC (HK_TRC_SRC_WR_RSP or _RD_RSP), MGR_ID_W 1..8, DEPTH >= 1, LAT_DELAY 0..3
 // (checked by hk_trace).
@@ -139,40 +139,25 @@ module hk_trace_src_rsp #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Filter at the end of the delay line, then stage 1: capture of an admitted event with the
-  // latency pulse of the same cycle.
+  // Filter at the end of the delay line and the queue entry with the latency pulse of the
+  // same cycle.
   // ---------------------------------------------------------------------------------------
   wire tsp_evt = tsp_dly_valid[LAT_DELAY];
   wire [D_W-1:0] tsp_dly_out = tsp_dly_entry[LAT_DELAY*D_W+:D_W];
   wire [MGR_ID_W-1:0] tsp_id = tsp_dly_out[D_ID_LSB+:MGR_ID_W];
   wire tsp_err = tsp_dly_out[D_RESP_LSB+RESP_ERR_BIT];
   wire tsp_id_ok = ((tsp_id ^ cfg_id_match_i) & cfg_id_mask_i) == {MGR_ID_W{1'b0}};
-  wire               tsp_pass = cfg_cls_en_i && cfg_dir_en_i && cfg_mgr_en_i && tsp_id_ok &&
+  wire tsp_pass = cfg_cls_en_i && cfg_dir_en_i && cfg_mgr_en_i && tsp_id_ok &&
       (!cfg_err_only_i || tsp_err);
-  reg tsp_valid_s1_q;
-  reg [E_W-1:0] tsp_entry_s1_d;
-  reg [E_W-1:0] tsp_entry_s1_q;
+  wire tsp_push = tsp_evt && tsp_pass;
+  reg [E_W-1:0] tsp_entry;
 
-  always @(*) begin : p_capture
-    tsp_entry_s1_d = {E_W{1'b0}};
-    tsp_entry_s1_d[0+:D_W] = tsp_dly_out;
-    tsp_entry_s1_d[E_LATV_BIT] = lat_valid_i;
+  always @(*) begin : p_entry
+    tsp_entry = {E_W{1'b0}};
+    tsp_entry[0+:D_W] = tsp_dly_out;
+    tsp_entry[E_LATV_BIT] = lat_valid_i;
     if (lat_valid_i) begin
-      tsp_entry_s1_d[E_LAT_LSB+:LAT_W] = lat_cycles_i;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin : p_s1_ctrl_reg
-    if (!rst_ni) begin
-      tsp_valid_s1_q <= 1'b0;
-    end else begin
-      tsp_valid_s1_q <= tsp_evt && tsp_pass;
-    end
-  end
-
-  always @(posedge clk_i) begin : p_s1_data_reg
-    if (tsp_evt) begin
-      tsp_entry_s1_q <= tsp_entry_s1_d;
+      tsp_entry[E_LAT_LSB+:LAT_W] = lat_cycles_i;
     end
   end
 
@@ -190,17 +175,17 @@ module hk_trace_src_rsp #(
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tsp_valid_s1_q),
+      .in_valid_i (tsp_push),
       .in_ready_o (tsp_q_in_ready),
-      .in_data_i  (tsp_entry_s1_q),
+      .in_data_i  (tsp_entry),
       .out_valid_o(q_valid_o),
       .out_ready_i(q_ready_i),
       .out_data_o (tsp_q_entry),
       .count_o    (tsp_q_count_unused)
   );
 
-  assign drop_o = tsp_valid_s1_q && !tsp_q_in_ready;
-  assign busy_o = tsp_dly_busy || tsp_valid_s1_q || q_valid_o;
+  assign drop_o = tsp_push && !tsp_q_in_ready;
+  assign busy_o = tsp_dly_busy || q_valid_o;
 
   // The head as a record (fields a response does not have are 0).
   always @(*) begin : p_rec
