@@ -214,7 +214,7 @@ Queues, merge and loss
     RD_REQ --> filter --> queue (SRC_DEPTH) ---------------+--> rr pick (record) --\
     WR_RSP --> delay LAT_DELAY --> filter + latency --> queue --+                   |
     RD_RSP --> delay LAT_DELAY --> filter + latency --> queue --/                   |
-   managers 0 .. NUM_MGR-1 ------------------> rr pick --> slice (record + MGR) -+
+   managers 0 .. NUM_MGR-1 ------------------> rr pick (record + MGR) ----------+
       --> ring writer (format, TIME, marker, pointer, full) --> RAM request register
       --> trace RAM (1 port)
 
@@ -228,22 +228,22 @@ Queues, merge and loss
   a pushed record is at the head in the next cycle; a push and a pop in one cycle when it holds
   1 to SRC_DEPTH - 1 records). An admitted event that finds its queue full is dropped and
   counted (one per source per cycle at most).
-* Record: the queues and the writer's input slice carry a compact record
+* Record: the queues carry a compact record
   instead of the 128-bit packet: the source (WR_REQ, RD_REQ, WR_RSP, RD_RSP), TLO, the ID and
   one payload field that holds, for a request, DERR, SUB, LEN, SIZE, BURST and ADDR, for a
   response RESP, LAT_VALID and LATENCY; the merge over the managers adds MGR. Bit positions
   are in ``rtl/include/hk_trace.vh``; the record is internal, software sees only the packet.
 * Per manager, a round-robin arbiter (``hk_rr_arb``, 4 requesters, in the source order WR_REQ,
   RD_REQ, WR_RSP, RD_RSP) offers one queued record; a round-robin arbiter over the managers
-  takes one of the offered records per cycle into the ring writer's input slice
-  (``hk_reg_slice``, 2 entries), and the taken record leaves its source queue in that cycle.
-  The queue heads are registers and both arbiters hold an untaken grant, so the offered record
-  is stable; the path from the queue heads through the two AND-OR multiplexers into the slice
-  has no register between (a manager has no output slice of its own). The merge moves one
+  offers one of those to the ring writer, and a record the writer takes leaves its source
+  queue in that cycle. The queue heads are registers and both arbiters hold an untaken grant,
+  so the offered record is stable until taken; from the queue heads through the two AND-OR
+  multiplexers and the writer's format to the RAM request register there is no register
+  between (no output slice per manager, no input slice at the writer). The merge moves one
   record per cycle without a bubble.
 * The ring writer writes at most one entry per cycle. A software read of the RAM takes
-  precedence over a write (the writer's record waits one cycle in its slice); a marker takes
-  precedence over the waiting record (see below).
+  precedence over a write (the offered record waits one cycle in its source queue); a marker
+  takes precedence over the waiting record (see below).
 * Packet format at the writer: the record is expanded into the 128-bit packet of "Packet
   format" in the cycle the writer takes it, into the RAM request register. TIME is formed from
   TLO and ``top_time`` of that cycle (``Tw``): TIME[9:0] = TLO, TIME[31:10] = Tw[31:10] minus 1
@@ -255,7 +255,7 @@ Queues, merge and loss
   NUM_MGR records; the writer takes a waiting record in every cycle except those of a software
   RAM read (at most one in 4 cycles: the bus has one request at a time and TRACE_DATA0 takes 4)
   and of a marker (at most one per 8 records while records wait). With the largest parameters
-  (SRC_DEPTH 8, NUM_MGR 8, LAT_DELAY 3) that is at most (8 x 4) x 8 + 2 records ahead, written
+  (SRC_DEPTH 8, NUM_MGR 8, LAT_DELAY 3) that is at most (8 x 4) x 8 records ahead, written
   within about 600 cycles.
 
 Loss therefore happens only at a source queue (its packets arrive faster than the merge takes
@@ -383,9 +383,10 @@ RAM's address, data and enables come from the RAM request register; the lost cou
 registered population count followed by a saturating 32-bit add. Throughput: one entry per
 cycle into the ring (less one per software window read and one per marker).
 
-Latency: for an event that does not wait, WR_PTR advances 2 cycles after its observation
-cycle (source queue, writer slice) and the RAM is written at the end of the next cycle (RAM
-request register); a response takes LAT_DELAY cycles more.
+Latency: for an event that does not wait, the writer takes it in the cycle after its
+observation cycle (from its source queue), WR_PTR advances at the end of that cycle, 1 cycle
+after the observation cycle, and the RAM is written at the end of the next cycle (RAM request
+register); a response takes LAT_DELAY cycles more.
 
 RAM
 ---
@@ -393,8 +394,8 @@ RAM
 ``hk_ram_1p`` with DEPTH = ENTRIES and W = 128. Under ``HK_TECH_ASAP7`` the wrapper maps it to
 the ASAP7 one-port macros of least area: 8 tiles of ``fakeram7_128x64`` for 512 x 128
 (smartnic-main), 4 for 256 x 128 (bringup-min). One port suffices: the writer needs one write
-per cycle and software reads are rare; a read takes the port for one cycle and the writer's
-input slice holds the packet meanwhile. No write mask is needed: an entry is always written
+per cycle and software reads are rare; a read takes the port for one cycle and the source
+queue holds the record meanwhile. No write mask is needed: an entry is always written
 whole.
 
 Area
@@ -403,9 +404,9 @@ Area
 Budget (make synth-unit, cells without the ring RAM's macros): bringup-min at most 8,000
 cells; smartnic-main is stated beside it. What keeps it small: no register stage before the
 source queue (the filter decides in the observation cycle and the queue captures), 10 bits of
-time instead of 32 in every queue entry and slice, a record of the fields a source has instead
-of the 128-bit packet in every queue and slice (the packet is formed once, at the writer), and
-no output slice per manager (the merge takes from the queue heads).
+time instead of 32 in every queue entry, a record of the fields a source has instead of the
+128-bit packet in every queue (the packet is formed once, at the writer), and no slice between
+the queues and the writer (the merge and the writer take from the queue heads).
 
 Synthesis: not yet run on this design (the figures follow with the RTL).
 

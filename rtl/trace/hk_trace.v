@@ -1,11 +1,11 @@
 // hk_trace: filtered transaction trace into a ring in the trace RAM (trace unit page).
 // Function: per manager an hk_trace_mgr (request, decode-error and response events: filter in
-// the capture cycle, source queues, round-robin pick of compact records); a round-robin merge
-// over the managers (hk_rr_arb), which adds the manager index, into the ring writer's input
-// slice; hk_trace_ring (packet format with the full TIME, marker packets, write pointer, wrap
+// the observation cycle, source queues, round-robin pick of compact records); a round-robin
+// merge over the managers (hk_rr_arb), which adds the manager index, into the ring writer;
+// hk_trace_ring (packet format with the full TIME, marker packets, write pointer, wrap
 // and stop modes, the one-port trace RAM, lost-packet counters); hk_trace_regs (register
 // block on the register bus, ACTIVE, triggers, interrupt pulse).
-// Latency: an event that does not wait is in the RAM 5 cycles after its observation cycle
+// Latency: an event that does not wait is in the RAM 3 cycles after its observation cycle
 // (LAT_DELAY more for a response). Throughput: one ring entry per cycle.
 // Handshakes: observation inputs are one-cycle handshake qualifiers; the unit has no ready
 // towards the fabric and never stalls it. Register bus: rb_req_i pulse, rb_ack_o two cycles
@@ -288,14 +288,14 @@ module hk_trace #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Merge over the managers into the ring writer's input slice; the merge adds the manager
-  // index to the record.
+  // Merge over the managers towards the ring writer; the merge adds the manager index to the
+  // record.
   // ---------------------------------------------------------------------------------------
   wire [           NM-1:0] trc_gnt;
   (* unused *)
   wire [       MIDX_W-1:0] trc_gnt_idx_unused;  // the one-hot grant selects the record
   wire                     trc_gnt_valid;
-  wire                     trc_wr_slice_ready;
+  wire                     trc_wr_slice_ready;  // the writer takes the record
   reg  [HK_TRC_RECM_W-1:0] trc_sel;
   wire                     trc_ring_valid;
   wire                     trc_ring_ready;
@@ -329,19 +329,12 @@ module hk_trace #(
     end
   end
 
-  hk_reg_slice #(
-      .W   (HK_TRC_RECM_W),
-      .MODE(HK_SLICE_FULL)
-  ) u_ring_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (trc_gnt_valid),
-      .in_ready_o (trc_wr_slice_ready),
-      .in_data_i  (trc_sel),
-      .out_valid_o(trc_ring_valid),
-      .out_ready_i(trc_ring_ready),
-      .out_data_o (trc_ring_rec)
-  );
+  // The ring writer takes the offered record directly: the queue heads are registers and both
+  // arbiters hold an untaken grant, so valid and record stay stable until taken.
+  assign trc_ring_valid     = trc_gnt_valid;
+  assign trc_ring_rec       = trc_sel;
+  assign trc_wr_slice_ready = trc_ring_ready;
+
 
   // ---------------------------------------------------------------------------------------
   // Ring writer and RAM

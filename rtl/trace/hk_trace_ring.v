@@ -14,7 +14,8 @@
 // next edge; read data is valid with rd_valid_o two cycles after rd_req_i. A drop reaches the
 // counters three cycles after its pulse.
 // Handshakes: in_valid_i/in_ready_o valid/ready (in_ready_o is combinational from in_valid_i,
-// the mode and the registers: the input is a register slice); rd_req_i is a one-cycle request
+// rd_req_i, the mode and the registers; the input is the merge's held grant on registered
+// queue heads, stable until taken); rd_req_i is a one-cycle request
 // that is always served. clear_i (one cycle, only while the trace is idle) empties the ring.
 // Parameters: ENTRIES a power of two >= 4, PTR_W = clog2(ENTRIES), NDROP 1..40.
 `default_nettype none
