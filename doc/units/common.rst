@@ -143,9 +143,7 @@ With ``HK_TECH_ASAP7`` defined, an array of at most 4,096 bits stays a flop arra
 flow maps those to flops), and a larger one is built from ASAP7 fake memory macros by
 ``rtl/common/tech/hk_ram_1p_asap7.v`` and ``rtl/common/tech/hk_ram_2p_asap7.v``. These two files
 are needed only with ``HK_TECH_ASAP7``; the macros themselves come from the platform's abstract
-and timing views. ``hk_ram_2p`` takes the limit as its parameter ``FLOP_MAX_BITS`` (4,096 by
-default, 0 to 4,096): a user whose small array one tile holds in less area than its flops
-lowers it (the outstanding-transaction snapshot does so for its 32-word stores).
+and timing views.
 
 One-port RAMs use one of five fakeram7 macros (one port, no write mask; ports ``clk``,
 ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``):

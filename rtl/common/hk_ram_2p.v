@@ -7,17 +7,16 @@
 // Latency: rdata_o is valid in the cycle after a read and holds it until the next read.
 // Handshakes: none; both ports are served in the cycle they are presented.
 // Technology: behavioural flop array by default. With HK_TECH_ASAP7 defined, an array of more
-// than FLOP_MAX_BITS bits is built from ASAP7 fakeregfile_64x64 tiles (hk_ram_2p_asap7);
-// smaller arrays stay as flops. FLOP_MAX_BITS is 4,096 (the flow's limit for a flop array)
-// unless a user with a small array that a tile holds more cheaply than flops lowers it.
-// Parameters: DEPTH >= 2, W >= 1, FLOP_MAX_BITS 0..4096.
+// than 4,096 bits is built from ASAP7 fakeregfile_64x64 tiles (hk_ram_2p_asap7); smaller
+// arrays stay as flops unless MACRO = 1, which maps any size to the tiles (a store that the
+// requirements name a RAM whatever its size).
+// Parameters: DEPTH >= 2, W >= 1, MACRO 0 (by size) or 1 (always the macro).
 `default_nettype none
 
 module hk_ram_2p #(
-    parameter integer DEPTH         = 64,
-    parameter integer W             = 64,
-    // Arrays of more bits become macro tiles under HK_TECH_ASAP7 (0..4096)
-    parameter integer FLOP_MAX_BITS = 4096
+    parameter integer DEPTH = 64,
+    parameter integer W     = 64,
+    parameter integer MACRO = 0    // 1: the technology's macro whatever the size
 ) (
     // Clock
     input  wire                     clk_i,    // clock of both ports
@@ -32,7 +31,8 @@ module hk_ram_2p #(
 );
 
 `ifdef HK_TECH_ASAP7
-  localparam integer USE_MACRO = (DEPTH * W > FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer FLOP_MAX_BITS = 4096;  // the flow maps no larger array to flops
+  localparam integer USE_MACRO = ((MACRO == 1) || (DEPTH * W > FLOP_MAX_BITS)) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif
@@ -45,16 +45,15 @@ module hk_ram_2p #(
         $finish;
       end
     end
-    if (W < 1) begin : g_err_w
+    if ((MACRO != 0) && (MACRO != 1)) begin : g_err_macro
       initial begin
-        $display("ERROR: hk_ram_2p: W = %0d must be at least 1", W);
+        $display("ERROR: hk_ram_2p: MACRO = %0d must be 0 or 1", MACRO);
         $finish;
       end
     end
-    if ((FLOP_MAX_BITS < 0) || (FLOP_MAX_BITS > 4096)) begin : g_err_flop_max
+    if (W < 1) begin : g_err_w
       initial begin
-        $display("ERROR: hk_ram_2p: FLOP_MAX_BITS = %0d must be 0..4096 (the flow's limit)",
-                 FLOP_MAX_BITS);
+        $display("ERROR: hk_ram_2p: W = %0d must be at least 1", W);
         $finish;
       end
     end

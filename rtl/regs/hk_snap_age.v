@@ -46,7 +46,7 @@ module hk_snap_age #(
   // Stores of 16 tags or more fill one fakeregfile_64x64 tile in less area than their flops
   // (snapshot page, "Store mapping"); smaller ones stay flops in the wrapper.
   localparam integer MACRO_TAGS = 16;
-  localparam integer STORE_FLOP_MAX = (MAX_OUT >= MACRO_TAGS) ? 0 : 4096;
+  localparam integer STORE_MACRO = (MAX_OUT >= MACRO_TAGS) ? 1 : 0;
   localparam [IDX_W:0] IDX_TAGS = MAX_OUT[IDX_W:0];  // one bit more: MAX_OUT may be 2**IDX_W
 
   // Parameter checks.
@@ -155,9 +155,9 @@ module hk_snap_age #(
   end
 
   hk_ram_2p #(
-      .DEPTH        (DEPTH),
-      .W            (TIME_W),
-      .FLOP_MAX_BITS(STORE_FLOP_MAX)
+      .DEPTH(DEPTH),
+      .W    (TIME_W),
+      .MACRO(STORE_MACRO)
   ) u_store (
       .clk_i  (clk_i),
       .we_i   (agu_acc_q),
