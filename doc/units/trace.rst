@@ -408,7 +408,29 @@ time instead of 32 in every queue entry, a record of the fields a source has ins
 128-bit packet in every queue (the packet is formed once, at the writer), and no slice between
 the queues and the writer (the merge and the writer take from the queue heads).
 
-Synthesis: not yet run on this design (the figures follow with the RTL).
+Synthesis (``make synth-unit``, ASAP7, slow corner, 2 ns clock, 30% of the period as input and
+output delay, before placement; RAM macros not counted as cells):
+
+=============================  ==================  ==================
+Figure                         bringup-min         smartnic-main
+=============================  ==================  ==================
+Cells                          7,945               29,016
+RAM macros                     4 fakeram7_128x64   8 fakeram7_128x64
+Flops                          1,347               4,459
+Worst slack, reg to reg        +944.2 ps           +750.5 ps
+Worst slack, input to reg      +533.4 ps           +403.2 ps
+Worst slack, reg to output     +1210.9 ps          +1210.9 ps
+Failing endpoints              0                   0
+=============================  ==================  ==================
+
+Parameters: bringup-min NUM_MGR 2, NUM_SUB 3, SUB_IDX_W 2, ADDR_W 32, MGR_ID_W 4, ENTRIES 256;
+smartnic-main NUM_MGR 8, NUM_SUB 8, SUB_IDX_W 3, ADDR_W 40, MGR_ID_W 8, ENTRIES 512; both
+SRC_DEPTH 2, LAT_DELAY 0 (as ``hk_xbar`` sets them). bringup-min is within its budget. The
+previous design was 16,020 cells in bringup-min (a hierarchical synthesis of the whole design)
+and 60,613 in smartnic-main (``make synth-unit``). The worst register-to-register path of
+smartnic-main runs from a source queue's valid through both arbiters and the writer's format
+into the RAM request register. Not run: placement and routing, the whole crossbar's synthesis
+with this unit.
 
 Known limits
 ------------
