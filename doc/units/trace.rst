@@ -376,9 +376,10 @@ Timing and throughput
 Pipelined for the 500 MHz fabric clock: the filter's widest logic is a 40-bit magnitude
 compare per request source from the observed address (a register output of the remapper) and
 the window registers, ANDed with the handshake qualifier into the source queue's push; the
-handshake qualifier itself drives only that push (the queue's write enables and pointer). Each
-merge level is one round-robin arbiter and a multiplexer between registers; the writer's
-format is wiring, a 10-bit compare and a 22-bit decrement into the RAM request register; the
+handshake qualifier itself drives only that push (the queue's write enables and pointer).
+From the queue heads to the RAM request register lie the two merge levels (a round-robin
+arbiter and an AND-OR multiplexer each) and the writer's choice and format (wiring, a 10-bit
+compare and a 22-bit decrement), and back the take's ready to the queue pops; the
 RAM's address, data and enables come from the RAM request register; the lost count is a
 registered population count followed by a saturating 32-bit add. Throughput: one entry per
 cycle into the ring (less one per software window read and one per marker).
