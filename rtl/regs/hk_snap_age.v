@@ -43,6 +43,11 @@ module hk_snap_age #(
 
   localparam integer TAG_W_EXP = (MAX_OUT > 1) ? $clog2(MAX_OUT) : 1;
   localparam integer DEPTH = 1 << TAG_W;  // store words (2 or more)
+  // Tag decoder split: low bits and high bits (at least one).
+  localparam integer DEC_LO_W = TAG_W / 2;
+  localparam integer DEC_HI_W = TAG_W - DEC_LO_W;
+  localparam integer DEC_LO_N = 1 << DEC_LO_W;
+  localparam integer DEC_HI_N = 1 << DEC_HI_W;
   // Stores of 16 tags or more fill one fakeregfile_64x64 tile in less area than their flops
   // (snapshot page, "Store mapping"); smaller ones stay flops in the wrapper.
   localparam integer MACRO_TAGS = 16;
@@ -108,17 +113,39 @@ module hk_snap_age #(
   // ---------------------------------------------------------------------------------------
   // In-flight flags (control, reset).
   // ---------------------------------------------------------------------------------------
-  wire [MAX_OUT-1:0] agu_acc_oh;
-  wire [MAX_OUT-1:0] agu_cpl_oh;
-  reg  [MAX_OUT-1:0] agu_act_q;
-  reg  [MAX_OUT-1:0] agu_act_d;
+  wire [ MAX_OUT-1:0] agu_acc_oh;
+  wire [ MAX_OUT-1:0] agu_cpl_oh;
+  reg  [ MAX_OUT-1:0] agu_act_q;
+  reg  [ MAX_OUT-1:0] agu_act_d;
 
+  // Tag decoders, predecoded: the low DEC_LO_W tag bits and the high bits (with the event's
+  // valid) each decode once, and every tag's line is one AND of the two.
+  wire [DEC_LO_N-1:0] agu_acc_lo;
+  wire [DEC_HI_N-1:0] agu_acc_hi;
+  wire [DEC_LO_N-1:0] agu_cpl_lo;
+  wire [DEC_HI_N-1:0] agu_cpl_hi;
+
+  genvar gd;
   genvar gt;
   generate
+    for (gd = 0; gd < DEC_LO_N; gd = gd + 1) begin : g_dec_lo
+      if (DEC_LO_W == 0) begin : g_none
+        assign agu_acc_lo[gd] = 1'b1;
+        assign agu_cpl_lo[gd] = 1'b1;
+      end else begin : g_bits
+        localparam [DEC_LO_W-1:0] LO = gd;
+        assign agu_acc_lo[gd] = (agu_acc_tag_q[DEC_LO_W-1:0] == LO);
+        assign agu_cpl_lo[gd] = (agu_cpl_tag_q[DEC_LO_W-1:0] == LO);
+      end
+    end
+    for (gd = 0; gd < DEC_HI_N; gd = gd + 1) begin : g_dec_hi
+      localparam [DEC_HI_W-1:0] HI = gd;
+      assign agu_acc_hi[gd] = agu_acc_q && (agu_acc_tag_q[TAG_W-1:DEC_LO_W] == HI);
+      assign agu_cpl_hi[gd] = agu_cpl_q && (agu_cpl_tag_q[TAG_W-1:DEC_LO_W] == HI);
+    end
     for (gt = 0; gt < MAX_OUT; gt = gt + 1) begin : g_tag
-      localparam [TAG_W-1:0] TAG = gt;
-      assign agu_acc_oh[gt] = agu_acc_q && (agu_acc_tag_q == TAG);
-      assign agu_cpl_oh[gt] = agu_cpl_q && (agu_cpl_tag_q == TAG);
+      assign agu_acc_oh[gt] = agu_acc_hi[gt/DEC_LO_N] && agu_acc_lo[gt%DEC_LO_N];
+      assign agu_cpl_oh[gt] = agu_cpl_hi[gt/DEC_LO_N] && agu_cpl_lo[gt%DEC_LO_N];
     end
   endgenerate
 
@@ -143,15 +170,12 @@ module hk_snap_age #(
   wire              agu_rd_in_range = scan_valid_i && ({1'b0, scan_idx_i} < IDX_TAGS);
   wire [ TAG_W-1:0] agu_rd_tag = scan_idx_i[TAG_W-1:0];
   wire [TIME_W-1:0] agu_rd_time;
-  reg               agu_rd_act;
+  reg  [ DEPTH-1:0] agu_act_ext;  // the flags, padded to the store's depth
+  wire              agu_rd_act = agu_act_ext[agu_rd_tag];  // flag of the tag read (a mux)
 
-  // In-flight flag of the tag read (AND-OR over the tags).
-  always @(*) begin : p_rd_act
-    integer t;
-    agu_rd_act = 1'b0;
-    for (t = 0; t < MAX_OUT; t = t + 1) begin
-      agu_rd_act = agu_rd_act | (agu_act_q[t] && (agu_rd_tag == t[TAG_W-1:0]));
-    end
+  always @(*) begin : p_act_ext
+    agu_act_ext = {DEPTH{1'b0}};
+    agu_act_ext[MAX_OUT-1:0] = agu_act_q;
   end
 
   hk_ram_2p #(
