@@ -206,7 +206,16 @@ subtraction.
 Area budget (make synth-unit, cells without RAM macros): smartnic-main at most about 15,000
 cells; bringup-min is stated beside it.
 
-Synthesis: not yet run on this design (the figures follow with the RTL).
+Synthesis: ``make synth-unit`` of this design in smartnic-main did not run: the per-manager
+tag-count parameters (72-bit constants such as ``72'h02...``) do not pass through
+``SYN_PARAMS`` (the flow's make splits the value at its quote and stops). Not measured,
+therefore: smartnic-main cells and slack against the budget of about 15,000 cells. What was
+run instead is only an indication, not the mapped figure: yosys ``synth -noabc`` on the
+smartnic-main parameters (9 fabric managers, 32 tags, the debug manager's 2) gives 31,292
+generic cells (one gate or flop each, before ASAP7 mapping), of them 3,299 flops, and 16
+``fakeregfile_64x64`` tiles; the previous design was 217,216 mapped cells. Whether the mapped
+figure is within the budget is open. bringup-min (3 fabric managers, 4 tags, the debug
+manager's 2): not run in this session (no build slot was free in time).
 
 Verification. The testbench and checkers of the snapshot are written from this page by someone
 other than the designer. Not run on this design yet.
