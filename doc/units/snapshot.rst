@@ -218,4 +218,11 @@ figure is within the budget is open. bringup-min (3 fabric managers, 4 tags, the
 manager's 2): not run in this session (no build slot was free in time).
 
 Verification. The testbench and checkers of the snapshot are written from this page by someone
-other than the designer. Not run on this design yet.
+other than the designer; the suite's snapshot tests were not run on this design in this
+session. The designer's own check, not part of the suite, in Verilator: ``hk_snap`` alone (2
+fabric managers of 4 and 2 tags, 4 remapper entries) with random acceptances and completions
+and random live table inputs, 400 captures (a quarter of them with quiet phases) with the time
+base crossing its 32-bit wrap: 1,600 age reads, each equal to the age the rule of "Capture"
+gives from a model of the transactions; live entry reads equal to the inputs of cycle
+``r + 1`` (0 for an entry not in use); every acknowledge in ``r + 4``; PSLVERR on an offset
+beyond the managers; no mismatch.

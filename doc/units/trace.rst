@@ -433,6 +433,13 @@ smartnic-main runs from a source queue's valid through both arbiters and the wri
 into the RAM request register. Not run: placement and routing, the whole crossbar's synthesis
 with this unit.
 
+Designer's check, not part of the suite (the suite's trace tests were not run on this design
+in this session), in Verilator: ``hk_trace`` alone in bringup-min with random request,
+decode-error and response events on both managers and the time base crossing its 32-bit wrap,
+the ring read back through TRACE_DATA0-3 and every packet compared field by field (TIME
+included) with its event: 192 to 208 packets per run in three runs without loss, and one
+source at one event per cycle for 200 cycles (200 packets, TRACE_LOST 0); no mismatch.
+
 Known limits
 ------------
 
