@@ -214,8 +214,14 @@ run instead is only an indication, not the mapped figure: yosys ``synth -noabc``
 smartnic-main parameters (9 fabric managers, 32 tags, the debug manager's 2) gives 31,292
 generic cells (one gate or flop each, before ASAP7 mapping), of them 3,299 flops, and 16
 ``fakeregfile_64x64`` tiles; the previous design was 217,216 mapped cells. Whether the mapped
-figure is within the budget is open. bringup-min (3 fabric managers, 4 tags, the debug
-manager's 2): not run in this session (no build slot was free in time).
+figure is within the budget is open. bringup-min (``make synth-unit``, ASAP7, slow corner,
+2 ns clock, 30% of the period as input and output delay, before placement; 3 fabric managers,
+4 tags per direction, the debug manager's 2, the decimal form of the tag-count constants):
+13,237 cells, 2,682 flops, no macro (its six stores of 4 or 2 words of 64 bits stay flops in
+the wrapper: 1,280 of the flops), worst slack register to register +1037.4 ps (the epoch
+counter), input to register +401.0 ps, register to output +1210.9 ps, no failing endpoint.
+The stores dominate bringup-min; a 32-bit store word with a narrower epoch, or the
+register-file tile for them too, would shrink it (not done).
 
 Verification. The testbench and checkers of the snapshot are written from this page by someone
 other than the designer; the suite's snapshot tests were not run on this design in this
