@@ -224,8 +224,11 @@ The stores dominate bringup-min; a 32-bit store word with a narrower epoch, or t
 register-file tile for them too, would shrink it (not done).
 
 Verification. The testbench and checkers of the snapshot are written from this page by someone
-other than the designer; the suite's snapshot tests were not run on this design in this
-session. The designer's own check, not part of the suite, in Verilator: ``hk_snap`` alone (2
+other than the designer. The suite's existing tests, written for the previous copy-based page,
+were run in bringup-min (dv/run_tests.sh, seed 1 and 2 where the suite runs two): snap_hung and
+drv_snap pass; snap_live fails on purpose, because it checks that the entries' counts add up
+to the captured SNAP_OUT while traffic runs, which live entry reads no longer promise (every
+one of its errors is that check). The designer's own check, not part of the suite, in Verilator: ``hk_snap`` alone (2
 fabric managers of 4 and 2 tags, 4 remapper entries) with random acceptances and completions
 and random live table inputs, 400 captures (a quarter of them with quiet phases) with the time
 base crossing its 32-bit wrap: 1,600 age reads, each equal to the age the rule of "Capture"

@@ -433,8 +433,9 @@ smartnic-main runs from a source queue's valid through both arbiters and the wri
 into the RAM request register. Not run: placement and routing, the whole crossbar's synthesis
 with this unit.
 
-Designer's check, not part of the suite (the suite's trace tests were not run on this design
-in this session), in Verilator: ``hk_trace`` alone in bringup-min with random request,
+The suite's trace tests in bringup-min (dv/run_tests.sh) pass on this design: trace_wrap (seeds
+1 and 2), trace_stop, trace_burst, trace_trigger, trace_badprog; smartnic-main was not run.
+Designer's check, not part of the suite, in Verilator: ``hk_trace`` alone in bringup-min with random request,
 decode-error and response events on both managers and the time base crossing its 32-bit wrap,
 the ring read back through TRACE_DATA0-3 and every packet compared field by field (TIME
 included) with its event: 192 to 208 packets per run in three runs without loss, and one
