@@ -16,7 +16,8 @@
 //     the table is loaded at its end; cfg_i is stable while commit_req_i is high;
 //   - hold: hold_aw_o / hold_ar_o bit m is high exactly while, at the end of the cycle before,
 //     a denial of m on that channel is in service; a request of m at the register's output
-//     waits unjudged meanwhile; a new request of a held manager is never offered at s_;
+//     waits unjudged meanwhile; in one interval of a manager's hold bit at most one request of
+//     that manager is taken at s_ (the grant the arbiter presented before the hold rose);
 //   - W: the beats go in the order of the AWs leaving the register; a pass entry's beats are
 //     wired to m_w, a drain entry's are taken and dropped; no beat before its AW has left; every
 //     burst has AWLEN + 1 beats with WLAST on the last;
@@ -839,25 +840,49 @@ module hk_fw_chk #(
   assert property (@(posedge clk_i) disable iff (off) hold_ar_o == exp_hold_ar)
   else $error("%m: hold_ar 0x%0h, expected 0x%0h", hold_ar_o, exp_hold_ar);
 
-  a_aw_no_new_offer_while_held :
-  assert property (@(posedge clk_i) disable iff (off) !(s_aw_valid_i && 32'(mgr_of(
+  // The arbiter starts no grant to a held manager; a grant it presented before the hold rose
+  // stays until taken (arbiter page, "Hold mask"). That grant may reach s_ only after the hold
+  // rose (the request crossbar offers an AW at s_ only with room in its W-order FIFO, so a
+  // presented grant can be invisible here), so the rule at s_ is: in one continuous interval of
+  // a manager's hold bit, at most one request of that manager is taken at s_ (the firewall
+  // page: "This is the only request of m that can be there").
+  logic [NUM_MGR-1:0] aw_held_hs_q;
+  logic [NUM_MGR-1:0] ar_held_hs_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_held_hs
+    if (!rst_ni) begin
+      aw_held_hs_q <= '0;
+      ar_held_hs_q <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MGR; m++) begin
+        if (!hold_aw_o[m]) aw_held_hs_q[m] <= 1'b0;
+        else if (s_aw_valid_i && s_aw_ready_o && 32'(mgr_of(s_aw_id_i)) == m)
+          aw_held_hs_q[m] <= 1'b1;
+        if (!hold_ar_o[m]) ar_held_hs_q[m] <= 1'b0;
+        else if (s_ar_valid_i && s_ar_ready_o && 32'(mgr_of(s_ar_id_i)) == m)
+          ar_held_hs_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  a_aw_one_request_while_held :
+  assert property (@(posedge clk_i) disable iff (off) !(s_aw_valid_i && s_aw_ready_o && 32'(mgr_of(
       s_aw_id_i
   )) < NUM_MGR && hold_aw_o[mgr_of(
       s_aw_id_i
-  )]) || $past(
-      s_aw_valid_i && !s_aw_ready_o
-  ))
-  else $error("%m: new AW of held manager %0d offered", mgr_of(s_aw_id_i));
+  )] && aw_held_hs_q[mgr_of(
+      s_aw_id_i
+  )]))
+  else $error("%m: a second AW of held manager %0d taken during one hold", mgr_of(s_aw_id_i));
 
-  a_ar_no_new_offer_while_held :
-  assert property (@(posedge clk_i) disable iff (off) !(s_ar_valid_i && 32'(mgr_of(
+  a_ar_one_request_while_held :
+  assert property (@(posedge clk_i) disable iff (off) !(s_ar_valid_i && s_ar_ready_o && 32'(mgr_of(
       s_ar_id_i
   )) < NUM_MGR && hold_ar_o[mgr_of(
       s_ar_id_i
-  )]) || $past(
-      s_ar_valid_i && !s_ar_ready_o
-  ))
-  else $error("%m: new AR of held manager %0d offered", mgr_of(s_ar_id_i));
+  )] && ar_held_hs_q[mgr_of(
+      s_ar_id_i
+  )]))
+  else $error("%m: a second AR of held manager %0d taken during one hold", mgr_of(s_ar_id_i));
 
   // W.
   a_w_waits_for_aw :

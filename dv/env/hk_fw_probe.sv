@@ -16,17 +16,22 @@ class hk_fw_probe;
     K_EVT    = 3,  // a fault event at the log's inputs (one record per source)
     K_RB_REQ = 4,  // a register-bus request (every block sees the shared bus)
     K_RB_ACK = 5,  // a register-bus acknowledge of the fault log's or a firewall's block
-    K_RESET  = 6   // the fabric reset was asserted
+    K_RESET  = 6,  // the fabric reset was asserted
+    K_FWD    = 7,  // a request handshake at a firewall output (m_aw / m_ar: allowed, forwarded)
+    K_B      = 8,  // a B handshake at a firewall input (s_b: downstream or DECERR)
+    K_RLAST  = 9,  // an R handshake with RLAST at a firewall input (s_r)
+    K_WLAST  = 10  // a W handshake with WLAST at a firewall input (s_w)
   } kind_e;
 
   typedef struct {
     kind_e kind;
     longint unsigned c;
     int unsigned sub;  // firewall (K_WAIT, K_REQ, K_ACK)
-    bit is_write;  // K_REQ: AW; K_RB_REQ: a write
+    bit is_write;  // K_REQ, K_FWD: AW; K_RB_REQ: a write
     bit ar_wait;  // K_WAIT
     bit aw_wait;
-    // K_REQ: fabric ID and the AX payload's fields.
+    // K_REQ, K_FWD: fabric ID and the AX payload's fields (K_FWD: fid and atop only); K_B,
+    // K_RLAST: the response's fabric ID.
     bit [15:0] fid;
     bit [63:0] addr;
     bit [7:0] len;

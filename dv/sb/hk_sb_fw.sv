@@ -2,8 +2,16 @@
 // map, "Fault log and firewall global registers", "Firewall registers").
 //
 // Takes the records of hk_fw_probe in cycle order and, with hk_fw_model and hk_flog_model:
-// - judges every request at its firewall-input handshake with the table in force in that cycle
-//   and gives the verdict to the manager request it belongs to (per manager, subordinate and
+// - follows each firewall input register (a FIFO of the requests taken at s_aw / s_ar) and
+//   judges its head in its judgment cycle ("Denial, hold and ordering", "Points in time"): the
+//   first cycle in which it is at the register's output (the cycle after its handshake, or
+//   after the request ahead of it left: a denied one in its judgment cycle, an allowed one at
+//   its m_ handshake), that is not a commit point, in which its manager has no denial of that
+//   channel in service (from the denial's judgment to the handshake of its last response,
+//   counted from the firewall's own handshakes: a denial's responses follow every older
+//   transaction of its manager at this subordinate) and, on AW, in which the firewall's W-order
+//   FIFO (every AW that left the register until its WLAST at s_w) has room; with the table in
+//   force in that cycle, and gives the verdict to the manager request it belongs to (per manager, subordinate and
 //   direction the fabric requests reach the firewall in the manager's issue order; a request
 //   that a manager port's downsizer splits has one fabric request per piece, and all pieces of
 //   one request must get the same verdict, else the test mixed a commit into a split burst,
@@ -93,6 +101,35 @@ class hk_sb_fw;
   // Cycle stamp of the first cycle out of reset (top_time 0).
   longint unsigned rel_c;
   longint unsigned done_upto;
+  // The firewall input registers, key 2 s + (AW ? 1 : 0): the requests taken at s_ and not yet
+  // left, the first cycle in which the output is free for the next one, and whether the head
+  // was judged allowed and is presented at m_.
+  hk_fw_probe::rec_t reg_q[int unsigned][$];
+  longint unsigned reg_free_c[int unsigned];
+  bit reg_pres[int unsigned];
+  // Per subordinate and fabric manager (key s * MAX_PORTS + m): responses owed by the transactions
+  // that left the firewall (forwarded at m_ or denied) and those taken at s_: RLAST of reads
+  // (write-table bit 0), B of writes, RLAST of atomics with read data (write-table bit 1).
+  longint unsigned own_r0[int unsigned];
+  longint unsigned own_b[int unsigned];
+  longint unsigned own_r1[int unsigned];
+  longint unsigned got_r0[int unsigned];
+  longint unsigned got_b[int unsigned];
+  longint unsigned got_r1[int unsigned];
+  // A denial in service, key (s * MAX_PORTS + m) * 2 + (AW ? 1 : 0): the response counts that
+  // end it, and the cycle of the handshake that ended the last one (its manager's next request
+  // on that channel is judged from the cycle after).
+  bit svc_on[int unsigned];
+  longint unsigned svc_r0[int unsigned];
+  longint unsigned svc_b[int unsigned];
+  longint unsigned svc_r1[int unsigned];
+  longint unsigned svc_end_c[int unsigned];
+  // The firewall's W-order FIFO occupancy per subordinate: AWs that left the register, minus
+  // WLAST handshakes at s_w.
+  int unsigned wq_n[int unsigned];
+  longint unsigned step_c;  // the next cycle to take judgments in
+  longint unsigned n_held;  // judgments delayed by a denial of the same manager in service
+  longint unsigned n_late;  // judgments delayed past the cycle after the handshake
 
   // Counts.
   longint unsigned n_chk;
@@ -148,7 +185,12 @@ class hk_sb_fw;
 
   // Pairs the faulty bursts of manager m with its WLAST-fault events, in order. The record:
   // ADDR 0, LEN AWLEN, SIZE 0, PROT 0, MID 0, CAUSE 3, PROTO 2, LOCK 0, ATOP 0, a write; the
-  // event one cycle after the first mismatching beat's handshake.
+  // event one cycle after the first mismatching beat's handshake at the manager node (manager
+  // port page, "Manager protocol faults"). The node takes a W beat only once the burst's AW has
+  // been granted (its W-route entry), so that handshake follows the beat's handshake at the
+  // manager port by a wait that the port does not show: the event is checked at least one cycle
+  // after the manager-port handshake and, where the write reached a subordinate port, no later
+  // than that beat's handshake there (the beat passes at least one register after the node).
   function void match_wlast(int unsigned m);
     while (wexp_q.exists(
         m
@@ -177,13 +219,29 @@ class hk_sb_fw;
       n_chk++;
       if (!same_rec(o.rec, x, 1'b1, d))
         err($sformatf("WLAST-fault event of %s in cycle %0d:%s", r.where_str(), o.c, d));
-      if (o.c < r.mreq.wlast_fault_c + 1 || o.c > r.mreq.wlast_fault_c + 4)
+      if (o.c < r.mreq.wlast_fault_c + 1)
         err($sformatf(
-            "WLAST-fault event of %s in cycle %0d, not 1 cycle after the beat of cycle %0d",
+            "WLAST-fault event of %s in cycle %0d, before the beat of cycle %0d at the port + 1",
             r.where_str(),
             o.c,
             r.mreq.wlast_fault_c
             ));
+      begin
+        int b;
+        b = -1;
+        foreach (r.mreq.t_beat[i]) if (b < 0 && r.mreq.t_beat[i] == r.mreq.wlast_fault_c) b = i;
+        if (b >= 0 && r.sreq != null && b < r.sreq.t_beat.size() && o.c > r.sreq.t_beat[b])
+          err($sformatf(
+              {
+                "WLAST-fault event of %s in cycle %0d, after its beat %0d reached the ",
+                "subordinate port (cycle %0d)"
+              },
+              r.where_str(),
+              o.c,
+              b,
+              r.sreq.t_beat[b]
+              ));
+      end
       n_wlast_evt++;
     end
   endfunction
@@ -341,19 +399,192 @@ class hk_sb_fw;
     sb.fw_denied(r);
   endfunction
 
+  // A request handshake at a firewall input: it enters the input register.
   function void on_req(hk_fw_probe::rec_t p);
+    int unsigned k;
+    k = 2 * p.sub + (p.is_write ? 1 : 0);
+    if (!reg_q.exists(k) || reg_q[k].size() == 0) begin
+      reg_pres[k] = 1'b0;
+      if (!reg_free_c.exists(k)) reg_free_c[k] = 0;
+    end
+    reg_q[k].push_back(p);
+    if (reg_q[k].size() > 2)
+      err($sformatf(
+          "firewall %0d: %0d requests in its %s input register of two entries (cycle %0d)",
+          p.sub,
+          reg_q[k].size(),
+          p.is_write ? "AW" : "AR",
+          p.c
+          ));
+  endfunction
+
+  function int unsigned key_sm(int unsigned s, int unsigned m);
+    return s * MAX_PORTS + m;
+  endfunction
+
+  // A denial of manager m on the channel of key ks is in service in cycle cc, or ended by a
+  // handshake in cycle cc.
+  function bit held(int unsigned ks, longint unsigned cc);
+    if (svc_on.exists(ks) && svc_on[ks]) return 1'b1;
+    return svc_end_c.exists(ks) && svc_end_c[ks] >= cc;
+  endfunction
+
+  // The denials in service at subordinate s of manager m whose last response was taken in
+  // cycle c.
+  function void svc_check(int unsigned s, int unsigned m, longint unsigned c);
+    int unsigned sm;
+    sm = key_sm(s, m);
+    if (svc_on.exists(sm * 2) && svc_on[sm*2] && got_r0[sm] >= svc_r0[sm*2]) begin
+      svc_on[sm*2] = 1'b0;
+      svc_end_c[sm*2] = c;
+    end
+    if (svc_on.exists(
+            sm * 2 + 1
+        ) && svc_on[sm*2+1] && got_b[sm] >= svc_b[sm*2+1] && got_r1[sm] >= svc_r1[sm*2+1]) begin
+      svc_on[sm*2+1] = 1'b0;
+      svc_end_c[sm*2+1] = c;
+    end
+  endfunction
+
+  function void owed_init(int unsigned sm);
+    if (own_r0.exists(sm)) return;
+    own_r0[sm] = 0;
+    own_b[sm]  = 0;
+    own_r1[sm] = 0;
+    got_r0[sm] = 0;
+    got_b[sm]  = 0;
+    got_r1[sm] = 0;
+  endfunction
+
+  // A transaction of manager m left subordinate s's firewall (forwarded or denied): the
+  // responses it owes.
+  function void owe(int unsigned s, int unsigned m, bit is_write, bit [5:0] atop);
+    int unsigned sm;
+    sm = key_sm(s, m);
+    owed_init(sm);
+    if (!is_write) own_r0[sm]++;
+    else begin
+      own_b[sm]++;
+      if (atop[5]) own_r1[sm]++;
+    end
+  endfunction
+
+  // Judgments in cycle cc (the commit point of cc and the records of the cycles before it are
+  // taken): the head of every input register whose judgment cycle this is.
+  function void judge_step(longint unsigned cc);
+    foreach (reg_q[k]) begin
+      hk_fw_probe::rec_t h;
+      int unsigned s;
+      int unsigned m;
+      int unsigned ks;
+      longint unsigned pc;
+      bit allow;
+      if (reg_q[k].size() == 0 || reg_pres[k]) continue;
+      h  = reg_q[k][0];
+      s  = h.sub;
+      pc = (h.c + 1 > reg_free_c[k]) ? h.c + 1 : reg_free_c[k];
+      if (cc < pc) continue;
+      if (fw.last_ack[s] == cc && fw.last_ack[s] != 0) continue;
+      m  = model.fid_mgr(h.fid);
+      ks = key_sm(s, m) * 2 + (h.is_write ? 1 : 0);
+      if (held(ks, cc)) begin
+        n_held++;
+        continue;
+      end
+      if (h.is_write && wq_n.exists(s) && wq_n[s] >= hk_dv_cfg::w_order_depth) continue;
+      if (cc > h.c + 1) n_late++;
+      allow = judge_req(h, cc);
+      if (allow) begin
+        reg_pres[k] = 1'b1;
+        continue;
+      end
+      // Denied: it leaves the register now; its manager's channel is held until its last
+      // response is taken.
+      void'(reg_q[k].pop_front());
+      reg_free_c[k] = cc + 1;
+      owe(s, m, h.is_write, h.is_write ? h.atop : 6'd0);
+      svc_on[ks] = 1'b1;
+      svc_r0[ks] = own_r0[key_sm(s, m)];
+      svc_b[ks]  = own_b[key_sm(s, m)];
+      svc_r1[ks] = own_r1[key_sm(s, m)];
+      if (h.is_write) wq_n[s] = (wq_n.exists(s) ? wq_n[s] : 0) + 1;
+    end
+  endfunction
+
+  // A request handshake at a firewall output: the presented head of its input register leaves.
+  function void on_fwd(hk_fw_probe::rec_t p);
+    int unsigned k;
+    int unsigned m;
+    k = 2 * p.sub + (p.is_write ? 1 : 0);
+    m = model.fid_mgr(p.fid);
+    if (!reg_q.exists(k) || reg_q[k].size() == 0) begin
+      err($sformatf(
+          "firewall %0d: %s of fabric ID 0x%0h forwarded in cycle %0d with no request in the register",
+          p.sub,
+          p.is_write ? "AW" : "AR",
+          p.fid,
+          p.c
+          ));
+      return;
+    end
+    if (!reg_pres[k]) begin
+      err($sformatf(
+          {
+            "firewall %0d: %s of fabric ID 0x%0h forwarded in cycle %0d before its judgment ",
+            "cycle (the model's: register head since cycle %0d, the table, the hold and the ",
+            "W order)"
+          },
+          p.sub,
+          p.is_write ? "AW" : "AR",
+          p.fid,
+          p.c,
+          reg_q[k][0].c + 1
+          ));
+      void'(judge_req(reg_q[k][0], p.c));
+    end
+    if (reg_q[k][0].fid != p.fid)
+      err($sformatf(
+          "firewall %0d: %s forwarded in cycle %0d with fabric ID 0x%0h, the register's head has 0x%0h",
+          p.sub,
+          p.is_write ? "AW" : "AR",
+          p.c,
+          p.fid,
+          reg_q[k][0].fid
+          ));
+    void'(reg_q[k].pop_front());
+    reg_pres[k]   = 1'b0;
+    reg_free_c[k] = p.c + 1;
+    owe(p.sub, m, p.is_write, p.is_write ? p.atop : 6'd0);
+    if (p.is_write) wq_n[p.sub] = (wq_n.exists(p.sub) ? wq_n[p.sub] : 0) + 1;
+  endfunction
+
+  // A B, RLAST or WLAST handshake at a firewall input.
+  function void on_rsp(hk_fw_probe::rec_t p);
+    int unsigned m;
+    int unsigned sm;
+    if (p.kind == hk_fw_probe::K_WLAST) begin
+      if (wq_n.exists(p.sub) && wq_n[p.sub] > 0) wq_n[p.sub]--;
+      return;
+    end
+    m  = model.fid_mgr(p.fid);
+    sm = key_sm(p.sub, m);
+    owed_init(sm);
+    if (p.kind == hk_fw_probe::K_B) got_b[sm]++;
+    else if (model.fid_wr(p.fid)) got_r1[sm]++;
+    else got_r0[sm]++;
+    svc_check(p.sub, m, p.c);
+  endfunction
+
+  // Judges request p in its judgment cycle jc; returns the verdict.
+  function bit judge_req(hk_fw_probe::rec_t p, longint unsigned jc);
     verdict_t v;
     int unsigned m;
     int unsigned k;
     bit [5:0] atop;
-    longint unsigned jc;
     bit [2:0] perm;
     bit [2:0] proto;
     m = model.fid_mgr(p.fid);
     atop = p.is_write ? p.atop : 6'd0;
-    // Judgment cycle: the cycle after the input handshake, or the one after that when that
-    // cycle is the commit point (its commit_ack is already applied: the new table judges).
-    jc = (fw.last_ack[p.sub] == p.c + 1) ? p.c + 2 : p.c + 1;
     if (fw.last_ack[p.sub] != 0 && jc <= fw.last_ack[p.sub] + 16) fw.n_near_commit++;
     v.c = jc;
     v.req = p;
@@ -396,12 +627,13 @@ class hk_sb_fw;
     if (m >= model.num_fmgr) begin
       err($sformatf("firewall %0d: request of fabric ID 0x%0h names no fabric manager", p.sub, p.fid
           ));
-      return;
+      return v.allow;
     end
     k = sb.key_route(m, p.sub, p.is_write);
     skip_vanished(k, v);
     if (vwait_q.exists(k) && vwait_q[k].size() > 0) apply_verdict(k, v);
     else vdone_q[k].push_back(v);
+    return v.allow;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -757,58 +989,104 @@ class hk_sb_fw;
   // ---------------------------------------------------------------------------------------------
   // Probe records
   // ---------------------------------------------------------------------------------------------
-  // Every record of a cycle before upto, in cycle order and within a cycle by kind.
+  // Every record of a cycle before upto, in cycle order and within a cycle by kind; in each
+  // cycle the commit point first, then the judgments of that cycle, then its other records.
+  function void process(hk_fw_probe::rec_t p, ref hk_fw_probe::rec_t ev[$],
+                        ref longint unsigned ev_c);
+    if (ev.size() > 0 && (p.kind != hk_fw_probe::K_EVT || p.c != ev_c)) begin
+      on_events(ev_c, ev);
+      ev.delete();
+    end
+    case (p.kind)
+      hk_fw_probe::K_WAIT: fw.wait_change(p.sub, p.c, p.ar_wait, p.aw_wait);
+      hk_fw_probe::K_REQ: on_req(p);
+      hk_fw_probe::K_ACK: begin
+        string msg;
+        n_commit++;
+        n_chk++;
+        msg = fw.commit_ack(p.sub, p.c);
+        if (msg != "") err(msg);
+      end
+      hk_fw_probe::K_EVT: begin
+        ev_c = p.c;
+        ev.push_back(p);
+      end
+      hk_fw_probe::K_RB_REQ: on_rb_req(p);
+      hk_fw_probe::K_RB_ACK: on_rb_ack(p);
+      hk_fw_probe::K_RESET: begin
+        if (p.is_write) rel_c = p.c;
+        else reset_state(p.c);
+      end
+      hk_fw_probe::K_FWD: on_fwd(p);
+      hk_fw_probe::K_B, hk_fw_probe::K_RLAST, hk_fw_probe::K_WLAST: on_rsp(p);
+      default: ;
+    endcase
+  endfunction
+
+  // Some input register has a head that is not judged yet.
+  function bit any_unjudged();
+    foreach (reg_q[k]) if (reg_q[k].size() > 0 && !reg_pres[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void drain(longint unsigned upto);
     hk_fw_probe::rec_t take[$];
-    hk_fw_probe::rec_t keep[$];
     hk_fw_probe::rec_t ev[$];
     longint unsigned ev_c;
+    int unsigned i;
     if (upto <= done_upto && hk_fw_probe::q.size() == 0) return;
-    // A request is judged at the earliest in the cycle after its input handshake, never at the
-    // commit point: it is taken once the records of that next cycle are (its commit point
-    // first), and sorted after them.
-    foreach (hk_fw_probe::q[i]) begin
-      if (hk_fw_probe::q[i].kind == hk_fw_probe::K_REQ ? hk_fw_probe::q[i].c + 1 < upto :
-          hk_fw_probe::q[i].c < upto)
-        take.push_back(hk_fw_probe::q[i]);
-      else keep.push_back(hk_fw_probe::q[i]);
-    end
-    hk_fw_probe::q = keep;
-    if (upto > done_upto) done_upto = upto;
-    if (take.size() == 0) return;
-    take.sort() with ((item.kind == hk_fw_probe::K_REQ) ?
-                      ((item.c + 1) * 8 + longint'(hk_fw_probe::K_ACK)) * 2 + 1 :
-                      (item.c * 8 + longint'(item.kind)) * 2);
-    ev_c = 0;
-    foreach (take[i]) begin
-      hk_fw_probe::rec_t p;
-      p = take[i];
-      if (ev.size() > 0 && (p.kind != hk_fw_probe::K_EVT || p.c != ev_c)) begin
-        on_events(ev_c, ev);
-        ev.delete();
+    begin
+      hk_fw_probe::rec_t keep[$];
+      foreach (hk_fw_probe::q[j]) begin
+        if (hk_fw_probe::q[j].c < upto) take.push_back(hk_fw_probe::q[j]);
+        else keep.push_back(hk_fw_probe::q[j]);
       end
-      case (p.kind)
-        hk_fw_probe::K_WAIT: fw.wait_change(p.sub, p.c, p.ar_wait, p.aw_wait);
-        hk_fw_probe::K_REQ: on_req(p);
-        hk_fw_probe::K_ACK: begin
-          string msg;
-          n_commit++;
-          n_chk++;
-          msg = fw.commit_ack(p.sub, p.c);
-          if (msg != "") err(msg);
-        end
-        hk_fw_probe::K_EVT: begin
-          ev_c = p.c;
-          ev.push_back(p);
-        end
-        hk_fw_probe::K_RB_REQ: on_rb_req(p);
-        hk_fw_probe::K_RB_ACK: on_rb_ack(p);
-        hk_fw_probe::K_RESET: begin
-          if (p.is_write) rel_c = p.c;
-          else reset_state(p.c);
-        end
-        default: ;
-      endcase
+      hk_fw_probe::q = keep;
+    end
+    if (upto > done_upto) done_upto = upto;
+    // Cycle order, the commit point (K_ACK) first within a cycle; records of one cycle and kind
+    // keep their order.
+    begin
+      longint unsigned key[$];
+      hk_fw_probe::rec_t srt[$];
+      int unsigned ix[$];
+      foreach (take[j]) begin
+        key.push_back(
+            ((take[j].c * 16 + (take[j].kind == hk_fw_probe::K_ACK ? 0 :
+                                           longint'(take[j].kind) + 1)) << 20) + longint'(j));
+        ix.push_back(j);
+      end
+      ix.sort() with (key[item]);
+      foreach (ix[j]) srt.push_back(take[ix[j]]);
+      take = srt;
+    end
+    ev_c = 0;
+    i = 0;
+    if (take.size() > 0 && take[0].c < step_c) begin
+      // Records of cycles already stepped (cannot happen: every record is pushed in its cycle).
+      while (i < take.size() && take[i].c < step_c) begin
+        process(take[i], ev, ev_c);
+        i++;
+      end
+    end
+    while (step_c < upto) begin
+      longint unsigned cc;
+      cc = step_c;
+      // No request waits for a judgment and no record in this cycle: skip to the next record.
+      if (!any_unjudged() && (i >= take.size() || take[i].c > cc)) begin
+        step_c = (i < take.size() && take[i].c < upto) ? take[i].c : upto;
+        continue;
+      end
+      while (i < take.size() && take[i].c == cc && take[i].kind == hk_fw_probe::K_ACK) begin
+        process(take[i], ev, ev_c);
+        i++;
+      end
+      judge_step(cc);
+      while (i < take.size() && take[i].c == cc) begin
+        process(take[i], ev, ev_c);
+        i++;
+      end
+      step_c = cc + 1;
     end
     if (ev.size() > 0) on_events(ev_c, ev);
     // Denials due before upto whose event did not come.
@@ -838,6 +1116,21 @@ class hk_sb_fw;
     fexp_q.delete();
     rb_open = 1'b0;
     rb_done_q.delete();
+    reg_q.delete();
+    reg_free_c.delete();
+    reg_pres.delete();
+    own_r0.delete();
+    own_b.delete();
+    own_r1.delete();
+    got_r0.delete();
+    got_b.delete();
+    got_r1.delete();
+    svc_on.delete();
+    svc_r0.delete();
+    svc_b.delete();
+    svc_r1.delete();
+    svc_end_c.delete();
+    wq_n.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -924,8 +1217,10 @@ class hk_sb_fw;
              "fault log: %0d denial events, %0d decode-error events, %0d logged, %0d lost ",
              "(%0d to a full log, %0d to a coinciding event), %0d pops in the cycle of a push ",
              "into a full log; %0d register-bus accesses; %0d requests vanished at a manager ",
-             "port reset; %0d checks, %0d errors"}, fw.n_judged, n_denied, n_allowed, n_commit,
-              n_flt_evt, n_derr_evt, flog.n_logged, flog.n_lost, flog.n_full_lost, flog.n_coincide,
-              flog.n_pop_same, n_rb, n_vanished, n_chk, n_err));
+             "port reset; %0d judgments after the cycle after their handshake, %0d cycles ",
+             "held by a denial in service; %0d checks, %0d errors"}, fw.n_judged, n_denied,
+              n_allowed, n_commit, n_flt_evt, n_derr_evt, flog.n_logged, flog.n_lost,
+              flog.n_full_lost, flog.n_coincide, flog.n_pop_same, n_rb, n_vanished, n_late, n_held,
+              n_chk, n_err));
   endfunction
 endclass

@@ -1,7 +1,9 @@
 // Hickory-AXI testbench tap: bound to every hk_fw, records the firewall's points in time into
 // hk_fw_probe (firewall and fault log page, "Points in time"): each request handshake at the
 // s_aw / s_ar inputs with its fabric ID and AX payload fields, every change of the inputs'
-// waiting flags (valid and not ready) and the commit pulse. Ports only; nothing is driven. The
+// waiting flags (valid and not ready), the commit pulse, and for the judgment cycle
+// ("Denial, hold and ordering"): each request handshake at the m_aw / m_ar outputs, each B
+// handshake, each R handshake with RLAST at s_b / s_r and each WLAST handshake at s_w. Ports only; nothing is driven. The
 // subordinate index comes from the instance path (the top level's g_sub[<s>] block).
 `ifndef HK_FW_TAP_SV
 `define HK_FW_TAP_SV
@@ -25,7 +27,24 @@ module hk_fw_tap
     input logic             s_ar_ready_o,
     input logic [FID_W-1:0] s_ar_id_i,
     input logic [ AX_W-1:0] s_ar_payload_i,
-    input logic             commit_ack_o
+    input logic             commit_ack_o,
+    input logic             m_aw_valid_o,
+    input logic             m_aw_ready_i,
+    input logic [FID_W-1:0] m_aw_id_o,
+    input logic [ AX_W-1:0] m_aw_payload_o,
+    input logic             m_ar_valid_o,
+    input logic             m_ar_ready_i,
+    input logic [FID_W-1:0] m_ar_id_o,
+    input logic             s_w_valid_i,
+    input logic             s_w_ready_o,
+    input logic             s_w_last_i,
+    input logic             s_b_valid_o,
+    input logic             s_b_ready_i,
+    input logic [FID_W-1:0] s_b_id_o,
+    input logic             s_r_valid_o,
+    input logic             s_r_ready_i,
+    input logic [FID_W-1:0] s_r_id_o,
+    input logic             s_r_last_o
 );
   // AX payload fields (architecture specification, "Fabric channels"), least significant first.
   localparam integer LEN_LSB = ADDR_W;
@@ -85,6 +104,37 @@ module hk_fw_tap
       aw_wait_q <= aw_w;
       if (s_aw_valid_i && s_aw_ready_o) hk_fw_probe::push(req_rec(1'b1, s_aw_id_i, s_aw_payload_i));
       if (s_ar_valid_i && s_ar_ready_o) hk_fw_probe::push(req_rec(1'b0, s_ar_id_i, s_ar_payload_i));
+      if (m_aw_valid_o && m_aw_ready_i) begin
+        r = hk_fw_probe::blank(hk_fw_probe::K_FWD, hk_dv_cfg::cycle());
+        r.sub = sub_idx;
+        r.is_write = 1'b1;
+        r.fid = 16'(m_aw_id_o);
+        r.atop = m_aw_payload_o[ATOP_LSB+:6];
+        hk_fw_probe::push(r);
+      end
+      if (m_ar_valid_o && m_ar_ready_i) begin
+        r = hk_fw_probe::blank(hk_fw_probe::K_FWD, hk_dv_cfg::cycle());
+        r.sub = sub_idx;
+        r.fid = 16'(m_ar_id_o);
+        hk_fw_probe::push(r);
+      end
+      if (s_w_valid_i && s_w_ready_o && s_w_last_i) begin
+        r = hk_fw_probe::blank(hk_fw_probe::K_WLAST, hk_dv_cfg::cycle());
+        r.sub = sub_idx;
+        hk_fw_probe::push(r);
+      end
+      if (s_b_valid_o && s_b_ready_i) begin
+        r = hk_fw_probe::blank(hk_fw_probe::K_B, hk_dv_cfg::cycle());
+        r.sub = sub_idx;
+        r.fid = 16'(s_b_id_o);
+        hk_fw_probe::push(r);
+      end
+      if (s_r_valid_o && s_r_ready_i && s_r_last_o) begin
+        r = hk_fw_probe::blank(hk_fw_probe::K_RLAST, hk_dv_cfg::cycle());
+        r.sub = sub_idx;
+        r.fid = 16'(s_r_id_o);
+        hk_fw_probe::push(r);
+      end
       if (commit_ack_o) begin
         r = hk_fw_probe::blank(hk_fw_probe::K_ACK, hk_dv_cfg::cycle());
         r.sub = sub_idx;

@@ -20,7 +20,24 @@ bind hk_fw hk_fw_tap #(
     .s_ar_ready_o  (s_ar_ready_o),
     .s_ar_id_i     (s_ar_id_i),
     .s_ar_payload_i(s_ar_payload_i),
-    .commit_ack_o  (commit_ack_o)
+    .commit_ack_o  (commit_ack_o),
+    .m_aw_valid_o  (m_aw_valid_o),
+    .m_aw_ready_i  (m_aw_ready_i),
+    .m_aw_id_o     (m_aw_id_o),
+    .m_aw_payload_o(m_aw_payload_o),
+    .m_ar_valid_o  (m_ar_valid_o),
+    .m_ar_ready_i  (m_ar_ready_i),
+    .m_ar_id_o     (m_ar_id_o),
+    .s_w_valid_i   (s_w_valid_i),
+    .s_w_ready_o   (s_w_ready_o),
+    .s_w_last_i    (s_w_payload_i[$bits(s_w_payload_i)-1]),
+    .s_b_valid_o   (s_b_valid_o),
+    .s_b_ready_i   (s_b_ready_i),
+    .s_b_id_o      (s_b_id_o),
+    .s_r_valid_o   (s_r_valid_o),
+    .s_r_ready_i   (s_r_ready_i),
+    .s_r_id_o      (s_r_id_o),
+    .s_r_last_o    (s_r_payload_o[$bits(s_r_payload_o)-1])
 );
 
 bind hk_fault_log_regs hk_flog_tap #(
