@@ -291,6 +291,9 @@ class hk_axi_txn;
     t.t_beat = t_beat;
     t.done = done;
     t.aborted = aborted;
+    t.wlast_early = wlast_early;
+    t.wlast_late = wlast_late;
+    t.wlast_fault_c = wlast_fault_c;
     t.uid = uid;
     return t;
   endfunction
