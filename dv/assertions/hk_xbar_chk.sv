@@ -665,9 +665,17 @@ module hk_xbar_chk (
   assert property (@(posedge pclk) disable iff (apb_in_reset) apb_wait_q < APB_MAX_WAIT)
   else $error("%m: register access without PREADY for %0d cycles", apb_wait_q);
 
+  // IRQ_STATUS and IRQ_ENABLE refuse a write that is not secure privileged once the firewall's
+  // FW_GLOBAL.SECURE_CFG is set (firewall and fault log page, "Lock and PPROT rule"); this
+  // checker does not follow SECURE_CFG, the scoreboard's register model checks those answers.
+  logic irq_secure_rule;
+  assign irq_secure_rule = pwrite && (reg_offset == REG_IRQ_STATUS ||
+                                      reg_offset == REG_IRQ_ENABLE) && pprot[1:0] != 2'b01;
+
   a_regs_slverr_by_map :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !apb_done || !reg_own || pslverr == !reg_mapped || (pwrite && arb_lockable && pslverr))
+      !apb_done || !reg_own || pslverr == !reg_mapped || (pwrite && arb_lockable && pslverr) ||
+      (irq_secure_rule && pslverr))
   else $error("%m: PSLVERR %b for offset 0x%03h", pslverr, reg_offset);
 
   a_regs_read_values :
