@@ -73,6 +73,14 @@ class hk_scoreboard;
   // Requests the firewall denied, key as route_q (the last few, to name a denied request that
   // reaches a subordinate).
   hk_model_txn deny_q[int unsigned][$];
+  // The atomic engine's reads that reached a subordinate before the manager monitor posted
+  // their atomic (it posts a write with its last W beat; the engine reads once the atomic's
+  // snapshot is zero, before its W data: atomic engine page, "Read-modify-write sequence"),
+  // with their subordinate, and their responses, key as sub_q. Taken when the atomic is posted.
+  hk_axi_txn eng_wait_q[$];
+  int unsigned eng_wait_s[$];
+  hk_axi_txn eng_rsp_wait[int unsigned][$];
+  longint unsigned n_eng_wait;
 
   int unsigned n_chk[CHK_NUM];
   int unsigned n_err[CHK_NUM];
@@ -390,6 +398,36 @@ class hk_scoreboard;
     end
     // Its verdict (possibly known already for a write whose AW went ahead of its data).
     fwsb.mgr_req(r);
+    if (r.fab_atomic && eng_wait_q.size() > 0) eng_retry();
+  endfunction
+
+  // An atomic was posted: the engine reads that waited for it are taken now, then their
+  // responses.
+  function void eng_retry();
+    hk_axi_txn   q [$];
+    int unsigned qs[$];
+    q  = eng_wait_q;
+    qs = eng_wait_s;
+    eng_wait_q.delete();
+    eng_wait_s.delete();
+    foreach (q[i]) begin
+      int unsigned k;
+      write_sub_req(qs[i], q[i]);
+      k = key_sub(qs[i], 1'b0, q[i].id);
+      if (eng_waits(qs[i], q[i].id) || !eng_rsp_wait.exists(k)) continue;
+      begin
+        hk_axi_txn rq[$];
+        rq = eng_rsp_wait[k];
+        eng_rsp_wait.delete(k);
+        foreach (rq[j]) write_sub_rsp(qs[i], rq[j]);
+      end
+    end
+  endfunction
+
+  // An engine read of fabric ID fid at subordinate s waits for its atomic.
+  function bit eng_waits(int unsigned s, bit [15:0] fid);
+    foreach (eng_wait_q[i]) if (eng_wait_s[i] == s && eng_wait_q[i].id == fid) return 1'b1;
+    return 1'b0;
   endfunction
 
   // The firewall denied r (hk_sb_fw): it must not reach the subordinate and gets DECERR.
@@ -735,6 +773,14 @@ class hk_scoreboard;
       sub_q[key_sub(s, t.is_write, t.id)].push_back(r);
       return;
     end
+    // A read with the write-table bit is the atomic engine's (the fabric's reads have it 0); its
+    // atomic is not posted yet: it waits for it.
+    if (!t.is_write && model.exa.fabric && model.fid_wr(t.id)) begin
+      eng_wait_q.push_back(t);
+      eng_wait_s.push_back(s);
+      n_eng_wait++;
+      return;
+    end
     m = model.fid_mgr(t.id);
     // The hazard lock of the atomic engines; on a converted path once the piece is matched to
     // its manager request (hk_sb_conv), with the range of its fabric request.
@@ -803,6 +849,11 @@ class hk_scoreboard;
     int unsigned k;
     hk_model_txn r;
     k = key_sub(s, t.is_write, t.id);
+    // The response of an engine read that waits for its atomic waits with it.
+    if (!t.is_write && eng_waits(s, t.id)) begin
+      eng_rsp_wait[k].push_back(t);
+      return;
+    end
     // The atomic engine's read or write (on any path).
     if (sub_q.exists(k) && sub_q[k].size() > 0 && sub_q[k][0].rmw_of != null) begin
       string msg;
@@ -1274,6 +1325,19 @@ class hk_scoreboard;
     int unsigned c;
     final_done = 1'b1;
     drain();
+    foreach (eng_wait_q[i]) begin
+      n_chk[CHK_ROUTE]++;
+      err(CHK_ROUTE, $sformatf(
+          {
+            "subordinate %0d: a read with the write-table bit (the atomic engine's) of fabric ID ",
+            "0x%0h at 0x%0h, cycle %0d, and no atomic of that ID was posted"
+          },
+          eng_wait_s[i],
+          eng_wait_q[i].id,
+          eng_wait_q[i].addr,
+          eng_wait_q[i].t_req
+          ));
+    end
     begin
       string xm[$];
       exa_errs();
