@@ -73,6 +73,7 @@ class hk_excl_model;
     bit [63:0] start;
     bit [63:0] fin;
     longint unsigned cycle;
+    bit any_time;  // an ambiguous replacement: its key's write may pass whenever it comes
   } shadow_t;
   localparam int unsigned SHADOWS = 16;
   shadow_t f_shadow[$];
@@ -171,6 +172,7 @@ class hk_excl_model;
     f_defer.delete();
     f_shadow.delete();
     f_armed_at.delete();
+    f_darm.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -233,32 +235,117 @@ class hk_excl_model;
   // ---------------------------------------------------------------------------------------------
   // Fabric
   // ---------------------------------------------------------------------------------------------
-  // A legal exclusive read of key k arms a monitor; returns its index (-1: not legal, nothing
-  // armed).
-  function int fab_arm(int unsigned k, hk_axi_txn t, longint unsigned since = 0);
+  // Exclusive reads whose arm waits (see fab_arm): key, read, since, port cycle.
+  typedef struct {
+    int unsigned k;
+    hk_axi_txn t;
+    longint unsigned since;
+    longint unsigned c;
+  } darm_t;
+  darm_t f_darm[$];
+  longint unsigned n_darm;  // arms that waited for a write reported after them
+
+  // The monitor a legal exclusive read of key k arms by the page's rules 1 and 2 (its pair's
+  // record, else the lowest unarmed one without a record, else the lowest unarmed one); -1 when
+  // every monitor is armed.
+  protected function int free_slot(int unsigned k);
     int slot;
-    longint unsigned now;
-    bit [63:0] e;
-    if (!excl_legal(t)) return -1;
-    n_set++;
-    now  = hk_dv_cfg::cycle();
     slot = -1;
     foreach (f_v[i]) if (slot < 0 && f_rec[i] && f_key[i] == k) slot = i;
     foreach (f_v[i]) if (slot < 0 && !f_v[i] && !f_rec[i]) slot = i;
     foreach (f_v[i]) if (slot < 0 && !f_v[i]) slot = i;
+    return slot;
+  endfunction
+
+  // A legal exclusive read of key k arms a monitor; returns its index (-1: not legal, nothing
+  // armed; 0 for an arm that waits, below).
+  // Order at the port: the unit forwards an exclusive read while writes that do not overlap it
+  // are in flight (exclusive monitor page, "Exclusive read"), and the port's monitor reports a
+  // write at its last W beat, so a write whose AW reached the port before the read, and whose
+  // clear (in the unit, before the read's forward) freed the monitor the read took, may be
+  // reported after the read. When every monitor is armed and none is past its protection (the
+  // unit would have parked the read), the arm waits for such a write: the next clear reported
+  // with an AW before the read's handshake that frees a monitor lets it arm there. If the next
+  // exclusive event of this subordinate comes first, the read replaces the oldest monitor, whose
+  // pair's write may then pass at any time (an ambiguous replacement, as below).
+  function int fab_arm(int unsigned k, hk_axi_txn t, longint unsigned since = 0);
+    int slot;
+    longint unsigned now;
+    if (!excl_legal(t)) return -1;
+    resolve_darm(1'b1);
+    n_set++;
+    now  = hk_dv_cfg::cycle();
+    slot = free_slot(k);
+    if (slot < 0) begin
+      bit past;
+      past = 1'b0;
+      foreach (f_v[i]) if (now - f_arm_c[i] >= PROT) past = 1'b1;
+      if (!past) begin
+        darm_t d;
+        d.k = k;
+        d.t = t;
+        d.since = since;
+        d.c = t.t_req;
+        f_darm.push_back(d);
+        n_darm++;
+        if (debug)
+          $display(
+              "HK_EXCL %0d sub %0d arm key 0x%0h waits (every monitor protected)",
+              hk_dv_cfg::cycle(),
+              sub,
+              k
+          );
+        return 0;
+      end
+    end
+    return arm_at(k, t, since, slot, 1'b0);
+  endfunction
+
+  // The waiting arms: each takes a monitor freed meanwhile; with forced, one that finds none
+  // replaces (arm_at with slot -1).
+  function void resolve_darm(bit forced);
+    while (f_darm.size() > 0) begin
+      int slot;
+      slot = free_slot(f_darm[0].k);
+      if (slot < 0 && !forced) return;
+      void'(arm_at(f_darm[0].k, f_darm[0].t, f_darm[0].since, slot, slot < 0));
+      void'(f_darm.pop_front());
+    end
+  endfunction
+
+  // Arms monitor slot for key k (slot -1: by replacement; forced: the replacement of a read
+  // that waited, ambiguous).
+  protected function int arm_at(int unsigned k, hk_axi_txn t, longint unsigned since, int slot,
+                                bit forced);
+    longint unsigned now;
+    bit [63:0] e;
+    now = hk_dv_cfg::cycle();
     if (slot < 0) begin
       shadow_t sh;
       int best;
-      // Replacement: the first protected-no-longer monitor at or after the pointer; the read
-      // was forwarded, so one was (an arm seen at the port is compared with SLACK).
-      best = -1;
-      for (int unsigned j = 0; j < n_mon && slot < 0; j++) begin
+      int unsigned n_cand;
+      // Replacement: the first monitor at or after the pointer that is not protected; the read
+      // was forwarded, so one was. A monitor is protected for at least PROT and fewer than
+      // PROT + 64 cycles after its arm (exclusive monitor page, "Monitor state": 32-cycle age
+      // ticks of a free-running prescaler), so one armed fewer than PROT cycles before this
+      // read, as the port shows both, is taken as protected and passed over, and the first other
+      // one is replaced. The port shows the unit's arms within SLACK cycles: a monitor aged
+      // within SLACK of PROT, or below PROT + 64 + SLACK, may have been decided either way;
+      // when such a monitor and another candidate compete, the choice is ambiguous and the
+      // chosen monitor's key is kept as a shadow whose write may pass at any time.
+      best   = -1;
+      n_cand = 0;
+      for (int unsigned j = 0; j < n_mon; j++) begin
         int unsigned i;
+        longint unsigned d;
         i = (f_ptr + j) % n_mon;
-        if (now - f_arm_c[i] + SLACK >= PROT) slot = int'(i);
+        d = now - f_arm_c[i];
+        if (slot < 0 && d >= PROT) slot = int'(i);
+        if (d + SLACK >= PROT) n_cand++;
         if (best < 0 || f_arm_c[i] < f_arm_c[best]) best = int'(i);
       end
       if (slot < 0) slot = best;
+      sh.any_time = forced || (n_cand > 1 && now - f_arm_c[slot] < PROT + 64 + SLACK);
       f_ptr = (int'(slot) + 1) % n_mon;
       n_evict++;
       sh.key   = f_key[slot];
@@ -312,6 +399,7 @@ class hk_excl_model;
   // Decision on an exclusive write of key k.
   function bit fab_pass(int unsigned k, hk_axi_txn t);
     bit [63:0] e;
+    resolve_darm(1'b1);
     if (!excl_legal(t)) return 1'b0;
     e = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
     foreach (f_v[i]) begin
@@ -335,7 +423,7 @@ class hk_excl_model;
     e = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
     foreach (f_shadow[i]) begin
       if (f_shadow[i].key == k && f_shadow[i].start == t.addr && f_shadow[i].fin == e &&
-          f_shadow[i].cycle > since)
+          (f_shadow[i].cycle > since || f_shadow[i].any_time))
         return 1'b1;
     end
     return 1'b0;
@@ -440,6 +528,7 @@ class hk_excl_model;
           );
       end
     end
+    if (f_darm.size() > 0 && c < f_darm[0].c) resolve_darm(1'b0);
   endfunction
 
   // Number of valid monitors (for tests' figures).
