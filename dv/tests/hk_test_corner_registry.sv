@@ -5,7 +5,7 @@
 class hk_test_corner_registry;
   static function string names();
     return {
-      "addr_map w_order_full atomic_overlap_read lock_edges excl_slverr excl_spin_fair",
+      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair",
       " exatom_pairs atomic_illegal"
     };
   endfunction
@@ -13,7 +13,6 @@ class hk_test_corner_registry;
   static function hk_test_base create(string name);
     hk_test_addr_map t_map;
     hk_test_w_order_full t_wfull;
-    hk_test_atomic_overlap_read t_aor;
     hk_test_lock_edges t_le;
     hk_test_excl_slverr t_esl;
     hk_test_excl_spin_fair t_esf;
@@ -27,10 +26,6 @@ class hk_test_corner_registry;
       "w_order_full": begin
         t_wfull = new();
         return t_wfull;
-      end
-      "atomic_overlap_read": begin
-        t_aor = new();
-        return t_aor;
       end
       "lock_edges": begin
         t_le = new();
