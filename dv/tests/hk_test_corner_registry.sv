@@ -5,8 +5,7 @@
 class hk_test_corner_registry;
   static function string names();
     return {
-      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair",
-      " exatom_pairs atomic_illegal"
+      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair", " exatom_pairs atomic_illegal"
     };
   endfunction
 
