@@ -4,10 +4,13 @@
 //   S = S + count(c);  T = T + (completion in c - 1 ? TARGET : 0)
 // In the window's last cycle e (window counter WC[k-1:0] all ones) S_n, T_n are taken and the
 // sums restart; X_n = (S_n - T_n) - AVG_{n-1}, AVG_n = AVG_{n-1} + (X_n >>> AVG_SHIFT); the
-// window misses when AVG_n > 0. Elevation state (ELEV, LEVEL) after each window: a miss starts
-// an elevation at ELEV_MIN or raises LEVEL by one up to max(ELEV_MIN, ELEV_MAX); a met window
-// lowers LEVEL by one down to ELEV_MIN, then releases. The new state acts on requests from
-// cycle e + 5 on (the page's pipeline timing), when an elevation start also pulses irq.
+// window misses when AVG_n > 0. Elevation state (ELEV, LEVEL, MET) after each window, with
+// STEP = 1 + [4 AVG_n > T_n] + [4 AVG_n > 2 T_n] + [4 AVG_n > 3 T_n] and N = 4 release windows:
+// a miss starts an elevation at min(ELEV_MIN + STEP - 1, MAX') or raises LEVEL by STEP up to
+// MAX' = max(ELEV_MIN, ELEV_MAX), MET = 0; a met window while elevated counts MET up, and the
+// N-th consecutive one lowers LEVEL by one down to ELEV_MIN, then releases (hysteresis). The new
+// state acts on requests from cycle e + 5 on (the page's pipeline timing), when an elevation
+// start also pulses the regulator's start event.
 // The regulator's window counter starts at 0 in the first cycle after its reset, which the
 // ports do not show: hk_qos_model runs one instance per assumed offset of that cycle.
 class hk_qos_lat_model;
@@ -35,6 +38,8 @@ class hk_qos_lat_model;
   longint avg;
   bit elev;
   bit [3:0] level;
+  int unsigned met;  // consecutive met windows while elevated
+  localparam int unsigned RELEASE_N = 4;  // HK_QOS_RELEASE_WINDOWS
   upd_t pend[$];
   // Events: cycles from which an elevation started / was released (new state acting), the
   // windows evaluated and the misses, since the last clear.
@@ -42,7 +47,17 @@ class hk_qos_lat_model;
   longint unsigned releases[$];
   longint unsigned n_windows;
   longint unsigned n_miss;
-  longint unsigned last_change;  // cycle from which ELEV / LEVEL / AVG last changed
+  longint unsigned last_change;  // cycle from which ELEV / LEVEL last changed
+  // The AVG register as software reads it (the page's timing: AVG_n is registered at the end of
+  // e + 3, so it reads from cycle e + 4 of the window's last cycle e): its values with the cycle
+  // from which each holds (the last few), and those computed but not yet registered.
+  typedef struct {
+    longint unsigned c;
+    longint v;
+  } avg_t;
+  avg_t avg_hist[$];
+  avg_t avg_pend[$];
+  localparam int unsigned AVG_KEEP = 8;
 
   function new();
     reset();
@@ -61,6 +76,7 @@ class hk_qos_lat_model;
     n_windows = 0;
     n_miss = 0;
     last_change = 0;
+    avg_hist.delete();
   endfunction
 
   function void clear_state();
@@ -70,7 +86,38 @@ class hk_qos_lat_model;
     avg   = 0;
     elev  = 1'b0;
     level = 0;
+    met   = 0;
     pend.delete();
+    avg_pend.delete();
+  endfunction
+
+  // The AVG register holds v from cycle c on.
+  function void avg_set(longint unsigned c, longint v);
+    avg_t a;
+    if (avg_hist.size() > 0 && avg_hist[$].v == v) return;
+    a.c = c;
+    a.v = v;
+    avg_hist.push_back(a);
+    while (avg_hist.size() > AVG_KEEP) void'(avg_hist.pop_front());
+  endfunction
+
+  // The AVG register in a read that sampled it in some cycle of [lo, hi]: known = 1 when it
+  // held one value v over the whole interval.
+  function void avg_at(longint unsigned lo, longint unsigned hi, output longint v,
+                       output bit known);
+    int i;
+    v = 0;
+    known = 1'b0;
+    // The value in force at lo: the last entry from lo or before (none: the reset value 0).
+    i = -1;
+    foreach (avg_hist[j]) if (avg_hist[j].c <= lo) i = j;
+    if (i < 0 && avg_hist.size() > 0 && avg_hist[0].c <= hi) return;
+    if (i < 0 && avg_hist.size() == AVG_KEEP) return;  // history too short to tell
+    v = (i < 0) ? 0 : avg_hist[i].v;
+    // No change in (lo, hi], none still to be registered by hi.
+    for (int j = i + 1; j < avg_hist.size(); j++) if (avg_hist[j].c <= hi) return;
+    foreach (avg_pend[j]) if (avg_pend[j].c <= hi) return;
+    known = 1'b1;
   endfunction
 
   static function int unsigned clamp_log2(int unsigned k);
@@ -97,15 +144,20 @@ class hk_qos_lat_model;
     while (pend.size() > 0 && pend[0].act <= c + 1) begin
       upd_t u;
       u = pend.pop_front();
-      if (u.elev != elev || u.level != level || u.avg != avg) last_change = u.act;
+      if (u.elev != elev || u.level != level) last_change = u.act;
       elev  = u.elev;
       level = u.level;
       if (u.start) starts.push_back(u.act);
       if (u.release_) releases.push_back(u.act);
     end
+    while (avg_pend.size() > 0 && avg_pend[0].c <= c + 1) begin
+      avg_set(avg_pend[0].c, avg_pend[0].v);
+      void'(avg_pend.pop_front());
+    end
     if (!en) begin
-      if (elev || level != 0 || avg != 0) last_change = c + 1;
+      if (elev || level != 0) last_change = c + 1;
       clear_state();
+      avg_set(c + 1, 0);
       return;
     end
     s_sum += longint'(count);
@@ -121,11 +173,17 @@ class hk_qos_lat_model;
     bit miss;
     bit cur_elev;
     bit [3:0] cur_level;
+    int unsigned step_n;
+    int unsigned lv;
+    longint t_n;
     x = (s_sum - t_sum) - avg;
     avg = avg + (x >>> shift);
+    t_n = t_sum;
     s_sum = 0;
     t_sum = 0;
     miss = avg > 0;
+    step_n = 1 + ((4 * avg > t_n) ? 1 : 0) + ((4 * avg > 2 * t_n) ? 1 : 0) +
+        ((4 * avg > 3 * t_n) ? 1 : 0);
     n_windows++;
     if (miss) n_miss++;
     // The state this update starts from: the last one scheduled, else the current one.
@@ -137,24 +195,41 @@ class hk_qos_lat_model;
     end
     u.act = e + 5;
     u.avg = avg;
+    begin
+      avg_t a;
+      a.c = e + 4;
+      a.v = avg;
+      avg_pend.push_back(a);
+    end
     u.start = 1'b0;
     u.release_ = 1'b0;
     u.elev = cur_elev;
     u.level = cur_level;
     if (miss && !cur_elev) begin
+      lv      = int'(elev_min) + step_n - 1;
       u.elev  = 1'b1;
-      u.level = elev_min;
+      u.level = (lv > int'(max_eff())) ? max_eff() : 4'(lv);
       u.start = 1'b1;
+      met     = 0;
     end else if (miss) begin
-      u.level = (cur_level < max_eff()) ? cur_level + 4'd1 : max_eff();
+      lv      = int'(cur_level) + step_n;
+      u.level = (lv > int'(max_eff())) ? max_eff() : 4'(lv);
+      met     = 0;
     end else if (cur_elev) begin
-      if (cur_level > elev_min) begin
-        u.level = cur_level - 4'd1;
+      if (met < RELEASE_N - 1) begin
+        met++;
       end else begin
-        u.elev = 1'b0;
-        u.level = 0;
-        u.release_ = 1'b1;
+        met = 0;
+        if (cur_level > elev_min) begin
+          u.level = cur_level - 4'd1;
+        end else begin
+          u.elev = 1'b0;
+          u.level = 0;
+          u.release_ = 1'b1;
+        end
       end
+    end else begin
+      met = 0;
     end
     pend.push_back(u);
   endfunction

@@ -120,6 +120,8 @@ class hk_qos_model;
     cfg_busy = 0;
     quiet_from = 0;
     in_reset = 1'b1;
+    prev_vld = '{default: 1'b0};
+    prev_hs = '{default: 1'b0};
   endfunction
 
   function void error(string msg);
@@ -218,36 +220,45 @@ class hk_qos_model;
   endfunction
 
   // Cover of both buckets of direction d; tolerant: with the model's tolerance.
-  function bit buckets_cover(int unsigned d, longint cost, bit tolerant);
+  // The covers, from registers only (QoS regulator page, "Token buckets"): a byte bucket covers
+  // a request when it is full, holds at least 2^15 bytes (more than the largest cost), or the
+  // request waited at the gate in the cycle before (waited) and the level holds its cost; a
+  // transaction bucket when it is full or holds one token.
+  localparam longint BIG_LEVEL = 64'sd32768;
+
+  function bit buckets_cover(int unsigned d, longint cost, bit tolerant, bit waited);
     longint tb;
     longint tt;
     tb = tolerant ? bytes_tol[d] + frac_tol(bytes_b[d]) : 0;
     tt = tolerant ? txns_tol[d] + frac_tol(txns_b[d]) : 0;
-    return (!bytes_b[d].active() || bytes_b[d].level + tb >= cost ||
-            bytes_b[d].level + tb >= bytes_b[d].depth) &&
+    return (!bytes_b[d].active() || bytes_b[d].level + tb >= bytes_b[d].depth ||
+            bytes_b[d].level + tb >= BIG_LEVEL || (waited && bytes_b[d].level + tb >= cost)) &&
         (!txns_b[d].active() || txns_b[d].level + tt >= 1 || txns_b[d].level + tt >= txns_b[d].depth);
   endfunction
 
-  function bit ar_out_term();
+  // The outstanding terms, from registers only ("Outstanding limits"): aw_wait, the AW at the
+  // gate waited there in the cycle before; aw_claim, and it is an atomic with read data.
+  function bit ar_out_term(bit aw_claim);
     int unsigned l;
-    bit aw_held_atomic;
     l = lim_eff(RD);
-    aw_held_atomic = ch[WR].held && aw_atomic_q;
-    return !out_en(RD) || (cnt[RD] < l && !(aw_held_atomic && cnt[RD] == l - 1));
+    return !out_en(RD) || (cnt[RD] < l && !(aw_claim && cnt[RD] == l - 1));
   endfunction
 
-  function bit aw_out_term(bit atomic_rd, bit ar_presented);
+  function bit aw_out_term(bit aw_wait, bit aw_claim);
     int unsigned l;
-    bit t;
-    t = !out_en(WR) || cnt[WR] < lim_eff(WR);
-    if (atomic_rd) begin
-      l = lim_eff(RD);
-      t = t && (!out_en(RD) || (cnt[RD] < l && !(ar_presented && cnt[RD] == l - 1)));
-    end
-    return t;
+    l = lim_eff(RD);
+    return (!out_en(
+        WR
+    ) || cnt[WR] < lim_eff(
+        WR
+    )) && (!out_en(
+        RD
+    ) || cnt[RD] + 1 < l || (aw_wait && (!aw_claim || cnt[RD] < l)));
   endfunction
 
   bit aw_atomic_q;  // the held AW is an atomic with read data
+  bit prev_vld[2];  // a request was at the gate in the cycle before
+  bit prev_hs[2];  // and was admitted there
 
   // ------------------------------------------------------------------------------------------
   // AxQOS
@@ -357,6 +368,7 @@ class hk_qos_model;
     longint cost[2];
     bit [3:0] rq[2];
     bit aw_atomic;
+    bit wt[2];
     cycle_now = c;
     if (!rst_n) begin
       if (!in_reset) reset();
@@ -385,12 +397,18 @@ class hk_qos_model;
     rq[WR] = awqos;
     aw_atomic = awatop[5];
     // Gates, AR first (an AW atomic's read slot depends on the presented AR).
-    gate_x[RD] = buckets_cover(RD, cost[RD], 1'b0) && ar_out_term();
-    gate[RD] = buckets_cover(RD, cost[RD], 1'b1) && ar_out_term();
+    // A request waits when it was at the gate in the cycle before and was not admitted (by the
+    // AXI rule the same request).
+    wt[RD] = arv && prev_vld[RD] && !prev_hs[RD];
+    wt[WR] = awv && prev_vld[WR] && !prev_hs[WR];
+    gate_x[RD] = buckets_cover(RD, cost[RD], 1'b0, wt[RD]) && ar_out_term(wt[WR] && aw_atomic);
+    gate[RD] = buckets_cover(RD, cost[RD], 1'b1, wt[RD]) && ar_out_term(wt[WR] && aw_atomic);
     pres[RD] = arv && (gate[RD] || ch[RD].held);
     pres_x[RD] = arv && (gate_x[RD] || (ch[RD].held && ch[RD].exact));
-    gate_x[WR] = buckets_cover(WR, cost[WR], 1'b0) && aw_out_term(aw_atomic, pres_x[RD]);
-    gate[WR] = buckets_cover(WR, cost[WR], 1'b1) && aw_out_term(aw_atomic, pres[RD]);
+    gate_x[WR] = buckets_cover(WR, cost[WR], 1'b0, wt[WR]) &&
+        aw_out_term(wt[WR], wt[WR] && aw_atomic);
+    gate[WR] = buckets_cover(WR, cost[WR], 1'b1, wt[WR]) &&
+        aw_out_term(wt[WR], wt[WR] && aw_atomic);
     pres[WR] = awv && (gate[WR] || ch[WR].held);
     pres_x[WR] = awv && (gate_x[WR] || (ch[WR].held && ch[WR].exact));
     if (arv || awv || cnt[RD] != 0 || cnt[WR] != 0 || ch[RD].held || ch[WR].held) last_active = c;
@@ -460,6 +478,10 @@ class hk_qos_model;
       end
     end
     aw_atomic_q = ch[WR].held && aw_atomic;
+    for (int unsigned d = 0; d < 2; d++) begin
+      prev_vld[d] = vld[d];
+      prev_hs[d]  = hs[d];
+    end
     // Completions and counts.
     cpl[RD] = rv && rr && rlast;
     cpl[WR] = bv && br;
@@ -619,17 +641,28 @@ class hk_qos_model;
       care = '1;
   endfunction
 
+  // The AVG register of direction d read in some cycle of [a_lo, a_hi]: known (care all ones)
+  // when every alive phase held one and the same value over the whole access (an AVG registered
+  // inside the access may be read before or after it).
   function void avg_view(int unsigned d, longint unsigned a_lo, longint unsigned a_hi,
                          output bit [31:0] data, output bit [31:0] care);
     longint a;
-    a = lat[d][first_alive()].avg;
+    longint v;
+    bit k;
+    bit first;
+    care  = (direct && !lat_loose[d]) ? '1 : '0;
+    first = 1'b1;
+    a     = 0;
+    for (int unsigned h = 0; h < NH; h++) begin
+      if (!alive[h]) continue;
+      lat[d][h].avg_at(a_lo, a_hi, v, k);
+      if (!k || (!first && v != a)) care = '0;
+      if (first) a = v;
+      first = 1'b0;
+    end
     if (a > 64'sh7FFF_FFFF) a = 64'sh7FFF_FFFF;
     if (a < -64'sh8000_0000) a = -64'sh8000_0000;
     data = 32'(a);
-    care = (direct && !lat_loose[d] && elev_known(d, a_lo)) ? '1 : '0;
-    // Every alive phase must agree on the average too.
-    for (int unsigned h = 0; h < NH; h++)
-    if (alive[h] && lat[d][h].avg != lat[d][first_alive()].avg) care = '0;
   endfunction
 
   // QOS_STATUS start bit of direction d read in [a_lo, a_hi], last cleared by a write in
@@ -654,6 +687,56 @@ class hk_qos_model;
         if (s + 2 >= clr_lo && s <= clr_hi + 2) vh = (vh == 1) ? 1 : 2;
         else if (s > clr_hi + 2 && s + 2 < a_lo) vh = 1;
         else if (s + 2 >= a_lo && s <= a_hi + 2 && vh != 1) vh = 2;
+      end
+      foreach (lat[d][h].pend[i]) begin
+        if (lat[d][h].pend[i].start && lat[d][h].pend[i].act <= a_hi + 2 && vh != 1) vh = 2;
+      end
+      if (vh == 2) return 1'b0;
+      if (v >= 0 && vh != v) return 1'b0;
+      v = vh;
+    end
+    known = 1'b1;
+    return v == 1;
+  endfunction
+
+  // IRQ_STATUS bit HK_IRQ_QOS from direction d, read by an access in [a_lo, a_hi], the bit last
+  // cleared in [ic_lo, ic_hi] (0, 0: never): 1 when, in every alive phase, an elevation start
+  // armed for the interrupt came after the clear and before the access (QoS regulator page,
+  // "Interrupt": a start raises the event only while the direction's QOS_STATUS start bit is
+  // clear, that is the first start after reset or after a clear of that bit, whose access
+  // windows are sc_lo / sc_hi); known = 0 when that depends on timing.
+  function bit irq_bit(int unsigned d, longint unsigned sc_lo[$], longint unsigned sc_hi[$],
+                       longint unsigned ic_lo, longint unsigned ic_hi, longint unsigned a_lo,
+                       longint unsigned a_hi, output bit known);
+    int v;
+    int vh;
+    known = 1'b0;
+    if (!direct || lat_loose[d]) begin
+      known = !lat_ever[d] && !lat_loose[d];
+      return 1'b0;
+    end
+    v = -1;
+    for (int unsigned h = 0; h < NH; h++) begin
+      if (!alive[h]) continue;
+      vh = 0;
+      foreach (lat[d][h].starts[i]) begin
+        longint unsigned st;
+        int arm;  // 1 armed, 0 not, 2 unknown
+        st = lat[d][h].starts[i];
+        if (i == 0) arm = 1;
+        else begin
+          longint unsigned pv;
+          pv  = lat[d][h].starts[i-1];
+          arm = 0;
+          foreach (sc_lo[j]) begin
+            if (pv + 2 < sc_lo[j] && sc_hi[j] + 2 < st) arm = 1;
+            else if (arm != 1 && sc_hi[j] + 2 >= pv && sc_lo[j] <= st + 2) arm = 2;
+          end
+        end
+        if (arm == 0) continue;
+        if (st + 2 >= ic_lo && st <= ic_hi + 2) vh = (vh == 1) ? 1 : 2;
+        else if (st > ic_hi + 2 && st + 2 < a_lo) vh = (arm == 1 || vh == 1) ? 1 : 2;
+        else if (st + 2 >= a_lo && st <= a_hi + 2 && vh != 1) vh = 2;
       end
       foreach (lat[d][h].pend[i]) begin
         if (lat[d][h].pend[i].start && lat[d][h].pend[i].act <= a_hi + 2 && vh != 1) vh = 2;

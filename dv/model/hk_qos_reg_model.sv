@@ -76,6 +76,11 @@ class hk_qos_reg_model;
   // value comes from the regulator model's elevation starts.
   longint unsigned clr_lo[MAX_MGR][2];
   longint unsigned clr_hi[MAX_MGR][2];
+  // Every clear of each start bit (access windows, the last CLR_KEEP), for the QOS interrupt's
+  // arming (QoS regulator page, "Interrupt": a start raises it only while its bit is clear).
+  longint unsigned clr_lo_q[MAX_MGR][2][$];
+  longint unsigned clr_hi_q[MAX_MGR][2][$];
+  localparam int unsigned CLR_KEEP = 16;
   // The regulator models, for the state registers (set by hk_ref_model).
   hk_qos_model qm[MAX_MGR];
   // Writes to the QoS range since the start (for the tests).
@@ -102,6 +107,10 @@ class hk_qos_reg_model;
       ovr[m] = '0;
       clr_lo[m] = '{0, 0};
       clr_hi[m] = '{0, 0};
+      for (int unsigned d = 0; d < 2; d++) begin
+        clr_lo_q[m][d].delete();
+        clr_hi_q[m][d].delete();
+      end
     end
   endfunction
 
@@ -252,6 +261,12 @@ class hk_qos_reg_model;
             if (wdata[d]) begin
               clr_lo[m][d] = a_lo;
               clr_hi[m][d] = a_hi;
+              clr_lo_q[m][d].push_back(a_lo);
+              clr_hi_q[m][d].push_back(a_hi);
+              if (clr_lo_q[m][d].size() > CLR_KEEP) begin
+                void'(clr_lo_q[m][d].pop_front());
+                void'(clr_hi_q[m][d].pop_front());
+              end
             end
           end
         end

@@ -130,8 +130,9 @@ class hk_reg_model;
   // The QoS regulator register blocks (registers chapter, "QoS regulator registers"), set by
   // hk_ref_model.
   hk_qos_reg_model qos_q;
-  // IRQ_STATUS bit HK_IRQ_QOS latches the regulators' elevation starts (hk_qos_model): the
-  // access window of its last W1C clear (0, 0: none since reset).
+  // IRQ_STATUS bit HK_IRQ_QOS latches the regulators' armed elevation starts (hk_qos_model:
+  // a start raises it only while its QOS_STATUS start bit is clear): the access window of its
+  // last W1C clear (0, 0: none since reset).
   localparam int unsigned IRQ_QOS_BIT = 4;
   longint unsigned qirq_clr_lo;
   longint unsigned qirq_clr_hi;
@@ -598,7 +599,8 @@ class hk_reg_model;
       for (int unsigned d = 0; d < 2; d++) begin
         bit k;
         bit v;
-        v = qos_q.qm[m].start_bit(d, qirq_clr_lo, qirq_clr_hi, a_lo, a_hi, k);
+        v = qos_q.qm[m].irq_bit(d, qos_q.clr_lo_q[m][d], qos_q.clr_hi_q[m][d], qirq_clr_lo,
+                                qirq_clr_hi, a_lo, a_hi, k);
         if (k && v) return 1'b1;
         if (!k) unk = 1'b1;
       end
