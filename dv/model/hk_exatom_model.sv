@@ -325,6 +325,17 @@ class hk_exatom_model;
                      },
                      excl[s].f_defer[i].what
                      ));
+      foreach (excl[s].f_darm[i])
+      msgs.push_back($sformatf(
+                     {
+                       "subordinate %0d: the exclusive read of cycle %0d (key 0x%0h) was ",
+                       "forwarded while every monitor was armed and protected, and no write ",
+                       "reported later freed one (exclusive monitor page: the read stays parked)"
+                     },
+                     s,
+                     excl[s].f_darm[i].c,
+                     excl[s].f_darm[i].k
+                     ));
     end
   endfunction
 
@@ -640,6 +651,37 @@ class hk_exatom_model;
         if (((a & ~(seg - 64'd1)) + seg - 64'd1) < hi) hi = (a & ~(seg - 64'd1)) + seg - 64'd1;
       end
     endcase
+  endfunction
+
+  // A read with the byte range [lo, hi] of manager request time since may have been parked by
+  // subordinate s's atomic engine (atomic engine page, "Address-range hazard lock": an AR that
+  // overlaps a lock is parked; the model compares the atomic's container): some atomic at s
+  // known to the model (not yet answered, or with a lock open or ended after since) overlaps
+  // it. The engine's reads that wait for their atomic's posting (eng_addr) count as atomics.
+  function bit park_maybe(int unsigned s, bit [63:0] lo, bit [63:0] hi, longint unsigned since,
+                          bit [63:0] eng_addr[$]);
+    if (locks.exists(s)) begin
+      foreach (locks[s][i]) begin
+        if ((locks[s][i].open || locks[s][i].upto >= since) && lo <= locks[s][i].hi &&
+            locks[s][i].lo <= hi)
+          return 1'b1;
+      end
+    end
+    foreach (eng_q[k]) begin
+      foreach (eng_q[k][i]) begin
+        hk_model_txn a;
+        bit [63:0] clo;
+        bit [63:0] chi;
+        a = eng_q[k][i];
+        if (a.sub != s || a.mreq == null) continue;
+        clo = a.mreq.addr & ~64'(hk_atomic_model::outbound_bytes(a.mreq) - 1);
+        chi = clo + 64'(hk_atomic_model::outbound_bytes(a.mreq)) - 64'd1;
+        if (lo <= chi && clo <= hi) return 1'b1;
+      end
+    end
+    foreach (eng_addr[i])
+    if (lo <= (eng_addr[i] | 64'h1F) && (eng_addr[i] & ~64'h1F) <= hi) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Footprint of the atomic engine's write for atomic a: the atomic's bytes from AWADDR, INCR,

@@ -265,14 +265,16 @@ class hk_excl_model;
   // clear (in the unit, before the read's forward) freed the monitor the read took, may be
   // reported after the read. When every monitor is armed and none is past its protection (the
   // unit would have parked the read), the arm waits for such a write: the next clear reported
-  // with an AW before the read's handshake that frees a monitor lets it arm there. If the next
-  // exclusive event of this subordinate comes first, the read replaces the oldest monitor, whose
-  // pair's write may then pass at any time (an ambiguous replacement, as below).
+  // with an AW before the read's handshake that frees a monitor lets it arm there. If the
+  // read's own pair decides an exclusive write first, the read replaces the oldest monitor,
+  // whose pair's write may then pass at any time (an ambiguous replacement, as below); an arm
+  // still waiting at the end of the test is an error (a read forwarded while every monitor was
+  // protected: the page parks it).
   function int fab_arm(int unsigned k, hk_axi_txn t, longint unsigned since = 0);
     int slot;
     longint unsigned now;
     if (!excl_legal(t)) return -1;
-    resolve_darm(1'b1);
+    resolve_darm(1'b0);
     n_set++;
     now  = hk_dv_cfg::cycle();
     slot = free_slot(k);
@@ -302,12 +304,14 @@ class hk_excl_model;
   endfunction
 
   // The waiting arms: each takes a monitor freed meanwhile; with forced, one that finds none
-  // replaces (arm_at with slot -1).
-  function void resolve_darm(bit forced);
+  // replaces (arm_at with slot -1). forced_k: only the waiting arm of that pair is forced.
+  function void resolve_darm(bit forced, int forced_k = -1);
     while (f_darm.size() > 0) begin
       int slot;
+      bit f;
       slot = free_slot(f_darm[0].k);
-      if (slot < 0 && !forced) return;
+      f = forced && (forced_k < 0 || int'(f_darm[0].k) == forced_k);
+      if (slot < 0 && !f) return;
       void'(arm_at(f_darm[0].k, f_darm[0].t, f_darm[0].since, slot, slot < 0));
       void'(f_darm.pop_front());
     end
@@ -399,7 +403,8 @@ class hk_excl_model;
   // Decision on an exclusive write of key k.
   function bit fab_pass(int unsigned k, hk_axi_txn t);
     bit [63:0] e;
-    resolve_darm(1'b1);
+    resolve_darm(1'b0);
+    foreach (f_darm[i]) if (f_darm[i].k == k) resolve_darm(1'b1, int'(k));
     if (!excl_legal(t)) return 1'b0;
     e = t.addr + (64'(t.len) + 64'd1 << t.size) - 64'd1;
     foreach (f_v[i]) begin

@@ -551,6 +551,36 @@ class hk_scoreboard;
 
 
 
+  // Read i of route queue k (subordinate s) reached the subordinate before the older reads
+  // 0 .. i - 1 of its manager: a legal reorder when each of them could be parked in the node
+  // while i passed it (atomic engine page, "Address-range hazard lock": an AR that overlaps an
+  // atomic's lock, or that has the fabric ID of a parked AR, is parked and later ARs that
+  // overlap no lock pass it; exclusive monitor page, "Exclusive read": an exclusive read is
+  // parked until its older overlapping writes have their B, later reads pass it): the passed
+  // read has another AXI ID than read i (AXI orders one ID only) and is an exclusive read, may
+  // overlap an atomic of s, or has the ID of an earlier such read.
+  longint unsigned n_park_pass;
+
+  function bit parked_pass(int unsigned s, int unsigned k, int unsigned i);
+    bit [15:0] pid[$];
+    bit [63:0] ea [$];
+    foreach (eng_wait_q[j]) if (eng_wait_s[j] == s) ea.push_back(eng_wait_q[j].addr);
+    for (int unsigned j = 0; j < i; j++) begin
+      hk_model_txn r;
+      bit [63:0] lo;
+      bit [63:0] hi;
+      bit ok;
+      r = route_q[k][j];
+      if (r.is_write || r.id == route_q[k][i].id) return 1'b0;
+      hk_excl_model::footprint(r.x_addr, r.x_len, r.x_size, r.x_burst, lo, hi);
+      ok = r.fab_excl || model.exa.park_maybe(s, lo, hi, r.mreq.t_req, ea);
+      foreach (pid[q]) if (pid[q] == r.id) ok = 1'b1;
+      if (!ok) return 1'b0;
+      pid.push_back(r.id);
+    end
+    return 1'b1;
+  endfunction
+
   // The manager request a subordinate request belongs to, or null; reports what is wrong.
   function hk_model_txn match_sub_req(int unsigned s, hk_axi_txn t, int unsigned m);
     int unsigned k;
@@ -620,6 +650,10 @@ class hk_scoreboard;
     if (m < model.num_fmgr && route_q.exists(k)) begin
       for (int unsigned i = 1; i < route_q[k].size() && i < SEARCH_DEPTH; i++) begin
         if (key_match(route_q[k][i], t)) begin
+          if (!t.is_write && parked_pass(s, k, i)) begin
+            n_park_pass++;
+            return take_route(k, i);
+          end
           err(CHK_ORDER, $sformatf(
               "%s: overtook %0d older requests of manager %0d to this subordinate", what, i, m));
           return take_route(k, i);
