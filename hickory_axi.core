@@ -182,6 +182,7 @@ filesets:
       - dv/assertions/hk_snap_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_stream_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_sub_arb_chk.sv: {is_include_file: true, include_path: .}
+      - dv/assertions/hk_arb_slot_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_sub_port_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_trace_chk.sv: {is_include_file: true, include_path: .}
       - dv/assertions/hk_trace_ring_chk.sv: {is_include_file: true, include_path: .}
@@ -324,6 +325,8 @@ filesets:
       - dv/tests/hk_test_snap_live.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_tdma_share.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_tdma_swap.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_tdma_wait.sv: {is_include_file: true, include_path: .}
+      - dv/tests/hk_test_swap_fw_rewrite.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_throughput.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_trace_badprog.sv: {is_include_file: true, include_path: .}
       - dv/tests/hk_test_trace_burst.sv: {is_include_file: true, include_path: .}

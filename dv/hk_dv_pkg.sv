@@ -121,6 +121,8 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_arb_base.sv"
   `include "dv/tests/hk_test_tdma_share.sv"
   `include "dv/tests/hk_test_tdma_swap.sv"
+  `include "dv/tests/hk_test_tdma_wait.sv"
+  `include "dv/tests/hk_test_swap_fw_rewrite.sv"
   `include "dv/tests/hk_test_arb_prio.sv"
   `include "dv/tests/hk_test_arb_badprog.sv"
   `include "dv/tests/hk_test_arb_hotspot.sv"

@@ -60,6 +60,8 @@ TEST_LIST=(
   # Two-level arbitration.
   "tdma_share:1"
   "tdma_swap:1:bringup_min"
+  "tdma_wait:1"
+  "swap_fw_rewrite:1"
   "arb_prio:1:bringup_min"
   "arb_badprog:1:bringup_min"
   "arb_hotspot:1"

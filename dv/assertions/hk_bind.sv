@@ -24,6 +24,7 @@
 `include "dv/assertions/hk_axi_cdc_chk.sv"
 `include "dv/assertions/hk_rr_arb_chk.sv"
 `include "dv/assertions/hk_sub_arb_chk.sv"
+`include "dv/assertions/hk_arb_slot_chk.sv"
 `include "dv/assertions/hk_rr_pick_chk.sv"
 `include "dv/assertions/hk_arb_prio_chk.sv"
 `include "dv/assertions/hk_id_remap_chk.sv"
@@ -342,6 +343,23 @@ bind hk_xbar_req hk_xbar_req_chk #(
 
 // Subordinate-port arbiter: one-hot ready, grant payload, grant hold, slot owner, AxQOS,
 // send limit, swap at a frame boundary, starvation bound, events.
+// The TDMA frame of each subordinate port (arbiter page, "Frame and slots", "The swap").
+bind hk_arb_slot hk_arb_slot_chk #(
+    .NUM_MGR  (NUM_MGR),
+    .ARB_SLOTS(ARB_SLOTS)
+) u_hk_arb_slot_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .frame_i       (frame_i),
+    .slot_len_i    (slot_len_i),
+    .table_i       (table_i),
+    .swap_req_i    (swap_req_i),
+    .swap_ack_o    (swap_ack_o),
+    .owner_oh_o    (owner_oh_o),
+    .evt_owner_o   (evt_owner_o),
+    .evt_reserved_o(evt_reserved_o)
+);
+
 bind hk_sub_arb hk_sub_arb_chk #(
     .NUM_MGR  (NUM_MGR),
     .MGR_IDX_W(MGR_IDX_W),

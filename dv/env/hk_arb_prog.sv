@@ -41,7 +41,7 @@ class hk_arb_prog;
   // unreserved, m + 1 = reserved for fabric manager m).
   task write_shadow(int unsigned s, hk_arb_table t);
     wr(s, hk_arb_reg_model::OFS_FRAME_LEN, 32'(t.frame_len));
-    wr(s, hk_arb_reg_model::OFS_SLOT_LEN, 32'(t.slot_beats - 1));
+    wr(s, hk_arb_reg_model::OFS_SLOT_LEN, 32'(t.slot_cycles - 1));
     for (int unsigned k = 0; k < hk_dv_cfg::arb_slots / 8; k++) begin
       bit [31:0] w;
       w = '0;

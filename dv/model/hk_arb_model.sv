@@ -1,25 +1,24 @@
 // Hickory-AXI reference model: the two-level arbiter of one address channel (AW or AR) of one
 // subordinate port, written from the arbiter page (levels, "Frame and slots", "Priority,
-// round-robin and send limit", "Shadow tables and the swap", "Bad programming") on the scheme of
+// round-robin and send limit", "The swap (shadow tables)", "Bad programming") on the scheme of
 // Lahtinen, "Design and Analysis of Interconnection Architectures for On-Chip Digital Systems",
-// section 6.3 "Arbitration of HIBI". A decision per grant, no cycles: which manager wins the
-// next grant for a given set of requesters, and the state after it.
+// section 6.3 "Arbitration of HIBI". The frame is a counter of fabric cycles (advance()); a
+// decision per grant (predict(), granted()).
 //
 // Per grant, in this order:
-//   1. TDMA on and the current slot reserved for a requesting owner: the owner (first level);
-//      the round-robin pointer and the grant sequence stay as they are.
+//   1. TDMA on and the current cycle's slot reserved for a requesting owner: the owner (first
+//      level); the round-robin pointer and the grant sequence stay as they are.
 //   2. The grant-sequence owner continues while it requests, its sequence has taken fewer beats
 //      than its send limit and (QoS on) its AxQOS is the highest requesting one.
 //   3. Round-robin from the pointer among the requesters at the highest AxQOS (QoS on) or all
 //      requesters (QoS off).
 //   Cases 2 and 3 move the pointer past the granted manager; case 3 starts a new sequence. The
 //   grant that brings a sequence to its limit or beyond ends it (limits 0 and 1: every grant).
-//   With TDMA on every grant charges its beats to the current slot; the grant that brings the
-//   charge to the slot length or beyond ends the slot, and after the last slot the frame wraps
-//   to slot 0, which is a frame boundary.
-// Swap: commit() requests it; it takes effect at the next frame boundary, or at once while TDMA
-// is off or the channel is idle (idle_swap()), restarting at slot 0. QoS and send limits are not
-// shadowed: set them directly.
+// Frame: with TDMA on every cycle belongs to slot (cycle within the frame) / slot cycles; the
+// frame advances one position per fabric cycle whatever the traffic, and wraps after the last
+// cycle of the last slot (a frame boundary). Swap: commit() requests it; it takes effect at
+// the next frame boundary (the next cycle is cycle 0 of slot 0 of the new table), or at the
+// next cycle while TDMA is off. QoS and send limits are not shadowed: set them directly.
 class hk_arb_model;
   localparam int unsigned MAX_MGR = hk_arb_table::MAX_MGR;
   localparam int NONE = -1;
@@ -36,7 +35,7 @@ class hk_arb_model;
   int unsigned send_limit[MAX_MGR];
 
   int unsigned pos;  // current slot
-  int unsigned used;  // beats charged to the current slot
+  int unsigned cyc;  // cycle within the current slot (0 .. slot cycles - 1)
   int unsigned rr_ptr;
   bit seq_valid;
   int unsigned seq_mgr;
@@ -55,6 +54,24 @@ class hk_arb_model;
     reset();
   endfunction
 
+  // A copy of the whole state (tables shared: they are not changed in place).
+  function hk_arb_model copy();
+    hk_arb_model c;
+    c = new(n_mgr, n_slots);
+    c.active = active;
+    c.shadow = shadow;
+    c.swap_req = swap_req;
+    c.qos_en = qos_en;
+    c.send_limit = send_limit;
+    c.pos = pos;
+    c.cyc = cyc;
+    c.rr_ptr = rr_ptr;
+    c.seq_valid = seq_valid;
+    c.seq_mgr = seq_mgr;
+    c.seq_beats = seq_beats;
+    return c;
+  endfunction
+
   // Reset values: TDMA off, QoS off, no send limit, pointer at manager 0.
   function void reset();
     active = new();
@@ -63,7 +80,7 @@ class hk_arb_model;
     qos_en = 1'b0;
     for (int unsigned m = 0; m < MAX_MGR; m++) send_limit[m] = 0;
     pos = 0;
-    used = 0;
+    cyc = 0;
     rr_ptr = 0;
     seq_valid = 1'b0;
     seq_mgr = 0;
@@ -88,15 +105,50 @@ class hk_arb_model;
     active = shadow.loaded(n_slots, n_mgr);
     swap_req = 1'b0;
     pos = 0;
-    used = 0;
+    cyc = 0;
     n_swaps++;
   endfunction
 
-  // The channel is idle, or TDMA is off: a requested swap happens now.
+  // TDMA is off: a requested swap happens now. (With TDMA on it waits for the frame boundary,
+  // whatever the traffic: advance().) Returns 1 when it swapped.
   function bit idle_swap();
-    if (!swap_req) return 1'b0;
+    if (!swap_req || active.frame_len != 0) return 1'b0;
     do_swap();
     return 1'b1;
+  endfunction
+
+  // The frame moves n fabric cycles: every cycle is one position; a swap requested before a
+  // frame boundary takes effect there. Returns the frame boundaries passed.
+  function int unsigned advance(longint unsigned n);
+    int unsigned wraps;
+    wraps = 0;
+    for (longint unsigned i = 0; i < n; i++) begin
+      if (active.frame_len == 0) begin
+        if (swap_req) do_swap();
+        if (active.frame_len == 0) break;  // no frame: nothing moves
+        continue;
+      end
+      cyc++;
+      if (cyc >= active.slot_cycles) begin
+        cyc = 0;
+        pos++;
+        if (pos >= active.frame_len) begin
+          pos = 0;
+          wraps++;
+          n_frames++;
+          if (swap_req) do_swap();
+        end
+      end
+    end
+    return wraps;
+  endfunction
+
+  // Moves the frame to cycle c of the frame (0 .. frame cycles - 1) of the active table.
+  function void set_phase(int unsigned c);
+    if (active.frame_len == 0) return;
+    c   = c % active.frame_cycles();
+    pos = c / active.slot_cycles;
+    cyc = c % active.slot_cycles;
   endfunction
 
   // Load a table at once (reset-time programming with no traffic).
@@ -145,10 +197,9 @@ class hk_arb_model;
     return NONE;
   endfunction
 
-  // The state after a grant of `beats` beats to m, decided at level lvl. Returns 1 when the
-  // grant ended a frame.
-  function bit granted(int unsigned m, int unsigned beats, int unsigned lvl);
-    bit wrapped;
+  // The state after a grant of `beats` beats to m, decided at level lvl (the frame does not
+  // depend on grants: advance() moves it).
+  function void granted(int unsigned m, int unsigned beats, int unsigned lvl);
     n_grants++;
     if (lvl == LVL_SLOT) begin
       n_slot_grants++;
@@ -162,23 +213,6 @@ class hk_arb_model;
       end
       seq_valid = seq_beats < send_limit[m];
     end
-    wrapped = 1'b0;
-    if (active.frame_len != 0) begin
-      used += beats;
-      if (used >= active.slot_beats) begin
-        used = 0;
-        pos++;
-        if (pos >= active.frame_len) begin
-          pos = 0;
-          wrapped = 1'b1;
-          n_frames++;
-          if (swap_req) do_swap();
-        end
-      end
-    end else if (swap_req) begin
-      do_swap();  // TDMA off: any cycle is a frame boundary
-    end
-    return wrapped;
   endfunction
 
   // Level at which m would have won now (for replaying an observed grant): the level predict()
@@ -193,18 +227,26 @@ class hk_arb_model;
   // ------------------------------------------------------------------------------------------
   // Share prediction at a saturated port
   // ------------------------------------------------------------------------------------------
-  // The managers with req[m] request at every grant, each grant of manager m has beats[m]
-  // beats and AxQOS qos[m]; the settings t are loaded at once. Simulates n_grants grants and
-  // returns each manager's fraction of the beats, and the longest run of consecutive grants to
-  // one manager in the sequence (a port can only be saturated for runs that the managers'
-  // outstanding limits allow).
-  static function void predict_shares(int unsigned num_mgr, int unsigned num_slots, hk_arb_table t,
-                                      bit req[MAX_MGR], bit [3:0] qos[MAX_MGR],
-                                      int unsigned beats[MAX_MGR], int unsigned n_grants,
-                                      output real share[MAX_MGR], output int unsigned max_run);
+  // The arbiter page's conditions for a share ("Share under saturation"): (a) the port takes a
+  // new request when the data of the earlier one completes, one beat per cycle, so a grant of
+  // B beats is followed by the next decision B cycles later; (b) the managers with req[m]
+  // request at every decision; each grant of manager m has beats[m] beats and AxQOS qos[m]. The
+  // settings t are loaded at a frame boundary; the first decision falls in cycle phase of the
+  // frame (the test does not know the phase of the port's admissions against the frame). The
+  // frame counts cycles, whatever is granted. Simulates decisions over n_frames whole frames
+  // (with TDMA off, n_frames x NUM_MGR decisions) and returns each manager's fraction of the
+  // beats of the grants decided, the grants decided, and the longest run of consecutive grants
+  // to one manager.
+  static function void predict_shares_at(
+      int unsigned num_mgr, int unsigned num_slots, hk_arb_table t, bit req[MAX_MGR],
+      bit [3:0] qos[MAX_MGR], int unsigned beats[MAX_MGR], int unsigned n_frames,
+      int unsigned phase, output real share[MAX_MGR], output longint unsigned n_dec,
+      output int unsigned max_run);
     hk_arb_model mdl;
     longint unsigned won[MAX_MGR];
     longint unsigned total;
+    longint unsigned horizon;
+    longint unsigned now;
     int w;
     int prev;
     int unsigned run;
@@ -215,48 +257,99 @@ class hk_arb_model;
     prev = NONE;
     run = 0;
     max_run = 0;
+    n_dec = 0;
     for (int unsigned m = 0; m < MAX_MGR; m++) won[m] = 0;
-    for (int unsigned i = 0; i < n_grants; i++) begin
-      w = mdl.predict(req, qos, lvl);
-      if (w == NONE) break;
-      void'(mdl.granted(w, beats[w], lvl));
-      run  = (w == prev) ? run + 1 : 1;
-      prev = w;
-      if (run > max_run) max_run = run;
-      won[w] += 64'(beats[w]);
-      total += 64'(beats[w]);
+    if (mdl.active.frame_len == 0) begin
+      for (int unsigned i = 0; i < n_frames * num_mgr; i++) begin
+        w = mdl.predict(req, qos, lvl);
+        if (w == NONE) break;
+        mdl.granted(w, beats[w], lvl);
+        run  = (w == prev) ? run + 1 : 1;
+        prev = w;
+        if (run > max_run) max_run = run;
+        won[w] += 64'(beats[w]);
+        total += 64'(beats[w]);
+        n_dec++;
+      end
+    end else begin
+      horizon = 64'(n_frames) * 64'(mdl.active.frame_cycles());
+      now = 64'(phase);
+      mdl.set_phase(phase);
+      while (now < horizon) begin
+        w = mdl.predict(req, qos, lvl);
+        if (w == NONE) begin
+          void'(mdl.advance(1));
+          now++;
+          continue;
+        end
+        mdl.granted(w, beats[w], lvl);
+        run  = (w == prev) ? run + 1 : 1;
+        prev = w;
+        if (run > max_run) max_run = run;
+        won[w] += 64'(beats[w]);
+        total += 64'(beats[w]);
+        n_dec++;
+        void'(mdl.advance(64'(beats[w])));
+        now += 64'(beats[w]);
+      end
     end
     for (int unsigned m = 0; m < MAX_MGR; m++) begin
       share[m] = (total == 0) ? 0.0 : real'(won[m]) / real'(total);
     end
   endfunction
 
-  // Share prediction at a saturated port with supply-limited managers on W: the write-burst
+  // predict_shares_at for every phase of the first decision in [0, B_max) (B_max the longest
+  // burst of a requester): share of phase 0, the spread of the shares over the phases (0 when
+  // the window is predictable whatever the phase, as with slot lengths that are multiples of
+  // the burst length), the grants per window and the longest run.
+  static function void predict_shares(int unsigned num_mgr, int unsigned num_slots, hk_arb_table t,
+                                      bit req[MAX_MGR], bit [3:0] qos[MAX_MGR],
+                                      int unsigned beats[MAX_MGR], int unsigned n_frames,
+                                      output real share[MAX_MGR], output real spread,
+                                      output longint unsigned n_dec, output int unsigned max_run);
+    int unsigned bmax;
+    real sh[MAX_MGR];
+    longint unsigned nd;
+    int unsigned mr;
+    bmax = 1;
+    for (int unsigned m = 0; m < MAX_MGR; m++) if (req[m] && beats[m] > bmax) bmax = beats[m];
+    if (t.frame_len == 0) bmax = 1;
+    spread = 0.0;
+    predict_shares_at(num_mgr, num_slots, t, req, qos, beats, n_frames, 0, share, n_dec, max_run);
+    for (int unsigned p = 1; p < bmax; p++) begin
+      predict_shares_at(num_mgr, num_slots, t, req, qos, beats, n_frames, p, sh, nd, mr);
+      if (mr > max_run) max_run = mr;
+      for (int unsigned m = 0; m < MAX_MGR; m++) begin
+        real d;
+        d = (sh[m] > share[m]) ? sh[m] - share[m] : share[m] - sh[m];
+        if (d > spread) spread = d;
+      end
+    end
+  endfunction
+
+  // The least share at a saturated port with supply-limited managers on W: the write-burst
   // gate (width conversion page, "Write-burst gate") presents a manager's AW only once its
   // burst's W data is collected, so a gated manager requests only while it holds a collected
   // burst. Manager m with cap_bytes[m] != 0 holds at most cap_bytes[m] bytes of collected W data
-  // (the gate's FIFO), starts full (it has waited for its slot), collects rate[m] bytes per
-  // cycle while it has room, and gives up burst_bytes[m] at each of its grants; the others
-  // request at every grant as in predict_shares. Time advances one cycle per granted beat, the
-  // fastest a port moves, so the collection between two grants is the least the specification
-  // allows: a gated manager's share is then the least it can receive (the port's real rate,
-  // below one beat per cycle, only adds collection time); with continuous requests
-  // (predict_shares) it receives the most. A cycle with no requester advances time by one.
+  // (the gate's FIFO), starts full, collects rate[m] bytes per cycle while it has room, and
+  // gives up burst_bytes[m] at each of its grants; the others request at every decision as in
+  // predict_shares. Cycles as in predict_shares_at (phase 0): the figure printed beside a gated
+  // manager's share, for the known-failure list; the check is against predict_shares.
   static function void predict_shares_supply(
       int unsigned num_mgr, int unsigned num_slots, hk_arb_table t, bit req[MAX_MGR],
-      bit [3:0] qos[MAX_MGR], int unsigned beats[MAX_MGR], int unsigned n_grants,
+      bit [3:0] qos[MAX_MGR], int unsigned beats[MAX_MGR], int unsigned n_frames,
       int unsigned rate[MAX_MGR], int unsigned cap_bytes[MAX_MGR],
       int unsigned burst_bytes[MAX_MGR], output real share[MAX_MGR]);
     hk_arb_model mdl;
     longint unsigned won[MAX_MGR];
     longint unsigned fill[MAX_MGR];
     longint unsigned total;
+    longint unsigned horizon;
+    longint unsigned now;
     bit req_now[MAX_MGR];
     int w;
     int unsigned lvl;
-    int unsigned n;
-    int unsigned idle;
-    int unsigned cycles;
+    longint unsigned cycles;
     mdl = new(num_mgr, num_slots);
     mdl.load(t);
     total = 0;
@@ -264,29 +357,28 @@ class hk_arb_model;
       won[m]  = 0;
       fill[m] = 64'(cap_bytes[m]);
     end
-    n = 0;
-    idle = 0;
-    // idle bounds the cycles without a requester (every gated manager collects within
-    // burst_bytes / rate cycles; a manager with rate 0 never requests).
-    while (n < n_grants && idle < 100_000) begin
+    horizon = 64'(n_frames) * ((mdl.active.frame_len == 0) ? 64'(num_mgr) * 64'(beats[0] + 1) :
+                               64'(mdl.active.frame_cycles()));
+    now = 0;
+    while (now < horizon) begin
       for (int unsigned m = 0; m < MAX_MGR; m++) begin
         req_now[m] = req[m] && (cap_bytes[m] == 0 || fill[m] >= 64'(burst_bytes[m]));
       end
       w = mdl.predict(req_now, qos, lvl);
       if (w == NONE) begin
         cycles = 1;
-        idle++;
       end else begin
-        void'(mdl.granted(w, beats[w], lvl));
+        mdl.granted(w, beats[w], lvl);
         if (cap_bytes[w] != 0) fill[w] -= 64'(burst_bytes[w]);
         won[w] += 64'(beats[w]);
         total += 64'(beats[w]);
-        cycles = beats[w];
-        n++;
+        cycles = 64'(beats[w]);
       end
+      void'(mdl.advance(cycles));
+      now += cycles;
       for (int unsigned m = 0; m < MAX_MGR; m++) begin
         if (cap_bytes[m] != 0) begin
-          fill[m] += 64'(rate[m]) * 64'(cycles);
+          fill[m] += 64'(rate[m]) * cycles;
           if (fill[m] > 64'(cap_bytes[m])) fill[m] = 64'(cap_bytes[m]);
         end
       end

@@ -4,16 +4,19 @@
 // ARB_IRQ_EN, ARB_SEND_LIMIT_k; hk_reg_model delegates the block offsets here and ORs the
 // blocks' interrupt (some ARB_STATUS & ARB_IRQ_EN not zero) into irq.
 //
-// Time of a swap. The registers chapter fixes what a commit does, not the cycle in which both
-// channels swap: at their next frame boundary, or at once when a channel has no traffic or TDMA
-// is off. A block whose subordinate carries no traffic (busy[s] = 0, the default) swaps at the
-// commit (the next APB access comes later than an idle channel's swap). A test that commits
-// under traffic sets busy[s]; from the commit until an observation settles it, PENDING and
+// Time of a swap (arbiter page, "The swap (shadow tables)"): both channels of a port swap
+// together at the port's next frame boundary, which the frame (counted in fabric cycles, whatever
+// the traffic) reaches at most F = FRAME_LEN x slot cycles of the active table after the commit;
+// with TDMA off every cycle is a boundary. A block whose active table has TDMA off swaps at the
+// commit (the next APB access comes later). With TDMA on the model does not know the frame's
+// phase (busy[s], set by a test, is kept for the same case); from the commit until an
+// observation settles it, PENDING and
 // SWAP_DONE are unknown (read care 0, the irq summary unknown where they are enabled), and a
 // write to a locked register may or may not get PSLVERR: the model then takes the observed
 // answer (observed_read / observed_write) as the end of the swap or as proof that it is still
 // pending, and reports an observation that no timing explains (PENDING cleared without
-// SWAP_DONE, PSLVERR on a write after the swap was seen done).
+// SWAP_DONE, PSLVERR on a write after the swap was seen done, PENDING still set more than F
+// cycles and the APB access after the commit).
 // Choices where the chapter is silent: BAD_SLOT of a commit that also sets BAD_FRAME is not
 // specified (unknown until read); a write to ARB_COMMIT with bit 0 = 0 does nothing.
 class hk_arb_reg_model;
@@ -53,6 +56,10 @@ class hk_arb_reg_model;
   bit busy[MAX_SUB];
   bit done_cleared[MAX_SUB];  // a W1C of SWAP_DONE while the swap was unknown
   longint unsigned commit_cycle[MAX_SUB];
+  // Frame cycles of each block's active table (0: TDMA off), loaded at each swap.
+  longint unsigned act_frame[MAX_SUB];
+  longint unsigned pend_frame[MAX_SUB];  // of the table a pending swap loads
+  localparam longint unsigned SWAP_SLACK = 64;  // commit write's and status read's APB windows
   // Commits and swaps seen, per block (for the tests).
   int unsigned n_commits[MAX_SUB];
   int unsigned n_swaps[MAX_SUB];
@@ -84,6 +91,8 @@ class hk_arb_reg_model;
       status_unk[s] = '0;
       irq_en[s] = '0;
       done_cleared[s] = 1'b0;
+      act_frame[s] = 0;
+      pend_frame[s] = 0;
     end
   endfunction
 
@@ -234,7 +243,8 @@ class hk_arb_reg_model;
       end
       if (bad_slot) status[s][ST_BAD_SLOT] = 1'b1;
     end
-    if (busy[s]) begin
+    pend_frame[s] = (t.frame_len > arb_slots) ? 0 : 64'(t.frame_len) * 64'(t.slot_cycles);
+    if (busy[s] || act_frame[s] != 0) begin
       status[s][ST_PENDING] = 1'b1;
       status_unk[s][ST_PENDING] = 1'b1;
       status_unk[s][ST_DONE] = 1'b1;
@@ -245,6 +255,7 @@ class hk_arb_reg_model;
   endfunction
 
   protected function void swap_done(int unsigned s);
+    act_frame[s] = pend_frame[s];
     status[s][ST_PENDING] = 1'b0;
     status[s][ST_DONE] = 1'b1;
     status_unk[s][ST_PENDING] = 1'b0;
@@ -266,7 +277,20 @@ class hk_arb_reg_model;
     end
     if (!status_unk[s][ST_PENDING]) return "";
     if (data[ST_PENDING]) begin
-      // Still pending: SWAP_DONE is that of an earlier swap (or cleared since).
+      // Still pending: SWAP_DONE is that of an earlier swap (or cleared since); at most one
+      // frame of the active table after the commit.
+      if (c > commit_cycle[s] + act_frame[s] + SWAP_SLACK)
+        return $sformatf(
+            {
+              "ARB_STATUS of subordinate %0d in cycle %0d: PENDING still set %0d cycles after ",
+              "the commit in cycle %0d, past the active frame of %0d cycles"
+            },
+            s,
+            c,
+            c - commit_cycle[s],
+            commit_cycle[s],
+            act_frame[s]
+        );
       return "";
     end
     if (!data[ST_DONE] && !done_cleared[s]) begin
@@ -313,8 +337,8 @@ class hk_arb_reg_model;
   // (4 bits): 0 = unreserved, m + 1 = reserved for fabric manager m.
   function hk_arb_table shadow_table(int unsigned s);
     hk_arb_table t = new();
-    t.frame_len  = 32'(frame_len[s]);
-    t.slot_beats = int'(slot_len[s]) + 1;
+    t.frame_len   = 32'(frame_len[s]);
+    t.slot_cycles = int'(slot_len[s]) + 1;
     for (int unsigned k = 0; k < arb_slots; k++) begin
       bit [3:0] e;
       e = slot_w[s][k/8][4*(k%8)+:4];

@@ -1,11 +1,12 @@
 // Hickory-AXI reference model: the arbitration settings of one subordinate port as software
 // programs them (registers chapter, "Arbiter registers"; arbiter page, "Frame and slots"): the
-// frame length in slots (0 = TDMA off), the slot length in data beats, the slot table (per slot:
+// frame length in slots (0 = TDMA off), the slot length in fabric clock cycles, the slot table (per slot:
 // reserved, owner fabric manager index), AxQOS priority on or off and the send limit per fabric
 // manager in beats. Fabric managers (architecture specification, "Fabric managers"): the manager
-// ports 0 to NUM_MGR - 1, then the debug manager; the arbiter serves NUM_FMGR = NUM_MGR + 1. The frame and slots follow the time frame length and timeslot parameters of Lahtinen,
-// "Design and Analysis of Interconnection Architectures for On-Chip Digital Systems", section
-// 6.3 "Arbitration of HIBI", table 6.3, with slot time counted in granted data beats.
+// ports 0 to NUM_MGR - 1, then the debug manager; the arbiter serves NUM_FMGR = NUM_MGR + 1.
+// The frame and slots follow the time frame length and timeslot parameters of Lahtinen, "Design
+// and Analysis of Interconnection Architectures for On-Chip Digital Systems", section 6.3
+// "Arbitration of HIBI", table 6.3: the frame is counted in clock cycles.
 // Plain data with the load rules of the arbiter page, "Bad programming"; no timing.
 class hk_arb_table;
   localparam int unsigned MAX_SLOTS = 64;
@@ -13,7 +14,7 @@ class hk_arb_table;
   localparam int NO_OWNER = -1;
 
   int unsigned frame_len;  // slots per frame; 0 = TDMA off
-  int unsigned slot_beats;  // beats per slot, 1 to 256 (ARB_SLOT_LEN + 1)
+  int unsigned slot_cycles;  // fabric clock cycles per slot, 1 to 256 (ARB_SLOT_LEN + 1)
   bit slot_res[MAX_SLOTS];  // slot reserved
   // Owner fabric manager of a reserved slot, 0 to 14 (slot value owner + 1 in 4 bits); an owner
   // >= NUM_FMGR is bad programming.
@@ -23,7 +24,7 @@ class hk_arb_table;
 
   function new();
     frame_len = 0;
-    slot_beats = 8;
+    slot_cycles = 8;
     qos_en = 1'b0;
     clear_slots();
     for (int unsigned m = 0; m < MAX_MGR; m++) send_limit[m] = 0;
@@ -39,7 +40,7 @@ class hk_arb_table;
   function hk_arb_table copy();
     hk_arb_table t = new();
     t.frame_len = frame_len;
-    t.slot_beats = slot_beats;
+    t.slot_cycles = slot_cycles;
     t.slot_res = slot_res;
     t.slot_mgr = slot_mgr;
     t.qos_en = qos_en;
@@ -50,7 +51,7 @@ class hk_arb_table;
   // Consecutive reserved slots from slot 0: manager m gets n_of[m] slots, managers in index
   // order, then n_free unreserved slots; the frame is their sum.
   function void set_split(int unsigned n_of[MAX_MGR], int unsigned n_mgr, int unsigned n_free,
-                          int unsigned beats);
+                          int unsigned cycles);
     int unsigned k;
     clear_slots();
     k = 0;
@@ -61,8 +62,13 @@ class hk_arb_table;
         k++;
       end
     end
-    frame_len  = k + n_free;
-    slot_beats = beats;
+    frame_len   = k + n_free;
+    slot_cycles = cycles;
+  endfunction
+
+  // Cycles of the frame (0 with TDMA off).
+  function int unsigned frame_cycles();
+    return frame_len * slot_cycles;
   endfunction
 
   // The table the swap loads from these shadow values (arbiter page, "Bad programming"): a
@@ -92,7 +98,7 @@ class hk_arb_table;
 
   function string sprint();
     string s;
-    s = $sformatf("frame %0d slots of %0d beats, QoS %0d; owners", frame_len, slot_beats, qos_en);
+    s = $sformatf("frame %0d slots of %0d cycles, QoS %0d; owners", frame_len, slot_cycles, qos_en);
     for (int unsigned k = 0; k < frame_len && k < MAX_SLOTS; k++) begin
       s = {s, slot_res[k] ? $sformatf(" %0d", slot_mgr[k]) : " -"};
     end

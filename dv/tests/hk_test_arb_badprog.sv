@@ -12,11 +12,14 @@
 //   dbgslot:   a slot reserved for the debug manager (value NUM_FMGR, the largest valid one):
 //              no BAD_SLOT; the debug manager does not request, so the slot's beats go to the
 //              second level;
-//   slot1:     ARB_SLOT_LEN = 0 (1-beat slots, 8-beat bursts): each burst ends its slot whole;
-//   slot256:   ARB_SLOT_LEN = 255 (256-beat slots); a manager behind a write-burst gate cannot
-//              supply its slot's 32 bursts at its port's rate, so its W share is checked between
-//              the model's supply-limited least share and its reservation (hk_test_arb_base);
-//   locked:    a second commit right after a first one under a frame of about 1,000 beats: while
+//   slot1:     ARB_SLOT_LEN = 0 (1-cycle slots, 8-beat bursts decided every 8 cycles) in a
+//              frame of an odd number of slots, over a multiple of 8 frames (every slot then
+//              decides the same number of grants whatever the admission phase);
+//   slot256:   ARB_SLOT_LEN = 255 (256-cycle slots); a manager behind a write-burst gate cannot
+//              supply its slot's 32 bursts at its port's rate: its W share is checked against
+//              the model's share +- 2 points like every other, and its miss is a listed known
+//              failure with the figure printed (the least share its collection allows);
+//   locked:    a second commit right after a first one under a frame of 1,024 cycles: while
 //              the first swap is pending the shadow writes and the commit get PSLVERR and have
 //              no effect (the model accepts either answer); the shares then follow the table
 //              that was committed last with effect.
@@ -44,6 +47,18 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     return t;
   endfunction
 
+  // 1-cycle slots, an odd frame: manager 0 three slots, the others two each (smartnic-main 17
+  // slots, bringup-min 5).
+  function hk_arb_table tbl_slot1();
+    int unsigned n_of[MAX_MGR];
+    hk_arb_table t = new();
+    n_of = '{default: 0};
+    n_of[0] = 3;
+    for (int unsigned m = 1; m < hk_dv_cfg::num_mgr; m++) n_of[m] = 2;
+    t.set_split(n_of, hk_dv_cfg::num_mgr, 0, 1);
+    return t;
+  endfunction
+
   // One slot per manager.
   function hk_arb_table tbl_equal(int unsigned beats);
     int unsigned n_of[MAX_MGR];
@@ -65,10 +80,10 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     ld = t.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_fmgr);
     $display("HK_INFO %s %s: shadow %s; loaded %s", name, tag, t.sprint(), ld.sprint());
     measure(64, dummy, dummy);
-    n_win = n_frames * grants_per_frame(ld);
+    n_win = window_grants(ld, n_frames);
     measure(n_win, got_r, got_w);
-    void'(check_shares(tag, CH_R, ld, n_win, got_r));
-    void'(check_shares(tag, CH_W, ld, n_win, got_w));
+    void'(check_shares(tag, CH_R, ld, n_frames, got_r));
+    void'(check_shares(tag, CH_W, ld, n_frames, got_w));
     cur = ld;
   endtask
 
@@ -123,10 +138,10 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     prog.wr(target, hk_arb_reg_model::OFS_STATUS, 32'hD);
     measure(64, dummy, dummy);
     exp   = exp.loaded(hk_dv_cfg::arb_slots, hk_dv_cfg::num_fmgr);
-    n_win = frames * grants_per_frame(exp);
+    n_win = window_grants(exp, frames);
     measure(n_win, got_r, got_w);
-    void'(check_shares("locked", CH_R, exp, n_win, got_r));
-    void'(check_shares("locked", CH_W, exp, n_win, got_w));
+    void'(check_shares("locked", CH_R, exp, frames, got_r));
+    void'(check_shares("locked", CH_W, exp, frames, got_w));
     cur = exp;
   endtask
 
@@ -158,8 +173,11 @@ class hk_test_arb_badprog extends hk_test_arb_base;
     t.slot_mgr[1] = hk_dv_cfg::dbg_idx;  // slot value NUM_FMGR: the debug manager
     bad_case("dbgslot", t, frames);
     status_and_irq();
-    t = tbl_quarter(1);
-    bad_case("slot1", t, frames);
+    // 1-cycle slots: a grant of burst_beats beats is decided every burst_beats cycles, so which
+    // slots decide grants depends on the admission phase unless the frame length is coprime
+    // with burst_beats (odd): then every slot decides one grant in every burst_beats frames.
+    t = tbl_slot1();
+    bad_case("slot1", t, 8 * ((frames + 7) / 8));
     t = tbl_quarter(256);
     t.frame_len = hk_dv_cfg::num_mgr;  // one slot of 256 beats per manager
     for (int unsigned k = 0; k < t.frame_len; k++) begin

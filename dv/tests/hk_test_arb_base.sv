@@ -10,8 +10,12 @@
 //   full-width beats at the target port (narrower managers send more, wider fewer, beats of
 //   their own width, Modifiable so that a width converter packs them into the same fabric
 //   beats).
-// - hk_arb_counter observes the target port; shares are counted over whole frames of grants
-//   and compared with hk_arb_model's prediction for the programmed table.
+// - hk_arb_counter observes the target port; shares are counted over the grants decided in
+//   whole frames (arbiter page, "Share under saturation": the frame counts fabric cycles, a
+//   saturated port decides a grant of B beats every B cycles) and compared with hk_arb_model's
+//   prediction for the programmed table, within the requirement's 2 percentage points. A share
+//   is always checked: a window that the model cannot predict (shares that depend on the
+//   unknown phase of the port's admissions against the frame) fails the test.
 // Frames per share window: +HK_ARB_FRAMES=<n> (default frames_default).
 virtual class hk_test_arb_base extends hk_test_base;
   localparam int unsigned MAX_MGR = hk_arb_table::MAX_MGR;
@@ -189,23 +193,33 @@ virtual class hk_test_arb_base extends hk_test_base;
     if (!ok) error($sformatf("the swap of %s was not done within %0d cycles", t.sprint(), bound));
   endtask
 
-  // Cycles within which a swap must be done under saturated traffic: one frame of the active
-  // table at one beat per cycle with the longest bursts, plus the APB accesses.
+  // Cycles within which a swap must be done: one frame of the active table (arbiter page, "The
+  // swap (shadow tables)": at most F cycles after the request, whatever the traffic), plus the
+  // APB accesses of the programming and of the status polls.
   function int unsigned swap_bound(hk_arb_table active);
-    int unsigned beats;
-    beats = (active.frame_len == 0) ? 0 : active.frame_len * (active.slot_beats + 255);
-    return 2 * beats + 2000;
+    return active.frame_cycles() + 2000;
   endfunction
 
   // ------------------------------------------------------------------------------------------
   // Shares
   // ------------------------------------------------------------------------------------------
-  // Grants per frame at a saturated port with bursts of burst_beats.
+  // Grants decided per frame at a saturated port with bursts of burst_beats beats: one every
+  // burst_beats cycles of the frame (NUM_MGR with TDMA off, a window of one grant each); for a
+  // frame that is not a multiple of burst_beats, the average (window_grants is exact).
   function int unsigned grants_per_frame(hk_arb_table t);
-    int unsigned per_slot;
     if (t.frame_len == 0) return hk_dv_cfg::num_mgr;
-    per_slot = (t.slot_beats + burst_beats - 1) / burst_beats;
-    return t.frame_len * per_slot;
+    return (t.frame_cycles() + burst_beats - 1) / burst_beats;
+  endfunction
+
+  // Grants decided in n_frames whole frames of table t at the saturated port (the model's
+  // count; with TDMA off n_frames x NUM_MGR).
+  function int unsigned window_grants(hk_arb_table t, int unsigned n_frames);
+    real sh[MAX_MGR];
+    real spread;
+    int unsigned max_run;
+    longint unsigned n_dec;
+    predict(t, CH_R, n_frames, sh, spread, max_run, n_dec);
+    return int'(n_dec);
   endfunction
 
   // Waits for n_win further grants on both channels (those that are fed) and their data; the
@@ -235,17 +249,25 @@ virtual class hk_test_arb_base extends hk_test_base;
     void'(cnt.beats_of(CH_W, g0w, g0w + n_win, got_w));
   endtask
 
-  // The model's shares for table t with the fed managers saturating channel c.
-  function void predict(hk_arb_table t, int c, int unsigned n_win, output real share[MAX_MGR],
-                        output int unsigned max_run);
+  // The model's shares for table t with the fed managers saturating channel c, over n_frames
+  // whole frames; spread: how far the shares depend on the phase of the port's admissions
+  // against the frame (0 for a predictable window); n_dec: the grants decided in the window.
+  function void predict(hk_arb_table t, int c, int unsigned n_frames, output real share[MAX_MGR],
+                        output real spread, output int unsigned max_run,
+                        output longint unsigned n_dec);
     bit req[MAX_MGR];
     int unsigned beats[MAX_MGR];
+    bit any;
+    any = 1'b0;
     for (int unsigned m = 0; m < MAX_MGR; m++) begin
       req[m]   = (m < hk_dv_cfg::num_mgr) && ((c == CH_R) ? feed_rd[m] : feed_wr[m]);
       beats[m] = burst_beats;
+      any |= req[m];
     end
+    // A window of an idle channel: counted as if every manager requested (its grants are 0).
+    if (!any) for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) req[m] = 1'b1;
     hk_arb_model::predict_shares(hk_dv_cfg::num_fmgr, hk_dv_cfg::arb_slots, t, req, qos, beats,
-                                 n_win, share, max_run);
+                                 n_frames, share, spread, n_dec, max_run);
   endfunction
 
   // The least share of each manager on channel c that the specification allows when the
@@ -257,8 +279,8 @@ virtual class hk_test_arb_base extends hk_test_base;
   // its grants; gated[m] tells which managers are supply-limited. A burst longer than the FIFO
   // passes the gate while the FIFO is full, as without the gate: not limited. Ports are
   // synchronous to the fabric (every gated port of the shipped configurations is).
-  function void predict_least(hk_arb_table t, int c, int unsigned n_win, output real share[MAX_MGR],
-                              output bit gated[MAX_MGR]);
+  function void predict_least(hk_arb_table t, int c, int unsigned n_frames,
+                              output real share[MAX_MGR], output bit gated[MAX_MGR]);
     bit req[MAX_MGR];
     int unsigned beats[MAX_MGR];
     int unsigned rate[MAX_MGR];
@@ -273,74 +295,69 @@ virtual class hk_test_arb_base extends hk_test_base;
       cap[m]   = gated[m] ? hk_dv_cfg::wgate_depth * hk_dv_cfg::data_w / 8 : 0;
     end
     hk_arb_model::predict_shares_supply(hk_dv_cfg::num_fmgr, hk_dv_cfg::arb_slots, t, req, qos,
-                                        beats, n_win, rate, cap, bb, share);
+                                        beats, n_frames, rate, cap, bb, share);
   endfunction
 
-  // Measured shares of channel c against the model; returns the largest deviation. A manager
-  // that requests at every arbitration (no write-burst gate, or reads) is checked against the
-  // model's share +- SHARE_TOL. A manager behind a write-burst gate requests on W only while
-  // it holds a collected burst, so the model's premise (a request at every arbitration) does
-  // not hold for it; the arbiter page gives the beats of its slot that it does not request to
-  // the second level. Its W share is checked between the least share that its collection rate
-  // allows (predict_least) and the share with continuous requests, each +- SHARE_TOL; where
-  // its collection keeps up with its grants the two are equal and the check is the same.
-  function real check_shares(string tag, int c, hk_arb_table t, int unsigned n_win,
+  // Measured shares of channel c against the model; returns the largest deviation. Every
+  // manager is checked against the model's share (all managers requesting at every decision)
+  // +- SHARE_TOL, the requirement's band, whatever limits its supply. A manager behind a
+  // write-burst gate requests on W only while it holds a collected burst; where its collection
+  // cannot keep up with its slots, its miss is the specification's (arbiter page: the share its
+  // supply allows) and is listed in the known failures with the figure printed here (the least
+  // share its collection allows, predict_least). A window whose shares depend on the admission
+  // phase by more than 0.1 percentage points is not predictable: an error (the test must use
+  // slot lengths that are multiples of its burst length).
+  function real check_shares(string tag, int c, hk_arb_table t, int unsigned n_frames,
                              longint unsigned got[MAX_MGR]);
     real pred[MAX_MGR];
     real least[MAX_MGR];
     bit gated[MAX_MGR];
-    real lo;
-    real hi;
-    bit bounded;
+    real spread;
+    bit limited;
     string mdl_txt;
     real meas;
     real dev;
     real worst;
     longint unsigned tot;
     int unsigned max_run;
-    bit strict;
+    longint unsigned n_win;
     tot   = 0;
     worst = 0.0;
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) tot += got[m];
-    predict(t, c, n_win, pred, max_run);
-    predict_least(t, c, n_win, least, gated);
-    // bringup-min: a manager keeps a request at the arbiter for one grant after another only
-    // in runs of one (4 outstanding transactions, about 3 held between the arbiter and the
-    // subordinate port), so the model's premise holds only for such sequences.
-    strict = !few_out() || max_run <= 1;
-    if (!strict)
-      $display(
-          "%s",
-          $sformatf(
-              {
-                "HK_INFO %s %s: shares printed, not checked: the model's ",
-                "sequence has runs of %0d grants to one manager, which %0d ",
-                "outstanding transactions per manager cannot saturate"
-              },
-              tag,
-              (c == CH_R) ? "R" : "W",
-              max_run,
-              hk_dv_cfg::max_out_rd
-          )
-      );
-    $display("HK_PERF %s %s: %0d beats in %0d grants (%s)", tag, (c == CH_R) ? "R" : "W", tot,
-             n_win, t.sprint());
+    predict(t, c, n_frames, pred, spread, max_run, n_win);
+    predict_least(t, c, n_frames, least, gated);
+    $display("HK_PERF %s %s: %0d beats in %0d grants of %0d frames (%s); model runs up to %0d",
+             tag, (c == CH_R) ? "R" : "W", tot, n_win, n_frames, t.sprint(), max_run);
+    if (spread > 0.001)
+      error($sformatf(
+            {
+              "%s %s: the model's shares depend on the admission phase by %0.2f percentage ",
+              "points: the window is not predictable"
+            },
+            tag,
+            (c == CH_R) ? "R" : "W",
+            100.0 * spread
+            ));
     if (tot == 0) begin
       error($sformatf("%s: no beat on %s in the window", tag, (c == CH_R) ? "R" : "W"));
       return 1.0;
     end
     for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
       meas = real'(got[m]) / real'(tot);
-      bounded = gated[m] && (least[m] < pred[m] - 0.0001 || least[m] > pred[m] + 0.0001);
-      lo = bounded ? ((least[m] < pred[m]) ? least[m] : pred[m]) : pred[m];
-      hi = bounded ? ((least[m] > pred[m]) ? least[m] : pred[m]) : pred[m];
-      dev = (meas > hi) ? meas - hi : ((meas < lo) ? lo - meas : 0.0);
+      limited = gated[m] && least[m] < pred[m] - 0.0001;
+      dev = (meas > pred[m]) ? meas - pred[m] : pred[m] - meas;
       if (dev > worst) worst = dev;
-      if (bounded) mdl_txt = $sformatf("%6.2f to %6.2f %% (gated)", 100.0 * lo, 100.0 * hi);
-      else mdl_txt = $sformatf("%6.2f %%", 100.0 * pred[m]);
+      mdl_txt = $sformatf("%6.2f %%", 100.0 * pred[m]);
+      if (limited)
+        mdl_txt = {
+          mdl_txt,
+          $sformatf(
+              " (supply-limited behind the write-burst gate: at least %6.2f %%)", 100.0 * least[m]
+          )
+        };
       $display("HK_PERF   mgr%0d: %0d beats, share %6.2f %%, model %s, slots %0d of %0d", m,
                got[m], 100.0 * meas, mdl_txt, t.owned_slots(m), t.frame_len);
-      if (strict && dev > SHARE_TOL)
+      if (dev > SHARE_TOL)
         error($sformatf(
               "%s: manager %0d receives %0.2f %% of the %s beats, the model %s (+-%0.0f %%)",
               tag,
@@ -365,10 +382,10 @@ virtual class hk_test_arb_base extends hk_test_base;
     int unsigned n_win;
     program_table(t, swap_bound(active), t_done);
     measure(warm, dummy, dummy);
-    n_win = n_frames * grants_per_frame(t);
+    n_win = window_grants(t, n_frames);
     measure(n_win, got_r, got_w);
-    if (feed_rd.or() != 0) void'(check_shares(tag, CH_R, t, n_win, got_r));
-    if (feed_wr.or() != 0) void'(check_shares(tag, CH_W, t, n_win, got_w));
+    if (feed_rd.or() != 0) void'(check_shares(tag, CH_R, t, n_frames, got_r));
+    if (feed_wr.or() != 0) void'(check_shares(tag, CH_W, t, n_frames, got_w));
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -379,7 +396,9 @@ virtual class hk_test_arb_base extends hk_test_base;
   function void slot_pattern(hk_arb_table t, ref int unsigned pat[$]);
     int unsigned per_slot;
     pat.delete();
-    per_slot = (t.slot_beats + burst_beats - 1) / burst_beats;
+    // Slot lengths in the pattern tests are multiples of burst_beats: every visit of a slot
+    // decides slot cycles / burst_beats grants.
+    per_slot = (t.slot_cycles + burst_beats - 1) / burst_beats;
     for (int unsigned k = 0; k < t.frame_len; k++) begin
       for (int unsigned j = 0; j < per_slot; j++) pat.push_back(t.slot_mgr[k]);
     end

@@ -20,6 +20,11 @@
 //            request (strict priority has no bound);
 //   slot:    the same with a reserved slot for manager 0 in a frame of 4 slots: it is granted
 //            once per frame while the others request (the bound a slot gives).
+// The frame counts fabric cycles (arbiter page, "Frame and slots"): in the slot phase the model
+// advances by the cycles between the grants' handshakes at the port, from a frame phase that the
+// port does not show (the grant's first offer precedes its handshake at the port by the
+// subordinate-port slice): the replay is tried at every phase of the frame and the phase with
+// the fewest grants that are not the model's choice is reported (every grant must fit one).
 // Does not check: cycle timing of the grants (only their order), QoS or send-limit changes
 // between grants under traffic.
 class hk_test_arb_prio extends hk_test_arb_base;
@@ -56,6 +61,34 @@ class hk_test_arb_prio extends hk_test_arb_base;
       return hk_arb_model::LVL_SLOT;
     if (md.seq_valid && md.seq_mgr == m) return hk_arb_model::LVL_SEQ;
     return hk_arb_model::LVL_RR;
+  endfunction
+
+  // Checked grants of [g0, g1) on channel c that are not the choice of a copy of md started at
+  // frame phase ph (rem0: the requests queued per manager at g0).
+  function int unsigned replay_mis(int c, hk_arb_model md, int unsigned ph, int unsigned g0,
+                                   int unsigned g1, int unsigned rem0[MAX_MGR],
+                                   longint unsigned t_last);
+    hk_arb_model x;
+    int unsigned rem[MAX_MGR];
+    bit req[MAX_MGR];
+    int unsigned lvl;
+    int unsigned n;
+    int w;
+    int unsigned obs;
+    x = md.copy();
+    x.set_phase(ph);
+    rem = rem0;
+    n   = 0;
+    for (int unsigned g = g0; g < g1; g++) begin
+      obs = cnt.grants[c][g].mgr;
+      for (int unsigned m = 0; m < MAX_MGR; m++) req[m] = rem[m] > 0;
+      if (g > g0) void'(x.advance(cnt.grants[c][g].cycle - cnt.grants[c][g-1].cycle));
+      w = x.predict(req, qos, lvl);
+      if (g - g0 >= SKIP && cnt.grants[c][g].cycle > t_last + ARRIVAL_MARGIN && w != int'(obs)) n++;
+      x.granted(obs, cnt.grants[c][g].beats, (w == int'(obs)) ? lvl : replay_level(x, obs));
+      if (rem[obs] > 0) rem[obs]--;
+    end
+    return n;
   endfunction
 
   // One phase: n_rd / n_wr bursts per manager.
@@ -109,9 +142,29 @@ class hk_test_arb_prio extends hk_test_arb_base;
       g1[c] = cnt.n_grants(c);
       for (int unsigned m = 0; m < MAX_MGR; m++) rem[m] = (c == CH_R) ? n_rd[m] : n_wr[m];
       n_mis = 0;
+      // The frame's phase at the phase's first grant (TDMA on): the one that explains the most
+      // grants.
+      if (t.frame_len != 0) begin
+        int unsigned best;
+        int unsigned best_mis;
+        best = 0;
+        best_mis = 32'hFFFF_FFFF;
+        for (int unsigned ph = 0; ph < t.frame_cycles(); ph++) begin
+          int unsigned nm_ph;
+          nm_ph = replay_mis(c, mdl[c], ph, g0[c], g1[c], rem, t_all[c]);
+          if (nm_ph < best_mis) begin
+            best_mis = nm_ph;
+            best = ph;
+          end
+        end
+        mdl[c].set_phase(best);
+        $display("HK_INFO %s %s: frame phase %0d at the first grant (%0d grants not explained)",
+                 tag, ch, best, best_mis);
+      end
       for (int unsigned g = g0[c]; g < g1[c]; g++) begin
         obs = cnt.grants[c][g].mgr;
         for (int unsigned m = 0; m < MAX_MGR; m++) req[m] = rem[m] > 0;
+        if (g > g0[c]) void'(mdl[c].advance(cnt.grants[c][g].cycle - cnt.grants[c][g-1].cycle));
         w = mdl[c].predict(req, qos, lvl);
         checked = g - g0[c] >= SKIP && cnt.grants[c][g].cycle > t_all[c] + ARRIVAL_MARGIN;
         if (checked) n_chk++;
@@ -128,7 +181,7 @@ class hk_test_arb_prio extends hk_test_arb_base;
                   ));
         end
         lvl_obs = (w == int'(obs)) ? lvl : replay_level(mdl[c], obs);
-        void'(mdl[c].granted(obs, cnt.grants[c][g].beats, lvl_obs));
+        mdl[c].granted(obs, cnt.grants[c][g].beats, lvl_obs);
         if (rem[obs] > 0) rem[obs]--;
         else error($sformatf("%s %s: more grants to manager %0d than it sent", tag, ch, obs));
       end
@@ -193,7 +246,7 @@ class hk_test_arb_prio extends hk_test_arb_base;
     phase("starve", t, n_rd, n_wr);
     // slot: a reserved slot for manager 0 in a frame of 4.
     t.frame_len   = 4;
-    t.slot_beats  = burst_beats;
+    t.slot_cycles = burst_beats;
     t.slot_res[0] = 1'b1;
     t.slot_mgr[0] = 0;
     phase("slot", t, n_rd, n_wr);

@@ -1,30 +1,32 @@
 // Hickory-AXI test tdma_share: slot shares at a saturated subordinate port (requirements,
 // "Performance targets": a manager holding 25% of the frame in slots receives 25% +- 2% of the
-// beats; arbiter page, "Share under saturation"). Every manager streams reads and writes of
-// burst_beats beats to the target port, which takes two of each at a time, so that every
-// manager requests at every arbitration. The test programs a sequence of tables under that
-// traffic (each one a shadow swap) and, after each swap and a warm-up, counts the data beats of
-// whole frames of grants per manager at the port, on R and W separately (50 frames for the
-// requirement's case, 10 for the others; +HK_ARB_FRAMES=<n> sets every case); each share must
-// be the reference model's (hk_arb_model) within 2 percentage points.
-// Tables (slots of burst_beats beats unless said; smartnic-main / bringup-min):
-//   quarter: smartnic-main: manager 0 holds 25% of the slots, the others the rest (7 of 28, 3
-//            each): the requirement's case, 25%; bringup-min: manager 0 holds 1 of 3 slots;
+// beats, in smartnic-main and in bringup-min; arbiter page, "Share under saturation": the frame
+// counts fabric cycles, the port decides a grant of B beats every B cycles). Every manager
+// streams reads and writes of burst_beats beats to the target port, which takes two of each at a
+// time (bringup-min one), so that every manager requests at every arbitration. The test programs
+// a sequence of tables under that traffic (each one a shadow swap) and, after each swap and a
+// warm-up, counts the data beats of the grants decided in whole frames per manager at the port,
+// on R and W separately (50 frames for the requirement's case, 10 for the others;
+// +HK_ARB_FRAMES=<n> sets every case); each share must be the reference model's (hk_arb_model)
+// within 2 percentage points, always (no case turns its check off).
+// Tables (slots of burst_beats cycles unless said, so that every slot decides one grant per
+// visit whatever the admission phase; smartnic-main / bringup-min):
+//   quarter: manager 0 holds 25% of the slots, the others the rest (smartnic-main 7 of 28, 3
+//            each; bringup-min 1 of 4, manager 1 the other 3): the requirement's case;
 //   owner:   one manager holds part of the frame, the rest unreserved (8 of 16 / 1 of 3);
 //   equal:   one slot per manager;
 //   noslot:  the last manager has no slot, unreserved slots (1 / 2): it gets only
 //            second-level grants in them;
-//   long:    slots of 4 bursts (bringup-min 2), equal split;
+//   long:    slots of 4 bursts, equal split;
 //   qos:     QoS on, unreserved slots (2 / 1); manager 1 has the highest AxQOS and takes every
 //            unreserved grant.
-// bringup-min's tables give no manager more than two consecutive grants: with its 4
-// outstanding transactions per manager, about 3 of them held between the arbiter and the
-// subordinate port at saturation, a manager cannot request for a third consecutive grant, and
-// the model's premise (every manager requests at every arbitration) would not hold; the
-// requirement's 25% case (a 75% manager among two) cannot be saturated there.
+// bringup-min has 4 outstanding transactions per manager: the arbiter page's condition (b)
+// needs a slot owner's transactions in flight to stay below that, which a run of more than two
+// bursts can exceed (quarter's three consecutive slots of manager 1, long's slots of four
+// bursts); a miss there is a listed known failure with its figure, not a turned-off check.
 // Manager 1 sends AxQOS 5 throughout, the others 0 (ignored while QoS is off).
 // Does not check the grant order inside a frame (only the beats over whole frames), nor the
-// frame position of each swap (the checker hk_sub_arb_chk does).
+// frame position of each swap (tdma_swap does).
 class hk_test_tdma_share extends hk_test_arb_base;
   function new();
     super.new("tdma_share");
@@ -32,11 +34,8 @@ class hk_test_tdma_share extends hk_test_arb_base;
     frames_short = 10;
   endfunction
 
-  // In bringup-min (4 outstanding transactions per manager, about 3 of them held between the
-  // arbiter and the subordinate port at saturation) a manager cannot take more than two
-  // consecutive grants, so its tables keep every manager's run of consecutive grants at two.
   // smartnic-main: manager 0 holds 7 of 28 slots (25 %), the others 3 each. bringup-min:
-  // manager 0 holds 1 of 3 slots, manager 1 the other 2.
+  // manager 0 holds 1 of 4 slots (25 %), manager 1 the other 3.
   function hk_arb_table tbl_quarter();
     int unsigned n_of[MAX_MGR];
     hk_arb_table t = new();
@@ -45,8 +44,9 @@ class hk_test_tdma_share extends hk_test_arb_base;
       n_of[0] = 7;
       for (int unsigned m = 1; m < hk_dv_cfg::num_mgr; m++) n_of[m] = 3;
     end else begin
+      // The requirement's case in bringup-min too: manager 0 holds 1 of 4 slots.
       n_of[0] = 1;
-      for (int unsigned m = 1; m < hk_dv_cfg::num_mgr; m++) n_of[m] = 2;
+      for (int unsigned m = 1; m < hk_dv_cfg::num_mgr; m++) n_of[m] = 3;
     end
     t.set_split(n_of, hk_dv_cfg::num_mgr, 0, burst_beats);
     return t;

@@ -1,6 +1,7 @@
 // Hickory-AXI test tdma_swap: the requirements' directed corner case "a slot-table swap while
-// bursts are mid-flight" (registers chapter, "Arbiter registers"; arbiter page, "Shadow tables
-// and the swap").
+// bursts are mid-flight" (registers chapter, "Arbiter registers"; arbiter page, "The swap
+// (shadow tables)": the frame counts fabric cycles, and AW and AR share one frame and one
+// swap).
 // Phase 1, saturated: every manager streams reads and writes to the target port (which holds two
 // of each at a time, so bursts are in flight at every moment) under table A, fully reserved
 // (manager 0 holds 25% of the slots); with SWAP_DONE's interrupt enabled the test writes table
@@ -10,7 +11,12 @@
 // grants: before the swap the grants follow table A's slot order; from one grant on they follow
 // table B's from its slot 0, and that grant is at a frame boundary of table A, not earlier than
 // the commit can reach the arbiter and not after the swap was seen; the shares of B's frames
-// against the model; per channel (AR and AW swap each at their own boundary).
+// against the model; AR and AW change tables at the same frame boundary: the last grant under
+// table A of each channel precedes the first grant under table B of the other by at most the
+// time a decided grant waits for its handshake (burst_beats + 4 cycles), where separate swaps
+// would be a frame of table A (at least 2 x burst_beats cycles) apart. The grant order is
+// checked in both configurations (bringup-min's tables keep a manager's runs at two bursts,
+// which its outstanding limit sustains: arbiter page, "Share under saturation").
 // Phase 2, random: random bursts (all lengths, sizes, INCR/WRAP/FIXED) from every manager to the
 // target with random backpressure and latency, and commits of random tables (TDMA off, random
 // frames, slot lengths, owners, QoS, send limits) at random moments, each swap waited for.
@@ -45,8 +51,8 @@ class hk_test_tdma_swap extends hk_test_arb_base;
   // slots, owner (3k + 1) mod NUM_MGR; bringup-min: managers 1, 0).
   function hk_arb_table tbl_b();
     hk_arb_table t = new();
-    t.frame_len  = few_out() ? hk_dv_cfg::num_mgr : hk_dv_cfg::num_mgr + 1;
-    t.slot_beats = 2 * burst_beats;
+    t.frame_len   = few_out() ? hk_dv_cfg::num_mgr : hk_dv_cfg::num_mgr + 1;
+    t.slot_cycles = 2 * burst_beats;
     for (int unsigned k = 0; k < t.frame_len; k++) begin
       t.slot_res[k] = 1'b1;
       t.slot_mgr[k] = few_out() ? (hk_dv_cfg::num_mgr - 1 - k) : (3 * k + 1) % hk_dv_cfg::num_mgr;
@@ -63,7 +69,7 @@ class hk_test_tdma_swap extends hk_test_arb_base;
       1: t.frame_len = urange(1, 4);
       default: t.frame_len = urange(1, (hk_dv_cfg::arb_slots < 16) ? hk_dv_cfg::arb_slots : 16);
     endcase
-    t.slot_beats = chance(15) ? urange(1, 256) : urange(1, 32);
+    t.slot_cycles = chance(15) ? urange(1, 256) : urange(1, 32);
     for (int unsigned k = 0; k < hk_dv_cfg::arb_slots; k++) begin
       t.slot_res[k] = chance(60);
       t.slot_mgr[k] = $urandom % hk_dv_cfg::num_mgr;
@@ -92,6 +98,7 @@ class hk_test_tdma_swap extends hk_test_arb_base;
     longint unsigned waited;
     int unsigned pat_a[$];
     int unsigned pat_b[$];
+    int k_b[2];
     hk_arb_table off;
     off = new();
     a   = tbl_a();
@@ -101,10 +108,10 @@ class hk_test_tdma_swap extends hk_test_arb_base;
     program_table(a, swap_bound(off), t_done);
     measure(64, dummy, dummy);
     for (int c = 0; c < 2; c++) g_a0[c] = cnt.n_grants(c);
-    n_win = frames * grants_per_frame(a);
+    n_win = window_grants(a, frames);
     measure(n_win, got_r, got_w);
-    void'(check_shares("swap_a", CH_R, a, n_win, got_r));
-    void'(check_shares("swap_a", CH_W, a, n_win, got_w));
+    void'(check_shares("swap_a", CH_R, a, frames, got_r));
+    void'(check_shares("swap_a", CH_W, a, frames, got_w));
     // SWAP_DONE raises irq (the blocks' interrupts join irq directly).
     prog.wr(target, hk_arb_reg_model::OFS_IRQ_EN, 32'h1);
     env.check_irq();
@@ -122,28 +129,16 @@ class hk_test_tdma_swap extends hk_test_arb_base;
     prog.wr(target, hk_arb_reg_model::OFS_STATUS, 32'h1);
     env.check_irq();
     measure(8, dummy, dummy);
-    n_win = frames * grants_per_frame(b);
+    n_win = window_grants(b, frames);
     measure(n_win, got_r, got_w);
     for (int c = 0; c < 2; c++) g_end[c] = cnt.n_grants(c);
-    void'(check_shares("swap_b", CH_R, b, n_win, got_r));
-    void'(check_shares("swap_b", CH_W, b, n_win, got_w));
+    void'(check_shares("swap_b", CH_R, b, frames, got_r));
+    void'(check_shares("swap_b", CH_W, b, frames, got_w));
     // Grant order around the swap, per channel.
     slot_pattern(a, pat_a);
     slot_pattern(b, pat_b);
-    if (few_out())
-      $display(
-          "%s",
-          $sformatf(
-              {
-                "HK_INFO %s: grant order around the swap not checked (runs of ",
-                "two grants cannot be saturated with %0d outstanding ",
-                "transactions per manager)"
-              },
-              name,
-              hk_dv_cfg::max_out_rd
-          )
-      );
-    for (int c = 0; c < 2 && !few_out(); c++) begin
+    k_b = '{-1, -1};
+    for (int c = 0; c < 2; c++) begin
       string ch;
       int ph;
       int k;
@@ -187,6 +182,32 @@ class hk_test_tdma_swap extends hk_test_arb_base;
               ));
       $display("HK_PERF %s: commit at grant %0d, table B from grant %0d, swap seen at grant %0d",
                ch, g_c[c], k, g_s[c]);
+      k_b[c] = k;
+    end
+    // One swap for both channels: the old table's last grant on either channel before the new
+    // table's first grant on the other (handshake cycles at the port).
+    if (k_b[0] > int'(g_a0[0]) && k_b[1] > int'(g_a0[1])) begin
+      longint unsigned last_a;
+      longint unsigned first_b;
+      last_a = cnt.grants[0][k_b[0]-1].cycle;
+      if (cnt.grants[1][k_b[1]-1].cycle > last_a) last_a = cnt.grants[1][k_b[1]-1].cycle;
+      first_b = cnt.grants[0][k_b[0]].cycle;
+      if (cnt.grants[1][k_b[1]].cycle < first_b) first_b = cnt.grants[1][k_b[1]].cycle;
+      $display("HK_PERF swap boundary: last grant under A in cycle %0d, first under B in %0d",
+               last_a, first_b);
+      if (last_a > first_b + 64'(burst_beats) + 64'd4)
+        error($sformatf(
+              {
+                "AR and AW swapped at different frame boundaries: AR table B from cycle %0d ",
+                "(last A grant %0d), AW from cycle %0d (last A grant %0d)"
+              },
+              cnt.grants[0][k_b[0]].cycle,
+              cnt.grants[0][k_b[0]-1].cycle,
+              cnt.grants[1][k_b[1]].cycle,
+              cnt.grants[1][k_b[1]-1].cycle
+              ));
+    end else begin
+      error("the swap boundary of AR and AW could not be located");
     end
     stop_feeding();
     env.wait_idle(drain_cycles);
