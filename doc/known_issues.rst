@@ -142,9 +142,10 @@ Limitations
   its slot that it does not request to the second level, so the requirements' slot-share
   target (25 % of the slots, 25 % +- 2 % of the beats) is missed on W by a gated manager whose
   slot is longer than it can collect while the slot lasts: ``arb_badprog`` slot256 (one 256-beat
-  slot per manager, 12.5 % each) measured M5 9.38 % and M7 8.79 % of the W beats (the test
-  checks them between the supply-limited least share and 12.5 %, see the test plan); with the
-  slots of one or two bursts of ``tdma_share`` and ``tdma_swap`` their shares are exact.
+  slot per manager, 12.5 % each) measured M5 9.38 % and M7 8.79 % of the W beats before the
+  frame was counted in cycles (the test now checks them against 12.5 % +- 2 % like every share,
+  and the miss is a listed known failure with its figure); with the slots of one or two bursts
+  of ``tdma_share`` and ``tdma_swap`` their shares are exact.
 - Width converters: unpacked traffic (non-modifiable, FIXED, exclusive) uses 1/RATIO of the
   wide bus; the upsizer's packed write register carries earlier data on strobe-low lanes; the
   downsizer keeps one wide beat register per slot (16 Kbit of flops on manager 6).
@@ -253,7 +254,5 @@ Found in the final review (not mended in this state)
 - The manager node's and the debug manager's changes (W beat count, 4 KB check, abort and
   time-out) have no ``make synth-unit`` figure; the firewall's figure (19,067 cells) was taken
   before its hold change.
-- Two tests cover the same corner case: atomic_read_overlap (older) and atomic_overlap_read
-  (new, which checks the read's data against its own pattern); they should be merged into one.
 - ``make test-full`` ran only on an intermediate merge; the smartnic-main runs of FULL_LIST are
   not measured on this state.

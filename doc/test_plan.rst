@@ -432,15 +432,19 @@ excl_split_race
 
 atomic_read_overlap
   Purpose: the requirements' directed corner case "an atomic overlapping an in-flight read to
-  the same bytes". Stimulus: 24 rounds on a subordinate that takes atomics (native or through
-  the engine), read latency 30 to 60 cycles: a known pattern written into a 4-beat block; a
-  4-beat read of the block and, once the subordinate holds the read, an atomic of a random kind
-  and size inside the block (an AtomicCompare matching the pattern half of the time); in odd
-  rounds the atomic first and an overlapping read and write right behind it; then a read-back.
-  Checks:
-  the read's data equals the memory at its AR, the atomic's original value, result and
-  responses, the hazard lock (no overlapping request at the subordinate between the engine's
-  read and the end of its write), all against the model.
+  the same bytes", with the race created in both orders. Stimulus: 32 rounds on a subordinate
+  whose atomics the engine executes (else one with native atomics), reads answered after 60 to
+  120 cycles: a known pattern written into a 4-beat block; an atomic of a random kind and size
+  inside the block (an AtomicCompare matching the pattern in half of the rounds). Even rounds:
+  a 4-beat read of the block and, while the subordinate holds it, the atomic. Odd rounds: the
+  atomic and, while it has no response, the read and a write of the block's first beat right
+  behind it. A read-back after each round. Checks: in even rounds the read returns the pattern
+  (the pre-atomic data), in both orders the atomic's original value is the pattern, both against
+  what the test wrote (engine subordinates); the overlap was in flight (read held at the
+  subordinate, or atomic without its response) in at least three quarters of the rounds of each
+  order; the read's data against the memory at its request, the atomic's result and responses,
+  the hazard lock (no overlapping request at the subordinate between the engine's read and the
+  end of its write), all against the model. (It replaces two tests of the same case.)
 
 atomic_error
   Purpose: error responses through the atomic engine. Stimulus: per subordinate without native
@@ -451,15 +455,6 @@ atomic_error
   SLVERR, R OKAY with the original value, the write performed; memory against the model. Does
   not check: DECERR from the subordinate, illegal atomics (the engine's SLVERR without a
   request), a partial error on one of two read beats.
-
-atomic_overlap_read
-  Purpose: the corner case "an atomic overlapping an in-flight read to the same bytes" with the
-  read older, at a slow subordinate. Stimulus: 32 rounds on a subordinate whose atomics the
-  engine executes, reads answered after 60 to 120 cycles: a pattern written into a 4-beat block;
-  a 4-beat read of the block; once its AR is at the subordinate, an atomic of a random kind and
-  size inside the block (AtomicCompare matching the pattern in even rounds); a read-back.
-  Checks: the read returns the pattern (the pre-atomic data) and the atomic's original value is
-  the pattern, both against what the test wrote; result, lock and memory against the model.
 
 lock_edges
   Purpose: the first and the last byte of an atomic's lock and of a monitor's range, and one
@@ -545,46 +540,81 @@ no timing explains (PENDING cleared without SWAP_DONE) is an error; with the por
 is taken as done at the commit.
 
 tdma_share
-  Purpose: the requirements' slot-share target and the model's shares for other tables.
-  Stimulus: every manager streams reads and writes to the saturated target; a sequence of
-  tables, each committed under that traffic: quarter (smartnic-main: manager 0 holds 25 % of the
-  frame's slots, 7 of 28, the others 3 each; bringup-min: manager 0 holds 1 of 3), owner (one
-  manager holds part of the frame, the rest unreserved), equal (one slot each), noslot (the last
-  manager has no slot, unreserved slots), long (slots of several bursts), qos (QoS on, unreserved
-  slots, manager 1 at AxQOS 5, the others 0). In bringup-min a manager cannot keep a request at
-  the arbiter for two grants in a row: with 4 outstanding transactions per manager, about 3 of
-  them are held between the arbiter and the subordinate port at saturation (observed: the
-  shares fell towards 50/50 and the checker saw the slot owner not requesting). The model's
-  premise (every manager requests at every grant) then holds only for sequences without two
-  consecutive grants to one manager, so there the shares are checked only when the model's
-  sequence has no such run and printed otherwise; the requirement's 25 % case, a 75 % manager
-  beside it, cannot be saturated in bringup-min. Checks: per table, after the swap and 64 grants
-  of warm-up,
-  the R and W beats of every manager over 50 frames (quarter) or 10 frames (the others;
-  ``+HK_ARB_FRAMES=<n>`` sets every case) within 2 points of the model; the swap seen within its
-  bound. Covers: requirements, "Performance targets" (25 % +- 2 %), "Two-level arbiter";
-  arbiter page, "Share under saturation". Does not check: the grant order inside a frame (the
-  checker does, per grant), shares with bursts of mixed lengths.
+  Purpose: the requirements' slot-share target (25 % +- 2 % in smartnic-main and in
+  bringup-min) and the model's shares for other tables, with the frame counted in fabric cycles.
+  Stimulus: every manager streams reads and writes of 8-beat bursts to the saturated target; a
+  sequence of tables (slots of 8 cycles, or multiples, so that every slot decides a whole number
+  of grants whatever the phase of the port's admissions), each committed under that traffic:
+  quarter (smartnic-main: manager 0 holds 7 of 28 slots, the others 3 each; bringup-min:
+  manager 0 holds 1 of 4, manager 1 the other 3), owner (one manager holds part of the frame,
+  the rest unreserved), equal (one slot each), noslot (the last manager has no slot, unreserved
+  slots), long (slots of four bursts), qos (QoS on, unreserved slots, manager 1 at AxQOS 5, the
+  others 0). Checks: per table, after the swap and 64 grants of warm-up, the R and W beats of
+  every manager over the grants decided in 50 frames (quarter) or 10 frames (the others;
+  ``+HK_ARB_FRAMES=<n>`` sets every case) within 2 points of the model (hk_arb_model: the frame
+  advances one position per cycle, a grant of B beats is decided every B cycles), always: no
+  case turns its check off, and a window whose shares depend on the admission phase by more
+  than 0.1 points fails; the swap seen within one frame of the active table plus the APB
+  accesses. In bringup-min (4 outstanding transactions per manager) a run of more than two
+  bursts of one manager can exceed its outstanding limit (arbiter page, "Share under
+  saturation"); a miss there is listed in the known failures with its figure. Covers:
+  requirements, "Performance targets", "Two-level arbiter"; arbiter page, "Share under
+  saturation". Does not check: the grant order inside a frame, shares with bursts of mixed
+  lengths.
+
 
 tdma_swap
   Purpose: the requirements' directed corner case "a slot-table swap while bursts are
-  mid-flight". Stimulus: phase 1, saturated traffic under a fully reserved table A (manager 0
-  at 25 %); SWAP_DONE's interrupt enabled; table B (fully reserved, other owners in another
-  order, slots of two bursts) written and committed; a locked register written at once;
-  ARB_STATUS polled until PENDING clears; SWAP_DONE cleared. Phase 2: random bursts (all lengths,
-  sizes and burst types) from every manager to the target with random backpressure and latency,
-  and six commits of random tables (TDMA off, random frames, slot lengths, owners, QoS and send
-  limits) at random moments, each swap waited for. Checks: phase 1, from the port's grant order,
-  per channel: before the swap the grants follow table A's slot order, from one grant on table
-  B's from its slot 0, and that grant is at a frame boundary of A, not before the grant count
-  seen at the port when the commit's APB access completed (one grant of margin for the APB
-  clock converter's return) and no later than three grants after the swap was seen done (the
-  subordinate-port slice and the held grant), smartnic-main only (bringup-min cannot saturate
-  runs of two grants, see tdma_share); the shares of A and of B against the model (under the
-  same rule as tdma_share); irq with SWAP_DONE set and after its clear (ARB_IRQ_EN, which joins
-  irq directly); both phases: the scoreboard (no beat lost, duplicated, reordered or altered),
-  every register access against the model. Does not check: the shares of phase 2, the swap's
-  exact cycle (the checker checks it at the arbiter).
+  mid-flight", and the one swap per port for AW and AR. Stimulus: phase 1, saturated traffic
+  under a fully reserved table A (manager 0 at 25 % in smartnic-main, 1 of 3 slots in
+  bringup-min); SWAP_DONE's interrupt enabled; table B (fully reserved, other owners in another
+  order, slots of 16 cycles, two bursts) written and committed; a locked register written at
+  once; ARB_STATUS polled until PENDING clears; SWAP_DONE cleared. Phase 2: random bursts (all
+  lengths, sizes and burst types) from every manager to the target with random backpressure and
+  latency, and six commits of random tables (TDMA off, random frames, slot lengths, owners, QoS
+  and send limits) at random moments, each swap waited for. Checks: phase 1, from the port's
+  grant order, per channel, in both configurations: before the swap the grants follow table A's
+  slot order, from one grant on table B's from its slot 0, and that grant is at a frame boundary
+  of A, not before the grant count seen at the port when the commit's APB access completed and
+  no later than three grants after the swap was seen done; AR and AW at the same boundary (the
+  last grant under A on either channel precedes the first under B on the other by at most the
+  16 + 4 cycles a decided grant can wait for its handshake, where separate swaps would be a
+  frame apart); the shares of A and of B against the model (as tdma_share); irq with SWAP_DONE
+  set and after its clear; both phases: the scoreboard, every register access against the model
+  (PENDING unknown from a commit under TDMA until a read settles it, and still set more than one
+  frame of the active table after the commit is an error). Does not check: the shares of phase
+  2, the swap's exact cycle (the frame checker hk_arb_slot_chk does, once bound to the frame
+  unit).
+
+swap_fw_rewrite
+  Purpose: the requirements' directed corner case "a slot-table swap and a firewall rewrite
+  while bursts are mid-flight", both in one test, with the manager of the widest port (M6 in
+  smartnic-main) in flight. Stimulus: every manager streams reads and writes to the saturated
+  target under table A (one slot of 16 cycles per manager); with bursts of every manager in
+  flight, table B (one slot of 8 cycles per manager, owners reversed) is written and committed
+  and, at the same time, a firewall table for the target that denies the wide manager's writes
+  in its feeder window; after two frames of B the reset firewall table is committed again; then
+  B's shares over 10 frames. Checks: every request judged by the firewall scoreboard in its
+  judgment cycle with the table then in force (before the commit point the old table, after it
+  the new one; a denied write DECERR, never at the subordinate), both commit points and the
+  swap against the register models, the scoreboard's data and ordering for every burst, at
+  least one request denied by the rewritten table and writes of the wide manager completed, the
+  swap seen within one frame of A plus the APB accesses, B's shares within 2 points of the model.
+
+tdma_wait
+  Purpose: the slot owner's worst-case wait in cycles (arbiter page, "Slot owner's worst-case
+  wait"). Stimulus: a frame of one slot of 16 cycles per manager port, manager 0 owning slot 0,
+  every other manager streaming reads and writes to the saturated target; manager 0 sends 40
+  single 8-beat requests, alternately reads and writes, each after the previous one completed
+  and a random delay of up to two frames. Checks: every probe's handshake at the target port
+  follows its handshake at manager 0's port by at most 3 + G + 4 x P cycles (G = F - L, the
+  frame outside the slot; P the longest interval between two handshakes of that channel at the
+  port: a decided grant waits at most P cycles for the subordinate-port slice, which bounds the
+  page's H - 1, and at most P more in the slice); at least one probe per channel waited more
+  than half a frame (the request arrived outside its slot). Does not check: the bound at the
+  arbiter's own handshake (not visible at the ports; the frame checker covers the owner of
+  every cycle).
+
 
 arb_prio
   Purpose: the second level grant by grant: AxQOS priority, round-robin within a priority, the
@@ -607,22 +637,24 @@ arb_prio
 
 arb_badprog
   Purpose: the arbiter page's "Bad programming" under saturated traffic. Stimulus and checks
-  per case (the shares of the table that the swap loads, against the model; ARB_STATUS and irq
-  against the register model, BAD_FRAME and BAD_SLOT interrupts enabled): ARB_FRAME_LEN = 0 with
-  reserved slots (TDMA off, no error bit); ARB_SLOTS + 1 and 127 (BAD_FRAME, TDMA off loaded); a
-  reserved slot naming a manager that does not exist (bringup-min only, BAD_SLOT, loaded as
-  unreserved; smartnic-main's 3-bit owner field names only existing managers); ARB_SLOT_LEN = 0
-  (1-beat slots, whole 8-beat bursts) and 255; a second programming right after a commit under a
-  frame of about 1,000 beats (while pending: PSLVERR, no effect; the shares follow the table that
-  took effect). Nothing hangs: the drain completes with reset settings restored. slot256 (one
-  256-beat slot per manager, 2 frames): in smartnic-main the gated managers M5 and M7 cannot
-  supply 32 bursts within their slot (a 64-bit port collects one 8-beat fabric burst in 32
-  cycles, a 128-bit one in 16, and the gate holds one burst), so the other managers take part
-  of their slots at the second level, as the arbiter page specifies; their W shares are checked
-  between the supply-limited least share and the 12.5 % of continuous requests (see above), the
-  six continuous managers against the model's 12.5 % +- 2 points as before (measured with the
-  gate: M5 9.38 %, M7 8.79 %, the others 13.48 to 13.67 %, the beats that the gated owners leave
-  going to them). Does not check: send limits near 4,095 beats (legal; not exercised).
+  per case (the shares of the table that the swap loads, against the model within 2 points;
+  ARB_STATUS and irq against the register model, BAD_FRAME and BAD_SLOT interrupts enabled):
+  ARB_FRAME_LEN = 0 with reserved slots (TDMA off, no error bit); ARB_SLOTS + 1 and 127
+  (BAD_FRAME, TDMA off loaded); a reserved slot naming a manager that does not exist (bringup-min
+  only, BAD_SLOT, loaded as unreserved; smartnic-main's 3-bit owner field names only existing
+  managers); a slot of the debug manager; ARB_SLOT_LEN = 0 (1-cycle slots with 8-beat bursts, in
+  a frame of an odd number of slots over a multiple of 8 frames, so that every slot decides the
+  same number of grants whatever the admission phase) and 255 (one 256-cycle slot per manager,
+  2 frames); a second programming right after a commit under a frame of 1,024 cycles (while
+  pending: PSLVERR, no effect; the shares follow the table that took effect). Nothing hangs: the
+  drain completes with reset settings restored. slot256: in smartnic-main the gated managers M5
+  and M7 cannot supply 32 bursts within their slot (a 64-bit port collects one 8-beat fabric
+  burst in 32 cycles, a 128-bit one in 16, and the gate holds one burst), so the other managers
+  take part of their slots at the second level, as the arbiter page specifies; every share is
+  checked against the model's (continuous requests) +- 2 points, the gated managers' too, and
+  their miss is a listed known failure with the measured figure; the least share their
+  collection allows (hk_arb_model::predict_shares_supply) is printed beside it. Does not check:
+  send limits near 4,095 beats (legal; not exercised).
 
 arb_hotspot
   Purpose: the requirements' hotspot figure with the arbiter's levels in use. Stimulus: every
@@ -753,17 +785,25 @@ fw_lock
   the lock and PPROT rules (firewall and fault log page, "Lock and PPROT rule"; register map,
   FW_GLOBAL and "Firewall registers", rules). Steps, each access checked against the model and
   the PSLVERR of each also against the test's own expectation: - SECURE_CFG = 0: a non-secure
-  unprivileged write of a region word is accepted; - a commit in progress (held: the subordinate
-  takes no read, so a read waits at the checker input and the commit point cannot come): writes
-  to the shadow table and a second FW_COMMIT get PSLVERR and change nothing; FW_STATUS stays
-  writable; the commit completes once the subordinate takes reads again; - SECURE_CFG set by a
+  unprivileged write of a region word is accepted; - a commit while reads wait at the checker
+  input (the subordinate takes no read): the commit point follows the FW_COMMIT write's access
+  cycle by FW_REGIONS^2 + 3 cycles whatever the traffic, so PENDING falls while the reads still
+  wait; writes to the shadow table and a second FW_COMMIT whose access lands before the commit
+  point get PSLVERR and change nothing, those after it are accepted (the test's expectation from
+  its cycle bounds of the accesses; an access straddling the bound is left to the model, which
+  knows the access cycle); FW_STATUS stays writable. An APB write takes longer than bringup-min's
+  window of 19 cycles, so there no later write lands in it and the test writes the values the
+  registers hold; the refusal is exercised in smartnic-main (259 cycles). - SECURE_CFG set by a
   non-secure write (judged by the rule before it); then non-secure or unprivileged writes of
   FW_CTRL, a region word, FW_COMMIT, FW_STATUS, a read-only firewall register and FW_GLOBAL get
-  PSLVERR and have no effect; secure privileged ones are accepted; the fault log's own registers
-  (FLOG_POP, FLOG_CLEAR) accept any PPROT; reads are never refused; - LOCK set while a commit is
-  pending: the commit completes; then FW_CTRL, region words, FW_COMMIT and FW_GLOBAL get PSLVERR
-  even from a secure privileged access, COMMIT_DONE can still be cleared, reads work, and the
-  traffic follows the table committed last.
+  PSLVERR and have no effect; secure privileged ones are accepted; FLOG_POP, FLOG_CLEAR,
+  IRQ_STATUS and IRQ_ENABLE get PSLVERR from a non-secure or unprivileged write and accept a
+  secure privileged one; reads are never refused; - LOCK set right after a FW_COMMIT (while it
+  is pending where the window is longer than an APB access): the commit completes while reads
+  wait; then FW_CTRL, region words, FW_COMMIT and FW_GLOBAL get PSLVERR even from a secure
+  privileged access, COMMIT_DONE can still be cleared, reads work, and the traffic follows the
+  table committed last.
+
 
 fw_irq
   the interrupt bits of the fault log and the firewall (registers chapter, "Interrupts":
@@ -955,7 +995,21 @@ commit and configuration check", "Logging rules"), the manager port page ("Manag
 faults") and the debug manager page ("Abort", "Time-out", "Security"); each file's header
 states its stimulus and checks. The reference model checks every response, record and
 register word (``hk_fw_model``, ``hk_flog_model``, ``hk_dbg_model``, ``hk_sb_fw``); the
-directed checks named here are the tests' own. A manager that breaks the protocol on purpose
+directed checks named here are the tests' own. The firewall scoreboard (``hk_sb_fw``) follows
+each firewall input register from the firewall's own handshakes (``hk_fw_tap``: s_aw / s_ar,
+m_aw / m_ar, s_w WLAST, s_b, s_r RLAST, the commit point) and judges the register's head in its
+judgment cycle as the page's "Points in time" and "Denial, hold and ordering" give it: the
+first cycle at the register's output (the cycle after its handshake, or after the request
+ahead of it left: a denied one in its judgment cycle, an allowed one at its m_ handshake) that
+is not a commit point, in which its manager has no denial of that channel in service (from the
+denial's judgment to the handshake of its last response, counted from the responses its
+manager owes at that firewall) and, on AW, in which the firewall's W-order FIFO has room; an
+allowed request forwarded before that cycle, or another request than the register's head, is
+an error, and every denial event is predicted two cycles after that judgment cycle. The
+firewall checker (``hk_fw_chk``) allows at most one request of a held manager taken at s_ in
+one interval of its hold bit (the grant the arbiter presented before the hold rose, which the
+request crossbar may offer at s_ only later, once its W-order FIFO has room). A manager that
+breaks the protocol on purpose
 (WLAST, 4 KB) is driven by the manager agent's fault injection (``hk_axi_txn.wlast_early`` /
 ``wlast_late``, off by default), and its port checker waives that manager's own faults only
 (``hk_chk_waive_pkg``). Status on the tree they were written for: ``dv/known_failures.txt``.
@@ -969,10 +1023,13 @@ fw_deny_hold
 flog_rr
   Round-robin logging and the lost-event bitmap. Manager 0 floods decode errors (single-beat
   reads and writes to unmapped addresses, 8 in flight), manager 1 keeps denied requests in
-  flight; the log is drained over APB, FLOG_LOST, FLOG_LOST_MAP0/1 and FLOG_STATUS read in
-  every round. Checks: the model's record-by-record prediction (round-robin pointers with their
-  register delays); at least one decode-error record of manager 0 and one denial record of
-  manager 1.
+  flight at the last subordinate (its denial sources in another group of 8 than manager 0's
+  decode errors); the log is drained over APB with a random pause of 0 to 15 cycles before each
+  access (the log is full most of the time, so a record enters only where a pop freed an entry;
+  the pauses keep those cycles from locking to the phase of the two managers' periodic
+  traffic), FLOG_LOST, FLOG_LOST_MAP0/1 and FLOG_STATUS read in every round. Checks: the model's
+  record-by-record prediction (round-robin pointers with their register delays); at least one
+  decode-error record of manager 0 and one denial record of manager 1.
 fw_commit_starve
   A commit under continuous traffic. Both managers keep subordinate 0's AW and AR busy while it
   takes a request in one cycle of five; four commits alternate two tables. Checks: the model's
@@ -992,7 +1049,10 @@ wlast_fault
   single beat), and both, each followed by a correct write, then reads every address back;
   manager 1 streams to the same subordinate. Checks: no hang; each write's B is the
   subordinate's OKAY; the memory holds the beats as sent (the scoreboard's reads); one record
-  per faulty burst, CAUSE 3, PROTO 2, LEN = AWLEN, a write.
+  per faulty burst, CAUSE 3, PROTO 2, LEN = AWLEN, a write, its event at least one cycle after
+  the first mismatching beat's handshake at the manager port (the node takes the beat once the
+  burst's AW is granted, a wait the port does not show) and, where the write has reached the
+  subordinate port when the event is matched, no later than that beat's handshake there.
 dbg_abort
   The debug manager's ABORT (ignored while idle; a read in flight completes with ABORTED, not
   DONE), time-out (DBG_TIMEOUT 100 with the subordinate holding its responses: BUSY falls with
