@@ -73,6 +73,14 @@ class hk_scoreboard;
   // Requests the firewall denied, key as route_q (the last few, to name a denied request that
   // reaches a subordinate).
   hk_model_txn deny_q[int unsigned][$];
+  // The atomic engine's reads that reached a subordinate before the manager monitor posted
+  // their atomic (it posts a write with its last W beat; the engine reads once the atomic's
+  // snapshot is zero, before its W data: atomic engine page, "Read-modify-write sequence"),
+  // with their subordinate, and their responses, key as sub_q. Taken when the atomic is posted.
+  hk_axi_txn eng_wait_q[$];
+  int unsigned eng_wait_s[$];
+  hk_axi_txn eng_rsp_wait[int unsigned][$];
+  longint unsigned n_eng_wait;
 
   int unsigned n_chk[CHK_NUM];
   int unsigned n_err[CHK_NUM];
@@ -390,6 +398,36 @@ class hk_scoreboard;
     end
     // Its verdict (possibly known already for a write whose AW went ahead of its data).
     fwsb.mgr_req(r);
+    if (r.fab_atomic && eng_wait_q.size() > 0) eng_retry();
+  endfunction
+
+  // An atomic was posted: the engine reads that waited for it are taken now, then their
+  // responses.
+  function void eng_retry();
+    hk_axi_txn   q [$];
+    int unsigned qs[$];
+    q  = eng_wait_q;
+    qs = eng_wait_s;
+    eng_wait_q.delete();
+    eng_wait_s.delete();
+    foreach (q[i]) begin
+      int unsigned k;
+      write_sub_req(qs[i], q[i]);
+      k = key_sub(qs[i], 1'b0, q[i].id);
+      if (eng_waits(qs[i], q[i].id) || !eng_rsp_wait.exists(k)) continue;
+      begin
+        hk_axi_txn rq[$];
+        rq = eng_rsp_wait[k];
+        eng_rsp_wait.delete(k);
+        foreach (rq[j]) write_sub_rsp(qs[i], rq[j]);
+      end
+    end
+  endfunction
+
+  // An engine read of fabric ID fid at subordinate s waits for its atomic.
+  function bit eng_waits(int unsigned s, bit [15:0] fid);
+    foreach (eng_wait_q[i]) if (eng_wait_s[i] == s && eng_wait_q[i].id == fid) return 1'b1;
+    return 1'b0;
   endfunction
 
   // The firewall denied r (hk_sb_fw): it must not reach the subordinate and gets DECERR.
@@ -513,6 +551,36 @@ class hk_scoreboard;
 
 
 
+  // Read i of route queue k (subordinate s) reached the subordinate before the older reads
+  // 0 .. i - 1 of its manager: a legal reorder when each of them could be parked in the node
+  // while i passed it (atomic engine page, "Address-range hazard lock": an AR that overlaps an
+  // atomic's lock, or that has the fabric ID of a parked AR, is parked and later ARs that
+  // overlap no lock pass it; exclusive monitor page, "Exclusive read": an exclusive read is
+  // parked until its older overlapping writes have their B, later reads pass it): the passed
+  // read has another AXI ID than read i (AXI orders one ID only) and is an exclusive read, may
+  // overlap an atomic of s, or has the ID of an earlier such read.
+  longint unsigned n_park_pass;
+
+  function bit parked_pass(int unsigned s, int unsigned k, int unsigned i);
+    bit [15:0] pid[$];
+    bit [63:0] ea [$];
+    foreach (eng_wait_q[j]) if (eng_wait_s[j] == s) ea.push_back(eng_wait_q[j].addr);
+    for (int unsigned j = 0; j < i; j++) begin
+      hk_model_txn r;
+      bit [63:0] lo;
+      bit [63:0] hi;
+      bit ok;
+      r = route_q[k][j];
+      if (r.is_write || r.id == route_q[k][i].id) return 1'b0;
+      hk_excl_model::footprint(r.x_addr, r.x_len, r.x_size, r.x_burst, lo, hi);
+      ok = r.fab_excl || model.exa.park_maybe(s, lo, hi, r.mreq.t_req, ea);
+      foreach (pid[q]) if (pid[q] == r.id) ok = 1'b1;
+      if (!ok) return 1'b0;
+      pid.push_back(r.id);
+    end
+    return 1'b1;
+  endfunction
+
   // The manager request a subordinate request belongs to, or null; reports what is wrong.
   function hk_model_txn match_sub_req(int unsigned s, hk_axi_txn t, int unsigned m);
     int unsigned k;
@@ -582,6 +650,10 @@ class hk_scoreboard;
     if (m < model.num_fmgr && route_q.exists(k)) begin
       for (int unsigned i = 1; i < route_q[k].size() && i < SEARCH_DEPTH; i++) begin
         if (key_match(route_q[k][i], t)) begin
+          if (!t.is_write && parked_pass(s, k, i)) begin
+            n_park_pass++;
+            return take_route(k, i);
+          end
           err(CHK_ORDER, $sformatf(
               "%s: overtook %0d older requests of manager %0d to this subordinate", what, i, m));
           return take_route(k, i);
@@ -735,6 +807,14 @@ class hk_scoreboard;
       sub_q[key_sub(s, t.is_write, t.id)].push_back(r);
       return;
     end
+    // A read with the write-table bit is the atomic engine's (the fabric's reads have it 0); its
+    // atomic is not posted yet: it waits for it.
+    if (!t.is_write && model.exa.fabric && model.fid_wr(t.id)) begin
+      eng_wait_q.push_back(t);
+      eng_wait_s.push_back(s);
+      n_eng_wait++;
+      return;
+    end
     m = model.fid_mgr(t.id);
     // The hazard lock of the atomic engines; on a converted path once the piece is matched to
     // its manager request (hk_sb_conv), with the range of its fabric request.
@@ -803,6 +883,11 @@ class hk_scoreboard;
     int unsigned k;
     hk_model_txn r;
     k = key_sub(s, t.is_write, t.id);
+    // The response of an engine read that waits for its atomic waits with it.
+    if (!t.is_write && eng_waits(s, t.id)) begin
+      eng_rsp_wait[k].push_back(t);
+      return;
+    end
     // The atomic engine's read or write (on any path).
     if (sub_q.exists(k) && sub_q[k].size() > 0 && sub_q[k][0].rmw_of != null) begin
       string msg;
@@ -1274,6 +1359,19 @@ class hk_scoreboard;
     int unsigned c;
     final_done = 1'b1;
     drain();
+    foreach (eng_wait_q[i]) begin
+      n_chk[CHK_ROUTE]++;
+      err(CHK_ROUTE, $sformatf(
+          {
+            "subordinate %0d: a read with the write-table bit (the atomic engine's) of fabric ID ",
+            "0x%0h at 0x%0h, cycle %0d, and no atomic of that ID was posted"
+          },
+          eng_wait_s[i],
+          eng_wait_q[i].id,
+          eng_wait_q[i].addr,
+          eng_wait_q[i].t_req
+          ));
+    end
     begin
       string xm[$];
       exa_errs();
