@@ -1,6 +1,7 @@
 # Hickory-AXI: lint, elaboration and test targets. Commands run from the repository root.
 # make lint | make elab | make test | make test-full | make coverage | make all
 # make formal | make perf (benchmark, not CI) | make regs | make synth | make synth-unit
+# make pnr | make netlist-test (release checks, not CI)
 
 CONFIGS := bringup_min smartnic_main
 RTL_SRCS := $(shell grep -v '^+' rtl/hk_rtl.f)
@@ -9,7 +10,7 @@ FMT_FLAGS := --indentation_spaces=2 --column_limit=100
 BUILD := build
 
 .PHONY: all lint lint-verilator lint-slang lint-verible elab test test-full coverage format clean synth \
-  synth-unit perf formal
+  synth-unit perf formal pnr netlist-test
 
 all: lint elab test
 
@@ -207,3 +208,16 @@ synth:
 	  { tail -n 30 $(SYN_WORK)/sta.log; echo "synth: FAILED (see $(SYN_WORK)/sta.log)"; exit 1; }
 	@grep '^HK_STA' $(SYN_WORK)/sta.log || { echo "synth: FAILED: no HK_STA lines"; exit 1; }
 	@cat $(SYN_WORK)/reports/asap7/hk_xbar_$(SYN_CFG)/base/synth_stat.txt | grep -i -m 3 "area\|cells"
+
+# Release check, outside CI: the stock flow's layout of bringup-min unit by unit (syn/hk_pnr.sh:
+# one hierarchical synthesis, one netlist per unit, floorplan to finish with
+# syn/hk_pnr_unit.sdc, the HK_PNR report of each unit from syn/hk_pnr_report.tcl). PNR_UNITS
+# selects units by name (build/pnr/bringup_min/units.txt lists them). Fails on a unit that does
+# not finish, a missing report, an unrouted net, a DRC violation or negative slack at WC or BC.
+pnr:
+	syn/hk_pnr.sh
+
+# Release check, outside CI: bringup-min synthesized as make synth does, then the smoke test
+# dv/netlist/hk_nl_tb.v in Icarus from X on the RTL and on the netlist (dv/netlist/run.sh).
+netlist-test:
+	dv/netlist/run.sh
