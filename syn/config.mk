@@ -37,3 +37,10 @@ export ADDER_MAP_FILE  =
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# make pnr (syn/hk_pnr.sh): the units that its hierarchical synthesis keeps, one module name per
+# word in HK_KEEP_FILE (names contain "$", so they are read by $(shell), which make does not
+# expand again).
+ifdef HK_KEEP_FILE
+export SYNTH_KEEP_MODULES := $(shell cat $(HK_KEEP_FILE))
+endif
