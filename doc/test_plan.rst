@@ -1479,9 +1479,38 @@ Not covered yet
 * Functional coverage is collected, not yet compared with goals in the test target; the
   coverage target (line and branch figures of the RTL, exclusions with reasons) is separate.
 * Rules of the bound checkers not seen firing in a planted-fault run: the X/Z rules (Verilator
-  simulates two values), and the rules that a subordinate-port fabric ID names an existing
+  simulates two values; unknown values are checked by the netlist test in Icarus instead), and the rules that a subordinate-port fabric ID names an existing
   manager (they cannot fail while NUM_MGR is a power of two, as in both configurations).
 * No formal proof is run by a make target yet.
+
+Netlist test (``make netlist-test``)
+------------------------------------
+
+A release check outside CI. Icarus cannot run the class-based testbench, so
+``dv/netlist/hk_nl_tb.v`` is a plain Verilog test of bringup-min with its own manager and
+subordinate models (``hk_nl_mgr``, ``hk_nl_sub``), written from the architecture
+specification's address map and port list. ``dv/netlist/run.sh`` synthesizes bringup-min as
+``make synth`` does and runs the test twice in Icarus, every signal starting at X: on the RTL,
+and on the netlist with the ASAP7 standard-cell models (timing checks off) and the RAM macro
+models of ``dv/models/asap7``. The test:
+
+* releases all resets together after 20 fabric cycles and from the 4th cycle after that checks
+  at every fabric edge that each channel's VALID and READY on both sides, PREADY, IRQ and the
+  monitor-cleared events are 0 or 1, and RLAST, WLAST and PSLVERR wherever RVALID, WVALID or
+  PREADY qualifies them (the AXI and APB rules for unknown values);
+* reads the ID register over APB (0x484B_4158, no PSLVERR);
+* has each manager write an INCR4 burst of full-width beats to each subordinate (the
+  asynchronous one at its 625 MHz clock, the 32-bit one behind the downsizer), read it back and
+  read the other manager's burst; every byte is compared with the writer's data, every
+  response must be OKAY with its ID, and the last beat must carry RLAST;
+* passes with "HK_NL PASSED" and 384 bytes compared; a cycle watchdog (20,000 cycles) fails a
+  hung run.
+
+Run here: the RTL run passed (384 bytes, 376 cycles); a netlist synthesized before this
+session's changes compared all 384 bytes correctly (its X check was not meaningful: that
+netlist lacked an output the test connects). A deliberate test fault on a scratch copy (a
+register slice's output VALID without reset) was caught (unknown VALID, then the watchdog).
+The current netlist has not been run (``make netlist-test`` synthesizes it; about 20 minutes).
 
 Manager-node unit testbench
 ---------------------------

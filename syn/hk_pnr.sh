@@ -33,16 +33,17 @@ flow_make() {
 }
 
 # 1. The units: the top level's direct children (instance path: generate scopes g_*, then one
-# instance u_*), from the elaborated hierarchy. Then the hierarchical synthesis of the whole
+# instance u_*), from the elaborated hierarchy, but for the reset synchronizers and the time
+# counter, which stay in the top level's glue. Then the hierarchical synthesis of the whole
 # configuration that keeps exactly those modules (SYNTH_KEEP_MODULES through HK_KEEP_FILE in
 # syn/config.mk; nothing is kept by size).
 mkdir -p "$work/units"
 yosys -q -p "read_slang --keep-hierarchy -f rtl/hk_$cfg.f; hierarchy -top hk_xbar; \
   tee -q -o $work/modules.txt ls" > "$work/elab.log" 2>&1 || { tail -n 20 "$work/elab.log"
     echo "pnr: FAILED: elaboration"; exit 1; }
-awk '$1 ~ /\$hk_xbar\./ { split($1, p, "$hk_xbar."); n = split(p[2], c, ".");
-  ok = (c[n] ~ /^u_/); for (i = 1; i < n; i++) if (c[i] !~ /^g_/) ok = 0;
-  if (ok) print $1, p[2] }' "$work/modules.txt" > "$work/units/children.txt"
+awk '{ k = index($1, "$hk_xbar."); if (k == 0) next; path = substr($1, k + 9);
+  n = split(path, c, "."); ok = (c[n] ~ /^u_/); for (i = 1; i < n; i++) if (c[i] !~ /^g_/) ok = 0;
+  if (ok && $1 !~ /^hk_(reset_sync|timestamp)/) print $1, path }' "$work/modules.txt" > "$work/units/children.txt"
 [ -s "$work/units/children.txt" ] || { echo "pnr: FAILED: no unit found"; exit 1; }
 awk '{ print $1 }' "$work/units/children.txt" > "$work/keep.txt"
 hier=$work/hier

@@ -240,6 +240,14 @@ make lint elab test
 - `make synth`: synthesis and static timing before placement of a whole configuration on
   ASAP7 (OpenROAD flow scripts). `make synth-unit SYN_TOP=<module> SYN_PARAMS="..."`: one unit
   alone at 500 MHz.
+- `make pnr` (a release check, not part of CI): the stock OpenROAD flow on bringup-min, unit by
+  unit from one hierarchical synthesis (`syn/hk_pnr.sh`; `PNR_UNITS` selects units), with the
+  requirements' clocks and port delays; per unit the cells, area, routed nets, DRC count,
+  worst setup and hold slack per clock at the slow and fast corners and the fabric clock's
+  frequency; fails on a DRC violation, negative slack or a missing report.
+- `make netlist-test` (a release check, not part of CI): bringup-min synthesized, then the
+  smoke test `dv/netlist/hk_nl_tb.v` in Icarus from X on the RTL and on the netlist with the
+  ASAP7 cell models (traffic through every port, every control output known after reset).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD flow scripts.
 
