@@ -137,7 +137,8 @@ test-full:
 	FULL=1 dv/run_tests.sh
 
 # The same tests with line/branch and covergroup coverage; the RTL figures and the annotated
-# sources in build/coverage (no threshold yet).
+# sources in build/coverage; fails below 90 % of the RTL's lines or branches (waivers with
+# reasons in dv/cov_waivers.txt).
 coverage:
 	COVERAGE=1 dv/run_tests.sh
 	dv/cov_report.sh

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Hickory-AXI coverage report: merges the coverage data that `COVERAGE=1 dv/run_tests.sh` wrote
 # for each configuration and prints line and branch coverage of the RTL files alone (the data
-# also holds the testbench's), then the covergroup summary. No threshold is applied yet.
-# Missing data is a failure, not an empty report.
+# also holds the testbench's), then the covergroup summary, and fails when RTL lines or
+# branches are below 90 % (the requirements' figure). Files listed in dv/cov_waivers.txt (a
+# path pattern and its reason per line) are left out of the figures and printed with their
+# reasons. Missing data is a failure, not an empty report.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 out=build/coverage
@@ -18,15 +20,25 @@ verilator_coverage --write-info "$out/merged.info" "$out/merged.dat"
 verilator_coverage --annotate "$out/annotated" "$out/merged.dat" > "$out/annotate.log"
 
 # lcov records: SF:<file>, DA:<line>,<hits>, BRDA:<line>,<block>,<branch>,<hits>.
-awk '
-  /^SF:/ { rtl = ($0 ~ /\/rtl\//) || ($0 ~ /^SF:rtl\//); next }
-  rtl && /^DA:/ { split(substr($0, 4), f, ","); lf++; if (f[2] > 0) lh++ }
-  rtl && /^BRDA:/ { split(substr($0, 6), f, ","); bf++; if (f[4] != "-" && f[4] > 0) bh++ }
+waivers=dv/cov_waivers.txt
+[ -f "$waivers" ] || { echo "coverage: FAILED: no $waivers"; exit 1; }
+grep -v -E '^[[:space:]]*(#|$)' "$waivers" | sed 's/^/coverage: waived: /'
+awk -v limit=90 '
+  FNR == NR { if ($0 !~ /^[[:space:]]*(#|$)/) w[++nw] = $1; next }
+  /^SF:/ {
+    f = substr($0, 4); sub(/^.*\/rtl\//, "rtl/", f); rtl = (f ~ /^rtl\//)
+    for (i = 1; i <= nw; i++) if (index(f, w[i]) == 1) rtl = 0
+    next
+  }
+  rtl && /^DA:/ { split(substr($0, 4), a, ","); lf++; if (a[2] > 0) lh++ }
+  rtl && /^BRDA:/ { split(substr($0, 6), a, ","); bf++; if (a[4] != "-" && a[4] > 0) bh++ }
   END {
     if (lf == 0) { print "coverage: FAILED: no RTL line records in the data"; exit 1 }
-    printf "coverage: RTL lines    %d of %d (%.1f%%)\n", lh, lf, 100.0 * lh / lf
-    if (bf > 0) printf "coverage: RTL branches %d of %d (%.1f%%)\n", bh, bf, 100.0 * bh / bf
-    else print "coverage: RTL branches: no branch records in the data"
-  }' "$out/merged.info"
+    if (bf == 0) { print "coverage: FAILED: no RTL branch records in the data"; exit 1 }
+    lp = 100.0 * lh / lf; bp = 100.0 * bh / bf
+    printf "coverage: RTL lines    %d of %d (%.1f%%, limit %d%%)\n", lh, lf, lp, limit
+    printf "coverage: RTL branches %d of %d (%.1f%%, limit %d%%)\n", bh, bf, bp, limit
+    if (lp < limit || bp < limit) { print "coverage: FAILED: below the limit"; exit 1 }
+  }' "$waivers" "$out/merged.info"
 grep -i -E "covergroup|user" "$out/annotate.log" || true
 echo "coverage: annotated sources in $out/annotated, lcov data in $out/merged.info"
