@@ -22,7 +22,7 @@ verilator_coverage --annotate "$out/annotated" "$out/merged.dat" > "$out/annotat
 # lcov records: SF:<file>, DA:<line>,<hits>, BRDA:<line>,<block>,<branch>,<hits>.
 waivers=dv/cov_waivers.txt
 [ -f "$waivers" ] || { echo "coverage: FAILED: no $waivers"; exit 1; }
-grep -v -E '^[[:space:]]*(#|$)' "$waivers" | sed 's/^/coverage: waived: /'
+{ grep -v -E '^[[:space:]]*(#|$)' "$waivers" || true; } | sed 's/^/coverage: waived: /'
 awk -v limit=90 '
   FNR == NR { if ($0 !~ /^[[:space:]]*(#|$)/) w[++nw] = $1; next }
   /^SF:/ {
