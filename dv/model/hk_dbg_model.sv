@@ -131,6 +131,7 @@ class hk_dbg_model;
 
   // Counts.
   int unsigned n_chk;
+  bit [31:0] last_care;  // the bits the last read compared
   int unsigned n_err;
   int unsigned n_start;
   int unsigned n_refused;
@@ -379,6 +380,7 @@ class hk_dbg_model;
       endcase
     end
     n_chk++;
+    last_care = care;
     if (a == OFS_STATUS) begin
       // Learn the bits the model did not know.
       if (st_x != '0 && bz != 2) begin

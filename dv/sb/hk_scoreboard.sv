@@ -75,6 +75,11 @@ class hk_scoreboard;
   hk_model_txn deny_q[int unsigned][$];
 
   int unsigned n_chk[CHK_NUM];
+  int unsigned n_reg_writes;  // APB writes whose PSLVERR was checked (not in CHK_REG)
+  // With keep_denied: every request the firewall denied, in verdict order (the performance
+  // monitor's firewall-drain check).
+  bit keep_denied;
+  hk_model_txn denied_log[$];
   int unsigned n_err[CHK_NUM];
   longint unsigned lat_n[LAT_NUM];
   longint lat_sum[LAT_NUM];
@@ -315,6 +320,8 @@ class hk_scoreboard;
     for (int k = 0; k < CHK_NUM; k++) begin
       $display("hk_scoreboard: %-20s %8d checks %6d errors", chk_name(k), n_chk[k], n_err[k]);
     end
+    $display("hk_scoreboard: registers: %0d reads compared a value, %0d writes checked",
+             n_chk[CHK_REG], n_reg_writes);
     $display(
         {"hk_scoreboard: reads held for a write in progress %0d; reads not checked after reset",
          " %0d; resets %0d"}, n_deferred, n_unchecked_reset, n_flush);
@@ -413,6 +420,7 @@ class hk_scoreboard;
     end
     deny_q[k].push_back(r);
     if (deny_q[k].size() > SEARCH_DEPTH) void'(deny_q[k].pop_front());
+    if (keep_denied) denied_log.push_back(r);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1376,15 +1384,16 @@ class hk_scoreboard;
       return;
     end
     // The debug manager's block: its register-level model.
+    // The register check counts a read only where it compared a value (some defined bit).
     if (hk_dbg_model::in_range(addr)) begin
-      n_chk[CHK_REG]++;
       msg = model.dbg.read(addr, data, slverr, c0, c1);
+      if (model.dbg.last_care != '0) n_chk[CHK_REG]++;
       if (msg != "") err(CHK_REG, msg);
       return;
     end
     model.regs.read(addr, c0, c1, data, x, care, xe, msg);
     if (msg != "") err(CHK_REG, msg);
-    n_chk[CHK_REG]++;
+    if (care != '0) n_chk[CHK_REG]++;
     if (slverr != xe || ((data ^ x) & care) != 0) begin
       err(CHK_REG, $sformatf(
           {
@@ -1420,14 +1429,14 @@ class hk_scoreboard;
       return;
     end
     if (hk_dbg_model::in_range(addr)) begin
-      n_chk[CHK_REG]++;
+      n_reg_writes++;
       msg = model.dbg.write(addr, data, strb, slverr, c0, c1, prot);
       if (msg != "") err(CHK_REG, msg);
       return;
     end
     model.regs.write(addr, data, strb, c0, c1, xe, msg, prot, fwsb.on && fwsb.fw.secure_cfg);
     if (msg != "") err(CHK_REG, msg);
-    n_chk[CHK_REG]++;
+    n_reg_writes++;
     // An arbiter swap under traffic can leave PSLVERR open; the answer then settles it.
     if (model.regs.slverr_unknown) void'(model.regs.observed_write(slverr));
     else if (slverr != xe) begin
