@@ -112,6 +112,17 @@ interface hk_obs_if (
   logic [2*NS-1:0]          arb_reserved;
   logic [  NS-1:0][NFM-1:0] wow;
 
+  // Every fabric manager's request at the request crossbar's input (top_aw_* / top_ar_*, the
+  // debug manager's node last): valid, ready and decoded subordinate. A request of fabric
+  // manager k waits at the arbiter of its subordinate while valid, and is taken there in the
+  // cycle of its handshake.
+  logic [ NFM-1:0]          f_awvalid;
+  logic [ NFM-1:0]          f_awready;
+  logic [ NFM-1:0][    3:0] f_awsub;
+  logic [ NFM-1:0]          f_arvalid;
+  logic [ NFM-1:0]          f_arready;
+  logic [ NFM-1:0][    3:0] f_arsub;
+
   // Shared time base (top_time).
   logic [    31:0]          time_base;
 
@@ -147,6 +158,7 @@ interface hk_obs_if (
     input s_awvalid, s_awready, s_awid, s_awaddr, s_awlen, s_awqos, s_wvalid, s_wready;
     input s_arvalid, s_arready, s_arid, s_araddr, s_arlen, s_arqos, s_rvalid, s_rready;
     input arb_req, arb_take, arb_lvl1, arb_owner, arb_reserved, wow;
+    input f_awvalid, f_awready, f_awsub, f_arvalid, f_arready, f_arsub;
     input time_base;
     input rb_req, rb_write, rb_addr, rb_wdata, rb_strb;
     input rb_ack_perf, rb_err_perf, rb_ack_trace, rb_err_trace, irq_perf, irq_trace;

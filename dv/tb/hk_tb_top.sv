@@ -779,6 +779,24 @@ module hk_tb_top;
       assign u_obs_if.arb_reserved[a] = 1'b0;
     end
   end
+  // The request crossbar's input handshakes of every fabric manager (the debug manager last).
+  for (genvar k = 0; k < 9; k++) begin : g_obs_fab_req
+    if (k < NFM) begin : g_on
+      assign u_obs_if.f_awvalid[k] = u_dut.top_aw_valid[k];
+      assign u_obs_if.f_awready[k] = u_dut.top_aw_ready[k];
+      assign u_obs_if.f_awsub[k]   = 4'(u_dut.top_aw_sub[k*SXW+:SXW]);
+      assign u_obs_if.f_arvalid[k] = u_dut.top_ar_valid[k];
+      assign u_obs_if.f_arready[k] = u_dut.top_ar_ready[k];
+      assign u_obs_if.f_arsub[k]   = 4'(u_dut.top_ar_sub[k*SXW+:SXW]);
+    end else begin : g_off
+      assign u_obs_if.f_awvalid[k] = 1'b0;
+      assign u_obs_if.f_awready[k] = 1'b0;
+      assign u_obs_if.f_awsub[k]   = '0;
+      assign u_obs_if.f_arvalid[k] = 1'b0;
+      assign u_obs_if.f_arready[k] = 1'b0;
+      assign u_obs_if.f_arsub[k]   = '0;
+    end
+  end
   for (genvar s = 0; s < 8; s++) begin : g_obs_wow
     if (s < NS) begin : g_on
       assign u_obs_if.wow[s] = 9'(u_dut.u_xbar_req.w_order_wait_o[s*NFM+:NFM]);
