@@ -2,10 +2,15 @@
 // (registers chapter, "Snapshot registers"; the snapshot's unit page, "Reading the copy"):
 // SNAP_STATUS, SNAP_TIME and per fabric manager m (the manager ports, then the debug manager)
 // SNAP_OUT, SNAP_ROB, SNAP_AGE_RD, SNAP_AGE_WR and every read and write remapper entry, each
-// field unpacked, with the bits above a field's width (they read 0) collected in bad_bits.
-// capture() writes SNAP_CMD.CAPTURE and notes the cycles of that APB access; read() reads every
-// register of the copy over APB (the accesses are the test's own: the register model does not
-// see them) and notes any PSLVERR. The class predicts nothing.
+// field unpacked, with the bits above a field's width (they read 0) and the fields of an entry
+// with VALID = 0 (it reads 0) collected in bad_bits.
+// capture() writes SNAP_CMD.CAPTURE and notes the cycles of that APB access; read() first reads
+// SNAP_STATUS until SCAN = 0 (the unit page's "The age scan and SNAP_STATUS.SCAN": the ages are
+// ready then), at most MAX_POLLS times, then every register of the copy over APB (the accesses
+// are the test's own: the register model does not see them) and notes any PSLVERR. SNAP_TIME,
+// SNAP_OUT, SNAP_ROB and the ages are the capture's; the entries are live, each of the cycle
+// after its read's request, which lies within the cycles noted per entry read. The class
+// predicts nothing.
 class hk_snap_copy;
   localparam bit [15:0] SNAP_CMD = 16'h4000;
   localparam bit [15:0] SNAP_STATUS = 16'h4004;
@@ -20,6 +25,7 @@ class hk_snap_copy;
   localparam bit [15:0] OFS_WR_ENTRY = 16'h80;
   localparam int unsigned MAX_FMGR = hk_dv_cfg::MAX_PORTS;
   localparam int unsigned MAX_ENTRIES = 16;
+  localparam int unsigned MAX_POLLS = 8;
 
   typedef struct {
     bit valid;
@@ -32,6 +38,8 @@ class hk_snap_copy;
   int unsigned n_fmgr;
   int unsigned n_entries;
   bit status_valid;
+  bit status_scan;  // SCAN of the last SNAP_STATUS read
+  int unsigned n_polls;  // SNAP_STATUS reads until SCAN = 0 (MAX_POLLS + 1: never)
   bit [31:0] time_v;
   bit [7:0] out_rd[MAX_FMGR];
   bit [7:0] out_wr[MAX_FMGR];
@@ -41,6 +49,9 @@ class hk_snap_copy;
   bit [31:0] age_wr[MAX_FMGR];
   entry_t rd_e[MAX_FMGR][MAX_ENTRIES];
   entry_t wr_e[MAX_FMGR][MAX_ENTRIES];
+  // Cycles of each entry's read access ([m][0 read, 1 write][e]): start and end.
+  longint unsigned ent_c0[MAX_FMGR][2][MAX_ENTRIES];
+  longint unsigned ent_c1[MAX_FMGR][2][MAX_ENTRIES];
   // Cycles of the capture's APB write (the capture cycle lies in between), and its PSLVERR.
   longint unsigned cap_c0;
   longint unsigned cap_c1;
@@ -91,14 +102,23 @@ class hk_snap_copy;
     used = 32'h8010_00FF | (((32'd1 << hk_dv_cfg::mgr_id_w) - 32'd1) << 8) |
         (((32'd1 << hk_dv_cfg::sub_idx_w) - 32'd1) << 16);
     reserved(what, d, used);
+    if (!e.valid && d != 0)
+      bad_bits = {bad_bits, $sformatf(" %s 0x%08h with VALID = 0 (reads 0);", what, d)};
     return e;
   endfunction
 
   task read(hk_env env);
     bit [31:0] d;
-    rd(env, SNAP_STATUS, d);
-    status_valid = d[0];
-    reserved("SNAP_STATUS", d, 32'h1);
+    n_polls = 0;
+    do begin
+      rd(env, SNAP_STATUS, d);
+      n_polls++;
+      status_valid = d[0];
+      status_scan  = d[1];
+      reserved("SNAP_STATUS", d, 32'h3);
+    end while (status_scan && n_polls <= MAX_POLLS);
+    if (status_scan)
+      bad_bits = {bad_bits, $sformatf(" SNAP_STATUS.SCAN still 1 after %0d reads;", n_polls)};
     rd(env, SNAP_TIME, time_v);
     for (int unsigned m = 0; m < n_fmgr; m++) begin
       rd(env, mgr_addr(m, OFS_OUT), d);
@@ -112,9 +132,13 @@ class hk_snap_copy;
       rd(env, mgr_addr(m, OFS_AGE_RD), age_rd[m]);
       rd(env, mgr_addr(m, OFS_AGE_WR), age_wr[m]);
       for (int unsigned e = 0; e < n_entries; e++) begin
+        ent_c0[m][0][e] = hk_dv_cfg::cycle();
         rd(env, mgr_addr(m, OFS_RD_ENTRY + 16'(4 * e)), d);
+        ent_c1[m][0][e] = hk_dv_cfg::cycle();
         rd_e[m][e] = unpack($sformatf("SNAP_RD_ENTRY_%0d_%0d", m, e), d);
+        ent_c0[m][1][e] = hk_dv_cfg::cycle();
         rd(env, mgr_addr(m, OFS_WR_ENTRY + 16'(4 * e)), d);
+        ent_c1[m][1][e] = hk_dv_cfg::cycle();
         wr_e[m][e] = unpack($sformatf("SNAP_WR_ENTRY_%0d_%0d", m, e), d);
       end
     end

@@ -61,13 +61,16 @@ class hk_snap_log extends hk_env_tap;
 
   // Bounds for a capture in cycle c of manager m's direction: n_lo..n_hi transactions in flight,
   // age_lo..age_hi the age of the oldest (age_hi 0 when none may be in flight), beats_lo..beats_hi
-  // read-reorder beats (reads only). lag: the age unit's observation lag; lat_in is not used by
-  // the lower bounds (see the header) and kept for the callers.
+  // read-reorder beats (reads only). lag: the age unit's observation lag; scan: the cycles after
+  // c in which a completion leaves a transaction out of the age (the age scan reads tag t in
+  // c + t, t < scan), so only a transaction surely in flight through c + scan - 1 bounds the age
+  // from below; lat_in is not used by the lower bounds (see the header) and kept for the
+  // callers.
   function void bounds(int unsigned m, bit is_write, longint unsigned c, int unsigned lat_in,
-                       int unsigned lat_out, int unsigned lag, output int unsigned n_lo,
-                       output int unsigned n_hi, output longint unsigned age_lo,
-                       output longint unsigned age_hi, output int unsigned beats_lo,
-                       output int unsigned beats_hi);
+                       int unsigned lat_out, int unsigned lag, int unsigned scan,
+                       output int unsigned n_lo, output int unsigned n_hi,
+                       output longint unsigned age_lo, output longint unsigned age_hi,
+                       output int unsigned beats_lo, output int unsigned beats_hi);
     int unsigned k;
     rec_t r;
     n_lo = 0;
@@ -93,7 +96,9 @@ class hk_snap_log extends hk_env_tap;
       if (r.t_sub != OPEN && r.t_sub <= c && (r.t_rsp == OPEN || r.t_rsp > c + longint'(lat_out)))
       begin
         n_lo++;
-        if (r.t_sub + longint'(lag) <= c && c - r.t_sub > age_lo) age_lo = c - r.t_sub;
+        if (r.t_sub + longint'(lag) <= c && c - r.t_sub > age_lo &&
+            (r.t_rsp == OPEN || r.t_rsp > c + longint'(scan) + longint'(lat_out)))
+          age_lo = c - r.t_sub;
         // RD_BEATS has no lower bound: only reads that the remapper buffers (an ID
         // outstanding at another destination) take reorder space (the remapper's page).
       end

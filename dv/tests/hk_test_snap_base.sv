@@ -9,8 +9,11 @@
 // The capture cycle C is SNAP_TIME on the testbench's cycle count: the time base counts fabric
 // cycles since reset, so C = SNAP_TIME + (cycle - time base) as sampled at one edge; C must lie
 // inside the capture's APB access. Checks of every copy: no PSLVERR on its registers, no bits
-// set outside the fields, VALID, the totals equal to the sum of the valid entries' counts,
-// MID and DEST within their widths and ranges.
+// set outside the fields (an invalid entry reads 0), VALID, SCAN = 0 by the read the unit page
+// names (the first SNAP_STATUS read after the capture in bringup-min, the second at the latest
+// in smartnic-main), MID and DEST within their widths and ranges; with static traffic (the
+// entries, which are read live, then show the capture's state) the totals equal to the sum of
+// the valid entries' counts.
 virtual class hk_test_snap_base extends hk_test_dbg_base;
   // Cycles from a port's address handshake to the remapper's acceptance (lat_in) and from the
   // remapper's completion to the port's response (lat_out), at most, with the manager's
@@ -18,8 +21,10 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
   // and the node's input stage, and the debug manager's own node) and a port with a converter.
   localparam int unsigned LAT_DIRECT = 8;
   localparam int unsigned LAT_CONV = 48;
-  // The age unit's observation lag, at most (the unit page's L).
-  localparam int unsigned AGE_LAG = 4;
+  // The age is exact (C minus the oldest counted acceptance): no observation lag. A
+  // transaction in flight in C is left out when it completes before the scan reaches its tag,
+  // in C + 1 .. C + NMAX - 1 (the unit page, "Capture").
+  localparam int unsigned AGE_LAG = 0;
 
   hk_snap_log log;
   longint signed t_off;  // cycle - time base
@@ -54,8 +59,15 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
     return longint'(c.time_v) + t_off;
   endfunction
 
-  // A capture and the read of its copy; the checks every copy passes.
-  task take(output hk_snap_copy c, input string what);
+  // NMAX: the largest MAX_OUT of the fabric managers (the age scan's length).
+  static function int unsigned nmax();
+    return (hk_dv_cfg::max_out_rd > hk_dv_cfg::max_out_wr) ? hk_dv_cfg::max_out_rd :
+        hk_dv_cfg::max_out_wr;
+  endfunction
+
+  // A capture and the read of its copy; the checks every copy passes (live: under traffic, the
+  // live entries need not agree with the captured totals).
+  task take(output hk_snap_copy c, input string what, input bit live = 1'b0);
     if (!t_off_known) measure_offset();
     c = new();
     c.capture(env);
@@ -66,6 +78,12 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
     if (c.cap_err) error($sformatf("%s: the SNAP_CMD write answered PSLVERR", what));
     if (c.n_slverr != 0 || c.bad_bits != "") error($sformatf("%s:%s", what, c.bad_bits));
     if (!c.status_valid) error($sformatf("%s: SNAP_STATUS.VALID is 0 after a capture", what));
+    if (c.n_polls > ((hk_dv_cfg::num_mgr > 2) ? 2 : 1))
+      error($sformatf(
+            "%s: SNAP_STATUS.SCAN read 1 until SNAP_STATUS read %0d after the capture",
+            what,
+            c.n_polls
+            ));
     if (cycle_of(c) < c.cap_c0 || cycle_of(c) > c.cap_c1)
       error($sformatf(
             "%s: SNAP_TIME %0d is cycle %0d, outside the capture's access (%0d..%0d)",
@@ -98,7 +116,7 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
                   ));
         end
       end
-      if (sum[0] != 32'(c.out_rd[m]) || sum[1] != 32'(c.out_wr[m]))
+      if (!live && (sum[0] != 32'(c.out_rd[m]) || sum[1] != 32'(c.out_wr[m])))
         error($sformatf(
               {
                 "%s: manager %0d: SNAP_OUT RD %0d WR %0d, the valid entries' counts add",
@@ -255,8 +273,8 @@ virtual class hk_test_snap_base extends hk_test_dbg_base;
     cc = cycle_of(c);
     for (int unsigned m = 0; m < c.n_fmgr; m++) begin
       for (int unsigned d = 0; d < 2; d++) begin
-        log.bounds(m, d != 0, cc, lat_of(m), lat_of(m), AGE_LAG, n_lo, n_hi, a_lo, a_hi, b_lo,
-                   b_hi);
+        log.bounds(m, d != 0, cc, lat_of(m), lat_of(m), AGE_LAG, nmax(), n_lo, n_hi, a_lo, a_hi,
+                   b_lo, b_hi);
         tot = 32'((d != 0) ? c.out_wr[m] : c.out_rd[m]);
         age = 64'((d != 0) ? c.age_wr[m] : c.age_rd[m]);
         n_cmp++;

@@ -4,14 +4,16 @@
 // among them) with random back-pressure and latency at the subordinates and the managers'
 // readies high (so that a response leaves the node within a bounded time), the debug manager
 // runs transfers now and then, and captures come at random times. Each copy passes the checks
-// of hk_test_snap_base::take (no PSLVERR, fields within their widths, VALID, the totals equal to
-// the valid entries' counts, SNAP_TIME inside the capture's access) and, once the responses
+// of hk_test_snap_base::take (no PSLVERR, fields within their widths, VALID, SCAN = 0 by the
+// read the unit page names, SNAP_TIME inside the capture's access; the entries are read live, so
+// their counts need not add up to the captured totals under traffic) and, once the responses
 // after its capture cycle C are known, hk_test_snap_base::compare_live: per fabric manager and
 // direction the total between the transactions surely in flight at the remapper in C and those
 // possibly in flight (surely: it had reached its subordinate by C and was answered at the port
 // more than a few cycles after C), the age at least C minus the subordinate arrival of the
-// oldest surely-in-flight transaction (in flight through the age unit's lag) and at most the
-// oldest possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight reads' beats
+// oldest surely-in-flight transaction (in flight until the age scan has passed every tag) and
+// at most the oldest possibly-in-flight transaction's, RD_BEATS at most the possibly-in-flight
+// reads' beats
 // (no lower bound: only the reads that the remapper buffers take reorder space). SNAP_TIME grows
 // from capture to capture. At the end, with the traffic drained, a capture reads 0 everywhere, and
 // offsets of the range without a register (holes of the global words, of each manager's block
@@ -125,7 +127,7 @@ class hk_test_snap_live extends hk_test_snap_base;
         dbg_now();
       end
       wait_cycles(urange(0, 300));
-      take(c, $sformatf("capture %0d", i));
+      take(c, $sformatf("capture %0d", i), 1'b1);
       if (caps.size() > 0 && c.time_v <= caps[$].time_v)
         error($sformatf("capture %0d: SNAP_TIME %0d after %0d", i, c.time_v, caps[$].time_v));
       caps.push_back(c);
