@@ -18,8 +18,10 @@
 // write in stop mode (whose cycle the ports do not show: then a pulse is allowed while the
 // ring may have filled, flagged by the tests through fill_expected). TRACE_TRIG per trigger:
 // bit 0 START, bit 1 STOP, both: a stop.
-// Filter changes are taken at the write's acknowledge; the tests change the filter only while
-// the trace is stopped (the page leaves 3 cycles open otherwise).
+// Filter changes: a write to a filter register whose register-bus request is in cycle T acts
+// on the events observed from T + 2 on (the edge that starts its acknowledge cycle), like a
+// command; the filter decides in the observation cycle with the values of that cycle (the top
+// level's LAT_DELAY is 0, so a response is decided in its handshake cycle).
 class hk_trace_model extends hk_obs_listener;
   localparam int unsigned MAX_SRC = 32;
 
@@ -40,6 +42,11 @@ class hk_trace_model extends hk_obs_listener;
   bit full;  // stop mode: the ring filled (known from ring_filled() on, until CLEAR)
   longint unsigned act_at[$];
   bit act_val[$];
+  // Filter-register writes waiting for their acknowledge edge: cycle, address, data, strobes.
+  longint unsigned flt_at[$];
+  bit [15:0] flt_addr[$];
+  bit [31:0] flt_data[$];
+  bit [3:0] flt_strb[$];
   // Admitted events per source since the last CLEAR, in observation order.
   hk_trace_pkt adm[MAX_SRC][$];
   longint unsigned n_admitted;
@@ -82,6 +89,10 @@ class hk_trace_model extends hk_obs_listener;
     for (int unsigned i = 0; i < MAX_SRC; i++) ev_cnt[i] = 0;
     act_at.delete();
     act_val.delete();
+    flt_at.delete();
+    flt_addr.delete();
+    flt_data.delete();
+    flt_strb.delete();
     clear_lists();
   endfunction
 
@@ -164,10 +175,27 @@ class hk_trace_model extends hk_obs_listener;
     act_val.push_back(v);
   endfunction
 
+  // The filter registers' offsets (their writes act at the acknowledge edge).
+  static function bit is_filter(bit [15:0] a);
+    return a >= hk_perf_map::FILT_CTRL && a <= hk_perf_map::FILT_ADDR_HI_HI;
+  endfunction
+
   virtual function void obs_cycle(hk_fab_obs o);
     if (o.rb_req && o.rb_write && o.rb_addr >= hk_perf_map::TRACE_FIRST &&
-        o.rb_addr <= hk_perf_map::TRACE_LAST)
-      apply_write(o.rb_addr, o.rb_wdata, o.rb_strb, o.cyc);
+        o.rb_addr <= hk_perf_map::TRACE_LAST) begin
+      if (is_filter(o.rb_addr)) begin
+        flt_at.push_back(o.cyc + 64'(hk_perf_map::TRACE_ACK_DELAY));
+        flt_addr.push_back(o.rb_addr);
+        flt_data.push_back(o.rb_wdata);
+        flt_strb.push_back(o.rb_strb);
+      end else begin
+        apply_write(o.rb_addr, o.rb_wdata, o.rb_strb, o.cyc);
+      end
+    end
+    while (flt_at.size() != 0 && flt_at[0] <= o.cyc) begin
+      apply_write(flt_addr.pop_front(), flt_data.pop_front(), flt_strb.pop_front(), o.cyc);
+      void'(flt_at.pop_front());
+    end
     while (act_at.size() != 0 && act_at[0] <= o.cyc) begin
       active = act_val.pop_front();
       void'(act_at.pop_front());

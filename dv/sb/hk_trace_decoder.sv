@@ -43,6 +43,11 @@ class hk_trace_decoder;
   longint unsigned marker_sum;
   int unsigned n_dropped;  // admitted events skipped
   int unsigned n_linked;  // packets compared with the port's transaction
+  int unsigned n_routed;  // request packets compared with the scoreboard's routing
+  // Totals over every check of the test (end-of-test minima).
+  longint unsigned tot_matched;
+  longint unsigned tot_linked;
+  longint unsigned tot_routed;
   int unsigned n_unwritten_checked;
 
   function new(hk_perf_env e);
@@ -142,6 +147,7 @@ class hk_trace_decoder;
     marker_sum = 0;
     n_dropped = 0;
     n_linked = 0;
+    n_routed = 0;
     max_cyc = 0;
     foreach (ptr[i]) begin
       ptr[i] = 0;
@@ -222,6 +228,9 @@ class hk_trace_decoder;
     end
     if (!stop_full && !ovw && marker_sum != longint'(lost))
       error($sformatf("the markers count %0d drops, TRACE_LOST is %0d", marker_sum, lost));
+    tot_matched += 64'(n_matched);
+    tot_linked += 64'(n_linked);
+    tot_routed += 64'(n_routed);
     if (stop_full) begin
       check_fill(n_dropped, max_cyc, tail_cyc);
       pe.tm.ring_filled();
@@ -230,9 +239,10 @@ class hk_trace_decoder;
     if (!ovw) check_markers(drop_cyc, tail_cyc);
     $display("%s", $sformatf({"HK_INFO trace decoder: %0d entries (%s, WR_PTR %0d), %0d packets ",
                               "matched, %0d markers counting %0d, %0d admitted events dropped, ",
-                              "TRACE_LOST %0d, %0d packets compared with the port"}, ring.size(),
-                               wrapped ? "wrapped" : "not wrapped", wr_ptr, n_matched, n_markers,
-                               marker_sum, n_dropped, lost, n_linked));
+                              "TRACE_LOST %0d, %0d packets compared with the port, %0d with ",
+                              "the routing"}, ring.size(), wrapped ? "wrapped" : "not wrapped",
+                               wr_ptr, n_matched, n_markers, marker_sum, n_dropped, lost, n_linked,
+                               n_routed));
   endfunction
 
   function string next_str(int unsigned s, int unsigned i);
@@ -341,6 +351,44 @@ class hk_trace_decoder;
     end
   endfunction
 
+  // A request packet against the scoreboard's routing of the port's request t (the reference
+  // model's address decode: an unmapped address or an INCR burst across 4 KB goes to the
+  // manager's error responder, DERR = 1 and SUB = 0; every other request names its decoded
+  // subordinate), and its time between the port's two handshakes: the request leaves the
+  // manager node at least two cycles after its address handshake (the node's input slice and
+  // remapper register) and before its response reaches the port.
+  function void route_check(hk_trace_pkt x, hk_axi_txn t);
+    int unsigned sub;
+    bit [3:0] region;
+    int rule;
+    bit derr;
+    derr = !pe.env.model.decode(t.addr, sub, region, rule) ||
+        hk_fw_table::crosses_4k(t.addr, t.len, t.size, t.burst);
+    n_routed++;
+    if (x.derr != derr || (!derr && 32'(x.sub) != sub))
+      error($sformatf(
+            "%s: the scoreboard routes the port's request (addr 0x%0h len %0d) to %s",
+            x.sprint(),
+            t.addr,
+            t.len,
+            derr ? "the error responder" : $sformatf(
+                "subordinate %0d", sub
+            )
+            ));
+    if (t.t_rsp == 0 || x.cyc < t.t_req + 2 || x.cyc >= t.t_rsp)
+      error($sformatf(
+            {
+              "%s: observed in cycle %0d, outside the port's request handshake + 2 (%0d) and ",
+              "its response (%0d%s)"
+            },
+            x.sprint(),
+            x.cyc,
+            t.t_req + 2,
+            t.t_rsp,
+            (t.t_rsp != 0) ? "" : ", not completed"
+            ));
+  endfunction
+
   // A packet of a manager without a converter against the port's transaction.
   function void link_check(hk_trace_pkt x);
     int unsigned m;
@@ -355,6 +403,7 @@ class hk_trace_decoder;
         return;
       end
       t = pe.link.req[m][wr][x.ev_idx];
+      route_check(x, t);
       if (t.id[7:0] != x.id || 40'(t.addr) != x.addr ||
           (!x.derr && (t.len != x.len || t.size != x.size || t.burst != x.burst)) ||
           x.cyc < t.t_req + 2)
