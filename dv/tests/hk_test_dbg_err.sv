@@ -340,8 +340,13 @@ class hk_test_dbg_err extends hk_test_dbg_base;
     rd(DBG_CMD, d, e);
     rd(DBG_WBUF, d, e);
     rd(DBG_RBUF, d, e);
+    // DBG_TIMEOUT (registers chapter, "Debug manager registers": LIMIT, reset 0), then the
+    // first offset past the control registers, which has no register.
     rd(16'h3414, d, e);
-    if (!e) error("offset 0x3414 of the debug manager's range answered without PSLVERR");
+    if (e || d != 0)
+      error($sformatf("DBG_TIMEOUT reads 0x%08h PSLVERR %0d at reset, expected 0 without", d, e));
+    rd(16'h3418, d, e);
+    if (!e) error("offset 0x3418 of the debug manager's range answered without PSLVERR");
     rd(16'h3800 + 16'(64 * wpb), d, e);
     if (!e) error("the word after DBG_WBUF answered without PSLVERR");
     if (hk_dv_cfg::has_fw) phase_fw();
