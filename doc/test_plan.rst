@@ -832,53 +832,84 @@ perf_count
   random filters and histogram bins, cleared and started; random traffic with random valid gaps,
   ready backpressure, latency, reordering, error responses and decode errors runs on every
   manager; a snapshot is taken and every register read back while the traffic runs (the live
-  counters go on) and again after it has drained and the monitor is stopped.
+  counters go on) and again after it has drained and the monitor is stopped. On every snapshot
+  the design's counters as read are also checked against the testbench's own view rather than
+  the model's sums: CYC_IDLE + CYC_ARB + CYC_XFER equals the ELAPSED read back, for every group
+  enabled since the clear. After the drain: TXNS and TXN_BEATS equal the requests that the
+  manager monitors reported through the group's filter (at a subordinate source, the requests
+  that the scoreboard's routing sends there; the fabric-ID and AxQOS filters of a subordinate
+  source are not applied, the port does not show them), CYC_XFER their data beats, STALL_QOS
+  the cycles in which the QoS model held the request (0 here: no regulation), STALL_FW 0 (no
+  denial). These counts are made for manager ports without a converter (hk_perf_src_count);
+  the regulator stall and the firewall drain are not formed per cycle by the model. Minima:
+  a quarter of the sent transactions completed as reads and as writes, 20 exact words per group
+  and snapshot, every group's identity on every snapshot, one count check per round.
+
+perf_causes
+  the regulator-stall and firewall-drain counters with regulation and denials on (performance
+  monitor page, "Stall causes"; QoS regulator page; firewall page, "Events"). Manager 0's byte
+  buckets at 2 bytes per cycle and a depth of 128 bytes; a region over the first two pages of a
+  subordinate at the fabric width and clock that manager 1 may neither read nor write; four
+  groups on manager 0's and that subordinate's read and write sources; random bursts of both
+  managers to its first four pages with backpressure. After the drain: STALL_QOS of manager 0
+  equals the QoS model's held cycles (the exact gate closed) over the window; STALL_FW of the
+  subordinate lies between the longest denied burst's beats and the sum of the denied
+  requests' port-level request-to-response spans (the firewall scoreboard's denials), and is 0
+  at the other sources; the regulator must have held and the firewall denied in both
+  directions; every other counter against the model, the identity and the port counts as in
+  perf_count.
 
 perf_hist
   the latency histogram and statistics (performance monitor page, "Latency histogram and
   statistics", "Transaction latency"). Every manager source, read and write, is observed by a
-  group (as many as there are groups), each with its own bin_cnt: narrow bin_cnt from the
-  shortest latencies (width 1 to 3), wide bin_cnt (16 to 64), a base above most latencies (most
-  in HIST_UNDER), a base of 0 with width 1 (most in HIST_OVER), and the ID-range filter (only the
-  latencies of completions whose ID is in the range count).
+  group (as many as there are groups and the binding rule allows), each with its own
+  power-of-two bins: SHIFT 0 or 1, 2 to 4, 5 to 7 (most latencies in HIST_0), 0, and the ID-range
+  filter (only the latencies of completions whose ID is in the range count). The model bins by
+  comparison with the bin edges; the test recomputes LAT_COUNT, LAT_SUM, LAT_MINMAX and every bin
+  from the observer's latency list with the page's leading-one rule and compares them with the
+  registers.
 
 perf_snapshot
-  snapshot consistency and the control timing (performance monitor page, "Control: start, stop,
-  freeze, snapshot, clear"). Under random traffic with backpressure, with every group enabled:
-  snapshots taken while counting, each read back whole (every group, ELAPSED, SNAP_TIME) while
-  the live counters go on, and compared with the model, which copies all groups at the
-  register-bus cycle of the command: so every group's copy must come from the same cycle; a
-  second snapshot later must show every counter grown by exactly the model's count; SNAPSHOT with
-  CLEAR in one write (the copy before the clear); FREEZE and RUN = 0 under traffic (nothing
-  counted while frozen or stopped; ELAPSED stands); a group's EN turned off and on while counting
-  (exact from the write's cycle); counter loads of random values in every group while stopped,
-  counting on top of the loaded values.
+  consistent reads and the control timing (performance monitor page, "Control: start, stop,
+  freeze, clear", "Registers"; the monitor has no snapshot copy). Under random traffic with
+  backpressure, with every group enabled: FREEZE reads (FREEZE = 1, every register read back and
+  compared with the model, FREEZE = 0), which must show every group at the cycle of the FREEZE
+  write; every register read while counting, each exact at its own request cycle (the model takes
+  each read's expectation at its register-bus request: the events of the counted cycles before
+  it); ELAPSED growing between reads; PERF_CMD with the reserved bit 0 (formerly SNAPSHOT) and
+  CLEAR in one write (the clear only); FREEZE and RUN = 0 under traffic (nothing counted while
+  frozen or stopped; ELAPSED stands); a group's EN turned off and on while counting (exact from
+  the write's cycle); counter loads of random values in every group while stopped, with all
+  strobes (loaded) or some strobe low (ignored), counting on top. The design's CYC_IDLE against
+  the model's own idle count and the identity with ELAPSED on every FREEZE read (perf_count).
 
 perf_overflow
   counter width, overflow flags and the interrupt (performance monitor page, "Counters, width and
   overflow"). Every counter of one group per phase, and ELAPSED, are loaded a little below all
-  ones (LAT_SUM below 2**48) and counting runs under traffic, so that they pass all ones: - wrap
-  mode: the counters wrap modulo 2**32 (2**48), the GRP_OVF bits of the counters that passed are
-  set, PERF_OVF shows the group, PERF_STATUS.ELAPSED_OVF is set; the unit's interrupt event
-  pulses after each rising flag (the model checks every pulse and every missing one); IRQ_STATUS
-  bit HK_IRQ_PERF is set, and with IRQ_ENABLE's bit the irq output is high; GRP_OVF, ELAPSED_OVF
-  and IRQ_STATUS are cleared by writing 1; - saturate mode: the same loads stay at all ones, the
-  flags are set alike; - FREEZE_ON_OVF: counting stops four cycles after the overflowing event,
-  FREEZE and OVF_FROZEN read 1, the snapshot copies all groups at one cycle; CLEAR clears the
-  flags and OVF_FROZEN.
+  ones (LAT_SUM below 2**48; the write to the derived CYC_IDLE is ignored) and counting runs under
+  traffic, so that they pass all ones: - wrap mode: the counters wrap modulo 2**32 (2**48), the
+  GRP_OVF bits of the counters that passed are set, PERF_OVF shows the group,
+  PERF_STATUS.ELAPSED_OVF is set; the unit's interrupt event pulses after each rising flag (the
+  model checks every pulse and every missing one); IRQ_STATUS bit HK_IRQ_PERF is set, and with
+  IRQ_ENABLE's bit the irq output is high; GRP_OVF, ELAPSED_OVF and IRQ_STATUS are cleared by
+  writing 1; - saturate mode: the same loads reach all ones and stay there, one overflow each; -
+  FREEZE_ON_OVF (the group's counters 0 to 3 below all ones, ELAPSED thousands of cycles below, so
+  that the group overflows first): counting stops four cycles after the overflowing event, FREEZE
+  and OVF_FROZEN read 1, every group stops at one cycle; CLEAR clears the flags and OVF_FROZEN.
 
 perf_badprog
   the performance monitor page's "Bad programming" and the register map's access rules, each
-  checked against the model: - a bin width of 0: GRP_STATUS.BAD_BIN reads 1, every latency below
-  BIN_BASE counts in HIST_UNDER and every other in HIST_OVER, the other statistics as usual; - a
-  group bound to a port that does not exist (bringup-min: managers 2 to 7, subordinates 3 to 7;
-  smartnic-main has 8 of each, so every index exists and BAD_PORT must read 0): BAD_PORT reads 1
-  and every counted cycle is idle, nothing else counts; - filter ranges with LO > HI and BASE >
-  LIMIT match nothing; - every offset of the monitor's range without a register and every group
-  block at or above HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word of the unused
-  group offsets, of the global block and of one absent group, and random offsets); writes to
-  read-only registers are ignored without error; byte strobes on RW registers; GRP_CTRL written
-  with ones reads its fields only (bits 3 and 7 read 0).
+  checked against the model: - HIST_CFG.SHIFT 15 (valid: every latency in HIST_0), GRP_STATUS bit 1
+  (formerly BAD_BIN) reads 0; - a group bound to a port that does not exist (bringup-min: managers
+  2 to 7, subordinates 3 to 7) or, in smartnic-main (BIND = 8), to a port outside the binding rule:
+  BAD_PORT reads 1 and every counted cycle is idle (CYC_IDLE follows ELAPSED), nothing else counts;
+  - filter ranges with LO > HI and BASE > LIMIT match nothing; - every offset of the monitor's
+  range without a register, among them 0x3018 and 0x3024 (formerly SNAP_TIME and PERF_THR_VAL),
+  and every group block at or above HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word
+  of the unused group offsets, of the global block and of one absent group, and random offsets);
+  writes to read-only registers, to CYC_IDLE and to a counter with a strobe low are ignored
+  without error; byte strobes on RW registers; GRP_CTRL written with ones reads its fields only
+  (bits 3 and 7 read 0).
 
 trace_wrap
   the trace in wrap mode, decoded back to the scoreboard's transactions (trace page, "Filter",
@@ -888,7 +919,11 @@ trace_wrap
   random traffic with backpressure, error responses and decode errors, STOP; then the decoder
   reads the ring over APB and matches every packet to an admitted event of the trace model, in
   order per source, with every field and the timestamp, and on the ports without a converter to
-  the port's transaction (hk_trace_decoder).
+  the port's transaction (hk_trace_decoder): a request packet's DERR and SUB against the
+  scoreboard's routing of that request (the reference model's address decode, a 4 KB crossing
+  to the error responder), its time at least two cycles after the port's address handshake and
+  before the port's response. Minima: ENTRIES packets matched, ENTRIES / 10 request packets
+  checked against the routing.
 
 trace_stop
   stop mode and the trace interrupt (trace page, "Ring, modes, start and stop", "Interrupt", "Bad
@@ -917,25 +952,21 @@ trace_trigger
   (hk_dv_cfg::trig_pulse_req), observed by the trace model like any event.
 
 perf_thr
-  the counter threshold trigger (performance monitor page, "Counter threshold trigger";
-  registers chapter, "Performance monitor registers"; trace page, "Ring, modes, start and stop":
-  the trigger input trig_perf), every expectation from the model, which compares the selected
-  counter's model value every cycle and pairs every pulse on the trace's trig_perf input with a
-  crossing or a re-arm at the page's cycle (a crossing's pulse exactly 7 cycles after the event
-  that made the model's counter pass the threshold; a re-arm's 4 to 8 cycles after the write,
-  the page's earliest plus a slack for events just before the write): - reset values and read-back of
-  PERF_THR_SEL, PERF_THR_VAL and PERF_THR_STATUS (byte strobes, HIT written with ones while 0);
-  - two rounds (TXN_BEATS, CYC_XFER) of a group bound to a random manager port and direction: a
-  threshold a random distance above the counter, the trace armed to start on the threshold
-  trigger, traffic until the model's counter passes it: one pulse, HIT set, the trace started
-  (START_TRIG), HIT cleared by writing 1, no second pulse while the counter goes on above; the
-  trace armed to stop on the trigger and PERF_THR_VAL written below the counter (the second round
-  with the monitor stopped): one pulse at the first comparison, the trace stopped (STOP_TRIG, the
-  trace interrupt), the ring decoded against the events between the two pulses; - EN = 0 with a
-  crossing and with a threshold of 0: no pulse; - GRP at or above the group count, CNT 18, 19, 30
-  and 31 with a threshold of 0: no pulse, the fields read back as written; then a counter that
-  exists with a threshold of 0: one pulse. The test fails while the performance monitor has no
-  threshold output (the trace's trig_perf tied to 0).
+  the counter threshold trigger, an overflow after a software preload (performance monitor page,
+  "Counter threshold trigger"; trace page: the trigger input trig_perf), every expectation from
+  the model, which requires exactly one pulse on the trace's trig_perf input four cycles after
+  every overflow of the selected counter and none otherwise: - reset values and read-back of
+  PERF_THR_SEL and PERF_THR_STATUS (byte strobes, HIT written with ones while 0), 0x3024 answers
+  PSLVERR; - two rounds (TXN_BEATS in wrap mode, CYC_XFER in saturate mode) of a group bound to a
+  manager port and direction that the binding rule allows: with the monitor stopped the counter
+  preloaded N below its overflow (2**32 - N, or 2**32 - 1 - N), the trace armed to start on the
+  threshold trigger, traffic until the model's counter overflows: one pulse, HIT set, the trace
+  started (START_TRIG), HIT cleared by writing 1, no second pulse while counting goes on; the
+  trace armed to stop on the trigger and the counter preloaded again: one pulse at its overflow,
+  the trace stopped (STOP_TRIG, the trace interrupt), the ring decoded against the events between
+  the two pulses; - EN = 0 with an overflow: no pulse; - CNT 0, 18, 19, 30, 31 and a GRP at or
+  above the group count, with the group's counter preloaded to overflow: no pulse, the fields read
+  back as written; then a counter that exists: one pulse.
 
 trace_badprog
   the trace page's "Bad programming" and the register map (trace page, "Register access";
@@ -1048,21 +1079,28 @@ snap_hung
   the oldest request's port cycle, accepted at most a few cycles later), WR_HELD 0, RD_BEATS at
   most the reads' beats; the copy unchanged when read again; a second capture with the same
   entries and every age grown by exactly the SNAP_TIME difference; after the release every
-  field 0. Before any capture every register reads 0 and VALID is 0.
+  field 0. Before any capture every register reads 0 and VALID is 0. Every copy is read after
+  SNAP_STATUS shows SCAN = 0, which must be the first SNAP_STATUS read after the capture in
+  bringup-min and the second at the latest in smartnic-main (the snapshot page, "The age scan and
+  SNAP_STATUS.SCAN"); an entry with VALID = 0 must read 0. With the traffic static the live
+  entries show the capture's state, so their counts must add up to the captured totals.
 
 snap_live
   captures at random times under random traffic with decode errors and SLVERR, random
   subordinate back-pressure and latency (the managers' readies high, so a response leaves the
   node within a bounded time) and debug transfers now and then. Per copy: no PSLVERR, fields
-  within their widths, VALID, the totals equal to the valid entries' counts, SNAP_TIME inside
-  the capture's APB access and growing from capture to capture; once the responses are known,
+  within their widths (an invalid entry reads 0), VALID, SCAN = 0 by the read the page names
+  (as snap_hung), SNAP_TIME inside the capture's APB access and growing from capture to capture
+  (the entries are read live, one cycle each, so under traffic their counts are not compared
+  with the captured totals); once the responses are known,
   per fabric manager and direction the total between the transactions surely and possibly in
   flight at the remapper in the capture cycle (surely: the request had reached its subordinate,
   noted from the model's outstanding list at the capture, and its response came at the port
   more than 8 cycles later), the age between the capture cycle less the subordinate arrival of
-  the oldest surely-in-flight transaction (in flight through the age unit's lag of 4 cycles) and
-  the
-  oldest possibly-in-flight one's, RD_BEATS at most the possibly-in-flight reads' beats (no
+  the oldest transaction surely in flight until the age scan has passed every tag (its response
+  at the port more than NMAX + 8 cycles after the capture: a transaction that completes before
+  the scan reaches its tag is left out) and the capture cycle less the port request of the
+  oldest possibly-in-flight one, RD_BEATS at most the possibly-in-flight reads' beats (no
   lower bound: only the reads that the remapper buffers take reorder space). At the end everything reads 0,
   and holes of the range (the global words, each manager block beyond its entries, blocks of
   managers that do not exist, the range's last word) answer PSLVERR to reads and writes.
@@ -1251,6 +1289,13 @@ end-of-test check and the response bookkeeping do not count), and the completed 
 and data beats of all managers must reach the test's minimum (by default one read, one write
 and two beats; random tests set about half of what their body sends, w_order_deadlock and
 w_order_full no reads), so that a body that sends nothing, or far less than planned, fails.
+The register check counts only the reads that compared a value (some defined bit; writes are
+counted apart). The performance-monitor and trace tests state their own minima besides
+(hk_test_mon_base): their completed reads, writes and beats, the monitor reads compared with
+the model and of them the counter words compared exactly, the groups whose design counters met
+the identity and the port counts, the trace packets matched and the request packets checked
+against the routing, and the completed share of what they sent (all of it: they reset nothing
+under traffic).
 
 Outstanding limits: the reference model counts per manager and direction the transactions
 between their request at a subordinate and its answer there (each fabric transaction once: a
@@ -1423,6 +1468,12 @@ Bound to               Checker and rules
 ``hk_fifo_sync``,      order, arbiter one-hot grant and grant hold (``hk_reg_slice_chk``,
 ``hk_rr_arb``          ``hk_fifo_sync_chk``, ``hk_rr_arb_chk``; internal streams with
                        ``hk_stream_chk``)
+``hk_perf_acc``        every update of the monitor's flop counters (TXN_BEATS, ELAPSED)
+                       against the page's rule, formed by the checker: wrap or saturate,
+                       one overflow per saturation, load before clear (``hk_perf_cnt_chk``)
+``hk_perf``            the register-bus acknowledge exactly 4 cycles after each request of
+                       the range, read data and error 0 outside it, one request at a time
+                       (``hk_perf_chk``)
 =====================  ==============================================================
 
 Coverage points

@@ -79,6 +79,7 @@ package hk_dv_pkg;
   `include "dv/env/hk_snap_log.sv"
   `include "dv/env/hk_arb_prog.sv"
   `include "dv/sb/hk_trace_link.sv"
+  `include "dv/sb/hk_perf_src_count.sv"
   `include "dv/env/hk_perf_env.sv"
   `include "dv/sb/hk_trace_decoder.sv"
   `include "dv/env/hk_mon_bench.sv"
@@ -139,6 +140,7 @@ package hk_dv_pkg;
   // Performance monitor and trace tests.
   `include "dv/tests/hk_test_mon_base.sv"
   `include "dv/tests/hk_test_perf_count.sv"
+  `include "dv/tests/hk_test_perf_causes.sv"
   `include "dv/tests/hk_test_perf_hist.sv"
   `include "dv/tests/hk_test_perf_snapshot.sv"
   `include "dv/tests/hk_test_perf_overflow.sv"

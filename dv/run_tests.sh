@@ -74,6 +74,7 @@ TEST_LIST=(
   # take 50 to 270 s each (about 1,000 cycles/s), past CI's time on 2 cores (README, known
   # issues); smartnic-main keeps the shorter ones.
   "perf_count:1,2:bringup_min"
+  "perf_causes:1:bringup_min"
   "perf_hist:1:bringup_min"
   "perf_snapshot:1:bringup_min"
   "perf_overflow:1:bringup_min"

@@ -848,19 +848,33 @@ bind hk_xbar hk_xbar_tap_chk #(
     .rst_ni(aresetn)
 );
 `include "dv/assertions/hk_perf_cnt_chk.sv"
+`include "dv/assertions/hk_perf_chk.sv"
 
-bind hk_perf_cnt hk_perf_cnt_chk #(
+// Performance monitor: every flop counter against the page's update rule, and the monitor's
+// register-bus answer (acknowledge in T + 4).
+bind hk_perf_acc hk_perf_cnt_chk #(
     .W    (W),
     .INC_W(INC_W)
 ) u_hk_perf_cnt_chk (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .inc_i (inc_i),
-    .clr_i (clr_i),
-    .load_i(load_i),
-    .snap_i(snap_i),
-    .snap_o(snap_o),
-    .ovf_o (ovf_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .inc_i      (inc_i),
+    .clr_i      (clr_i),
+    .load_i     (load_i),
+    .load_data_i(load_data_i),
+    .sat_i      (sat_i),
+    .cnt_o      (cnt_o),
+    .ovf_o      (ovf_o)
+);
+
+bind hk_perf hk_perf_chk u_hk_perf_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rb_req_i  (rb_req_i),
+    .rb_addr_i (rb_addr_i),
+    .rb_ack_o  (rb_ack_o),
+    .rb_rdata_o(rb_rdata_o),
+    .rb_err_o  (rb_err_o)
 );
 
 // Transaction trace: the register-bus answer and the interrupt pulse.

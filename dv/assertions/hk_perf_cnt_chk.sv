@@ -1,12 +1,15 @@
-// Hickory-AXI checker: hk_perf_cnt (one event counter of the performance monitor with its
-// snapshot copy), bound to every instance; ports only. Counter monotonicity between clears
-// (performance monitor page, "Counters, width and overflow", "Control"): a snapshot copies the
-// count before its cycle's update, so the copy of a snapshot must equal the copy of the
-// previous snapshot plus every increment of the cycles from the previous snapshot's cycle up to
-// the cycle before this one, whenever no clear, load or overflow came in between; the copy
-// never falls then. Overflow: an update that passes all ones is flagged, so between two
-// snapshots without a clear or a load the sum of the increments that wraps the count must
-// come with the flag.
+// Hickory-AXI checker: hk_perf_acc (one flop counter of the performance monitor: TXN_BEATS of a
+// group, ELAPSED), bound to every instance; ports only. The update rule of the performance
+// monitor page, "Counters, width and overflow", checked one step at a time against the count
+// the counter shows: with the base V = load_data_i on a load, 0 on a clear, else cnt_o, and n =
+// inc_i of the cycle,
+//   - wrap (sat_i = 0): the next count is (V + n) mod 2**W, and ovf_o marks V + n above all ones;
+//   - saturate (sat_i = 1): the next count is min(V + n, all ones), and ovf_o marks V below all
+//     ones with V + n reaching all ones; a count at all ones keeps its value without an
+//     overflow;
+// a load takes precedence over a clear (the module's header). The checker forms the next count
+// itself (an independent implementation of the rule) and compares it with cnt_o one cycle later.
+// All properties are single expressions over current values and a few flops.
 
 `ifndef HK_PERF_CNT_CHK_SV
 `define HK_PERF_CNT_CHK_SV
@@ -20,97 +23,66 @@ module hk_perf_cnt_chk #(
     input logic [INC_W-1:0] inc_i,
     input logic             clr_i,
     input logic             load_i,
-    input logic             snap_i,
-    input logic [    W-1:0] snap_o,
+    input logic [    W-1:0] load_data_i,
+    input logic             sat_i,
+    input logic [    W-1:0] cnt_o,
     input logic             ovf_o
 );
 
-  logic reset_seen;
-  initial begin : p_reset_seen
-    reset_seen = 1'b0;
-    @(posedge clk_i iff !rst_ni);
-    @(posedge clk_i);
-    reset_seen = 1'b1;
-  end
-  logic in_reset;
-  assign in_reset = !rst_ni || !reset_seen;
+  localparam logic [W:0] ALL_ONES = {1'b0, {W{1'b1}}};
 
-  localparam logic [63:0] MOD_MASK = (W >= 64) ? '1 : ((64'd1 << W) - 64'd1);
+  logic [W-1:0] base;
+  logic [  W:0] sum;
+  logic [W-1:0] next_x;
+  logic         ovf_x;
+  logic [W-1:0] next_q;
+  logic         next_valid_q;
 
-  // Since the last snapshot: the sum of the increments (from its cycle on) and whether a
-  // clear, a load or an overflow came; the copy it produced, once visible.
-  logic [63:0] acc_q;
-  logic dirty_q;
-  logic ovf_seen_q;
-  logic pend_q;  // a snapshot was taken in the previous cycle: snap_o shows it now
-  logic [63:0] acc_at_snap_q;  // acc_q and dirty_q frozen at that snapshot
-  logic dirty_at_snap_q;
-  logic ovf_at_snap_q;
-  logic have_base_q;
-  logic [63:0] base_q;  // the previous snapshot's copy
+  assign base = load_i ? load_data_i : (clr_i ? '0 : cnt_o);
+  assign sum  = {1'b0, base} + (W + 1)'(inc_i);
 
-  always @(posedge clk_i) begin : p_track
-    if (in_reset) begin
-      acc_q <= '0;
-      dirty_q <= 1'b1;
-      ovf_seen_q <= 1'b0;
-      pend_q <= 1'b0;
-      have_base_q <= 1'b0;
+  always_comb begin : p_rule
+    if (!sat_i) begin
+      next_x = sum[W-1:0];
+      ovf_x  = sum[W];
+    end else if ({1'b0, base} == ALL_ONES) begin
+      next_x = base;
+      ovf_x  = 1'b0;
+    end else if (sum >= ALL_ONES) begin
+      next_x = ALL_ONES[W-1:0];
+      ovf_x  = 1'b1;
     end else begin
-      if (snap_i) begin
-        acc_at_snap_q <= acc_q;
-        dirty_at_snap_q <= dirty_q;
-        ovf_at_snap_q <= ovf_seen_q;
-        acc_q <= 64'(inc_i);
-        dirty_q <= clr_i || load_i;
-        ovf_seen_q <= ovf_o;
-      end else begin
-        acc_q <= acc_q + 64'(inc_i);
-        if (clr_i || load_i) dirty_q <= 1'b1;
-        if (ovf_o) ovf_seen_q <= 1'b1;
-      end
-      pend_q <= snap_i;
-      if (pend_q) begin
-        base_q <= 64'(snap_o);
-        have_base_q <= 1'b1;
-      end
+      next_x = sum[W-1:0];
+      ovf_x  = 1'b0;
     end
   end
 
-  logic chk_now;
-  assign chk_now = pend_q && have_base_q && !dirty_at_snap_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q       <= '0;
+      next_valid_q <= 1'b0;
+    end else begin
+      next_q       <= next_x;
+      next_valid_q <= 1'b1;
+    end
+  end
 
-  a_snap_follows_increments :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      (chk_now && !ovf_at_snap_q) |-> 64'(snap_o) == base_q + acc_at_snap_q)
+  a_next_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!next_valid_q || cnt_o == next_q))
+  else $error("hk_perf_cnt_chk: count 0x%0h, the update rule gives 0x%0h", cnt_o, next_q);
+
+  a_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ovf_o == ovf_x))
   else
     $error(
-        "%m: snapshot copy %0d, the previous one %0d plus %0d increments gives %0d",
-        snap_o,
-        base_q,
-        acc_at_snap_q,
-        base_q + acc_at_snap_q
+        "hk_perf_cnt_chk: ovf_o %0d, the update rule gives %0d (base 0x%0h, increment %0d, sat %0d)",
+        ovf_o,
+        ovf_x,
+        base,
+        inc_i,
+        sat_i
     );
 
-  a_snap_monotonic :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      (chk_now && !ovf_at_snap_q) |-> 64'(snap_o) >= base_q)
-  else
-    $error(
-        "%m: snapshot copy fell from %0d to %0d without a clear, a load or an overflow",
-        base_q,
-        snap_o
-    );
-
-  a_wrap_flagged :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      (chk_now && base_q + acc_at_snap_q > MOD_MASK) |-> ovf_at_snap_q)
-  else
-    $error(
-        "%m: %0d plus %0d increments passed all ones without the overflow flag",
-        base_q,
-        acc_at_snap_q
-    );
 endmodule
 
 `endif

@@ -25,6 +25,13 @@ class hk_mon_bench;
       k = (2 * hk_dv_cfg::num_mgr + 2 * first_sub + g) % n_src;
       sub = k >= 2 * hk_dv_cfg::num_mgr;
       port = sub ? (k - 2 * hk_dv_cfg::num_mgr) / 2 : k / 2;
+      // The binding rule (BIND > 1): group g observes port g mod BIND; the subordinate ports,
+      // reads in the first BIND groups, writes in the next.
+      if (hk_perf_map::perf_bind() > 1) begin
+        sub  = 1'b1;
+        port = g % hk_perf_map::perf_bind();
+        k    = (g / hk_perf_map::perf_bind()) % 2;
+      end
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, sub, port, k[0]));
     end
     pe.perf_cmd(1'b0, 1'b1);
@@ -38,8 +45,8 @@ class hk_mon_bench;
     bit [31:0] lost;
     bit [31:0] wp;
     bit err;
+    // Stopped: every read shows the same cycle (the monitor has no snapshot copy).
     pe.perf_ctrl(1'b0);
-    pe.perf_cmd(1'b1, 1'b0);
     pe.perf_check_all();
     pe.trace_cmd(hk_perf_map::TCMD_STOP);
     pe.trace_wait_idle();
@@ -49,6 +56,6 @@ class hk_mon_bench;
              name, pe.pm.n_grp, pe.tm.n_admitted,
              $sformatf(
                  "admitted, %0d lost, write pointer %0d%s; counters reconciled after %0d cycles",
-                 lost, wp[15:0], wp[31] ? " (wrapped)" : "", pe.pm.snap_elapsed));
+                 lost, wp[15:0], wp[31] ? " (wrapped)" : "", 32'(pe.pm.elapsed)));
   endtask
 endclass

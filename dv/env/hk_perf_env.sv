@@ -13,16 +13,27 @@ class hk_perf_env;
   int unsigned n_errors;
   longint unsigned n_perf_reads;  // performance-monitor reads checked against the model
   longint unsigned n_perf_words;  // of them counter words compared exactly
+  // The testbench's own count of the groups' transactions and beats, the design's last read
+  // value of every monitor register, and the checks made on the design's counters against it.
+  hk_perf_src_count cnt;
+  bit [31:0] dsn[bit [15:0]];
+  longint unsigned n_dsn_identity;  // groups whose idle + arbitration + transfer was checked
+  longint unsigned n_dsn_counts;  // groups whose TXNS, TXN_BEATS, CYC_XFER were checked
+  longint unsigned n_dsn_causes;  // groups whose STALL_QOS and STALL_FW were checked
 
   function new(hk_env e);
-    env  = e;
-    obs  = new(hk_dv_cfg::obs_vif);
-    pm   = new(obs);
-    tm   = new(obs);
+    env = e;
+    obs = new(hk_dv_cfg::obs_vif);
+    pm = new(obs);
+    tm = new(obs);
     link = new();
+    cnt = new(e);
+    pm.ref_m = e.model;
+    e.sb.keep_denied = 1'b1;
     obs.add_listener(pm);
     obs.add_listener(tm);
     env.taps.push_back(link);
+    env.taps.push_back(cnt);
   endfunction
 
   // After env.start(): the observer joins the observation interface's clients.
@@ -72,7 +83,11 @@ class hk_perf_env;
     bit [31:0] care;
     bit x_err;
     rd(addr, data, err);
-    pm.read_expect(addr, x, care, x_err);
+    dsn[addr] = data;
+    // The model took the expectation at the read's request cycle (the read returns the live
+    // counters of that cycle).
+    if (!pm.read_captured(addr, x, care, x_err))
+      error($sformatf("read 0x%04h: the model saw no request of it on the register bus", addr));
     n_perf_reads++;
     if (care == '1 && !x_err) n_perf_words++;
     if (err != x_err || ((data ^ x) & care) != 0)
@@ -115,10 +130,11 @@ class hk_perf_env;
     perf_wr(hk_perf_map::PERF_CTRL, v);
   endtask
 
-  task perf_cmd(bit snapshot, bit clear);
+  // PERF_CMD: CLEAR, and bit 0 (reserved, formerly SNAPSHOT: no effect) when reserved0.
+  task perf_cmd(bit reserved0, bit clear);
     bit [31:0] v;
     v = '0;
-    v[hk_perf_map::CMD_SNAPSHOT] = snapshot;
+    v[hk_perf_map::CMD_RESERVED0] = reserved0;
     v[hk_perf_map::CMD_CLEAR] = clear;
     perf_wr(hk_perf_map::PERF_CMD, v);
   endtask
@@ -140,8 +156,8 @@ class hk_perf_env;
     perf_wr(hk_perf_map::grp_addr(g, ofs), v);
   endtask
 
-  // Every register of group g against the model: control, status, overflow flags, filters,
-  // histogram configuration and every counter's snapshot copy.
+  // Every register of group g against the model: control, status, overflow flags and every
+  // counter (live: each read at its own sampling cycle; consistent under FREEZE or RUN = 0).
   task grp_check(int unsigned g);
     string b;
     b = $sformatf("group %0d, %s", g, pm.grp[g].src_str());
@@ -152,31 +168,166 @@ class hk_perf_env;
       perf_check(hk_perf_map::cnt_addr(g, k), {b, " ", hk_perf_map::cnt_name(k)});
   endtask
 
-  // The global block and every group (the counters as the last snapshot copied them).
+  // The global block and every group.
   task perf_check_all();
     perf_check(hk_perf_map::PERF_CTRL, "PERF_CTRL");
     perf_check(hk_perf_map::PERF_STATUS, "PERF_STATUS");
     perf_check(hk_perf_map::PERF_OVF, "PERF_OVF");
     perf_check(hk_perf_map::PERF_INFO, "PERF_INFO");
     perf_check(hk_perf_map::PERF_ELAPSED, "ELAPSED");
-    perf_check(hk_perf_map::PERF_SNAP_TIME, "SNAP_TIME");
     for (int unsigned g = 0; g < pm.n_grp; g++) grp_check(g);
   endtask
 
-  // The sum identity of a group in the model (unit page, "Cycle accounting"): idle + arbitration
-  // + transfer = the cycles it counted, and transfer = its data beats.
-  function void check_identity(int unsigned g);
-    longint unsigned s;
-    if (pm.grp[g].loaded) return;  // loaded counters start elsewhere
-    s = pm.grp[g].live[hk_perf_map::C_IDLE] + pm.grp[g].live[hk_perf_map::C_ARB] +
-        pm.grp[g].live[hk_perf_map::C_XFER];
-    if (s != pm.grp[g].n_cycles)
+  // The design's counters of group g as last read (grp_check under FREEZE or with RUN = 0, so
+  // that every read shows one cycle), checked against the testbench's own view rather than the
+  // model's sums:
+  // - CYC_IDLE as read equals the idle cycles the model counted from the observed signals (no
+  //   data beat, no request at an arbiter), and CYC_IDLE + CYC_ARB + CYC_XFER = ELAPSED as read
+  //   (unit page, "Cycle accounting"), for a group enabled through the whole counting window
+  //   since the clear, nothing loaded, nothing saturated;
+  // - drained: every request of the window (the clear to the halt) has completed: TXNS and
+  //   TXN_BEATS against the requests the manager monitors reported through the group's filter,
+  //   and CYC_XFER against their data beats (hk_perf_src_count, the scoreboard's routing);
+  //   STALL_QOS of a manager port without a converter against the cycles in which the QoS
+  //   model held the port's request (exact gate closed), 0 elsewhere; STALL_FW of a
+  //   subordinate between the bounds of the firewall scoreboard's denials (stall_fw_bounds),
+  //   0 elsewhere.
+  function void check_design(int unsigned g, bit drained);
+    hk_perf_grp_model gm;
+    bit [31:0] idle;
+    bit [31:0] arb;
+    bit [31:0] xfer;
+    bit [31:0] el;
+    string b;
+    gm = pm.grp[g];
+    b  = $sformatf("group %0d (%s)", g, gm.src_str());
+    if (!dsn.exists(
+            hk_perf_map::PERF_ELAPSED
+        ) || !dsn.exists(
+            hk_perf_map::cnt_addr(g, hk_perf_map::C_XFER)
+        )) begin
+      error($sformatf("%s: the design's counters were not read before the check", b));
+      return;
+    end
+    idle = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_IDLE)];
+    arb  = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_ARB)];
+    xfer = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_XFER)];
+    el   = dsn[hk_perf_map::PERF_ELAPSED];
+    if (gm.en() && !gm.loaded && !pm.elapsed_loaded && gm.n_cycles == pm.n_counted_clr &&
+        el != '1 && arb != '1 && xfer != '1) begin
+      n_dsn_identity++;
+      if (idle != 32'(gm.n_idle))
+        error($sformatf(
+              "%s as read: CYC_IDLE %0d; the observed cycles without a data beat or a request number %0d",
+              b,
+              idle,
+              gm.n_idle
+              ));
+      if (32'(idle + arb + xfer) != el)
+        error($sformatf(
+              "%s as read: CYC_IDLE %0d + CYC_ARB %0d + CYC_XFER %0d = %0d, ELAPSED reads %0d",
+              b,
+              idle,
+              arb,
+              xfer,
+              32'(idle + arb + xfer),
+              el
+              ));
+    end
+    if (drained && gm.en() && !gm.loaded && !gm.bad_port()) check_causes(g, b);
+    if (drained && gm.en() && !gm.loaded && !gm.bad_port() && hk_perf_src_count::filter_known(
+            gm
+        )) begin
+      longint unsigned n_txn;
+      longint unsigned n_txn_beats;
+      longint unsigned n_beats;
+      bit [31:0] d_txn;
+      bit [31:0] d_tb;
+      if (!cnt.count(gm, pm.t_clear, pm.t_halt, n_txn, n_txn_beats, n_beats)) return;
+      n_dsn_counts++;
+      d_txn = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_TXNS)];
+      d_tb  = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_TXN_BEATS)];
+      if (d_txn != 32'(n_txn) || d_tb != 32'(n_txn_beats) || xfer != 32'(n_beats))
+        error($sformatf(
+              {
+                "%s as read: TXNS %0d, TXN_BEATS %0d, CYC_XFER %0d; the port monitors and the ",
+                "scoreboard's routing give %0d, %0d, %0d for cycles %0d..%0d"
+              },
+              b,
+              d_txn,
+              d_tb,
+              xfer,
+              n_txn,
+              n_txn_beats,
+              n_beats,
+              pm.t_clear + 1,
+              pm.t_halt
+              ));
+    end
+  endfunction
+
+  // STALL_QOS and STALL_FW of group g (drained window, see check_design).
+  function void check_causes(int unsigned g, string b);
+    hk_perf_grp_model gm;
+    bit [31:0] d_qos;
+    bit [31:0] d_fw;
+    longint unsigned x_qos;
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned d;
+    gm = pm.grp[g];
+    d = gm.dir_wr() ? 1 : 0;
+    d_qos = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_STALL_QOS)];
+    d_fw = dsn[hk_perf_map::cnt_addr(g, hk_perf_map::C_STALL_FW)];
+    x_qos = 0;
+    if (!gm.sub_side()) begin
+      if (!hk_trace_link::direct(gm.port())) return;  // the QoS model bounds AxQOS only there
+      x_qos = pm.qos_held_snap[gm.port()][d] - pm.qos_held_clr[gm.port()][d];
+    end
+    n_dsn_causes++;
+    if (64'(d_qos) != x_qos)
       error($sformatf(
-            "model group %0d: idle + arbitration + transfer = %0d, counted %0d",
-            g,
-            s,
-            pm.grp[g].n_cycles
+            "%s as read: STALL_QOS %0d, the QoS model held the request in %0d cycles of the window",
+            b,
+            d_qos,
+            x_qos
             ));
+    lo = 0;
+    hi = 0;
+    if (gm.sub_side()) stall_fw_bounds(gm.port(), gm.dir_wr(), lo, hi);
+    if (64'(d_fw) < lo || 64'(d_fw) > hi)
+      error($sformatf(
+            "%s as read: STALL_FW %0d, the firewall scoreboard's denials of the window give %0d..%0d",
+            b,
+            d_fw,
+            lo,
+            hi
+            ));
+  endfunction
+
+  // Bounds of STALL_FW at subordinate s for one direction over the window from the firewall
+  // scoreboard's denials (firewall page, "Events": the drain event is high from the cycle after
+  // a denial's judgment until its last response is taken): a denial of AxLEN + 1 beats drains
+  // at least that many cycles (its W beats, or its R beats answered), and every denial's drain
+  // lies between its request handshake and its response handshake at the manager port; with
+  // no denial, 0.
+  function void stall_fw_bounds(int unsigned s, bit wr, output longint unsigned lo,
+                                output longint unsigned hi);
+    lo = 0;
+    hi = 0;
+    foreach (env.sb.denied_log[i]) begin
+      hk_model_txn r;
+      longint unsigned t0;
+      longint unsigned t1;
+      r = env.sb.denied_log[i];
+      if (r.sub != s || r.is_write != wr || r.mreq == null) continue;
+      t0 = r.mreq.t_req;
+      if (t0 <= pm.t_clear || t0 > pm.t_halt) continue;
+      t1 = (r.mrsp != null) ? r.mrsp.t_rsp : r.mreq.t_rsp;
+      if (t1 < t0) t1 = pm.t_halt;
+      if (64'(r.mreq.len) + 1 > lo) lo = 64'(r.mreq.len) + 1;
+      hi += t1 - t0 + 1;
+    end
   endfunction
 
   // ------------------------------------------------------------------------------------------

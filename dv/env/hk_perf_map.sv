@@ -1,7 +1,10 @@
 // Hickory-AXI testbench: the register map of the performance monitor and of the trace as the
-// registers chapter gives it ("Performance monitor registers", "Trace registers"): offsets,
-// fields and counter indices, typed in from the specification (never taken from the RTL's
-// include files), and the configuration values of the unit pages.
+// registers chapter and the performance monitor page give it ("Performance monitor registers",
+// "Trace registers"; performance monitor page, "Registers", "Source binding"): offsets, fields
+// and counter indices, typed in from the specification (never taken from the RTL's include
+// files), and the configuration values of the unit pages. The monitor has no snapshot copy:
+// 0x3018 (formerly SNAP_TIME) and 0x3024 (formerly PERF_THR_VAL) name no register, PERF_CMD
+// bit 0 (formerly SNAPSHOT) is reserved.
 class hk_perf_map;
   // Performance monitor: group g at PERF_GRP_BASE + PERF_GRP_STRIDE x g, global block.
   localparam bit [15:0] PERF_GRP_BASE = 16'h2000;
@@ -16,9 +19,9 @@ class hk_perf_map;
   localparam bit [15:0] PERF_OVF = 16'h300C;
   localparam bit [15:0] PERF_INFO = 16'h3010;
   localparam bit [15:0] PERF_ELAPSED = 16'h3014;
-  localparam bit [15:0] PERF_SNAP_TIME = 16'h3018;
+  localparam bit [15:0] PERF_FORMER_SNAP_TIME = 16'h3018;  // no register
   localparam bit [15:0] PERF_THR_SEL = 16'h3020;
-  localparam bit [15:0] PERF_THR_VAL = 16'h3024;
+  localparam bit [15:0] PERF_FORMER_THR_VAL = 16'h3024;  // no register
   localparam bit [15:0] PERF_THR_STATUS = 16'h3028;
   // PERF_THR_SEL fields.
   localparam int unsigned THR_GRP_LSB = 0;
@@ -29,8 +32,8 @@ class hk_perf_map;
   localparam int unsigned CTRL_FREEZE = 1;
   localparam int unsigned CTRL_SAT = 2;
   localparam int unsigned CTRL_FREEZE_ON_OVF = 3;
-  // PERF_CMD fields.
-  localparam int unsigned CMD_SNAPSHOT = 0;
+  // PERF_CMD fields (bit 0 reserved: a write of 1 has no effect).
+  localparam int unsigned CMD_RESERVED0 = 0;
   localparam int unsigned CMD_CLEAR = 1;
   // PERF_STATUS fields.
   localparam int unsigned STATUS_COUNTING = 0;
@@ -56,13 +59,13 @@ class hk_perf_map;
   localparam int unsigned GC_FLT_LSB = 8;
   // GRP_STATUS fields.
   localparam int unsigned GS_BAD_PORT = 0;
-  localparam int unsigned GS_BAD_BIN = 1;
   // Filter modes.
   localparam int unsigned FLT_NONE = 0;
   localparam int unsigned FLT_IDR = 1;
   localparam int unsigned FLT_QOSR = 2;
   localparam int unsigned FLT_ADDRW = 3;
-  // Counter indices (offset CNT_BASE + 4k).
+  // Counter indices (offset CNT_BASE + 4k). C_IDLE is derived (ELAPSED - CYC_ARB - CYC_XFER):
+  // read-only, no overflow.
   localparam int unsigned C_IDLE = 0;
   localparam int unsigned C_ARB = 1;
   localparam int unsigned C_XFER = 2;
@@ -83,11 +86,12 @@ class hk_perf_map;
   localparam int unsigned C_LAT_SUM_LO = 17;
   localparam int unsigned C_LAT_SUM_HI = 18;
   localparam int unsigned C_LAT_MINMAX = 19;
-  localparam int unsigned C_HIST_UNDER = 20;
-  localparam int unsigned C_HIST_0 = 21;
-  localparam int unsigned C_HIST_OVER = 29;
+  localparam int unsigned C_HIST_0 = 20;  // HIST_0 .. HIST_9: power-of-two bins
+  localparam int unsigned C_HIST_9 = 29;
   localparam int unsigned N_CNT = 30;  // counter offsets 0x40 .. 0xB4
-  localparam int unsigned HIST_BINS = 8;
+  localparam int unsigned HIST_BINS = 10;
+  // GRP_OVF: the bits of the counters that can overflow (1 to 17, 20 to 29).
+  localparam bit [31:0] GRP_OVF_MASK = 32'h3FF3_FFFE;
   // GRP_OVF bit of LAT_SUM.
   localparam int unsigned OVF_LAT_SUM = 17;
 
@@ -141,9 +145,9 @@ class hk_perf_map;
   localparam bit [2:0] PKT_LOST = 3'd7;
   // Trace packet format version (TRACE_INFO [31:24]).
   localparam int unsigned TRACE_FMT_VERSION = 1;
-  // Register-bus acknowledge delays (cycles after rb_req): performance monitor 3; trace 2, and 4
-  // for TRACE_DATA0.
-  localparam int unsigned PERF_ACK_DELAY = 3;
+  // Register-bus acknowledge delays (cycles after rb_req): performance monitor 4 (a read samples
+  // in rb_req + 2); trace 2, and 4 for TRACE_DATA0.
+  localparam int unsigned PERF_ACK_DELAY = 4;
   localparam int unsigned TRACE_ACK_DELAY = 2;
   localparam int unsigned TRACE_DATA0_ACK_DELAY = 4;
   // Interrupt bits of IRQ_STATUS (registers chapter, "Interrupts").
@@ -155,6 +159,21 @@ class hk_perf_map;
   // Configuration values (architecture specification, "Configurations"; unit pages).
   static function int unsigned perf_groups();
     return (hk_dv_cfg::num_mgr > 2) ? 16 : 4;
+  endfunction
+
+  // BIND (performance monitor page, "Source binding"): 8 with more than 16 sources, else 1;
+  // group g observes port p only when p mod BIND = g mod BIND.
+  static function int unsigned perf_bind();
+    return (2 * (hk_dv_cfg::num_mgr + hk_dv_cfg::num_sub) > 16) ? 8 : 1;
+  endfunction
+
+  static function bit bind_ok(int unsigned g, int unsigned p);
+    return (p % perf_bind()) == (g % perf_bind());
+  endfunction
+
+  // ID_W of the filter's ID range: max(MGR_ID_W, FID_W).
+  static function int unsigned flt_id_w();
+    return (hk_dv_cfg::mgr_id_w > hk_dv_cfg::fid_w) ? hk_dv_cfg::mgr_id_w : hk_dv_cfg::fid_w;
   endfunction
 
   static function int unsigned trace_entries();
@@ -191,10 +210,8 @@ class hk_perf_map;
       C_LAT_SUM_LO: return "LAT_SUM_LO";
       C_LAT_SUM_HI: return "LAT_SUM_HI";
       C_LAT_MINMAX: return "LAT_MINMAX";
-      C_HIST_UNDER: return "HIST_UNDER";
-      C_HIST_OVER: return "HIST_OVER";
       default: begin
-        if (k >= C_HIST_0 && k < C_HIST_OVER) return $sformatf("HIST_%0d", k - C_HIST_0);
+        if (k >= C_HIST_0 && k <= C_HIST_9) return $sformatf("HIST_%0d", k - C_HIST_0);
         return $sformatf("counter %0d", k);
       end
     endcase

@@ -10,8 +10,8 @@ class hk_perf_cond;
   bit worder;  // WORDER
   bit remap;  // REMAP
   bit rob;  // ROB
-  bit qos;  // QOS (regulator not connected: 0)
-  bit fw;  // FW (firewall not connected: 0)
+  bit qos;  // QOS: not formed (hk_perf_env checks the design's count against the QoS model)
+  bit fw;  // FW: not formed (hk_perf_env checks the design's count against the denials)
   bit own_used;  // OWN_USED
   bit own_unu;  // OWN_UNU
   bit other;  // OTHER

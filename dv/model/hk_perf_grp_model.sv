@@ -1,9 +1,12 @@
 // Hickory-AXI reference model: one counter group of the performance monitor (performance
-// monitor page: "Cycle accounting", "Stall causes", "TDMA slot use", "Filter", "Latency
-// histogram and statistics", "Counters, width and overflow"; registers chapter, "Performance
-// monitor registers"): its configuration registers, its live counters, overflow flags and
-// snapshot copies. hk_perf_model drives it once per counted cycle with the conditions of the
-// source it is bound to, and applies the register writes at their register-bus cycle.
+// monitor page: "Cycle accounting", "Stall causes", "TDMA slot use", "Source binding", "Filter",
+// "Latency histogram and statistics", "Counters, width and overflow", "Registers"): its
+// configuration registers, its live counters and overflow flags. There is no snapshot copy:
+// a read returns the live counters (hk_perf_model takes the expectation at the read's request
+// cycle), and CYC_IDLE is no counter but ELAPSED - CYC_ARB - CYC_XFER at the read
+// (hk_perf_model forms it). hk_perf_model drives the group once per counted cycle with the
+// conditions of the source it is bound to, and applies the register writes at their
+// register-bus cycle.
 class hk_perf_grp_model;
   localparam int unsigned N_CNT = hk_perf_map::N_CNT;
   localparam longint unsigned MAX32 = 64'hFFFF_FFFF;
@@ -18,18 +21,15 @@ class hk_perf_grp_model;
   bit [63:0] flt_limit;
   bit [31:0] hist_cfg;
   // Live state.
-  longint unsigned live[N_CNT];  // counters 0..16 and 20..29 (32 bits)
-  bit live_sat[N_CNT];  // saturated (saturate mode): no count, no overflow until a clear or load
+  longint unsigned live[N_CNT];  // counters 1..16 and 20..29 (32 bits); 0 is derived
   longint unsigned lat_sum;  // 48 bits
-  bit lat_sat;  // the sum saturated (saturate mode): it adds nothing until a clear or a load
   int unsigned lat_min;
   int unsigned lat_max;
   bit [31:0] ovf;
-  // Snapshot copies, as read at counter offset k.
-  bit [31:0] snap[N_CNT];
-  bit snap_valid;
+  bit [31:0] ovf_now;  // counters that overflowed in the last counted cycle (trigger)
   // Statistics for reports.
   longint unsigned n_cycles;  // cycles counted by this group since the last clear
+  longint unsigned n_idle;  // of them without a data beat or a request (the idle class)
   bit loaded;  // a counter was loaded since the last clear
 
   function new(int unsigned g);
@@ -37,27 +37,35 @@ class hk_perf_grp_model;
     reset();
   endfunction
 
+  // Field masks of the configuration registers (reserved bits read 0 and ignore writes).
+  static function bit [31:0] id_mask();
+    bit [31:0] f;
+    f = (32'd1 << hk_perf_map::flt_id_w()) - 32'd1;
+    return (f << 16) | f;
+  endfunction
+  static function bit [63:0] addr_mask();
+    return (hk_dv_cfg::addr_w >= 64) ? '1 : ((64'd1 << hk_dv_cfg::addr_w) - 64'd1);
+  endfunction
+
   function void reset();
     grp_ctrl = 32'h0;
-    flt_id = 32'hFFFF_0000;
+    flt_id = 32'hFFFF_0000 & id_mask();
     flt_qos = 32'h0000_0F00;
     flt_base = 64'h0;
-    flt_limit = '1;
-    hist_cfg = {16'd0, 16'd8};
+    flt_limit = addr_mask();
+    hist_cfg = 32'd0;
     clear();
-    // The snapshot copies are reset to the clear values (a snapshot taken at reset).
-    snapshot();
   endfunction
 
   function void clear();
     for (int unsigned k = 0; k < N_CNT; k++) live[k] = 0;
-    for (int unsigned k = 0; k < N_CNT; k++) live_sat[k] = 1'b0;
     lat_sum = 0;
-    lat_sat = 1'b0;
     lat_min = 32'hFFFF;
     lat_max = 0;
     ovf = '0;
+    ovf_now = '0;
     n_cycles = 0;
+    n_idle = 0;
     loaded = 1'b0;
   endfunction
 
@@ -77,14 +85,13 @@ class hk_perf_grp_model;
   function int unsigned flt_mode();
     return int'(grp_ctrl[hk_perf_map::GC_FLT_LSB+:2]);
   endfunction
+  // A port that does not exist, or one that the binding rule does not give this group.
   function bit bad_port();
-    return sub_side() ? (port() >= hk_dv_cfg::num_sub) : (port() >= hk_dv_cfg::num_mgr);
+    if (sub_side() ? (port() >= hk_dv_cfg::num_sub) : (port() >= hk_dv_cfg::num_mgr)) return 1'b1;
+    return !hk_perf_map::bind_ok(idx, port());
   endfunction
-  function int unsigned bin_w();
-    return int'(hist_cfg[15:0]);
-  endfunction
-  function int unsigned bin_base();
-    return int'(hist_cfg[31:16]);
+  function int unsigned shift();
+    return int'(hist_cfg[3:0]);
   endfunction
   // Source index of hk_perf_model: {sub, port, dir}.
   function int unsigned src();
@@ -110,7 +117,8 @@ class hk_perf_grp_model;
   endfunction
 
   // A write of the group block at offset ofs (already known to be mapped), applied at its
-  // register-bus cycle before that cycle's events are counted.
+  // register-bus cycle before that cycle's events are counted (configuration other than EN
+  // acts from T + 2 on: the tests program groups while no cycle is counted).
   function void write(bit [7:0] ofs, bit [31:0] wdata, bit [3:0] strb);
     case (ofs)
       hk_perf_map::GRP_CTRL: grp_ctrl = merge(grp_ctrl, wdata, strb) & 32'h0000_0377;
@@ -119,58 +127,76 @@ class hk_perf_grp_model;
         m   = merge(32'd0, wdata, strb);
         ovf = ovf & ~m;
       end
-      hk_perf_map::FLT_ID: flt_id = merge(flt_id, wdata, strb);
+      hk_perf_map::FLT_ID: flt_id = merge(flt_id, wdata, strb) & id_mask();
       hk_perf_map::FLT_QOS: flt_qos = merge(flt_qos, wdata, strb) & 32'h0000_0F0F;
-      hk_perf_map::FLT_ADDR_BASE_LO: flt_base[31:0] = merge(flt_base[31:0], wdata, strb);
-      hk_perf_map::FLT_ADDR_BASE_HI: flt_base[63:32] = merge(flt_base[63:32], wdata, strb);
-      hk_perf_map::FLT_ADDR_LIMIT_LO: flt_limit[31:0] = merge(flt_limit[31:0], wdata, strb);
-      hk_perf_map::FLT_ADDR_LIMIT_HI: flt_limit[63:32] = merge(flt_limit[63:32], wdata, strb);
-      hk_perf_map::HIST_CFG: hist_cfg = merge(hist_cfg, wdata, strb);
+      hk_perf_map::FLT_ADDR_BASE_LO:
+      flt_base[31:0] = merge(flt_base[31:0], wdata, strb) & addr_mask() [31:0];
+      hk_perf_map::FLT_ADDR_BASE_HI:
+      flt_base[63:32] = merge(flt_base[63:32], wdata, strb) & addr_mask() [63:32];
+      hk_perf_map::FLT_ADDR_LIMIT_LO:
+      flt_limit[31:0] = merge(flt_limit[31:0], wdata, strb) & addr_mask() [31:0];
+      hk_perf_map::FLT_ADDR_LIMIT_HI:
+      flt_limit[63:32] = merge(flt_limit[63:32], wdata, strb) & addr_mask() [63:32];
+      hk_perf_map::HIST_CFG: hist_cfg = merge(hist_cfg, wdata, strb) & 32'h0000_000F;
       default: begin
-        if (ofs >= hk_perf_map::CNT_BASE && ofs < hk_perf_map::CNT_BASE + 8'(4 * N_CNT))
-          load(int'(32'(ofs) - 32'(hk_perf_map::CNT_BASE)) / 4, wdata, strb);
+        // A counter load needs all four strobes; CYC_IDLE (derived) ignores writes.
+        if (ofs >= hk_perf_map::CNT_BASE && ofs < hk_perf_map::CNT_BASE + 8'(4 * N_CNT) &&
+            strb == 4'hF && ofs != hk_perf_map::CNT_BASE)
+          load(int'(32'(ofs) - 32'(hk_perf_map::CNT_BASE)) / 4, wdata);
       end
     endcase
   endfunction
 
-  // Counter load: the live counter takes the written bytes.
-  function void load(int unsigned k, bit [31:0] wdata, bit [3:0] strb);
+  // Counter load: the live counter takes the written value (LAT_SUM_HI bits [47:32] of the sum
+  // from [15:0], LAT_MINMAX both halves).
+  function void load(int unsigned k, bit [31:0] wdata);
     loaded = 1'b1;
     case (k)
-      hk_perf_map::C_LAT_SUM_LO: begin
-        lat_sum = {16'd0, lat_sum[47:32], merge(32'(lat_sum), wdata, strb)};
-        lat_sat = 1'b0;
-      end
-      hk_perf_map::C_LAT_SUM_HI: begin
-        bit [31:0] hi;
-        lat_sat = 1'b0;
-        hi = merge({16'd0, 16'(lat_sum >> 32)}, wdata, strb);
-        lat_sum = {16'd0, hi[15:0], lat_sum[31:0]};
-      end
+      hk_perf_map::C_LAT_SUM_LO: lat_sum = {16'd0, lat_sum[47:32], wdata};
+      hk_perf_map::C_LAT_SUM_HI: lat_sum = {16'd0, wdata[15:0], lat_sum[31:0]};
       hk_perf_map::C_LAT_MINMAX: begin
-        bit [31:0] mm;
-        mm = merge({16'(lat_max), 16'(lat_min)}, wdata, strb);
-        lat_min = int'(mm[15:0]);
-        lat_max = int'(mm[31:16]);
+        lat_min = int'(wdata[15:0]);
+        lat_max = int'(wdata[31:16]);
       end
-      default: begin
-        live[k] = 64'(merge(32'(live[k]), wdata, strb));
-        live_sat[k] = 1'b0;
-      end
+      default: live[k] = 64'(wdata);
     endcase
   endfunction
 
-  // Increment counter k by inc; returns 1 on an overflow (an increment that passes all ones;
-  // a counter saturated by one is not passed again until a clear or a load).
+  // One update of a counter of value v (max: its all-ones value) by n events ("Counters, width
+  // and overflow"): wrap, an overflow when v + n exceeds max; saturate, min(v + n, max), an
+  // overflow when v is below max and v + n reaches it; a counter at max stays there without
+  // an overflow. Returns the overflow.
+  static function bit update(inout longint unsigned v, input longint unsigned n,
+                             input longint unsigned max, input bit sat);
+    longint unsigned x;
+    if (n == 0) return 1'b0;
+    if (sat) begin
+      if (v >= max) return 1'b0;
+      x = v + n;
+      if (x >= max) begin
+        v = max;
+        return 1'b1;
+      end
+      v = x;
+      return 1'b0;
+    end
+    x = v + n;
+    if (x > max) begin
+      v = x & max;
+      return 1'b1;
+    end
+    v = x;
+    return 1'b0;
+  endfunction
+
+  // Increment counter k by n; returns 1 on an overflow (its GRP_OVF bit is set).
   function bit inc(int unsigned k, longint unsigned n, bit sat);
     longint unsigned v;
-    if (n == 0) return 1'b0;
-    if (live_sat[k]) return 1'b0;
-    v = live[k] + n;
-    if (v > MAX32) begin
-      live[k] = sat ? MAX32 : (v & MAX32);
-      live_sat[k] = sat;
+    v = live[k];
+    if (update(v, n, MAX32, sat)) begin
+      live[k] = v;
       ovf[k] = 1'b1;
+      ovf_now[k] = 1'b1;
       return 1'b1;
     end
     live[k] = v;
@@ -192,15 +218,16 @@ class hk_perf_grp_model;
     return 1'b1;
   endfunction
 
-  // Histogram counter of latency l: thresholds T_k = BIN_BASE + k x BIN_W (exact).
+  // Histogram bin of latency l (power-of-two bins, SHIFT S): HIST_0 for l < 2**S, HIST_j for
+  // 2**(S+j-1) <= l < 2**(S+j) (j = 1 .. 8), HIST_9 for l >= 2**(S+8). Written from the table,
+  // by comparison with the bin edges.
   function int unsigned hist_bin(int unsigned l);
-    longint unsigned t0;
-    longint unsigned w;
-    t0 = longint'(bin_base());
-    w  = longint'(bin_w());
-    if (longint'(l) < t0) return hk_perf_map::C_HIST_UNDER;
-    if (longint'(l) >= t0 + 8 * w) return hk_perf_map::C_HIST_OVER;
-    return hk_perf_map::C_HIST_0 + int'((longint'(l) - t0) / w);
+    longint unsigned s;
+    s = longint'(shift());
+    if (longint'(l) < (64'd1 << s)) return hk_perf_map::C_HIST_0;
+    for (int unsigned j = 1; j <= 8; j++)
+    if (longint'(l) < (64'd1 << (s + 64'(j)))) return hk_perf_map::C_HIST_0 + j;
+    return hk_perf_map::C_HIST_9;
   endfunction
 
   // One counted cycle with the bound source's conditions c (null: no such source, every
@@ -208,11 +235,15 @@ class hk_perf_grp_model;
   function bit count(hk_perf_cond c, bit sat);
     bit o;
     o = 1'b0;
+    ovf_now = '0;
     n_cycles++;
-    if (c == null) return inc(hk_perf_map::C_IDLE, 1, sat);
+    if (c == null) begin  // no source: only the derived CYC_IDLE moves
+      n_idle++;
+      return 1'b0;
+    end
     if (c.beat) o |= inc(hk_perf_map::C_XFER, 1, sat);
     else if (c.req) o |= inc(hk_perf_map::C_ARB, 1, sat);
-    else o |= inc(hk_perf_map::C_IDLE, 1, sat);
+    else n_idle++;
     if (c.txn && match_txn(c)) begin
       o |= inc(hk_perf_map::C_TXNS, 1, sat);
       o |= inc(hk_perf_map::C_TXN_BEATS, 64'(c.txn_beats), sat);
@@ -229,18 +260,11 @@ class hk_perf_grp_model;
     o |= inc(hk_perf_map::C_OWN_UNUSED, 64'(c.own_unu), sat);
     o |= inc(hk_perf_map::C_OTHER_USED, 64'(c.other), sat);
     if (c.lat && match_lat(c)) begin
-      longint unsigned s;
       o |= inc(hk_perf_map::C_LAT_COUNT, 1, sat);
-      s = lat_sum + longint'(c.lat_cycles);
-      if (lat_sat) begin
-        // Saturated: nothing added, no further overflow.
-      end else if (s > MAX48) begin
-        lat_sum = sat ? MAX48 : (s & MAX48);
-        lat_sat = sat;
+      if (update(lat_sum, longint'(c.lat_cycles), MAX48, sat)) begin
         ovf[hk_perf_map::OVF_LAT_SUM] = 1'b1;
+        ovf_now[hk_perf_map::OVF_LAT_SUM] = 1'b1;
         o = 1'b1;
-      end else begin
-        lat_sum = s;
       end
       if (c.lat_cycles < lat_min) lat_min = c.lat_cycles;
       if (c.lat_cycles > lat_max) lat_max = c.lat_cycles;
@@ -249,9 +273,12 @@ class hk_perf_grp_model;
     return o;
   endfunction
 
-  // The word counter offset k reads from the live state (what a snapshot copies).
-  function bit [31:0] live_word(int unsigned k);
+  // The word counter offset k reads from the live state (k = 0: the derived CYC_IDLE with the
+  // global ELAPSED el).
+  function bit [31:0] live_word(int unsigned k, bit [31:0] el = 32'd0);
     case (k)
+      hk_perf_map::C_IDLE:
+      return el - 32'(live[hk_perf_map::C_ARB]) - 32'(live[hk_perf_map::C_XFER]);
       hk_perf_map::C_LAT_SUM_LO: return 32'(lat_sum);
       hk_perf_map::C_LAT_SUM_HI: return {16'd0, 16'(lat_sum >> 32)};
       hk_perf_map::C_LAT_MINMAX: return {16'(lat_max), 16'(lat_min)};
@@ -259,21 +286,14 @@ class hk_perf_grp_model;
     endcase
   endfunction
 
-  function void snapshot();
-    for (int unsigned k = 0; k < N_CNT; k++) snap[k] = live_word(k);
-    snap_valid = 1'b1;
-  endfunction
-
-  // Expected read of offset ofs (mapped): data and the bits that are defined.
-  function void read(bit [7:0] ofs, output bit [31:0] data, output bit [31:0] care);
+  // Expected read of offset ofs (mapped) from the live state: data and the bits that are
+  // defined; el: ELAPSED for the derived CYC_IDLE.
+  function void read(bit [7:0] ofs, bit [31:0] el, output bit [31:0] data, output bit [31:0] care);
     care = '1;
     case (ofs)
       hk_perf_map::GRP_CTRL: data = grp_ctrl;  // written masked: the other bits read 0
-      hk_perf_map::GRP_STATUS: begin
-        data = {30'd0, bin_w() == 0, bad_port()};
-        care = 32'h0000_0003;
-      end
-      hk_perf_map::GRP_OVF: data = ovf & 32'h3FF3_FFFF;
+      hk_perf_map::GRP_STATUS: data = {31'd0, bad_port()};
+      hk_perf_map::GRP_OVF: data = ovf & hk_perf_map::GRP_OVF_MASK;
       hk_perf_map::FLT_ID: data = flt_id;
       hk_perf_map::FLT_QOS: begin
         data = flt_qos;
@@ -287,8 +307,12 @@ class hk_perf_grp_model;
       default: begin
         int unsigned k;
         k = int'(32'(ofs) - 32'(hk_perf_map::CNT_BASE)) / 4;
-        data = snap[k];
-        if (!snap_valid) care = '0;
+        data = live_word(k, el);
+        // The regulator stall and the firewall drain are not formed per cycle here: their
+        // conditions are the regulator's and the firewall's internal state. hk_perf_env
+        // checks them on the design's values against the QoS model's held cycles and the
+        // firewall scoreboard's denials (check_design).
+        if (k == hk_perf_map::C_STALL_QOS || k == hk_perf_map::C_STALL_FW) care = '0;
       end
     endcase
   endfunction

@@ -219,13 +219,12 @@ class hk_test_drv_smoke extends hk_test_mon_base;
     longint unsigned slot_use[hk_dv_cfg::MAX_PORTS];
     drv.run_step(STEP_COLLECT, rc);
     expect_rc(rc, "the COLLECT step");
-    // Counters: the driver's copy against the model's snapshot.
+    // Counters (the monitor is stopped): the driver's reads against the model's live counters.
+    // The monitor has no SNAP_TIME any more: the driver's second word is not compared.
     v = drv.take();
-    if (v != pe.pm.snap_elapsed)
-      error($sformatf("hk_perf_snapshot: ELAPSED %0d, model %0d", v, pe.pm.snap_elapsed));
+    if (v != 32'(pe.pm.elapsed))
+      error($sformatf("hk_perf_snapshot: ELAPSED %0d, model %0d", v, 32'(pe.pm.elapsed)));
     v = drv.take();
-    if (v != pe.pm.snap_time)
-      error($sformatf("hk_perf_snapshot: SNAP_TIME %0d, model %0d", v, pe.pm.snap_time));
     slot_use = '{default: 0};
     for (int unsigned g = 0; g < pe.pm.n_grp; g++) begin
       v = drv.take();
@@ -255,7 +254,6 @@ class hk_test_drv_smoke extends hk_test_mon_base;
             k inside {hk_perf_map::C_OWN_USED, hk_perf_map::C_OWN_UNUSED, hk_perf_map::C_OTHER_USED})
           slot_use[g/2] += 64'(x);
       end
-      pe.check_identity(g);
     end
     if (pe.pm.n_grp >= 2 * (m_other + 1)) begin
       if (slot_use[0] == 0 || slot_use[m_other] == 0)

@@ -8,10 +8,77 @@ virtual class hk_test_mon_base extends hk_test_base;
   hk_trace_decoder dec;
   hk_arb_prog arb;
   int unsigned decerr_pct;
+  // End-of-test minima of the monitor's checkers, stated by each test from what its body does
+  // (besides hk_test_base's completed reads, writes and beats): monitor reads compared with
+  // the model, of them counter words compared exactly, groups whose design counters were
+  // checked against the testbench's own count (identity; transactions and beats), trace
+  // packets matched to admitted events and request packets checked against the routing; and
+  // the share of the sent transactions that must complete (percent).
+  longint unsigned min_perf_reads;
+  longint unsigned min_perf_words;
+  longint unsigned min_dsn_identity;
+  longint unsigned min_dsn_counts;
+  longint unsigned min_trace_pkts;
+  longint unsigned min_trace_routed;
+  int unsigned min_done_pct;
 
   function new(string test_name);
     super.new(test_name);
     decerr_pct = 2;
+    min_perf_reads = 0;
+    min_perf_words = 0;
+    min_dsn_identity = 0;
+    min_dsn_counts = 0;
+    min_trace_pkts = 0;
+    min_trace_routed = 0;
+    min_done_pct = 100;
+  endfunction
+
+  // The monitor's checkers against their minima, and the completed share of what was sent.
+  function void mon_end_checks();
+    longint unsigned sent;
+    longint unsigned done;
+    sent = 0;
+    done = 0;
+    for (int unsigned m = 0; m < hk_dv_cfg::num_mgr; m++) begin
+      sent += env.n_sent[m];
+      done += env.n_done[m];
+    end
+    $display("%s", $sformatf({"HK_INFO %s: checkers: %0d monitor reads (minimum %0d), %0d counter ",
+                              "words exact (%0d), %0d design identities (%0d), %0d design counts ",
+                              "(%0d), %0d trace packets matched (%0d), %0d routed (%0d); %0d of ",
+                              "%0d sent transactions completed (minimum %0d%%)"}, name,
+                               pe.n_perf_reads, min_perf_reads, pe.n_perf_words, min_perf_words,
+                               pe.n_dsn_identity, min_dsn_identity, pe.n_dsn_counts,
+                               min_dsn_counts, dec.tot_matched, min_trace_pkts, dec.tot_routed,
+                               min_trace_routed, done, sent, min_done_pct));
+    if (pe.n_perf_reads < min_perf_reads)
+      error($sformatf("%0d monitor reads checked, minimum %0d", pe.n_perf_reads, min_perf_reads));
+    if (pe.n_perf_words < min_perf_words)
+      error($sformatf(
+            "%0d counter words compared exactly, minimum %0d", pe.n_perf_words, min_perf_words));
+    if (pe.n_dsn_identity < min_dsn_identity)
+      error(
+          $sformatf(
+          "%0d groups' design identities checked, minimum %0d", pe.n_dsn_identity, min_dsn_identity
+          ));
+    if (pe.n_dsn_counts < min_dsn_counts)
+      error($sformatf(
+            "%0d groups' design counts checked against the port count, minimum %0d",
+            pe.n_dsn_counts,
+            min_dsn_counts
+            ));
+    if (dec.tot_matched < min_trace_pkts)
+      error($sformatf("%0d trace packets matched, minimum %0d", dec.tot_matched, min_trace_pkts));
+    if (dec.tot_routed < min_trace_routed)
+      error($sformatf(
+            "%0d request packets checked against the routing, minimum %0d",
+            dec.tot_routed,
+            min_trace_routed
+            ));
+    if (done * 100 < sent * 64'(min_done_pct))
+      error($sformatf(
+            "%0d of %0d sent transactions completed, minimum %0d%%", done, sent, min_done_pct));
   endfunction
 
   virtual task run();
@@ -27,8 +94,9 @@ virtual class hk_test_mon_base extends hk_test_base;
     reset_dut(reset_cycles);
     body();
     env.wait_idle(drain_cycles);
-    env.end_checks();
+    env.end_checks(min_rd, min_wr, min_beats);
     pe.end_check();
+    mon_end_checks();
     env.report_perf();
     report();
     $display("HK_INFO %s: %0d monitor reads checked (%0d counter words exact), %0d latency %s",
@@ -53,6 +121,8 @@ virtual class hk_test_mon_base extends hk_test_base;
     bit [31:0] v;
     sub  = chance(40);
     port = $urandom % (sub ? hk_dv_cfg::num_sub : hk_dv_cfg::num_mgr);
+    // The binding rule (BIND > 1): port g mod BIND, when that port exists.
+    if (hk_perf_map::perf_bind() > 1) port = g % hk_perf_map::perf_bind();
     if (bad_ok && chance(10)) port = $urandom % 8;
     flt = $urandom % 4;
     pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, sub, port, chance(50), flt
@@ -94,41 +164,58 @@ virtual class hk_test_mon_base extends hk_test_base;
     pe.grp_wr(g, hk_perf_map::FLT_ADDR_LIMIT_HI, lim[63:32]);
   endtask
 
-  // Random histogram bins: width 1 to 64 cycles, base 0 to 40.
+  // A random histogram SHIFT (bin 1 from 2**SHIFT cycles): 0 to 7 mostly, any value at times.
   task hist_random(int unsigned g);
-    bit [15:0] w;
-    bit [15:0] b;
-    w = 16'(urange(1, 64));
-    b = 16'(urange(0, 40));
-    pe.grp_wr(g, hk_perf_map::HIST_CFG, {b, w});
+    pe.grp_wr(g, hk_perf_map::HIST_CFG, 32'(chance(85) ? urange(0, 7) : urange(0, 15)));
   endtask
 
   // Every group bound to a distinct source where there are enough groups: the manager sources
-  // first, then the subordinate sources, then random ones.
+  // first, then the subordinate sources, then random ones; with BIND > 1 (smartnic-main) group
+  // g takes port g mod BIND, its kind and direction rotating with first.
   task bind_spread(int unsigned first = 0);
     int unsigned n_src;
     n_src = 2 * (hk_dv_cfg::num_mgr + hk_dv_cfg::num_sub);
     for (int unsigned g = 0; g < pe.pm.n_grp; g++) begin
       int unsigned k;
       bit sub;
+      bit wr;
       int unsigned port;
-      k = (first + g) % n_src;
-      sub = k >= 2 * hk_dv_cfg::num_mgr;
-      port = sub ? (k - 2 * hk_dv_cfg::num_mgr) / 2 : k / 2;
+      if (hk_perf_map::perf_bind() > 1) begin
+        k = (first + g / hk_perf_map::perf_bind()) % 4;
+        port = g % hk_perf_map::perf_bind();
+        sub = k[1];
+        wr = k[0];
+      end else begin
+        k = (first + g) % n_src;
+        sub = k >= 2 * hk_dv_cfg::num_mgr;
+        port = sub ? (k - 2 * hk_dv_cfg::num_mgr) / 2 : k / 2;
+        wr = k[0];
+      end
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
-                1'b1, sub, port, k[0], $urandom % 4));
+                1'b1, sub, port, wr, $urandom % 4));
       filter_random(g, sub);
       hist_random(g);
     end
   endtask
 
-  // Reads every register of the monitor after a snapshot and compares with the model.
-  task snapshot_and_check(string what);
-    pe.perf_cmd(1'b1, 1'b0);
+  // The consistent read of the performance monitor page ("Control"): FREEZE = 1 while counting
+  // (nothing to do with RUN = 0), every register read and compared with the model (each read's
+  // expectation is taken at its request cycle), FREEZE = 0 again; then the design's counters as
+  // read against the testbench's own view (hk_perf_env::check_design; drained: every request
+  // since the clear has completed and RUN = 0).
+  task freeze_and_check(string what, bit drained = 1'b0);
+    bit counting;
+    bit sat;
+    bit foo;
+    counting = pe.pm.run() && !pe.pm.frozen();
+    sat = pe.pm.sat();
+    foo = pe.pm.ctrl[hk_perf_map::CTRL_FREEZE_ON_OVF];
+    if (counting) pe.perf_ctrl(1'b1, 1'b1, sat, foo);
     pe.perf_check_all();
-    for (int unsigned g = 0; g < pe.pm.n_grp; g++) pe.check_identity(g);
-    $display("HK_INFO %s: %s: snapshot at cycle %0d checked, ELAPSED %0d", name, what,
-             pe.pm.t_snapshot, pe.pm.snap_elapsed);
+    for (int unsigned g = 0; g < pe.pm.n_grp; g++) pe.check_design(g, drained);
+    if (counting) pe.perf_ctrl(1'b1, 1'b0, sat, foo);
+    $display("HK_INFO %s: %s: read%s checked, ELAPSED %0d", name, what,
+             counting ? " under FREEZE" : "", pe.dsn[hk_perf_map::PERF_ELAPSED]);
   endtask
 
   // ------------------------------------------------------------------------------------------

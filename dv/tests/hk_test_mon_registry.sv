@@ -6,7 +6,7 @@ class hk_test_mon_registry;
     return {
       "perf_count perf_hist perf_snapshot perf_overflow perf_badprog ",
       "trace_wrap trace_stop trace_burst trace_badprog perf_one_to_one_mon ",
-      "perf_all_to_one_mon trace_trigger perf_thr"
+      "perf_all_to_one_mon trace_trigger perf_thr perf_causes"
     };
   endfunction
 
@@ -24,10 +24,15 @@ class hk_test_mon_registry;
     hk_perf_all_to_one_mon t10;
     hk_test_trace_trigger t11;
     hk_test_perf_thr t12;
+    hk_test_perf_causes t13;
     case (name)
       "perf_count": begin
         t0 = new();
         return t0;
+      end
+      "perf_causes": begin
+        t13 = new();
+        return t13;
       end
       "perf_hist": begin
         t1 = new();

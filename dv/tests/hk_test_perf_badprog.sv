@@ -1,16 +1,18 @@
 // Hickory-AXI test perf_badprog: the performance monitor page's "Bad programming" and the
 // register map's access rules, each checked against the model:
-// - a bin width of 0: GRP_STATUS.BAD_BIN reads 1, every latency below BIN_BASE counts in
-//   HIST_UNDER and every other in HIST_OVER, the other statistics as usual;
+// - any HIST_CFG.SHIFT is valid: SHIFT 15 in group 0 (every latency in HIST_0), GRP_STATUS bit
+//   1 (formerly BAD_BIN) reads 0;
 // - a group bound to a port that does not exist (bringup-min: managers 2 to 7, subordinates 3
-//   to 7; smartnic-main has 8 of each, so every index exists and BAD_PORT must read 0):
-//   BAD_PORT reads 1 and every counted cycle is idle, nothing else counts;
+//   to 7) or, with BIND > 1 (smartnic-main), to a port p with p mod BIND other than g mod BIND:
+//   BAD_PORT reads 1 and every counted cycle is idle (CYC_IDLE follows ELAPSED), nothing else
+//   counts;
 // - filter ranges with LO > HI and BASE > LIMIT match nothing;
 // - every offset of the monitor's range without a register and every group block at or above
 //   HK_PERF_GROUPS answer PSLVERR and read 0 (sampled: every word of the unused group offsets,
-//   of the global block and of one absent group, and random offsets); writes to read-only
-//   registers are ignored without error; byte strobes on RW registers; GRP_CTRL's bits without
-//   a field read 0.
+//   of the global block, among them 0x3018 and 0x3024 (formerly SNAP_TIME and PERF_THR_VAL),
+//   and of one absent group, and random offsets); writes to read-only registers, to CYC_IDLE
+//   and to a counter with a strobe low are ignored without error; byte strobes on RW registers;
+//   GRP_CTRL's bits without a field read 0.
 class hk_test_perf_badprog extends hk_test_mon_base;
   function new();
     super.new("perf_badprog");
@@ -21,13 +23,15 @@ class hk_test_perf_badprog extends hk_test_mon_base;
     env.profile_random(40);
     pe.perf_ctrl(1'b0);
     bind_spread(0);
-    // Bin width 0 in group 0, a bad port in group 1 (an existing port in smartnic-main),
-    // LO > HI filters in groups 2 and 3.
+    // SHIFT 15 in group 0, a bad port in group 1 (a missing port, or one outside the binding
+    // rule in smartnic-main), LO > HI filters in groups 2 and 3.
     pe.grp_wr(0, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, 1'b0, 0, 1'b0));
-    pe.grp_wr(0, hk_perf_map::HIST_CFG, {16'(urange(5, 30)), 16'd0});
+    pe.grp_wr(0, hk_perf_map::HIST_CFG, 32'd15);
     if (hk_dv_cfg::num_mgr < 8)
       pe.grp_wr(1, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
                 1'b1, 1'b0, urange(hk_dv_cfg::num_mgr, 7), 1'b1));
+    else if (hk_perf_map::perf_bind() > 1)
+      pe.grp_wr(1, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(1'b1, 1'b0, 2, 1'b1));
     if (hk_dv_cfg::num_sub < 8 && pe.pm.n_grp > 4)
       pe.grp_wr(4, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
                 1'b1, 1'b1, urange(hk_dv_cfg::num_sub, 7), 1'b0));
@@ -53,7 +57,7 @@ class hk_test_perf_badprog extends hk_test_mon_base;
     send_random((hk_dv_cfg::num_mgr > 2) ? 30 : 200);
     env.wait_idle(drain_cycles);
     pe.perf_ctrl(1'b0);
-    snapshot_and_check("bad programming window");
+    freeze_and_check("bad programming window");
     check_bad_groups();
     unmapped();
     ro_writes();
@@ -67,13 +71,13 @@ class hk_test_perf_badprog extends hk_test_mon_base;
       hk_perf_grp_model gm;
       gm = pe.pm.grp[g];
       if (gm.bad_port()) begin
-        if (gm.snap[hk_perf_map::C_IDLE] != 32'(gm.n_cycles) || gm.snap[hk_perf_map::C_XFER] != 0)
+        if (gm.n_idle != gm.n_cycles || gm.live[hk_perf_map::C_XFER] != 0)
           error($sformatf("group %0d bound to a missing port: the model counts other than idle", g
                 ));
         $display("HK_INFO %s: group %0d bound to %s: %0d idle cycles", name, g, gm.src_str(),
-                 gm.snap[hk_perf_map::C_IDLE]);
+                 gm.n_idle);
       end
-      if (g == 2 && gm.snap[hk_perf_map::C_TXNS] != 0)
+      if (g == 2 && gm.live[hk_perf_map::C_TXNS] != 0)
         error("group 2 (ID range 2..1) counts transactions in the model");
     end
   endfunction
@@ -85,7 +89,7 @@ class hk_test_perf_badprog extends hk_test_mon_base;
       a = hk_perf_map::grp_addr(0, 8'(o));
       if (!hk_perf_grp_model::mapped(8'(o))) pe.perf_check(a, "unmapped group offset");
       a = hk_perf_map::PERF_GLB + 16'(o);
-      if (o > 8'h18 && (o < 8'h20 || o > 8'h28)) pe.perf_check(a, "unmapped global offset");
+      if (!(o <= 8'h14 || o == 8'h20 || o == 8'h28)) pe.perf_check(a, "unmapped global offset");
     end
     // A group block beyond HK_PERF_GROUPS (bringup-min), and random offsets of the range.
     if (pe.pm.n_grp < 16) begin
@@ -107,11 +111,19 @@ class hk_test_perf_badprog extends hk_test_mon_base;
     pe.perf_wr(hk_perf_map::grp_addr(1, hk_perf_map::GRP_STATUS), 32'hFFFF_FFFF);
     pe.perf_wr(hk_perf_map::PERF_OVF, 32'hFFFF_FFFF);
     pe.perf_wr(hk_perf_map::PERF_INFO, 32'hFFFF_FFFF);
-    pe.perf_wr(hk_perf_map::PERF_SNAP_TIME, 32'hFFFF_FFFF);
+    pe.perf_wr(hk_perf_map::PERF_FORMER_SNAP_TIME, 32'hFFFF_FFFF);
+    pe.perf_wr(hk_perf_map::PERF_FORMER_THR_VAL, 32'hFFFF_FFFF);
+    pe.perf_wr(hk_perf_map::cnt_addr(1, hk_perf_map::C_IDLE), 32'h1234_5678);
+    pe.perf_wr(hk_perf_map::cnt_addr(1, hk_perf_map::C_TXNS), 32'h1234_5678, 4'b0111);
+    pe.perf_wr(hk_perf_map::PERF_ELAPSED, 32'h1234_5678, 4'b1110);
     pe.perf_check(hk_perf_map::grp_addr(1, hk_perf_map::GRP_STATUS), "GRP_STATUS after a write");
     pe.perf_check(hk_perf_map::PERF_OVF, "PERF_OVF after a write");
     pe.perf_check(hk_perf_map::PERF_INFO, "PERF_INFO after a write");
-    pe.perf_check(hk_perf_map::PERF_SNAP_TIME, "SNAP_TIME after a write");
+    pe.perf_check(hk_perf_map::PERF_FORMER_SNAP_TIME, "0x3018 after a write");
+    pe.perf_check(hk_perf_map::PERF_FORMER_THR_VAL, "0x3024 after a write");
+    pe.perf_check(hk_perf_map::cnt_addr(1, hk_perf_map::C_IDLE), "CYC_IDLE after a write");
+    pe.perf_check(hk_perf_map::cnt_addr(1, hk_perf_map::C_TXNS), "TXNS after a strobed write");
+    pe.perf_check(hk_perf_map::PERF_ELAPSED, "ELAPSED after a strobed write");
     pe.perf_check(hk_perf_map::PERF_CMD, "PERF_CMD reads 0");
   endtask
 

@@ -16,9 +16,19 @@ class hk_test_perf_count extends hk_test_mon_base;
 
   function new();
     super.new("perf_count");
-    n_rounds   = 4;
-    n_per_mgr  = (hk_dv_cfg::num_mgr > 2) ? 40 : 250;
+    n_rounds = 4;
+    n_per_mgr = (hk_dv_cfg::num_mgr > 2) ? 40 : 250;
     max_cycles = 600_000;
+    // Minima from the body: n_rounds x n_per_mgr random transactions per manager, half of
+    // them reads; two snapshots a round, each reading every counter of every group (at least
+    // 20 of a group's 30 words exact), every group enabled from its round's clear; after each
+    // drain at least one group of the round has a filter that the port count can apply.
+    min_rd = 64'(n_rounds * n_per_mgr * hk_dv_cfg::num_mgr / 4);
+    min_wr = min_rd;
+    min_beats = 64'(n_rounds * n_per_mgr * hk_dv_cfg::num_mgr);
+    min_perf_words = 64'(2 * n_rounds * hk_perf_map::perf_groups() * 20);
+    min_dsn_identity = 64'(2 * n_rounds * hk_perf_map::perf_groups());
+    min_dsn_counts = 64'(n_rounds);
   endfunction
 
   virtual task body();
@@ -37,10 +47,10 @@ class hk_test_perf_count extends hk_test_mon_base;
       pe.perf_ctrl(1'b1, 1'b0, r[0]);
       send_random(n_per_mgr);
       wait_cycles(urange(200, 600));
-      snapshot_and_check($sformatf("round %0d under traffic", r));
+      freeze_and_check($sformatf("round %0d under traffic", r));
       env.wait_idle(drain_cycles);
       pe.perf_ctrl(1'b0, 1'b0, r[0]);
-      snapshot_and_check($sformatf("round %0d after the drain", r));
+      freeze_and_check($sformatf("round %0d after the drain", r), 1'b1);
     end
   endtask
 endclass

@@ -1,21 +1,28 @@
 // Hickory-AXI test perf_hist: the latency histogram and statistics (performance monitor page,
 // "Latency histogram and statistics", "Transaction latency"). Every manager source, read and
-// write, is observed by a group (as many as there are groups), each with its own bin_cnt: narrow
-// bin_cnt from the shortest latencies (width 1 to 3), wide bin_cnt (16 to 64), a base above most
-// latencies (most in HIST_UNDER), a base of 0 with width 1 (most in HIST_OVER), and the ID-range
-// filter (only the latencies of completions whose ID is in the range count). Traffic: random
-// reads and writes with subordinate latencies spread over 0 to 80 cycles and backpressure.
-// Checks: every counter against the model after a snapshot; independently of the model's
-// counters, the test recomputes LAT_COUNT, LAT_SUM, LAT_MINMAX and every bin from the
-// observer's latency list of the counted window and compares them with the registers; on
-// manager ports without a converter the observer's latency sums equal the environment's own
-// port-level figures (address handshake to last response at the port).
+// write, is observed by a group (as many as there are groups and the binding rule allows), each
+// with its own power-of-two bins: SHIFT 0 or 1 (the shortest latencies spread over the upper
+// bins), 2 to 4, 5 to 7 (most latencies in HIST_0), SHIFT 0, and the ID-range filter (only the
+// latencies of completions whose ID is in the range count). Traffic: random reads and writes
+// with subordinate latencies spread over 0 to 80 cycles and backpressure. Checks: every counter
+// against the model (whose bins compare each latency with the bin edges) after the stop;
+// independently of the model's counters, the test recomputes LAT_COUNT, LAT_SUM, LAT_MINMAX and
+// every bin from the observer's latency list of the counted window, the bin by the page's
+// leading-one rule, and compares them with the registers; on manager ports without a converter
+// the observer's latency sums equal the environment's own port-level figures (address
+// handshake to last response at the port).
 class hk_test_perf_hist extends hk_test_mon_base;
   int unsigned n_per_mgr;
 
   function new();
     super.new("perf_hist");
-    n_per_mgr  = (hk_dv_cfg::num_mgr > 2) ? 40 : 300;
+    n_per_mgr = (hk_dv_cfg::num_mgr > 2) ? 40 : 300;
+    // Minima from the body: n_per_mgr random transactions per manager, half of them reads,
+    // one read after the stop of every counter of every group.
+    min_rd = 64'(n_per_mgr * hk_dv_cfg::num_mgr / 4);
+    min_wr = min_rd;
+    min_beats = 64'(n_per_mgr * hk_dv_cfg::num_mgr);
+    min_perf_words = 64'(hk_perf_map::perf_groups() * 20);
     max_cycles = 400_000;
   endfunction
 
@@ -29,15 +36,25 @@ class hk_test_perf_hist extends hk_test_mon_base;
     end
   endfunction
 
-  // Bins of group g by its kind (g mod 5).
+  // HIST_CFG.SHIFT of group g by its kind (g mod 5).
   function bit [31:0] hist_of(int unsigned g);
     case (g % 5)
-      0: return {16'(urange(2, 8)), 16'(urange(1, 3))};
-      1: return {16'(urange(0, 10)), 16'(urange(16, 64))};
-      2: return {16'(urange(60, 120)), 16'(urange(1, 8))};
-      3: return {16'd0, 16'd1};
-      default: return {16'(urange(0, 20)), 16'(urange(4, 12))};
+      0: return 32'(urange(0, 1));
+      1: return 32'(urange(2, 4));
+      2: return 32'(urange(5, 7));
+      3: return 32'd0;
+      default: return 32'(urange(0, 8));
     endcase
+  endfunction
+
+  // The bin of latency l with SHIFT s by the page's rule: p = the position of l's leading one
+  // plus 1 (0 for l = 0); bin 0 when p <= s, else min(p - s, 9).
+  static function int unsigned bin_of(int unsigned l, int unsigned s);
+    int unsigned p;
+    p = 0;
+    while (p < 32 && (l >> p) != 0) p++;
+    if (p <= s) return 0;
+    return (p - s > 9) ? 9 : p - s;
   endfunction
 
   virtual task body();
@@ -47,10 +64,18 @@ class hk_test_perf_hist extends hk_test_mon_base;
     pe.perf_ctrl(1'b0);
     for (int unsigned g = 0; g < pe.pm.n_grp; g++) begin
       int unsigned k;
+      int unsigned port;
+      bit wr;
       k = g % n_src;
+      port = k / 2;
+      wr = k[0];
+      // The binding rule (BIND > 1): port g mod BIND, the direction from g / BIND.
+      if (hk_perf_map::perf_bind() > 1) begin
+        port = g % hk_perf_map::perf_bind();
+        wr   = (g / hk_perf_map::perf_bind()) % 2;
+      end
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
-                1'b1, 1'b0, k / 2, k[0], (g % 5 == 4) ? hk_perf_map::FLT_IDR : hk_perf_map::FLT_NONE
-                ));
+                1'b1, 1'b0, port, wr, (g % 5 == 4) ? hk_perf_map::FLT_IDR : hk_perf_map::FLT_NONE));
       pe.grp_wr(g, hk_perf_map::FLT_ID, {16'(urange(1, 3)), 16'd0});
       pe.grp_wr(g, hk_perf_map::HIST_CFG, hist_of(g));
     end
@@ -59,7 +84,7 @@ class hk_test_perf_hist extends hk_test_mon_base;
     send_random(n_per_mgr);
     env.wait_idle(drain_cycles);
     pe.perf_ctrl(1'b0);
-    snapshot_and_check("histogram window");
+    freeze_and_check("histogram window");
     for (int unsigned g = 0; g < pe.pm.n_grp; g++) recompute(g);
     port_sums();
   endtask
@@ -83,7 +108,7 @@ class hk_test_perf_hist extends hk_test_mon_base;
     m   = gm.port();
     d   = gm.dir_wr() ? 1 : 0;
     t0  = pe.pm.t_clear;
-    t1  = pe.pm.t_snapshot;
+    t1  = pe.pm.t_halt;
     cnt = 0;
     sum = 0;
     mn  = 32'hFFFF;
@@ -100,9 +125,7 @@ class hk_test_perf_hist extends hk_test_mon_base;
       sum += 64'(l);
       if (l < mn) mn = l;
       if (l > mx) mx = l;
-      if (l < gm.bin_base()) bin_cnt[hk_perf_map::C_HIST_UNDER]++;
-      else if (l >= gm.bin_base() + 8 * gm.bin_w()) bin_cnt[hk_perf_map::C_HIST_OVER]++;
-      else bin_cnt[hk_perf_map::C_HIST_0+(l-gm.bin_base())/gm.bin_w()]++;
+      bin_cnt[hk_perf_map::C_HIST_0+bin_of(l, gm.shift())]++;
     end
     if (gm.flt_mode() == hk_perf_map::FLT_IDR) return;
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_COUNT), v, err);
@@ -113,15 +136,14 @@ class hk_test_perf_hist extends hk_test_mon_base;
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_MINMAX), v, err);
     if (v != {16'(mx), 16'(mn)})
       error($sformatf("group %0d: LAT_MINMAX 0x%08h, list min %0d max %0d", g, v, mn, mx));
-    for (int unsigned k = hk_perf_map::C_HIST_UNDER; k <= hk_perf_map::C_HIST_OVER; k++) begin
+    for (int unsigned k = hk_perf_map::C_HIST_0; k <= hk_perf_map::C_HIST_9; k++) begin
       pe.rd(hk_perf_map::cnt_addr(g, k), v, err);
       if (64'(v) != bin_cnt[k])
         error($sformatf(
-              "group %0d (%s, base %0d width %0d): %s %0d, the latency list gives %0d",
+              "group %0d (%s, SHIFT %0d): %s %0d, the latency list gives %0d",
               g,
               gm.src_str(),
-              gm.bin_base(),
-              gm.bin_w(),
+              gm.shift(),
               hk_perf_map::cnt_name(
                   k
               ),
@@ -129,9 +151,8 @@ class hk_test_perf_hist extends hk_test_mon_base;
               bin_cnt[k]
               ));
     end
-    $display(
-        "HK_INFO %s: group %0d (%s): %0d latencies, min %0d max %0d, bin_cnt base %0d width %0d",
-        name, g, gm.src_str(), cnt, mn, mx, gm.bin_base(), gm.bin_w());
+    $display("HK_INFO %s: group %0d (%s): %0d latencies, min %0d max %0d, SHIFT %0d", name, g,
+             gm.src_str(), cnt, mn, mx, gm.shift());
   endtask
 
   // The observer's latency sums against the environment's port figures on direct ports.

@@ -7,14 +7,15 @@
 //   interrupt event pulses after each rising flag (the model checks every pulse and every
 //   missing one); IRQ_STATUS bit HK_IRQ_PERF is set, and with IRQ_ENABLE's bit the irq output
 //   is high; GRP_OVF, ELAPSED_OVF and IRQ_STATUS are cleared by writing 1;
-// - saturate mode: the same loads stay at all ones, the flags are set alike;
+// - saturate mode: the same loads reach all ones and stay there, each with one overflow (the
+//   flags are set alike);
 // - FREEZE_ON_OVF: counting stops four cycles after the overflowing event, FREEZE and
-//   OVF_FROZEN read 1, the snapshot copies all groups at one cycle; CLEAR clears the flags and
-//   OVF_FROZEN. The first overflow freezes every counter, so the group must overflow no later
-//   than ELAPSED: its counters are loaded at most a third of ELAPSED's margin below all ones
-//   (one of its three cycle-class counters counts every counted cycle, so one of them passes
-//   all ones by the cycle in which ELAPSED does).
-// Every register is compared with the model after each phase.
+//   OVF_FROZEN read 1, every group stops at one cycle; CLEAR clears the flags and OVF_FROZEN.
+//   The first overflow freezes every counter, so the group must overflow before ELAPSED: its
+//   counters are loaded at most 3 below all ones (every counter with an event passes within 4
+//   of them) and ELAPSED thousands of cycles below.
+// The write to CYC_IDLE (derived, read-only) among the loads is ignored. Every register is
+// compared with the model after each phase.
 class hk_test_perf_overflow extends hk_test_mon_base;
   function new();
     super.new("perf_overflow");
@@ -47,15 +48,15 @@ class hk_test_perf_overflow extends hk_test_mon_base;
     pe.perf_ctrl(1'b0, 1'b0, sat, foo);
     pe.perf_cmd(1'b0, 1'b1);
     bind_spread($urandom % 8);
-    el_margin = urange(0, 100);
-    load_high(g, foo ? el_margin / 3 : 40);
+    el_margin = foo ? urange(5000, 9000) : urange(0, 100);
+    load_high(g, foo ? 3 : 40);
     pe.perf_wr(hk_perf_map::PERF_ELAPSED, 32'hFFFF_FFFF - 32'(el_margin));
     pe.wr_ok(hk_perf_map::IRQ_STATUS, 32'h0000_FFFF);
     pe.perf_ctrl(1'b1, 1'b0, sat, foo);
     send_random((hk_dv_cfg::num_mgr > 2) ? 10 : 40);
     env.wait_idle(drain_cycles);
     pe.perf_ctrl(1'b0, pe.pm.frozen(), sat, foo);
-    snapshot_and_check(what);
+    freeze_and_check(what);
     if (pe.pm.grp[g].ovf == 0) error($sformatf("%s: group %0d did not overflow", what, g));
     irq_status(v);
     if (!v[hk_perf_map::IRQ_PERF])

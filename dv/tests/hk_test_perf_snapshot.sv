@@ -1,19 +1,28 @@
-// Hickory-AXI test perf_snapshot: snapshot consistency and the control timing (performance
-// monitor page, "Control: start, stop, freeze, snapshot, clear"). Under random traffic with
-// backpressure, with every group enabled: snapshots taken while counting, each read back whole
-// (every group, ELAPSED, SNAP_TIME) while the live counters go on, and compared with the model,
-// which copies all groups at the register-bus cycle of the command: so every group's copy must
-// come from the same cycle; a second snapshot later must show every counter grown by exactly
-// the model's count; SNAPSHOT with CLEAR in one write (the copy before the clear); FREEZE and
-// RUN = 0 under traffic (nothing counted while frozen or stopped; ELAPSED stands); a group's EN
-// turned off and on while counting (exact from the write's cycle); counter loads of random
-// values in every group while stopped, counting on top of the loaded values.
+// Hickory-AXI test perf_snapshot: consistent reads and the control timing (performance monitor
+// page, "Control: start, stop, freeze, clear", "Registers"). There is no snapshot copy: under
+// random traffic with backpressure, with every group enabled: FREEZE reads (FREEZE = 1, every
+// register read back and compared with the model, FREEZE = 0), which must show every group at
+// the one cycle of the FREEZE write; every register read while counting, each exact at its own
+// request cycle; ELAPSED growing between reads; PERF_CMD with the reserved bit 0 (formerly
+// SNAPSHOT) and CLEAR in one write (the clear only); FREEZE and RUN = 0 under traffic (nothing
+// counted while frozen or stopped; ELAPSED stands); a group's EN turned off and on while
+// counting (exact from the write's cycle); counter loads of random values in every group while
+// stopped, with all strobes (loaded) or some strobe low (ignored), counting on top.
 class hk_test_perf_snapshot extends hk_test_mon_base;
   int unsigned n_per_mgr;
 
   function new();
     super.new("perf_snapshot");
-    n_per_mgr  = (hk_dv_cfg::num_mgr > 2) ? 50 : 400;
+    n_per_mgr = (hk_dv_cfg::num_mgr > 2) ? 50 : 400;
+    // Minima from the body: n_per_mgr random transactions per manager, half of them reads;
+    // six FREEZE reads and one live read of every counter of every group (20 of a group's 30
+    // words exact at least), the identity on every group in each FREEZE read after the last
+    // clear that no EN change or load disturbed (two of them).
+    min_rd = 64'(n_per_mgr * hk_dv_cfg::num_mgr / 4);
+    min_wr = min_rd;
+    min_beats = 64'(n_per_mgr * hk_dv_cfg::num_mgr);
+    min_perf_words = 64'(7 * hk_perf_map::perf_groups() * 20);
+    min_dsn_identity = 64'(2 * hk_perf_map::perf_groups());
     max_cycles = 500_000;
   endfunction
 
@@ -28,24 +37,26 @@ class hk_test_perf_snapshot extends hk_test_mon_base;
     pe.perf_ctrl(1'b1);
     send_random(n_per_mgr);
     wait_cycles(300);
-    snapshot_and_check("first snapshot under traffic");
+    freeze_and_check("first read under traffic");
     pe.rd(hk_perf_map::PERF_ELAPSED, e0, err);
     wait_cycles(urange(100, 300));
-    snapshot_and_check("second snapshot under traffic");
+    freeze_and_check("second read under traffic");
     pe.rd(hk_perf_map::PERF_ELAPSED, e1, err);
-    if (e1 <= e0) error($sformatf("ELAPSED did not grow between snapshots: %0d then %0d", e0, e1));
-    // Snapshot and clear in one write.
+    if (e1 <= e0) error($sformatf("ELAPSED did not grow between reads: %0d then %0d", e0, e1));
+    // Reads while counting: each at its own sampling cycle.
+    pe.perf_check_all();
+    // The reserved bit 0 and CLEAR in one write.
     pe.perf_cmd(1'b1, 1'b1);
     pe.perf_check_all();
     wait_cycles(200);
-    snapshot_and_check("after a snapshot with clear");
-    // Freeze: nothing counted; the snapshot after the freeze equals the one before resuming.
+    freeze_and_check("after PERF_CMD with bit 0 and CLEAR");
+    // Freeze: nothing counted while frozen.
     pe.perf_ctrl(1'b1, 1'b1);
     wait_cycles(150);
-    snapshot_and_check("frozen");
+    freeze_and_check("frozen");
     pe.perf_ctrl(1'b1, 1'b0);
     wait_cycles(150);
-    snapshot_and_check("after the freeze");
+    freeze_and_check("after the freeze");
     // Stop and restart.
     pe.perf_ctrl(1'b0);
     wait_cycles(100);
@@ -57,7 +68,7 @@ class hk_test_perf_snapshot extends hk_test_mon_base;
     for (int unsigned g = 0; g < pe.pm.n_grp; g += 2)
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, pe.pm.grp[g].grp_ctrl | 32'h1);
     wait_cycles(100);
-    snapshot_and_check("after EN off and on");
+    freeze_and_check("after EN off and on");
     env.wait_idle(drain_cycles);
     // Loads while stopped, then counting on top.
     pe.perf_ctrl(1'b0);
@@ -72,6 +83,6 @@ class hk_test_perf_snapshot extends hk_test_mon_base;
     send_random(n_per_mgr / 4);
     env.wait_idle(drain_cycles);
     pe.perf_ctrl(1'b0);
-    snapshot_and_check("after counter loads");
+    freeze_and_check("after counter loads");
   endtask
 endclass

@@ -13,6 +13,14 @@ class hk_test_trace_burst extends hk_test_mon_base;
   function new();
     super.new("trace_burst");
     max_cycles = 400_000;
+    // Minima from the body: 3/4 ENTRIES single reads of manager 0, all of them kept (its read
+    // responses only); then 9/20 ENTRIES single transactions over the managers, half of them
+    // reads (some packets dropped by the burst).
+    min_rd = 64'(hk_perf_map::trace_entries() * 3 / 4);
+    min_wr = 64'(hk_perf_map::trace_entries() * 9 / 20 / 4);
+    min_beats = min_rd + min_wr;
+    min_trace_pkts = 64'(hk_perf_map::trace_entries() * 3 / 4);
+    min_trace_routed = 64'(hk_perf_map::trace_entries() / 20);
   endfunction
 
   task single_reads(int unsigned m, int unsigned n);
