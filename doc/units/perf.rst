@@ -24,9 +24,13 @@ Module              Function
                     ``rb_`` bus; the threshold trigger's overflow select.
 ``hk_perf_src``     Stage 0: forms the condition bits of every source once (section
                     "Observation points") and registers them.
-``hk_perf_grp``     One counter group: its source select, filter, classification and histogram
-                    bin (stages 1 and 2), its configuration registers, ``TXN_BEATS`` and the
-                    latency statistics; instantiates ``hk_perf_bank``.
+``hk_perf_grp``     One counter group: its configuration registers, overflow flags and read
+                    data; instantiates ``hk_perf_sel``, ``hk_perf_bank``, ``hk_perf_acc``
+                    (``TXN_BEATS``) and ``hk_perf_lstat``.
+``hk_perf_sel``     The group's source selects, filter, classification and histogram bin
+                    (stages 1 and 2, section "Source binding").
+``hk_perf_acc``     A 32-bit flop counter with load, clear, wrap or saturate and overflow:
+                    ``TXN_BEATS`` of each group and ``ELAPSED``.
 ``hk_perf_bank``    The low bits and flags of the RAM-backed counters of one group (section
                     "Counter storage"): increment, overflow, saturation, clear and load.
 ``hk_perf_store``   The counter RAM (``hk_ram_2p``), its flush pointer and commit stage, and
@@ -286,14 +290,16 @@ Mode   Name                  A transaction matches when
 2      AxQOS range           ``QOS_LO <= AxQOS <= QOS_HI``. At a manager port the AxQOS at
                              ``mgc`` (the manager's value, before any elevation by the regulator);
                              at a subordinate port the payload's AxQOS
-3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT``: bounds of ``HK_ADDR_W``
-                             bits (40 in smartnic-main, 32 in bringup-min), both inclusive,
-                             byte-exact
+3      address window        ``ADDR_BASE <= AxADDR <= ADDR_LIMIT``: bounds of ``BND_W`` =
+                             max(``HK_ADDR_W``, 33) bits (40 in smartnic-main, 33 in
+                             bringup-min), both inclusive, byte-exact, AxADDR zero-extended
 =====  ====================  ==================================================================
 
 ``ID_LO`` and ``ID_HI`` hold ``ID_W`` bits (9 in smartnic-main, 5 in bringup-min), the address
-bounds ``HK_ADDR_W`` bits: the register bits above them read 0 and ignore writes, so a bound
-written above the field's range keeps only its low bits.
+bounds ``BND_W`` bits: the register bits above them read 0 and ignore writes, so a bound
+written above the field's range keeps only its low bits. With ``HK_ADDR_W`` = 32 the _HI
+registers hold one bit, so that a base at or above 2**32 matches nothing and the reset limit
+(all ones, ``0x1_FFFF_FFFF``) covers every address.
 
 What the filter applies to:
 
@@ -392,8 +398,8 @@ in ``HIST_8``, 1024 and more in ``HIST_9``.
 saturated. The average latency is ``LAT_SUM / LAT_COUNT`` (software divides). After a clear
 ``LAT_MIN`` is 0xFFFF and ``LAT_MAX`` 0. Groups of subordinate ports have no latency events:
 their latency registers keep their clear values. A ``HIST_CFG`` write whose ``rb_req`` is in
-cycle T applies to the latency events of cycles T+1 on (the bin is computed in stage 1 from the
-registered field).
+cycle T applies to the latency events of cycles T on (the bin is computed in stage 2, in T+1
+for the events of T, from the register written at the end of T).
 
 Counters, width and overflow
 ----------------------------
@@ -459,9 +465,11 @@ after the freeze can sample (the next request is at least 7 cycles after T, sect
 "Registers"). Reading while counting returns each counter at its own read's sampling cycle.
 
 Group configuration (``GRP_CTRL`` other than EN, filter registers, ``HIST_CFG``) written in
-cycle T applies to the events of cycles T+2 and later and to none before T+1 (the binding and
-the filter of the events of T+1 may be mixed). Software programs groups while no cycle is
-counted (``RUN`` = 0 or ``FREEZE`` = 1), then every counted event sees the new configuration.
+cycle T applies to the events of cycles T+1 and later; the events of cycle T may see it in part
+(their condition bits are selected in T+1 by the new binding, their fields were selected and
+filtered in T by the old one; ``HIST_CFG`` applies to the latency events of T already).
+Software programs groups while no cycle is counted (``RUN`` = 0 or ``FREEZE`` = 1), then every
+counted event sees the new configuration.
 
 Reset: every counter, ``ELAPSED`` and every flag resets to its clear value; the counter RAM has
 no reset and is never read before it is written (section "Counter storage").
@@ -572,12 +580,12 @@ Offset    Name                Access  Fields
                                       0x001F_0000 in bringup-min)
 +0x14     FLT_QOS             RW      [3:0] QOS_LO, [11:8] QOS_HI; reset 0x0000_0F00
 +0x18     FLT_ADDR_BASE_LO    RW      base [31:0]; reset 0
-+0x1C     FLT_ADDR_BASE_HI    RW      base [HK_ADDR_W-1:32] in bits [HK_ADDR_W-33:0]
-                                      (smartnic-main [7:0]; bringup-min: no bits, reads 0);
-                                      reset 0
++0x1C     FLT_ADDR_BASE_HI    RW      base [BND_W-1:32] in bits [BND_W-33:0]
+                                      (smartnic-main [7:0], bringup-min [0:0]); reset 0
 +0x20     FLT_ADDR_LIMIT_LO   RW      limit [31:0], inclusive; reset 0xFFFF_FFFF
-+0x24     FLT_ADDR_LIMIT_HI   RW      limit [HK_ADDR_W-1:32] as for the base; reset all ones
-                                      (0x0000_00FF in smartnic-main)
++0x24     FLT_ADDR_LIMIT_HI   RW      limit [BND_W-1:32] as for the base; reset all ones
+                                      (0x0000_00FF in smartnic-main, 0x0000_0001 in
+                                      bringup-min)
 +0x28     HIST_CFG            RW      [3:0] SHIFT; reset 0
 +0x40+4k  counter k           RW      read: the live counter; write with all strobes: loads
                                       it; k = 0 (CYC_IDLE) is RO, derived
@@ -632,7 +640,7 @@ Pipeline and timing
    cycle t      observed signals (combinational at hk_xbar)
                 hk_perf_src: condition bits of every source -> stage-0 register
                 hk_perf_grp: field select over the candidate sources, filter compares
-                (ID range, AxQOS range, two HK_ADDR_W-bit address compares) -> stage-1
+                (ID range, AxQOS range, two BND_W-bit address compares) -> stage-1
                 field register (match, AxLEN, latency, latency-ID match)
    cycle t+1    condition-bit select (from stage 0), EN and counting gate, cycle class,
                 leading-one detect of the latency and the bin -> stage-2 event register
@@ -771,9 +779,51 @@ Design                                 Cells (macros)      Worst reg-to-reg     
 =====================================  ==================  ===================  ============
 bringup-min, flop counters, snapshot   70,920 (0)          +834.5 ps            synth-unit
 bringup-min, counter RAM, snapshot     55,706 (2)          +737.2 ps            synth-unit
-bringup-min, this design               not yet run         not yet run          synth-unit
-smartnic-main, this design             not yet run         not yet run          synth-unit
+bringup-min, this design               22,400 (2)          +714.5 ps            synth-unit
+smartnic-main, previous design         about 262,700       not run              (breakdown,
+                                       (generic cells)                          summed)
+smartnic-main, this design             88,699 (4)          +563.9 ps            synth-unit
 =====================================  ==================  ===================  ============
+
+bringup-min was measured on this state; smartnic-main on the state before the bank's
+saturation gate (the change that gates a saturated counter's increment instead of selecting its
+low bits), which makes each group about 140 cells smaller by the breakdown below. Both runs
+have no failing endpoint; the worst register-to-register path is the commit (the store's
+registered word index into the groups' f1 flags), the worst input path a field select and
+address compare into the stage-1 match register (+496.5 ps in smartnic-main). smartnic-main
+has 10,224 flops and 12,499 um2, of which 917 um2 are the 4 ``fakeregfile_64x64`` tiles;
+bringup-min 2,547 flops and 3,399 um2, of which 459 um2 are its 2 tiles.
+
+**The budget is not met**: smartnic-main is at 88,699 cells against about 40,000, bringup-min
+at 22,400 against 10,000. Breakdown by module (not a make target: Yosys ``read_slang`` of
+``rtl/perf``, ``synth -top <module> -flatten``, ``dfflibmap`` and ``abc`` on the ASAP7 slow
+libraries with every cell size allowed, which maps about 15 % fewer cells than the flow; the
+modules' parameters as in the configurations; flops in brackets):
+
+=====================  ==================  ==================
+Module                 bringup-min         smartnic-main
+=====================  ==================  ==================
+``hk_perf_grp``, each  3,877 (522)         4,108 (594)
+  ``hk_perf_sel``      992 (76)            811 (76)
+  ``hk_perf_bank``     1,381 (207)         1,728 (257)
+  ``hk_perf_lstat``    689 (81)            689 (81)
+  ``hk_perf_acc``      277 (32)            277 (32)
+  configuration,       about 540           about 600
+  flags, read data
+``hk_perf_regs``       1,874 (329)         2,127 (328)
+``hk_perf_src``        422 (150)           2,111 (480)
+=====================  ==================  ==================
+
+Per group, the 25 RAM-backed counters keep ``LO_W + 2`` flops each and an ``LO_W``-bit
+increment with its clear, load and overflow logic (the bank, the largest part); the flop
+counters (``TXN_BEATS``, the 48-bit sum, minimum and maximum) and the configuration registers
+(about 150 flops in smartnic-main, 80 of them the address bounds) follow. What would still
+shrink it, each a further register-visible change not made here: fewer counters per group (for
+example an event select per counter over the group's 25 events, in the way of the Arm PMU's
+event type registers, with 8 counters per group: about a third of the bank), ``LAT_COUNT`` left
+to software as the sum of the histogram, address windows shared by the groups instead of one
+pair of bounds per group, and 8 counters per RAM word (``LO_W`` 7 in smartnic-main, 4 tiles
+wide).
 
 What the design removed against the previous one, each by a register-visible change stated
 above: the snapshot copies of every counter and of ``ELAPSED`` and ``SNAP_TIME`` (section
@@ -781,7 +831,9 @@ above: the snapshot copies of every counter and of ``ELAPSED`` and ``SNAP_TIME``
 registers, products and compares (section "Latency histogram and statistics"); the threshold
 comparator with its 30:1 and 16:1 selects of 32-bit values (section "Counter threshold
 trigger"); the 32:1 select of a 101-bit bundle per group and the 101-bit registers per source
-(section "Source binding"); the 64-bit address bounds (section "Filter").
+(section "Source binding"); the 64-bit address bounds (section "Filter"). The selects are
+AND-ORs of a one-hot decode, not trees of two-input selects: ASAP7 has no two-input select
+cell, and a tree costs about two cells per level and bit.
 
 Verification notes
 ------------------
