@@ -89,7 +89,7 @@ class hk_test_perf_badprog extends hk_test_mon_base;
       a = hk_perf_map::grp_addr(0, 8'(o));
       if (!hk_perf_grp_model::mapped(8'(o))) pe.perf_check(a, "unmapped group offset");
       a = hk_perf_map::PERF_GLB + 16'(o);
-      if (!(o <= 8'h14 || o == 8'h20 || o == 8'h28)) pe.perf_check(a, "unmapped global offset");
+      if (!(o <= 32'h14 || o == 32'h20 || o == 32'h28)) pe.perf_check(a, "unmapped global offset");
     end
     // A group block beyond HK_PERF_GROUPS (bringup-min), and random offsets of the range.
     if (pe.pm.n_grp < 16) begin

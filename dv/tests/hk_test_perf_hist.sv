@@ -72,7 +72,7 @@ class hk_test_perf_hist extends hk_test_mon_base;
       // The binding rule (BIND > 1): port g mod BIND, the direction from g / BIND.
       if (hk_perf_map::perf_bind() > 1) begin
         port = g % hk_perf_map::perf_bind();
-        wr   = (g / hk_perf_map::perf_bind()) % 2;
+        wr   = 1'((g / hk_perf_map::perf_bind()) % 2);
       end
       pe.grp_wr(g, hk_perf_map::GRP_CTRL, hk_perf_env::grp_ctrl_val(
                 1'b1, 1'b0, port, wr, (g % 5 == 4) ? hk_perf_map::FLT_IDR : hk_perf_map::FLT_NONE));
@@ -116,6 +116,7 @@ class hk_test_perf_hist extends hk_test_mon_base;
     foreach (bin_cnt[k]) bin_cnt[k] = 0;
     foreach (pe.obs.lat_list_cyc[m][d][i]) begin
       int unsigned l;
+      int unsigned b;
       longint unsigned c;
       c = pe.obs.lat_list_cyc[m][d][i];
       l = pe.obs.lat_list_val[m][d][i];
@@ -125,7 +126,8 @@ class hk_test_perf_hist extends hk_test_mon_base;
       sum += 64'(l);
       if (l < mn) mn = l;
       if (l > mx) mx = l;
-      bin_cnt[hk_perf_map::C_HIST_0+bin_of(l, gm.shift())]++;
+      b = hk_perf_map::C_HIST_0 + bin_of(l, gm.shift());
+      bin_cnt[b]++;
     end
     if (gm.flt_mode() == hk_perf_map::FLT_IDR) return;
     pe.rd(hk_perf_map::cnt_addr(g, hk_perf_map::C_LAT_COUNT), v, err);

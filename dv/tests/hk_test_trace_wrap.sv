@@ -20,11 +20,11 @@ class hk_test_trace_wrap extends hk_test_mon_base;
     // round 0 keeps all of them (under half the ring), round 2 wraps the ring (ENTRIES kept);
     // at least half of the managers are ports without a converter, whose request packets meet
     // the routing check.
-    min_rd = 64'(7 * (hk_perf_map::trace_entries() / 5) / 4);
+    min_beats = 64'(hk_perf_map::trace_entries()) / 5 * 7;
+    min_rd = min_beats / 4;
     min_wr = min_rd;
-    min_beats = 64'(7 * (hk_perf_map::trace_entries() / 5));
     min_trace_pkts = 64'(hk_perf_map::trace_entries());
-    min_trace_routed = 64'(hk_perf_map::trace_entries() / 10);
+    min_trace_routed = 64'(hk_perf_map::trace_entries()) / 10;
   endfunction
 
   task trace_round(int unsigned r, int unsigned n_per_mgr, bit random_filter);
