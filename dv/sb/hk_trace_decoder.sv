@@ -356,7 +356,9 @@ class hk_trace_decoder;
   // manager's error responder, DERR = 1 and SUB = 0; every other request names its decoded
   // subordinate), and its time between the port's two handshakes: the request leaves the
   // manager node at least two cycles after its address handshake (the node's input slice and
-  // remapper register) and before its response reaches the port.
+  // remapper register) and before its response reaches the port. A packet that software reads
+  // while its transaction is still in flight (no response yet, t_rsp 0) has only the lower
+  // bound: its response is later than the read, so the upper bound holds.
   function void route_check(hk_trace_pkt x, hk_axi_txn t);
     int unsigned sub;
     bit [3:0] region;
@@ -375,7 +377,7 @@ class hk_trace_decoder;
                 "subordinate %0d", sub
             )
             ));
-    if (t.t_rsp == 0 || x.cyc < t.t_req + 2 || x.cyc >= t.t_rsp)
+    if (x.cyc < t.t_req + 2 || (t.t_rsp != 0 && x.cyc >= t.t_rsp))
       error($sformatf(
             {
               "%s: observed in cycle %0d, outside the port's request handshake + 2 (%0d) and ",
@@ -385,7 +387,7 @@ class hk_trace_decoder;
             x.cyc,
             t.t_req + 2,
             t.t_rsp,
-            (t.t_rsp != 0) ? "" : ", not completed"
+            ""
             ));
   endfunction
 

@@ -24,6 +24,11 @@ class hk_test_drv_dbg extends hk_test_drv_smoke;
   function new();
     super.new("drv_dbg");
     max_cycles = 1_000_000;
+    // Its traffic is the debug manager's (checked by the debug-manager model), none at the
+    // manager ports.
+    min_rd = 0;
+    min_wr = 0;
+    min_beats = 0;
   endfunction
 
   // One DBG step; returns the write's and the read's codes and RESP, and the read words.

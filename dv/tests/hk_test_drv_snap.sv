@@ -20,6 +20,10 @@ class hk_test_drv_snap extends hk_test_drv_smoke;
   function new();
     super.new("drv_snap");
     max_cycles = 1_000_000;
+    // Its manager-port traffic is the reads that the snapshot observes in flight; no writes.
+    min_rd = 1;
+    min_wr = 0;
+    min_beats = 1;
   endfunction
 
   // One capture; checks it against n_rd held reads of manager 0 (0: idle) whose oldest port
