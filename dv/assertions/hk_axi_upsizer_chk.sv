@@ -23,7 +23,8 @@
 // - IDs are kept: a downstream AW (AR) carries an ID that has an upstream write (read)
 //   accepted and not yet answered.
 // - Upsizer (one downstream transaction per upstream one, narrow beats packed into wide
-//   ones): cumulative downstream AW, AR, W and WLAST counts at most the upstream ones.
+//   ones): cumulative downstream AW, AR, W and WLAST counts at most the upstream ones; a
+//   downstream W byte whose strobe is low is zero.
 // Counts are compared after the handshakes of the current cycle (a converter may pass a beat
 // through in the cycle it arrives). Counters and queues are plain procedural code; the rules
 // on them are concurrent assertions of one expression, or immediate assertions where they
@@ -316,6 +317,17 @@ module hk_axi_upsizer_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset) m_cnt_n[3] <= m_cnt_q[2])
   else
     $error("%m: downstream B (%0d) without the WLAST of its write (%0d)", m_cnt_n[3], m_cnt_q[2]);
+  // A byte whose strobe is low leaves as zero (width conversion page, "Write packing"): the
+  // subordinate never sees earlier data, another manager's bytes, on a strobe-low lane.
+  logic [M_DATA_W/8-1:0] m_w_lane_dirty;
+  always_comb begin : p_lane_dirty
+    for (int b = 0; b < M_DATA_W / 8; b++) begin
+      m_w_lane_dirty[b] = !m_wstrb_o[b] && (m_wdata_o[8*b+:8] != 8'h00);
+    end
+  end
+  a_m_w_zero_lanes :
+  assert property (@(posedge clk_i) disable iff (in_reset) !(m_w_hs && (|m_w_lane_dirty)))
+  else $error("%m: downstream W beat with data on strobe-low lanes (lanes %h)", m_w_lane_dirty);
   a_m_aw_after_s_aw :
   assert property (@(posedge clk_i) disable iff (in_reset) m_cnt_n[0] <= s_cnt_n[0])
   else $error("%m: more downstream AW (%0d) than upstream AW (%0d)", m_cnt_n[0], s_cnt_n[0]);

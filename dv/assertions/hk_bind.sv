@@ -22,6 +22,7 @@
 `include "dv/assertions/hk_axi_wgate_chk.sv"
 `include "dv/assertions/hk_fifo_async_chk.sv"
 `include "dv/assertions/hk_axi_cdc_chk.sv"
+`include "dv/unit/wconv/hk_wconv_bind.sv"
 `include "dv/assertions/hk_rr_arb_chk.sv"
 `include "dv/assertions/hk_sub_arb_chk.sv"
 `include "dv/assertions/hk_arb_slot_chk.sv"
