@@ -8,26 +8,43 @@ reason. Failing tests are also listed, with their reasons, in ``dv/known_failure
 Failing tests
 -------------
 
-All in ``dv/known_failures.txt``, each with the signature its failure shows. ``.ci/run``'s test
-list on a fresh clone of this state (8 cores): 97 passed, 18 failed before these lines were
-added; the 18 are exactly the listed runs (their logs checked against the listed signatures
-with the runner's own functions). The list: exatom_rand (bringup-min seeds 1 and 2,
-smartnic-main), atomic_error, exatom_pairs (seeds 1 and 2) and excl_monitor_replace in the
-exclusive and atomic group; fw_rewrite (bringup-min seeds 1 and 2, smartnic-main), fw_rand
-(seeds 1 and 2), fw_reset, flog_rr, fw_lock, wlast_fault in the firewall and fault-log group;
-qos_elevate and dbg_err. Their reasons are on their lines: most are the models and scoreboards
-not yet matching rules that changed today (the firewall's judgment and event timing, the
-legal reorder of parked reads, the debug manager's new registers), two are open findings
-(exatom_pairs: an atomic's read overtakes an older exclusive read parked in the monitor below;
-excl_monitor_replace: the monitor's replacement against the model's). Also listed, from the
-previous state: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
-snap_live in smartnic-main (time-outs, ``make test-full`` only). ``make test-full`` was not run
-on this state: the smartnic-main runs of FULL_LIST were run only on an intermediate merge
-(with the firewall, fault-log and arbiter checkers of the old rules unbound), where the
-exclusive and firewall tests of smartnic-main failed for the reasons above and arb_prio,
-tdma_swap and arb_badprog failed on the firewall's first hold rule (one grant every second
-cycle per manager), which is gone in this state (tdma_share passes in both configurations).
-The benchmarks of ``make perf`` were not run.
+All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
+of a listed run fails ``make test``. ``make test``'s list on the merged tree of this release (8
+cores, before the last testbench fixes): 92 passed, 15 failed, 12 known failures, 2 listed runs
+passing; the 15 were the driver tests' manager-port minima (drv_dbg, drv_snap: their traffic is
+the debug manager's), the trace tests' new time bound on packets read while their transaction
+was in flight (trace_trigger, trace_stop, trace_badprog, trace_burst, perf_thr, drv_smoke), both
+fixed in the testbench, and four smartnic-main runs now listed. The 31 affected runs were rerun
+after the fixes: 30 passed, 1 known failure. The list, by group:
+
+- Exclusives and atomics: exatom_rand (bringup-min seeds 1 and 2: an exclusive write that the
+  model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
+  reorder of parked reads), exatom_pairs seed 1 (the scoreboard's matcher first; the engine
+  checker's a_eng_read_after_older between two atomics of different managers on one container
+  later in the run, not analysed), excl_spin_fair in smartnic-main (``make test-full`` only: a
+  manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
+  the liveness level saturates at 7). Not analysed further.
+- Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
+  requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
+  4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
+  to keep a request at the arbiter, which 4 outstanding reads per manager do not), tdma_share in
+  smartnic-main (the requirement's case is met: manager 0 with 7 of 28 slots gets 23.43 %; the
+  managers with 3 slots get 4.64 % to 13.93 % against 10.71 %), swap_fw_rewrite in smartnic-main
+  (new test: shares of 8.75 % to 15.00 % against 12.50 % after the swap), and arb_hotspot in
+  smartnic-main, a regression of this release: 0.910 R beats per cycle against the
+  requirement's 0.92 (0.941 before the cycle-clocked frame and the registered QoS gate).
+- Firewall: fw_rewrite in smartnic-main: the test's own check that a request was judged in the
+  cycle right after a commit point is not reached there (it is in bringup-min).
+- Performance monitor: perf_count (bringup-min seeds 1 and 2): the new check of the design's
+  TXNS, TXN_BEATS and CYC_XFER against the port monitors' own counts over a drained window
+  reads far fewer (for example 3 against 13 transactions); not analysed whether the window
+  bounds of the check or the monitor are wrong. The monitor's unit testbench (``dv/unit/perf``)
+  predates the redesign and does not build.
+- From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
+  snap_live in smartnic-main (time-outs, ``make test-full`` only).
+
+``make test-full`` (the smartnic-main runs of FULL_LIST) and ``make perf`` were not run on this
+state: the machine was shared by eight testbench builds for most of the session.
 
 Features not built yet
 ----------------------
@@ -66,25 +83,50 @@ Targets missed
   generator registers on AR, and on R the collection of a wide beat from its narrow beats
   behind a downsizer (RATIO - 1 cycles, 3 at S7). Synchronous ports at the fabric width meet
   both limits (AR 4, R 3).
-- Area and whole-design timing (the area budgets of the subordinate node page and the area
-  review's): ``make synth SYN_CFG=bringup_min`` measured 315,562 cells in this state (316,387
-  before the subordinate-node redesign; budget 80,000, goal 40,000), worst reg2reg +161.6 ps
-  (the firewall's AW register through the engine and the monitor into the tracker's
-  allocation), and fails on an input-to-output path of -41.6 ps (``mgr_awsize`` to
-  ``mgr_awready`` through the QoS regulator's gate, which is not yet precomputed into a
-  register); the recovery figure before placement (-82 ns on the unbuffered reset net) is left
-  to the layout flow. The whole smartnic-main
-  design was not synthesized in this state (3.3 million generic cells before the redesign; it
-  did not fit the machine then). Units over budget (``make synth-unit``, smartnic-main
-  parameters): the in-flight tracker 22,512 cells against 12,000 (alone, all 12 query vectors
-  are live; the node reads 4), with an input-to-output path of -167 ps alone (register to
-  register inside the node, not timed there); the firewall 19,067 against 15,000; the
-  exclusive monitor 13,509 against 12,000; the atomic engine meets its 25,000 (23,857) but has
-  an input-to-output path of -132 ps alone (its lock compare; not timed inside the node); the
-  performance monitor's 16 groups are estimated at about 262,700 generic cells against 40,000
-  (bringup-min 55,706 mapped cells, from 70,920; the behaviour-changing remedies are not
-  built, doc/units/perf.rst). The reorder buffers, the snapshot, the debug manager, the trace
-  and the converters were not reworked. ``make pnr`` does not exist yet.
+- Area and whole-design timing (the budgets of the unit pages and of the area review; cells are
+  mapped ASAP7 cells before placement, RAM macros apart):
+
+  * ``make synth SYN_CFG=bringup_min`` on this state: 250,043 cells and 37,583 um2 (315,562 and
+    46,610 um2 before this release's area work; budget 80,000, goal 40,000). Timing at 500 MHz
+    with the SDC's port delays and uncertainty: no failing setup endpoint, worst reg2reg
+    +39.4 ps (the firewall's AW register into the in-flight tracker's entry registers of S2),
+    in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path (the QoS gate's path from
+    ``mgr_awsize`` to ``mgr_awready`` is gone). The recovery figure before placement (-54.6 ns
+    on the unbuffered reset net) is left to the layout flow.
+  * By unit, bringup-min, from ``make pnr``'s hierarchical synthesis of the state before this
+    release's area work (mapped cells per instance): subordinate node 30,935 / 30,653 / 30,549,
+    performance monitor 55,435, manager node 20,673 / 20,566 and the debug manager's 19,582,
+    debug manager 15,714, trace 15,909, subordinate converters 13,509 (asynchronous S1) and
+    13,454 (downsizer S2), firewall registers 11,979, snapshot 10,973, request crossbar 8,255,
+    QoS regulator 6,941 / 6,894, fault log 6,162, QoS registers 4,621, register block 3,323,
+    latency units 3,276 / 3,343, response crossbar 940, APB converter 657.
+  * Units of this state against their budgets (``make synth-unit``, the unit pages name the
+    parameter sets): subordinate node, smartnic-main 77,382 against 70,000 (the three of
+    bringup-min not measured in this state: 30,687 each before it, against 30,000 for the
+    three); manager node, bringup-min 9,163 plus one register-file tile against 8,000,
+    smartnic-main M0 44,795 plus 16 tiles against 20,000; the debug manager with its node,
+    bringup-min 34,966 against 6,000 (not reworked: its one-transaction node is written but
+    not landed, untested; one data buffer is not built because the register view keeps two);
+    performance monitor, bringup-min 22,400 plus 2 tiles against 10,000, smartnic-main 88,699
+    plus 4 tiles against about 40,000 (from about 262,700); trace, bringup-min 7,945 plus the
+    ring RAM (met, 8,000), smartnic-main 29,016; snapshot, bringup-min 13,237, smartnic-main not
+    measured (its 72-bit parameters do not pass through ``SYN_PARAMS``; a generic count of
+    31,292 cells against 15,000); downsizer of M6 43,193 plus 8 tiles (was 105,804); the frame
+    and both arbiters of a smartnic-main port 7,347. The in-flight tracker, the firewall and
+    the exclusive monitor were not synthesized alone in this state (22,512, 19,067 and 13,509
+    before it, against 12,000, 15,000 and 12,000).
+  * ``hk_sub_arb`` alone at smartnic-main parameters has input-to-output paths of -125.3 ps
+    under the unit SDC's 30 % port delays (the request-to-grant payload path, about 825 ps of
+    logic); inside the whole design of bringup-min that path meets timing (above).
+  * smartnic-main was not synthesized whole: the unit figures above add up to well over a
+    million cells (eight subordinate nodes alone about 620,000), past the 800,000 budget and
+    past what this machine's synthesis fits (a 3-million-cell run was stopped at 14.7 GB).
+  * ``make pnr`` exists (unit by unit, with its report) and ran to a passing report on one
+    unit only, the response crossbar of the previous state (940 cells: 0 DRC, WC setup
+    +163.9 ps, BC hold +17.6 ps, 545 MHz); the other units were not laid out (about an hour per
+    30,000 cells; the run of the manager and subordinate nodes was stopped for the machine's
+    load).
+
 
 Limitations
 -----------
@@ -245,6 +287,35 @@ Checks not run or not complete
 
 Found in the final review (not mended in this state)
 ----------------------------------------------------
+
+- Not built from the converter review: the write-burst gate's cut-through release, the read-side
+  gate for narrow managers, the clock converters' out-of-order outstanding tables, the R unpack
+  in the reorder buffer's output stage (so the first R beat behind a converter stays above 3
+  cycles), packed WRAP fills wider than the wide beat; the directed tests of the APB
+  converter's two reset races (the clock-conversion page describes their traffic) are not
+  written, so the fix is reviewed and linted but not shown by a test.
+- Not built from the arbitration review: the regulator's limits and budgets counted per
+  manager transaction rather than per converter piece (it needs a first-piece marker from the
+  converters); the response crossbar's R burst hold is built as an option (off) but its
+  utilisation against per-beat round-robin was not measured, so the shipped policy is
+  unchanged.
+- Not built from the area review: the debug manager's one-transaction node (written, not
+  landed: its tests never got a build slot) and one data buffer; a shared acceptance-time store
+  of the snapshot and the latency unit; the remedies past the performance monitor's budget
+  that the monitor page lists (event-select counters, shared address windows).
+- New checks not yet shown failing on a deliberate fault: the counter tests' design-count,
+  identity, regulator-stall and firewall-drain checks, the trace's routing and time checks, the
+  snapshot tests' scan rule (the faults are written but were not run); the regulator's release
+  rule (a fault releasing after 2 windows passed qos_elevate); the exclusive monitor's
+  protection (a fault halving it passed excl_monitor_replace with an earlier model). The frame
+  checker ``hk_arb_slot_chk`` and the firewall checker's hold rule were shown firing. The
+  arbiter's own checker ``hk_sub_arb_chk`` was cut to the new ports by the arbiter's designer
+  (its beat-charged frame rules removed); the frame is now checked by ``hk_arb_slot_chk``,
+  written from the page by another hand.
+- Files past the coding standard's 600 lines of logic (non-blank, non-comment lines, ports and
+  parameter checks included): hk_axi_downsizer.v 1,178, hk_axi_upsizer.v 945, hk_excl_mon.v 754,
+  hk_sub_node.v 748, hk_mgr_conv.v 730, hk_atomic_eng.v 721, hk_sub_conv.v 659, hk_fw.v 656,
+  hk_axi_cdc.v 624 (hk_xbar.v, the top level's wiring, 2,093).
 
 - Timing margin across units: ``make synth-unit SYN_TOP=hk_sub_node`` at smartnic-main
   parameters (subordinate node page, "Implementation figures") meets 500 MHz before placement on

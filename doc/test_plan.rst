@@ -1617,11 +1617,11 @@ models of ``dv/models/asap7``. The test:
 * passes with "HK_NL PASSED" and 384 bytes compared; a cycle watchdog (20,000 cycles) fails a
   hung run.
 
-Run here: the RTL run passed (384 bytes, 376 cycles); a netlist synthesized before this
-session's changes compared all 384 bytes correctly (its X check was not meaningful: that
-netlist lacked an output the test connects). A deliberate test fault on a scratch copy (a
-register slice's output VALID without reset) was caught (unknown VALID, then the watchdog).
-The current netlist has not been run (``make netlist-test`` synthesizes it; about 20 minutes).
+Run on this state (``NETLIST=<the netlist of make synth SYN_CFG=bringup_min> make
+netlist-test``, the netlist of the synthesis quoted in the known-issues list): the RTL run and
+the netlist run both passed, 384 bytes compared, 369 cycles each, no unknown control output
+after reset. A deliberate test fault on a scratch copy of the RTL (a register slice's output
+VALID without reset) was caught (unknown VALID, then the watchdog).
 
 Manager-node unit testbench
 ---------------------------

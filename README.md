@@ -50,10 +50,12 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   WLAST says (a mismatch is a fault-log record), and an INCR burst that crosses 4 KB is answered
   by the error responder with DECERR and a record, never forwarded (manager port page).
 - Reorder buffers: a read reorder buffer per manager (one 1R1W RAM of 256 or 32 fabric beats
-  behind the RAM wrapper, 20 `fakeregfile_64x64` tiles on ASAP7 in smartnic-main), space
+  behind the RAM wrapper, a RAM in both configurations: 16 `fakeregfile_64x64` tiles on ASAP7
+  in smartnic-main, one in bringup-min; the word is the fabric width, RRESP kept beside it), space
   allocated at AR issue for the whole burst, data that arrives in order past the RAM, one write
   and one read per cycle; a write-response reorder table. A reused ID aimed at another
-  subordinate waits only for reorder space.
+  subordinate waits only for reorder space. Each remapper output is a two-entry skid buffer,
+  so the arbiter's grant does not reach the remapper's counters combinationally.
 - Subordinate node without port-wide stalls (subordinate node page): one in-flight tracker per
   subordinate (32 reads and 32 writes, 8 and 8 in bringup-min) records every transaction below
   the node's units with its fabric ID and 64-byte-line range, and the atomic engine and the
@@ -63,8 +65,9 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   AtomicCompare, accounted in the read and write paths (fabric ID write-table bit); executed by
   the atomic engine at subordinates without native atomics (4 atomics in flight in
   smartnic-main, 2 in bringup-min, each with its own address-range lock and tracker snapshot,
-  one pipelined ALU; a read held by a lock is parked so that later reads pass it), passed
-  through at the one with (smartnic-main S6).
+  one pipelined ALU; a read held by a lock is parked so that later reads pass it; an atomic
+  also waits for the overlapping reads parked in the exclusive monitor below), passed through
+  at the one with (smartnic-main S6).
 - Exclusive accesses: an exclusive monitor at every subordinate with exclusive support (8 or 2
   monitors): an exclusive read waits in a park buffer only for the older writes that overlap
   it, no AW waits for it; EXOKAY on success; a failing exclusive write is not forwarded (W
@@ -75,19 +78,25 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   there get OKAY.
 - Width converters (upsizer and downsizer, ratios 2 to 16): INCR, WRAP, FIXED, narrow and
   unaligned transfers, packing where modifiable, burst splitting and response merging, several
-  transactions in flight, one narrow beat per cycle. Behind the upsizer of a manager port
-  narrower than the fabric, a write-burst gate passes an AW on only with its burst's W data
-  collected (or its 8-beat buffer full), so a granted narrow manager never stalls a
-  subordinate's W channel.
+  transactions in flight, one narrow beat per cycle; strobe-low lanes leave the upsizer as
+  zeros; the converters' slices are merged with the port slices (masks per port). Behind the
+  upsizer of a manager port narrower than the fabric, a write-burst gate passes an AW on only
+  with its burst's W data collected (a burst longer than its 16-beat buffer passes when the
+  buffer is full), so a granted narrow manager does not stall a subordinate's W channel. The
+  downsizer keeps its read slots' collected lanes in RAM.
 - Clock converters on every asynchronous port: gray-coded asynchronous FIFOs on all five
   channels, and one-sided port reset (the transactions in flight complete on the fabric side
   with error responses; the port resumes after its reset). The APB4 register port crosses from
-  `pclk` to the fabric clock through `hk_apb_cdc`.
-- Request crossbar with per-subordinate AW and AR two-level arbitration with grant hold: TDMA
-  slot tables (64 slots in smartnic-main, 16 in bringup-min) charged in data beats, swapped in
-  from shadow registers at a frame boundary without draining traffic; AxQOS priority,
+  `pclk` to the fabric clock through `hk_apb_cdc`, which is safe against a reset of either side
+  alone (no access lost, answered by another's acknowledge, or run twice; clock-conversion
+  page; its directed tests are not written yet).
+- Request crossbar with per-subordinate AW and AR two-level arbitration with grant hold: a TDMA
+  frame counted in fabric cycles per subordinate, shared by its AW and AR arbiters (slot tables
+  of 64 slots in smartnic-main, 16 in bringup-min, slots of 1 to 256 cycles), swapped in from
+  shadow registers for both channels at one frame boundary without draining traffic; AxQOS priority,
   round-robin within a priority and a send limit per manager; programmed through the register
-  block (reset: TDMA off, AxQOS priority off, plain round-robin). W data follows AW grant order
+  block (reset: TDMA off, AxQOS priority off, plain round-robin); the arbiters' event outputs
+  are registers. W data follows AW grant order
   through a W-order FIFO per subordinate. Response crossbar with per-manager B/R arbitration,
   R interleaved by ID.
 - QoS regulator per manager (`rtl/qos`, between the port conversion and the manager node, no
@@ -96,18 +105,23 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   goes from a full bucket and leaves a debt), run-time outstanding limits for reads and
   writes, a latency target per direction measured by Little's law over windows of 2^4 to 2^16
   cycles with a moving average, AxQOS elevation between programmed minimum and maximum levels
-  with release, an AxQOS override, stall-cause and elevation events and the HK_IRQ_QOS
-  interrupt event; programmed through its register-bus block at 0x0800 (reset: no regulation).
+  with a step proportional to the miss and release after 4 met windows, an AxQOS override, stall-cause and elevation events and the HK_IRQ_QOS
+  interrupt event (once per re-arm); programmed through its register-bus block at 0x0800
+  (reset: no regulation). Its gate decides from registers only: no path from a port's AxLEN or
+  AxSIZE to its ready.
 - Performance monitor (`rtl/perf`, doc/units/perf.rst): 16 counter groups in smartnic-main, 4 in
   bringup-min, each bound at run time to a manager or subordinate port and a direction, with an
   ID, AxQOS or address filter; per group the cycle accounting of idle, arbitration and transfer
   time (they add up to the counted cycles), transactions and their beats, stall cycles by cause
   (valid without ready on the address and the data channel, lost arbitration, W-order wait,
   ID-remapper stall, reorder-space stall, regulator stall, firewall drain), TDMA slot use, and
-  a latency histogram of 8 bins with underflow and overflow bins, minimum, maximum, 48-bit sum
-  and count; global run, stop and freeze, a snapshot of all groups at one cycle, clear,
-  counter loads, wrap or saturate with overflow flags and the HK_IRQ_PERF interrupt; on the
-  register bus at 0x2000-0x30FF. Observation only: no signal of it reaches the fabric.
+  a latency histogram of power-of-two bins (one shift per group), minimum, maximum, 48-bit sum
+  and count; global run, stop and freeze (the consistent read of live counters), idle time
+  derived from elapsed, arbitration and transfer time, clear, counter loads, wrap or saturate
+  with overflow flags, a threshold trigger on a preloaded counter's overflow and the
+  HK_IRQ_PERF interrupt; counters' upper bits in a two-port RAM; on the register bus at
+  0x2000-0x30FF. In smartnic-main a group observes the ports of its index modulo 8 (PERF_INFO
+  states the rule). Observation only: no signal of it reaches the fabric.
 - Per-transaction latency per manager (`hk_perf_lat`): cycles from each AR / AW handshake to its
   RLAST / B handshake at the manager's fabric-side AXI, exact (issue times kept per reorder
   tag), exported as `top_lat_*` for the trace and the monitor's histograms.
@@ -121,17 +135,19 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   tables, the send limits and the fault log name it by its index like any manager. Tests
   `dbg_rw`, `dbg_err` and `drv_dbg`; a passive monitor of its AXI feeds the scoreboard.
 - Outstanding-transaction snapshot (`rtl/regs/hk_snap.v`, `hk_snap_age.v`,
-  `doc/units/snapshot.rst`): a register command copies, in one cycle, every fabric manager's
-  read and write ID-remapper tables (entry valid, manager ID, destination, count), the
-  remappers' totals, the read reorder buffer's allocated beats and the write-response table's
-  held B count, and the age of the oldest outstanding read and write per manager (exact ages
-  from per-tag acceptance times and a pipelined tree, at most 4 cycles of lag); software reads
-  the copy at 0x4000-0x7FFF while traffic goes on. Tests `snap_hung` (a subordinate that holds
-  its responses) and `snap_live`, and `drv_snap` through the driver.
+  `doc/units/snapshot.rst`): every fabric manager's read and write ID-remapper entries (valid,
+  manager ID, destination, count) read live through a registered multiplexer; a capture
+  command takes the remappers' totals, the read reorder buffer's allocated beats, the
+  write-response table's held B count and the age of the oldest outstanding read and write per
+  manager (acceptance times per tag in a register file, the oldest found by a scan after the
+  capture, SNAP_STATUS.SCAN while it runs); at 0x4000-0x7FFF while traffic goes on. Tests
+  `snap_hung` (a subordinate that holds its responses) and `snap_live`, and `drv_snap` through
+  the driver.
 - Transaction trace (`rtl/trace`, `doc/units/trace.rst`): a filter (manager mask, subordinate
   mask and decode errors, direction, request/response classes, address window, ID match and
   mask, error responses only) selects requests at the request crossbar's inputs, decode-error
-  requests and B / last-R handshakes at the manager nodes; each becomes a 128-bit packet
+  requests and B / last-R handshakes at the manager nodes in the cycle it observes them (a
+  compact record with a 10-bit time in the per-source queues); the ring writer forms a 128-bit packet
   (timestamp from the shared time base, manager, subordinate, ID, address, length, size,
   burst, response, latency) in a ring in a one-port trace RAM (512 entries, 8 KB, as 8
   `fakeram7_128x64` tiles on ASAP7 in smartnic-main; 256 entries in bringup-min). Wrap and
@@ -153,7 +169,7 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
 - C driver (`sw/hk_driver.h`): register access through two functions the integrator supplies
   (or plain memory-mapped access), initialisation with a configuration check, interrupts, the
   fault-log drain, firewall tables with commit and lock, slot tables with commit and swap,
-  regulators, counter binding, snapshot and read, trace filter, start, stop and dump,
+  regulators, counter binding, freeze and read, trace filter, start, stop and dump,
   debug-manager transfers and the snapshot read, every wait bounded. The tests `drv_smoke`,
   `drv_regs`, `drv_dbg` and `drv_snap` run the driver itself against the RTL: a DPI-C bridge
   (`dv/dpi`) hands its register accesses to the testbench's APB requester, and the models check
@@ -213,7 +229,7 @@ file lists `rtl/hk_smartnic_main.f`, `rtl/hk_bringup_min.f`.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint elab test
+make lint elab formal test
 ```
 
 - `make lint`: Verilator `-Wall` and slang `-Weverything` on each configuration, Verible lint on
