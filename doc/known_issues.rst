@@ -316,7 +316,6 @@ Found in the final review (not mended in this state)
   parameter checks included): hk_axi_downsizer.v 1,178, hk_axi_upsizer.v 945, hk_excl_mon.v 754,
   hk_sub_node.v 748, hk_mgr_conv.v 730, hk_atomic_eng.v 721, hk_sub_conv.v 659, hk_fw.v 656,
   hk_axi_cdc.v 624 (hk_xbar.v, the top level's wiring, 2,093).
-
 - Timing margin across units: ``make synth-unit SYN_TOP=hk_sub_node`` at smartnic-main
   parameters (subordinate node page, "Implementation figures") meets 500 MHz before placement on
   every path class, but with little margin: +55.5 ps from the atomic engine's read through the
@@ -329,17 +328,16 @@ Found in the final review (not mended in this state)
   exatom_pairs (bringup-min) now fails first on the scoreboard's ordering matcher (reads of other
   IDs passing a parked read, as in exatom_rand); with the run continued past it, seed 1 still
   shows one a_eng_read_after_older, between the engine's reads of two atomics of different
-  managers on one container (not a parked read; not analysed). Seen on a build of the ordering
-  change before the engine's and the monitor's split, with BUILD=0 reruns.
+  managers on one container (not a parked read; not analysed). The split engine and monitor
+  ran in this release's merged test list (exatom_pairs seed 2, atomic and exclusive directed
+  tests pass).
 - excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):
   a manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
   the page's failure level saturates at 7, which may tie 8 competing pairs. Listed in
   ``dv/known_failures.txt``.
-- hk_atomic_eng.v and hk_excl_mon.v are split by function (721 and 754 non-blank, non-comment
-  lines with their port lists and parameter checks, from 947 and 908); the split state was not
-  simulated. hk_fw.v and hk_dbg_regs.v are close to the limit.
-- The manager node's and the debug manager's changes (W beat count, 4 KB check, abort and
-  time-out) have no ``make synth-unit`` figure; the firewall's figure (19,067 cells) was taken
-  before its hold change.
-- ``make test-full`` ran only on an intermediate merge; the smartnic-main runs of FULL_LIST are
-  not measured on this state.
+- hk_atomic_eng.v and hk_excl_mon.v were split by function (from 947 and 908 lines to the
+  figures above) and are still past the limit.
+- The firewall's figure (19,067 cells) was taken before its hold change and with its
+  per-manager limit at 4 (the node uses 32).
+- ``make test-full`` was not run on this state; the smartnic-main runs of FULL_LIST are not
+  measured on it.
