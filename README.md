@@ -277,9 +277,11 @@ builds, all 18 were known failures and the runner exited 0); 1461 s in all (the 
 s). Then `.ci/run` on a fresh clone of main with the final list (empty HOME, 8 cores): "97
 passed, 0 failed", 18 known failures, "CI: passed in 1328 s". `make test-full` and `make perf`
 were not run on this state (`doc/known_issues.rst`).
-`make formal`: 8 proved, 0 not proved, about 12 s. The latency, benchmark and arbitration
-tables below were measured on the previous state and not rerun on this one (the latency test
-and tdma_share pass on it, with the same limits).
+`make formal`: 8 proved, 0 not proved, about 20 s (now part of CI). The latency and
+arbitration tables below are from this state's `make test` run; the benchmark table (`make
+perf`) is from the previous release and was not rerun. `make netlist-test` on the netlist of
+the `make synth SYN_CFG=bringup_min` run below: the RTL and the netlist both passed from X (384
+bytes compared, 369 cycles each).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
@@ -287,12 +289,12 @@ synchronous paths without a converter; the requirements' limits are for synchron
 
 | Path class | AR (limit 4) | First R beat (limit 3) | AW | First W beat | B | Measured by |
 |---|---|---|---|---|---|---|
-| Synchronous, fabric width (smartnic-main M0-M3 to S4, S5; bringup-min to S0) | 4 | 3 | 5 | 6 | 4 | `make test` (latency) |
-| smartnic-main, width converter at the manager port (M5, M6, M7 to S4, S5; AW and W include the write-burst gate's collection of the burst at M5 and M7) | 6 to 8 | 6 to 7 | 9 to 13 | 10 to 14 | | `make test` (latency) |
-| smartnic-main, width converter at the subordinate port (S7) | 8 | 9 | | | | `make test` (latency) |
-| smartnic-main, paths with a clock converter (S0-S3, S6, M4) | 6 to 22 | 6 to 16 | | | | `make test` (latency) |
-| bringup-min, width converter at S2 (downsizer) | 8 | 7 | | | | `make test` (latency) |
-| bringup-min, clock converter at S1 (625 MHz) | 7 | 6 to 7 | 8 | 9 | 7 to 8 | `make test` (latency) |
+| Synchronous, fabric width (smartnic-main M0-M3 to S4, S5; bringup-min to S0) | 4 | 3 | 4 | 5 | 4 | `make test` (latency) |
+| smartnic-main, width converter at the manager port (M5, M6, M7 to S4, S5; AW and W include the write-burst gate's collection of the burst at M5 and M7) | 4 to 6 (mean 4.67) | 5 to 6 | 8 to 11 | 9 to 12 | 5 to 7 | `make test` (latency) |
+| smartnic-main, width converter at the subordinate port (S7) | 6 | 7 | 8 | 10 | 7 | `make test` (latency) |
+| smartnic-main, paths with a clock converter (S0-S3, S6, M4) | 7 to 22 | 6 to 13 | | | | `make test` (latency) |
+| bringup-min, width converter at S2 (downsizer) | 6 | 5 | 8 | 10 | 7 | `make test` (latency) |
+| bringup-min, clock converter at S1 (625 MHz) | 7 | 7 | 7 | 8 | 7 | `make test` (latency) |
 
 At the fabric width the path is: manager-port slice, remapper output register, arbiter into the
 atomic engine's AR register (the exclusive monitor behind it adds none), subordinate-port slice;
@@ -304,7 +306,7 @@ Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requ
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
 in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured with
 the PERF list of `dv/run_tests.sh` (`PERF=1 CONFIGS=smartnic_main dv/run_tests.sh`, what
-`make perf` runs) on the final tree; the figures other than the uniform ones were the same
+`make perf` runs) on the previous release's tree, not rerun on this state; the figures other than the uniform ones were the same
 before the write-burst gate went in:
 
 | Figure | Target | Measured | Result |
@@ -326,10 +328,9 @@ arb_hotspot; the model predicts each share from the slot table):
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
-| Share of the beats of a manager holding 25% of the frame's slots, over 50 frames | 25% +- 2% | 25.00% | PASS |
-| Other tables (one owner, equal split, a manager without a slot) | the model's shares | equal to the model's | PASS |
-| All 8 managers on one subordinate with TDMA and AxQOS priority on, R / W beats per cycle | at least 0.92 | 0.942 / 1.000 | PASS |
-| The same traffic with the reset settings (plain round-robin), R / W | (none) | 0.942 / 1.000 | report |
+| Share of the R beats of a manager holding 25% of the frame's slots (7 of 28), cycle-clocked frame | 25% +- 2% | 23.43% | PASS |
+| The other managers of that table (3 of 28 slots each) | the model's 10.71% +- 2 | 4.64% to 13.93% | FAIL (listed) |
+| All 8 managers on one subordinate with TDMA and AxQOS priority on, R / W beats per cycle | at least 0.92 | 0.910 / 1.000 | FAIL (listed; 0.942 before the cycle-clocked frame) |
 
 Unit testbenches (`make test`): the width converters move one narrow beat per cycle on W and R
 at every ratio (upsizer 64, 128, 256 and 32 to wider; downsizer 512, 256, 64 to narrower); the
@@ -341,21 +342,21 @@ output delays of 30% of the period:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
-| bringup-min, whole, this state (worst over every path group with clock uncertainty: reg2reg from the firewall's AW register through the engine and the monitor into the tracker's allocation; in2out -41.6 ps from `mgr_awsize` to `mgr_awready` through the QoS gate; the target fails on it) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
-| bringup-min, whole, before the subordinate-node redesign (worst over every path group, with clock uncertainty; in2out -42.0 ps from `mgr_awsize` to `mgr_awready` through the QoS gate) | 316,387 | +438.4 ps | 2 | `make synth SYN_CFG=bringup_min` |
-| hk_mgr_node, smartnic-main (20 fakeregfile_64x64) | 36,530 | +529 ps | 0 | `make synth-unit` |
-| hk_axi_downsizer 512 to 256, 32 in flight | 105,804 | +1069 ps | 0 | `make synth-unit` |
-| hk_axi_upsizer 256 to 512, 32 in flight | 34,125 | +1183 ps | 0 | `make synth-unit` |
-| hk_atomic_eng, smartnic-main, 4 slots (budget 25,000; in to out -132 ps: the lock compare from `s_ar_payload` to `m_ar_valid`) | 23,857 | +921 ps | 4 | `make synth-unit` |
-| hk_excl_mon, 8 monitors, smartnic-main (budget 12,000) | 13,509 | +910 ps | 0 | `make synth-unit` |
-| hk_sub_track, smartnic-main, 32 + 32 entries, 3 query ports (budget 12,000; all 12 query vectors live when alone, 4 are read in the node; in to out -167 ps) | 22,512 | +872 ps | 192 | `make synth-unit` |
-| hk_qos (one manager's regulator), smartnic-main | 6,686 | +681 ps | 0 | `make synth-unit` |
-| hk_trace, smartnic-main (8 fakeram7_128x64, 512 x 128) | 60,613 | +1212 ps | 0 | `make synth-unit` |
-| hk_dbg_mgr, smartnic-main (`ADDR_W` 40, `DATA_W` 256) | 54,621 | +1271 ps | 0 | `make synth-unit` |
-| hk_fw, 16 regions, smartnic-main, with its input registers (budget 15,000; measured before its hold change) | 19,067 | +875 ps | 0 | `make synth-unit` |
-| hk_perf, bringup-min, 4 groups, counters in a RAM (2 fakeregfile_64x64; 70,920 before) | 55,706 | +737 ps | 0 | `make synth-unit` |
-| hk_snap_age, 32 tags (one per manager node and direction: 18 in smartnic-main) | 12,193 | +943 ps | 0 | `make synth-unit` |
-| hk_snap, smartnic-main (9 fabric managers, 18 hk_snap_age) | 217,216 | +757 ps | 0 | the flow of `make synth-unit` on a wrapper that sets its vector parameters (not in the repository) |
+| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the firewall's AW register into the tracker of S2; in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path; 37,583 um2) | 250,043 | +39.4 ps | 0 | `make synth SYN_CFG=bringup_min` |
+| bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
+| hk_sub_node, smartnic-main (budget 70,000) | 77,382 | +55.5 ps | 0 | `make synth-unit` |
+| hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before) | 9,163 | +815.8 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
+| hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before) | 44,795 | +194.3 ps | 0 | `make synth-unit` (as above) |
+| hk_perf, bringup-min, 2 fakeregfile_64x64 (budget 10,000; 55,706 before) | 22,400 | +714.5 ps | 0 | `make synth-unit` |
+| hk_perf, smartnic-main, 4 fakeregfile_64x64 (budget about 40,000; state before the bank's saturation gate) | 88,699 | +563.9 ps | 0 | `make synth-unit` |
+| hk_trace, bringup-min, 4 fakeram7_128x64 (budget 8,000; 16,020 before) | 7,945 | +944.2 ps | 0 | `make synth-unit` |
+| hk_trace, smartnic-main, 8 fakeram7_128x64 (60,613 before) | 29,016 | +750.5 ps | 0 | `make synth-unit` |
+| hk_snap, bringup-min (smartnic-main not measured: its 72-bit parameters do not pass through `SYN_PARAMS`) | 13,237 | +1037.4 ps | 0 | `make synth-unit` |
+| hk_axi_downsizer 512 to 256, 32 in flight, 8 fakeregfile_64x64 (105,804 before) | 43,193 | +843.3 ps | 0 | `make synth-unit` |
+| hk_sub_arb, smartnic-main (in to out -125.3 ps under the unit SDC's port delays; met inside the whole bringup-min) | 2,530 | +862.7 ps | 104 | `make synth-unit` |
+| hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
+| hk_qos, smartnic-main (in2reg -68.5 ps before its last rewrite, not resynthesized) | 8,228 | +385.7 ps | 1 | `make synth-unit` |
+| Not remeasured in this state: hk_axi_upsizer 256 to 512 (34,125), hk_atomic_eng (23,857), hk_excl_mon (13,509), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
