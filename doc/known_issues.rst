@@ -69,6 +69,12 @@ Targets missed
   (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
   them.
+- A denial flood (``make perf``, perf_deny_flood, smartnic-main S4 with 200 cycles of read
+  latency): one manager issuing only denied requests costs the streaming managers 9.9 % of
+  their beats (ratio 0.901, target at most 5 %, 0.95); the other three subordinate-node
+  benchmarks pass (atomics 0.997, spinning exclusives 1.000, 18 atomics in flight against 4).
+  The cause is the firewall's register output, which holds the denied manager's next granted
+  request and the channel behind it while the denial's response is due (firewall page).
 - Latency on synchronous ports with a width converter (``make test``, latency, smartnic-main;
   limits AR 4, first R beat 3): with the converters' slices merged into the port slices (width
   conversion page, "Pipeline and latency"), after two attempts, the best figures per path

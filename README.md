@@ -323,6 +323,18 @@ before the write-burst gate went in:
 | Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.267 / 0.250 (0.282 / 0.249 without the write-burst gate) | report |
 | The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.492 / 0.374 (0.482 / 0.358 without the gate) | report |
 
+The subordinate node's benchmarks, run on this state (the same PERF list with `TESTS="perf_atomics
+perf_spinlock perf_deny_flood perf_atomic_tput"`; S4 answers reads 200 cycles after AR, the
+other managers stream INCR8 reads and writes; the ratio is their beats per cycle against the
+same run without the disturbing manager):
+
+| Figure | Target | Measured | Result |
+|---|---|---|---|
+| One manager issuing atomics to its own lines (10% of its requests): the others' beats ratio | at least 0.95 | 0.997 | PASS |
+| Two managers spinning on exclusive pairs to one line: the others' beats ratio | at least 0.95 | 1.000 | PASS |
+| One manager issuing only denied requests: the others' beats ratio | at least 0.95 | 0.901 | FAIL (listed) |
+| Atomics in flight at the subordinate under a stream of atomics to distinct lines | at least 4 | 18 (mean 17.8, max 30) | PASS |
+
 Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
 arb_hotspot; the model predicts each share from the slot table):
 
