@@ -306,7 +306,7 @@ Benchmarks at smartnic-main (`make perf`; every port clocked by `aclk`, the requ
 Modifiable full-width INCR8 bursts; beats per cycle are data handshakes at a subordinate port
 in beats of that port's own width; doc/test_plan.rst, "Benchmarks"). Measured with
 the PERF list of `dv/run_tests.sh` (`PERF=1 CONFIGS=smartnic_main dv/run_tests.sh`, what
-`make perf` runs) on the previous release's tree, not rerun on this state; the figures other than the uniform ones were the same
+`make perf` runs) on the previous release's tree; perf_one_to_one, perf_all_to_one and perf_latency were rerun on this state with the same figures (the other rows were not rerun); the figures other than the uniform ones were the same
 before the write-burst gate went in:
 
 | Figure | Target | Measured | Result |
