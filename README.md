@@ -279,7 +279,8 @@ passed, 0 failed", 18 known failures, "CI: passed in 1328 s". `make test-full` a
 were not run on this state (`doc/known_issues.rst`).
 `make formal`: 8 proved, 0 not proved, about 20 s (now part of CI). The latency and
 arbitration tables below are from this state's `make test` run; the benchmark table (`make
-perf`) is from the previous release and was not rerun. `make netlist-test` on the netlist of
+perf`) is from the previous release; three of its runs and the subordinate node's four were
+rerun on this state (below). `make netlist-test` on the netlist of
 the `make synth SYN_CFG=bringup_min` run below: the RTL and the netlist both passed from X (384
 bytes compared, 369 cycles each).
 
