@@ -15,7 +15,9 @@ passing; the 15 were the driver tests' manager-port minima (drv_dbg, drv_snap: t
 the debug manager's), the trace tests' new time bound on packets read while their transaction
 was in flight (trace_trigger, trace_stop, trace_badprog, trace_burst, perf_thr, drv_smoke), both
 fixed in the testbench, and four smartnic-main runs now listed. The 31 affected runs were rerun
-after the fixes: 30 passed, 1 known failure. The list, by group:
+after the fixes: 30 passed, 1 known failure. Then ``.ci/run`` on a fresh clone of main (8
+cores): "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
+s". The list, by group:
 
 - Exclusives and atomics: exatom_rand (bringup-min seeds 1 and 2: an exclusive write that the
   model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
@@ -61,8 +63,9 @@ Targets missed
   can collect in (``make test-full``, arb_badprog slot256 in smartnic-main: 9.38 % and 8.79 %
   against 12.5 % +- 2 %; the cause is under "Limitations", write-burst gate). The share of a
   manager holding 25 % of the slots is met (``make test``, tdma_share: 25.00 %).
-- CI's ten minutes: ``.ci/run`` 1021 s on 6 cores, 2177 s on 2 cores (see "Measured figures" and
-  the suite-time line under "Checks not run").
+- CI's half hour: ``.ci/run`` 1323 s on 8 cores for this state (lint, elab, formal, test); the
+  2-core time was not measured on this state (2177 s for an earlier, shorter list), so whether
+  it finishes well inside 2 hours on 2 cores is not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
   port (``make perf``), also with trace and all counters enabled (perf_one_to_one_mon, the same
   figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5

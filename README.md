@@ -269,14 +269,14 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 
 ## Measured figures
 
-Every figure below names the target that measured it. `.ci/run` (make lint elab test) on a
-fresh clone of this state with an empty HOME, 8 cores: lint and elab passed; "97 passed, 18
-failed" with the known-failure lines not yet in place (the 18 are the runs that
-`dv/known_failures.txt` now lists, with their signatures; rerun with the final list on the same
-builds, all 18 were known failures and the runner exited 0); 1461 s in all (the two builds 723
-s). Then `.ci/run` on a fresh clone of main with the final list (empty HOME, 8 cores): "97
-passed, 0 failed", 18 known failures, "CI: passed in 1328 s". `make test-full` and `make perf`
-were not run on this state (`doc/known_issues.rst`).
+Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
+on a fresh clone of this state's code (main at 16bb05d; only documents and the known-failure
+lines of `make perf` runs changed after it) with an empty HOME, 8 cores: lint, elab and formal
+passed; "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
+s" (the two builds 639 s; 115 top-level runs and 4 unit testbenches). `make test-full` was not
+run on this state (`doc/known_issues.rst`). smartnic-main simulates at 190 to 340 fabric cycles
+per second, bringup-min at 1,700 to 3,300 (the runner's figures), far below the testbench-speed
+goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (now part of CI). The latency and
 arbitration tables below are from this state's `make test` run; the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
