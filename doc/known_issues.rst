@@ -46,7 +46,7 @@ s". The list, by group:
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
 ``make test-full`` (the smartnic-main runs of FULL_LIST) and ``make perf`` were not run on this
-state: the machine was shared by eight testbench builds for most of the session.
+state (the smartnic-main builds and runs of FULL_LIST take longer than the time there was).
 
 Features not built yet
 ----------------------

@@ -482,7 +482,7 @@ measured 27,901 cells.
 These figures are of the engine before the monitor's park ports (``MPARK`` park bits per slot and
 the park compare) and before the split into ``hk_atomic_arp``, ``hk_atomic_wp`` and
 ``hk_atomic_rb``; the engine of this state was not synthesized alone (the run was queued behind
-other builds and did not start before the end of the session). Inside the node (subordinate node
+other builds and was not run). Inside the node (subordinate node
 page, "Implementation figures", smartnic-main) the paths through the engine meet 500 MHz: the
 firewall's register through the engine and the monitor into the tracker +66.6 ps, the slots'
 snapshots +204.5 ps, the engine's read through the monitor's park decision +55.5 ps (the node's

@@ -452,7 +452,7 @@ park entry). Not run: placement, routing, the fast corner.
 These figures are of the monitor before its park ranges for the atomic engine (two 12-bit offsets
 and a flag per park entry, and one ``hk_atomic_rng`` on ``s_ar``) and before the split into
 ``hk_excl_mons``; the monitor of this state was not synthesized alone (the run did not start
-before the end of the session). Its share of the node's figure is in the subordinate node page,
+was not run). Its share of the node's figure is in the subordinate node page,
 "Implementation figures"; the node's worst path (+55.5 ps at smartnic-main) ends in a park
 entry's count of same-ID bursts (the tracker's same-ID read query of the read at ``s_ar`` and its
 population count).

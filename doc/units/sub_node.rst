@@ -365,9 +365,9 @@ FW_REGIONS 4 OUT_MAX 10 TRK_RD 8 TRK_WR 8 TRK_TAG_W 20 ATOMIC_SLOTS 2 EXCL_NONE 
 bits at each) 92,061 cells against the budget of 30,000 for the three; worst slack register to
 register +207.9 ps (into the tracker's count), input to register +484.2 ps, register to output
 +687.4 ps, R path +801.6 ps, no input-to-output path. The state of this page was not measured in
-bringup-min (the run was queued behind other builds and did not start before the end of the
-session); the changes add the monitor's park ranges and the slots' park bits and remove nothing
-of size, so the figure stays about 31,000 per node.
+bringup-min (the run was queued behind other builds and was not run); the changes add the
+monitor's park ranges and the slots' park bits and remove nothing of size, so the figure stays
+about 31,000 per node.
 
 Previous figures of the tracker alone (before the count change, all 12 query vectors built; the
 unit alone with the node's masks, ``SYN_PARAMS`` plus ``Q_RD_OVL 1 Q_WR_OVL 3 Q_RD_FID 2 Q_WR_FID

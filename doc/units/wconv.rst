@@ -519,7 +519,7 @@ to 16 in the module's direction, ``MAX_OUT`` 2..64.
 Verification status
 -------------------
 
-Run on this state (``dv/run_tests.sh``; the integrator's converter tests from this page are
+Run on this state (``dv/run_tests.sh``; the converter tests that this page describes are
 not written yet):
 
 * ``dv/unit/wconv/run.sh`` (every converter instance of the unit testbench, every slice full,
