@@ -45,8 +45,15 @@ s". The list, by group:
 - From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
-``make test-full`` (the smartnic-main runs of FULL_LIST) and ``make perf`` were not run on this
-state (the smartnic-main builds and runs of FULL_LIST take longer than the time there was).
+``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
+BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed
+(``make test-full`` only): exatom_pairs (no exclusive write succeeded for 2,096 cycles against
+the test's livelock bound of 2,048, then a_eng_read_after_older: an RTL finding with 9 fabric
+managers, not analysed), arb_prio (AxQOS-phase AW grants differ from the model's choice),
+tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the
+driver test program's counter binding is refused by smartnic-main's restricted binding) and
+snap_hung (captured entries and SNAP_OUT against the model's outstanding list with the
+in-flight tracker's limit of 32 at the held subordinate). ``make perf`` ran in part (below).
 
 Features not built yet
 ----------------------

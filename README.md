@@ -273,8 +273,9 @@ Every figure below names the target that measured it. `.ci/run` (make lint elab 
 on a fresh clone of this state's code (main at 16bb05d; only documents and the known-failure
 lines of `make perf` runs changed after it) with an empty HOME, 8 cores: lint, elab and formal
 passed; "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
-s" (the two builds 639 s; 115 top-level runs and 4 unit testbenches). `make test-full` was not
-run on this state (`doc/known_issues.rst`). smartnic-main simulates at 190 to 340 fabric cycles
+s" (the two builds 639 s; 115 top-level runs and 4 unit testbenches). `make test-full`'s
+smartnic-main runs on the same build: 66 runs, 52 passed, 8 known failures, 6 failed, which are
+now listed (`doc/known_issues.rst`). smartnic-main simulates at 190 to 340 fabric cycles
 per second, bringup-min at 1,700 to 3,300 (the runner's figures), far below the testbench-speed
 goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (now part of CI). The latency and
