@@ -271,7 +271,7 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
 on a fresh clone of this state's code (main at 16bb05d; only documents and the known-failure
-lines of `make perf` runs changed after it) with an empty HOME, 8 cores: lint, elab and formal
+lines of runs outside CI's list, `make perf` and `make test-full`, changed after it) with an empty HOME, 8 cores: lint, elab and formal
 passed; "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
 s" (the two builds 639 s; 115 top-level runs and 4 unit testbenches). `make test-full`'s
 smartnic-main runs on the same build: 66 runs, 52 passed, 8 known failures, 6 failed, which are
