@@ -147,6 +147,18 @@ Targets missed
 Limitations
 -----------
 
+- Performance monitor, simplified for area (performance monitor page): in smartnic-main a
+  counter group observes only the ports whose index equals the group's index modulo 8
+  (``BIND``, read in PERF_INFO), not any port; there is no snapshot copy of the counters (the
+  freeze is the consistent read) and no SNAP_TIME or PERF_THR_VAL register; CYC_IDLE is derived
+  at the read and differs from a counted idle time where EN changes, loads or saturation occur
+  in the window (the page states the cases); the histogram's bins are powers of two only.
+- Snapshot (snapshot page): remapper entries are read live, so entries read one after the other
+  under traffic need not add up to the captured SNAP_OUT; age reads return 0 while
+  SNAP_STATUS.SCAN is 1 (up to 34 cycles after a capture in smartnic-main), software polls SCAN.
+- QoS gate (QoS page): a request that arrives while its byte bucket holds less than 2^15
+  bytes and is not full waits one cycle for the registered "bucket covers the request" flag;
+  a waiting atomic now takes the last read slot before an AR.
 - Performance monitor: the filter applies to the transaction counters (TXNS, TXN_BEATS) in all
   modes and to the latency statistics in the ID mode only (a completion carries no AxQOS or
   address); subordinate-port groups have no latency statistics (the latency is defined at the
