@@ -131,6 +131,14 @@ Targets missed
     and both arbiters of a smartnic-main port 7,347. The in-flight tracker, the firewall and
     the exclusive monitor were not synthesized alone in this state (22,512, 19,067 and 13,509
     before it, against 12,000, 15,000 and 12,000).
+  * Units changed in this release without a ``make synth-unit`` figure of their final state on
+    their page: ``hk_axi_upsizer`` and ``hk_axi_wgate`` (zero lanes, W command bypass, the
+    gate's new release rule and depth 16), ``hk_apb_cdc``, ``hk_xbar_resp`` (R burst hold),
+    ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside the manager node), the split
+    ``hk_atomic_eng`` and ``hk_excl_mon`` and the tracker (measured only inside the node),
+    ``hk_snap`` at smartnic-main, ``hk_qos`` after its last rewrite, ``hk_perf`` at
+    smartnic-main after the bank's saturation gate. Their cost is inside the whole-design figure
+    of bringup-min above.
   * ``hk_sub_arb`` alone at smartnic-main parameters has input-to-output paths of -125.3 ps
     under the unit SDC's 30 % port delays (the request-to-grant payload path, about 825 ps of
     logic); inside the whole design of bringup-min that path meets timing (above).
