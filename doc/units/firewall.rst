@@ -374,7 +374,9 @@ A request that enters a firewall input register at or after the commit point is 
 new table; a request judged before the commit point completes under the old one; a request in
 the register at the commit point and not yet presented is judged after it, by the new table.
 For the rewrite-under-traffic test: a request whose manager-port handshake follows the commit
-point is judged by the new table.
+point is judged by the new table. A write that a converter splits (a manager-port downsizer) is
+judged per piece; across a commit some pieces may be performed, and the merged B is the worst
+response (DECERR when a piece is denied).
 
 Latency and throughput
 ----------------------
@@ -514,7 +516,7 @@ Fault log
 =========
 
 ``hk_fault_log`` keeps a FIFO of fault records for the decode errors of every manager node and
-the denials of every firewall. It replaces the register block's decode-error log.
+the denials of every firewall.
 
 Event sources
 -------------
@@ -558,7 +560,8 @@ ATTR        [7:0] AxLEN, [10:8] AxSIZE, [11] AxLOCK, [14:12] AxPROT, [21:16] AWA
             manager mask, 2 AxPROT[1], 3 AxPROT[0], 4 AxPROT[2] admission; else 0), [30:28]
             PROTO (CAUSE 3: 1 4 KB crossing at a manager port, 2 W beats not AWLEN + 1, 3 4 KB
             crossing at a firewall; else 0), others 0. A firewall record fills LOCK, ATOP,
-            PERM and PROTO; a decode-error record of a manager node has them 0.
+            PERM and PROTO. A manager node's record fills LOCK, ATOP and PROTO (CAUSE 3);
+            PERM is 0 (a WLAST-fault record has LOCK and ATOP 0 too).
 TIME        ``top_time`` (the fabric-cycle counter) in the cycle the event reached the log:
             for a decode error the cycle its error responder took the request, for a denial
             two cycles after its judgment cycle

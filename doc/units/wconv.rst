@@ -187,6 +187,9 @@ created and wide beats of different IDs may interleave as the narrow ones did.
 
 Write responses: the downsizer waits for the B of every piece and returns exactly one B per
 upstream write, after the last piece's B, with the worst BRESP of the pieces (same order).
+Below the converter each piece is a request of its own, judged by the firewall per piece:
+across a commit some pieces may be performed and others denied, and the merged B is then the
+worst response, DECERR (firewall and fault log page, "Points in time").
 
 Exclusive accesses (downsizer). An exclusive converted to one piece of at most 16 narrow beats
 keeps AxLOCK, and its response (EXOKAY or OKAY; for a read, per beat, merged as above) is
