@@ -512,5 +512,7 @@ request that overlaps a lock range is on ``m_ar``/``m_aw`` from the cycle after 
 reservation to the end of the lock, except the engine's own and an AR that was being presented
 in the reservation cycle; the engine's read is not issued while an older transaction that
 overlaps the atomic is in flight below the engine, a read parked in the exclusive monitor
-included (from its handshake at the engine's ``m_ar`` to its last R beat). Older transactions that do not overlap the
-atomic may still be in flight when the engine's read leaves.
+included. A transaction is in flight from its handshake at the engine's ``m_ar`` or ``m_aw``
+to its last R beat or its B at the tracker point (section "Address-range hazard lock", "Older
+traffic"). Older transactions that do not overlap the atomic may still be in flight when the
+engine's read leaves.
