@@ -703,6 +703,6 @@ widths from ``HK_MGR_PORT_DATA_W`` / ``HK_SUB_PORT_DATA_W``, port 0 least signif
   ``mgr_r{valid,ready}[NM], mgr_rid, mgr_rdata, mgr_rresp[NM][2], mgr_rlast[NM]``.
 * Subordinate ports: the same channels with ``sub_`` prefix, IDs of FID_W bits, plus
   ``sub_awregion[NS][4]`` and ``sub_arregion[NS][4]``.
-* APB4: ``psel, penable, pwrite, paddr[12], pwdata[32], pstrb[4], pprot[3], pready, prdata[32],
+* APB4: ``psel, penable, pwrite, paddr[16], pwdata[32], pstrb[4], pprot[3], pready, prdata[32],
   pslverr``.
 * ``irq``: level interrupt, high while an enabled status bit is set.

@@ -121,9 +121,8 @@ Bit       Name         Source
 Fault log
 ---------
 
-The decode-error log of earlier versions (offsets 0x030-0x040) is replaced by the fault log at
-0x0C00 ("Fault log and firewall global registers"), which records decode errors and firewall
-denials; offsets 0x030-0x040 return ``pslverr``.
+Decode errors and firewall denials are recorded in the fault log at 0x0C00 ("Fault log and
+firewall global registers"); the register block's own range holds no log.
 
 Clock: the register block runs on the fabric clock ``aclk`` behind the APB clock converter
 ``hk_apb_cdc``, so the events, the arbiter configuration and the swap acknowledges connect

@@ -19,7 +19,7 @@ Placement
 * The converter runs at the port's data width. In this page the *port side* is the side named by
   PORT_SIDE (its clock and reset are the port's) and the *fabric side* is the other one.
 * ``hk_apb_cdc`` sits between the APB pins (``pclk``, ``presetn``) and ``hk_regs``, which runs on
-  ``aclk`` with the fabric reset. The decode-error events enter ``hk_regs`` directly on ``aclk``;
+  ``aclk`` with the fabric reset. The interrupt events enter ``hk_regs`` directly on ``aclk``;
   ``irq`` is a register on ``aclk``.
 
 Parameters: ``ID_W`` 1..32, ``ADDR_W`` 12..64, ``DATA_W`` a power of two in 32..1024,
@@ -357,7 +357,7 @@ resolution time at 625 MHz; a library with a synchronizer cell replaces the chai
 APB clock converter (``hk_apb_cdc``)
 ------------------------------------
 
-Parameters: none besides the fixed APB widths (12-bit address, 32-bit data).
+Parameters: none besides the fixed APB widths (16-bit address, 32-bit data).
 
 * ``pclk`` side (APB4 subordinate towards the pins): at the first access phase (``psel`` and
   ``penable``) of a transfer it captures pwrite, paddr, pwdata, pstrb and pprot into a request
