@@ -392,6 +392,8 @@ Rule   Base                  Size     Subordinate  Role
 7      0x30_0000_0000        256 MiB  7            peripheral segment
 =====  ====================  =======  ===========  ============================
 
+RULE_REGION is 0 for every rule of both configurations.
+
 Configurations
 --------------
 
