@@ -361,9 +361,10 @@ Offset    Name                   Access  Fields
 +0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
 +0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
                                          reset 0
-+0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
-                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
-                                         moving-average shift 0 .. 7, reset 0
++0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles; reads
+                                         back as written; values below 4 act as 4, above 16
+                                         as 16; reset 10; [10:8] AVG_SHIFT: moving-average
+                                         shift 0 .. 7, reset 0
 +0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
                                          [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
 +0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values

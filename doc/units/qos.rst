@@ -296,8 +296,8 @@ latency r - a. The sum of the count over cycles is the sum of the latencies; com
 TARGET x completions needs only the addition of TARGET at each completion.
 
 Window: a free-running 16-bit window counter ``WC`` (reset 0, +1 every cycle; 0 in the first
-cycle after reset) with ``k = WIN_LOG2`` (QOS_LAT_CFG[4:0]; values below 4 act as 4, above 16 as
-16). A window ends in every cycle in which ``WC[k-1:0]`` is all ones; windows are 2^k cycles
+cycle after reset) with ``k = WIN_LOG2`` (QOS_LAT_CFG[4:0]; reads back as written; values below
+4 act as 4, above 16 as 16). A window ends in every cycle in which ``WC[k-1:0]`` is all ones; windows are 2^k cycles
 long and aligned to reset.
 
 Per direction d (read, write), while LAT_EN_d is 1, in every cycle c:
@@ -477,7 +477,8 @@ Nothing hangs and every value has a defined meaning:
   to be repaid: a pure rate limit. Any depth below a request's cost acts the same for that
   request.
 * An outstanding limit of 0 with its enable: acts as 1 (status bit x_OUT_LIMIT0).
-* ELEV_MAX < ELEV_MIN: acts as ELEV_MAX = ELEV_MIN. WIN_LOG2 outside 4 .. 16: clamped.
+* ELEV_MAX < ELEV_MIN: acts as ELEV_MAX = ELEV_MIN. WIN_LOG2 outside 4 .. 16: reads back as
+  written; values below 4 act as 4, above 16 as 16.
 * A limit, depth or enable changed under traffic: acts from the cycle after the write (the
   register block registers the value at the end of the access cycle; its acknowledge follows),
   on new requests; a held request is admitted.

@@ -100,8 +100,11 @@ regfile hk_qos_rf {
 
   reg {
     name = "QOS_LAT_CFG";
-    field { sw = rw; hw = r; desc = "window of 2^WIN_LOG2 cycles, 4 to 16 (others clamped)"; }
-        WIN_LOG2[4:0] = 10;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "window of 2^WIN_LOG2 cycles; reads back as written; values below 4 act as 4, above 16 as 16";
+    } WIN_LOG2[4:0] = 10;
     field { sw = rw; hw = r; desc = "moving-average shift"; } AVG_SHIFT[10:8] = 0;
   } QOS_LAT_CFG @ 0x34;
 
