@@ -289,9 +289,9 @@ Checks not run or not complete
   parameters: 59,110 cells, +555 ps); the firewall's comparators, the trace's capture enables
   and the monitor's first stage all load the arbiter's grant path, which is not timed end to
   end (see the synthesis line under "Targets missed").
-- Coverage thresholds, formal proofs and the mutant table are not run (they join CI once every
-  unit runs at the top level); ``make coverage`` was not rerun for this state, so no coverage
-  figure is quoted.
+- CI (``.ci/run``) runs ``make lint elab formal test``. Not in CI: ``make coverage`` with its
+  90 % line and branch thresholds (not rerun for this state, so no coverage figure is quoted)
+  and the requirements' table of 30 mutants, which is not built (no target, no table).
 - The review's testbench items, as far as they go: the model's count of transactions in
   flight per manager (checked against the configured limits in every test) spans a
   transaction's request at the subordinate to its answer there, a lower bound of the

@@ -245,7 +245,9 @@ make lint elab formal test
   snapshot at its widths).
 - `make test-full`: the same plus the smartnic-main runs of every other test (the periphery's
   directed tests, the corner cases and the driver tests; `FULL_LIST` in `dv/run_tests.sh`).
-- `make coverage`: the same tests with line, branch and covergroup coverage.
+- `make coverage` (not part of CI): the same tests with line, branch and covergroup coverage;
+  fails below 90 % of the RTL's lines or branches. The requirements' mutant table is not built
+  (known issues).
 - `make formal`: SymbiYosys proofs (abc pdr) of the round-robin arbiter (3, 4 and 9
   requesters), the AxQOS priority mask, the round-robin pick, the synchronous FIFO (depths 3
   and 4) and the register slice, each with its bound checker read with `-D FORMAL` (the same
@@ -278,7 +280,7 @@ smartnic-main runs on the same build: 66 runs, 52 passed, 8 known failures, 6 fa
 now listed (`doc/known_issues.rst`). smartnic-main simulates at 190 to 340 fabric cycles
 per second, bringup-min at 1,700 to 3,300 (the runner's figures), far below the testbench-speed
 goal.
-`make formal`: 8 proved, 0 not proved, about 20 s (now part of CI). The latency and
+`make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and
 arbitration tables below are from this state's `make test` run; the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
 rerun on this state (below). `make netlist-test` on the netlist of
