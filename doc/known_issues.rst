@@ -30,11 +30,12 @@ s". The list, by group:
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
   4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
   to keep a request at the arbiter, which 4 outstanding reads per manager do not), tdma_share in
-  smartnic-main (the requirement's case is met: manager 0 with 7 of 28 slots gets 23.43 %; the
-  managers with 3 slots get 4.64 % to 13.93 % against 10.71 %), swap_fw_rewrite in smartnic-main
-  (new test: shares of 8.75 % to 15.00 % against 12.50 % after the swap), and arb_hotspot in
-  smartnic-main, a regression of this release: 0.910 R beats per cycle against the
-  requirement's 0.92 (0.941 before the cycle-clocked frame and the registered QoS gate).
+  smartnic-main (equal bursts of 8 fabric beats; the 25 % case is met: manager 0 with 7 of 28
+  slots gets 23.43 % of the R beats and 26.21 % of the W beats; the managers with 3 slots get
+  4.64 % to 13.93 % of R and 7.14 % to 11.93 % of W against 10.71 %), swap_fw_rewrite in
+  smartnic-main (new test: shares of 8.75 % to 15.00 % against 12.50 % after the swap), and
+  arb_hotspot in smartnic-main, a regression of this release: 0.910 R beats per cycle against
+  the requirement's 0.92 (0.941 before the cycle-clocked frame and the registered QoS gate).
 - Firewall: fw_rewrite in smartnic-main: the test's own check that a request was judged in the
   cycle right after a commit point is not reached there (it is in bringup-min).
 - Performance monitor: perf_count (bringup-min seeds 1 and 2): the new check of the design's
@@ -69,7 +70,10 @@ Targets missed
 - Slot share of the narrow, write-gated managers M5 and M7 on W with slots longer than they
   can collect in (``make test-full``, arb_badprog slot256 in smartnic-main: 9.38 % and 8.79 %
   against 12.5 % +- 2 %; the cause is under "Limitations", write-burst gate). The share of a
-  manager holding 25 % of the slots is met (``make test``, tdma_share: 25.00 %).
+  manager holding 25 % of the slots is met with equal bursts of 8 fabric beats (``make test``,
+  tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
+  (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
+  arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
 - CI's half hour: ``.ci/run`` 1323 s on 8 cores for this state (lint, elab, formal, test); the
   2-core time was not measured on this state (2177 s for an earlier, shorter list), so whether
   it finishes well inside 2 hours on 2 cores is not shown.

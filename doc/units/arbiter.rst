@@ -186,9 +186,9 @@ over whole frames is exact, and the target is met with the margin left for the w
 * Window. Counting the beats of the grants decided in n whole frames gives the share exactly.
   Counting the beats that the port transfers in n x F cycles instead moves the share by at most
   the bursts in flight at the two ends of the window (the port's request queue Q and the held
-  grant, per channel), by at most 2 x (Q + 1) x B / (n x F). For the requirement's case in
-  smartnic-main (one INCR8 per slot visit at least, L = 32 cycles, S = 28 slots, F = 896 cycles,
-  Q = 2) and n = 50 frames that is 0.11 percentage points.
+  grant, per channel), by at most 2 x (Q + 1) x B / (n x F). For equal bursts in smartnic-main
+  (condition (c): one INCR8 of 8 fabric beats per grant, L = 32 cycles, S = 28 slots, F = 896
+  cycles, Q = 2) and n = 50 frames that is 0.11 percentage points.
 * Slot length not a multiple of P (also when P is not known exactly, or varies): each visit of
   a slot decides floor(L / P) or ceil(L / P) grants, so the share of a manager with fraction f
   lies within f x (1 - P / L) and f x (1 + P / L). Program L as a multiple of the admission
@@ -198,7 +198,12 @@ over whole frames is exact, and the target is met with the margin left for the w
 * Bursts of different lengths, the longest B_max: the grants decided in a slot visit carry
   between L - B_max + 1 and L + B_max - 1 beats (the port moves one beat per cycle; at each edge
   at most one burst is decided on the other side), so the share lies within
-  f x (L - B_max + 1) / L and f x (L + B_max - 1) / L.
+  f x (L - B_max + 1) / L and f x (L + B_max - 1) / L. For 25% +- 2% that needs slots of at
+  least 12.5 x (B_max - 1) cycles. The requirement's traffic in smartnic-main is of this kind:
+  every manager sends INCR8 bursts of its own width, 2 to 16 fabric beats at a fabric-width
+  port (B_max = 16 from M6's 512-bit port). For it, with (a) and (b), the frame meets the
+  requirement with slots of at least 188 cycles (for example 256, ``SLOT_LEN`` = 255), not with
+  the 32-cycle slots of the equal-burst case above, which rest on condition (c).
 * A manager that cannot supply the beats of its slots (its outstanding limit is reached, a
   narrow manager behind the write-burst gate, a downsizer's pace) leaves cycles of its slots
   to the second level; its share is then the share its supply allows, not f. That is outside

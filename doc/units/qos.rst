@@ -297,8 +297,8 @@ TARGET x completions needs only the addition of TARGET at each completion.
 
 Window: a free-running 16-bit window counter ``WC`` (reset 0, +1 every cycle; 0 in the first
 cycle after reset) with ``k = WIN_LOG2`` (QOS_LAT_CFG[4:0]; reads back as written; values below
-4 act as 4, above 16 as 16). A window ends in every cycle in which ``WC[k-1:0]`` is all ones; windows are 2^k cycles
-long and aligned to reset.
+4 act as 4, above 16 as 16). A window ends in every cycle in which ``WC[k-1:0]`` is all ones;
+windows are 2^k cycles long and aligned to reset.
 
 Per direction d (read, write), while LAT_EN_d is 1, in every cycle c:
 

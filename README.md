@@ -339,14 +339,21 @@ same run without the disturbing manager):
 | One manager issuing only denied requests: the others' beats ratio | at least 0.95 | 0.901 | FAIL (listed) |
 | Atomics in flight at the subordinate under a stream of atomics to distinct lines | at least 4 | 18 (mean 17.8, max 30) | PASS |
 
-Arbitration at one saturated subordinate of smartnic-main (`make test`, tests tdma_share and
-arb_hotspot; the model predicts each share from the slot table):
+Arbitration at one saturated subordinate of smartnic-main, S4 (`make test`, tests tdma_share and
+arb_hotspot; the model predicts each share from the slot table; the W shares from a rerun of
+tdma_share on the same state, `dv/run_tests.sh` with `CONFIGS=smartnic_main TESTS=tdma_share`).
+Traffic of both tests: every manager streams reads and writes of equal bursts of 8 fabric beats
+(beats of its own width, Modifiable, packed by its converter) to S4; in tdma_share S4 takes 2
+reads and 2 writes at a time, in arb_hotspot it is a zero-wait subordinate without a limit.
+Equal bursts are the arbiter page's condition (c); the requirement's traffic (INCR8 of each
+manager's own width, 2 to 16 fabric beats) is not measured by a test, and the arbiter page
+("Share under saturation") gives slots of at least 188 cycles for it.
 
 | Figure | Target | Measured | Result |
 |---|---|---|---|
-| Share of the R beats of a manager holding 25% of the frame's slots (7 of 28), cycle-clocked frame | 25% +- 2% | 23.43% | PASS |
-| The other managers of that table (3 of 28 slots each) | the model's 10.71% +- 2 | 4.64% to 13.93% | FAIL (listed) |
-| All 8 managers on one subordinate with TDMA and AxQOS priority on, R / W beats per cycle | at least 0.92 | 0.910 / 1.000 | FAIL (listed; 0.942 before the cycle-clocked frame) |
+| Share of the R / W beats of a manager holding 25% of the frame's slots (7 of 28 slots of 8 cycles, tdma_share) | 25% +- 2% | 23.43% / 26.21% | PASS |
+| The other managers of that table (3 of 28 slots each), R / W | the model's 10.71% +- 2 | 4.64% to 13.93% / 7.14% to 11.93% | FAIL (listed) |
+| All 8 managers on S4 with TDMA (one reserved slot of 8 cycles per manager, as many unreserved) and AxQOS priority on, R / W beats per cycle (arb_hotspot) | at least 0.92 | 0.910 / 1.000 | FAIL (listed; 0.942 before the cycle-clocked frame) |
 
 Unit testbenches (`make test`): the width converters move one narrow beat per cycle on W and R
 at every ratio (upsizer 64, 128, 256 and 32 to wider; downsizer 512, 256, 64 to narrower); the
