@@ -67,6 +67,7 @@ Targets missed
 --------------
 
 (the requirements' figures; best figures measured):
+
 - Slot share of the narrow, write-gated managers M5 and M7 on W with slots longer than they
   can collect in (``make test-full``, arb_badprog slot256 in smartnic-main: 9.38 % and 8.79 %
   against 12.5 % +- 2 %; the cause is under "Limitations", write-burst gate). The share of a

@@ -558,24 +558,24 @@ Range 0x3400-0x3FFF, served by the debug manager's register-bus block (``hk_dbg_
 ``doc/units/dbg.rst``). Other offsets of the range return ``pslverr``. ``NW = 16 x DATA_W / 32``
 buffer words (128 in smartnic-main, 32 in bringup-min).
 
-========  ==================  ======  =========================================================
-Offset    Name                Access  Fields
-========  ==================  ======  =========================================================
-0x3400    DBG_ADDR_LO         RW      [31:0] start address bits [31:0]; reset 0
-0x3404    DBG_ADDR_HI         RW      [ADDR_W-33:0] address bits [ADDR_W-1:32] (one stored,
-                                      unused bit when ADDR_W = 32); reset 0
-0x3408    DBG_CFG             RW      [3:0] LEN; [6:4] SIZE; [9:8] BURST (reset 1, INCR);
-                                      [12] WRITE; [18:16] PROT; [23:20] QOS; [27:24] CACHE
-0x340C    DBG_CMD             WO      [0] START; [1] ABORT; reads 0
-0x3410    DBG_STATUS          mixed   [0] BUSY (RO); [1] DONE (W1C); [2] REFUSED (W1C); [3]
-                                      BAD_PROG (W1C); [5:4] RESP (RO); [6] RESP_ERR (W1C);
-                                      [7] ABORTED (W1C); [12:8] RBEATS (RO); [13] TIMEOUT
-                                      (W1C); [14] DRAIN (RO); [15] NONSEC (RO); reset 0
-0x3414    DBG_TIMEOUT         RW      [31:0] LIMIT: cycle limit of a transfer, 0 = none; reset 0
-0x3800+4w DBG_WBUF_w          RW      w = 0 .. NW-1: bits [32 (w mod (DATA_W/32)) +: 32] of
-                                      write beat w / (DATA_W/32); reset 0
-0x3C00+4w DBG_RBUF_w          RO      the same layout for the read beats; reset 0
-========  ==================  ======  =========================================================
+=========  ==================  ======  =========================================================
+Offset     Name                Access  Fields
+=========  ==================  ======  =========================================================
+0x3400     DBG_ADDR_LO         RW      [31:0] start address bits [31:0]; reset 0
+0x3404     DBG_ADDR_HI         RW      [ADDR_W-33:0] address bits [ADDR_W-1:32] (one stored,
+                                       unused bit when ADDR_W = 32); reset 0
+0x3408     DBG_CFG             RW      [3:0] LEN; [6:4] SIZE; [9:8] BURST (reset 1, INCR);
+                                       [12] WRITE; [18:16] PROT; [23:20] QOS; [27:24] CACHE
+0x340C     DBG_CMD             WO      [0] START; [1] ABORT; reads 0
+0x3410     DBG_STATUS          mixed   [0] BUSY (RO); [1] DONE (W1C); [2] REFUSED (W1C); [3]
+                                       BAD_PROG (W1C); [5:4] RESP (RO); [6] RESP_ERR (W1C);
+                                       [7] ABORTED (W1C); [12:8] RBEATS (RO); [13] TIMEOUT
+                                       (W1C); [14] DRAIN (RO); [15] NONSEC (RO); reset 0
+0x3414     DBG_TIMEOUT         RW      [31:0] LIMIT: cycle limit of a transfer, 0 = none; reset 0
+0x3800+4w  DBG_WBUF_w          RW      w = 0 .. NW-1: bits [32 (w mod (DATA_W/32)) +: 32] of
+                                       write beat w / (DATA_W/32); reset 0
+0x3C00+4w  DBG_RBUF_w          RO      the same layout for the read beats; reset 0
+=========  ==================  ======  =========================================================
 
 While BUSY or DRAIN is 1, writes to DBG_ADDR_LO, DBG_ADDR_HI, DBG_CFG, DBG_TIMEOUT and
 DBG_WBUF_w are ignored and return ``pslverr``. A W1C bit is cleared by a 1 written with the

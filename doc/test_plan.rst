@@ -806,15 +806,15 @@ fw_lock
 
 
 fw_irq
-  the interrupt bits of the fault log and the firewall (registers chapter, "Interrupts":
-  IRQ_STATUS W1C latches the units' pulses, IRQ_ENABLE RW, IRQ_PENDING = STATUS & ENABLE, irq =
-  |IRQ_PENDING; HK_IRQ_FAULT = 0, HK_IRQ_FAULT_OVF = 1, HK_IRQ_FW = 3). Steps, every read and irq
-  sample against the model and the key bits also against the test's expectation: - reset values
+  the interrupt bits of the fault log and the firewall (registers chapter, "Interrupts": IRQ_STATUS
+  W1C latches the units' pulses, IRQ_ENABLE RW, IRQ_PENDING = STATUS & ENABLE, irq =
+  ``|IRQ_PENDING``; HK_IRQ_FAULT = 0, HK_IRQ_FAULT_OVF = 1, HK_IRQ_FW = 3). Steps, every read and
+  irq sample against the model and the key bits also against the test's expectation: - reset values
   0, irq low; IRQ_ENABLE written all ones reads only the implemented bits; - a denial with the
-  enables off: STATUS[0] set, PENDING 0, irq low; enable bit 0: PENDING[0] and irq; W1C clears it
-  (a write of 0 does not); a decode error sets it again; - an overflowing log: STATUS[1]; enable
-  bit 1: irq; clear; - a commit with a bad region: STATUS[3]; enable bit 3: irq; clear; a clean
-  commit: no event.
+  enables off: STATUS[0] set, PENDING 0, irq low; enable bit 0: PENDING[0] and irq; W1C clears it (a
+  write of 0 does not); a decode error sets it again; - an overflowing log: STATUS[1]; enable bit 1:
+  irq; clear; - a commit with a bad region: STATUS[3]; enable bit 3: irq; clear; a clean commit: no
+  event.
 
 fw_rewrite
   the requirements' directed corner case "a firewall rewrite while bursts are mid-flight"
@@ -1031,15 +1031,15 @@ each firewall input register from the firewall's own handshakes (``hk_fw_tap``: 
 m_aw / m_ar, s_w WLAST, s_b, s_r RLAST, the commit point) and judges the register's head in its
 judgment cycle as the page's "Points in time" and "Denial, hold and ordering" give it: the
 first cycle at the register's output (the cycle after its handshake, or after the request
-ahead of it left: a denied one in its judgment cycle, an allowed one at its m_ handshake) that
+ahead of it left: a denied one in its judgment cycle, an allowed one at its ``m_`` handshake) that
 is not a commit point, in which its manager has no denial of that channel in service (from the
 denial's judgment to the handshake of its last response, counted from the responses its
 manager owes at that firewall) and, on AW, in which the firewall's W-order FIFO has room; an
 allowed request forwarded before that cycle, or another request than the register's head, is
 an error, and every denial event is predicted two cycles after that judgment cycle. The
-firewall checker (``hk_fw_chk``) allows at most one request of a held manager taken at s_ in
+firewall checker (``hk_fw_chk``) allows at most one request of a held manager taken at ``s_`` in
 one interval of its hold bit (the grant the arbiter presented before the hold rose, which the
-request crossbar may offer at s_ only later, once its W-order FIFO has room). A manager that
+request crossbar may offer at ``s_`` only later, once its W-order FIFO has room). A manager that
 breaks the protocol on purpose
 (WLAST, 4 KB) is driven by the manager agent's fault injection (``hk_axi_txn.wlast_early`` /
 ``wlast_late``, off by default), and its port checker waives that manager's own faults only

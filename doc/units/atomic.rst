@@ -89,29 +89,29 @@ not yet in the tracker (section "Address-range hazard lock", "Older traffic").
 Parameters
 ----------
 
-=================  ================================================  ==============  ===========
-Parameter          Meaning                                           smartnic-main   bringup-min
-=================  ================================================  ==============  ===========
-``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``        9               5
-``MGR_IDX_W``      manager index width (fabric managers: the         4               2
+=================  =================================================  ==============  ===========
+Parameter          Meaning                                            smartnic-main   bringup-min
+=================  =================================================  ==============  ===========
+``FID_W``          fabric ID width, ``MGR_IDX_W + 1 + RID_W``         9               5
+``MGR_IDX_W``      manager index width (fabric managers: the          4               2
                    managers and the debug manager)
-``RID_W``          remapped ID width                                 4               2
-``MGR_ID_W``       manager ID width                                  8               4
-``ADDR_W``         address width                                     40              32
-``DATA_W``         fabric data width                                 256             64
-``USER_W``         AxUSER width                                      8               2
-``NUM_SLOTS``      atomics in progress at once (``HK_ATOMIC_SLOTS``) 4               2
-``TRK_RD``         the tracker's read entries (``HK_SUB_TRK_RD``)    32              8
-``TRK_WR``         the tracker's write entries (``HK_SUB_TRK_WR``)   32              8
-``PARK``           AR park buffer entries                            2               2
-``MPARK``          the exclusive monitor's park entries (its         4               4
+``RID_W``          remapped ID width                                  4               2
+``MGR_ID_W``       manager ID width                                   8               4
+``ADDR_W``         address width                                      40              32
+``DATA_W``         fabric data width                                  256             64
+``USER_W``         AxUSER width                                       8               2
+``NUM_SLOTS``      atomics in progress at once (``HK_ATOMIC_SLOTS``)  4               2
+``TRK_RD``         the tracker's read entries (``HK_SUB_TRK_RD``)     32              8
+``TRK_WR``         the tracker's write entries (``HK_SUB_TRK_WR``)    32              8
+``PARK``           AR park buffer entries                             2               2
+``MPARK``          the exclusive monitor's park entries (its          4               4
                    ``PARK``)
-``WQ_DEPTH``       AWs whose W beats are not yet all passed, per     8               8
+``WQ_DEPTH``       AWs whose W beats are not yet all passed, per      8               8
                    W-order FIFO
-``R_REG``          1: R output register after the merge; 0: none     0               0
+``R_REG``          1: R output register after the merge; 0: none      0               0
                    (grant-held select)
-``B_REG``          the same on B                                     0               0
-=================  ================================================  ==============  ===========
+``B_REG``          the same on B                                      0               0
+=================  =================================================  ==============  ===========
 
 Defaults: ``NUM_SLOTS`` 2, ``TRK_RD`` and ``TRK_WR`` 8, ``PARK`` 2, ``WQ_DEPTH`` 8, ``R_REG`` and
 ``B_REG`` 1. ``R_REG`` and ``B_REG`` are set by the subordinate node (section "Response merge
@@ -129,21 +129,21 @@ Notation: ``BB = DATA_W / 8`` bytes per beat; outbound bytes ``OB = (AWLEN + 1) 
 (the W data); inbound bytes ``IB`` (the original data and the bytes read and written). The
 *container* is ``[C, C + OB - 1]`` with ``C`` = AWADDR aligned down to ``OB``.
 
-================  ==============  =========  =================================================
-AWATOP            Transaction     IB         Legal (else: error, below)
-================  ==============  =========  =================================================
-``01 e ooo``      AtomicStore     ``OB``     ``OB`` 1, 2, 4 or 8; AWLEN 0; AWADDR aligned to
-                                             ``OB``
-``10 e ooo``      AtomicLoad      ``OB``     as AtomicStore
-``110000``        AtomicSwap      ``OB``     as AtomicStore
-``110001``        AtomicCompare   ``OB / 2`` ``OB`` 2, 4, 8, 16 or 32; AWADDR aligned to ``IB``;
-                                             if ``OB <= BB``: AWLEN 0; if ``OB > BB``: AWSIZE
-                                             equal to ``log2(BB)`` (full-width beats),
-                                             AWLEN + 1 = ``OB / BB``, and AWBURST WRAP when
-                                             AWADDR is not aligned to ``OB`` (INCR or WRAP when
-                                             it is)
-other ``11xxxx``  reserved        -          never legal
-================  ==============  =========  =================================================
+================  ==============  ==========  =================================================
+AWATOP            Transaction     IB          Legal (else: error, below)
+================  ==============  ==========  =================================================
+``01 e ooo``      AtomicStore     ``OB``      ``OB`` 1, 2, 4 or 8; AWLEN 0; AWADDR aligned to
+                                              ``OB``
+``10 e ooo``      AtomicLoad      ``OB``      as AtomicStore
+``110000``        AtomicSwap      ``OB``      as AtomicStore
+``110001``        AtomicCompare   ``OB / 2``  ``OB`` 2, 4, 8, 16 or 32; AWADDR aligned to ``IB``;
+                                              if ``OB <= BB``: AWLEN 0; if ``OB > BB``: AWSIZE
+                                              equal to ``log2(BB)`` (full-width beats),
+                                              AWLEN + 1 = ``OB / BB``, and AWBURST WRAP when
+                                              AWADDR is not aligned to ``OB`` (INCR or WRAP when
+                                              it is)
+other ``11xxxx``  reserved        -           never legal
+================  ==============  ==========  =================================================
 
 A multi-beat AtomicCompare must use full-width beats (the AMBA AXI protocol specification,
 "Atomic transactions": a transaction of more than one transfer has AWSIZE equal to the data bus

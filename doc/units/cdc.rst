@@ -106,16 +106,16 @@ AXI clock converter (``hk_axi_cdc``)
 
 Data path: five ``hk_fifo_async``, one per channel, ``STAGES = 2``:
 
-=======  ================  ==================================================  ===========
-FIFO     written on        payload                                             width
-=======  ================  ==================================================  ===========
+=======  ================  ===================================================  ===========
+FIFO     written on        payload                                              width
+=======  ================  ===================================================  ===========
 AW       ``s_`` clock      id, addr, len, size, burst, lock, cache, prot, qos,  ID_W+ADDR_W+
-                           region, user, atop                                  USER_W+35
-W        ``s_`` clock      data, strb, last                                    DATA_W*9/8+1
-B        ``m_`` clock      id, resp                                            ID_W+2
-AR       ``s_`` clock      AW without atop                                     AW - 6
-R        ``m_`` clock      id, data, resp, last                                ID_W+DATA_W+3
-=======  ================  ==================================================  ===========
+                           region, user, atop                                   USER_W+35
+W        ``s_`` clock      data, strb, last                                     DATA_W*9/8+1
+B        ``m_`` clock      id, resp                                             ID_W+2
+AR       ``s_`` clock      AW without atop                                      AW - 6
+R        ``m_`` clock      id, data, resp, last                                 ID_W+DATA_W+3
+=======  ================  ===================================================  ===========
 
 The FIFOs written by the port side use ``WR_COMMIT = 1``. The unit adds no register on the
 FIFO outputs; every valid and ready at both sides is a FIFO flag ANDed with registered state of

@@ -206,8 +206,9 @@ the loaded forms of the fields (bad-input rules above: effective enable, effecti
   BASE <= effective LIMIT) and ``BASE[i] <= LIMIT[j] && BASE[j] <= LIMIT[i]``.
 
 FW_BAD_MAP bit i = region i is bad; FW_OVERLAP_MAP bit i = region i overlaps some other region;
-FW_STATUS.BAD = |FW_BAD_MAP, FW_STATUS.OVERLAP = |FW_OVERLAP_MAP. A region whose LIMIT is past
-the address space and whose effective range overlaps another is both bad and overlapping.
+FW_STATUS.BAD = ``|FW_BAD_MAP``, FW_STATUS.OVERLAP = ``|FW_OVERLAP_MAP``. A region whose LIMIT
+is past the address space and whose effective range overlaps another is both bad and
+overlapping.
 
 Lock and PPROT rule
 -------------------

@@ -37,19 +37,19 @@ without it.
 Files and modules
 -----------------
 
-==================  ===========================================================================
-Module              Function
-==================  ===========================================================================
-``hk_qos``          One manager: the AW and AR gates, the presented-request hold, the AxQOS
-                    select, the outstanding counters, the window counter, the events.
-                    Instantiates four ``hk_qos_bucket`` and two ``hk_qos_lat``.
-``hk_qos_bucket``   One token bucket: level, fraction accumulator, refill, the cover test.
-``hk_qos_lat``      One direction's latency monitor: occupancy and target sums per window,
-                    the moving average, the elevation state.
-``hk_qos_regs``     Register-bus block of all managers: access capture, decode, acknowledge,
-                    read multiplexer. Instantiates one ``hk_qos_regs_mgr`` per manager.
-``hk_qos_regs_mgr`` One manager's registers, their derived configuration values and its status.
-==================  ===========================================================================
+===================  ===========================================================================
+Module               Function
+===================  ===========================================================================
+``hk_qos``           One manager: the AW and AR gates, the presented-request hold, the AxQOS
+                     select, the outstanding counters, the window counter, the events.
+                     Instantiates four ``hk_qos_bucket`` and two ``hk_qos_lat``.
+``hk_qos_bucket``    One token bucket: level, fraction accumulator, refill, the cover test.
+``hk_qos_lat``       One direction's latency monitor: occupancy and target sums per window,
+                     the moving average, the elevation state.
+``hk_qos_regs``      Register-bus block of all managers: access capture, decode, acknowledge,
+                     read multiplexer. Instantiates one ``hk_qos_regs_mgr`` per manager.
+``hk_qos_regs_mgr``  One manager's registers, their derived configuration values and its status.
+===================  ===========================================================================
 
 Shared definitions: ``rtl/include/hk_qos.vh`` (field widths, configuration and status bus
 fields, register offsets).

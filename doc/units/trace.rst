@@ -16,16 +16,16 @@ The unit observes only. It has no ready output towards the fabric, so it never s
 when more events are selected than it can queue, it drops them, counts them in a lost-packet
 counter and writes a marker packet into the ring.
 
-=====================  ==========================  ==========================
-Value                  smartnic-main               bringup-min
-=====================  ==========================  ==========================
-Ring entries           512 (8 KB of 128-bit        256 (the requirements'
-(``HK_TRACE_ENTRIES``) words, the requirements'    256-entry trace buffer)
-                       trace SRAM)
-Entry width            128 bits                    128 bits
-Managers observed      8 (32 event sources)        2 (8 event sources)
-Source queue depth     2 packets per source        2 packets per source
-=====================  ==========================  ==========================
+======================  ==========================  ==========================
+Value                   smartnic-main               bringup-min
+======================  ==========================  ==========================
+Ring entries            512 (8 KB of 128-bit        256 (the requirements'
+(``HK_TRACE_ENTRIES``)  words, the requirements'    256-entry trace buffer)
+                        trace SRAM)
+Entry width             128 bits                    128 bits
+Managers observed       8 (32 event sources)        2 (8 event sources)
+Source queue depth      2 packets per source        2 packets per source
+======================  ==========================  ==========================
 
 The bringup-min ring keeps the requirements' 256 entries: with 2 managers the event rate is a
 quarter of smartnic-main's, so a ring of half the size covers a comparable time window.
