@@ -134,18 +134,20 @@ smoke
   architecture "Transaction path", "Error behaviour".
 
 regs
-  Purpose: the register block. Stimulus: reads of every register at reset; ``paddr[1:0]``
-  ignored; writes to read-only registers; reads and writes of unmapped offsets; IRQ_ENABLE with
-  byte strobes; a decode error, IRQ_STATUS and irq with the enable off and on, writing 0 and 1
-  to IRQ_STATUS, DERR_LOG_POP on an empty and a non-empty log; 400 random accesses of mapped,
-  unmapped and random offsets with random data, strobes and PPROT, with decode errors and irq
-  checks interleaved. pclk runs at 125 MHz, so every access crosses the APB clock converter
-  with wait states. Checks: every access (data and PSLVERR) and irq against the register
-  model (accesses and decode-error events as windows of cycles, see decerr_mix); ID, VERSION
-  and CFG0 to CFG2 also field by field against the configuration. Does not check: the number
-  of wait states, or an access whose window overlaps a decode-error event (the test waits for
-  each decode error's response first). Covers: registers chapter, "Register map" and
-  "Decode-error log"; requirements, "Register block".
+  Purpose: the register block. Stimulus: reads of every register at reset; ``paddr[1:0]`` ignored;
+  writes to read-only registers; reads and writes of unmapped offsets; IRQ_ENABLE with byte strobes;
+  a decode error, IRQ_STATUS and irq with the enable off and on, writing 0 and 1 to IRQ_STATUS;
+  FLOG_POP on an empty and on a non-empty fault log, each followed by reads of FLOG_STATUS and
+  FLOG_HEAD_INFO, and the head record's FLOG_HEAD_INFO, FLOG_HEAD_ADDR_LO and FLOG_HEAD_ADDR_HI read
+  after the decode error; 400 random accesses of mapped and unmapped offsets and of random offsets
+  in the register block's own range with random data, strobes and PPROT, with decode errors and irq
+  checks interleaved. pclk runs at 125 MHz, so every access crosses the APB clock converter with
+  wait states. Checks: every access (data and PSLVERR) and irq against the register model (accesses
+  and decode-error events as windows of cycles, see decerr_mix); ID, VERSION and CFG0 to CFG3 also
+  field by field against the configuration. Does not check: the number of wait states, or an access
+  whose window overlaps a decode-error event (the test waits for each decode error's response
+  first). Covers: registers chapter, "Register map", "Interrupts" and "Fault log and firewall global
+  registers"; requirements, "Register block".
 
 rand_traffic (3 seeds)
   Purpose: model-checked random traffic with backpressure. Stimulus: every manager at once, in 8
@@ -171,35 +173,39 @@ rand_traffic (3 seeds)
   with backpressure and errors); architecture "Ordering rules" 1, 2, 3 and 5.
 
 decerr_mix (2 seeds)
-  Purpose: decode errors among other traffic and the decode-error log. Stimulus: every manager
-  keeps six random legal transactions in flight with random profiles and injected subordinate
-  errors; the test issues rounds of one to DERR_LOG_DEPTH + 2 decode errors one after the other
-  from random managers and directions, then reads DERR_LOG_STATUS, every entry (INFO, ADDR_LO,
-  ADDR_HI, POP) and IRQ_STATUS, checks irq under a random IRQ_ENABLE, clears IRQ_STATUS and
-  checks irq again. A last phase without other traffic sends a decode-error read and write from
-  every manager in the same cycle, three times, so that events coincide (the drop rule and the
-  DERR_DROP count). Checks: every DECERR response (scoreboard), every register read and irq
-  against the register model, which receives the decode-error events from the scoreboard.
-  Event timing in the model: the model predicts one event per request that the error
-  responder accepts (one per piece where manager 6's downsizer splits a wide burst, with the
-  piece's address; an upsizer's packed WRAP with the container's base), with a window of
+  Purpose: decode errors among other traffic and their records in the fault log. Stimulus: every
+  manager keeps six random legal transactions in flight with random profiles and injected
+  subordinate errors; the test issues rounds (8 in smartnic-main, 16 in bringup-min) of one to
+  FAULT_LOG_DEPTH + 2 decode errors one after the other from random managers and directions, the
+  first round FAULT_LOG_DEPTH + 2 so that the log overflows, under a random IRQ_ENABLE of the FAULT
+  and FAULT_OVF bits; after each round it checks irq, reads FLOG_STATUS and FLOG_LOST, clears the
+  lost count (FLOG_CLEAR.LOST), reads every record at the head (FLOG_HEAD_INFO, FLOG_HEAD_ADDR_LO,
+  FLOG_HEAD_ADDR_HI, then FLOG_POP) until FLOG_HEAD_INFO reads VALID 0, reads FLOG_STATUS and
+  IRQ_STATUS, checks irq, clears IRQ_STATUS and checks irq again. A last phase without other traffic
+  sends a decode-error read and write from every manager in the same cycle, three times, so that
+  events coincide (the logging rules' loss of coinciding events, FLOG_LOST and FAULT_OVF). Checks:
+  every DECERR response (scoreboard), every register read and irq against the register model, which
+  receives the decode-error events from the scoreboard; over the run at least one record logged and
+  at least one event lost. Event timing in the model: the model predicts one event per request that
+  the error responder accepts (one per piece where manager 6's downsizer splits a wide burst, with
+  the piece's address; an upsizer's packed WRAP with the container's base), with a window of
   acceptance cycles: the architecture's fixed latency after the manager-port handshake on a
   synchronous port at the fabric width; on a port with a width or clock converter (smartnic-main
   managers 4 to 7) from that cycle to the response at the manager port, because the converter's
-  delay is not visible at the ports. An APB access is a window too (the APB clock converter
-  runs it on ``aclk`` somewhere between the start and the end of the APB transfer; pclk at
-  125 MHz). Events of one manager and direction keep their order. Where events of different
-  managers or directions with uncertain windows overlap (the coinciding phase in smartnic-main),
-  the model knows how many there are and how much room the log has, and takes from the reads
-  what the ports do not show: DERR_LOG_STATUS gives the number logged (the drop count must be
-  the rest), IRQ_STATUS and irq whether any was dropped, each entry read is identified with the
-  first open event of its manager, direction and ID (or address) that its window allows, the
-  earlier ones of that channel counting as dropped. Does not check: which of several
-  overlapping converted events coincide in a cycle (only that the logged and dropped counts add
-  up and that the logged ones are events of the group in a possible order); the exact cycle of a
-  converted event; register accesses while a decode error is in flight (the model reports such
-  an access as beyond it; the tests make none).
-  Covers: architecture "Error behaviour"; registers chapter, "Decode-error log".
+  delay is not visible at the ports. An APB access is a window too (the APB clock converter runs it
+  on ``aclk`` somewhere between the start and the end of the APB transfer; pclk at 125 MHz). Events
+  of one manager and direction keep their order. Where events of different managers or directions
+  with uncertain windows overlap (the coinciding phase in smartnic-main), the model knows how many
+  there are and how much room the log has, and takes from the reads what the ports do not show:
+  FLOG_STATUS.COUNT gives the number logged (FLOG_LOST must count the rest), IRQ_STATUS.FAULT_OVF
+  and irq whether any was dropped, each head record read is identified with the first open event of
+  its manager, direction and ID (or address) that its window allows, the earlier ones of that
+  channel counting as dropped. Does not check: which of several overlapping converted events
+  coincide in a cycle (only that the logged and dropped counts add up and that the logged ones are
+  events of the group in a possible order); the exact cycle of a converted event; register accesses
+  while a decode error is in flight (the model reports such an access as beyond it; the tests make
+  none). Covers: architecture "Error behaviour"; registers chapter, "Fault log and firewall global
+  registers"; firewall and fault log page, "Fault log".
 
 w_order_deadlock (2 seeds)
   Purpose: the provocation of the W-ordering deadlock rule (architecture, "Ordering rules" 4).
