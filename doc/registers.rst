@@ -85,10 +85,13 @@ hk_regs reaches the units' register blocks over one internal bus on the fabric c
   with ``prdata`` and ``pslverr``. Without an answer within 15 cycles it completes with
   ``pslverr`` and read data 0.
 
-An access to a unit block therefore takes two more fabric cycles than one to hk_regs' own
-registers, behind the APB clock converter's own latency. Register read multiplexers stay inside
-each block (a registered answer), so no path runs from a unit's registers through the whole map
-in one cycle.
+An access to a unit block therefore takes 2 + A more fabric cycles than one to hk_regs' own
+registers, A being the cycles from the request to the block's answer: at least three more
+(A = 1: the request cycle, the answer's cycle, the completing cycle), and more where the block
+answers later (the fault log's block answers two cycles after the request: four more). The APB
+clock converter's latency comes on top of both. Register read multiplexers stay inside each
+block (a registered answer), so no path runs from a unit's registers through the whole map in
+one cycle.
 
 Interrupts
 ----------
