@@ -35,7 +35,7 @@ s". The list, by group:
   4.64 % to 13.93 % of R and 7.14 % to 11.93 % of W against 10.71 %), swap_fw_rewrite in
   smartnic-main (new test: shares of 8.75 % to 15.00 % against 12.50 % after the swap), and
   arb_hotspot in smartnic-main, a regression of this release: 0.910 R beats per cycle against
-  the requirement's 0.92 (0.941 before the cycle-clocked frame and the registered QoS gate).
+  the requirement's 0.92 (0.942 before the cycle-clocked frame and the registered QoS gate).
 - Firewall: fw_rewrite in smartnic-main: the test's own check that a request was judged in the
   cycle right after a commit point is not reached there (it is in bringup-min).
 - Performance monitor: perf_count (bringup-min seeds 1 and 2): the new check of the design's
