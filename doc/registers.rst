@@ -85,10 +85,13 @@ hk_regs reaches the units' register blocks over one internal bus on the fabric c
   with ``prdata`` and ``pslverr``. Without an answer within 15 cycles it completes with
   ``pslverr`` and read data 0.
 
-An access to a unit block therefore takes two more fabric cycles than one to hk_regs' own
-registers, behind the APB clock converter's own latency. Register read multiplexers stay inside
-each block (a registered answer), so no path runs from a unit's registers through the whole map
-in one cycle.
+An access to a unit block therefore takes 2 + A more fabric cycles than one to hk_regs' own
+registers, A being the cycles from the request to the block's answer: at least three more
+(A = 1: the request cycle, the answer's cycle, the completing cycle), and more where the block
+answers later (the fault log's block answers two cycles after the request: four more). The APB
+clock converter's latency comes on top of both. Register read multiplexers stay inside each
+block (a registered answer), so no path runs from a unit's registers through the whole map in
+one cycle.
 
 Interrupts
 ----------
@@ -121,9 +124,8 @@ Bit       Name         Source
 Fault log
 ---------
 
-The decode-error log of earlier versions (offsets 0x030-0x040) is replaced by the fault log at
-0x0C00 ("Fault log and firewall global registers"), which records decode errors and firewall
-denials; offsets 0x030-0x040 return ``pslverr``.
+Decode errors and firewall denials are recorded in the fault log at 0x0C00 ("Fault log and
+firewall global registers"); the register block's own range holds no log.
 
 Clock: the register block runs on the fabric clock ``aclk`` behind the APB clock converter
 ``hk_apb_cdc``, so the events, the arbiter configuration and the swap acknowledges connect
@@ -362,9 +364,10 @@ Offset    Name                   Access  Fields
 +0x2C     QOS_WR_TXNS_DEPTH      RW      as QOS_RD_TXNS_DEPTH
 +0x30     QOS_LAT_TARGET         RW      [15:0] read target, [31:16] write target, in cycles;
                                          reset 0
-+0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles (4 .. 16;
-                                         other values clamped), reset 10; [10:8] AVG_SHIFT:
-                                         moving-average shift 0 .. 7, reset 0
++0x34     QOS_LAT_CFG            RW      [4:0] WIN_LOG2: window of 2^WIN_LOG2 cycles; reads
+                                         back as written; values below 4 act as 4, above 16
+                                         as 16; reset 10; [10:8] AVG_SHIFT: moving-average
+                                         shift 0 .. 7, reset 0
 +0x38     QOS_ELEV               RW      [3:0] RD_ELEV_MIN, [7:4] RD_ELEV_MAX,
                                          [11:8] WR_ELEV_MIN, [15:12] WR_ELEV_MAX; reset 0
 +0x3C     QOS_OVR                RW      [3:0] RD_OVR, [7:4] WR_OVR: AxQOS override values
@@ -558,24 +561,24 @@ Range 0x3400-0x3FFF, served by the debug manager's register-bus block (``hk_dbg_
 ``doc/units/dbg.rst``). Other offsets of the range return ``pslverr``. ``NW = 16 x DATA_W / 32``
 buffer words (128 in smartnic-main, 32 in bringup-min).
 
-========  ==================  ======  =========================================================
-Offset    Name                Access  Fields
-========  ==================  ======  =========================================================
-0x3400    DBG_ADDR_LO         RW      [31:0] start address bits [31:0]; reset 0
-0x3404    DBG_ADDR_HI         RW      [ADDR_W-33:0] address bits [ADDR_W-1:32] (one stored,
-                                      unused bit when ADDR_W = 32); reset 0
-0x3408    DBG_CFG             RW      [3:0] LEN; [6:4] SIZE; [9:8] BURST (reset 1, INCR);
-                                      [12] WRITE; [18:16] PROT; [23:20] QOS; [27:24] CACHE
-0x340C    DBG_CMD             WO      [0] START; [1] ABORT; reads 0
-0x3410    DBG_STATUS          mixed   [0] BUSY (RO); [1] DONE (W1C); [2] REFUSED (W1C); [3]
-                                      BAD_PROG (W1C); [5:4] RESP (RO); [6] RESP_ERR (W1C);
-                                      [7] ABORTED (W1C); [12:8] RBEATS (RO); [13] TIMEOUT
-                                      (W1C); [14] DRAIN (RO); [15] NONSEC (RO); reset 0
-0x3414    DBG_TIMEOUT         RW      [31:0] LIMIT: cycle limit of a transfer, 0 = none; reset 0
-0x3800+4w DBG_WBUF_w          RW      w = 0 .. NW-1: bits [32 (w mod (DATA_W/32)) +: 32] of
-                                      write beat w / (DATA_W/32); reset 0
-0x3C00+4w DBG_RBUF_w          RO      the same layout for the read beats; reset 0
-========  ==================  ======  =========================================================
+=========  ==================  ======  =========================================================
+Offset     Name                Access  Fields
+=========  ==================  ======  =========================================================
+0x3400     DBG_ADDR_LO         RW      [31:0] start address bits [31:0]; reset 0
+0x3404     DBG_ADDR_HI         RW      [ADDR_W-33:0] address bits [ADDR_W-1:32] (one stored,
+                                       unused bit when ADDR_W = 32); reset 0
+0x3408     DBG_CFG             RW      [3:0] LEN; [6:4] SIZE; [9:8] BURST (reset 1, INCR);
+                                       [12] WRITE; [18:16] PROT; [23:20] QOS; [27:24] CACHE
+0x340C     DBG_CMD             WO      [0] START; [1] ABORT; reads 0
+0x3410     DBG_STATUS          mixed   [0] BUSY (RO); [1] DONE (W1C); [2] REFUSED (W1C); [3]
+                                       BAD_PROG (W1C); [5:4] RESP (RO); [6] RESP_ERR (W1C);
+                                       [7] ABORTED (W1C); [12:8] RBEATS (RO); [13] TIMEOUT
+                                       (W1C); [14] DRAIN (RO); [15] NONSEC (RO); reset 0
+0x3414     DBG_TIMEOUT         RW      [31:0] LIMIT: cycle limit of a transfer, 0 = none; reset 0
+0x3800+4w  DBG_WBUF_w          RW      w = 0 .. NW-1: bits [32 (w mod (DATA_W/32)) +: 32] of
+                                       write beat w / (DATA_W/32); reset 0
+0x3C00+4w  DBG_RBUF_w          RO      the same layout for the read beats; reset 0
+=========  ==================  ======  =========================================================
 
 While BUSY or DRAIN is 1, writes to DBG_ADDR_LO, DBG_ADDR_HI, DBG_CFG, DBG_TIMEOUT and
 DBG_WBUF_w are ignored and return ``pslverr``. A W1C bit is cleared by a 1 written with the
