@@ -292,12 +292,11 @@ own:
   (``S_SLICE`` = ``5'b10111``, ``M_SLICE`` = ``5'b00111``). The upsizer's AR conversion (one
   add of at most 16 bits and a shift, ``hk_wconv_up_conv``) and its read-slot allocation then
   lie between the AR pins and the node's AR slice, so AR adds no cycle; the downsizer's AR adds
-  its decode and piece-generator registers (2). ARREADY at the pins is the node slice's ready
-  (a register) ANDed with registered slot and priority flags, and with the QoS regulator's AR
-  gate, which sits between the converter and the node: its byte bucket compares the converted
-  ARLEN and ARSIZE, so behind an upsizer a path runs from the ARLEN and ARSIZE pins to the
-  ARREADY pin, as it does at every port without a converter, until the regulator registers
-  its decision (the regulator's own finding). R: the slot lookup register and
+  its decode and piece-generator registers (2). Behind the upsizer, ARREADY at the pins is the
+  node slice's ready (a register) ANDed with registered slot and priority flags and with the
+  QoS regulator's AR gate (a function of registers), which sits between the converter and the
+  node; behind the downsizer it is the ready of its decode register (section "Handshakes and
+  hazards", reset). R: the slot lookup register and
   the R output slice (2 cycles); the lookup compares the ID from the node's R slice register.
 * Subordinate port (smartnic-main S0-S3 upsizers, S7 and bringup-min S2 downsizers): the
   node's full port slices register the fabric side. The converter bypasses its AR input and R
@@ -440,7 +439,18 @@ Handshakes and hazards
   be the concatenation of its narrow beats. Interleaving two IDs beat by beat exercises the
   RAM without forwarding.
 * Reset: control state (slice valids, FIFO pointers, slot valid, head, tail and counters) is
-  reset; data, address and ID registers have enables and no reset.
+  reset; data, address and ID registers have enables and no reset. Every ready that a
+  converter drives on an input channel is low during reset and in the first cycle after its
+  release, so a request or response presented at the first edge after the sender's reset
+  (AMBA AXI, "Reset") waits and is not lost. A full input slice's ready is its registered flag
+  (common cells page). Behind a bypassed input slice, the stage that takes the beat ANDs an
+  out-of-reset flag into its ready (a flop that reset clears and the first clock edge after
+  the release sets; the reset net reaches its reset pin only): the downsizer's decode register
+  (``hk_wconv_dn_split``) on AR, and the slot lookup register on R in both converters.
+  So at smartnic-main M6 ARREADY, and at smartnic-main S7 and bringup-min S2 RREADY, is low
+  during reset and in the cycle after. The upsizer's AR with both its slices bypassed has no
+  stage of its own: its ARREADY is the downstream ARREADY ANDed with registered flags, low
+  whenever the node's is. In steady state the flags are 1 and add no cycle.
 
 Write-burst gate (``hk_axi_wgate``)
 -----------------------------------

@@ -9,7 +9,8 @@
 // of a wide beat.
 // Handshakes: AXI valid/ready on both sides; every output comes from a register slice. AW
 // waits for a write slot and a W command entry (and a read slot for an atomic with read data),
-// AR for a read slot; MAX_OUT of each. Downstream W never waits for AWREADY.
+// AR for a read slot; MAX_OUT of each. Downstream W never waits for AWREADY. Every input ready
+// is low during reset and in the first cycle after its release, also behind a bypassed slice.
 // Parameters: ID_W 1..32, ADDR_W 12..64, USER_W 1..64, S_DATA_W > M_DATA_W, both powers of two
 // in 32..1024, ratio 2..16, MAX_OUT 2..64.
 `default_nettype none
@@ -1087,6 +1088,7 @@ module hk_axi_downsizer #(
   wire [              MR_W-1:0] dns_r_s1;
   wire                          dns_r_valid_s1;
   wire                          dns_r_ready_s1;
+  reg                           dns_r_run_q;
   reg                           dns_r_lk_valid_q;
   reg  [           MAX_OUT-1:0] dns_r_lk_oh_q;
   reg  [              MR_W-1:0] dns_r_lk_q;
@@ -1179,7 +1181,19 @@ module hk_axi_downsizer #(
       .free_oh_i    (dns_r_lk_oh_q)
   );
 
-  assign dns_r_ready_s1 = !dns_r_lk_valid_q || dns_r_lk_done;
+  // Out of reset: reset clears the flag and the first clock edge after the release sets it.
+  // With the R input slice bypassed, dns_r_ready_s1 is the RREADY pin of a subordinate port,
+  // whose subordinate may present a beat from that edge on: the lookup register takes nothing
+  // until then. The reset net reaches the flag's reset pin only.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dns_r_run_q <= 1'b0;
+    end else begin
+      dns_r_run_q <= 1'b1;
+    end
+  end
+
+  assign dns_r_ready_s1 = dns_r_run_q && (!dns_r_lk_valid_q || dns_r_lk_done);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,7 +9,9 @@
 // Handshakes: AXI valid/ready on both sides; every output comes from a register slice. AW
 // waits for a W command entry and a write count below MAX_OUT (and a read slot for an atomic
 // with read data), AR for a read slot; MAX_OUT of each. Upstream W waits for its AW;
-// downstream W may precede its AW.
+// downstream W may precede its AW. Every input ready is low during reset and in the first
+// cycle after its release; with both AR slices bypassed, ARREADY is the downstream ARREADY
+// ANDed with registered flags, so it is low whenever that one is.
 // Parameters: ID_W 1..32, ADDR_W 12..64, USER_W 1..64, S_DATA_W < M_DATA_W, both powers of two
 // in 32..1024, ratio 2..16, MAX_OUT 2..64.
 `default_nettype none
@@ -954,6 +956,7 @@ module hk_axi_upsizer #(
   wire [              MR_W-1:0] ups_r_s1;
   wire                          ups_r_valid_s1;
   wire                          ups_r_ready_s1;
+  reg                           ups_r_run_q;
   reg                           ups_r_lk_valid_q;
   reg  [              MR_W-1:0] ups_r_lk_q;
   wire                          ups_r_lk_done;
@@ -1007,7 +1010,19 @@ module hk_axi_upsizer #(
 
   // The lookup register holds the wide beat being unpacked and its slot; it takes the next
   // beat in the cycle the current one is done.
-  assign ups_r_ready_s1 = !ups_r_lk_valid_q || ups_r_lk_done;
+  // Out of reset: reset clears the flag and the first clock edge after the release sets it.
+  // With the R input slice bypassed, ups_r_ready_s1 may be the RREADY of a subordinate port;
+  // the lookup register takes nothing until the flag is set. The reset net reaches the flag's
+  // reset pin only.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ups_r_run_q <= 1'b0;
+    end else begin
+      ups_r_run_q <= 1'b1;
+    end
+  end
+
+  assign ups_r_ready_s1 = ups_r_run_q && (!ups_r_lk_valid_q || ups_r_lk_done);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

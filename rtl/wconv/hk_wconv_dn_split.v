@@ -11,7 +11,9 @@
 // the txn_* outputs, and must hold txn_ready_i low while it has no room.
 // Latency: two cycles from the in_* handshake to out_valid_o; one piece per cycle, and the
 // first piece of the next transaction follows the last one without an idle cycle.
-// Handshakes: valid/ready on in_* and out_*; out_* is held until taken.
+// Handshakes: valid/ready on in_* and out_*; out_* is held until taken. in_ready_o is low
+// during reset and in the first cycle after its release (it may be a port's ARREADY when the
+// caller bypasses its input slice).
 // Parameters: ADDR_W 12..64, NB_LOG / WB_LOG log2 of the narrow / wide bus bytes, NA_W walker
 // address bits, PASS_W >= 1 bits passed unchanged with every piece (checked by the caller).
 `default_nettype none
@@ -128,6 +130,7 @@ module hk_wconv_dn_split #(
   wire [      BC_W-1:0] dsp_len_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  reg                   dsp_run_q;
   reg                   dsp_d_valid_q;
   reg  [    ADDR_W-1:0] dsp_d_addr_q;
   reg  [  HK_LEN_W-1:0] dsp_d_len_q;
@@ -175,7 +178,20 @@ module hk_wconv_dn_split #(
     end
   end
 
-  assign in_ready_o = !dsp_d_valid_q || dsp_d_ready;
+  // Out of reset: reset clears the flag and the first clock edge after the release sets it.
+  // A sender whose reset is released earlier (a manager's aresetn against the synchronized
+  // fabric reset) may present a request at that edge; in_ready_o is low until then, so the
+  // request waits instead of being taken by a register still held in reset. The reset net
+  // reaches the flag's reset pin only.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dsp_run_q <= 1'b0;
+    end else begin
+      dsp_run_q <= 1'b1;
+    end
+  end
+
+  assign in_ready_o = dsp_run_q && (!dsp_d_valid_q || dsp_d_ready);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
