@@ -133,8 +133,11 @@ Targets missed
     before it, against 12,000, 15,000 and 12,000).
   * Units changed in this release without a ``make synth-unit`` figure of their final state on
     their page: ``hk_axi_upsizer`` and ``hk_axi_wgate`` (zero lanes, W command bypass, the
-    gate's new release rule and depth 16), ``hk_apb_cdc``, ``hk_xbar_resp`` (R burst hold),
-    ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside the manager node), the split
+    gate's new release rule and depth 16, the upsizer's R out-of-reset flag),
+    ``hk_axi_downsizer`` and ``hk_wconv_dn_split`` (out-of-reset flags on the R lookup and
+    decode readies, one flop each beside the page's 43,193 cells), ``hk_apb_cdc``,
+    ``hk_xbar_resp`` (R burst hold), ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside
+    the manager node), the split
     ``hk_atomic_eng`` and ``hk_excl_mon`` and the tracker (measured only inside the node),
     ``hk_snap`` at smartnic-main, ``hk_qos`` after its last rewrite, ``hk_perf`` at
     smartnic-main after the bank's saturation gate. Their cost is inside the whole-design figure
