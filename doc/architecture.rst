@@ -186,8 +186,10 @@ subordinate port                    register; arbitration + grant into the subor
 R/B: subordinate port to     3      subordinate-port slice; response arbitration into the reorder
 manager port                        unit's input slice; reorder lookup (or the buffer) and ID
                                     restore into the manager-port slice
-W: manager port to           2      manager-port slice; W mux into the subordinate-port slice
-subordinate port                    (the beat waits for its AW grant)
+W: manager port to           3      manager-port slice; the manager node's W buffer; W mux into
+subordinate port                    the subordinate-port slice (the beat waits for its AW's
+                                    verdict at the firewall: from the third cycle after the AW
+                                    left the manager-port slice; manager port page, "W buffer")
 ==========================  ======  ============================================================
 
 The subordinate-side units (section "Port-side conversion and subordinate-side units") add
@@ -227,7 +229,10 @@ converter, which miss them (the known-issues list in the README).
 Throughput: every stream moves one beat per cycle. AW and AR arbitration grant one transaction
 per cycle per subordinate while the previous burst's data is still moving, and the W-order and
 W-route FIFOs present the next burst's source in the cycle after WLAST, so bursts from different
-managers follow each other with no idle cycle on W, R or B.
+managers follow each other with no idle cycle on W, R or B. The manager node's W buffer holds
+the beats that arrive before their AW's firewall verdict, so a manager whose AW leads its first
+W beat by zero or more cycles keeps WREADY high in the steady state (manager port page, "W
+buffer").
 
 Ordering rules
 --------------
@@ -409,6 +414,8 @@ Manager ID width                8                           4
 Remap table entries             16                          4
 Outstanding rd / wr per mgr     32 / 32                     4 / 4
 W-order FIFO per subordinate    8 (chosen here)             4 (chosen here)
+W buffer per manager node       4 fabric beats (chosen      4 fabric beats (chosen
+                                here)                       here)
 Read reorder buffer per mgr     256 fabric beats            32 fabric beats (chosen
                                 (32 INCR8 reads)            here)
 Exclusive monitors per sub.     8                           2
@@ -514,16 +521,16 @@ Manager node (``rtl/mgr/hk_mgr_node``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One per manager port, parameter ``MGR_IDX``. Contains ``hk_mgr_port`` and two paths:
-``hk_mgr_wr_path`` (AW ``hk_addr_dec``, the write ``hk_id_remap``, the W-route FIFO of depth
-MAX_OUT_WR with entries ``{decode error, subordinate index}``, the write-response reorder
-table ``hk_rob_wr``) and ``hk_mgr_rd_path`` (AR ``hk_addr_dec``, the read ``hk_id_remap``, the
+``hk_mgr_wr_path`` (AW ``hk_addr_dec``, the write ``hk_id_remap``, the W buffer of
+``W_BUF_DEPTH`` beats, the W-route FIFO of depth MAX_OUT_WR with entries ``{decode error,
+subordinate index}``, the write-response reorder table ``hk_rob_wr``) and ``hk_mgr_rd_path`` (AR ``hk_addr_dec``, the read ``hk_id_remap``, the
 read reorder buffer ``hk_rob_rd``), ``hk_err_sub`` and the ID restore on B and R. The page
 ``doc/units/mgr_port.rst`` gives the node's structure and its ports in full, including the
 stall-cause outputs for the performance monitor.
 
 Parameters: ``MGR_IDX, NUM_SUB, SUB_IDX_W, ADDR_W, DATA_W, USER_W, MGR_ID_W, RID_W, MAX_OUT_RD,
-MAX_OUT_WR, ROB_RD_BEATS, NUM_RULES, RULE_BASE, RULE_MASK, RULE_SUB, RULE_REGION, SLICE`` (the
-5-bit slice mask).
+MAX_OUT_WR, ROB_RD_BEATS, W_BUF_DEPTH, NUM_RULES, RULE_BASE, RULE_MASK, RULE_SUB, RULE_REGION,
+SLICE`` (the 5-bit slice mask).
 
 ================================  ==========================================================
 Port group                        Ports

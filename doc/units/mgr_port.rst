@@ -19,9 +19,10 @@ its index ``MGR_IDX``. It is a thin top over four blocks:
 * ``hk_mgr_wr_path`` (``rtl/mgr``): the AW ``hk_addr_dec`` (its region into the payload), the
   write ``hk_id_remap`` (``PAYLOAD_W = AX_W``, ``req_space_i`` tied high) and its skid entry
   ``hk_remap_skid`` (section "Remapper output skid buffer"), the steering of the skid buffer's
-  output to the request crossbar or to the error responder, the W-route FIFO
+  output to the request crossbar or to the error responder, the W buffer (``hk_fifo_sync``,
+  ``W_BUF_DEPTH`` beats, section "W buffer") behind the manager-port W slice, the W-route FIFO
   (``hk_fifo_sync``, ``MAX_OUT_WR`` entries of ``{decode error, subordinate index}``) with the W
-  steering, and the write-response reorder table ``hk_rob_wr`` between ``b_*_i`` and the
+  steering at the W buffer's head, and the write-response reorder table ``hk_rob_wr`` between ``b_*_i`` and the
   manager-port B slice, followed by the B ID restore (write remapper lookup) and the write
   completion.
 * ``hk_mgr_rd_path`` (``rtl/mgr``): the AR ``hk_addr_dec``, the read ``hk_id_remap`` and its
@@ -42,6 +43,9 @@ Ports: the architecture specification's list ("Unit interfaces", "Manager node")
 
 * parameter ``ROB_RD_BEATS`` (the read reorder buffer, fabric beats: ``HK_ROB_RD_BEATS``, 256 in
   smartnic-main, 32 in bringup-min; a power of two);
+* parameter ``W_BUF_DEPTH`` (the W buffer, fabric beats, 0 for none: ``HK_MGR_W_BUF_DEPTH``, 4
+  in both configurations, for every manager port's node; 0 for the debug manager's node;
+  section "W buffer");
 * performance status outputs, one cycle high for every cycle in which the remapper holds a
   request for that cause: ``rd_stall_full_o`` (read remapper full: no free entry or
   ``MAX_OUT_RD`` in flight), ``rd_stall_dest_o`` (the AR's ID is outstanding at another
@@ -71,9 +75,13 @@ AW/AR: port to ``aw_valid_o`` /  2       1: manager-port slice; 2: decode and re
                                          passes it through while empty: no cycle). The
                                          crossbar's grant into the subordinate-port slice is
                                          the third cycle of the architecture's 3-cycle path.
-W: port to ``w_valid_o``         1       manager-port slice, then combinational steering. A
-                                         beat also waits for the W-route entry of its burst,
-                                         visible in the cycle after the AW's grant.
+W: port to ``w_valid_o``         2       1: manager-port slice; 2: the W buffer (``hk_fifo_sync``,
+                                         its entry is at the head in the cycle after the
+                                         push), then combinational steering. A beat also
+                                         waits for the W-route entry of its burst, visible in
+                                         the cycle after the AW's grant, and at the
+                                         subordinate's firewall for its W-order entry
+                                         (section "W buffer"). 1 without the buffer.
 R: ``r_valid_i`` to the          1       the read reorder buffer's input slice; a direct beat
 manager-port R slice input               then passes stage 1, the output arbiter and the ID
                                          restore combinationally into the slice. The R path
@@ -96,9 +104,9 @@ Decode-error AR to               1       the responder's AR FIFO; then one beat 
 A slice in bypass mode removes its cycle. Every stream moves one beat per cycle: the slices are
 full-throughput skid buffers, the remapper output is a two-entry skid buffer that takes a
 request in every cycle while its skid entry is empty (section "Remapper output skid buffer"), the
-W-route FIFO shows the next burst's destination in the cycle after the counted last
-beat, and the
-reorder units take one beat in and give one beat out per cycle.
+W buffer takes and gives one beat per cycle while it is neither empty nor full, the W-route FIFO
+shows the next burst's destination in the cycle after the counted last beat, and the reorder
+units take one beat in and give one beat out per cycle.
 
 Buffers
 -------
@@ -108,6 +116,13 @@ Buffer                 Size                         Why
 =====================  ===========================  =============================================
 Manager-port slices    2 entries per channel        A skid buffer: ready, valid and data leave
                                                     registers and one beat per cycle still moves.
+W buffer               ``W_BUF_DEPTH`` = 4 beats    A burst's W may pass its firewall only from
+                       of ``W_W`` bits (289 in      the third cycle after its AW left the
+                       smartnic-main, 73 in         manager-port slice, but reaches the steering
+                       bringup-min), flops          one cycle after it left the W slice; 4
+                                                    beats hold the W stream of an AW lead of 0
+                                                    or more cycles without a low WREADY (section
+                                                    "W buffer").
 Remapper output        2 entries per direction:     One request presented downstream at a
 skid buffer            the remapper's output        time, in issue order; the second entry makes
                        register and the skid entry  the remapper's ready a register (section
@@ -149,9 +164,10 @@ Handshakes
 * Skid buffer ``out_ready_i = room && (out_err ? responder ready : aw_ready_i)``; the W-route
   push is the skid buffer's output handshake itself. The remapper's ``out_ready_i`` is the skid
   entry's empty flag, a register.
-* ``w_valid_o = W beat valid && head valid && !head error``; the W slice's ready is the ready of
-  the head's destination. The FIFO pops on the handshake of the counted last beat (section
-  "Manager protocol faults"), which also carries WLAST downstream.
+* ``w_valid_o = W buffer head valid && W-route head valid && !head error``; the W buffer's
+  pop is the ready of the W-route head's destination. The W slice's ready into the buffer is
+  the buffer's not-full flag, a register. The W-route FIFO pops on the handshake of the
+  counted last beat (section "Manager protocol faults"), which also carries WLAST downstream.
 * ``b_ready_o`` / ``r_ready_o`` are the reorder units' input-slice ready (a register).
 * Completion: the write remapper's ``cpl_valid_i`` is the B handshake into the manager-port B
   slice, registered (the remapper sees it one cycle later, with its rid in ``cpl_rid_i``); the
@@ -189,6 +205,110 @@ is ``hk_remap_skid`` (``rtl/remap``), between the remapper and the steering:
   all, so the W-route FIFO (``MAX_OUT_WR`` entries, pushed at the skid buffer's output
   handshake) still cannot be full while an AW waits.
 
+W buffer
+--------
+
+A write's W beats may pass the subordinate's firewall only once the firewall holds the
+verdict on its AW (firewall page, "Denial, hold and ordering": a denied write's W is drained
+there, so no beat passes before its verdict). The AW gets there through three registers, the
+W through one; the W buffer makes up the difference, so that a manager that presents each AW
+one cycle before its burst's first W beat (and the next AW with the previous burst's last W
+beat, as a bridge that forwards posted writes does) sees WREADY high in the steady state.
+
+Cycles at a synchronous subordinate, counted from the AW handshake at the node's AXI port
+(cycle 0; the first cycle in which the AW is in the manager-port slice's output register), all
+slices full, no contention:
+
+=====  ======================================================================================
+Cycle  AW path
+=====  ======================================================================================
+0      manager-port AW slice output: decode and remap lookup
+1      remapper output register (the skid entry passes it): arbitration and grant; the AW
+       enters the firewall's input register, and the W-route FIFO and the crossbar's W-order
+       FIFO take their entries, at the end of this cycle
+2      firewall input register: verdict; the AW leaves it (allowed: into the units below and
+       ``hk_sub_port``'s slice; denied: to the drain) and the firewall's W-order FIFO takes
+       its entry at the end of this cycle
+3      first cycle in which the burst's first W beat may pass the firewall (all W-order heads
+       and the W-route head hold the burst)
+=====  ======================================================================================
+
+The W path of a beat whose handshake at the node's AXI port is in cycle ``L`` (``L``: the
+lead of the AW over the burst's first W beat, in cycles): the W slice's output register in
+cycle ``L``, the W buffer's head from cycle ``L + 1``, then wires through the steering, the
+request crossbar's W mux and the firewall into the subordinate side. The beat therefore waits
+``2 - L`` cycles at the buffer's head (none for ``L >= 2``); without the buffer it would reach
+the firewall in cycle ``L`` and wait ``3 - L``.
+
+Steady state: with one beat per cycle and a burst every AWLEN + 1 cycles the whole W stream is
+late by a constant, and every beat stays ``4 - L`` cycles in the node (from its handshake at
+the port to the end of the cycle in which it passes the firewall): one in the W slice and
+``3 - L`` in the W buffer. The buffer's not-full flag is a register, and a full buffer takes no
+beat in a cycle in which it gives one (common cells page, "Synchronous FIFO"), so the W slice
+keeps moving one beat per cycle while ``3 - L < W_BUF_DEPTH``, and the port's WREADY (the
+slice's skid flag) stays high. With ``W_BUF_DEPTH`` = 4 that holds for every ``L >= 0``: an AW
+one cycle ahead of its data (``L = 1``, 2 beats in the buffer) and an AW together with it (``L
+= 0``, 3 beats). The slice alone (2 beats) holds the stream only for ``L >= 3``: at ``L = 1``
+the port would idle 2 cycles per burst. Why no W beat waits at a pin: in the steady state
+every beat that the firewall will take ``3 - L`` cycles later has a place in the node when it
+arrives, so WVALID at the port is always taken in its cycle; below the firewall nothing waits
+for its AW any more (the AW is in ``hk_sub_port``'s slice from cycle 3, one cycle ahead of
+the first W beat).
+
+At the port kinds of the shipped configurations (what the node sees at its AXI port is the
+converter's output; the converters' cycles are on their pages):
+
+=========================  ==================================================================
+Port kind                  AW lead ``L`` at the node
+=========================  ==================================================================
+Synchronous, fabric width  ``L`` as at the pin (bringup-min M0, M1; smartnic-main M0-M3).
+Clock converter            AW and W cross in separate asynchronous FIFOs of equal depth and
+                           latency; ``L`` at the node is ``L`` at the pin within one fabric
+                           cycle (the two synchronizers may resolve a cycle apart), and a port
+                           clock faster than the fabric clock backs W up behind AW, which only
+                           raises ``L`` (smartnic-main M4). ``L >= 1`` at the pin gives
+                           ``L >= 0``.
+Downsizer (port wider      the downsizer presents a piece's W beats from the cycle after it
+than the fabric)           presents the piece's AW (width conversion page, "Pipeline and
+                           latency"): ``L >= 1`` (smartnic-main M6).
+Upsizer (port narrower)    the write-burst gate passes an AW only once its burst's W data is
+                           in the gate or the gate is full (width conversion page): ``L <= 0``,
+                           the W waits for its AW in the gate, the W slice and the buffer,
+                           and the port moves one narrow beat per cycle, so the fabric side
+                           needs one fabric beat every 2 to 4 cycles (smartnic-main M5, M7).
+=========================  ==================================================================
+
+A manager that presents W beats before their AW fills the slice and the buffer
+(``2 + W_BUF_DEPTH`` beats) and then waits with WREADY low until the AW's route opens; the AW
+path never depends on W, so the AW proceeds (section "Hazards", "W before AW").
+
+Order and errors: the buffer is a FIFO in front of the steering, so the beats leave in the
+order the manager sent them, and the W-route FIFO's head still decides each beat's
+destination at the buffer's output: the W-ordering argument below is unchanged (the W-route
+entry is still written at the grant). A decode-error burst's beats leave the buffer into the
+error responder. A denied write's beats are drained by the firewall; the buffer holds beats in
+the manager node only, above the crossbar, and changes nothing below it.
+
+Latency: a beat that meets no wait is one cycle later at the steering (3 cycles from the
+manager port to the subordinate port, architecture specification, "Transaction path and
+latency"); a burst whose AW leads by 2 cycles or less reaches the subordinate in the same
+cycles as without the buffer, because its first beat waits for the firewall's W-order entry
+either way. AR, R and B do not pass the buffer.
+
+Timing: the buffer's flags (not full towards the W slice, not empty towards the steering) are
+registers, so the W grant from the crossbar (``w_ready_i``, from the firewall's W-order flags
+and ``hk_sub_port``'s W slice ready) ends in the buffer's read pointer, count and flags rather
+than in the W slice's register enables; the head is a 4:1 multiplexer (two levels) on the data
+bits in front of the crossbar's W mux, beside the W-route head's select. No valid-to-ready path
+is added: the slice-to-buffer handshake is registered on both sides.
+
+Area: ``W_BUF_DEPTH x W_W`` data flops with their write enables, two 2-bit pointers, a 3-bit
+count and two flags: 1,156 data flops per manager port's node in smartnic-main (9,248 for the 8
+ports), 292 in bringup-min (584 for its 2 ports); each array is below the 4,096 bits from which
+the RAM wrapper would be used. The debug manager's node has no buffer (``W_BUF_DEPTH`` 0: the
+debug manager presents its W beats from its registers, one burst at a time, and has no W
+throughput target).
+
 Hazards and how they are handled
 --------------------------------
 
@@ -209,8 +329,8 @@ acceptance, or from a queue behind the steering), or letting a second AW pass th
 the first is granted, would break that argument; the RTL does neither (the skid buffer holds a
 second AW behind the first, never beside it).
 
-W before AW. The manager may present W beats before their AW. They wait in the W slice
-(``w_valid_o`` stays low while the W-route FIFO is empty) and the AW path does not depend on W,
+W before AW. The manager may present W beats before their AW. They wait in the W slice and the
+W buffer (``w_valid_o`` stays low while the W-route FIFO is empty) and the AW path does not depend on W,
 so the AW proceeds and opens the route. W beats never move before their AW's grant, as the
 crossbar requires.
 
@@ -253,8 +373,8 @@ whatever WLAST the manager gave:
 
 A burst whose WLAST differs from the count is a *WLAST fault*: WLAST high on a beat before the
 counted last, or low on the counted last. The first such beat of a burst raises one event
-(``wflt_valid_o``, a register, one cycle after that beat's handshake, with the burst's AWLEN in
-``wflt_len_o``); later mismatches of the same burst raise none. The burst is not cut short and
+(``wflt_valid_o``, a register, one cycle after that beat's handshake out of the W buffer, with
+the burst's AWLEN in ``wflt_len_o``); later mismatches of the same burst raise none. The burst is not cut short and
 not extended: the beats up to the counted last go to the burst's destination with their data,
 and the next beat the manager sends, whatever it means to the manager, is the first beat of
 its next burst (or waits for the next AW). The W channel therefore always ends a burst after
@@ -303,7 +423,8 @@ Decode error,       ADDR AxADDR, LEN AxLEN, SIZE AxSIZE, PROT AxPROT, MID AxID, 
 WLAST fault         ADDR 0, LEN the burst's AWLEN, SIZE 0, PROT 0, MID 0 (the W channel has no
 (``wflt_*``)        ID and the node keeps no address per burst), MGR the fabric manager index,
                     CAUSE 3, REGION 0, LOCK 0, ATOP 0, PERM 0, PROTO 2; WRITE 1; SUB 0. TIME:
-                    one cycle after the handshake of the first mismatching beat.
+                    one cycle after the first mismatching beat's handshake out of the W
+                    buffer.
 ==================  =========================================================================
 
 A WLAST fault and a decode error of the same node can happen in the same cycle: the WLAST
