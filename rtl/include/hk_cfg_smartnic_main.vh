@@ -80,6 +80,10 @@ localparam [16*HK_NUM_MGR-1:0] HK_MGR_WGATE_DEPTH = {HK_NUM_MGR{16'd16}};
 // Register-slice mode per channel, {R, AR, B, W, AW}, 1 = full (skid buffer), 0 = bypass.
 localparam [4:0] HK_MGR_SLICE = 5'b11111;
 localparam [4:0] HK_SUB_SLICE = 5'b11111;
+// W buffer per manager node, fabric beats between the manager-port W slice and the W steering
+// (manager port page, "W buffer"): with the full slices above, a manager whose AW leads its
+// first W beat by zero or more cycles keeps WREADY high in the steady state.
+localparam integer HK_MGR_W_BUF_DEPTH = 4;
 
 // Slice masks of the width converters, per port, 10 bits per port (port 0 in the least
 // significant bits): {M_SLICE, S_SLICE}, each {R, AR, B, W, AW}, 1 = full, 0 = bypass (width

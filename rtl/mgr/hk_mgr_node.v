@@ -1,27 +1,23 @@
 // hk_mgr_node: fabric entry of one manager port (index MGR_IDX). A thin top over
-// hk_mgr_port (five slices, packing), hk_mgr_wr_path (AW decode, write remapper, W-route FIFO,
-// write-response reorder table, B ID restore), hk_mgr_rd_path (AR decode, read remapper, read
-// reorder buffer, R ID restore) and hk_err_sub (decode-error responder, atomics' R beats too).
+// hk_mgr_port (five slices, packing), hk_mgr_wr_path (AW decode, write remapper, W buffer,
+// W-route FIFO, write-response reorder table, B ID restore), hk_mgr_rd_path (AR decode, read
+// remapper, read reorder buffer, R ID restore) and hk_err_sub (decode-error responder).
 // Latency (full slices): AW/AR two cycles from the port handshake to aw_valid_o/ar_valid_o;
-// W one cycle to w_valid_o once the burst's AW has left the remapper; B/R one cycle from
-// b_valid_i/r_valid_i into the manager-port slice for a direct response, one more to the port;
-// buffered responses wait for their predecessors.
+// W two cycles to w_valid_o (slice, W buffer) once the burst's AW has left; B/R one cycle from
+// b_valid_i/r_valid_i into the manager-port slice for a direct response, one more to the port.
 // Handshakes: valid/ready streams; every output valid comes from registers or a held grant and
 // is held until taken. Ordering: per manager ID and direction, responses reach the manager in
-// issue order (reorder units); W bursts follow AW grant order (W-route FIFO). Atomics with read
-// data: R beats with write-table bit 1 bypass the read reorder buffer and take their ID from
-// the write remapper; their B is released after the last R beat.
-// Protocol faults: an INCR burst that crosses 4 KB goes to hk_err_sub like a decode error; W
-// beats are counted per AW and the counted last beat (beat AWLEN) ends the burst whatever WLAST
-// says (the manager port page, "Manager protocol faults").
-// Outputs: derr_*_o pulse when hk_err_sub takes a request (the fault log's record: decode error
-// or 4 KB crossing); wflt_*_o pulse once per burst whose WLAST differs from the count; stall
-// causes one cycle per stalled cycle; lat_*_o the reorder tags at acceptance and delivery.
-// Snapshot (observation only): obs_{rd,wr}_{valid,id,dest,cnt}_o the remapper tables (entry e
-// at [e*W +: W], dest {decode error, subordinate}), obs_*_total_o their totals, obs_rd_beats_o
-// read-buffer beats allocated, obs_wr_held_o Bs held in the reorder table.
-// Parameters: see the architecture specification, section "Manager node"; MGR_IDX 0..8 (fabric
-// manager index, the debug manager last); the others are checked by the units using them.
+// issue order (reorder units); W bursts follow AW grant order (W-route FIFO); an atomic's R
+// beats (write-table bit 1) take their ID from the write remapper, its B follows its last R.
+// Protocol faults: an INCR burst that crosses 4 KB goes to hk_err_sub like a decode error; the
+// counted last W beat (beat AWLEN) ends a burst whatever WLAST says (manager port page).
+// Outputs: derr_*_o pulse when hk_err_sub takes a request (decode error or 4 KB crossing);
+// wflt_*_o once per burst whose WLAST differs from the count; stall causes one cycle per
+// stalled cycle; lat_*_o the reorder tags; obs_* the snapshot's view (remapper tables, entry e
+// at [e*W +: W], dest {decode error, subordinate}; totals; read-buffer beats; Bs held).
+// Parameters: the architecture specification, section "Manager node"; MGR_IDX 0..8 (the debug
+// manager last); W_BUF_DEPTH W beats, 0 none (manager port page, "W buffer"); the others are
+// checked by the units using them.
 `default_nettype none
 
 module hk_mgr_node #(
@@ -36,6 +32,7 @@ module hk_mgr_node #(
     parameter integer                        MAX_OUT_RD   = 4,
     parameter integer                        MAX_OUT_WR   = 4,
     parameter integer                        ROB_RD_BEATS = 32,
+    parameter integer                        W_BUF_DEPTH  = 4,
     parameter integer                        NUM_RULES    = 1,
     parameter         [NUM_RULES*ADDR_W-1:0] RULE_BASE    = {(NUM_RULES * ADDR_W) {1'b0}},
     parameter         [NUM_RULES*ADDR_W-1:0] RULE_MASK    = {(NUM_RULES * ADDR_W) {1'b0}},
@@ -497,6 +494,7 @@ module hk_mgr_node #(
       .MGR_ID_W   (MGR_ID_W),
       .RID_W      (RID_W),
       .MAX_OUT_WR (MAX_OUT_WR),
+      .W_BUF_DEPTH(W_BUF_DEPTH),
       .NUM_RULES  (NUM_RULES),
       .RULE_BASE  (RULE_BASE),
       .RULE_MASK  (RULE_MASK),

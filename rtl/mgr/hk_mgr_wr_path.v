@@ -1,23 +1,23 @@
 // hk_mgr_wr_path: write path of one manager node. AW: hk_addr_dec (rule region into the
 // payload, 4 KB crossing), the write hk_id_remap, steering of the remapper output to the
-// request crossbar or (decode error, 4 KB crossing) to the error responder. W: the W-route FIFO
-// {AWLEN = 0, AWLEN, decode error, subordinate} that sends each W burst to the destination of
-// its AW; the beats are counted and the counted last beat (beat AWLEN) ends the burst whatever
-// WLAST says (WLAST out = counted last); a mismatch pulses wflt_valid_o once per burst, one
-// cycle after the first mismatching beat. B: the write-response reorder table
-// hk_rob_wr (per-ID order, atomics' B held until their read is done), then the ID restore
-// through the write remapper and the write completion on the handshake into the B slice.
-// Second lookup port: the manager ID of an atomic's R beat (write rid atom_rid_i).
+// request crossbar or (decode error, 4 KB crossing) to the error responder. W: the W buffer
+// (W_BUF_DEPTH beats, 0: none), then the W-route FIFO {AWLEN = 0, AWLEN, decode error,
+// subordinate} that sends each burst to its AW's destination; the counted last beat (beat
+// AWLEN) ends the burst whatever WLAST says (WLAST out = counted last); a mismatch pulses
+// wflt_valid_o once per burst, one cycle after the first mismatching beat leaves the buffer.
+// B: the write-response reorder table hk_rob_wr (per-ID order, atomics' B held until their
+// read is done), the ID restore through the write remapper, the write completion on the
+// handshake into the B slice. Second lookup port: the manager ID of an atomic's R beat.
 // Latency: AW one cycle from aw_valid_i to aw_valid_o (remapper output register; its skid
-// entry hk_remap_skid adds none); W zero cycles once the burst's AW has left; B one cycle from
-// b_valid_i to mb_valid_o for a direct B (the reorder table's input slice).
+// entry adds none); W one cycle from w_valid_i to w_valid_o (the W buffer; zero without it)
+// once the burst's AW has left; B one cycle from b_valid_i to mb_valid_o for a direct B.
 // Handshakes: valid/ready streams; every output valid is held with its payload until taken.
 // The W-route FIFO is written in the cycle an AW leaves the skid buffer and popped on the
 // handshake of the counted last beat; W beats move only while its head names their destination.
 // Ordering: one AW at a time leaves the skid buffer, in manager order, in the cycle of its
 // grant, so the W-route FIFO holds this manager's AWs in grant order (W-ordering rule).
 // obs_*: register outputs of the remapper and the reorder table (snapshot observation).
-// Parameters: as hk_mgr_node (architecture specification, "Manager node").
+// Parameters: as hk_mgr_node (architecture specification, "Manager node"); W_BUF_DEPTH >= 0.
 `default_nettype none
 
 module hk_mgr_wr_path #(
@@ -29,6 +29,7 @@ module hk_mgr_wr_path #(
     parameter integer                        MGR_ID_W    = 4,
     parameter integer                        RID_W       = 2,
     parameter integer                        MAX_OUT_WR  = 4,
+    parameter integer                        W_BUF_DEPTH = 4,
     parameter integer                        NUM_RULES   = 1,
     parameter         [NUM_RULES*ADDR_W-1:0] RULE_BASE   = {(NUM_RULES * ADDR_W) {1'b0}},
     parameter         [NUM_RULES*ADDR_W-1:0] RULE_MASK   = {(NUM_RULES * ADDR_W) {1'b0}},
@@ -180,6 +181,15 @@ module hk_mgr_wr_path #(
   output wire [NUM_RID*CNT_W-1:0] obs_cnt_o;  // entry e's writes in flight
   output wire [CNT_W-1:0] obs_total_o;  // writes in flight
   output wire [CNT_W-1:0] obs_held_o;  // B responses held in the reorder table
+
+  generate
+    if (W_BUF_DEPTH < 0) begin : g_err_w_buf_depth
+      initial begin
+        $display("ERROR: hk_mgr_wr_path: W_BUF_DEPTH = %0d must be at least 0", W_BUF_DEPTH);
+        $finish;
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: address decode, 4 KB crossing, region insert. A crossing AW goes to the error
@@ -346,6 +356,46 @@ module hk_mgr_wr_path #(
   assign mwp_wrt_in[WRT_LEN0_BIT] = (mwp_aw_payload_s2[HK_AX_LEN_LSB+:HK_LEN_W] == LEN_ZERO);
 
   // ---------------------------------------------------------------------------------------
+  // W buffer between the manager-port W slice and the W steering (manager port page, "W
+  // buffer"). A beat may pass the subordinate's firewall only from the third cycle after its
+  // AW left the manager-port slice (remapper output register, grant into the firewall's input
+  // register, verdict and the firewall's W-order entry), while it reaches the steering one
+  // cycle after it left the slice: W_BUF_DEPTH beats hold the W stream of a manager whose AW
+  // leads its first W beat by zero or more cycles without a low WREADY at the port. The
+  // buffer's ready and valid are registers, so the W grant ends in its pointers and flags.
+  // ---------------------------------------------------------------------------------------
+  wire              mwp_wb_valid;  // a beat at the head of the W buffer
+  wire              mwp_wb_ready;  // ... taken by the steering
+  wire [HK_W_W-1:0] mwp_wb_payload;
+
+  generate
+    if (W_BUF_DEPTH > 0) begin : g_w_buf
+      // Fill level: not needed (room and head come from the flags).
+      (* unused *)
+      wire [$clog2(W_BUF_DEPTH+1)-1:0] mwp_wb_count_unused;
+
+      hk_fifo_sync #(
+          .W    (HK_W_W),
+          .DEPTH(W_BUF_DEPTH)
+      ) u_w_buf (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (w_valid_i),
+          .in_ready_o (w_ready_o),
+          .in_data_i  (w_payload_i),
+          .out_valid_o(mwp_wb_valid),
+          .out_ready_i(mwp_wb_ready),
+          .out_data_o (mwp_wb_payload),
+          .count_o    (mwp_wb_count_unused)
+      );
+    end else begin : g_w_wires
+      assign mwp_wb_valid   = w_valid_i;
+      assign w_ready_o      = mwp_wb_ready;
+      assign mwp_wb_payload = w_payload_i;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
   // W-route FIFO and W steering. Depth MAX_OUT_WR: the write remapper keeps at most MAX_OUT_WR
   // writes in flight and an entry lives from AW issue to WLAST, inside that window, so the
   // FIFO never holds back an AW that the remapper has issued.
@@ -355,7 +405,7 @@ module hk_mgr_wr_path #(
   wire                 mwp_wrt_head_err;
   wire [ HK_LEN_W-1:0] mwp_wrt_head_len;
   wire                 mwp_wrt_head_len0;
-  wire                 mwp_w_fire;  // W beat handshake at the manager-port W slice
+  wire                 mwp_w_fire;  // W beat handshake at the W buffer's head
   wire                 mwp_wlast_fire;  // handshake of the burst's counted last beat
   (* unused *)
   wire [WRT_CNT_W-1:0] mwp_wrt_count_unused;  // fill level, not needed
@@ -401,9 +451,9 @@ module hk_mgr_wr_path #(
   wire                mwp_wflt;  // the burst's first mismatch
 
   assign mwp_clast = mwp_wfirst_q ? mwp_wrt_head_len0 : mwp_clast_q;
-  assign mwp_w_fire = w_valid_i && w_ready_o;
+  assign mwp_w_fire = mwp_wb_valid && mwp_wb_ready;
   assign mwp_wlast_fire = mwp_w_fire && mwp_clast;
-  assign mwp_wmis = (w_payload_i[HK_W_LAST_LSB] != mwp_clast);
+  assign mwp_wmis = (mwp_wb_payload[HK_W_LAST_LSB] != mwp_clast);
   assign mwp_wflt = mwp_w_fire && mwp_wmis && !mwp_wbad_q;
 
   always @(*) begin : p_wcount_next
@@ -456,12 +506,12 @@ module hk_mgr_wr_path #(
   assign wflt_len_o = mwp_wflt_len_q;
 
   // W steering: the payload's WLAST is replaced by the counted last.
-  assign w_valid_o = w_valid_i && mwp_wrt_head_valid && !mwp_wrt_head_err;
+  assign w_valid_o = mwp_wb_valid && mwp_wrt_head_valid && !mwp_wrt_head_err;
   assign w_sub_o = mwp_wrt_head[WRT_SUB_LSB+:SUB_IDX_W];
-  assign w_payload_o = {mwp_clast, w_payload_i[HK_W_LAST_LSB-1:0]};
-  assign esb_w_valid_o = w_valid_i && mwp_wrt_head_valid && mwp_wrt_head_err;
+  assign w_payload_o = {mwp_clast, mwp_wb_payload[HK_W_LAST_LSB-1:0]};
+  assign esb_w_valid_o = mwp_wb_valid && mwp_wrt_head_valid && mwp_wrt_head_err;
   assign esb_w_last_o = mwp_clast;
-  assign w_ready_o = mwp_wrt_head_valid && (mwp_wrt_head_err ? esb_w_ready_i : w_ready_i);
+  assign mwp_wb_ready = mwp_wrt_head_valid && (mwp_wrt_head_err ? esb_w_ready_i : w_ready_i);
 
   // ---------------------------------------------------------------------------------------
   // B: reorder table, then ID restore (combinational table lookup by rid) into the

@@ -9,7 +9,7 @@
 // the register block hk_regs on aclk behind the APB clock converter hk_apb_cdc.
 // Latency with full slices, no contention, synchronous ports at the fabric width (fabric
 // cycles from the port handshake): AW/AR manager port to subordinate port 3; R and B
-// subordinate port to manager port 3 (the reorder units' input slice); W 2. A converter on the
+// subordinate port to manager port 3 (the reorder units' input slice); W 3. A converter on the
 // path adds its own cycles (doc/units/wconv.rst, doc/units/cdc.rst).
 // Handshakes: AXI4 valid/ready on every port; APB4 with wait states (hk_apb_cdc holds PREADY
 // low while a transfer crosses to the register block).
@@ -190,6 +190,9 @@ module hk_xbar (
   localparam integer DBG_MAX_OUT_RD = 2;
   localparam integer DBG_MAX_OUT_WR = 2;
   localparam integer DBG_ROB_RD_BEATS = 32;
+  // No W buffer: the debug manager has no W throughput target, and its W beats come from its
+  // registers one burst at a time.
+  localparam integer DBG_W_BUF_DEPTH = 0;
   // Transactions of one direction in flight at a subordinate: every manager port's, plus the
   // debug manager's.
   localparam integer SUB_OUT_MAX = NM * HK_MAX_OUT_WR + DBG_MAX_OUT_WR;
@@ -890,6 +893,7 @@ module hk_xbar (
           .MAX_OUT_RD  (HK_MAX_OUT_RD),
           .MAX_OUT_WR  (HK_MAX_OUT_WR),
           .ROB_RD_BEATS(HK_ROB_RD_BEATS),
+          .W_BUF_DEPTH (HK_MGR_W_BUF_DEPTH),
           .NUM_RULES   (HK_NUM_RULES),
           .RULE_BASE   (HK_RULE_BASE),
           .RULE_MASK   (HK_RULE_MASK),
@@ -1195,6 +1199,7 @@ module hk_xbar (
           .MAX_OUT_RD  (DBG_MAX_OUT_RD),
           .MAX_OUT_WR  (DBG_MAX_OUT_WR),
           .ROB_RD_BEATS(DBG_ROB_RD_BEATS),
+          .W_BUF_DEPTH (DBG_W_BUF_DEPTH),
           .NUM_RULES   (HK_NUM_RULES),
           .RULE_BASE   (HK_RULE_BASE),
           .RULE_MASK   (HK_RULE_MASK),
