@@ -307,7 +307,12 @@ count and two flags: 1,156 data flops per manager port's node in smartnic-main (
 ports), 292 in bringup-min (584 for its 2 ports); each array is below the 4,096 bits from which
 the RAM wrapper would be used. The debug manager's node has no buffer (``W_BUF_DEPTH`` 0: the
 debug manager presents its W beats from its registers, one burst at a time, and has no W
-throughput target).
+throughput target). Measured (``make synth-unit``, bringup-min node, the parameter set of
+section "Area"): 11,038 cells and 1,791 um2 with the buffer, 9,317 cells and 1,567 um2 for the
+node without it, so the buffer costs 1,721 cells and 224 um2; worst register-to-register slack
++889.7 ps (+901.2 ps without it; both from the AW slice into the write-response table's order
+registers), worst input-to-register slack +963.3 ps, now from ``w_ready_i`` into the
+buffer's not-full flag (+964.8 ps without it, from ``axi_rready_i``), no failing endpoint.
 
 Hazards and how they are handled
 --------------------------------
@@ -483,7 +488,9 @@ The worst input-to-register path moved: before, the grant
 accept; after, it ends at the W-route FIFO's push and the skid entries (section "Remapper output
 skid buffer").
 
-Against the budget: bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main
+With the W buffer (section "W buffer") the bringup-min node measures 11,038 cells, over the
+8,000 budget by 3,038 (the buffer's share 1,721). Against the budget, in the state of the table:
+bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main
 44,795 cells, over the 20,000 budget by 24,795 and 3,323 cells more than before: the four tiles
 saved (916 um2 of macro area; the node's area fell from 10,540 to 10,063 um2) are not cells,
 while the RRESP side array (512 flops with its write decode and two 256:1 read selects) and the

@@ -48,7 +48,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   beat, AxLEN+1 R beats; atomics get their R beats too). The manager's protocol is not
   trusted: W beats are counted against AWLEN and the counted last beat ends the burst whatever
   WLAST says (a mismatch is a fault-log record), and an INCR burst that crosses 4 KB is answered
-  by the error responder with DECERR and a record, never forwarded (manager port page).
+  by the error responder with DECERR and a record, never forwarded (manager port page). A W
+  buffer of 4 fabric beats behind the W slice holds the beats that arrive before their AW's
+  firewall verdict, so a manager whose AW leads its first W beat by zero or more cycles keeps
+  WREADY high in the steady state (manager port page, "W buffer").
 - Reorder buffers: a read reorder buffer per manager (one 1R1W RAM of 256 or 32 fabric beats
   behind the RAM wrapper, a RAM in both configurations: 16 `fakeregfile_64x64` tiles on ASAP7
   in smartnic-main, one in bringup-min; the word is the fabric width, RRESP kept beside it), space
