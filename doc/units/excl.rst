@@ -24,10 +24,11 @@ Module              Job
                     EXOKAY, the exclusive write's decision register and act, the W drop, the
                     park state shown to the atomic engine
 ``hk_excl_mons``    the monitors: availability per park entry, the exclusive write's check
-                    (pair, start, span, liveness rule), arming and replacement, ages, levels,
-                    the monitors' events
+                    (pair, start, span, liveness rule), arming and replacement, ages, failed
+                    flags and join order, claims, the monitors' events
 ``hk_excl_clr``     the clear pipeline of forwarded writes (below)
-``hk_excl_wrec``    the exclusive-write records and the B merge (below)
+``hk_excl_wrec``    the exclusive-write records, the hold of a failing write's B and the B
+                    merge (below)
 ==================  ==========================================================================
 
 It follows the AMBA AXI protocol specification, "Exclusive accesses":
@@ -110,7 +111,7 @@ Parameter          Meaning                                      smartnic-main   
 ``TRK_RD``,        tracker entries (``HK_SUB_TRK_RD``,          32, 32          8, 8
 ``TRK_WR``         ``HK_SUB_TRK_WR``)
 ``PARK``           park buffer entries (AR side)                4               4
-``XW_MAX``         exclusive writes awaiting their B            4               4
+``XW_MAX``         exclusive writes awaiting their B            8               4
 ``WQ_DEPTH``       W-order FIFO entries                         8               8
 ``PROT``           replacement protection, cycles               512             512
 ``HOLD``           liveness priority hold, cycles               512             512
@@ -121,6 +122,9 @@ Parameter          Meaning                                      smartnic-main   
 The ID widths in the table are those of the configurations' fabric (``HK_FID_W``,
 ``HK_MGR_IDX_W``, ``HK_RID_W``, ``HK_MGR_ID_W``). Defaults: ``NUM_MON`` 2, ``TRK_RD`` and
 ``TRK_WR`` 8, ``PARK`` 4, ``XW_MAX`` 4, ``WQ_DEPTH`` 8, ``PROT`` and ``HOLD`` 512, ``R_REG`` 0.
+The node sets ``XW_MAX`` to ``NUM_MON``, at least 4 and at most 16: a record for each pair that
+the monitors hold, so that the liveness rule's hold of failing writes' Bs never runs out of
+records while the competing pairs fit in the monitors.
 ``PROT`` and ``HOLD`` are chosen above the time from an exclusive read's forward to its pair's
 exclusive write at a subordinate that answers reads 200 cycles after AR (requirements,
 "Sizing").
@@ -149,9 +153,13 @@ span        7            number of bytes minus 1 (0..127)
 age         AGE_W        32-cycle ticks since the last arm (a free-running prescaler), saturating
                          at ``max(PROT_T, HOLD_T)``, ``PROT_T = ceil(PROT / 32) + 1``,
                          ``HOLD_T = ceil(HOLD / 32) + 1``: 5 bits at the defaults
-lvl         3            the pair's failed exclusive writes since its last successful one,
-                         saturating at 7 (the liveness level)
+failed      1            the pair has failed an exclusive write since its last successful one
+                         (liveness rule); reset to 0
 ==========  ===========  ========================================================================
+
+Beside the monitors, the *join order* of the failed pairs: one bit for each two monitors ``i <
+j`` (``NUM_MON * (NUM_MON - 1) / 2`` bits), set when the pair of ``i`` joined the failed pairs
+before the pair of ``j`` (liveness rule); reset to 0.
 
 The monitored byte range is ``[start, start | span]``. No two monitors with rec = 1 hold the
 same pair. A monitor is *protected* while its age is below ``PROT_T`` and *young* while its age
@@ -205,7 +213,7 @@ At its forward the read arms a monitor, chosen in this order:
    cycles ago is never replaced. If every monitor is armed, protected and held by
    another pair, the read stays parked (at most ``PROT`` cycles after the youngest arm).
 
-Arming sets start, span, the pair, age 0 and rec; lvl is kept on a re-arm and set to 0
+Arming sets start, span, the pair, age 0 and rec; failed is kept on a re-arm and set to 0
 otherwise. The monitor is armed *unless a write ordered after the read's order point overlapped
 it while it was parked*: then the monitor is set as not armed (its record is still written),
 and the pair's exclusive write fails.
@@ -232,9 +240,12 @@ Exclusive write
 ---------------
 
 An exclusive write (legal or not) at ``s_aw`` is decided in the first cycle in which no write's
-clear is pending (none was forwarded in the two cycles before) and no exclusive read is
-presented on ``m_ar`` and not taken. The decision is registered; in
-the next cycle the write acts on it, and until then no exclusive read is forwarded. No decision
+clear is pending (none was forwarded in the two cycles before), no exclusive read is
+presented on ``m_ar`` and not taken, and no read with ARLOCK = 1 at ``s_ar`` finds a free park
+entry. The decision is registered; in
+the next cycle the write acts on it, and until then no exclusive read is forwarded and no read
+with ARLOCK = 1 is taken from ``s_ar`` (so a decision sees every exclusive read parked before the
+write is ordered). No decision
 is taken in the cycle after an exclusive write acted, so that a waiting exclusive read is
 forwarded between back-to-back exclusive writes. Its *order
 point* is its forward (pass) or its acceptance (fail), the cycle after the decision; between
@@ -243,18 +254,21 @@ them the monitor state does not change except by an error beat of an exclusive r
 * *Pass*: the write is legal, the monitor holding its pair is armed with its start address and
   its number of bytes minus 1 as span, and the liveness rule does not apply. The write is
   forwarded on ``m_aw`` (AWLOCK 0); its W beats pass unchanged; its clear (below) clears every
-  monitor it overlaps, its own too; its pair's lvl becomes 0. Its B: OKAY becomes EXOKAY;
+  monitor it overlaps, its own too; its pair is no longer failed. Its B: OKAY becomes EXOKAY;
   EXOKAY, SLVERR and DECERR pass unchanged. Its record counts the write entries of its fabric
   ID in the tracker at its forward (``trk_aw_wr_fid_i``); each B of that fabric ID from below
   decreases the count while it is not zero, and the first B of its fabric ID with the count at
   zero is its own.
 * *Fail*: otherwise. The write is not forwarded: it is accepted on ``s_aw`` (no ``m_aw``), its W
   beats are accepted in W order and dropped, and it clears no monitor. If a monitor holds its
-  pair, that monitor's lvl increases by 1 (saturating at 7). Its record counts, like a passing
-  one's, the write entries of its fabric ID in the tracker at its acceptance. Its B is OKAY,
+  pair and the pair has not failed, the pair becomes failed and joins the failed pairs (liveness
+  rule). Its record counts, like a passing
+  one's, the write entries of its fabric ID in the tracker at its acceptance, and keeps the
+  claims ahead of it at its decision (liveness rule). Its B is OKAY,
   made by the unit when all of these hold: its W beats have been drained (WLAST taken), its
-  count is zero, and every failing exclusive write of its fabric ID accepted before it has had
-  its B. It is merged into the B stream in per-ID order: a B from below with that fabric ID
+  count is zero, every failing exclusive write of its fabric ID accepted before it has had
+  its B, and none of the claims it keeps still lasts (a claim drops out of the record in the
+  first cycle it does not last) or every record is in use. It is merged into the B stream in per-ID order: a B from below with that fabric ID
   passes while the failing write's count is not zero (it answers an older write) and waits once
   the count is zero and no older failing write of the ID awaits its B (it answers a younger
   write); Bs of other IDs pass. A made B enters the B register before a B from below.
@@ -268,22 +282,54 @@ previous exclusive write's act) and acts one cycle later.
 Liveness rule
 -------------
 
-Among pairs competing for one address, a pair that has failed more often since its last success
-goes first:
+Definitions:
 
-  An exclusive write that would pass fails if another pair's monitor is armed, young (armed
-  less than ``HOLD`` cycles ago, see "Monitor state"), overlaps the write's bytes, and has a
-  greater lvl than the write's own monitor.
+* A pair is *failed* from the act of an exclusive write of it that fails until the act of one
+  that passes (or until its monitor is armed for another pair). Failed pairs are ordered by the
+  act of their first failure: a pair joins behind every failed pair. One exclusive write acts per
+  cycle, so no two pairs join together and the order is total (no ties, nothing saturates). A
+  pair that has not failed is behind every failed pair. *Ahead of a write* means ahead of the
+  write's pair.
+* A failed pair *claims* while its monitor is young (armed less than ``HOLD`` cycles ago) and
+  either armed or its pair's exclusive read is parked (taken, not forwarded, not lost). A
+  claim's range is its monitor's.
 
-Since a failure raises lvl and a success resets it to 0, each pair that keeps spinning (exclusive
-read, then exclusive write, repeated) on one address succeeds within ``N`` of its attempts once
-it is among the pairs with the greatest lvl, ``N`` being the number of competing pairs, as long
-as ``N`` is at most 8, the pairs fit in the monitors (no record is replaced) and every exclusive
-write reaches the unit within ``HOLD`` cycles of its read's forward. For a test: with ``k``
-managers spinning on one word, no pair fails more than ``k`` times in a row (the dv model checks
-this with ``k <= NUM_MON``); two spinners alternate their successes. A failing pair whose
-monitor is cleared (by a write) or not armed holds no one back; a pair that stops after its read
-holds the others back for at most ``HOLD`` cycles.
+The rule:
+
+  An exclusive write that would pass fails if a claim ahead of it overlaps the write's bytes.
+  A failing write's B is held while a claim that was ahead of it and overlapped it at its
+  decision still lasts (see "Exclusive write"), unless every record is in use.
+
+Bound. With ``k`` pairs spinning on one address (each repeats: an exclusive read; after its data,
+the exclusive write of the same address and size; after its B, the next read), no pair fails more
+than ``k`` times in a row when: ``k <= NUM_MON`` and ``k <= XW_MAX`` (no record is replaced, no
+held B is released for want of a record); no other write overlaps the address and no read gets
+an error; every exclusive write reaches the unit within ``HOLD`` cycles of its read's forward and
+every exclusive read of a spinning pair is taken within ``HOLD`` cycles of its pair's previous
+forward (claims stay young). The dv model checks this with ``k <= NUM_MON``; two spinners
+alternate their successes.
+
+Argument. Let pair P fail at its attempt 1 and join; let A be the failed pairs ahead of it then
+(at most ``k - 1``). No pair joins ahead of P later; a member of A leaves A only by passing (it
+joins again behind P). For P's attempt i let ``o_i`` be its read's order point and ``d_i`` its
+write's decision.
+
+1. From ``o_i`` (``i >= 2``) P claims, parked and then armed, until a pass is ordered after
+   ``o_i``: the decision interlocks above make every decision ordered after ``o_i`` see the
+   parked read. A pair behind P cannot pass while P claims. So a pass that clears P's monitor or
+   loses its parked read in ``(o_i, d_i)`` is a pass of a member of A.
+2. If attempt i fails with no pass in ``(o_i, d_i)``, the rule failed it: a claim of a member of
+   A was ahead. That claim ends only by a pass (its own, or one that clears it, which is of a
+   pair ahead of it, hence in A); under the conditions it does not end by age, error or
+   replacement. P's B, and so ``o_{i+1}``, waits for it: a pass of a member of A lies in
+   ``(d_i, o_{i+1})``.
+
+Each failure after the first is so matched with a pass of a member of A in its own interval; the
+intervals are disjoint and each member passes at most once while in A. So P fails at most
+``1 + (k - 1) = k`` times before it passes. Without the hold a pair behind a claim could fail
+once per attempt while the claim lasts, and without the order (a saturating count) tied pairs
+could fail one another. A failing pair that is not claiming holds no one back; a pair that stops
+holds the others back, and their Bs, for at most ``HOLD + 64`` cycles after its last arm.
 
 Writes and overlap
 ------------------
@@ -391,11 +437,13 @@ Buffers and state, and why
   the failing write's record), pushed at each ``s_aw`` handshake, popped with each WLAST taken
   at ``s_w``. Full stalls ``s_aw``.
 * Exclusive-write records (``hk_excl_wrec``, ``XW_MAX`` entries): valid, pass, W drained,
-  fabric ID, count of older writes of its ID (``clog2(TRK_WR + 1)`` bits), same-ID order bits.
-* Exclusive-write decision register: decided, pass, the record's monitor.
+  fabric ID, count of older writes of its ID (``clog2(TRK_WR + 1)`` bits), same-ID order bits,
+  the claims it waits for (``NUM_MON`` bits).
+* Exclusive-write decision register: decided, pass, the record's monitor, the claims ahead of
+  it (``NUM_MON`` bits).
 * Clear pipeline c1, c2: about ``2 * ADDR_W + 30`` bits.
-* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 3)`` flops, and the
-  5-bit age prescaler. Counts in place of bit snapshots for the same-ID responses (one
+* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 1)`` flops, the join
+  order (``NUM_MON * (NUM_MON - 1) / 2``) and the 5-bit age prescaler. Counts in place of bit snapshots for the same-ID responses (one
   population count of each query result at allocation) keep the records small; only the
   overlapping-write snapshot of a parked read is a bit vector, because overlapping writes of
   different IDs retire in any order.
@@ -410,7 +458,13 @@ Hazards and deadlock
   the passing exclusive write is presented, which the tracker point takes without depending on
   the park). An exclusive write waits at most two cycles for clears, while an exclusive read is
   presented on ``m_ar`` (taken without depending on the AW side), or for a free record (records
-  are freed by B responses, which do not depend on the request side).
+  are freed by B responses, which do not depend on the request side, and a held B is released
+  when every record is in use). A read with ARLOCK = 1 waits at ``s_ar`` from a decision to its
+  act (one cycle, or until the write's W-order entry and record are free, as above); a decision
+  waits while such reads are taken, at most ``PARK`` cycles in a row.
+* A failing write's B is held at most until the claims it keeps end; each ends at the latest
+  when its monitor is no longer young, ``HOLD + 64`` cycles after its arm, by the free-running
+  age, without depending on any request or response.
 * A failing write's B waits for its W beats to be drained. A B from below is held only while
   that B is due and answers a younger write of the same fabric ID; that younger write's W beats
   follow the failing write's in W order, so when its B exists the failing write's W beats have
@@ -427,10 +481,15 @@ Timing
 * ``s_ar`` to ``m_ar``: the legality of an exclusive read (a shift and compares on AxLEN and
   AxSIZE) and a fabric-ID compare with each park entry choose between passing and parking.
 * The exclusive write's decision (an exact compare of ``{mgr, mid, start, span}`` with each
-  monitor and an aligned-block overlap and lvl compare for the liveness rule) works from the
+  monitor, and per monitor an aligned-block overlap, its claim and a join-order bit picked by
+  the write's pair for the liveness rule) works from the
   ``s_aw`` inputs and ends in the decision register.
 * The arming choice (record compare, priority picks, rotating pick of an unprotected monitor)
   works from the park's registers and the monitor registers and ends in registers.
+* Claims (the park entries' record compares, already made for the arming choice, and the age
+  compare) work from registers; a record's B hold is an OR of its own registers, so the B
+  merge's path is one gate longer. The decision's interlock with ``s_ar`` is the ARLOCK bit and
+  the valid, at the depth of the ``s_aw`` valid it joins.
 * Clear: c1 a shift and masks; c2 one ADDR_W adder into a register, then two ADDR_W magnitude
   comparators per monitor and per park entry into the monitor valid flags.
 
