@@ -1,5 +1,5 @@
 // hk_excl_mon: exclusive monitor for a subordinate without native exclusive support.
-// Function: NUM_MON monitors {pair, start, span, age, lvl}. A legal exclusive read is parked
+// Function: NUM_MON monitors {pair, start, span, age, failed}. A legal exclusive read is parked
 // (PARK entries) with the tracker's snapshot of the older overlapping writes, forwarded when
 // they have retired, and arms its pair's monitor at that forward; later reads pass it except
 // those of its fabric ID; its R beats (the first burst of its ID after the older ones) get
@@ -7,11 +7,10 @@
 // and gets EXOKAY on its B; a failing one is not forwarded, its W beats are drained and its
 // OKAY B is made here in per-ID order (hk_excl_wrec). Every forwarded write clears the
 // monitors and parked exclusive reads it overlaps (hk_excl_clr). Replacement spares monitors
-// armed less than PROT cycles ago; the liveness rule lets the pair with more failures win for
-// HOLD cycles after its arm. clr_evt_o: a manager's reservation lost to another manager.
-// pk_*_o: the parked reads not yet forwarded, their ranges in their pages (registered at the
-// park), and the entry forwarded in each cycle, for the atomic engine above (its atomics wait
-// for the older overlapping reads parked here).
+// armed less than PROT cycles ago; the liveness rule orders failed pairs by first failure and
+// holds a failing B while an earlier pair's claim lasts. clr_evt_o: a reservation lost to
+// another manager. pk_*_o: the parked reads not yet forwarded, their page ranges and the entry
+// forwarded in each cycle, for the atomic engine (its atomics wait for older parked reads).
 // Latency: AW, AR, W combinational; B one cycle (register after the merge); R wires (R_REG 0)
 // or one cycle; a write's clear applies two cycles after its forward.
 // Handshakes: valid/ready streams; m_aw and m_ar requests stay presented until taken.
@@ -346,6 +345,9 @@ module hk_excl_mon #(
   wire [NUM_MON_C*MSPAN_W-1:0] xm_mon_span;
   wire [PARK_C-1:0] xm_pk_mon_ok;  // a monitor can be armed for entry e
   wire [NUM_MON_C-1:0] xm_xw_pair;  // monitors holding the s_aw write's pair
+  wire [NUM_MON_C-1:0] xm_xw_ahead;  // claims ahead of it that overlap it
+  wire [NUM_MON_C-1:0] xm_mon_claim;  // monitors that claim (liveness rule)
+  reg [PARK_C-1:0] xm_pk_wait;  // exclusive entries parked, not forwarded, not lost
   wire xm_xw_pass_now;  // the s_aw exclusive write would pass
   wire [MON_IDX_W-1:0] xm_arm_idx;  // monitor armed by the forwarded entry
   wire [NUM_MGR_C-1:0] xm_mon_evt;  // monitor events (combinational)
@@ -439,15 +441,20 @@ module hk_excl_mon #(
   reg xm_xd_d;
   reg xm_xd_pass_q;
   reg [NUM_MON_C-1:0] xm_xd_pair_q;
+  reg [NUM_MON_C-1:0] xm_xd_blk_q;  // its decision: the claims ahead of it (fail)
   wire xm_pk_x_pres;  // an exclusive park entry is presented on m_ar and not taken
   wire xm_wq_in_ready;
   wire xm_xw_room;
   wire [XW_IDX_W-1:0] xm_xw_idx;
   reg xm_xw_acted_q;  // an exclusive write acted in the previous cycle
   // Not in the cycle after an act, so that a ready exclusive read gets a cycle to be forwarded
-  // between back-to-back exclusive writes.
+  // between back-to-back exclusive writes. Not in a cycle in which an exclusive read may be
+  // taken into the park, and no exclusive read is taken from the decision to the act: a
+  // decision sees the claims of every read taken before the write is ordered (liveness rule).
+  wire xm_ar_lock = s_ar_valid_i && s_ar_payload_i[HK_AX_LOCK_LSB];
+  wire xm_ar_x_take = xm_ar_lock && !(&xm_pk_v_q);
   wire xm_xw_decide = s_aw_valid_i && xm_aw_x && !xm_xd_q && !xm_clr_busy && !xm_pk_x_pres &&
-      !xm_xw_acted_q;
+      !xm_xw_acted_q && !xm_ar_x_take;
   wire xm_arm_block = xm_xw_decide || xm_xd_q;
   wire xm_aw_norm_go = !xm_aw_x && xm_wq_in_ready;
   wire xm_aw_pass_go = xm_aw_x && xm_xd_q && xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
@@ -480,6 +487,7 @@ module hk_excl_mon #(
     if (xm_xw_decide) begin
       xm_xd_pass_q <= xm_xw_pass_now;
       xm_xd_pair_q <= xm_xw_pair;
+      xm_xd_blk_q  <= xm_xw_ahead;
     end
   end
 
@@ -519,11 +527,12 @@ module hk_excl_mon #(
   // Exclusive-write records and the B merge.
   // ---------------------------------------------------------------------------------------
   hk_excl_wrec #(
-      .FID_W (FID_W),
-      .TRK_WR(TRK_WR_C),
-      .XW_MAX(XW_MAX_C),
-      .IDX_W (XW_IDX_W),
-      .CNT_W (XW_CNT_W)
+      .FID_W  (FID_W),
+      .TRK_WR (TRK_WR_C),
+      .XW_MAX (XW_MAX_C),
+      .NUM_MON(NUM_MON_C),
+      .IDX_W  (XW_IDX_W),
+      .CNT_W  (XW_CNT_W)
   ) u_wrec (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -531,10 +540,12 @@ module hk_excl_mon #(
       .alloc_pass_i(xm_xd_pass_q),
       .alloc_fid_i (s_aw_id_i),
       .alloc_snap_i(trk_aw_wr_fid_i),
+      .alloc_blk_i (xm_xd_blk_q),
       .room_o      (xm_xw_room),
       .alloc_idx_o (xm_xw_idx),
       .wdone_i     (xm_wq_pop && xm_wq_drop),
       .wdone_idx_i (xm_wq_rec),
+      .claim_i     (xm_mon_claim),
       .m_b_valid_i (m_b_valid_i),
       .m_b_ready_o (m_b_ready_o),
       .m_b_id_i    (m_b_id_i),
@@ -611,7 +622,7 @@ module hk_excl_mon #(
   wire xm_pk_sel_valid = xm_pk_pres_q || (!xm_ar_pres_q && (|xm_pk_ready));
   wire [PARK_C-1:0] xm_pk_sel_1h = xm_pk_pres_q ? xm_pk_pres_1h_q : xm_pk_pick_1h;
   wire xm_ar_park = xm_ar_xarm || (|xm_pk_same);
-  wire xm_pk_room = !(&xm_pk_v_q);
+  wire xm_pk_room = !(&xm_pk_v_q) && !(xm_ar_lock && xm_xd_q);
   wire xm_ar_ins = s_ar_valid_i && xm_ar_park && xm_pk_room;
   wire xm_pk_fwd_hs = xm_pk_sel_valid && m_ar_ready_i;
   reg [FID_W-1:0] xm_pk_sel_fid;
@@ -705,6 +716,7 @@ module hk_excl_mon #(
   // ---------------------------------------------------------------------------------------
   always @(*) begin : p_pk_pair
     integer e;
+    xm_pk_wait = xm_pk_v_q & xm_pk_x_q & ~xm_pk_fwd_q & ~xm_pk_lost_q;
     for (e = 0; e < PARK_C; e = e + 1) begin
       xm_pk_mgr[e*MGR_IDX_W+:MGR_IDX_W] = xm_pk_fid_q[e*FID_W+FID_MGR_LSB+:MGR_IDX_W];
       xm_pk_mid[e*MGR_ID_W+:MGR_ID_W]   = xm_pk_ax_q[e*HK_AX_W+HK_AX_MID_LSB+:MGR_ID_W];
@@ -725,6 +737,7 @@ module hk_excl_mon #(
       .rst_ni     (rst_ni),
       .pk_mgr_i   (xm_pk_mgr),
       .pk_mid_i   (xm_pk_mid),
+      .pk_wait_i  (xm_pk_wait),
       .pk_mon_ok_o(xm_pk_mon_ok),
       .aw_legal_i (xm_aw_legal),
       .aw_mgr_i   (xm_aw_mgr),
@@ -732,6 +745,7 @@ module hk_excl_mon #(
       .aw_addr_i  (xm_aw_addr),
       .aw_span_i  (xm_aw_span),
       .xw_pair_o  (xm_xw_pair),
+      .xw_ahead_o (xm_xw_ahead),
       .xw_pass_o  (xm_xw_pass_now),
       .xw_act_i   (xm_xw_act),
       .xd_pass_i  (xm_xd_pass_q),
@@ -750,6 +764,7 @@ module hk_excl_mon #(
       .err_mon_i  (xm_r_mon),
       .mon_start_o(xm_mon_start),
       .mon_span_o (xm_mon_span),
+      .mon_claim_o(xm_mon_claim),
       .mon_evt_o  (xm_mon_evt)
   );
 

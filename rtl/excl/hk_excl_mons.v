@@ -1,15 +1,16 @@
 // hk_excl_mons: the monitors of the exclusive monitor (hk_excl_mon).
-// Function: NUM_MON monitors {valid, rec, pair, start, span, age, lvl} and the replacement
-// pointer. Gives, per park entry (its pair on pk_*_i), whether a monitor can be armed for it;
-// for the exclusive write at the unit's s_aw (aw_*_i), the monitors holding its pair and
-// whether it passes (armed with its start and span, and no young armed monitor of another
-// pair that overlaps it has a greater lvl). Next state: the clears of hk_excl_clr and of an
-// exclusive read's error beat, the lvl update of an exclusive write that acts (its registered
-// decision), the arm of a forwarded exclusive read (its pair's record, else a free monitor,
-// else the unprotected one at or after the replacement pointer; arm_idx_o), ages on a
-// 32-cycle prescaler. mon_evt_o: an armed monitor lost to another manager (clear, replacement).
-// Latency: the outputs are combinational from the registers and inputs; the state changes at
-// the clock edge. Handshakes: none.
+// Function: NUM_MON monitors {valid, rec, pair, start, span, age, failed}, the join order of
+// the failed pairs and the replacement pointer. Gives, per park entry (its pair on pk_*_i),
+// whether a monitor can be armed for it; for the exclusive write at the unit's s_aw (aw_*_i),
+// the monitors holding its pair, the claims ahead of it that overlap it (xw_ahead_o: failed
+// pairs that joined before its own, young and armed or with a read parked) and whether it
+// passes (armed with its start and span, nothing ahead). mon_claim_o: the monitors that claim.
+// Next state: the clears of hk_excl_clr and of an exclusive read's error beat, the failed flag
+// and join order of an exclusive write that acts (its registered decision), the arm of a
+// forwarded exclusive read (its pair's record, else a free monitor, else the unprotected one
+// at or after the replacement pointer; arm_idx_o), ages on a 32-cycle prescaler. mon_evt_o: an
+// armed monitor lost to another manager (clear, replacement).
+// Latency: outputs combinational from the registers and inputs. Handshakes: none.
 // Parameters: as hk_excl_mon (checked there).
 `default_nettype none
 
@@ -29,6 +30,7 @@ module hk_excl_mons #(
     // Park entries' pairs
     pk_mgr_i,
     pk_mid_i,
+    pk_wait_i,
     pk_mon_ok_o,
     // The exclusive write at s_aw
     aw_legal_i,
@@ -37,6 +39,7 @@ module hk_excl_mons #(
     aw_addr_i,
     aw_span_i,
     xw_pair_o,
+    xw_ahead_o,
     xw_pass_o,
     // An exclusive write acts on its registered decision
     xw_act_i,
@@ -59,6 +62,7 @@ module hk_excl_mons #(
     // Monitor ranges for the clear pipeline, events
     mon_start_o,
     mon_span_o,
+    mon_claim_o,
     mon_evt_o
 );
 
@@ -74,15 +78,14 @@ module hk_excl_mons #(
   localparam integer HOLD_T = (HOLD + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
   localparam integer AGE_MAX = (PROT_T > HOLD_T) ? PROT_T : HOLD_T;
   localparam integer AGE_W = $clog2(AGE_MAX + 1);
-  localparam integer LVL_W = 3;
+  // Join order of the failed pairs: one bit per monitor pair i < j, set when i joined first.
+  localparam integer ORD_W = (NUM_MON_C > 1) ? NUM_MON_C * (NUM_MON_C - 1) / 2 : 1;
   localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
   localparam [AGE_W-1:0] AGE_TOP = AGE_MAX[AGE_W-1:0];
   localparam [AGE_W-1:0] AGE_PROT = PROT_T[AGE_W-1:0];
   localparam [AGE_W-1:0] AGE_HOLD = HOLD_T[AGE_W-1:0];
   localparam [TICK_W-1:0] TICK_ONE = {{(TICK_W - 1) {1'b0}}, 1'b1};
   localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
-  localparam [LVL_W-1:0] LVL_TOP = {LVL_W{1'b1}};
-  localparam [LVL_W-1:0] LVL_ONE = {{(LVL_W - 1) {1'b0}}, 1'b1};
 
   // Clock and reset
   input wire clk_i;  // fabric clock
@@ -90,6 +93,7 @@ module hk_excl_mons #(
   // Park entries' pairs
   input wire [PARK_C*MGR_IDX_W-1:0] pk_mgr_i;  // entry e: manager index
   input wire [PARK_C*MGR_ID_W-1:0] pk_mid_i;  // entry e: manager ID
+  input wire [PARK_C-1:0] pk_wait_i;  // entry e: exclusive read parked, not forwarded, not lost
   output reg [PARK_C-1:0] pk_mon_ok_o;  // a monitor can be armed for entry e
   // The exclusive write at s_aw
   input wire aw_legal_i;  // it is a legal exclusive
@@ -98,6 +102,7 @@ module hk_excl_mons #(
   input wire [ADDR_W-1:0] aw_addr_i;  // its AWADDR
   input wire [MSPAN_W-1:0] aw_span_i;  // its bytes - 1
   output wire [NUM_MON_C-1:0] xw_pair_o;  // monitors holding its pair
+  output wire [NUM_MON_C-1:0] xw_ahead_o;  // claims ahead of its pair that overlap it
   output wire xw_pass_o;  // it passes (decision input)
   // Act
   input wire xw_act_i;  // the decided exclusive write passes or fails now
@@ -120,6 +125,7 @@ module hk_excl_mons #(
   // Ranges, events
   output wire [NUM_MON_C*ADDR_W-1:0] mon_start_o;  // monitor i: first byte
   output wire [NUM_MON_C*MSPAN_W-1:0] mon_span_o;  // monitor i: bytes - 1
+  output wire [NUM_MON_C-1:0] mon_claim_o;  // monitor i claims (young, armed or read parked)
   output reg [NUM_MGR_C-1:0] mon_evt_o;  // manager k's armed monitor lost to another manager
 
   genvar g;
@@ -134,8 +140,10 @@ module hk_excl_mons #(
   reg [NUM_MON_C*MSPAN_W-1:0] xm_mon_span_q;
   reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_q;
   reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_d;
-  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_q;
-  reg [NUM_MON_C*LVL_W-1:0] xm_mon_lvl_d;
+  reg [NUM_MON_C-1:0] xm_mon_fail_q;  // its pair failed since its last success
+  reg [NUM_MON_C-1:0] xm_mon_fail_d;
+  reg [ORD_W-1:0] xm_ord_q;  // join order of failed pairs (bit of i < j: i joined first)
+  reg [ORD_W-1:0] xm_ord_d;
   reg [NUM_MON_C-1:0] xm_mon_rr_q;  // replacement pointer: monitors at or above it
   reg [NUM_MON_C-1:0] xm_mon_rr_d;
 
@@ -203,44 +211,84 @@ module hk_excl_mons #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Join order and claims. Failed pairs are ordered by the act of their first failure since
+  // their last success; one write acts per cycle, so no two join together and the order is
+  // total. A failed pair claims while its monitor is young and armed or its pair's exclusive
+  // read is parked (taken, not forwarded, not lost).
+  // ---------------------------------------------------------------------------------------
+  // Bit of the monitor pair i < j in xm_ord_q: i * NUM_MON - i * (i + 1) / 2 + (j - i - 1).
+  reg [NUM_MON_C*NUM_MON_C-1:0] xm_before;  // bit m*N+w: m's pair joined before w's (m != w)
+  reg [NUM_MON_C-1:0] xm_mon_claim;
+
+  always @(*) begin : p_before
+    integer m;
+    integer w;
+    xm_before = {(NUM_MON_C * NUM_MON_C) {1'b0}};
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      for (w = 0; w < NUM_MON_C; w = w + 1) begin
+        if (m < w) begin
+          xm_before[m*NUM_MON_C+w] = xm_ord_q[m*NUM_MON_C-(m*(m+1))/2+(w-m-1)];
+        end else if (m > w) begin
+          xm_before[m*NUM_MON_C+w] = !xm_ord_q[w*NUM_MON_C-(w*(w+1))/2+(m-w-1)];
+        end
+      end
+    end
+  end
+
+  always @(*) begin : p_claim
+    integer e;
+    integer m;
+    reg parked;
+    for (m = 0; m < NUM_MON_C; m = m + 1) begin
+      parked = 1'b0;
+      for (e = 0; e < PARK_C; e = e + 1) begin
+        parked = parked || (pk_wait_i[e] && xm_pk_rec_hit[e*NUM_MON_C+m]);
+      end
+      xm_mon_claim[m] = xm_mon_rec_q[m] && xm_mon_fail_q[m] &&
+          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) && (xm_mon_valid_q[m] || parked);
+    end
+  end
+
+  assign mon_claim_o = xm_mon_claim;
+
+  // ---------------------------------------------------------------------------------------
   // Exclusive write decision (from the s_aw inputs and the monitor registers).
   // ---------------------------------------------------------------------------------------
   reg [NUM_MON_C-1:0] xm_xw_pair;  // monitor holding the write's pair
   reg [NUM_MON_C-1:0] xm_xw_match;  // ... armed with its start and span
-  reg [NUM_MON_C-1:0] xm_xw_ahead;  // another pair's young armed monitor with a higher lvl
-  reg [LVL_W-1:0] xm_xw_lvl;  // lvl of the write's pair
+  reg [NUM_MON_C-1:0] xm_xw_ahead;  // a claim ahead of the write's pair that overlaps it
+  reg xm_xw_fail;  // the write's pair has failed since its last success
 
   always @(*) begin : p_xw_pair
     integer m;
-    xm_xw_lvl = {LVL_W{1'b0}};
+    xm_xw_fail = 1'b0;
     for (m = 0; m < NUM_MON_C; m = m + 1) begin
       xm_xw_pair[m] = xm_mon_rec_q[m] && (xm_mon_mgr_q[m*MGR_IDX_W+:MGR_IDX_W] == aw_mgr_i) &&
           (xm_mon_mid_q[m*MGR_ID_W+:MGR_ID_W] == aw_mid_i);
       xm_xw_match[m] = xm_xw_pair[m] && xm_mon_valid_q[m] &&
           (xm_mon_start_q[m*ADDR_W+:ADDR_W] == aw_addr_i) &&
           (xm_mon_span_q[m*MSPAN_W+:MSPAN_W] == aw_span_i);
-      if (xm_xw_pair[m]) begin
-        xm_xw_lvl = xm_xw_lvl | xm_mon_lvl_q[m*LVL_W+:LVL_W];
-      end
+      xm_xw_fail = xm_xw_fail || (xm_xw_pair[m] && xm_mon_fail_q[m]);
     end
   end
 
   // Both ranges are aligned blocks of at most 128 bytes (the write is legal when this counts):
-  // they overlap when they agree above the larger block's offset bits.
+  // they overlap when they agree above the larger block's offset bits. A claim of monitor m is
+  // ahead when the write's pair has not failed or joined after m's.
   always @(*) begin : p_xw_ahead
     integer m;
     reg [ADDR_W-1:0] keep;
     for (m = 0; m < NUM_MON_C; m = m + 1) begin
       keep = ~{{(ADDR_W - MSPAN_W) {1'b0}}, (aw_span_i | xm_mon_span_q[m*MSPAN_W+:MSPAN_W])};
-      xm_xw_ahead[m] = xm_mon_valid_q[m] && !xm_xw_pair[m] &&
-          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) &&
-          (xm_mon_lvl_q[m*LVL_W+:LVL_W] > xm_xw_lvl) &&
+      xm_xw_ahead[m] = xm_mon_claim[m] && !xm_xw_pair[m] &&
+          (!xm_xw_fail || (|(xm_xw_pair & xm_before[m*NUM_MON_C+:NUM_MON_C]))) &&
           (((aw_addr_i ^ xm_mon_start_q[m*ADDR_W+:ADDR_W]) & keep) == {ADDR_W{1'b0}});
     end
   end
 
-  assign xw_pass_o = aw_legal_i && (|xm_xw_match) && !(|xm_xw_ahead);
-  assign xw_pair_o = xm_xw_pair;
+  assign xw_pass_o  = aw_legal_i && (|xm_xw_match) && !(|xm_xw_ahead);
+  assign xw_pair_o  = xm_xw_pair;
+  assign xw_ahead_o = xm_xw_ahead;
 
   // ---------------------------------------------------------------------------------------
   // Arming at the forward of an exclusive park entry (arm_sel_i): its pair's record, else a free
@@ -277,7 +325,8 @@ module hk_excl_mons #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Monitor next state: clears (c2 write, error beat), arm, age, lvl, replacement pointer.
+  // Monitor next state: clears (c2 write, error beat), arm, age, failed flag, join order,
+  // replacement pointer.
   // ---------------------------------------------------------------------------------------
   // Age tick: a free-running prescaler.
   reg [TICK_W-1:0] xm_tick_cnt_q;
@@ -286,11 +335,13 @@ module hk_excl_mons #(
   always @(*) begin : p_mon_next
     integer m;
     reg [AGE_W-1:0] age;
-    reg [LVL_W-1:0] lvl;
+    integer j;
+    j              = 0;
     xm_mon_valid_d = xm_mon_valid_q & ~clr_mon_i;
     xm_mon_rec_d   = xm_mon_rec_q;
     xm_mon_age_d   = xm_mon_age_q;
-    xm_mon_lvl_d   = xm_mon_lvl_q;
+    xm_mon_fail_d  = xm_mon_fail_q;
+    xm_ord_d       = xm_ord_q;
     for (m = 0; m < NUM_MON_C; m = m + 1) begin
       if (err_clr_i && (err_mon_i == m[MON_IDX_W-1:0])) begin
         xm_mon_valid_d[m] = 1'b0;
@@ -299,12 +350,19 @@ module hk_excl_mons #(
       if (xm_tick && (age != AGE_TOP)) begin
         xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
       end
-      lvl = xm_mon_lvl_q[m*LVL_W+:LVL_W];
+      // A success leaves the failed pairs; a first failure joins them behind every other.
       if (xw_act_i && xd_pair_i[m]) begin
         if (xd_pass_i) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
-        end else if (lvl != LVL_TOP) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = lvl + LVL_ONE;
+          xm_mon_fail_d[m] = 1'b0;
+        end else if (!xm_mon_fail_q[m]) begin
+          xm_mon_fail_d[m] = 1'b1;
+          for (j = 0; j < NUM_MON_C; j = j + 1) begin
+            if (j < m) begin
+              xm_ord_d[j*NUM_MON_C-(j*(j+1))/2+(m-j-1)] = 1'b1;
+            end else if (j > m) begin
+              xm_ord_d[m*NUM_MON_C-(m*(m+1))/2+(j-m-1)] = 1'b0;
+            end
+          end
         end
       end
       // The arm overrides the clears of this cycle: a clear of an older write must not touch
@@ -314,7 +372,7 @@ module hk_excl_mons #(
         xm_mon_rec_d[m] = 1'b1;
         xm_mon_age_d[m*AGE_W+:AGE_W] = {AGE_W{1'b0}};
         if (!xm_arm_hit[m]) begin
-          xm_mon_lvl_d[m*LVL_W+:LVL_W] = {LVL_W{1'b0}};
+          xm_mon_fail_d[m] = 1'b0;
         end
       end
     end
@@ -369,14 +427,16 @@ module hk_excl_mons #(
       xm_mon_valid_q <= {NUM_MON_C{1'b0}};
       xm_mon_rec_q   <= {NUM_MON_C{1'b0}};
       xm_mon_age_q   <= {(NUM_MON_C * AGE_W) {1'b0}};
-      xm_mon_lvl_q   <= {(NUM_MON_C * LVL_W) {1'b0}};
+      xm_mon_fail_q  <= {NUM_MON_C{1'b0}};
+      xm_ord_q       <= {ORD_W{1'b0}};
       xm_mon_rr_q    <= {NUM_MON_C{1'b1}};
       xm_tick_cnt_q  <= {TICK_W{1'b0}};
     end else begin
       xm_mon_valid_q <= xm_mon_valid_d;
       xm_mon_rec_q   <= xm_mon_rec_d;
       xm_mon_age_q   <= xm_mon_age_d;
-      xm_mon_lvl_q   <= xm_mon_lvl_d;
+      xm_mon_fail_q  <= xm_mon_fail_d;
+      xm_ord_q       <= xm_ord_d;
       xm_mon_rr_q    <= xm_mon_rr_d;
       xm_tick_cnt_q  <= xm_tick_cnt_q + TICK_ONE;
     end

@@ -3,76 +3,84 @@
 // writes of its fabric ID below (the tracker's entries of its ID at allocation), decremented by
 // each B of that ID from below (per-ID order). A passing write's B is the first B of its ID
 // from below once the count is zero: OKAY becomes EXOKAY. A failing write's record makes its
-// OKAY B once its W beats are drained, its count is zero and every older failing write of its
-// ID has had its B; a B from below of that ID waits while it is first in its ID.
+// OKAY B once its W beats are drained, its count is zero, every older failing write of its
+// ID has had its B and none of the claims that were ahead of it at its decision (alloc_blk_i)
+// lasts (claim_i; a claim that ends is dropped), or no record is free; a B from below of that
+// ID waits while it is first in its ID.
 // Latency: B one cycle (hk_reg_slice full after the merge); a due record's B enters the slice
 // before the B from below.
 // Handshakes: valid/ready on m_b and s_b; alloc_i only while room_o; alloc_idx_o is the record
 // that alloc_i takes (lowest free).
-// Parameters: FID_W >= 1; TRK_WR, XW_MAX >= 1 (checked by hk_excl_mon).
+// Parameters: FID_W >= 1; TRK_WR, XW_MAX, NUM_MON >= 1 (checked by hk_excl_mon).
 `default_nettype none
 
 module hk_excl_wrec #(
-    parameter integer FID_W  = 4,
-    parameter integer TRK_WR = 8,
-    parameter integer XW_MAX = 4,
-    parameter integer IDX_W  = 2,  // clog2(XW_MAX), at least 1
-    parameter integer CNT_W  = 4   // clog2(TRK_WR + 1)
+    parameter integer FID_W   = 4,
+    parameter integer TRK_WR  = 8,
+    parameter integer XW_MAX  = 4,
+    parameter integer NUM_MON = 2,
+    parameter integer IDX_W   = 2,  // clog2(XW_MAX), at least 1
+    parameter integer CNT_W   = 4   // clog2(TRK_WR + 1)
 ) (
     // Clock and reset
-    input  wire              clk_i,         // fabric clock
-    input  wire              rst_ni,        // asynchronous reset, active low
+    input  wire               clk_i,         // fabric clock
+    input  wire               rst_ni,        // asynchronous reset, active low
     // Allocation (an exclusive write is forwarded or accepted as failing)
-    input  wire              alloc_i,       // take a record
-    input  wire              alloc_pass_i,  // the write passes (forwarded)
-    input  wire [ FID_W-1:0] alloc_fid_i,   // its fabric ID
-    input  wire [TRK_WR-1:0] alloc_snap_i,  // write entries of its fabric ID below
-    output wire              room_o,        // a record is free
-    output wire [ IDX_W-1:0] alloc_idx_o,   // the record alloc_i takes
+    input  wire               alloc_i,       // take a record
+    input  wire               alloc_pass_i,  // the write passes (forwarded)
+    input  wire [  FID_W-1:0] alloc_fid_i,   // its fabric ID
+    input  wire [ TRK_WR-1:0] alloc_snap_i,  // write entries of its fabric ID below
+    input  wire [NUM_MON-1:0] alloc_blk_i,   // failing: the claims ahead of it (hold its B)
+    output wire               room_o,        // a record is free
+    output wire [  IDX_W-1:0] alloc_idx_o,   // the record alloc_i takes
     // W drained (WLAST of a failing write taken at s_w)
-    input  wire              wdone_i,       // drained in this cycle
-    input  wire [ IDX_W-1:0] wdone_idx_i,   // its record
+    input  wire               wdone_i,       // drained in this cycle
+    input  wire [  IDX_W-1:0] wdone_idx_i,   // its record
+    // Monitor claims (hk_excl_mons)
+    input  wire [NUM_MON-1:0] claim_i,       // monitor m claims
     // B from below
-    input  wire              m_b_valid_i,   // B valid
-    output wire              m_b_ready_o,   // B taken
-    input  wire [ FID_W-1:0] m_b_id_i,      // fabric ID
-    input  wire [       1:0] m_b_resp_i,    // BRESP
+    input  wire               m_b_valid_i,   // B valid
+    output wire               m_b_ready_o,   // B taken
+    input  wire [  FID_W-1:0] m_b_id_i,      // fabric ID
+    input  wire [        1:0] m_b_resp_i,    // BRESP
     // B upstream
-    output wire              s_b_valid_o,   // B valid
-    input  wire              s_b_ready_i,   // B taken
-    output wire [ FID_W-1:0] s_b_id_o,      // fabric ID
-    output wire [       1:0] s_b_resp_o     // BRESP
+    output wire               s_b_valid_o,   // B valid
+    input  wire               s_b_ready_i,   // B taken
+    output wire [  FID_W-1:0] s_b_id_o,      // fabric ID
+    output wire [        1:0] s_b_resp_o     // BRESP
 );
 
   `include "hk_axi_defs.vh"
 
   localparam integer B_SLC_W = FID_W + HK_RESP_W;
 
-  reg [       XW_MAX-1:0] xb_v_q;
-  reg [       XW_MAX-1:0] xb_pass_q;
-  reg [       XW_MAX-1:0] xb_wd_q;
-  reg [ XW_MAX*FID_W-1:0] xb_fid_q;
-  reg [ XW_MAX*CNT_W-1:0] xb_cnt_q;  // older writes of its ID below, B not yet seen
-  reg [XW_MAX*XW_MAX-1:0] xb_dep_q;
-  reg [       XW_MAX-1:0] xb_v_d;
-  reg [       XW_MAX-1:0] xb_pass_d;
-  reg [       XW_MAX-1:0] xb_wd_d;
-  reg [ XW_MAX*CNT_W-1:0] xb_cnt_d;
-  reg [XW_MAX*XW_MAX-1:0] xb_dep_d;
+  reg [        XW_MAX-1:0] xb_v_q;
+  reg [        XW_MAX-1:0] xb_pass_q;
+  reg [        XW_MAX-1:0] xb_wd_q;
+  reg [  XW_MAX*FID_W-1:0] xb_fid_q;
+  reg [  XW_MAX*CNT_W-1:0] xb_cnt_q;  // older writes of its ID below, B not yet seen
+  reg [ XW_MAX*XW_MAX-1:0] xb_dep_q;
+  reg [XW_MAX*NUM_MON-1:0] xb_blk_q;  // claims that were ahead of a failing write, lasting
+  reg [XW_MAX*NUM_MON-1:0] xb_blk_d;
+  reg [        XW_MAX-1:0] xb_v_d;
+  reg [        XW_MAX-1:0] xb_pass_d;
+  reg [        XW_MAX-1:0] xb_wd_d;
+  reg [  XW_MAX*CNT_W-1:0] xb_cnt_d;
+  reg [ XW_MAX*XW_MAX-1:0] xb_dep_d;
 
   // ---------------------------------------------------------------------------------------
   // Record state per entry: free, lowest free, due (failing), first in its ID (count and
   // older failing writes retired), ID compare with the B from below.
   // ---------------------------------------------------------------------------------------
-  reg [       XW_MAX-1:0] xb_free_1h;
-  reg [        IDX_W-1:0] xb_free_idx;
-  reg [       XW_MAX-1:0] xb_first;
-  reg [       XW_MAX-1:0] xb_due;
-  reg [       XW_MAX-1:0] xb_due_1h;
-  reg [       XW_MAX-1:0] xb_bid_hit;
-  reg [       XW_MAX-1:0] xb_same_fid;  // failing records with the allocated write's ID
-  reg [       XW_MAX-1:0] xb_bid_eq;  // records with the ID of the B from below
-  reg [        CNT_W-1:0] xb_alloc_cnt;  // write entries of the allocated write's ID below
+  reg [        XW_MAX-1:0] xb_free_1h;
+  reg [         IDX_W-1:0] xb_free_idx;
+  reg [        XW_MAX-1:0] xb_first;
+  reg [        XW_MAX-1:0] xb_due;
+  reg [        XW_MAX-1:0] xb_due_1h;
+  reg [        XW_MAX-1:0] xb_bid_hit;
+  reg [        XW_MAX-1:0] xb_same_fid;  // failing records with the allocated write's ID
+  reg [        XW_MAX-1:0] xb_bid_eq;  // records with the ID of the B from below
+  reg [         CNT_W-1:0] xb_alloc_cnt;  // write entries of the allocated write's ID below
 
   always @(*) begin : p_state
     integer i;
@@ -90,7 +98,10 @@ module hk_excl_wrec #(
       end
       xb_first[i] = xb_v_q[i] && (xb_cnt_q[i*CNT_W+:CNT_W] == {CNT_W{1'b0}}) &&
           (xb_dep_q[i*XW_MAX+:XW_MAX] == {XW_MAX{1'b0}});
-      xb_due[i] = xb_first[i] && !xb_pass_q[i] && xb_wd_q[i];
+      // A failing write's B is held while a claim ahead of it lasts, unless every record is
+      // in use (then no exclusive write could be decided).
+      xb_due[i] = xb_first[i] && !xb_pass_q[i] && xb_wd_q[i] &&
+          (!(|xb_blk_q[i*NUM_MON+:NUM_MON]) || (&xb_v_q));
       xb_bid_eq[i] = xb_v_q[i] && (xb_fid_q[i*FID_W+:FID_W] == m_b_id_i);
       xb_bid_hit[i] = xb_first[i] && xb_bid_eq[i];
       xb_same_fid[i] = xb_v_q[i] && !xb_pass_q[i] && (xb_fid_q[i*FID_W+:FID_W] == alloc_fid_i);
@@ -189,7 +200,9 @@ module hk_excl_wrec #(
     xb_pass_d = xb_pass_q;
     xb_cnt_d  = xb_cnt_q;
     xb_dep_d  = xb_dep_q;
+    xb_blk_d  = xb_blk_q;
     for (i = 0; i < XW_MAX; i = i + 1) begin
+      xb_blk_d[i*NUM_MON+:NUM_MON] = xb_blk_q[i*NUM_MON+:NUM_MON] & claim_i;
       // A B of its ID from below while the count is not zero answers an older write.
       if (xb_m_b_hs && xb_bid_eq[i] && (xb_cnt_q[i*CNT_W+:CNT_W] != {CNT_W{1'b0}})) begin
         xb_cnt_d[i*CNT_W+:CNT_W] = xb_cnt_q[i*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, 1'b1};
@@ -204,6 +217,7 @@ module hk_excl_wrec #(
         xb_wd_d[i] = 1'b0;
         xb_cnt_d[i*CNT_W+:CNT_W] = xb_alloc_cnt;
         xb_dep_d[i*XW_MAX+:XW_MAX] = alloc_pass_i ? {XW_MAX{1'b0}} : (xb_same_fid & ~xb_done);
+        xb_blk_d[i*NUM_MON+:NUM_MON] = alloc_pass_i ? {NUM_MON{1'b0}} : alloc_blk_i;
       end
     end
   end
@@ -226,12 +240,14 @@ module hk_excl_wrec #(
       xb_wd_q   <= {XW_MAX{1'b0}};
       xb_cnt_q <= {(XW_MAX * CNT_W) {1'b0}};
       xb_dep_q  <= {(XW_MAX * XW_MAX) {1'b0}};
+      xb_blk_q  <= {(XW_MAX * NUM_MON) {1'b0}};
     end else begin
       xb_v_q    <= xb_v_d;
       xb_pass_q <= xb_pass_d;
       xb_wd_q   <= xb_wd_d;
       xb_cnt_q <= xb_cnt_d;
       xb_dep_q  <= xb_dep_d;
+      xb_blk_q  <= xb_blk_d;
     end
   end
 

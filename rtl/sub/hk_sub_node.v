@@ -544,6 +544,11 @@ module hk_sub_node #(
   // engine has only where that slice is bypassed). The tracker's queries HK_TRK_Q_EXCL_AR and
   // HK_TRK_Q_EXCL_AW are on the monitor's s_ar and s_aw requests.
   localparam integer EXCL_R_REG = (SLICE[4] || (NATIVE_ATOMIC == 0)) ? 0 : 1;
+  // Exclusive-write records: one per monitor (at least 4, at most 16), so that every pair that
+  // competes for the monitors can have its failing write's B held (exclusive monitor page,
+  // "Liveness rule").
+  localparam integer EXCL_XW_MAX = (EXCL_MONITORS < 4) ? 4 :
+      ((EXCL_MONITORS > 16) ? 16 : EXCL_MONITORS);
   // AX payload mask that clears AxLOCK (no exclusive support below, EXCL_NONE = 1).
   localparam [HK_AX_W-1:0] SBN_AX_LOCK_ONE = {{(HK_AX_W - 1) {1'b0}}, 1'b1};
   localparam [HK_AX_W-1:0] SBN_AX_NO_LOCK = ~(SBN_AX_LOCK_ONE << HK_AX_LOCK_LSB);
@@ -563,6 +568,7 @@ module hk_sub_node #(
           .TRK_RD   (TRK_RD),
           .TRK_WR   (TRK_WR),
           .PARK     (HK_EXCL_PARK),
+          .XW_MAX   (EXCL_XW_MAX),
           .R_REG    (EXCL_R_REG)
       ) u_excl (
           .clk_i          (clk_i),
