@@ -23,9 +23,7 @@ s". The list, by group:
   model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
   reorder of parked reads), exatom_pairs seed 1 (the scoreboard's matcher first; the engine
   checker's a_eng_read_after_older between two atomics of different managers on one container
-  later in the run, not analysed), excl_spin_fair in smartnic-main (``make test-full`` only: a
-  manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
-  the liveness level saturates at 7). Not analysed further.
+  later in the run, not analysed). Not analysed further.
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
   4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
@@ -49,7 +47,8 @@ s". The list, by group:
 BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed
 (``make test-full`` only): exatom_pairs (no exclusive write succeeded for 2,096 cycles against
 the test's livelock bound of 2,048, then a_eng_read_after_older: an RTL finding with 9 fabric
-managers, not analysed), arb_prio (AxQOS-phase AW grants differ from the model's choice),
+managers; the run's AR latency to S0 reaches 590 cycles and 5 AWs reach S0 in 4,387 cycles,
+which wait holds them is not analysed), arb_prio (AxQOS-phase AW grants differ from the model's choice),
 tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the
 driver test program's counter binding is refused by smartnic-main's restricted binding) and
 snap_hung (captured entries and SNAP_OUT against the model's outstanding list with the
@@ -128,14 +127,16 @@ Targets missed
     ring RAM (met, 8,000), smartnic-main 29,016; snapshot, bringup-min 13,237, smartnic-main not
     measured (its 72-bit parameters do not pass through ``SYN_PARAMS``; a generic count of
     31,292 cells against 15,000); downsizer of M6 43,193 plus 8 tiles (was 105,804); the frame
-    and both arbiters of a smartnic-main port 7,347. The in-flight tracker, the firewall and
-    the exclusive monitor were not synthesized alone in this state (22,512, 19,067 and 13,509
-    before it, against 12,000, 15,000 and 12,000).
+    and both arbiters of a smartnic-main port 7,347; the exclusive monitor at smartnic-main
+    15,357 against 12,000 (its input-to-output path from ``s_aw`` to ``m_ar`` misses by 8.5 ps
+    at the unit's own 600 ps input and output delays; exclusive monitor page, "Implementation
+    figures"). The in-flight tracker and the firewall were not synthesized alone in this state
+    (22,512 and 19,067 before it, against 12,000 and 15,000).
   * Units changed in this release without a ``make synth-unit`` figure of their final state on
     their page: ``hk_axi_upsizer`` and ``hk_axi_wgate`` (zero lanes, W command bypass, the
     gate's new release rule and depth 16), ``hk_apb_cdc``, ``hk_xbar_resp`` (R burst hold),
     ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside the manager node), the split
-    ``hk_atomic_eng`` and ``hk_excl_mon`` and the tracker (measured only inside the node),
+    ``hk_atomic_eng`` and the tracker (measured only inside the node),
     ``hk_snap`` at smartnic-main, ``hk_qos`` after its last rewrite, ``hk_perf`` at
     smartnic-main after the bank's saturation gate. Their cost is inside the whole-design figure
     of bringup-min above.
@@ -207,7 +208,13 @@ Limitations
   write of an exclusive pair different fabric IDs, which a subordinate's own monitor would pair
   by ID (architecture specification, "Configurations"); accesses that reach a subordinate by
   another path are not seen. smartnic-main S6 (PCIe outbound) has no exclusive support
-  (``HK_SUB_EXCL_NONE``): exclusives there get OKAY.
+  (``HK_SUB_EXCL_NONE``): exclusives there get OKAY. The liveness rule holds a failing
+  exclusive write's B, and the later Bs of its fabric ID, while a claim ahead of it lasts (at
+  most ``HOLD + 64`` cycles after that claim's arm); a read with ARLOCK = 1 waits at the head of
+  AR from an exclusive write's decision to its act (usually one cycle). The page's bound of
+  ``k`` failures in a row holds under the conditions it lists (among them ``k <= XW_MAX``, so
+  the node sets ``XW_MAX`` to ``NUM_MON``); with more spinning pairs than monitors it is not
+  claimed.
 - In-flight tracker (subordinate node page): the node accepts at most ``HK_SUB_TRK_RD`` reads and
   ``HK_SUB_TRK_WR`` writes in flight at one subordinate (32 and 32, 8 and 8); hazards are found at
   64-byte-line granularity with a folded page tag in smartnic-main, so a request may wait for a
@@ -367,10 +374,6 @@ Found in the final review (not mended in this state)
   managers on one container (not a parked read; not analysed). The split engine and monitor
   ran in this release's merged test list (exatom_pairs seed 2, atomic and exclusive directed
   tests pass).
-- excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):
-  a manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
-  the page's failure level saturates at 7, which may tie 8 competing pairs. Listed in
-  ``dv/known_failures.txt``.
 - hk_atomic_eng.v and hk_excl_mon.v were split by function (from 947 and 908 lines to the
   figures above) and are still past the limit.
 - The firewall's figure (19,067 cells) was taken before its hold change and with its
