@@ -421,8 +421,9 @@ Write clear                            2       applied at the end of the write's
 =====================================  ======  =================================================
 
 Every channel moves one beat per cycle. A pass-through AR or AW loses its cycle only to a parked
-read of its own fabric ID (AR), to a parked read being forwarded (AR, one cycle each), or to an
-exclusive write at ``s_aw`` ahead of it (AW).
+read of its own fabric ID (AR), to a parked read being forwarded (AR, one cycle each), to a read
+with ARLOCK = 1 ahead of it that waits from an exclusive write's decision to its act (AR), or to
+an exclusive write at ``s_aw`` ahead of it (AW).
 
 Buffers and state, and why
 --------------------------
