@@ -302,11 +302,12 @@ The rule:
 
 Bound. With ``k`` pairs spinning on one address (each repeats: an exclusive read; after its data,
 the exclusive write of the same address and size; after its B, the next read), no pair fails more
-than ``k`` times in a row when: ``k <= NUM_MON`` and ``k <= XW_MAX`` (no record is replaced, no
+than ``k`` times in a row when: the monitors keep every spinning pair's record (``k <= NUM_MON``
+and no other pair replaces one); ``k <= XW_MAX`` and no other exclusive write holds a record (no
 held B is released for want of a record); no other write overlaps the address and no read gets
 an error; every exclusive write reaches the unit within ``HOLD`` cycles of its read's forward and
 every exclusive read of a spinning pair is taken within ``HOLD`` cycles of its pair's previous
-forward (claims stay young). The dv model checks this with ``k <= NUM_MON``; two spinners
+forward (claims stay young). The testbench checks this for ``k`` up to ``NUM_MON``; two spinners
 alternate their successes.
 
 Argument. Let pair P fail at its attempt 1 and join; let A be the failed pairs ahead of it then
