@@ -101,6 +101,10 @@ class hk_dv_cfg;
   // Per-port reset requests, added to reset_req for that port's mgr_aresetn / sub_aresetn only.
   static bit mgr_reset_req[MAX_PORTS];
   static bit sub_reset_req[MAX_PORTS];
+  // One-sided requests, added to reset_req: aresetn alone (the per-port resets and presetn stay
+  // high), presetn alone.
+  static bit fabric_reset_req;
+  static bit apb_reset_req;
   // 1 while every reset output of the controller is high (out of reset).
   static bit reset_done_q;
   // Per subordinate, from the request crossbar's W-order observer (hk_w_order_obs): cycles in

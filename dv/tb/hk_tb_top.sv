@@ -9,9 +9,10 @@
 // access to the register block on aclk); +HK_PCLK_SYNC drives it from aclk instead. Each port's
 // interface, and so its agent and monitor, runs on the port's own clock.
 // Resets: one controller drives aresetn, presetn and every per-port reset low from 0.1 ns, and
-// later while hk_dv_cfg::reset_req (or the port's bit of mgr_reset_req / sub_reset_req) is 1;
-// it samples the requests on the falling edge of aclk, so assertion is asynchronous to the
-// rising edge and release is one half cycle before a rising edge.
+// later while hk_dv_cfg::reset_req (or the port's bit of mgr_reset_req / sub_reset_req, or
+// fabric_reset_req for aresetn alone, apb_reset_req for presetn alone) is 1; it samples the
+// requests on the falling edge of aclk, so assertion is asynchronous to the rising edge and
+// release is one half cycle before a rising edge.
 `timescale 1ns / 1ps
 
 module hk_tb_top;
@@ -60,9 +61,11 @@ module hk_tb_top;
   // ------------------------------------------------------------------------------------------
   logic aclk;
   logic rst_n_q;
-  wire aresetn = rst_n_q;
+  logic fabric_rst_n_q;
+  logic apb_rst_n_q;
+  wire aresetn = rst_n_q && fabric_rst_n_q;
   wire pclk;
-  wire presetn = rst_n_q;
+  wire presetn = rst_n_q && apb_rst_n_q;
   wire [NM-1:0] mgr_aclk;
   wire [NS-1:0] sub_aclk;
   logic [NM-1:0] mgr_aresetn;
@@ -154,6 +157,8 @@ module hk_tb_top;
   // hk_dv_cfg::reset_req.
   initial begin : p_reset
     rst_n_q = 1'b1;
+    fabric_rst_n_q = 1'b1;
+    apb_rst_n_q = 1'b1;
     mgr_aresetn = '1;
     sub_aresetn = '1;
     hk_dv_cfg::reset_done_q = 1'b0;
@@ -164,13 +169,16 @@ module hk_tb_top;
     forever begin
       @(negedge aclk);
       rst_n_q = !hk_dv_cfg::reset_req;
+      fabric_rst_n_q = !hk_dv_cfg::fabric_reset_req;
+      apb_rst_n_q = !hk_dv_cfg::apb_reset_req;
       for (int k = 0; k < NM; k++) begin
         mgr_aresetn[k] = !(hk_dv_cfg::reset_req || hk_dv_cfg::mgr_reset_req[k]);
       end
       for (int k = 0; k < NS; k++) begin
         sub_aresetn[k] = !(hk_dv_cfg::reset_req || hk_dv_cfg::sub_reset_req[k]);
       end
-      hk_dv_cfg::reset_done_q = rst_n_q && (&mgr_aresetn) && (&sub_aresetn);
+      hk_dv_cfg::reset_done_q = rst_n_q && fabric_rst_n_q && apb_rst_n_q && (&mgr_aresetn) &&
+          (&sub_aresetn);
     end
   end
 
@@ -451,8 +459,11 @@ module hk_tb_top;
       .pclk   (pclk),
       .presetn(presetn)
   );
-  assign psel = u_apb_if.psel;
-  assign penable = u_apb_if.penable;
+  // The requester's PSEL and PENABLE are low while PRESETn is asserted, at once, like the
+  // outputs of a requester whose flops PRESETn resets (the agent itself sees the reset at its
+  // next clock edge).
+  assign psel = u_apb_if.psel && presetn;
+  assign penable = u_apb_if.penable && presetn;
   assign pwrite = u_apb_if.pwrite;
   assign paddr = u_apb_if.paddr;
   assign pwdata = u_apb_if.pwdata;
