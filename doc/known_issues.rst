@@ -21,11 +21,12 @@ s". The list, by group:
 
 - Exclusives and atomics: exatom_rand (bringup-min seeds 1 and 2: an exclusive write that the
   model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
-  reorder of parked reads), exatom_pairs seed 1 (the scoreboard's matcher first; the engine
-  checker's a_eng_read_after_older between two atomics of different managers on one container
-  later in the run, not analysed), excl_spin_fair in smartnic-main (``make test-full`` only: a
-  manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
-  the liveness level saturates at 7). Not analysed further.
+  reorder of parked reads), exatom_pairs seed 1 (the scoreboard at subordinate 0: a write matched
+  to a request with other fields, B IDs restored to the wrong write, then ordering and
+  exclusive-response errors; the bound checkers pass in the run; not analysed), excl_spin_fair
+  in smartnic-main (``make test-full`` only: a manager failed 9 exclusive writes in a row
+  against the page's bound of 8 with 8 spinners; the liveness level saturates at 7). Not
+  analysed further.
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
   4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
@@ -48,9 +49,10 @@ s". The list, by group:
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
 BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed
 (``make test-full`` only): exatom_pairs (no exclusive write succeeded for 2,096 cycles against
-the test's livelock bound of 2,048, then a_eng_read_after_older: an RTL finding with 9 fabric
-managers, not analysed), arb_prio (AxQOS-phase AW grants differ from the model's choice),
-tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the
+the test's livelock bound of 2,048: an RTL finding with 9 fabric managers, not analysed; not
+rerun with the engine checker's older-traffic rule judged at the tracker point), arb_prio
+(AxQOS-phase AW grants differ from the model's choice), tdma_swap and arb_badprog (shares on
+the cycle-clocked frame, as tdma_share), drv_smoke (the
 driver test program's counter binding is refused by smartnic-main's restricted binding) and
 snap_hung (captured entries and SNAP_OUT against the model's outstanding list with the
 in-flight tracker's limit of 32 at the held subordinate). ``make perf`` ran in part (below).
@@ -361,10 +363,9 @@ Found in the final review (not mended in this state)
   against a budget of 30,000 for the three) was not measured in this state.
 - Ordering between the atomic engine and the exclusive monitor: an atomic now waits for the
   overlapping reads parked in the monitor (atomic engine page, "Address-range hazard lock").
-  exatom_pairs (bringup-min) now fails first on the scoreboard's ordering matcher (reads of other
-  IDs passing a parked read, as in exatom_rand); with the run continued past it, seed 1 still
-  shows one a_eng_read_after_older, between the engine's reads of two atomics of different
-  managers on one container (not a parked read; not analysed). The split engine and monitor
+  exatom_pairs (bringup-min) seed 1 fails on the scoreboard at subordinate 0 (request fields,
+  restored IDs, ordering; not analysed); the bound checkers, the engine's older-traffic rule
+  judged at the tracker point included, pass in that run. The split engine and monitor
   ran in this release's merged test list (exatom_pairs seed 2, atomic and exclusive directed
   tests pass).
 - excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):

@@ -492,6 +492,14 @@ exatom_pairs
   ends at its start value plus the increments and the atomics' operands; every response and
   the atomics' original values against the model.
 
+atomic_after_write
+  Purpose: an atomic that waits for an older overlapping write (atomic engine page, "Older
+  traffic"; subordinate node page, "Retirement"). Stimulus: 34 rounds on subordinate 0:
+  manager 0 writes 256 bytes INCR at 0x3000; 0 to 16 cycles later the last manager sends an
+  AtomicCompare of 2 to 32 bytes on a container inside it (matching compare value in every
+  other round); a read-back. Checks: responses, the atomic's original value and memory against
+  the model; the write still without its B when the atomic was sent in 3/4 of the rounds.
+
 atomic_illegal
   Purpose: atomics the engine does not take. Stimulus: 12 rounds on a subordinate whose atomics
   the engine executes, from a manager at the fabric width: an AtomicCompare of 16 or 32 bytes in

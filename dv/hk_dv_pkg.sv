@@ -109,6 +109,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_excl_spin_fair.sv"
   `include "dv/tests/hk_test_exatom_pairs.sv"
   `include "dv/tests/hk_test_atomic_illegal.sv"
+  `include "dv/tests/hk_test_atomic_after_write.sv"
   `include "dv/tests/hk_test_width_mix.sv"
   `include "dv/tests/hk_test_clock_mix.sv"
   `include "dv/tests/hk_test_port_reset.sv"

@@ -50,6 +50,7 @@ TEST_LIST=(
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"
+  "atomic_after_write:1:bringup_min"
   # Width and clock conversion.
   "width_mix:1,2:bringup_min"
   "width_mix:1:smartnic_main"

@@ -1,4 +1,5 @@
-// Hickory-AXI checker: hk_atomic_eng (atomic engine), bound to every instance; ports only.
+// Hickory-AXI checker: hk_atomic_eng (atomic engine), bound to every instance; its ports and
+// the tracker point of its subordinate node.
 // Written from the atomic engine's unit page ("Read-modify-write sequence", "Address-range
 // hazard lock", "Observable properties") and the AMBA AXI protocol specification, "Atomic
 // transactions":
@@ -12,10 +13,18 @@
 //   - R beat counts on each side: an R beat's ID has an outstanding AR, or (upstream) an atomic
 //     that returns data; a burst has ARLEN + 1 beats, an atomic's R AWLEN + 1 beats
 //     (AtomicCompare max(1, (AWLEN + 1) / 2)), RLAST on the last;
-//   - older traffic: when the engine's read leaves, no request forwarded before the atomic was
-//     accepted on s_aw whose byte range overlaps the atomic's container is still in flight below
-//     the engine (the engine waits for the older overlapping transactions only: the subordinate
-//     node page, "Ordering rules of the node"; its tracker compares 64-byte lines, a superset);
+//   - older traffic, judged at the tracker point (atomic engine page, "Address-range hazard
+//     lock", "Older traffic"; subordinate node page, "Retirement"): when the engine's read
+//     leaves, no request forwarded on m_ before the atomic was accepted on s_aw whose byte range
+//     overlaps the atomic's container is still in flight: a write until its B handshake at the
+//     tracker point, a read (also one parked in the exclusive monitor between the engine and the
+//     tracker point) until its last R beat there, both in an earlier cycle than the engine's
+//     read. A write that the monitor takes without forwarding it (a failing exclusive write: no
+//     AW at the tracker point in the cycle of its m_aw handshake, exclusive monitor page,
+//     "Exclusive write") never reaches the subordinate and is not waited for. The tracker point's
+//     handshakes come from the enclosing subordinate node (tp_ ports, its nets between the
+//     monitor, or the engine where there is none, and hk_sub_port). The engine waits for the
+//     older overlapping transactions only; its tracker compares 64-byte lines, a superset;
 //   - hazard lock: from the engine's read to the end of its atomic (the write's B, or the read's
 //     last beat when no write follows) no other request whose byte range overlaps the atomic's
 //     container leaves on m_ar or m_aw.
@@ -75,7 +84,21 @@ module hk_atomic_eng_chk #(
     input logic             m_r_valid_i,
     input logic             m_r_ready_o,
     input logic [FID_W-1:0] m_r_id_i,
-    input logic [  R_W-1:0] m_r_payload_i
+    input logic [  R_W-1:0] m_r_payload_i,
+    // Handshakes at the tracker point (request towards hk_sub_port, its responses).
+    input logic             tp_aw_valid_i,
+    input logic             tp_aw_ready_i,
+    input logic [FID_W-1:0] tp_aw_id_i,
+    input logic             tp_ar_valid_i,
+    input logic             tp_ar_ready_i,
+    input logic [FID_W-1:0] tp_ar_id_i,
+    input logic             tp_b_valid_i,
+    input logic             tp_b_ready_i,
+    input logic [FID_W-1:0] tp_b_id_i,
+    input logic             tp_r_valid_i,
+    input logic             tp_r_ready_i,
+    input logic [FID_W-1:0] tp_r_id_i,
+    input logic [  R_W-1:0] tp_r_payload_i
 );
   localparam integer LEN_LSB = ADDR_W;
   localparam integer SIZE_LSB = ADDR_W + 8;
@@ -220,6 +243,14 @@ module hk_atomic_eng_chk #(
     int unsigned id;
   } req_t;
 
+  // A transaction forwarded on m_ and not yet answered at the tracker point.
+  typedef struct {
+    longint unsigned t;  // its m_ handshake
+    logic [63:0] lo;
+    logic [63:0] hi;
+    logic below;  // it has passed the tracker point
+  } fly_t;
+
   longint unsigned cyc;
   atom_t atoms[int unsigned];  // atomics accepted on s_aw and not answered on s_b, by ID
   int unsigned s_wr_open[int unsigned];
@@ -228,9 +259,8 @@ module hk_atomic_eng_chk #(
   int unsigned m_r_owed[int unsigned][$];
   int unsigned s_r_got[int unsigned];
   int unsigned m_r_got[int unsigned];
-  longint unsigned m_started[int unsigned][$];  // m_ handshake cycles of transactions in flight
-  logic [63:0] m_lo[int unsigned][$];  // ... and their byte ranges
-  logic [63:0] m_hi[int unsigned][$];
+  fly_t rd_fly[int unsigned][$];  // reads in flight by ID, in m_ar order
+  fly_t wr_fly[int unsigned][$];  // writes forwarded below the tracker point, by ID
   req_t recent[$];  // m_ requests of the last cycles, for the hazard-lock check
 
   function automatic int unsigned atomic_r_beats(input logic [5:0] atop, input logic [7:0] len);
@@ -262,6 +292,34 @@ module hk_atomic_eng_chk #(
         hi = lo + total - 64'd1;
       end
     endcase
+  endfunction
+
+  // The engine's read for atomic id leaves in this cycle: the transaction x of ID f, forwarded
+  // on m_ and not answered at the tracker point, must be younger than the atomic or must not
+  // overlap its container.
+  function automatic void older_check(input int unsigned id, input int unsigned f, input fly_t x,
+                                      input string kind);
+    a_eng_read_after_older :
+    assert (x.t > atoms[id].t_aw || x.hi < atoms[id].lo || atoms[id].hi < x.lo)
+    else
+      $error(
+          "%s",
+          $sformatf(
+              {
+                "%m: the engine's read for atomic ID 0x%0h left while the %s ID 0x%0h on",
+                " [0x%0h, 0x%0h], forwarded in cycle %0d before the atomic was accepted",
+                " (cycle %0d), had no %s at the tracker point"
+              },
+              id,
+              kind,
+              f,
+              x.lo,
+              x.hi,
+              x.t,
+              atoms[id].t_aw,
+              (kind == "read") ? "last R beat" : "B"
+          )
+      );
   endfunction
 
   // The lock of atomic id has ended in cycle c: no other request overlapping its container may
@@ -310,9 +368,8 @@ module hk_atomic_eng_chk #(
       m_r_owed.delete();
       s_r_got.delete();
       m_r_got.delete();
-      m_started.delete();
-      m_lo.delete();
-      m_hi.delete();
+      rd_fly.delete();
+      wr_fly.delete();
       recent.delete();
       cyc = 0;
     end else begin
@@ -342,10 +399,8 @@ module hk_atomic_eng_chk #(
       if (m_ar_valid_o && m_ar_ready_i) begin
         id = int'(m_ar_id_o);
         m_r_owed[id].push_back(int'(m_ar_payload_o[LEN_LSB+:8]) + 1);
-        m_started[id].push_back(cyc);
         range_of(m_ar_payload_o, lo, hi);
-        m_lo[id].push_back(lo);
-        m_hi[id].push_back(hi);
+        rd_fly[id].push_back('{t: cyc, lo: lo, hi: hi, below: 1'b0});
         if (atoms.exists(id) && !atoms[id].rd_seen) begin
           // The engine's read.
           a_eng_read_fields :
@@ -366,30 +421,11 @@ module hk_atomic_eng_chk #(
             );
           atoms[id].rd_seen = 1'b1;
           atoms[id].t_lock  = cyc;
-          foreach (m_started[f]) begin
-            if (f == id) continue;
-            foreach (m_started[f][k]) begin
-              a_eng_read_after_older :
-              assert (m_started[f][k] > atoms[id].t_aw || m_hi[f][k] < atoms[id].lo ||
-                      atoms[id].hi < m_lo[f][k])
-              else
-                $error(
-                    "%s",
-                    $sformatf(
-                        {
-                          "%m: the engine's read for atomic ID 0x%0h left while ID 0x%0h on",
-                          " [0x%0h, 0x%0h], forwarded in cycle %0d before the atomic was accepted",
-                          " (cycle %0d), was in flight"
-                        },
-                        id,
-                        f,
-                        m_lo[f][k],
-                        m_hi[f][k],
-                        m_started[f][k],
-                        atoms[id].t_aw
-                    )
-                );
-            end
+          foreach (rd_fly[f]) begin
+            if (f != id) foreach (rd_fly[f][k]) older_check(id, f, rd_fly[f][k], "read");
+          end
+          foreach (wr_fly[f]) begin
+            if (f != id) foreach (wr_fly[f][k]) older_check(id, f, wr_fly[f][k], "write");
           end
         end else begin
           q.t  = cyc;
@@ -402,10 +438,11 @@ module hk_atomic_eng_chk #(
       if (m_aw_valid_o && m_aw_ready_i) begin
         id = int'(m_aw_id_o);
         m_wr_open[id] = m_wr_open.exists(id) ? m_wr_open[id] + 1 : 1;
-        m_started[id].push_back(cyc);
         range_of(m_aw_payload_o, lo, hi);
-        m_lo[id].push_back(lo);
-        m_hi[id].push_back(hi);
+        // The AW path to the tracker point is combinational: a forwarded write passes it in
+        // this cycle.
+        if (tp_aw_valid_i && tp_aw_ready_i && int'(tp_aw_id_i) == id)
+          wr_fly[id].push_back('{t: cyc, lo: lo, hi: hi, below: 1'b1});
         if (atoms.exists(id)) begin
           a_eng_write_after_read :
           assert (atoms[id].rd_done && !atoms[id].wr_seen)
@@ -439,6 +476,35 @@ module hk_atomic_eng_chk #(
         end
       end
       while (recent.size() > 0 && recent[0].t + 100000 < cyc) void'(recent.pop_front());
+      // The tracker point, after the engine's read of this cycle was judged: a read reaches it
+      // in m_ar order per ID (the monitor keeps one ID's reads in order), and one ID's
+      // responses return in order there.
+      if (tp_ar_valid_i && tp_ar_ready_i) begin
+        id = int'(tp_ar_id_i);
+        if (rd_fly.exists(id)) begin
+          foreach (rd_fly[id][k]) begin
+            if (!rd_fly[id][k].below) begin
+              rd_fly[id][k].below = 1'b1;
+              break;
+            end
+          end
+        end
+      end
+      if (tp_r_valid_i && tp_r_ready_i && tp_r_payload_i[RLAST_LSB]) begin
+        id = int'(tp_r_id_i);
+        if (rd_fly.exists(id)) begin
+          foreach (rd_fly[id][k]) begin
+            if (rd_fly[id][k].below) begin
+              rd_fly[id].delete(k);
+              break;
+            end
+          end
+        end
+      end
+      if (tp_b_valid_i && tp_b_ready_i) begin
+        id = int'(tp_b_id_i);
+        if (wr_fly.exists(id) && wr_fly[id].size() > 0) void'(wr_fly[id].pop_front());
+      end
       // Downstream responses.
       if (m_b_valid_i && m_b_ready_o) begin
         id = int'(m_b_id_i);
@@ -446,11 +512,6 @@ module hk_atomic_eng_chk #(
         assert (m_wr_open.exists(id) && m_wr_open[id] > 0)
         else $error("%m: B from below with ID 0x%0h and no AW of that ID without B", m_b_id_i);
         if (m_wr_open.exists(id) && m_wr_open[id] > 0) m_wr_open[id]--;
-        if (m_started.exists(id) && m_started[id].size() > 0) begin
-          void'(m_started[id].pop_front());
-          void'(m_lo[id].pop_front());
-          void'(m_hi[id].pop_front());
-        end
         if (atoms.exists(id) && atoms[id].wr_seen && !atoms[id].wr_done) begin
           atoms[id].wr_done = 1'b1;
           lock_end(id, cyc);
@@ -476,11 +537,6 @@ module hk_atomic_eng_chk #(
           if (m_r_payload_i[RLAST_LSB] || m_r_got[id] == m_r_owed[id][0]) begin
             void'(m_r_owed[id].pop_front());
             m_r_got[id] = 0;
-            if (m_started.exists(id) && m_started[id].size() > 0) begin
-              void'(m_started[id].pop_front());
-              void'(m_lo[id].pop_front());
-              void'(m_hi[id].pop_front());
-            end
             if (atoms.exists(id) && atoms[id].rd_seen && !atoms[id].rd_done) begin
               atoms[id].rd_done = 1'b1;
               atoms[id].t_end   = cyc;  // the lock ends here unless a write follows

@@ -1,6 +1,7 @@
 // Hickory-AXI: every bind of the assertion checkers. Each checker is bound by module name, so
 // every instance of the module in the design gets one, connected to the module's own ports by
-// name and given the instance's own parameter values. The checkers observe ports only.
+// name and given the instance's own parameter values. The checkers observe ports, except where
+// a bind below names internal nets (and says so).
 //
 // This file brings in the checker files itself (paths from the repository root, which must be
 // on the include path), so a file list needs only this file; a checker file that is also listed
@@ -683,7 +684,10 @@ bind hk_sub_track hk_sub_track_chk #(
 );
 
 // Exclusive monitor and atomic engine (subordinate side): streams, lock and atop towards the
-// subordinate, one B per AW, R beat counts, response substitutions, hazard lock.
+// subordinate, one B per AW, R beat counts, response substitutions, hazard lock. The engine's
+// checker also sees the handshakes at the tracker point (the subordinate node's nets between
+// the exclusive monitor and hk_sub_port, named here through the enclosing hk_sub_node), where
+// its older-traffic rule is judged.
 `include "dv/assertions/hk_excl_mon_chk.sv"
 `include "dv/assertions/hk_atomic_eng_chk.sv"
 
@@ -786,7 +790,20 @@ bind hk_atomic_eng hk_atomic_eng_chk #(
     .m_r_valid_i   (m_r_valid_i),
     .m_r_ready_o   (m_r_ready_o),
     .m_r_id_i      (m_r_id_i),
-    .m_r_payload_i (m_r_payload_i)
+    .m_r_payload_i (m_r_payload_i),
+    .tp_aw_valid_i (hk_sub_node.sbn_e_aw_valid),
+    .tp_aw_ready_i (hk_sub_node.sbn_e_aw_ready),
+    .tp_aw_id_i    (hk_sub_node.sbn_e_aw_id),
+    .tp_ar_valid_i (hk_sub_node.sbn_e_ar_valid),
+    .tp_ar_ready_i (hk_sub_node.sbn_e_ar_ready),
+    .tp_ar_id_i    (hk_sub_node.sbn_e_ar_id),
+    .tp_b_valid_i  (hk_sub_node.sbn_e_b_valid),
+    .tp_b_ready_i  (hk_sub_node.sbn_e_b_ready),
+    .tp_b_id_i     (hk_sub_node.sbn_e_b_id),
+    .tp_r_valid_i  (hk_sub_node.sbn_e_r_valid),
+    .tp_r_ready_i  (hk_sub_node.sbn_e_r_ready),
+    .tp_r_id_i     (hk_sub_node.sbn_e_r_id),
+    .tp_r_payload_i(hk_sub_node.sbn_e_r_payload)
 );
 
 // QoS regulator of each manager: gate handshakes, held requests stable, outstanding limits,

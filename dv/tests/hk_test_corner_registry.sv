@@ -5,7 +5,8 @@
 class hk_test_corner_registry;
   static function string names();
     return {
-      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair", " exatom_pairs atomic_illegal"
+      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair",
+      " exatom_pairs atomic_illegal atomic_after_write"
     };
   endfunction
 
@@ -17,6 +18,7 @@ class hk_test_corner_registry;
     hk_test_excl_spin_fair t_esf;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
+    hk_test_atomic_after_write t_aaw;
     case (name)
       "addr_map": begin
         t_map = new();
@@ -45,6 +47,10 @@ class hk_test_corner_registry;
       "atomic_illegal": begin
         t_ail = new();
         return t_ail;
+      end
+      "atomic_after_write": begin
+        t_aaw = new();
+        return t_aaw;
       end
       default: return null;
     endcase
