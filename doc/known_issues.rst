@@ -329,9 +329,11 @@ Found in the final review (not mended in this state)
 - Not built from the converter review: the write-burst gate's cut-through release, the read-side
   gate for narrow managers, the clock converters' out-of-order outstanding tables, the R unpack
   in the reorder buffer's output stage (so the first R beat behind a converter stays above 3
-  cycles), packed WRAP fills wider than the wide beat; the directed tests of the APB
-  converter's two reset races (the clock-conversion page describes their traffic) are not
-  written, so the fix is reviewed and linted but not shown by a test.
+  cycles), packed WRAP fills wider than the wide beat. The APB converter's two reset races
+  (clock-conversion page) are tested in part: regs_presetn (presetn during a read's access
+  phase, then reads of other registers) and regs_aresetn (the fabric reset 0 to 12 cycles into
+  a read); the page's slow access (PREADY held 40 cycles) and the count of accesses at
+  ``hk_regs`` (at most once, a W1C write taking effect once) are not tested.
 - Not built from the arbitration review: the regulator's limits and budgets counted per
   manager transaction rather than per converter piece (it needs a first-piece marker from the
   converters); the response crossbar's R burst hold is built as an option (off) but its

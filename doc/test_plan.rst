@@ -147,6 +147,20 @@ regs
   each decode error's response first). Covers: registers chapter, "Register map" and
   "Decode-error log"; requirements, "Register block".
 
+regs_presetn
+  Purpose: presetn alone (integration guide, "Resets": the register block is reset by aresetn
+  only). Stimulus: IRQ_ENABLE written 0x10; 12 rounds: a read of ID, CFG0 or IRQ_ENABLE with
+  presetn held low for 2 pclk cycles from the 0th to the 3rd cycle of its access phase, then
+  reads of ID and IRQ_ENABLE. Checks: ID 0x484B4158 and IRQ_ENABLE 0x10 (test and register
+  model).
+
+regs_aresetn
+  Purpose: the fabric reset alone during an APB access (clock-conversion page, "Argument, fabric
+  reset alone"). Stimulus: 26 rounds: a read of CFG0 with aresetn held low for 2 aclk cycles, 0
+  to 12 cycles after its first access phase, presetn high; then a new read of CFG0. Checks: the
+  cut read ends with CFG0's value or with PSLVERR and PRDATA 0; the next read returns CFG0's
+  value without PSLVERR.
+
 rand_traffic (3 seeds)
   Purpose: model-checked random traffic with backpressure. Stimulus: every manager at once, in 8
   rounds with new per-port profiles and a random stress level: INCR (1 to 256 beats, drawn by

@@ -89,6 +89,8 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_smoke.sv"
   `include "dv/tests/hk_test_regs.sv"
   `include "dv/tests/hk_test_reg_map.sv"
+  `include "dv/tests/hk_test_regs_presetn.sv"
+  `include "dv/tests/hk_test_regs_aresetn.sv"
   `include "dv/tests/hk_test_rand_traffic.sv"
   `include "dv/tests/hk_test_decerr_mix.sv"
   `include "dv/tests/hk_test_w_order_deadlock.sv"

@@ -35,6 +35,8 @@ TEST_LIST=(
   "smoke:1"
   "regs:1"
   "reg_map:1:bringup_min"
+  "regs_presetn:1:bringup_min"
+  "regs_aresetn:1:bringup_min"
   "latency:1"
   "throughput:1"
   # Exclusive accesses and atomics.

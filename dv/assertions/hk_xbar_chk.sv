@@ -15,8 +15,14 @@
 //     for an offset outside the map (and possibly on a write to a lockable arbiter register,
 //     while a swap is pending), the read-only identification and configuration values,
 //     zero from write-only and unmapped offsets and from IRQ_STATUS's unused bits, IRQ_ENABLE
-//     reading back what was written (byte strobes honoured, reset 0), and irq only while an
-//     interrupt is enabled.
+//     reading back what was written (byte strobes honoured, reset 0 by aresetn, the register
+//     block's reset; presetn resets only the APB side of the clock converter: integration
+//     guide, "Resets"), and irq only while an interrupt is enabled;
+//   - a transfer during which the fabric reset is asserted (or that starts in the 3 pclk cycles
+//     after its assertion) may instead end with PSLVERR and PRDATA 0 (clock-conversion page,
+//     "Argument, fabric reset alone"); if it ends normally, its access ran before the reset:
+//     a read of IRQ_ENABLE returns the value before the reset, and a write leaves the models at
+//     their reset value.
 
 `ifndef HK_XBAR_CHK_SV
 `define HK_XBAR_CHK_SV
@@ -637,15 +643,50 @@ module hk_xbar_chk (
   assign apb_done      = psel && penable && pready;
   assign apb_read_done = apb_done && !pwrite;
 
+  // Fabric resets as the APB side sees them: pclk edges are counted from time 0 (a 2-state
+  // count, whatever the resets); at each assertion of aresetn the count (the edges before it)
+  // and IRQ_ENABLE's value before it are kept. A transfer's start is the edge of its first
+  // access phase. The transfer that ends now is in the fabric reset's window when the last
+  // assertion came after its start or at most 3 edges before it.
+  longint unsigned pclk_edges;
+  longint unsigned fab_rst_edges;
+  logic fab_rst_seen;
+  logic [15:0] irq_enable_q;  // the IRQ_ENABLE model, below
+  logic [15:0] irq_enable_at_rst;
+  logic apb_access_q;
+  longint unsigned xfer_start_edges;
+  always @(posedge pclk) begin : p_pclk_edges
+    pclk_edges <= pclk_edges + 1;
+    if (apb_in_reset) begin
+      apb_access_q <= 1'b0;
+    end else begin
+      apb_access_q <= psel && penable && !pready;
+      if (psel && penable && !apb_access_q) xfer_start_edges <= pclk_edges;
+    end
+  end
+  always @(negedge aresetn) begin : p_fab_rst
+    fab_rst_edges = pclk_edges;
+    fab_rst_seen = 1'b1;
+    irq_enable_at_rst = irq_enable_q;
+  end
+  initial fab_rst_seen = 1'b0;
+  logic first_access;  // this edge is the transfer's first access phase
+  assign first_access = psel && penable && !apb_access_q;
+  logic fab_rst_xfer;
+  assign fab_rst_xfer = fab_rst_seen &&
+      fab_rst_edges + 3 > (first_access ? pclk_edges : xfer_start_edges);
+
   // IRQ_ENABLE as written through the port: RW, reset 0, byte lanes with a 0 strobe unchanged;
   // the bits of the interrupt sources (registers chapter, "Interrupts": fault, fault overflow,
   // firewall, QoS, performance monitor, trace, the debug manager's DBG_DONE and DBG_ERR; bit 2
   // reserved for the arbiter blocks, which interrupt through ARB_IRQ_EN).
   localparam logic [15:0] IRQ_SRC_MASK = 16'h01FB;
-  logic [15:0] irq_enable_q;
-  always @(posedge pclk) begin : p_irq_enable
-    if (!presetn) irq_enable_q <= '0;
-    else if (apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr) begin
+  logic irq_enable_wr;  // a write to IRQ_ENABLE took effect and was not reset after its access
+  assign irq_enable_wr = apb_done && pwrite && reg_offset == REG_IRQ_ENABLE && !pslverr &&
+      !fab_rst_xfer;
+  always @(posedge pclk or negedge aresetn) begin : p_irq_enable
+    if (!aresetn) irq_enable_q <= '0;
+    else if (irq_enable_wr) begin
       if (pstrb[0]) irq_enable_q[7:0] <= pwdata[7:0] & IRQ_SRC_MASK[7:0];
       if (pstrb[1]) irq_enable_q[15:8] <= pwdata[15:8] & IRQ_SRC_MASK[15:8];
     end
@@ -675,12 +716,12 @@ module hk_xbar_chk (
   a_regs_slverr_by_map :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
       !apb_done || !reg_own || pslverr == !reg_mapped || (pwrite && arb_lockable && pslverr) ||
-      (irq_secure_rule && pslverr))
+      (irq_secure_rule && pslverr) || (fab_rst_xfer && pslverr))
   else $error("%m: PSLVERR %b for offset 0x%03h", pslverr, reg_offset);
 
   a_regs_read_values :
   assert property (@(posedge pclk) disable iff (apb_in_reset)
-      !apb_read_done || !reg_own ||
+      !apb_read_done || !reg_own || (fab_rst_xfer && pslverr && prdata == '0) ||
       (reg_offset == REG_ID ? prdata == ID_VALUE :
        reg_offset == REG_VERSION ? prdata == VERSION_VALUE :
        reg_offset == REG_CFG0 ? prdata == CFG0_VALUE :
@@ -688,7 +729,8 @@ module hk_xbar_chk (
        reg_offset == REG_CFG2 ? prdata == CFG2_VALUE :
        reg_offset == REG_CFG3 ? prdata == CFG3_VALUE :
        reg_offset == REG_IRQ_STATUS ? (prdata & ~32'(IRQ_SRC_MASK)) == '0 :
-       reg_offset == REG_IRQ_ENABLE ? prdata == 32'(irq_enable_q) :
+       reg_offset == REG_IRQ_ENABLE ?
+           prdata == 32'(fab_rst_xfer ? irq_enable_at_rst : irq_enable_q) :
        !reg_mapped ? prdata == '0 : 1'b1))
   else $error("%m: read of offset 0x%03h returned 0x%08h", reg_offset, prdata);
 
@@ -704,9 +746,12 @@ module hk_xbar_chk (
   logic arb_irq_en_offset;
   assign arb_irq_en_offset = arb_mapped && (32'(reg_offset) - ARB_BASE) % ARB_BLK == 'h14;
   logic [HK_NUM_SUB-1:0] arb_irq_en_q;
-  always @(posedge pclk) begin : p_arb_irq_en
-    if (!presetn) arb_irq_en_q <= '0;
-    else if (apb_done && pwrite && arb_irq_en_offset && !pslverr && pstrb[0]) begin
+  logic arb_irq_en_wr;
+  assign arb_irq_en_wr = apb_done && pwrite && arb_irq_en_offset && !pslverr && pstrb[0] &&
+      !fab_rst_xfer;
+  always @(posedge pclk or negedge aresetn) begin : p_arb_irq_en
+    if (!aresetn) arb_irq_en_q <= '0;
+    else if (arb_irq_en_wr) begin
       arb_irq_en_q[(32'(reg_offset)-ARB_BASE)/ARB_BLK] <= (pwdata[3:0] & 4'b1101) != 4'b0000;
     end
   end

@@ -2,7 +2,7 @@
 class hk_test_registry;
   static function string names();
     return {
-      "smoke regs reg_map rand_traffic decerr_mix w_order_deadlock ",
+      "smoke regs reg_map regs_presetn regs_aresetn rand_traffic decerr_mix w_order_deadlock ",
       "reset_under_traffic latency throughput id_reuse width_mix clock_mix clock_mix_alt ",
       "port_reset_sub port_reset_mgr ",
       "exatom_rand excl_fail_intervening excl_monitor_replace excl_split_race ",
@@ -28,6 +28,8 @@ class hk_test_registry;
     hk_test_smoke t_smoke;
     hk_test_regs t_regs;
     hk_test_reg_map t_reg_map;
+    hk_test_regs_presetn t_rpr;
+    hk_test_regs_aresetn t_rar;
     hk_test_rand_traffic t_rand;
     hk_test_decerr_mix t_decerr;
     hk_test_w_order_deadlock t_word;
@@ -61,6 +63,14 @@ class hk_test_registry;
       "reg_map": begin
         t_reg_map = new();
         return t_reg_map;
+      end
+      "regs_presetn": begin
+        t_rpr = new();
+        return t_rpr;
+      end
+      "regs_aresetn": begin
+        t_rar = new();
+        return t_rar;
       end
       "rand_traffic": begin
         t_rand = new();

@@ -89,7 +89,8 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   with error responses; the port resumes after its reset). The APB4 register port crosses from
   `pclk` to the fabric clock through `hk_apb_cdc`, which is safe against a reset of either side
   alone (no access lost, answered by another's acknowledge, or run twice; clock-conversion
-  page; its directed tests are not written yet).
+  page). Tests `regs_presetn` and `regs_aresetn` reset one side during a register read; the
+  page's slow-access case and the access counts at `hk_regs` are not tested.
 - Request crossbar with per-subordinate AW and AR two-level arbitration with grant hold: a TDMA
   frame counted in fabric cycles per subordinate, shared by its AW and AR arbiters (slot tables
   of 64 slots in smartnic-main, 16 in bringup-min, slots of 1 to 256 cycles), swapped in from
