@@ -743,6 +743,13 @@ qos_outstanding
   direct managers stream reads and writes to a subordinate that answers after 30 to 60 cycles, so
   that their outstanding counts build up.
 
+qos_out_disable
+  an outstanding limit lowered below the count, then disabled, holds nothing (QoS regulator page,
+  "Outstanding limits"). For reads, then writes, of manager 0 at a subordinate answering after
+  600 to 700 cycles: the limit at 2 with two requests in flight, written to 1, QOS_CTRL written
+  0; then two reads and an AtomicLoad (one write and an AtomicStore). The count reaches 5 (4)
+  with the first two still in flight; responses against the model.
+
 qos_elevate
   latency-driven AxQOS elevation and its release (QoS regulator page, "Latency, moving average
   and AxQOS elevation"; registers chapter, QOS_STATUS). Manager 0 streams reads and writes at

@@ -136,6 +136,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_qos_elevate.sv"
   `include "dv/tests/hk_test_qos_override.sv"
   `include "dv/tests/hk_test_qos_badprog.sv"
+  `include "dv/tests/hk_test_qos_out_disable.sv"
   `include "dv/tests/hk_test_qos_registry.sv"
   `include "dv/tests/hk_test_arb_registry.sv"
   `include "dv/tests/hk_test_addr_map.sv"

@@ -74,6 +74,7 @@ TEST_LIST=(
   "qos_elevate:1:bringup_min"
   "qos_override:1:bringup_min"
   "qos_badprog:1:bringup_min"
+  "qos_out_disable:1:bringup_min"
   # Performance monitor and trace. The long runs are in bringup-min only: in smartnic-main they
   # take 50 to 270 s each (about 1,000 cycles/s), past CI's time on 2 cores (README, known
   # issues); smartnic-main keeps the shorter ones.

@@ -17,7 +17,8 @@
 //     data, less RLAST completions) never exceeds the effective read limit, nor the write
 //     count (AWs less B completions) the write limit; after a limit was lowered (or enabled)
 //     below the count, the count may not grow beyond its value then plus the requests held
-//     presented then, until it has fallen to the limit;
+//     presented then, until it has fallen to the limit or the limit is disabled (the gate term
+//     is !RD_OUT_EN || ..., !WR_OUT_EN || ...: a disabled limit holds nothing);
 //   - AxQOS: a request presented for the first time carries at least its base value (the
 //     override with OVR_EN, else its own AxQOS); with neither override nor latency monitor
 //     enabled (now and in the cycle before), exactly the request's AxQOS;
@@ -141,7 +142,8 @@ module hk_qos_chk #(
   logic rd_out_en_q;
   logic wr_out_en_q;
   logic lat_any_q;
-  // Relaxed limits: lowered below the count; the count may reach at most the ceiling.
+  // Relaxed limits: lowered below the count; the count may reach at most the ceiling while the
+  // limit stays enabled.
   logic rd_relax;
   logic wr_relax;
   int unsigned rd_ceil;
@@ -176,13 +178,13 @@ module hk_qos_chk #(
       if (rd_out_en && (!rd_out_en_q || rd_lim < rd_lim_q) && rd_cnt > 32'(rd_lim)) begin
         rd_relax <= 1'b1;
         rd_ceil  <= rd_cnt + 2;
-      end else if (rd_relax && rd_next <= 32'(rd_lim)) begin
+      end else if (rd_relax && (!rd_out_en || rd_next <= 32'(rd_lim))) begin
         rd_relax <= 1'b0;
       end
       if (wr_out_en && (!wr_out_en_q || wr_lim < wr_lim_q) && wr_cnt > 32'(wr_lim)) begin
         wr_relax <= 1'b1;
         wr_ceil  <= wr_cnt + 1;
-      end else if (wr_relax && wr_next <= 32'(wr_lim)) begin
+      end else if (wr_relax && (!wr_out_en || wr_next <= 32'(wr_lim))) begin
         wr_relax <= 1'b0;
       end
     end

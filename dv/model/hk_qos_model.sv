@@ -520,7 +520,7 @@ class hk_qos_model;
       if (n != cnt[d]) last_cnt_change[d] = c + 1;
       cnt[d] = n;
       if (64'(n) > max_cnt[d]) max_cnt[d] = 64'(n);
-      if (relaxed[d] && n <= lim_eff(d)) relaxed[d] = 1'b0;
+      if (relaxed[d] && (!out_en(d) || n <= lim_eff(d))) relaxed[d] = 1'b0;
       if (out_en(d) && checks) begin
         if (!relaxed[d] && n > lim_eff(d))
           error($sformatf(

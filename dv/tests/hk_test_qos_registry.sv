@@ -2,7 +2,7 @@
 // (consulted by hk_test_arb_registry for the names it does not know).
 class hk_test_qos_registry;
   static function string names();
-    return "qos_rate qos_outstanding qos_elevate qos_override qos_badprog";
+    return "qos_rate qos_outstanding qos_elevate qos_override qos_badprog qos_out_disable";
   endfunction
 
   static function hk_test_base create(string name);
@@ -11,6 +11,7 @@ class hk_test_qos_registry;
     hk_test_qos_elevate t_elev;
     hk_test_qos_override t_ovr;
     hk_test_qos_badprog t_bad;
+    hk_test_qos_out_disable t_odis;
     case (name)
       "qos_rate": begin
         t_rate = new();
@@ -31,6 +32,10 @@ class hk_test_qos_registry;
       "qos_badprog": begin
         t_bad = new();
         return t_bad;
+      end
+      "qos_out_disable": begin
+        t_odis = new();
+        return t_odis;
       end
       default: return null;
     endcase
