@@ -149,6 +149,20 @@ regs
   first). Covers: registers chapter, "Register map", "Interrupts" and "Fault log and firewall global
   registers"; requirements, "Register block".
 
+regs_presetn
+  Purpose: presetn alone (integration guide, "Resets": the register block is reset by aresetn
+  only). Stimulus: IRQ_ENABLE written 0x10; 12 rounds: a read of ID, CFG0 or IRQ_ENABLE with
+  presetn held low for 2 pclk cycles from the 0th to the 3rd cycle of its access phase, then
+  reads of ID and IRQ_ENABLE. Checks: ID 0x484B4158 and IRQ_ENABLE 0x10 (test and register
+  model).
+
+regs_aresetn
+  Purpose: the fabric reset alone during an APB access (clock-conversion page, "Argument, fabric
+  reset alone"). Stimulus: 26 rounds: a read of CFG0 with aresetn held low for 2 aclk cycles, 0
+  to 12 cycles after its first access phase, presetn high; then a new read of CFG0. Checks: the
+  cut read ends with CFG0's value or with PSLVERR and PRDATA 0; the next read returns CFG0's
+  value without PSLVERR.
+
 rand_traffic (3 seeds)
   Purpose: model-checked random traffic with backpressure. Stimulus: every manager at once, in 8
   rounds with new per-port profiles and a random stress level: INCR (1 to 256 beats, drawn by
@@ -498,6 +512,14 @@ exatom_pairs
   ends at its start value plus the increments and the atomics' operands; every response and
   the atomics' original values against the model.
 
+atomic_after_write
+  Purpose: an atomic that waits for an older overlapping write (atomic engine page, "Older
+  traffic"; subordinate node page, "Retirement"). Stimulus: 34 rounds on subordinate 0:
+  manager 0 writes 256 bytes INCR at 0x3000; 0 to 16 cycles later the last manager sends an
+  AtomicCompare of 2 to 32 bytes on a container inside it (matching compare value in every
+  other round); a read-back. Checks: responses, the atomic's original value and memory against
+  the model; the write still without its B when the atomic was sent in 3/4 of the rounds.
+
 atomic_illegal
   Purpose: atomics the engine does not take. Stimulus: 12 rounds on a subordinate whose atomics
   the engine executes, from a manager at the fabric width: an AtomicCompare of 16 or 32 bytes in
@@ -726,6 +748,13 @@ qos_outstanding
   the QoS regulator's outstanding-count limits (QoS regulator page, "Outstanding limits"). Two
   direct managers stream reads and writes to a subordinate that answers after 30 to 60 cycles, so
   that their outstanding counts build up.
+
+qos_out_disable
+  an outstanding limit lowered below the count, then disabled, holds nothing (QoS regulator page,
+  "Outstanding limits"). For reads, then writes, of manager 0 at a subordinate answering after
+  600 to 700 cycles: the limit at 2 with two requests in flight, written to 1, QOS_CTRL written
+  0; then two reads and an AtomicLoad (one write and an AtomicStore). The count reaches 5 (4)
+  with the first two still in flight; responses against the model.
 
 qos_elevate
   latency-driven AxQOS elevation and its release (QoS regulator page, "Latency, moving average

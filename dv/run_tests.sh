@@ -35,6 +35,8 @@ TEST_LIST=(
   "smoke:1"
   "regs:1"
   "reg_map:1:bringup_min"
+  "regs_presetn:1:bringup_min"
+  "regs_aresetn:1:bringup_min"
   "latency:1"
   "throughput:1"
   # Exclusive accesses and atomics.
@@ -50,6 +52,7 @@ TEST_LIST=(
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"
+  "atomic_after_write:1:bringup_min"
   # Width and clock conversion.
   "width_mix:1,2:bringup_min"
   "width_mix:1:smartnic_main"
@@ -71,6 +74,7 @@ TEST_LIST=(
   "qos_elevate:1:bringup_min"
   "qos_override:1:bringup_min"
   "qos_badprog:1:bringup_min"
+  "qos_out_disable:1:bringup_min"
   # Performance monitor and trace. The long runs are in bringup-min only: in smartnic-main they
   # take 50 to 270 s each (about 1,000 cycles/s), past CI's time on 2 cores (README, known
   # issues); smartnic-main keeps the shorter ones.
