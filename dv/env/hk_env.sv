@@ -8,8 +8,8 @@
 // - reset_pulse(): reset under traffic, with the agents and the scoreboard flushed;
 // - reg_read() / reg_write() / check_irq(): APB accesses checked by the scoreboard against the
 //   register model;
-// - per-port beat counters on every subordinate port (throughput), and a latency and
-//   throughput report for every test;
+// - per-port beat counters on every subordinate port (throughput), AW and W counters at every
+//   manager port (W stalls), and a latency and throughput report for every test;
 // - end_checks(): scoreboard end-of-test checks, nothing outstanding, something was checked,
 //   every sent transaction completed.
 // No process per port or stream: the agents are clients of their port interfaces (stepped at
@@ -53,6 +53,14 @@ class hk_env;
   longint unsigned sub_first[MAX_PORTS];
   longint unsigned sub_last[MAX_PORTS];
   bit sub_seen[MAX_PORTS];
+  // AW and W channels per manager port since the last perf_clear(): cycles with WVALID, cycles
+  // with WVALID and not WREADY, W beats, AW handshakes, and AW handshakes in the cycle of a
+  // WLAST handshake.
+  longint unsigned mgr_w_valid[MAX_PORTS];
+  longint unsigned mgr_w_stall[MAX_PORTS];
+  longint unsigned mgr_w_beats[MAX_PORTS];
+  longint unsigned mgr_aw_hs[MAX_PORTS];
+  longint unsigned mgr_aw_at_wlast[MAX_PORTS];
   // Totals since the start (not cleared by perf_clear).
   longint unsigned tot_r_beats;
   longint unsigned tot_w_beats;
@@ -412,7 +420,11 @@ class hk_env;
     if (!vif.mon_cb.aresetn) return;
     hs = v & r;
     if (hs != '0) n_handshakes++;
-    if (!pc.sub_side || !(hs[hk_coverage::CH_R] || hs[hk_coverage::CH_W])) return;
+    if (!pc.sub_side) begin
+      mgr_w_edge(pc.port, v, hs, vif.mon_cb.wlast);
+      return;
+    end
+    if (!(hs[hk_coverage::CH_R] || hs[hk_coverage::CH_W])) return;
     s = pc.port;
     if (hs[hk_coverage::CH_R]) begin
       sub_r_beats[s]++;
@@ -425,6 +437,15 @@ class hk_env;
     if (!sub_seen[s]) sub_first[s] = hk_dv_cfg::cycle();
     sub_seen[s] = 1'b1;
     sub_last[s] = hk_dv_cfg::cycle();
+  endfunction
+
+  // The AW and W counters of manager port m at one edge out of reset: valids v, handshakes hs.
+  function void mgr_w_edge(int unsigned m, bit [4:0] v, bit [4:0] hs, bit wlast);
+    if (v[hk_coverage::CH_W]) mgr_w_valid[m]++;
+    if (v[hk_coverage::CH_W] && !hs[hk_coverage::CH_W]) mgr_w_stall[m]++;
+    if (hs[hk_coverage::CH_W]) mgr_w_beats[m]++;
+    if (hs[hk_coverage::CH_AW]) mgr_aw_hs[m]++;
+    if (hs[hk_coverage::CH_AW] && hs[hk_coverage::CH_W] && wlast) mgr_aw_at_wlast[m]++;
   endfunction
 
   // One edge of manager port m's clock: its QoS regulator model (exact for a direct port).
@@ -441,6 +462,11 @@ class hk_env;
     for (int unsigned s = 0; s < MAX_PORTS; s++) begin
       sub_r_beats[s] = 0;
       sub_w_beats[s] = 0;
+      mgr_w_valid[s] = 0;
+      mgr_w_stall[s] = 0;
+      mgr_w_beats[s] = 0;
+      mgr_aw_hs[s] = 0;
+      mgr_aw_at_wlast[s] = 0;
       sub_seen[s] = 1'b0;
       sub_first[s] = 0;
       sub_last[s] = 0;

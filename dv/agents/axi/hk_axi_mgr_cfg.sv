@@ -26,6 +26,11 @@ class hk_axi_mgr_cfg;
   // handshake). Chances in percent; after takes the rest. W data always follows AW order.
   int unsigned w_before_pct = 20;
   int unsigned w_with_pct = 40;
+  // AW paced by the data, as a bridge that forwards posted writes issues it: a write's AW is
+  // presented only once every earlier write has sent its W beats or presents its last one, so
+  // the next AW goes with the previous burst's last W beat. With W after its AW (both chances
+  // 0) the burst's first W beat follows one cycle after its AW handshake.
+  bit aw_at_last_w = 1'b0;
 
   // Report every completed (or aborted) transaction to the agent's done_mbx.
   bit post_done = 1'b1;
@@ -49,7 +54,7 @@ class hk_axi_mgr_cfg;
     return $sformatf(
         {
           "port %0d data %0d id %0d addr %0d user %0d out %0d/%0d gaps %0d/%0d/%0d",
-          " ready b %0d r %0d W before %0d with %0d"
+          " ready b %0d r %0d W before %0d with %0d AW at last W %0d"
         },
         port,
         data_w,
@@ -64,7 +69,8 @@ class hk_axi_mgr_cfg;
         bready_pct,
         rready_pct,
         w_before_pct,
-        w_with_pct
+        w_with_pct,
+        aw_at_last_w
     );
   endfunction
 endclass

@@ -3,7 +3,10 @@
 // per cycle, after the clocking event of the port's clock:
 // - Writes are admitted in queue order while fewer than max_out_wr writes are outstanding. Each
 //   admitted write presents its AW in admission order and its W beats in the same order (AXI4
-//   has no WID), before, with or after its AW as the configuration draws.
+//   has no WID), before, with or after its AW as the configuration draws. With aw_at_last_w
+//   an AW also waits until the earlier writes' W beats are sent or the last one is presented
+//   (the W channel is then stepped before the AW channel, so a W "with" its AW starts one
+//   cycle after the AW is presented).
 // - Reads present their AR in queue order while fewer than max_out_rd reads are outstanding.
 // - B and R are matched by ID to the oldest outstanding transaction of that ID and direction
 //   (AXI per-ID order); a transaction completes at its B or at its RLAST beat, gets its
@@ -193,8 +196,14 @@ class hk_axi_mgr_driver;
       return;
     end
     admit_writes();
-    next_aw();
-    next_w();
+    // An AW paced by the data looks at the W beat this cycle presents, so W goes first then.
+    if (cfg.aw_at_last_w) begin
+      next_w();
+      next_aw();
+    end else begin
+      next_aw();
+      next_w();
+    end
     next_ar();
     drive_valids();
     next_ready();
@@ -415,9 +424,31 @@ class hk_axi_mgr_driver;
     ar_wire = ar_v;
   endfunction
 
+  // With aw_at_last_w, the AW of aw_q[0] waits until every earlier write has sent its W beats
+  // or presents its last one (called after next_w). W data follows admission order, so the
+  // earlier writes with W beats left are those ahead of aw_q[0] in w_q; a write whose W beats
+  // were all sent before its AW is no longer in w_q and waits for nothing.
+  protected function bit aw_may_start();
+    hk_axi_txn p;
+    int pos;
+    if (!cfg.aw_at_last_w) return 1'b1;
+    pos = -1;
+    foreach (w_q[i]) begin
+      if (w_q[i] == aw_q[0]) begin
+        pos = i;
+        break;
+      end
+    end
+    if (pos <= 0) return 1'b1;
+    if (pos > 1) return 1'b0;
+    p = w_q[0];
+    return w_v && p.t_beat.size() + 1 == p.num_beats();
+  endfunction
+
   protected function void next_aw();
     hk_axi_txn t;
     if (aw_v || aw_q.size() == 0) return;
+    if (!aw_may_start()) return;
     if (cfg.aw_gap_pct != 0 && $urandom_range(99) < cfg.aw_gap_pct) return;
     t = aw_q[0];
     aw_v = 1'b1;
