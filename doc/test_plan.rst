@@ -482,6 +482,17 @@ excl_spin_fair
   fails more than k times in a row (the monitor page's bound for k spinners); every manager
   succeeds; the word ends at its start value plus the number of successes.
 
+excl_spin_tight
+  Purpose: the liveness rule with the tightest spin, at both kinds of subordinate port.
+  Stimulus: k = min(managers, monitors) managers, one ID each, spin on one 4-byte word: an
+  exclusive read and, as soon as its data is back, the exclusive write of the same address and
+  size (the value plus one), without pauses, until each has 12 successes; once at the first
+  synchronous fabric-width subordinate with the crossbar's monitor and once at the first
+  asynchronous one (smartnic-main S4 and S0, bringup-min S0 and S1); reads answered within 40
+  cycles. Checks per subordinate: no manager fails more than k times in a row; every manager
+  succeeds; the word ends at its start value plus the successes; every response against the
+  model.
+
 exatom_pairs
   Purpose: random exclusives and atomics with more {manager, ID} pairs than monitors. Stimulus:
   every manager runs two or more exclusive pairs (more pairs than monitors) that increment random

@@ -107,6 +107,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_lock_edges.sv"
   `include "dv/tests/hk_test_excl_slverr.sv"
   `include "dv/tests/hk_test_excl_spin_fair.sv"
+  `include "dv/tests/hk_test_excl_spin_tight.sv"
   `include "dv/tests/hk_test_exatom_pairs.sv"
   `include "dv/tests/hk_test_atomic_illegal.sv"
   `include "dv/tests/hk_test_width_mix.sv"

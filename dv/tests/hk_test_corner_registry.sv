@@ -5,7 +5,8 @@
 class hk_test_corner_registry;
   static function string names();
     return {
-      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair", " exatom_pairs atomic_illegal"
+      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair excl_spin_tight",
+      " exatom_pairs atomic_illegal"
     };
   endfunction
 
@@ -15,6 +16,7 @@ class hk_test_corner_registry;
     hk_test_lock_edges t_le;
     hk_test_excl_slverr t_esl;
     hk_test_excl_spin_fair t_esf;
+    hk_test_excl_spin_tight t_est;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
     case (name)
@@ -37,6 +39,10 @@ class hk_test_corner_registry;
       "excl_spin_fair": begin
         t_esf = new();
         return t_esf;
+      end
+      "excl_spin_tight": begin
+        t_est = new();
+        return t_est;
       end
       "exatom_pairs": begin
         t_eap = new();
