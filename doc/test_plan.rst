@@ -1270,7 +1270,9 @@ Beats per cycle at a port: the data handshakes on one channel (R or W) at that s
 in beats of the port's own width, divided by the number of ``aclk`` cycles of the measurement
 window. They are counted by the testbench at the ports (``hk_env``'s per-port beat counters,
 sampled on the port's clocking block), never read from the design. A window follows a warm-up
-(``+HK_PERF_WARMUP=<n>``, ``+HK_PERF_WINDOW=<n>`` override the lengths).
+(``+HK_PERF_WARMUP=<n>``, ``+HK_PERF_WINDOW=<n>`` override the lengths). A manager's W stall
+fraction: the window's cycles with WVALID and not WREADY at its port over the window's cycles,
+counted in the same way.
 
 Each figure is printed as ``HK_PERF <name> <value> target <t> PASS|FAIL`` (a lower bound for beat
 rates, an upper bound for latencies; a miss fails the run and so the target) or, where the
@@ -1283,6 +1285,21 @@ perf_one_to_one
   full-width INCR8 reads and writes to subordinate m. Figures: R and W beats per cycle at each
   subordinate port, each against 0.95; for reference also each port's bytes per cycle as a
   fraction of the narrowest bus on its path (manager port, fabric, subordinate port).
+perf_aw_lead
+  Writes whose AW leads their data by one cycle, as a bridge that forwards posted writes issues
+  them: each burst's AW presented with the previous burst's last W beat, its first W beat one
+  cycle after the AW handshake, WVALID high throughout; full-width INCR8 writes, at most 8 in
+  flight (the manager agent's ``aw_at_last_w`` with every W after its AW). M1 -> S4 and M0 ->
+  S0 at once. Figures: W beats per cycle at S4 against 0.95 (the first target); at M1 the
+  fraction of window cycles with WVALID and not WREADY against at most 0.05 (with WVALID held,
+  M1 moves one minus it beats per cycle); S0's W beats per cycle against 0.50, the limit of
+  that path (M0's 256-bit bus fills half a 512-bit beat per cycle). For reference: M0's stall
+  fraction, each manager's W beats per cycle and its AW handshakes taken with a WLAST beat.
+perf_aw_lead_one_to_one
+  The first target with that write shape: manager m streams full-width INCR8 writes to
+  subordinate m as in perf_aw_lead. Figures: W beats per cycle at each subordinate port against
+  0.95; for reference each manager's stall fraction and each port's fraction of the narrowest
+  bus on its path.
 perf_all_to_one
   Requirement: "with all 8 managers on one subordinate, that port carries at least 0.92 beats
   per cycle". Every manager streams full-width INCR8 reads and writes to subordinate 4 (a

@@ -120,6 +120,8 @@ package hk_dv_pkg;
   `include "dv/tests/hk_perf_latency.sv"
   `include "dv/tests/hk_perf_uniform.sv"
   `include "dv/tests/hk_perf_uniform_wide.sv"
+  `include "dv/tests/hk_perf_aw_lead.sv"
+  `include "dv/tests/hk_perf_aw_lead_one_to_one.sv"
   `include "dv/tests/hk_test_arb_base.sv"
   `include "dv/tests/hk_test_tdma_share.sv"
   `include "dv/tests/hk_test_tdma_swap.sv"

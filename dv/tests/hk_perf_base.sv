@@ -14,6 +14,7 @@ virtual class hk_perf_base extends hk_test_base;
   // AxCACHE of Normal Non-cacheable Bufferable memory (AMBA AXI protocol specification, "Memory
   // types").
   localparam bit [3:0] CACHE_NORMAL_BUF = 4'b0011;
+  localparam int unsigned AW_LEAD_OUT = 8;  // writes in flight of a manager in aw_lead_profile
 
   int unsigned warmup;  // cycles before the window
   int unsigned window;  // cycles of the window
@@ -21,6 +22,12 @@ virtual class hk_perf_base extends hk_test_base;
   longint unsigned win_r[MAX_PORTS];
   longint unsigned win_w[MAX_PORTS];
   longint unsigned win_cycles;
+  // Per manager port during the window: W cycles with WVALID and not WREADY, W beats, AW
+  // handshakes, and AW handshakes in the cycle of a WLAST handshake.
+  longint unsigned win_mw_stall[MAX_PORTS];
+  longint unsigned win_mw_beats[MAX_PORTS];
+  longint unsigned win_maw[MAX_PORTS];
+  longint unsigned win_maw_wlast[MAX_PORTS];
   bit measured;
 
   function new(string test_name);
@@ -92,6 +99,37 @@ virtual class hk_perf_base extends hk_test_base;
     return t;
   endfunction
 
+  // Manager m writes as a bridge that forwards posted writes: each write's AW is presented with
+  // the previous burst's last W beat and the burst's first W beat one cycle after its AW
+  // handshake (the agent's aw_at_last_w, every W after its AW), WVALID high throughout, at most
+  // AW_LEAD_OUT writes in flight. Call from configure().
+  function void aw_lead_profile(int unsigned m);
+    env.mgr_cfg[m].aw_at_last_w = 1'b1;
+    env.mgr_cfg[m].w_before_pct = 0;
+    env.mgr_cfg[m].w_with_pct   = 0;
+    env.mgr_cfg[m].max_out_wr   = AW_LEAD_OUT;
+  endfunction
+
+  // Full-width INCR8 writes of manager m through 64 KB of subordinate s's region, enough to
+  // keep the path busy past the window at one burst per BEATS cycles, and a few more; returns
+  // how many were sent.
+  function int unsigned stream_writes(int unsigned m, int unsigned s);
+    int unsigned n;
+    bit [63:0] off;
+    n = (warmup + window) / BEATS + 24;
+    for (int unsigned i = 0; i < n; i++) begin
+      off = 64'((i * BEATS * hk_dv_cfg::mgr_bytes(m)) % 'h1_0000);
+      env.send(burst_to(m, 1'b1, s, off, 16'(i % 8)));
+    end
+    return n;
+  endfunction
+
+  // Cycles of the window in which manager m presented a W beat that was not taken, as a
+  // fraction of the window.
+  function real w_stall_frac(int unsigned m);
+    return per_cycle(win_mw_stall[m]);
+  endfunction
+
   // Waits for the warm-up, then counts beats at every subordinate port for the window.
   task measure_window();
     longint unsigned c0;
@@ -102,6 +140,10 @@ virtual class hk_perf_base extends hk_test_base;
     for (int unsigned s = 0; s < MAX_PORTS; s++) begin
       win_r[s] = env.sub_r_beats[s];
       win_w[s] = env.sub_w_beats[s];
+      win_mw_stall[s] = env.mgr_w_stall[s];
+      win_mw_beats[s] = env.mgr_w_beats[s];
+      win_maw[s] = env.mgr_aw_hs[s];
+      win_maw_wlast[s] = env.mgr_aw_at_wlast[s];
     end
     win_cycles = hk_dv_cfg::cycle() - c0;
     measured   = 1'b1;

@@ -8,6 +8,7 @@ class hk_test_registry;
       "exatom_rand excl_fail_intervening excl_monitor_replace excl_split_race ",
       "atomic_read_overlap atomic_error ",
       "perf_one_to_one perf_all_to_one perf_latency perf_uniform perf_uniform_wide ",
+      "perf_aw_lead perf_aw_lead_one_to_one ",
       hk_test_arb_registry::names(),
       " ",
       hk_test_corner_registry::names(),
@@ -49,6 +50,8 @@ class hk_test_registry;
     hk_perf_latency p_lat;
     hk_perf_uniform p_uni;
     hk_perf_uniform_wide p_uwide;
+    hk_perf_aw_lead p_awl;
+    hk_perf_aw_lead_one_to_one p_awl_one;
     case (name)
       "smoke": begin
         t_smoke = new();
@@ -153,6 +156,14 @@ class hk_test_registry;
       "perf_uniform_wide": begin
         p_uwide = new();
         return p_uwide;
+      end
+      "perf_aw_lead": begin
+        p_awl = new();
+        return p_awl;
+      end
+      "perf_aw_lead_one_to_one": begin
+        p_awl_one = new();
+        return p_awl_one;
       end
       default: begin
         hk_test_base t;
