@@ -178,6 +178,10 @@ PERF_LIST=(
   "perf_uniform:1,2,3:smartnic_main"
   "perf_uniform_wide:1,2,3:smartnic_main"
   "perf_one_to_one:1:smartnic_main"
+  # Writes whose AW leads their data by one cycle (the next AW with the previous burst's last W
+  # beat): M1 -> S4 and M0 -> S0, and the 8-to-8 form.
+  "perf_aw_lead:1:smartnic_main"
+  "perf_aw_lead_one_to_one:1:smartnic_main"
   "perf_all_to_one:1:smartnic_main"
   "perf_latency:1:smartnic_main"
   # The first two targets with trace and all counters enabled.
