@@ -49,6 +49,7 @@ TEST_LIST=(
   "atomic_error:1:bringup_min"
   "exatom_pairs:1,2:bringup_min"
   "excl_spin_fair:1:bringup_min"
+  "excl_spin_tight:1:bringup_min"
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"
@@ -138,6 +139,7 @@ FULL_LIST=(
   "atomic_error:1:smartnic_main"
   "exatom_pairs:1:smartnic_main"
   "excl_spin_fair:1:smartnic_main"
+  "excl_spin_tight:1:smartnic_main"
   "lock_edges:1:smartnic_main"
   "excl_slverr:1:smartnic_main"
   "atomic_illegal:1:smartnic_main"
@@ -180,6 +182,10 @@ PERF_LIST=(
   "perf_uniform:1,2,3:smartnic_main"
   "perf_uniform_wide:1,2,3:smartnic_main"
   "perf_one_to_one:1:smartnic_main"
+  # Writes whose AW leads their data by one cycle (the next AW with the previous burst's last W
+  # beat): M1 -> S4 and M0 -> S0, and the 8-to-8 form.
+  "perf_aw_lead:1:smartnic_main"
+  "perf_aw_lead_one_to_one:1:smartnic_main"
   "perf_all_to_one:1:smartnic_main"
   "perf_latency:1:smartnic_main"
   # The first two targets with trace and all counters enabled.
