@@ -529,9 +529,20 @@ to 16 in the module's direction, ``MAX_OUT`` 2..64.
 Verification status
 -------------------
 
-Run on this state (``dv/run_tests.sh``; the converter tests that this page describes are
-not written yet):
+Runs (``dv/run_tests.sh``; the converter tests that this page describes are not written
+yet), this state first:
 
+* With the out-of-reset flags on the input readies (section "Handshakes and hazards", reset):
+  bringup-min width_mix (seeds 1, 2), clock_mix, port_reset_sub (seeds 1 to 3),
+  reset_under_traffic (seeds 1, 2), smoke and latency, 10 runs passed; smartnic-main
+  width_mix, port_reset_mgr and latency passed. Latency (test latency): synchronous ports
+  without a converter AR 4 and first R beat 3 in both configurations; width converter at S2
+  AR 6 and R 5; at the smartnic-main manager ports AR 4 to 6 (mean 4.67) and R 5 to 6; at S7
+  AR 6 and R 7. A bench of the whole block with every valid low (not part of the
+  repository's tests) that records, for every ready pin, the first ``aclk`` edge at which it
+  is high (the first edge that samples ``aresetn`` high counted as the 1st): in bringup-min
+  every ready pin of a synchronous port at the 4th, those of S1 (clock converter) at the
+  17th; the same bench on the tree without the flags gave S2 RREADY high during reset.
 * ``dv/unit/wconv/run.sh`` (every converter instance of the unit testbench, every slice full,
   the checkers bound): 8 runs passed, the steady-state rates 1.000 beats per cycle on every
   narrow side, with the downsizer's lanes in RAM.
