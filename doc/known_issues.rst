@@ -119,8 +119,9 @@ Targets missed
   * Units of this state against their budgets (``make synth-unit``, the unit pages name the
     parameter sets): subordinate node, smartnic-main 77,382 against 70,000 (the three of
     bringup-min not measured in this state: 30,687 each before it, against 30,000 for the
-    three); manager node, bringup-min 9,163 plus one register-file tile against 8,000,
-    smartnic-main M0 44,795 plus 16 tiles against 20,000; the debug manager with its node,
+    three); manager node, bringup-min 11,038 plus one register-file tile against 8,000,
+    smartnic-main M0 50,633 plus 16 tiles against 20,000 (each with its W buffer: 1,721 and
+    5,510 cells of it); the debug manager with its node,
     bringup-min 34,966 against 6,000 (not reworked: its one-transaction node is written but
     not landed, untested; one data buffer is not built because the register view keeps two);
     performance monitor, bringup-min 22,400 plus 2 tiles against 10,000, smartnic-main 88,699

@@ -313,6 +313,15 @@ node without it, so the buffer costs 1,721 cells and 224 um2; worst register-to-
 +889.7 ps (+901.2 ps without it; both from the AW slice into the write-response table's order
 registers), worst input-to-register slack +963.3 ps, now from ``w_ready_i`` into the
 buffer's not-full flag (+964.8 ps without it, from ``axi_rready_i``), no failing endpoint.
+smartnic-main node M0: 50,633 cells plus 16 tiles and 10,815 um2 with the buffer, 45,123 cells
+and 10,041 um2 without it (the buffer: 5,510 cells, 774 um2); worst input-to-register slack
++835.9 ps (+853.5 ps without it), both from ``w_ready_i`` into the W-route FIFO's not-full
+flag; no failing endpoint. The worst register-to-register slack, +71.6 ps with the buffer and
++462.3 ps without it, is in both runs on a path the buffer does not touch: the read reorder
+buffer's input slice into the write enables of its RRESP side array (``hk_mgr_rd_path`` and
+``hk_rob_rd`` are the same sources in both runs); the difference is one net of fanout 19 that
+synthesis drives with an ``INVx1`` (548 ps) in one netlist and a ``BUFx2`` (303 ps) in the
+other, before any placement-based repair.
 
 Hazards and how they are handled
 --------------------------------
@@ -489,7 +498,9 @@ accept; after, it ends at the W-route FIFO's push and the skid entries (section 
 skid buffer").
 
 With the W buffer (section "W buffer") the bringup-min node measures 11,038 cells, over the
-8,000 budget by 3,038 (the buffer's share 1,721). Against the budget, in the state of the table:
+8,000 budget by 3,038 (the buffer's share 1,721), and the smartnic-main node M0 50,633 cells,
+over the 20,000 budget by 30,633 (the buffer's share 5,510). Against the budget, in the state
+of the table:
 bringup-min 9,163 cells, over the 8,000 budget by 1,163. smartnic-main
 44,795 cells, over the 20,000 budget by 24,795 and 3,323 cells more than before: the four tiles
 saved (916 um2 of macro area; the node's area fell from 10,540 to 10,063 um2) are not cells,

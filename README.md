@@ -362,8 +362,8 @@ output delays of 30% of the period:
 | bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the firewall's AW register into the tracker of S2; in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path; 37,583 um2) | 250,043 | +39.4 ps | 0 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
 | hk_sub_node, smartnic-main (budget 70,000) | 77,382 | +55.5 ps | 0 | `make synth-unit` |
-| hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before) | 9,163 | +815.8 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
-| hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before) | 44,795 | +194.3 ps | 0 | `make synth-unit` (as above) |
+| hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before the reorder buffer's RAM; the W buffer's share 1,721) | 11,038 | +889.7 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
+| hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before the reorder buffer's RAM; the W buffer's share 5,510) | 50,633 | +71.6 ps (read reorder buffer path, manager port page, "W buffer") | 0 | `make synth-unit` (as above) |
 | hk_perf, bringup-min, 2 fakeregfile_64x64 (budget 10,000; 55,706 before) | 22,400 | +714.5 ps | 0 | `make synth-unit` |
 | hk_perf, smartnic-main, 4 fakeregfile_64x64 (budget about 40,000; state before the bank's saturation gate) | 88,699 | +563.9 ps | 0 | `make synth-unit` |
 | hk_trace, bringup-min, 4 fakeram7_128x64 (budget 8,000; 16,020 before) | 7,945 | +944.2 ps | 0 | `make synth-unit` |
