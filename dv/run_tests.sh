@@ -50,6 +50,11 @@ TEST_LIST=(
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"
+  "atomic_upper_compare:1"
+  "decerr_atomic:1"
+  # Traffic from the first edge after the reset pin's release.
+  "first_edge:1"
+  "first_edge_conv:1:smartnic_main"
   # Width and clock conversion.
   "width_mix:1,2:bringup_min"
   "width_mix:1:smartnic_main"

@@ -60,16 +60,21 @@ class hk_atomic_model;
     return t.addr;
   endfunction
 
-  // Operand bytes by address: every strobed byte of every beat on a bus of bus_bytes bytes.
+  // Operand bytes by address: every strobed byte of every beat on a bus of bus_bytes bytes. The
+  // single transfer of an AtomicCompare carries its whole container (both halves), also when
+  // its address is the upper half and so not aligned to AWSIZE ("AtomicCompare").
   static function void outbound(hk_axi_txn t, int unsigned bus_bytes, ref bytes_t ob);
+    bit [63:0] a0;
     ob.delete();
+    a0 = t.addr;
+    if (is_compare(t.atop) && t.len == 8'd0) a0 = t.addr & ~((64'd1 << t.size) - 64'd1);
     for (int unsigned b = 0; b < t.data.size(); b++) begin
       bit [63:0] base;
       int unsigned lo;
       int unsigned hi;
-      base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(t.addr, t.len, t.size, t.burst, b),
+      base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(a0, t.len, t.size, t.burst, b),
                                      bus_bytes);
-      hk_burst_addr::beat_lanes(t.addr, t.len, t.size, t.burst, b, bus_bytes, lo, hi);
+      hk_burst_addr::beat_lanes(a0, t.len, t.size, t.burst, b, bus_bytes, lo, hi);
       for (int unsigned l = lo; l <= hi; l++) begin
         if (b < t.strb.size() && t.strb[b][l]) ob[base+64'(l)] = t.data[b][8*l+:8];
       end

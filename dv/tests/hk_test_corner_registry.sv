@@ -1,11 +1,14 @@
-// Hickory-AXI test registry of the directed corner tests of the address map, the W order and
-// the subordinate node's exclusives and atomics:
+// Hickory-AXI test registry of the directed corner tests of the address map, the W order,
+// the subordinate node's exclusives and atomics, decode-error atomics and traffic from the first
+// edge after reset:
 // maps a +HK_TEST name to its test class (consulted by hk_test_registry for the names it does
 // not know, after the arbitration tests' registry).
 class hk_test_corner_registry;
   static function string names();
     return {
-      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair", " exatom_pairs atomic_illegal"
+      "addr_map w_order_full lock_edges excl_slverr excl_spin_fair",
+      " exatom_pairs atomic_illegal atomic_upper_compare decerr_atomic first_edge",
+      " first_edge_conv"
     };
   endfunction
 
@@ -17,6 +20,10 @@ class hk_test_corner_registry;
     hk_test_excl_spin_fair t_esf;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
+    hk_test_atomic_upper_compare t_auc;
+    hk_test_decerr_atomic t_dea;
+    hk_test_first_edge t_fe;
+    hk_test_first_edge_conv t_fec;
     case (name)
       "addr_map": begin
         t_map = new();
@@ -45,6 +52,22 @@ class hk_test_corner_registry;
       "atomic_illegal": begin
         t_ail = new();
         return t_ail;
+      end
+      "atomic_upper_compare": begin
+        t_auc = new();
+        return t_auc;
+      end
+      "decerr_atomic": begin
+        t_dea = new();
+        return t_dea;
+      end
+      "first_edge": begin
+        t_fe = new();
+        return t_fe;
+      end
+      "first_edge_conv": begin
+        t_fec = new();
+        return t_fec;
       end
       default: return null;
     endcase

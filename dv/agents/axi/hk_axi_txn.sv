@@ -112,17 +112,27 @@ class hk_axi_txn;
     return a;
   endfunction
 
+  // An AtomicCompare whose address is the upper half of its data in a single transfer (AMBA AXI
+  // protocol specification, "AtomicCompare": WRAP, AWLEN 0, AWADDR aligned to half the
+  // outbound size but not to AWSIZE).
+  function bit upper_compare_single();
+    return is_write && atop == 6'b110001 && len == 8'd0 && size != 3'd0 &&
+        (addr & ((64'd1 << size) - 64'd1)) != 64'd0;
+  endfunction
+
   // Byte lanes [lo, hi] that beat n uses on a data bus of bus_bytes bytes: from the beat's
   // address to the end of its size-aligned container (an unaligned first beat, or every beat of
-  // an unaligned FIXED burst, uses fewer lanes).
+  // an unaligned FIXED burst, uses fewer lanes). The single transfer of an AtomicCompare whose
+  // address is the upper half of its data carries the whole container, both halves.
   function void beat_lanes(int unsigned beat, int unsigned bus_bytes, output int unsigned lo,
                            output int unsigned hi);
     bit [63:0] a;
     bit [63:0] nb;
     bit [63:0] bus_base;
     bit [63:0] top;
-    a = beat_addr(beat);
+    a  = beat_addr(beat);
     nb = 64'(num_bytes());
+    if (upper_compare_single()) a = a & ~(nb - 64'd1);
     bus_base = a & ~(64'(bus_bytes) - 64'd1);
     top = (a & ~(nb - 64'd1)) + nb - 64'd1;
     lo = int'(a - bus_base);
@@ -143,9 +153,11 @@ class hk_axi_txn;
 
   // Checks the AMBA AXI rules that a request must keep on a port of bus_bytes bytes: burst
   // encoding, size within the bus, FIXED length at most 16, WRAP length 2/4/8/16 with an aligned
-  // start, INCR within a 4 KB page, exclusive size and alignment, and for writes len+1 data and
-  // strobe beats with strobes only on the beat's byte lanes. AWATOP is not checked. Returns 1
-  // when legal; otherwise why lists the broken rules.
+  // start (an AtomicCompare of 2 to 32 bytes whose address is aligned to half its outbound data
+  // may also be a single WRAP transfer at the upper half: "AtomicCompare"), INCR within a 4 KB
+  // page, exclusive size and alignment, and for writes len+1 data and strobe beats with strobes
+  // only on the beat's byte lanes. AWATOP is not checked otherwise. Returns 1 when legal;
+  // otherwise why lists the broken rules.
   function bit legal(output string why, input int unsigned bus_bytes = MAX_BUS_BYTES);
     bit [63:0] nb;
     bit [63:0] total;
@@ -164,9 +176,11 @@ class hk_axi_txn;
         if ((last_byte >> 12) != (addr >> 12)) why = {why, "INCR crosses a 4 KB boundary; "};
       end
       BURST_WRAP: begin
-        if (len != 8'd1 && len != 8'd3 && len != 8'd7 && len != 8'd15)
-          why = {why, "WRAP length not 2, 4, 8 or 16; "};
-        if ((addr & (nb - 64'd1)) != 64'd0) why = {why, "WRAP start not aligned to size; "};
+        if (!compare_half_aligned(total)) begin
+          if (len != 8'd1 && len != 8'd3 && len != 8'd7 && len != 8'd15)
+            why = {why, "WRAP length not 2, 4, 8 or 16; "};
+          if ((addr & (nb - 64'd1)) != 64'd0) why = {why, "WRAP start not aligned to size; "};
+        end
       end
       default: why = {why, "reserved burst type; "};
     endcase
@@ -200,6 +214,14 @@ class hk_axi_txn;
       end
     end
     return why == "";
+  endfunction
+
+  // An AtomicCompare of total bytes (2 to 32, a power of two) whose address is aligned to half
+  // of them: as a WRAP burst its AWLEN may be 0 and its address unaligned to AWSIZE.
+  function bit compare_half_aligned(bit [63:0] total);
+    if (!is_write || atop != 6'b110001) return 1'b0;
+    if (total != 2 && total != 4 && total != 8 && total != 16 && total != 32) return 1'b0;
+    return (addr & ((total >> 1) - 64'd1)) == 64'd0;
   endfunction
 
   static function string burst_name(bit [1:0] b);
