@@ -6,8 +6,9 @@
 //     or Z on VALID/READY out of reset nor on a payload while its VALID is high;
 //   - reset: every VALID low while ARESETn is low and in the first cycle after its release;
 //   - bursts: AxBURST not reserved, AxSIZE not wider than the data bus, INCR not crossing a 4 KB
-//     boundary, WRAP of 2, 4, 8 or 16 beats from an address aligned to the size, FIXED of at
-//     most 16 beats;
+//     boundary, WRAP of 2, 4, 8 or 16 beats from an address aligned to the size (or the single
+//     WRAP transfer of an AtomicCompare at the upper half of its data), FIXED of at most 16
+//     beats;
 //   - write data: WLAST on the last beat of each burst (W may run ahead of its AW), WSTRB only
 //     on the byte lanes of the beat (checked where the AW is known when the beat arrives);
 //   - responses: BVALID only for an ID with a write whose AW and last W beat were both accepted
@@ -328,6 +329,18 @@ module hk_axi_protocol_chk #(
   assign awaddr_64 = 64'(awaddr);
   assign araddr_64 = 64'(araddr);
 
+  // AtomicCompare (AMBA AXI protocol specification, "AtomicCompare"): 2 to 32 outbound bytes,
+  // AWADDR aligned to half of them (the compare value); with AWADDR at the upper half the burst
+  // is WRAP, and a single transfer (AWLEN 0) is permitted with AWADDR not aligned to AWSIZE.
+  // Such a compare is exempt from the WRAP length and alignment rules below, from no other.
+  logic [15:0] aw_wrap_bytes;
+  logic        aw_compare_half;
+  assign aw_wrap_bytes = 16'(({8'd0, awlen} + 16'd1) << awsize);
+  assign aw_compare_half = HAS_ATOP != 0 && awatop == HK_ATOP_COMPARE &&
+      (aw_wrap_bytes == 16'd2 || aw_wrap_bytes == 16'd4 || aw_wrap_bytes == 16'd8 ||
+       aw_wrap_bytes == 16'd16 || aw_wrap_bytes == 16'd32) &&
+      (awaddr_64 & ((64'(aw_wrap_bytes) >> 1) - 64'd1)) == 64'd0;
+
   // AxBURST = 0b11 is reserved.
   a_aw_burst_not_reserved :
   assert property (@(posedge aclk) disable iff (in_reset) !awvalid || awburst != 2'b11)
@@ -374,13 +387,17 @@ module hk_axi_protocol_chk #(
         arsize
     );
 
-  // A WRAP burst has 2, 4, 8 or 16 beats and starts at an address aligned to the size.
+  // A WRAP burst has 2, 4, 8 or 16 beats and starts at an address aligned to the size; a write
+  // may also be an AtomicCompare aligned to half its data (aw_compare_half).
   a_aw_wrap_length :
   assert property (@(posedge aclk) disable iff (in_reset)
       !awvalid || awburst != HK_BURST_WRAP || f_wrap_len_legal(
       awlen
-  ))
-  else $error("%m: WRAP write burst with AWLEN %0d (must be 1, 3, 7 or 15)", awlen);
+  ) || aw_compare_half)
+  else
+    $error(
+        "%m: WRAP write burst with AWLEN %0d (must be 1, 3, 7 or 15; AWATOP 0x%0h)", awlen, awatop
+    );
   a_ar_wrap_length :
   assert property (@(posedge aclk) disable iff (in_reset)
       !arvalid || arburst != HK_BURST_WRAP || f_wrap_len_legal(
@@ -391,8 +408,14 @@ module hk_axi_protocol_chk #(
   assert property (@(posedge aclk) disable iff (in_reset)
       !awvalid || awburst != HK_BURST_WRAP || f_size_aligned(
       awaddr_64, awsize
-  ))
-  else $error("%m: WRAP write burst AWADDR 0x%0h not aligned to AWSIZE %0d", awaddr, awsize);
+  ) || aw_compare_half)
+  else
+    $error(
+        "%m: WRAP write burst AWADDR 0x%0h not aligned to AWSIZE %0d (AWATOP 0x%0h)",
+        awaddr,
+        awsize,
+        awatop
+    );
   a_ar_wrap_aligned :
   assert property (@(posedge aclk) disable iff (in_reset)
       !arvalid || arburst != HK_BURST_WRAP || f_size_aligned(

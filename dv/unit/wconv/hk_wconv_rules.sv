@@ -121,9 +121,13 @@ class hk_wconv_rules;
         if ((last_byte >> 12) != (t.addr >> 12)) why = {why, "INCR burst crosses 4 KB; "};
       end
       WRAP: begin
-        if (t.len != 8'd1 && t.len != 8'd3 && t.len != 8'd7 && t.len != 8'd15)
-          why = {why, "WRAP length not 2, 4, 8 or 16; "};
-        if (t.addr % nbytes != 0) why = {why, "WRAP start not aligned to AxSIZE; "};
+        // An AtomicCompare aligned to half its data may be a single WRAP transfer at the upper
+        // half, with its address not aligned to AxSIZE ("AtomicCompare"); its own rules follow.
+        if (!(t.atop == ATOP_COMPARE && total >= 2 && t.addr % (total / 2) == 0)) begin
+          if (t.len != 8'd1 && t.len != 8'd3 && t.len != 8'd7 && t.len != 8'd15)
+            why = {why, "WRAP length not 2, 4, 8 or 16; "};
+          if (t.addr % nbytes != 0) why = {why, "WRAP start not aligned to AxSIZE; "};
+        end
       end
       default: why = {why, "reserved AxBURST; "};
     endcase
