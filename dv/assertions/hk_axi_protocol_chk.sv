@@ -4,7 +4,8 @@
 // protocol specification that a single interface must keep, on both sides:
 //   - handshake: VALID held until READY, payload stable while VALID is high and READY low, no X
 //     or Z on VALID/READY out of reset nor on a payload while its VALID is high;
-//   - reset: every VALID low while ARESETn is low and in the first cycle after its release;
+//   - reset: every VALID low while the reset pin of the port (pin_rstn) is low and in the
+//     first cycle after its release;
 //   - bursts: AxBURST not reserved, AxSIZE not wider than the data bus, INCR not crossing a 4 KB
 //     boundary, WRAP of 2, 4, 8 or 16 beats from an address aligned to the size (or the single
 //     WRAP transfer of an AtomicCompare at the upper half of its data), FIXED of at most 16
@@ -19,6 +20,10 @@
 // Outstanding transactions are tracked in queues by plain procedural code; rules that need that
 // state are immediate assertions, the others are concurrent assertions of one expression each.
 // Every assertion has a label: a failure names the rule that broke and the port's instance.
+// aresetn is the reset of the unit whose ports are observed (it clears the checker's state and
+// turns the rules off); pin_rstn is the reset pin of the interface that the valids come from,
+// the same signal at a port of the block, the block's reset pin where a unit inside it runs on a
+// synchronized copy (a manager may raise a VALID from the first edge after the pin's release).
 
 `ifndef HK_AXI_PROTOCOL_CHK_SV
 `define HK_AXI_PROTOCOL_CHK_SV
@@ -37,6 +42,7 @@ module hk_axi_protocol_chk #(
 ) (
     input logic                aclk,
     input logic                aresetn,
+    input logic                pin_rstn,
     // Write address channel
     input logic                awvalid,
     input logic                awready,
@@ -177,7 +183,6 @@ module hk_axi_protocol_chk #(
   // asserts VALID it keeps VALID and the payload unchanged until the handshake. The flops below
   // hold the previous cycle: "waiting" is VALID high and READY low, out of reset.
   // ------------------------------------------------------------------------------------------
-  logic                    aresetn_q;
   logic                    aw_waiting_q;
   logic                    w_waiting_q;
   logic                    b_waiting_q;
@@ -189,7 +194,6 @@ module hk_axi_protocol_chk #(
   logic [AR_PAYLOAD_W-1:0] ar_payload_q;
   logic [ R_PAYLOAD_W-1:0] r_payload_q;
   always @(posedge aclk) begin : p_previous
-    aresetn_q    <= aresetn;
     aw_waiting_q <= aresetn && awvalid && !awready;
     w_waiting_q  <= aresetn && wvalid && !wready;
     b_waiting_q  <= aresetn && bvalid && !bready;
@@ -283,13 +287,16 @@ module hk_axi_protocol_chk #(
   // Reset (AMBA AXI protocol specification, "Reset"): during reset a manager drives ARVALID,
   // AWVALID and WVALID low and a subordinate drives RVALID and BVALID low; the earliest a VALID
   // may be driven high is at a rising edge after ARESETn is high, so every VALID is also low at
-  // the first rising edge that samples ARESETn high.
+  // the first rising edge that samples ARESETn high. ARESETn is the reset pin (pin_rstn): a
+  // unit on a synchronized copy of it is still in reset when a VALID may rise.
   // ------------------------------------------------------------------------------------------
   logic any_valid;
+  logic pin_rstn_q;
   assign any_valid = awvalid || wvalid || bvalid || arvalid || rvalid;
+  always @(posedge aclk) pin_rstn_q <= pin_rstn;
 
   a_valids_quiet_in_reset :
-  assert property (@(posedge aclk) !reset_seen || !((!aresetn || !aresetn_q) && any_valid))
+  assert property (@(posedge aclk) !reset_seen || !((!pin_rstn || !pin_rstn_q) && any_valid))
   else
     $error(
         "%m: a VALID is high in reset or in the first cycle after it (AW %b W %b B %b AR %b R %b)",

@@ -43,6 +43,9 @@ module hk_axi_upsizer_chk #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // The block's reset pin, of which rst_ni is the synchronized copy: the valids of both sides
+    // are judged against it (AMBA AXI, "Reset"); the rules are off while rst_ni is low.
+    input logic pin_rst_ni,
     input logic s_awvalid_i,
     input logic s_awready_o,
     input logic [ID_W-1:0] s_awid_i,
@@ -152,6 +155,7 @@ module hk_axi_upsizer_chk #(
   ) u_s_protocol_chk (
       .aclk    (clk_i),
       .aresetn (rst_ni),
+      .pin_rstn(pin_rst_ni),
       .awvalid (s_awvalid_i),
       .awready (s_awready_o),
       .awid    (s_awid_i),
@@ -204,6 +208,7 @@ module hk_axi_upsizer_chk #(
   ) u_m_protocol_chk (
       .aclk    (clk_i),
       .aresetn (rst_ni),
+      .pin_rstn(pin_rst_ni),
       .awvalid (m_awvalid_o),
       .awready (m_awready_i),
       .awid    (m_awid_o),

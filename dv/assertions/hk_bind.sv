@@ -22,6 +22,9 @@
 `include "dv/assertions/hk_axi_wgate_chk.sv"
 `include "dv/assertions/hk_fifo_async_chk.sv"
 `include "dv/assertions/hk_axi_cdc_chk.sv"
+// The width converters run on the synchronized fabric reset; their checkers judge the valids
+// against the block's reset pin, aresetn of the enclosing hk_xbar.
+`define HK_WCONV_PIN_RST hk_xbar.aresetn
 `include "dv/unit/wconv/hk_wconv_bind.sv"
 `include "dv/assertions/hk_rr_arb_chk.sv"
 `include "dv/assertions/hk_sub_arb_chk.sv"

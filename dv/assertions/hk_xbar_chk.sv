@@ -310,6 +310,7 @@ module hk_xbar_chk (
     ) u_protocol (
         .aclk    (port_clk),
         .aresetn (port_rst_n),
+        .pin_rstn(port_rst_n),
         .awvalid (mgr_awvalid[m]),
         .awready (mgr_awready[m]),
         .awid    (mgr_awid[m*MIW+:MIW]),
@@ -382,6 +383,7 @@ module hk_xbar_chk (
     ) u_protocol (
         .aclk    (port_clk),
         .aresetn (port_rst_n),
+        .pin_rstn(port_rst_n),
         .awvalid (sub_awvalid[s]),
         .awready (sub_awready[s]),
         .awid    (sub_awid[s*FIW+:FIW]),

@@ -1,9 +1,15 @@
 // Hickory-AXI width-converter unit testbench: binds the converter checkers to every
 // hk_axi_upsizer and hk_axi_downsizer instance, with the instance's own parameters, connected
-// to its ports by name. The top-level bind file takes the same two binds.
+// to its ports by name. The top-level bind file takes the same two binds. The checkers' pin
+// reset is HK_WCONV_PIN_RST: the converter's own reset input in the unit testbench, which drives
+// it from its reset pin; the top-level bind file names the block's reset pin instead (the
+// converters there run on its synchronized copy).
 `include "dv/assertions/hk_axi_protocol_chk.sv"
 `include "dv/assertions/hk_axi_upsizer_chk.sv"
 `include "dv/assertions/hk_axi_downsizer_chk.sv"
+`ifndef HK_WCONV_PIN_RST
+`define HK_WCONV_PIN_RST rst_ni
+`endif
 
 bind hk_axi_upsizer hk_axi_upsizer_chk #(
     .ID_W    (ID_W),
@@ -15,6 +21,7 @@ bind hk_axi_upsizer hk_axi_upsizer_chk #(
 ) u_hk_axi_upsizer_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .pin_rst_ni(`HK_WCONV_PIN_RST),
     .s_awvalid_i(s_awvalid_i),
     .s_awready_o(s_awready_o),
     .s_awid_i(s_awid_i),
@@ -111,6 +118,7 @@ bind hk_axi_downsizer hk_axi_downsizer_chk #(
 ) u_hk_axi_downsizer_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .pin_rst_ni(`HK_WCONV_PIN_RST),
     .s_awvalid_i(s_awvalid_i),
     .s_awready_o(s_awready_o),
     .s_awid_i(s_awid_i),

@@ -110,6 +110,7 @@ module hk_wconv_tb_inst #(
     ) u_chk (
         .aclk    (clk),
         .aresetn (rst_n),
+        .pin_rstn(rst_n),
         .awvalid (side == 0 ? up.awvalid : dn.awvalid),
         .awready (side == 0 ? up.awready : dn.awready),
         .awid    (side == 0 ? up.awid[ID_W-1:0] : dn.awid[ID_W-1:0]),
