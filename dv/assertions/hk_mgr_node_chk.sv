@@ -17,7 +17,10 @@
 //     subordinate in an earlier cycle, and goes to the destination of the oldest such AW whose
 //     data is unfinished (the W-route order; decode-error bursts never appear here);
 //   - the error responder's responses are DECERR, its read data is zero, and there are never
-//     more of them than decode-error requests;
+//     more of them than decode-error requests: a B per write, and R beats as the decode-error
+//     requests give them ("Error behaviour"; the atomic engine page's R-beat rule): ARLEN + 1 per
+//     read, and per atomic that returns data (AWATOP[5] = 1) AWLEN + 1, for AtomicCompare
+//     max(1, (AWLEN + 1) / 2);
 //   - transactions issued downstream (to the crossbar or the error responder) and not yet
 //     completed on B or on the last R beat stay within MAX_OUT_WR / MAX_OUT_RD, the W-route
 //     order within MAX_OUT_WR entries, and wr_idle_o / rd_idle_o are never high while such a
@@ -365,7 +368,15 @@ module hk_mgr_node_chk #(
   typedef struct packed {
     logic [ADDR_W-1:0]   addr;
     logic [MGR_ID_W-1:0] id;
+    logic [8:0]          r_beats;  // R beats the error responder owes it (0: none)
   } derr_t;
+
+  // R beats of a decode-error write: those of an atomic that returns data, none otherwise.
+  function automatic logic [8:0] f_derr_w_r_beats(input logic [5:0] atop, input logic [7:0] len);
+    if (!atop[5]) return 9'd0;
+    if (atop == HK_ATOP_COMPARE) return (len == 8'd0) ? 9'd1 : 9'(({1'b0, len} + 9'd1) >> 1);
+    return {1'b0, len} + 9'd1;
+  endfunction
 
   logic [HK_AX_W-1:0] aw_mapped_q[$];
   logic [HK_AX_W-1:0] ar_mapped_q[$];
@@ -373,7 +384,8 @@ module hk_mgr_node_chk #(
   derr_t ar_derr_q[$];
   logic [SUB_IDX_W-1:0] w_route_q[$];
   int unsigned err_w_open;  // decode-error writes not answered yet
-  int unsigned err_r_open;  // decode-error reads not finished yet
+  int unsigned err_r_open;  // decode-error reads and such atomics not finished yet
+  int unsigned err_r_beats;  // R beats the error responder owes them
   int unsigned wr_in_flight;  // writes issued downstream, B not yet taken
   int unsigned rd_in_flight;  // reads issued downstream, last R beat not yet taken
 
@@ -387,6 +399,7 @@ module hk_mgr_node_chk #(
       w_route_q.delete();
       err_w_open   = 0;
       err_r_open   = 0;
+      err_r_beats  = 0;
       wr_in_flight = 0;
       rd_in_flight = 0;
     end else if (reset_seen) begin
@@ -479,8 +492,14 @@ module hk_mgr_node_chk #(
       end
       if (err_r_valid_o) begin
         a_err_r_for_decode_error :
-        assert (err_r_open > 0)
-        else $error("%m: error responder R beat without a decode-error AR to answer");
+        assert (err_r_open > 0 && err_r_beats > 0)
+        else
+          $error(
+              {
+                "%m: error responder R beat without a decode-error AR or atomic with read data ",
+                "to answer"
+              }
+          );
       end
 
       // Updates, in the order the handshakes happen along the path.
@@ -490,11 +509,20 @@ module hk_mgr_node_chk #(
       end
       if (ar_valid_o && ar_ready_i && ar_mapped_q.size() > 0) void'(ar_mapped_q.pop_front());
       if (derr_aw_valid_o) begin
-        if (aw_derr_q.size() > 0) void'(aw_derr_q.pop_front());
+        if (aw_derr_q.size() > 0) begin
+          if (aw_derr_q[0].r_beats != 9'd0) begin
+            err_r_open++;
+            err_r_beats += int'(aw_derr_q[0].r_beats);
+          end
+          void'(aw_derr_q.pop_front());
+        end
         err_w_open++;
       end
       if (derr_ar_valid_o) begin
-        if (ar_derr_q.size() > 0) void'(ar_derr_q.pop_front());
+        if (ar_derr_q.size() > 0) begin
+          err_r_beats += int'(ar_derr_q[0].r_beats);
+          void'(ar_derr_q.pop_front());
+        end
         err_r_open++;
       end
       if (w_valid_o && w_ready_i && w_payload_o[HK_W_LAST_LSB] && w_route_q.size() > 0) begin
@@ -509,6 +537,7 @@ module hk_mgr_node_chk #(
         rd_in_flight--;
       end
       if (err_b_valid_o && err_b_ready_i && err_w_open > 0) err_w_open--;
+      if (err_r_valid_o && err_r_ready_i && err_r_beats > 0) err_r_beats--;
       if (err_r_valid_o && err_r_ready_i && err_r_payload_o[HK_R_LAST_LSB] && err_r_open > 0) begin
         err_r_open--;
       end
@@ -532,7 +561,8 @@ module hk_mgr_node_chk #(
                                 axi_awid_i
                                 ));
         end else begin
-          aw_derr_q.push_back('{addr: axi_awaddr_i, id: axi_awid_i});
+          aw_derr_q.push_back('{addr: axi_awaddr_i, id: axi_awid_i,
+                              r_beats: f_derr_w_r_beats(axi_awatop_i, axi_awlen_i)});
         end
       end
       if (axi_arvalid_i && axi_arready_o) begin
@@ -555,7 +585,8 @@ module hk_mgr_node_chk #(
                                 axi_arid_i
                                 ));
         end else begin
-          ar_derr_q.push_back('{addr: axi_araddr_i, id: axi_arid_i});
+          ar_derr_q.push_back('{addr: axi_araddr_i, id: axi_arid_i,
+                              r_beats: {1'b0, axi_arlen_i} + 9'd1});
         end
       end
     end
