@@ -494,12 +494,7 @@ module hk_mgr_node_chk #(
         a_err_r_for_decode_error :
         assert (err_r_open > 0 && err_r_beats > 0)
         else
-          $error(
-              {
-                "%m: error responder R beat without a decode-error AR or atomic with read data ",
-                "to answer"
-              }
-          );
+          $error("%m: error responder R beat with no decode-error AR or R-data atomic to answer");
       end
 
       // Updates, in the order the handshakes happen along the path.

@@ -141,8 +141,8 @@ virtual class hk_test_first_edge_base extends hk_test_base;
               "%s: ready outputs checked at %0d edges only", mons[i].name, mons[i].n_ready_checked
               ));
     end
-    $display({"HK_INFO %s: %0d manager ports presented a write and a read from E1; %0d ports, ",
-              "%0d reset releases seen, ready outputs checked at %0d port edges"}, name, n_sent_e1,
-               mons.size(), n_e2, n_chk);
+    $display("HK_INFO %s: %0d manager ports presented a write and a read from E1", name, n_sent_e1);
+    $display("HK_INFO %s: %0d ports, %0d reset releases seen, ready outputs checked at %0d edges",
+             name, mons.size(), n_e2, n_chk);
   endfunction
 endclass

@@ -53,15 +53,13 @@ class hk_test_rst_edge_mon extends hk_axi_client_pkg::hk_axi_client;
       else if (expect_e1) begin
         n_fail++;
         owner.error($sformatf(
-                    {
-                      "%s: at E2 (cycle %0d) AWVALID %0d WVALID %0d ARVALID %0d: the write and ",
-                      "read were not presented from E1"
-                    },
+                    "%s: at E2 (cycle %0d) AWVALID %0d WVALID %0d ARVALID %0d: %s",
                     name,
                     hk_dv_cfg::cycle(),
                     vif.mon_cb.awvalid,
                     vif.mon_cb.wvalid,
-                    vif.mon_cb.arvalid
+                    vif.mon_cb.arvalid,
+                    "the write and the read were not presented from E1"
                     ));
       end
     end
