@@ -44,6 +44,18 @@ s". The list, by group:
   predates the redesign and does not build.
 - From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
+- Reset edge: first_edge (new test) fails in both configurations: a ready output at the pins is
+  high during reset and in the cycle after, against the integration guide's "Resets" (every
+  ready output low): ``sub_rready[2]`` (S2) in bringup-min, ``mgr_arready[6]`` (M6) and
+  ``sub_rready[7]`` (S7) in smartnic-main, each a downsizer whose bypassed input slice puts a
+  ready on the pin with no register that reset clears. In smartnic-main the read that M6
+  presents from the first edge after reset is taken while the downsizer is still in reset and
+  is lost (the manager waits for ever). An RTL finding, not mended in this state.
+- AtomicCompare at the upper half: atomic_upper_compare (new test) fails in smartnic-main at
+  S6 (native atomics) for the upsized managers M5 and M7 only: the scoreboard's converted-path
+  matcher takes a piece's byte lanes from its address, so the single transfer that carries the
+  whole container is counted as half of it and the next write is matched as its second piece
+  (ID errors at S7 follow). A testbench finding, not analysed to the end; bringup-min passes.
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
 BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed

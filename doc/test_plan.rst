@@ -500,6 +500,37 @@ atomic_illegal
   Checks: B SLVERR and max(1, (AWLEN + 1) / 2) R beats of zero data with SLVERR, nothing of the
   atomic at the subordinate (model); the legal compare succeeds; memory against the model.
 
+atomic_upper_compare
+  Purpose: AtomicCompare with AWADDR at the upper half of its data (AMBA AXI, "AtomicCompare":
+  WRAP, a single transfer permitted with AWADDR aligned to half the outbound size, not to
+  AWSIZE). Stimulus: manager 0, 2 bytes (AWSIZE 1, AWLEN 0) at 0x2081 of subordinate 0's region;
+  then 2 to 32 bytes from every manager to every subordinate (one transfer where the data fits
+  the manager's bus, otherwise full-width WRAP beats), the whole container strobed, equal and
+  different compare values, each between a write and a read of its container. Checks: R data, B
+  and memory against the model; every checker on.
+
+decerr_atomic
+  Purpose: atomics with read data at an unmapped address. Stimulus: manager 0 sends AtomicLoad
+  (three operations), AtomicSwap and AtomicCompare of 4 and 8 bytes (AtomicCompare also 16 and
+  32), two rounds. Checks: DECERR B and AWLEN + 1 R beats (AtomicCompare max(1, (AWLEN + 1) / 2))
+  of zero data with DECERR (scoreboard, architecture "Error behaviour"); the manager node's
+  checker counts those R beats.
+
+first_edge
+  Purpose: traffic at the first edge that AXI allows after reset (AMBA AXI, "Reset"). Stimulus:
+  the transactions are queued while every reset is held; every manager port presents a write
+  and a read of two full-width beats right after E1, the first edge that samples aresetn high,
+  then reads the written bytes back. Checks: AWVALID, WVALID and ARVALID high at E2 (the
+  stimulus); every transaction completes within 3,000 cycles, data against the model; every
+  ready output at the pins (mgr_awready, mgr_wready, mgr_arready, sub_bready, sub_rready) low
+  at every edge in reset, at E1 and at E2 (integration guide, "Resets").
+
+first_edge_conv (smartnic-main)
+  Purpose: the converters' bound protocol checkers with valids from E1. Stimulus: as first_edge
+  from the manager ports narrower than the fabric (M5, M7, behind an upsizer). Checks: as
+  first_edge without the ready rule; the converters' checkers judge the valids against the
+  reset pin. bringup-min has no such port.
+
 Arbitration tests
 ~~~~~~~~~~~~~~~~~
 
@@ -1469,7 +1500,11 @@ Bound to               Checker and rules
                        phases, stable transfer, PSTRB low on reads, quiet in reset),
                        address-map routing and the register map at the ports
 ``hk_mgr_node``        fabric-side streams, decode, issue order, W-route order, decode
-                       errors (``hk_mgr_node_chk``)
+                       errors and the error responder's B and R beats, those of atomics
+                       with read data included (``hk_mgr_node_chk``)
+``hk_axi_upsizer``,    ``hk_axi_protocol_chk`` on both sides, valids judged against the
+``hk_axi_downsizer``   block's reset pin; outstanding bounds, response counts, IDs kept
+                       (``hk_axi_upsizer_chk``, ``hk_axi_downsizer_chk``)
 ``hk_id_remap``        order, rid ownership, one destination per ID in flight, counts,
                        stall rules (``hk_id_remap_chk``)
 ``hk_err_sub``         W only for an accepted AW, B after WLAST, R beat count and RLAST
