@@ -4,10 +4,12 @@
 // protocol specification that a single interface must keep, on both sides:
 //   - handshake: VALID held until READY, payload stable while VALID is high and READY low, no X
 //     or Z on VALID/READY out of reset nor on a payload while its VALID is high;
-//   - reset: every VALID low while ARESETn is low and in the first cycle after its release;
+//   - reset: every VALID low while the reset pin of the port (pin_rstn) is low and in the
+//     first cycle after its release;
 //   - bursts: AxBURST not reserved, AxSIZE not wider than the data bus, INCR not crossing a 4 KB
-//     boundary, WRAP of 2, 4, 8 or 16 beats from an address aligned to the size, FIXED of at
-//     most 16 beats;
+//     boundary, WRAP of 2, 4, 8 or 16 beats from an address aligned to the size (or the single
+//     WRAP transfer of an AtomicCompare at the upper half of its data), FIXED of at most 16
+//     beats;
 //   - write data: WLAST on the last beat of each burst (W may run ahead of its AW), WSTRB only
 //     on the byte lanes of the beat (checked where the AW is known when the beat arrives);
 //   - responses: BVALID only for an ID with a write whose AW and last W beat were both accepted
@@ -18,6 +20,10 @@
 // Outstanding transactions are tracked in queues by plain procedural code; rules that need that
 // state are immediate assertions, the others are concurrent assertions of one expression each.
 // Every assertion has a label: a failure names the rule that broke and the port's instance.
+// aresetn is the reset of the unit whose ports are observed (it clears the checker's state and
+// turns the rules off); pin_rstn is the reset pin of the interface that the valids come from,
+// the same signal at a port of the block, the block's reset pin where a unit inside it runs on a
+// synchronized copy (a manager may raise a VALID from the first edge after the pin's release).
 
 `ifndef HK_AXI_PROTOCOL_CHK_SV
 `define HK_AXI_PROTOCOL_CHK_SV
@@ -36,6 +42,7 @@ module hk_axi_protocol_chk #(
 ) (
     input logic                aclk,
     input logic                aresetn,
+    input logic                pin_rstn,
     // Write address channel
     input logic                awvalid,
     input logic                awready,
@@ -176,7 +183,6 @@ module hk_axi_protocol_chk #(
   // asserts VALID it keeps VALID and the payload unchanged until the handshake. The flops below
   // hold the previous cycle: "waiting" is VALID high and READY low, out of reset.
   // ------------------------------------------------------------------------------------------
-  logic                    aresetn_q;
   logic                    aw_waiting_q;
   logic                    w_waiting_q;
   logic                    b_waiting_q;
@@ -188,7 +194,6 @@ module hk_axi_protocol_chk #(
   logic [AR_PAYLOAD_W-1:0] ar_payload_q;
   logic [ R_PAYLOAD_W-1:0] r_payload_q;
   always @(posedge aclk) begin : p_previous
-    aresetn_q    <= aresetn;
     aw_waiting_q <= aresetn && awvalid && !awready;
     w_waiting_q  <= aresetn && wvalid && !wready;
     b_waiting_q  <= aresetn && bvalid && !bready;
@@ -282,13 +287,16 @@ module hk_axi_protocol_chk #(
   // Reset (AMBA AXI protocol specification, "Reset"): during reset a manager drives ARVALID,
   // AWVALID and WVALID low and a subordinate drives RVALID and BVALID low; the earliest a VALID
   // may be driven high is at a rising edge after ARESETn is high, so every VALID is also low at
-  // the first rising edge that samples ARESETn high.
+  // the first rising edge that samples ARESETn high. ARESETn is the reset pin (pin_rstn): a
+  // unit on a synchronized copy of it is still in reset when a VALID may rise.
   // ------------------------------------------------------------------------------------------
   logic any_valid;
+  logic pin_rstn_q;
   assign any_valid = awvalid || wvalid || bvalid || arvalid || rvalid;
+  always @(posedge aclk) pin_rstn_q <= pin_rstn;
 
   a_valids_quiet_in_reset :
-  assert property (@(posedge aclk) !reset_seen || !((!aresetn || !aresetn_q) && any_valid))
+  assert property (@(posedge aclk) !reset_seen || !((!pin_rstn || !pin_rstn_q) && any_valid))
   else
     $error(
         "%m: a VALID is high in reset or in the first cycle after it (AW %b W %b B %b AR %b R %b)",
@@ -327,6 +335,18 @@ module hk_axi_protocol_chk #(
   logic [63:0] araddr_64;
   assign awaddr_64 = 64'(awaddr);
   assign araddr_64 = 64'(araddr);
+
+  // AtomicCompare (AMBA AXI protocol specification, "AtomicCompare"): 2 to 32 outbound bytes,
+  // AWADDR aligned to half of them (the compare value); with AWADDR at the upper half the burst
+  // is WRAP, and a single transfer (AWLEN 0) is permitted with AWADDR not aligned to AWSIZE.
+  // Such a compare is exempt from the WRAP length and alignment rules below, from no other.
+  logic [15:0] aw_wrap_bytes;
+  logic        aw_compare_half;
+  assign aw_wrap_bytes = 16'(({8'd0, awlen} + 16'd1) << awsize);
+  assign aw_compare_half = HAS_ATOP != 0 && awatop == HK_ATOP_COMPARE &&
+      (aw_wrap_bytes == 16'd2 || aw_wrap_bytes == 16'd4 || aw_wrap_bytes == 16'd8 ||
+       aw_wrap_bytes == 16'd16 || aw_wrap_bytes == 16'd32) &&
+      (awaddr_64 & ((64'(aw_wrap_bytes) >> 1) - 64'd1)) == 64'd0;
 
   // AxBURST = 0b11 is reserved.
   a_aw_burst_not_reserved :
@@ -374,13 +394,17 @@ module hk_axi_protocol_chk #(
         arsize
     );
 
-  // A WRAP burst has 2, 4, 8 or 16 beats and starts at an address aligned to the size.
+  // A WRAP burst has 2, 4, 8 or 16 beats and starts at an address aligned to the size; a write
+  // may also be an AtomicCompare aligned to half its data (aw_compare_half).
   a_aw_wrap_length :
   assert property (@(posedge aclk) disable iff (in_reset)
       !awvalid || awburst != HK_BURST_WRAP || f_wrap_len_legal(
       awlen
-  ))
-  else $error("%m: WRAP write burst with AWLEN %0d (must be 1, 3, 7 or 15)", awlen);
+  ) || aw_compare_half)
+  else
+    $error(
+        "%m: WRAP write burst with AWLEN %0d (must be 1, 3, 7 or 15; AWATOP 0x%0h)", awlen, awatop
+    );
   a_ar_wrap_length :
   assert property (@(posedge aclk) disable iff (in_reset)
       !arvalid || arburst != HK_BURST_WRAP || f_wrap_len_legal(
@@ -391,8 +415,14 @@ module hk_axi_protocol_chk #(
   assert property (@(posedge aclk) disable iff (in_reset)
       !awvalid || awburst != HK_BURST_WRAP || f_size_aligned(
       awaddr_64, awsize
-  ))
-  else $error("%m: WRAP write burst AWADDR 0x%0h not aligned to AWSIZE %0d", awaddr, awsize);
+  ) || aw_compare_half)
+  else
+    $error(
+        "%m: WRAP write burst AWADDR 0x%0h not aligned to AWSIZE %0d (AWATOP 0x%0h)",
+        awaddr,
+        awsize,
+        awatop
+    );
   a_ar_wrap_aligned :
   assert property (@(posedge aclk) disable iff (in_reset)
       !arvalid || arburst != HK_BURST_WRAP || f_size_aligned(
