@@ -540,9 +540,12 @@ yet), this state first:
   AR 6 and R 5; at the smartnic-main manager ports AR 4 to 6 (mean 4.67) and R 5 to 6; at S7
   AR 6 and R 7. A bench of the whole block with every valid low (not part of the
   repository's tests) that records, for every ready pin, the first ``aclk`` edge at which it
-  is high (the first edge that samples ``aresetn`` high counted as the 1st): in bringup-min
-  every ready pin of a synchronous port at the 4th, those of S1 (clock converter) at the
-  17th; the same bench on the tree without the flags gave S2 RREADY high during reset.
+  is high (the first edge that samples ``aresetn`` high counted as the 1st): every ready pin
+  of a synchronous port at the 4th in both configurations (smartnic-main M6 ARREADY and S7
+  RREADY included), those behind a clock converter later (bringup-min S1 and smartnic-main
+  S0-S3 and S6 at the 17th, M4 at the 14th); the same bench on the bringup-min tree without
+  the flags gave S2 RREADY high during reset. ``dv/unit/wconv/run.sh``: 8 runs passed, every
+  narrow side at 1.000 beats per cycle in the rate test.
 * ``dv/unit/wconv/run.sh`` (every converter instance of the unit testbench, every slice full,
   the checkers bound): 8 runs passed, the steady-state rates 1.000 beats per cycle on every
   narrow side, with the downsizer's lanes in RAM.
