@@ -25,7 +25,9 @@ s". The list, by group:
   checker's a_eng_read_after_older between two atomics of different managers on one container
   later in the run, not analysed), excl_spin_fair in smartnic-main (``make test-full`` only: a
   manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
-  the liveness level saturates at 7). Not analysed further.
+  the liveness level saturates at 7), excl_spin_tight in smartnic-main (``make test-full``
+  only: 8 tight spinners on a 4-byte word, the same bound missed at S4 and at S0, longest runs
+  14 and 11; bringup-min passes). Not analysed further.
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
   4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
@@ -79,6 +81,14 @@ Targets missed
   (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
   them.
+- Writes whose AW leads their data by one cycle (``make perf``, perf_aw_lead: each burst's AW
+  presented with the previous burst's last W beat, its W one cycle after it, WVALID high, INCR8,
+  at most 8 in flight): M1 -> S4 carries 0.800 W beats per cycle (target 0.95) and M1 sees
+  WVALID without WREADY in 0.200 of the cycles (bound 0.05); M0 -> S0 carries 0.400 of S0's
+  beats against the path's limit of 0.500. The 8-to-8 form (perf_aw_lead_one_to_one): S0-S3
+  0.400, S4 0.889, S5 0.500, S6 0.941, S7 1.000 against 0.95. With the AWs issued ahead of their
+  data (perf_one_to_one) the same paths carry 1.000 and 0.500. Listed in
+  ``dv/known_failures.txt``.
 - A denial flood (``make perf``, perf_deny_flood, smartnic-main S4 with 200 cycles of read
   latency): one manager issuing only denied requests costs the streaming managers 9.9 % of
   their beats (ratio 0.901, target at most 5 %, 0.95); the other three subordinate-node
@@ -369,8 +379,10 @@ Found in the final review (not mended in this state)
   tests pass).
 - excl_spin_fair fails in smartnic-main (seen on an intermediate merge, ``make test-full`` list):
   a manager failed 9 exclusive writes in a row against the page's bound of 8 with 8 spinners;
-  the page's failure level saturates at 7, which may tie 8 competing pairs. Listed in
-  ``dv/known_failures.txt``.
+  the page's failure level saturates at 7, which may tie 8 competing pairs. excl_spin_tight
+  (8 managers, one ID each, the exclusive write as soon as the read's data is back, on a 4-byte
+  word) misses the same bound at S4 (synchronous, fabric width) and at S0 (asynchronous, 512
+  bits). Both listed in ``dv/known_failures.txt``.
 - hk_atomic_eng.v and hk_excl_mon.v were split by function (from 947 and 908 lines to the
   figures above) and are still past the limit.
 - The firewall's figure (19,067 cells) was taken before its hold change and with its

@@ -22,6 +22,7 @@ class hk_test_excl_spin_tight extends hk_test_exlive_base;
   int unsigned fails[];
   int unsigned worst_run[];
   int unsigned tries[];
+  bit over[];  // the manager has failed more than k in a row in this phase
   int unsigned n_done;
   // Per phase, for the report: its subordinate, the longest failure run of any manager, tries.
   int unsigned phase_sub[$];
@@ -73,7 +74,10 @@ class hk_test_excl_spin_tight extends hk_test_exlive_base;
         fails[m]++;
         run++;
         if (run > worst_run[m]) worst_run[m] = run;
-        if (run == k + 1)
+        // Once per manager and phase (the run's error limit must leave room for the next
+        // phase); the phase's report gives each manager's longest run.
+        if (run == k + 1 && !over[m]) begin
+          over[m] = 1'b1;
           error($sformatf(
                 "manager %0d failed %0d exclusive writes in a row on 0x%0h at subordinate %0d %s",
                 m,
@@ -84,6 +88,7 @@ class hk_test_excl_spin_tight extends hk_test_exlive_base;
                     "(bound %0d)", k
                 )
                 ));
+        end
       end
     end
   endtask
@@ -101,6 +106,7 @@ class hk_test_excl_spin_tight extends hk_test_exlive_base;
     fails = new[k];
     worst_run = new[k];
     tries = new[k];
+    over = new[k];
     n_done = 0;
     sub_latency(s, 10, 40, 2, 10);
     a = rand_addr_in_sub(s) & ~64'(WORD_BYTES - 1);
