@@ -87,8 +87,8 @@ Targets missed
   WVALID without WREADY in 0.200 of the cycles (bound 0.05); M0 -> S0 carries 0.400 of S0's
   beats against the path's limit of 0.500. The 8-to-8 form (perf_aw_lead_one_to_one): S0-S3
   0.400, S4 0.889, S5 0.500, S6 0.941, S7 1.000 against 0.95. With the AWs issued ahead of their
-  data (perf_one_to_one) the same paths carry 1.000 and 0.500. Listed in
-  ``dv/known_failures.txt``.
+  data (perf_one_to_one, reads and writes, on this state) the W figures are 0.500 at S0-S3 and
+  S5 and 1.000 at S4, S6 and S7. Listed in ``dv/known_failures.txt``.
 - A denial flood (``make perf``, perf_deny_flood, smartnic-main S4 with 200 cycles of read
   latency): one manager issuing only denied requests costs the streaming managers 9.9 % of
   their beats (ratio 0.901, target at most 5 %, 0.95); the other three subordinate-node
