@@ -662,7 +662,7 @@ the block that owns the address, combined by OR in ``hk_xbar``. So each unit kee
 registers and its read multiplexer next to its logic, and no read path crosses the whole map
 in one cycle. Parameters ``NUM_MGR, NUM_SUB, ADDR_W, DATA_W, MGR_ID_W, RID_W, FID_W,
 MAX_OUT_RD, MAX_OUT_WR, W_ORDER_DEPTH, USER_W, ARB_SLOTS, ARB_CFG_W``. Ports
-``pclk_i, presetn_i, psel_i, penable_i, pwrite_i, paddr_i[16], pwdata_i[32], pstrb_i[4],
+``clk_i, rst_ni, psel_i, penable_i, pwrite_i, paddr_i[16], pwdata_i[32], pstrb_i[4],
 pprot_i[3], pready_o, prdata_o[32], pslverr_o``; the register bus ``rb_req_o, rb_write_o,
 rb_addr_o[16], rb_wdata_o[32], rb_strb_o[4], rb_prot_o[3], rb_ack_i, rb_rdata_i[32],
 rb_err_i``; ``irq_evt_i[16]`` (one-cycle interrupt events, bit positions of

@@ -20,7 +20,7 @@ Structure
                                    ^---- arb_swap_ack_i
    IRQ_STATUS & IRQ_ENABLE, ARB_STATUS & ARB_IRQ_EN (next values) ---> irq register ---> irq_o
 
-Everything runs on the clock at ``pclk_i`` with the reset at ``presetn_i``; at the top level
+Everything runs on the clock at ``clk_i`` with the reset at ``rst_ni``; at the top level
 these are the fabric clock ``aclk`` and the fabric reset, and ``hk_apb_cdc`` carries the APB4
 transfers from the ``pclk`` pins (``doc/units/cdc.rst``), so the events enter without a
 crossing.

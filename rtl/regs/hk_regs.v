@@ -17,7 +17,7 @@
 // Ordering: a status bit that is set and written 1 in the same cycle stays set.
 // Security: once secure_cfg_i (FW_GLOBAL.SECURE_CFG) is set, IRQ_STATUS and IRQ_ENABLE writes
 // need a secure privileged PPROT; others get PSLVERR and change nothing.
-// Clock: everything runs on pclk_i (the fabric clock behind hk_apb_cdc).
+// Clock: everything runs on clk_i (the fabric clock; hk_apb_cdc carries the APB transfers).
 `default_nettype none
 
 module hk_regs #(
@@ -37,9 +37,9 @@ module hk_regs #(
     // Arbiter configuration bus width: HK_ARB_CFG_W of hk_arb.vh (checked by hk_regs_arb)
     parameter integer ARB_CFG_W = 1 + 7 + 8 + NUM_FMGR * 12 + ARB_SLOTS * 4
 ) (
-    // APB clock and reset
-    input  wire                         pclk_i,          // APB clock
-    input  wire                         presetn_i,       // asynchronous reset, active low
+    // Clock and reset: the fabric clock and reset
+    input  wire                         clk_i,           // fabric clock
+    input  wire                         rst_ni,          // asynchronous reset, active low
     // APB4 subordinate
     input  wire                         psel_i,          // select
     input  wire                         penable_i,       // access phase
@@ -249,8 +249,8 @@ module hk_regs #(
   assign rb_timeout = rb_busy_q && (rb_wait_q == HK_RB_TIMEOUT[3:0]);
   assign rb_finish = rb_busy_q && (rb_ack_i || rb_timeout);
 
-  always @(posedge pclk_i or negedge presetn_i) begin
-    if (!presetn_i) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rb_req_q  <= 1'b0;
       rb_busy_q <= 1'b0;
       rb_done_q <= 1'b0;
@@ -264,7 +264,7 @@ module hk_regs #(
   end
 
   // Request fields: captured at the start, stable while the request is out.
-  always @(posedge pclk_i) begin
+  always @(posedge clk_i) begin
     if (rb_start) begin
       rb_write_q <= pwrite_i;
       rb_addr_q  <= {paddr_i[15:2], 2'b00};
@@ -275,7 +275,7 @@ module hk_regs #(
   end
 
   // Response: captured at the acknowledge (or the timeout, as PSLVERR with data 0).
-  always @(posedge pclk_i) begin
+  always @(posedge clk_i) begin
     if (rb_finish) begin
       rb_rdata_q <= rb_ack_i ? rb_rdata_i : 32'd0;
       rb_err_q   <= rb_ack_i ? rb_err_i : 1'b1;
@@ -346,8 +346,8 @@ module hk_regs #(
     regs_irq_d = (|(regs_irq_status_d & regs_irq_enable_d)) || regs_arb_irq_next;
   end
 
-  always @(posedge pclk_i or negedge presetn_i) begin
-    if (!presetn_i) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       regs_irq_status_q <= {IRQ_W{1'b0}};
       regs_irq_enable_q <= {IRQ_W{1'b0}};
       regs_irq_q        <= 1'b0;
@@ -371,8 +371,8 @@ module hk_regs #(
           .ARB_SLOTS(ARB_SLOTS),
           .ARB_CFG_W(ARB_CFG_W)
       ) u_arb (
-          .clk_i     (pclk_i),
-          .rst_ni    (presetn_i),
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
           .sel_i     (regs_arb_sel[s]),
           .write_i   (pwrite_i),
           .word_i    (regs_word[4:0]),

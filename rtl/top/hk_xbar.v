@@ -2346,8 +2346,8 @@ module hk_xbar (
       .ARB_SLOTS    (HK_ARB_SLOTS),
       .ARB_CFG_W    (HK_ARB_CFG_W)
   ) u_regs (
-      .pclk_i        (aclk),
-      .presetn_i     (top_fabric_rst_n),
+      .clk_i         (aclk),
+      .rst_ni        (top_fabric_rst_n),
       // APB4 from the clock converter
       .psel_i        (top_regs_psel),
       .penable_i     (top_regs_penable),
