@@ -205,10 +205,13 @@ Timing constraints
 
 * Clocks: ``aclk`` 2,000 ps, ``pclk`` 8,000 ps, and one clock per asynchronous port with the
   configuration's period (1,600 ps or 4,000 ps). No clock groups are declared.
-* Port delays: every AXI input and output of a port has an input or output delay of 30 % of its
-  clock's period (``hk_io_fraction``), on the port's own clock; the APB pins on ``pclk``;
-  ``irq`` an output delay on ``aclk``. The logic outside the block may therefore take 30 % of
-  the cycle on each port (the block's ports are register slices or FIFO flops on both sides).
+* Port delays: every AXI input and output of a port has a maximum input or output delay of 30 %
+  of its clock's period (``hk_io_fraction``), on the port's own clock; the APB pins on
+  ``pclk``; ``irq`` and ``top_excl_evt_o`` output delays on ``aclk``. The logic outside the
+  block may therefore take 30 % of the cycle on each port (the block's ports are register
+  slices or FIFO flops on both sides). The minimum delay of every port is 0: no credit is taken
+  for the outside register's clock-to-Q on an input, and an output must not change before the
+  clock edge plus the hold uncertainty, so hold is checked at every port.
 * Resets: ``set_false_path`` from ``aresetn``, ``presetn``, ``mgr_aresetn[*]`` and
   ``sub_aresetn[*]``: they reach only reset synchronizers, whose recovery and removal are timed
   at the synchronizer flops by their own clocks (``make elab`` checks that no reset input

@@ -9,6 +9,11 @@
 # empty netlist), when any setup endpoint has negative slack, or when an input pin reaches an
 # output pin combinationally in the whole design (the port register slices promise that no such
 # path exists; a unit synthesized alone may have one by design).
+# Hold: the worst min-delay path of each class (reg2reg, in2reg, reg2out, in2out) and the count
+# of hold endpoints with negative slack. Fails when reg2reg, in2reg or reg2out has no min-delay
+# path (a port without a -min delay or an empty netlist). Negative hold slack is printed, not
+# judged: before placement the clocks are ideal and no hold buffer exists yet; the layout flow
+# repairs hold at the fast corner and make pnr judges it.
 # Writes the HK_STA lines to $REPORTS_DIR/hk_sta.txt as well.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -51,10 +56,14 @@ set hk_classes [list \
   in2out [list -from $in_pins -to [all_outputs]] \
   recovery [list -from $q_regs -to $rst_pins]]
 
-# Worst path of a class: the minimum slack over the worst path of every group.
+# Worst path of a class: the minimum slack over the worst path of every group (setup: max, hold:
+# min).
 proc hk_worst {args} {
+  return [hk_worst_of max {*}$args]
+}
+proc hk_worst_of {delay args} {
   set worst {}
-  foreach path [find_timing_paths {*}$args -path_delay max -group_path_count 1 \
+  foreach path [find_timing_paths {*}$args -path_delay $delay -group_path_count 1 \
       -endpoint_path_count 1] {
     set s [get_property $path slack]
     if {$worst == {} || $s < [get_property $worst slack]} { set worst $path }
@@ -100,9 +109,35 @@ foreach path [find_timing_paths -to [concat $d_pins [all_outputs]] -path_delay m
 hk_log "HK_STA failing_endpoints $n_viol"
 if {$n_viol > 0} { lappend hk_fail "$n_viol setup endpoints with negative slack" }
 
+# Hold (min-delay) paths per class.
+set hk_hold_paths {}
+foreach {name args} $hk_classes {
+  if {$name == "recovery"} { continue }
+  set w [hk_worst_of min {*}$args]
+  if {$w == {}} {
+    hk_log "HK_STA worst_hold $name none"
+    if {$name != "in2out"} { lappend hk_fail "$name has no min-delay path" }
+  } else {
+    hk_log [format "HK_STA worst_hold %s %.1f from %s to %s" $name [get_property $w slack] \
+      [get_full_name [get_property $w startpoint]] [get_full_name [get_property $w endpoint]]]
+    lappend hk_hold_paths $name $args
+  }
+}
+set n_hold_viol 0
+foreach path [find_timing_paths -to [concat $d_pins [all_outputs]] -path_delay min \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0] {
+  incr n_hold_viol
+}
+hk_log "HK_STA hold_failing_endpoints $n_hold_viol (before placement, not judged)"
+
 foreach {name args} $hk_worst_paths {
   puts "---- worst $name paths"
   report_checks {*}$args -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+    -sort_by_slack -fields {fanout cap slew} -digits 1
+}
+foreach {name args} $hk_hold_paths {
+  puts "---- worst $name hold paths"
+  report_checks {*}$args -path_delay min -group_path_count 3 -endpoint_path_count 1 \
     -sort_by_slack -fields {fanout cap slew} -digits 1
 }
 foreach f $hk_fail { hk_log "HK_STA FAIL $f" }

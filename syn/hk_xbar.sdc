@@ -1,9 +1,10 @@
 # Hickory-AXI timing constraints for hk_xbar on ASAP7 (units: ps).
 # Clocks of the reference flow: fabric aclk 500 MHz, APB pclk 125 MHz, asynchronous port clocks
 # 625 MHz or 250 MHz (the configuration's ports, table below); no phase relation between them.
-# Every port has an input and an output delay of HK_IO_FRACTION of its clock's period: the
+# Every port has a maximum input and output delay of HK_IO_FRACTION of its clock's period (the
 # manager or subordinate outside the block is assumed to spend that share of the cycle, the
-# block the rest (its ports are register slices or FIFO flops on both sides).
+# block the rest; its ports are register slices or FIFO flops on both sides) and a minimum of 0
+# (hk_io_min below), so that hold is checked at every port.
 # Crossings between the clocks are constrained by syn/hk_cdc.sdc (read at the end).
 set hk_cfg $::env(HK_CFG)
 set hk_aclk_period 2000
@@ -106,12 +107,31 @@ proc hk_port_pins {side k} {
   if {$side == "mgr"} { return [list $req $rsp] } else { return [list $rsp $req] }
 }
 
-proc hk_port_delays {side k clk period} {
-  global hk_io_fraction
-  set pins [hk_port_pins $side $k]
+# Minimum delays of every port: 0. On an input, the outside launching register's clock-to-Q
+# and logic are not known, so no credit is taken for them: the data may change at the clock
+# edge, and the block's own path must cover its capture flop's hold. On an output, 0 gives the
+# outside capture flop a hold requirement at the clock edge: the block's output must not change
+# before the edge (plus the hold uncertainty), as if the outside path had no delay of its own.
+set hk_io_min 0
+
+# Input delays (max and min) on pins ins and output delays on pins outs, clock clk of period
+# period.
+proc hk_io_delays {clk period ins outs} {
+  global hk_io_fraction hk_io_min
   set d [expr {$period * $hk_io_fraction}]
-  set_input_delay $d -clock $clk [lindex $pins 0]
-  set_output_delay $d -clock $clk [lindex $pins 1]
+  if {[llength $ins] > 0} {
+    set_input_delay -max $d -clock $clk $ins
+    set_input_delay -min $hk_io_min -clock $clk $ins
+  }
+  if {[llength $outs] > 0} {
+    set_output_delay -max $d -clock $clk $outs
+    set_output_delay -min $hk_io_min -clock $clk $outs
+  }
+}
+
+proc hk_port_delays {side k clk period} {
+  set pins [hk_port_pins $side $k]
+  hk_io_delays $clk $period [lindex $pins 0] [lindex $pins 1]
 }
 
 # Synchronous ports on aclk, asynchronous ports on their own clocks.
@@ -136,13 +156,10 @@ for {set k 0} {$k < [llength $hk_sub_dw]} {incr k} {
 
 # APB4 on pclk; the interrupt and the exclusive monitors' events are register outputs on aclk
 # (the events an OR of one register per subordinate).
-set hk_pclk_io [expr {$hk_pclk_period * $hk_io_fraction}]
-set_input_delay $hk_pclk_io -clock pclk \
-  [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
-set_output_delay $hk_pclk_io -clock pclk [get_ports {pready prdata[*] pslverr}]
-set_output_delay [expr {$hk_aclk_period * $hk_io_fraction}] -clock aclk [get_ports irq]
-set_output_delay [expr {$hk_aclk_period * $hk_io_fraction}] -clock aclk \
-  [get_ports {top_excl_evt_o[*]}]
+hk_io_delays pclk $hk_pclk_period \
+  [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}] \
+  [get_ports {pready prdata[*] pslverr}]
+hk_io_delays aclk $hk_aclk_period {} [get_ports {irq top_excl_evt_o[*]}]
 
 # Resets: asserted asynchronously, released through a reset synchronizer in each domain, so the
 # top-level reset inputs have no timed path except the synchronizers' asynchronous pins
@@ -150,18 +167,20 @@ set_output_delay [expr {$hk_aclk_period * $hk_io_fraction}] -clock aclk \
 set_false_path -from [get_ports {aresetn presetn mgr_aresetn[*] sub_aresetn[*]}]
 
 # Clock-domain crossings (gray pointers, FIFO storage, synchronizer inputs, the APB handshake):
-# one call per clock converter instance. Instance paths are the flattened netlist's; '?' stands
-# for the brackets of a generate index, which are pattern characters in get_cells.
+# one call per clock converter instance. '?' stands for the brackets of a generate index, which
+# are pattern characters in get_cells, and for the character after the converter's instance
+# name: '.' in the flattened netlist (make synth), '/' in make pnr's hierarchical netlist, whose
+# converters are kept as units.
 source $::env(HK_ROOT)/syn/hk_cdc.sdc
 foreach p $hk_mgr_async {
   set k [lindex $p 0]
-  hk_cdc_axi "g_mgr?${k}?.u_mgr_conv.g_cdc.u_cdc." mgr_aclk_$k aclk
+  hk_cdc_axi "g_mgr?${k}?.u_mgr_conv?g_cdc.u_cdc." mgr_aclk_$k aclk
 }
 foreach p $hk_sub_async {
   set k [lindex $p 0]
-  hk_cdc_axi "g_sub?${k}?.u_sub_conv.g_cdc.u_cdc." aclk sub_aclk_$k
+  hk_cdc_axi "g_sub?${k}?.u_sub_conv?g_cdc.u_cdc." aclk sub_aclk_$k
 }
-hk_cdc_apb "u_apb_cdc." pclk aclk
+hk_cdc_apb "u_apb_cdc?" pclk aclk
 
 # The port-side reset synchronizer of an asynchronous port takes the fabric reset input as its
 # second asynchronous reset (hk_reset_sync_dual): no timed path, as for every reset input above.
