@@ -4,7 +4,8 @@
 # signal nets and routed nets, the router's DRC violations (5_route_drc.rpt), the worst setup
 # and hold slack per clock at the slow (WC) and fast (BC) corners, and the fabric clock's
 # achieved frequency (1 / (period - worst WC setup slack)). Ends with "HK_PNR <unit> PASS", or
-# FAIL with the reasons, and exits 1 on a missing file, a corner or clock without paths, an
+# FAIL with the reasons, and exits 1 on a missing file, a unit without the fabric clock (every
+# unit has a fabric-side clock pin), a clock without a setup or hold figure at either corner, an
 # unrouted net, a DRC violation or negative slack.
 source $::env(SCRIPTS_DIR)/load.tcl
 set hk_name $::env(DESIGN_NAME)
@@ -63,9 +64,12 @@ if {![file exists $drc_rpt]} {
 
 # Worst slack per clock (the endpoint's clock) and corner, setup (max) and hold (min).
 set fab_period {}
+set hk_clk_names {}
 foreach clk [all_clocks] {
+  lappend hk_clk_names [get_property $clk name]
   if {[get_property $clk name] == "fab"} { set fab_period [get_property $clk period] }
 }
+if {$fab_period == {}} { lappend hk_fail "no fabric clock (fab)" }
 set fab_setup {}
 foreach scene {WC BC} {
   foreach {kind delay} {setup max hold min} {
@@ -77,7 +81,9 @@ foreach scene {WC BC} {
       set s [get_property $path slack]
       if {![dict exists $worst $clk] || $s < [dict get $worst $clk]} { dict set worst $clk $s }
     }
-    if {[dict size $worst] == 0} { lappend hk_fail "no $kind path at $scene" }
+    foreach clk $hk_clk_names {
+      if {![dict exists $worst $clk]} { lappend hk_fail "no $kind path at $scene on $clk" }
+    }
     dict for {clk s} $worst {
       hk_log [format "%s %s %s %.1f ps" $kind $scene $clk $s]
       if {$s < 0} { lappend hk_fail "negative $kind slack at $scene on $clk" }

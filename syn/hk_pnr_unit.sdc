@@ -1,25 +1,41 @@
 # Hickory-AXI: constraints for one unit of a configuration laid out alone (make pnr, unit by
-# unit). The clocks are the requirements' reference clocks: the fabric clock at 500 MHz on
-# clk_i, aclk_i or fab_clk_i, the APB clock at 125 MHz on pclk_i, and an asynchronous port's
-# clock on port_clk_i at the period HK_PNR_PORT_PERIOD (ps) that the unit list gives for that
-# port. Every other port gets an input or output delay of 30 % of its clock's period (the
-# neighbouring units' share, as in syn/hk_xbar.sdc). A unit with two clocks names the pins of
-# its second clock by prefix (HK_PNR_SIDE2: "m_" or "s_", the converter's port side); its clock
-# crossings get the bounds of syn/hk_cdc.sdc. Clock uncertainty as in syn/hk_xbar.sdc. Reset
-# inputs are not timed as data (released by the caller's reset synchronizer; recovery and
-# removal are checked inside the unit). Units: ps.
+# unit). Clocks: the requirements' reference clocks by port name. The fabric clock (500 MHz)
+# on clk_i, aclk_i and fab_clk_i, and on port_clk_i of a converter at a synchronous port (the
+# top level ties it to aclk: one clock on both pins); the APB clock (125 MHz) on pclk_i; an
+# asynchronous port's clock on port_clk_i at HK_PNR_PORT_PERIOD (ps, empty for a synchronous
+# port). Clock uncertainty as in syn/hk_xbar.sdc.
+# Port delays: the boundary budget HK_PNR_BUDGET that syn/hk_pnr_budget.tcl derives from the
+# whole configuration's timing, one line per data pin (hk_budget: its clock, maximum input or
+# output delay). At every boundary the two sides' maximum delays add up to one period, so a
+# path that crosses units is held to one cycle end to end. Minimum delays are 0 on every pin:
+# each side of a boundary meets hold alone (no credit for the neighbour's clock-to-Q on an
+# input; on an output, the neighbour's capture flop is given a hold requirement at the edge).
+# A data pin without a budget line, a budget line for a pin that does not exist, or a unit
+# without a clock pin is an error. A unit with two clocks has its clock crossings bounded by
+# syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). Reset inputs are not timed as data
+# (released by the caller's reset synchronizer; recovery and removal are checked inside the
+# unit). Units: ps.
 set hk_fab_period 2000
 set hk_pclk_period 8000
-set hk_io_fraction 0.3
+set hk_port_period $::env(HK_PNR_PORT_PERIOD)
 
+# Clock name, period and pins, in the order of the roles used by the budget (fab, pclk, port).
+set hk_fab_pins [get_ports -quiet {clk_i aclk_i fab_clk_i}]
+if {$hk_port_period == ""} {
+  set hk_fab_pins [concat $hk_fab_pins [get_ports -quiet port_clk_i]]
+}
 set hk_clocks {}
-foreach {port name period} [list clk_i fab $hk_fab_period aclk_i fab $hk_fab_period \
-    fab_clk_i fab $hk_fab_period pclk_i pclk $hk_pclk_period \
-    port_clk_i port $::env(HK_PNR_PORT_PERIOD)] {
-  if {[llength [get_ports -quiet $port]] == 1} {
-    create_clock -name $name -period $period [get_ports $port]
-    lappend hk_clocks $name $port $period
-  }
+if {[llength $hk_fab_pins] > 0} {
+  create_clock -name fab -period $hk_fab_period $hk_fab_pins
+  lappend hk_clocks fab $hk_fab_period $hk_fab_pins
+}
+if {[llength [get_ports -quiet pclk_i]] == 1} {
+  create_clock -name pclk -period $hk_pclk_period [get_ports pclk_i]
+  lappend hk_clocks pclk $hk_pclk_period [get_ports pclk_i]
+}
+if {$hk_port_period != "" && [llength [get_ports -quiet port_clk_i]] == 1} {
+  create_clock -name port -period $hk_port_period [get_ports port_clk_i]
+  lappend hk_clocks port $hk_port_period [get_ports port_clk_i]
 }
 if {[llength $hk_clocks] == 0} {
   error "hk_pnr_unit.sdc: no clock port on $::env(DESIGN_NAME)"
@@ -28,43 +44,47 @@ set_clock_uncertainty -setup [expr {$hk_fab_period * 0.05}] [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 set hk_clk_ports {}
-set hk_rst_ports {}
-foreach {name port period} $hk_clocks { lappend hk_clk_ports [get_ports $port] }
-foreach p [get_ports -quiet {*rst_ni *resetn_i}] { lappend hk_rst_ports $p }
-set hk_data_in [delete_from_list [all_inputs] [concat $hk_clk_ports $hk_rst_ports]]
-set hk_data_out [all_outputs]
+foreach {name period pins} $hk_clocks { set hk_clk_ports [concat $hk_clk_ports $pins] }
+set hk_rst_ports [get_ports -quiet {*rst_ni *resetn_i}]
 
-# The first clock (in the order above) times every data pin; a second clock takes the pins of
-# its side (HK_PNR_SIDE2) and the unit's clock crossings are bounded.
-set hk_clk1 [lindex $hk_clocks 0]
-set hk_per1 [lindex $hk_clocks 2]
-if {[llength $hk_clocks] == 3} {
-  set_input_delay [expr {$hk_per1 * $hk_io_fraction}] -clock $hk_clk1 $hk_data_in
-  set_output_delay [expr {$hk_per1 * $hk_io_fraction}] -clock $hk_clk1 $hk_data_out
-} elseif {[llength $hk_clocks] == 6} {
-  set hk_clk2 [lindex $hk_clocks 3]
-  set hk_per2 [lindex $hk_clocks 5]
-  set side2 $::env(HK_PNR_SIDE2)
-  set in2 [get_ports -quiet "${side2}*"]
-  set in1 [delete_from_list $hk_data_in $in2]
-  set out1 [delete_from_list $hk_data_out $in2]
-  set in2 [delete_from_list $hk_data_in $in1]
-  set out2 [delete_from_list $hk_data_out $out1]
-  if {[llength $in2] == 0 || [llength $out2] == 0} {
-    error "hk_pnr_unit.sdc: no pin of prefix $side2 on $::env(DESIGN_NAME)"
+# One data pin's budget: its clock and its maximum delay (input or output, by direction).
+set hk_budgeted [dict create]
+proc hk_budget {pin clk dmax} {
+  global hk_budgeted
+  set p [get_ports -quiet $pin]
+  if {[llength $p] != 1} {
+    error "hk_pnr_unit.sdc: budget for $pin, which is not a port of $::env(DESIGN_NAME)"
   }
-  set_input_delay [expr {$hk_per1 * $hk_io_fraction}] -clock $hk_clk1 $in1
-  set_output_delay [expr {$hk_per1 * $hk_io_fraction}] -clock $hk_clk1 $out1
-  set_input_delay [expr {$hk_per2 * $hk_io_fraction}] -clock $hk_clk2 $in2
-  set_output_delay [expr {$hk_per2 * $hk_io_fraction}] -clock $hk_clk2 $out2
+  if {[get_property $p direction] == "input"} {
+    set_input_delay -max $dmax -clock $clk $p
+    set_input_delay -min 0 -clock $clk $p
+  } else {
+    set_output_delay -max $dmax -clock $clk $p
+    set_output_delay -min 0 -clock $clk $p
+  }
+  dict set hk_budgeted [get_full_name $p] 1
+}
+source $::env(HK_PNR_BUDGET)
+set hk_missing {}
+foreach p [concat [delete_from_list [all_inputs] [concat $hk_clk_ports $hk_rst_ports]] \
+    [all_outputs]] {
+  if {![dict exists $hk_budgeted [get_full_name $p]]} { lappend hk_missing [get_full_name $p] }
+}
+if {[llength $hk_missing] > 0} {
+  error "hk_pnr_unit.sdc: no budget for [llength $hk_missing] pins, [lrange $hk_missing 0 9]"
+}
+
+if {[llength $hk_clocks] == 6} {
   source $::env(HK_ROOT)/syn/hk_cdc.sdc
+  set hk_clk1 [lindex $hk_clocks 0]
+  set hk_clk2 [lindex $hk_clocks 3]
   switch $::env(HK_PNR_CDC) {
     apb { hk_cdc_apb "" $hk_clk2 $hk_clk1 }
     axi_sub { hk_cdc_axi "g_cdc.u_cdc." $hk_clk1 $hk_clk2 }
     axi_mgr { hk_cdc_axi "g_cdc.u_cdc." $hk_clk2 $hk_clk1 }
     default { error "hk_pnr_unit.sdc: two clocks but HK_PNR_CDC is $::env(HK_PNR_CDC)" }
   }
-} else {
+} elseif {[llength $hk_clocks] > 6} {
   error "hk_pnr_unit.sdc: more than two clocks on $::env(DESIGN_NAME)"
 }
-set_false_path -from $hk_rst_ports
+if {[llength $hk_rst_ports] > 0} { set_false_path -from $hk_rst_ports }

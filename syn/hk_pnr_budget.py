@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Hickory-AXI: make pnr's boundary budgets (called by syn/hk_pnr.sh).
+
+map WORK: from WORK/top.json (the top level of the hierarchical netlist) and
+WORK/units_all.txt, write WORK/budget/pins.txt: one line per data pin bit of every unit
+instance, "<instance> <pin> <net name>..." (the top-level names of the net, aliases included),
+or "<instance> <pin> const" for a pin tied to a constant.
+
+budget WORK: from WORK/budget/timing.txt (syn/hk_pnr_budget.tcl: per pin its direction seen
+from the unit, the worst arrival A at the net's driver and the worst slack S through it, in the
+whole configuration's timing with syn/hk_xbar.sdc) write WORK/budget/<unit>.tcl, one hk_budget
+line per pin (syn/hk_pnr_unit.sdc). The boundary time X, the point by which the driving side
+must deliver, splits the net's slack between the two sides in proportion to their delays:
+X = A * W / (W - S), W the clock period less the setup uncertainty. The driving unit gets the
+output delay W - X, the receiving unit the input delay X, so the two sides add up to one period
+(less the uncertainty). A unit laid out once for several instances takes, per pin, the largest
+delay over its instances. A pin with no arrival (driven by a constant or an untimed start)
+gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
+X = W. Both are counted in WORK/budget/summary.txt.
+"""
+import json
+import sys
+
+# Clock roles of syn/hk_pnr_unit.sdc and the setup uncertainty of syn/hk_xbar.sdc (ps).
+FAB_PERIOD = 2000.0
+PCLK_PERIOD = 8000.0
+SETUP_UNC = 100.0
+CLOCK_PINS = {"clk_i", "aclk_i", "fab_clk_i", "port_clk_i", "pclk_i"}
+
+
+def is_reset(port):
+    return port.endswith("rst_ni") or port.endswith("resetn_i")
+
+
+def read_units(work):
+    units = []
+    with open(f"{work}/units_all.txt") as f:
+        for line in f:
+            name, path = line.split()
+            units.append((name, path))
+    return units
+
+
+def bit_names(top):
+    names = {}
+    for name, net in top["netnames"].items():
+        bits = net["bits"]
+        offset = net.get("offset", 0)
+        upto = net.get("upto", 0)
+        for i, b in enumerate(bits):
+            if isinstance(b, str):
+                continue
+            if len(bits) == 1 and offset == 0:
+                n = name
+            else:
+                idx = (offset + len(bits) - 1 - i) if upto else (offset + i)
+                n = f"{name}[{idx}]"
+            names.setdefault(b, []).append((net.get("hide_name", 0), n))
+    return {b: [n for _, n in sorted(v)] for b, v in names.items()}
+
+
+def do_map(work):
+    with open(f"{work}/top.json") as f:
+        mods = json.load(f)["modules"]
+    if "hk_xbar" not in mods:
+        sys.exit("hk_pnr_budget: top.json has no module hk_xbar")
+    top = mods["hk_xbar"]
+    names = bit_names(top)
+    n = 0
+    with open(f"{work}/budget/pins.txt", "w") as out:
+        for _, path in read_units(work):
+            if path not in top["cells"]:
+                sys.exit(f"hk_pnr_budget: no instance {path} in the top level")
+            conns = top["cells"][path]["connections"]
+            for port, bits in sorted(conns.items()):
+                if port in CLOCK_PINS or is_reset(port):
+                    continue
+                for i, b in enumerate(bits):
+                    pin = port if len(bits) == 1 else f"{port}[{i}]"
+                    if isinstance(b, str):
+                        out.write(f"{path} {pin} const\n")
+                    else:
+                        out.write(f"{path} {pin} {' '.join(names.get(b, ['none']))}\n")
+                    n += 1
+    print(f"hk_pnr_budget: {n} unit pins mapped")
+
+
+def do_budget(work, port_clocks):
+    """port_clocks: instance path -> (second-clock role, pin prefix, its period) for units with a
+    second clock."""
+    unit_of = {path: name for name, path in read_units(work)}
+    budgets = {}
+    counts = {"timed": 0, "no arrival": 0, "no required time": 0, "negative slack": 0}
+    with open(f"{work}/budget/timing.txt") as f:
+        for line in f:
+            path, pin, direction, arr, slack = line.split()
+            role, period = "fab", FAB_PERIOD
+            if path in port_clocks and pin.startswith(port_clocks[path][1]):
+                role, period = port_clocks[path][0], port_clocks[path][2]
+            w = period - SETUP_UNC
+            if arr == "none":
+                x = 0.0
+                counts["no arrival"] += 1
+            elif slack == "none":
+                x = w
+                counts["no required time"] += 1
+            else:
+                a, s = float(arr), float(slack)
+                # S <= W - A when the arrival and the slack are of one path; rise and fall
+                # may differ slightly, so X is kept within the period.
+                x = min(max(a * w / max(w - s, 1.0), 0.0), w)
+                counts["timed"] += 1
+                if s < 0:
+                    counts["negative slack"] += 1
+            d = x if direction == "in" else w - x
+            key = (unit_of[path], pin)
+            if key not in budgets or d > budgets[key][1]:
+                budgets[key] = (role, d)
+    per_unit = {}
+    for (unit, pin), (role, d) in budgets.items():
+        per_unit.setdefault(unit, []).append((pin, role, d))
+    for unit, pins in per_unit.items():
+        with open(f"{work}/budget/{unit}.tcl", "w") as out:
+            out.write(f"# Boundary budget of {unit}, written by syn/hk_pnr_budget.py.\n")
+            for pin, role, d in sorted(pins):
+                out.write(f"hk_budget {{{pin}}} {role} {d:.1f}\n")
+    with open(f"{work}/budget/summary.txt", "w") as out:
+        for k, v in counts.items():
+            out.write(f"{k} {v}\n")
+    print("hk_pnr_budget: " + ", ".join(f"{k} {v}" for k, v in counts.items()))
+
+
+def main():
+    if len(sys.argv) < 3 or sys.argv[1] not in ("map", "budget"):
+        sys.exit("usage: hk_pnr_budget.py map|budget WORK [instance role prefix period ...]")
+    if sys.argv[1] == "map":
+        do_map(sys.argv[2])
+    else:
+        rest = sys.argv[3:]
+        clocks = {}
+        for i in range(0, len(rest), 4):
+            clocks[rest[i]] = (rest[i + 1], rest[i + 2], float(rest[i + 3]))
+        do_budget(sys.argv[2], clocks)
+
+
+if __name__ == "__main__":
+    main()

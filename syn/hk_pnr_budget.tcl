@@ -1,0 +1,92 @@
+# Hickory-AXI: the whole configuration's timing at the unit boundaries, for make pnr's budgets
+# (syn/hk_pnr.sh runs it through the flow's `run` target in the hierarchical synthesis's work
+# folder). Reads the hierarchical netlist 1_2_yosys.v, linked flat, with syn/hk_xbar.sdc at the
+# slow corner (WC), and for every line of $HK_PNR_BUDGET_DIR/pins.txt (a unit pin and the
+# top-level names of its net, syn/hk_pnr_budget.py map) writes timing.txt: the instance, the
+# pin, "in" or "out" as seen from the unit (out when the net's driver is inside the unit), the
+# worst arrival at the driver and the worst slack through it ("none" when the net has no
+# arrival or no required time). Pre-placement wires have no delay, so the driver's arrival is
+# the boundary's. Fails on a pin whose net is not found.
+source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) { read_lef $lef }
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design hk_xbar
+read_sdc $::env(HK_ROOT)/syn/hk_xbar.sdc
+# The timing graph is built by the first timing report; pin properties need it.
+report_wns
+report_tns
+
+set dir $::env(HK_PNR_BUDGET_DIR)
+set in_f [open "$dir/pins.txt" r]
+set out_f [open "$dir/timing.txt" w]
+
+proc hk_net {name} {
+  set n [get_nets -quiet $name]
+  if {[llength $n] == 0} {
+    set n [get_nets -quiet [string map {[ \\[ ] \\]} $name]]
+  }
+  return $n
+}
+proc hk_num {v} {
+  if {$v == "" || [string match -nocase *inf* $v]} { return none }
+  return [format %.1f $v]
+}
+proc hk_arrival {pin} {
+  set a none
+  foreach v [list [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]] {
+    set v [hk_num $v]
+    if {$v != "none" && ($a == "none" || $v > $a)} { set a $v }
+  }
+  return $a
+}
+
+set n_lines 0
+set missing {}
+while {[gets $in_f line] >= 0} {
+  set path [lindex $line 0]
+  set pin [lindex $line 1]
+  set names [lrange $line 2 end]
+  incr n_lines
+  if {$names == "const"} {
+    puts $out_f "$path $pin in none none"
+    continue
+  }
+  set net {}
+  foreach name $names {
+    set net [hk_net $name]
+    if {[llength $net] == 1} { break }
+  }
+  if {[llength $net] != 1} {
+    lappend missing "$path/$pin"
+    continue
+  }
+  set drv [get_pins -quiet -of_objects $net -filter "direction == output"]
+  if {[llength $drv] == 1} {
+    set dir_u [expr {[string first "$path/" [get_full_name $drv]] == 0 ? "out" : "in"}]
+    set arr [hk_arrival $drv]
+    set slack [hk_num [get_property $drv slack_max]]
+  } else {
+    # Driven by a top-level input port (or undriven): the arrival at a load pin.
+    set port [get_ports -quiet -of_objects $net -filter "direction == input"]
+    set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+    set dir_u in
+    if {[llength $port] == 1 && [llength $loads] > 0} {
+      set arr [hk_arrival [lindex $loads 0]]
+      set slack [hk_num [get_property $port slack_max]]
+    } else {
+      set arr none
+      set slack none
+    }
+  }
+  puts $out_f "$path $pin $dir_u $arr $slack"
+}
+close $in_f
+close $out_f
+puts "hk_pnr_budget.tcl: $n_lines pins, [llength $missing] nets not found"
+if {[llength $missing] > 0} {
+  puts "hk_pnr_budget.tcl: FAILED: no net for [lrange $missing 0 19]"
+  exit 1
+}
