@@ -34,6 +34,9 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE  =
 
 # Floorplan and placement (used by make pnr only).
+# Hold is repaired (after clock tree synthesis and global routing) to a slack of 20 ps, not 0:
+# the detailed route's parasitics, which that repair does not see, can take a few ps from it.
+export HOLD_SLACK_MARGIN = 20
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2

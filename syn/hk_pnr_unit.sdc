@@ -10,7 +10,13 @@
 # path that crosses units is held to one cycle end to end. Minimum delays are 0 on every pin:
 # each side of a boundary meets hold alone (no credit for the neighbour's clock-to-Q on an
 # input; on an output, the neighbour's capture flop is given a hold requirement at the edge).
-# A data pin without a budget line, a budget line for a pin that does not exist, or a unit
+# Every delay is given relative to the clock at one register of the unit (-reference_pin):
+# after clock tree synthesis the launching or capturing register outside is assumed to see the
+# same clock insertion delay as this unit's registers (a top-level clock tree that balances the
+# units; the skew left between them is in the clock uncertainty). Without it, each unit would
+# be charged its own insertion delay at every pin, on setup at the outputs and on hold at the
+# inputs. A clock without a register in the unit times only pin-to-pin paths (no reference
+# pin). A data pin without a budget line, a budget line for a pin that does not exist, or a unit
 # without a clock pin is an error. A unit with two clocks has its clock crossings bounded by
 # syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). Reset inputs are not timed as data
 # (released by the caller's reset synchronizer; recovery and removal are checked inside the
@@ -47,20 +53,33 @@ set hk_clk_ports {}
 foreach {name period pins} $hk_clocks { set hk_clk_ports [concat $hk_clk_ports $pins] }
 set hk_rst_ports [get_ports -quiet {*rst_ni *resetn_i}]
 
+# The reference pin of each clock: the clock pin of its first register.
+set hk_ref [dict create]
+foreach {name period pins} $hk_clocks {
+  set regs [all_registers -clock $name -edge_triggered]
+  if {[llength $regs] > 0} {
+    dict set hk_ref $name [get_pins -of_objects [lindex $regs 0] -filter "is_clock == 1"]
+  } else {
+    dict set hk_ref $name {}
+  }
+}
+
 # One data pin's budget: its clock and its maximum delay (input or output, by direction).
 set hk_budgeted [dict create]
 proc hk_budget {pin clk dmax} {
-  global hk_budgeted
+  global hk_budgeted hk_ref
   set p [get_ports -quiet $pin]
   if {[llength $p] != 1} {
     error "hk_pnr_unit.sdc: budget for $pin, which is not a port of $::env(DESIGN_NAME)"
   }
+  set ref {}
+  if {[dict get $hk_ref $clk] != {}} { set ref [list -reference_pin [dict get $hk_ref $clk]] }
   if {[get_property $p direction] == "input"} {
-    set_input_delay -max $dmax -clock $clk $p
-    set_input_delay -min 0 -clock $clk $p
+    set_input_delay -max $dmax -clock $clk {*}$ref $p
+    set_input_delay -min 0 -clock $clk {*}$ref $p
   } else {
-    set_output_delay -max $dmax -clock $clk $p
-    set_output_delay -min 0 -clock $clk $p
+    set_output_delay -max $dmax -clock $clk {*}$ref $p
+    set_output_delay -min 0 -clock $clk {*}$ref $p
   }
   dict set hk_budgeted [get_full_name $p] 1
 }
