@@ -95,7 +95,8 @@ if [ ! -s "$work/budget/summary.txt" ]; then
   { python3 syn/hk_pnr_budget.py map "$work" &&
     flow_make WORK_HOME="$hier" HK_PNR_BUDGET_DIR="$work/budget" run \
       RUN_SCRIPT="$root/syn/hk_pnr_budget.tcl" &&
-    python3 syn/hk_pnr_budget.py budget "$work" "${second_clocks[@]}"; } > "$work/budget.log" 2>&1 || {
+    python3 syn/hk_pnr_budget.py budget "$work" "${second_clocks[@]}"; } \
+    > "$work/budget.log" 2>&1 || {
       tail -n 20 "$work/budget.log"; echo "pnr: FAILED: boundary budgets"; exit 1; }
 fi
 cat "$work/budget/summary.txt"
@@ -136,7 +137,11 @@ run_unit() {
 sel=${PNR_UNITS:-$(awk '{ print $1 }' "$work/units.txt")}
 for name in $sel; do
   line=$(awk -v n="$name" '$1 == n' "$work/units.txt")
-  if [ -z "$line" ]; then echo "HK_PNR $name FAIL not a unit of $work/units.txt"; fail=1; continue; fi
+  if [ -z "$line" ]; then
+    echo "HK_PNR $name FAIL not a unit of $work/units.txt"
+    fail=1
+    continue
+  fi
   read -r name path cells <<< "$line"
   run_unit "$name" "$path" "$cells" || fail=1
 done

@@ -4,12 +4,13 @@
 # top level ties it to aclk: one clock on both pins); the APB clock (125 MHz) on pclk_i; an
 # asynchronous port's clock on port_clk_i at HK_PNR_PORT_PERIOD (ps, empty for a synchronous
 # port). Clock uncertainty as in syn/hk_xbar.sdc.
-# Port delays: the boundary budget HK_PNR_BUDGET that syn/hk_pnr_budget.tcl derives from the
-# whole configuration's timing, one line per data pin (hk_budget: its clock, maximum input or
-# output delay). At every boundary the two sides' maximum delays add up to one period, so a
-# path that crosses units is held to one cycle end to end. Minimum delays are 0 on every pin:
-# each side of a boundary meets hold alone (no credit for the neighbour's clock-to-Q on an
-# input; on an output, the neighbour's capture flop is given a hold requirement at the edge).
+# Port delays: the boundary budget HK_PNR_BUDGET that make pnr derives (syn/hk_pnr_budget.tcl
+# and .py) from the whole configuration's timing, one line per data pin (hk_budget: its clock,
+# maximum input or output delay). At every boundary the two sides' maximum delays add up to
+# one period, so a path that crosses units is held to one cycle end to end. Minimum delays are
+# 0 on every pin: each side of a boundary meets hold alone (no credit for the neighbour's
+# clock-to-Q on an input; on an output, the neighbour's capture flop is given a hold
+# requirement at the edge).
 # Every delay is given relative to the clock at one register of the unit (-reference_pin):
 # after clock tree synthesis the launching or capturing register outside is assumed to see the
 # same clock insertion delay as this unit's registers (a top-level clock tree that balances the
