@@ -108,7 +108,10 @@ Targets missed
     +39.4 ps (the firewall's AW register into the in-flight tracker's entry registers of S2),
     in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path (the QoS gate's path from
     ``mgr_awsize`` to ``mgr_awready`` is gone). The recovery figure before placement (-54.6 ns
-    on the unbuffered reset net) is left to the layout flow.
+    on the unbuffered reset net) is left to the layout flow. Hold before placement (minimum
+    port delays of 0, ideal clocks, worst of both corners): reg2reg +10.8 ps, reg2out +18.5 ps,
+    in2reg -21.2 ps with 1,563 failing hold endpoints (inputs straight into port flops, no hold
+    buffer yet); printed, not judged: the layout repairs hold.
   * By unit, bringup-min, from ``make pnr``'s hierarchical synthesis of the state before this
     release's area work (mapped cells per instance): subordinate node 30,935 / 30,653 / 30,549,
     performance monitor 55,435, manager node 20,673 / 20,566 and the debug manager's 19,582,
@@ -145,11 +148,47 @@ Targets missed
   * smartnic-main was not synthesized whole: the unit figures above add up to well over a
     million cells (eight subordinate nodes alone about 620,000), past the 800,000 budget and
     past what this machine's synthesis fits (a 3-million-cell run was stopped at 14.7 GB).
-  * ``make pnr`` exists (unit by unit, with its report) and ran to a passing report on one
-    unit only, the response crossbar of the previous state (940 cells: 0 DRC, WC setup
-    +163.9 ps, BC hold +17.6 ps, 545 MHz); the other units were not laid out (about an hour per
-    30,000 cells; the run of the manager and subordinate nodes was stopped for the machine's
-    load).
+  * ``make pnr`` (bringup-min, unit by unit, boundary budgets from the whole configuration's
+    timing, minimum delays of 0 at every unit pin) has not passed: of its 25 units only the
+    ones below were laid out, and the run ends FAILED naming the others. Per unit (HK_PNR
+    lines, ``PNR_UNITS`` runs of this state):
+
+    - register block ``hk_u_hk_regs_0``: 4,266 cells, 0 DRC, every net routed, WC setup
+      +42.5 ps, BC setup +131.6 ps, WC hold +59.2 ps, BC hold +14.4 ps, 511 MHz: PASS.
+    - response crossbar ``hk_u_hk_xbar_resp_0``: 1,730 cells, 0 DRC, every net routed, WC
+      setup +47.8 ps, BC setup +111.0 ps, WC hold +58.0 ps, BC hold +18.0 ps, 512 MHz: PASS.
+    - S2 downsizer ``hk_u_hk_sub_conv_4`` (12,312 cells, synchronous: one clock on both clock
+      pins): constrained and laid out to global routing (698 hold buffers after clock tree
+      synthesis; worst setup +10.1 ps after clock tree synthesis, +4.5 ps after global
+      routing, from ``m_bid_i[2]`` into the B input slice); detailed routing was not finished,
+      so it has no final figure.
+    - not laid out (not run for time; cells of the hierarchical synthesis): the APB converter
+      (665), the M0/M1 converter (310, one unit for both), the S0 converter (314), the latency
+      units (3,339 and 3,342), the QoS registers (4,650), the fault log (6,146), the request
+      crossbar (6,326), the trace (7,986), the QoS regulators (8,223 and 8,284), the debug
+      manager's node (8,246), the manager nodes (9,487 and 9,336), the firewall registers
+      (11,837), the snapshot (13,248), the asynchronous S1 converter (13,509), the debug
+      manager (15,725), the performance monitor (22,350) and the subordinate nodes (32,071,
+      31,904 and 31,855).
+  * ``make pnr`` does not time the assembled layout: each unit is checked after layout against
+    its budget only. The budgets come from the whole configuration's timing before placement
+    (no wire delay), so they split the slack of the netlist, not of the layout; they assume a
+    top-level clock tree that balances the units' insertion delays (the skew left between units
+    is not checked beyond the clock uncertainty); and hold at a boundary is met by each side
+    alone against a minimum delay of 0, which is safe but buys more hold buffers than a shared
+    budget would. At a top-level port the budget also splits the slack between the outside,
+    whose share syn/hk_xbar.sdc fixes at 30 % of the period, and the unit, in proportion to
+    their delays, so a unit behind a port gets less than the port's constraint leaves it (S2's
+    converter: an input delay of 1,706 ps at ``m_bid_i[2]``, against the port's 600 ps); this
+    is pessimistic, not optimistic, and can fail a unit that the port's constraint would pass.
+    Pins without an arrival in the whole design (1,407 of 18,848: tied constants
+    and unused outputs) get the whole period on the receiving side; 81 with an arrival and no
+    required time (outputs that nothing times) get it on the driving side.
+  * The top-level glue of bringup-min is not laid out by ``make pnr``: 235 cells (the time
+    counter's 32 flops and increment, the fabric, APB and S1 port reset synchronizers, and
+    gates, mostly OR trees such as the register bus's OR of acknowledges, errors and read data).
+    It is timed only before placement, inside the whole-configuration timing that makes the
+    budgets, and in ``make synth``.
 
 
 Limitations

@@ -258,9 +258,11 @@ make lint elab formal test
   alone at 500 MHz.
 - `make pnr` (a release check, not part of CI): the stock OpenROAD flow on bringup-min, unit by
   unit from one hierarchical synthesis (`syn/hk_pnr.sh`; `PNR_UNITS` selects units), with the
-  requirements' clocks and port delays; per unit the cells, area, routed nets, DRC count,
-  worst setup and hold slack per clock at the slow and fast corners and the fabric clock's
-  frequency; fails on a DRC violation, negative slack or a missing report.
+  requirements' clocks; each unit's port delays are boundary budgets from the whole
+  configuration's timing, so that the two sides of every unit boundary add up to one period;
+  per unit the cells, area, routed nets, DRC count, worst setup and hold slack per clock at the
+  slow and fast corners and the fabric clock's frequency; fails on a DRC violation, negative
+  slack, a clock without a figure or a missing report. The top-level glue is not laid out.
 - `make netlist-test` (a release check, not part of CI): bringup-min synthesized, then the
   smoke test `dv/netlist/hk_nl_tb.v` in Icarus from X on the RTL and on the netlist with the
   ASAP7 cell models (traffic through every port, every control output known after reset).
@@ -351,12 +353,12 @@ at every ratio (upsizer 64, 128, 256 and 32 to wider; downsizer 512, 256, 64 to 
 read reorder buffer drains stored reads at 1.000 beat per cycle with one RAM write and one RAM
 read in every cycle of the drain window, in both configurations.
 
-Synthesis on ASAP7 before placement, slow corner (WC), 500 MHz, data pins only, input and
-output delays of 30% of the period:
+Synthesis on ASAP7 before placement, slow corner (WC), 500 MHz, data pins only, maximum input
+and output delays of 30% of the period, minimum 0:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
-| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the firewall's AW register into the tracker of S2; in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path; 37,583 um2) | 250,043 | +39.4 ps | 0 | `make synth SYN_CFG=bringup_min` |
+| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the firewall's AW register into the tracker of S2; in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path; 37,583 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +10.8 ps, reg2out +18.5 ps, in2reg -21.2 ps at 1,563 endpoints, repaired by the layout) | 250,043 | +39.4 ps | 0 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
 | hk_sub_node, smartnic-main (budget 70,000) | 77,382 | +55.5 ps | 0 | `make synth-unit` |
 | hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before) | 9,163 | +815.8 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
@@ -374,6 +376,17 @@ output delays of 30% of the period:
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
+
+Layout, bringup-min unit by unit (`make pnr PNR_UNITS=...`, stock OpenROAD flow on ASAP7,
+boundary budgets from the whole configuration's timing, minimum pin delays of 0; worst slack of
+the final database with its parasitics). `make pnr` as a whole has not passed: only the units
+below were laid out, and the top-level glue is not laid out (see the known issues).
+
+| Unit | Cells | DRC | Setup WC / BC | Hold WC / BC | Fabric clock | Result |
+|---|---|---|---|---|---|---|
+| register block (hk_regs) | 4,266 | 0 | +42.5 / +131.6 ps | +59.2 / +14.4 ps | 511 MHz | PASS |
+| response crossbar (hk_xbar_resp) | 1,730 | 0 | +47.8 / +111.0 ps | +58.0 / +18.0 ps | 512 MHz | PASS |
+| S2 downsizer (hk_sub_conv, synchronous) | 12,312 before layout | not finished | +4.5 ps after global routing | repaired after CTS | - | no final figure |
 
 ## Known issues
 
