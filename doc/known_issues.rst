@@ -160,8 +160,9 @@ Targets missed
     - S2 downsizer ``hk_u_hk_sub_conv_4`` (12,312 cells, synchronous: one clock on both clock
       pins): constrained and laid out to global routing (698 hold buffers after clock tree
       synthesis; worst setup +10.1 ps after clock tree synthesis, +4.5 ps after global
-      routing, from ``m_bid_i[2]`` into the B input slice); detailed routing was not finished,
-      so it has no final figure.
+      routing, from ``m_bid_i[2]`` into the B input slice); its detailed routing was stopped
+      for time in the first iteration (1,374 open violations at 80 %), so it has no final
+      figure.
     - not laid out (not run for time; cells of the hierarchical synthesis): the APB converter
       (665), the M0/M1 converter (310, one unit for both), the S0 converter (314), the latency
       units (3,339 and 3,342), the QoS registers (4,650), the fault log (6,146), the request
