@@ -2,7 +2,7 @@
 // model (the register map of the registers chapter and the configuration): ID, VERSION and
 // CFG0-CFG3; reset values; writes to read-only registers ignored; paddr[1:0] ignored; PSLVERR
 // and read data 0 on unmapped offsets; IRQ_ENABLE read-write with byte strobes; IRQ_STATUS set by
-// a decode error and cleared by writing 1; irq with the enable off and on; DERR_LOG_POP on an
+// a decode error and cleared by writing 1; irq with the enable off and on; FLOG_POP on an
 // empty log; then a random sequence of reads and writes of every offset.
 class hk_test_regs extends hk_test_base;
   localparam bit [15:0] MAPPED[14] = '{

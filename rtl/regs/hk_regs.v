@@ -9,8 +9,8 @@
 // rb_rdata_i and rb_err_i become PRDATA and PSLVERR; a block that does not acknowledge within
 // HK_RB_TIMEOUT cycles (a range whose unit is not built) is answered with PSLVERR. Any other
 // offset reads 0 with PSLVERR; writes to read-only registers are ignored.
-// Latency: own registers: zero wait states; unit blocks: two cycles or more (request, then the
-// block's registered acknowledge). An interrupt event sets IRQ_STATUS at the end of its cycle.
+// Latency: own registers: zero wait states; unit blocks: 2 + A cycles more, A >= 1 the cycles
+// from the request to the block's registered acknowledge (register map, "Register bus"). An interrupt event sets IRQ_STATUS at the end of its cycle.
 // irq_o is a register loaded from the next values of IRQ_STATUS, IRQ_ENABLE and the arbiter
 // blocks' interrupt requests. The fault log (decode errors and firewall denials) is a unit
 // block on the register bus (hk_fault_log_regs); its events arrive on irq_evt_i.
