@@ -35,8 +35,6 @@ s". The list, by group:
   smartnic-main (new test: shares of 8.75 % to 15.00 % against 12.50 % after the swap), and
   arb_hotspot in smartnic-main, a regression of this release: 0.910 R beats per cycle against
   the requirement's 0.92 (0.942 before the cycle-clocked frame and the registered QoS gate).
-- Firewall: fw_rewrite in smartnic-main: the test's own check that a request was judged in the
-  cycle right after a commit point is not reached there (it is in bringup-min).
 - Performance monitor: perf_count (bringup-min seeds 1 and 2): the new check of the design's
   TXNS, TXN_BEATS and CYC_XFER against the port monitors' own counts over a drained window
   reads far fewer (for example 3 against 13 transactions); not analysed whether the window
@@ -44,13 +42,6 @@ s". The list, by group:
   predates the redesign and does not build.
 - From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
-- Reset edge: first_edge (new test) fails in both configurations: a ready output at the pins is
-  high during reset and in the cycle after, against the integration guide's "Resets" (every
-  ready output low): ``sub_rready[2]`` (S2) in bringup-min, ``mgr_arready[6]`` (M6) and
-  ``sub_rready[7]`` (S7) in smartnic-main, each a downsizer whose bypassed input slice puts a
-  ready on the pin with no register that reset clears. In smartnic-main the read that M6
-  presents from the first edge after reset is taken while the downsizer is still in reset and
-  is lost (the manager waits for ever). An RTL finding, not mended in this state.
 - AtomicCompare at the upper half: atomic_upper_compare (new test) fails in smartnic-main at
   S6 (native atomics) for the upsized managers M5 and M7 only: the scoreboard's converted-path
   matcher takes a piece's byte lanes from its address, so the single transfer that carries the
