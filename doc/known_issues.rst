@@ -88,14 +88,12 @@ Targets missed
   (256-bit, fed by the 128-bit M5) every path runs at its narrowest bus, 0.500 beats of the
   subordinate's width per cycle, with all ports on the fabric clock as the benchmark runs
   them.
-- Writes whose AW leads their data by one cycle (``make perf``, perf_aw_lead: each burst's AW
-  presented with the previous burst's last W beat, its W one cycle after it, WVALID high, INCR8,
-  at most 8 in flight): M1 -> S4 carries 0.800 W beats per cycle (target 0.95) and M1 sees
-  WVALID without WREADY in 0.200 of the cycles (bound 0.05); M0 -> S0 carries 0.400 of S0's
-  beats against the path's limit of 0.500. The 8-to-8 form (perf_aw_lead_one_to_one): S0-S3
-  0.400, S4 0.889, S5 0.500, S6 0.941, S7 1.000 against 0.95. With the AWs issued ahead of their
-  data (perf_one_to_one, reads and writes, on this state) the W figures are 0.500 at S0-S3 and
-  S5 and 1.000 at S4, S6 and S7. Listed in ``dv/known_failures.txt``.
+- Writes whose AW leads their data by one cycle, 8 managers to 8 subordinates (``make perf``,
+  perf_aw_lead_one_to_one: each burst's AW presented with the previous burst's last W beat, its
+  W one cycle after it, INCR8, at most 8 in flight): met at S4, S6 and S7 (1.000); S0-S3 and S5
+  carry 0.500, each path at its narrowest bus as in perf_one_to_one. The single-path form
+  (perf_aw_lead) meets its targets: M1 -> S4 1.000 W beats per cycle, no cycle of WVALID
+  without WREADY at M1, M0 -> S0 0.500 of S0's beats.
 - A denial flood (``make perf``, perf_deny_flood, smartnic-main S4 with 200 cycles of read
   latency): one manager issuing only denied requests costs the streaming managers 9.9 % of
   their beats (ratio 0.901, target at most 5 %, 0.95); the other three subordinate-node

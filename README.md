@@ -76,7 +76,11 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   it, no AW waits for it; EXOKAY on success; a failing exclusive write is not forwarded (W
   drained, OKAY answered by the monitor in per-ID order); monitors cleared by overlapping
   writes, including each piece of a split write and the atomic engine's writes; replacement
-  protection and a liveness rule among competing pairs; a monitor-cleared event per manager
+  protection and a liveness rule among competing pairs (failed pairs go in the order of their
+  first failure, a failing write's B is held while a pair ahead claims: with k spinners on one
+  word, k at most the monitors, no pair fails more than k times in a row; tests excl_spin_fair
+  and excl_spin_tight at a synchronous and an asynchronous subordinate of both configurations);
+  a monitor-cleared event per manager
   (``top_excl_evt_o``). smartnic-main S6 (PCIe outbound) has no exclusive support: exclusives
   there get OKAY.
 - Width converters (upsizer and downsizer, ratios 2 to 16): INCR, WRAP, FIXED, narrow and
@@ -87,6 +91,10 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   with its burst's W data collected (a burst longer than its 16-beat buffer passes when the
   buffer is full), so a granted narrow manager does not stall a subordinate's W channel. The
   downsizer keeps its read slots' collected lanes in RAM.
+- Resets: every valid and ready output at the AXI pins is low during reset and in the cycle
+  after it, behind the converters' bypassed slices too, so a manager may present a request
+  from the first edge after the aresetn pin's release (tests first_edge, both configurations,
+  and first_edge_conv).
 - Clock converters on every asynchronous port: gray-coded asynchronous FIFOs on all five
   channels, and one-sided port reset (the transactions in flight complete on the fabric side
   with error responses; the port resumes after its reset). The APB4 register port crosses from
@@ -329,6 +337,9 @@ before the write-burst gate went in:
 | All 8 managers on S4, R / W beats per cycle | at least 0.92 | 1.000 / 1.000 | PASS |
 | With trace and all counters enabled (perf_one_to_one_mon: 16 groups enabled, trace in wrap mode admitting every event, counters reconciled afterwards), 8 to 8 at S0-S3 / S4 / S5 / S6 / S7, R and W alike | at least 0.95 | 0.500 / 1.000 / 0.500 / 1.000 / 1.000 | FAIL at S0-S3 and S5, as without monitoring |
 | With trace and all counters enabled (perf_all_to_one_mon), all 8 managers on S4, R / W | at least 0.92 | 1.000 / 1.000 | PASS |
+| Writes whose AW comes one cycle before its data, the next AW with the previous burst's last W beat, M1 to S4 / M0 to S0 (of S0's beats), W beats per cycle (perf_aw_lead, rerun on this state) | at least 0.95 / 0.500 | 1.000 / 0.500 | PASS |
+| The same, M1 cycles with WVALID and not WREADY (perf_aw_lead) | at most 0.05 | 0.000 | PASS |
+| The same write shape, 8 managers to 8 subordinates, W at S0-S3 / S4 / S5 / S6 / S7 (perf_aw_lead_one_to_one, this state) | at least 0.95 | 0.500 / 1.000 / 0.500 / 1.000 / 1.000 | FAIL at S0-S3, S5 (listed, as perf_one_to_one) |
 | No contention, synchronous fabric-width paths (8), AR / first R cycles, maximum (perf_latency) | at most 4 / 3 | 4 / 3 | PASS |
 | Uniform random INCR8, 16 reads and 16 writes in flight per manager, R / W utilisation (mean of seeds 1-3) | (none; 0.6 for reference) | 0.267 / 0.250 (0.282 / 0.249 without the write-burst gate) | report |
 | The same over S0-S6 only, R / W utilisation in fabric beats | (none; 0.6 for reference) | 0.492 / 0.374 (0.482 / 0.358 without the gate) | report |
@@ -385,7 +396,7 @@ and output delays of 30% of the period, minimum 0:
 | hk_sub_arb, smartnic-main (in to out -125.3 ps under the unit SDC's port delays; met inside the whole bringup-min) | 2,530 | +862.7 ps | 104 | `make synth-unit` |
 | hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
 | hk_qos, smartnic-main (in2reg -68.5 ps before its last rewrite, not resynthesized) | 8,228 | +385.7 ps | 1 | `make synth-unit` |
-| Not remeasured in this state: hk_axi_upsizer 256 to 512 (34,125), hk_atomic_eng (23,857), hk_excl_mon (13,509), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
+| Not remeasured in this state: hk_axi_upsizer 256 to 512 (34,125), hk_atomic_eng (23,857), hk_excl_mon (13,509; 15,357 with the liveness order at smartnic-main, see the exclusive monitor page), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
