@@ -1564,7 +1564,9 @@ Bound to               Checker and rules
                        address-map routing and the register map at the ports
 ``hk_mgr_node``        fabric-side streams, decode, issue order, W-route order, decode
                        errors and the error responder's B and R beats, those of atomics
-                       with read data included (``hk_mgr_node_chk``)
+                       with read data included; writes in flight (an atomic's until its B)
+                       within MAX_OUT_WR, ARs in flight (until their last R beat with
+                       write-table bit 0) within MAX_OUT_RD (``hk_mgr_node_chk``)
 ``hk_axi_upsizer``,    ``hk_axi_protocol_chk`` on both sides, valids judged against the
 ``hk_axi_downsizer``   block's reset pin; outstanding bounds, response counts, IDs kept
                        (``hk_axi_upsizer_chk``, ``hk_axi_downsizer_chk``)

@@ -22,9 +22,13 @@
 //     read, and per atomic that returns data (AWATOP[5] = 1) AWLEN + 1, for AtomicCompare
 //     max(1, (AWLEN + 1) / 2);
 //   - transactions issued downstream (to the crossbar or the error responder) and not yet
-//     completed on B or on the last R beat stay within MAX_OUT_WR / MAX_OUT_RD, the W-route
-//     order within MAX_OUT_WR entries, and wr_idle_o / rd_idle_o are never high while such a
-//     transaction or a request to the crossbar is pending.
+//     completed stay within MAX_OUT_WR / MAX_OUT_RD, the W-route order within MAX_OUT_WR
+//     entries, and wr_idle_o / rd_idle_o are never high while such a transaction or a request
+//     to the crossbar is pending. A write (an atomic too) completes on its B; a read (an AR)
+//     on its last R beat with write-table bit 0. An atomic's R beats carry write-table bit 1
+//     and complete no read: the atomic holds a write remapper entry only (manager port page,
+//     "Atomics"), so the read limit counts ARs alone, and a last R beat with write-table bit 0
+//     always ends an AR in flight.
 
 `ifndef HK_MGR_NODE_CHK_SV
 `define HK_MGR_NODE_CHK_SV
@@ -387,7 +391,7 @@ module hk_mgr_node_chk #(
   int unsigned err_r_open;  // decode-error reads and such atomics not finished yet
   int unsigned err_r_beats;  // R beats the error responder owes them
   int unsigned wr_in_flight;  // writes issued downstream, B not yet taken
-  int unsigned rd_in_flight;  // reads issued downstream, last R beat not yet taken
+  int unsigned rd_in_flight;  // ARs issued downstream, last R beat (write-table bit 0) not taken
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin : p_track
@@ -490,6 +494,11 @@ module hk_mgr_node_chk #(
         assert (err_w_open > 0)
         else $error("%m: error responder B without a decode-error AW to answer");
       end
+      if (r_valid_i && r_ready_o && r_payload_i[HK_R_LAST_LSB] && !r_rid_i[RID_W]) begin
+        a_read_done_for_issued_ar :
+        assert (rd_in_flight > 0)
+        else $error("%m: manager %0d: last R beat of a read with no AR in flight", MGR_IDX);
+      end
       if (err_r_valid_o) begin
         a_err_r_for_decode_error :
         assert (err_r_open > 0 && err_r_beats > 0)
@@ -528,7 +537,8 @@ module hk_mgr_node_chk #(
       if (b_valid_i && b_ready_o && wr_in_flight > 0) wr_in_flight--;
       if (ar_valid_o && ar_ready_i) rd_in_flight++;
       if (derr_ar_valid_o) rd_in_flight++;
-      if (r_valid_i && r_ready_o && r_payload_i[HK_R_LAST_LSB] && rd_in_flight > 0) begin
+      if (r_valid_i && r_ready_o && r_payload_i[HK_R_LAST_LSB] && !r_rid_i[RID_W] &&
+          rd_in_flight > 0) begin
         rd_in_flight--;
       end
       if (err_b_valid_o && err_b_ready_i && err_w_open > 0) err_w_open--;
