@@ -51,11 +51,6 @@ s". The list, by group:
   ready on the pin with no register that reset clears. In smartnic-main the read that M6
   presents from the first edge after reset is taken while the downsizer is still in reset and
   is lost (the manager waits for ever). An RTL finding, not mended in this state.
-- AtomicCompare at the upper half: atomic_upper_compare (new test) fails in smartnic-main at
-  S6 (native atomics) for the upsized managers M5 and M7 only: the scoreboard's converted-path
-  matcher takes a piece's byte lanes from its address, so the single transfer that carries the
-  whole container is counted as half of it and the next write is matched as its second piece
-  (ID errors at S7 follow). A testbench finding, not analysed to the end; bringup-min passes.
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
 BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed

@@ -1475,8 +1475,12 @@ at byte level instead of field by field (the other paths keep the field checks):
   atop as the model expects; AxLOCK kept on a transaction of one piece, 0 on every piece of a
   split one; the fabric ID of the first piece on every piece;
 * the pieces of one transaction arrive consecutively among its manager's requests at that
-  subordinate and move every byte the transaction moves (as often as its beats do); a path
-  without a downsizer gives exactly one piece;
+  subordinate and move every byte the transaction moves (as often as its beats do); a beat moves
+  its byte lanes by the burst address equations, except the single transfer of an AtomicCompare
+  whose address is the upper half of its data (AMBA AXI, "AtomicCompare": WRAP, AWLEN 0), which
+  moves its whole container, at the manager and at the subordinate alike (the upsizer packs an
+  AtomicCompare into such a transfer: width converters page, "Upsizer rules"); a path without a
+  downsizer gives exactly one piece;
 * writes: every byte a piece writes is the byte the manager wrote at that address (in order
   where an address repeats), and every byte the manager wrote is written exactly once; one B
   per manager write, after the subordinate answered every piece, with the worst code of the

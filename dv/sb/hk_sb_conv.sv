@@ -1,8 +1,9 @@
 // Hickory-AXI scoreboard, converted paths: byte-level checks of the transactions between a
 // manager port and a subordinate port of which at least one differs from the fabric width, so
 // that a width converter sits on the path (the architecture specification, "Port-side
-// conversion and subordinate-side units"). A converter may change AxSIZE and AxLEN and split one transaction into several,
-// so the subordinate's requests (pieces) are not compared field by field with the manager's:
+// conversion and subordinate-side units"). A converter may change AxSIZE and AxLEN and split
+// one transaction into several, so the subordinate's requests (pieces) are not compared field
+// by field with the manager's:
 // - every piece: legal on the subordinate's bus (AMBA AXI rules: size within the bus, burst
 //   encoding and length, 4 KB rule, W beat count and strobes within the beat's lanes), every
 //   byte it moves inside the manager transaction's address range (the size-aligned containers
@@ -17,7 +18,8 @@
 // - the pieces of one transaction reach one subordinate consecutively among that manager's
 //   requests there (per-manager issue order, ordering rule 1; the downsizer issues all pieces
 //   of a transaction before the next), together move every byte that the transaction moves
-//   (the byte lanes of every beat, strobed or not, as often as its beats do), and a path
+//   (the byte lanes of every beat, strobed or not, as often as its beats do; the whole
+//   container for the single transfer of an AtomicCompare at the upper half), and a path
 //   without a downsizer gives exactly one piece per transaction (the upsizer never splits);
 // - write data: every byte a piece writes (strobe set) is a byte the manager wrote, at the same
 //   address, with the same value, in the same order where an address repeats (FIXED); every
@@ -80,11 +82,38 @@ class hk_sb_conv;
   // ---------------------------------------------------------------------------------------------
   // Byte arithmetic (hk_burst_addr: AMBA AXI burst address equations)
   // ---------------------------------------------------------------------------------------------
+  // The single transfer of an AtomicCompare whose address is the upper half of its data (AMBA
+  // AXI protocol specification, "AtomicCompare": AWBURST WRAP, AWLEN 0, AWADDR aligned to half
+  // the outbound size and so not to AWSIZE). The upsizer packs an AtomicCompare into one such
+  // transfer with its address and WRAP kept (width converters page, "Upsizer rules"), and a
+  // manager may send one where the data fits its bus.
+  static function bit upper_compare_single(hk_axi_txn t);
+    bit [63:0] nb;
+    bit compare;
+    nb = 64'd1 << t.size;
+    compare = t.is_write && hk_atomic_model::is_compare(t.atop);
+    return compare && t.len == 8'd0 && t.burst == hk_burst_addr::BURST_WRAP && t.size != 3'd0 &&
+        (t.addr & (nb - 64'd1)) == (nb >> 1);
+  endfunction
+
+  // Bus base and byte lanes [lo, hi] of beat b of t on a bus of bus bytes: the burst address
+  // equations' lanes, except that the single transfer of an AtomicCompare at the upper half
+  // carries its whole container, both halves ("AtomicCompare").
+  static function void lanes(hk_axi_txn t, int unsigned b, int unsigned bus, output bit [63:0] base,
+                             output int unsigned lo, output int unsigned hi);
+    bit [63:0] a;
+    a = t.addr;
+    if (upper_compare_single(t)) a = t.addr & ~((64'd1 << t.size) - 64'd1);
+    base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(a, t.len, t.size, t.burst, b), bus);
+    hk_burst_addr::beat_lanes(a, t.len, t.size, t.burst, b, bus, lo, hi);
+  endfunction
+
   // Bytes beat b of t moves on a bus of bus bytes: its byte lanes, whatever the strobes.
   static function int unsigned beat_bytes(hk_axi_txn t, int unsigned b, int unsigned bus);
+    bit [63:0] base;
     int unsigned lo;
     int unsigned hi;
-    hk_burst_addr::beat_lanes(t.addr, t.len, t.size, t.burst, b, bus, lo, hi);
+    lanes(t, b, bus, base, lo, hi);
     return hi - lo + 1;
   endfunction
 
@@ -150,9 +179,7 @@ class hk_sb_conv;
     bit [63:0] base;
     n = 0;
     for (int unsigned b = 0; b <= int'(p.len); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(p.addr, p.len, p.size, p.burst, b), bus);
-      hk_burst_addr::beat_lanes(p.addr, p.len, p.size, p.burst, b, bus, l0, l1);
+      lanes(p, b, bus, base, l0, l1);
       for (int unsigned l = l0; l <= l1; l++) begin
         if (o.need.exists(base + 64'(l)) && o.need[base+64'(l)] > 0) n++;
       end
@@ -167,9 +194,7 @@ class hk_sb_conv;
     bit [63:0] base;
     bit [63:0] a;
     for (int unsigned b = 0; b <= int'(p.len); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(p.addr, p.len, p.size, p.burst, b), bus);
-      hk_burst_addr::beat_lanes(p.addr, p.len, p.size, p.burst, b, bus, l0, l1);
+      lanes(p, b, bus, base, l0, l1);
       for (int unsigned l = l0; l <= l1; l++) begin
         a = base + 64'(l);
         if (o.need.exists(a) && o.need[a] > 0) begin
@@ -188,9 +213,7 @@ class hk_sb_conv;
     int unsigned l1;
     bit [63:0] base;
     for (int unsigned b = 0; b <= int'(p.len); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(p.addr, p.len, p.size, p.burst, b), bus);
-      hk_burst_addr::beat_lanes(p.addr, p.len, p.size, p.burst, b, bus, l0, l1);
+      lanes(p, b, bus, base, l0, l1);
       if (base + 64'(l0) < lo || base + 64'(l1) > hi) return 1'b0;
     end
     return 1'b1;
@@ -329,9 +352,7 @@ class hk_sb_conv;
     m  = o.r.mreq;
     mb = model.mgr_bytes[o.r.mgr];
     for (int unsigned b = 0; b <= int'(m.len); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(m.addr, m.len, m.size, m.burst, b), mb);
-      hk_burst_addr::beat_lanes(m.addr, m.len, m.size, m.burst, b, mb, l0, l1);
+      lanes(m, b, mb, base, l0, l1);
       for (int unsigned l = l0; l <= l1; l++) begin
         if (o.need.exists(base + 64'(l))) o.need[base+64'(l)]++;
         else o.need[base+64'(l)] = 1;
@@ -556,9 +577,7 @@ class hk_sb_conv;
     mb = model.mgr_bytes[o.r.mgr];
     sb.n_chk[hk_scoreboard::CHK_WDATA]++;
     for (int unsigned b = 0; b < m.data.size(); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(m.addr, m.len, m.size, m.burst, b), mb);
-      hk_burst_addr::beat_lanes(m.addr, m.len, m.size, m.burst, b, mb, lo, hi);
+      lanes(m, b, mb, base, lo, hi);
       for (int unsigned l = lo; l <= hi; l++) begin
         if (b < m.strb.size() && m.strb[b][l]) q[base+64'(l)].push_back(m.data[b][8*l+:8]);
       end
@@ -572,9 +591,7 @@ class hk_sb_conv;
       t   = o.pieces[i].req;
       sbb = model.sub_bytes[o.pieces[i].sub];
       for (int unsigned b = 0; b < t.data.size(); b++) begin
-        base = hk_burst_addr::bus_base(hk_burst_addr::beat_addr(t.addr, t.len, t.size, t.burst, b),
-                                       sbb);
-        hk_burst_addr::beat_lanes(t.addr, t.len, t.size, t.burst, b, sbb, lo, hi);
+        lanes(t, b, sbb, base, lo, hi);
         for (int unsigned l = lo; l <= hi; l++) begin
           if (b >= t.strb.size() || !t.strb[b][l]) continue;
           a = base + 64'(l);
@@ -702,18 +719,7 @@ class hk_sb_conv;
       if (p == null) continue;
       pb = model.sub_bytes[o.pieces[i].sub];
       for (int unsigned b = 0; b < p.data.size() && b <= int'(o.pieces[i].req.len); b++) begin
-        base = hk_burst_addr::bus_base(
-            hk_burst_addr::beat_addr(
-                o.pieces[i].req.addr,
-                o.pieces[i].req.len,
-                o.pieces[i].req.size,
-                o.pieces[i].req.burst,
-                b
-            ),
-            pb
-        );
-        hk_burst_addr::beat_lanes(o.pieces[i].req.addr, o.pieces[i].req.len, o.pieces[i].req.size,
-                                  o.pieces[i].req.burst, b, pb, lo, hi);
+        lanes(o.pieces[i].req, b, pb, base, lo, hi);
         for (int unsigned l = lo; l <= hi; l++) begin
           qd[base+64'(l)].push_back(p.data[b][8*l+:8]);
           qr[base+64'(l)].push_back((b < p.rresp.size()) ? p.rresp[b] : 2'b00);
@@ -723,9 +729,7 @@ class hk_sb_conv;
     m  = o.r.mreq;
     mb = model.mgr_bytes[o.r.mgr];
     for (int unsigned b = 0; b < t.data.size() && b <= int'(m.len); b++) begin
-      base =
-          hk_burst_addr::bus_base(hk_burst_addr::beat_addr(m.addr, m.len, m.size, m.burst, b), mb);
-      hk_burst_addr::beat_lanes(m.addr, m.len, m.size, m.burst, b, mb, lo, hi);
+      lanes(m, b, mb, base, lo, hi);
       x = hk_ref_model::RESP_EXOKAY;
       for (int unsigned l = lo; l <= hi; l++) begin
         a = base + 64'(l);
