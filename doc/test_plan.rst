@@ -1475,8 +1475,12 @@ at byte level instead of field by field (the other paths keep the field checks):
   atop as the model expects; AxLOCK kept on a transaction of one piece, 0 on every piece of a
   split one; the fabric ID of the first piece on every piece;
 * the pieces of one transaction arrive consecutively among its manager's requests at that
-  subordinate and move every byte the transaction moves (as often as its beats do); a path
-  without a downsizer gives exactly one piece;
+  subordinate and move every byte the transaction moves (as often as its beats do); a beat moves
+  its byte lanes by the burst address equations, except the single transfer of an AtomicCompare
+  whose address is the upper half of its data (AMBA AXI, "AtomicCompare": WRAP, AWLEN 0), which
+  moves its whole container, at the manager and at the subordinate alike (the upsizer packs an
+  AtomicCompare into such a transfer: width converters page, "Upsizer rules"); a path without a
+  downsizer gives exactly one piece;
 * writes: every byte a piece writes is the byte the manager wrote at that address (in order
   where an address repeats), and every byte the manager wrote is written exactly once; one B
   per manager write, after the subordinate answered every piece, with the worst code of the
@@ -1564,7 +1568,9 @@ Bound to               Checker and rules
                        address-map routing and the register map at the ports
 ``hk_mgr_node``        fabric-side streams, decode, issue order, W-route order, decode
                        errors and the error responder's B and R beats, those of atomics
-                       with read data included (``hk_mgr_node_chk``)
+                       with read data included; writes in flight (an atomic's until its B)
+                       within MAX_OUT_WR, ARs in flight (until their last R beat with
+                       write-table bit 0) within MAX_OUT_RD (``hk_mgr_node_chk``)
 ``hk_axi_upsizer``,    ``hk_axi_protocol_chk`` on both sides, valids judged against the
 ``hk_axi_downsizer``   block's reset pin; outstanding bounds, response counts, IDs kept
                        (``hk_axi_upsizer_chk``, ``hk_axi_downsizer_chk``)
@@ -1652,12 +1658,9 @@ figures are read with ``verilator_coverage``.
 Not covered yet
 ---------------
 
-* The firewall, QoS regulation, the performance counters, the trace and the debug manager: not
-  built; the corner case that needs them (a firewall rewrite under traffic) waits for those
-  units. The slot-table swap under traffic is tdma_swap.
-* AtomicCompare with the compare value in the upper half of its container (AWADDR not aligned
-  to the outbound size, WRAP when it spans beats) is not sent; nor are illegal atomics,
-  exclusives that a downsizer splits, or DECERR on the engine's requests.
+* DECERR on the atomic engine's own requests is not sent. (AtomicCompares at the upper half of
+  their container: atomic_upper_compare; illegal atomics: atomic_illegal; an exclusive that a
+  downsizer splits: excl_split_race; a firewall rewrite under traffic: swap_fw_rewrite.)
 * Planted faults, each on a copy of the RTL in a build folder: the exclusive monitor forwarding
   AxLOCK = 1 (caught by ``hk_excl_mon_chk``, the subordinate agent and the scoreboard in
   excl_fail_intervening), the atomic engine not holding overlapping ARs (caught by
@@ -1672,9 +1675,11 @@ Not covered yet
 * The register model times the decode-error events in ``aclk`` cycles; with ``pclk`` at
   125 MHz (the default) behind the APB clock converter an access reaches the register block
   some ``aclk`` cycles after the APB agent starts it, which the model does not know yet.
-* No formal proof is run; the properties of ``hk_fifo_async_chk`` and ``hk_axi_cdc_chk`` are
-  written as single clocked expressions for one, except the occupancy rule across both clocks,
-  which needs a multiclock setup.
+* ``make formal`` (SymbiYosys, in CI) proves the round-robin arbiter, the AxQOS priority mask,
+  the round-robin pick, the synchronous FIFO and the register slice; the asynchronous FIFO
+  and the clock converter are not among them: their properties (``hk_fifo_async_chk``,
+  ``hk_axi_cdc_chk``) run in simulation only, the occupancy rule across both clocks needing a
+  multiclock setup.
 * The throughput targets with eight subordinates are measured by ``make perf`` (Benchmarks),
   outside ``make test``; the throughput test prints its figures and fails only on a clear bug.
 * Arbitration: shares are checked at one subordinate per configuration, with bursts of one
@@ -1690,7 +1695,6 @@ Not covered yet
 * Rules of the bound checkers not seen firing in a planted-fault run: the X/Z rules (Verilator
   simulates two values; unknown values are checked by the netlist test in Icarus instead), and the rules that a subordinate-port fabric ID names an existing
   manager (they cannot fail while NUM_MGR is a power of two, as in both configurations).
-* No formal proof is run by a make target yet.
 
 Netlist test (``make netlist-test``)
 ------------------------------------
