@@ -9,15 +9,9 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``make test``'s list on the merged tree of this release (8
-cores, before the last testbench fixes): 92 passed, 15 failed, 12 known failures, 2 listed runs
-passing; the 15 were the driver tests' manager-port minima (drv_dbg, drv_snap: their traffic is
-the debug manager's), the trace tests' new time bound on packets read while their transaction
-was in flight (trace_trigger, trace_stop, trace_badprog, trace_burst, perf_thr, drv_smoke), both
-fixed in the testbench, and four smartnic-main runs now listed. The 31 affected runs were rerun
-after the fixes: 30 passed, 1 known failure. Then ``.ci/run`` on a fresh clone of main (8
-cores): "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
-s". The list, by group:
+of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores):
+"120 passed, 0 failed", 13 known failures, 0 listed runs passing, "CI: passed in 955 s". The
+list, by group:
 
 - Exclusives and atomics: exatom_rand (bringup-min seeds 1 and 2: an exclusive write that the
   model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
@@ -44,7 +38,7 @@ s". The list, by group:
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
-BUILD=0``) on this state: 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed
+BUILD=0``) on the previous state (not rerun whole on this one): 66 runs, 52 passed, 8 known failures, 6 failed, which are now listed
 (``make test-full`` only): exatom_pairs (no exclusive write succeeded for 2,096 cycles against
 the test's livelock bound of 2,048: an RTL finding with 9 fabric managers; the run's AR latency
 to S0 reaches 590 cycles and 5 AWs reach S0 in its 4,387 cycles, which wait holds them is not
@@ -74,7 +68,7 @@ Targets missed
   tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
   (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
   arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
-- CI's half hour: ``.ci/run`` 1323 s on 8 cores for this state (lint, elab, formal, test); the
+- CI's half hour: ``.ci/run`` 955 s on 8 cores for this state (lint, elab, formal, test); the
   2-core time was not measured on this state (2177 s for an earlier, shorter list), so whether
   it finishes well inside 2 hours on 2 cores is not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate

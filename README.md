@@ -286,14 +286,15 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state's code (main at 16bb05d; only documents and the known-failure
-lines of runs outside CI's list, `make perf` and `make test-full`, changed after it) with an empty HOME, 8 cores: lint, elab and formal
-passed; "105 passed, 0 failed", 14 known failures, 0 listed runs passing, "CI: passed in 1323
-s" (the two builds 639 s; 115 top-level runs and 4 unit testbenches). `make test-full`'s
-smartnic-main runs on the same build: 66 runs, 52 passed, 8 known failures, 6 failed, which are
-now listed (`doc/known_issues.rst`). smartnic-main simulates at 190 to 340 fabric cycles
-per second, bringup-min at 1,700 to 3,300 (the runner's figures), far below the testbench-speed
-goal.
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
+lint, elab and formal passed; "120 passed, 0 failed", 13 known failures, 0 listed runs
+passing, "CI: passed in 955 s" (the two builds 458 s; 129 top-level runs and 4 unit
+testbenches). `make test-full` was not run whole on this state: of its smartnic-main runs,
+excl_spin_fair and excl_spin_tight (now in CI's list), first_edge_conv and exatom_pairs (its
+listed livelock) ran; the earlier state's figures (66 runs, 52 passed, 8 known failures, 6
+failed, now listed) stand for the others. smartnic-main simulates at 190 to 490 fabric cycles
+per second, bringup-min at 1,100 to 4,600 (the runner's figures), far below the
+testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and
 arbitration tables below are from this state's `make test` run; the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
