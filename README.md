@@ -289,10 +289,9 @@ Every figure below names the target that measured it. `.ci/run` (make lint elab 
 on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
 lint, elab and formal passed; "120 passed, 0 failed", 13 known failures, 0 listed runs
 passing, "CI: passed in 955 s" (the two builds 458 s; 129 top-level runs and 4 unit
-testbenches). `make test-full` was not run whole on this state: of its smartnic-main runs,
-excl_spin_fair and excl_spin_tight (now in CI's list), first_edge_conv and exatom_pairs (its
-listed livelock) ran; the earlier state's figures (66 runs, 52 passed, 8 known failures, 6
-failed, now listed) stand for the others. smartnic-main simulates at 190 to 490 fabric cycles
+testbenches). `make test-full`'s smartnic-main runs (`FULL=1 CONFIGS=smartnic_main BUILD=0` on CI's build
+of this state): 71 runs, 59 passed, 0 failed, 12 known failures (dbg_rw and snap_live their
+listed time-outs). smartnic-main simulates at 190 to 490 fabric cycles
 per second, bringup-min at 1,100 to 4,600 (the runner's figures), far below the
 testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and
