@@ -43,8 +43,8 @@ test-full`` only among them: exatom_pairs (no exclusive write succeeded for 2,09
 against the test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; the run's AR
 latency to S0 reaches 590 cycles and 5 AWs reach S0 in its 4,387 cycles, which wait holds them
 is not analysed; the engine checker's older-traffic rule, now judged at the tracker point, does
-not fire before the run ends at the livelock check), arb_prio (AxQOS-phase AW grants differ from the model's choice), tdma_swap and
-arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the driver test
+not fire before the run ends at the livelock check), arb_prio (AxQOS-phase AW grants differ
+from the model's choice), tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the driver test
 program's counter binding is refused by smartnic-main's restricted binding), snap_hung
 (captured entries and SNAP_OUT against the model's outstanding list with the in-flight
 tracker's limit of 32 at the held subordinate), and the time-outs of dbg_rw and snap_live. ``make perf`` ran in part (below).
