@@ -39,15 +39,16 @@ list, by group:
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
 BUILD=0``) on this state: 71 runs, 59 passed, 0 failed, 12 known failures, those listed ``make
-test-full`` only among them: exatom_pairs (no exclusive write succeeded for 2,096 cycles
-against the test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; the run's AR
-latency to S0 reaches 590 cycles and 5 AWs reach S0 in its 4,387 cycles, which wait holds them
-is not analysed; the engine checker's older-traffic rule, now judged at the tracker point, does
-not fire before the run ends at the livelock check), arb_prio (AxQOS-phase AW grants differ
-from the model's choice), tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share), drv_smoke (the driver test
-program's counter binding is refused by smartnic-main's restricted binding), snap_hung
-(captured entries and SNAP_OUT against the model's outstanding list with the in-flight
-tracker's limit of 32 at the held subordinate), and the time-outs of dbg_rw and snap_live. ``make perf`` ran in part (below).
+test-full`` only among them: exatom_pairs (no exclusive write succeeded for 2,096 cycles against
+the test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; the run's AR latency to
+S0 reaches 590 cycles and 5 AWs reach S0 in its 4,387 cycles, which wait holds them is not
+analysed; the engine checker's older-traffic rule, now judged at the tracker point, does not
+fire before the run ends at the livelock check), arb_prio (AxQOS-phase AW grants differ from the
+model's choice), tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share),
+drv_smoke (the driver test program's counter binding is refused by smartnic-main's restricted
+binding), snap_hung (captured entries and SNAP_OUT against the model's outstanding list with the
+in-flight tracker's limit of 32 at the held subordinate), and the time-outs of dbg_rw and
+snap_live. ``make perf`` ran in part (below).
 
 Features not built yet
 ----------------------
