@@ -429,5 +429,18 @@ Found in the final review (not mended in this state)
   figures above) and are still past the limit.
 - The firewall's figure (19,067 cells) was taken before its hold change and with its
   per-manager limit at 4 (the node uses 32).
-- ``make test-full`` was not run on this state; the smartnic-main runs of FULL_LIST are not
-  measured on it.
+- Checks not shown to fail: ``hk_mgr_node_chk``'s a_read_done_for_issued_ar (a last R beat of a
+  read with no AR in flight) and perf_aw_lead's bound on the manager's WVALID-without-WREADY
+  cycles have no planted-fault run; the out-of-reset flags of the width converters are checked
+  only at the pins (first_edge, first_edge_conv), by no bound assertion.
+- The upsizer's AR with both slices bypassed (M5, M7) has no out-of-reset flag of its own: its
+  ARREADY is low in reset only because the manager node's is (``hk_mgr_port``'s run flag), as
+  the width conversion page says; a converter placed elsewhere would need one.
+- A manager that sends a burst's W beats before its AW now fills the W slice and the 4-beat W
+  buffer (6 beats) before WREADY falls; legal, no target covers it.
+- The architecture specification's latency section ("measures AR 4, AW 5, R 3, B 4", and input
+  registers of the atomic engine) describes an earlier subordinate node; the latency test
+  measures AW 4 at the synchronous fabric-width ports (README's latency table).
+- Test code written twice: excl_spin_tight repeats about 15 lines of excl_spin_fair and
+  perf_aw_lead_one_to_one repeats perf_one_to_one's measurement loop; a shared base would serve
+  both.
