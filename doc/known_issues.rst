@@ -143,10 +143,10 @@ Targets missed
     figures"). The in-flight tracker and the firewall were not synthesized alone in this state
     (22,512 and 19,067 before it, against 12,000 and 15,000).
   * Units changed in this release without a ``make synth-unit`` figure of their final state on
-    their page: ``hk_axi_upsizer`` and ``hk_axi_wgate`` (zero lanes, W command bypass, the
-    gate's new release rule and depth 16, the upsizer's R out-of-reset flag),
-    ``hk_axi_downsizer`` and ``hk_wconv_dn_split`` (out-of-reset flags on the R lookup and
-    decode readies, one flop each beside the page's 43,193 cells), ``hk_apb_cdc``,
+    their page: ``hk_axi_wgate`` (zero lanes, W command bypass, the gate's new release rule and
+    depth 16; the upsizer and downsizer that contain the converters' flags are measured on the
+    width conversion page, 34,376 and 43,258 cells, which sets them no area budget),
+    ``hk_apb_cdc``,
     ``hk_xbar_resp`` (R burst hold), ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside
     the manager node), the split ``hk_atomic_eng`` and the tracker (measured only inside the
     node),

@@ -393,6 +393,12 @@ beat register per slot in flops (32 x 512 bits); 43,193 cells and 8 RAM tiles (t
 of 32 x 256 bits, each 4 ``fakeregfile_64x64`` tiles) with the lanes in RAM. Worst
 register-to-register slack at 500 MHz +968.5 ps before, +843.3 ps after (the slot one-hot to
 the forwarding flag's address compare); no failing endpoint in either.
+With the out-of-reset flags (the same command, this state): 43,258 cells and 8 tiles, worst
+register-to-register slack +794.1 ps (the R lookup's slot one-hot to the forwarding flag), no
+failing setup endpoint. The upsizer of S0-S3 in smartnic-main (``make synth-unit
+SYN_TOP=hk_axi_upsizer SYN_PARAMS="ID_W 9 ADDR_W 40 USER_W 8 S_DATA_W 256 M_DATA_W 512 MAX_OUT
+32"``, this state): 34,376 cells, no RAM, +1038.2 ps, no failing setup endpoint. This page
+sets no area budget for either converter (known issues).
 
 Handshakes and hazards
 ----------------------

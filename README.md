@@ -392,11 +392,12 @@ and output delays of 30% of the period, minimum 0:
 | hk_trace, bringup-min, 4 fakeram7_128x64 (budget 8,000; 16,020 before) | 7,945 | +944.2 ps | 0 | `make synth-unit` |
 | hk_trace, smartnic-main, 8 fakeram7_128x64 (60,613 before) | 29,016 | +750.5 ps | 0 | `make synth-unit` |
 | hk_snap, bringup-min (smartnic-main not measured: its 72-bit parameters do not pass through `SYN_PARAMS`) | 13,237 | +1037.4 ps | 0 | `make synth-unit` |
-| hk_axi_downsizer 512 to 256, 32 in flight, 8 fakeregfile_64x64 (105,804 before) | 43,193 | +843.3 ps | 0 | `make synth-unit` |
+| hk_axi_downsizer 512 to 256, 32 in flight, 8 fakeregfile_64x64 (105,804 before), this state | 43,258 | +794.1 ps | 0 | `make synth-unit` |
+| hk_axi_upsizer 256 to 512, 32 in flight, this state | 34,376 | +1038.2 ps | 0 | `make synth-unit` |
 | hk_sub_arb, smartnic-main (in to out -125.3 ps under the unit SDC's port delays; met inside the whole bringup-min) | 2,530 | +862.7 ps | 104 | `make synth-unit` |
 | hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
 | hk_qos, smartnic-main (in2reg -68.5 ps before its last rewrite, not resynthesized) | 8,228 | +385.7 ps | 1 | `make synth-unit` |
-| Not remeasured in this state: hk_axi_upsizer 256 to 512 (34,125), hk_atomic_eng (23,857), hk_excl_mon (13,509; 15,357 with the liveness order at smartnic-main, see the exclusive monitor page), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
+| Not remeasured in this state: hk_atomic_eng (23,857), hk_excl_mon (13,509; 15,357 with the liveness order at smartnic-main, see the exclusive monitor page), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
