@@ -15,11 +15,20 @@
 #   crossbar into the manager node's reorder input slice) is so held to one period end to end.
 # - Each unit, after layout, at the slow and fast corners: setup against its budgets, hold with
 #   minimum delays of 0 at its pins (each side of a boundary meets hold alone).
-# - Not timed after layout: the assembled design (no top-level timing of the laid-out units
-#   together), and the top-level glue (reset synchronizers, time counter, register-bus OR and
-#   the wiring between units), which is not laid out; its cell count is printed at the end.
+# - The top-level glue (reset synchronizers, time counter, register-bus OR) is laid out as one
+#   more unit, hk_u_glue (syn/hk_pnr_glue.tcl writes its netlist and its pins' nets).
+# - The assembled design, after every unit is laid out: the top level's netlist of the
+#   laid-out units, each with its routed netlist and extracted parasitics, with syn/hk_xbar.sdc
+#   at both corners and propagated clocks (syn/hk_pnr_top.tcl). The wires between units are
+#   not laid out (no top-level floorplan) and have no delay there; the clock reaches every
+#   unit's clock pin at the same time (the top-level clock tree is not built).
+# Units run side by side: PNR_JOBS at a time (default 1), each flow with NUM_CORES of
+# nproc / PNR_JOBS threads, largest first, and a unit is started only while the memory that the
+# running ones are estimated to take (PNR_MEM_PER_KCELL MB per 1,000 cells plus 1,500 MB, the
+# estimate 300 MB) leaves it room in PNR_MEM_MB (default: the memory available at the start
+# less 2 GB).
 # Environment: PNR_CFG (default bringup_min), PNR_UNITS (unit names to lay out, default all of
-# the list), FLOW_HOME.
+# the list), PNR_JOBS, PNR_MEM_PER_KCELL, PNR_MEM_MB, FLOW_HOME.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -69,12 +78,14 @@ if [ ! -s "$hier_nl" ]; then
 fi
 
 # 2. One netlist per unit, written flat under a plain name (hk_u_<module>_<n>), with the
-# instance path and cell count in units.txt; the cells left in the top level (glue) counted.
+# instance path and cell count in units.txt (syn/hk_pnr_split.tcl); then the top level's own
+# cells as the unit hk_u_glue, and the assembled top level's netlist (syn/hk_pnr_glue.tcl).
 if [ ! -s "$work/units.txt" ]; then
   echo "pnr: splitting the netlist into units"
-  HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_split.tcl \
+  { HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_split.tcl &&
+    HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_glue.tcl; } \
     > "$work/split.log" 2>&1 || { tail -n 20 "$work/split.log"
-      echo "pnr: FAILED: netlist split"; exit 1; }
+      rm -f "$work/units.txt"; echo "pnr: FAILED: netlist split"; exit 1; }
 fi
 [ -s "$work/units.txt" ] && [ -s "$work/top.json" ] || { echo "pnr: FAILED: no unit list"
   exit 1; }
@@ -101,10 +112,10 @@ if [ ! -s "$work/budget/summary.txt" ]; then
 fi
 cat "$work/budget/summary.txt"
 
-# 4. Each unit through the flow, then its report.
-fail=0
+# 4. Each unit through the flow, then its report. Each unit writes its verdict (0 or 1) to
+# $uwork/verdict and its peak memory to $uwork/time.log.
 run_unit() {
-  local name=$1 path=$2 cells=$3
+  local name=$1 path=$2 cells=$3 cores=$4
   local uwork=$work/u/$name period="" cdc=""
   for p in "${async_ports[@]}"; do
     if [ "${p% *}" = "$path" ]; then
@@ -115,26 +126,41 @@ run_unit() {
       esac
     fi
   done
-  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; esac
-  [ -s "$work/budget/$name.tcl" ] || { echo "HK_PNR $name FAIL no budget file"; return 1; }
+  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; hk_u_glue) cdc=glue ;; esac
   mkdir -p "$uwork"
+  rm -f "$uwork/verdict"
+  if [ ! -s "$work/budget/$name.tcl" ]; then
+    echo "HK_PNR $name FAIL no budget file" > "$uwork/report.lines"
+    echo 1 > "$uwork/verdict"
+    return
+  fi
   local args=(WORK_HOME="$uwork" DESIGN_NAME="$name" DESIGN_NICKNAME="$name"
     SYNTH_NETLIST_FILES="$work/units/$name.v" SDC_FILE="$root/syn/hk_pnr_unit.sdc"
-    HK_PNR_PORT_PERIOD="$period" HK_PNR_CDC="$cdc" HK_PNR_BUDGET="$work/budget/$name.tcl")
-  echo "pnr: $name ($path, $cells cells): flow (log $uwork/flow.log)"
-  if ! flow_make "${args[@]}" finish > "$uwork/flow.log" 2>&1; then
-    tail -n 20 "$uwork/flow.log"
-    echo "HK_PNR $name FAIL flow did not finish"
-    return 1
+    HK_PNR_PORT_PERIOD="$period" HK_PNR_CDC="$cdc" HK_PNR_BUDGET="$work/budget/$name.tcl"
+    NUM_CORES="$cores")
+  if ! /usr/bin/time -v -o "$uwork/time.log" \
+      make --no-print-directory -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+      HK_CFG="$cfg" HK_ROOT="$root" "${args[@]}" finish > "$uwork/flow.log" 2>&1; then
+    { tail -n 20 "$uwork/flow.log"; echo "HK_PNR $name FAIL flow did not finish"; } \
+      > "$uwork/report.lines"
+    echo 1 > "$uwork/verdict"
+    return
   fi
   flow_make "${args[@]}" run RUN_SCRIPT="$root/syn/hk_pnr_report.tcl" > "$uwork/report.log" 2>&1
   local rc=$?
-  grep '^HK_PNR' "$uwork/report.log" || echo "HK_PNR $name FAIL no report lines"
-  [ $rc -eq 0 ] && grep -q "^HK_PNR $name PASS" "$uwork/report.log"
+  grep '^HK_PNR' "$uwork/report.log" > "$uwork/report.lines" ||
+    echo "HK_PNR $name FAIL no report lines" > "$uwork/report.lines"
+  if [ $rc -eq 0 ] && grep -q "^HK_PNR $name PASS" "$uwork/report.lines"; then
+    echo 0 > "$uwork/verdict"
+  else
+    echo 1 > "$uwork/verdict"
+  fi
 }
 
-# PNR_UNITS runs the named units in its order; by default every unit of the list.
+# PNR_UNITS runs the named units; by default every unit of the list. Largest first.
+fail=0
 sel=${PNR_UNITS:-$(awk '{ print $1 }' "$work/units.txt")}
+queue=()
 for name in $sel; do
   line=$(awk -v n="$name" '$1 == n' "$work/units.txt")
   if [ -z "$line" ]; then
@@ -142,16 +168,77 @@ for name in $sel; do
     fail=1
     continue
   fi
-  read -r name path cells <<< "$line"
-  run_unit "$name" "$path" "$cells" || fail=1
+  queue+=("$line")
+done
+mapfile -t queue < <(printf '%s\n' "${queue[@]}" | awk 'NF' | sort -k3,3nr)
+
+jobs_max=${PNR_JOBS:-1}
+ncores=$(nproc)
+cores=$(( ncores / jobs_max )); [ $cores -lt 1 ] && cores=1
+per_kcell=${PNR_MEM_PER_KCELL:-300}
+mem_budget=${PNR_MEM_MB:-$(( $(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo) - 2048 ))}
+est() { echo $(( 1500 + $1 * per_kcell / 1000 )); }
+declare -A running=()   # pid -> "name estimate"
+used=0
+reap() {
+  local pid
+  for pid in "${!running[@]}"; do
+    if ! kill -0 "$pid" 2>/dev/null; then
+      wait "$pid" 2>/dev/null
+      set -- ${running[$pid]}
+      used=$(( used - $2 ))
+      cat "$work/u/$1/report.lines"
+      [ "$(cat "$work/u/$1/verdict" 2>/dev/null)" = 0 ] || fail=1
+      unset "running[$pid]"
+    fi
+  done
+}
+while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
+  reap
+  started=0
+  if [ ${#running[@]} -lt "$jobs_max" ]; then
+    for i in "${!queue[@]}"; do
+      read -r name path cells <<< "${queue[$i]}"
+      e=$(est "$cells")
+      if [ ${#running[@]} -eq 0 ] || [ $(( used + e )) -le "$mem_budget" ]; then
+        echo "pnr: $name ($path, $cells cells, $cores threads): flow (log $work/u/$name/flow.log)"
+        run_unit "$name" "$path" "$cells" "$cores" &
+        running[$!]="$name $e"
+        used=$(( used + e ))
+        unset "queue[$i]"
+        queue=("${queue[@]}")
+        started=1
+        break
+      fi
+    done
+  fi
+  [ $started -eq 0 ] && sleep 20
 done
 
-echo "pnr: top-level glue outside the units: $(cat "$work/units_glue.txt") cells, not laid out"
-left=$(awk '{ print $1 }' "$work/units.txt" | while read -r n; do
-  [[ " $(echo $sel) " == *" $n "* ]] || echo "$n"; done)
+# 5. The assembled design: every unit laid out, timed together.
+all=$(awk '{ print $1 }' "$work/units.txt")
+left=$(for n in $all; do [[ " $(echo $sel) " == *" $n "* ]] || echo "$n"; done)
 if [ -n "$left" ]; then
   echo "pnr: units not laid out in this run:" $left
+  echo "HK_PNR top FAIL not timed: units not laid out in this run"
   fail=1
+else
+  missing=0
+  for n in $all; do
+    [ "$(cat "$work/u/$n/verdict" 2>/dev/null)" = 0 ] || missing=1
+  done
+  if [ $missing -ne 0 ]; then
+    echo "HK_PNR top FAIL not timed: a unit did not pass"
+    fail=1
+  else
+    echo "pnr: the assembled design (log $work/top/top.log)"
+    mkdir -p "$work/top"
+    flow_make WORK_HOME="$work/top" HK_PNR_WORK="$work" run \
+      RUN_SCRIPT="$root/syn/hk_pnr_top.tcl" > "$work/top/top.log" 2>&1
+    rc=$?
+    grep '^HK_PNR' "$work/top/top.log" || echo "HK_PNR top FAIL no report lines"
+    [ $rc -eq 0 ] && grep -q '^HK_PNR top PASS' "$work/top/top.log" || fail=1
+  fi
 fi
 if [ $fail -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi
 echo "pnr: passed"

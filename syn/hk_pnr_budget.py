@@ -8,12 +8,15 @@ or "<instance> <pin> const" for a pin tied to a constant.
 
 budget WORK: from WORK/budget/timing.txt (syn/hk_pnr_budget.tcl: per pin its direction seen
 from the unit, the worst arrival A at the net's driver and the worst slack S through it, in the
-whole configuration's timing with syn/hk_xbar.sdc) write WORK/budget/<unit>.tcl, one hk_budget
-line per pin (syn/hk_pnr_unit.sdc). The boundary time X, the point by which the driving side
-must deliver, splits the net's slack between the two sides in proportion to their delays:
-X = A * W / (W - S), W the clock period less the setup uncertainty. The driving unit gets the
-output delay W - X, the receiving unit the input delay X, so the two sides add up to one period
-(less the uncertainty). A unit laid out once for several instances takes, per pin, the largest
+whole configuration's timing with syn/hk_xbar.sdc, whether a top-level port is on the net, the
+net) write WORK/budget/<unit>.tcl, one hk_budget line per pin (syn/hk_pnr_unit.sdc). The
+boundary time X, the point by which the driving side must deliver, splits the net's slack
+between the two sides in proportion to their delays: X = A * W / (W - S), W the clock period
+less the setup uncertainty. The driving unit gets the output delay W - X, the receiving unit
+the input delay X, so the two sides add up to one period (less the uncertainty). A net that
+joins one unit pin to a top-level port has no second unit to share with: the outside's share
+is the port delay of syn/hk_xbar.sdc, so the unit gets the rest (an input: X = A, the port's
+input delay; an output: X = A + S, the required time that the port's output delay leaves). A unit laid out once for several instances takes, per pin, the largest
 delay over its instances. A pin with no arrival (driven by a constant or an untimed start)
 gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
 X = W. Both are counted in WORK/budget/summary.txt.
@@ -90,32 +93,51 @@ def do_budget(work, port_clocks):
     second clock."""
     unit_of = {path: name for name, path in read_units(work)}
     budgets = {}
-    counts = {"timed": 0, "no arrival": 0, "no required time": 0, "negative slack": 0}
+    counts = {"timed": 0, "at a port": 0, "no arrival": 0, "no required time": 0,
+              "negative slack": 0}
+    rows = []
     with open(f"{work}/budget/timing.txt") as f:
         for line in f:
-            path, pin, direction, arr, slack = line.split()
-            role, period = "fab", FAB_PERIOD
-            if path in port_clocks and pin.startswith(port_clocks[path][1]):
-                role, period = port_clocks[path][0], port_clocks[path][2]
-            w = period - SETUP_UNC
-            if arr == "none":
-                x = 0.0
-                counts["no arrival"] += 1
-            elif slack == "none":
-                x = w
-                counts["no required time"] += 1
+            fields = line.split()
+            if len(fields) != 7:
+                sys.exit(f"hk_pnr_budget: timing.txt line not understood: {line.strip()}")
+            rows.append(fields)
+    # Unit pins per net (the glue between units is not counted: a net through a glue cell is
+    # two nets).
+    pins_on_net = {}
+    for fields in rows:
+        if fields[6] != "const":
+            pins_on_net[fields[6]] = pins_on_net.get(fields[6], 0) + 1
+    for path, pin, direction, arr, slack, on_port, net in rows:
+        role, period = "fab", FAB_PERIOD
+        if path in port_clocks and pin.startswith(port_clocks[path][1]):
+            role, period = port_clocks[path][0], port_clocks[path][2]
+        w = period - SETUP_UNC
+        if arr == "none":
+            x = 0.0
+            counts["no arrival"] += 1
+        elif slack == "none":
+            x = w
+            counts["no required time"] += 1
+        else:
+            a, s = float(arr), float(slack)
+            if on_port == "port" and pins_on_net[net] == 1:
+                # The port's own constraint: the unit takes the whole slack.
+                x = a if direction == "in" else a + s
+                counts["at a port"] += 1
             else:
-                a, s = float(arr), float(slack)
                 # S <= W - A when the arrival and the slack are of one path; rise and fall
-                # may differ slightly, so X is kept within the period.
-                x = min(max(a * w / max(w - s, 1.0), 0.0), w)
+                # may differ slightly.
+                x = a * w / max(w - s, 1.0)
                 counts["timed"] += 1
-                if s < 0:
-                    counts["negative slack"] += 1
-            d = x if direction == "in" else w - x
-            key = (unit_of[path], pin)
-            if key not in budgets or d > budgets[key][1]:
-                budgets[key] = (role, d)
+            # X is kept within the period.
+            x = min(max(x, 0.0), w)
+            if s < 0:
+                counts["negative slack"] += 1
+        d = x if direction == "in" else w - x
+        key = (unit_of[path], pin)
+        if key not in budgets or d > budgets[key][1]:
+            budgets[key] = (role, d)
     per_unit = {}
     for (unit, pin), (role, d) in budgets.items():
         per_unit.setdefault(unit, []).append((pin, role, d))

@@ -5,8 +5,9 @@
 # top-level names of its net, syn/hk_pnr_budget.py map) writes timing.txt: the instance, the
 # pin, "in" or "out" as seen from the unit (out when the net's driver is inside the unit), the
 # worst arrival at the driver and the worst slack through it ("none" when the net has no
-# arrival or no required time). Pre-placement wires have no delay, so the driver's arrival is
-# the boundary's. Fails on a pin whose net is not found.
+# arrival or no required time), "port" when a top-level port is on the net ("-" otherwise),
+# and the net's name. Pre-placement wires have no delay, so the driver's arrival is the
+# boundary's. Fails on a pin whose net is not found.
 source $::env(SCRIPTS_DIR)/load.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_lef $::env(TECH_LEF)
@@ -51,7 +52,7 @@ while {[gets $in_f line] >= 0} {
   set names [lrange $line 2 end]
   incr n_lines
   if {$names == "const"} {
-    puts $out_f "$path $pin in none none"
+    puts $out_f "$path $pin in none none - const"
     continue
   }
   set net {}
@@ -81,7 +82,8 @@ while {[gets $in_f line] >= 0} {
       set slack none
     }
   }
-  puts $out_f "$path $pin $dir_u $arr $slack"
+  set on_port [expr {[llength [get_ports -quiet -of_objects $net]] > 0 ? "port" : "-"}]
+  puts $out_f "$path $pin $dir_u $arr $slack $on_port [get_full_name $net]"
 }
 close $in_f
 close $out_f
