@@ -10,10 +10,14 @@ budget WORK: from WORK/budget/timing.txt (syn/hk_pnr_budget.tcl: per pin its dir
 from the unit, the worst arrival A at the net's driver and the worst slack S through it, in the
 whole configuration's timing with syn/hk_xbar.sdc, whether a top-level port is on the net, the
 net) write WORK/budget/<unit>.tcl, one hk_budget line per pin (syn/hk_pnr_unit.sdc). The
-boundary time X, the point by which the driving side must deliver, splits the net's slack
-between the two sides in proportion to their delays: X = A * W / (W - S), W the clock period
-less the setup uncertainty. The driving unit gets the output delay W - X, the receiving unit
-the input delay X, so the two sides add up to one period (less the uncertainty). A net that
+boundary time X, the point by which the driving side must deliver, splits the net's slack S
+between the two sides in proportion to their delays, each side's delay counted with a wire
+allowance D (the pre-placement delays have no wires, input or output buffers, so a side whose
+path is only a register would otherwise be left almost nothing): with A the arrival at the
+driver, R = W - S - A the receiving side's delay and W the clock period less the setup
+uncertainty, X = A + S * (A + D) / (A + R + 2 D). The driving unit gets the output delay W - X,
+the receiving unit the input delay X, so the two sides add up to one period (less the
+uncertainty). A net that
 joins one unit pin to a top-level port has no second unit to share with: the outside's share
 is the port delay of syn/hk_xbar.sdc, so the unit gets the rest (an input: X = A, the port's
 input delay; an output: X = A + S, the required time that the port's output delay leaves). A unit laid out once for several instances takes, per pin, the largest
@@ -28,6 +32,9 @@ import sys
 FAB_PERIOD = 2000.0
 PCLK_PERIOD = 8000.0
 SETUP_UNC = 100.0
+# Wire allowance per side of a boundary (ps): about an input or output buffer and a wire
+# across a unit of about 100 um, with its repeaters, at the slow corner.
+WIRE_ALLOWANCE = 150.0
 CLOCK_PINS = {"clk_i", "aclk_i", "fab_clk_i", "port_clk_i", "pclk_i"}
 
 
@@ -126,11 +133,11 @@ def do_budget(work, port_clocks):
                 x = a if direction == "in" else a + s
                 counts["at a port"] += 1
             else:
-                # S <= W - A when the arrival and the slack are of one path; rise and fall
-                # may differ slightly.
-                x = a * w / max(w - s, 1.0)
+                # R = W - S - A, so A + R + 2 D = W - S + 2 D.
+                allow = WIRE_ALLOWANCE
+                x = a + s * (a + allow) / max(w - s + 2.0 * allow, 1.0)
                 counts["timed"] += 1
-            # X is kept within the period.
+            # Rise and fall may differ slightly: X is kept within the period.
             x = min(max(x, 0.0), w)
             if s < 0:
                 counts["negative slack"] += 1
