@@ -17,10 +17,10 @@ path is only a register would otherwise be left almost nothing): with A the arri
 driver, R = W - S - A the receiving side's delay and W the clock period less the setup
 uncertainty, X = A + S * (A + D) / (A + R + 2 D). The driving unit gets the output delay W - X,
 the receiving unit the input delay X, so the two sides add up to one period (less the
-uncertainty). A net that
-joins one unit pin to a top-level port has no second unit to share with: the outside's share
-is the port delay of syn/hk_xbar.sdc, so the unit gets the rest (an input: X = A, the port's
-input delay; an output: X = A + S, the required time that the port's output delay leaves). A unit laid out once for several instances takes, per pin, the largest
+uncertainty). A net that joins one unit pin to a top-level port has no second unit to share
+with: the outside's share is the port delay of syn/hk_xbar.sdc, so the unit gets the rest (an
+input: X = A, the port's input delay; an output: X = A + S, the required time that the port's
+output delay leaves). A unit laid out once for several instances takes, per pin, the largest
 delay over its instances. A pin with no arrival (driven by a constant or an untimed start)
 gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
 X = W. Both are counted in WORK/budget/summary.txt.
