@@ -15,14 +15,18 @@
 # hold relation of two asynchronous clocks has no meaning; the synchronizer or the handshake
 # guarantees that the value is stable when it is used.
 #
-# Units follow the clocks' own (picoseconds on ASAP7). Cell patterns are matched on the
-# flattened netlist names the synthesis flow writes ("<instance>.<register>..."), through
-# get_cells -hierarchical.
+# Units follow the clocks' own (picoseconds on ASAP7). Cell patterns are matched against each
+# cell's path name from the top level: get_cells without -hierarchical, which matches a
+# wildcard pattern at every level of a hierarchical netlist, so one pattern finds the same
+# cells in the flattened netlist the synthesis flow writes ("<instance>.<register>...", cells
+# of the top level) and in a netlist linked with its hierarchy (make pnr's assembled design,
+# "<unit instance>/<register>": '?' and '*' match the divider); get_cells -hierarchical would
+# match the cell's own name only.
 
 # The cells of instance inst whose names match pattern (a glob on the part after the
 # instance path); an empty list is an error, so a renamed register is never silently left out.
 proc hk_cdc_cells {inst pattern} {
-  set cells [get_cells -hierarchical "${inst}*${pattern}"]
+  set cells [get_cells "${inst}*${pattern}"]
   if {[llength $cells] == 0} {
     error "hk_cdc.sdc: no cell matches ${inst}*${pattern}"
   }
