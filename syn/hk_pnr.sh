@@ -83,17 +83,30 @@ fi
 if [ ! -s "$work/units.txt" ]; then
   echo "pnr: splitting the netlist into units"
   { HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_split.tcl &&
-    HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_glue.tcl; } \
+    FLOW_HOME=$flow HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units \
+      yosys -q -c syn/hk_pnr_glue.tcl; } \
     > "$work/split.log" 2>&1 || { tail -n 20 "$work/split.log"
       rm -f "$work/units.txt"; echo "pnr: FAILED: netlist split"; exit 1; }
 fi
 [ -s "$work/units.txt" ] && [ -s "$work/top.json" ] || { echo "pnr: FAILED: no unit list"
   exit 1; }
 
+# The glue's asynchronous port clock port_clk_i (glue_pins.txt names its top-level port,
+# mgr_aclk[k] or sub_aclk[k]) has the period of that port's converter.
+glue_period=""
+glue_clk=$(awk '$1 == "port_clk_i" { print $2 }' "$work/units/glue_pins.txt" 2>/dev/null)
+if [ -n "$glue_clk" ]; then
+  conv=$(echo "$glue_clk" | sed -E 's/^(mgr|sub)_aclk\[([0-9]+)\]$/g_\1[\2].u_\1_conv/')
+  for p in "${async_ports[@]}"; do [ "${p% *}" = "$conv" ] && glue_period=${p#* }; done
+  [ -n "$glue_period" ] || { echo "pnr: FAILED: no period for the glue's clock $glue_clk"
+    exit 1; }
+fi
+
 # 3. The boundary budgets: the unit pins mapped to the top level's nets, their timing in the
 # whole configuration, one budget file per unit. The second clock of a two-clock unit: its
-# instance path, clock role, pin prefix and period.
-second_clocks=(u_apb_cdc pclk s_ 8000)
+# instance path, clock role, pin prefix and period (the glue: pclk_ and port_ pins).
+second_clocks=(u_apb_cdc pclk s_ 8000 glue pclk pclk_ 8000)
+[ -n "$glue_period" ] && second_clocks+=(glue port port_ "$glue_period")
 for p in "${async_ports[@]}"; do
   case ${p% *} in
     *u_sub_conv) second_clocks+=("${p% *}" port m_ "${p#* }") ;;
@@ -126,7 +139,7 @@ run_unit() {
       esac
     fi
   done
-  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; hk_u_glue) cdc=glue ;; esac
+  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; hk_u_glue) cdc=glue; period=$glue_period ;; esac
   mkdir -p "$uwork"
   rm -f "$uwork/verdict"
   if [ ! -s "$work/budget/$name.tcl" ]; then

@@ -4,7 +4,9 @@
 map WORK: from WORK/top.json (the top level of the hierarchical netlist) and
 WORK/units_all.txt, write WORK/budget/pins.txt: one line per data pin bit of every unit
 instance, "<instance> <pin> <net name>..." (the top-level names of the net, aliases included),
-or "<instance> <pin> const" for a pin tied to a constant.
+or "<instance> <pin> const" for a pin tied to a constant. The top-level glue (instance "glue",
+unit hk_u_glue) takes its pins and their nets from WORK/units/glue_pins.txt
+(syn/hk_pnr_glue.tcl).
 
 budget WORK: from WORK/budget/timing.txt (syn/hk_pnr_budget.tcl: per pin its direction seen
 from the unit, the worst arrival A at the net's driver and the worst slack S through it, in the
@@ -16,10 +18,13 @@ less the setup uncertainty. The driving unit gets the output delay W - X, the re
 the input delay X, so the two sides add up to one period (less the uncertainty). A net that
 joins one unit pin to a top-level port has no second unit to share with: the outside's share
 is the port delay of syn/hk_xbar.sdc, so the unit gets the rest (an input: X = A, the port's
-input delay; an output: X = A + S, the required time that the port's output delay leaves). A unit laid out once for several instances takes, per pin, the largest
-delay over its instances. A pin with no arrival (driven by a constant or an untimed start)
-gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
-X = W. Both are counted in WORK/budget/summary.txt.
+input delay; an output: X = A + S, the required time that the port's output delay leaves). A
+unit laid out once for several instances takes, per pin, the largest delay over its
+instances. A pin with no arrival (driven by a constant or an untimed start) gets X = 0; a pin
+with an arrival and no required time (no timed path to an endpoint) gets X = W. Both are
+counted in WORK/budget/summary.txt. A pin's clock is the fabric clock unless a second clock of
+its instance (instance path, role, pin prefix and period on the command line; an instance may
+have several, the glue one for pclk_ and one for port_) has a prefix of the pin's name.
 """
 import json
 import sys
@@ -29,6 +34,8 @@ FAB_PERIOD = 2000.0
 PCLK_PERIOD = 8000.0
 SETUP_UNC = 100.0
 CLOCK_PINS = {"clk_i", "aclk_i", "fab_clk_i", "port_clk_i", "pclk_i"}
+# The instance path of the top-level glue in units_all.txt.
+GLUE = "glue"
 
 
 def is_reset(port):
@@ -72,6 +79,18 @@ def do_map(work):
     n = 0
     with open(f"{work}/budget/pins.txt", "w") as out:
         for _, path in read_units(work):
+            if path == GLUE:
+                with open(f"{work}/units/glue_pins.txt") as f:
+                    for line in f:
+                        pin, *nets = line.split()
+                        port = pin.split("[")[0]
+                        if port in CLOCK_PINS or is_reset(port):
+                            continue
+                        if not nets:
+                            sys.exit(f"hk_pnr_budget: glue pin {pin} without a net")
+                        out.write(f"{GLUE} {pin} {' '.join(nets)}\n")
+                        n += 1
+                continue
             if path not in top["cells"]:
                 sys.exit(f"hk_pnr_budget: no instance {path} in the top level")
             conns = top["cells"][path]["connections"]
@@ -89,8 +108,8 @@ def do_map(work):
 
 
 def do_budget(work, port_clocks):
-    """port_clocks: instance path -> (second-clock role, pin prefix, its period) for units with a
-    second clock."""
+    """port_clocks: instance path -> list of (second-clock role, pin prefix, its period) for
+    units with a second clock (the glue has two)."""
     unit_of = {path: name for name, path in read_units(work)}
     budgets = {}
     counts = {"timed": 0, "at a port": 0, "no arrival": 0, "no required time": 0,
@@ -110,8 +129,10 @@ def do_budget(work, port_clocks):
             pins_on_net[fields[6]] = pins_on_net.get(fields[6], 0) + 1
     for path, pin, direction, arr, slack, on_port, net in rows:
         role, period = "fab", FAB_PERIOD
-        if path in port_clocks and pin.startswith(port_clocks[path][1]):
-            role, period = port_clocks[path][0], port_clocks[path][2]
+        for r, prefix, p in port_clocks.get(path, []):
+            if pin.startswith(prefix):
+                role, period = r, p
+                break
         w = period - SETUP_UNC
         if arr == "none":
             x = 0.0
@@ -161,7 +182,8 @@ def main():
         rest = sys.argv[3:]
         clocks = {}
         for i in range(0, len(rest), 4):
-            clocks[rest[i]] = (rest[i + 1], rest[i + 2], float(rest[i + 3]))
+            clocks.setdefault(rest[i], []).append((rest[i + 1], rest[i + 2],
+                                                  float(rest[i + 3])))
         do_budget(sys.argv[2], clocks)
 
 

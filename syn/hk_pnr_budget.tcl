@@ -7,7 +7,9 @@
 # worst arrival at the driver and the worst slack through it ("none" when the net has no
 # arrival or no required time), "port" when a top-level port is on the net ("-" otherwise),
 # and the net's name. Pre-placement wires have no delay, so the driver's arrival is the
-# boundary's. Fails on a pin whose net is not found.
+# boundary's. The top-level glue (instance "glue", syn/hk_pnr_glue.tcl) is the top level's own
+# cells: a driver is inside it when it is in none of the units' instances. Fails on a pin whose
+# net is not found.
 source $::env(SCRIPTS_DIR)/load.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_lef $::env(TECH_LEF)
@@ -22,7 +24,20 @@ report_tns
 
 set dir $::env(HK_PNR_BUDGET_DIR)
 set in_f [open "$dir/pins.txt" r]
+set pin_lines [split [string trim [read $in_f]] "\n"]
+close $in_f
 set out_f [open "$dir/timing.txt" w]
+
+# The units' instance paths, for the glue's test of a driver inside it.
+set unit_paths [lsearch -all -inline -not -exact \
+  [lsort -unique [lmap line $pin_lines { lindex $line 0 }]] glue]
+proc hk_inside {path drv_name} {
+  if {$path != "glue"} { return [expr {[string first "$path/" $drv_name] == 0}] }
+  foreach p $::unit_paths {
+    if {[string first "$p/" $drv_name] == 0} { return 0 }
+  }
+  return 1
+}
 
 proc hk_net {name} {
   set n [get_nets -quiet $name]
@@ -46,7 +61,7 @@ proc hk_arrival {pin} {
 
 set n_lines 0
 set missing {}
-while {[gets $in_f line] >= 0} {
+foreach line $pin_lines {
   set path [lindex $line 0]
   set pin [lindex $line 1]
   set names [lrange $line 2 end]
@@ -66,7 +81,7 @@ while {[gets $in_f line] >= 0} {
   }
   set drv [get_pins -quiet -of_objects $net -filter "direction == output"]
   if {[llength $drv] == 1} {
-    set dir_u [expr {[string first "$path/" [get_full_name $drv]] == 0 ? "out" : "in"}]
+    set dir_u [expr {[hk_inside $path [get_full_name $drv]] ? "out" : "in"}]
     set arr [hk_arrival $drv]
     set slack [hk_num [get_property $drv slack_max]]
   } else {
@@ -85,7 +100,6 @@ while {[gets $in_f line] >= 0} {
   set on_port [expr {[llength [get_ports -quiet -of_objects $net]] > 0 ? "port" : "-"}]
   puts $out_f "$path $pin $dir_u $arr $slack $on_port [get_full_name $net]"
 }
-close $in_f
 close $out_f
 puts "hk_pnr_budget.tcl: $n_lines pins, [llength $missing] nets not found"
 if {[llength $missing] > 0} {

@@ -19,9 +19,12 @@
 # inputs. A clock without a register in the unit times only pin-to-pin paths (no reference
 # pin). A data pin without a budget line, a budget line for a pin that does not exist, or a unit
 # without a clock pin is an error. A unit with two clocks has its clock crossings bounded by
-# syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). Reset inputs are not timed as data
-# (released by the caller's reset synchronizer; recovery and removal are checked inside the
-# unit). Units: ps.
+# syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). The top-level glue (HK_PNR_CDC glue,
+# syn/hk_pnr_glue.tcl) may have all three clocks, each with its own reset synchronizer: no path
+# of it crosses between them by design, so none is bounded or excluded, and a crossing is timed
+# as a synchronous path (and fails); its port clock needs HK_PNR_PORT_PERIOD. Reset inputs are
+# not timed as data (released by the caller's reset synchronizer; recovery and removal are
+# checked inside the unit). Units: ps.
 set hk_fab_period 2000
 set hk_pclk_period 8000
 set hk_port_period $::env(HK_PNR_PORT_PERIOD)
@@ -94,7 +97,11 @@ if {[llength $hk_missing] > 0} {
   error "hk_pnr_unit.sdc: no budget for [llength $hk_missing] pins, [lrange $hk_missing 0 9]"
 }
 
-if {[llength $hk_clocks] == 6} {
+if {$::env(HK_PNR_CDC) == "glue"} {
+  if {$hk_port_period == "" && [llength [get_ports -quiet port_clk_i]] == 1} {
+    error "hk_pnr_unit.sdc: the glue's port_clk_i without HK_PNR_PORT_PERIOD"
+  }
+} elseif {[llength $hk_clocks] == 6} {
   source $::env(HK_ROOT)/syn/hk_cdc.sdc
   set hk_clk1 [lindex $hk_clocks 0]
   set hk_clk2 [lindex $hk_clocks 3]
