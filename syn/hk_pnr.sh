@@ -65,7 +65,8 @@ yosys -q -p "read_slang --keep-hierarchy -f rtl/hk_$cfg.f; hierarchy -top hk_xba
     echo "pnr: FAILED: elaboration"; exit 1; }
 awk '{ k = index($1, "$hk_xbar."); if (k == 0) next; path = substr($1, k + 9);
   n = split(path, c, "."); ok = (c[n] ~ /^u_/); for (i = 1; i < n; i++) if (c[i] !~ /^g_/) ok = 0;
-  if (ok && $1 !~ /^hk_(reset_sync|timestamp)/) print $1, path }' "$work/modules.txt" > "$work/units/children.txt"
+  if (ok && $1 !~ /^hk_(reset_sync|timestamp)/) print $1, path }' "$work/modules.txt" \
+  > "$work/units/children.txt"
 [ -s "$work/units/children.txt" ] || { echo "pnr: FAILED: no unit found"; exit 1; }
 awk '{ print $1 }' "$work/units/children.txt" > "$work/keep.txt"
 hier=$work/hier
@@ -83,17 +84,30 @@ fi
 if [ ! -s "$work/units.txt" ]; then
   echo "pnr: splitting the netlist into units"
   { HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_split.tcl &&
-    HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units yosys -q -c syn/hk_pnr_glue.tcl; } \
+    FLOW_HOME=$flow HK_PNR_NETLIST=$hier_nl HK_PNR_OUT=$work/units \
+      yosys -q -c syn/hk_pnr_glue.tcl; } \
     > "$work/split.log" 2>&1 || { tail -n 20 "$work/split.log"
       rm -f "$work/units.txt"; echo "pnr: FAILED: netlist split"; exit 1; }
 fi
 [ -s "$work/units.txt" ] && [ -s "$work/top.json" ] || { echo "pnr: FAILED: no unit list"
   exit 1; }
 
+# The glue's asynchronous port clock port_clk_i (glue_pins.txt names its top-level port,
+# mgr_aclk[k] or sub_aclk[k]) has the period of that port's converter.
+glue_period=""
+glue_clk=$(awk '$1 == "port_clk_i" { print $2 }' "$work/units/glue_pins.txt" 2>/dev/null)
+if [ -n "$glue_clk" ]; then
+  conv=$(echo "$glue_clk" | sed -E 's/^(mgr|sub)_aclk\[([0-9]+)\]$/g_\1[\2].u_\1_conv/')
+  for p in "${async_ports[@]}"; do [ "${p% *}" = "$conv" ] && glue_period=${p#* }; done
+  [ -n "$glue_period" ] || { echo "pnr: FAILED: no period for the glue's clock $glue_clk"
+    exit 1; }
+fi
+
 # 3. The boundary budgets: the unit pins mapped to the top level's nets, their timing in the
 # whole configuration, one budget file per unit. The second clock of a two-clock unit: its
-# instance path, clock role, pin prefix and period.
-second_clocks=(u_apb_cdc pclk s_ 8000)
+# instance path, clock role, pin prefix and period (the glue: pclk_ and port_ pins).
+second_clocks=(u_apb_cdc pclk s_ 8000 glue pclk pclk_ 8000)
+[ -n "$glue_period" ] && second_clocks+=(glue port port_ "$glue_period")
 for p in "${async_ports[@]}"; do
   case ${p% *} in
     *u_sub_conv) second_clocks+=("${p% *}" port m_ "${p#* }") ;;
@@ -126,7 +140,7 @@ run_unit() {
       esac
     fi
   done
-  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; hk_u_glue) cdc=glue ;; esac
+  case $name in hk_u_hk_apb_cdc_*) cdc=apb ;; hk_u_glue) cdc=glue; period=$glue_period ;; esac
   mkdir -p "$uwork"
   rm -f "$uwork/verdict"
   if [ ! -s "$work/budget/$name.tcl" ]; then
@@ -176,7 +190,8 @@ jobs_max=${PNR_JOBS:-1}
 ncores=$(nproc)
 cores=$(( ncores / jobs_max )); [ $cores -lt 1 ] && cores=1
 per_kcell=${PNR_MEM_PER_KCELL:-300}
-mem_budget=${PNR_MEM_MB:-$(( $(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo) - 2048 ))}
+mem_free=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
+mem_budget=${PNR_MEM_MB:-$(( mem_free - 2048 ))}
 est() { echo $(( 1500 + $1 * per_kcell / 1000 )); }
 declare -A running=()   # pid -> "name estimate"
 used=0

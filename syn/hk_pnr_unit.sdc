@@ -19,9 +19,13 @@
 # inputs. A clock without a register in the unit times only pin-to-pin paths (no reference
 # pin). A data pin without a budget line, a budget line for a pin that does not exist, or a unit
 # without a clock pin is an error. A unit with two clocks has its clock crossings bounded by
-# syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). Reset inputs are not timed as data
-# (released by the caller's reset synchronizer; recovery and removal are checked inside the
-# unit). Units: ps.
+# syn/hk_cdc.sdc (HK_PNR_CDC: apb, axi_sub or axi_mgr). The top-level glue (HK_PNR_CDC glue,
+# syn/hk_pnr_glue.tcl) may have all three clocks, each with its own reset synchronizer: no path
+# of it crosses between them by design, so none is bounded or excluded, and a crossing is timed
+# as a synchronous path (and fails); its port clock needs HK_PNR_PORT_PERIOD. Reset inputs, and
+# the glue's reset outputs (*_rst_no), are not timed in a unit: a reset's release is timed as
+# recovery and removal at the flops it reaches in the assembled design (syn/hk_pnr_top.tcl).
+# Units: ps.
 set hk_fab_period 2000
 set hk_pclk_period 8000
 set hk_port_period $::env(HK_PNR_PORT_PERIOD)
@@ -53,6 +57,8 @@ set_clock_uncertainty -hold 20 [all_clocks]
 set hk_clk_ports {}
 foreach {name period pins} $hk_clocks { set hk_clk_ports [concat $hk_clk_ports $pins] }
 set hk_rst_ports [get_ports -quiet {*rst_ni *resetn_i}]
+# The glue's reset outputs (its synchronizers' outputs to the units' reset pins).
+set hk_rst_outs [get_ports -quiet *_rst_no]
 
 # The reference pin of each clock: the clock pin of its first register.
 set hk_ref [dict create]
@@ -87,14 +93,18 @@ proc hk_budget {pin clk dmax} {
 source $::env(HK_PNR_BUDGET)
 set hk_missing {}
 foreach p [concat [delete_from_list [all_inputs] [concat $hk_clk_ports $hk_rst_ports]] \
-    [all_outputs]] {
+    [delete_from_list [all_outputs] $hk_rst_outs]] {
   if {![dict exists $hk_budgeted [get_full_name $p]]} { lappend hk_missing [get_full_name $p] }
 }
 if {[llength $hk_missing] > 0} {
   error "hk_pnr_unit.sdc: no budget for [llength $hk_missing] pins, [lrange $hk_missing 0 9]"
 }
 
-if {[llength $hk_clocks] == 6} {
+if {$::env(HK_PNR_CDC) == "glue"} {
+  if {$hk_port_period == "" && [llength [get_ports -quiet port_clk_i]] == 1} {
+    error "hk_pnr_unit.sdc: the glue's port_clk_i without HK_PNR_PORT_PERIOD"
+  }
+} elseif {[llength $hk_clocks] == 6} {
   source $::env(HK_ROOT)/syn/hk_cdc.sdc
   set hk_clk1 [lindex $hk_clocks 0]
   set hk_clk2 [lindex $hk_clocks 3]
@@ -108,3 +118,6 @@ if {[llength $hk_clocks] == 6} {
   error "hk_pnr_unit.sdc: more than two clocks on $::env(DESIGN_NAME)"
 }
 if {[llength $hk_rst_ports] > 0} { set_false_path -from $hk_rst_ports }
+# A reset output's release is timed as recovery and removal at the flops it reaches, in the
+# assembled design (syn/hk_pnr_top.tcl), where the path through the units' reset buffers is.
+if {[llength $hk_rst_outs] > 0} { set_false_path -to $hk_rst_outs }
