@@ -73,15 +73,18 @@ Port group                     Ports
 =============================  =================================================================
 Clock, reset                   ``clk_i`` (fabric clock), ``rst_ni``
 Time base                      ``time_i[32]`` (``top_time``)
-Requests issued (per manager   ``req_aw_valid_i[NUM_MGR]``, ``req_aw_sub_i[NUM_MGR][SUB_IDX_W]``,
-m, at the request crossbar's   ``req_aw_addr_i[NUM_MGR][ADDR_W]``, ``req_aw_len_i[NUM_MGR][8]``,
-input)                         ``req_aw_size_i[NUM_MGR][3]``, ``req_aw_burst_i[NUM_MGR][2]``,
+Requests issued (per manager   ``req_aw_valid_i[NUM_MGR]``, ``req_aw_ready_i[NUM_MGR]``,
+m, at the request crossbar's   ``req_aw_sub_i[NUM_MGR][SUB_IDX_W]``,
+input)                         ``req_aw_addr_i[NUM_MGR][ADDR_W]``, ``req_aw_len_i[NUM_MGR][8]``,
+                               ``req_aw_size_i[NUM_MGR][3]``, ``req_aw_burst_i[NUM_MGR][2]``,
                                ``req_aw_id_i[NUM_MGR][MGR_ID_W]``; ``req_ar_*`` the same
 Decode-error requests (per     ``derr_aw_valid_i[NUM_MGR]``, ``derr_aw_addr_i[NUM_MGR][ADDR_W]``,
 manager)                       ``derr_aw_id_i[NUM_MGR][MGR_ID_W]``; ``derr_ar_*`` the same
-Responses (per manager, at     ``rsp_b_valid_i[NUM_MGR]``, ``rsp_b_id_i[NUM_MGR][MGR_ID_W]``,
-the manager node's fabric-     ``rsp_b_resp_i[NUM_MGR][2]``; ``rsp_r_valid_i[NUM_MGR]``,
-side AXI)                      ``rsp_r_id_i[NUM_MGR][MGR_ID_W]``, ``rsp_r_resp_i[NUM_MGR][2]``
+Responses (per manager, at     ``rsp_b_valid_i[NUM_MGR]``, ``rsp_b_ready_i[NUM_MGR]``,
+the manager node's fabric-     ``rsp_b_id_i[NUM_MGR][MGR_ID_W]``, ``rsp_b_resp_i[NUM_MGR][2]``;
+side AXI)                      ``rsp_r_valid_i[NUM_MGR]``, ``rsp_r_ready_i[NUM_MGR]``,
+                               ``rsp_r_last_i[NUM_MGR]``, ``rsp_r_id_i[NUM_MGR][MGR_ID_W]``,
+                               ``rsp_r_resp_i[NUM_MGR][2]``
 Latency (per manager, from     ``lat_wr_valid_i[NUM_MGR]``, ``lat_wr_cycles_i[NUM_MGR][16]``,
 the latency unit)              ``lat_rd_valid_i[NUM_MGR]``, ``lat_rd_cycles_i[NUM_MGR][16]``
 Triggers                       ``trig_fault_i``, ``trig_perf_i`` (one-cycle pulses)
@@ -91,9 +94,12 @@ Register bus                   ``rb_req_i, rb_write_i, rb_addr_i[16], rb_wdata_i
 Interrupt event                ``irq_o``: one-cycle pulse, to IRQ_STATUS bit ``HK_IRQ_TRACE``
 =============================  =================================================================
 
-Every ``*_valid_i`` of the event groups is a handshake qualifier (valid AND ready at the
-observation point, formed in ``hk_xbar``), high for one cycle per event; the fields beside it
-are read in that cycle only.
+The request and response groups carry the observed channels' valid and ready (and RLAST for
+R) as they are at the observation point; ``hk_trace_mgr`` forms each event's handshake
+qualifier from them (``req_aw_valid_i && req_aw_ready_i``, the same for AR and B, and
+``rsp_r_valid_i && rsp_r_ready_i && rsp_r_last_i``), so the top level connects them by wire
+only. The fields beside them are read in the handshake cycle only. ``derr_*_valid_i`` is a
+qualifier itself, high for one cycle per event.
 
 Events and observation points
 -----------------------------
@@ -104,16 +110,16 @@ Per manager m there are four event sources, so at most ``4 x NUM_MGR`` events pe
 Source      Event and observation point
 ==========  ===================================================================================
 WR_REQ      A write request issued to the fabric: the AW handshake at the request crossbar's
-            input from manager node m (``top_aw_valid[m] && top_aw_ready[m]``), with the
+            input from manager node m (``top_aw_valid[m]`` and ``top_aw_ready[m]``), with the
             decoded subordinate ``top_aw_sub[m]`` and the AX payload's address, AxLEN, AxSIZE,
             AxBURST and manager ID. Or a decode-error write: the cycle in which manager node
             m's error responder takes the AW (``derr_aw_valid``, with address and manager ID).
             Both come from the one output of the write remapper, so at most one per cycle.
 RD_REQ      The same for AR (``top_ar_*``, ``derr_ar_*``).
-WR_RSP      A B handshake at manager m's fabric-side AXI (``mgc_bvalid && mgc_bready``), with
+WR_RSP      A B handshake at manager m's fabric-side AXI (``mgc_bvalid``, ``mgc_bready``), with
             BID (the manager ID) and BRESP. Decode-error writes give their DECERR B here too.
-RD_RSP      The R handshake with RLAST at manager m's fabric-side AXI (``mgc_rvalid &&
-            mgc_rready && mgc_rlast``), with RID and the RRESP of that last beat. An atomic
+RD_RSP      The R handshake with RLAST at manager m's fabric-side AXI (``mgc_rvalid``,
+            ``mgc_rready``, ``mgc_rlast``), with RID and the RRESP of that last beat. An atomic
             that returns data gives an RD_RSP event too: its R beats carry the AW's ID here;
             the latency unit gives no read pulse for them, so its packet has LAT_VALID = 0.
 ==========  ===================================================================================

@@ -416,12 +416,16 @@ module hk_xbar (
   wire [2*NFM-1:0] top_derr_valid;
   wire [2*NFM*ADDR_W-1:0] top_derr_addr;
   wire [2*NFM*MIW-1:0] top_derr_id;
-  // Response handshakes at each manager node's fabric-side AXI (the mgc_ streams), for the
-  // trace: B, and R with RLAST, with the manager ID and the response.
+  // Responses at each manager node's fabric-side AXI (the mgc_ streams), for the trace: B and
+  // R valid, ready (and RLAST), with the manager ID and the response; the trace forms the
+  // handshakes.
   wire [NM-1:0] top_trc_b_valid;
+  wire [NM-1:0] top_trc_b_ready;
   wire [NM*MIW-1:0] top_trc_b_id;
   wire [NM*HK_RESP_W-1:0] top_trc_b_resp;
   wire [NM-1:0] top_trc_r_valid;
+  wire [NM-1:0] top_trc_r_ready;
+  wire [NM-1:0] top_trc_r_last;
   wire [NM*MIW-1:0] top_trc_r_id;
   wire [NM*HK_RESP_W-1:0] top_trc_r_resp;
   wire [2*NFM*HK_PROT_W-1:0] top_derr_prot;
@@ -1101,11 +1105,15 @@ module hk_xbar (
           .lat_wr_cycles_o(top_lat_wr_cycles[16*gm+:16])
       );
 
-      // Trace taps: handshakes only, so the trace adds no logic to the streams.
-      assign top_trc_b_valid[gm] = mgc_bvalid && mgc_bready;
+      // Trace taps: wires only (the trace forms the handshakes), so the trace adds no logic to
+      // the streams or to this level.
+      assign top_trc_b_valid[gm] = mgc_bvalid;
+      assign top_trc_b_ready[gm] = mgc_bready;
       assign top_trc_b_id[gm*MIW+:MIW] = mgc_bid;
       assign top_trc_b_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_bresp;
-      assign top_trc_r_valid[gm] = mgc_rvalid && mgc_rready && mgc_rlast;
+      assign top_trc_r_valid[gm] = mgc_rvalid;
+      assign top_trc_r_ready[gm] = mgc_rready;
+      assign top_trc_r_last[gm] = mgc_rlast;
       assign top_trc_r_id[gm*MIW+:MIW] = mgc_rid;
       assign top_trc_r_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_rresp;
     end
@@ -2078,15 +2086,18 @@ module hk_xbar (
 
   // ---------------------------------------------------------------------------------------
   // Transaction trace (doc/units/trace.rst): requests at the request crossbar's inputs
-  // (handshake, decoded subordinate, AX payload fields), decode-error requests, B and RLAST
-  // handshakes at the manager nodes' fabric-side AXI; it observes only.
+  // (valid, ready, decoded subordinate, AX payload fields), decode-error requests, B and R
+  // (valid, ready, RLAST) at the manager nodes' fabric-side AXI; it forms the handshakes
+  // itself and observes only.
   wire [NM-1:0] top_trc_aw_valid;
+  wire [NM-1:0] top_trc_aw_ready;
   wire [NM*ADDR_W-1:0] top_trc_aw_addr;
   wire [NM*HK_LEN_W-1:0] top_trc_aw_len;
   wire [NM*HK_SIZE_W-1:0] top_trc_aw_size;
   wire [NM*HK_BURST_W-1:0] top_trc_aw_burst;
   wire [NM*MIW-1:0] top_trc_aw_id;
   wire [NM-1:0] top_trc_ar_valid;
+  wire [NM-1:0] top_trc_ar_ready;
   wire [NM*ADDR_W-1:0] top_trc_ar_addr;
   wire [NM*HK_LEN_W-1:0] top_trc_ar_len;
   wire [NM*HK_SIZE_W-1:0] top_trc_ar_size;
@@ -2103,7 +2114,8 @@ module hk_xbar (
   generate
     for (gt = 0; gt < NM; gt = gt + 1) begin : g_trc_tap
       localparam integer AXL = gt * HK_AX_W;  // manager gt's AX payload
-      assign top_trc_aw_valid[gt] = top_aw_valid[gt] && top_aw_ready[gt];
+      assign top_trc_aw_valid[gt] = top_aw_valid[gt];
+      assign top_trc_aw_ready[gt] = top_aw_ready[gt];
       assign top_trc_aw_addr[gt*ADDR_W+:ADDR_W] = top_aw_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
       assign top_trc_aw_len[gt*HK_LEN_W+:HK_LEN_W] = top_aw_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
       assign top_trc_aw_size[gt*HK_SIZE_W+:HK_SIZE_W] =
@@ -2111,7 +2123,8 @@ module hk_xbar (
       assign top_trc_aw_burst[gt*HK_BURST_W+:HK_BURST_W] =
           top_aw_payload[AXL+HK_AX_BURST_LSB+:HK_BURST_W];
       assign top_trc_aw_id[gt*MIW+:MIW] = top_aw_payload[AXL+HK_AX_MID_LSB+:MIW];
-      assign top_trc_ar_valid[gt] = top_ar_valid[gt] && top_ar_ready[gt];
+      assign top_trc_ar_valid[gt] = top_ar_valid[gt];
+      assign top_trc_ar_ready[gt] = top_ar_ready[gt];
       assign top_trc_ar_addr[gt*ADDR_W+:ADDR_W] = top_ar_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
       assign top_trc_ar_len[gt*HK_LEN_W+:HK_LEN_W] = top_ar_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
       assign top_trc_ar_size[gt*HK_SIZE_W+:HK_SIZE_W] =
@@ -2156,6 +2169,7 @@ module hk_xbar (
       .time_i         (top_time),
       // Requests at the request crossbar's inputs
       .req_aw_valid_i (top_trc_aw_valid),
+      .req_aw_ready_i (top_trc_aw_ready),
       .req_aw_sub_i   (top_aw_sub[NM*SIW-1:0]),
       .req_aw_addr_i  (top_trc_aw_addr),
       .req_aw_len_i   (top_trc_aw_len),
@@ -2163,6 +2177,7 @@ module hk_xbar (
       .req_aw_burst_i (top_trc_aw_burst),
       .req_aw_id_i    (top_trc_aw_id),
       .req_ar_valid_i (top_trc_ar_valid),
+      .req_ar_ready_i (top_trc_ar_ready),
       .req_ar_sub_i   (top_ar_sub[NM*SIW-1:0]),
       .req_ar_addr_i  (top_trc_ar_addr),
       .req_ar_len_i   (top_trc_ar_len),
@@ -2178,9 +2193,12 @@ module hk_xbar (
       .derr_ar_id_i   (top_trc_derr_ar_id),
       // Responses at the manager nodes' fabric-side AXI
       .rsp_b_valid_i  (top_trc_b_valid),
+      .rsp_b_ready_i  (top_trc_b_ready),
       .rsp_b_id_i     (top_trc_b_id),
       .rsp_b_resp_i   (top_trc_b_resp),
       .rsp_r_valid_i  (top_trc_r_valid),
+      .rsp_r_ready_i  (top_trc_r_ready),
+      .rsp_r_last_i   (top_trc_r_last),
       .rsp_r_id_i     (top_trc_r_id),
       .rsp_r_resp_i   (top_trc_r_resp),
       // Latency unit

@@ -7,9 +7,11 @@
 // block on the register bus, ACTIVE, triggers, interrupt pulse).
 // Latency: an event that does not wait is in the RAM 3 cycles after its observation cycle
 // (LAT_DELAY more for a response). Throughput: one ring entry per cycle.
-// Handshakes: observation inputs are one-cycle handshake qualifiers; the unit has no ready
-// towards the fabric and never stalls it. Register bus: rb_req_i pulse, rb_ack_o two cycles
-// later (four for TRACE_DATA0). irq_o: one-cycle pulse for IRQ_STATUS bit HK_IRQ_TRACE.
+// Handshakes: the request and response inputs are the observed channels' valid and ready (and
+// RLAST), the handshake is formed in hk_trace_mgr; the decode-error and latency inputs are
+// one-cycle qualifiers. The unit drives no ready towards the fabric and never stalls it.
+// Register bus: rb_req_i pulse, rb_ack_o two cycles later (four for TRACE_DATA0). irq_o:
+// one-cycle pulse for IRQ_STATUS bit HK_IRQ_TRACE.
 // Parameters: NUM_MGR 1..8, NUM_SUB 1..8, SUB_IDX_W 1..3, ADDR_W 1..40, MGR_ID_W 1..8, ENTRIES
 // a power of two 4..65536, ENTRY_W 128, SRC_DEPTH 1..8, LAT_DELAY 0..3; checked here.
 // Vectors index manager m as vec[m*W +: W].
@@ -33,6 +35,7 @@ module hk_trace #(
     time_i,
     // Requests issued to the request crossbar
     req_aw_valid_i,
+    req_aw_ready_i,
     req_aw_sub_i,
     req_aw_addr_i,
     req_aw_len_i,
@@ -40,6 +43,7 @@ module hk_trace #(
     req_aw_burst_i,
     req_aw_id_i,
     req_ar_valid_i,
+    req_ar_ready_i,
     req_ar_sub_i,
     req_ar_addr_i,
     req_ar_len_i,
@@ -55,9 +59,12 @@ module hk_trace #(
     derr_ar_id_i,
     // Responses at the manager nodes' fabric-side AXI
     rsp_b_valid_i,
+    rsp_b_ready_i,
     rsp_b_id_i,
     rsp_b_resp_i,
     rsp_r_valid_i,
+    rsp_r_ready_i,
+    rsp_r_last_i,
     rsp_r_id_i,
     rsp_r_resp_i,
     // Latency unit
@@ -96,15 +103,17 @@ module hk_trace #(
   input wire rst_ni;  // asynchronous reset, active low
   // Time base
   input wire [31:0] time_i;  // top_time
-  // Requests issued to the request crossbar (handshake qualifiers)
-  input wire [NM-1:0] req_aw_valid_i;  // AW handshake at the crossbar input
+  // Requests issued to the request crossbar (valid and ready of the observed channel)
+  input wire [NM-1:0] req_aw_valid_i;  // AWVALID at the crossbar input
+  input wire [NM-1:0] req_aw_ready_i;  // AWREADY at the crossbar input
   input wire [NM*SUB_IDX_W-1:0] req_aw_sub_i;  // decoded subordinate
   input wire [NM*ADDR_W-1:0] req_aw_addr_i;  // AWADDR
   input wire [NM*HK_LEN_W-1:0] req_aw_len_i;  // AWLEN
   input wire [NM*HK_SIZE_W-1:0] req_aw_size_i;  // AWSIZE
   input wire [NM*HK_BURST_W-1:0] req_aw_burst_i;  // AWBURST
   input wire [NM*MGR_ID_W-1:0] req_aw_id_i;  // manager ID
-  input wire [NM-1:0] req_ar_valid_i;  // AR handshake at the crossbar input
+  input wire [NM-1:0] req_ar_valid_i;  // ARVALID at the crossbar input
+  input wire [NM-1:0] req_ar_ready_i;  // ARREADY at the crossbar input
   input wire [NM*SUB_IDX_W-1:0] req_ar_sub_i;  // decoded subordinate
   input wire [NM*ADDR_W-1:0] req_ar_addr_i;  // ARADDR
   input wire [NM*HK_LEN_W-1:0] req_ar_len_i;  // ARLEN
@@ -118,11 +127,14 @@ module hk_trace #(
   input wire [NM-1:0] derr_ar_valid_i;  // the error responder takes an AR
   input wire [NM*ADDR_W-1:0] derr_ar_addr_i;  // ARADDR
   input wire [NM*MGR_ID_W-1:0] derr_ar_id_i;  // manager ID
-  // Responses at the manager nodes' fabric-side AXI (handshake qualifiers)
-  input wire [NM-1:0] rsp_b_valid_i;  // B handshake
+  // Responses at the manager nodes' fabric-side AXI (valid, ready, RLAST of the channel)
+  input wire [NM-1:0] rsp_b_valid_i;  // BVALID
+  input wire [NM-1:0] rsp_b_ready_i;  // BREADY
   input wire [NM*MGR_ID_W-1:0] rsp_b_id_i;  // BID
   input wire [NM*HK_RESP_W-1:0] rsp_b_resp_i;  // BRESP
-  input wire [NM-1:0] rsp_r_valid_i;  // R handshake with RLAST
+  input wire [NM-1:0] rsp_r_valid_i;  // RVALID
+  input wire [NM-1:0] rsp_r_ready_i;  // RREADY
+  input wire [NM-1:0] rsp_r_last_i;  // RLAST
   input wire [NM*MGR_ID_W-1:0] rsp_r_id_i;  // RID
   input wire [NM*HK_RESP_W-1:0] rsp_r_resp_i;  // RRESP of the last beat
   // Latency unit (LAT_DELAY cycles after the response handshake)
@@ -249,6 +261,7 @@ module hk_trace #(
           .cfg_addr_lo_i  (trc_addr_lo),
           .cfg_addr_hi_i  (trc_addr_hi),
           .req_aw_valid_i (req_aw_valid_i[gm]),
+          .req_aw_ready_i (req_aw_ready_i[gm]),
           .req_aw_sub_i   (req_aw_sub_i[gm*SUB_IDX_W+:SUB_IDX_W]),
           .req_aw_addr_i  (req_aw_addr_i[gm*ADDR_W+:ADDR_W]),
           .req_aw_len_i   (req_aw_len_i[gm*HK_LEN_W+:HK_LEN_W]),
@@ -256,6 +269,7 @@ module hk_trace #(
           .req_aw_burst_i (req_aw_burst_i[gm*HK_BURST_W+:HK_BURST_W]),
           .req_aw_id_i    (req_aw_id_i[gm*MGR_ID_W+:MGR_ID_W]),
           .req_ar_valid_i (req_ar_valid_i[gm]),
+          .req_ar_ready_i (req_ar_ready_i[gm]),
           .req_ar_sub_i   (req_ar_sub_i[gm*SUB_IDX_W+:SUB_IDX_W]),
           .req_ar_addr_i  (req_ar_addr_i[gm*ADDR_W+:ADDR_W]),
           .req_ar_len_i   (req_ar_len_i[gm*HK_LEN_W+:HK_LEN_W]),
@@ -269,9 +283,12 @@ module hk_trace #(
           .derr_ar_addr_i (derr_ar_addr_i[gm*ADDR_W+:ADDR_W]),
           .derr_ar_id_i   (derr_ar_id_i[gm*MGR_ID_W+:MGR_ID_W]),
           .rsp_b_valid_i  (rsp_b_valid_i[gm]),
+          .rsp_b_ready_i  (rsp_b_ready_i[gm]),
           .rsp_b_id_i     (rsp_b_id_i[gm*MGR_ID_W+:MGR_ID_W]),
           .rsp_b_resp_i   (rsp_b_resp_i[gm*HK_RESP_W+:HK_RESP_W]),
           .rsp_r_valid_i  (rsp_r_valid_i[gm]),
+          .rsp_r_ready_i  (rsp_r_ready_i[gm]),
+          .rsp_r_last_i   (rsp_r_last_i[gm]),
           .rsp_r_id_i     (rsp_r_id_i[gm*MGR_ID_W+:MGR_ID_W]),
           .rsp_r_resp_i   (rsp_r_resp_i[gm*HK_RESP_W+:HK_RESP_W]),
           .lat_wr_valid_i (lat_wr_valid_i[gm]),

@@ -7,9 +7,11 @@
 // Latency: the source's stages (2 cycles, responses LAT_DELAY more) to the queue head; the
 // record output is combinational from the queue heads (an AND-OR on the grant). Throughput:
 // one record per cycle.
-// Handshakes: event inputs are one-cycle qualifiers; the output is a valid/ready stream whose
-// valid and data hold until taken (the arbiter's grant hold on registered queue heads);
-// rec_ready_i pops the granted queue. drop_o: one bit per source, one-cycle pulses.
+// Handshakes: the AW, AR, B and RLAST events are the observed channels' handshakes (valid
+// AND ready, R with RLAST), formed here; the decode-error and latency inputs are one-cycle
+// qualifiers. The output is a valid/ready stream whose valid and data hold until taken (the
+// arbiter's grant hold on registered queue heads); rec_ready_i pops the granted queue.
+// drop_o: one bit per source, one-cycle pulses.
 // Parameters: NUM_SUB 1..8, SUB_IDX_W 1..3, ADDR_W 1..40, MGR_ID_W 1..8, SRC_DEPTH >= 1,
 // LAT_DELAY 0..3 (checked by hk_trace).
 `default_nettype none
@@ -39,6 +41,7 @@ module hk_trace_mgr #(
     cfg_addr_hi_i,
     // Requests issued to the request crossbar
     req_aw_valid_i,
+    req_aw_ready_i,
     req_aw_sub_i,
     req_aw_addr_i,
     req_aw_len_i,
@@ -46,6 +49,7 @@ module hk_trace_mgr #(
     req_aw_burst_i,
     req_aw_id_i,
     req_ar_valid_i,
+    req_ar_ready_i,
     req_ar_sub_i,
     req_ar_addr_i,
     req_ar_len_i,
@@ -61,9 +65,12 @@ module hk_trace_mgr #(
     derr_ar_id_i,
     // Responses at the manager node's fabric-side AXI
     rsp_b_valid_i,
+    rsp_b_ready_i,
     rsp_b_id_i,
     rsp_b_resp_i,
     rsp_r_valid_i,
+    rsp_r_ready_i,
+    rsp_r_last_i,
     rsp_r_id_i,
     rsp_r_resp_i,
     // Latency unit
@@ -100,15 +107,17 @@ module hk_trace_mgr #(
   input wire [MGR_ID_W-1:0] cfg_id_mask_i;  // FILT_ID.ID_MASK
   input wire [HK_TRC_ADDR_W-1:0] cfg_addr_lo_i;  // address window low bound
   input wire [HK_TRC_ADDR_W-1:0] cfg_addr_hi_i;  // address window high bound
-  // Requests issued to the request crossbar (handshake qualifiers)
-  input wire req_aw_valid_i;  // AW handshake at the crossbar input
+  // Requests issued to the request crossbar (valid and ready of the observed channel)
+  input wire req_aw_valid_i;  // AWVALID at the crossbar input
+  input wire req_aw_ready_i;  // AWREADY at the crossbar input
   input wire [SUB_IDX_W-1:0] req_aw_sub_i;  // decoded subordinate
   input wire [ADDR_W-1:0] req_aw_addr_i;  // AWADDR
   input wire [HK_LEN_W-1:0] req_aw_len_i;  // AWLEN
   input wire [HK_SIZE_W-1:0] req_aw_size_i;  // AWSIZE
   input wire [HK_BURST_W-1:0] req_aw_burst_i;  // AWBURST
   input wire [MGR_ID_W-1:0] req_aw_id_i;  // manager ID
-  input wire req_ar_valid_i;  // AR handshake at the crossbar input
+  input wire req_ar_valid_i;  // ARVALID at the crossbar input
+  input wire req_ar_ready_i;  // ARREADY at the crossbar input
   input wire [SUB_IDX_W-1:0] req_ar_sub_i;  // decoded subordinate
   input wire [ADDR_W-1:0] req_ar_addr_i;  // ARADDR
   input wire [HK_LEN_W-1:0] req_ar_len_i;  // ARLEN
@@ -122,11 +131,14 @@ module hk_trace_mgr #(
   input wire derr_ar_valid_i;  // the error responder takes an AR
   input wire [ADDR_W-1:0] derr_ar_addr_i;  // ARADDR
   input wire [MGR_ID_W-1:0] derr_ar_id_i;  // manager ID
-  // Responses at the manager node's fabric-side AXI (handshake qualifiers)
-  input wire rsp_b_valid_i;  // B handshake
+  // Responses at the manager node's fabric-side AXI (valid, ready, RLAST of the channel)
+  input wire rsp_b_valid_i;  // BVALID
+  input wire rsp_b_ready_i;  // BREADY
   input wire [MGR_ID_W-1:0] rsp_b_id_i;  // BID
   input wire [HK_RESP_W-1:0] rsp_b_resp_i;  // BRESP
-  input wire rsp_r_valid_i;  // R handshake with RLAST
+  input wire rsp_r_valid_i;  // RVALID
+  input wire rsp_r_ready_i;  // RREADY
+  input wire rsp_r_last_i;  // RLAST
   input wire [MGR_ID_W-1:0] rsp_r_id_i;  // RID
   input wire [HK_RESP_W-1:0] rsp_r_resp_i;  // RRESP of the last beat
   // Latency unit
@@ -141,6 +153,19 @@ module hk_trace_mgr #(
   // Status
   output wire [HK_TRC_SRCS-1:0] drop_o;  // per source: an admitted event was dropped
   output wire busy_o;  // an admitted event is in this manager's sources
+
+  // ---------------------------------------------------------------------------------------
+  // Events: the observed handshakes (R with RLAST only)
+  // ---------------------------------------------------------------------------------------
+  wire tmg_aw_hs;
+  wire tmg_ar_hs;
+  wire tmg_b_hs;
+  wire tmg_rlast_hs;
+
+  assign tmg_aw_hs    = req_aw_valid_i && req_aw_ready_i;
+  assign tmg_ar_hs    = req_ar_valid_i && req_ar_ready_i;
+  assign tmg_b_hs     = rsp_b_valid_i && rsp_b_ready_i;
+  assign tmg_rlast_hs = rsp_r_valid_i && rsp_r_ready_i && rsp_r_last_i;
 
   // ---------------------------------------------------------------------------------------
   // Sources
@@ -172,7 +197,7 @@ module hk_trace_mgr #(
       .cfg_addr_en_i (cfg_fctrl_i[HK_TRC_FC_ADDR_EN_BIT]),
       .cfg_addr_lo_i (cfg_addr_lo_i),
       .cfg_addr_hi_i (cfg_addr_hi_i),
-      .req_valid_i   (req_aw_valid_i),
+      .req_valid_i   (tmg_aw_hs),
       .req_sub_i     (req_aw_sub_i),
       .req_addr_i    (req_aw_addr_i),
       .req_len_i     (req_aw_len_i),
@@ -211,7 +236,7 @@ module hk_trace_mgr #(
       .cfg_addr_en_i (cfg_fctrl_i[HK_TRC_FC_ADDR_EN_BIT]),
       .cfg_addr_lo_i (cfg_addr_lo_i),
       .cfg_addr_hi_i (cfg_addr_hi_i),
-      .req_valid_i   (req_ar_valid_i),
+      .req_valid_i   (tmg_ar_hs),
       .req_sub_i     (req_ar_sub_i),
       .req_addr_i    (req_ar_addr_i),
       .req_len_i     (req_ar_len_i),
@@ -244,7 +269,7 @@ module hk_trace_mgr #(
       .cfg_id_match_i(cfg_id_match_i),
       .cfg_id_mask_i (cfg_id_mask_i),
       .cfg_err_only_i(cfg_fctrl_i[HK_TRC_FC_ERR_ONLY_BIT]),
-      .rsp_valid_i   (rsp_b_valid_i),
+      .rsp_valid_i   (tmg_b_hs),
       .rsp_id_i      (rsp_b_id_i),
       .rsp_resp_i    (rsp_b_resp_i),
       .lat_valid_i   (lat_wr_valid_i),
@@ -272,7 +297,7 @@ module hk_trace_mgr #(
       .cfg_id_match_i(cfg_id_match_i),
       .cfg_id_mask_i (cfg_id_mask_i),
       .cfg_err_only_i(cfg_fctrl_i[HK_TRC_FC_ERR_ONLY_BIT]),
-      .rsp_valid_i   (rsp_r_valid_i),
+      .rsp_valid_i   (tmg_rlast_hs),
       .rsp_id_i      (rsp_r_id_i),
       .rsp_resp_i    (rsp_r_resp_i),
       .lat_valid_i   (lat_rd_valid_i),

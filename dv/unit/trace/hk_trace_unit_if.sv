@@ -10,7 +10,8 @@ interface hk_trace_unit_if #(
 );
   logic rst_n;
   logic [31:0] time_v;
-  // Requests (valid per manager; fields per manager at index m)
+  // Requests (valid per manager, the handshake: the unit's ready inputs are tied to 1; fields
+  // per manager at index m)
   logic [NM-1:0] req_aw_valid, req_ar_valid;
   logic [NM*SIW-1:0] req_aw_sub, req_ar_sub;
   logic [NM*AW-1:0] req_aw_addr, req_ar_addr;
@@ -21,7 +22,7 @@ interface hk_trace_unit_if #(
   logic [NM-1:0] derr_aw_valid, derr_ar_valid;
   logic [NM*AW-1:0] derr_aw_addr, derr_ar_addr;
   logic [NM*IW-1:0] derr_aw_id, derr_ar_id;
-  // Responses and latency
+  // Responses (valid = the handshake, with RLAST for R: ready and RLAST tied to 1) and latency
   logic [NM-1:0] rsp_b_valid, rsp_r_valid;
   logic [NM*IW-1:0] rsp_b_id, rsp_r_id;
   logic [NM*2-1:0] rsp_b_resp, rsp_r_resp;

@@ -2,6 +2,8 @@
 // that the file list selects (the architecture specification's values; LAT_DELAY 1 in
 // smartnic-main and 0 in bringup-min, so that both alignments run), the 2 ns clock, the time
 // base, and the closing line "HK_TEST smoke PASSED" or "HK_TEST smoke FAILED (<reason>)".
+// The test drives each request and response event as one valid cycle (the handshake, with
+// RLAST for R): the unit's ready and RLAST inputs are tied to 1.
 `timescale 1ns / 1ps
 
 module hk_trace_unit_tb;
@@ -52,6 +54,7 @@ module hk_trace_unit_tb;
       .rst_ni         (vif.rst_n),
       .time_i         (vif.time_v),
       .req_aw_valid_i (vif.req_aw_valid),
+      .req_aw_ready_i ({NM{1'b1}}),
       .req_aw_sub_i   (vif.req_aw_sub),
       .req_aw_addr_i  (vif.req_aw_addr),
       .req_aw_len_i   (vif.req_aw_len),
@@ -59,6 +62,7 @@ module hk_trace_unit_tb;
       .req_aw_burst_i (vif.req_aw_burst),
       .req_aw_id_i    (vif.req_aw_id),
       .req_ar_valid_i (vif.req_ar_valid),
+      .req_ar_ready_i ({NM{1'b1}}),
       .req_ar_sub_i   (vif.req_ar_sub),
       .req_ar_addr_i  (vif.req_ar_addr),
       .req_ar_len_i   (vif.req_ar_len),
@@ -72,9 +76,12 @@ module hk_trace_unit_tb;
       .derr_ar_addr_i (vif.derr_ar_addr),
       .derr_ar_id_i   (vif.derr_ar_id),
       .rsp_b_valid_i  (vif.rsp_b_valid),
+      .rsp_b_ready_i  ({NM{1'b1}}),
       .rsp_b_id_i     (vif.rsp_b_id),
       .rsp_b_resp_i   (vif.rsp_b_resp),
       .rsp_r_valid_i  (vif.rsp_r_valid),
+      .rsp_r_ready_i  ({NM{1'b1}}),
+      .rsp_r_last_i   ({NM{1'b1}}),
       .rsp_r_id_i     (vif.rsp_r_id),
       .rsp_r_resp_i   (vif.rsp_r_resp),
       .lat_wr_valid_i (vif.lat_wr_valid),
