@@ -115,9 +115,10 @@ REMAP     read: ``rd_stall_full_o`` of node m;        0
           write: ``wr_stall_full_o``
 ROB       read: ``rd_stall_dest_o`` or                0
           ``rd_stall_space_o`` of node m; write: 0
-QOS       read: OR of the regulator's                 0
-          ``evt_rd_stall_bytes_o``, ``_txns_o``,
-          ``_out_o``; write: the ``evt_wr_*`` three
+QOS       read: the regulator's ``evt_rd_stall_o``    0
+          (OR of ``evt_rd_stall_bytes_o``,
+          ``_txns_o``, ``_out_o``); write:
+          ``evt_wr_stall_o``
 FW        0                                           read: the firewall's ``evt_ar_drain_o``;
                                                       write: ``evt_aw_drain_o``
 OWN_USED  OR over s of (``take[s][m]`` and            ``lvl1[s]`` and a grant taken at s

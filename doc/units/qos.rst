@@ -89,10 +89,12 @@ R observed                  ``r_valid_i``, ``r_ready_i``, ``r_last_i``
 Configuration, status       ``cfg_i[QOS_CFG_W]`` (from ``hk_qos_regs``), ``status_o[QOS_ST_W]``
 Interrupt event             ``irq_o``: one-cycle pulse in the first cycle of an elevation (read or
                             write); ``hk_qos_regs`` passes it on only when armed ("Interrupt")
-Events, to the performance  ``evt_rd_stall_bytes_o``, ``evt_rd_stall_txns_o``,
-monitor                     ``evt_rd_stall_out_o``, ``evt_wr_stall_bytes_o``,
-                            ``evt_wr_stall_txns_o``, ``evt_wr_stall_out_o``,
-                            ``evt_rd_elevated_o``, ``evt_wr_elevated_o`` (section "Events")
+Events                      ``evt_rd_stall_bytes_o``, ``evt_rd_stall_txns_o``,
+                            ``evt_rd_stall_out_o``, ``evt_wr_stall_bytes_o``,
+                            ``evt_wr_stall_txns_o``, ``evt_wr_stall_out_o``; ``evt_rd_stall_o``,
+                            ``evt_wr_stall_o`` (the OR of the three causes of a direction, to
+                            the performance monitor's QOS stall events); ``evt_rd_elevated_o``,
+                            ``evt_wr_elevated_o`` (section "Events")
 ==========================  ======================================================================
 
 ``m_awvalid_o = s_awvalid_i && (aw_gate || aw_held_q)``, ``s_awready_o = m_awready_i && (aw_gate
@@ -393,6 +395,9 @@ evt_wr_stall_bytes_o      an AW waits and the write byte bucket does not cover i
 evt_wr_stall_txns_o       the same for the write transaction bucket
 evt_wr_stall_out_o        the same for the AW outstanding term (write limit, or for an atomic
                           with read data the read limit)
+evt_rd_stall_o            any of the three read causes (their OR): an AR waits at the input and
+                          the gate holds it
+evt_wr_stall_o            any of the three write causes (their OR)
 evt_rd_elevated_o         the read elevation state ELEV is 1
 evt_wr_elevated_o         the write elevation state ELEV is 1
 ========================  =======================================================================

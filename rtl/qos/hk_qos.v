@@ -10,8 +10,8 @@
 // Handshakes: AXI valid/ready. A request presented and not taken is held presented
 // (ax_held_q) with its AxQOS (ax_qos_q) until its handshake, whatever the gate does.
 // Counts: reads = ARs + AWs with AWATOP[5] (their R beats end with RLAST) - RLAST handshakes;
-// writes = AWs - B handshakes. Events: one-cycle stall causes and the elevation levels.
-// irq_o: one-cycle pulse in the first elevated cycle of either direction.
+// writes = AWs - B handshakes. Events: one-cycle stall causes, their OR per direction, the
+// elevation levels. irq_o: one-cycle pulse in the first elevated cycle of either direction.
 // Reset state: every limit off, AxQOS unchanged: valid, ready and AxQOS pass through.
 // Parameters: DATA_W (fabric width, 32 .. 1024, a power of two); QOS_CFG_W and QOS_ST_W must
 // equal HK_QOS_CFG_W and HK_QOS_ST_W.
@@ -61,6 +61,8 @@ module hk_qos #(
     evt_wr_stall_bytes_o,
     evt_wr_stall_txns_o,
     evt_wr_stall_out_o,
+    evt_rd_stall_o,
+    evt_wr_stall_o,
     evt_rd_elevated_o,
     evt_wr_elevated_o
 );
@@ -101,6 +103,8 @@ module hk_qos #(
   output wire evt_wr_stall_bytes_o;  // an AW is held by the write byte bucket
   output wire evt_wr_stall_txns_o;  // an AW is held by the write transaction bucket
   output wire evt_wr_stall_out_o;  // an AW is held by an outstanding limit
+  output wire evt_rd_stall_o;  // an AR is held (OR of the three read causes)
+  output wire evt_wr_stall_o;  // an AW is held (OR of the three write causes)
   output wire evt_rd_elevated_o;  // read AxQOS elevation on (level)
   output wire evt_wr_elevated_o;  // write AxQOS elevation on (level)
 
@@ -423,6 +427,8 @@ module hk_qos #(
   assign evt_wr_stall_bytes_o = qos_aw_wait && !qos_wb_cover;
   assign evt_wr_stall_txns_o = qos_aw_wait && !qos_wt_cover;
   assign evt_wr_stall_out_o = qos_aw_wait && !qos_aw_out_ok;
+  assign evt_rd_stall_o = evt_rd_stall_bytes_o || evt_rd_stall_txns_o || evt_rd_stall_out_o;
+  assign evt_wr_stall_o = evt_wr_stall_bytes_o || evt_wr_stall_txns_o || evt_wr_stall_out_o;
   assign evt_rd_elevated_o = qos_rd_elev;
   assign evt_wr_elevated_o = qos_wr_elev;
   assign irq_o = qos_rd_start || qos_wr_start;

@@ -575,22 +575,12 @@ module hk_xbar (
   wire [NS*HK_QOS_W-1:0] top_ps_aw_qos;
   wire [NS*ADDR_W-1:0] top_ps_aw_addr;
   wire [NS*HK_LEN_W-1:0] top_ps_aw_len;
-  // Stall events for the performance monitor: the QoS regulators' causes per manager (any of
-  // bytes, transactions, outstanding); the firewalls' drain per subordinate.
-  wire [NM-1:0] top_qos_evt_rd_stall_bytes;
-  wire [NM-1:0] top_qos_evt_rd_stall_txns;
-  wire [NM-1:0] top_qos_evt_rd_stall_out;
-  wire [NM-1:0] top_qos_evt_wr_stall_bytes;
-  wire [NM-1:0] top_qos_evt_wr_stall_txns;
-  wire [NM-1:0] top_qos_evt_wr_stall_out;
+  // Stall events for the performance monitor: the QoS regulators' stall per manager (the
+  // regulator's OR of bytes, transactions, outstanding); the firewalls' drain per subordinate.
   wire [NM-1:0] top_qos_rd_stall;
   wire [NM-1:0] top_qos_wr_stall;
   wire [NS-1:0] top_fw_ar_drain;
   wire [NS-1:0] top_fw_aw_drain;
-  assign top_qos_rd_stall = top_qos_evt_rd_stall_bytes | top_qos_evt_rd_stall_txns |
-      top_qos_evt_rd_stall_out;
-  assign top_qos_wr_stall = top_qos_evt_wr_stall_bytes | top_qos_evt_wr_stall_txns |
-      top_qos_evt_wr_stall_out;
   assign top_fw_ar_drain = top_fw_evt_ar_drain;
   assign top_fw_aw_drain = top_fw_evt_aw_drain;
 
@@ -605,12 +595,25 @@ module hk_xbar (
   assign top_excl_evt_o = top_excl_evt;
 
   // QoS regulators: configuration and status per manager (register block to regulator), the
-  // elevation-start pulses, and the stall-cause and elevation events. The stall causes feed the
-  // performance monitor (top_qos_rd_stall / top_qos_wr_stall); the elevation levels have no
-  // consumer (the attribute marks them unused).
+  // elevation-start pulses, and the stall and elevation events. The stall per direction feeds
+  // the performance monitor (top_qos_rd_stall / top_qos_wr_stall); the three stall causes
+  // (read by the regulator's bound checker at the regulator) and the elevation levels have no
+  // consumer at this level (the attribute marks them unused).
   wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
   wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
   wire [NM-1:0] top_qos_irq;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_out;
   (* maybe_unused *)
   wire [NM-1:0] top_unused_qos_evt_rd_elevated;
   (* maybe_unused *)
@@ -875,12 +878,14 @@ module hk_xbar (
           .status_o            (top_qos_status[gm*HK_QOS_ST_W+:HK_QOS_ST_W]),
           .irq_o               (top_qos_irq[gm]),
           // Events for the performance monitor
-          .evt_rd_stall_bytes_o(top_qos_evt_rd_stall_bytes[gm]),
-          .evt_rd_stall_txns_o (top_qos_evt_rd_stall_txns[gm]),
-          .evt_rd_stall_out_o  (top_qos_evt_rd_stall_out[gm]),
-          .evt_wr_stall_bytes_o(top_qos_evt_wr_stall_bytes[gm]),
-          .evt_wr_stall_txns_o (top_qos_evt_wr_stall_txns[gm]),
-          .evt_wr_stall_out_o  (top_qos_evt_wr_stall_out[gm]),
+          .evt_rd_stall_bytes_o(top_unused_qos_evt_rd_stall_bytes[gm]),
+          .evt_rd_stall_txns_o (top_unused_qos_evt_rd_stall_txns[gm]),
+          .evt_rd_stall_out_o  (top_unused_qos_evt_rd_stall_out[gm]),
+          .evt_wr_stall_bytes_o(top_unused_qos_evt_wr_stall_bytes[gm]),
+          .evt_wr_stall_txns_o (top_unused_qos_evt_wr_stall_txns[gm]),
+          .evt_wr_stall_out_o  (top_unused_qos_evt_wr_stall_out[gm]),
+          .evt_rd_stall_o      (top_qos_rd_stall[gm]),
+          .evt_wr_stall_o      (top_qos_wr_stall[gm]),
           .evt_rd_elevated_o   (top_unused_qos_evt_rd_elevated[gm]),
           .evt_wr_elevated_o   (top_unused_qos_evt_wr_elevated[gm])
       );
