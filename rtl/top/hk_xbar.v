@@ -416,12 +416,16 @@ module hk_xbar (
   wire [2*NFM-1:0] top_derr_valid;
   wire [2*NFM*ADDR_W-1:0] top_derr_addr;
   wire [2*NFM*MIW-1:0] top_derr_id;
-  // Response handshakes at each manager node's fabric-side AXI (the mgc_ streams), for the
-  // trace: B, and R with RLAST, with the manager ID and the response.
+  // Responses at each manager node's fabric-side AXI (the mgc_ streams), for the trace: B and
+  // R valid, ready (and RLAST), with the manager ID and the response; the trace forms the
+  // handshakes.
   wire [NM-1:0] top_trc_b_valid;
+  wire [NM-1:0] top_trc_b_ready;
   wire [NM*MIW-1:0] top_trc_b_id;
   wire [NM*HK_RESP_W-1:0] top_trc_b_resp;
   wire [NM-1:0] top_trc_r_valid;
+  wire [NM-1:0] top_trc_r_ready;
+  wire [NM-1:0] top_trc_r_last;
   wire [NM*MIW-1:0] top_trc_r_id;
   wire [NM*HK_RESP_W-1:0] top_trc_r_resp;
   wire [2*NFM*HK_PROT_W-1:0] top_derr_prot;
@@ -571,22 +575,12 @@ module hk_xbar (
   wire [NS*HK_QOS_W-1:0] top_ps_aw_qos;
   wire [NS*ADDR_W-1:0] top_ps_aw_addr;
   wire [NS*HK_LEN_W-1:0] top_ps_aw_len;
-  // Stall events for the performance monitor: the QoS regulators' causes per manager (any of
-  // bytes, transactions, outstanding); the firewalls' drain per subordinate.
-  wire [NM-1:0] top_qos_evt_rd_stall_bytes;
-  wire [NM-1:0] top_qos_evt_rd_stall_txns;
-  wire [NM-1:0] top_qos_evt_rd_stall_out;
-  wire [NM-1:0] top_qos_evt_wr_stall_bytes;
-  wire [NM-1:0] top_qos_evt_wr_stall_txns;
-  wire [NM-1:0] top_qos_evt_wr_stall_out;
+  // Stall events for the performance monitor: the QoS regulators' stall per manager (the
+  // regulator's OR of bytes, transactions, outstanding); the firewalls' drain per subordinate.
   wire [NM-1:0] top_qos_rd_stall;
   wire [NM-1:0] top_qos_wr_stall;
   wire [NS-1:0] top_fw_ar_drain;
   wire [NS-1:0] top_fw_aw_drain;
-  assign top_qos_rd_stall = top_qos_evt_rd_stall_bytes | top_qos_evt_rd_stall_txns |
-      top_qos_evt_rd_stall_out;
-  assign top_qos_wr_stall = top_qos_evt_wr_stall_bytes | top_qos_evt_wr_stall_txns |
-      top_qos_evt_wr_stall_out;
   assign top_fw_ar_drain = top_fw_evt_ar_drain;
   assign top_fw_aw_drain = top_fw_evt_aw_drain;
 
@@ -601,12 +595,25 @@ module hk_xbar (
   assign top_excl_evt_o = top_excl_evt;
 
   // QoS regulators: configuration and status per manager (register block to regulator), the
-  // elevation-start pulses, and the stall-cause and elevation events. The stall causes feed the
-  // performance monitor (top_qos_rd_stall / top_qos_wr_stall); the elevation levels have no
-  // consumer (the attribute marks them unused).
+  // elevation-start pulses, and the stall and elevation events. The stall per direction feeds
+  // the performance monitor (top_qos_rd_stall / top_qos_wr_stall); the three stall causes
+  // (read by the regulator's bound checker at the regulator) and the elevation levels have no
+  // consumer at this level (the attribute marks them unused).
   wire [NM*HK_QOS_CFG_W-1:0] top_qos_cfg;
   wire [NM*HK_QOS_ST_W-1:0] top_qos_status;
   wire [NM-1:0] top_qos_irq;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_rd_stall_out;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_bytes;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_txns;
+  (* maybe_unused *)
+  wire [NM-1:0] top_unused_qos_evt_wr_stall_out;
   (* maybe_unused *)
   wire [NM-1:0] top_unused_qos_evt_rd_elevated;
   (* maybe_unused *)
@@ -871,12 +878,14 @@ module hk_xbar (
           .status_o            (top_qos_status[gm*HK_QOS_ST_W+:HK_QOS_ST_W]),
           .irq_o               (top_qos_irq[gm]),
           // Events for the performance monitor
-          .evt_rd_stall_bytes_o(top_qos_evt_rd_stall_bytes[gm]),
-          .evt_rd_stall_txns_o (top_qos_evt_rd_stall_txns[gm]),
-          .evt_rd_stall_out_o  (top_qos_evt_rd_stall_out[gm]),
-          .evt_wr_stall_bytes_o(top_qos_evt_wr_stall_bytes[gm]),
-          .evt_wr_stall_txns_o (top_qos_evt_wr_stall_txns[gm]),
-          .evt_wr_stall_out_o  (top_qos_evt_wr_stall_out[gm]),
+          .evt_rd_stall_bytes_o(top_unused_qos_evt_rd_stall_bytes[gm]),
+          .evt_rd_stall_txns_o (top_unused_qos_evt_rd_stall_txns[gm]),
+          .evt_rd_stall_out_o  (top_unused_qos_evt_rd_stall_out[gm]),
+          .evt_wr_stall_bytes_o(top_unused_qos_evt_wr_stall_bytes[gm]),
+          .evt_wr_stall_txns_o (top_unused_qos_evt_wr_stall_txns[gm]),
+          .evt_wr_stall_out_o  (top_unused_qos_evt_wr_stall_out[gm]),
+          .evt_rd_stall_o      (top_qos_rd_stall[gm]),
+          .evt_wr_stall_o      (top_qos_wr_stall[gm]),
           .evt_rd_elevated_o   (top_unused_qos_evt_rd_elevated[gm]),
           .evt_wr_elevated_o   (top_unused_qos_evt_wr_elevated[gm])
       );
@@ -1101,11 +1110,15 @@ module hk_xbar (
           .lat_wr_cycles_o(top_lat_wr_cycles[16*gm+:16])
       );
 
-      // Trace taps: handshakes only, so the trace adds no logic to the streams.
-      assign top_trc_b_valid[gm] = mgc_bvalid && mgc_bready;
+      // Trace taps: wires only (the trace forms the handshakes), so the trace adds no logic to
+      // the streams or to this level.
+      assign top_trc_b_valid[gm] = mgc_bvalid;
+      assign top_trc_b_ready[gm] = mgc_bready;
       assign top_trc_b_id[gm*MIW+:MIW] = mgc_bid;
       assign top_trc_b_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_bresp;
-      assign top_trc_r_valid[gm] = mgc_rvalid && mgc_rready && mgc_rlast;
+      assign top_trc_r_valid[gm] = mgc_rvalid;
+      assign top_trc_r_ready[gm] = mgc_rready;
+      assign top_trc_r_last[gm] = mgc_rlast;
       assign top_trc_r_id[gm*MIW+:MIW] = mgc_rid;
       assign top_trc_r_resp[gm*HK_RESP_W+:HK_RESP_W] = mgc_rresp;
     end
@@ -2078,15 +2091,18 @@ module hk_xbar (
 
   // ---------------------------------------------------------------------------------------
   // Transaction trace (doc/units/trace.rst): requests at the request crossbar's inputs
-  // (handshake, decoded subordinate, AX payload fields), decode-error requests, B and RLAST
-  // handshakes at the manager nodes' fabric-side AXI; it observes only.
+  // (valid, ready, decoded subordinate, AX payload fields), decode-error requests, B and R
+  // (valid, ready, RLAST) at the manager nodes' fabric-side AXI; it forms the handshakes
+  // itself and observes only.
   wire [NM-1:0] top_trc_aw_valid;
+  wire [NM-1:0] top_trc_aw_ready;
   wire [NM*ADDR_W-1:0] top_trc_aw_addr;
   wire [NM*HK_LEN_W-1:0] top_trc_aw_len;
   wire [NM*HK_SIZE_W-1:0] top_trc_aw_size;
   wire [NM*HK_BURST_W-1:0] top_trc_aw_burst;
   wire [NM*MIW-1:0] top_trc_aw_id;
   wire [NM-1:0] top_trc_ar_valid;
+  wire [NM-1:0] top_trc_ar_ready;
   wire [NM*ADDR_W-1:0] top_trc_ar_addr;
   wire [NM*HK_LEN_W-1:0] top_trc_ar_len;
   wire [NM*HK_SIZE_W-1:0] top_trc_ar_size;
@@ -2103,7 +2119,8 @@ module hk_xbar (
   generate
     for (gt = 0; gt < NM; gt = gt + 1) begin : g_trc_tap
       localparam integer AXL = gt * HK_AX_W;  // manager gt's AX payload
-      assign top_trc_aw_valid[gt] = top_aw_valid[gt] && top_aw_ready[gt];
+      assign top_trc_aw_valid[gt] = top_aw_valid[gt];
+      assign top_trc_aw_ready[gt] = top_aw_ready[gt];
       assign top_trc_aw_addr[gt*ADDR_W+:ADDR_W] = top_aw_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
       assign top_trc_aw_len[gt*HK_LEN_W+:HK_LEN_W] = top_aw_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
       assign top_trc_aw_size[gt*HK_SIZE_W+:HK_SIZE_W] =
@@ -2111,7 +2128,8 @@ module hk_xbar (
       assign top_trc_aw_burst[gt*HK_BURST_W+:HK_BURST_W] =
           top_aw_payload[AXL+HK_AX_BURST_LSB+:HK_BURST_W];
       assign top_trc_aw_id[gt*MIW+:MIW] = top_aw_payload[AXL+HK_AX_MID_LSB+:MIW];
-      assign top_trc_ar_valid[gt] = top_ar_valid[gt] && top_ar_ready[gt];
+      assign top_trc_ar_valid[gt] = top_ar_valid[gt];
+      assign top_trc_ar_ready[gt] = top_ar_ready[gt];
       assign top_trc_ar_addr[gt*ADDR_W+:ADDR_W] = top_ar_payload[AXL+HK_AX_ADDR_LSB+:ADDR_W];
       assign top_trc_ar_len[gt*HK_LEN_W+:HK_LEN_W] = top_ar_payload[AXL+HK_AX_LEN_LSB+:HK_LEN_W];
       assign top_trc_ar_size[gt*HK_SIZE_W+:HK_SIZE_W] =
@@ -2156,6 +2174,7 @@ module hk_xbar (
       .time_i         (top_time),
       // Requests at the request crossbar's inputs
       .req_aw_valid_i (top_trc_aw_valid),
+      .req_aw_ready_i (top_trc_aw_ready),
       .req_aw_sub_i   (top_aw_sub[NM*SIW-1:0]),
       .req_aw_addr_i  (top_trc_aw_addr),
       .req_aw_len_i   (top_trc_aw_len),
@@ -2163,6 +2182,7 @@ module hk_xbar (
       .req_aw_burst_i (top_trc_aw_burst),
       .req_aw_id_i    (top_trc_aw_id),
       .req_ar_valid_i (top_trc_ar_valid),
+      .req_ar_ready_i (top_trc_ar_ready),
       .req_ar_sub_i   (top_ar_sub[NM*SIW-1:0]),
       .req_ar_addr_i  (top_trc_ar_addr),
       .req_ar_len_i   (top_trc_ar_len),
@@ -2178,9 +2198,12 @@ module hk_xbar (
       .derr_ar_id_i   (top_trc_derr_ar_id),
       // Responses at the manager nodes' fabric-side AXI
       .rsp_b_valid_i  (top_trc_b_valid),
+      .rsp_b_ready_i  (top_trc_b_ready),
       .rsp_b_id_i     (top_trc_b_id),
       .rsp_b_resp_i   (top_trc_b_resp),
       .rsp_r_valid_i  (top_trc_r_valid),
+      .rsp_r_ready_i  (top_trc_r_ready),
+      .rsp_r_last_i   (top_trc_r_last),
       .rsp_r_id_i     (top_trc_r_id),
       .rsp_r_resp_i   (top_trc_r_resp),
       // Latency unit
