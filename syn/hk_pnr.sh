@@ -148,7 +148,16 @@ run_unit() {
     echo 1 > "$uwork/verdict"
     return
   fi
-  local args=(WORK_HOME="$uwork" DESIGN_NAME="$name" DESIGN_NICKNAME="$name"
+  # The die: the flow sizes the core from CORE_UTILIZATION; a unit with many pins for its cells
+  # (a converter of a few hundred cells between two AXI interfaces) needs a longer perimeter for
+  # its pins (about 0.1 um of edge per pin on M4/M5 at two tracks apart, taken twice here), so
+  # its core margin grows to give the die at least that side. Core side estimated from the cell
+  # count (about 0.14 um2 a cell at 40 % utilisation).
+  local pins margin
+  pins=$(grep -c '^hk_budget' "$work/budget/$name.tcl")
+  margin=$(awk -v p="$pins" -v c="$cells" 'BEGIN { need = p * 0.048; core = sqrt(c * 0.14 / 0.40);
+    m = (need - core) / 2; if (m < 1) m = 1; printf "%.1f", m }')
+  local args=(WORK_HOME="$uwork" DESIGN_NAME="$name" DESIGN_NICKNAME="$name" CORE_MARGIN="$margin"
     SYNTH_NETLIST_FILES="$work/units/$name.v" SDC_FILE="$root/syn/hk_pnr_unit.sdc"
     HK_PNR_PORT_PERIOD="$period" HK_PNR_CDC="$cdc" HK_PNR_BUDGET="$work/budget/$name.tcl"
     NUM_CORES="$cores")
