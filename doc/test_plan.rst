@@ -1498,23 +1498,33 @@ Port resets (``hk_sb_port_reset``): the expectations around the reset of one asy
 as the port_reset tests describe; requests that a reset made skip their subordinate (a younger
 request of the same manager and direction arrived first) leave the routing queue.
 
-Exclusives and atomics (``hk_exatom_model``, ``hk_excl_model``, ``hk_atomic_model``), written
-from the AMBA AXI protocol specification ("Exclusive accesses", "Atomic transactions") and the
-unit pages of the exclusive monitor and the atomic engine:
+Exclusives and atomics (``hk_exatom_model``, ``hk_excl_model``, ``hk_excl_ref``,
+``hk_atomic_model``), written from the AMBA AXI protocol specification ("Exclusive accesses",
+"Atomic transactions") and the unit pages of the exclusive monitor and the atomic engine:
 
-* exclusives at a subordinate without native exclusives: the crossbar monitor's slots
-  (HK_EXCL_MONITORS per subordinate, keyed by {manager, manager ID}; arm at the read's AR at
-  the subordinate port: the monitor whose record holds the key, else the lowest unarmed one
-  without a record, else the lowest unarmed one, else the first at or after the replacement
-  pointer armed PROT cycles ago or more; an error on the read's R beats disarms; every
-  forwarded write clears the monitors its footprint overlaps). Checks: the request reaches the
-  subordinate with AxLOCK = 0; an armed read's OKAY becomes EXOKAY; an exclusive write that
-  reaches the subordinate must pass in the model (W unchanged, EXOKAY for OKAY, errors
-  unchanged), unless its monitor was replaced after its AW at the manager (the port cannot
-  order the two); a failing exclusive write never reaches the subordinate and gets OKAY after
-  its WLAST; a failure while the model's monitor holds is accepted when the liveness rule or a
-  parked read's loss can explain it, else it waits for a clear, replacement or read error of
-  that monitor, and one still waiting at the end is an error;
+* exclusives at a subordinate without native exclusives: a reference monitor per subordinate
+  (``hk_excl_ref``) updated at the order points of the exclusive monitor page ("Ordering of
+  events"), which a tap on the unit's ports gives cycle by cycle (``hk_excl_tap``: s_ar and
+  s_aw with their fabric IDs and AX fields, the m_ar and m_aw handshakes, the request presented
+  on m_ar, the R beats from below; ``hk_excl_probe``): a read's arrival in the park (a legal
+  exclusive, or a read of a parked read's fabric ID), its forward, where it arms a monitor by
+  the page's rules (its pair's record, else the lowest monitor not armed without a record,
+  else the lowest not armed, else the first unprotected one at or after the replacement
+  pointer; as not armed when a write forwarded from its arrival on overlapped it in the park);
+  each forwarded write's clear two cycles after its m_aw handshake; ages on a 32-cycle
+  prescaler from the end of the unit's reset (protection and the liveness rule's hold); the
+  error beat of an exclusive read's own burst; each exclusive write decided in the first cycle
+  the page lets it be decided (no write forwarded in the two cycles before, no exclusive read
+  of the park presented and not taken in the cycle before, no read with ARLOCK = 1 at s_ar with
+  a free park entry, no exclusive write acted in the cycle before), with the pair, start, span
+  and the liveness rule's claims and join order. Checks: the unit's act of every exclusive
+  write (forwarded or answered by the unit) equals the reference monitor's decision; no
+  exclusive read is forwarded while no monitor can be armed for it; the request reaches the
+  subordinate with AxLOCK = 0; a legal exclusive read's OKAY becomes EXOKAY; an exclusive write
+  that reaches the subordinate is one the unit passed (W unchanged, EXOKAY for OKAY, errors
+  unchanged); a failing one never reaches the subordinate and gets OKAY after its WLAST. The
+  acts are kept per pair, in order, so that the scoreboard knows which of a manager's
+  exclusive writes to pass over when it matches the subordinate's requests;
 * exclusives at a subordinate without exclusive support (``HK_SUB_EXCL_NONE``): no monitor;
   the access reaches the subordinate with AxLOCK = 0, is performed and gets the subordinate's
   OKAY;
@@ -1538,16 +1548,14 @@ unit pages of the exclusive monitor and the atomic engine:
   table; no other request overlapping the atomic's container reaches the subordinate between
   the engine's read and the end of its write (hazard lock);
 * on converted paths the pieces are matched by the converted-path checks; the native monitor
-  takes each piece, the crossbar monitor's model each matched piece (clears held until the next
-  decision so that they apply in the subordinate's order).
+  takes each piece, the crossbar monitor's outcome is matched to a transaction's first piece.
 
 Not checked by the model: the engine's drain of older traffic (the checker below does it on
-the unit's ports), an exclusive split by a converter into several pieces beyond "arms and
-passes nothing", the R data of a native atomic on a converted path (its bytes become unknown
-to the memory image), the liveness rule's failure levels (a failure it can explain is
-accepted; excl_spin_fair checks its bound), and the order of an exclusive read and a write
-that reach the subordinate port in an order other than the monitor's (the exclusive tests keep
-every READY of their subordinate high, so that the port shows the node's order).
+the unit's ports), an exclusive split by a converter into several pieces beyond "passes
+nothing", the R data of a native atomic on a converted path (its bytes become unknown to the
+memory image), and the exclusive monitor's park timing (when a parked read is forwarded: the
+reference monitor takes the forward from the unit's m_ar and checks only that a monitor could
+be armed for it).
 
 Bound checkers
 --------------

@@ -10,6 +10,7 @@ package hk_dv_pkg;
   `include "dv/env/hk_dv_clk.sv"
   `include "dv/env/hk_perf_map.sv"
   `include "dv/env/hk_fw_probe.sv"
+  `include "dv/env/hk_excl_probe.sv"
   // AXI and APB agents.
   `include "dv/agents/axi/hk_axi_txn.sv"
   `include "dv/agents/axi/hk_mem_model.sv"
@@ -48,6 +49,8 @@ package hk_dv_pkg;
 `endif
   `include "dv/model/hk_atomic_model.sv"
   `include "dv/model/hk_excl_model.sv"
+  `include "dv/model/hk_excl_ref_rd.sv"
+  `include "dv/model/hk_excl_ref.sv"
   `include "dv/model/hk_addr_map.sv"
   `include "dv/model/hk_exatom_model.sv"
   `include "dv/model/hk_ref_model.sv"

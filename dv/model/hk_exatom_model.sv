@@ -9,15 +9,16 @@
 //   native atomics is executed by the crossbar's atomic engine (fab_atomic) and reaches the
 //   subordinate as the engine's read and write. While the top level has neither unit
 //   (hk_dv_cfg::fabric_exatom = 0) every exclusive and atomic passes unchanged.
-// - Exclusive state per subordinate: hk_excl_model (the native rules of the subordinate agent,
-//   or the crossbar monitor's slots).
-// - Responses: a fabric exclusive read that armed a monitor gets EXOKAY for OKAY; a fabric
-//   exclusive write that passes is forwarded and gets EXOKAY for OKAY (errors pass unchanged);
-//   one that fails is not forwarded at all: the monitor drains its W beats and answers OKAY
-//   itself (subordinate node page, "Ordering rules of the node"). The scoreboard reports such a
-//   write at its B (excl_unforwarded); a forwarded exclusive write the model fails, or a
-//   failure while the model's monitor still holds, is an error unless the subordinate port
-//   cannot tell (hk_excl_model: replaced monitors, deferred failures).
+// - Exclusive state per subordinate: hk_excl_model (the native rules of the subordinate agent)
+//   or hk_excl_ref (the crossbar's monitor, updated at the unit's order points from the records
+//   of hk_excl_probe; it compares every exclusive write's pass or fail with the unit's and
+//   keeps the outcomes per pair for the scoreboard, xdrain and excl_act).
+// - Responses: a legal fabric exclusive read gets EXOKAY for OKAY; a fabric exclusive write
+//   that passes is forwarded and gets EXOKAY for OKAY (errors pass unchanged); one that fails
+//   is not forwarded at all: the monitor drains its W beats and answers OKAY itself
+//   (subordinate node page, "Ordering rules of the node"). The scoreboard reports such a write
+//   at its B (excl_unforwarded); a write that reached the subordinate although the unit failed
+//   it, or one the unit forwarded that never reached it, is an error.
 // - No exclusive support (HK_SUB_EXCL_NONE[s] = 1): no monitor; an exclusive reaches the
 //   subordinate as a normal access (AxLOCK 0) and gets the subordinate's OKAY, never EXOKAY.
 // - Atomic legality (atomic engine page, "Transactions and legality"): an atomic the engine
@@ -60,23 +61,11 @@ class hk_exatom_model;
   bit native_atomic[MAX_PORTS];
   bit excl_none[MAX_PORTS];
   hk_excl_model excl[];
+  hk_excl_ref xref[];  // the crossbar's monitor (null where the subordinate has none)
 
   // Fabric atomics routed to a subordinate and not answered at the manager, per {manager,
   // subordinate}, oldest first.
   hk_model_txn eng_q[int unsigned][$];
-  // Write pieces on converted paths not yet matched to their manager request, per subordinate,
-  // in the subordinate's order, with a flag set when the subordinate has answered the piece.
-  // A piece clears the monitors when it is matched (conv_attach), with the footprint of the
-  // fabric request it belongs to, the write as it passed the monitor, ahead of the width
-  // converter of a subordinate port, which may widen (upsizer) or narrow (downsizer) it.
-  typedef struct {
-    hk_axi_txn t;
-    bit done;
-    bit applied;  // cleared before its match (flush_clears)
-  } pend_t;
-  pend_t pend_clr[int unsigned][$];
-  // Exclusive reads on converted paths that armed a monitor: key by {subordinate, fabric ID}.
-  int unsigned armed_fid[int unsigned];
   // Hazard locks per subordinate (recent ones kept for requests reported late).
   lock_t locks[int unsigned][$];
 
@@ -101,19 +90,21 @@ class hk_exatom_model;
     rid_w = hk_dv_cfg::rid_w;
     fabric = hk_dv_cfg::fabric_exatom;
     excl = new[num_sub];
+    xref = new[num_sub];
     for (int unsigned s = 0; s < num_sub; s++) begin
       native_excl[s] = hk_dv_cfg::sub_native_excl[s];
       native_atomic[s] = hk_dv_cfg::sub_native_atomic[s];
       excl_none[s] = hk_dv_cfg::sub_excl_none[s] && !native_excl[s];
       excl[s] = new(s, native_excl[s], hk_dv_cfg::excl_monitors);
+      if (fabric && !native_excl[s] && !excl_none[s])
+        xref[s] = new(s, hk_dv_cfg::excl_monitors, rid_w);
     end
   endfunction
 
   function void reset();
     foreach (excl[s]) excl[s].reset();
+    foreach (xref[s]) if (xref[s] != null) xref[s].reset();
     eng_q.delete();
-    pend_clr.delete();
-    armed_fid.delete();
     locks.delete();
   endfunction
 
@@ -226,15 +217,13 @@ class hk_exatom_model;
   // ---------------------------------------------------------------------------------------------
   // A read reached subordinate s (t as seen there; r null for a request matched to no manager).
   function void sub_read(int unsigned s, hk_model_txn r, hk_axi_txn t);
-    int slot;
     if (native_excl[s] && t.lock) begin
       excl[s].excl_read(int'(t.id), t, t.t_req);
       n_excl_rd++;
     end
-    if (fabric && !native_excl[s]) flush_clears(s, t.t_req);
+    // A legal exclusive read gets EXOKAY from the crossbar's monitor (its arm is hk_excl_ref's).
     if (r != null && r.fab_excl) begin
-      slot = excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), t, r.mreq.t_req);
-      r.excl_pass = (slot >= 0);
+      r.excl_pass = hk_excl_model::excl_legal(t);
       r.excl_decided = 1'b1;
       n_excl_rd++;
     end
@@ -245,7 +234,6 @@ class hk_exatom_model;
   function bit decide(int unsigned s, hk_model_txn r, hk_axi_txn t);
     bit pass;
     pass = 1'b1;
-    if (fabric && !native_excl[s]) flush_clears(s, t.t_req);
     if (native_excl[s] && t.lock) pass = excl[s].native_pass(int'(t.id), t, t.t_req);
     else if (r != null && r.fab_excl) begin
       pass = fwd_excl_pass(s, r);
@@ -259,19 +247,57 @@ class hk_exatom_model;
     return pass;
   endfunction
 
+  // The records of the crossbar's monitors so far: each reference monitor takes its cycles.
+  function void xdrain();
+    hk_excl_probe::rec_t q[$];
+    if (hk_excl_probe::q.size() == 0) return;
+    q = hk_excl_probe::q;
+    hk_excl_probe::q.delete();
+    foreach (q[i]) begin
+      if (q[i].sub < num_sub && xref[q[i].sub] != null) begin
+        xref[q[i].sub].step(q[i]);
+        while (xref[q[i].sub].errs.size() > 0) errs.push_back(xref[q[i].sub].errs.pop_front());
+      end else begin
+        errs.push_back(
+            $sformatf(
+            "a record of an exclusive monitor at subordinate %0d, which has none here", q[i].sub));
+      end
+    end
+  endfunction
+
+  // The unit's outcome of fabric exclusive write r (its act at the monitor: forwarded or not),
+  // taken from its pair's acts in order; 1 when known. An exclusive that the manager port's
+  // downsizer splits reaches the monitor as normal writes and has no act.
+  function bit excl_act(hk_model_txn r);
+    hk_excl_ref::act_t a;
+    if (r.excl_act) return 1'b1;
+    if (r == null || !r.is_write || !r.fab_excl || xref[r.sub] == null) return 1'b0;
+    if (!excl_reaches_monitor(r)) return 1'b0;
+    xdrain();
+    if (!xref[r.sub].take_act(r.mgr, r.id, a)) return 1'b0;
+    r.excl_act = 1'b1;
+    r.excl_decided = 1'b1;
+    r.excl_pass = a.fwd;
+    return 1'b1;
+  endfunction
+
   // A fabric exclusive write r reached subordinate s: the monitor forwards only a passing one.
-  // 1 when the model passes it or the port order cannot tell (a replacement of its monitor
-  // after its AW at the manager); otherwise 0 with an error in errs (the write is then expected
-  // to change nothing and clear nothing, so that the one fault is reported once).
+  // Returns 1 when the unit passed it (the reference monitor's own decision was compared at the
+  // act); otherwise 0 with an error in errs (the write is then expected to change nothing and
+  // clear nothing, so that the one fault is reported once).
   function bit fwd_excl_pass(int unsigned s, hk_model_txn r);
-    int unsigned k;
-    k = hk_excl_model::fab_key(r.mgr, r.id);
-    if (excl[s].fab_pass(k, r.mreq)) return 1'b1;
-    if (excl[s].fab_pass_maybe(k, r.mreq, r.mreq.t_req)) return 1'b1;
+    if (!excl_act(r)) begin
+      errs.push_back($sformatf(
+                     "%s: exclusive write at the subordinate, but the exclusive monitor took none",
+                     r.where_str()
+                     ));
+      return 1'b1;
+    end
+    if (r.excl_pass) return 1'b1;
     errs.push_back($sformatf(
                    {
-                     "%s: exclusive write forwarded to the subordinate although its monitor",
-                     " does not hold (a failing exclusive write is answered by the monitor)"
+                     "%s: exclusive write at the subordinate, but the exclusive monitor failed",
+                     " it (a failing exclusive write is answered by the monitor)"
                    },
                    r.where_str()
                    ));
@@ -281,16 +307,19 @@ class hk_exatom_model;
   // A fabric exclusive write r got its B at the manager and no request of it reached the
   // subordinate: the monitor failed it and answered it. Returns "" or an error.
   function string excl_unforwarded(hk_model_txn r, hk_axi_txn t);
-    int unsigned k;
-    int unsigned s;
-    s = r.sub;
-    k = hk_excl_model::fab_key(r.mgr, r.id);
-    r.excl_decided = 1'b1;
-    r.excl_pass = 1'b0;
     n_excl_wr_fail++;
     n_excl_wr_unfwd++;
     if (!excl_reaches_monitor(r))
       return "a write that reaches the exclusive monitor as a normal write was never forwarded";
+    if (!excl_act(r)) begin
+      r.excl_decided = 1'b1;
+      r.excl_pass = 1'b0;
+      return "answered at the manager, but the exclusive monitor took no exclusive write of it";
+    end
+    if (r.excl_pass) begin
+      r.excl_pass = 1'b0;
+      return "the exclusive monitor forwarded it, but no request of it reached the subordinate";
+    end
     if (t.bresp != OKAY)
       return $sformatf(
           "failing exclusive write answered %0d by the monitor, expected OKAY", t.bresp
@@ -301,42 +330,13 @@ class hk_exatom_model;
           t.t_rsp,
           r.mreq.t_beat[$]
       );
-    if (!excl[s].fab_pass(k, r.mreq)) return "";
-    if (excl[s].liveness_maybe(k, r.mreq)) begin
-      excl[s].n_live++;
-      return "";
-    end
-    if (excl[s].doubtful(k)) begin
-      excl[s].n_doubt++;
-      return "";
-    end
-    if (excl[s].armed_at(k) < r.mreq.t_req) excl[s].defer_fail(k, r.mreq, r.where_str());
     return "";
   endfunction
 
-  // End of test: exclusive writes failed while their monitor held to the end.
+  // End of test: the records left, then the crossbar monitors' figures.
   function void final_errors(ref string msgs[$]);
-    foreach (excl[s]) begin
-      foreach (excl[s].f_defer[i])
-      msgs.push_back($sformatf(
-                     {
-                       "%s: the exclusive monitor failed the write (OKAY, not forwarded) while",
-                       " its monitor held: no write, replacement or read error cleared it"
-                     },
-                     excl[s].f_defer[i].what
-                     ));
-      foreach (excl[s].f_darm[i])
-      msgs.push_back($sformatf(
-                     {
-                       "subordinate %0d: the exclusive read of cycle %0d (key 0x%0h) was ",
-                       "forwarded while every monitor was armed and protected, and no write ",
-                       "reported later freed one (exclusive monitor page: the read stays parked)"
-                     },
-                     s,
-                     excl[s].f_darm[i].c,
-                     excl[s].f_darm[i].k
-                     ));
-    end
+    xdrain();
+    while (errs.size() > 0) msgs.push_back(errs.pop_front());
   endfunction
 
   // A write reached subordinate s with the exclusive decision pass (decide()). Returns the
@@ -347,21 +347,6 @@ class hk_exatom_model;
     if (native_excl[s]) begin
       if (!pass) return null;
       excl[s].native_write(t, t.t_req);
-    end else if (fabric) begin
-      // Every write that reaches the subordinate clears the monitors (a failing exclusive write
-      // never does: one that the model fails is reported by decide() and clears nothing). The
-      // atomic engine's write passes the monitor as the engine issues it (a subordinate port's
-      // converter may reshape it behind the monitor); any other write here is on a path without
-      // a width converter, so t is the fabric request.
-      if (!pass) return t;
-      if (r != null && r.rmw_of != null) begin
-        bit [63:0] lo;
-        bit [63:0] hi;
-        eng_write_fp(r.rmw_of, lo, hi);
-        excl[s].fab_clear(lo, hi, t.t_req);
-      end else begin
-        excl[s].fab_write(t);
-      end
     end
     if (t.atop != 6'd0 && native_atomic[s]) return native_atomic_write(s, r, t, img);
     return t;
@@ -446,16 +431,7 @@ class hk_exatom_model;
   // Returns 0 for a write that the subordinate does not perform (a failing native exclusive).
   function bit conv_piece(int unsigned s, hk_axi_txn t);
     bit pass;
-    if (!native_excl[s]) begin
-      if (fabric && t.is_write) begin
-        pend_t e;
-        e.t = t;
-        e.done = 1'b0;
-        e.applied = 1'b0;
-        pend_clr[s].push_back(e);
-      end
-      return 1'b1;
-    end
+    if (!native_excl[s]) return 1'b1;
     if (!t.is_write) begin
       if (t.lock) begin
         excl[s].excl_read(int'(t.id), t, t.t_req);
@@ -491,65 +467,24 @@ class hk_exatom_model;
   endfunction
 
   // Piece t of manager request r was matched at subordinate s (first: its first piece): the
-  // crossbar monitor's events. An exclusive that the manager port's downsizer splits or issues
-  // with AxLOCK = 0 (excl_reaches_monitor) is not exclusive at the monitor, so it arms nothing
-  // and passes nothing.
+  // crossbar monitor's outcome (EXOKAY for a legal exclusive read, the unit's act of an
+  // exclusive write). An exclusive that the manager port's downsizer splits or issues with
+  // AxLOCK = 0 (excl_reaches_monitor) is not exclusive at the monitor, so it passes nothing.
   function void conv_attach(int unsigned s, hk_model_txn r, hk_axi_txn t, bit first);
     bit whole;
-    bit applied;
-    int slot;
-    if (!fabric || native_excl[s] || r == null) return;
-    flush_clears(s, t.t_req, t);
+    if (!fabric || native_excl[s] || r == null || !r.fab_excl || !first) return;
     whole = excl_reaches_monitor(r);
     if (!t.is_write) begin
-      if (r.fab_excl && first) begin
-        slot = whole ? excl[s].fab_arm(hk_excl_model::fab_key(r.mgr, r.id), r.mreq, r.mreq.t_req) :
-            -1;
-        if (slot >= 0) armed_fid[(s<<16)|int'(t.id)] = hk_excl_model::fab_key(r.mgr, r.id);
-        r.excl_pass = (slot >= 0);
-        r.excl_decided = 1'b1;
-        n_excl_rd++;
-      end
+      r.excl_pass = whole && hk_excl_model::excl_legal(r.mreq);
+      r.excl_decided = 1'b1;
+      n_excl_rd++;
       return;
     end
-    if (r.fab_excl && first) begin
-      // Forwarded: it must pass (a failing exclusive write never reaches the subordinate).
-      r.excl_pass = whole && fwd_excl_pass(s, r);
-      r.excl_decided = 1'b1;
-      if (r.excl_pass) n_excl_wr_ok++;
-      else n_excl_wr_fail++;
-    end
-    // Its own clear, after its own decision, with the footprint of its fabric request. An
-    // exclusive that reaches the monitor as a normal write (split or issued with AxLOCK = 0 by
-    // the manager port's downsizer) clears like one.
-    applied = 1'b0;
-    if (pend_clr.exists(s)) begin
-      foreach (pend_clr[s][i]) begin
-        if (pend_clr[s][i].t == t) begin
-          applied = pend_clr[s][i].applied;
-          pend_clr[s].delete(i);
-          break;
-        end
-      end
-    end
-    if (!applied && (!r.fab_excl || !whole || r.excl_pass)) begin
-      bit [63:0] lo;
-      bit [63:0] hi;
-      fab_req_fp(r, t, lo, hi);
-      excl[s].fab_clear(lo, hi, t.t_req);
-    end
-  endfunction
-
-  // The subordinate answered write piece t at subordinate s (hk_sb_conv): a piece still waiting
-  // for its match belongs to a fabric write that has completed.
-  function void conv_piece_done(int unsigned s, hk_axi_txn t);
-    if (!pend_clr.exists(s)) return;
-    foreach (pend_clr[s][i]) begin
-      if (pend_clr[s][i].t == t) begin
-        pend_clr[s][i].done = 1'b1;
-        break;
-      end
-    end
+    // Forwarded: it must pass (a failing exclusive write never reaches the subordinate).
+    r.excl_pass = whole && fwd_excl_pass(s, r);
+    r.excl_decided = 1'b1;
+    if (r.excl_pass) n_excl_wr_ok++;
+    else n_excl_wr_fail++;
   endfunction
 
   // Footprint of the fabric request that piece t of manager request r belongs to: r as the
@@ -696,52 +631,12 @@ class hk_exatom_model;
     hk_excl_model::footprint(a.x_addr, xlen, xsize, 2'b01, lo, hi);
   endfunction
 
-  // An R burst at subordinate s on a converted path: an error on an armed exclusive read clears
-  // its monitor.
-  function void conv_read_rsp(int unsigned s, hk_axi_txn t);
-    int unsigned k;
-    k = (s << 16) | int'(t.id);
-    if (!armed_fid.exists(k)) return;
-    foreach (t.rresp[b]) begin
-      if (t.rresp[b][1]) begin
-        excl[s].fab_read_error(armed_fid[k]);
-        break;
-      end
-    end
-    armed_fid.delete(k);
-  endfunction
-
-  // Before a monitor decision at subordinate s in cycle c: the write pieces still waiting for
-  // their match. The monitor takes an exclusive only while no write is in flight below it, so a
-  // piece that the subordinate has not answered yet belongs to a write ordered after the
-  // decision and clears when it is matched. A piece already answered (a fabric write of a
-  // transaction that the manager port's downsizer split, whose later pieces the manager has not
-  // finished) was ordered before: it clears now, with its own footprint for want of the
-  // fabric request (exact where the subordinate port has no converter).
-  function void flush_clears(int unsigned s, longint unsigned c, hk_axi_txn own = null);
-    if (!pend_clr.exists(s)) return;
-    foreach (pend_clr[s][i]) begin
-      if (pend_clr[s][i].t != own && !pend_clr[s][i].applied && pend_clr[s][i].t.t_req < c) begin
-        excl[s].fab_write(pend_clr[s][i].t);
-        pend_clr[s][i].applied = 1'b1;
-      end
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Subordinate responses
   // ---------------------------------------------------------------------------------------------
   // A response for request r at subordinate s. Returns "" or an error.
   function string sub_rsp(int unsigned s, hk_model_txn r, hk_axi_txn t);
     if (r == null) return "";
-    if (r.fab_excl && !t.is_write && r.excl_pass) begin
-      foreach (t.rresp[b]) begin
-        if (t.rresp[b][1]) begin
-          excl[s].fab_read_error(hk_excl_model::fab_key(r.mgr, r.id));
-          break;
-        end
-      end
-    end
     if (native_excl[s] && r.excl_decided && t.is_write) begin
       if (t.bresp != (r.excl_pass ? EXOKAY : OKAY))
         return $sformatf(

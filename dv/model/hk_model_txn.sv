@@ -85,6 +85,7 @@ class hk_model_txn;
   bit fab_atomic;  // executed by the crossbar's atomic engine (no native atomics)
   bit excl_pass;  // exclusive write: performed (model's decision where it is visible)
   bit excl_decided;
+  bit excl_act;  // fabric exclusive write: its act at the crossbar's monitor is known
   bit [7:0] a_orig[16];  // atomic: expected original value at AWADDR (address order)
   bit [15:0] a_orig_known;  // bytes of a_orig the model knows
   bit a_orig_set;

@@ -669,7 +669,6 @@ class hk_sb_conv;
     p = rsp_q[k].pop_front();
     if (rsp_q[k].size() == 0) rsp_q.delete(k);
     p.rsp = t;
-    if (t.is_write) model.exa.conv_piece_done(s, p.req);
     if (!t.is_write) begin
       sb.n_chk[hk_scoreboard::CHK_RLAST]++;
       if (t.data.size() != int'(p.req.len) + 1)

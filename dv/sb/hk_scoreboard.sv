@@ -171,6 +171,9 @@ class hk_scoreboard;
     // The firewall's and the fault log's records of the cycles before this one first: every
     // verdict of a request that reached a subordinate or its manager's response is known.
     fwsb.drain(now());
+    // The crossbar's exclusive monitors' records so far (their order points).
+    model.exa.xdrain();
+    exa_errs();
     case (kind)
       0: write_mgr_req(p, t);
       1: write_mgr_rsp(p, t);
@@ -491,17 +494,20 @@ class hk_scoreboard;
     return route_q.exists(k) && route_q[k].size() > 0 && key_match(route_q[k][0], t);
   endfunction
 
-  // A fabric exclusive write still in route queue k: the monitor may fail it and answer it
-  // without forwarding it (subordinate node page, "Ordering rules of the node"), so a later
-  // write of its manager may reach the subordinate first.
+  // A fabric exclusive write still in route queue k that the monitor may fail and answer
+  // without forwarding it (subordinate node page, "Ordering rules of the node"): its act is not
+  // known yet, or the monitor failed it. A later write of its manager may reach the subordinate
+  // first.
   function bit unfwd_excl(hk_model_txn r);
-    return r.is_write && r.fab_excl && !r.excl_decided;
+    return r.is_write && r.fab_excl && (!r.excl_decided || (r.excl_act && !r.excl_pass));
   endfunction
 
-  // Before subordinate request t is matched in route queue k: when the head is such an
-  // exclusive write and t is not its, the first request behind the leading exclusive writes
-  // that t belongs to (its header on a path without a converter; its bytes on a converted path,
-  // where t is a piece) moves to the head; the exclusive writes keep their order behind it.
+  // Before subordinate request t is matched in route queue k: the leading exclusive writes get
+  // the monitor's outcome where it is known (hk_exatom_model::excl_act, in each pair's order);
+  // those the monitor failed never reach the subordinate and are passed over, and so is one
+  // whose act is not known yet when t is not its. The first request behind them that t belongs
+  // to (its header on a path without a converter; its bytes on a converted path, where t is a
+  // piece) moves to the head; the exclusive writes keep their order behind it.
   function void excl_skip(int unsigned k, hk_axi_txn t, bit piece);
     bit [63:0] lo;
     bit [63:0] hi;
@@ -513,6 +519,8 @@ class hk_scoreboard;
     for (int unsigned i = 0; i < route_q[k].size(); i++) begin
       bit mine;
       r = route_q[k][i];
+      if (r.is_write && r.fab_excl) void'(model.exa.excl_act(r));
+      if (r.excl_act && !r.excl_pass) continue;
       hk_excl_model::footprint(r.x_addr, r.x_len, r.x_size, r.x_burst, lo, hi);
       mine = piece ? (lo <= thi && tlo <= hi) : key_match(r, t);
       if (mine) begin
@@ -910,7 +918,6 @@ class hk_scoreboard;
       return;
     end
     if (conv.on_path(model.fid_mgr(t.id), s)) begin
-      if (!t.is_write) model.exa.conv_read_rsp(s, t);
       conv.sub_rsp(s, t);
       return;
     end
