@@ -1548,7 +1548,11 @@ Exclusives and atomics (``hk_exatom_model``, ``hk_excl_model``, ``hk_excl_ref``,
   table; no other request overlapping the atomic's container reaches the subordinate between
   the engine's read and the end of its write (hazard lock);
 * on converted paths the pieces are matched by the converted-path checks; the native monitor
-  takes each piece, the crossbar monitor's outcome is matched to a transaction's first piece.
+  takes each piece, the crossbar monitor's outcome is matched to a transaction's first piece;
+* reads that pass older reads of their manager parked in the node (an atomic's lock, the
+  exclusive monitor's park: the atomic engine and exclusive monitor pages) are matched out of
+  order, on converted paths too, when every older read passed has another ID and may have been
+  parked; among reads of one address the one whose other header fields agree is taken first.
 
 Not checked by the model: the engine's drain of older traffic (the checker below does it on
 the unit's ports), an exclusive split by a converter into several pieces beyond "passes

@@ -320,10 +320,13 @@ class hk_sb_conv;
   endfunction
 
   // The next manager transaction of route queue k for piece p. After a port reset, requests
-  // that p does not fit and that the reset lets be skipped leave the queue first.
+  // that p does not fit and that the reset lets be skipped leave the queue first. A read piece
+  // that the head does not take may belong to a later read that passed the head while the head
+  // was parked in the subordinate node (parked_read).
   function hk_conv_orig open_next(int unsigned k, hk_conv_piece p);
     hk_model_txn r;
     hk_conv_orig o;
+    int unsigned i;
     forever begin
       if (!sb.route_q.exists(k) || sb.route_q[k].size() == 0) return null;
       r = sb.route_q[k][0];
@@ -336,11 +339,39 @@ class hk_sb_conv;
       if (sb.route_q[k].size() < 2) return null;  // p may belong to a later request
       sb.prst.drop_head(k);
     end
-    void'(sb.take_route(k, 0));
+    i = 0;
+    if (!p.req.is_write && !(fits(o, p) && hdr_same(r, p.req))) begin
+      hk_conv_orig oi;
+      oi = parked_read(k, p, i);
+      if (oi != null) begin
+        o = oi;
+        r = oi.r;
+        sb.n_park_pass++;
+      end
+    end
+    void'(sb.take_route(k, i));
     rec_of_uid[r.uid] = o;
     open_q[k] = o;
     n_orig++;
     return o;
+  endfunction
+
+  // A later read i of route queue k that piece p belongs to (its bytes and the header fields the
+  // converters keep) and that may have passed the older reads of its manager while they were
+  // parked in the subordinate node (hk_scoreboard::parked_pass: the atomic engine's lock, the
+  // exclusive monitor's park); null when there is none.
+  function hk_conv_orig parked_read(int unsigned k, hk_conv_piece p, output int unsigned i);
+    hk_conv_orig o;
+    i = 0;
+    for (int unsigned j = 1; j < sb.route_q[k].size() && j < hk_scoreboard::SEARCH_DEPTH; j++) begin
+      o = new(sb.route_q[k][j]);
+      fill_need(o);
+      if (fits(o, p) && hdr_same(o.r, p.req) && sb.parked_pass(p.sub, k, j)) begin
+        i = j;
+        return o;
+      end
+    end
+    return null;
   endfunction
 
   function void fill_need(hk_conv_orig o);

@@ -472,6 +472,13 @@ class hk_scoreboard;
         r.x_len == t.len && r.x_size == t.size && r.x_burst == t.burst;
   endfunction
 
+  // The header fields that pass a node unchanged agree with the model's expectation for r.
+  function bit fields_match(hk_model_txn r, hk_axi_txn t);
+    return t.cache == r.x_cache && t.prot == r.x_prot && t.region == r.x_region &&
+        (t.user & model.user_mask) == r.x_user &&
+        (r.x_qos_ok == 0 ? t.qos == r.x_qos : r.x_qos_ok[t.qos]);
+  endfunction
+
   function hk_model_txn take_route(int unsigned k, int unsigned i);
     hk_model_txn r;
     r = route_q[k][i];
@@ -612,12 +619,34 @@ class hk_scoreboard;
         t.addr
     );
     k = key_route(m, s, t.is_write);
-    if (m < model.num_fmgr && route_head_matches(k, t)) return take_route(k, 0);
+    if (m < model.num_fmgr && route_head_matches(
+            k, t
+        ) && (t.is_write || fields_match(
+            route_q[k][0], t
+        )))
+      return take_route(k, 0);
     if (m < model.num_fmgr) begin
       hk_model_txn rs;
       rs = prst.skip_match(k, t);
       if (rs != null) return rs;
     end
+    // A read of this manager that legally passed older ones parked in the node, before the
+    // other managers' queues are searched for a request with the same header: one whose other
+    // header fields agree too first (reads of several IDs may share an address and burst).
+    if (m < model.num_fmgr && !t.is_write && route_q.exists(k)) begin
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        for (int unsigned i = 1; i < route_q[k].size() && i < SEARCH_DEPTH; i++) begin
+          hk_model_txn c;
+          c = route_q[k][i];
+          if (!key_match(c, t) || (pass == 0 && !fields_match(c, t))) continue;
+          if (parked_pass(s, k, i)) begin
+            n_park_pass++;
+            return take_route(k, i);
+          end
+        end
+      end
+    end
+    if (m < model.num_fmgr && route_head_matches(k, t)) return take_route(k, 0);
     if (m < model.num_fmgr && deny_q.exists(k)) begin
       foreach (deny_q[k][i]) begin
         if (key_match(deny_q[k][i], t)) begin
