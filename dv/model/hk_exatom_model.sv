@@ -49,6 +49,7 @@ class hk_exatom_model;
     longint unsigned upto;  // end of the lock (the write's B, or the read's last beat)
     bit open;
     int unsigned mgr;
+    int unsigned uid;  // the atomic's (a manager may have several atomics at one subordinate)
   } lock_t;
 
   int unsigned num_sub;
@@ -758,6 +759,7 @@ class hk_exatom_model;
       l.upto = 0;
       l.open = 1'b1;
       l.mgr  = a.mgr;
+      l.uid  = a.uid;
       locks[s].push_back(l);
       while (locks[s].size() > 8) void'(locks[s].pop_front());
     end else begin
@@ -861,7 +863,7 @@ class hk_exatom_model;
   protected function void end_lock(int unsigned s, hk_model_txn a, longint unsigned c);
     if (!locks.exists(s)) return;
     foreach (locks[s][i]) begin
-      if (locks[s][i].open && locks[s][i].mgr == a.mgr) begin
+      if (locks[s][i].open && locks[s][i].uid == a.uid) begin
         locks[s][i].open = 1'b0;
         locks[s][i].upto = c;
         return;
