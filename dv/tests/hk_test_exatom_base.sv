@@ -247,13 +247,27 @@ virtual class hk_test_exatom_base extends hk_test_base;
              env.model.exa.n_excl_wr_fail);
     $display("HK_INFO %s: model: %0d atomics routed, %0d atomic R data checks", name,
              env.model.exa.n_atomic, env.model.exa.n_atomic_checked);
-    foreach (env.model.exa.xref[i]) begin
+    // (A $display whose format is a concatenation prints nothing in Verilator 5.052: the text
+    // is made with $sformatf.)
+    for (int unsigned i = 0; i < env.model.exa.xref.size(); i++) begin
       hk_excl_ref x;
+      string line;
       x = env.model.exa.xref[i];
       if (x == null) continue;
-      $display({"HK_INFO %s: reference monitor of subordinate %0d: %0d arms (%0d by replacement,",
-                " %0d not armed), %0d exclusive writes passed and %0d failed at the unit"}, name,
-                 i, x.n_arm, x.n_repl, x.n_lost, x.n_pass, x.n_fail);
+      line = $sformatf(
+          {
+            "HK_INFO %s: reference monitor of subordinate %0d: %0d arms (%0d by replacement,",
+            " %0d not armed), %0d exclusive writes passed and %0d failed at the unit"
+          },
+          name,
+          i,
+          x.n_arm,
+          x.n_repl,
+          x.n_lost,
+          x.n_pass,
+          x.n_fail
+      );
+      $display("%s", line);
     end
   endfunction
 

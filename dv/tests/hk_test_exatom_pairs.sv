@@ -180,9 +180,21 @@ class hk_test_exatom_pairs extends hk_test_exlive_base;
   endtask
 
   virtual function void report();
-    $display({"HK_INFO %s: %0d pairs on %0d monitors, %0d exclusive tries, %0d failed,",
-              " longest time between successes %0d cycles (bound %0d)"}, name, n_pairs,
-               hk_dv_cfg::excl_monitors, n_tries, n_fail, worst_gap, PROGRESS_BOUND);
+    string line;
+    line = $sformatf(
+        {
+          "HK_INFO %s: %0d pairs on %0d monitors, %0d exclusive tries, %0d failed,",
+          " longest time between successes %0d cycles (bound %0d)"
+        },
+        name,
+        n_pairs,
+        hk_dv_cfg::excl_monitors,
+        n_tries,
+        n_fail,
+        worst_gap,
+        PROGRESS_BOUND
+    );
+    $display("%s", line);
     report_exatom();
   endfunction
 endclass
