@@ -9,16 +9,10 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores):
-"120 passed, 0 failed", 13 known failures, 0 listed runs passing, "CI: passed in 955 s". The
-list, by group:
+of a listed run fails ``make test``. ``.ci/run`` was not run on this state; the exclusive and
+atomic tests of its list (exatom_*, excl_*, atomic_*) pass in both configurations. The list, by
+group:
 
-- Exclusives and atomics: exatom_rand (bringup-min seeds 1 and 2: an exclusive write that the
-  model fails is forwarded; smartnic-main: the scoreboard's in-order matcher against the legal
-  reorder of parked reads), exatom_pairs seed 1 (the scoreboard at subordinate 0: a write matched
-  to a request with other fields, B IDs restored to the wrong write, then ordering and
-  exclusive-response errors; the bound checkers pass in the run; not analysed). Not analysed
-  further.
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
   4 slots gets 43.50 % of the R beats; the page's "share under saturation" needs every manager
@@ -38,17 +32,17 @@ list, by group:
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
-BUILD=0``) on this state: 71 runs, 59 passed, 0 failed, 12 known failures, those listed ``make
-test-full`` only among them: exatom_pairs (no exclusive write succeeded for 2,096 cycles against
-the test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; the run's AR latency to
-S0 reaches 590 cycles and 5 AWs reach S0 in its 4,387 cycles, which wait holds them is not
-analysed; the engine checker's older-traffic rule, now judged at the tracker point, does not
-fire before the run ends at the livelock check), arb_prio (AxQOS-phase AW grants differ from the
-model's choice), tdma_swap and arb_badprog (shares on the cycle-clocked frame, as tdma_share),
-drv_smoke (the driver test program's counter binding is refused by smartnic-main's restricted
-binding), snap_hung (captured entries and SNAP_OUT against the model's outstanding list with the
-in-flight tracker's limit of 32 at the held subordinate), and the time-outs of dbg_rw and
-snap_live. ``make perf`` ran in part (below).
+BUILD=0``) was not run in full on this state; its known failures listed ``make test-full`` only
+are: exatom_pairs (no exclusive write succeeded for 2,096 cycles against the test's livelock
+bound of 2,048, with 16 pairs on 8 monitors at S0; 1 of 57 exclusive writes passed, and the
+reference monitor agrees with the unit on every one: the pairs' exclusive writes wait at the
+atomic engine's AW head behind an atomic on their own word, 80 to 320 cycles at S0, and that
+atomic's write clears their monitor; see "Limitations", exclusive monitor), arb_prio
+(AxQOS-phase AW grants differ from the model's choice), tdma_swap and arb_badprog (shares on the
+cycle-clocked frame, as tdma_share), drv_smoke (the driver test program's counter binding is
+refused by smartnic-main's restricted binding), snap_hung (captured entries and SNAP_OUT against
+the model's outstanding list with the in-flight tracker's limit of 32 at the held subordinate),
+and the time-outs of dbg_rw and snap_live. ``make perf`` ran in part (below).
 
 Features not built yet
 ----------------------
@@ -255,16 +249,23 @@ Limitations
   AR with the reads behind it. An error beat of an exclusive read can clear a monitor between an
   exclusive write's decision and its forward. Every subordinate with exclusive support gets the
   fabric's monitor, also those with a monitor of their own: the remapper gives the read and the
-  write of an exclusive pair different fabric IDs, which a subordinate's own monitor would pair
-  by ID (architecture specification, "Configurations"); accesses that reach a subordinate by
-  another path are not seen. smartnic-main S6 (PCIe outbound) has no exclusive support
-  (``HK_SUB_EXCL_NONE``): exclusives there get OKAY. The liveness rule holds a failing
-  exclusive write's B, and the later Bs of its fabric ID, while a claim ahead of it lasts (at
-  most ``HOLD + 64`` cycles after that claim's arm); a read with ARLOCK = 1 waits at the head of
-  AR from an exclusive write's decision to its act (usually one cycle). The page's bound of
-  ``k`` failures in a row holds under the conditions it lists (among them ``k <= XW_MAX``, so
-  the node sets ``XW_MAX`` to ``NUM_MON``); with more spinning pairs than monitors it is not
-  claimed.
+  write of an exclusive pair different fabric IDs, which a subordinate's own monitor would pair by
+  ID (architecture specification, "Configurations"); accesses that reach a subordinate by another
+  path are not seen. smartnic-main S6 (PCIe outbound) has no exclusive support
+  (``HK_SUB_EXCL_NONE``): exclusives there get OKAY. The liveness rule holds a failing exclusive
+  write's B, and the later Bs of its fabric ID, while a claim ahead of it lasts (at most ``HOLD +
+  64`` cycles after that claim's arm); a read with ARLOCK = 1 waits at the head of AR from an
+  exclusive write's decision to its act (usually one cycle). The page's bound of ``k`` failures in
+  a row holds under the conditions it lists (among them ``k <= XW_MAX``, so the node sets
+  ``XW_MAX`` to ``NUM_MON``); with more spinning pairs than monitors it is not claimed. Nor is any
+  bound while other writes to a pair's bytes go on, atomics included: behind the atomic engine an
+  exclusive write that overlaps an atomic's lock waits at the head of AW until that atomic's write
+  has cleared its monitor (atomic engine page, "Later AWs"), so a stream of atomics on the words
+  of spinning pairs fails their exclusive writes as long as it lasts (exatom_pairs in
+  smartnic-main: at S0, an asynchronous port at half the fabric clock, each atomic holds its lock
+  80 to 320 cycles and 1 of 57 exclusive writes passes in the first 4,387 cycles). No page gives a
+  progress rule for exclusives against atomics on the same bytes; the test's 2,048-cycle bound
+  assumes one.
 - In-flight tracker (subordinate node page): the node accepts at most ``HK_SUB_TRK_RD`` reads and
   ``HK_SUB_TRK_WR`` writes in flight at one subordinate (32 and 32, 8 and 8); hazards are found at
   64-byte-line granularity with a folded page tag in smartnic-main, so a request may wait for a
@@ -420,11 +421,9 @@ Found in the final review (not mended in this state)
   against a budget of 30,000 for the three) was not measured in this state.
 - Ordering between the atomic engine and the exclusive monitor: an atomic now waits for the
   overlapping reads parked in the monitor (atomic engine page, "Address-range hazard lock").
-  exatom_pairs (bringup-min) seed 1 fails on the scoreboard at subordinate 0 (request fields,
-  restored IDs, ordering; not analysed); the bound checkers, the engine's older-traffic rule
-  judged at the tracker point included, pass in that run. The split engine and monitor
-  ran in this release's merged test list (exatom_pairs seed 2, atomic and exclusive directed
-  tests pass).
+  The split engine and monitor pass the exclusive and atomic tests of ``make test`` in both
+  configurations, the exclusive monitor's decisions checked against the reference monitor at
+  the unit's order points.
 - hk_atomic_eng.v and hk_excl_mon.v were split by function (from 947 and 908 lines to the
   figures above) and are still past the limit.
 - The firewall's figure (19,067 cells) was taken before its hold change and with its
