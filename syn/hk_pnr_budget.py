@@ -25,7 +25,9 @@ input: X = A, the port's input delay; an output: X = A + S, the required time th
 output delay leaves). A unit laid out once for several instances takes, per pin, the largest
 delay over its instances. A pin with no arrival (driven by a constant or an untimed start)
 gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
-X = W. Both are counted in WORK/budget/summary.txt. A pin's clock is the fabric clock unless a
+X = W. Both are counted in WORK/budget/summary.txt. An output's line ends in "edge" when a
+top-level port is on its net (the port's minimum delay of 0 applies) and "none" otherwise (no
+hold requirement: the receiving unit meets hold alone, syn/hk_pnr_unit.sdc). A pin's clock is the fabric clock unless a
 second clock of its instance (instance path, role, pin prefix and period on the command line;
 an instance may have several, the glue one for pclk_ and one for port_) has a prefix of the
 pin's name.
@@ -121,6 +123,8 @@ def do_budget(work, port_clocks):
     units with a second clock (the glue has two)."""
     unit_of = {path: name for name, path in read_units(work)}
     budgets = {}
+    hold_out = set()
+    hold_edge = set()
     counts = {"timed": 0, "at a port": 0, "no arrival": 0, "no required time": 0,
               "negative slack": 0}
     rows = []
@@ -168,14 +172,23 @@ def do_budget(work, port_clocks):
         key = (unit_of[path], pin)
         if key not in budgets or d > budgets[key][1]:
             budgets[key] = (role, d)
+        # Hold of an output: the port's own minimum delay on a top-level port, none towards
+        # another unit (the receiving side meets hold alone).
+        if direction == "out":
+            if on_port == "port":
+                hold_edge.add(key)
+            hold_out.add(key)
     per_unit = {}
     for (unit, pin), (role, d) in budgets.items():
-        per_unit.setdefault(unit, []).append((pin, role, d))
+        hold = ""
+        if (unit, pin) in hold_out:
+            hold = " edge" if (unit, pin) in hold_edge else " none"
+        per_unit.setdefault(unit, []).append((pin, role, d, hold))
     for unit, pins in per_unit.items():
         with open(f"{work}/budget/{unit}.tcl", "w") as out:
             out.write(f"# Boundary budget of {unit}, written by syn/hk_pnr_budget.py.\n")
-            for pin, role, d in sorted(pins):
-                out.write(f"hk_budget {{{pin}}} {role} {d:.1f}\n")
+            for pin, role, d, hold in sorted(pins):
+                out.write(f"hk_budget {{{pin}}} {role} {d:.1f}{hold}\n")
     with open(f"{work}/budget/summary.txt", "w") as out:
         for k, v in counts.items():
             out.write(f"{k} {v}\n")

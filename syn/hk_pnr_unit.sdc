@@ -7,10 +7,12 @@
 # Port delays: the boundary budget HK_PNR_BUDGET that make pnr derives (syn/hk_pnr_budget.tcl
 # and .py) from the whole configuration's timing, one line per data pin (hk_budget: its clock,
 # maximum input or output delay). At every boundary the two sides' maximum delays add up to
-# one period, so a path that crosses units is held to one cycle end to end. Minimum delays are
-# 0 on every pin: each side of a boundary meets hold alone (no credit for the neighbour's
-# clock-to-Q on an input; on an output, the neighbour's capture flop is given a hold
-# requirement at the edge).
+# one period, so a path that crosses units is held to one cycle end to end. Hold at a boundary
+# between units is the receiving side's alone: an input has a minimum delay of 0 (no credit
+# for the neighbour's clock-to-Q), and an output to another unit has no hold requirement (its
+# minimum delay is a whole APB period before the edge, the line's "none"), so that a path that
+# only passes through a unit is not charged the hold margin twice. An output on a top-level
+# port keeps the port's minimum delay of 0 (the line's "edge").
 # Every delay is given relative to the clock at one register of the unit (-reference_pin):
 # after clock tree synthesis the launching or capturing register outside is assumed to see the
 # same clock insertion delay as this unit's registers (a top-level clock tree that balances the
@@ -71,10 +73,11 @@ foreach {name period pins} $hk_clocks {
   }
 }
 
-# One data pin's budget: its clock and its maximum delay (input or output, by direction).
+# One data pin's budget: its clock, its maximum delay (input or output, by direction) and, for
+# an output, its hold requirement (edge or none).
 set hk_budgeted [dict create]
-proc hk_budget {pin clk dmax} {
-  global hk_budgeted hk_ref
+proc hk_budget {pin clk dmax {hold edge}} {
+  global hk_budgeted hk_ref hk_pclk_period
   set p [get_ports -quiet $pin]
   if {[llength $p] != 1} {
     error "hk_pnr_unit.sdc: budget for $pin, which is not a port of $::env(DESIGN_NAME)"
@@ -86,7 +89,11 @@ proc hk_budget {pin clk dmax} {
     set_input_delay -min 0 -clock $clk {*}$ref $p
   } else {
     set_output_delay -max $dmax -clock $clk {*}$ref $p
-    set_output_delay -min 0 -clock $clk {*}$ref $p
+    switch $hold {
+      edge { set_output_delay -min 0 -clock $clk {*}$ref $p }
+      none { set_output_delay -min [expr {-$hk_pclk_period}] -clock $clk {*}$ref $p }
+      default { error "hk_pnr_unit.sdc: hold $hold for $pin is neither edge nor none" }
+    }
   }
   dict set hk_budgeted [get_full_name $p] 1
 }
