@@ -27,7 +27,9 @@ delay over its instances. A pin with no arrival (driven by a constant or an unti
 gets X = 0; a pin with an arrival and no required time (no timed path to an endpoint) gets
 X = W. Both are counted in WORK/budget/summary.txt. An output's line ends in "edge" when a
 top-level port is on its net (the port's minimum delay of 0 applies) and "none" otherwise (no
-hold requirement: the receiving unit meets hold alone, syn/hk_pnr_unit.sdc). A pin's clock is the fabric clock unless a
+hold requirement: the receiving unit meets hold alone, syn/hk_pnr_unit.sdc); an input's line
+ends in its minimum delay, HOLD_CREDIT of the earliest arrival at the boundary (0 from a
+top-level port, whose minimum input delay is 0). A pin's clock is the fabric clock unless a
 second clock of its instance (instance path, role, pin prefix and period on the command line;
 an instance may have several, the glue one for pclk_ and one for port_) has a prefix of the
 pin's name.
@@ -42,6 +44,10 @@ SETUP_UNC = 100.0
 # Wire allowance per side of a boundary (ps): about an input or output buffer and a wire
 # across a unit of about 100 um, with its repeaters, at the slow corner.
 WIRE_ALLOWANCE = 150.0
+# Share of an input's earliest arrival in the whole design (before placement, fast corner) that
+# its minimum input delay takes: the layout can make the driver's cells faster (sizing), so
+# not all of it.
+HOLD_CREDIT = 0.8
 CLOCK_PINS = {"clk_i", "aclk_i", "fab_clk_i", "port_clk_i", "pclk_i"}
 # The instance path of the top-level glue in units_all.txt.
 GLUE = "glue"
@@ -125,13 +131,14 @@ def do_budget(work, port_clocks):
     budgets = {}
     hold_out = set()
     hold_edge = set()
+    hold_in = {}
     counts = {"timed": 0, "at a port": 0, "no arrival": 0, "no required time": 0,
               "negative slack": 0}
     rows = []
     with open(f"{work}/budget/timing.txt") as f:
         for line in f:
             fields = line.split()
-            if len(fields) != 7:
+            if len(fields) != 8:
                 sys.exit(f"hk_pnr_budget: timing.txt line not understood: {line.strip()}")
             rows.append(fields)
     # Unit pins per net (the glue between units is not counted: a net through a glue cell is
@@ -140,7 +147,7 @@ def do_budget(work, port_clocks):
     for fields in rows:
         if fields[6] != "const":
             pins_on_net[fields[6]] = pins_on_net.get(fields[6], 0) + 1
-    for path, pin, direction, arr, slack, on_port, net in rows:
+    for path, pin, direction, arr, slack, on_port, net, amin in rows:
         role, period = "fab", FAB_PERIOD
         for r, prefix, p in port_clocks.get(path, []):
             if pin.startswith(prefix):
@@ -172,6 +179,13 @@ def do_budget(work, port_clocks):
         key = (unit_of[path], pin)
         if key not in budgets or d > budgets[key][1]:
             budgets[key] = (role, d)
+        # Hold of an input: credit for HOLD_CREDIT of the earliest arrival at the boundary (the
+        # driver's clock-to-Q and logic at the fast corner), the smallest over the instances.
+        if direction == "in":
+            m = HOLD_CREDIT * float(amin) if amin != "none" else 0.0
+            m = max(m, 0.0)
+            if key not in hold_in or m < hold_in[key]:
+                hold_in[key] = m
         # Hold of an output: the port's own minimum delay on a top-level port, none towards
         # another unit (the receiving side meets hold alone).
         if direction == "out":
@@ -183,6 +197,8 @@ def do_budget(work, port_clocks):
         hold = ""
         if (unit, pin) in hold_out:
             hold = " edge" if (unit, pin) in hold_edge else " none"
+        elif (unit, pin) in hold_in:
+            hold = f" {hold_in[(unit, pin)]:.1f}"
         per_unit.setdefault(unit, []).append((pin, role, d, hold))
     for unit, pins in per_unit.items():
         with open(f"{work}/budget/{unit}.tcl", "w") as out:

@@ -6,8 +6,8 @@
 # pin, "in" or "out" as seen from the unit (out when the net's driver is inside the unit), the
 # worst arrival at the driver and the worst slack through it ("none" when the net has no
 # arrival or no required time), "port" when a top-level port is on the net ("-" otherwise),
-# and the net's name. Pre-placement wires have no delay, so the driver's arrival is the
-# boundary's. The top-level glue (instance "glue", syn/hk_pnr_glue.tcl) is the top level's own
+# the net's name, and the earliest arrival at the driver over both corners ("none" without).
+# Pre-placement wires have no delay, so the driver's arrival is the boundary's. The top-level glue (instance "glue", syn/hk_pnr_glue.tcl) is the top level's own
 # cells: a driver is inside it when it is in none of the units' instances. Fails on a pin whose
 # net is not found.
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -50,6 +50,15 @@ proc hk_num {v} {
   if {$v == "" || [string match -nocase *inf* $v]} { return none }
   return [format %.1f $v]
 }
+# The earliest arrival at a pin over both corners (the fast corner's, in practice).
+proc hk_arrival_min {pin} {
+  set a none
+  foreach v [list [get_property $pin arrival_min_rise] [get_property $pin arrival_min_fall]] {
+    set v [hk_num $v]
+    if {$v != "none" && ($a == "none" || $v < $a)} { set a $v }
+  }
+  return $a
+}
 proc hk_arrival {pin} {
   set a none
   foreach v [list [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]] {
@@ -67,7 +76,7 @@ foreach line $pin_lines {
   set names [lrange $line 2 end]
   incr n_lines
   if {$names == "const"} {
-    puts $out_f "$path $pin in none none - const"
+    puts $out_f "$path $pin in none none - const none"
     continue
   }
   set net {}
@@ -83,6 +92,7 @@ foreach line $pin_lines {
   if {[llength $drv] == 1} {
     set dir_u [expr {[hk_inside $path [get_full_name $drv]] ? "out" : "in"}]
     set arr [hk_arrival $drv]
+    set amin [hk_arrival_min $drv]
     set slack [hk_num [get_property $drv slack_max]]
   } else {
     # Driven by a top-level input port (or undriven): the arrival at a load pin.
@@ -91,14 +101,16 @@ foreach line $pin_lines {
     set dir_u in
     if {[llength $port] == 1 && [llength $loads] > 0} {
       set arr [hk_arrival [lindex $loads 0]]
+      set amin [hk_arrival_min [lindex $loads 0]]
       set slack [hk_num [get_property $port slack_max]]
     } else {
       set arr none
+      set amin none
       set slack none
     }
   }
   set on_port [expr {[llength [get_ports -quiet -of_objects $net]] > 0 ? "port" : "-"}]
-  puts $out_f "$path $pin $dir_u $arr $slack $on_port [get_full_name $net]"
+  puts $out_f "$path $pin $dir_u $arr $slack $on_port [get_full_name $net] $amin"
 }
 close $out_f
 puts "hk_pnr_budget.tcl: $n_lines pins, [llength $missing] nets not found"

@@ -8,11 +8,12 @@
 # and .py) from the whole configuration's timing, one line per data pin (hk_budget: its clock,
 # maximum input or output delay). At every boundary the two sides' maximum delays add up to
 # one period, so a path that crosses units is held to one cycle end to end. Hold at a boundary
-# between units is the receiving side's alone: an input has a minimum delay of 0 (no credit
-# for the neighbour's clock-to-Q), and an output to another unit has no hold requirement (its
-# minimum delay is a whole APB period before the edge, the line's "none"), so that a path that
-# only passes through a unit is not charged the hold margin twice. An output on a top-level
-# port keeps the port's minimum delay of 0 (the line's "edge").
+# between units is the receiving side's alone: an input's minimum delay is the line's last
+# number (most of the earliest arrival at the boundary in the whole design, the driver's
+# clock-to-Q and logic at the fast corner; 0 from a top-level port), and an output to another
+# unit has no hold requirement (its minimum delay is a whole APB period before the edge, the
+# line's "none"), so that a path that only passes through a unit is not charged the hold
+# margin twice. An output on a top-level port keeps the port's minimum delay of 0 ("edge").
 # Every delay is given relative to the clock at one register of the unit (-reference_pin):
 # after clock tree synthesis the launching or capturing register outside is assumed to see the
 # same clock insertion delay as this unit's registers (a top-level clock tree that balances the
@@ -73,10 +74,10 @@ foreach {name period pins} $hk_clocks {
   }
 }
 
-# One data pin's budget: its clock, its maximum delay (input or output, by direction) and, for
-# an output, its hold requirement (edge or none).
+# One data pin's budget: its clock, its maximum delay (input or output, by direction) and its
+# hold term: an input's minimum delay, an output's hold requirement (edge or none).
 set hk_budgeted [dict create]
-proc hk_budget {pin clk dmax {hold edge}} {
+proc hk_budget {pin clk dmax {hold 0}} {
   global hk_budgeted hk_ref hk_pclk_period
   set p [get_ports -quiet $pin]
   if {[llength $p] != 1} {
@@ -85,12 +86,15 @@ proc hk_budget {pin clk dmax {hold edge}} {
   set ref {}
   if {[dict get $hk_ref $clk] != {}} { set ref [list -reference_pin [dict get $hk_ref $clk]] }
   if {[get_property $p direction] == "input"} {
+    if {![string is double -strict $hold]} {
+      error "hk_pnr_unit.sdc: minimum delay $hold of input $pin is not a number"
+    }
     set_input_delay -max $dmax -clock $clk {*}$ref $p
-    set_input_delay -min 0 -clock $clk {*}$ref $p
+    set_input_delay -min $hold -clock $clk {*}$ref $p
   } else {
     set_output_delay -max $dmax -clock $clk {*}$ref $p
     switch $hold {
-      edge { set_output_delay -min 0 -clock $clk {*}$ref $p }
+      0 - edge { set_output_delay -min 0 -clock $clk {*}$ref $p }
       none { set_output_delay -min [expr {-$hk_pclk_period}] -clock $clk {*}$ref $p }
       default { error "hk_pnr_unit.sdc: hold $hold for $pin is neither edge nor none" }
     }
