@@ -7,9 +7,9 @@
 # worst arrival at the driver and the worst slack through it ("none" when the net has no
 # arrival or no required time), "port" when a top-level port is on the net ("-" otherwise),
 # the net's name, and the earliest arrival at the driver over both corners ("none" without).
-# Pre-placement wires have no delay, so the driver's arrival is the boundary's. The top-level glue (instance "glue", syn/hk_pnr_glue.tcl) is the top level's own
-# cells: a driver is inside it when it is in none of the units' instances. Fails on a pin whose
-# net is not found.
+# Pre-placement wires have no delay, so the driver's arrival is the boundary's. The top-level
+# glue (instance "glue", syn/hk_pnr_glue.tcl) is the top level's own cells: a driver is inside
+# it when it is in none of the units' instances. Fails on a pin whose net is not found.
 source $::env(SCRIPTS_DIR)/load.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_lef $::env(TECH_LEF)
