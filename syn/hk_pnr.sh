@@ -23,10 +23,10 @@
 #   not laid out (no top-level floorplan) and have no delay there; the clock reaches every
 #   unit's clock pin at the same time (the top-level clock tree is not built).
 # Units run side by side: PNR_JOBS at a time (default 1), each flow with NUM_CORES of
-# nproc / PNR_JOBS threads, largest first (smallest first with PNR_SMALL_FIRST=1), and a unit is started only while the memory that the
-# running ones are estimated to take (PNR_MEM_PER_KCELL MB per 1,000 cells plus 1,500 MB, the
-# estimate 300 MB) leaves it room in PNR_MEM_MB (default: the memory available at the start
-# less 2 GB).
+# nproc / PNR_JOBS threads, largest first (smallest first with PNR_SMALL_FIRST=1); a unit is
+# started only while the memory that the running ones are estimated to take (PNR_MEM_PER_KCELL
+# MB per 1,000 cells plus 1,500 MB, the estimate 300 MB) leaves it room in PNR_MEM_MB
+# (default: the memory available at the start less 2 GB).
 # Environment: PNR_CFG (default bringup_min), PNR_UNITS (unit names to lay out, default all of
 # the list), PNR_JOBS, PNR_SMALL_FIRST, PNR_MEM_PER_KCELL, PNR_MEM_MB, FLOW_HOME.
 set -uo pipefail
