@@ -11,9 +11,9 @@
 # between units is the receiving side's alone: an input's minimum delay is the line's last
 # number (most of the earliest arrival at the boundary in the whole design, the driver's
 # clock-to-Q and logic at the fast corner; 0 from a top-level port), and an output to another
-# unit has no hold requirement (its minimum delay is a whole APB period before the edge, the
-# line's "none"), so that a path that only passes through a unit is not charged the hold
-# margin twice. An output on a top-level port keeps the port's minimum delay of 0 ("edge").
+# unit has no hold check (a hold-only false path, the line's "none": the receiving unit checks
+# it), so that a path that only passes through a unit is not charged the hold margin twice.
+# An output on a top-level port keeps the port's minimum delay of 0 ("edge").
 # Every delay is given relative to the clock at one register of the unit (-reference_pin):
 # after clock tree synthesis the launching or capturing register outside is assumed to see the
 # same clock insertion delay as this unit's registers (a top-level clock tree that balances the
@@ -78,7 +78,7 @@ foreach {name period pins} $hk_clocks {
 # hold term: an input's minimum delay, an output's hold requirement (edge or none).
 set hk_budgeted [dict create]
 proc hk_budget {pin clk dmax {hold 0}} {
-  global hk_budgeted hk_ref hk_pclk_period
+  global hk_budgeted hk_ref
   set p [get_ports -quiet $pin]
   if {[llength $p] != 1} {
     error "hk_pnr_unit.sdc: budget for $pin, which is not a port of $::env(DESIGN_NAME)"
@@ -95,7 +95,10 @@ proc hk_budget {pin clk dmax {hold 0}} {
     set_output_delay -max $dmax -clock $clk {*}$ref $p
     switch $hold {
       0 - edge { set_output_delay -min 0 -clock $clk {*}$ref $p }
-      none { set_output_delay -min [expr {-$hk_pclk_period}] -clock $clk {*}$ref $p }
+      none {
+        set_output_delay -min 0 -clock $clk {*}$ref $p
+        set_false_path -hold -to $p
+      }
       default { error "hk_pnr_unit.sdc: hold $hold for $pin is neither edge nor none" }
     }
   }
