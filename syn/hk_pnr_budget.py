@@ -29,10 +29,11 @@ X = W. Both are counted in WORK/budget/summary.txt. An output's line ends in "ed
 top-level port is on its net (the port's minimum delay of 0 applies) and "none" otherwise (no
 hold requirement: the receiving unit meets hold alone, syn/hk_pnr_unit.sdc); an input's line
 ends in its minimum delay, HOLD_CREDIT of the earliest arrival at the boundary (0 from a
-top-level port, whose minimum input delay is 0). A pin's clock is the fabric clock unless a
-second clock of its instance (instance path, role, pin prefix and period on the command line;
-an instance may have several, the glue one for pclk_ and one for port_) has a prefix of the
-pin's name.
+top-level port, whose minimum input delay is 0). A pin with no arrival at any of its instances
+(driven by a constant in this configuration) ends in "const": no timed path passes it. A pin's
+clock is the fabric clock unless a second clock of its instance (instance path, role, pin prefix
+and period on the command line; an instance may have several, the glue one for pclk_ and one for
+port_) has a prefix of the pin's name.
 """
 import json
 import sys
@@ -132,6 +133,8 @@ def do_budget(work, port_clocks):
     hold_out = set()
     hold_edge = set()
     hold_in = {}
+    no_arrival = set()
+    timed = set()
     counts = {"timed": 0, "at a port": 0, "no arrival": 0, "no required time": 0,
               "negative slack": 0}
     rows = []
@@ -177,6 +180,7 @@ def do_budget(work, port_clocks):
                 counts["negative slack"] += 1
         d = x if direction == "in" else w - x
         key = (unit_of[path], pin)
+        (no_arrival if arr == "none" else timed).add(key)
         if key not in budgets or d > budgets[key][1]:
             budgets[key] = (role, d)
         # Hold of an input: credit for HOLD_CREDIT of the earliest arrival at the boundary (the
@@ -195,7 +199,9 @@ def do_budget(work, port_clocks):
     per_unit = {}
     for (unit, pin), (role, d) in budgets.items():
         hold = ""
-        if (unit, pin) in hold_out:
+        if (unit, pin) in no_arrival and (unit, pin) not in timed:
+            hold = " const"
+        elif (unit, pin) in hold_out:
             hold = " edge" if (unit, pin) in hold_edge else " none"
         elif (unit, pin) in hold_in:
             hold = f" {hold_in[(unit, pin)]:.1f}"

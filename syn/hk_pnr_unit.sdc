@@ -13,7 +13,9 @@
 # clock-to-Q and logic at the fast corner; 0 from a top-level port), and an output to another
 # unit has no hold check (a hold-only false path, the line's "none": the receiving unit checks
 # it), so that a path that only passes through a unit is not charged the hold margin twice.
-# An output on a top-level port keeps the port's minimum delay of 0 ("edge").
+# An output on a top-level port keeps the port's minimum delay of 0 ("edge"). A pin whose net
+# the whole design drives from a constant ("const": no arrival there) starts or ends no path
+# (a false path from the input or to the output).
 # Every delay is given relative to the clock at one register of the unit (-reference_pin):
 # after clock tree synthesis the launching or capturing register outside is assumed to see the
 # same clock insertion delay as this unit's registers (a top-level clock tree that balances the
@@ -85,7 +87,16 @@ proc hk_budget {pin clk dmax {hold 0}} {
   }
   set ref {}
   if {[dict get $hk_ref $clk] != {}} { set ref [list -reference_pin [dict get $hk_ref $clk]] }
-  if {[get_property $p direction] == "input"} {
+  if {$hold == "const"} {
+    # Driven by a constant in this configuration: no path starts at the pin or reaches it.
+    if {[get_property $p direction] == "input"} {
+      set_input_delay -max $dmax -clock $clk {*}$ref $p
+      set_false_path -from $p
+    } else {
+      set_output_delay -max $dmax -clock $clk {*}$ref $p
+      set_false_path -to $p
+    }
+  } elseif {[get_property $p direction] == "input"} {
     if {![string is double -strict $hold]} {
       error "hk_pnr_unit.sdc: minimum delay $hold of input $pin is not a number"
     }
