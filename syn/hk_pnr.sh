@@ -20,8 +20,10 @@
 # - The assembled design, after every unit is laid out: the top level's netlist of the
 #   laid-out units, each with its routed netlist and extracted parasitics, with syn/hk_xbar.sdc
 #   at both corners and propagated clocks (syn/hk_pnr_top.tcl). The wires between units are
-#   not laid out (no top-level floorplan) and have no delay there; the clock reaches every
-#   unit's clock pin at the same time (the top-level clock tree is not built).
+#   not laid out (no top-level floorplan) and have no delay there; the top-level clock tree is
+#   not built but modelled as one that balances the units: each unit's clock pins get the
+#   delay that brings its reference register (the -reference_pin of its budgets) to the clock
+#   arrival of the deepest unit's, per clock and corner.
 # Units run side by side: PNR_JOBS at a time (default 1), each flow with NUM_CORES of
 # nproc / PNR_JOBS threads, largest first, and a unit is started only while the memory that the
 # running ones are estimated to take (PNR_MEM_PER_KCELL MB per 1,000 cells plus 1,500 MB, the
