@@ -28,7 +28,10 @@
 # of the largest reference arrival over the clock's instances less this instance's (the net
 # has no parasitics, so no wire delay of its own): every reference pin of a clock then sees
 # the clock at the same time, that of the deepest unit. A unit that the clock reaches but that
-# has no reference pin for it (no register on that clock) gets no delay (one line says so).
+# has no register on that clock gets no delay (one line says so).
+# An instance with registers on a clock but no reference pin for it in its unit's constraints
+# (no pin of the unit is constrained relative to that clock) takes the clock pin of its first
+# register on the clock instead (one line says so).
 # The arrivals are taken again after the delays, and a spread left above 0.5 ps fails. The
 # top-level ports' input and output delays stay relative to the clock at its port
 # (syn/hk_xbar.sdc): a path from or to a port sees the whole balanced insertion delay.
@@ -292,6 +295,27 @@ foreach line $insts {
     dict set tree $clk refs $path $pin
   }
 }
+# An instance that the clock's net reaches, with registers on the clock but no reference pin
+# for it in its unit's constraints (no pin of the unit is constrained relative to it, e.g. a
+# clock whose only pins are reset outputs): the clock pin of its first register on the clock
+# (in all_registers' order) stands in.
+dict for {clk t} $tree {
+  set need [dict create]
+  foreach path [dict keys [dict get $t loads]] {
+    if {![dict exists $t refs $path]} { dict set need $path 1 }
+  }
+  if {[dict size $need] == 0} { continue }
+  foreach p [all_registers -clock $clk -clock_pins] {
+    set name [get_full_name $p]
+    set path [lindex [split $name /] 0]
+    if {![dict exists $need $path]} { continue }
+    dict unset need $path
+    dict set tree $clk refs $path $p
+    hk_log "clock $clk: $path has no reference pin for it in its unit's constraints; the\
+      register clock pin $name stands in"
+    if {[dict size $need] == 0} { break }
+  }
+}
 # The arrivals at the reference pins of one clock: dict instance -> scene -> {min max}.
 proc hk_ref_arrivals {clk refs} {
   set arr [dict create]
@@ -346,7 +370,7 @@ dict for {clk t} $tree {
   set refs [dict get $t refs]
   foreach path [lsort -unique [concat [dict get $t reached] [dict keys [dict get $t loads]]]] {
     if {![dict exists $refs $path]} {
-      hk_log "clock $clk reaches $path, which has no register on it (no reference pin): no delay"
+      hk_log "clock $clk reaches $path, which has no register on it: no delay"
     }
   }
   if {[dict size $refs] == 0} {
