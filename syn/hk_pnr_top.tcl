@@ -33,8 +33,9 @@
 # (no pin of the unit is constrained relative to that clock) takes the clock pin of its first
 # register on the clock instead (one line says so).
 # The arrivals are taken again after the delays, and a spread left above 0.5 ps fails. The
-# top-level ports' input and output delays stay relative to the clock at its port
-# (syn/hk_xbar.sdc): a path from or to a port sees the whole balanced insertion delay.
+# top-level ports' input and output delays (syn/hk_xbar.sdc) are then given again relative to
+# one balanced reference pin of their clock, as each unit's are to its own: the outside is
+# assumed to be clocked by the same tree, at the registers' arrival.
 # Prints HK_PNR top lines: per corner and clock the worst setup and hold slack WITHOUT the
 # clock-tree model (the units' clock pins at the same time, one line each, for comparison
 # only), per clock the spread of the reference arrivals (least and largest, and their
@@ -427,6 +428,14 @@ dict for {clk t} $tree {
       }
     }
   }
+  # The outside is clocked as the registers are: the clock's port delays relative to one
+  # balanced reference pin (syn/hk_xbar.sdc, hk_io_reference).
+  dict set hk_io_reference $clk [get_full_name [dict get $refs $hi_inst]]
+}
+# Every port's delays again, relative to the balanced reference pins.
+hk_all_port_delays
+dict for {clk pin} $hk_io_reference {
+  hk_log "clock $clk: port delays relative to $pin"
 }
 
 # With the clock-tree model: worst slack per clock, scene and check, with its path, and the

@@ -115,17 +115,25 @@ proc hk_port_pins {side k} {
 set hk_io_min 0
 
 # Input delays (max and min) on pins ins and output delays on pins outs, clock clk of period
-# period.
+# period. The delays are relative to the clock at its port, unless hk_io_reference names a
+# register clock pin for clk (make pnr's timing of the assembled design, syn/hk_pnr_top.tcl,
+# after it has modelled the top-level clock tree: the outside is then clocked as the block's
+# registers are).
+set hk_io_reference [dict create]
 proc hk_io_delays {clk period ins outs} {
-  global hk_io_fraction hk_io_min
+  global hk_io_fraction hk_io_min hk_io_reference
   set d [expr {$period * $hk_io_fraction}]
+  set ref {}
+  if {[dict exists $hk_io_reference $clk]} {
+    set ref [list -reference_pin [dict get $hk_io_reference $clk]]
+  }
   if {[llength $ins] > 0} {
-    set_input_delay -max $d -clock $clk $ins
-    set_input_delay -min $hk_io_min -clock $clk $ins
+    set_input_delay -max $d -clock $clk {*}$ref $ins
+    set_input_delay -min $hk_io_min -clock $clk {*}$ref $ins
   }
   if {[llength $outs] > 0} {
-    set_output_delay -max $d -clock $clk $outs
-    set_output_delay -min $hk_io_min -clock $clk $outs
+    set_output_delay -max $d -clock $clk {*}$ref $outs
+    set_output_delay -min $hk_io_min -clock $clk {*}$ref $outs
   }
 }
 
@@ -134,32 +142,35 @@ proc hk_port_delays {side k clk period} {
   hk_io_delays $clk $period [lindex $pins 0] [lindex $pins 1]
 }
 
-# Synchronous ports on aclk, asynchronous ports on their own clocks.
-set hk_async_mgr_idx [lmap p $hk_mgr_async {lindex $p 0}]
-set hk_async_sub_idx [lmap p $hk_sub_async {lindex $p 0}]
-for {set k 0} {$k < [llength $hk_mgr_dw]} {incr k} {
-  set i [lsearch -exact $hk_async_mgr_idx $k]
-  if {$i < 0} {
-    hk_port_delays mgr $k aclk $hk_aclk_period
-  } else {
-    hk_port_delays mgr $k mgr_aclk_$k [lindex [lindex $hk_mgr_async $i] 1]
+# Every port's delays: synchronous ports on aclk, asynchronous ports on their own clocks; APB4
+# on pclk; the interrupt and the exclusive monitors' events are register outputs on aclk (the
+# events an OR of one register per subordinate).
+proc hk_all_port_delays {} {
+  global hk_mgr_async hk_sub_async hk_mgr_dw hk_sub_dw hk_aclk_period hk_pclk_period
+  set async_mgr_idx [lmap p $hk_mgr_async {lindex $p 0}]
+  set async_sub_idx [lmap p $hk_sub_async {lindex $p 0}]
+  for {set k 0} {$k < [llength $hk_mgr_dw]} {incr k} {
+    set i [lsearch -exact $async_mgr_idx $k]
+    if {$i < 0} {
+      hk_port_delays mgr $k aclk $hk_aclk_period
+    } else {
+      hk_port_delays mgr $k mgr_aclk_$k [lindex [lindex $hk_mgr_async $i] 1]
+    }
   }
-}
-for {set k 0} {$k < [llength $hk_sub_dw]} {incr k} {
-  set i [lsearch -exact $hk_async_sub_idx $k]
-  if {$i < 0} {
-    hk_port_delays sub $k aclk $hk_aclk_period
-  } else {
-    hk_port_delays sub $k sub_aclk_$k [lindex [lindex $hk_sub_async $i] 1]
+  for {set k 0} {$k < [llength $hk_sub_dw]} {incr k} {
+    set i [lsearch -exact $async_sub_idx $k]
+    if {$i < 0} {
+      hk_port_delays sub $k aclk $hk_aclk_period
+    } else {
+      hk_port_delays sub $k sub_aclk_$k [lindex [lindex $hk_sub_async $i] 1]
+    }
   }
+  hk_io_delays pclk $hk_pclk_period \
+    [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}] \
+    [get_ports {pready prdata[*] pslverr}]
+  hk_io_delays aclk $hk_aclk_period {} [get_ports {irq top_excl_evt_o[*]}]
 }
-
-# APB4 on pclk; the interrupt and the exclusive monitors' events are register outputs on aclk
-# (the events an OR of one register per subordinate).
-hk_io_delays pclk $hk_pclk_period \
-  [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}] \
-  [get_ports {pready prdata[*] pslverr}]
-hk_io_delays aclk $hk_aclk_period {} [get_ports {irq top_excl_evt_o[*]}]
+hk_all_port_delays
 
 # Resets: asserted asynchronously, released through a reset synchronizer in each domain, so the
 # top-level reset inputs have no timed path except the synchronizers' asynchronous pins
