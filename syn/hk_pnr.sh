@@ -159,7 +159,14 @@ run_unit() {
   pins=$(grep -c '^hk_budget' "$work/budget/$name.tcl")
   margin=$(awk -v p="$pins" -v c="$cells" 'BEGIN { need = p * 0.048; core = sqrt(c * 0.14 / 0.40);
     m = (need - core) / 2; if (m < 1) m = 1; printf "%.1f", m }')
+  # The hold repair's over-fix (syn/config.mk, 20 ps) is 10 ps on a unit under 1,000 cells: the
+  # repair may add buffers up to a share of the unit's cells only, too few on a converter of a
+  # few hundred cells that passes hundreds of bits through to a port (the report still requires
+  # hold slack of 0 or more after routing).
+  local hold_margin=20
+  [ "$cells" -lt 1000 ] && hold_margin=10
   local args=(WORK_HOME="$uwork" DESIGN_NAME="$name" DESIGN_NICKNAME="$name" CORE_MARGIN="$margin"
+    HOLD_SLACK_MARGIN="$hold_margin"
     SYNTH_NETLIST_FILES="$work/units/$name.v" SDC_FILE="$root/syn/hk_pnr_unit.sdc"
     HK_PNR_PORT_PERIOD="$period" HK_PNR_CDC="$cdc" HK_PNR_BUDGET="$work/budget/$name.tcl"
     NUM_CORES="$cores")
