@@ -211,11 +211,12 @@ synth:
 	@cat $(SYN_WORK)/reports/asap7/hk_xbar_$(SYN_CFG)/base/synth_stat.txt | grep -i -m 3 "area\|cells"
 
 # Release check, outside CI: the stock flow's layout of bringup-min unit by unit (syn/hk_pnr.sh:
-# one hierarchical synthesis, its timing as the units' boundary budgets, one netlist per unit,
-# floorplan to finish with syn/hk_pnr_unit.sdc, the HK_PNR report of each unit from
-# syn/hk_pnr_report.tcl). PNR_UNITS selects units by name (build/pnr/bringup_min/units.txt
-# lists them). Fails on a unit that does not finish or is left out, a missing report, an
-# unrouted net, a DRC violation or negative slack at WC or BC.
+# one hierarchical synthesis, its timing as the units' boundary budgets, one netlist per unit
+# and one of the top-level glue, floorplan to finish with syn/hk_pnr_unit.sdc, the HK_PNR report
+# of each unit from syn/hk_pnr_report.tcl, then the assembled design's timing from
+# syn/hk_pnr_top.tcl). PNR_UNITS selects units by name (build/pnr/bringup_min/units.txt lists
+# them), PNR_JOBS runs several at once. Fails on a unit that does not finish or is left out, a
+# missing report, an unrouted net, a DRC violation or negative slack at WC or BC.
 pnr:
 	syn/hk_pnr.sh
 

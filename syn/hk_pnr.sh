@@ -10,11 +10,14 @@
 #   netlist with syn/hk_xbar.sdc (syn/hk_pnr_budget.tcl, slow corner). Its arrival and slack at
 #   every unit pin give the boundary budgets (syn/hk_pnr_budget.py): at each boundary the
 #   driving unit's output delay and the receiving units' input delay add up to one period,
-#   and the net's slack is split between the sides in proportion to their delays. A chain of
-#   units (the R path from the subordinate node's R slice through the combinational response
-#   crossbar into the manager node's reorder input slice) is so held to one period end to end.
-# - Each unit, after layout, at the slow and fast corners: setup against its budgets, hold with
-#   minimum delays of 0 at its pins (each side of a boundary meets hold alone).
+#   and the net's slack is split between the sides in proportion to their delays, each with a
+#   wire allowance. A chain of units (the R path from the subordinate node's R slice through the
+#   combinational response crossbar into the manager node's reorder input slice) is so held to
+#   one period end to end.
+# - Each unit, after layout, at the slow and fast corners: setup against its budgets, hold as
+#   the receiving side of each boundary (syn/hk_pnr_unit.sdc: inputs credited with most of their
+#   earliest arrival, no hold check at an output to another unit, the port's at a top-level
+#   port).
 # - The top-level glue (reset synchronizers, time counter, register-bus OR) is laid out as one
 #   more unit, hk_u_glue (syn/hk_pnr_glue.tcl writes its netlist and its pins' nets).
 # - The assembled design, after every unit is laid out: the top level's netlist of the
@@ -23,7 +26,8 @@
 #   not laid out (no top-level floorplan) and have no delay there; the top-level clock tree is
 #   not built but modelled as one that balances the units: each unit's clock pins get the
 #   delay that brings its reference register (the -reference_pin of its budgets) to the clock
-#   arrival of the deepest unit's, per clock and corner.
+#   arrival of the deepest unit's, per clock and corner, and the top-level ports' delays are
+#   taken relative to that balanced arrival.
 # Units run side by side: PNR_JOBS at a time (default 1), each flow with NUM_CORES of
 # nproc / PNR_JOBS threads, largest first (smallest first with PNR_SMALL_FIRST=1); a unit is
 # started only while the memory that the running ones are estimated to take (PNR_MEM_PER_KCELL

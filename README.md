@@ -271,12 +271,18 @@ make lint elab formal test
   ASAP7 (OpenROAD flow scripts). `make synth-unit SYN_TOP=<module> SYN_PARAMS="..."`: one unit
   alone at 500 MHz.
 - `make pnr` (a release check, not part of CI): the stock OpenROAD flow on bringup-min, unit by
-  unit from one hierarchical synthesis (`syn/hk_pnr.sh`; `PNR_UNITS` selects units), with the
-  requirements' clocks; each unit's port delays are boundary budgets from the whole
-  configuration's timing, so that the two sides of every unit boundary add up to one period;
-  per unit the cells, area, routed nets, DRC count, worst setup and hold slack per clock at the
-  slow and fast corners and the fabric clock's frequency; fails on a DRC violation, negative
-  slack, a clock without a figure or a missing report. The top-level glue is not laid out.
+  unit from one hierarchical synthesis (`syn/hk_pnr.sh`; `PNR_UNITS` selects units,
+  `PNR_JOBS` runs several at once), with the requirements' clocks; the top-level glue (reset
+  synchronizers, time counter, register-bus OR) is laid out as one more unit. Each unit's port
+  delays are boundary budgets from the whole configuration's timing: the two sides of every
+  unit boundary add up to one period, each side counted with a wire allowance, a pin on a
+  top-level port takes the port's own delay, hold at a boundary is the receiving side's. Per
+  unit the cells, area, routed nets, DRC count, worst setup and hold slack per clock at the slow
+  and fast corners and the fabric clock's frequency; then the assembled design is timed
+  (`syn/hk_pnr_top.tcl`: every unit's routed netlist and parasitics, the top-level clock tree
+  modelled as one that balances the units, the wires between units without delay). Fails on a
+  unit that does not finish, a DRC violation, negative slack, a clock without a figure or a
+  missing report.
 - `make netlist-test` (a release check, not part of CI): bringup-min synthesized, then the
   smoke test `dv/netlist/hk_nl_tb.v` in Icarus from X on the RTL and on the netlist with the
   ASAP7 cell models (traffic through every port, every control output known after reset).
