@@ -9,9 +9,9 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``.ci/run`` was not run on this state; the exclusive and
-atomic tests of its list (exatom_*, excl_*, atomic_*) pass in both configurations. The list, by
-group:
+of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state's code (8
+shared cores, ``JOBS=3``): "124 passed, 0 failed", 9 known failures, 0 listed runs passing,
+"CI: passed in 3618 s". The list, by group:
 
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
@@ -63,9 +63,10 @@ Targets missed
   tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
   (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
   arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
-- CI's half hour: ``.ci/run`` 955 s on 8 cores for this state (lint, elab, formal, test); the
-  2-core time was not measured on this state (2177 s for an earlier, shorter list), so whether
-  it finishes well inside 2 hours on 2 cores is not shown.
+- CI's half hour: ``.ci/run`` took 3618 s for this state with 3 jobs on 8 cores that layouts
+  were using (955 s for the previous state on an idle machine with 8 jobs); the idle and the
+  2-core times were not measured on this state (2177 s on 2 cores for an earlier, shorter
+  list), so whether it finishes well inside 2 hours on 2 cores is not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
   port (``make perf``), also with trace and all counters enabled (perf_one_to_one_mon, the same
   figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5
@@ -153,49 +154,42 @@ Targets missed
   * smartnic-main was not synthesized whole: the unit figures above add up to well over a
     million cells (eight subordinate nodes alone about 620,000), past the 800,000 budget and
     past what this machine's synthesis fits (a 3-million-cell run was stopped at 14.7 GB).
-  * ``make pnr`` (bringup-min, unit by unit, boundary budgets from the whole configuration's
-    timing, minimum delays of 0 at every unit pin) has not passed: of its 25 units only the
-    ones below were laid out, and the run ends FAILED naming the others. Per unit (HK_PNR
-    lines, ``PNR_UNITS`` runs of this state):
-
-    - register block ``hk_u_hk_regs_0``: 4,266 cells, 0 DRC, every net routed, WC setup
-      +42.5 ps, BC setup +131.6 ps, WC hold +59.2 ps, BC hold +14.4 ps, 511 MHz: PASS.
-    - response crossbar ``hk_u_hk_xbar_resp_0``: 1,730 cells, 0 DRC, every net routed, WC
-      setup +47.8 ps, BC setup +111.0 ps, WC hold +58.0 ps, BC hold +18.0 ps, 512 MHz: PASS.
-    - S2 downsizer ``hk_u_hk_sub_conv_4`` (12,312 cells, synchronous: one clock on both clock
-      pins): constrained and laid out to global routing (698 hold buffers after clock tree
-      synthesis; worst setup +10.1 ps after clock tree synthesis, +4.5 ps after global
-      routing, from ``m_bid_i[2]`` into the B input slice); its detailed routing was stopped
-      for time in the first iteration (1,374 open violations at 80 %), so it has no final
-      figure.
-    - not laid out (not run for time; cells of the hierarchical synthesis): the APB converter
-      (665), the M0/M1 converter (310, one unit for both), the S0 converter (314), the latency
-      units (3,339 and 3,342), the QoS registers (4,650), the fault log (6,146), the request
-      crossbar (6,326), the trace (7,986), the QoS regulators (8,223 and 8,284), the debug
-      manager's node (8,246), the manager nodes (9,487 and 9,336), the firewall registers
-      (11,837), the snapshot (13,248), the asynchronous S1 converter (13,509), the debug
-      manager (15,725), the performance monitor (22,350) and the subordinate nodes (32,071,
-      31,904 and 31,855).
-  * ``make pnr`` does not time the assembled layout: each unit is checked after layout against
-    its budget only. The budgets come from the whole configuration's timing before placement
-    (no wire delay), so they split the slack of the netlist, not of the layout; they assume a
-    top-level clock tree that balances the units' insertion delays (the skew left between units
-    is not checked beyond the clock uncertainty); and hold at a boundary is met by each side
-    alone against a minimum delay of 0, which is safe but buys more hold buffers than a shared
-    budget would. At a top-level port the budget also splits the slack between the outside,
-    whose share syn/hk_xbar.sdc fixes at 30 % of the period, and the unit, in proportion to
-    their delays, so a unit behind a port gets less than the port's constraint leaves it (S2's
-    converter: an input delay of 1,706 ps at ``m_bid_i[2]``, against the port's 600 ps); this
-    is pessimistic, not optimistic, and can fail a unit that the port's constraint would pass.
-    Pins without an arrival in the whole design (1,407 of 18,848: tied constants
-    and unused outputs) get the whole period on the receiving side; 81 with an arrival and no
-    required time (outputs that nothing times) get it on the driving side.
-  * The top-level glue of bringup-min is not laid out by ``make pnr``: 235 cells (the time
-    counter's 32 flops and increment, the fabric, APB and S1 port reset synchronizers, and
-    gates, mostly OR trees such as the register bus's OR of acknowledges, errors and read data).
-    It is timed only before placement, inside the whole-configuration timing that makes the
-    budgets, and in ``make synth``.
-
+  * ``make pnr`` (bringup-min, unit by unit) has not passed: of its 25 units and the glue,
+    PNR_OUT_PASSED passed their own checks (every net routed, 0 DRC, no negative setup or hold
+    slack at WC and BC with their boundary budgets; README, "Layout"), and the assembled design
+    was not timed, since ``syn/hk_pnr_top.tcl`` needs every unit laid out. Not laid out in the
+    time of this state's run: PNR_OUT_NOT. The machine's memory set the pace: a subordinate
+    node's detailed routing takes about 10.5 GB and 2 hours 40 minutes on 2 threads (S0's, the
+    one that finished); S1's and S2's were killed by the out-of-memory killer at 7.5 and 8.7 GB
+    while running beside other layouts, after global routing with worst setup slack of +2.8 ps
+    (S1) and -4.0 ps (S2) against their budgets (S0 was -1.5 ps at that point and ended at
+    +15.0 ps after detailed routing).
+  * How this state's ``make pnr`` figures were made (``PNR_UNITS`` runs while the scripts
+    changed, not one run from scratch): the hierarchical netlist is the synthesis of the state
+    before the trace and QoS change for every unit but ``hk_trace`` and the two ``hk_qos``,
+    whose netlists and the top level's are of this state (the other units' RTL is the same in
+    both; a second synthesis of unchanged units gives other cell counts, so the laid-out
+    netlists were kept). The subordinate node S0 and the S1 and S2 converters were laid out
+    with the earlier hold rule (a minimum delay of 0 at every pin, hold checked on both sides
+    of a boundary) and before constant-driven pins were excluded, which is stricter than the
+    final rule; their setup budgets differ from the final ones by at most 3.5 ps at a pin, the
+    subordinate nodes' ``ar_ready_o`` and ``aw_ready_o`` by -76 and -30 ps (stricter). Units
+    of fewer than 1,000 cells laid out before the 10 ps hold over-fix for them got 20 ps.
+  * ``make pnr``'s boundary budgets rest on the whole configuration's timing before placement
+    (no wire delay; a wire allowance of 150 ps per side of a boundary); a thin middle segment
+    (a unit that only passes a signal on) gets its own delay's share only. Hold is the
+    receiving side's: an input's minimum delay credits 80 % of the earliest arrival at the
+    boundary before placement, an output towards another unit has a hold-only false path; a
+    pin driven by a constant in this configuration starts or ends no path. The assembled
+    timing (not run on a full set of layouts) models the top-level clock tree as one that
+    balances the units' reference registers and takes the top-level ports' delays relative to
+    them; the wires between units have no delay there, and the nets from a unit's pins to its
+    port buffers have no parasitics (this OpenROAD annotates only the nets inside an
+    instance). Run on stand-ins (pre-layout netlists for the units not laid out at the time)
+    it linked, balanced every clock to 0.0 ps of spread and reported per clock and corner.
+  * ``make netlist-test`` on this state's hierarchical netlist of ``make pnr``
+    (``NETLIST=...``, the synthesis described above): the RTL and the netlist passed from X (384
+    bytes compared, 369 cycles each); not run on the routed netlists.
 
 Limitations
 -----------

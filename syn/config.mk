@@ -32,6 +32,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(HK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE  =
+# The fake RAM macros (fakeram7_*, fakeregfile_*) have no GDS view: the final merge leaves them
+# empty (the platform's default covers fakeram only).
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 
 # Floorplan and placement (used by make pnr only).
 # Hold is repaired (after clock tree synthesis and global routing) to a slack of 20 ps, not 0:

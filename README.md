@@ -292,20 +292,19 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
-lint, elab and formal passed; "120 passed, 0 failed", 13 known failures, 0 listed runs
-passing, "CI: passed in 955 s" (the two builds 458 s; 129 top-level runs and 4 unit
-testbenches). `make test-full`'s smartnic-main runs (`FULL=1 CONFIGS=smartnic_main BUILD=0` on CI's build
-of this state): 71 runs, 59 passed, 0 failed, 12 known failures (dbg_rw and snap_live their
-listed time-outs). smartnic-main simulates at 190 to 490 fabric cycles
-per second, bringup-min at 1,100 to 4,600 (the runner's figures), far below the
-testbench-speed goal.
-`make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and
-arbitration tables below are from this state's `make test` run; the benchmark table (`make
+on a fresh clone of this state's code (only documents and the `make pnr` scripts changed after
+it) with an empty HOME, 8 cores shared with layouts, `JOBS=3`: lint, elab and formal passed;
+"124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 3618 s" (the
+earlier state: 955 s on an idle machine with 8 jobs). TESTFULL smartnic-main simulates at 50 to
+500 fabric cycles per second, bringup-min at 1,100 to 4,600 (the runner's figures), far below
+the testbench-speed goal.
+`make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
+tables below are from the previous state's `make test` run (this state's bringup-min latency
+figures are the same; the change does not touch those paths); the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
-rerun on this state (below). `make netlist-test` on the netlist of
-the `make synth SYN_CFG=bringup_min` run below: the RTL and the netlist both passed from X (384
-bytes compared, 369 cycles each).
+rerun on the previous state (below). `make netlist-test` on this state's hierarchical netlist of
+`make pnr` (`NETLIST=...`): the RTL and the netlist both passed from X (384 bytes compared, 369
+cycles each).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
@@ -408,16 +407,15 @@ and output delays of 30% of the period, minimum 0:
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
 
-Layout, bringup-min unit by unit (`make pnr PNR_UNITS=...`, stock OpenROAD flow on ASAP7,
-boundary budgets from the whole configuration's timing, minimum pin delays of 0; worst slack of
-the final database with its parasitics). `make pnr` as a whole has not passed: only the units
-below were laid out, and the top-level glue is not laid out (see the known issues).
+Layout, bringup-min unit by unit (`make pnr`, run as `PNR_UNITS=...` runs on this state, stock
+OpenROAD flow on ASAP7, boundary budgets from the whole configuration's timing; worst slack of
+the final database with its parasitics; cells after layout, buffers included). `make pnr` as a
+whole has not passed: PNR_README_NOT were not laid out in the time of the run, so the assembled
+design was not timed (see the known issues, which also say how these runs were made).
 
 | Unit | Cells | DRC | Setup WC / BC | Hold WC / BC | Fabric clock | Result |
 |---|---|---|---|---|---|---|
-| register block (hk_regs) | 4,266 | 0 | +42.5 / +131.6 ps | +59.2 / +14.4 ps | 511 MHz | PASS |
-| response crossbar (hk_xbar_resp) | 1,730 | 0 | +47.8 / +111.0 ps | +58.0 / +18.0 ps | 512 MHz | PASS |
-| S2 downsizer (hk_sub_conv, synchronous) | 12,312 before layout | not finished | +4.5 ps after global routing | repaired after CTS | - | no final figure |
+PNR_ROWS
 
 ## Known issues
 
