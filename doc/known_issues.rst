@@ -32,12 +32,12 @@ shared cores, ``JOBS=3``): "124 passed, 0 failed", 9 known failures, 0 listed ru
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
 ``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
-BUILD=0``) was not run in full on this state; its known failures listed ``make test-full`` only
-are: exatom_pairs (no exclusive write succeeded for 2,096 cycles against the test's livelock
-bound of 2,048, with 16 pairs on 8 monitors at S0; 1 of 57 exclusive writes passed, and the
-reference monitor agrees with the unit on every one: the pairs' exclusive writes wait at the
-atomic engine's AW head behind an atomic on their own word, 80 to 320 cycles at S0, and that
-atomic's write clears their monitor; see "Limitations", exclusive monitor), arb_prio
+BUILD=0``) on this state: 71 runs, 60 passed, 0 failed, 11 known failures; those listed ``make
+test-full`` only are: exatom_pairs (no exclusive write succeeded for 2,096 cycles against the
+test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; 1 of 57 exclusive writes
+passed, and the reference monitor agrees with the unit on every one: the pairs' exclusive writes
+wait at the atomic engine's AW head behind an atomic on their own word, 80 to 320 cycles at S0,
+and that atomic's write clears their monitor; see "Limitations", exclusive monitor), arb_prio
 (AxQOS-phase AW grants differ from the model's choice), tdma_swap and arb_badprog (shares on the
 cycle-clocked frame, as tdma_share), drv_smoke (the driver test program's counter binding is
 refused by smartnic-main's restricted binding), snap_hung (captured entries and SNAP_OUT against
@@ -154,16 +154,19 @@ Targets missed
   * smartnic-main was not synthesized whole: the unit figures above add up to well over a
     million cells (eight subordinate nodes alone about 620,000), past the 800,000 budget and
     past what this machine's synthesis fits (a 3-million-cell run was stopped at 14.7 GB).
-  * ``make pnr`` (bringup-min, unit by unit) has not passed: of its 25 units and the glue,
-    PNR_OUT_PASSED passed their own checks (every net routed, 0 DRC, no negative setup or hold
-    slack at WC and BC with their boundary budgets; README, "Layout"), and the assembled design
-    was not timed, since ``syn/hk_pnr_top.tcl`` needs every unit laid out. Not laid out in the
-    time of this state's run: PNR_OUT_NOT. The machine's memory set the pace: a subordinate
-    node's detailed routing takes about 10.5 GB and 2 hours 40 minutes on 2 threads (S0's, the
-    one that finished); S1's and S2's were killed by the out-of-memory killer at 7.5 and 8.7 GB
-    while running beside other layouts, after global routing with worst setup slack of +2.8 ps
-    (S1) and -4.0 ps (S2) against their budgets (S0 was -1.5 ps at that point and ended at
-    +15.0 ps after detailed routing).
+  * ``make pnr`` (bringup-min, unit by unit) has not passed: of its 25 units and the glue, 19 passed
+    their own checks (every net routed, 0 DRC, no negative setup or hold slack at WC and BC with
+    their boundary budgets; README, "Layout"), and the assembled design was not timed, since
+    ``syn/hk_pnr_top.tcl`` needs every unit laid out. Not laid out in the time of this state's run:
+    the S1 and S2 subordinate nodes (32,217 and 31,923 cells before layout, laid out to global
+    routing), the M0 manager node (11,063), the firewall registers (11,916; stopped in detailed
+    routing for time, +147.8 ps after global routing), the snapshot (13,248), the debug manager
+    (15,732) and the performance monitor (22,469). The machine's memory set the pace: a subordinate
+    node's detailed routing takes about 10.5 GB and 2 hours 40 minutes on 2 threads (S0's, the one
+    that finished); S1's and S2's were killed by the out-of-memory killer at 7.5 and 8.7 GB while
+    running beside other layouts, after global routing with worst setup slack of +2.8 ps (S1) and
+    -4.0 ps (S2) against their budgets (S0 was -1.5 ps at that point and ended at +15.0 ps after
+    detailed routing).
   * How this state's ``make pnr`` figures were made (``PNR_UNITS`` runs while the scripts
     changed, not one run from scratch): the hierarchical netlist is the synthesis of the state
     before the trace and QoS change for every unit but ``hk_trace`` and the two ``hk_qos``,

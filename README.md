@@ -292,12 +292,14 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state's code (only documents and the `make pnr` scripts changed after
-it) with an empty HOME, 8 cores shared with layouts, `JOBS=3`: lint, elab and formal passed;
-"124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 3618 s" (the
-earlier state: 955 s on an idle machine with 8 jobs). TESTFULL smartnic-main simulates at 50 to
-500 fabric cycles per second, bringup-min at 1,100 to 4,600 (the runner's figures), far below
-the testbench-speed goal.
+on a fresh clone of this state's code (only documents and the layout flow's files in syn/
+changed after it) with an empty HOME, 8 cores shared with layouts, `JOBS=3`: lint, elab and
+formal passed; "124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in
+3618 s" (the earlier state: 955 s on an idle machine with 8 jobs). `make test-full`'s
+smartnic-main runs (`FULL=1 CONFIGS=smartnic_main BUILD=0` on CI's build of this state, 3
+jobs): 71 runs, 60 passed, 0 failed, 11 known failures (dbg_rw and snap_live their listed
+time-outs). smartnic-main simulates at 50 to 500 fabric cycles per second, bringup-min at 1,100
+to 4,600 (the runner's figures), far below the testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
 tables below are from the previous state's `make test` run (this state's bringup-min latency
 figures are the same; the change does not touch those paths); the benchmark table (`make
@@ -410,12 +412,31 @@ name them); `make synth` of the whole smartnic-main did not complete (see the kn
 Layout, bringup-min unit by unit (`make pnr`, run as `PNR_UNITS=...` runs on this state, stock
 OpenROAD flow on ASAP7, boundary budgets from the whole configuration's timing; worst slack of
 the final database with its parasitics; cells after layout, buffers included). `make pnr` as a
-whole has not passed: PNR_README_NOT were not laid out in the time of the run, so the assembled
-design was not timed (see the known issues, which also say how these runs were made).
+whole has not passed: 7 of its 26 units (25 and the glue) were not laid out in the time of the
+run, so the assembled design was not timed (see the known issues, which also say how these
+runs were made).
 
 | Unit | Cells | DRC | Setup WC / BC | Hold WC / BC | Fabric clock | Result |
 |---|---|---|---|---|---|---|
-PNR_ROWS
+| APB converter (hk_apb_cdc) | 986 | 0 | +242.4, +5153.0 (pclk) / +295.6, +5346.5 (pclk) ps | +59.7 (pclk), +57.6 / +17.8 (pclk), +22.0 ps | 569 MHz | PASS |
+| fault log (hk_fault_log_regs) | 7,234 | 0 | +353.3 / +449.3 ps | +31.7 / +18.8 ps | 607 MHz | PASS |
+| M0/M1 converter (hk_mgr_conv, one unit for both) | 87 | 0 | +147.3 / +147.3 ps | +24.1 / +24.1 ps | 540 MHz | PASS |
+| debug manager node (hk_mgr_node) | 9,233 | 0 | +64.8 / +198.7 ps | +48.5 / +14.9 ps | 517 MHz | PASS |
+| M1 manager node (hk_mgr_node) | 12,134 | 0 | +40.0 / +178.5 ps | +48.4 / +16.7 ps | 510 MHz | PASS |
+| M0 latency unit (hk_perf_lat) | 3,351 | 0 | +37.3 / +118.5 ps | +48.2 / +17.6 ps | 510 MHz | PASS |
+| M1 latency unit (hk_perf_lat) | 3,362 | 0 | +33.9 / +100.6 ps | +56.0 / +19.7 ps | 509 MHz | PASS |
+| M0 QoS regulator (hk_qos) | 8,943 | 0 | +66.1 / +175.6 ps | +39.6 / +20.4 ps | 517 MHz | PASS |
+| M1 QoS regulator (hk_qos) | 9,105 | 0 | +23.1 / +83.0 ps | +35.7 / +20.5 ps | 506 MHz | PASS |
+| QoS registers (hk_qos_regs) | 5,626 | 0 | +62.7 / +145.3 ps | +37.5 / +27.2 ps | 516 MHz | PASS |
+| register block (hk_regs) | 4,042 | 0 | +71.0 / +156.1 ps | +36.8 / +20.3 ps | 518 MHz | PASS |
+| S0 converter (hk_sub_conv, wires) | 9 | 0 | +654.9 / +654.9 ps | +15.0 / +15.0 ps | 743 MHz | PASS |
+| S1 clock converter (hk_sub_conv, 625 MHz port) | 14,396 | 0 | +355.8 (port), +253.8 / +701.3 (port), +326.5 ps | +61.6 (port), +50.4 / +17.9 (port), +12.6 ps | 573 MHz | PASS |
+| S2 downsizer (hk_sub_conv, synchronous) | 13,135 | 0 | +349.5 / +659.0 ps | +65.1 / +15.3 ps | 606 MHz | PASS |
+| S0 subordinate node (hk_sub_node) | 33,682 | 0 | +15.0 / +116.2 ps | +49.1 / +13.6 ps | 504 MHz | PASS |
+| trace (hk_trace) | 9,164 | 0 | +12.4 / +268.9 ps | +34.0 / +13.3 ps | 503 MHz | PASS |
+| request crossbar (hk_xbar_req) | 8,141 | 0 | +6.9 / +110.3 ps | +39.1 / +19.1 ps | 502 MHz | PASS |
+| response crossbar (hk_xbar_resp) | 1,621 | 0 | +49.7 / +146.9 ps | +51.2 / +18.6 ps | 513 MHz | PASS |
+| top-level glue (hk_u_glue) | 613 | 0 | +2.2, +7737.3 (pclk), +1341.0 (port) / +40.2, +7828.9 (pclk), +1430.3 (port) ps | +69.5, +73.6 (pclk), +70.3 (port) / +18.6, +23.2 (pclk), +22.0 (port) ps | 501 MHz | PASS |
 
 ## Known issues
 
