@@ -177,7 +177,10 @@ Targets missed
     of a boundary) and before constant-driven pins were excluded, which is stricter than the
     final rule; their setup budgets differ from the final ones by at most 3.5 ps at a pin, the
     subordinate nodes' ``ar_ready_o`` and ``aw_ready_o`` by -76 and -30 ps (stricter). Units
-    of fewer than 1,000 cells laid out before the 10 ps hold over-fix for them got 20 ps.
+    of fewer than 1,000 cells laid out before the 10 ps hold over-fix for them got 20 ps. The
+    debug manager's node's last flow step, the GDS merge, failed on its fakeregfile macro (no
+    GDS view) before ``syn/config.mk`` allowed that; its figures are read from the final
+    database that the flow had written, the merge was not rerun.
   * ``make pnr``'s boundary budgets rest on the whole configuration's timing before placement
     (no wire delay; a wire allowance of 150 ps per side of a boundary); a thin middle segment
     (a unit that only passes a signal on) gets its own delay's share only. Hold is the
