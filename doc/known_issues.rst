@@ -9,9 +9,9 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state's code (8
-shared cores, ``JOBS=3``): "124 passed, 0 failed", 9 known failures, 0 listed runs passing,
-"CI: passed in 3618 s". The list, by group:
+of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores):
+"124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 1506 s". The
+list, by group:
 
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
   requirement's band): tdma_share, tdma_swap and arb_badprog in bringup-min (manager 0 with 1 of
@@ -63,10 +63,10 @@ Targets missed
   tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
   (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
   arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
-- CI's half hour: ``.ci/run`` took 3618 s for this state with 3 jobs on 8 cores that layouts
-  were using (955 s for the previous state on an idle machine with 8 jobs); the idle and the
-  2-core times were not measured on this state (2177 s on 2 cores for an earlier, shorter
-  list), so whether it finishes well inside 2 hours on 2 cores is not shown.
+- CI's half hour: ``.ci/run`` took 1506 s for this state on 8 cores (3618 s with 3 jobs on
+  cores that layouts were using); the 2-core time was not measured on this state (2177 s on 2
+  cores for an earlier, shorter list), so whether it finishes well inside 2 hours on 2 cores is
+  not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
   port (``make perf``), also with trace and all counters enabled (perf_one_to_one_mon, the same
   figures): met at S4, S6 and S7 (1.000). At S0-S3 (512-bit, fed by 256-bit managers) and S5

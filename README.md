@@ -292,10 +292,10 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state's code (only documents and the layout flow's files in syn/
-changed after it) with an empty HOME, 8 cores shared with layouts, `JOBS=3`: lint, elab and
-formal passed; "124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in
-3618 s" (the earlier state: 955 s on an idle machine with 8 jobs). `make test-full`'s
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
+lint, elab and formal passed; "124 passed, 0 failed", 9 known failures, 0 listed runs passing,
+"CI: passed in 1506 s" (an earlier run of the same code on cores shared with layouts, 3 jobs:
+3618 s). `make test-full`'s
 smartnic-main runs (`FULL=1 CONFIGS=smartnic_main BUILD=0` on CI's build of this state, 3
 jobs): 71 runs, 60 passed, 0 failed, 11 known failures (dbg_rw and snap_live their listed
 time-outs). smartnic-main simulates at 50 to 500 fabric cycles per second, bringup-min at 1,100
