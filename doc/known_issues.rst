@@ -145,7 +145,7 @@ Targets missed
     ``hk_xbar_resp`` (R burst hold), ``hk_xbar_req``, ``hk_remap_skid`` (measured only inside
     the manager node), the split ``hk_atomic_eng`` and the tracker (measured only inside the
     node),
-    ``hk_snap`` at smartnic-main, ``hk_qos`` after its last rewrite, ``hk_perf`` at
+    ``hk_snap`` at smartnic-main, ``hk_perf`` at
     smartnic-main after the bank's saturation gate. Their cost is inside the whole-design figure
     of bringup-min above.
   * ``hk_sub_arb`` alone at smartnic-main parameters has input-to-output paths of -125.3 ps
@@ -382,6 +382,24 @@ Checks not run or not complete
 Found in the final review (not mended in this state)
 ----------------------------------------------------
 
+- Area of the units this state changed (``make synth-unit``): the trace in bringup-min 8,048
+  cells against its page's 8,000 (48 over, the handshake ANDs now inside it); the QoS regulator
+  8,527 cells at smartnic-main parameters, with no area budget on its page.
+- From this state's review of the layout scripts and the trace/QoS change (files read:
+  ``syn/hk_pnr_top.tcl``, ``syn/hk_pnr_budget.py``, ``syn/hk_pnr_unit.sdc``,
+  ``syn/hk_xbar.sdc``, ``rtl/trace/hk_trace_mgr.v`` and the ``hk_qos``/``hk_xbar`` diffs):
+  the assembled timing's clock-tree model sets net delays through OpenSTA's internal calls
+  (``sta::set_arc_delay``, since ``set_assigned_delay -net`` did not finish on the whole
+  netlist), so it is tied to this OpenROAD's internals, and it has run on stand-ins only; the
+  budget step takes a pin without an arrival in the whole design for one driven by a constant,
+  which would also exclude a pin whose only start is a false-path start (none is known; not
+  checked pin by pin); ``syn/hk_xbar.sdc``'s port delays, now one procedure, were read by the
+  assembled timing's stand-in run but ``make synth`` was not rerun with it; the trace unit
+  testbench ties the new ready and RLAST inputs high, so the handshake formed in
+  ``hk_trace_mgr`` is exercised only by the top-level trace tests; ``syn/hk_pnr_top.tcl``'s
+  worst-slack loop repeats the one of ``syn/hk_pnr_report.tcl`` (about 6 lines); the glue
+  script carries its own JSON reader in Tcl (about 600 lines in all), where Python beside
+  ``syn/hk_pnr_budget.py`` would be shorter.
 - Not built from the converter review: the write-burst gate's cut-through release, the read-side
   gate for narrow managers, the clock converters' out-of-order outstanding tables, the R unpack
   in the reorder buffer's output stage (so the first R beat behind a converter stays above 3

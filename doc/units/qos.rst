@@ -530,7 +530,10 @@ cover register), register to output +690.9 ps, input to output +181.5 ps, from a
 bit (in the crossbar a flop of ``hk_qos_regs_mgr``) to ``m_awvalid_o``; no path from AxLEN,
 AxSIZE or AWATOP to an output. The cover is now formed as ``D >= cost`` and ``L + K >= cost``
 in parallel (the same value: ``min(L + K, D) >= cost``), which takes the clamp sum off that
-path; that version was not synthesized again.
+path. That version, with the OR of the stall causes per direction as outputs, measures 8,527
+cells, worst slack register to register +680.2 ps, input to register +244.5 ps, register to
+output +606.8 ps, input to output +109.3 ps (``cfg_i`` to ``m_arvalid_o``), no failing endpoint
+(the same command). This page sets no area budget for the regulator.
 
 Tests (``CONFIGS=bringup_min``, the registered gate and the hysteresis): qos_rate,
 qos_outstanding and qos_badprog pass; qos_elevate and qos_override fail on the AxQOS at the

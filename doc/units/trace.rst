@@ -430,6 +430,12 @@ Worst slack, reg to output     +1210.9 ps          +1210.9 ps
 Failing endpoints              0                   0
 =============================  ==================  ==================
 
+With the handshakes formed in ``hk_trace_mgr`` (valid, ready and RLAST as inputs), bringup-min
+measures 8,048 cells and 4 macros, worst slack reg to reg +974.7 ps, input to reg +552.0 ps,
+reg to output +1210.9 ps, no failing endpoint (``make synth-unit SYN_TOP=hk_trace
+SYN_CFG=bringup_min`` with the parameters below): 48 cells over the 8,000 budget (the known
+issues list it); smartnic-main was not resynthesized with it.
+
 Parameters: bringup-min NUM_MGR 2, NUM_SUB 3, SUB_IDX_W 2, ADDR_W 32, MGR_ID_W 4, ENTRIES 256;
 smartnic-main NUM_MGR 8, NUM_SUB 8, SUB_IDX_W 3, ADDR_W 40, MGR_ID_W 8, ENTRIES 512; both
 SRC_DEPTH 2, LAT_DELAY 0 (as ``hk_xbar`` sets them). bringup-min is within its budget. The

@@ -396,14 +396,15 @@ and output delays of 30% of the period, minimum 0:
 | hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before the reorder buffer's RAM; the W buffer's share 5,510) | 50,633 | +71.6 ps (read reorder buffer path, manager port page, "W buffer") | 0 | `make synth-unit` (as above) |
 | hk_perf, bringup-min, 2 fakeregfile_64x64 (budget 10,000; 55,706 before) | 22,400 | +714.5 ps | 0 | `make synth-unit` |
 | hk_perf, smartnic-main, 4 fakeregfile_64x64 (budget about 40,000; state before the bank's saturation gate) | 88,699 | +563.9 ps | 0 | `make synth-unit` |
-| hk_trace, bringup-min, 4 fakeram7_128x64 (budget 8,000; 16,020 before) | 7,945 | +944.2 ps | 0 | `make synth-unit` |
-| hk_trace, smartnic-main, 8 fakeram7_128x64 (60,613 before) | 29,016 | +750.5 ps | 0 | `make synth-unit` |
+| hk_trace, bringup-min, 4 fakeram7_128x64, previous state (budget 8,000; 16,020 before) | 7,945 | +944.2 ps | 0 | `make synth-unit` |
+| hk_trace, smartnic-main, 8 fakeram7_128x64, previous state (60,613 before) | 29,016 | +750.5 ps | 0 | `make synth-unit` |
 | hk_snap, bringup-min (smartnic-main not measured: its 72-bit parameters do not pass through `SYN_PARAMS`) | 13,237 | +1037.4 ps | 0 | `make synth-unit` |
 | hk_axi_downsizer 512 to 256, 32 in flight, 8 fakeregfile_64x64 (105,804 before), this state | 43,258 | +794.1 ps | 0 | `make synth-unit` |
 | hk_axi_upsizer 256 to 512, 32 in flight, this state | 34,376 | +1038.2 ps | 0 | `make synth-unit` |
 | hk_sub_arb, smartnic-main (in to out -125.3 ps under the unit SDC's port delays; met inside the whole bringup-min) | 2,530 | +862.7 ps | 104 | `make synth-unit` |
 | hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
-| hk_qos, smartnic-main (in2reg -68.5 ps before its last rewrite, not resynthesized) | 8,228 | +385.7 ps | 1 | `make synth-unit` |
+| hk_qos, smartnic-main (this state: in2reg +244.5 ps, in to out +109.3 ps) | 8,527 | +680.2 ps | 0 | `make synth-unit` |
+| hk_trace, bringup-min (this state, 4 fakeram7_128x64; budget 8,000) | 8,048 | +974.7 ps | 0 | `make synth-unit` |
 | Not remeasured in this state: hk_atomic_eng (23,857), hk_excl_mon (13,509; 15,357 with the liveness order at smartnic-main, see the exclusive monitor page), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
