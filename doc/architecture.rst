@@ -192,31 +192,32 @@ subordinate port                    the subordinate-port slice (the beat waits f
                                     left the manager-port slice; manager port page, "W buffer")
 ==========================  ======  ============================================================
 
-The subordinate-side units (section "Port-side conversion and subordinate-side units") add
-cycles at a subordinate that has them, the same at both configurations (all slices full):
+The subordinate-side units (section "Port-side conversion and subordinate-side units") set the
+cycles at a subordinate, the same at both configurations (all slices full):
 
 =========================  ====  ====  ====  ====  =============================================
 Subordinate-side units     AR    AW    R     B     Subordinates
 =========================  ====  ====  ====  ====  =============================================
-none                       3     3     3     3     none shipped
+none                       4     4     3     3     smartnic-main 6
 atomic engine              4     4     3     3     none shipped
-exclusive monitor          4     4     3     4     smartnic-main 6
-engine and monitor         4     5     3     4     smartnic-main 0-5, 7; bringup-min 0-2
+exclusive monitor          4     4     3     4     none shipped
+engine and monitor         4     4     3     4     smartnic-main 0-5, 7; bringup-min 0-2
 =========================  ====  ====  ====  ====  =============================================
 
-The firewall, first in every subordinate node, adds no cycle on any channel (its verdict ends in the
-next unit's input register; ``doc/units/firewall.rst``). The engine's AW, AR and W input registers
-add one cycle each; its R and B merge is a grant-held select without a register, because the
-responses below it already leave a register (``hk_sub_port``'s R and B slices, the monitor's B
-register; the atomic engine's unit page, section "Response merge and output registers"). The
-monitor's AW, W and B registers add one cycle each (AR too where there is no engine); its AR is
-wires behind the engine (whose AR input register is there) and its R is wires in front of
-``hk_sub_port``'s R slice (the exclusive monitor's unit page, parameter ``SLICE``). An output
-register on the engine's R and B (its parameters ``R_REG``, ``B_REG``) would add one cycle to each,
-putting R at 4, one over the limit. The latency test measures AR 4, AW 5, R 3, B 4 at the
-synchronous ports at the fabric width (smartnic-main 4 and 5, bringup-min 0). The other ports are
-asynchronous (smartnic-main 0-3 and 6, bringup-min 1) or have a downsizer (smartnic-main 7,
-bringup-min 2), whose cycles come on top (the width conversion and clock conversion unit pages).
+On AW and AR the node has one register above ``hk_sub_port``: the firewall's input register,
+first in every node, on which its verdict is judged; the atomic engine and the exclusive monitor
+have no AW or AR input register (subordinate node page, "Latency budget"). The engine's R and B
+merge is a grant-held select without a register, because the responses below it already leave a
+register (``hk_sub_port``'s R and B slices, the monitor's B register; the atomic engine's unit
+page, section "Response merge and output registers"). The monitor's B register adds one cycle to
+B; its R is wires in front of ``hk_sub_port``'s R slice. An output register on the engine's R and
+B (its parameters ``R_REG``, ``B_REG``) would add one cycle to each, putting R at 4, one over the
+limit. The latency test measures AR 4, AW 4, R 3, B 4 at the synchronous ports at the fabric
+width (smartnic-main 4 and 5, bringup-min 0); the other rows follow from the unit pages and are
+not measured (no shipped subordinate has them at a synchronous fabric-width port). The other
+ports are asynchronous (smartnic-main 0-3 and 6, bringup-min 1) or have a downsizer
+(smartnic-main 7, bringup-min 2), whose cycles come on top (the width conversion and clock
+conversion unit pages).
 
 The requirements' limits, for synchronous ports without contention, are 4 cycles for AR and 3
 cycles for the first R beat: at the fabric width, AR has no cycle to spare where the engine is,

@@ -455,9 +455,6 @@ Found in the final review (not mended in this state)
   the width conversion page says; a converter placed elsewhere would need one.
 - A manager that sends a burst's W beats before its AW now fills the W slice and the 4-beat W
   buffer (6 beats) before WREADY falls; legal, no target covers it.
-- The architecture specification's latency section ("measures AR 4, AW 5, R 3, B 4", and input
-  registers of the atomic engine) describes an earlier subordinate node; the latency test
-  measures AW 4 at the synchronous fabric-width ports (README's latency table).
 - Test code written twice: excl_spin_tight repeats about 15 lines of excl_spin_fair and
   perf_aw_lead_one_to_one repeats perf_one_to_one's measurement loop; a shared base would serve
   both.

@@ -322,7 +322,8 @@ synchronous paths without a converter; the requirements' limits are for synchron
 | bringup-min, clock converter at S1 (625 MHz) | 7 | 7 | 7 | 8 | 7 | `make test` (latency) |
 
 At the fabric width the path is: manager-port slice, remapper output register, arbiter into the
-atomic engine's AR register (the exclusive monitor behind it adds none), subordinate-port slice;
+firewall's AR register (the atomic engine and the exclusive monitor behind it add none),
+subordinate-port slice;
 R: subordinate-port slice, the engine's response select and the crossbar into the reorder unit's
 input slice, the manager-port slice.
 
