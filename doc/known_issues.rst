@@ -253,8 +253,11 @@ Limitations
   ID (architecture specification, "Configurations"); accesses that reach a subordinate by another
   path are not seen. smartnic-main S6 (PCIe outbound) has no exclusive support
   (``HK_SUB_EXCL_NONE``): exclusives there get OKAY. The liveness rule holds a failing exclusive
-  write's B, and the later Bs of its fabric ID, while a claim ahead of it lasts (at most ``HOLD +
-  64`` cycles after that claim's arm); a read with ARLOCK = 1 waits at the head of AR from an
+  write's B while a claim ahead of it lasts, at most to its cap (fewer than ``3 * HOLD + 192``
+  cycles after its acceptance); a B from below of its fabric ID that waits behind it ends the
+  hold and waits two cycles, and the subordinate's later Bs of every ID wait those two cycles
+  with it (the B channel is one stream). A held B or a claim can cost a waiting pair up to the
+  cap per attempt; the page's bound counts failures, not cycles. A read with ARLOCK = 1 waits at the head of AR from an
   exclusive write's decision to its act (usually one cycle). The page's bound of ``k`` failures in
   a row holds under the conditions it lists (among them ``k <= XW_MAX``, so the node sets
   ``XW_MAX`` to ``NUM_MON``); with more spinning pairs than monitors it is not claimed. Nor is any

@@ -513,6 +513,34 @@ excl_spin_tight
   succeeds; the word ends at its start value plus the successes; every response against the
   model.
 
+excl_poll_hang
+  Purpose: an exclusive write is answered within a bound that no other manager's requests
+  extend, while a failed pair polls with exclusive reads (exclusive monitor page, "Liveness
+  rule", "Hazards and deadlock"). Stimulus: at the first synchronous fabric-width subordinate
+  with the monitor and the atomic engine (smartnic-main S4, bringup-min S0), zero-wait, one
+  4-byte word at base + 0x6C00, ID 1: M0 and M1 read it exclusively, M0's exclusive write passes
+  and M1's fails; M1 then polls the word with an exclusive read every 60 cycles and never
+  writes; 100 cycles later M0 runs exclusive pairs until one passes, while M1 polls on for at
+  least 3,000 cycles. Checks: each of M0's exclusive writes gets its B within 1,760 cycles of
+  its AW (the page's cap of 3 x HOLD + 192 cycles plus 32 for the path) while M1 polls; M0
+  passes within 3 attempts while M1 polls; M1's polls return the written values and the word
+  ends at M0's last passing write.
+
+excl_bhold_stream
+  Purpose: a failing exclusive write's held B holds back only the later Bs of its own ID
+  (exclusive monitor page, "Exclusive write", "Hazards and deadlock"). Stimulus: at the same
+  subordinate, zero-wait, words A, B, C at base + 0x6000, 0x6400, 0x6800, 4-byte accesses: M0
+  and M1 read A exclusively (ID 1), M0's exclusive write passes and M1's fails; M1 reads A
+  exclusively again (its failed pair claims) and writes it exclusively 400 cycles later;
+  throughout, a stream of single-beat writes to the lines at C, one every 4 cycles, at most 4 in
+  flight (M2 with ID 0; bringup-min: M1 with ID 7); 100 cycles after M1's second read M0 reads A
+  exclusively, writes it exclusively (failing behind M1's claim) and at once writes B normally
+  with ID 1. Checks: at the subordinate port BVALID is never high with BREADY low for more than
+  4 cycles in a row (the page's two cycles, one for the port slice's registered ready, one for
+  a made B ahead in the unit's B register); the stream's longest B wait after M0's step does
+  not exceed its longest before it by more than those 4 cycles; M0's normal write gets its B
+  after its failing exclusive write's, and both arrive.
+
 exatom_pairs
   Purpose: random exclusives and atomics with more {manager, ID} pairs than monitors. Stimulus:
   every manager runs two or more exclusive pairs (more pairs than monitors) that increment random

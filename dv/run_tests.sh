@@ -52,6 +52,8 @@ TEST_LIST=(
   "excl_spin_tight:1:bringup_min"
   "excl_spin_fair:1:smartnic_main"
   "excl_spin_tight:1:smartnic_main"
+  "excl_poll_hang:1"
+  "excl_bhold_stream:1"
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"

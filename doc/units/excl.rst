@@ -154,7 +154,9 @@ age         AGE_W        32-cycle ticks since the last arm (a free-running presc
                          at ``max(PROT_T, HOLD_T)``, ``PROT_T = ceil(PROT / 32) + 1``,
                          ``HOLD_T = ceil(HOLD / 32) + 1``: 5 bits at the defaults
 failed      1            the pair has failed an exclusive write since its last successful one
-                         (liveness rule); reset to 0
+                         and has not left the failed pairs (liveness rule); reset to 0
+tried       1            an exclusive write of the pair has acted since the monitor's last arm;
+                         reset to 0
 ==========  ===========  ========================================================================
 
 Beside the monitors, the *join order* of the failed pairs: one bit for each two monitors ``i <
@@ -213,8 +215,9 @@ At its forward the read arms a monitor, chosen in this order:
    cycles ago is never replaced. If every monitor is armed, protected and held by
    another pair, the read stays parked (at most ``PROT`` cycles after the youngest arm).
 
-Arming sets start, span, the pair, age 0 and rec; failed is kept on a re-arm and set to 0
-otherwise. The monitor is armed *unless a write ordered after the read's order point overlapped
+Arming sets start, span, the pair, age 0, rec, and tried to 0; failed is kept on a re-arm
+whose monitor has tried = 1, and set to 0 otherwise (a pair that reads again without an
+exclusive write in between leaves the failed pairs, liveness rule). The monitor is armed *unless a write ordered after the read's order point overlapped
 it while it was parked*: then the monitor is set as not armed (its record is still written),
 and the pair's exclusive write fails.
 
@@ -261,17 +264,26 @@ them the monitor state does not change except by an error beat of an exclusive r
   zero is its own.
 * *Fail*: otherwise. The write is not forwarded: it is accepted on ``s_aw`` (no ``m_aw``), its W
   beats are accepted in W order and dropped, and it clears no monitor. If a monitor holds its
-  pair and the pair has not failed, the pair becomes failed and joins the failed pairs (liveness
-  rule). Its record counts, like a passing
+  pair and is armed, and the write is not legal or its start or span differs from the monitor's,
+  the pair leaves the failed pairs (it is no longer failed; liveness rule). Otherwise, if a
+  monitor holds its pair and the pair has not failed, the pair becomes failed and joins the
+  failed pairs. Its record counts, like a passing
   one's, the write entries of its fabric ID in the tracker at its acceptance, and keeps the
   claims ahead of it at its decision (liveness rule). Its B is OKAY,
   made by the unit when all of these hold: its W beats have been drained (WLAST taken), its
   count is zero, every failing exclusive write of its fabric ID accepted before it has had
-  its B, and none of the claims it keeps still lasts (a claim drops out of the record in the
-  first cycle it does not last) or every record is in use. It is merged into the B stream in per-ID order: a B from below with that fabric ID
-  passes while the failing write's count is not zero (it answers an older write) and waits once
-  the count is zero and no older failing write of the ID awaits its B (it answers a younger
-  write); Bs of other IDs pass. A made B enters the B register before a B from below.
+  its B, and its hold has ended. The hold ends when none of the claims it keeps still lasts (a
+  claim drops out of the record in the first cycle it does not last), when its cap is reached
+  (the third boundary of the hold epoch after its acceptance; the epoch is ``32 * HOLD_T``
+  cycles, so the cap comes at least ``2 * HOLD + 64`` and fewer than ``3 * HOLD + 192`` cycles
+  after the acceptance), when a B from below with its fabric ID waits for it (the record is
+  *released*, registered), or while every record is in use. It is merged into the B stream in
+  per-ID order: a B from below with that fabric ID passes while the failing write's count is
+  not zero (it answers an older write) and waits once the count is zero and no older failing
+  write of the ID awaits its B (it answers a younger write). Such a B waits two cycles at most:
+  in its first cycle it releases the record, in the next the made B enters the B register, and
+  then it passes. Bs of other IDs pass; the ones behind it in the subordinate's B stream wait
+  those cycles with it. A made B enters the B register before a B from below.
 
 An exclusive write waits at ``s_aw`` while ``XW_MAX`` exclusive writes await their B (pass or
 fail). The wait for pending clears lasts at most two cycles after the last forwarded write,
@@ -284,30 +296,47 @@ Liveness rule
 
 Definitions:
 
-* A pair is *failed* from the act of an exclusive write of it that fails until the act of one
-  that passes (or until its monitor is armed for another pair). Failed pairs are ordered by the
+* A pair is *failed* from the act of an exclusive write of it that fails until it *leaves* the
+  failed pairs: at the act of one that passes; when its monitor is armed for another pair; when
+  its monitor is re-armed for it with no exclusive write of it acted since the previous arm (it
+  read again without trying: it has given up its sequence, for example to poll the location);
+  or at the act of an exclusive write of it that its armed monitor does not match (illegal, or
+  another start address or number of bytes). Failed pairs are ordered by the
   act of their first failure: a pair joins behind every failed pair. One exclusive write acts per
   cycle, so no two pairs join together and the order is total (no ties, nothing saturates). A
   pair that has not failed is behind every failed pair. *Ahead of a write* means ahead of the
   write's pair.
 * A failed pair *claims* while its monitor is young (armed less than ``HOLD`` cycles ago) and
-  either armed or its pair's exclusive read is parked (taken, not forwarded, not lost). A
-  claim's range is its monitor's.
+  either armed, or its pair's exclusive read is parked (taken, not forwarded, not lost) and an
+  exclusive write of the pair has acted since the monitor's last arm (tried). A claim's range
+  is its monitor's.
+
+Exclusive reads alone never renew a claim: a re-arm that keeps the pair failed needs an
+exclusive write of the pair after the previous arm. While the monitor is armed and young, that
+write passes, leaves (no match) or fails behind a claim ahead of it; one that acts while the
+monitor is not armed comes after a cycle in which the pair did not claim (not armed, and a parked
+read with tried = 0 does not claim). So the claim of the failed pair ahead of every other lasts,
+without a pass of it, at most ``HOLD + 64`` cycles after one arm, and a pair behind it renews its
+claim only while a claim ahead of it fails its writes.
 
 The rule:
 
   An exclusive write that would pass fails if a claim ahead of it overlaps the write's bytes.
   A failing write's B is held while a claim that was ahead of it and overlapped it at its
-  decision still lasts (see "Exclusive write"), unless every record is in use.
+  decision still lasts, up to its cap, unless a B from below of its fabric ID waits for it or
+  every record is in use (see "Exclusive write").
 
 Bound. With ``k`` pairs spinning on one address (each repeats: an exclusive read; after its data,
 the exclusive write of the same address and size; after its B, the next read), no pair fails more
 than ``k`` times in a row when: the monitors keep every spinning pair's record (``k <= NUM_MON``
 and no other pair replaces one); ``k <= XW_MAX`` and no other exclusive write holds a record (no
 held B is released for want of a record); no other write overlaps the address and no read gets
-an error; every exclusive write reaches the unit within ``HOLD`` cycles of its read's forward and
-every exclusive read of a spinning pair is taken within ``HOLD`` cycles of its pair's previous
-forward (claims stay young). The testbench checks this for ``k`` up to ``NUM_MON``; two spinners
+an error; no spinning pair leaves the failed pairs (each reads again only after its write, and
+writes the start and size it read); no B from below answers another write of a spinning pair's
+fabric ID (the pair's manager ID carries only its exclusive accesses); every exclusive write
+reaches the unit within ``HOLD`` cycles of its read's forward, every exclusive read of a
+spinning pair is taken within ``HOLD`` cycles of its pair's previous forward (claims stay
+young) and is forwarded within 64 cycles of being taken. The testbench checks this for ``k`` up to ``NUM_MON``; two spinners
 alternate their successes.
 
 Argument. Let pair P fail at its attempt 1 and join; let A be the failed pairs ahead of it then
@@ -321,16 +350,25 @@ write's decision.
    loses its parked read in ``(o_i, d_i)`` is a pass of a member of A.
 2. If attempt i fails with no pass in ``(o_i, d_i)``, the rule failed it: a claim of a member of
    A was ahead. That claim ends only by a pass (its own, or one that clears it, which is of a
-   pair ahead of it, hence in A); under the conditions it does not end by age, error or
-   replacement. P's B, and so ``o_{i+1}``, waits for it: a pass of a member of A lies in
-   ``(d_i, o_{i+1})``.
+   pair ahead of it, hence in A); under the conditions it does not end by age, error,
+   replacement or leaving. P's B, and so ``o_{i+1}``, waits for it: a pass of a member of A lies
+   in ``(d_i, o_{i+1})``. The hold's other ends do not come first: no B of P's fabric ID comes
+   from below, the records suffice, and the cap (at least ``2 * HOLD + 64`` cycles after
+   ``d_i``) comes later than that pass. Let F be the failed pair ahead of every other at
+   ``d_i`` (in A). While F claims, no pair behind it passes on F's address, so F's first
+   exclusive write decided after ``d_i`` passes; it is the write of F's read forwarded last
+   before ``d_i`` (within ``HOLD`` cycles after that forward, which is before ``d_i``), or of
+   F's next read (taken within ``HOLD`` cycles of that forward, forwarded within 64 more, its
+   write within ``HOLD`` more): before ``d_i + 2 * HOLD + 64``. Its pass clears every claim on
+   the address.
 
 Each failure after the first is so matched with a pass of a member of A in its own interval; the
 intervals are disjoint and each member passes at most once while in A. So P fails at most
 ``1 + (k - 1) = k`` times before it passes. Without the hold a pair behind a claim could fail
 once per attempt while the claim lasts, and without the order (a saturating count) tied pairs
 could fail one another. A failing pair that is not claiming holds no one back; a pair that stops
-holds the others back, and their Bs, for at most ``HOLD + 64`` cycles after its last arm.
+holds the others back for at most ``HOLD + 64`` cycles after its last arm, and a pair that polls
+with exclusive reads (no write between them) leaves the failed pairs at its second read's arm.
 
 Writes and overlap
 ------------------
@@ -440,12 +478,15 @@ Buffers and state, and why
   at ``s_w``. Full stalls ``s_aw``.
 * Exclusive-write records (``hk_excl_wrec``, ``XW_MAX`` entries): valid, pass, W drained,
   fabric ID, count of older writes of its ID (``clog2(TRK_WR + 1)`` bits), same-ID order bits,
-  the claims it waits for (``NUM_MON`` bits).
-* Exclusive-write decision register: decided, pass, the record's monitor, the claims ahead of
-  it (``NUM_MON`` bits).
+  the claims it waits for (``NUM_MON`` bits), released, and the hold epochs seen (2 bits: the
+  cap is the third).
+* Exclusive-write decision register: decided, pass, leave (its pair's armed monitor does not
+  match it), the record's monitor, the claims ahead of it (``NUM_MON`` bits).
 * Clear pipeline c1, c2: about ``2 * ADDR_W + 30`` bits.
-* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 1)`` flops, the join
-  order (``NUM_MON * (NUM_MON - 1) / 2``) and the 5-bit age prescaler. Counts in place of bit snapshots for the same-ID responses (one
+* Monitors: ``NUM_MON * (2 + MGR_IDX_W + MGR_ID_W + ADDR_W + 7 + AGE_W + 2)`` flops, the join
+  order (``NUM_MON * (NUM_MON - 1) / 2``), the 5-bit age prescaler and the hold epoch's count of
+  age ticks (``clog2(HOLD_T)`` bits, a pulse every ``HOLD_T`` ticks).
+  Counts in place of bit snapshots for the same-ID responses (one
   population count of each query result at allocation) keep the records small; only the
   overlapping-write snapshot of a parked read is a bit vector, because overlapping writes of
   different IDs retire in any order.
@@ -464,13 +505,16 @@ Hazards and deadlock
   when every record is in use). A read with ARLOCK = 1 waits at ``s_ar`` from a decision to its
   act (one cycle, or until the write's W-order entry and record are free, as above); a decision
   waits while such reads are taken, at most ``PARK`` cycles in a row.
-* A failing write's B is held at most until the claims it keeps end; each ends at the latest
-  when its monitor is no longer young, ``HOLD + 64`` cycles after its arm, by the free-running
-  age, without depending on any request or response.
-* A failing write's B waits for its W beats to be drained. A B from below is held only while
-  that B is due and answers a younger write of the same fabric ID; that younger write's W beats
-  follow the failing write's in W order, so when its B exists the failing write's W beats have
-  been drained, the held-back B is due and leaves in the next cycle.
+* A failing write's hold lasts fewer than ``3 * HOLD + 192`` cycles after its acceptance (its
+  cap, counted by the free-running hold epoch), whatever any manager requests later; it ends
+  earlier when the claims it keeps end, when a B of its fabric ID from below waits for it, or
+  while every record is in use. Its B is then due once its W beats are drained and the older
+  writes of its fabric ID have had their Bs (each older failing one within its own cap).
+* A B from below waits for a failing write only when that write is first in the B's fabric ID:
+  the B then answers a younger write of that ID, whose W beats follow the failing write's in W
+  order, so the failing write's W beats have been drained. In the B's first cycle the record
+  is released; in the next its made B enters the B register; then the B from below passes. A
+  held failing B never stops the subordinate's B channel for more than those two cycles.
 * Valid stability: a request presented on ``m_aw`` or ``m_ar`` stays presented (with the same
   payload) until taken; ``m_w_valid_o`` is ``s_w_valid_i`` and the head of the W-order FIFO.
   With ``R_REG`` 0 the R output follows ``hk_sub_port``'s R slice, which holds a beat, and the
@@ -500,13 +544,13 @@ Implementation figures
 
 This state, ``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4
 MGR_ID_W 8 NUM_MGR 9 ADDR_W 40 DATA_W 256 USER_W 8 NUM_MON 8 TRK_RD 32 TRK_WR 32 XW_MAX 8"
-SYN_CFG=smartnic_main`` (the node's smartnic-main values; flow as below): 15,357 cells,
-2,063 um2, 1,823 flops; worst slack register to register +0.81 ns, input to register +0.36 ns,
-register to output +0.43 ns, input to output -8.5 ps (46 failing endpoints: ``s_aw`` AWLOCK
-through the decision's block of the forward to ``m_ar``, at the unit's own input and output
-delays of 600 ps each; inside the node its inputs come from the firewall's register). That is
-over the budget of 12,000 cells; the records for ``XW_MAX`` 8 and their held-B claims are part
-of it. Not run: placement, routing, the fast corner.
+SYN_CFG=smartnic_main`` (the node's smartnic-main values; flow as below): 15,239 cells,
+2,063 um2, 1,861 flops; worst slack register to register +785.3 ps, input to register
++323.8 ps, register to output +413.9 ps, input to output -45.9 ps (95 failing endpoints:
+``s_aw`` AWLOCK through the decision's block of the forward to ``m_ar``, at the unit's own input
+and output delays of 600 ps each; inside the node its inputs come from the firewall's register).
+That is over the budget of 12,000 cells; the records for ``XW_MAX`` 8 and their held-B claims
+are part of it. Not run: placement, routing, the fast corner.
 
 Figures of an older structure (before the park ranges below):
 ``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4 MGR_ID_W 8
@@ -546,4 +590,8 @@ For checkers and tests:
 * an exclusive write passes if and only if a reference monitor, updated at the order points
   above with the same arming, replacement and liveness rules, passes it;
 * no exclusive read is forwarded while an older overlapping write has not had its B;
+* a failing exclusive write's B is given once its W beats are drained and the older writes of
+  its fabric ID have had their Bs, at the latest fewer than ``3 * HOLD + 192`` cycles after
+  its acceptance;
+* a B from below waits at most two cycles for a failing exclusive write's B;
 * after reset no monitor is armed.

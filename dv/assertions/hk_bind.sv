@@ -701,7 +701,8 @@ bind hk_excl_mon hk_excl_mon_chk #(
     .MGR_ID_W (MGR_ID_W),
     .ADDR_W   (ADDR_W),
     .DATA_W   (DATA_W),
-    .USER_W   (USER_W)
+    .USER_W   (USER_W),
+    .HOLD     (HOLD)
 ) u_hk_excl_mon_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

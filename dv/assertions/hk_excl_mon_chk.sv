@@ -18,7 +18,23 @@
 //   - R passes unchanged and in order except that OKAY may become EXOKAY on an exclusive read's
 //     beats; R beat counts with RLAST on each side; an R beat's ID has an outstanding AR or,
 //     where the subordinate has native atomics, an AtomicLoad, AtomicSwap or AtomicCompare AW
-//     (AMBA AXI protocol specification, "Atomic transactions").
+//     (AMBA AXI protocol specification, "Atomic transactions");
+//   - the B of a failing exclusive write (an s_aw handshake with AWLOCK = 1 and no m_aw
+//     handshake in its cycle) is not held past its cap ("Exclusive write", "Hazards and
+//     deadlock": the hold ends fewer than 3 * HOLD + 192 cycles after the acceptance): from
+//     that cycle on, once its WLAST has been taken and every older write of its ID has had
+//     its B, the B is given on s_b within three counted cycles (CAP_SLACK);
+//   - a B from below that waits for a failing write's B (m_b valid and not ready while the
+//     oldest write of its ID without a B on s_b is a failing one) waits at most two counted
+//     cycles per failing write of its ID ahead of it ("Exclusive write", "Hazards and
+//     deadlock": the record's release, the made B's entry into the B register).
+//   A counted cycle is one in which the B register can take a B: s_b was not stalled (valid
+//   and not ready) in it or in the cycle before (the register is a two-entry skid buffer whose
+//   input is ready while its skid entry is empty: common cells page, "Register slice"), and
+//   the register did not take a made B of another failing write in it (a made B enters the B
+//   register before a B from below; seen one cycle later on s_b). The failing writes and the
+//   Bs are known from the ports alone (the checker's bookkeeping), not from the unit's state.
+//   HOLD is the unit's parameter (the bind passes it).
 // Model state is reset at a rising edge that samples rst_ni low.
 
 `ifndef HK_EXCL_MON_CHK_SV
@@ -32,6 +48,7 @@ module hk_excl_mon_chk #(
     parameter  integer ADDR_W    = 32,
     parameter  integer DATA_W    = 64,
     parameter  integer USER_W    = 2,
+    parameter  integer HOLD      = 512,
     localparam integer AX_W      = ADDR_W + 35 + USER_W + MGR_ID_W,
     localparam integer W_W       = DATA_W + DATA_W / 8 + 1,
     localparam integer R_W       = DATA_W + 3
@@ -228,6 +245,31 @@ module hk_excl_mon_chk #(
   int unsigned m_r_got[int unsigned];
   int unsigned s_r_got[int unsigned];
 
+  // Failing exclusive writes' Bs (see the header). HOLD_BOUND: the page's bound on a hold,
+  // counted from the acceptance. CAP_SLACK: counted cycles from the cycle in which the B is due
+  // by the ports (hold over, WLAST taken, older Bs of its ID given) to its s_b handshake: the
+  // record's due state, the B register, the s_b beat. B_WAIT_PER_FAIL: counted cycles a B from
+  // below waits per failing write ahead of it.
+  localparam longint unsigned HOLD_BOUND = 3 * HOLD + 192;
+  localparam int unsigned CAP_SLACK = 3;
+  localparam int unsigned B_WAIT_PER_FAIL = 2;
+  longint unsigned cyc;  // cycles since the end of reset (0 first)
+  longint unsigned fx_acc[longint unsigned];  // failing writes without s_b: acceptance cycle
+  int unsigned fx_cnt[longint unsigned];  // their counted cycles while due past the bound
+  logic b_stall_q;  // s_b was stalled (valid, not ready) in the cycle before
+  longint unsigned cap_cand_q[$];  // failing writes due past the bound in a counted cycle before
+  logic mb_ep;  // the B at m_b waits for the failing writes mb_fx (from its first such cycle)
+  longint unsigned mb_fx[$];  // the failing writes of its ID ahead of it, oldest first
+  int unsigned mb_cnt;  // its counted cycles of waiting
+  logic mb_cand_q;  // it waited in the cycle before, a counted cycle but for a made B's entry
+  logic mb_fired;
+  // Counts for the end-of-run line (+HK_EXCL_DEBUG): failing writes, those whose B was due past
+  // the hold bound, waits of a B from below for a failing write and the longest of them.
+  longint unsigned n_fx;
+  longint unsigned n_fx_late;
+  longint unsigned n_mb_wait;
+  int unsigned mb_cnt_max;
+
   function automatic int unsigned beats_of(input ax_t p);
     return int'(p[LEN_LSB+:8]) + 1;
   endfunction
@@ -251,6 +293,23 @@ module hk_excl_mon_chk #(
     if (!atop[5]) return 0;
     if (atop == ATOP_COMPARE) return (beats_of(p) / 2 > 1) ? beats_of(p) / 2 : 1;
     return beats_of(p);
+  endfunction
+
+  // The oldest write of ID i without a B on s_b, -1 if none.
+  function automatic longint head_of(input int unsigned i);
+    if (!s_wq.exists(i) || s_wq[i].size() == 0) return -1;
+    return longint'(s_wq[i][0]);
+  endfunction
+
+  // The write answered by the B presented on s_b now (before this cycle's handshake), if it is
+  // a failing exclusive write: the made B that entered the B register in the cycle before,
+  // when that was a counted cycle. -1 otherwise.
+  function automatic longint made_b_on_s_b();
+    longint h;
+    if (!s_b_valid_o) return -1;
+    h = head_of(int'(s_b_id_o));
+    if (h < 0 || !fx_acc.exists(unsigned'(h))) return -1;
+    return h;
   endfunction
 
   // A write that was left out: it must be exclusive.
@@ -297,7 +356,19 @@ module hk_excl_mon_chk #(
       s_rd_excl.delete();
       m_r_got.delete();
       s_r_got.delete();
+      cyc = 0;
+      fx_acc.delete();
+      fx_cnt.delete();
+      b_stall_q = 1'b0;
+      cap_cand_q.delete();
+      mb_ep = 1'b0;
+      mb_fx.delete();
+      mb_cnt = 0;
+      mb_cand_q = 1'b0;
+      mb_fired = 1'b0;
     end else begin
+      // Failing exclusive writes' Bs, on the state left by the cycles before this one.
+      check_failing_b();
       // Requests in.
       if (s_aw_valid_i && s_aw_ready_o) begin
         q = aw_seq++;
@@ -310,6 +381,15 @@ module hk_excl_mon_chk #(
         if (s_w_burst >= 64'(aw_w_q.size())) aw_wlast_in[q] = 1'b1;
         id = int'(s_aw_id_i);
         s_wq[id].push_back(q);
+        // An exclusive write taken without m_aw in its cycle fails: AW passes combinationally,
+        // and no other write is forwarded while an exclusive write is at s_aw ("Exclusive
+        // write", "Latency and throughput").
+        if (lock_of({s_aw_id_i, s_aw_payload_i}) && !(m_aw_valid_o && m_aw_ready_i)) begin
+          fx_acc[q] = cyc;
+          fx_cnt[q] = 0;
+          n_fx++;
+          drop(q, "taken on s_aw without m_aw");
+        end
         if (atomic_r_beats_of({s_aw_id_i, s_aw_payload_i}) != 0) begin
           s_rd_beats[id].push_back(atomic_r_beats_of({s_aw_id_i, s_aw_payload_i}));
           s_rd_excl[id].push_back(1'b0);
@@ -417,6 +497,7 @@ module hk_excl_mon_chk #(
         assert (m_bq.exists(id) && m_bq[id].size() > 0)
         else $error("%m: B from below with ID 0x%0h and no AW of that ID without B", m_b_id_i);
         if (m_bq.exists(id) && m_bq[id].size() > 0) below_b[m_bq[id].pop_front()] = m_b_resp_i;
+        mb_ep = 1'b0;
       end
       if (m_r_valid_i && m_r_ready_o) begin
         id = int'(m_r_id_i);
@@ -450,6 +531,10 @@ module hk_excl_mon_chk #(
         else $error("%m: B with ID 0x%0h and no AW of that ID without B (one B per AW)", s_b_id_o);
         if (s_wq.exists(id) && s_wq[id].size() > 0) begin
           q = s_wq[id].pop_front();
+          if (fx_acc.exists(q)) begin
+            fx_acc.delete(q);
+            fx_cnt.delete(q);
+          end
           if (aw_st[q] == ST_FWD) begin
             a_b_has_source :
             assert (below_b.exists(q))
@@ -531,10 +616,122 @@ module hk_excl_mon_chk #(
           end
         end
       end
+      b_stall_q = s_b_valid_o && !s_b_ready_i;
+      cyc++;
     end
   end
 
+  // The B-side checks of the failing exclusive writes, called once per cycle out of reset
+  // before the cycle's events are taken in: the candidates of the cycle before are counted
+  // (unless the B now on s_b shows that the register took another failing write's made B),
+  // then this cycle's candidates are found.
+  task automatic check_failing_b();
+    longint made;
+    longint h;
+    longint unsigned oldest;
+    logic counted_cyc;
+    string msg;
+    made = made_b_on_s_b();
+    // Cap: the candidates of the cycle before.
+    foreach (cap_cand_q[k]) begin
+      longint unsigned f;
+      f = cap_cand_q[k];
+      if (!fx_acc.exists(f) || (made >= 0 && longint'(f) != made)) continue;
+      if (fx_cnt[f] == 0) n_fx_late++;
+      fx_cnt[f]++;
+      // Reported once, in the counted cycle past the slack.
+      a_fail_b_cap :
+      assert (fx_cnt[f] != CAP_SLACK + 1)
+      else begin
+        msg = $sformatf(
+            {
+              "B of the failing exclusive write (ID 0x%0h) accepted in cycle %0d after reset",
+              " held past its cap: %0d cycles after its acceptance (bound %0d), due for %0d",
+              " counted cycles (allowed %0d) without its B on s_b"
+            },
+            aw_pay[f][FID_W+AX_W-1:AX_W],
+            fx_acc[f],
+            cyc - 1 - fx_acc[f],
+            HOLD_BOUND,
+            fx_cnt[f],
+            CAP_SLACK
+        );
+        $error("%m: %s", msg);
+      end
+    end
+    cap_cand_q.delete();
+    // The B from below: its cycle before.
+    if (mb_cand_q && mb_ep) begin
+      logic ahead;
+      ahead = 1'b0;
+      foreach (mb_fx[k]) if (longint'(mb_fx[k]) == made) ahead = 1'b1;
+      oldest = fx_acc.exists(mb_fx[0]) ? fx_acc[mb_fx[0]] : 0;
+      if (made < 0 || ahead) begin
+        mb_cnt++;
+        if (mb_cnt > mb_cnt_max) mb_cnt_max = mb_cnt;
+        a_below_b_wait :
+        assert (mb_fired || mb_cnt <= B_WAIT_PER_FAIL * mb_fx.size())
+        else begin
+          msg = $sformatf(
+              {
+                "B from below (ID 0x%0h) waits %0d counted cycles for %0d failing exclusive",
+                " write(s) of its ID ahead of it (the oldest accepted in cycle %0d after reset);",
+                " allowed %0d"
+              },
+              m_b_id_i,
+              mb_cnt,
+              mb_fx.size(),
+              oldest,
+              B_WAIT_PER_FAIL * mb_fx.size()
+          );
+          $error("%m: %s", msg);
+        end
+        if (mb_cnt > B_WAIT_PER_FAIL * mb_fx.size()) mb_fired = 1'b1;
+      end
+    end
+    mb_cand_q   = 1'b0;
+    // This cycle.
+    counted_cyc = (cyc >= 2) && !b_stall_q && !(s_b_valid_o && !s_b_ready_i);
+    foreach (fx_acc[f]) begin
+      h = head_of(int'(aw_pay[f][FID_W+AX_W-1:AX_W]));
+      if (counted_cyc && cyc >= fx_acc[f] + HOLD_BOUND && aw_wlast_in[f] && h == longint'(f))
+        cap_cand_q.push_back(f);
+    end
+    if (m_b_valid_i && !m_b_ready_o) begin
+      h = head_of(int'(m_b_id_i));
+      if (!mb_ep && h >= 0 && fx_acc.exists(unsigned'(h))) begin
+        mb_ep = 1'b1;
+        n_mb_wait++;
+        mb_fx.delete();
+        foreach (s_wq[int'(m_b_id_i)][k]) begin
+          if (!fx_acc.exists(s_wq[int'(m_b_id_i)][k])) break;
+          mb_fx.push_back(s_wq[int'(m_b_id_i)][k]);
+        end
+        mb_cnt   = 0;
+        mb_fired = 1'b0;
+      end
+      mb_cand_q = mb_ep && counted_cyc;
+    end
+  endtask
+
   /* verilator lint_on BLKSEQ */
+
+  final begin : p_counts
+    string line;
+    if ($test$plusargs("HK_EXCL_DEBUG")) begin
+      line = $sformatf(
+          {
+            "%0d failing exclusive writes, %0d due past the hold bound; %0d Bs from below",
+            " waited for one (longest %0d counted cycles)"
+          },
+          n_fx,
+          n_fx_late,
+          n_mb_wait,
+          mb_cnt_max
+      );
+      $display("HK_EXCL_CHK %m: %s", line);
+    end
+  end
 
 endmodule
 

@@ -16,6 +16,14 @@
 //   exclusive write acted in the cycle before; the decision (pair, start, span, the liveness
 //   rule's claims and join order) is compared with the unit's act: forwarded on m_aw (pass) or
 //   taken without (fail);
+// - liveness rule ("Monitor state", "Exclusive read", "Exclusive write", "Liveness rule"): each
+//   monitor's tried flag is set at the act of an exclusive write of its pair and cleared at an
+//   arm; a re-arm keeps the pair failed only when tried = 1 (a pair that reads again without
+//   an exclusive write in between leaves the failed pairs); a failing write whose pair's
+//   monitor is armed and does not match it (illegal, or another start or span) makes the pair
+//   leave the failed pairs and never joins; any other failing write of a pair with a record
+//   that has not failed joins behind every failed pair; a failed pair claims while its monitor
+//   is young and either armed, or its exclusive read is parked and tried = 1;
 // - an error beat of an exclusive read's own R burst (the next burst of its fabric ID after
 //   the bursts forwarded before it) clears the monitor it armed; its RLAST frees its park entry.
 // Ages count 32-cycle ticks of a prescaler that runs from the end of the unit's reset, so that
@@ -52,6 +60,7 @@ class hk_excl_ref;
   bit [6:0] span[];
   int unsigned age[];
   bit fail[];
+  bit tried[];  // an exclusive write of the pair acted since the monitor's last arm
   bit ord[][];  // ord[i][j], i < j: the pair of i joined the failed pairs before the pair of j
   int unsigned ptr;  // replacement pointer
   // Park, in arrival order, and the reads forwarded per fabric ID whose RLAST is due.
@@ -67,6 +76,7 @@ class hk_excl_ref;
   // The exclusive write at s_aw: decided, its outcome and its pair's monitors.
   bit xd;
   bit xd_pass;
+  bit xd_leave;  // a failing decision whose pair's armed monitor does not match the write
   bit xd_pair[];
   longint unsigned xd_c;
   // Cycles of the last write forward, the last act, the last exclusive park read presented
@@ -86,6 +96,8 @@ class hk_excl_ref;
   longint unsigned n_pass;
   longint unsigned n_fail;
   longint unsigned n_lost;
+  longint unsigned n_leave_arm;  // failed pairs that left at a re-arm with tried = 0
+  longint unsigned n_leave_wr;  // failed pairs that left at a write their monitor did not match
 
   function new(int unsigned sub, int unsigned n_mon, int unsigned rid_w);
     this.sub = sub;
@@ -100,6 +112,7 @@ class hk_excl_ref;
     span = new[this.n_mon];
     age = new[this.n_mon];
     fail = new[this.n_mon];
+    tried = new[this.n_mon];
     xd_pair = new[this.n_mon];
     ord = new[this.n_mon];
     foreach (ord[i]) ord[i] = new[this.n_mon];
@@ -112,6 +125,7 @@ class hk_excl_ref;
       rec[i] = 1'b0;
       age[i] = 0;
       fail[i] = 1'b0;
+      tried[i] = 1'b0;
       xd_pair[i] = 1'b0;
       foreach (ord[i][j]) ord[i][j] = 1'b0;
     end
@@ -121,6 +135,7 @@ class hk_excl_ref;
     c1_v = 1'b0;
     c2_v = 1'b0;
     xd = 1'b0;
+    xd_leave = 1'b0;
     started = 1'b0;
     acts.delete();
   endfunction
@@ -163,7 +178,8 @@ class hk_excl_ref;
     return null;
   endfunction
 
-  // A failed pair claims while its monitor is young and armed or its read is parked.
+  // A failed pair claims while its monitor is young and either armed, or its exclusive read is
+  // parked (taken, not forwarded, not lost) and tried = 1 ("Liveness rule", "Definitions").
   function bit claim(int unsigned m);
     bit parked;
     parked = 1'b0;
@@ -171,11 +187,15 @@ class hk_excl_ref;
     if (park[e].x && !park[e].fwd && !park[e].lost && park[e].mgr == mgr[m] &&
         park[e].mid == mid[m])
       parked = 1'b1;
-    return rec[m] && fail[m] && age[m] < HOLD_T && (v[m] || parked);
+    return rec[m] && fail[m] && age[m] < HOLD_T && (v[m] || (parked && tried[m]));
   endfunction
 
-  // The decision on the exclusive write of record p at s_aw, from the state of this cycle.
-  function bit decide(hk_excl_probe::rec_t p, ref bit pair[]);
+  // The decision on the exclusive write of record p at s_aw, from the state of this cycle:
+  // returns pass; leave is set when the pair's monitor is armed and does not match the write
+  // (the write is illegal, or its start or span differs), so that the write fails and the pair
+  // leaves the failed pairs ("Exclusive write", "Fail").
+  function bit decide(hk_excl_probe::rec_t p, ref bit pair[], output bit leave);
+    bit lgl;
     bit match;
     bit pfail;
     bit ahead;
@@ -183,12 +203,15 @@ class hk_excl_ref;
     int unsigned wm;
     sp = bspan(p.aw_len, p.aw_size) [6:0];
     wm = fid_mgr(p.aw_fid);
+    lgl = legal(p.aw_addr, p.aw_len, p.aw_size, p.aw_burst);
     match = 1'b0;
     pfail = 1'b0;
     ahead = 1'b0;
+    leave = 1'b0;
     foreach (v[m]) begin
       pair[m] = rec[m] && mgr[m] == wm && mid[m] == p.aw_mid;
       if (pair[m] && v[m] && start[m] == p.aw_addr && span[m] == sp) match = 1'b1;
+      if (pair[m] && v[m] && !(lgl && start[m] == p.aw_addr && span[m] == sp)) leave = 1'b1;
       if (pair[m] && fail[m]) pfail = 1'b1;
     end
     foreach (v[m]) begin
@@ -200,7 +223,7 @@ class hk_excl_ref;
       if (claim(m) && !pair[m] && (!pfail || later) && ((p.aw_addr ^ start[m]) & keep) == 64'd0)
         ahead = 1'b1;
     end
-    return legal(p.aw_addr, p.aw_len, p.aw_size, p.aw_burst) && match && !ahead;
+    return lgl && match && !ahead;
   endfunction
 
   // The monitor a forwarded exclusive read of the pair {m, id} arms (-1: none can be).
@@ -302,7 +325,7 @@ class hk_excl_ref;
         xpres_c + 1 != p.c && !(p.ar_v && p.ar_lock && !pk_full)) begin
       xd = 1'b1;
       xd_c = p.c;
-      xd_pass = decide(p, xd_pair);
+      xd_pass = decide(p, xd_pair, xd_leave);
     end
     // A forward on m_ar: a parked read (the oldest of its fabric ID) or a pass-through read.
     arm_m  = -1;
@@ -385,7 +408,7 @@ class hk_excl_ref;
       acts[k].push_back(a);
       if (debug)
         $display(
-            "HK_EXCL %0d %s: %s (model %s)",
+            "HK_EXCL %0d %s: %s (model %s%s)",
             p.c,
             where(
                 1'b1, p.aw_fid, p.aw_mid, p.aw_addr
@@ -395,6 +418,9 @@ class hk_excl_ref;
             ),
             pick(
                 a.pred, "pass", "fail"
+            ),
+            pick(
+                xd && !xd_pass && xd_leave, ", its armed monitor does not match: no join", ""
             )
         );
       act_c = p.c;
@@ -407,9 +433,26 @@ class hk_excl_ref;
       if (hit_mon[m]) v[m] = 1'b0;
       if (err_m == int'(m)) v[m] = 1'b0;
       if ((p.k % 32) == 31 && age[m] < AGE_TOP) age[m]++;
+      // The act of an exclusive write of the pair: tried; pass (no longer failed), leave (a
+      // failing write that the armed monitor does not match) or join (a failing write of a
+      // pair that has not failed).
       if (act && xd_pair[m]) begin
+        tried[m] = 1'b1;
         if (xd_pass) fail[m] = 1'b0;
-        else if (!fail[m]) begin
+        else if (xd_leave) begin
+          if (fail[m]) begin
+            n_leave_wr++;
+            if (debug)
+              $display(
+                  "HK_EXCL %0d %s: no match, the pair leaves the failed pairs",
+                  p.c,
+                  where(
+                      1'b1, p.aw_fid, p.aw_mid, p.aw_addr
+                  )
+              );
+          end
+          fail[m] = 1'b0;
+        end else if (!fail[m]) begin
           fail[m] = 1'b1;
           for (int unsigned j = 0; j < n_mon; j++) begin
             if (j < m) ord[j][m] = 1'b1;
@@ -424,20 +467,35 @@ class hk_excl_ref;
         ptr = (arm_m + 1) % n_mon;
         n_repl++;
       end
-      v[arm_m]   = !arm_lost;
+      // Failed is kept only on a re-arm of the pair with tried = 1; tried is cleared. (An arm in
+      // the cycle of an act would see that act's tried; the page lets no read be forwarded from
+      // a decision to its act.)
+      if (arm_hit && fail[arm_m] && !tried[arm_m]) begin
+        n_leave_arm++;
+        if (debug)
+          $display(
+              "HK_EXCL %0d %s: re-arm with tried = 0, the pair leaves the failed pairs",
+              p.c,
+              where(
+                  1'b0, arm_rd.fid, arm_rd.mid, arm_rd.start
+              )
+          );
+      end
+      if (!arm_hit || !tried[arm_m]) fail[arm_m] = 1'b0;
+      tried[arm_m] = 1'b0;
+      v[arm_m] = !arm_lost;
       rec[arm_m] = 1'b1;
       age[arm_m] = 0;
-      if (!arm_hit) fail[arm_m] = 1'b0;
-      mgr[arm_m]   = arm_rd.mgr;
-      mid[arm_m]   = arm_rd.mid;
+      mgr[arm_m] = arm_rd.mgr;
+      mid[arm_m] = arm_rd.mid;
       start[arm_m] = arm_rd.start;
-      span[arm_m]  = arm_rd.span;
-      arm_rd.mon   = arm_m;
+      span[arm_m] = arm_rd.span;
+      arm_rd.mon = arm_m;
       n_arm++;
       if (arm_lost) n_lost++;
       if (debug)
         $display(
-            "HK_EXCL %0d %s: arms monitor %0d%s%s",
+            "HK_EXCL %0d %s: arms monitor %0d%s%s%s",
             p.c,
             where(
                 1'b0, arm_rd.fid, arm_rd.mid, arm_rd.start
@@ -448,6 +506,9 @@ class hk_excl_ref;
             ),
             pick(
                 arm_lost, " as not armed (lost)", ""
+            ),
+            pick(
+                fail[arm_m], " (its pair stays failed)", ""
             )
         );
     end

@@ -7,6 +7,7 @@ class hk_test_corner_registry;
   static function string names();
     return {
       "addr_map w_order_full lock_edges excl_slverr excl_spin_fair excl_spin_tight",
+      " excl_poll_hang excl_bhold_stream",
       " exatom_pairs atomic_illegal atomic_after_write atomic_upper_compare decerr_atomic",
       " first_edge first_edge_conv"
     };
@@ -19,6 +20,8 @@ class hk_test_corner_registry;
     hk_test_excl_slverr t_esl;
     hk_test_excl_spin_fair t_esf;
     hk_test_excl_spin_tight t_est;
+    hk_test_excl_poll_hang t_eph;
+    hk_test_excl_bhold_stream t_ebs;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
     hk_test_atomic_after_write t_aaw;
@@ -50,6 +53,14 @@ class hk_test_corner_registry;
       "excl_spin_tight": begin
         t_est = new();
         return t_est;
+      end
+      "excl_poll_hang": begin
+        t_eph = new();
+        return t_eph;
+      end
+      "excl_bhold_stream": begin
+        t_ebs = new();
+        return t_ebs;
       end
       "exatom_pairs": begin
         t_eap = new();

@@ -8,9 +8,9 @@
 // OKAY B is made here in per-ID order (hk_excl_wrec). Every forwarded write clears the
 // monitors and parked exclusive reads it overlaps (hk_excl_clr). Replacement spares monitors
 // armed less than PROT cycles ago; the liveness rule orders failed pairs by first failure and
-// holds a failing B while an earlier pair's claim lasts. clr_evt_o: a reservation lost to
-// another manager. pk_*_o: the parked reads not yet forwarded, their page ranges and the entry
-// forwarded in each cycle, for the atomic engine (its atomics wait for older parked reads).
+// holds a failing B while an earlier pair's claim lasts, up to a cap. clr_evt_o: a reservation
+// lost to another manager. pk_*_o: the parked reads not yet forwarded, their page ranges and
+// the entry forwarded in each cycle, for the atomic engine (atomics wait for older parked reads).
 // Latency: AW, AR, W combinational; B one cycle (register after the merge); R wires (R_REG 0)
 // or one cycle; a write's clear applies two cycles after its forward.
 // Handshakes: valid/ready streams; m_aw and m_ar requests stay presented until taken.
@@ -349,6 +349,8 @@ module hk_excl_mon #(
   wire [NUM_MON_C-1:0] xm_mon_claim;  // monitors that claim (liveness rule)
   reg [PARK_C-1:0] xm_pk_wait;  // exclusive entries parked, not forwarded, not lost
   wire xm_xw_pass_now;  // the s_aw exclusive write would pass
+  wire xm_xw_leave_now;  // its pair's armed monitor does not match it (the pair leaves)
+  wire xm_epoch;  // hold epoch boundary (paces the cap of a held failing B)
   wire [MON_IDX_W-1:0] xm_arm_idx;  // monitor armed by the forwarded entry
   wire [NUM_MGR_C-1:0] xm_mon_evt;  // monitor events (combinational)
   reg [PARK_C*MGR_IDX_W-1:0] xm_pk_mgr;
@@ -440,6 +442,7 @@ module hk_excl_mon #(
   reg xm_xd_q;  // decision registered for the exclusive write at s_aw
   reg xm_xd_d;
   reg xm_xd_pass_q;
+  reg xm_xd_leave_q;  // its decision: its pair leaves the failed pairs
   reg [NUM_MON_C-1:0] xm_xd_pair_q;
   reg [NUM_MON_C-1:0] xm_xd_blk_q;  // its decision: the claims ahead of it (fail)
   wire xm_pk_x_pres;  // an exclusive park entry is presented on m_ar and not taken
@@ -485,9 +488,10 @@ module hk_excl_mon #(
 
   always @(posedge clk_i) begin
     if (xm_xw_decide) begin
-      xm_xd_pass_q <= xm_xw_pass_now;
-      xm_xd_pair_q <= xm_xw_pair;
-      xm_xd_blk_q  <= xm_xw_ahead;
+      xm_xd_pass_q  <= xm_xw_pass_now;
+      xm_xd_leave_q <= xm_xw_leave_now;
+      xm_xd_pair_q  <= xm_xw_pair;
+      xm_xd_blk_q   <= xm_xw_ahead;
     end
   end
 
@@ -546,6 +550,7 @@ module hk_excl_mon #(
       .wdone_i     (xm_wq_pop && xm_wq_drop),
       .wdone_idx_i (xm_wq_rec),
       .claim_i     (xm_mon_claim),
+      .epoch_i     (xm_epoch),
       .m_b_valid_i (m_b_valid_i),
       .m_b_ready_o (m_b_ready_o),
       .m_b_id_i    (m_b_id_i),
@@ -747,8 +752,10 @@ module hk_excl_mon #(
       .xw_pair_o  (xm_xw_pair),
       .xw_ahead_o (xm_xw_ahead),
       .xw_pass_o  (xm_xw_pass_now),
+      .xw_leave_o (xm_xw_leave_now),
       .xw_act_i   (xm_xw_act),
       .xd_pass_i  (xm_xd_pass_q),
+      .xd_leave_i (xm_xd_leave_q),
       .xd_pair_i  (xm_xd_pair_q),
       .arm_i      (xm_arm),
       .arm_sel_i  (xm_pk_sel_1h),
@@ -765,7 +772,8 @@ module hk_excl_mon #(
       .mon_start_o(xm_mon_start),
       .mon_span_o (xm_mon_span),
       .mon_claim_o(xm_mon_claim),
-      .mon_evt_o  (xm_mon_evt)
+      .mon_evt_o  (xm_mon_evt),
+      .epoch_o    (xm_epoch)
   );
 
   // The forwarded exclusive entry's span and whether a younger write overlapped it.

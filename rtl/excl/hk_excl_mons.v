@@ -1,15 +1,17 @@
 // hk_excl_mons: the monitors of the exclusive monitor (hk_excl_mon).
-// Function: NUM_MON monitors {valid, rec, pair, start, span, age, failed}, the join order of
-// the failed pairs and the replacement pointer. Gives, per park entry (its pair on pk_*_i),
+// Function: NUM_MON monitors {valid, rec, pair, start, span, age, failed, tried}, the join order
+// of the failed pairs and the replacement pointer. Gives, per park entry (its pair on pk_*_i),
 // whether a monitor can be armed for it; for the exclusive write at the unit's s_aw (aw_*_i),
 // the monitors holding its pair, the claims ahead of it that overlap it (xw_ahead_o: failed
-// pairs that joined before its own, young and armed or with a read parked) and whether it
-// passes (armed with its start and span, nothing ahead). mon_claim_o: the monitors that claim.
-// Next state: the clears of hk_excl_clr and of an exclusive read's error beat, the failed flag
-// and join order of an exclusive write that acts (its registered decision), the arm of a
-// forwarded exclusive read (its pair's record, else a free monitor, else the unprotected one
-// at or after the replacement pointer; arm_idx_o), ages on a 32-cycle prescaler. mon_evt_o: an
-// armed monitor lost to another manager (clear, replacement).
+// pairs that joined before its own, young and armed, or with a read parked after a try),
+// whether it passes (armed with its start and span, nothing ahead) and whether its pair leaves
+// the failed pairs (xw_leave_o: its armed monitor does not match it). mon_claim_o: the monitors
+// that claim. Next state: the clears of hk_excl_clr and of an exclusive read's error beat, the
+// failed and tried flags and join order of an exclusive write that acts (its registered
+// decision), the arm of a forwarded exclusive read (its pair's record, else a free monitor, else
+// the unprotected one at or after the replacement pointer; arm_idx_o; a re-arm without a try
+// since the last arm leaves the failed pairs), ages on a 32-cycle prescaler, the hold epoch
+// (epoch_o, a pulse every HOLD_T ticks). mon_evt_o: an armed monitor lost to another manager.
 // Latency: outputs combinational from the registers and inputs. Handshakes: none.
 // Parameters: as hk_excl_mon (checked there).
 `default_nettype none
@@ -41,9 +43,11 @@ module hk_excl_mons #(
     xw_pair_o,
     xw_ahead_o,
     xw_pass_o,
+    xw_leave_o,
     // An exclusive write acts on its registered decision
     xw_act_i,
     xd_pass_i,
+    xd_leave_i,
     xd_pair_i,
     // Arm at the forward of a parked exclusive read
     arm_i,
@@ -63,7 +67,8 @@ module hk_excl_mons #(
     mon_start_o,
     mon_span_o,
     mon_claim_o,
-    mon_evt_o
+    mon_evt_o,
+    epoch_o
 );
 
   // Derived widths (as hk_excl_mon).
@@ -78,6 +83,12 @@ module hk_excl_mons #(
   localparam integer HOLD_T = (HOLD + (1 << TICK_W) - 1) / (1 << TICK_W) + 1;
   localparam integer AGE_MAX = (PROT_T > HOLD_T) ? PROT_T : HOLD_T;
   localparam integer AGE_W = $clog2(AGE_MAX + 1);
+  // Hold epoch: HOLD_T ticks (HOLD_T >= 2 since HOLD >= 1).
+  localparam integer EP_W = $clog2(HOLD_T);
+  localparam integer EP_LAST_I = HOLD_T - 1;
+  localparam [EP_W-1:0] EP_LAST = EP_LAST_I[EP_W-1:0];
+  localparam integer EP_ONE_I = 1;
+  localparam [EP_W-1:0] EP_ONE = EP_ONE_I[EP_W-1:0];
   // Join order of the failed pairs: one bit per monitor pair i < j, set when i joined first.
   localparam integer ORD_W = (NUM_MON_C > 1) ? NUM_MON_C * (NUM_MON_C - 1) / 2 : 1;
   localparam integer MSPAN_W = 7;  // bytes - 1 of an exclusive: up to 128 bytes
@@ -104,9 +115,11 @@ module hk_excl_mons #(
   output wire [NUM_MON_C-1:0] xw_pair_o;  // monitors holding its pair
   output wire [NUM_MON_C-1:0] xw_ahead_o;  // claims ahead of its pair that overlap it
   output wire xw_pass_o;  // it passes (decision input)
+  output wire xw_leave_o;  // its pair's armed monitor does not match it (the pair leaves)
   // Act
   input wire xw_act_i;  // the decided exclusive write passes or fails now
   input wire xd_pass_i;  // its decision: pass
+  input wire xd_leave_i;  // its decision: its pair leaves the failed pairs
   input wire [NUM_MON_C-1:0] xd_pair_i;  // its decision: the monitor of its pair
   // Arm
   input wire arm_i;  // a parked exclusive read is forwarded: arm a monitor
@@ -127,6 +140,7 @@ module hk_excl_mons #(
   output wire [NUM_MON_C*MSPAN_W-1:0] mon_span_o;  // monitor i: bytes - 1
   output wire [NUM_MON_C-1:0] mon_claim_o;  // monitor i claims (young, armed or read parked)
   output reg [NUM_MGR_C-1:0] mon_evt_o;  // manager k's armed monitor lost to another manager
+  output wire epoch_o;  // hold epoch boundary (one cycle every HOLD_T ticks)
 
   genvar g;
 
@@ -142,6 +156,8 @@ module hk_excl_mons #(
   reg [NUM_MON_C*AGE_W-1:0] xm_mon_age_d;
   reg [NUM_MON_C-1:0] xm_mon_fail_q;  // its pair failed since its last success
   reg [NUM_MON_C-1:0] xm_mon_fail_d;
+  reg [NUM_MON_C-1:0] xm_mon_try_q;  // an exclusive write of its pair acted since its arm
+  reg [NUM_MON_C-1:0] xm_mon_try_d;
   reg [ORD_W-1:0] xm_ord_q;  // join order of failed pairs (bit of i < j: i joined first)
   reg [ORD_W-1:0] xm_ord_d;
   reg [NUM_MON_C-1:0] xm_mon_rr_q;  // replacement pointer: monitors at or above it
@@ -213,8 +229,9 @@ module hk_excl_mons #(
   // ---------------------------------------------------------------------------------------
   // Join order and claims. Failed pairs are ordered by the act of their first failure since
   // their last success; one write acts per cycle, so no two join together and the order is
-  // total. A failed pair claims while its monitor is young and armed or its pair's exclusive
-  // read is parked (taken, not forwarded, not lost).
+  // total. A failed pair claims while its monitor is young and armed, or its pair's exclusive
+  // read is parked (taken, not forwarded, not lost) and the pair has tried an exclusive write
+  // since the monitor's arm: reads alone never renew a claim.
   // ---------------------------------------------------------------------------------------
   // Bit of the monitor pair i < j in xm_ord_q: i * NUM_MON - i * (i + 1) / 2 + (j - i - 1).
   reg [NUM_MON_C*NUM_MON_C-1:0] xm_before;  // bit m*N+w: m's pair joined before w's (m != w)
@@ -245,7 +262,8 @@ module hk_excl_mons #(
         parked = parked || (pk_wait_i[e] && xm_pk_rec_hit[e*NUM_MON_C+m]);
       end
       xm_mon_claim[m] = xm_mon_rec_q[m] && xm_mon_fail_q[m] &&
-          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) && (xm_mon_valid_q[m] || parked);
+          (xm_mon_age_q[m*AGE_W+:AGE_W] < AGE_HOLD) &&
+          (xm_mon_valid_q[m] || (parked && xm_mon_try_q[m]));
     end
   end
 
@@ -287,6 +305,9 @@ module hk_excl_mons #(
   end
 
   assign xw_pass_o  = aw_legal_i && (|xm_xw_match) && !(|xm_xw_ahead);
+  // The pair's monitor is armed with another range, or the write is not legal: the pair has
+  // left its sequence and gives up its place among the failed pairs.
+  assign xw_leave_o = (|(xm_xw_pair & xm_mon_valid_q)) && !(aw_legal_i && (|xm_xw_match));
   assign xw_pair_o  = xm_xw_pair;
   assign xw_ahead_o = xm_xw_ahead;
 
@@ -325,12 +346,16 @@ module hk_excl_mons #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Monitor next state: clears (c2 write, error beat), arm, age, failed flag, join order,
-  // replacement pointer.
+  // Monitor next state: clears (c2 write, error beat), arm, age, failed and tried flags, join
+  // order, replacement pointer, hold epoch.
   // ---------------------------------------------------------------------------------------
   // Age tick: a free-running prescaler.
   reg [TICK_W-1:0] xm_tick_cnt_q;
   wire xm_tick = (xm_tick_cnt_q == {TICK_W{1'b1}});
+  // Hold epoch: counts ticks 0..HOLD_T-1; its boundary paces the cap of a held failing B.
+  reg [EP_W-1:0] xm_ep_cnt_q;
+  wire xm_ep_end = xm_tick && (xm_ep_cnt_q == EP_LAST);
+  assign epoch_o = xm_ep_end;
 
   always @(*) begin : p_mon_next
     integer m;
@@ -341,6 +366,7 @@ module hk_excl_mons #(
     xm_mon_rec_d   = xm_mon_rec_q;
     xm_mon_age_d   = xm_mon_age_q;
     xm_mon_fail_d  = xm_mon_fail_q;
+    xm_mon_try_d   = xm_mon_try_q;
     xm_ord_d       = xm_ord_q;
     for (m = 0; m < NUM_MON_C; m = m + 1) begin
       if (err_clr_i && (err_mon_i == m[MON_IDX_W-1:0])) begin
@@ -350,9 +376,11 @@ module hk_excl_mons #(
       if (xm_tick && (age != AGE_TOP)) begin
         xm_mon_age_d[m*AGE_W+:AGE_W] = age + AGE_ONE;
       end
-      // A success leaves the failed pairs; a first failure joins them behind every other.
+      // A success or a write that its armed monitor does not match leaves the failed pairs; a
+      // first failure joins them behind every other.
       if (xw_act_i && xd_pair_i[m]) begin
-        if (xd_pass_i) begin
+        xm_mon_try_d[m] = 1'b1;
+        if (xd_pass_i || xd_leave_i) begin
           xm_mon_fail_d[m] = 1'b0;
         end else if (!xm_mon_fail_q[m]) begin
           xm_mon_fail_d[m] = 1'b1;
@@ -366,12 +394,16 @@ module hk_excl_mons #(
         end
       end
       // The arm overrides the clears of this cycle: a clear of an older write must not touch
-      // the new monitor, and a younger one is in arm_lost_i through the park compare.
+      // the new monitor, and a younger one is in arm_lost_i through the park compare. No write
+      // acts in an arm's cycle (the unit blocks arms from a decision to its act). A re-arm
+      // keeps the pair failed only after a try: a pair that reads again without writing (a
+      // poll) leaves the failed pairs.
       if (arm_i && xm_arm_1h[m]) begin
         xm_mon_valid_d[m] = !arm_lost_i;
         xm_mon_rec_d[m] = 1'b1;
         xm_mon_age_d[m*AGE_W+:AGE_W] = {AGE_W{1'b0}};
-        if (!xm_arm_hit[m]) begin
+        xm_mon_try_d[m] = 1'b0;
+        if (!xm_arm_hit[m] || !xm_mon_try_q[m]) begin
           xm_mon_fail_d[m] = 1'b0;
         end
       end
@@ -428,17 +460,25 @@ module hk_excl_mons #(
       xm_mon_rec_q   <= {NUM_MON_C{1'b0}};
       xm_mon_age_q   <= {(NUM_MON_C * AGE_W) {1'b0}};
       xm_mon_fail_q  <= {NUM_MON_C{1'b0}};
+      xm_mon_try_q   <= {NUM_MON_C{1'b0}};
       xm_ord_q       <= {ORD_W{1'b0}};
       xm_mon_rr_q    <= {NUM_MON_C{1'b1}};
       xm_tick_cnt_q  <= {TICK_W{1'b0}};
+      xm_ep_cnt_q    <= {EP_W{1'b0}};
     end else begin
       xm_mon_valid_q <= xm_mon_valid_d;
       xm_mon_rec_q   <= xm_mon_rec_d;
       xm_mon_age_q   <= xm_mon_age_d;
       xm_mon_fail_q  <= xm_mon_fail_d;
+      xm_mon_try_q   <= xm_mon_try_d;
       xm_ord_q       <= xm_ord_d;
       xm_mon_rr_q    <= xm_mon_rr_d;
       xm_tick_cnt_q  <= xm_tick_cnt_q + TICK_ONE;
+      if (xm_ep_end) begin
+        xm_ep_cnt_q <= {EP_W{1'b0}};
+      end else if (xm_tick) begin
+        xm_ep_cnt_q <= xm_ep_cnt_q + EP_ONE;
+      end
     end
   end
 

@@ -4,9 +4,11 @@
 // each B of that ID from below (per-ID order). A passing write's B is the first B of its ID
 // from below once the count is zero: OKAY becomes EXOKAY. A failing write's record makes its
 // OKAY B once its W beats are drained, its count is zero, every older failing write of its
-// ID has had its B and none of the claims that were ahead of it at its decision (alloc_blk_i)
-// lasts (claim_i; a claim that ends is dropped), or no record is free; a B from below of that
-// ID waits while it is first in its ID.
+// ID has had its B and its hold has ended: none of the claims that were ahead of it at its
+// decision (alloc_blk_i) lasts (claim_i; a claim that ends is dropped), or its cap is reached
+// (the third hold epoch boundary, epoch_i, after its allocation), or it is released (a B from
+// below of its ID waited for it), or no record is free. A B from below of that ID waits while
+// the record is first in its ID: two cycles at most (release, then the made B).
 // Latency: B one cycle (hk_reg_slice full after the merge); a due record's B enters the slice
 // before the B from below.
 // Handshakes: valid/ready on m_b and s_b; alloc_i only while room_o; alloc_idx_o is the record
@@ -36,8 +38,9 @@ module hk_excl_wrec #(
     // W drained (WLAST of a failing write taken at s_w)
     input  wire               wdone_i,       // drained in this cycle
     input  wire [  IDX_W-1:0] wdone_idx_i,   // its record
-    // Monitor claims (hk_excl_mons)
+    // Monitor claims and the hold epoch (hk_excl_mons)
     input  wire [NUM_MON-1:0] claim_i,       // monitor m claims
+    input  wire               epoch_i,       // hold epoch boundary
     // B from below
     input  wire               m_b_valid_i,   // B valid
     output wire               m_b_ready_o,   // B taken
@@ -67,6 +70,10 @@ module hk_excl_wrec #(
   reg [        XW_MAX-1:0] xb_wd_d;
   reg [  XW_MAX*CNT_W-1:0] xb_cnt_d;
   reg [ XW_MAX*XW_MAX-1:0] xb_dep_d;
+  reg [        XW_MAX-1:0] xb_rel_q;  // failing: a B from below of its ID waited for it
+  reg [        XW_MAX-1:0] xb_rel_d;
+  reg [      XW_MAX*2-1:0] xb_ep_q;  // failing: hold epoch boundaries seen (3 = cap)
+  reg [      XW_MAX*2-1:0] xb_ep_d;
 
   // ---------------------------------------------------------------------------------------
   // Record state per entry: free, lowest free, due (failing), first in its ID (count and
@@ -98,10 +105,12 @@ module hk_excl_wrec #(
       end
       xb_first[i] = xb_v_q[i] && (xb_cnt_q[i*CNT_W+:CNT_W] == {CNT_W{1'b0}}) &&
           (xb_dep_q[i*XW_MAX+:XW_MAX] == {XW_MAX{1'b0}});
-      // A failing write's B is held while a claim ahead of it lasts, unless every record is
-      // in use (then no exclusive write could be decided).
+      // A failing write's B is held while a claim ahead of it lasts, up to its cap, unless a B
+      // from below of its ID waited for it or every record is in use (then no exclusive write
+      // could be decided).
       xb_due[i] = xb_first[i] && !xb_pass_q[i] && xb_wd_q[i] &&
-          (!(|xb_blk_q[i*NUM_MON+:NUM_MON]) || (&xb_v_q));
+          (!(|xb_blk_q[i*NUM_MON+:NUM_MON]) || (&xb_v_q) || xb_rel_q[i] ||
+           (xb_ep_q[i*2+:2] == 2'd3));
       xb_bid_eq[i] = xb_v_q[i] && (xb_fid_q[i*FID_W+:FID_W] == m_b_id_i);
       xb_bid_hit[i] = xb_first[i] && xb_bid_eq[i];
       xb_same_fid[i] = xb_v_q[i] && !xb_pass_q[i] && (xb_fid_q[i*FID_W+:FID_W] == alloc_fid_i);
@@ -201,8 +210,17 @@ module hk_excl_wrec #(
     xb_cnt_d  = xb_cnt_q;
     xb_dep_d  = xb_dep_q;
     xb_blk_d  = xb_blk_q;
+    xb_rel_d  = xb_rel_q;
+    xb_ep_d   = xb_ep_q;
     for (i = 0; i < XW_MAX; i = i + 1) begin
       xb_blk_d[i*NUM_MON+:NUM_MON] = xb_blk_q[i*NUM_MON+:NUM_MON] & claim_i;
+      // A B from below of its ID waits behind it: end the hold so that the B stream moves.
+      if (m_b_valid_i && xb_bid_hit[i] && !xb_pass_q[i]) begin
+        xb_rel_d[i] = 1'b1;
+      end
+      if (epoch_i && (xb_ep_q[i*2+:2] != 2'd3)) begin
+        xb_ep_d[i*2+:2] = xb_ep_q[i*2+:2] + 2'd1;
+      end
       // A B of its ID from below while the count is not zero answers an older write.
       if (xb_m_b_hs && xb_bid_eq[i] && (xb_cnt_q[i*CNT_W+:CNT_W] != {CNT_W{1'b0}})) begin
         xb_cnt_d[i*CNT_W+:CNT_W] = xb_cnt_q[i*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, 1'b1};
@@ -218,6 +236,8 @@ module hk_excl_wrec #(
         xb_cnt_d[i*CNT_W+:CNT_W] = xb_alloc_cnt;
         xb_dep_d[i*XW_MAX+:XW_MAX] = alloc_pass_i ? {XW_MAX{1'b0}} : (xb_same_fid & ~xb_done);
         xb_blk_d[i*NUM_MON+:NUM_MON] = alloc_pass_i ? {NUM_MON{1'b0}} : alloc_blk_i;
+        xb_rel_d[i] = 1'b0;
+        xb_ep_d[i*2+:2] = 2'd0;
       end
     end
   end
@@ -241,6 +261,8 @@ module hk_excl_wrec #(
       xb_cnt_q <= {(XW_MAX * CNT_W) {1'b0}};
       xb_dep_q  <= {(XW_MAX * XW_MAX) {1'b0}};
       xb_blk_q  <= {(XW_MAX * NUM_MON) {1'b0}};
+      xb_rel_q  <= {XW_MAX{1'b0}};
+      xb_ep_q   <= {(XW_MAX * 2) {1'b0}};
     end else begin
       xb_v_q    <= xb_v_d;
       xb_pass_q <= xb_pass_d;
@@ -248,6 +270,8 @@ module hk_excl_wrec #(
       xb_cnt_q <= xb_cnt_d;
       xb_dep_q  <= xb_dep_d;
       xb_blk_q  <= xb_blk_d;
+      xb_rel_q  <= xb_rel_d;
+      xb_ep_q   <= xb_ep_d;
     end
   end
 

@@ -77,9 +77,12 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   drained, OKAY answered by the monitor in per-ID order); monitors cleared by overlapping
   writes, including each piece of a split write and the atomic engine's writes; replacement
   protection and a liveness rule among competing pairs (failed pairs go in the order of their
-  first failure, a failing write's B is held while a pair ahead claims: with k spinners on one
-  word, k at most the monitors, no pair fails more than k times in a row; tests excl_spin_fair
-  and excl_spin_tight at a synchronous and an asynchronous subordinate of both configurations);
+  first failure; a pair that polls with exclusive reads without writing, or writes another
+  range than it read, leaves them; a failing write's B is held while a pair ahead claims, up to
+  a cap of fewer than 3 x HOLD + 192 cycles, and never stops the Bs of other IDs for more than
+  two cycles: with k spinners on one word, k at most the monitors, no pair fails more than k
+  times in a row; tests excl_spin_fair and excl_spin_tight at a synchronous and an asynchronous
+  subordinate of both configurations, excl_poll_hang and excl_bhold_stream in both);
   a monitor-cleared event per manager
   (``top_excl_evt_o``). smartnic-main S6 (PCIe outbound) has no exclusive support: exclusives
   there get OKAY.
