@@ -71,17 +71,6 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
     max_cycles = 100_000;
   endfunction
 
-  // The first subordinate with the crossbar's exclusive monitor and atomic engine that is
-  // synchronous at the fabric width; -1 if none.
-  function int target_sub();
-    for (int unsigned k = 0; k < hk_dv_cfg::num_sub; k++) begin
-      if (!has_monitor(k) || hk_dv_cfg::sub_native_atomic[k]) continue;
-      if (!hk_dv_cfg::sub_port_async[k] && hk_dv_cfg::sub_port_data_w[k] == hk_dv_cfg::data_w)
-        return int'(k);
-    end
-    return -1;
-  endfunction
-
   // The subordinate port's B channel, every cycle.
   task watch_b();
     virtual hk_axi_if vif;
@@ -105,24 +94,6 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
       end
     end
   endtask
-
-  // Waits for sent transaction t; fails the test after limit cycles.
-  task wait_b(hk_axi_txn t, int unsigned limit = 20000);
-    bit ok;
-    env.mgr[t.port].wait_done(t, ok, limit);
-    if (!ok) error($sformatf("no response within %0d cycles: %s", limit, t.sprint()));
-  endtask
-
-  // Exclusive write for read rd with random data on the word; sent, not waited for.
-  function hk_axi_txn send_excl_write(hk_axi_txn rd);
-    hk_axi_txn wr;
-    bit [7:0] v[$];
-    wr = excl_write_for(rd);
-    le_bytes(64'($urandom), 4, v);
-    put_bytes(wr, rd.addr, v);
-    env.send(wr);
-    return wr;
-  endfunction
 
   // Step 3: one single-beat write of 4 bytes every STREAM_PERIOD cycles while fewer than
   // STREAM_MAX_OUT are in flight, to the words of the lines at C in turn, until stopped.
@@ -148,7 +119,7 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
 
   task m1_late_write(hk_axi_txn rd, longint unsigned t_rd);
     while (hk_dv_cfg::cycle() < t_rd + 64'(M1_WRITE_DELAY)) wait_cycles(1);
-    m1_wr = send_excl_write(rd);
+    m1_wr = send_excl_write(rd, 64'($urandom), 4);
     wait_b(m1_wr);
   endtask
 
@@ -161,7 +132,7 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
     bit ok;
     bit m1_done;
     if (!need_fabric_units()) return;
-    s = target_sub();
+    s = sync_monitor_engine_sub();
     if (s < 0) begin
       error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
       return;
@@ -193,9 +164,9 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
     excl_read(0, a, ID, WORD_SIZE, rd0);
     excl_read(1, a, ID, WORD_SIZE, rd1);
     if (!rd0.done || !rd1.done) return;
-    wr0 = send_excl_write(rd0);
+    wr0 = send_excl_write(rd0, 64'($urandom), 4);
     wait_b(wr0);
-    wr1 = send_excl_write(rd1);
+    wr1 = send_excl_write(rd1, 64'($urandom), 4);
     wait_b(wr1);
     if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY)
       error($sformatf(
@@ -222,7 +193,7 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
     t_step4 = hk_dv_cfg::cycle();
     excl_read(0, a, ID, WORD_SIZE, rd0);
     if (!rd0.done) return;
-    ex_wr = send_excl_write(rd0);
+    ex_wr = send_excl_write(rd0, 64'($urandom), 4);
     nm_wr = new_txn(0, 1'b1, b, 2'b01, 8'd0, 3'(WORD_SIZE), ID);
     env.send(nm_wr);
     env.mgr[0].wait_done(ex_wr, ok, 20000);

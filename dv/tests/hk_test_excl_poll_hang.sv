@@ -80,17 +80,6 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
     max_cycles = 100_000;
   endfunction
 
-  // The first subordinate with the crossbar's exclusive monitor and atomic engine that is
-  // synchronous at the fabric width; -1 if none.
-  function int target_sub();
-    for (int unsigned k = 0; k < hk_dv_cfg::num_sub; k++) begin
-      if (!has_monitor(k) || hk_dv_cfg::sub_native_atomic[k]) continue;
-      if (!hk_dv_cfg::sub_port_async[k] && hk_dv_cfg::sub_port_data_w[k] == hk_dv_cfg::data_w)
-        return int'(k);
-    end
-    return -1;
-  endfunction
-
   // Value (4 bytes) that a one-beat read rd returned at a.
   function bit [63:0] word_of(hk_axi_txn rd);
     bit [7:0] v[$];
@@ -108,24 +97,6 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
   function bit sent_value(bit [63:0] x);
     foreach (sent_vals[i]) if (sent_vals[i] == x) return 1'b1;
     return 1'b0;
-  endfunction
-
-  // Waits for sent transaction t; fails the test after limit cycles.
-  task wait_b(hk_axi_txn t, int unsigned limit = 20000);
-    bit ok;
-    env.mgr[t.port].wait_done(t, ok, limit);
-    if (!ok) error($sformatf("no response within %0d cycles: %s", limit, t.sprint()));
-  endtask
-
-  // Exclusive write for read rd with value x; sent, not waited for.
-  function hk_axi_txn send_excl_write(hk_axi_txn rd, bit [63:0] x);
-    hk_axi_txn wr;
-    bit [7:0] v[$];
-    wr = excl_write_for(rd);
-    le_bytes(x, WORD_BYTES, v);
-    put_bytes(wr, rd.addr, v);
-    env.send(wr);
-    return wr;
   endfunction
 
   // Step 3: M1 reads A exclusively every POLL_PERIOD cycles, one read in flight, until stopped.
@@ -220,7 +191,7 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
       x  = fresh_value(v_old, v_last);
       p0 = n_polls;
       sent_vals.push_back(x);
-      wr = send_excl_write(rd, x);
+      wr = send_excl_write(rd, x, WORD_BYTES);
       n_tries++;
       wait_b_bounded(wr, w);
       if (hung) begin
@@ -272,7 +243,7 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
     bit [63:0] v_init;
     bit m0_done;
     if (!need_fabric_units()) return;
-    s = target_sub();
+    s = sync_monitor_engine_sub();
     if (s < 0) begin
       error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
       return;
@@ -296,10 +267,10 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
     if (!rd0.done || !rd1.done) return;
     // Step 2.
     v_old = fresh_value(v_init, v_init);
-    wr0   = send_excl_write(rd0, v_old);
+    wr0   = send_excl_write(rd0, v_old, WORD_BYTES);
     wait_b(wr0);
     x   = fresh_value(v_old, v_init);
-    wr1 = send_excl_write(rd1, x);
+    wr1 = send_excl_write(rd1, x, WORD_BYTES);
     wait_b(wr1);
     if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY) begin
       error($sformatf(

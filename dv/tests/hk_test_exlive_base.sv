@@ -29,6 +29,36 @@ virtual class hk_test_exlive_base extends hk_test_exatom_base;
     return -1;
   endfunction
 
+  // The first subordinate with the crossbar's exclusive monitor and atomic engine that is
+  // synchronous at the fabric width; -1 if none.
+  function int sync_monitor_engine_sub();
+    for (int unsigned k = 0; k < hk_dv_cfg::num_sub; k++) begin
+      if (!has_monitor(k) || hk_dv_cfg::sub_native_atomic[k]) continue;
+      if (!hk_dv_cfg::sub_port_async[k] && hk_dv_cfg::sub_port_data_w[k] == hk_dv_cfg::data_w)
+        return int'(k);
+    end
+    return -1;
+  endfunction
+
+  // Waits for sent transaction t; fails the test after limit cycles.
+  task wait_b(hk_axi_txn t, int unsigned limit = 20000);
+    bit ok;
+    env.mgr[t.port].wait_done(t, ok, limit);
+    if (!ok) error($sformatf("no response within %0d cycles: %s", limit, t.sprint()));
+  endtask
+
+  // Exclusive write for read rd with value x on its first n bytes (little-endian); sent, not
+  // waited for.
+  function hk_axi_txn send_excl_write(hk_axi_txn rd, bit [63:0] x, int unsigned n);
+    hk_axi_txn wr;
+    bit [7:0] v[$];
+    wr = excl_write_for(rd);
+    le_bytes(x, n, v);
+    put_bytes(wr, rd.addr, v);
+    env.send(wr);
+    return wr;
+  endfunction
+
   // A subordinate whose atomics the crossbar's atomic engine executes, at the fabric width if
   // there is one; -1 if none.
   function int engine_sub();
