@@ -336,8 +336,8 @@ writes the start and size it read); no B from below answers another write of a s
 fabric ID (the pair's manager ID carries only its exclusive accesses); every exclusive write
 reaches the unit within ``HOLD`` cycles of its read's forward, every exclusive read of a
 spinning pair is taken within ``HOLD`` cycles of its pair's previous forward (claims stay
-young) and is forwarded within 64 cycles of being taken. The testbench checks this for ``k`` up to ``NUM_MON``; two spinners
-alternate their successes.
+young) and is forwarded within 32 cycles of being taken. The testbench checks this for ``k`` up
+to ``NUM_MON``; two spinners alternate their successes.
 
 Argument. Let pair P fail at its attempt 1 and join; let A be the failed pairs ahead of it then
 (at most ``k - 1``). No pair joins ahead of P later; a member of A leaves A only by passing (it
@@ -353,14 +353,15 @@ write's decision.
    pair ahead of it, hence in A); under the conditions it does not end by age, error,
    replacement or leaving. P's B, and so ``o_{i+1}``, waits for it: a pass of a member of A lies
    in ``(d_i, o_{i+1})``. The hold's other ends do not come first: no B of P's fabric ID comes
-   from below, the records suffice, and the cap (at least ``2 * HOLD + 64`` cycles after
-   ``d_i``) comes later than that pass. Let F be the failed pair ahead of every other at
-   ``d_i`` (in A). While F claims, no pair behind it passes on F's address, so F's first
-   exclusive write decided after ``d_i`` passes; it is the write of F's read forwarded last
-   before ``d_i`` (within ``HOLD`` cycles after that forward, which is before ``d_i``), or of
-   F's next read (taken within ``HOLD`` cycles of that forward, forwarded within 64 more, its
-   write within ``HOLD`` more): before ``d_i + 2 * HOLD + 64``. Its pass clears every claim on
-   the address.
+   from below, the records suffice, and the cap (at least ``2 * HOLD + 64`` cycles after P's
+   acceptance, which follows ``d_i``) comes after that pass. While the claim lasts, only pairs
+   not behind its pair pass on the address, all in A. Let F be the failed pair ahead of every
+   other at ``d_i``: unless another member of A passes first, F's monitor stays armed and F's
+   first exclusive write decided after ``d_i`` passes. That write belongs to F's read forwarded
+   last before ``d_i`` (it reaches the unit within ``HOLD`` cycles of that forward) or to F's
+   next read (taken within ``HOLD`` cycles of that forward, forwarded within 32 more, its write
+   within ``HOLD`` more); with its act and its clear (a few cycles) the pass ends every claim on
+   the address before ``d_i + 2 * HOLD + 40``.
 
 Each failure after the first is so matched with a pass of a member of A in its own interval; the
 intervals are disjoint and each member passes at most once while in A. So P fails at most
