@@ -541,6 +541,43 @@ excl_bhold_stream
   not exceed its longest before it by more than those 4 cycles; M0's normal write gets its B
   after its failing exclusive write's, and both arrive.
 
+excl_leave_mismatch
+  Purpose: a failed pair whose exclusive writes its armed monitor does not match leaves the failed
+  pairs and holds no other pair back (exclusive monitor page, "Exclusive write", "Fail"; "Liveness
+  rule"). Stimulus: at the same subordinate, zero-wait, the 4-byte word A at base + 0x7000 (16
+  bytes written first), ID 1: M0 and M1 read A exclusively, M0's exclusive write passes and M1's
+  fails; then M1 repeats an exclusive read of A and an exclusive write that does not match it, of
+  five kinds in turn (8 bytes at A in one beat or two, 2 bytes at A, 4 bytes at A + 4, and the
+  illegal FIXED 2 x 2 bytes at A; the testbench refuses the other illegal forms, which break AXI's
+  rules for a manager), never a matching one, while M0 runs exclusive pairs on A: first five
+  lockstep rounds, one per kind (M1 re-reads and claims, M0's write fails behind the claim, M1's
+  write of the kind makes its pair leave, M0's next pair passes, M1's write of the kind with its
+  monitor cleared makes it join again), then free running with random pauses until M0 has 24 more
+  passes. Checks: M0 never fails twice in a row (the page's rule gives at most 2 attempts per
+  pass); each held B of M0 comes within 32 cycles of the AW of M1's next non-matching write (the
+  leave) and within 1,760 cycles of its AW; in the lockstep rounds M0's write during the claim
+  fails and is answered only after that AW, the next passes, and the reference monitor counts a
+  failed pair leaving at a write (n_leave_wr) at each round's first write of M1; the data is exact
+  (M0's reads return its last passing value, the 16 bytes end as written, M1's writes changing
+  nothing).
+
+excl_bhold_cap
+  Purpose: a failing exclusive write whose hold keeps a claim that never ends gets its B at its
+  cap (exclusive monitor page, "Exclusive write": the third hold-epoch boundary after the
+  acceptance, at least 2 x HOLD + 64 and fewer than 3 x HOLD + 192 cycles after it). smartnic-main
+  only (it needs three monitors and four managers). Stimulus: at the same subordinate, zero-wait,
+  the 8 bytes at Y = base + 0x7400, ID 1: M1's pair F1 fails first on 8 bytes at Y (M3's normal
+  write to Y + 4 clears its monitor before its exclusive write), M2's pair F2 fails on the 4 bytes
+  at Y behind F1's claim; then, in rounds 150 cycles apart, M3 writes Y + 4 again (F1's claim
+  ends), M1 writes Y exclusively (fails, not armed) and re-reads it (F1 claims again), and M2
+  re-reads Y and writes it exclusively (fails behind F1's claim): F2's claim is renewed without a
+  gap; after two such rounds M0 reads the 4 bytes at Y exclusively and writes them exclusively,
+  failing behind F2's claim, and the rounds go on past M0's B. Checks: M0's B comes at least 1,088
+  and at most 1,760 cycles after its AW (the cap plus 32 for the path); the reference monitor's
+  claim of F2 lasts without a gap from M0's AW to its B; every exclusive write fails; each held B
+  of F2 comes within 32 cycles after M3's next write's AW; F2 re-arms within HOLD; the data is
+  exact.
+
 exatom_pairs
   Purpose: random exclusives and atomics with more {manager, ID} pairs than monitors. Stimulus:
   every manager runs two or more exclusive pairs (more pairs than monitors) that increment random

@@ -54,6 +54,8 @@ TEST_LIST=(
   "excl_spin_tight:1:smartnic_main"
   "excl_poll_hang:1"
   "excl_bhold_stream:1"
+  "excl_leave_mismatch:1"
+  "excl_bhold_cap:1:smartnic_main"
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"

@@ -7,7 +7,7 @@ class hk_test_corner_registry;
   static function string names();
     return {
       "addr_map w_order_full lock_edges excl_slverr excl_spin_fair excl_spin_tight",
-      " excl_poll_hang excl_bhold_stream",
+      " excl_poll_hang excl_bhold_stream excl_leave_mismatch excl_bhold_cap",
       " exatom_pairs atomic_illegal atomic_after_write atomic_upper_compare decerr_atomic",
       " first_edge first_edge_conv"
     };
@@ -22,6 +22,8 @@ class hk_test_corner_registry;
     hk_test_excl_spin_tight t_est;
     hk_test_excl_poll_hang t_eph;
     hk_test_excl_bhold_stream t_ebs;
+    hk_test_excl_leave_mismatch t_elm;
+    hk_test_excl_bhold_cap t_ebc;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
     hk_test_atomic_after_write t_aaw;
@@ -61,6 +63,14 @@ class hk_test_corner_registry;
       "excl_bhold_stream": begin
         t_ebs = new();
         return t_ebs;
+      end
+      "excl_leave_mismatch": begin
+        t_elm = new();
+        return t_elm;
+      end
+      "excl_bhold_cap": begin
+        t_ebc = new();
+        return t_ebc;
       end
       "exatom_pairs": begin
         t_eap = new();
