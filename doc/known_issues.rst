@@ -154,33 +154,34 @@ Targets missed
   * smartnic-main was not synthesized whole: the unit figures above add up to well over a
     million cells (eight subordinate nodes alone about 620,000), past the 800,000 budget and
     past what this machine's synthesis fits (a 3-million-cell run was stopped at 14.7 GB).
-  * ``make pnr`` (bringup-min, unit by unit) has not passed: of its 25 units and the glue, 19 passed
+  * ``make pnr`` (bringup-min, unit by unit) has not passed: of its 25 units and the glue, 21 passed
     their own checks (every net routed, 0 DRC, no negative setup or hold slack at WC and BC with
     their boundary budgets; README, "Layout"), and the assembled design was not timed, since
-    ``syn/hk_pnr_top.tcl`` needs every unit laid out. Not laid out in the time of this state's run:
-    the S1 and S2 subordinate nodes (32,217 and 31,923 cells before layout, laid out to global
-    routing), the M0 manager node (11,063), the firewall registers (11,916; stopped in detailed
-    routing for time, +147.8 ps after global routing), the snapshot (13,248), the debug manager
-    (15,732) and the performance monitor (22,469). The machine's memory set the pace: a subordinate
-    node's detailed routing takes about 10.5 GB and 2 hours 40 minutes on 2 threads (S0's, the one
-    that finished); S1's and S2's were killed by the out-of-memory killer at 7.5 and 8.7 GB while
-    running beside other layouts, after global routing with worst setup slack of +2.8 ps (S1) and
-    -4.0 ps (S2) against their budgets (S0 was -1.5 ps at that point and ended at +15.0 ps after
-    detailed routing).
-  * How this state's ``make pnr`` figures were made (``PNR_UNITS`` runs while the scripts
-    changed, not one run from scratch): the hierarchical netlist is the synthesis of the state
-    before the trace and QoS change for every unit but ``hk_trace`` and the two ``hk_qos``,
-    whose netlists and the top level's are of this state (the other units' RTL is the same in
+    ``syn/hk_pnr_top.tcl`` needs every unit laid out in one run. Not laid out: the M0 manager node
+    (11,063 cells before layout), the firewall registers (11,916; stopped in detailed routing for
+    time in the previous state's run, +147.8 ps after global routing), the snapshot (13,248), the
+    debug manager (15,732) and the performance monitor (22,469). The three subordinate nodes
+    (about 32,300 cells each) were laid out in this state, one after another on 8 threads: 37 to
+    51 minutes and a peak of 12.5 to 12.8 GB each; two side by side do not fit this machine's
+    23 GB (in the previous state's run, S1's and S2's detailed routing beside other layouts was
+    killed by the out-of-memory killer).
+  * How the ``make pnr`` figures were made (``PNR_UNITS`` runs, not one run from scratch). The
+    three subordinate nodes: this state's run, a new hierarchical synthesis of the whole
+    configuration and its budgets with the final scripts (that synthesis read a text of
+    ``hk_excl_mons.v`` that wrote one constant, the hold epoch's increment, as a concatenation;
+    the committed text writes it from an integer; the value is the same at these parameters).
+    The other 18 units: the previous state's run, made while the scripts changed: its
+    hierarchical netlist is the synthesis of the state before the trace and QoS change for
+    every unit but ``hk_trace`` and the two ``hk_qos`` (the other units' RTL is the same in
     both; a second synthesis of unchanged units gives other cell counts, so the laid-out
-    netlists were kept). The subordinate node S0 and the S1 and S2 converters were laid out
-    with the earlier hold rule (a minimum delay of 0 at every pin, hold checked on both sides
-    of a boundary) and before constant-driven pins were excluded, which is stricter than the
-    final rule; their setup budgets differ from the final ones by at most 3.5 ps at a pin, the
-    subordinate nodes' ``ar_ready_o`` and ``aw_ready_o`` by -76 and -30 ps (stricter). Units
-    of fewer than 1,000 cells laid out before the 10 ps hold over-fix for them got 20 ps. The
-    debug manager's node's last flow step, the GDS merge, failed on its fakeregfile macro (no
-    GDS view) before ``syn/config.mk`` allowed that; its figures are read from the final
-    database that the flow had written, the merge was not rerun.
+    netlists were kept); the S1 and S2 converters were laid out with the earlier hold rule (a
+    minimum delay of 0 at every pin, hold checked on both sides of a boundary) and before
+    constant-driven pins were excluded, which is stricter than the final rule, their setup
+    budgets within 3.5 ps of the final ones at a pin; units of fewer than 1,000 cells laid out
+    before the 10 ps hold over-fix for them got 20 ps. The debug manager's node's last flow
+    step, the GDS merge, failed on its fakeregfile macro (no GDS view) before ``syn/config.mk``
+    allowed that; its figures are read from the final database that the flow had written, the
+    merge was not rerun. The units of the two runs were not timed together.
   * ``make pnr``'s boundary budgets rest on the whole configuration's timing before placement
     (no wire delay; a wire allowance of 150 ps per side of a boundary); a thin middle segment
     (a unit that only passes a signal on) gets its own delay's share only. Hold is the
@@ -257,7 +258,10 @@ Limitations
   cycles after its acceptance); a B from below of its fabric ID that waits behind it ends the
   hold and waits two cycles, and the subordinate's later Bs of every ID wait those two cycles
   with it (the B channel is one stream). A held B or a claim can cost a waiting pair up to the
-  cap per attempt; the page's bound counts failures, not cycles. A read with ARLOCK = 1 waits at the head of AR from an
+  cap per attempt; the page's bound counts failures, not cycles. While another manager's normal
+  writes keep clearing the front failed pair's monitor, a failed pair behind it renews its claim
+  without a gap, so a write behind both waits for its cap (excl_bhold_cap: its B 1,160 cycles
+  after its AW). A read with ARLOCK = 1 waits at the head of AR from an
   exclusive write's decision to its act (usually one cycle). The page's bound of ``k`` failures in
   a row holds under the conditions it lists (among them ``k <= XW_MAX``, so the node sets
   ``XW_MAX`` to ``NUM_MON``); with more spinning pairs than monitors it is not claimed. Nor is any

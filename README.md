@@ -82,7 +82,8 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   a cap of fewer than 3 x HOLD + 192 cycles, and never stops the Bs of other IDs for more than
   two cycles: with k spinners on one word, k at most the monitors, no pair fails more than k
   times in a row; tests excl_spin_fair and excl_spin_tight at a synchronous and an asynchronous
-  subordinate of both configurations, excl_poll_hang and excl_bhold_stream in both);
+  subordinate of both configurations, excl_poll_hang, excl_bhold_stream and
+  excl_leave_mismatch in both, excl_bhold_cap in smartnic-main);
   a monitor-cleared event per manager
   (``top_excl_evt_o``). smartnic-main S6 (PCIe outbound) has no exclusive support: exclusives
   there get OKAY.
@@ -414,12 +415,15 @@ and output delays of 30% of the period, minimum 0:
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
 
-Layout, bringup-min unit by unit (`make pnr`, run as `PNR_UNITS=...` runs on this state, stock
-OpenROAD flow on ASAP7, boundary budgets from the whole configuration's timing; worst slack of
-the final database with its parasitics; cells after layout, buffers included). `make pnr` as a
-whole has not passed: 7 of its 26 units (25 and the glue) were not laid out in the time of the
-run, so the assembled design was not timed (see the known issues, which also say how these
-runs were made).
+Layout, bringup-min unit by unit (`make pnr`, run as `PNR_UNITS=...` runs, stock OpenROAD
+flow on ASAP7, boundary budgets from the whole configuration's timing; worst slack of the final
+database with its parasitics; cells after layout, buffers included). The three subordinate
+nodes, which contain the exclusive monitor, are of this state: one `make pnr` run from a new
+synthesis of the whole configuration, its budgets, then `PNR_UNITS=hk_u_hk_sub_node_0`, `_2`,
+`_4` one after another on 8 threads (37 to 51 minutes and 12.5 to 12.8 GB each). The other
+units' rows are the previous state's run (their RTL is unchanged since). `make pnr` as a whole
+has not passed: 5 of its 26 units (25 and the glue) have not been laid out, so the assembled
+design was not timed (see the known issues, which also say how these runs were made).
 
 | Unit | Cells | DRC | Setup WC / BC | Hold WC / BC | Fabric clock | Result |
 |---|---|---|---|---|---|---|
@@ -437,7 +441,9 @@ runs were made).
 | S0 converter (hk_sub_conv, wires) | 9 | 0 | +654.9 / +654.9 ps | +15.0 / +15.0 ps | 743 MHz | PASS |
 | S1 clock converter (hk_sub_conv, 625 MHz port) | 14,396 | 0 | +355.8 (port), +253.8 / +701.3 (port), +326.5 ps | +61.6 (port), +50.4 / +17.9 (port), +12.6 ps | 573 MHz | PASS |
 | S2 downsizer (hk_sub_conv, synchronous) | 13,135 | 0 | +349.5 / +659.0 ps | +65.1 / +15.3 ps | 606 MHz | PASS |
-| S0 subordinate node (hk_sub_node) | 33,682 | 0 | +15.0 / +116.2 ps | +49.1 / +13.6 ps | 504 MHz | PASS |
+| S0 subordinate node (hk_sub_node, this state) | 32,661 | 0 | +18.2 / +142.1 ps | +34.1 / +18.3 ps | 505 MHz | PASS |
+| S1 subordinate node (hk_sub_node, this state) | 32,411 | 0 | +38.4 / +140.4 ps | +31.9 / +18.4 ps | 510 MHz | PASS |
+| S2 subordinate node (hk_sub_node, this state) | 32,603 | 0 | +32.4 / +145.0 ps | +34.9 / +18.1 ps | 508 MHz | PASS |
 | trace (hk_trace) | 9,164 | 0 | +12.4 / +268.9 ps | +34.0 / +13.3 ps | 503 MHz | PASS |
 | request crossbar (hk_xbar_req) | 8,141 | 0 | +6.9 / +110.3 ps | +39.1 / +19.1 ps | 502 MHz | PASS |
 | response crossbar (hk_xbar_resp) | 1,621 | 0 | +49.7 / +146.9 ps | +51.2 / +18.6 ps | 513 MHz | PASS |
