@@ -296,20 +296,20 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
-lint, elab and formal passed; "124 passed, 0 failed", 9 known failures, 0 listed runs passing,
-"CI: passed in 1506 s" (an earlier run of the same code on cores shared with layouts, 3 jobs:
-3618 s). `make test-full`'s
-smartnic-main runs (`FULL=1 CONFIGS=smartnic_main BUILD=0` on CI's build of this state, 3
-jobs): 71 runs, 60 passed, 0 failed, 11 known failures (dbg_rw and snap_live their listed
-time-outs). smartnic-main simulates at 50 to 500 fabric cycles per second, bringup-min at 1,100
-to 4,600 (the runner's figures), far below the testbench-speed goal.
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores
+shared with the runs below: lint, elab and formal passed; "131 passed, 0 failed", 9 known
+failures, 0 listed runs passing, "CI: passed in 1050 s". `make test-full`'s smartnic-main runs
+(`FULL=1 CONFIGS=smartnic_main`, its own build, 3 jobs): 75 runs, 64 passed, 0 failed, 11 known
+failures (dbg_rw and snap_live their listed time-outs). smartnic-main simulated at 160 to 770
+fabric cycles per second, bringup-min at 460 to 3,600 in these runs (the runner's figures, on
+cores shared by the two runs), far below the testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
 tables below are from the previous state's `make test` run (this state's bringup-min latency
 figures are the same; the change does not touch those paths); the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
 rerun on the previous state (below). `make netlist-test` on this state's hierarchical netlist of
-`make pnr` (`NETLIST=...`): the RTL and the netlist both passed from X (384 bytes compared, 369
+`make pnr` (`NETLIST=...`, the run of the subordinate nodes): the RTL and the netlist both passed
+from X (384 bytes compared, 369
 cycles each).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
