@@ -163,8 +163,7 @@ Targets missed
     debug manager (15,732) and the performance monitor (22,469). The three subordinate nodes
     (about 32,300 cells each) were laid out in this state, one after another on 8 threads: 37 to
     51 minutes and a peak of 12.5 to 12.8 GB each; two side by side do not fit this machine's
-    23 GB (in the previous state's run, S1's and S2's detailed routing beside other layouts was
-    killed by the out-of-memory killer).
+    23 GB.
   * How the ``make pnr`` figures were made (``PNR_UNITS`` runs, not one run from scratch). The
     three subordinate nodes: this state's run, a new hierarchical synthesis of the whole
     configuration and its budgets with the final scripts (that synthesis read a text of
