@@ -229,7 +229,7 @@ class hk_test_excl_bhold_cap extends hk_test_exlive_base;
   endtask
 
   virtual task body();
-    int k;
+    bit [63:0] base;
     hk_axi_txn rd;
     hk_axi_txn wr;
     hk_axi_txn t;
@@ -238,16 +238,8 @@ class hk_test_excl_bhold_cap extends hk_test_exlive_base;
     int unsigned n_more;
     bit ok;
     if (!need_fabric_units()) return;
-    s = sync_monitor_engine_sub();
-    if (s < 0) begin
-      error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
-      return;
-    end
-    k = hk_dv_cfg::rule_of_sub(s);
-    if (k < 0 || hk_dv_cfg::rule_size(k) < Y_OFF + 64'd8) begin
-      error($sformatf("subordinate %0d has no region holding base + 0x%0h", s, Y_OFF + 64'd8));
-      return;
-    end
+    s = liveness_sub(Y_OFF + 64'd8, base);
+    if (s < 0) return;
     if (hk_dv_cfg::num_mgr < 4 || hk_dv_cfg::excl_monitors < 3) begin
       error("needs four managers and three exclusive monitors per subordinate (smartnic-main)");
       return;
@@ -262,7 +254,7 @@ class hk_test_excl_bhold_cap extends hk_test_exlive_base;
       error($sformatf("no reference monitor for subordinate %0d", s));
       return;
     end
-    y = hk_dv_cfg::rule_base[k] + Y_OFF;
+    y = base + Y_OFF;
     sub_latency(s, 0, 0, 0, 0);
     v_init = urand64();
     value_write(0, y, v_init, 8);

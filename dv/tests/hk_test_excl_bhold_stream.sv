@@ -124,31 +124,21 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
   endtask
 
   virtual task body();
-    int k;
+    bit [63:0] base;
     hk_axi_txn rd0;
     hk_axi_txn rd1;
-    hk_axi_txn wr0;
-    hk_axi_txn wr1;
     bit ok;
     bit m1_done;
     if (!need_fabric_units()) return;
-    s = sync_monitor_engine_sub();
-    if (s < 0) begin
-      error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
-      return;
-    end
-    k = hk_dv_cfg::rule_of_sub(s);
-    if (k < 0 || hk_dv_cfg::rule_size(k) < C_OFF + C_SPAN) begin
-      error($sformatf("subordinate %0d has no region holding base + 0x%0h", s, C_OFF + C_SPAN));
-      return;
-    end
+    s = liveness_sub(C_OFF + C_SPAN, base);
+    if (s < 0) return;
     if (hk_dv_cfg::num_mgr < 2) begin
       error("needs two managers");
       return;
     end
-    a   = hk_dv_cfg::rule_base[k] + A_OFF;
-    b   = hk_dv_cfg::rule_base[k] + B_OFF;
-    c   = hk_dv_cfg::rule_base[k] + C_OFF;
+    a   = base + A_OFF;
+    b   = base + B_OFF;
+    c   = base + C_OFF;
     sm  = (hk_dv_cfg::num_mgr > 2) ? 2 : 1;
     sid = (hk_dv_cfg::num_mgr > 2) ? 16'd0 : 16'd7;
     sub_latency(s, 0, 0, 0, 0);
@@ -161,23 +151,8 @@ class hk_test_excl_bhold_stream extends hk_test_exlive_base;
     join_none
     wait_cycles(STREAM_LEAD);
     // Step 1.
-    excl_read(0, a, ID, WORD_SIZE, rd0);
-    excl_read(1, a, ID, WORD_SIZE, rd1);
-    if (!rd0.done || !rd1.done) return;
-    wr0 = send_excl_write(rd0, 64'($urandom), 4);
-    wait_b(wr0);
-    wr1 = send_excl_write(rd1, 64'($urandom), 4);
-    wait_b(wr1);
-    if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY)
-      error($sformatf(
-            "step 1: M0's exclusive write %s and M1's %s; the page gives EXOKAY and OKAY",
-            hk_axi_txn::resp_name(
-                wr0.bresp
-            ),
-            hk_axi_txn::resp_name(
-                wr1.bresp
-            )
-            ));
+    fail_one_pair("step 1", 0, 1, a, ID, WORD_SIZE, 4, 64'($urandom), 64'($urandom), ok);
+    if (!ok) return;
     // Step 2.
     excl_read(1, a, ID, WORD_SIZE, rd1);
     if (!rd1.done) return;

@@ -426,25 +426,14 @@ class hk_test_excl_leave_mismatch extends hk_test_exlive_base;
   endtask
 
   virtual task body();
-    int k;
-    hk_axi_txn rd0;
-    hk_axi_txn rd1;
-    hk_axi_txn wr0;
-    hk_axi_txn wr1;
+    bit [63:0] base;
+    bit ok;
     bit [63:0] x;
     bit [63:0] v_old;
     hk_excl_ref r;
     if (!need_fabric_units()) return;
-    s = sync_monitor_engine_sub();
-    if (s < 0) begin
-      error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
-      return;
-    end
-    k = hk_dv_cfg::rule_of_sub(s);
-    if (k < 0 || hk_dv_cfg::rule_size(k) < A_OFF + 64'd16) begin
-      error($sformatf("subordinate %0d has no region holding base + 0x%0h", s, A_OFF + 64'd16));
-      return;
-    end
+    s = liveness_sub(A_OFF + 64'd16, base);
+    if (s < 0) return;
     if (hk_dv_cfg::num_mgr < 2 || hk_dv_cfg::mgr_bytes(0) < 8 || hk_dv_cfg::mgr_bytes(1) < 8) begin
       error("needs two managers with ports of at least 64 bits");
       return;
@@ -453,7 +442,7 @@ class hk_test_excl_leave_mismatch extends hk_test_exlive_base;
       error($sformatf("no reference monitor for subordinate %0d", s));
       return;
     end
-    a = hk_dv_cfg::rule_base[k] + A_OFF;
+    a = base + A_OFF;
     sub_latency(s, 0, 0, 0, 0);
     v_init_lo = urand64();
     v_init_hi = urand64();
@@ -461,29 +450,12 @@ class hk_test_excl_leave_mismatch extends hk_test_exlive_base;
     value_write(0, a + 64'd8, v_init_hi, 8);
     v_last = v_init_lo & 64'hFFFF_FFFF;
     // Step 1.
-    excl_read(0, a, ID, WORD_SIZE, rd0);
-    excl_read(1, a, ID, WORD_SIZE, rd1);
-    if (!rd0.done || !rd1.done) return;
-    v_old = fresh_value();
+    v_old  = fresh_value();
     sent_vals.push_back(v_old);
-    wr0 = send_excl_write(rd0, v_old, WORD_BYTES);
-    wait_b(wr0);
     x = fresh_value();
     sent_vals.push_back(x);
-    wr1 = send_excl_write(rd1, x, WORD_BYTES);
-    wait_b(wr1);
-    if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY) begin
-      error($sformatf(
-            "step 1: M0's exclusive write %s and M1's %s; the page gives EXOKAY and OKAY",
-            hk_axi_txn::resp_name(
-                wr0.bresp
-            ),
-            hk_axi_txn::resp_name(
-                wr1.bresp
-            )
-            ));
-      return;
-    end
+    fail_one_pair("step 1", 0, 1, a, ID, WORD_SIZE, WORD_BYTES, v_old, x, ok);
+    if (!ok) return;
     v_last = v_old;
     $display("HK_INFO %s: subordinate %0d, A = 0x%0h; step 1 done at cycle %0d", name, s, a,
              hk_dv_cfg::cycle());

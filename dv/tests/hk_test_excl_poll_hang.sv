@@ -234,56 +234,27 @@ class hk_test_excl_poll_hang extends hk_test_exlive_base;
   endtask
 
   virtual task body();
-    int k;
-    hk_axi_txn rd0;
-    hk_axi_txn rd1;
-    hk_axi_txn wr0;
-    hk_axi_txn wr1;
+    bit [63:0] base;
+    bit ok;
     bit [63:0] x;
     bit [63:0] v_init;
     bit m0_done;
     if (!need_fabric_units()) return;
-    s = sync_monitor_engine_sub();
-    if (s < 0) begin
-      error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
-      return;
-    end
-    k = hk_dv_cfg::rule_of_sub(s);
-    if (k < 0 || hk_dv_cfg::rule_size(k) < A_OFF + 64'(WORD_BYTES)) begin
-      error($sformatf("subordinate %0d has no region holding base + 0x%0h", s, A_OFF));
-      return;
-    end
+    s = liveness_sub(A_OFF + 64'(WORD_BYTES), base);
+    if (s < 0) return;
     if (hk_dv_cfg::num_mgr < 2) begin
       error("needs two managers");
       return;
     end
-    a = hk_dv_cfg::rule_base[k] + A_OFF;
+    a = base + A_OFF;
     sub_latency(s, 0, 0, 0, 0);
     v_init = 64'($urandom);
     value_write(0, a, v_init, WORD_BYTES);
-    // Step 1.
-    excl_read(0, a, ID, WORD_SIZE, rd0);
-    excl_read(1, a, ID, WORD_SIZE, rd1);
-    if (!rd0.done || !rd1.done) return;
-    // Step 2.
+    // Steps 1 and 2.
     v_old = fresh_value(v_init, v_init);
-    wr0   = send_excl_write(rd0, v_old, WORD_BYTES);
-    wait_b(wr0);
-    x   = fresh_value(v_old, v_init);
-    wr1 = send_excl_write(rd1, x, WORD_BYTES);
-    wait_b(wr1);
-    if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY) begin
-      error($sformatf(
-            "step 2: M0's exclusive write %s and M1's %s; the page gives EXOKAY and OKAY",
-            hk_axi_txn::resp_name(
-                wr0.bresp
-            ),
-            hk_axi_txn::resp_name(
-                wr1.bresp
-            )
-            ));
-      return;
-    end
+    x = fresh_value(v_old, v_init);
+    fail_one_pair("step 2", 0, 1, a, ID, WORD_SIZE, WORD_BYTES, v_old, x, ok);
+    if (!ok) return;
     v_last = v_old;
     $display("HK_INFO %s: subordinate %0d, A = 0x%0h; step 2 done at cycle %0d", name, s, a,
              hk_dv_cfg::cycle());

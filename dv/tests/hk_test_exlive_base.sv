@@ -40,6 +40,62 @@ virtual class hk_test_exlive_base extends hk_test_exatom_base;
     return -1;
   endfunction
 
+  // The liveness tests' subordinate (sync_monitor_engine_sub) and the base of its region, which
+  // must hold the first span bytes; -1, with an error, if there is none.
+  function int liveness_sub(bit [63:0] span, output bit [63:0] base);
+    int s;
+    int k;
+    base = 64'd0;
+    s = sync_monitor_engine_sub();
+    if (s < 0) begin
+      error("no synchronous fabric-width subordinate with the crossbar's exclusive monitor");
+      return -1;
+    end
+    k = hk_dv_cfg::rule_of_sub(s);
+    if (k < 0 || hk_dv_cfg::rule_size(k) < span) begin
+      error($sformatf("subordinate %0d has no region holding base + 0x%0h", s, span));
+      return -1;
+    end
+    base = hk_dv_cfg::rule_base[k];
+    return s;
+  endfunction
+
+  // Managers mp and mf read the n bytes at a exclusively with ID id (AxSIZE size); mp's
+  // exclusive write of xp passes, then mf's of xf fails, which makes mf's pair failed
+  // (exclusive monitor page, "Liveness rule"). ok = 0, with an error naming step, otherwise.
+  task fail_one_pair(string step, int unsigned mp, int unsigned mf, bit [63:0] a, bit [15:0] id,
+                     int unsigned size, int unsigned n, bit [63:0] xp, bit [63:0] xf,
+                     output bit ok);
+    hk_axi_txn rd0;
+    hk_axi_txn rd1;
+    hk_axi_txn wr0;
+    hk_axi_txn wr1;
+    ok = 1'b0;
+    excl_read(mp, a, id, size, rd0);
+    excl_read(mf, a, id, size, rd1);
+    if (!rd0.done || !rd1.done) return;
+    wr0 = send_excl_write(rd0, xp, n);
+    wait_b(wr0);
+    wr1 = send_excl_write(rd1, xf, n);
+    wait_b(wr1);
+    if (wr0.bresp != hk_axi_txn::RESP_EXOKAY || wr1.bresp != hk_axi_txn::RESP_OKAY) begin
+      error($sformatf(
+            "%s: M%0d's exclusive write %s and M%0d's %s; the page gives EXOKAY and OKAY",
+            step,
+            mp,
+            hk_axi_txn::resp_name(
+                wr0.bresp
+            ),
+            mf,
+            hk_axi_txn::resp_name(
+                wr1.bresp
+            )
+            ));
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
   // Waits for sent transaction t; fails the test after limit cycles.
   task wait_b(hk_axi_txn t, int unsigned limit = 20000);
     bit ok;
