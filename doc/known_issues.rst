@@ -102,16 +102,15 @@ Targets missed
 - Area and whole-design timing (the budgets of the unit pages and of the area review; cells are
   mapped ASAP7 cells before placement, RAM macros apart):
 
-  * ``make synth SYN_CFG=bringup_min`` on this state: 250,043 cells and 37,583 um2 (315,562 and
+  * ``make synth SYN_CFG=bringup_min`` on this state: 254,095 cells and 38,100 um2 (315,562 and
     46,610 um2 before this release's area work; budget 80,000, goal 40,000). Timing at 500 MHz
     with the SDC's port delays and uncertainty: no failing setup endpoint, worst reg2reg
-    +39.4 ps (the firewall's AW register into the in-flight tracker's entry registers of S2),
-    in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path (the QoS gate's path from
-    ``mgr_awsize`` to ``mgr_awready`` is gone). The recovery figure before placement (-54.6 ns
-    on the unbuffered reset net) is left to the layout flow. Hold before placement (minimum
-    port delays of 0, ideal clocks, worst of both corners): reg2reg +10.8 ps, reg2out +18.5 ps,
-    in2reg -21.2 ps with 1,563 failing hold endpoints (inputs straight into port flops, no hold
-    buffer yet); printed, not judged: the layout repairs hold.
+    +99.1 ps (in the performance monitor's latency statistics), in2reg +146.8 ps, reg2out
+    +402.3 ps, no input-to-output path. The recovery figure before placement (-55.1 ns on the
+    unbuffered reset net) is left to the layout flow. Hold before placement (minimum port
+    delays of 0, ideal clocks, worst of both corners): reg2reg +8.3 ps, reg2out +18.5 ps, in2reg
+    -20.5 ps with 1,481 failing hold endpoints (inputs straight into port flops, no hold buffer
+    yet); printed, not judged: the layout repairs hold.
   * By unit, bringup-min, from ``make pnr``'s hierarchical synthesis of the state before this
     release's area work (mapped cells per instance): subordinate node 30,935 / 30,653 / 30,549,
     performance monitor 55,435, manager node 20,673 / 20,566 and the debug manager's 19,582,
@@ -120,7 +119,7 @@ Targets missed
     QoS regulator 6,941 / 6,894, fault log 6,162, QoS registers 4,621, register block 3,323,
     latency units 3,276 / 3,343, response crossbar 940, APB converter 657.
   * Units of this state against their budgets (``make synth-unit``, the unit pages name the
-    parameter sets): subordinate node, smartnic-main 77,382 against 70,000 (the three of
+    parameter sets): subordinate node, smartnic-main 79,453 against 70,000 (the three of
     bringup-min not measured in this state: 30,687 each before it, against 30,000 for the
     three); manager node, bringup-min 11,038 plus one register-file tile against 8,000,
     smartnic-main M0 50,633 plus 16 tiles against 20,000 (each with its W buffer: 1,721 and
@@ -133,9 +132,10 @@ Targets missed
     measured (its 72-bit parameters do not pass through ``SYN_PARAMS``; a generic count of
     31,292 cells against 15,000); downsizer of M6 43,193 plus 8 tiles (was 105,804); the frame
     and both arbiters of a smartnic-main port 7,347; the exclusive monitor at smartnic-main
-    15,357 against 12,000 (its input-to-output path from ``s_aw`` to ``m_ar`` misses by 8.5 ps
-    at the unit's own 600 ps input and output delays; exclusive monitor page, "Implementation
-    figures"). The in-flight tracker and the firewall were not synthesized alone in this state
+    15,239 against 12,000 (its input-to-output path from ``s_aw`` AWLOCK through the decision's
+    interlock to ``m_ar`` misses by 45.9 ps at 95 endpoints at the unit's own 600 ps input and
+    output delays; inside the node its inputs come from the firewall's register, and the three
+    laid-out bringup-min nodes meet timing; exclusive monitor page, "Implementation figures"). The in-flight tracker and the firewall were not synthesized alone in this state
     (22,512 and 19,067 before it, against 12,000 and 15,000).
   * Units changed in this release without a ``make synth-unit`` figure of their final state on
     their page: ``hk_axi_wgate`` (zero lanes, W command bypass, the gate's new release rule and
@@ -399,8 +399,7 @@ Found in the final review (not mended in this state)
   netlist), so it is tied to this OpenROAD's internals, and it has run on stand-ins only; the
   budget step takes a pin without an arrival in the whole design for one driven by a constant,
   which would also exclude a pin whose only start is a false-path start (none is known; not
-  checked pin by pin); ``syn/hk_xbar.sdc``'s port delays, now one procedure, were read by the
-  assembled timing's stand-in run but ``make synth`` was not rerun with it; the trace unit
+  checked pin by pin); the trace unit
   testbench ties the new ready and RLAST inputs high, so the handshake formed in
   ``hk_trace_mgr`` is exercised only by the top-level trace tests; ``syn/hk_pnr_top.tcl``'s
   worst-slack loop repeats the one of ``syn/hk_pnr_report.tcl`` (about 6 lines); the glue
@@ -436,13 +435,21 @@ Found in the final review (not mended in this state)
   parameter checks included): hk_axi_downsizer.v 1,178, hk_axi_upsizer.v 945, hk_excl_mon.v 754,
   hk_sub_node.v 748, hk_mgr_conv.v 730, hk_atomic_eng.v 721, hk_sub_conv.v 659, hk_fw.v 656,
   hk_axi_cdc.v 624 (hk_xbar.v, the top level's wiring, 2,093).
-- Timing margin across units: ``make synth-unit SYN_TOP=hk_sub_node`` at smartnic-main
-  parameters (subordinate node page, "Implementation figures") meets 500 MHz before placement on
-  every path class, but with little margin: +55.5 ps from the atomic engine's read through the
-  exclusive monitor's park decision into a park entry's same-ID count, +66.6 ps from the
-  firewall's AW register through the engine and the monitor into the tracker's full flag. The
-  node is 77,382 cells against its budget of 70,000. The bringup-min node (30,687 cells, three
-  against a budget of 30,000 for the three) was not measured in this state.
+- Missed target, the subordinate node at smartnic-main: ``make synth-unit SYN_TOP=hk_sub_node``
+  at smartnic-main parameters (subordinate node page, "Implementation figures") of this state
+  fails 500 MHz before placement: 79,453 cells, register to register -153.7 ps at 402
+  endpoints, from the firewall's AR register through the atomic engine's lock compare and the
+  monitor's pass-or-park choice into the tracker's read entries (``trk_valid_d``) and its full
+  flag, whose next state is the AND of every entry's next valid, this cycle's allocation
+  included (about 2.0 ns of logic, the last 0.9 ns a chain of ORs over the entries). The same
+  target on the state before this change's monitor gives 79,163 cells and +24.4 ps (+55.2 ps on
+  this endpoint): the monitor's new logic is not on the path (its new flags feed the exclusive
+  write's decision register and the B records only); the mapped structure of the path differs
+  between the two netlists. The path has no margin in either, and it is fixed in neither: the
+  full flag's next state could take the allocation as the last select (full next = allocation
+  ? AND of (kept entries OR the allocated entry) : AND of kept entries, the allocated entry
+  known from the registers), not done here. The three bringup-min nodes meet 500 MHz after
+  layout (README, "Layout"). The node is over its budget of 70,000 cells.
 - Ordering between the atomic engine and the exclusive monitor: an atomic now waits for the
   overlapping reads parked in the monitor (atomic engine page, "Address-range hazard lock").
   The split engine and monitor pass the exclusive and atomic tests of ``make test`` in both

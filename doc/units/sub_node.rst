@@ -307,6 +307,13 @@ stated in section "Implementation figures").
 Implementation figures
 ----------------------
 
+This state (the exclusive monitor's liveness hold mended), the same target and parameters as
+below: 79,453 cells, 11,038 um2, 11,457 flops; worst slack register to register -153.7 ps at
+402 endpoints (the firewall's AR register through the atomic engine and the monitor's
+pass-or-park choice into the tracker's read entries and read full flag), input to register
++139.9 ps, register to output +398.6 ps, no input-to-output path: a missed target (known
+issues). The figures below are of an earlier state of the node.
+
 Whole node, smartnic-main parameters (a DDR-channel node: atomic engine with 4 slots, exclusive
 monitor with 8 monitors, 16 firewall regions, 32 + 32 tracker entries, full slices), measured
 with ``make synth-unit SYN_TOP=hk_sub_node SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 MGR_IDX_W 4

@@ -394,9 +394,9 @@ and output delays of 30% of the period, minimum 0:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
-| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the firewall's AW register into the tracker of S2; in2reg +169.8 ps, reg2out +462.0 ps, no input-to-output path; 37,583 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +10.8 ps, reg2out +18.5 ps, in2reg -21.2 ps at 1,563 endpoints, repaired by the layout) | 250,043 | +39.4 ps | 0 | `make synth SYN_CFG=bringup_min` |
+| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg in the performance monitor's latency statistics; in2reg +146.8 ps, reg2out +402.3 ps, no input-to-output path; 38,100 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +8.3 ps, reg2out +18.5 ps, in2reg -20.5 ps at 1,481 endpoints, repaired by the layout) | 254,095 | +99.1 ps | 0 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
-| hk_sub_node, smartnic-main (budget 70,000) | 77,382 | +55.5 ps | 0 | `make synth-unit` |
+| hk_sub_node, smartnic-main (budget 70,000; this state: firewall's AR register to the tracker's read full flag, a missed target in the known issues) | 79,453 | -153.7 ps | 402 | `make synth-unit` |
 | hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before the reorder buffer's RAM; the W buffer's share 1,721) | 11,038 | +889.7 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
 | hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before the reorder buffer's RAM; the W buffer's share 5,510) | 50,633 | +71.6 ps (read reorder buffer path, manager port page, "W buffer") | 0 | `make synth-unit` (as above) |
 | hk_perf, bringup-min, 2 fakeregfile_64x64 (budget 10,000; 55,706 before) | 22,400 | +714.5 ps | 0 | `make synth-unit` |
@@ -410,7 +410,8 @@ and output delays of 30% of the period, minimum 0:
 | hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
 | hk_qos, smartnic-main (this state: in2reg +244.5 ps, in to out +109.3 ps) | 8,527 | +680.2 ps | 0 | `make synth-unit` |
 | hk_trace, bringup-min (this state, 4 fakeram7_128x64; budget 8,000) | 8,048 | +974.7 ps | 0 | `make synth-unit` |
-| Not remeasured in this state: hk_atomic_eng (23,857), hk_excl_mon (13,509; 15,357 with the liveness order at smartnic-main, see the exclusive monitor page), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
+| hk_excl_mon, smartnic-main (this state, budget 12,000; in2reg +323.8 ps, reg2out +413.9 ps, in to out -45.9 ps at 95 endpoints under the unit's own port delays: s_aw AWLOCK to m_ar, whose inputs come from the firewall's register inside the node) | 15,239 | +785.3 ps | 95 | `make synth-unit` |
+| Not remeasured in this state: hk_atomic_eng (23,857), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
