@@ -296,13 +296,14 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores
-shared with the runs below: lint, elab and formal passed; "131 passed, 0 failed", 9 known
-failures, 0 listed runs passing, "CI: passed in 1050 s". `make test-full`'s smartnic-main runs
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
+lint, elab and formal passed; "131 passed, 0 failed", 9 known failures, 0 listed runs passing,
+"CI: passed in 797 s". `make test-full`'s smartnic-main runs
 (`FULL=1 CONFIGS=smartnic_main`, its own build, 3 jobs): 75 runs, 64 passed, 0 failed, 11 known
-failures (dbg_rw and snap_live their listed time-outs). smartnic-main simulated at 160 to 770
-fabric cycles per second, bringup-min at 460 to 3,600 in these runs (the runner's figures, on
-cores shared by the two runs), far below the testbench-speed goal.
+failures (dbg_rw and snap_live their listed time-outs; run on the final RTL, before the last
+test-only change). smartnic-main simulated at 160 to 770 fabric cycles per second,
+bringup-min at 460 to 3,600 in those runs (the runner's figures, on cores shared with an
+earlier `.ci/run`), far below the testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
 tables below are from the previous state's `make test` run (this state's bringup-min latency
 figures are the same; the change does not touch those paths); the benchmark table (`make
