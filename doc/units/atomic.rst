@@ -67,8 +67,8 @@ Port                        Meaning
 ``trk_wr_ovl_i[TRK_WR]``    the same for the write entries
 ``trk_rd_free_i[TRK_RD]``   one-hot or zero: the read entry that retires in this cycle
 ``trk_wr_free_i[TRK_WR]``   the same for the write entries
-``trk_rd_alloc_i[TRK_RD]``  one-hot or zero: the read entry allocated in this cycle (the AR
-                            handshake at the tracker point)
+``trk_rd_prev_i[TRK_RD]``   one-hot or zero: the read entry allocated in the previous cycle (the
+                            AR handshake at the tracker point one cycle before; a register)
 ``mon_pk_wait_i[MPARK]``    the exclusive monitor's park entries that hold a read not yet
                             forwarded (registered in the monitor; zero where the node has no
                             monitor)
@@ -207,9 +207,12 @@ user, manager ID) are copied from the atomic's AW; lock is 0 and atop 0.
    every older write is in the tracker at the take; the AR taken in the reserve cycle is too,
    and from cycle 1 the lock holds the overlapping ARs. From then on a snapshot bit is cleared
    when ``trk_rd_free_i`` / ``trk_wr_free_i`` shows that entry retiring; a park bit is cleared
-   when ``mon_pk_fwd_i`` shows that read forwarded, and in the same cycle the read entry that
-   the tracker allocates for it (``trk_rd_alloc_i``) is set in the snapshot, so the atomic then
-   waits for that read's last beat like for any tracked read. The atomic's W beats
+   when ``mon_pk_fwd_i`` shows that read forwarded, and in the next cycle the read entry that
+   the tracker allocated for it (``trk_rd_prev_i``, unless it retires in that cycle) is set in
+   the snapshot, so the atomic then waits for that read's last beat like for any tracked read.
+   The forward is the AR handshake at the tracker point, the latest signal of the node's
+   request path, so the slot registers the move (one flag) instead of reading the allocation
+   in the same cycle; the flag keeps the snapshot non-zero in the cycle between. The atomic's W beats
    are taken from the W stream (in AW order) into the slot's container buffer.
 3. *Read*: when the snapshot is zero (every older overlapping transaction has completed,
    including the reads that were parked in the exclusive monitor at the take), the

@@ -527,6 +527,12 @@ Timing
 
 * ``s_ar`` to ``m_ar``: the legality of an exclusive read (a shift and compares on AxLEN and
   AxSIZE) and a fabric-ID compare with each park entry choose between passing and parking.
+  Whether the park or the read at ``s_ar`` is ``m_ar``'s source, which entry, and so the
+  ``m_ar`` ID and payload select, work from registers: an exclusive entry is not ready while a
+  decision is registered, and the decision being made in this cycle (from ``s_aw``, which in
+  the node comes through the atomic engine's AW lock compare) enters only the valid of a
+  picked exclusive entry, which is not presented in that cycle; no read at ``s_ar`` takes
+  ``m_ar`` in that cycle either.
 * The exclusive write's decision (an exact compare of ``{mgr, mid, start, span}`` with each
   monitor, and per monitor an aligned-block overlap, its claim and a join-order bit picked by
   the write's pair for the liveness rule) works from the

@@ -108,8 +108,8 @@ Port                            Meaning
 ``rd_full_o``, ``wr_full_o``    no free entry of that direction (registered)
 ``rd_free_o[TRK_RD]``,          one-hot or zero: the entry that retires in this cycle (combinational
 ``wr_free_o[TRK_WR]``           from the response handshake and the ID compare)
-``rd_alloc_o[TRK_RD]``          one-hot or zero: the read entry allocated in this cycle (the lowest
-                                free entry, a register, ANDed with the AR handshake)
+``rd_prev_o[TRK_RD]``           one-hot or zero: the read entry allocated in the previous cycle
+                                (a register: the pending flags)
 ``q_*`` per query port          for the request at the query port's inputs (AxADDR, AxLEN, AxSIZE,
                                 AxBURST, fabric ID): ``q_rd_ovl_o`` / ``q_wr_ovl_o``, the valid
                                 entries that overlap it; ``q_rd_fid_o`` / ``q_wr_fid_o``, the valid
@@ -156,7 +156,7 @@ Port                                            Meaning
 ``b_hs_i``, ``b_id_i``                          B handshake at the tracker point, BID
 ``rd_full_o``, ``wr_full_o``                    no free entry of that direction (registers)
 ``rd_free_o[TRK_RD]``, ``wr_free_o[TRK_WR]``    the entry that retires in this cycle
-``rd_alloc_o[TRK_RD]``                          the read entry allocated in this cycle
+``rd_prev_o[TRK_RD]``                           the read entry allocated in the previous cycle
 ``q_addr_i[NUM_Q*ADDR_W]``                      per query port: AxADDR
 ``q_len_i[NUM_Q*8]``, ``q_size_i[NUM_Q*3]``     per query port: AxLEN, AxSIZE
 ``q_burst_i[NUM_Q*2]``                          per query port: AxBURST
@@ -179,19 +179,23 @@ atomic engine takes only while its ``m_aw`` shows no request; a read and a write
 the same time are unordered in AXI).
 
 * Allocation: the lowest free entry is the lowest set bit of the inverted valid vector
-  (``x & (~x + 1)``), computed from registers only; the handshake enables the entry's
-  registers, the pending flag and a register of the allocation's ID. In the next cycle the
-  pending entry's ``qpos`` is the population count, a balanced adder tree of ``clog2(TRK)``
-  levels, of the valid, not pending entries whose ID equals that registered ID, less one when
-  the entry that retires in the same cycle is one of them (an AND of the one-hot free vector
-  with those compares, then a decrement selected by it). The count works from registers only,
-  so the request path from the units above (the firewall's register through the engine's and
-  the monitor's decisions) ends in the entries' enables, not in the count.
-* Full flags: ``full`` is registered from the next valid vector (every entry valid after this
-  cycle's allocation and retirement). An entry that retires in a cycle is free for an
-  allocation from the next cycle; a node with all entries in use therefore accepts a request
-  one cycle after a retirement, and a node below capacity accepts one request per cycle and
-  direction.
+  (``x & (~x + 1)``), computed from registers only. The request handshake is the latest signal
+  of the node's request path (the firewall's register, the engine's lock compare, the
+  monitor's pass-or-park choice), so it reaches only the entry's valid flag, its pending flag
+  and the last select of the full flag: the request's ID, tag, lines and wild flag are written
+  into the selected free entry in every cycle in which one is free (enable: the one-hot select,
+  from registers), and the allocation's ID into the pending-ID register; an entry so written
+  without a handshake stays invalid and is not read. In the next cycle the pending entry's
+  ``qpos`` is the population count, a balanced adder tree of ``clog2(TRK)`` levels, of the
+  valid, not pending entries whose ID equals that registered ID, less one when the entry that
+  retires in the same cycle is one of them (an AND of the one-hot free vector with those
+  compares, then a decrement selected by it). The count works from registers only.
+* Full flags: ``full`` is registered: with the handshake, every entry kept or selected
+  (``&(keep | select)``), without it every entry kept (``&keep``), where *keep* is valid and
+  not retiring in this cycle; both ANDs are computed before the handshake, which selects one.
+  An entry that retires in a cycle is free for an allocation from the next cycle; a node with
+  all entries in use therefore accepts a request one cycle after a retirement, and a node below
+  capacity accepts one request per cycle and direction.
 * Retirement: per entry, ``valid``, an ``FID_W``-bit equality of the entry's ID with the
   response's ID, and ``qpos = 0``; the handshake (``r_hs_i && r_last_i``, ``b_hs_i``) is the
   last AND. The response's valid, ID and RLAST come from ``hk_sub_port``'s B and R slice
@@ -213,9 +217,9 @@ and ``valid`` registers. Section "Implementation figures" gives the measured sla
 path measured 0.97 ns at smartnic-main parameters, more than the 0.6 ns estimated above.
 
 Reset: ``valid``, ``qpos``, the pending flags and the full flags are reset; an entry's ID, tag,
-lines and wild flag are datapath registers written at allocation (enable: the allocation's
-one-hot select) and read only while the entry is valid; the pending ID register only while an
-entry is pending.
+lines and wild flag are datapath registers written while the entry is the selected free entry
+(enable: the one-hot select) and read only while the entry is valid; the pending ID register is
+written in every cycle with a free entry and read only while an entry is pending.
 
 Query outputs read by the node: at the atomic port the overlapping read and write entries, at
 the exclusive read port the overlapping write entries and the read entries of its fabric ID, at

@@ -93,7 +93,7 @@ module hk_atomic_eng #(
     trk_wr_ovl_i,
     trk_rd_free_i,
     trk_wr_free_i,
-    trk_rd_alloc_i,
+    trk_rd_prev_i,
     // Exclusive monitor's park (reads that passed the engine, not yet at the tracker point)
     mon_pk_wait_i,
     mon_pk_fwd_i,
@@ -174,7 +174,7 @@ module hk_atomic_eng #(
   input wire [TRK_WR-1:0] trk_wr_ovl_i;  // write entries overlapping the request at s_aw
   input wire [TRK_RD-1:0] trk_rd_free_i;  // read entry retiring (one-hot or zero)
   input wire [TRK_WR-1:0] trk_wr_free_i;  // write entry retiring (one-hot or zero)
-  input wire [TRK_RD-1:0] trk_rd_alloc_i;  // read entry allocated (one-hot or zero)
+  input wire [TRK_RD-1:0] trk_rd_prev_i;  // read entry allocated in the previous cycle
   // Exclusive monitor's park
   input wire [MPARK-1:0] mon_pk_wait_i;  // entries holding a read not yet forwarded
   input wire [MPARK-1:0] mon_pk_fwd_i;  // entry forwarded in this cycle (one-hot or zero)
@@ -778,7 +778,7 @@ module hk_atomic_eng #(
           .trk_wr_ovl_i  (trk_wr_ovl_i),
           .trk_rd_free_i (trk_rd_free_i),
           .trk_wr_free_i (trk_wr_free_i),
-          .trk_rd_alloc_i(trk_rd_alloc_i),
+          .trk_rd_prev_i (trk_rd_prev_i),
           .mpk_ovl_i     (ae_mpk_ovl),
           .mpk_fwd_i     (mon_pk_fwd_i),
           .wcap_i        (sl_wcap[s]),

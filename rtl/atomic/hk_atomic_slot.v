@@ -3,7 +3,8 @@
 // atomic is reserved (alloc_i: fields and lock range loaded, lock on from the next cycle), then
 // taken (take_i: the tracker's overlap vectors and the overlapping reads parked in the
 // exclusive monitor registered as its snapshot; a tracker bit is cleared as its entry retires,
-// a park bit at its read's forward, which sets the read's new tracker entry); it requests the engine's AR when the snapshot is zero, takes its R beats
+// a park bit at its read's forward, which sets the read's tracker entry one cycle later); it
+// requests the engine's AR when the snapshot is zero, takes its R beats
 // into the value buffer (V), requests the shared ALU when V and all W beats (container buffer)
 // are in, requests the engine's AW with the result, sends its W beats and ends with the
 // write's B, which the engine forwards. A read error or a failed compare ends it without a
@@ -50,7 +51,7 @@ module hk_atomic_slot #(
     input  wire [ TRK_WR-1:0] trk_wr_ovl_i,    // overlapping write entries (at the take)
     input  wire [ TRK_RD-1:0] trk_rd_free_i,   // read entry retiring
     input  wire [ TRK_WR-1:0] trk_wr_free_i,   // write entry retiring
-    input  wire [ TRK_RD-1:0] trk_rd_alloc_i,  // read entry allocated
+    input  wire [ TRK_RD-1:0] trk_rd_prev_i,   // read entry allocated in the previous cycle
     // Exclusive monitor's park
     input  wire [  MPARK-1:0] mpk_ovl_i,       // parked reads overlapping it (at the take)
     input  wire [  MPARK-1:0] mpk_fwd_i,       // parked read forwarded (one-hot or zero)
@@ -227,9 +228,10 @@ module hk_atomic_slot #(
   reg [TRK_WR-1:0] sl_snap_wr_q;
   reg [MPARK-1:0] sl_snap_pk_d;
   reg [MPARK-1:0] sl_snap_pk_q;
+  reg sl_move_q;  // a snapshot's parked read was forwarded in the previous cycle
 
   wire sl_snap_zero = (sl_snap_rd_q == {TRK_RD{1'b0}}) && (sl_snap_wr_q == {TRK_WR{1'b0}}) &&
-       (sl_snap_pk_q == {MPARK{1'b0}});
+       (sl_snap_pk_q == {MPARK{1'b0}}) && !sl_move_q;
   wire sl_rd_end = (sl_st_q == ST_RDATA) && rcap_i && rcap_last_i;
   wire sl_rd_err = sl_rerr_q || rcap_resp_i[1];
   wire sl_cmp_fail = (sl_st_q == ST_CALC) && alu_issue_i && sl_cmp_q && !alu_match_i;
@@ -280,7 +282,10 @@ module hk_atomic_slot #(
 
   // The snapshot: the overlapping tracker entries and monitor park entries at the take, each
   // tracker bit cleared as its entry retires; a park bit moves to the tracker entry that its
-  // read is allocated at its forward.
+  // read is allocated at its forward. The forward is the AR handshake at the tracker point,
+  // the latest signal of the node's request path, so the move is registered (sl_move_q) and
+  // the entry is taken in the next cycle from the tracker's register of the previous cycle's
+  // allocation; sl_move_q keeps the snapshot non-zero in between.
   wire [MPARK-1:0] sl_pk_base = take_i ? mpk_ovl_i : sl_snap_pk_q;
   wire sl_pk_moves = |(sl_pk_base & mpk_fwd_i);
 
@@ -292,8 +297,8 @@ module hk_atomic_slot #(
       sl_snap_rd_d = sl_snap_rd_q & ~trk_rd_free_i;
       sl_snap_wr_d = sl_snap_wr_q & ~trk_wr_free_i;
     end
-    if (sl_pk_moves) begin
-      sl_snap_rd_d = sl_snap_rd_d | trk_rd_alloc_i;
+    if (sl_move_q) begin
+      sl_snap_rd_d = sl_snap_rd_d | (trk_rd_prev_i & ~trk_rd_free_i);
     end
     sl_snap_pk_d = sl_pk_base & ~mpk_fwd_i;
   end
@@ -341,6 +346,7 @@ module hk_atomic_slot #(
       sl_snap_rd_q <= {TRK_RD{1'b0}};
       sl_snap_wr_q <= {TRK_WR{1'b0}};
       sl_snap_pk_q <= {MPARK{1'b0}};
+      sl_move_q    <= 1'b0;
     end else begin
       sl_st_q      <= sl_st_d;
       sl_lock_q    <= sl_lock_d;
@@ -352,6 +358,7 @@ module hk_atomic_slot #(
       sl_snap_rd_q <= sl_snap_rd_d;
       sl_snap_wr_q <= sl_snap_wr_d;
       sl_snap_pk_q <= sl_snap_pk_d;
+      sl_move_q    <= sl_pk_moves;
     end
   end
 

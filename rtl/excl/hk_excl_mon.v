@@ -458,7 +458,6 @@ module hk_excl_mon #(
   wire xm_ar_x_take = xm_ar_lock && !(&xm_pk_v_q);
   wire xm_xw_decide = s_aw_valid_i && xm_aw_x && !xm_xd_q && !xm_clr_busy && !xm_pk_x_pres &&
       !xm_xw_acted_q && !xm_ar_x_take;
-  wire xm_arm_block = xm_xw_decide || xm_xd_q;
   wire xm_aw_norm_go = !xm_aw_x && xm_wq_in_ready;
   wire xm_aw_pass_go = xm_aw_x && xm_xd_q && xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
   wire xm_aw_fail_go = xm_aw_x && xm_xd_q && !xm_xd_pass_q && xm_wq_in_ready && xm_xw_room;
@@ -600,13 +599,18 @@ module hk_excl_mon #(
     end
   end
 
+  // Ready entries, from registers only: an exclusive entry is not ready while a decision is
+  // registered (xm_xd_q); in the cycle of a decision, below, a picked exclusive entry is not
+  // presented. So the choice of the m_ar source and the entry (and the m_ar payload select)
+  // does not wait for the s_aw write's decision, which comes through the atomic engine's AW
+  // lock compare; only the valid of a picked exclusive entry does.
   always @(*) begin : p_pk_ready
     integer e;
     for (e = 0; e < PARK_C; e = e + 1) begin
       xm_pk_ready[e] = xm_pk_v_q[e] && !xm_pk_fwd_q[e] &&
           (xm_pk_swr_q[e*TRK_WR_C+:TRK_WR_C] == {TRK_WR_C{1'b0}}) &&
           (xm_pk_dep_q[e*PARK_C+:PARK_C] == {PARK_C{1'b0}}) &&
-          (!xm_pk_x_q[e] || (xm_pk_mon_ok[e] && !xm_arm_block));
+          (!xm_pk_x_q[e] || (xm_pk_mon_ok[e] && !xm_xd_q));
     end
   end
 
@@ -623,9 +627,16 @@ module hk_excl_mon #(
       .above_o(xm_pk_pick_above_unused)
   );
 
-  // The park presents a held entry, else a ready one unless a pass-through read is held.
-  wire xm_pk_sel_valid = xm_pk_pres_q || (!xm_ar_pres_q && (|xm_pk_ready));
+  // The park is the m_ar source with a held entry, else with a ready one unless a pass-through
+  // read is held (xm_pk_src, from registers). It presents its entry unless that is a picked
+  // exclusive entry in the cycle of an exclusive write's decision: a forward arms a monitor,
+  // and a decision must see every arm before it (liveness rule); the entry waits for the cycle
+  // after the act, and no pass-through read takes m_ar in the blocked cycle.
+  wire xm_pk_src = xm_pk_pres_q || (!xm_ar_pres_q && (|xm_pk_ready));
   wire [PARK_C-1:0] xm_pk_sel_1h = xm_pk_pres_q ? xm_pk_pres_1h_q : xm_pk_pick_1h;
+  wire xm_pk_pick_x = |(xm_pk_pick_1h & xm_pk_x_q);
+  wire xm_pk_sel_valid = xm_pk_pres_q ||
+      (!xm_ar_pres_q && (|xm_pk_ready) && !(xm_pk_pick_x && xm_xw_decide));
   wire xm_ar_park = xm_ar_xarm || (|xm_pk_same);
   wire xm_pk_room = !(&xm_pk_v_q) && !(xm_ar_lock && xm_xd_q);
   wire xm_ar_ins = s_ar_valid_i && xm_ar_park && xm_pk_room;
@@ -653,11 +664,11 @@ module hk_excl_mon #(
 
   reg [HK_AX_W-1:0] xm_m_ar_payload;
 
-  assign m_ar_valid_o = xm_pk_sel_valid || (s_ar_valid_i && !xm_ar_park);
-  assign s_ar_ready_o = xm_ar_park ? xm_pk_room : (m_ar_ready_i && !xm_pk_sel_valid);
-  assign m_ar_id_o = xm_pk_sel_valid ? xm_pk_sel_fid : s_ar_id_i;
+  assign m_ar_valid_o = xm_pk_sel_valid || (s_ar_valid_i && !xm_ar_park && !xm_pk_src);
+  assign s_ar_ready_o = xm_ar_park ? xm_pk_room : (m_ar_ready_i && !xm_pk_src);
+  assign m_ar_id_o = xm_pk_src ? xm_pk_sel_fid : s_ar_id_i;
   always @(*) begin
-    xm_m_ar_payload = xm_pk_sel_valid ? xm_pk_sel_ax : s_ar_payload_i;
+    xm_m_ar_payload = xm_pk_src ? xm_pk_sel_ax : s_ar_payload_i;
     xm_m_ar_payload[HK_AX_LOCK_LSB] = HK_LOCK_NORMAL;
   end
   assign m_ar_payload_o = xm_m_ar_payload;
@@ -939,7 +950,7 @@ module hk_excl_mon #(
       xm_pk_rr_q      <= xm_pk_rr_d;
       xm_pk_pres_q    <= xm_pk_sel_valid && !m_ar_ready_i;
       xm_pk_pres_1h_q <= xm_pk_sel_1h;
-      xm_ar_pres_q    <= s_ar_valid_i && !xm_ar_park && !xm_pk_sel_valid && !m_ar_ready_i;
+      xm_ar_pres_q    <= s_ar_valid_i && !xm_ar_park && !xm_pk_src && !m_ar_ready_i;
       xm_xd_q         <= xm_xd_d;
       xm_xw_acted_q   <= xm_xw_act;
       xm_evt_q        <= xm_evt_d;

@@ -415,7 +415,7 @@ module hk_sub_node #(
   (* maybe_unused *)
   wire [HK_TRK_NUM_Q*TRK_WR-1:0] sbn_trk_q_wr_fid;
   (* maybe_unused *)
-  wire [TRK_RD-1:0] sbn_trk_rd_alloc;
+  wire [TRK_RD-1:0] sbn_trk_rd_prev;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The exclusive monitor's parked reads, for the atomic engine (zero without a monitor;
@@ -505,7 +505,7 @@ module hk_sub_node #(
           .trk_wr_ovl_i  (sbn_trk_q_wr_ovl[HK_TRK_Q_ATOMIC*TRK_WR+:TRK_WR]),
           .trk_rd_free_i (sbn_trk_rd_free),
           .trk_wr_free_i (sbn_trk_wr_free),
-          .trk_rd_alloc_i(sbn_trk_rd_alloc),
+          .trk_rd_prev_i (sbn_trk_rd_prev),
           .mon_pk_wait_i (sbn_mpk_wait),
           .mon_pk_fwd_i  (sbn_mpk_fwd),
           .mon_pk_page_i (sbn_mpk_page),
@@ -767,7 +767,7 @@ module hk_sub_node #(
       .wr_full_o (sbn_trk_wr_full),
       .rd_free_o (sbn_trk_rd_free),
       .wr_free_o (sbn_trk_wr_free),
-      .rd_alloc_o(sbn_trk_rd_alloc),
+      .rd_prev_o (sbn_trk_rd_prev),
       .q_addr_i  (sbn_trk_q_addr),
       .q_len_i   (sbn_trk_q_len),
       .q_size_i  (sbn_trk_q_size),

@@ -9,16 +9,16 @@
 // NUM_Q query ports (the atomic engine's and the exclusive monitor's requests), the valid
 // entries of each direction that overlap the query's range and those with its fabric ID, both
 // without the entry that retires in that cycle; rd_free_o / wr_free_o show that entry, so that
-// a user can clear it from a snapshot of a query, and rd_alloc_o the read entry allocated in
-// the cycle. Q_RD_OVL, Q_WR_OVL, Q_RD_FID, Q_WR_FID (bit q for query port q) say which query
-// outputs are built; the others are zero. The defaults build all of them (the node leaves the
-// vectors it does not read unconnected); HK_TRK_Q_RD_OVL and the others of hk_sub.vh are the
-// node's, for a figure of the unit alone.
+// a user can clear it from a snapshot of a query, and rd_prev_o the read entry allocated in
+// the previous cycle. Q_RD_OVL, Q_WR_OVL, Q_RD_FID, Q_WR_FID (bit q for query port q) say
+// which query outputs are built; the others are zero. The defaults build all of them (the node
+// leaves the vectors it does not read unconnected); HK_TRK_Q_RD_OVL and the others of
+// hk_sub.vh are the node's, for a figure of the unit alone.
 // Latency: an entry is valid (and seen by queries) from the cycle after its handshake; the
-// full flags are registers. The free vectors are combinational from the response handshake
-// and an FID_W-bit compare on registered entries; the query outputs from the query inputs
-// through hk_sub_range and one compare per entry and field. No flop is on the request path.
-// Handshakes: none of its own; the inputs are handshakes observed at the tracker point.
+// full flags and rd_prev_o are registers. The free vectors are combinational from the response
+// handshake and an FID_W-bit compare on registered entries; the query outputs from the query
+// inputs through hk_sub_range and one compare per entry and field. No flop is on the request
+// path. Handshakes: none of its own; the inputs are handshakes observed at the tracker point.
 // Parameters: FID_W 1..32; ADDR_W 13..64; TRK_RD, TRK_WR 2..32; TAG_W 1..ADDR_W-12; NUM_Q
 // 1..32; the query masks any value (bits at and above NUM_Q unused).
 `default_nettype none
@@ -65,7 +65,7 @@ module hk_sub_track #(
     wr_full_o,
     rd_free_o,
     wr_free_o,
-    rd_alloc_o,
+    rd_prev_o,
     // Query ports
     q_addr_i,
     q_len_i,
@@ -110,7 +110,7 @@ module hk_sub_track #(
   output wire wr_full_o;  // no free write entry (registered)
   output wire [TRK_RD-1:0] rd_free_o;  // the read entry retiring in this cycle (one-hot or 0)
   output wire [TRK_WR-1:0] wr_free_o;  // the write entry retiring in this cycle (one-hot or 0)
-  output wire [TRK_RD-1:0] rd_alloc_o;  // the read entry allocated in this cycle (one-hot or 0)
+  output wire [TRK_RD-1:0] rd_prev_o;  // the read entry allocated in the previous cycle
   // Query ports, port q at [q*width +: width]
   input wire [NUM_Q*ADDR_W-1:0] q_addr_i;  // AxADDR
   input wire [NUM_Q*HK_LEN_W-1:0] q_len_i;  // AxLEN
@@ -257,7 +257,7 @@ module hk_sub_track #(
       .done_id_i    (r_id_i),
       .full_o       (rd_full_o),
       .free_o       (rd_free_o),
-      .alloc_o      (rd_alloc_o),
+      .prev_o       (rd_prev_o),
       .q_tag_i      (trk_q_tag),
       .q_first_i    (trk_q_first),
       .q_last_i     (trk_q_last),
@@ -271,7 +271,7 @@ module hk_sub_track #(
   // Write entries: allocated by AW, retired by B.
   // ---------------------------------------------------------------------------------------
   (* unused *)
-  wire [TRK_WR-1:0] trk_wr_alloc_unused;  // no user of the write allocation vector
+  wire [TRK_WR-1:0] trk_wr_prev_unused;  // no user of the write entry allocated before
   hk_sub_track_dir #(
       .FID_W(FID_W),
       .TRK  (TRK_WR),
@@ -292,7 +292,7 @@ module hk_sub_track #(
       .done_id_i    (b_id_i),
       .full_o       (wr_full_o),
       .free_o       (wr_free_o),
-      .alloc_o      (trk_wr_alloc_unused),
+      .prev_o       (trk_wr_prev_unused),
       .q_tag_i      (trk_q_tag),
       .q_first_i    (trk_q_first),
       .q_last_i     (trk_q_last),

@@ -1,16 +1,16 @@
 // hk_sub_track_dir: the entries of one direction (reads or writes) of the in-flight tracker.
 // Function: a CAM of TRK flop entries {valid, fid, qpos, tag, first, last, wild}. A request
-// accepted at the tracker point (alloc_i) takes the lowest free entry (alloc_o); in the next
-// cycle, from registers, its qpos becomes the number of other valid entries with its fabric
-// ID, less one if one of them retires in that cycle. A last response (done_i) retires the
-// valid entry with its ID and qpos 0, or the entry still waiting for its qpos when no other
+// accepted at the tracker point (alloc_i) takes the lowest free entry; in the next cycle, from
+// registers, its qpos becomes the number of other valid entries with its fabric ID, less one if
+// one of them retires in that cycle, and prev_o shows that entry. A last response (done_i) retires
+// the valid entry with its ID and qpos 0, or the entry still waiting for its qpos when no other
 // entry has that ID (free_o, one-hot or zero), and decrements qpos of the other entries of
 // that ID. Per query port, q_ovl_o marks the valid entries whose range overlaps the query's
 // (equal tags and intersecting line ranges, or either range wild) and q_fid_o the valid
 // entries with the query's fabric ID, neither an entry that retires in that cycle; Q_OVL and
 // Q_FID (bit q per port) say which outputs are built (the others are zero).
-// Latency: an entry is valid from the cycle after its allocation; full_o is a register. free_o,
-// alloc_o and the query outputs are combinational (see the subordinate node page, "Tracker
+// Latency: an entry is valid from the cycle after its allocation; full_o and prev_o are
+// registers. free_o and the query outputs are combinational (subordinate node page, "Tracker
 // implementation"). Handshakes: none (the node gates its request channel with full_o).
 // Parameters: FID_W 1..32, TRK 2..32, TAG_W 1..52, NUM_Q >= 1 (checked by hk_sub_track).
 `default_nettype none
@@ -40,7 +40,7 @@ module hk_sub_track_dir #(
     // State
     output wire                   full_o,         // no free entry (registered)
     output wire [        TRK-1:0] free_o,         // the entry that retires in this cycle
-    output wire [        TRK-1:0] alloc_o,        // the entry allocated in this cycle
+    output wire [        TRK-1:0] prev_o,         // the entry allocated in the previous cycle
     // Query ports, port q at [q*width +: width]
     input  wire [NUM_Q*TAG_W-1:0] q_tag_i,        // the query's page tag
     input  wire [    NUM_Q*6-1:0] q_first_i,      // its first line in the page
@@ -81,10 +81,16 @@ module hk_sub_track_dir #(
   reg  [     FID_W-1:0] trk_pfid_q;
   // ---------------------------------------------------------------------------------------
   // Allocation: the lowest free entry (lowest set bit of the free mask, from registers only).
+  // The request handshake is the latest input of the node's request path (it comes through
+  // the atomic engine's lock compare and the exclusive monitor's pass-or-park choice), so it
+  // reaches only the valid and pending flags and the last select of the full flag: the fields
+  // are written into the selected entry in every cycle in which one is free (the entry stays
+  // invalid, and is not read, unless the handshake allocates it).
   // ---------------------------------------------------------------------------------------
   wire [       TRK-1:0] trk_empty = ~trk_valid_q;
   wire [       TRK-1:0] trk_alloc_sel = trk_empty & (~trk_empty + ENT_ONE);
   wire [       TRK-1:0] trk_alloc_en = alloc_i ? trk_alloc_sel : {TRK{1'b0}};
+  wire                  trk_room = |trk_empty;
 
   // ---------------------------------------------------------------------------------------
   // Retirement: the valid entry with the response's ID and qpos 0 (the pending entry when no
@@ -181,7 +187,12 @@ module hk_sub_track_dir #(
     end
   end
 
-  assign trk_full_d = &trk_valid_d;
+  // Full after this cycle: every entry kept, with or without the selected entry; the
+  // handshake only picks one of the two.
+  wire [TRK-1:0] trk_keep = trk_valid_q & ~trk_free;
+  wire trk_full_keep = &trk_keep;
+  wire trk_full_alloc = &(trk_keep | trk_alloc_sel);
+  assign trk_full_d = alloc_i ? trk_full_alloc : trk_full_keep;
 
   // ---------------------------------------------------------------------------------------
   // Registers.
@@ -200,18 +211,21 @@ module hk_sub_track_dir #(
     end
   end
 
-  // The pending entry's ID (datapath, read only while trk_pend_q is not zero).
+  // The pending entry's ID (datapath, read only while trk_pend_q is not zero: written in
+  // every cycle with a free entry, so it holds the ID of the previous cycle's allocation).
   always @(posedge clk_i) begin
-    if (alloc_i) begin
+    if (trk_room) begin
       trk_pfid_q <= alloc_fid_i;
     end
   end
 
+  // Entry fields (datapath): the selected free entry is written in every cycle, whether or not
+  // the handshake allocates it.
   genvar ge;
   generate
     for (ge = 0; ge < TRK; ge = ge + 1) begin : g_ent
       always @(posedge clk_i) begin
-        if (trk_alloc_en[ge]) begin
+        if (trk_alloc_sel[ge]) begin
           trk_fid_q[ge*FID_W+:FID_W]     <= alloc_fid_i;
           trk_tag_q[ge*TAG_W+:TAG_W]     <= alloc_tag_i;
           trk_first_q[ge*LINE_W+:LINE_W] <= alloc_first_i;
@@ -253,7 +267,7 @@ module hk_sub_track_dir #(
   // ---------------------------------------------------------------------------------------
   assign full_o  = trk_full_q;
   assign free_o  = trk_free;
-  assign alloc_o = trk_alloc_en;
+  assign prev_o  = trk_pend_q;
   assign q_ovl_o = trk_q_ovl;
   assign q_fid_o = trk_q_fid;
 
