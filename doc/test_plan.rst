@@ -613,6 +613,30 @@ atomic_upper_compare
   different compare values, each between a write and a read of its container. Checks: R data, B
   and memory against the model; every checker on.
 
+atomic_park_move
+  Purpose: an atomic whose snapshot holds an exclusive read parked in the exclusive monitor waits,
+  after that read's forward, for its last R beat (atomic engine page, "Read-modify-write
+  sequence", step 2, and "Address-range hazard lock", older traffic; exclusive monitor page,
+  "Exclusive read"; subordinate node page, "Ordering rules of the node"). Stimulus: 24 rounds at
+  the first synchronous fabric-width subordinate with the monitor and the engine (smartnic-main
+  S4, bringup-min S0), each on a 128-byte block: M0 writes a pattern; with writes answered after
+  150 to 250 cycles and reads after 100 to 200, M0 writes the block again (W, every byte
+  changed); once W's AW is at the subordinate, M1 reads 1 to 128 bytes inside it exclusively
+  (XR), which waits in the park behind W; once the reference monitor shows XR parked, M2
+  (bringup-min: M0 with an atomic ID) sends an atomic whose read bytes overlap XR's (AtomicLoad
+  ADD or another operation, AtomicSwap, AtomicCompare matching in half of its rounds,
+  AtomicStore; 1 to 8 bytes); a read-back. In every third round W writes only one line of the
+  block, XR the whole block and the atomic the other line, so that XR's park entry is the
+  atomic's only older overlapping transaction. Checks: at the subordinate port (by fabric ID)
+  XR's AR after W's B and the atomic's AR after XR's last R beat; XR's data and the atomic's
+  original value are the bytes that W and the pattern left, and the read-back's bytes outside
+  the atomic too, all against what the test wrote; a race (XR still parked at the atomic's AW
+  handshake, at the subordinate at least 16 cycles after it and before the atomic's read) in at
+  least three quarters of the rounds; the atomic's result, responses and memory against the
+  model. Does not check: the snapshot's registers (not ports); with the subordinate agent
+  reading memory at the AR handshake, an atomic read that overtook XR's data would not change
+  XR's data, so the port order is the check for that.
+
 decerr_atomic
   Purpose: atomics with read data at an unmapped address. Stimulus: manager 0 sends AtomicLoad
   (three operations), AtomicSwap and AtomicCompare of 4 and 8 bytes (AtomicCompare also 16 and

@@ -121,6 +121,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_atomic_illegal.sv"
   `include "dv/tests/hk_test_atomic_after_write.sv"
   `include "dv/tests/hk_test_atomic_upper_compare.sv"
+  `include "dv/tests/hk_test_atomic_park_move.sv"
   `include "dv/tests/hk_test_decerr_atomic.sv"
   `include "dv/tests/hk_test_rst_edge_mon.sv"
   `include "dv/tests/hk_test_first_edge_base.sv"

@@ -61,6 +61,7 @@ TEST_LIST=(
   "atomic_illegal:1:bringup_min"
   "atomic_after_write:1:bringup_min"
   "atomic_upper_compare:1"
+  "atomic_park_move:1"
   "decerr_atomic:1"
   # Traffic from the first edge after the reset pin's release.
   "first_edge:1"

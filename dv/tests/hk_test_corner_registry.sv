@@ -8,7 +8,8 @@ class hk_test_corner_registry;
     return {
       "addr_map w_order_full lock_edges excl_slverr excl_spin_fair excl_spin_tight",
       " excl_poll_hang excl_bhold_stream excl_leave_mismatch excl_bhold_cap",
-      " exatom_pairs atomic_illegal atomic_after_write atomic_upper_compare decerr_atomic",
+      " exatom_pairs atomic_illegal atomic_after_write atomic_upper_compare atomic_park_move",
+      " decerr_atomic",
       " first_edge first_edge_conv"
     };
   endfunction
@@ -28,6 +29,7 @@ class hk_test_corner_registry;
     hk_test_atomic_illegal t_ail;
     hk_test_atomic_after_write t_aaw;
     hk_test_atomic_upper_compare t_auc;
+    hk_test_atomic_park_move t_apm;
     hk_test_decerr_atomic t_dea;
     hk_test_first_edge t_fe;
     hk_test_first_edge_conv t_fec;
@@ -87,6 +89,10 @@ class hk_test_corner_registry;
       "atomic_upper_compare": begin
         t_auc = new();
         return t_auc;
+      end
+      "atomic_park_move": begin
+        t_apm = new();
+        return t_apm;
       end
       "decerr_atomic": begin
         t_dea = new();
