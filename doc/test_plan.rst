@@ -578,6 +578,34 @@ excl_bhold_cap
   of F2 comes within 32 cycles after M3's next write's AW; F2 re-arms within HOLD; the data is
   exact.
 
+excl_arm_decide_race
+  Purpose: an exclusive read's forward, which arms a monitor, racing an exclusive write's
+  decision cycle by cycle (exclusive monitor page, "Exclusive read", "Exclusive write": the
+  decision is registered and no exclusive read is forwarded until the act; "Ordering of
+  events"; "Observable properties"). Stimulus: at the first synchronous fabric-width subordinate
+  with the monitor and the atomic engine (smartnic-main S4, bringup-min S0), reads answered at
+  once, writes after a fixed B latency LB of 28 or 45 cycles, 8-byte exclusives. Re-arm: pair P
+  (M0, ID 1) reads A exclusively; M1 writes B (another line) normally, and once that write is at
+  the subordinate P reads B exclusively, which parks until the write's B and then re-arms P's
+  monitor at B; d cycles after M1's write P writes A exclusively, with a normal write of M0 to
+  a third line right behind it; d sweeps LB - 8 to LB + 10. Replacement: HK_EXCL_MONITORS + 1
+  pairs; all but one (R) arm a monitor each and wait 592 cycles (past PROT + 64), so every
+  monitor is unprotected; R's exclusive read parks behind a normal write to its line and its
+  forward replaces the monitor at the replacement pointer, whose pair writes exclusively d
+  cycles after that write; 12 values of d around the first failing one of the re-arm sweep.
+  Checks: every exclusive write's outcome against the reference monitor, which counts exactly
+  one act per round; the read was parked; at the subordinate port (the read's AR against the
+  exclusive write's AW, or for a failing write the AW of the normal write behind it, whose
+  distance is measured in the passing rounds and must not vary) a passing write's read is
+  forwarded at least 1 cycle after its act and a failing write's at least 2 before it (none in
+  the decision's or the act's cycle); in the replacement rounds the read's arm is a
+  replacement exactly when it comes at most 2 cycles after the act (before the passing write's
+  clear applies); at least 4 re-arm rounds and 2 replacement rounds have the forward within 2
+  cycles of the act, each with a pass and a failure among them; the data is exact (each read
+  returns the last value written to its line, the lines end at their last values). Does not
+  check: the decision's waits for pending clears and for a read with ARLOCK = 1 at s_ar (the
+  race has no write forwarded in the two cycles before the decision and no such read waiting).
+
 exatom_pairs
   Purpose: random exclusives and atomics with more {manager, ID} pairs than monitors. Stimulus:
   every manager runs two or more exclusive pairs (more pairs than monitors) that increment random

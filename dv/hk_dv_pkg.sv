@@ -117,6 +117,7 @@ package hk_dv_pkg;
   `include "dv/tests/hk_test_excl_bhold_stream.sv"
   `include "dv/tests/hk_test_excl_leave_mismatch.sv"
   `include "dv/tests/hk_test_excl_bhold_cap.sv"
+  `include "dv/tests/hk_test_excl_arm_decide_race.sv"
   `include "dv/tests/hk_test_exatom_pairs.sv"
   `include "dv/tests/hk_test_atomic_illegal.sv"
   `include "dv/tests/hk_test_atomic_after_write.sv"

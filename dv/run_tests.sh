@@ -56,6 +56,7 @@ TEST_LIST=(
   "excl_bhold_stream:1"
   "excl_leave_mismatch:1"
   "excl_bhold_cap:1:smartnic_main"
+  "excl_arm_decide_race:1"
   "lock_edges:1:bringup_min"
   "excl_slverr:1:bringup_min"
   "atomic_illegal:1:bringup_min"

@@ -7,7 +7,7 @@ class hk_test_corner_registry;
   static function string names();
     return {
       "addr_map w_order_full lock_edges excl_slverr excl_spin_fair excl_spin_tight",
-      " excl_poll_hang excl_bhold_stream excl_leave_mismatch excl_bhold_cap",
+      " excl_poll_hang excl_bhold_stream excl_leave_mismatch excl_bhold_cap excl_arm_decide_race",
       " exatom_pairs atomic_illegal atomic_after_write atomic_upper_compare atomic_park_move",
       " decerr_atomic",
       " first_edge first_edge_conv"
@@ -25,6 +25,7 @@ class hk_test_corner_registry;
     hk_test_excl_bhold_stream t_ebs;
     hk_test_excl_leave_mismatch t_elm;
     hk_test_excl_bhold_cap t_ebc;
+    hk_test_excl_arm_decide_race t_ead;
     hk_test_exatom_pairs t_eap;
     hk_test_atomic_illegal t_ail;
     hk_test_atomic_after_write t_aaw;
@@ -73,6 +74,10 @@ class hk_test_corner_registry;
       "excl_bhold_cap": begin
         t_ebc = new();
         return t_ebc;
+      end
+      "excl_arm_decide_race": begin
+        t_ead = new();
+        return t_ead;
       end
       "exatom_pairs": begin
         t_eap = new();
