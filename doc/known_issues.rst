@@ -119,9 +119,8 @@ Targets missed
     QoS regulator 6,941 / 6,894, fault log 6,162, QoS registers 4,621, register block 3,323,
     latency units 3,276 / 3,343, response crossbar 940, APB converter 657.
   * Units of this state against their budgets (``make synth-unit``, the unit pages name the
-    parameter sets): subordinate node, smartnic-main 79,453 against 70,000 (the three of
-    bringup-min not measured in this state: 30,687 each before it, against 30,000 for the
-    three); manager node, bringup-min 11,038 plus one register-file tile against 8,000,
+    parameter sets): subordinate node, smartnic-main 78,512 against 70,000, bringup-min
+    32,115 each, 96,345 for the three against 30,000 for the three; manager node, bringup-min 11,038 plus one register-file tile against 8,000,
     smartnic-main M0 50,633 plus 16 tiles against 20,000 (each with its W buffer: 1,721 and
     5,510 cells of it); the debug manager with its node,
     bringup-min 34,966 against 6,000 (not reworked: its one-transaction node is written but
@@ -132,11 +131,12 @@ Targets missed
     measured (its 72-bit parameters do not pass through ``SYN_PARAMS``; a generic count of
     31,292 cells against 15,000); downsizer of M6 43,193 plus 8 tiles (was 105,804); the frame
     and both arbiters of a smartnic-main port 7,347; the exclusive monitor at smartnic-main
-    15,239 against 12,000 (its input-to-output path from ``s_aw`` AWLOCK through the decision's
-    interlock to ``m_ar`` misses by 45.9 ps at 95 endpoints at the unit's own 600 ps input and
-    output delays; inside the node its inputs come from the firewall's register, and the three
-    laid-out bringup-min nodes meet timing; exclusive monitor page, "Implementation figures"). The in-flight tracker and the firewall were not synthesized alone in this state
-    (22,512 and 19,067 before it, against 12,000 and 15,000).
+    15,321 against 12,000 (exclusive monitor page, "Implementation figures"); the in-flight
+    tracker alone 22,677 against 12,000 (its query input-to-output path -286.3 ps at 228
+    endpoints under the unit's own 600 ps port delays; met inside the node); the atomic engine
+    24,759 against 25,000 (met; its ``s_ar`` payload-to-ready path -225.1 ps at 4 endpoints
+    under the unit's own port delays, met inside the node). The firewall was not synthesized
+    alone in this state (19,067 before it, against 15,000).
   * Units changed in this release without a ``make synth-unit`` figure of their final state on
     their page: ``hk_axi_wgate`` (zero lanes, W command bypass, the gate's new release rule and
     depth 16; the upsizer and downsizer that contain the converters' flags are measured on the
@@ -247,7 +247,11 @@ Limitations
 - Exclusive monitor (exclusive monitor page): with its park buffer full (4 entries), a read that
   needs a park entry (an exclusive read, or a read with a parked read's ID) waits at the head of
   AR with the reads behind it. An error beat of an exclusive read can clear a monitor between an
-  exclusive write's decision and its forward. Every subordinate with exclusive support gets the
+  exclusive write's decision and its forward. In the cycle of an exclusive write's decision,
+  when the park's round-robin pick is an exclusive entry, ``m_ar`` presents nothing: neither
+  another ready park entry nor the read at ``s_ar`` takes it in that cycle (one AR cycle per
+  such decision; the m_ar source is chosen from registers so that the decision, which comes
+  through the atomic engine's AW lock compare, reaches only that valid). Every subordinate with exclusive support gets the
   fabric's monitor, also those with a monitor of their own: the remapper gives the read and the
   write of an exclusive pair different fabric IDs, which a subordinate's own monitor would pair by
   ID (architecture specification, "Configurations"); accesses that reach a subordinate by another
@@ -318,6 +322,18 @@ Limitations
 
 Checks not run or not complete
 ------------------------------
+
+- The reference exclusive monitor (``hk_excl_ref``) takes an exclusive write's decision in the
+  cycle it computes from the page's rule and does not check the page's "until then no
+  exclusive read is forwarded": on a scratch copy of the monitor that forwards an exclusive
+  read in the decision's cycle (a deliberate test bug) the scoreboard reported no error; only
+  excl_arm_decide_race's own timing check at the subordinate port failed (3 errors, the write
+  passed with the read forwarded one cycle before its act).
+- atomic_park_move: the subordinate agent reads its memory at the AR handshake, so an atomic's
+  read that overtakes an older exclusive read's data does not change that read's data; the
+  test's port-order check (the atomic's AR after the read's last R beat) and the atomic engine's
+  checker catch it (shown on two scratch copies with the slot's move broken), its data checks
+  do not.
 
 - FuseSoC (2.4.7, with edalize 0.6.8, from PyPI into a virtual environment; not used by CI):
   ``fusesoc core-info`` reads ``hickory_axi.core``; the targets ``lint_bringup_min``,
@@ -432,24 +448,9 @@ Found in the final review (not mended in this state)
   (its beat-charged frame rules removed); the frame is now checked by ``hk_arb_slot_chk``,
   written from the page by another hand.
 - Files past the coding standard's 600 lines of logic (non-blank, non-comment lines, ports and
-  parameter checks included): hk_axi_downsizer.v 1,178, hk_axi_upsizer.v 945, hk_excl_mon.v 754,
+  parameter checks included): hk_axi_downsizer.v 1,178, hk_axi_upsizer.v 945, hk_excl_mon.v 756,
   hk_sub_node.v 748, hk_mgr_conv.v 730, hk_atomic_eng.v 721, hk_sub_conv.v 659, hk_fw.v 656,
   hk_axi_cdc.v 624 (hk_xbar.v, the top level's wiring, 2,093).
-- Missed target, the subordinate node at smartnic-main: ``make synth-unit SYN_TOP=hk_sub_node``
-  at smartnic-main parameters (subordinate node page, "Implementation figures") of this state
-  fails 500 MHz before placement: 79,453 cells, register to register -153.7 ps at 402
-  endpoints, from the firewall's AR register through the atomic engine's lock compare and the
-  monitor's pass-or-park choice into the tracker's read entries (``trk_valid_d``) and its full
-  flag, whose next state is the AND of every entry's next valid, this cycle's allocation
-  included (about 2.0 ns of logic, the last 0.9 ns a chain of ORs over the entries). The same
-  target on the state before this change's monitor gives 79,163 cells and +24.4 ps (+55.2 ps on
-  this endpoint): the monitor's new logic is not on the path (its new flags feed the exclusive
-  write's decision register and the B records only); the mapped structure of the path differs
-  between the two netlists. The path has no margin in either, and it is fixed in neither: the
-  full flag's next state could take the allocation as the last select (full next = allocation
-  ? AND of (kept entries OR the allocated entry) : AND of kept entries, the allocated entry
-  known from the registers), not done here. The three bringup-min nodes meet 500 MHz after
-  layout (README, "Layout"). The node is over its budget of 70,000 cells.
 - Ordering between the atomic engine and the exclusive monitor: an atomic now waits for the
   overlapping reads parked in the monitor (atomic engine page, "Address-range hazard lock").
   The split engine and monitor pass the exclusive and atomic tests of ``make test`` in both

@@ -470,26 +470,17 @@ Implementation figures
 ``make synth-unit SYN_TOP=hk_atomic_eng SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 MGR_IDX_W 4
 RID_W 4 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8 NUM_SLOTS 4 TRK_RD 32 TRK_WR 32 PARK 2
 WQ_DEPTH 8 R_REG 0 B_REG 0"`` (ASAP7, slow corner, 2 ns clock, 600 ps input and output delays,
-static timing before placement): 23,857 cells, 3,138 um2 (budget 25,000 cells, subordinate node
-page, "Area budgets per unit"); worst slack register to register +921 ps, input to register
-+413 ps, register to output +459 ps, input to output -132 ps: 4 failing endpoints, all on the
-pass-through paths from ``s_ar_payload_i`` / ``s_aw_payload_i`` through the range computation and
-the lock compare to ``s_ar_ready_o``, ``m_ar_valid_o`` and ``m_aw_valid_o`` (about 930 ps inside
-the engine, against the 800 ps that the unit constraints leave between two 600 ps delays). In the
-node this path runs from the firewall's register through the engine and the exclusive monitor
-into ``hk_sub_port``'s slice, with a budget of about 1.2 ns of logic; it was not timed in the
-node. Not run: placement, routing, the fast corner. An earlier version of the data
-path (byte shifters for the W and R capture and the W output, the ALU select after E2)
-measured 27,901 cells.
-
-These figures are of the engine before the monitor's park ports (``MPARK`` park bits per slot and
-the park compare) and before the split into ``hk_atomic_arp``, ``hk_atomic_wp`` and
-``hk_atomic_rb``; the engine of this state was not synthesized alone (the run was queued behind
-other builds and was not run). Inside the node (subordinate node
-page, "Implementation figures", smartnic-main) the paths through the engine meet 500 MHz: the
-firewall's register through the engine and the monitor into the tracker +66.6 ps, the slots'
-snapshots +204.5 ps, the engine's read through the monitor's park decision +55.5 ps (the node's
-worst), the R path +633.2 ps.
+static timing before placement): 24,759 cells, 3,243 um2, 2,953 flops (budget 25,000 cells,
+subordinate node page, "Area budgets per unit"); worst slack register to register +714.1 ps,
+input to register +210.0 ps, register to output +418.3 ps, input to output -225.1 ps: 4
+failing endpoints, on the pass-through path from ``s_ar_payload_i`` through the range
+computation and the lock compare to ``s_ar_ready_o`` (the unit constraints leave 800 ps between
+two 600 ps delays). In the node the path starts at the firewall's register and ends in the
+tracker's flags and ``hk_sub_port``'s slices, and meets 500 MHz there (subordinate node page,
+"Implementation figures": the request path into the tracker's read full flag +405.8 ps, into
+the slots' snapshots +472.9 ps at smartnic-main). Not run: placement, routing, the fast corner
+of the engine alone. An earlier version of the data path (byte shifters for the W and R capture
+and the W output, the ALU select after E2) measured 27,901 cells.
 
 Size after the split (non-blank, non-comment lines, port lists and parameter checks included):
 ``hk_atomic_eng`` 721, ``hk_atomic_arp`` 207, ``hk_atomic_wp`` 203, ``hk_atomic_rb`` 228 (the

@@ -549,15 +549,15 @@ Timing
 Implementation figures
 ----------------------
 
-This state, ``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4
-MGR_ID_W 8 NUM_MGR 9 ADDR_W 40 DATA_W 256 USER_W 8 NUM_MON 8 TRK_RD 32 TRK_WR 32 XW_MAX 8"
-SYN_CFG=smartnic_main`` (the node's smartnic-main values; flow as below): 15,239 cells,
-2,063 um2, 1,861 flops; worst slack register to register +785.3 ps, input to register
-+323.8 ps, register to output +413.9 ps, input to output -45.9 ps (95 failing endpoints:
-``s_aw`` AWLOCK through the decision's block of the forward to ``m_ar``, at the unit's own input
-and output delays of 600 ps each; inside the node its inputs come from the firewall's register).
-That is over the budget of 12,000 cells; the records for ``XW_MAX`` 8 and their held-B claims
-are part of it. Not run: placement, routing, the fast corner.
+``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4 MGR_ID_W 8
+NUM_MGR 9 ADDR_W 40 DATA_W 256 USER_W 8 NUM_MON 8 TRK_RD 32 TRK_WR 32 XW_MAX 8"
+SYN_CFG=smartnic_main`` (the node's smartnic-main values; flow as below): 15,321 cells,
+2,079 um2, 1,861 flops; worst slack register to register +830.5 ps, input to register
++385.7 ps, register to output +364.9 ps, input to output +160.6 ps (``s_ar`` to
+``m_ar_valid_o``, at the unit's own input and output delays of 600 ps each); no failing
+endpoint. The ``s_aw`` inputs no longer reach the ``m_ar`` payload (section "Timing"). That is
+over the budget of 12,000 cells; the records for ``XW_MAX`` 8 and their held-B claims are part
+of it. Not run: placement, routing, the fast corner.
 
 Figures of an older structure (before the park ranges below):
 ``make synth-unit SYN_TOP=hk_excl_mon SYN_PARAMS="FID_W 9 MGR_IDX_W 4 RID_W 4 MGR_ID_W 8
@@ -574,13 +574,13 @@ park entry). Not run: placement, routing, the fast corner.
 
 These figures are of the monitor before its park ranges for the atomic engine (two 12-bit offsets
 and a flag per park entry, and one ``hk_atomic_rng`` on ``s_ar``) and before the split into
-``hk_excl_mons``. The monitor's share of the node's figure is in the subordinate node page,
-"Implementation figures"; the node's worst path (+55.5 ps at smartnic-main) ends in a park
-entry's count of same-ID bursts (the tracker's same-ID read query of the read at ``s_ar`` and its
-population count).
+``hk_excl_mons``. The node's figures are in the subordinate node page, "Implementation
+figures"; the node's worst path (+177.7 ps at smartnic-main) ends in a park entry's count of
+same-ID bursts (the tracker's same-ID read query of the read at ``s_ar`` and its population
+count).
 
 Size after the split (non-blank, non-comment lines, port lists and parameter checks included):
-``hk_excl_mon`` 768, ``hk_excl_mons`` 352.
+``hk_excl_mon`` 770, ``hk_excl_mons`` 352.
 
 Observable properties
 ---------------------

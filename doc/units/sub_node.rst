@@ -311,13 +311,6 @@ stated in section "Implementation figures").
 Implementation figures
 ----------------------
 
-This state (the exclusive monitor's liveness hold mended), the same target and parameters as
-below: 79,453 cells, 11,038 um2, 11,457 flops; worst slack register to register -153.7 ps at
-402 endpoints (the firewall's AR register through the atomic engine and the monitor's
-pass-or-park choice into the tracker's read entries and read full flag), input to register
-+139.9 ps, register to output +398.6 ps, no input-to-output path: a missed target (known
-issues). The figures below are of an earlier state of the node.
-
 Whole node, smartnic-main parameters (a DDR-channel node: atomic engine with 4 slots, exclusive
 monitor with 8 monitors, 16 firewall regions, 32 + 32 tracker entries, full slices), measured
 with ``make synth-unit SYN_TOP=hk_sub_node SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 MGR_IDX_W 4
@@ -325,99 +318,88 @@ NUM_MGR 9 RID_W 4 MGR_ID_W 8 ADDR_W 40 DATA_W 256 USER_W 8 SLICE 31 NATIVE_EXCL 
 EXCL_MONITORS 8 FW_REGIONS 16 OUT_MAX 258 TRK_RD 32 TRK_WR 32 TRK_TAG_W 12 ATOMIC_SLOTS 4
 EXCL_NONE 0 FW_MGR_OUT_MAX 32 FW_W_DEPTH 8 FW_RESET_ALLOW 1"`` (ASAP7, WC corner, 2.0 ns clock,
 600 ps input and output delays and 100 ps uncertainty of the unit constraints, static timing
-before placement). The run was made on the sources of this state with the node passing the
-tracker's query masks (``HK_TRK_Q_*``) explicitly, which synthesis makes equal to leaving the
-unread vectors unconnected. Paths inside the node by class and by the units they cross: the
-``HK_STA`` lines of the target and, for the named paths, ``report_checks`` on the same netlist.
+before placement). Paths inside the node by class: the ``HK_STA`` lines of the target; by the
+units they cross: the worst path to each named group of register D pins (or output ports), from
+an OpenROAD ``find_timing_paths -to`` query on the same netlist and constraints (the query's
+script is not part of the repository).
 
 ==========================================================  =========================================
 Figure                                                      smartnic-main
 ==========================================================  =========================================
-cells                                                       77,382 (budget 70,000: over by 7,382)
-area (um2)                                                  10,789
-flops                                                       11,207
-worst slack, register to register                           +55.5 ps: the engine's read request
-                                                            (a slot's AR register) through the
-                                                            engine's ``m_ar`` choice, the monitor's
-                                                            park decision and the tracker's same-ID
-                                                            read query into a park entry's count
-worst slack, input to register                              +144.7 ps: ``r_ready_i`` through the R
+cells                                                       78,512 (budget 70,000: over by 8,512)
+area (um2)                                                  10,945
+flops                                                       11,465
+worst slack, register to register                           +177.7 ps: an atomic slot's read request
+                                                            (its AX register) through the engine's
+                                                            ``m_ar`` choice, the monitor's park
+                                                            decision and the tracker's same-ID read
+                                                            query into a park entry's count
+worst slack, input to register                              +160.3 ps: ``r_ready_i`` through the R
                                                             handshake into a park entry's count
-worst slack, register to output                             +488.6 ps (``b_id_o``, the firewall's
+worst slack, register to output                             +421.8 ps (``b_id_o``, the firewall's
                                                             B merge)
 input to output                                             none
-request path into the tracker's write entries               +66.6 ps (the firewall's AW register
-                                                            through the engine and the monitor into
-                                                            the write full flag)
-request path into the tracker's read entries                +103.5 ps (the engine's read into the
-                                                            read full flag)
-request path into the atomic slots' snapshots               +204.5 ps
-request path into ``hk_sub_port``'s AR slice                +318.1 ps
-R path, ``hk_sub_port``'s R slice to ``r_payload_o``        +633.2 ps (666.8 ps of logic: the
-                                                            monitor's and the engine's ID compares
-                                                            and selects, the firewall's merge)
-``axi_rvalid_i`` into ``hk_sub_port``'s R slice             +1,020.2 ps
+failing endpoints                                           0
+request path into the tracker's read full flag              +405.8 ps (the firewall's AW register
+                                                            through the engine's AW lock compare
+                                                            and the monitor's decision into the
+                                                            withheld exclusive forward)
+request path into the tracker's write full flag             +586.6 ps
+request path into the tracker's read entries                +312.6 ps (a slot's AX register into an
+                                                            entry's line range)
+request path into the tracker's write entries               +466.5 ps
+request path into the atomic slots' snapshots               +472.9 ps
+request path into the monitor's event registers             +426.7 ps
+request path into ``hk_sub_port``'s AR slice                +379.2 ps
+R path, ``hk_sub_port``'s R slice to ``r_payload_o``        +583.6 ps
+``axi_rvalid_i`` into ``hk_sub_port``'s R slice             +1,021.9 ps
 ==========================================================  =========================================
 
-The R path meets 500 MHz with the R register where it is (``hk_sub_port``'s R slice): 666.8 ps of
-logic from the slice register through the monitor, the engine and the firewall to the node's
-output, leaving the response crossbar's 9:1 select and the reorder buffer's input slice the
-600 ps of the unit constraints plus 633 ps of slack; no register is moved. The node has no path
-from an input to an output. The same-ID count of a new tracker entry is no longer on the request
-path (section "Tracker implementation"): before this change the worst path of the bringup-min
-node ran from the firewall's register into the count (+207.9 ps, below).
+The request handshake at the tracker point is the latest signal of the node's request path
+(the firewall's register, the engine's lock compare, the monitor's pass-or-park choice and its
+exclusive write's decision). It reaches the tracker's valid and pending flags and the last
+select of its full flags, the monitor's park and arm state, and one move flag per atomic slot;
+no entry field, snapshot bit or payload select waits for it (section "Tracker
+implementation"; atomic engine page, "Read-modify-write sequence"; exclusive monitor page,
+"Timing").
 
-Bringup-min: the node was measured before the changes of this state only (``make synth-unit
-SYN_TOP=hk_sub_node SYN_CFG=bringup_min SYN_PARAMS="FID_W 5 MGR_IDX_W 2 NUM_MGR 3 RID_W 2
-MGR_ID_W 4 ADDR_W 32 DATA_W 64 USER_W 2 SLICE 31 NATIVE_EXCL 0 NATIVE_ATOMIC 0 EXCL_MONITORS 2
-FW_REGIONS 4 OUT_MAX 10 TRK_RD 8 TRK_WR 8 TRK_TAG_W 20 ATOMIC_SLOTS 2 EXCL_NONE 0 FW_MGR_OUT_MAX
-4 FW_W_DEPTH 4 FW_RESET_ALLOW 1"``): 30,687 cells per node, the three nodes of bringup-min
-(identical parameters: every subordinate gets the engine and the monitor, the fabric width is 64
-bits at each) 92,061 cells against the budget of 30,000 for the three; worst slack register to
-register +207.9 ps (into the tracker's count), input to register +484.2 ps, register to output
-+687.4 ps, R path +801.6 ps, no input-to-output path. The state of this page was not measured in
-bringup-min (the run was queued behind other builds and was not run); the changes add the
-monitor's park ranges and the slots' park bits and remove nothing of size, so the figure stays
-about 31,000 per node.
+The R path meets 500 MHz with the R register where it is (``hk_sub_port``'s R slice): from the
+slice register through the monitor, the engine and the firewall to the node's output it leaves
+the response crossbar's 9:1 select and the reorder buffer's input slice the 600 ps of the unit
+constraints plus 583.6 ps of slack; no register is moved. The node has no path from an input to
+an output.
 
-Previous figures of the tracker alone (before the count change, all 12 query vectors built; the
-unit alone with the node's masks, ``SYN_PARAMS`` plus ``Q_RD_OVL 1 Q_WR_OVL 3 Q_RD_FID 2 Q_WR_FID
-4``, was not measured in this state):
+Bringup-min (``make synth-unit SYN_TOP=hk_sub_node SYN_CFG=bringup_min SYN_PARAMS="FID_W 5
+MGR_IDX_W 2 NUM_MGR 3 RID_W 2 MGR_ID_W 4 ADDR_W 32 DATA_W 64 USER_W 2 SLICE 31 NATIVE_EXCL 0
+NATIVE_ATOMIC 0 EXCL_MONITORS 2 FW_REGIONS 4 OUT_MAX 10 TRK_RD 8 TRK_WR 8 TRK_TAG_W 20
+ATOMIC_SLOTS 2 EXCL_NONE 0 FW_MGR_OUT_MAX 4 FW_W_DEPTH 4 FW_RESET_ALLOW 1"``): 32,115 cells,
+4,448 um2, 4,681 flops per node; the three nodes of bringup-min (identical parameters: every
+subordinate gets the engine and the monitor, the fabric width is 64 bits at each) 96,345 cells
+against the budget of 30,000 for the three; worst slack register to register +466.8 ps (into a
+park entry's count), input to register +461.6 ps, register to output +713.1 ps, no failing
+endpoint, no input-to-output path; the request path into the tracker's read full flag +571.1 ps,
+write full flag +634.4 ps, the slots' snapshots +607.6 ps; R path +752.3 ps. The laid-out
+figures of the three nodes are in the README ("Layout").
 
+``hk_sub_track`` alone (all 12 query vectors built), measured with ``make synth-unit
+SYN_TOP=hk_sub_track SYN_CFG=smartnic_main SYN_PARAMS="FID_W 9 ADDR_W 40 TRK_RD 32 TRK_WR 32
+TAG_W 12 NUM_Q 3"`` (ASAP7, WC corner, 2.0 ns clock; the unit constraints put 30% of the period
+on every input and output, so a path from a query input to a query output has 0.8 ns; timing
+before placement): 22,677 cells, 3,228 um2, 2,644 flops; worst slack register to register
++670.0 ps (the pending ID's compare and count into ``qpos``), input to register +200.1 ps,
+register to output +530.8 ps, input to output (query) -286.3 ps at 228 endpoints. The unit alone
+with the node's masks (section "Tracker implementation") was not measured. Bringup-min
+(``FID_W 5 ADDR_W 32 TRK_RD 8 TRK_WR 8 TAG_W 20 NUM_Q 3``) was measured only on an earlier
+structure (before the count change): 6,376 cells, query input to output +79 ps.
 
-``hk_sub_track`` alone, measured with ``make synth-unit SYN_TOP=hk_sub_track`` (ASAP7, WC
-corner, 2.0 ns clock; the unit constraints put 30% of the period on every input and output,
-so a path from a query input to a query output has 0.8 ns; timing before placement):
-
-=====================================  ==================  ==================
-Figure                                 smartnic-main       bringup-min
-=====================================  ==================  ==================
-``SYN_PARAMS``                         ``FID_W 9 ADDR_W    ``FID_W 5 ADDR_W
-                                       40 TRK_RD 32        32 TRK_RD 8
-                                       TRK_WR 32 TAG_W     TRK_WR 8 TAG_W
-                                       12 NUM_Q 3``        20 NUM_Q 3``
-``SYN_CFG``                            smartnic_main       bringup_min
-cells                                  22,512              6,376
-of which flops                         2,562               674
-area (um2)                             3,195               884
-worst slack, register to register      +872 ps             +1,225 ps
-worst slack, input to register         +359 ps             +690 ps
-worst slack, register to output        +885 ps             +836 ps
-worst slack, input to output (query)   -167 ps             +79 ps
-=====================================  ==================  ==================
-
-Budget: 12,000 cells at smartnic-main. **The measured 22,512 cells miss it by 10,512.** The
+Budget: 12,000 cells at smartnic-main. **The measured 22,677 cells miss it by 10,677.** The
 query compares dominate: 3 ports, 2 directions and 32 entries make 192 sets of a 12-bit tag
-equality, two 6-bit line compares and a 9-bit ID equality (of the cell list: 5,640 XOR/XNOR
-cells, 1,436 majority cells, most of them in those compares), beside 2,562 flops and 2,202
-buffers of the query inputs' fanout. The node reads 5 of the 12 vectors; the unit alone
-with the node's masks (section "Tracker implementation") was not measured in this state.
+equality, two 6-bit line compares and a 9-bit ID equality, beside the flops and the buffers of
+the query inputs' fanout. The node reads 5 of the 12 vectors.
 
-Timing: the one failing group at smartnic-main is input to output, 192 query outputs at -167 ps
-against the unit constraint's 0.8 ns: the query range (shift and 16-bit add), the fanout of the
-query's lines to 64 entries, a 6-bit compare and the final AND take 0.97 ns. In the node the
-query inputs leave a register (the firewall's input register, or the engine's output) and the
-outputs end in the users' snapshot registers within the 2.0 ns cycle; the node's own figure
-(``make synth``, not run for this page) decides it. Register-to-register paths (allocation
-count, retirement) have +872 ps.
+Timing: the one failing group at smartnic-main is input to output, the query outputs against
+the unit constraint's 0.8 ns: the query range (shift and 16-bit add), the fanout of the query's
+lines to 64 entries, a 6-bit compare and the final AND. In the node the query inputs leave a
+register (the firewall's input register, or the engine's output) and the outputs end in the
+users' snapshot registers within the 2.0 ns cycle; the node's own figures above decide it.
 

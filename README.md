@@ -397,7 +397,8 @@ and output delays of 30% of the period, minimum 0:
 |---|---|---|---|---|
 | bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg in the performance monitor's latency statistics; in2reg +146.8 ps, reg2out +402.3 ps, no input-to-output path; 38,100 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +8.3 ps, reg2out +18.5 ps, in2reg -20.5 ps at 1,481 endpoints, repaired by the layout) | 254,095 | +99.1 ps | 0 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
-| hk_sub_node, smartnic-main (budget 70,000; this state: firewall's AR register to the tracker's read full flag, a missed target in the known issues) | 79,453 | -153.7 ps | 402 | `make synth-unit` |
+| hk_sub_node, smartnic-main (budget 70,000; in2reg +160.3 ps, reg2out +421.8 ps, no input-to-output path; the tracker's read full flag +405.8 ps) | 78,512 | +177.7 ps | 0 | `make synth-unit` |
+| hk_sub_node, bringup-min (budget 30,000 for the three nodes; in2reg +461.6 ps, reg2out +713.1 ps, no input-to-output path; the tracker's read full flag +571.1 ps) | 32,115 | +466.8 ps | 0 | `make synth-unit` |
 | hk_mgr_node, bringup-min, 1 fakeregfile_64x64 (budget 8,000; 20,336 before the reorder buffer's RAM; the W buffer's share 1,721) | 11,038 | +889.7 ps | 0 | `make synth-unit` (rule tables as parameter defaults of a copy) |
 | hk_mgr_node, smartnic-main M0, 16 fakeregfile_64x64 (budget 20,000; 41,472 and 20 tiles before the reorder buffer's RAM; the W buffer's share 5,510) | 50,633 | +71.6 ps (read reorder buffer path, manager port page, "W buffer") | 0 | `make synth-unit` (as above) |
 | hk_perf, bringup-min, 2 fakeregfile_64x64 (budget 10,000; 55,706 before) | 22,400 | +714.5 ps | 0 | `make synth-unit` |
@@ -411,8 +412,10 @@ and output delays of 30% of the period, minimum 0:
 | hk_arb_slot, smartnic-main (the frame of one port) | 2,287 | +1282.4 ps | 0 | `make synth-unit` |
 | hk_qos, smartnic-main (this state: in2reg +244.5 ps, in to out +109.3 ps) | 8,527 | +680.2 ps | 0 | `make synth-unit` |
 | hk_trace, bringup-min (this state, 4 fakeram7_128x64; budget 8,000) | 8,048 | +974.7 ps | 0 | `make synth-unit` |
-| hk_excl_mon, smartnic-main (this state, budget 12,000; in2reg +323.8 ps, reg2out +413.9 ps, in to out -45.9 ps at 95 endpoints under the unit's own port delays: s_aw AWLOCK to m_ar, whose inputs come from the firewall's register inside the node) | 15,239 | +785.3 ps | 95 | `make synth-unit` |
-| Not remeasured in this state: hk_atomic_eng (23,857), hk_sub_track (22,512), hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
+| hk_excl_mon, smartnic-main (budget 12,000; in2reg +385.7 ps, reg2out +364.9 ps, in to out +160.6 ps under the unit's own port delays) | 15,321 | +830.5 ps | 0 | `make synth-unit` |
+| hk_atomic_eng, smartnic-main (budget 25,000; in2reg +210.0 ps, reg2out +418.3 ps, in to out -225.1 ps under the unit's own port delays: s_ar payload to s_ar_ready, met inside the node) | 24,759 | +714.1 ps | 4 | `make synth-unit` |
+| hk_sub_track, smartnic-main, all 12 query vectors (budget 12,000; in2reg +200.1 ps, reg2out +530.8 ps, query in to out -286.3 ps under the unit's own port delays, met inside the node) | 22,677 | +670.0 ps | 228 | `make synth-unit` |
+| Not remeasured in this state: hk_fw (19,067), hk_dbg_mgr smartnic-main (54,621) | | | | earlier `make synth-unit` |
 
 The `make synth-unit` parameter sets are those of the smartnic-main instances (the unit pages
 name them); `make synth` of the whole smartnic-main did not complete (see the known issues).
