@@ -69,7 +69,8 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   the atomic engine at subordinates without native atomics (4 atomics in flight in
   smartnic-main, 2 in bringup-min, each with its own address-range lock and tracker snapshot,
   one pipelined ALU; a read held by a lock is parked so that later reads pass it; an atomic
-  also waits for the overlapping reads parked in the exclusive monitor below), passed through
+  also waits for the overlapping reads parked in the exclusive monitor below, test
+  atomic_park_move in both configurations), passed through
   at the one with (smartnic-main S6).
 - Exclusive accesses: an exclusive monitor at every subordinate with exclusive support (8 or 2
   monitors): an exclusive read waits in a park buffer only for the older writes that overlap
@@ -82,8 +83,8 @@ channels, IDs, ordering and error rules, clocks and resets, unit placement, conf
   a cap of fewer than 3 x HOLD + 192 cycles, and never stops the Bs of other IDs for more than
   two cycles: with k spinners on one word, k at most the monitors, no pair fails more than k
   times in a row; tests excl_spin_fair and excl_spin_tight at a synchronous and an asynchronous
-  subordinate of both configurations, excl_poll_hang, excl_bhold_stream and
-  excl_leave_mismatch in both, excl_bhold_cap in smartnic-main);
+  subordinate of both configurations, excl_poll_hang, excl_bhold_stream,
+  excl_leave_mismatch and excl_arm_decide_race in both, excl_bhold_cap in smartnic-main);
   a monitor-cleared event per manager
   (``top_excl_evt_o``). smartnic-main S6 (PCIe outbound) has no exclusive support: exclusives
   there get OKAY.
