@@ -9,8 +9,8 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores):
-"124 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 1506 s". The
+of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores, ``JOBS=3``, beside a layout):
+"135 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 2231 s". The
 list, by group:
 
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
@@ -31,8 +31,8 @@ list, by group:
 - From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
-``make test-full`` (the smartnic-main runs, CI's build reused: ``FULL=1 CONFIGS=smartnic_main
-BUILD=0``) on this state: 71 runs, 60 passed, 0 failed, 11 known failures; those listed ``make
+``make test-full`` (the smartnic-main runs, ``FULL=1 CONFIGS=smartnic_main BUILD=0`` on a
+build of this state's RTL made before the two new directed tests) on this state: 75 runs, 64 passed, 0 failed, 11 known failures; those listed ``make
 test-full`` only are: exatom_pairs (no exclusive write succeeded for 2,096 cycles against the
 test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; 1 of 57 exclusive writes
 passed, and the reference monitor agrees with the unit on every one: the pairs' exclusive writes
@@ -63,8 +63,8 @@ Targets missed
   tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
   (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
   arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
-- CI's half hour: ``.ci/run`` took 1506 s for this state on 8 cores (3618 s with 3 jobs on
-  cores that layouts were using); the 2-core time was not measured on this state (2177 s on 2
+- CI's half hour: ``.ci/run`` took 2231 s for this state with 3 jobs on cores that a layout
+  was using (797 s for the previous state on 8 idle cores); the 2-core time was not measured on this state (2177 s on 2
   cores for an earlier, shorter list), so whether it finishes well inside 2 hours on 2 cores is
   not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate
@@ -102,15 +102,18 @@ Targets missed
 - Area and whole-design timing (the budgets of the unit pages and of the area review; cells are
   mapped ASAP7 cells before placement, RAM macros apart):
 
-  * ``make synth SYN_CFG=bringup_min`` on this state: 254,095 cells and 38,100 um2 (315,562 and
+  * ``make synth SYN_CFG=bringup_min`` on this state: 255,652 cells and 38,175 um2 (315,562 and
     46,610 um2 before this release's area work; budget 80,000, goal 40,000). Timing at 500 MHz
     with the SDC's port delays and uncertainty: no failing setup endpoint, worst reg2reg
-    +99.1 ps (in the performance monitor's latency statistics), in2reg +146.8 ps, reg2out
-    +402.3 ps, no input-to-output path. The recovery figure before placement (-55.1 ns on the
-    unbuffered reset net) is left to the layout flow. Hold before placement (minimum port
-    delays of 0, ideal clocks, worst of both corners): reg2reg +8.3 ps, reg2out +18.5 ps, in2reg
-    -20.5 ps with 1,481 failing hold endpoints (inputs straight into port flops, no hold buffer
-    yet); printed, not judged: the layout repairs hold.
+    +8.2 ps (from the time counter into the snapshot's epoch register: little margin; the
+    snapshot's RTL is unchanged; the previous state's netlist had its worst path in the
+    performance monitor, +99.1 ps, and this path's slack there was not recorded; the snapshot
+    is not laid out), in2reg
+    +158.4 ps, reg2out +439.7 ps, no input-to-output path. The recovery figure before placement
+    (-55.1 ns on the unbuffered reset net) is left to the layout flow. Hold before placement
+    (minimum port delays of 0, ideal clocks, worst of both corners): reg2reg +10.8 ps, reg2out
+    +18.5 ps, in2reg -21.2 ps with 1,367 failing hold endpoints (inputs straight into port
+    flops, no hold buffer yet); printed, not judged: the layout repairs hold.
   * By unit, bringup-min, from ``make pnr``'s hierarchical synthesis of the state before this
     release's area work (mapped cells per instance): subordinate node 30,935 / 30,653 / 30,549,
     performance monitor 55,435, manager node 20,673 / 20,566 and the debug manager's 19,582,
@@ -161,14 +164,12 @@ Targets missed
     (11,063 cells before layout), the firewall registers (11,916; stopped in detailed routing for
     time in the previous state's run, +147.8 ps after global routing), the snapshot (13,248), the
     debug manager (15,732) and the performance monitor (22,469). The three subordinate nodes
-    (about 32,300 cells each) were laid out in this state, one after another on 8 threads: 37 to
-    51 minutes and a peak of 12.5 to 12.8 GB each; two side by side do not fit this machine's
-    23 GB.
+    (31,784 to 32,278 cells each after layout) were laid out in this state, one after another on
+    8 threads: 61 to 72 minutes (on cores shared with other runs) and a peak of 12.9 GB each; two
+    side by side do not fit this machine's 23 GB.
   * How the ``make pnr`` figures were made (``PNR_UNITS`` runs, not one run from scratch). The
-    three subordinate nodes: this state's run, a new hierarchical synthesis of the whole
-    configuration and its budgets with the final scripts (that synthesis read a text of
-    ``hk_excl_mons.v`` that wrote one constant, the hold epoch's increment, as a concatenation;
-    the committed text writes it from an integer; the value is the same at these parameters).
+    three subordinate nodes: this state's run on a clean checkout of the committed RTL, a new
+    hierarchical synthesis of the whole configuration and its budgets with the final scripts.
     The other 18 units: the previous state's run, made while the scripts changed: its
     hierarchical netlist is the synthesis of the state before the trace and QoS change for
     every unit but ``hk_trace`` and the two ``hk_qos`` (the other units' RTL is the same in

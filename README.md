@@ -297,22 +297,21 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
-lint, elab and formal passed; "131 passed, 0 failed", 9 known failures, 0 listed runs passing,
-"CI: passed in 797 s". `make test-full`'s smartnic-main runs
-(`FULL=1 CONFIGS=smartnic_main`, its own build, 3 jobs): 75 runs, 64 passed, 0 failed, 11 known
-failures (dbg_rw and snap_live their listed time-outs; run on the final RTL, before the last
-test-only change). smartnic-main simulated at 160 to 770 fabric cycles per second,
-bringup-min at 460 to 3,600 in those runs (the runner's figures, on cores shared with an
-earlier `.ci/run`), far below the testbench-speed goal.
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores,
+run with `JOBS=3` beside a layout: lint, elab and formal passed; "135 passed, 0 failed", 9 known
+failures, 0 listed runs passing, "CI: passed in 2231 s" (797 s for the previous state without
+`JOBS` on idle cores). `make test-full`'s smartnic-main runs (`FULL=1 CONFIGS=smartnic_main`,
+3 jobs, on the final RTL, before the two new directed tests, which CI ran in both
+configurations): 75 runs, 64 passed, 0 failed, 11 known failures (dbg_rw and snap_live their
+listed time-outs). smartnic-main simulated at 160 to 770 fabric cycles per second,
+bringup-min at 460 to 3,600 in the previous state's runs, far below the testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
-tables below are from the previous state's `make test` run (this state's bringup-min latency
-figures are the same; the change does not touch those paths); the benchmark table (`make
+tables below are from the previous state's `make test` run (this state adds no register on
+those paths, and its `make test` latency run, which judges the synchronous limits, passed); the benchmark table (`make
 perf`) is from the previous release; three of its runs and the subordinate node's four were
 rerun on the previous state (below). `make netlist-test` on this state's hierarchical netlist of
 `make pnr` (`NETLIST=...`, the run of the subordinate nodes): the RTL and the netlist both passed
-from X (384 bytes compared, 369
-cycles each).
+from X (384 bytes compared, 369 cycles each).
 
 Latency at the fabric clock, no contention, zero-latency subordinates, full slices
 (`make test`, test `latency`, which keeps the figures per path class and judges only the
@@ -396,7 +395,7 @@ and output delays of 30% of the period, minimum 0:
 
 | Design | Cells | Worst reg-to-reg slack | Failing endpoints | Measured by |
 |---|---|---|---|---|
-| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg in the performance monitor's latency statistics; in2reg +146.8 ps, reg2out +402.3 ps, no input-to-output path; 38,100 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +8.3 ps, reg2out +18.5 ps, in2reg -20.5 ps at 1,481 endpoints, repaired by the layout) | 254,095 | +99.1 ps | 0 | `make synth SYN_CFG=bringup_min` |
+| bringup-min, whole, this state (worst over every path group with clock uncertainty; reg2reg from the time counter into the snapshot's epoch register, whose RTL is unchanged (the previous state's worst, +99.1 ps, was in the performance monitor); in2reg +158.4 ps, reg2out +439.7 ps, no input-to-output path; 38,175 um2; hold with minimum port delays of 0, before placement and hold buffers: reg2reg +10.8 ps, reg2out +18.5 ps, in2reg -21.2 ps at 1,367 endpoints, repaired by the layout) | 255,652 | +8.2 ps | 0 | `make synth SYN_CFG=bringup_min` |
 | bringup-min, whole, the previous release (in2out -41.6 ps through the QoS gate) | 315,562 | +161.6 ps | 3 | `make synth SYN_CFG=bringup_min` |
 | hk_sub_node, smartnic-main (budget 70,000; in2reg +160.3 ps, reg2out +421.8 ps, no input-to-output path; the tracker's read full flag +405.8 ps) | 78,512 | +177.7 ps | 0 | `make synth-unit` |
 | hk_sub_node, bringup-min (budget 30,000 for the three nodes; in2reg +461.6 ps, reg2out +713.1 ps, no input-to-output path; the tracker's read full flag +571.1 ps) | 32,115 | +466.8 ps | 0 | `make synth-unit` |
@@ -424,9 +423,11 @@ name them); `make synth` of the whole smartnic-main did not complete (see the kn
 Layout, bringup-min unit by unit (`make pnr`, run as `PNR_UNITS=...` runs, stock OpenROAD
 flow on ASAP7, boundary budgets from the whole configuration's timing; worst slack of the final
 database with its parasitics; cells after layout, buffers included). The three subordinate
-nodes, which contain the exclusive monitor, are of this state: one `make pnr` run from a new
-synthesis of the whole configuration, its budgets, then `PNR_UNITS=hk_u_hk_sub_node_0`, `_2`,
-`_4` one after another on 8 threads (37 to 51 minutes and 12.5 to 12.8 GB each). The other
+nodes, which contain the tracker, the atomic engine and the exclusive monitor, are of this
+state: one `make pnr` run on a clean checkout of the committed RTL, from a new synthesis of the
+whole configuration and its budgets, with `PNR_UNITS="hk_u_hk_sub_node_0 hk_u_hk_sub_node_2
+hk_u_hk_sub_node_4"` one after another on 8 threads (61 to 72 minutes each, on cores shared with
+other runs, and a peak of 12.9 GB each). The other
 units' rows are the previous state's run (their RTL is unchanged since). `make pnr` as a whole
 has not passed: 5 of its 26 units (25 and the glue) have not been laid out, so the assembled
 design was not timed (see the known issues, which also say how these runs were made).
@@ -447,9 +448,9 @@ design was not timed (see the known issues, which also say how these runs were m
 | S0 converter (hk_sub_conv, wires) | 9 | 0 | +654.9 / +654.9 ps | +15.0 / +15.0 ps | 743 MHz | PASS |
 | S1 clock converter (hk_sub_conv, 625 MHz port) | 14,396 | 0 | +355.8 (port), +253.8 / +701.3 (port), +326.5 ps | +61.6 (port), +50.4 / +17.9 (port), +12.6 ps | 573 MHz | PASS |
 | S2 downsizer (hk_sub_conv, synchronous) | 13,135 | 0 | +349.5 / +659.0 ps | +65.1 / +15.3 ps | 606 MHz | PASS |
-| S0 subordinate node (hk_sub_node, this state) | 32,661 | 0 | +18.2 / +142.1 ps | +34.1 / +18.3 ps | 505 MHz | PASS |
-| S1 subordinate node (hk_sub_node, this state) | 32,411 | 0 | +38.4 / +140.4 ps | +31.9 / +18.4 ps | 510 MHz | PASS |
-| S2 subordinate node (hk_sub_node, this state) | 32,603 | 0 | +32.4 / +145.0 ps | +34.9 / +18.1 ps | 508 MHz | PASS |
+| S0 subordinate node (hk_sub_node, this state) | 32,181 | 0 | +15.6 / +152.0 ps | +31.3 / +16.1 ps | 504 MHz | PASS |
+| S1 subordinate node (hk_sub_node, this state) | 31,784 | 0 | +25.5 / +139.8 ps | +36.0 / +19.1 ps | 506 MHz | PASS |
+| S2 subordinate node (hk_sub_node, this state) | 32,278 | 0 | +27.4 / +133.8 ps | +39.0 / +18.4 ps | 507 MHz | PASS |
 | trace (hk_trace) | 9,164 | 0 | +12.4 / +268.9 ps | +34.0 / +13.3 ps | 503 MHz | PASS |
 | request crossbar (hk_xbar_req) | 8,141 | 0 | +6.9 / +110.3 ps | +39.1 / +19.1 ps | 502 MHz | PASS |
 | response crossbar (hk_xbar_resp) | 1,621 | 0 | +49.7 / +146.9 ps | +51.2 / +18.6 ps | 513 MHz | PASS |
