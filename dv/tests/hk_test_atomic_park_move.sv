@@ -43,11 +43,6 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
   localparam int unsigned TAKE_MARGIN = 16;
   localparam int unsigned WAIT_LIMIT = 400;
 
-  typedef struct {
-    longint unsigned c;
-    bit [15:0] id;
-  } ev_t;
-
   int s;
   bit [63:0] base;
   int unsigned wm;
@@ -60,12 +55,6 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
   int unsigned n_split;
   int unsigned n_split_race;
   int unsigned n_orig_checked;
-  // Handshakes at the subordinate port while a round runs: AW, B, AR, and R beats with RLAST.
-  bit watch_on;
-  ev_t aw_log[$];
-  ev_t b_log[$];
-  ev_t ar_log[$];
-  ev_t rl_log[$];
   // Over the races: cycles from XR's last R beat to the atomic's AR at the subordinate, and
   // from the atomic's AW handshake at the manager port to XR's AR at the subordinate.
   longint unsigned gap_min;
@@ -82,35 +71,8 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // The subordinate port
+  // The subordinate port (handshakes recorded by the base's watch_sub_port while a round runs)
   // ------------------------------------------------------------------------------------------
-  task watch_sub();
-    virtual hk_axi_if vif;
-    ev_t e;
-    vif = hk_dv_cfg::sub_vif[s];
-    forever begin
-      @(vif.mon_cb);
-      if (!watch_on || !vif.mon_cb.aresetn) continue;
-      e.c = hk_dv_cfg::cycle();
-      if (vif.mon_cb.awvalid && vif.mon_cb.awready) begin
-        e.id = vif.mon_cb.awid;
-        aw_log.push_back(e);
-      end
-      if (vif.mon_cb.bvalid && vif.mon_cb.bready) begin
-        e.id = vif.mon_cb.bid;
-        b_log.push_back(e);
-      end
-      if (vif.mon_cb.arvalid && vif.mon_cb.arready) begin
-        e.id = vif.mon_cb.arid;
-        ar_log.push_back(e);
-      end
-      if (vif.mon_cb.rvalid && vif.mon_cb.rready && vif.mon_cb.rlast) begin
-        e.id = vif.mon_cb.rid;
-        rl_log.push_back(e);
-      end
-    end
-  endtask
-
   // Fields of a fabric ID {manager index, write-table bit, rid}.
   function int unsigned fid_mgr(bit [15:0] f);
     return int'(32'(f) >> (hk_dv_cfg::rid_w + 1));
@@ -121,13 +83,13 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
   endfunction
 
   // The first event of q with fabric ID f at or after cycle c0: its cycle, or 0.
-  function longint unsigned first_of(ev_t q[$], bit [15:0] f, longint unsigned c0);
+  function longint unsigned first_of(sub_ev_t q[$], bit [15:0] f, longint unsigned c0);
     foreach (q[i]) if (q[i].id == f && q[i].c >= c0) return q[i].c;
     return 0;
   endfunction
 
   // The first event of q of manager m with write-table bit wb: its index, or -1.
-  function int first_mgr(ev_t q[$], int unsigned m, bit wb);
+  function int first_mgr(sub_ev_t q[$], int unsigned m, bit wb);
     foreach (q[i]) if (fid_mgr(q[i].id) == m && fid_wbit(q[i].id) == wb) return i;
     return -1;
   endfunction
@@ -135,15 +97,10 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
   // ------------------------------------------------------------------------------------------
   // The reference monitor's park
   // ------------------------------------------------------------------------------------------
-  function hk_excl_ref ref_mon();
-    env.model.exa.xdrain();
-    return env.model.exa.xref[s];
-  endfunction
-
   // XR's park entry (the exclusive read of manager xm with ID xid), or null.
   function hk_excl_ref_rd xr_entry();
     hk_excl_ref x;
-    x = ref_mon();
+    x = ref_monitor(s);
     if (x == null) return null;
     foreach (x.park[e])
     if (x.park[e].x && x.park[e].mgr == xm && x.park[e].mid == xid) return x.park[e];
@@ -171,6 +128,17 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
     v = wbyte_of(w, a);
     if (v < 0) v = wbyte_of(p, a);
     return 8'(v);
+  endfunction
+
+  // Reports, in round r, that what returned got at a where the test wrote want; 1 if so.
+  function bit byte_differs(int unsigned r, string what, bit [63:0] a, bit [7:0] got,
+                            bit [7:0] want);
+    if (got == want) return 1'b0;
+    error(
+        $sformatf(
+        "round %0d: %s 0x%02h at 0x%0h, the data written before it is 0x%02h", r, what, got, a, want
+        ));
+    return 1'b1;
   endfunction
 
   // The byte at a as aligned INCR read rd (any size) returned it.
@@ -293,20 +261,17 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
       set_compare_value(at, v);
     end
     xr = excl_read_at(xm, xa, xid, int'(xsz), xn >> xsz);
-    aw_log.delete();
-    b_log.delete();
-    ar_log.delete();
-    rl_log.delete();
-    watch_on = 1'b1;
+    clear_sub_log();
+    sub_watch_on = 1'b1;
     env.send(w);
-    for (int unsigned n = 0; n < WAIT_LIMIT && first_mgr(aw_log, wm, 1'b1) < 0; n++) wait_cycles(1);
-    k = first_mgr(aw_log, wm, 1'b1);
+    for (int unsigned n = 0; n < WAIT_LIMIT && first_mgr(sub_aw, wm, 1'b1) < 0; n++) wait_cycles(1);
+    k = first_mgr(sub_aw, wm, 1'b1);
     if (k < 0) begin
       error($sformatf("round %0d: W's AW did not reach subordinate %0d", r, s));
       return;
     end
-    w_aw_c = aw_log[k].c;
-    w_fid  = aw_log[k].id;
+    w_aw_c = sub_aw[k].c;
+    w_fid  = sub_aw[k].id;
     // 3. XR, behind W.
     wait_cycles(urange(0, 8));
     env.send(xr);
@@ -328,7 +293,7 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
     env.send(at);
     for (int unsigned n = 0; n < WAIT_LIMIT && at.t_req == 0; n++) wait_cycles(1);
     e = xr_entry();
-    parked_at_aw = at.t_req != 0 && e != null && !e.fwd && first_of(ar_log, xr_fid, 0) == 0;
+    parked_at_aw = at.t_req != 0 && e != null && !e.fwd && first_of(sub_ar, xr_fid, 0) == 0;
     // 5. W's B, XR's forward and data, the atomic's read.
     env.mgr[xm].wait_done(xr, ok, 20000);
     if (!ok) error($sformatf("round %0d: no response: %s", r, xr.sprint()));
@@ -336,14 +301,14 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
     if (!ok) error($sformatf("round %0d: no response: %s", r, at.sprint()));
     env.mgr[wm].wait_done(w, ok, 20000);
     if (!ok) error($sformatf("round %0d: no response: %s", r, w.sprint()));
-    watch_on = 1'b0;
+    sub_watch_on = 1'b0;
     n_done++;
     if (split) n_split++;
-    w_b_c = first_of(b_log, w_fid, w_aw_c);
-    xr_ar_c = first_of(ar_log, xr_fid, 0);
-    xr_rl_c = (xr_ar_c != 0) ? first_of(rl_log, xr_fid, xr_ar_c) : 0;
-    k = first_mgr(ar_log, am, 1'b1);
-    at_ar_c = (k >= 0) ? ar_log[k].c : 0;
+    w_b_c = first_of(sub_b, w_fid, w_aw_c);
+    xr_ar_c = first_of(sub_ar, xr_fid, 0);
+    xr_rl_c = (xr_ar_c != 0) ? first_of(sub_rl, xr_fid, xr_ar_c) : 0;
+    k = first_mgr(sub_ar, am, 1'b1);
+    at_ar_c = (k >= 0) ? sub_ar[k].c : 0;
     if (w_b_c == 0 || xr_ar_c == 0 || xr_rl_c == 0 || at_ar_c == 0) begin
       error($sformatf(
             "round %0d: missing at the subordinate: W's B %0d, XR's AR %0d, %s %0d, %s %0d",
@@ -423,20 +388,7 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
       for (int unsigned i = 0; i < xn; i++) begin
         bit [63:0] a;
         a = xa + 64'(i);
-        if (rd_byte(xr, a) != exp_byte(p, w, a)) begin
-          error($sformatf(
-                "round %0d: XR returned 0x%02h at 0x%0h, the data written before it is 0x%02h",
-                r,
-                rd_byte(
-                    xr, a
-                ),
-                a,
-                exp_byte(
-                    p, w, a
-                )
-                ));
-          break;
-        end
+        if (byte_differs(r, "XR returned", a, rd_byte(xr, a), exp_byte(p, w, a))) break;
       end
     end
     if (at.done && hk_atomic_model::returns_data(atop)) begin
@@ -450,22 +402,17 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
           bit [ 7:0] v;
           a = c + 64'(i);
           v = at.rdata[0][8*int'(a%64'(abb))+:8];
-          if (v != exp_byte(p, w, a)) begin
-            error($sformatf(
-                  "round %0d: the %s returned original 0x%02h at 0x%0h, %s 0x%02h",
+          if (byte_differs(
                   r,
-                  hk_atomic_model::name(
-                      atop
-                  ),
-                  v,
+                  {
+                    "the", hk_atomic_model::name(atop), " returned original"
+                  },
                   a,
-                  "the data written before it is",
+                  v,
                   exp_byte(
-                      p, w, a
-                  )
-                  ));
+                      p, w, a)
+              ))
             break;
-          end
         end
         n_orig_checked++;
       end
@@ -480,21 +427,17 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
         bit [63:0] a;
         a = blk + 64'(i);
         if (a >= c && a < c + 64'(ib)) continue;
-        if (byte_of(rb, a) != exp_byte(p, w, a)) begin
-          error($sformatf(
-                "round %0d: the read-back returned 0x%02h at 0x%0h, outside the atomic; %s 0x%02h",
+        if (byte_differs(
                 r,
+                "the read-back (outside the atomic) returned",
+                a,
                 byte_of(
                     rb, a
                 ),
-                a,
-                "written",
                 exp_byte(
-                    p, w, a
-                )
-                ));
+                    p, w, a)
+            ))
           break;
-        end
       end
     end
   endtask
@@ -528,7 +471,7 @@ class hk_test_atomic_park_move extends hk_test_exlive_base;
     $display("HK_INFO %s: subordinate %0d, W from M%0d, XR from M%0d (ID %0d), atomics from M%0d",
              name, s, wm, xm, xid, am);
     fork
-      watch_sub();
+      watch_sub_port(s);
     join_none
     for (int unsigned r = 0; r < n_rounds; r++) one_round(r);
     if (n_done < n_rounds) error($sformatf("%0d of %0d rounds completed", n_done, n_rounds));

@@ -93,10 +93,6 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     int delta;  // forward minus act, subordinate cycles
   } round_t;
 
-  typedef struct {
-    longint unsigned c;
-    bit [63:0] addr;
-  } ev_t;
 
   int s;
   bit [63:0] base;
@@ -110,10 +106,6 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
   int unsigned n_pool;
   bit [63:0] pool_val[MAX_POOL];
   hk_axi_txn pool_rd[MAX_POOL];
-  // Handshakes at the subordinate port: AW and AR, with their addresses.
-  bit watch_on;
-  ev_t aw_log[$];
-  ev_t ar_log[$];
   round_t rounds[$];
   // F's distance behind a passing exclusive write at the subordinate, and whether every
   // passing round showed the same one.
@@ -131,41 +123,17 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Observation
+  // Observation (the base's watch_sub_port records the subordinate port's AW and AR)
   // ------------------------------------------------------------------------------------------
-  task watch_sub();
-    virtual hk_axi_if vif;
-    ev_t e;
-    vif = hk_dv_cfg::sub_vif[s];
-    forever begin
-      @(vif.mon_cb);
-      if (!watch_on || !vif.mon_cb.aresetn) continue;
-      e.c = hk_dv_cfg::cycle();
-      if (vif.mon_cb.awvalid && vif.mon_cb.awready) begin
-        e.addr = 64'(vif.mon_cb.awaddr);
-        aw_log.push_back(e);
-      end
-      if (vif.mon_cb.arvalid && vif.mon_cb.arready) begin
-        e.addr = 64'(vif.mon_cb.araddr);
-        ar_log.push_back(e);
-      end
-    end
-  endtask
-
   // The first event of q at address a at or after cycle c0: its cycle, or 0.
-  static function longint unsigned first_at(ev_t q[$], bit [63:0] a, longint unsigned c0);
+  static function longint unsigned first_at(sub_ev_t q[$], bit [63:0] a, longint unsigned c0);
     foreach (q[i]) if (q[i].addr == a && q[i].c >= c0) return q[i].c;
     return 0;
   endfunction
 
-  function hk_excl_ref ref_mon();
-    env.model.exa.xdrain();
-    return env.model.exa.xref[s];
-  endfunction
-
   function longint unsigned n_acts();
     hk_excl_ref r;
-    r = ref_mon();
+    r = ref_monitor(s);
     return r.n_pass + r.n_fail;
   endfunction
 
@@ -173,7 +141,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
   // not yet forwarded.
   function bit in_park(int unsigned m, bit [15:0] id, bit [63:0] a);
     hk_excl_ref r;
-    r = ref_mon();
+    r = ref_monitor(s);
     foreach (r.park[e])
     if (r.park[e].x && !r.park[e].fwd && r.park[e].mgr == m && r.park[e].mid == id &&
         r.park[e].start == a)
@@ -254,10 +222,9 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     r.scen = scen;
     r.lb = lb;
     r.d = d;
-    aw_log.delete();
-    ar_log.delete();
+    clear_sub_log();
     n0  = n_acts();
-    nr0 = ref_mon().n_repl;
+    nr0 = ref_monitor(s).n_repl;
     wv  = urand64();
     xv  = urand64();
     fv  = urand64();
@@ -265,7 +232,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     w   = word_write(1, wa, W_ID, wv);
     wr  = null;
     for (int unsigned n = 0; n < WAIT_LIMIT; n++) begin
-      if (rd == null && first_at(aw_log, wa, t0) != 0) begin
+      if (rd == null && first_at(sub_aw, wa, t0) != 0) begin
         rd = excl_read_at(rm, wa, rid, XSIZE, 1);
         env.send(rd);
       end
@@ -281,7 +248,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
         f  = word_write(xr.port, c_addr, F_ID, fv);
       end
       if (rd != null && !r.parked && in_park(rm, rid, wa)) r.parked = 1'b1;
-      if (wr != null && (r.parked || first_at(ar_log, wa, t0) != 0)) break;
+      if (wr != null && (r.parked || first_at(sub_ar, wa, t0) != 0)) break;
       wait_cycles(1);
     end
     if (rd == null || wr == null) begin
@@ -296,9 +263,9 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     c_val = fv;
     wait_cycles(GAP);
     r.pass = wr.bresp == hk_axi_txn::RESP_EXOKAY;
-    r.fwd  = first_at(ar_log, wa, t0);
-    r.aw_x = first_at(aw_log, xr.addr, t0 + 64'(d));
-    r.aw_f = first_at(aw_log, c_addr, t0 + 64'(d));
+    r.fwd  = first_at(sub_ar, wa, t0);
+    r.aw_x = first_at(sub_aw, xr.addr, t0 + 64'(d));
+    r.aw_f = first_at(sub_aw, c_addr, t0 + 64'(d));
     if (!r.parked)
       error($sformatf(
             "scenario %0d, d = %0d: the exclusive read of 0x%0h behind W %s",
@@ -307,7 +274,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
             wa,
             "never showed in the reference monitor's park (the race needs it parked)"
             ));
-    r.repl = ref_mon().n_repl != nr0;
+    r.repl = ref_monitor(s).n_repl != nr0;
     if (n_acts() != n0 + 1) begin
       n_unjudged++;
       error($sformatf(
@@ -431,7 +398,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
                  pool_val[k]);
     end
     wait_cycles(GAP);
-    x = ref_mon();
+    x = ref_monitor(s);
     foreach (x.v[m]) begin
       int k;
       k = pool_of(x.mgr[m], x.mid[m]);
@@ -463,7 +430,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     int vk;
     ok = 1'b0;
     // R: the pool pair without a monitor (the reference monitor's records).
-    x  = ref_mon();
+    x  = ref_monitor(s);
     rk = -1;
     for (int unsigned k = 0; k < n_pool && rk < 0; k++) begin
       bit held;
@@ -479,7 +446,7 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     if (!ok) return;
     ok = 1'b0;
     wait_cycles(UNPROT_WAIT);
-    x  = ref_mon();
+    x  = ref_monitor(s);
     vk = pool_of(x.mgr[x.ptr], x.mid[x.ptr]);
     if (vk < 0 || vk == rk) begin
       error($sformatf("scenario 2: the replacement pointer names monitor %0d, not a victim", x.ptr
@@ -568,9 +535,9 @@ class hk_test_excl_arm_decide_race extends hk_test_exlive_base;
     b_addr = base + B_OFF;
     c_addr = base + C_OFF;
     fork
-      watch_sub();
+      watch_sub_port(s);
     join_none
-    watch_on = 1'b1;
+    sub_watch_on = 1'b1;
     sub_latency(s, 0, 0, 0, 0);
     a_val = urand64();
     b_val = urand64();

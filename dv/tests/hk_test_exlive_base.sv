@@ -6,6 +6,21 @@
 // reference model and the scoreboard predict and check every response, and a test's own checks
 // compare only with values that the test itself wrote.
 virtual class hk_test_exlive_base extends hk_test_exatom_base;
+  // A handshake at a subordinate port: its cycle, ID and (AW, AR) address.
+  typedef struct {
+    longint unsigned c;
+    bit [15:0] id;
+    bit [63:0] addr;
+  } sub_ev_t;
+
+  // Handshakes at the port of watch_sub_port, recorded while sub_watch_on: AW, B, AR, and R
+  // beats with RLAST.
+  bit sub_watch_on;
+  sub_ev_t sub_aw[$];
+  sub_ev_t sub_b[$];
+  sub_ev_t sub_ar[$];
+  sub_ev_t sub_rl[$];
+
   function new(string test_name);
     super.new(test_name);
   endfunction
@@ -257,5 +272,55 @@ virtual class hk_test_exlive_base extends hk_test_exatom_base;
     o = conv_rec(t);
     if (o == null || o.pieces.size() == 0) return 0;
     return o.pieces[0].req.t_req;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // The subordinate port's handshakes and the reference exclusive monitor
+  // ------------------------------------------------------------------------------------------
+  // Records the handshakes at subordinate sp's port into sub_aw, sub_b, sub_ar and sub_rl while
+  // sub_watch_on is set (one process for the whole test: fork it once, join_none).
+  task watch_sub_port(int unsigned sp);
+    virtual hk_axi_if vif;
+    sub_ev_t e;
+    vif = hk_dv_cfg::sub_vif[sp];
+    forever begin
+      @(vif.mon_cb);
+      if (!sub_watch_on || !vif.mon_cb.aresetn) continue;
+      e.c = hk_dv_cfg::cycle();
+      if (vif.mon_cb.awvalid && vif.mon_cb.awready) begin
+        e.id   = vif.mon_cb.awid;
+        e.addr = 64'(vif.mon_cb.awaddr);
+        sub_aw.push_back(e);
+      end
+      if (vif.mon_cb.bvalid && vif.mon_cb.bready) begin
+        e.id   = vif.mon_cb.bid;
+        e.addr = 64'd0;
+        sub_b.push_back(e);
+      end
+      if (vif.mon_cb.arvalid && vif.mon_cb.arready) begin
+        e.id   = vif.mon_cb.arid;
+        e.addr = 64'(vif.mon_cb.araddr);
+        sub_ar.push_back(e);
+      end
+      if (vif.mon_cb.rvalid && vif.mon_cb.rready && vif.mon_cb.rlast) begin
+        e.id   = vif.mon_cb.rid;
+        e.addr = 64'd0;
+        sub_rl.push_back(e);
+      end
+    end
+  endtask
+
+  // Empties the four records.
+  function void clear_sub_log();
+    sub_aw.delete();
+    sub_b.delete();
+    sub_ar.delete();
+    sub_rl.delete();
+  endfunction
+
+  // The reference exclusive monitor of subordinate sp, with every record so far applied.
+  function hk_excl_ref ref_monitor(int unsigned sp);
+    env.model.exa.xdrain();
+    return env.model.exa.xref[sp];
   endfunction
 endclass
