@@ -9,8 +9,8 @@ Failing tests
 -------------
 
 All in ``dv/known_failures.txt``, each with the signature its failure shows; any other failure
-of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores, ``JOBS=3``, beside a layout):
-"135 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 2231 s". The
+of a listed run fails ``make test``. ``.ci/run`` on a fresh clone of this state (8 cores):
+"135 passed, 0 failed", 9 known failures, 0 listed runs passing, "CI: passed in 1234 s". The
 list, by group:
 
 - Arbitration on the cycle-clocked frame (checked against the model +- 2 points, the
@@ -31,8 +31,9 @@ list, by group:
 - From earlier states: perf_one_to_one_mon (a target missed, ``make perf``), and dbg_rw and
   snap_live in smartnic-main (time-outs, ``make test-full`` only).
 
-``make test-full`` (the smartnic-main runs, ``FULL=1 CONFIGS=smartnic_main BUILD=0`` on a
-build of this state's RTL made before the two new directed tests) on this state: 75 runs, 64 passed, 0 failed, 11 known failures; those listed ``make
+``make test-full`` (``FULL=1``, both configurations) on this state: 184 runs and 4 unit
+testbenches, 171 passed, 0 failed, 17 known failures; its smartnic-main runs: 77, 66 passed, 11
+known failures; those listed ``make
 test-full`` only are: exatom_pairs (no exclusive write succeeded for 2,096 cycles against the
 test's livelock bound of 2,048, with 16 pairs on 8 monitors at S0; 1 of 57 exclusive writes
 passed, and the reference monitor agrees with the unit on every one: the pairs' exclusive writes
@@ -63,8 +64,8 @@ Targets missed
   tdma_share: 23.43 % of the R beats, 26.21 % of the W beats); under the requirement's traffic
   (INCR8 of each manager's own width, 2 to 16 fabric beats) no test measures it, and the
   arbiter page ("Share under saturation") gives slots of at least 188 cycles for it.
-- CI's half hour: ``.ci/run`` took 2231 s for this state with 3 jobs on cores that a layout
-  was using (797 s for the previous state on 8 idle cores); the 2-core time was not measured on this state (2177 s on 2
+- CI's half hour: ``.ci/run`` took 1234 s for this state on 8 cores (2231 s with 3 jobs on
+  cores that a layout was using); the 2-core time was not measured on this state (2177 s on 2
   cores for an earlier, shorter list), so whether it finishes well inside 2 hours on 2 cores is
   not shown.
 - 8 managers to 8 distinct subordinates, at least 0.95 beats per cycle at each subordinate

@@ -297,13 +297,11 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, OpenROAD 
 ## Measured figures
 
 Every figure below names the target that measured it. `.ci/run` (make lint elab formal test)
-on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores,
-run with `JOBS=3` beside a layout: lint, elab and formal passed; "135 passed, 0 failed", 9 known
-failures, 0 listed runs passing, "CI: passed in 2231 s" (797 s for the previous state without
-`JOBS` on idle cores). `make test-full`'s smartnic-main runs (`FULL=1 CONFIGS=smartnic_main`,
-3 jobs, on the final RTL, before the two new directed tests, which CI ran in both
-configurations): 75 runs, 64 passed, 0 failed, 11 known failures (dbg_rw and snap_live their
-listed time-outs). smartnic-main simulated at 160 to 770 fabric cycles per second,
+on a fresh clone of this state (only documents changed after it) with an empty HOME, 8 cores:
+lint, elab and formal passed; "135 passed, 0 failed", 9 known failures, 0 listed runs passing,
+"CI: passed in 1234 s". `make test-full` (`FULL=1`, both configurations, 8 jobs, on this
+state): 184 runs and 4 unit testbenches, 171 passed, 0 failed, 17 known failures (smartnic-main
+77 runs, 66 passed, 11 known, dbg_rw and snap_live their listed time-outs). smartnic-main simulated at 160 to 770 fabric cycles per second,
 bringup-min at 460 to 3,600 in the previous state's runs, far below the testbench-speed goal.
 `make formal`: 8 proved, 0 not proved, about 20 s (part of CI). The latency and arbitration
 tables below are from the previous state's `make test` run (this state adds no register on
